@@ -1,0 +1,85 @@
+# Huasco-FH build, lint, test and implementation targets
+
+SHELL := /bin/bash
+BUILD ?= build
+SEEDS ?= 1 2 3
+JOBS ?= $(shell nproc)
+export TMPDIR := /tmp
+
+UNITS := hfh_rx hfh_hdr hfh_chan hfh_arb hfh_gap hfh_split hfh_fld hfh_sym hfh_book hfh_sweep hfh_out hfh_csr
+BUILT_UNITS := $(foreach u,$(UNITS),$(if $(wildcard rtl/$(u)/$(u).f),$(u)))
+TOP := $(if $(wildcard rtl/hfh_top.f),hfh_top,)
+UNIT_TESTS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
+
+LIB_F := rtl/hfh_lib.f
+MACRO_F := rtl/macros/sim/macros.f
+unit_f = -f $(LIB_F) $(foreach u,$(BUILT_UNITS),-f rtl/$(u)/$(u).f) $(if $(TOP),-f rtl/hfh_top.f)
+
+VERILATOR ?= verilator
+VFLAGS := --timing --assert -Wno-fatal -Wno-DECLFILENAME +define+HFH_ASSERT rtl/lint.vlt
+VSIM_FLAGS := --binary -j $(JOBS) --x-assign unique --x-initial unique -O2 \
+  -CFLAGS -O1 -CFLAGS -march=x86-64
+SLANG ?= slang
+
+.PHONY: all lint elab test test-unit test-top coverage formal mutants model synth pnr clean
+
+all: lint elab test
+
+# LINT
+# Verilator -Wall and slang on the full and reduced builds; waivers with their reasons in rtl/lint.vlt.
+lint:
+	@set -e; for build in full reduced; do \
+	  def=$$([ $$build = reduced ] && echo +define+HFH_REDUCED); \
+	  for top in $(BUILT_UNITS) $(TOP); do \
+	    echo "lint $$build $$top"; \
+	    $(VERILATOR) --lint-only -Wall --timing +define+HFH_ASSERT $$def rtl/lint.vlt \
+	      $(unit_f) --top-module $$top 2>&1 | tee $(BUILD)/lint.log.tmp >/dev/null || true; \
+	    if grep -q '%\(Warning\|Error\)' $(BUILD)/lint.log.tmp; then cat $(BUILD)/lint.log.tmp; exit 1; fi; \
+	    $(SLANG) -q $$( [ $$build = reduced ] && echo -D HFH_REDUCED ) -D HFH_ASSERT \
+	      $(unit_f) --top $$top; \
+	  done; \
+	done
+	@echo "lint: PASS"
+
+$(BUILD):
+	@mkdir -p $(BUILD)
+
+lint elab test: | $(BUILD)
+
+# ELAB
+# Yosys with read_slang on every unit and the top: no latch, combinational loop, undriven or multiply driven net.
+elab:
+	@set -e; for top in $(BUILT_UNITS) $(TOP); do \
+	  echo "elab $$top"; \
+	  scripts/elab.sh $$top "$(unit_f) -f $(MACRO_F)" $(BUILD)/elab; \
+	done
+	@echo "elab: PASS"
+
+# TEST
+# Unit testbenches in dv/unit/<unit>/ and the top-level suite in dv/top/.
+test: test-unit test-top
+
+test-unit:
+	@set -e; for t in $(UNIT_TESTS); do $(MAKE) --no-print-directory unit-$$t; done
+
+unit-%:
+	@mkdir -p $(BUILD)/unit/$*
+	@$(VERILATOR) $(VFLAGS) $(VSIM_FLAGS) $(unit_f) -f $(MACRO_F) -f dv/unit/$*/files.f \
+	  --top-module tb_$* -Mdir $(BUILD)/unit/$*/obj -o ../sim > $(BUILD)/unit/$*/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
+	@for seed in $(SEEDS); do \
+	  $(BUILD)/unit/$*/sim +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    > $(BUILD)/unit/$*/seed$$seed.log 2>&1; rc=$$?; \
+	  if [ $$rc -ne 0 ] || ! grep -q '^PASS' $(BUILD)/unit/$*/seed$$seed.log; then \
+	    tail -30 $(BUILD)/unit/$*/seed$$seed.log; echo "unit $* seed $$seed: FAIL"; exit 1; fi; \
+	  echo "unit $* seed $$seed: PASS"; \
+	done
+
+test-top:
+	@if [ -f dv/top/top.mk ]; then $(MAKE) --no-print-directory -f dv/top/top.mk top-tests; \
+	else echo "test-top: no top-level suite yet"; fi
+
+-include model/model.mk
+
+clean:
+	rm -rf $(BUILD)

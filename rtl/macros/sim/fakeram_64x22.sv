@@ -1,0 +1,23 @@
+// Simulation model of the ASAP7 fakeram_64x22 macro.
+module fakeram_64x22 (
+    input  logic             clk,
+    output logic [21:0] rd_out,
+    input  logic             we_in,
+    input  logic             ce_in,
+    input  logic [5:0]  addr_in,
+    input  logic [21:0] wd_in
+);
+
+  hfh_fakeram_model #(
+      .DEPTH(64),
+      .WIDTH(22)
+  ) u_model (
+      .clk   (clk),
+      .rd_out(rd_out),
+      .we_in (we_in),
+      .ce_in (ce_in),
+      .addr_in(addr_in),
+      .wd_in (wd_in)
+  );
+
+endmodule
