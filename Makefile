@@ -21,7 +21,7 @@ VSIM_FLAGS := --binary -j $(JOBS) --x-assign unique --x-initial unique -O2 \
   -CFLAGS -O1 -CFLAGS -march=x86-64
 SLANG ?= slang
 
-.PHONY: all lint elab test test-unit test-top coverage formal mutants model synth pnr clean
+.PHONY: all ci lint elab test test-unit test-top coverage formal mutants model synth pnr clean
 
 all: lint elab test
 
@@ -56,7 +56,7 @@ elab:
 	@echo "elab: PASS"
 
 # TEST
-# Unit testbenches in dv/unit/<unit>/ and the top-level suite in dv/top/.
+# Unit testbenches in dv/unit/<unit>/ build with the library, their own unit and what files.f adds.
 test: test-unit test-top
 
 test-unit:
@@ -64,7 +64,8 @@ test-unit:
 
 unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	@$(VERILATOR) $(VFLAGS) $(VSIM_FLAGS) $(unit_f) -f $(MACRO_F) -f dv/unit/$*/files.f \
+	@$(VERILATOR) $(VFLAGS) $(VSIM_FLAGS) -f $(LIB_F) -f $(MACRO_F) \
+	  $(if $(wildcard rtl/$*/$*.f),-f rtl/$*/$*.f) -f dv/unit/$*/files.f \
 	  --top-module tb_$* -Mdir $(BUILD)/unit/$*/obj -o ../sim > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
 	@for seed in $(SEEDS); do \
@@ -83,3 +84,12 @@ test-top:
 
 clean:
 	rm -rf $(BUILD)
+
+# CI
+# The README's test command: lint, elab, unit and top-level tests, and the mutants that have joined.
+ci: lint elab test mutants
+
+# MUTANTS
+# Deliberate one-line faults from dv/mutants/mutants.tsv, each applied to a copy and run against its test.
+mutants:
+	@python3 scripts/mutants.py run --jobs $(JOBS)
