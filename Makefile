@@ -13,7 +13,7 @@ UNIT_TESTS := $(patsubst dv/unit/%/files.f,%,$(wildcard dv/unit/*/files.f))
 
 LIB_F := rtl/hfh_lib.f
 MACRO_F := rtl/macros/sim/macros.f
-unit_f = -f $(LIB_F) $(foreach u,$(BUILT_UNITS),-f rtl/$(u)/$(u).f) $(if $(TOP),-f rtl/hfh_top.f)
+unit_f = -f $(LIB_F) -f $(MACRO_F) $(foreach u,$(BUILT_UNITS),-f rtl/$(u)/$(u).f) $(if $(TOP),-f rtl/hfh_top.f)
 
 VERILATOR ?= verilator
 VFLAGS := --timing --assert -Wno-fatal -Wno-DECLFILENAME +define+HFH_ASSERT rtl/lint.vlt
@@ -51,7 +51,7 @@ lint elab test: | $(BUILD)
 elab:
 	@set -e; for top in $(BUILT_UNITS) $(TOP); do \
 	  echo "elab $$top"; \
-	  scripts/elab.sh $$top "$(unit_f) -f $(MACRO_F)" $(BUILD)/elab; \
+	  scripts/elab.sh $$top "$(unit_f)" $(BUILD)/elab; \
 	done
 	@echo "elab: PASS"
 

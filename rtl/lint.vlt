@@ -4,3 +4,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/hfh_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/lib/hfh_ram_pkg.sv"
 // Macro kinds are small enumerations passed as 32-bit integers
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/hfh_ram_pkg.sv"
+// Assertions disable on the reset level, which Verilator counts as a synchronous use of the async reset
+lint_off -rule SYNCASYNCNET

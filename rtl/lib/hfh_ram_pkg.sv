@@ -28,7 +28,7 @@ package hfh_ram_pkg;
   };
 
   // Arrays at or under this size are kept in flops
-  localparam int unsigned FLOP_LIMIT_BITS = 4096;
+  localparam longint unsigned FLOP_LIMIT_BITS = 4096;
 
   // Area of one macro counted as this many extra bits, so fewer macros win a near tie
   localparam longint unsigned MACRO_OVERHEAD_BITS = 2048;

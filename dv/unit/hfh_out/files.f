@@ -1,0 +1,1 @@
+dv/unit/hfh_out/tb_hfh_out.sv

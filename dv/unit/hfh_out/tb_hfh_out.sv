@@ -1,0 +1,268 @@
+// Unit testbench of hfh_out: ordering, credits, markers and conflation.
+module tb_hfh_out;
+
+  import hfh_pkg::*;
+
+  localparam hfh_cfg_t CFG = HFH_CFG;
+  localparam int unsigned WATCHDOG = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = ~clk;
+
+  logic                                      rec_valid;
+  book_rec_t                                 rec;
+  logic                                      rec_credit;
+  logic                                      marker_credit;
+  logic                                      dirty_push_valid;
+  inst_t                                     dirty_push_instrument;
+  logic                                      reissue_valid;
+  logic                                      reissue_ready;
+  inst_t                                     reissue_instrument;
+  logic      [                 RECORD_W-1:0] m_rec_tdata;
+  logic                                      m_rec_tvalid;
+  logic                                      m_rec_tready;
+  logic                                      outcome_valid;
+  logic                                      outcome_ready;
+  outcome_t                                  outcome;
+  stat_inc_t                                 stat_record;
+  stat_inc_t                                 stat_conflated;
+  logic      [$clog2(CFG.instruments+1)-1:0] dirty_count;
+
+  hfh_out #(
+      .CFG(CFG)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .rec_valid            (rec_valid),
+      .rec                  (rec),
+      .rec_credit           (rec_credit),
+      .marker_credit        (marker_credit),
+      .dirty_push_valid     (dirty_push_valid),
+      .dirty_push_instrument(dirty_push_instrument),
+      .reissue_valid        (reissue_valid),
+      .reissue_ready        (reissue_ready),
+      .reissue_instrument   (reissue_instrument),
+      .m_rec_tdata          (m_rec_tdata),
+      .m_rec_tvalid         (m_rec_tvalid),
+      .m_rec_tready         (m_rec_tready),
+      .outcome_valid        (outcome_valid),
+      .outcome_ready        (outcome_ready),
+      .outcome              (outcome),
+      .stat_record          (stat_record),
+      .stat_conflated       (stat_conflated),
+      .dirty_count          (dirty_count)
+  );
+
+  // SCOREBOARD
+  // Expected stream of records and markers in book order
+  book_rec_t   expected          [     $];
+  inst_t       dirty_expected    [     $];
+  inst_t       reissue_pending   [     $];
+  bit          dirty_set         [inst_t];
+  int          errors = 0;
+  int          records_seen = 0;
+  int          markers_seen = 0;
+  int          reissues_seen = 0;
+  int unsigned seed;
+  int unsigned sink_hold_percent;
+
+  function automatic record_t format(book_rec_t item);
+    record_t record;
+    record              = '0;
+    record.stamp        = item.trigger.stamp;
+    record.seq          = item.trigger.seq;
+    record.bid_price    = item.view.bid_price;
+    record.ask_price    = item.view.ask_price;
+    record.bid_size     = item.view.bid_size;
+    record.ask_size     = item.view.ask_size;
+    record.bid_venues   = item.view.bid_venues;
+    record.ask_venues   = item.view.ask_venues;
+    record.stale_venues = item.view.stale_venues;
+    record.instrument   = 16'(item.instrument);
+    record.channel      = 8'(item.trigger.channel);
+    record.bid_valid    = item.view.bid_valid;
+    record.ask_valid    = item.view.ask_valid;
+    record.locked       = item.view.locked;
+    record.crossed      = item.view.crossed;
+    record.reason       = item.reason;
+    return record;
+  endfunction
+
+  function automatic book_rec_t random_record(inst_t instrument, reason_e reason);
+    book_rec_t item;
+    item                   = '0;
+    item.instrument        = instrument;
+    item.view.bid_price    = {$urandom, $urandom};
+    item.view.ask_price    = {$urandom, $urandom};
+    item.view.bid_size     = $urandom;
+    item.view.ask_size     = $urandom;
+    item.view.bid_venues   = 8'($urandom);
+    item.view.ask_venues   = 8'($urandom);
+    item.view.stale_venues = 8'($urandom);
+    item.view.bid_valid    = 1'($urandom);
+    item.view.ask_valid    = 1'($urandom);
+    item.view.locked       = 1'($urandom);
+    item.view.crossed      = 1'($urandom);
+    item.trigger.channel   = 6'($urandom);
+    item.trigger.seq       = {$urandom, $urandom};
+    item.trigger.stamp     = {$urandom, $urandom};
+    item.reason            = reason;
+    return item;
+  endfunction
+
+  // SINKS
+  always @(posedge clk) begin
+    if (rst_n && m_rec_tvalid && m_rec_tready) begin
+      book_rec_t want;
+      if (expected.size() == 0) begin
+        $error("record with nothing expected");
+        errors++;
+      end else begin
+        want = expected.pop_front();
+        if (want.marker) begin
+          $error("record leaves ahead of a marker");
+          errors++;
+        end else if (m_rec_tdata !== format(want)) begin
+          $error("record mismatch: instrument %0d", want.instrument);
+          errors++;
+        end
+        records_seen++;
+      end
+    end
+    if (rst_n && outcome_valid && outcome_ready) begin
+      book_rec_t want;
+      if (expected.size() == 0 || !expected[0].marker) begin
+        $error("outcome out of order");
+        errors++;
+      end else begin
+        want = expected.pop_front();
+        if (outcome.channel != want.marker_channel || outcome.outcome != want.outcome) begin
+          $error("outcome mismatch");
+          errors++;
+        end
+        markers_seen++;
+      end
+    end
+    if (rst_n && reissue_valid && reissue_ready) begin
+      if (dirty_expected.size() == 0 || dirty_expected[0] != reissue_instrument) begin
+        $error("reissue order: got %0d", reissue_instrument);
+        errors++;
+      end else begin
+        void'(dirty_expected.pop_front());
+      end
+      reissue_pending.push_back(reissue_instrument);
+      reissues_seen++;
+    end
+  end
+
+  always @(negedge clk) begin
+    m_rec_tready  <= ($urandom_range(99) >= sink_hold_percent);
+    outcome_ready <= ($urandom_range(99) >= 20);
+    reissue_ready <= ($urandom_range(99) >= 30);
+  end
+
+  // BOOK MODEL
+  // Sends at most one item every other cycle, honouring the registered credits.
+  task automatic book_slot(input int unsigned records_wanted);
+    int sent = 0;
+    int pushes = 0;
+    while (sent < records_wanted || reissue_pending.size() != 0) begin
+      @(negedge clk);
+      rec_valid        <= 1'b0;
+      dirty_push_valid <= 1'b0;
+      if (reissue_pending.size() != 0 && $urandom_range(3) == 0) begin
+        book_rec_t item = random_record(reissue_pending.pop_front(), REASON_CONFLATED);
+        dirty_set.delete(item.instrument);
+        rec       <= item;
+        rec_valid <= 1'b1;
+        expected.push_back(item);
+      end else if (sent < records_wanted) begin
+        int unsigned pick = $urandom_range(99);
+        inst_t instrument = inst_t'($urandom_range(63));
+        if (pick < 5 && marker_credit) begin
+          book_rec_t item = '0;
+          item.marker         = 1'b1;
+          item.marker_channel = 6'($urandom);
+          item.outcome        = outcome_e'($urandom_range(2));
+          rec       <= item;
+          rec_valid <= 1'b1;
+          expected.push_back(item);
+        end else if (rec_credit && !dirty_set.exists(instrument)) begin
+          book_rec_t item = random_record(instrument, REASON_UPDATE);
+          rec       <= item;
+          rec_valid <= 1'b1;
+          expected.push_back(item);
+        end else if (!dirty_set.exists(instrument)) begin
+          dirty_set[instrument] = 1'b1;
+          dirty_push_valid      <= 1'b1;
+          dirty_push_instrument <= instrument;
+          dirty_expected.push_back(instrument);
+          pushes++;
+        end
+        sent++;
+      end
+      @(negedge clk);
+      rec_valid        <= 1'b0;
+      dirty_push_valid <= 1'b0;
+    end
+  endtask
+
+  task automatic drain();
+    int guard = 0;
+    while ((expected.size() != 0 || dirty_expected.size() != 0 || reissue_pending.size() != 0)
+           && guard < 100000) begin
+      book_slot(0);
+      @(negedge clk);
+      guard++;
+    end
+  endtask
+
+  // SEQUENCE
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n                 = 1'b0;
+    rec_valid             = 1'b0;
+    rec                   = '0;
+    dirty_push_valid      = 1'b0;
+    dirty_push_instrument = '0;
+    sink_hold_percent     = 10;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(negedge clk);
+
+    // Free-flowing sink
+    book_slot(2000);
+    drain();
+
+    // Sink held for long stretches
+    sink_hold_percent = 95;
+    book_slot(3000);
+    sink_hold_percent = 10;
+    drain();
+
+    // Sink stopped then released
+    sink_hold_percent = 100;
+    book_slot(1000);
+    sink_hold_percent = 0;
+    drain();
+
+    if (expected.size() != 0 || dirty_expected.size() != 0) begin
+      $error("left over: %0d expected, %0d dirty", expected.size(), dirty_expected.size());
+      errors++;
+    end
+    $display("records %0d markers %0d reissues %0d", records_seen, markers_seen, reissues_seen);
+    if (errors == 0 && records_seen > 0 && reissues_seen > 0)
+      $display("PASS tb_hfh_out seed %0d", seed);
+    else $fatal(1, "FAIL tb_hfh_out seed %0d errors %0d", seed, errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "FAIL tb_hfh_out watchdog");
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/hfh_out/hfh_out_dirty.sv
+rtl/hfh_out/hfh_out.sv

@@ -1,0 +1,205 @@
+// Record formatting, skid buffer and conflation through the dirty-instrument FIFO.
+module hfh_out #(
+    parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
+    parameter type rec_t = hfh_pkg::book_rec_t,
+    parameter type outcome_t = hfh_pkg::outcome_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Book records and markers
+    input  logic rec_valid,
+    input  rec_t rec,
+    output logic rec_credit,
+    output logic marker_credit,
+
+    // Dirty-instrument pushes from the book
+    input logic           dirty_push_valid,
+    input hfh_pkg::inst_t dirty_push_instrument,
+
+    // Reissue requests to the book
+    output logic           reissue_valid,
+    input  logic           reissue_ready,
+    output hfh_pkg::inst_t reissue_instrument,
+
+    // Record stream
+    output logic [hfh_pkg::RECORD_W-1:0] m_rec_tdata,
+    output logic                         m_rec_tvalid,
+    input  logic                         m_rec_tready,
+
+    // Token outcomes to hfh_gap
+    output logic     outcome_valid,
+    input  logic     outcome_ready,
+    output outcome_t outcome,
+
+    output hfh_pkg::stat_inc_t                                 stat_record,
+    output hfh_pkg::stat_inc_t                                 stat_conflated,
+    output logic               [$clog2(CFG.instruments+1)-1:0] dirty_count
+);
+
+  import hfh_pkg::*;
+
+  localparam int unsigned RECORD_SLOTS = CFG.skid_records + 1;
+  localparam int unsigned MARKER_SLOTS = 4;
+  localparam int unsigned QUEUE_DEPTH = RECORD_SLOTS + MARKER_SLOTS;
+  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned SLOT_W = $clog2(RECORD_SLOTS + 1);
+  localparam int unsigned MARK_W = $clog2(MARKER_SLOTS + 1);
+
+  // ORDERED QUEUE
+  // Records and markers share one queue so a marker leaves only after every earlier record.
+  rec_t                     head;
+  logic                     head_valid;
+  logic                     head_ready;
+  logic [QUEUE_COUNT_W-1:0] queue_count;
+  logic                     queue_in_ready;
+
+  hfh_fifo #(
+      .item_t(rec_t),
+      .DEPTH (QUEUE_DEPTH)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (rec_valid),
+      .in_ready (queue_in_ready),
+      .in_item  (rec),
+      .out_valid(head_valid),
+      .out_ready(head_ready),
+      .out_item (head),
+      .count    (queue_count)
+  );
+
+  // CREDITS
+  // Credits are registered and ask for two free slots, because the book may use one in this cycle or the next.
+  logic [SLOT_W-1:0] records_held;
+  logic [SLOT_W-1:0] reissues_open;
+  logic [MARK_W-1:0] markers_held;
+  logic              record_in;
+  logic              marker_in;
+  logic              record_out;
+  logic              marker_out;
+  logic              reissue_issue;
+  logic              reissue_answer;
+  logic [  SLOT_W:0] slots_used_next;
+  logic [  MARK_W:0] markers_next;
+
+  assign record_in = rec_valid && !rec.marker;
+  assign marker_in = rec_valid && rec.marker;
+  assign record_out = head_valid && head_ready && !head.marker;
+  assign marker_out = head_valid && head_ready && head.marker;
+  assign reissue_issue = reissue_valid && reissue_ready;
+  assign reissue_answer = record_in && (rec.reason == REASON_CONFLATED);
+
+  assign slots_used_next = (SLOT_W + 1)'(records_held) + (SLOT_W + 1)'(reissues_open)
+      + (SLOT_W + 1)'(record_in) - (SLOT_W + 1)'(record_out)
+      + (SLOT_W + 1)'(reissue_issue) - (SLOT_W + 1)'(reissue_answer);
+  assign markers_next = (MARK_W + 1)'(markers_held) + (MARK_W + 1)'(marker_in)
+      - (MARK_W + 1)'(marker_out);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_held  <= '0;
+      reissues_open <= '0;
+      markers_held  <= '0;
+      rec_credit    <= 1'b0;
+      marker_credit <= 1'b0;
+    end else begin
+      records_held  <= records_held + SLOT_W'(record_in) - SLOT_W'(record_out);
+      reissues_open <= reissues_open + SLOT_W'(reissue_issue) - SLOT_W'(reissue_answer);
+      markers_held  <= markers_held + MARK_W'(marker_in) - MARK_W'(marker_out);
+      rec_credit    <= slots_used_next + 2 <= (SLOT_W + 1)'(RECORD_SLOTS);
+      marker_credit <= markers_next + 2 <= (MARK_W + 1)'(MARKER_SLOTS);
+    end
+  end
+
+  // DIRTY FIFO AND REISSUE
+  // A reissue is asked for only with a free slot reserved for its answer, so it never goes dirty again.
+  logic                                 dirty_valid;
+  logic [$clog2(CFG.instruments+1)-1:0] dirty_fifo_count;
+  logic                                 reissue_room;
+
+  assign reissue_room = (SLOT_W + 1)'(records_held) + (SLOT_W + 1)'(reissues_open) + 2
+      <= (SLOT_W + 1)'(RECORD_SLOTS);
+
+  hfh_out_dirty #(
+      .CFG(CFG)
+  ) u_dirty (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .push_valid     (dirty_push_valid),
+      .push_instrument(dirty_push_instrument),
+      .pop_valid      (dirty_valid),
+      .pop_ready      (reissue_ready && reissue_room),
+      .pop_instrument (reissue_instrument),
+      .count          (dirty_fifo_count)
+  );
+
+  assign reissue_valid = dirty_valid && reissue_room;
+  assign dirty_count   = dirty_fifo_count;
+
+  // RECORD FORMAT
+  record_t record;
+
+  always_comb begin
+    record              = '0;
+    record.stamp        = head.trigger.stamp;
+    record.seq          = head.trigger.seq;
+    record.bid_price    = head.view.bid_price;
+    record.ask_price    = head.view.ask_price;
+    record.bid_size     = head.view.bid_size;
+    record.ask_size     = head.view.ask_size;
+    record.bid_venues   = head.view.bid_venues;
+    record.ask_venues   = head.view.ask_venues;
+    record.stale_venues = head.view.stale_venues;
+    record.instrument   = 16'(head.instrument);
+    record.channel      = 8'(head.trigger.channel);
+    record.bid_valid    = head.view.bid_valid;
+    record.ask_valid    = head.view.ask_valid;
+    record.locked       = head.view.locked;
+    record.crossed      = head.view.crossed;
+    record.reason       = head.reason;
+  end
+
+  // OUTPUT STAGE
+  // The head drives the stream directly, so a record leaves the cycle after it is queued.
+  assign m_rec_tvalid         = head_valid && !head.marker;
+  assign m_rec_tdata          = record;
+
+  assign outcome_valid        = head_valid && head.marker;
+  assign outcome.channel      = head.marker_channel;
+  assign outcome.token_kind   = head.token_kind;
+  assign outcome.outcome      = head.outcome;
+
+  assign head_ready           = head.marker ? outcome_ready : m_rec_tready;
+
+  // STATISTICS
+  assign stat_record.valid    = record_out;
+  assign stat_record.id       = STAT_ID_W'(GLOBAL_STAT_BASE + STAT_RECORDS);
+  assign stat_conflated.valid = dirty_push_valid;
+  assign stat_conflated.id    = STAT_ID_W'(GLOBAL_STAT_BASE + STAT_CONFLATED);
+
+  // ASSERTIONS
+`ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> queue_in_ready
+                   && queue_count < QUEUE_COUNT_W'(QUEUE_DEPTH))
+  else $error("hfh_out: record or marker arrived with the queue full");
+  assert property (@(posedge clk) disable iff (!rst_n) records_held <= SLOT_W'(RECORD_SLOTS))
+  else $error("hfh_out: record slots overrun");
+  assert property (@(posedge clk) disable iff (!rst_n) markers_held <= MARK_W'(MARKER_SLOTS))
+  else $error("hfh_out: marker slots overrun");
+  assert property (@(posedge clk) disable iff (!rst_n) m_rec_tvalid && !m_rec_tready |=> m_rec_tvalid
+                   && $stable(
+      m_rec_tdata
+  ))
+  else $error("hfh_out: record changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) outcome_valid && !outcome_ready |=> outcome_valid
+                   && $stable(
+      outcome
+  ))
+  else $error("hfh_out: outcome changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) reissue_answer |-> reissues_open != '0)
+  else $error("hfh_out: conflated record without an open reissue");
+`endif
+
+endmodule
