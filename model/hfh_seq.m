@@ -4,11 +4,11 @@
 const
   NSEQ: 3;           -- sequences per session
   NSESS: 2;          -- real sessions, value NSESS is a corrupt session field
-  NPAT: 2;           -- message content patterns
+  NPAT: 1;           -- message content patterns
   QDEPTH: 2;         -- merged stream between arbitration and book
   RQDEPTH: 1;        -- admitted replay waiting for the book
   TDEPTH: 2;         -- tokens sent and not yet reported back
-  NREC: 2;           -- gap records
+  NREC: 1;           -- gap records per channel
   BUFCAP: 2;         -- ahead buffer, in messages
   MAXFAULT: 1;       -- FCS errors and corrupt headers per run
   REPLAY_ON: true;
@@ -17,6 +17,7 @@ const
   FIX_ABORT_SESSION: true;   -- abort report checked against its own session
   FIX_PREV_TAIL: true;       -- previous-session tail beyond its end is reported
   FIX_RECOVERED: true;       -- record recovered only when the book applied it
+  FIX_REUSE_EXTENDS: true;   -- reused epoch extends the open record
 
 type
   seq_t: 0..NSEQ;
@@ -101,7 +102,7 @@ var
   prevend: seq_t;                      -- end reported for the previous session
   next: seq_t;
   hiseen: seq_t;
-  buf: array[msg_t] of boolean;        -- buffered messages of the current session
+  buf: array[rsess_t] of array[msg_t] of boolean;   -- buffered messages
   ssess: rsess_t;                      -- stream position into split
   snext: seq_t;
   tokw: token_t;                       -- token waiting for its stream position
@@ -186,7 +187,7 @@ function FirstBuffered(from: seq_t; limit: seq_t): seq_t;
 var n: seq_t;
 begin
   n := from;
-  while n < limit & !buf[n] do n := n + 1; end;
+  while n < limit & !buf[cur][n] do n := n + 1; end;
   return n;
 end;
 
@@ -201,6 +202,20 @@ begin
     if lsess[l] != NSESS-1 | lpos[l] != NSEQ | pk[l].on then return false; end;
   end;
   return true;
+end;
+
+-- A packet holds its channel from its first message until its last beat,
+-- when the FCS result is known.
+function BusyOther(l: 0..2): boolean;
+begin
+  for m: line_t do
+    if m != l & pk[m].on then
+      if pk[m].mode = CUT then
+        if pk[m].cur > pk[m].lo then return true; end;
+      end;
+    end;
+  end;
+  return false;
 end;
 
 function TokenAt(s: rsess_t; n: seq_t): boolean;
@@ -230,7 +245,7 @@ end;
 -- ARBITRATION HELPERS
 procedure Normalize();
 begin
-  while next < NSEQ & buf[next] do next := next + 1; end;
+  while next < NSEQ & buf[cur][next] do next := next + 1; end;
 end;
 
 procedure ClearPacket(l: line_t);
@@ -274,9 +289,14 @@ begin
     t.lo := lo;
     t.hi := hi;
   end;
-  if ssess = s & snext = pos & qn < QDEPTH & tpn < TDEPTH then
+  if ssess = s & snext = pos & qn < QDEPTH & tpn < TDEPTH & !BusyOther(2) then
     SendToken(t);
-    if ranged & lo = pos then snext := hi; end;
+    if k = T_SESSION then
+      ssess := cur;
+      snext := 0;
+    elsif ranged & lo = pos then
+      snext := hi;
+    end;
   else
     assert !tokwon "second token waiting";
     tokw := t;
@@ -320,22 +340,34 @@ begin
       return;
     end;
     room := 0;
-    for n: msg_t do
-      if buf[n] then room := room + 1; end;
+    for b: rsess_t do
+      for n: msg_t do
+        if buf[b][n] then room := room + 1; end;
+      end;
     end;
     need := 0;
     for n: msg_t do
-      if n >= Max(p.s, next) & n < p.e & !buf[n] then need := need + 1; end;
+      if n >= Max(p.s, next) & n < p.e & !buf[cur][n] then need := need + 1; end;
     end;
     if room + need > BUFCAP then
       hiseen := Max(hiseen, p.e);
       return;
     end;
     for n: msg_t do
-      if n >= Max(p.s, next) & n < p.e then buf[n] := true; end;
+      if n >= Max(p.s, next) & n < p.e then buf[cur][n] := true; end;
     end;
     Normalize();
     hiseen := Max(hiseen, p.e);
+  end;
+end;
+
+-- Previous-session data past the end reported at the reset is reported
+-- abandoned in the previous session.
+procedure PreviousTail(e: seq_t);
+begin
+  if FIX_PREV_TAIL & e > prevend then
+    Declare(prev, prevend, e);
+    prevend := e;
   end;
 end;
 
@@ -350,15 +382,14 @@ begin
   -- Ahead data is flushed. In-sequence buffered data and packets already
   -- admitted still stream ahead of the token.
   for n: msg_t do
-    if n >= next then buf[n] := false; end;
+    if n >= next then buf[cur][n] := false; end;
   end;
-  PlaceToken(T_SESSION, old, oldnext, true, oldnext, oldhi);
-
   prev := old;
   prevend := oldhi;
   cur := pk[l].sess;
   next := 0;
   hiseen := 0;
+  PlaceToken(T_SESSION, old, oldnext, true, oldnext, oldhi);
   Store(l);
 end;
 
@@ -485,10 +516,22 @@ begin
   end;
 end;
 
+-- A reused epoch has had no message applied since its flip, so its range
+-- starts where the open record ends and extends it.
 procedure OpenRecord(s: rsess_t; lo: seq_t; hi: seq_t; ep: boolean);
 var r: 0..NREC;
 begin
   if lo = hi then return; end;
+  if FIX_REUSE_EXTENDS then
+    for i: 0..NREC-1 do
+      if rec[i].on then
+        if rec[i].sess = s & rec[i].hi = lo & rec[i].epoch = ep then
+          rec[i].hi := hi;
+          return;
+        end;
+      end;
+    end;
+  end;
   r := 0;
   while r < NREC & rec[r].on do r := r + 1; end;
   if r = NREC then error "no free gap record"; end;
@@ -533,8 +576,10 @@ begin
   for r: 0..NREC-1 do
     if rec[r].on then return false; end;
   end;
-  for n: msg_t do
-    if buf[n] then return false; end;
+  for b: rsess_t do
+    for n: msg_t do
+      if buf[b][n] then return false; end;
+    end;
   end;
   return true;
 end;
@@ -562,7 +607,9 @@ startstate "reset"
   cur := 0;
   next := 0;
   hiseen := 0;
-  for n: msg_t do buf[n] := false; end;
+  for b: rsess_t do
+    for n: msg_t do buf[b][n] := false; end;
+  end;
   ssess := 0;
   snext := 0;
   tokwon := false;
@@ -609,21 +656,19 @@ begin
   pk[l].e := lpos[l] + n;
   pk[l].abort := bad;
   lpos[l] := lpos[l] + n;
-  SeeRange(pk[l].sess, pk[l].e);
+  if !bad then SeeRange(pk[l].sess, pk[l].e); end;
 
   -- Header decision
   if !isundefined(prev) & pk[l].sess = prev then
     pk[l].mode := DUP;
-    if FIX_PREV_TAIL & pk[l].e > prevend & !pk[l].abort then
-      Declare(prev, prevend, pk[l].e);
-      prevend := pk[l].e;
-    end;
+    if !pk[l].abort then PreviousTail(pk[l].e); end;
   elsif pk[l].sess != cur then
     pk[l].mode := PROV;
   elsif pk[l].e <= next then
     pk[l].mode := DUP;
   elsif pk[l].s <= next then
     Admit(l);
+    SeeRange(pk[l].sess, pk[l].e);
   else
     pk[l].mode := PROV;
   end;
@@ -690,7 +735,8 @@ end;
 ruleset l: line_t do
 rule "packet delivers message"
   pk[l].on & pk[l].mode = CUT & pk[l].cur < pk[l].hi &
-  ssess = pk[l].sess & snext = pk[l].cur & qn < QDEPTH & !TokenAt(ssess, snext)
+  ssess = pk[l].sess & snext = pk[l].cur & qn < QDEPTH & !TokenAt(ssess, snext) &
+  !BusyOther(l)
 ==>
 begin
   PushQ(Q_MSG, pk[l].sess, pk[l].cur);
@@ -703,7 +749,7 @@ end;
 -- was delivered.
 rule "admitted packet aborts"
   pk[l].on & pk[l].mode = CUT & pk[l].abort &
-  ((ssess = pk[l].sess & snext = pk[l].cur) | (pk[l].cur = pk[l].lo & !tokwon)) &
+  ((pk[l].cur > pk[l].lo) | (ssess = pk[l].sess & snext = pk[l].cur) | !tokwon) &
   qn < QDEPTH & tpn < TDEPTH
 ==>
 var k: seq_t; e: seq_t; any: boolean; s: rsess_t;
@@ -745,6 +791,7 @@ begin
     Store(l);
     ClearPacket(l);
   else
+    PreviousTail(pk[l].e);
     ClearPacket(l);
   end;
 end;
@@ -752,11 +799,12 @@ end;
 
 -- ARBITRATION RULES
 rule "buffered message released"
-  ssess = cur & snext < next & buf[snext] & qn < QDEPTH & !TokenAt(cur, snext)
+  snext < NSEQ & buf[ssess][snext] & qn < QDEPTH & !TokenAt(ssess, snext) &
+  !BusyOther(2)
 ==>
 begin
-  buf[snext] := false;
-  PushQ(Q_MSG, cur, snext);
+  buf[ssess][snext] := false;
+  PushQ(Q_MSG, ssess, snext);
   snext := snext + 1;
 end;
 
@@ -768,7 +816,8 @@ begin
 end;
 
 rule "waiting token enters stream"
-  tokwon & ssess = tokw.sess & snext = tokw.pos & qn < QDEPTH & tpn < TDEPTH
+  tokwon & ssess = tokw.sess & snext = tokw.pos & qn < QDEPTH & tpn < TDEPTH &
+  !BusyOther(2)
 ==>
 begin
   SendToken(tokw);

@@ -620,6 +620,19 @@ package hfh_pkg;
   localparam int unsigned CHAN_NEXT_HI = 'h14;
   localparam int unsigned CHAN_STATE = 'h18;     // read only: epoch, merge-stale, pass, hole
 
+  // CHAN_CFG bit positions
+  localparam int unsigned CHAN_CFG_ENABLE = 0;
+  localparam int unsigned CHAN_CFG_MODE = 1;       // 2 bits, arb_mode_e
+  localparam int unsigned CHAN_CFG_TEMPLATE = 4;   // 3 bits
+  localparam int unsigned CHAN_CFG_VENUE = 8;      // 3 bits
+  localparam int unsigned CHAN_CFG_KEY = 12;       // key_kind_e
+  localparam int unsigned CHAN_CFG_REPLAY = 13;
+  localparam int unsigned CHAN_CFG_EVERY = 14;     // every_change
+
+  // Book read window: a HOST_BOOK_READ command latches book_read_rsp_t here, packed from bit 0
+  localparam logic [AXIL_ADDR_W-1:0] BOOK_WINDOW_BASE = 20'h0_0100;
+  localparam int unsigned BOOK_WINDOW_WORDS = 16;
+
   // Template registers: TMPL_BASE + 64 * template + 4 * word, words packed from template_t bit 0
   localparam logic [AXIL_ADDR_W-1:0] TMPL_BASE = 20'h0_2000;
   localparam int unsigned TMPL_STRIDE = 64;

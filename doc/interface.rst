@@ -1,0 +1,1543 @@
+=================================
+Huasco-FH interface specification
+=================================
+
+Huasco-FH takes four 25GbE receive ports of sequenced multicast market data and produces a stream of consolidated top-of-book records. Each of its 64 channels arrives on an A and a B line. We drop duplicate packets before decoding, decode the survivors with host-loaded layout templates, and keep one entry per instrument per venue. A gap marks stale only the sides its channel could have touched, and replay or a full-side refresh makes them live again. Gap events and retransmission requests leave on a second stream.
+
+Everything here is visible at the ports and registers of ``hfh_top``. The testbench and the reference model are written from this document, and where the RTL disagrees with it, this document decides which one is fixed.
+
+Builds
+======
+
+Sizes are fields of the configuration struct ``hfh_pkg::hfh_cfg_t``. The full build is the product. The reduced build exists for layout (``+define+HFH_REDUCED``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full
+     - Reduced
+   * - Receive ports
+     - 4
+     - 4
+   * - Channels (each with an A and a B line)
+     - 64
+     - 16
+   * - Venues
+     - 8
+     - 4
+   * - Instruments
+     - 8,192
+     - 1,024
+   * - Templates
+     - 8
+     - 8
+   * - Sequence width
+     - 64 bits
+     - 64 bits
+   * - Ahead-of-sequence buffer
+     - 16 KiB
+     - 16 KiB
+   * - Match-table keys
+     - 128
+     - 32
+   * - Ticker slots
+     - 10,240
+     - 1,280
+
+Field widths in ports, records, events and registers are those of the full build in both builds. In the reduced build the upper channel, venue and instrument codes do not exist. Table commands that name them answer ``HOST_ERROR``, and their registers, counters and record bits read zero.
+
+Clocks and resets
+=================
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Frequency
+     - Reset
+     - Logic
+   * - ``clk``
+     - 600 MHz
+     - ``rst_n``
+     - everything except the write side of the receive FIFOs
+   * - ``rx_clk[p]``, p = 0 to 3
+     - 390.625 MHz
+     - ``rx_rst_n[p]``
+     - write side of port p's receive FIFO and its frame-start counter
+
+Resets are active low and asynchronous. Each is released inside the block through a two-stage reset synchronizer, and each receive reset and the core reset are also carried into the other domain of that port.
+
+Initialization
+--------------
+
+After the core reset is released, the block initializes its state. Every venue entry is written with its reset value (both sides empty and stale), every consolidated entry is cleared, the match, type, map and ticker tables are emptied, and every counter is zeroed. ``REG_STATUS.INIT_DONE`` then rises and ``IRQ_STATUS`` bit ``IRQ_INIT_DONE`` is set. Initialization takes at most 70,000 core cycles in the full build and 5,000 in the reduced build. The instrument map sets this bound, because it holds one entry per venue and locate.
+
+Reset of one domain
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reset
+     - Effect
+   * - ``rx_rst_n[p]`` alone
+     - Port p stops accepting beats and both sides of its receive FIFO are flushed. If the core side had a frame open, it closes it with an abort mark, which is handled as described under `Late aborts`_ and counted in ``STAT_PORT_RESET_ABORT``. Channel state, tables, templates, counters and the other ports are unaffected. After release, the first beat the port accepts starts a frame, because the MAC shares the receive reset.
+   * - ``rst_n`` (core)
+     - Every register, table, template, counter, channel state, gap record and book entry returns to its reset value and initialization runs again. Every receive port stops accepting, flushes its FIFO, and when it resumes it drops the rest of any frame that was in progress at its MAC through that frame's ``tlast``. Records and events not yet transferred are lost, and AXI4-Lite transactions in flight receive no response.
+
+No port accepts a transfer while the logic behind it is in reset or initializing. In detail:
+
+* ``rx_tready[p]`` is low while either reset of port p is asserted, and until both are released and the flush is complete. It rises within 20 cycles of the slower of the two clocks after the later release. From then on it stays high, because a MAC cannot be stalled. Frames received before ``INIT_DONE`` are accepted and discarded whole, and counted in ``STAT_INIT_DROP``.
+* ``replay_tready`` is low from reset until ``INIT_DONE``.
+* ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low during reset and for the two cycles after ``rst_n`` rises. From the third cycle every register can be read and written. Table commands issued before ``INIT_DONE`` stay busy until it.
+* ``rec_tvalid``, ``evt_tvalid`` and ``irq`` are low during reset and in the first cycle after it.
+
+A transfer offered in the first cycle after a reset therefore waits on its ready signal, as the AXI handshake requires, and completes once ready rises. A test offers a transfer in that cycle on every port and checks that it is neither lost nor taken early.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 12 52
+
+   * - Port
+     - Dir
+     - Width
+     - Clock
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     -
+     - core clock
+   * - ``rst_n``
+     - in
+     - 1
+     - async
+     - core reset
+   * - ``rx_clk[4]``
+     - in
+     - 1
+     -
+     - receive clock per port
+   * - ``rx_rst_n[4]``
+     - in
+     - 1
+     - async
+     - receive reset per port
+   * - ``rx_tdata[4]``
+     - in
+     - 64
+     - ``rx_clk[p]``
+     - frame bytes, byte 0 in bits 7:0
+   * - ``rx_tkeep[4]``
+     - in
+     - 8
+     - ``rx_clk[p]``
+     - valid bytes
+   * - ``rx_tlast[4]``
+     - in
+     - 1
+     - ``rx_clk[p]``
+     - last beat of a frame
+   * - ``rx_tuser[4]``
+     - in
+     - 1
+     - ``rx_clk[p]``
+     - FCS error, read with ``tlast`` only
+   * - ``rx_tvalid[4]``
+     - in
+     - 1
+     - ``rx_clk[p]``
+     -
+   * - ``rx_tready[4]``
+     - out
+     - 1
+     - ``rx_clk[p]``
+     -
+   * - ``ptp_time``
+     - in
+     - 64
+     - ``clk``
+     - nanoseconds from the PTP clock
+   * - ``replay_tdata``
+     - in
+     - 64
+     - ``clk``
+     - UDP payload of a retransmitted packet, byte 0 in bits 7:0
+   * - ``replay_tkeep``
+     - in
+     - 8
+     - ``clk``
+     - valid bytes
+   * - ``replay_tlast``
+     - in
+     - 1
+     - ``clk``
+     - last beat of a packet
+   * - ``replay_tdest``
+     - in
+     - 6
+     - ``clk``
+     - channel, constant over a packet
+   * - ``replay_tvalid``
+     - in
+     - 1
+     - ``clk``
+     -
+   * - ``replay_tready``
+     - out
+     - 1
+     - ``clk``
+     -
+   * - ``s_axil_awaddr``
+     - in
+     - 20
+     - ``clk``
+     - byte address
+   * - ``s_axil_awvalid``, ``s_axil_awready``
+     - in, out
+     - 1
+     - ``clk``
+     -
+   * - ``s_axil_wdata``
+     - in
+     - 32
+     - ``clk``
+     -
+   * - ``s_axil_wstrb``
+     - in
+     - 4
+     - ``clk``
+     - must be all ones
+   * - ``s_axil_wvalid``, ``s_axil_wready``
+     - in, out
+     - 1
+     - ``clk``
+     -
+   * - ``s_axil_bresp``
+     - out
+     - 2
+     - ``clk``
+     - OKAY or SLVERR
+   * - ``s_axil_bvalid``, ``s_axil_bready``
+     - out, in
+     - 1
+     - ``clk``
+     -
+   * - ``s_axil_araddr``
+     - in
+     - 20
+     - ``clk``
+     - byte address
+   * - ``s_axil_arvalid``, ``s_axil_arready``
+     - in, out
+     - 1
+     - ``clk``
+     -
+   * - ``s_axil_rdata``
+     - out
+     - 32
+     - ``clk``
+     -
+   * - ``s_axil_rresp``
+     - out
+     - 2
+     - ``clk``
+     - OKAY or SLVERR
+   * - ``s_axil_rvalid``, ``s_axil_rready``
+     - out, in
+     - 1
+     - ``clk``
+     -
+   * - ``rec_tdata``
+     - out
+     - 320
+     - ``clk``
+     - one record per beat (`Record format`_)
+   * - ``rec_tvalid``, ``rec_tready``
+     - out, in
+     - 1
+     - ``clk``
+     -
+   * - ``evt_tdata``
+     - out
+     - 320
+     - ``clk``
+     - one event per beat (`Event format`_)
+   * - ``evt_tvalid``, ``evt_tready``
+     - out, in
+     - 1
+     - ``clk``
+     -
+   * - ``irq``
+     - out
+     - 1
+     - ``clk``
+     - level, active high
+
+The receive signals are unpacked arrays indexed by port (``logic [63:0] rx_tdata [4]``). The record and event streams carry no ``tlast`` or ``tkeep``, because every beat is one whole record or event. AXI4-Lite protection signals are not present.
+
+Receive ports
+-------------
+
+The MAC strips preamble and FCS and marks an FCS error with ``tuser`` on the last beat. ``tkeep`` is all ones on every beat but the last, where it is contiguous from bit 0 and nonzero. Other patterns are not supported. A frame starts at the first beat after ``tlast`` or after the port's reset.
+
+Each frame is stamped with ``ptp_time`` as sampled in a core cycle between 1 and 6 core cycles after the receive clock edge that wrote its first beat. The delay is fixed by the synchronizers and does not depend on backpressure. Every message of a frame carries the stamp of that frame, and stamps of one port never decrease.
+
+The core side of a receive FIFO may stall while a packet waits for its arbitration decision. If the FIFO is full when a beat arrives, the beat is lost, the frame is closed with an abort mark, its remaining beats are discarded and ``STAT_PORT_OVERFLOW`` counts it.
+
+Replay port
+-----------
+
+Host software sends each retransmitted packet as its UDP payload (template header and messages) with the channel in ``tdest``. The block reads ``tdest`` on the first beat. ``tkeep`` follows the rule of the receive ports. A replay packet has no FCS. Its stamp is ``ptp_time`` in the cycle its first beat is accepted. Admission is described under `Replay`_.
+
+Frame format
+============
+
+A frame is Ethernet II, at most one 802.1Q tag, IPv4 and UDP, followed by the UDP payload that the channel's template describes. ``hfh_hdr`` checks the headers before any payload leaves it. A frame that fails any check below is dropped whole and counted in ``STAT_PORT_HDR_DROP``.
+
+* The EtherType is 0x0800, or 0x8100 followed by a tag and 0x0800.
+* The IPv4 version is 4, IHL is at least 5 and the header checksum is correct. Options are skipped.
+* The total length is at most 1,500 and at least IHL × 4 + 8.
+* The fragment offset is zero and MF is clear.
+* The protocol is 17 (UDP).
+* The UDP length is at least 8 and at most the total length less IHL × 4.
+* The frame is long enough to hold the UDP header.
+
+MAC addresses, TTL, DSCP, the IPv4 source address and the UDP checksum are not checked. The UDP payload is the UDP length less 8 bytes. Bytes after it (Ethernet padding) are ignored. A frame that ends before its UDP payload does is handled as a malformed packet (`Message framing`_).
+
+The IPv4 destination address and UDP destination port are looked up in the match table, which gives the channel and the line (A or B). A miss drops the frame (``STAT_PORT_MISS``). A frame for a disabled channel, or for a line the channel's arbitration mode does not use, is dropped and counted in ``STAT_PORT_DISABLED`` and ``STAT_CHAN_DISABLED``.
+
+Templates
+=========
+
+A template describes the packet header and the messages of a venue's feed. Eight templates are loaded by the host. All numeric fields are unsigned and big-endian, or little-endian when the template's ``little_endian`` bit is set. A field is given by an offset and a width in bytes. Width 0 means the field is absent and reads as zero. Widths above 8 are not supported.
+
+Packet header
+-------------
+
+The packet header is the first ``header_bytes`` bytes of the UDP payload. It contains the sequence number of the packet's first message (``seq``), the message count (``count``) and the session (``session``, at most 8 bytes). The offsets of these three fields are from UDP payload byte 0 and the fields must lie within the header. ``seq`` and ``count`` must be present. A template without a ``session`` field has a constant session of zero.
+
+A packet covers the sequences ``[s, e)``, where ``s`` is ``seq`` and ``e`` is ``s + count``. A packet with ``count`` 0 is a heartbeat. It carries no messages and its ``seq`` is the next sequence the line will send. Sequences never wrap within a session. A channel whose sequence number goes backwards without a session change sees duplicates until it passes its old position again.
+
+Message framing
+---------------
+
+Message 0 starts at byte ``header_bytes`` of the UDP payload and message ``i + 1`` starts where message ``i`` ends. The length of a message is the value of its ``msg_len`` field plus ``msg_len_adjust``, as a 16-bit sum, and ``msg_len.offset`` is counted from the start of the message. Fixed-length messages have no ``msg_len`` field and their length is ``msg_len_adjust``. Message ``i`` has sequence ``s + i``. Bytes after message ``count - 1`` are ignored.
+
+A message is malformed when its length is zero, when its length does not cover its own ``msg_len`` field, or when it ends past the UDP payload. A packet whose header does not fit in its UDP payload is malformed at message 0. The first malformed message and every later one in the packet are not applied. The packet is then handled as an abort with ``k`` equal to the malformed message's sequence (`Late aborts`_), and ``STAT_CHAN_MALFORMED`` counts it.
+
+Fields within a message
+-----------------------
+
+Message fields are read from the specification's 64-byte field window, the first 64 bytes of the message. Field bytes past the window or past the end of the message read as zero. Bytes of the message past the window are skipped but still count in its length.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Use
+   * - ``msg_type``
+     - 1 byte. With the template number it selects an action in the type table.
+   * - ``key``
+     - The instrument key. A locate is 1 to 4 bytes and numeric. A ticker is 8 bytes and taken as a 64-bit value with the first byte in bits 63:56, whatever the byte order of the template.
+   * - ``side``
+     - 1 byte, for a one-sided quote and a side clear. The value ``side_bid_code`` means bid, any other value means ask.
+   * - ``bid_price``, ``bid_size``
+     - Two-sided quote bid. A one-sided quote also takes its price and size from these two fields.
+   * - ``ask_price``, ``ask_size``
+     - Two-sided quote ask.
+   * - ``halt``
+     - Halt status. Nonzero means halted, zero means resumed.
+
+The channel's ``CHAN_CFG.KEY_KIND`` says whether the key is a locate or a ticker. The channel's ``CHAN_CFG.VENUE`` gives the venue.
+
+Prices are normalized to the block's 36-bit price as ``price36 = wire × 10**price_scale``, with ``price_scale`` from 0 to 7. A message whose price does not fit in 36 bits is skipped but counts as applied (``STAT_CHAN_SKIPPED``). Sizes saturate at 2**24 − 1.
+
+Type table
+----------
+
+The type table maps ``{template, msg_type}`` to an action. The reset value of every entry is ``ACT_IGNORE``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Action
+     - Effect in the book
+   * - 0
+     - ``ACT_IGNORE``
+     - none, the message is skipped and counts as applied (``STAT_CHAN_SKIPPED``)
+   * - 1
+     - ``ACT_QUOTE2``
+     - two-sided quote, writes both sides
+   * - 2
+     - ``ACT_QUOTE1``
+     - one-sided quote, writes the side named by ``side``
+   * - 3
+     - ``ACT_CLEAR``
+     - side clear, writes price 0 and size 0 to the side named by ``side``
+   * - 4
+     - ``ACT_HALT``
+     - halt status, writes both sides empty and sets ``halted`` to the halt value
+
+Instrument map
+--------------
+
+A locate key maps through the direct map at ``{venue, locate}`` to an instrument. A locate at or above the instrument count, or an entry whose valid bit is clear, is unmapped. A ticker key maps through the ticker table at ``{venue, ticker}``. An unmapped key skips the message, which counts as applied (``STAT_CHAN_SKIPPED``).
+
+Sequencing and arbitration
+==========================
+
+Channel state
+-------------
+
+In first-arrival mode both lines of a channel feed one sequence state and the first copy of each message wins. In A-only or B-only mode the other line is treated as disabled. Each channel keeps ``next`` (the first sequence not yet admitted), a current session, a previous session with the highest end reported for it, at most one open hole, and the packets it holds in the ahead buffer. A channel has no session after a core reset. Its first packet starts it as a session change (`Sessions`_), and ``next`` becomes that packet's ``s``. Sequences of a session below the first one the block sees are outside its accounting.
+
+Packet decision
+---------------
+
+``hfh_arb`` decides each live packet from its header. For a packet ``[s, e)`` of session ``S`` on an enabled line, the cases are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - ``S`` is the previous session
+     - Duplicate, dropped (``STAT_CHAN_DUPLICATE``). If it carries no abort mark and ``e`` is beyond the end reported for the previous session, the sequences between are reported (`Sessions`_).
+   * - ``S`` is neither current nor previous
+     - Provisional session change (`Provisional packets`_).
+   * - ``e <= next``
+     - Duplicate, dropped before decode (``STAT_CHAN_DUPLICATE``).
+   * - ``s <= next < e``
+     - Admitted as ``[next, e)`` and ``next`` becomes ``e``. A head or tail trim is counted in ``STAT_CHAN_TRIMMED``. The packet is cut-through.
+   * - ``s > next``
+     - Provisional ahead packet (`Provisional packets`_).
+
+When a hole is open its lower end is ``next``. A packet that covers ``next`` fills the hole from the bottom and is sent to decode ahead of the channel's buffered packets. Its tail is trimmed where it overlaps buffered data. If it reaches the buffered data, ``next`` moves to the end of the buffered run, the hole closes, and the buffered packets are released after the filling packet's last beat. A fill that stops short of the buffered data leaves the rest of the hole open with its original expiry. Messages of later packets that are already buffered are dropped, and messages beyond the buffered range are added to it.
+
+``STAT_CHAN_PACKETS`` counts every packet that is admitted or buffered. Heartbeats are counted in neither ``STAT_CHAN_PACKETS`` nor ``STAT_CHAN_DUPLICATE``.
+
+Provisional packets
+-------------------
+
+A packet that would open a hole (``s > next``) or change the session is stored whole in the ahead buffer and takes effect only when its last beat arrives without an abort mark. It is then decided again against the channel's state in that cycle. A heartbeat that would open a hole is handled the same way but stores nothing. A provisional packet that aborts is discarded with no change to ``next``, sessions or holes, and only its port's abort counter records it. A bit error in a sequence or session field, which the IPv4 checksum does not cover, therefore cannot open a false hole or reset a channel.
+
+A provisional packet that takes effect with ``s > next`` opens the hole ``[next, s)`` if no hole is open. A channel has one hole at a time. If a hole is open and the packet lies beyond a second break in the buffered range, that break waits until the current hole closes.
+
+Wait window
+-----------
+
+Each channel has a wait window ``W`` in core cycles (``CHAN_WINDOW.WAIT_WINDOW``). A hole opened by a decision that takes effect in core cycle ``t0`` is declared in cycle ``t0 + W``, unless a fill decision took effect in a cycle before ``t0 + W``. A fill whose decision takes effect in cycle ``t0 + W - 1`` fills silently. A window of 0 declares the hole in the cycle it opens.
+
+The declared range is ``[next, b)``, where ``b`` is the first buffered sequence, or the highest end seen in the session if nothing is buffered. ``next`` becomes ``b`` and moves on over the buffered run, which is then released in order. If the session has seen sequences beyond the new ``next`` that are not buffered, because of a second break or a packet dropped for lack of pages, a new hole opens at once with a fresh window. ``STAT_CHAN_GAPS`` counts each declared range.
+
+A channel whose ahead pages reach its cap declares its hole at once instead of waiting (``STAT_CHAN_CAP``, and the event carries ``AT_CAP``). Declaration also waits for a free slot in the event FIFO, so with the event sink held off a hole can be declared later than ``t0 + W`` but never earlier.
+
+The decision cycles are inside ``hfh_arb``. The arb testbench checks the exact expiry. At the top level a test moves a fill across the expiry one cycle at a time and checks that the outcome changes exactly once, from a silent fill to a declared gap.
+
+Per-channel ordering
+--------------------
+
+At most one packet of a channel is in flight into decode at any time. Live messages of a channel therefore reach the book in increasing sequence order, with the token of a hole between the last message before it and the first message after it. A packet whose channel is busy waits in its port's staging and spills to the ahead buffer only if the staging would overflow. Replayed packets keep their order within a channel and have no order against live packets.
+
+Two packets of one channel that arrive on different ports are decided in either order. Either order applies each sequence once and in order.
+
+Ahead buffer
+------------
+
+The ahead buffer is 16 KiB in 64 pages of 256 bytes. A stored packet takes one 32-byte word for its descriptor plus its delivered message bytes rounded up to whole 32-byte words, written back to back in its channel's chain of pages. A channel therefore holds at most one partly filled page.
+
+Pages are ahead pages when they hold data stored beyond an open hole, and in-sequence pages otherwise. When the hole closes or is declared, the channel's ahead pages become in-sequence pages. Eight pages are reserved for in-sequence data, so ahead data can be stored only while more than eight pages are free. A packet that cannot get its pages is dropped and its range becomes a hole (``STAT_CHAN_BUFFER_FULL``).
+
+Each channel has a cap on its ahead pages (``CHAN_WINDOW.AHEAD_CAP``). The cap is checked after each store. A cap above 56 acts as 56, the pages left by the reserve.
+
+The relation of the wait window to the buffer follows from the line rate. One channel at 25 Gb/s delivers at most 5.21 bytes a core cycle, and the stored bytes of a packet never exceed its bytes on the wire. The whole buffer is about 5.2 µs, or 3,150 core cycles, of one channel's data. A hole's first stored packet takes at most 1,504 bytes and the partly filled page at most 256 more. A channel at line rate therefore reaches its cap before its window expires unless::
+
+    W <= (256 × AHEAD_CAP − 1,760) / 5.21
+
+With the full share of 56 pages this is 2,400 core cycles (4.0 µs). A channel with a longer window declares at its cap, so a single channel never loses data to a full buffer. Several channels with holes at once lose none as long as the caps of those channels add up to at most 56.
+
+Sessions
+--------
+
+A packet of a session that is neither current nor previous is provisional. When it takes effect, the channel resets:
+
+1. The old session's sequences that were neither applied nor declared, ``[next, h)`` with ``h`` the highest end seen in the old session, are reported in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` that names the old session. Nothing is reported if the range is empty.
+2. Buffered ahead data of the old session is flushed. Packets of the old session already admitted, and its in-sequence buffered packets, still go to decode ahead of the session token.
+3. A ``TOKEN_SESSION`` goes into the stream, the current session becomes the previous one with end ``h``, and ``next`` becomes the new packet's ``s``.
+4. ``STAT_CHAN_SESSIONS`` counts the reset, and an ``EVENT_SESSION`` names the new session once the token's outcome is known.
+
+A packet of the previous session is a duplicate, so a lagging line cannot toggle the session back. If such a packet arrives without an abort mark and ends beyond the end reported for the previous session, the sequences from that end to the packet's ``e`` are reported in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION``, and the reported end moves to ``e``.
+
+Late aborts
+-----------
+
+A cut-through packet can abort after some of its messages were decoded, because of an FCS error, a FIFO overflow, a port reset or a malformed message. ``hfh_split`` reports the channel, the first sequence it did not deliver (``k``), the packet end (``e``) and whether any message was delivered. Delivered messages count as applied. The report is handled as follows.
+
+* If the packet belongs to a session that is no longer current, ``[k, e)`` is reported at once in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION``. The session token that follows the packet covers what it delivered.
+* Otherwise, if ``next == e``, nothing after the packet has been admitted. ``next`` returns to ``k`` and ``[k, e)`` becomes the channel's hole in the normal wait window, so the other line can fill it.
+* Otherwise ``next > e``, and ``[k, e)`` is declared at once because it can no longer be filled in order.
+* If any message was delivered, a ``TOKEN_ABORT`` goes into the stream at once, ``STAT_CHAN_ABORTS`` counts it, and an ``EVENT_LATE_ABORT`` reports ``[k, e)``. When nothing was delivered and the range is declared at once, the token is a ``TOKEN_GAP``.
+
+The channel stays busy until its token is in the stream, so no later packet of the channel overtakes it. Nothing is applied twice.
+
+Gaps, epochs and replay
+=======================
+
+Side state and liveness
+-----------------------
+
+Each side of a venue entry holds a price, a size and three state bits: ``stale``, ``tag`` (the epoch of its last write) and ``replayed`` (the last write came from replay). The entry also holds ``halted`` and the channel ``c`` that last wrote it. Each channel ``c`` has an epoch bit ``E[c]``, a ``merge_stale[c]`` bit and a ``fresh[c]`` bit, all reset to zero.
+
+A side is live when ``stale == 0``, ``tag == E[c]`` for the entry's channel, and ``merge_stale[c] == 0``. Every book operation (update, reissue, host read and sweep step) reads all banks of its instrument and applies this check at read time. A flip of ``E[c]`` or a merge therefore changes the liveness of every side of the channel at once without writing any bank.
+
+Tokens and outcomes
+-------------------
+
+``hfh_arb`` places a token in the merged stream in order with the channel's packets. The book alone decides the token's outcome when the token reaches its update stage.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Token
+     - Sent for
+   * - ``TOKEN_GAP``
+     - a declared range
+   * - ``TOKEN_ABORT``
+     - a late abort that delivered at least one message
+   * - ``TOKEN_SESSION``
+     - a session change, including the first session of a channel
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - State of channel c
+     - Outcome
+     - Effect
+   * - ``fresh[c]`` set
+     - ``OUTCOME_REUSE``
+     - nothing changes
+   * - no pass running, ``fresh[c]`` clear
+     - ``OUTCOME_FLIP``
+     - ``E[c]`` flips, ``fresh[c]`` is set and a sweep pass starts
+   * - pass running, ``fresh[c]`` clear
+     - ``OUTCOME_MERGE``
+     - ``merge_stale[c]`` is set
+
+``fresh[c]`` is cleared when the book takes a message of channel ``c``, live or replayed, that is not dropped by the replay epoch check. REUSE is safe because no side of the channel has been written since the flip. A flip cannot happen while the channel's pass runs.
+
+Sweep passes
+------------
+
+``hfh_sweep`` keeps one walk pointer over the instruments and advances it in idle book slots while any pass runs. A pass for channel ``c`` starts at the pointer's position when ``E[c]`` flips and ends when the pointer wraps back to that position. A step at instrument ``i`` serves every channel whose pass is running. For each venue entry of ``i`` whose channel is in that set and each side whose ``tag`` differs from ``E[c]``, it sets ``stale``, ``tag = E[c]`` and ``replayed``. A step that changes any side sends a record with reason ``SWEEP``. After the pass every side of the channel is stale or was written in the current epoch, so the next flip cannot alias.
+
+When a pass ends with ``merge_stale[c]`` set, the book flips ``E[c]``, clears ``merge_stale[c]``, sets ``fresh[c]`` and starts a new pass. Live writes during the merge carry the old epoch and the follow-up flip makes them stale as well. Without the follow-up flip, sides refreshed between the two gaps would stay live after the second one.
+
+Gap records
+-----------
+
+``hfh_gap`` opens a gap record ``[lo, hi)`` for a declared range when the token's outcome is FLIP or REUSE and ``CHAN_CFG.REPLAY_ON`` is set. The record carries the session, the epoch ``E[c]`` after the token and a replay frontier that starts at ``lo``. An ``EVENT_REQUEST`` asks the host to retransmit the range. A channel has at most the specification's four open records. A range that finds no free record is abandoned at once with cause ``NO_RECORD``.
+
+A record closes as follows.
+
+* Recovered, when its frontier has reached ``hi`` and the book has taken every admitted replay message of it without an epoch-check drop. ``EVENT_RECOVERED`` reports it.
+* Abandoned after ``CHAN_RECOVERY`` core cycles from its opening, unless it closed before (cause ``TIMEOUT``). A timeout of 0 disables this.
+* Abandoned by a later token of the channel with outcome FLIP (cause ``NEW_EPOCH``) or MERGE (cause ``MERGED``), or by a session token (cause ``SESSION_RESET``). A REUSE outcome leaves open records as they are.
+
+An ``EVENT_ABANDONED`` for a record reports the record's whole range, although part of it may have been applied.
+
+Replay
+------
+
+A replay packet is checked against the open records of the channel in ``tdest``, using the channel's template. It is admitted when its session matches a record's session and ``s <= f < e`` for that record's frontier ``f``. Its admitted part is ``[f, min(e, hi))`` and the frontier moves to the end of it. Other messages of the packet are dropped. A packet that matches no record, starts beyond the frontier or arrives while ``REPLAY_ON`` is clear is dropped whole (``STAT_CHAN_REPLAY_DROP``). A packet for a disabled channel or a channel beyond the build is dropped (``STAT_REPLAY_NO_CHAN``). Dropped packets are consumed at one beat a cycle.
+
+Each admitted replay descriptor carries its record's epoch. From the cycle the channel's token is placed until its outcome is reported, a replay packet of that channel waits at the port with ``replay_tready`` low. A replay packet that turns out malformed or ends early moves its record's frontier back to the first message not delivered.
+
+The book drops a replayed message whose epoch stamp differs from ``E[c]`` or whose channel is merge-stale (``STAT_CHAN_REPLAY_STALE``). Otherwise the replay rule applies. A replayed message is applied only if every side it writes passes it, and it is refused whole otherwise. A side passes unless it is live and was written live in this epoch, which is ``stale == 0 && tag == E[c] && replayed == 0``. A replayed write sets ``tag = E[c]``, ``replayed = 1`` and ``stale = 0``. A refused message still counts as applied.
+
+Event order
+-----------
+
+The events of a token (``EVENT_DECLARED``, ``EVENT_LATE_ABORT``, ``EVENT_SESSION`` and the record closures the token causes) are sent only after the book has applied the token and every record computed before the token has completed its handshake on the record stream. The book passes the token's outcome down the record pipeline as a marker, and ``hfh_gap`` emits the events when the marker leaves ``hfh_out``. After a gap event, no record shows the channel's sides as live until they are refreshed.
+
+The events of one token leave in this order:
+
+1. ``EVENT_ABANDONED`` for each record the token closes,
+2. ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` (session tokens),
+3. ``EVENT_LATE_ABORT``, ``EVENT_SESSION`` or ``EVENT_DECLARED``, and ``EVENT_DECLARED`` after ``EVENT_LATE_ABORT`` when a late abort was declared at once,
+4. ``EVENT_REQUEST`` for the new record, or ``EVENT_ABANDONED`` with cause ``REPLAY_OFF``, ``MERGED`` or ``NO_RECORD`` for the new range.
+
+Events of one channel leave in the order of their causes. Events of different channels have no order. No event is ever dropped. A unit reserves an event FIFO slot before it enters a state that owes an event, so a held event sink stalls declarations and record closures instead.
+
+Book and consolidation
+======================
+
+Writes
+------
+
+An update writes the sides its action names (`Type table`_). A live write sets ``stale = 0``, ``tag = E[c]`` and ``replayed = 0`` on each side it writes. A side clear and a halt count as full-side refreshes. An empty side (size 0) is live but has no quote.
+
+* A quote or side clear that is applied clears ``halted``.
+* A halt message writes both sides with price 0 and size 0 and sets ``halted`` to the halt value. A replayed halt is applied only if both sides pass the replay rule.
+* A write from a channel other than the entry's channel makes the side it does not write stale and sets the entry's channel to the writer.
+
+Consolidated view
+-----------------
+
+For each instrument the book computes the view over the build's venues. A venue's bid contributes when the entry is not halted, the bid side is live and its size is nonzero, and the same holds for the ask.
+
+* The best bid is the highest contributing bid price and the best ask the lowest contributing ask price. ``bid_valid`` and ``ask_valid`` say whether any side contributes. An invalid side has price 0, size 0 and an empty mask.
+* The size at best is the 32-bit sum of the contributing sizes at the best price. The venue mask has a bit for each venue at the best price.
+* ``stale_venues`` has bit ``v`` set when either side of venue ``v`` is not live. Halted venues are marked stale only by their liveness. Venues that no channel writes stay stale after initialization.
+* ``locked`` is ``bid == ask`` and ``crossed`` is ``bid > ask``, both only when both sides are valid.
+
+Records
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason
+     - Code
+     - Sent for
+   * - ``REASON_UPDATE``
+     - 0
+     - a live message taken by the book
+   * - ``REASON_REPLAY``
+     - 1
+     - a replayed message taken by the book, applied or refused
+   * - ``REASON_SWEEP``
+     - 2
+     - a sweep step that changed a side, always sent
+   * - ``REASON_CONFLATED``
+     - 3
+     - the reissue of a dirty instrument, always sent
+
+For UPDATE and REPLAY, the mode of the message's channel applies. In every-change mode (``CHAN_CFG.EVERY_CHANGE`` set) each message produces one record. In consolidated-changes mode a record is sent only when the new view differs from the stored view. A replayed message dropped by the epoch check produces nothing. The stored view and trigger of the instrument are updated by every operation except a host read.
+
+An UPDATE or REPLAY record carries the message's channel, sequence and stamp. SWEEP and CONFLATED records carry the instrument's latest trigger. A record equals the view computed from the venue state in the operation that produced it, which for an update is the state just after its message.
+
+The book never waits for the record sink. ``hfh_out`` holds four records. When a record must be sent and there is no room, or the instrument is already dirty, the book sets the instrument's dirty bit, pushes the instrument into the dirty FIFO if the bit was clear, and counts ``STAT_CONFLATED``. While the dirty bit is set, operations on the instrument update its stored view and trigger but send nothing. When the sink drains, ``hfh_out`` asks for a reissue of each instrument in the FIFO, which recomputes the view, sends it with reason CONFLATED and clears the bit. Records of one instrument are never reordered, and once the sink is ready every instrument's latest view is eventually sent.
+
+Record format
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Content
+   * - 319:256
+     - ``stamp``
+     - trigger's ingress stamp
+   * - 255:192
+     - ``seq``
+     - trigger's sequence
+   * - 191:156
+     - ``bid_price``
+     - best bid
+   * - 155:120
+     - ``ask_price``
+     - best ask
+   * - 119:88
+     - ``bid_size``
+     - size at best bid
+   * - 87:56
+     - ``ask_size``
+     - size at best ask
+   * - 55:48
+     - ``bid_venues``
+     - venues at best bid
+   * - 47:40
+     - ``ask_venues``
+     - venues at best ask
+   * - 39:32
+     - ``stale_venues``
+     - venues with a side not live
+   * - 31:16
+     - ``instrument``
+     - instrument number, upper bits zero
+   * - 15:8
+     - ``channel``
+     - trigger's channel, upper bits zero
+   * - 7:6
+     - reserved
+     - zero
+   * - 5
+     - ``bid_valid``
+     -
+   * - 4
+     - ``ask_valid``
+     -
+   * - 3
+     - ``locked``
+     -
+   * - 2
+     - ``crossed``
+     -
+   * - 1:0
+     - ``reason``
+     - ``reason_e``
+
+Event format
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Content
+   * - 319:256
+     - ``stamp``
+     - ``ptp_time`` when the event was created
+   * - 255:192
+     - ``session``
+     - session the range belongs to, or the new session
+   * - 191:128
+     - ``hi``
+     - end of the range, exclusive
+   * - 127:64
+     - ``lo``
+     - start of the range
+   * - 63:24
+     - reserved
+     - zero
+   * - 23:21
+     - ``cause``
+     - why a range was abandoned (``EVENT_ABANDONED`` only)
+   * - 20:19
+     - ``outcome``
+     - token outcome (``EVENT_DECLARED``, ``EVENT_LATE_ABORT``, ``EVENT_SESSION``)
+   * - 18
+     - ``late``
+     - ``EVENT_DECLARED`` for a late abort declared at once
+   * - 17
+     - ``at_cap``
+     - ``EVENT_DECLARED`` at the ahead cap
+   * - 16
+     - ``epoch``
+     - ``E[c]`` after the token, or the record's epoch
+   * - 15:8
+     - ``channel``
+     - upper bits zero
+   * - 7:4
+     - reserved
+     - zero
+   * - 3:0
+     - ``kind``
+     - ``event_e``
+
+Bits 23:17 are the ``flags`` field of ``hfh_pkg::event_t``. Flags not listed for a kind are zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Code
+     - Range and session
+   * - ``EVENT_DECLARED``
+     - 1
+     - the declared range, current session
+   * - ``EVENT_REQUEST``
+     - 2
+     - the record to retransmit
+   * - ``EVENT_RECOVERED``
+     - 3
+     - the recovered record
+   * - ``EVENT_ABANDONED``
+     - 4
+     - the abandoned record or range
+   * - ``EVENT_LATE_ABORT``
+     - 5
+     - ``[k, e)`` of the aborted packet
+   * - ``EVENT_SESSION``
+     - 6
+     - new session, with ``lo == hi`` equal to its first sequence
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Name
+     - Abandoned because
+   * - 0
+     - ``REPLAY_OFF``
+     - replay is off for the channel
+   * - 1
+     - ``TIMEOUT``
+     - the recovery timeout expired
+   * - 2
+     - ``MERGED``
+     - a token merged into a running pass
+   * - 3
+     - ``NEW_EPOCH``
+     - a token flipped the epoch
+   * - 4
+     - ``SESSION_RESET``
+     - a session token closed the channel's records
+   * - 5
+     - ``OLD_SESSION``
+     - the range belongs to a session that is no longer current and was never declared
+   * - 6
+     - ``NO_RECORD``
+     - the channel had four open records
+
+Registers
+=========
+
+AXI4-Lite addresses are byte addresses of 32-bit registers. Address bits 1:0 are ignored. One access is served at a time, and when a read and a write are waiting together the write is served first. A write must set all four strobes. A write with a strobe clear, and any access to an unmapped address, is answered with SLVERR and has no effect, and such a read returns zero. Writes to read-only registers are ignored with OKAY. Reserved bits read as zero and ignore writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Addresses
+   * - Global registers
+     - 0x00000 to 0x00057
+   * - Channel registers, 32 bytes a channel
+     - 0x01000 to 0x017FF
+   * - Template registers, 64 bytes a template
+     - 0x02000 to 0x021FF
+   * - Statistics, 8 bytes a counter
+     - 0x10000 to 0x123FF
+
+A 64-bit value is read low word first. Reading ``REG_TIME_LO``, ``CHAN_NEXT_LO`` or the low word of a counter returns bits 31:0 and loads bits 63:32 of the same value into one shared holding register. Reading ``REG_TIME_HI``, ``CHAN_NEXT_HI`` or the high word of a counter returns that holding register, whichever low word loaded it.
+
+Global registers
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 8 14 48
+
+   * - Register
+     - Offset
+     - Access
+     - Reset
+     - Content
+   * - ``REG_ID``
+     - 0x00
+     - RO
+     - 0x48464831
+     - "HFH1"
+   * - ``REG_VERSION``
+     - 0x04
+     - RO
+     - 0x00010000
+     - major in 31:16, minor in 15:0
+   * - ``REG_CTRL``
+     - 0x08
+     - RW
+     - 0
+     - bit 0 ``STATS_CLEAR``
+   * - ``REG_STATUS``
+     - 0x0C
+     - RO
+     - 0
+     - bit 0 ``INIT_DONE``, bit 1 ``TABLE_BUSY``, bit 2 ``STATS_CLEARING``, bits 7:4 ``RX_IN_RESET``
+   * - ``REG_IRQ_STATUS``
+     - 0x10
+     - W1C
+     - 0
+     - one bit per cause
+   * - ``REG_IRQ_ENABLE``
+     - 0x14
+     - RW
+     - 0
+     - one bit per cause
+   * - ``REG_TIME_LO``
+     - 0x18
+     - RO
+     -
+     - ``ptp_time[31:0]``
+   * - ``REG_TIME_HI``
+     - 0x1C
+     - RO
+     - 0
+     - holding register
+   * - ``REG_TABLE_ADDR``
+     - 0x40
+     - RW
+     - 0
+     - bits 23:0, table address
+   * - ``REG_TABLE_DATA0``
+     - 0x44
+     - RW
+     - 0
+     - table data bits 31:0
+   * - ``REG_TABLE_DATA1``
+     - 0x48
+     - RW
+     - 0
+     - table data bits 63:32
+   * - ``REG_TABLE_DATA2``
+     - 0x4C
+     - RW
+     - 0
+     - table data bits 95:64
+   * - ``REG_TABLE_CMD``
+     - 0x50
+     - RW
+     - 0
+     - bits 3:0, ``host_op_e``. A write starts the command.
+   * - ``REG_TABLE_STATUS``
+     - 0x54
+     - RO
+     - 0
+     - bit 0 ``BUSY``, bits 2:1 ``RESULT`` (``host_status_e``)
+
+Writing 1 to ``STATS_CLEAR`` zeroes every counter in one walk. The bit reads 1, and ``STATUS.STATS_CLEARING`` is set, until the walk ends. An increment that arrives during the walk is kept only if its counter has already been cleared. ``RX_IN_RESET`` bit ``p`` is set while port ``p``'s receive logic is in reset or flushing.
+
+Interrupt
+---------
+
+``irq`` is high while any bit of ``REG_IRQ_STATUS & REG_IRQ_ENABLE`` is set. A status bit is set by its cause and cleared by writing 1. If a cause and a clear meet in one cycle, the bit stays set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``IRQ_EVENT``
+     - an event becomes valid on the event stream
+   * - 1
+     - ``IRQ_TABLE_DONE``
+     - a table command finishes
+   * - 2
+     - ``IRQ_INIT_DONE``
+     - initialization finishes
+   * - 3
+     - ``IRQ_DROP``
+     - ``STAT_INIT_DROP``, port counters 1 to 6 or ``STAT_CHAN_BUFFER_FULL`` count
+
+Table commands
+--------------
+
+Tables are reached indirectly. Software writes ``REG_TABLE_ADDR`` and the data words, then the operation code to ``REG_TABLE_CMD``, and polls ``REG_TABLE_STATUS.BUSY`` or waits for ``IRQ_TABLE_DONE``. Read operations return their data in ``REG_TABLE_DATA0`` to ``REG_TABLE_DATA2`` when they finish. While ``BUSY`` is set, a write to the address, data or command registers is answered with SLVERR and ignored. An unknown operation code, or an address or value outside the build, finishes at once with ``HOST_ERROR`` and changes nothing. The owning unit applies the command in its spare cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - Code
+     - Operation
+     - Result
+   * - 1
+     - ``HOST_MATCH_INSERT``
+     - OK, or FULL when every candidate slot is taken (``STAT_MATCH_FULL``). An existing key is updated.
+   * - 2
+     - ``HOST_MATCH_DELETE``
+     - OK or NOT_FOUND
+   * - 3
+     - ``HOST_MATCH_READ``
+     - OK with the entry, or NOT_FOUND
+   * - 4
+     - ``HOST_TYPE_WRITE``
+     - OK, or ERROR for an action code above 4
+   * - 5
+     - ``HOST_TYPE_READ``
+     - OK with the entry
+   * - 6
+     - ``HOST_MAP_WRITE``
+     - OK
+   * - 7
+     - ``HOST_MAP_READ``
+     - OK with the entry
+   * - 8
+     - ``HOST_TICKER_INSERT``
+     - OK, or FULL when no slot can be freed. An existing key is updated.
+   * - 9
+     - ``HOST_TICKER_DELETE``
+     - OK or NOT_FOUND
+   * - 10
+     - ``HOST_BOOK_READ``
+     - OK with one word of the book read window
+
+``RESULT`` codes are 0 ``HOST_OK``, 1 ``HOST_FULL``, 2 ``HOST_NOT_FOUND`` and 3 ``HOST_ERROR``.
+
+Packing of each table:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Table
+     - ``REG_TABLE_ADDR``
+     - Data words
+   * - Match
+     - unused, write 0
+     - ``DATA0`` IPv4 destination (first octet in 31:24), ``DATA1[15:0]`` UDP destination port, ``DATA2[5:0]`` channel, ``DATA2[8]`` line (0 A, 1 B). A read returns ``DATA2`` with bit 31 set.
+   * - Type
+     - ``[7:0]`` message type code, ``[10:8]`` template
+     - ``DATA0[2:0]`` action (``action_e``)
+   * - Direct map
+     - ``[12:0]`` locate, ``[15:13]`` venue
+     - ``DATA0[12:0]`` instrument, ``DATA0[31]`` valid
+   * - Ticker
+     - ``[2:0]`` venue
+     - ``DATA1`` ticker bits 63:32 (first four bytes), ``DATA0`` ticker bits 31:0, ``DATA2[12:0]`` instrument
+   * - Book read
+     - ``[12:0]`` instrument, ``[15:13]`` venue, ``[16]`` consolidated, ``[21:20]`` word
+     - one word of the book read window, below
+
+Book read window
+----------------
+
+A ``HOST_BOOK_READ`` is a book operation. It returns one word of a venue entry or of the stored consolidated entry as they stand after every earlier update, and it changes nothing and sends no record. Each command reads the book anew, so words read by separate commands can reflect different states. The ``live`` bit is the read-time liveness of the side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 24 24 24
+
+   * - Entry
+     - Word
+     - ``DATA0``
+     - ``DATA1``
+     - ``DATA2``
+   * - Venue
+     - 0 (bid), 1 (ask)
+     - ``[23:0]`` size, ``[24]`` stale, ``[25]`` tag, ``[26]`` replayed, ``[27]`` live
+     - price bits 31:0
+     - ``[3:0]`` price bits 35:32, ``[13:8]`` entry channel, ``[16]`` halted
+   * - Consolidated
+     - 0 (bid), 1 (ask)
+     - size at best
+     - price bits 31:0
+     - ``[3:0]`` price bits 35:32, ``[15:8]`` venue mask, ``[16]`` valid
+   * - Consolidated
+     - 2
+     - ``[7:0]`` stale venues, ``[8]`` locked, ``[9]`` crossed, ``[16]`` dirty, ``[29:24]`` trigger channel
+     - trigger sequence bits 31:0
+     - trigger sequence bits 63:32
+   * - Consolidated
+     - 3
+     - trigger stamp bits 31:0
+     - trigger stamp bits 63:32
+     - zero
+
+Words 2 and 3 of a venue entry answer ``HOST_ERROR``.
+
+Hash functions
+--------------
+
+The match table has one row per key (128 rows in the full build) of two slots each, and a stash of four entries. Its key is the six bytes of the IPv4 destination address and the UDP destination port in network order. With ``c`` the CRC-32 of these bytes (the Ethernet FCS CRC, equal to ``zlib.crc32``) and ``r`` the number of row bits, the two candidate rows are ``c[r-1:0]`` and ``c[16+r-1:16]``. An insert places a new key in the first free slot in this order: row one slot 0, row one slot 1, row two slot 0, row two slot 1, stash entries 0 to 3. A test can therefore predict every FULL answer.
+
+The ticker table has two tables of four-slot buckets with ``B = ticker_slots / 8`` buckets each, and a stash of eight entries. With ``c`` the CRC-32 of the venue byte followed by the eight ticker bytes, the candidate buckets are ``(c[15:0] × B) >> 16`` in table 0 and ``(c[31:16] × B) >> 16`` in table 1. An insert may move other keys between their candidate buckets. The specification requires that 9,216 random keys (90% of the full build's slots) insert without a FULL answer on every fixed seed of the test.
+
+Channel registers
+-----------------
+
+Channel ``c`` has its registers at ``CHAN_BASE + 32 × c`` (``CHAN_BASE`` is 0x01000). Offsets 0x0C and 0x1C are reserved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 8 14 48
+
+   * - Register
+     - Offset
+     - Access
+     - Reset
+     - Content
+   * - ``CHAN_CFG``
+     - 0x00
+     - RW
+     - 0
+     - layout below
+   * - ``CHAN_WINDOW``
+     - 0x04
+     - RW
+     - 0x00100190
+     - ``[15:0]`` ``WAIT_WINDOW`` in core cycles, ``[31:16]`` ``AHEAD_CAP`` in pages
+   * - ``CHAN_RECOVERY``
+     - 0x08
+     - RW
+     - 0
+     - recovery timeout in core cycles, 0 disables
+   * - ``CHAN_NEXT_LO``
+     - 0x10
+     - RO
+     - 0
+     - ``next[31:0]``
+   * - ``CHAN_NEXT_HI``
+     - 0x14
+     - RO
+     - 0
+     - holding register
+   * - ``CHAN_STATE``
+     - 0x18
+     - RO
+     - 0
+     - layout below
+
+.. list-table:: ``CHAN_CFG``
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``ENABLE``
+     - channel accepts packets
+   * - 2:1
+     - ``ARB_MODE``
+     - 0 first arrival of A or B, 1 A only, 2 B only, 3 neither line
+   * - 6:4
+     - ``TEMPLATE``
+     - template number
+   * - 10:8
+     - ``VENUE``
+     - venue bank the channel writes
+   * - 12
+     - ``KEY_KIND``
+     - 0 locate, 1 ticker
+   * - 13
+     - ``REPLAY_ON``
+     - open gap records and admit replay
+   * - 14
+     - ``EVERY_CHANGE``
+     - 1 a record per message, 0 consolidated changes only
+
+.. list-table:: ``CHAN_STATE``
+   :header-rows: 1
+   :widths: 12 24 64
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - ``EPOCH``
+     - ``E[c]``
+   * - 1
+     - ``MERGE_STALE``
+     - ``merge_stale[c]``
+   * - 2
+     - ``SWEEPING``
+     - a pass runs for the channel
+   * - 3
+     - ``FRESH``
+     - ``fresh[c]``
+   * - 4
+     - ``STARTED``
+     - the channel has a current session
+   * - 5
+     - ``HOLE``
+     - a hole is open
+   * - 6
+     - ``RECORD_OPEN``
+     - at least one gap record is open
+   * - 7
+     - ``TOKEN_WAIT``
+     - a token has been placed and its outcome is not yet reported
+   * - 15:8
+     - ``AHEAD_PAGES``
+     - ahead pages held
+   * - 23:16
+     - ``BUFFER_PAGES``
+     - all pages held
+
+The ``CHAN_STATE`` bits come from several units and are not sampled in one cycle.
+
+``ENABLE`` gates the admission of new packets only. A disabled channel keeps its sequence state, its holes keep their windows, and its buffered packets and records go on as before. The other ``CHAN_CFG`` fields and ``CHAN_WINDOW`` may be changed only while the channel is disabled, and a template only while no enabled channel uses it. Other channels are never affected by such a change.
+
+Template registers
+------------------
+
+Template ``t`` occupies ``TMPL_BASE + 64 × t`` (``TMPL_BASE`` is 0x02000). The 172-bit ``hfh_pkg::template_t`` is split into six 32-bit words from bit 0 upward, so word ``w`` at offset ``4 × w`` holds bits ``32w + 31`` to ``32w``. Bits 31:12 of word 5 and words 6 to 15 are reserved. Every word resets to zero. The field positions below are in the 172-bit vector. A field written as ``offset`` and ``bytes`` holds the offset in its upper eight bits and the width in its lower four.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 25 25
+
+   * - Field
+     - Bits
+     - Word and bits
+     - Notes
+   * - ``little_endian``
+     - 171
+     - 5, 11
+     -
+   * - ``header_bytes``
+     - 170:163
+     - 5, 10:3
+     -
+   * - ``seq`` offset, bytes
+     - 162:155, 154:151
+     - 5 2:0 and 4 31:27, 4 26:23
+     - offset spans two words
+   * - ``count`` offset, bytes
+     - 150:143, 142:139
+     - 4, 22:15 and 14:11
+     -
+   * - ``session`` offset, bytes
+     - 138:131, 130:127
+     - 4 10:3, 4 2:0 and 3 31
+     - width spans two words
+   * - ``msg_len`` offset, bytes
+     - 126:119, 118:115
+     - 3, 30:23 and 22:19
+     -
+   * - ``msg_len_adjust``
+     - 114:107
+     - 3, 18:11
+     -
+   * - ``msg_type`` offset, bytes
+     - 106:99, 98:95
+     - 3 10:3, 3 2:0 and 2 31
+     - width spans two words
+   * - ``key`` offset, bytes
+     - 94:87, 86:83
+     - 2, 30:23 and 22:19
+     -
+   * - ``side`` offset, bytes
+     - 82:75, 74:71
+     - 2, 18:11 and 10:7
+     -
+   * - ``side_bid_code``
+     - 70:63
+     - 2 6:0 and 1 31
+     - spans two words
+   * - ``bid_price`` offset, bytes
+     - 62:55, 54:51
+     - 1, 30:23 and 22:19
+     -
+   * - ``bid_size`` offset, bytes
+     - 50:43, 42:39
+     - 1, 18:11 and 10:7
+     -
+   * - ``ask_price`` offset, bytes
+     - 38:31, 30:27
+     - 1 6:0 and 0 31, 0 30:27
+     - offset spans two words
+   * - ``ask_size`` offset, bytes
+     - 26:19, 18:15
+     - 0, 26:19 and 18:15
+     -
+   * - ``halt`` offset, bytes
+     - 14:7, 6:3
+     - 0, 14:7 and 6:3
+     -
+   * - ``price_scale``
+     - 2:0
+     - 0, 2:0
+     -
+
+Statistics
+----------
+
+Counters are 64 bits at ``STAT_BASE + 8 × id`` (``STAT_BASE`` is 0x10000), and they do not wrap in practice. Global counters have ids 0 to 63, port ``p`` counters ``64 + 16p + index`` and channel ``c`` counters ``128 + 16c + index``. Ids without a counter read zero. No increment is lost. A read may miss increments of the last 2,048 core cycles, so counters are exact once the block has been idle that long. A read and an increment of the same counter in one cycle are served in either order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 32 58
+
+   * - Id
+     - Global counter
+     - Counts
+   * - 0
+     - ``STAT_INIT_DROP``
+     - frames discarded before ``INIT_DONE``
+   * - 1
+     - ``STAT_MATCH_FULL``
+     - match inserts refused with FULL
+   * - 2
+     - ``STAT_RECORDS``
+     - records sent
+   * - 3
+     - ``STAT_EVENTS``
+     - events sent
+   * - 4
+     - ``STAT_CONFLATED``
+     - records not sent at once because of conflation
+   * - 5
+     - ``STAT_REPLAY_NO_CHAN``
+     - replay packets for a disabled or absent channel
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 32 58
+
+   * - Index
+     - Port counter
+     - Counts
+   * - 0
+     - ``STAT_PORT_FRAMES``
+     - frames whose last beat the port accepted
+   * - 1
+     - ``STAT_PORT_FCS``
+     - frames with ``tuser`` set on the last beat
+   * - 2
+     - ``STAT_PORT_OVERFLOW``
+     - frames cut by a full receive FIFO
+   * - 3
+     - ``STAT_PORT_RESET_ABORT``
+     - frames cut by a reset of either domain
+   * - 4
+     - ``STAT_PORT_HDR_DROP``
+     - frames failing a header check
+   * - 5
+     - ``STAT_PORT_MISS``
+     - match-table misses
+   * - 6
+     - ``STAT_PORT_DISABLED``
+     - frames of a disabled channel or line
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 32 58
+
+   * - Index
+     - Channel counter
+     - Counts
+   * - 0
+     - ``STAT_CHAN_PACKETS``
+     - packets admitted or buffered
+   * - 1
+     - ``STAT_CHAN_DUPLICATE``
+     - packets dropped as duplicates
+   * - 2
+     - ``STAT_CHAN_TRIMMED``
+     - packets admitted with a head or tail trim
+   * - 3
+     - ``STAT_CHAN_CAP``
+     - holes declared at the ahead cap
+   * - 4
+     - ``STAT_CHAN_BUFFER_FULL``
+     - packets dropped for lack of buffer pages
+   * - 5
+     - ``STAT_CHAN_MALFORMED``
+     - packets with a malformed message or an early end
+   * - 6
+     - ``STAT_CHAN_SKIPPED``
+     - messages skipped (ignore action, unmapped key, price overflow)
+   * - 7
+     - ``STAT_CHAN_REPLAY_DROP``
+     - replay packets dropped by admission
+   * - 8
+     - ``STAT_CHAN_REPLAY_STALE``
+     - replayed messages dropped by the book's epoch check
+   * - 9
+     - ``STAT_CHAN_GAPS``
+     - ranges declared
+   * - 10
+     - ``STAT_CHAN_MESSAGES``
+     - sequences applied, live or replayed, skipped ones included
+   * - 11
+     - ``STAT_CHAN_DISABLED``
+     - packets of a disabled channel or line
+   * - 12
+     - ``STAT_CHAN_ABORTS``
+     - late aborts that delivered a message
+   * - 13
+     - ``STAT_CHAN_SESSIONS``
+     - session changes, the first session included
+
+Errors
+======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Condition
+     - Action
+     - Counter
+   * - Header check failure, non-UDP, fragment, runt
+     - frame dropped in ``hfh_hdr``
+     - ``STAT_PORT_HDR_DROP``
+   * - FCS error
+     - abort mark on the last beat, handled as a late abort or a discarded provisional packet
+     - ``STAT_PORT_FCS``
+   * - Receive FIFO overflow
+     - frame cut with an abort mark
+     - ``STAT_PORT_OVERFLOW``
+   * - Reset of either domain mid-frame
+     - frame cut with an abort mark
+     - ``STAT_PORT_RESET_ABORT``
+   * - Match-table miss
+     - frame dropped
+     - ``STAT_PORT_MISS``
+   * - Disabled channel or line
+     - frame dropped
+     - ``STAT_PORT_DISABLED``, ``STAT_CHAN_DISABLED``
+   * - Duplicate
+     - dropped before decode
+     - ``STAT_CHAN_DUPLICATE``
+   * - Overlap with admitted or buffered data
+     - trimmed before decode
+     - ``STAT_CHAN_TRIMMED``
+   * - Channel at its ahead cap
+     - hole declared at once
+     - ``STAT_CHAN_CAP``
+   * - Ahead buffer full
+     - packet dropped, its range becomes a hole
+     - ``STAT_CHAN_BUFFER_FULL``
+   * - Match table full on insert
+     - insert refused with ``HOST_FULL``
+     - ``STAT_MATCH_FULL``
+   * - Malformed message length, count or early frame end
+     - rest of the packet handled as an abort
+     - ``STAT_CHAN_MALFORMED``
+   * - Ignore action, unmapped key, price overflow
+     - message skipped, counts as applied
+     - ``STAT_CHAN_SKIPPED``
+   * - Replay outside an open record or out of order
+     - replay packet dropped
+     - ``STAT_CHAN_REPLAY_DROP``
+   * - Replayed message of an old epoch or a merge-stale channel
+     - message dropped in the book
+     - ``STAT_CHAN_REPLAY_STALE``
+   * - Replay for a disabled or absent channel
+     - replay packet dropped
+     - ``STAT_REPLAY_NO_CHAN``
+   * - Book initializing
+     - receive frames discarded
+     - ``STAT_INIT_DROP``
+   * - No free gap record
+     - range abandoned with cause ``NO_RECORD``
+     - none
+
+FCS errors after publication
+----------------------------
+
+Frames are processed cut-through, because store-and-forward would add up to a frame time (about 290 core cycles for 1,500 bytes) to every message but the last. An FCS error arrives with the last beat, after earlier messages of the frame may already have produced records. Those records cannot be recalled. The delivered messages stand and count as applied, the token of the late abort makes every side of the channel stale, and the undelivered rest becomes a hole that the other line can fill.
+
+Requests that meet
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Meeting
+     - Outcome
+   * - Host table write and a lookup of the same entry
+     - A lookup made before the command is issued sees the old entry, one made after ``BUSY`` clears sees the new entry, and one in between sees either, never a mix. During a ticker insert no lookup misses a key that is present.
+   * - Replay and live writes on one side
+     - The replay rule decides. The final state of the side is the same in either order, only the records between differ.
+   * - Sweep step and update on one instrument
+     - Serialized in the book with hazard forwarding. The order is free and the final state is the same.
+   * - Two operations on one instrument back to back
+     - Equivalent to applying them one at a time in book order.
+   * - Packets of one channel on two ports
+     - Decided in either order, with the same sequences applied.
+   * - Hole declaration and fill in one cycle
+     - The exact expiry rule decides (`Wait window`_).
+   * - Token and admitted replay of one channel
+     - Replay admitted before the token reaches the book before or after it. After a FLIP or MERGE the epoch check drops it. New replay waits until the outcome is reported.
+   * - Two channels' passes on one instrument
+     - One sweep step serves both.
+   * - Session change during a sweep pass
+     - The session token merges (``OUTCOME_MERGE``), unless ``fresh`` is set.
+   * - Update of a dirty instrument
+     - Updates the stored view and trigger and sends nothing until the reissue.
+   * - Host book read and an update of one instrument
+     - The read returns the entry before or after the update, never a mix.
+   * - Interrupt cause and W1C clear of the same bit
+     - The bit stays set.
+   * - Read and write waiting on AXI4-Lite together
+     - The write is served first.
+   * - Table command while ``BUSY``
+     - SLVERR, ignored.
+   * - Counter read and increment
+     - Either order.
+   * - Token outcome and a held record sink
+     - The token's events wait for the earlier records.
+   * - Declaration and a full event FIFO
+     - The declaration waits for a slot.
+
+Performance targets
+===================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Target
+     - Requirement
+   * - Throughput
+     - With A and B copies on all four ports and 24-byte messages back to back at line rate, no ingress drop over 100,000 messages per seed.
+   * - Latency
+     - At most 40 core cycles from the receive-FIFO write of a message's last word to its record's ``tvalid``, with the sink ready. The test prints the distribution.
+   * - Recovery
+     - After a gap at 50% offered load, every affected record reissued within 40,000 core cycles.
+   * - Area
+     - At most 136 bits per venue entry, and under 120,000 standard cells outside the macros at full size.
+
+The book takes one operation every two core cycles (300 million a second). Two unique streams of 24-byte messages at 25 Gb/s come to at most 260 million. Duplicates never reach decode, and the merged stream carries 128 bits a cycle (76.8 Gb/s) for at most 50 Gb/s of unique payload.
+
+Latency budget
+--------------
+
+Latency is measured in every-change mode from the receive clock edge that writes the beat holding a message's last byte to the first core edge with ``rec_tvalid`` high for that message's record, rounded up to whole core cycles. Messages held in the ahead buffer during a hole, and replayed messages, are outside the target. The test compares its distribution against this budget and prints first messages of a packet separately.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Stage
+     - Unit
+     - Core cycles
+   * - Crossing and timestamp
+     - ``hfh_rx``
+     - 4
+   * - Header parse and realignment
+     - ``hfh_hdr``
+     - 2
+   * - Message walker and beat packing
+     - ``hfh_arb``
+     - 3
+   * - Merge
+     - ``hfh_arb``
+     - 1
+   * - Framing
+     - ``hfh_split``
+     - 3
+   * - Type lookup, extraction and normalization
+     - ``hfh_fld``
+     - 5
+   * - Instrument map
+     - ``hfh_sym``
+     - 4
+   * - Book, slot wait included
+     - ``hfh_book``
+     - 9
+   * - Record formatting
+     - ``hfh_out``
+     - 2
+   * - Packing wait where a message ends early in a 128-bit beat
+     - ``hfh_arb``
+     - up to 3
+   * - Total
+     -
+     - 36
+
+The header decision must be ready before the first message's last word arrives, which leaves about four core cycles after the count field. The decision therefore starts from the raw word that carries the count field, and a header waits at most two cycles for the decision engine. A deferred message (buffer release or replay) enters the merge only on credit from the message pipeline, so a live message waits behind at most one of them.
+
+Recovery budget
+---------------
+
+Recovery is measured from the ``EVENT_DECLARED`` of a single gap to the last SWEEP record of the pass it started. A pass takes 8,192 sweep steps of one book slot each. At 50% offered load at least half of the slots are idle, so a pass takes at most ``4 × (8,192 + N)`` core cycles, where ``N`` is the number of messages released from the ahead buffer after the hole. The target therefore holds while ``N`` is at most 1,700. The full ahead share of 56 pages holds at most ``14,336 / L`` messages of ``L`` bytes, which is below 1,700 for messages of 9 bytes or more, so the target holds for any window and cap the registers allow. A double gap that merges takes up to two passes and is outside the target.
+
+Invariants
+==========
+
+1. Every sequence number of every channel is either applied exactly once or reported in exactly one gap range. In the terms above, every sequence number is applied at most once, declared ranges never overlap, and a number that is never applied lies in exactly one reported range. A reported range is the range of an ``EVENT_DECLARED`` or of an ``EVENT_ABANDONED`` with cause ``OLD_SESSION``.
+2. Each record equals the maximum bid and minimum ask over the live, non-halted venue sides with nonzero size after the sequence it names.
+3. After a gap event, no record shows that channel's sides as live until they are refreshed.
+4. A replayed message never overwrites a side that live traffic refreshed after the gap.
+
+The reference model checks each record against its sequence ledger and venue books, including the epoch, merge-stale and fresh state of every channel.

@@ -1,0 +1,1 @@
+dv/unit/hfh_csr/tb_hfh_csr.sv

@@ -1,0 +1,473 @@
+// Unit testbench of hfh_csr: register access, table commands, statistics and interrupt.
+module tb_hfh_csr;
+
+  import hfh_pkg::*;
+
+  localparam hfh_cfg_t CFG = HFH_CFG;
+  localparam int unsigned SOURCES = 8;
+  localparam int unsigned WATCHDOG = 2000000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = ~clk;
+
+  logic           [AXIL_ADDR_W-1:0] awaddr;
+  logic                             awvalid;
+  logic                             awready;
+  logic           [           31:0] wdata;
+  logic           [            3:0] wstrb;
+  logic                             wvalid;
+  logic                             wready;
+  logic           [            1:0] bresp;
+  logic                             bvalid;
+  logic                             bready;
+  logic           [AXIL_ADDR_W-1:0] araddr;
+  logic                             arvalid;
+  logic                             arready;
+  logic           [           31:0] rdata;
+  logic           [            1:0] rresp;
+  logic                             rvalid;
+  logic                             rready;
+  time_t                            ptp_time;
+  chan_cfg_t                        chan_cfg        [ MAX_CHANNELS];
+  template_t                        templates       [MAX_TEMPLATES];
+  logic                             accept;
+  logic                             chan_host_valid;
+  logic                             fld_host_valid;
+  logic                             sym_host_valid;
+  host_req_t                        host_req;
+  logic                             chan_host_ready;
+  logic                             fld_host_ready;
+  logic                             sym_host_ready;
+  logic                             chan_host_done;
+  logic                             fld_host_done;
+  logic                             sym_host_done;
+  host_rsp_t                        chan_host_rsp;
+  host_rsp_t                        fld_host_rsp;
+  host_rsp_t                        sym_host_rsp;
+  logic                             book_read_valid;
+  logic                             book_read_ready;
+  book_read_req_t                   book_read_req;
+  logic                             book_read_done;
+  book_read_rsp_t                   book_read_rsp;
+  logic                             init_done;
+  logic                             event_pending;
+  stat_inc_t                        stat_inc        [      SOURCES];
+  logic           [    SOURCES-1:0] stat_is_drop;
+  logic                             irq;
+
+  hfh_csr #(
+      .CFG         (CFG),
+      .STAT_SOURCES(SOURCES)
+  ) dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axil_awaddr  (awaddr),
+      .s_axil_awvalid (awvalid),
+      .s_axil_awready (awready),
+      .s_axil_wdata   (wdata),
+      .s_axil_wstrb   (wstrb),
+      .s_axil_wvalid  (wvalid),
+      .s_axil_wready  (wready),
+      .s_axil_bresp   (bresp),
+      .s_axil_bvalid  (bvalid),
+      .s_axil_bready  (bready),
+      .s_axil_araddr  (araddr),
+      .s_axil_arvalid (arvalid),
+      .s_axil_arready (arready),
+      .s_axil_rdata   (rdata),
+      .s_axil_rresp   (rresp),
+      .s_axil_rvalid  (rvalid),
+      .s_axil_rready  (rready),
+      .ptp_time       (ptp_time),
+      .chan_cfg       (chan_cfg),
+      .templates      (templates),
+      .accept         (accept),
+      .chan_host_valid(chan_host_valid),
+      .fld_host_valid (fld_host_valid),
+      .sym_host_valid (sym_host_valid),
+      .host_req       (host_req),
+      .chan_host_ready(chan_host_ready),
+      .fld_host_ready (fld_host_ready),
+      .sym_host_ready (sym_host_ready),
+      .chan_host_done (chan_host_done),
+      .fld_host_done  (fld_host_done),
+      .sym_host_done  (sym_host_done),
+      .chan_host_rsp  (chan_host_rsp),
+      .fld_host_rsp   (fld_host_rsp),
+      .sym_host_rsp   (sym_host_rsp),
+      .book_read_valid(book_read_valid),
+      .book_read_ready(book_read_ready),
+      .book_read_req  (book_read_req),
+      .book_read_done (book_read_done),
+      .book_read_rsp  (book_read_rsp),
+      .init_done      (init_done),
+      .event_pending  (event_pending),
+      .stat_inc       (stat_inc),
+      .stat_is_drop   (stat_is_drop),
+      .irq            (irq)
+  );
+
+  int errors = 0;
+  int unsigned seed;
+
+  // AXI4-LITE MASTER
+  task automatic write32(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] value,
+                         input logic [3:0] strobe = 4'hF, output logic [1:0] response);
+    @(negedge clk);
+    awaddr  = address;
+    awvalid = 1'b1;
+    wdata   = value;
+    wstrb   = strobe;
+    wvalid  = 1'b1;
+    do @(posedge clk); while (!(awready && wready));
+    @(negedge clk);
+    awvalid = 1'b0;
+    wvalid  = 1'b0;
+    repeat ($urandom_range(2)) @(negedge clk);
+    bready = 1'b1;
+    do @(posedge clk); while (!bvalid);
+    response = bresp;
+    @(negedge clk);
+    bready = 1'b0;
+  endtask
+
+  task automatic read32(input logic [AXIL_ADDR_W-1:0] address, output logic [31:0] value,
+                        output logic [1:0] response);
+    @(negedge clk);
+    araddr  = address;
+    arvalid = 1'b1;
+    do @(posedge clk); while (!arready);
+    @(negedge clk);
+    arvalid = 1'b0;
+    repeat ($urandom_range(2)) @(negedge clk);
+    rready = 1'b1;
+    do @(posedge clk); while (!rvalid);
+    value    = rdata;
+    response = rresp;
+    @(negedge clk);
+    rready = 1'b0;
+  endtask
+
+  task automatic expect_read(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] want,
+                             input logic [1:0] want_response = 2'b00);
+    logic [31:0] value;
+    logic [ 1:0] response;
+    read32(address, value, response);
+    if (value !== want || response !== want_response) begin
+      $error("read %h: got %h/%0d, want %h/%0d", address, value, response, want, want_response);
+      errors++;
+    end
+  endtask
+
+  task automatic write_ok(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] value);
+    logic [1:0] response;
+    write32(address, value, 4'hF, response);
+    if (response !== 2'b00) begin
+      $error("write %h refused", address);
+      errors++;
+    end
+  endtask
+
+  // TABLE UNITS
+  // Each stand-in unit accepts after a random delay and answers with a function of the request.
+  host_req_t seen_req;
+
+  task automatic serve(input int which);
+    forever begin
+      @(posedge clk);
+      if ((which == 0 && chan_host_valid) || (which == 1 && fld_host_valid)
+          || (which == 2 && sym_host_valid)) begin
+        host_rsp_t answer;
+        repeat ($urandom_range(3)) @(negedge clk);
+        @(negedge clk);
+        seen_req = host_req;
+        answer.status = host_status_e'(host_req.addr[1:0]);
+        answer.data = ~host_req.data ^ HOST_DATA_W'(which);
+        unique case (which)
+          0: begin
+            chan_host_ready = 1'b1;
+            chan_host_rsp   = answer;
+          end
+          1: begin
+            fld_host_ready = 1'b1;
+            fld_host_rsp   = answer;
+          end
+          default: begin
+            sym_host_ready = 1'b1;
+            sym_host_rsp   = answer;
+          end
+        endcase
+        @(negedge clk);
+        chan_host_ready = 1'b0;
+        fld_host_ready  = 1'b0;
+        sym_host_ready  = 1'b0;
+        repeat ($urandom_range(4)) @(negedge clk);
+        unique case (which)
+          0: chan_host_done = 1'b1;
+          1: fld_host_done = 1'b1;
+          default: sym_host_done = 1'b1;
+        endcase
+        @(negedge clk);
+        chan_host_done = 1'b0;
+        fld_host_done  = 1'b0;
+        sym_host_done  = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic serve_book();
+    forever begin
+      @(posedge clk);
+      if (book_read_valid) begin
+        @(negedge clk);
+        book_read_ready               = 1'b1;
+        book_read_rsp                 = '0;
+        book_read_rsp.entry.bid.price = 36'(book_read_req.instrument) * 3;
+        book_read_rsp.entry.channel   = 6'(book_read_req.venue);
+        book_read_rsp.cons.dirty      = book_read_req.consolidated;
+        @(negedge clk);
+        book_read_ready = 1'b0;
+        repeat (2) @(negedge clk);
+        book_read_done = 1'b1;
+        @(negedge clk);
+        book_read_done = 1'b0;
+      end
+    end
+  endtask
+
+  task automatic run_command(input host_op_e op, input logic [23:0] address,
+                             input logic [95:0] data, output logic [31:0] status);
+    logic [1:0] response;
+    write_ok(REG_TABLE_ADDR, 32'(address));
+    write_ok(REG_TABLE_DATA0, data[31:0]);
+    write_ok(REG_TABLE_DATA1, data[63:32]);
+    write_ok(REG_TABLE_DATA2, data[95:64]);
+    write32(REG_TABLE_CMD, 32'(op), 4'hF, response);
+    if (response !== 2'b00) begin
+      $error("table command refused");
+      errors++;
+    end
+    do begin
+      logic [1:0] read_response;
+      read32(REG_TABLE_STATUS, status, read_response);
+    end while (status[0]);
+  endtask
+
+  // STATISTICS MODEL
+  longint unsigned counts[int unsigned];
+
+  task automatic pulse_stats(input int cycles, input int unsigned percent = 5);
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      @(negedge clk);
+      for (int source = 0; source < int'(SOURCES); source++) begin
+        stat_inc[source].valid = ($urandom_range(99) < percent);
+        stat_inc[source].id    = STAT_ID_W'(source * 7 + $urandom_range(2));
+        if (stat_inc[source].valid) counts[stat_inc[source].id]++;
+      end
+    end
+    @(negedge clk);
+    for (int source = 0; source < int'(SOURCES); source++) stat_inc[source].valid = 1'b0;
+  endtask
+
+  // SEQUENCE
+  initial begin
+    logic [31:0] value;
+    logic [ 1:0] response;
+    logic [31:0] status;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    rst_n = 1'b0;
+    {awvalid, wvalid, bready, arvalid, rready} = '0;
+    awaddr = '0;
+    araddr = '0;
+    wdata = '0;
+    wstrb = '0;
+    ptp_time = 64'h0123_4567_89AB_CDEF;
+    {chan_host_ready, fld_host_ready, sym_host_ready} = '0;
+    {chan_host_done, fld_host_done, sym_host_done} = '0;
+    chan_host_rsp = '0;
+    fld_host_rsp = '0;
+    sym_host_rsp = '0;
+    book_read_ready = 1'b0;
+    book_read_done = 1'b0;
+    book_read_rsp = '0;
+    init_done = 1'b0;
+    event_pending = 1'b0;
+    stat_is_drop = '0;
+    stat_is_drop[0] = 1'b1;
+    for (int source = 0; source < int'(SOURCES); source++) stat_inc[source] = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // First access in the cycle after reset
+    expect_read(REG_ID, HFH_ID);
+    expect_read(REG_VERSION, HFH_VERSION);
+    expect_read(REG_CTRL, 32'h1);
+
+    fork
+      serve(0);
+      serve(1);
+      serve(2);
+      serve_book();
+    join_none
+
+    // Channel registers and the configuration they drive
+    for (int round = 0; round < 40; round++) begin
+      int unsigned channel;
+      logic [31:0] config_word;
+      logic [31:0] window_word;
+      logic [31:0] recovery_word;
+      channel = $urandom_range(CFG.channels - 1);
+      config_word = $urandom & 32'h7FFF;
+      window_word = $urandom;
+      recovery_word = $urandom;
+      write_ok(CHAN_BASE + 20'(CHAN_STRIDE * channel) + CHAN_CFG, config_word);
+      write_ok(CHAN_BASE + 20'(CHAN_STRIDE * channel) + CHAN_WINDOW, window_word);
+      write_ok(CHAN_BASE + 20'(CHAN_STRIDE * channel) + CHAN_RECOVERY, recovery_word);
+      @(negedge clk);
+      if (chan_cfg[channel].enable != config_word[CHAN_CFG_ENABLE]
+          || chan_cfg[channel].arb_mode != config_word[CHAN_CFG_MODE+:2]
+          || chan_cfg[channel].template_id != config_word[CHAN_CFG_TEMPLATE+:3]
+          || chan_cfg[channel].venue != config_word[CHAN_CFG_VENUE+:3]
+          || chan_cfg[channel].key_kind != config_word[CHAN_CFG_KEY]
+          || chan_cfg[channel].replay_on != config_word[CHAN_CFG_REPLAY]
+          || chan_cfg[channel].every_change != config_word[CHAN_CFG_EVERY]
+          || chan_cfg[channel].wait_window != window_word[15:0]
+          || chan_cfg[channel].ahead_cap != window_word[31:16]
+          || chan_cfg[channel].recovery_timeout != recovery_word) begin
+        $error("channel %0d configuration mismatch", channel);
+        errors++;
+      end
+      expect_read(CHAN_BASE + 20'(CHAN_STRIDE * channel) + CHAN_CFG, config_word & 32'h7777);
+      expect_read(CHAN_BASE + 20'(CHAN_STRIDE * channel) + CHAN_WINDOW, window_word);
+    end
+
+    // Byte strobes on a template word
+    write_ok(TMPL_BASE + 20'(TMPL_STRIDE * 3), 32'hAABB_CCDD);
+    write32(TMPL_BASE + 20'(TMPL_STRIDE * 3), 32'h1122_3344, 4'b0101, response);
+    expect_read(TMPL_BASE + 20'(TMPL_STRIDE * 3), 32'hAA22_CC44);
+    if (templates[3][31:0] !== 32'hAA22_CC44) begin
+      $error("template word not driven");
+      errors++;
+    end
+
+    // Unmapped addresses answer SLVERR
+    expect_read(20'h0_0020, 32'h0, 2'b10);
+    expect_read(20'h0_0002, 32'h0, 2'b10);
+    write32(20'h0_3000, 32'h1, 4'hF, response);
+    if (response !== 2'b10) begin
+      $error("unmapped write not refused");
+      errors++;
+    end
+
+    // Table commands to each unit
+    for (int round = 0; round < 12; round++) begin
+      host_op_e op;
+      logic [23:0] address;
+      logic [95:0] data;
+      op = (round % 3 == 0) ? HOST_MATCH_READ : (round % 3 == 1) ? HOST_TYPE_READ : HOST_MAP_READ;
+      address = 24'($urandom);
+      data = {$urandom, $urandom, $urandom};
+      run_command(op, address, data, status);
+      if (status[2:1] !== address[1:0] || seen_req.op != op || seen_req.data != data) begin
+        $error("table command %0d: status %h", round, status);
+        errors++;
+      end
+      expect_read(REG_TABLE_DATA0, ~data[31:0] ^ 32'(round % 3));
+    end
+    run_command(host_op_e'(4'd15), 24'h0, 96'h0, status);
+    if (status[2:1] !== 2'(HOST_ERROR)) begin
+      $error("unknown command not refused");
+      errors++;
+    end
+
+    // Book read window
+    run_command(HOST_BOOK_READ, {10'd0, 1'b1, 3'd5, 13'd100}, 96'h0, status);
+    begin
+      book_read_rsp_t want = '0;
+      want.entry.bid.price = 36'd300;
+      want.entry.channel = 6'd5;
+      want.cons.dirty = 1'b1;
+      for (int word = 0; word < 14; word++) begin
+        expect_read(BOOK_WINDOW_BASE + 20'(4 * word), 32'($bits(book_read_rsp_t
+                    )'(want) >> (32 * word)));
+      end
+    end
+
+    // Statistics after the clear walk
+    repeat (3000) @(negedge clk);
+    pulse_stats(400);
+    repeat (200) @(negedge clk);
+    read32(REG_STATUS, value, response);
+    if (value[31:16] != 16'd0) begin
+      $error("increments lost at a sustainable rate: %0d", value[31:16]);
+      errors++;
+    end
+    foreach (counts[id]) begin
+      logic [31:0] high;
+      read32(STAT_BASE + 20'(8 * id), value, response);
+      read32(STAT_BASE + 20'(8 * id) + 4, high, response);
+      if ({high, value} != counts[id]) begin
+        $error("counter %0d: got %0d want %0d", id, {high, value}, counts[id]);
+        errors++;
+      end
+    end
+    expect_read(REG_STATUS, 32'h0);
+
+    // Overload past the fold rate must show in the overrun count
+    pulse_stats(400, 60);
+    repeat (600) @(negedge clk);
+    read32(REG_STATUS, value, response);
+    if (value[31:16] == 16'd0) begin
+      $error("overload left no overrun count");
+      errors++;
+    end
+
+    // Interrupt
+    write_ok(REG_IRQ_STATUS, 32'hF);
+    write_ok(REG_IRQ_ENABLE, 32'h4);
+    init_done = 1'b1;
+    repeat (3) @(negedge clk);
+    if (!irq || !accept) begin
+      $error("init interrupt or accept missing");
+      errors++;
+    end
+    write_ok(REG_IRQ_STATUS, 32'h4);
+    repeat (3) @(negedge clk);
+    if (irq) begin
+      $error("interrupt not cleared");
+      errors++;
+    end
+    write_ok(REG_CTRL, 32'h0);
+    if (accept) begin
+      $error("accept not cleared");
+      errors++;
+    end
+
+    // Reset in mid-traffic, then an access in the first cycle after it
+    fork
+      pulse_stats(50);
+      begin
+        repeat (20) @(negedge clk);
+        rst_n = 1'b0;
+        @(negedge clk);
+        rst_n = 1'b1;
+      end
+    join
+    expect_read(REG_CTRL, 32'h1);
+    expect_read(CHAN_BASE + CHAN_CFG, 32'h0);
+
+    if (errors == 0) $display("PASS tb_hfh_csr seed %0d", seed);
+    else $fatal(1, "FAIL tb_hfh_csr seed %0d errors %0d", seed, errors);
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $fatal(1, "FAIL tb_hfh_csr watchdog");
+  end
+
+endmodule

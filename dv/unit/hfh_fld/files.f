@@ -1,0 +1,1 @@
+dv/unit/hfh_fld/tb_hfh_fld.sv

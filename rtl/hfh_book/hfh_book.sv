@@ -1,0 +1,548 @@
+// Consolidated top-of-book over eight venue banks, one operation every two cycles.
+module hfh_book #(
+    parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
+    parameter type upd_t = hfh_pkg::book_upd_t,
+    parameter type sweep_t = hfh_pkg::sweep_req_t,
+    parameter type pass_start_t = hfh_pkg::pass_start_t,
+    parameter type read_req_t = hfh_pkg::book_read_req_t,
+    parameter type read_rsp_t = hfh_pkg::book_read_rsp_t,
+    parameter type rec_t = hfh_pkg::book_rec_t,
+    localparam int unsigned CHANNELS = hfh_pkg::MAX_CHANNELS,
+    localparam int unsigned VENUES = hfh_book_pkg::VENUES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Messages and tokens from hfh_sym
+    input  logic upd_valid,
+    output logic upd_ready,
+    input  upd_t upd,
+
+    // Reissues from hfh_out
+    input  logic           reissue_valid,
+    output logic           reissue_ready,
+    input  hfh_pkg::inst_t reissue,
+
+    // Book read window from hfh_csr
+    input  logic      read_req_valid,
+    output logic      read_req_ready,
+    input  read_req_t read_req,
+    output logic      read_rsp_valid,
+    output read_rsp_t read_rsp,
+
+    // Sweep steps and passes with hfh_sweep
+    input  logic           sweep_valid,
+    output logic           sweep_ready,
+    input  sweep_t         sweep,
+    output logic           pass_start_valid,
+    output pass_start_t    pass_start,
+    input  logic           pass_end_valid,
+    output logic           pass_end_ready,
+    input  hfh_pkg::chan_t pass_end,
+
+    input logic [CHANNELS-1:0] every_change,  // per channel, from hfh_csr
+
+    // Records and dirty instruments to hfh_out
+    input  logic           out_credit,
+    output logic           rec_valid,
+    output rec_t           rec,
+    output logic           dirty_push_valid,
+    output hfh_pkg::inst_t dirty_push,
+
+    output hfh_pkg::stat_inc_t stat_inc,
+    output logic               init_done
+);
+
+  import hfh_pkg::*;
+  import hfh_book_pkg::*;
+
+  localparam int unsigned ADDR_W = (CFG.instruments > 1) ? $clog2(CFG.instruments) : 1;
+  localparam inst_t LAST_INSTRUMENT = inst_t'(CFG.instruments - 1);
+  localparam int unsigned CONS_W = $bits(cons_entry_t);
+
+  logic                read_cycle;  // banks are read in this cycle and written in the next
+  logic                read_busy;
+
+  // Grant
+  logic                merge_token;
+  logic                hold_update;
+  logic                take_update;
+  logic                take_read;
+  logic                take_reissue;
+  logic                take_sweep;
+  logic                granted_valid;
+  logic                granted_has_instrument;
+  op_t                 granted;
+
+  // Read and merge slot
+  logic                early_valid;
+  op_t                 early_op;
+  logic                early_has_instrument;
+  venue_row_t          bank_entries;
+  venue_row_t          read_entries;
+  venue_row_t          merge_entries;
+  venue_row_t          entries_next;
+  logic   [VENUES-1:0] write_mask;
+  logic   [VENUES-1:0] live_bid;
+  logic   [VENUES-1:0] live_ask;
+  node_t  [VENUES-1:0] bid_leaves;
+  node_t  [VENUES-1:0] ask_leaves;
+  logic   [VENUES-1:0] stale_venues;
+  logic                taken;
+  logic                dropped;
+  logic                side_changed;
+  logic                merge_valid;
+  logic                token_valid;
+  logic                message_valid;
+  logic                pass_end_taken;
+  outcome_e            outcome;
+  logic [CHANNELS-1:0] epoch;
+  logic [CHANNELS-1:0] merge_stale;
+
+  // Venue write slot
+  // A reduced build has fewer banks and address bits than these carry
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [VENUES-1:0] venue_write_mask;
+  inst_t               venue_write_instrument;
+  venue_row_t          venue_write_entries;
+  inst_t               cons_write_instrument;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Tree and consolidated read slot
+  logic                middle_valid;
+  late_op_t            middle_op;
+  node_t               bid_best;
+  node_t               ask_best;
+  cons_entry_t         bank_cons;
+  cons_entry_t         read_cons;
+  cons_entry_t         stored;
+
+  // Result slot
+  logic                late_valid;
+  late_op_t            late_op;
+  logic                result_valid;
+  view_t               view;
+  logic                view_changed;
+  logic                need_record;
+  logic                result_write;
+  logic                send;
+  logic                push;
+  reason_e             reason;
+  trigger_t            trigger_next;
+  cons_entry_t         cons_next;
+  rec_t                rec_next;
+  logic                cons_write;
+  cons_entry_t         cons_write_entry;
+
+  // Host read
+  venue_entry_t        read_entry;
+  logic                read_live_bid;
+  logic                read_live_ask;
+
+  // SLOT PHASE
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_cycle <= 1'b1;
+    end else begin
+      read_cycle <= !read_cycle;
+    end
+  end
+
+  // GRANT
+  // A pass end is not taken while a token merges, and a waiting pass end holds off the next
+  // token, so the epoch flags change for one cause at a time.
+  assign merge_token = early_valid && (early_op.kind == OP_TOKEN);
+  assign hold_update = pass_end_valid && merge_token;
+  assign pass_end_ready = read_cycle && !merge_token;
+  assign pass_end_taken = pass_end_valid && pass_end_ready;
+
+  assign upd_ready = read_cycle && init_done && !hold_update;
+  assign take_update = upd_valid && upd_ready;
+  assign read_req_ready = read_cycle && init_done && !read_busy && !take_update;
+  assign take_read = read_req_valid && read_req_ready;
+  assign reissue_ready = read_cycle && init_done && !take_update && !take_read;
+  assign take_reissue = reissue_valid && reissue_ready;
+  assign sweep_ready = read_cycle && !take_update && !take_read && !take_reissue;
+  assign take_sweep = sweep_valid && sweep_ready;
+  assign granted_valid = take_update || take_read || take_reissue || take_sweep;
+
+  always_comb begin
+    granted = '0;
+    if (take_update) begin
+      granted.kind         = upd.token ? OP_TOKEN : OP_UPDATE;
+      granted.instrument   = upd.instrument;
+      granted.update       = upd;
+      granted.every_change = every_change[upd.channel];
+    end else if (take_read) begin
+      granted.kind       = OP_READ;
+      granted.instrument = read_req.instrument;
+      granted.read_venue = read_req.venue;
+    end else if (take_reissue) begin
+      granted.kind       = OP_REISSUE;
+      granted.instrument = reissue;
+    end else if (take_sweep) begin
+      granted.kind           = sweep.init ? OP_INIT : OP_SWEEP;
+      granted.instrument     = sweep.instrument;
+      granted.sweep_channels = sweep.channels;
+    end
+  end
+
+  assign granted_has_instrument = granted_valid && has_instrument(granted.kind, granted.update.action);
+
+  // VENUE BANKS
+  for (genvar venue = 0; venue < VENUES; venue++) begin : g_bank
+    if (venue < CFG.venues) begin : g_used
+      hfh_ram_sp #(
+          .DEPTH(CFG.instruments),
+          .WIDTH(VENUE_ENTRY_W)
+      ) u_ram (
+          .clk   (clk),
+          .enable(read_cycle ? granted_has_instrument : venue_write_mask[venue]),
+          .write (!read_cycle),
+          .addr  (read_cycle ? granted.instrument[ADDR_W-1:0] :
+                               venue_write_instrument[ADDR_W-1:0]),
+          .wdata (venue_write_entries[venue]),
+          .rdata (bank_entries[venue])
+      );
+    end else begin : g_absent
+      assign bank_entries[venue] = reset_entry();
+    end
+  end
+
+  // READ AND MERGE SLOT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_valid <= 1'b0;
+    end else if (read_cycle) begin
+      early_valid <= granted_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_cycle) begin
+      early_op <= granted;
+    end else begin
+      merge_entries <= read_entries;
+    end
+  end
+
+  assign early_has_instrument = early_valid && has_instrument(early_op.kind, early_op.update.action);
+  assign merge_valid = read_cycle && early_has_instrument;
+
+  hfh_book_merge #(
+      .CFG(CFG)
+  ) u_merge (
+      .kind          (early_op.kind),
+      .update        (early_op.update),
+      .sweep_channels(early_op.sweep_channels),
+      .entries       (merge_entries),
+      .epoch         (epoch),
+      .merge_stale   (merge_stale),
+      .entries_next  (entries_next),
+      .write_mask    (write_mask),
+      .live_bid      (live_bid),
+      .live_ask      (live_ask),
+      .bid_leaves    (bid_leaves),
+      .ask_leaves    (ask_leaves),
+      .stale_venues  (stale_venues),
+      .taken         (taken),
+      .dropped       (dropped),
+      .side_changed  (side_changed)
+  );
+
+  // EPOCHS
+  assign token_valid = read_cycle && merge_token;
+  assign message_valid = read_cycle && early_valid && taken;
+
+  hfh_book_epoch #(
+      .CFG         (CFG),
+      .pass_start_t(pass_start_t)
+  ) u_epoch (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .token_valid     (token_valid),
+      .token_channel   (early_op.update.channel),
+      .outcome         (outcome),
+      .message_valid   (message_valid),
+      .message_channel (early_op.update.channel),
+      .pass_end_valid  (pass_end_taken),
+      .pass_end_channel(pass_end),
+      .epoch           (epoch),
+      .merge_stale     (merge_stale),
+      .pass_start_valid(pass_start_valid),
+      .pass_start      (pass_start)
+  );
+
+  // HAZARD TABLE
+  hfh_book_hazard u_hazard (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .read_valid            (read_cycle && granted_has_instrument),
+      .read_instrument       (granted.instrument),
+      .merge_valid           (merge_valid),
+      .merge_instrument      (early_op.instrument),
+      .merge_write_mask      (write_mask),
+      .merge_entries         (entries_next),
+      .bank_entries          (bank_entries),
+      .entries_instrument    (early_op.instrument),
+      .entries               (read_entries),
+      .venue_write_mask      (venue_write_mask),
+      .venue_write_instrument(venue_write_instrument),
+      .venue_write_entries   (venue_write_entries),
+      .cons_read_valid       (read_cycle && middle_valid && middle_op.has_instrument),
+      .cons_read_instrument  (middle_op.instrument),
+      .result_valid          (result_valid),
+      .result_write          (result_write),
+      .result_instrument     (late_op.instrument),
+      .result_entry          (cons_next),
+      .bank_cons             (bank_cons),
+      .cons_instrument       (late_op.instrument),
+      .cons                  (read_cons),
+      .cons_write            (cons_write),
+      .cons_write_instrument (cons_write_instrument),
+      .cons_write_entry      (cons_write_entry)
+  );
+
+  // TREE AND CONSOLIDATED READ SLOT
+  hfh_book_tree #(
+      .ASK(1'b0)
+  ) u_bid_tree (
+      .clk   (clk),
+      .leaves(bid_leaves),
+      .best  (bid_best)
+  );
+
+  hfh_book_tree #(
+      .ASK(1'b1)
+  ) u_ask_tree (
+      .clk   (clk),
+      .leaves(ask_leaves),
+      .best  (ask_best)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      middle_valid <= 1'b0;
+      late_valid   <= 1'b0;
+    end else if (read_cycle) begin
+      middle_valid <= early_valid;
+      late_valid   <= middle_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_cycle) begin
+      middle_op <= '{
+          kind: early_op.kind,
+          instrument: early_op.instrument,
+          trigger: '{
+              channel: early_op.update.channel,
+              seq: early_op.update.seq,
+              stamp: early_op.update.stamp
+          },
+          origin: early_op.update.origin,
+          token_kind: early_op.update.token_kind,
+          outcome: outcome,
+          has_instrument: has_instrument(early_op.kind, early_op.update.action),
+          every_change: early_op.every_change,
+          applied: taken && early_op.update.action != ACT_IGNORE,
+          side_changed: side_changed,
+          stale_venues: stale_venues
+      };
+      late_op <= middle_op;
+    end else begin
+      stored <= read_cons;
+    end
+  end
+
+  hfh_ram_sp #(
+      .DEPTH(CFG.instruments),
+      .WIDTH(CONS_W)
+  ) u_cons_ram (
+      .clk   (clk),
+      .enable(read_cycle ? (middle_valid && middle_op.has_instrument) : cons_write),
+      .write (!read_cycle),
+      .addr  (read_cycle ? middle_op.instrument[ADDR_W-1:0] : cons_write_instrument[ADDR_W-1:0]),
+      .wdata (cons_write_entry),
+      .rdata (bank_cons)
+  );
+
+  // CONSOLIDATED RESULT
+  assign result_valid = read_cycle && late_valid && late_op.has_instrument;
+
+  always_comb begin
+    view              = '0;
+    view.bid_valid    = bid_best.valid;
+    view.ask_valid    = ask_best.valid;
+    view.stale_venues = late_op.stale_venues;
+    if (bid_best.valid) begin
+      view.bid_price  = bid_best.price;
+      view.bid_size   = bid_best.size;
+      view.bid_venues = bid_best.venues;
+    end
+    if (ask_best.valid) begin
+      view.ask_price  = ask_best.price;
+      view.ask_size   = ask_best.size;
+      view.ask_venues = ask_best.venues;
+    end
+    view.locked  = bid_best.valid && ask_best.valid && (bid_best.price == ask_best.price);
+    view.crossed = bid_best.valid && ask_best.valid && (bid_best.price > ask_best.price);
+  end
+
+  assign view_changed = (view != stored.view);
+
+  always_comb begin
+    need_record  = 1'b0;
+    result_write = 1'b0;
+    reason       = REASON_UPDATE;
+    trigger_next = stored.trigger;
+    unique case (late_op.kind)
+      OP_UPDATE: begin
+        if (late_op.applied) begin
+          need_record  = late_op.every_change || view_changed;
+          result_write = 1'b1;
+          trigger_next = late_op.trigger;
+          reason = (late_op.origin == ORIGIN_REPLAY) ? REASON_REPLAY : REASON_UPDATE;
+        end
+      end
+      OP_REISSUE: begin
+        need_record  = 1'b1;
+        result_write = 1'b1;
+        reason       = REASON_CONFLATED;
+      end
+      OP_SWEEP: begin
+        need_record  = late_op.side_changed;
+        result_write = late_op.side_changed;
+        reason       = REASON_SWEEP;
+      end
+      OP_INIT: result_write = 1'b1;
+      default: ;
+    endcase
+  end
+
+  // A reissue takes its instrument off the dirty list, so one that finds no credit lists it again.
+  assign send = need_record && out_credit;
+  assign push = need_record && !out_credit && (!stored.dirty || late_op.kind == OP_REISSUE);
+
+  always_comb begin
+    cons_next = stored;
+    if (late_op.kind == OP_INIT) begin
+      cons_next = '0;
+    end else if (result_write) begin
+      cons_next.view    = view;
+      cons_next.trigger = trigger_next;
+      if (need_record && !out_credit) begin
+        cons_next.dirty = 1'b1;
+      end else if (late_op.kind == OP_REISSUE) begin
+        cons_next.dirty = 1'b0;
+      end
+    end
+  end
+
+  // RECORDS AND RESPONSES
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_valid        <= 1'b0;
+      dirty_push_valid <= 1'b0;
+      read_rsp_valid   <= 1'b0;
+      stat_inc         <= '0;
+    end else begin
+      rec_valid <= read_cycle && late_valid && (late_op.kind == OP_TOKEN || send);
+      dirty_push_valid <= read_cycle && late_valid && push;
+      read_rsp_valid <= read_cycle && late_valid && (late_op.kind == OP_READ);
+      stat_inc.valid <= read_cycle && early_valid && dropped;
+      stat_inc.id <= STAT_ID_W'(CHAN_STAT_BASE + 16 * early_op.update.channel +
+                                STAT_CHAN_REPLAY_STALE);
+    end
+  end
+
+  always_comb begin
+    rec_next = '0;
+    if (late_op.kind == OP_TOKEN) begin
+      rec_next.marker         = 1'b1;
+      rec_next.outcome        = late_op.outcome;
+      rec_next.token_kind     = late_op.token_kind;
+      rec_next.marker_channel = late_op.trigger.channel;
+      rec_next.trigger        = late_op.trigger;
+    end else begin
+      rec_next.instrument = late_op.instrument;
+      rec_next.view       = view;
+      rec_next.trigger    = trigger_next;
+      rec_next.reason     = reason;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_cycle && late_valid) begin
+      rec        <= rec_next;
+      dirty_push <= late_op.instrument;
+      read_rsp   <= '{entry: read_entry, live_bid: read_live_bid, live_ask: read_live_ask, cons: stored};
+    end
+  end
+
+  // HOST READ
+  always_ff @(posedge clk) begin
+    if (read_cycle && early_valid && early_op.kind == OP_READ) begin
+      read_entry    <= merge_entries[early_op.read_venue];
+      read_live_bid <= live_bid[early_op.read_venue];
+      read_live_ask <= live_ask[early_op.read_venue];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_busy <= 1'b0;
+    end else if (take_read) begin
+      read_busy <= 1'b1;
+    end else if (read_cycle && late_valid && late_op.kind == OP_READ) begin
+      read_busy <= 1'b0;
+    end
+  end
+
+  // INITIALIZATION
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_done <= 1'b0;
+    end else if (result_valid && late_op.kind == OP_INIT && late_op.instrument == LAST_INSTRUMENT) begin
+      init_done <= 1'b1;
+    end
+  end
+
+  // ASSERTIONS
+`ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n) granted_valid |-> read_cycle)
+  else $error("hfh_book: grant outside a read cycle");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({take_update, take_read, take_reissue, take_sweep}))
+  else $error("hfh_book: two grants in one slot");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      granted_has_instrument |-> 32'(granted.instrument) < CFG.instruments)
+  else $error("hfh_book: instrument out of range");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_update && !upd.token |-> 32'(upd.channel) < CFG.channels)
+  else $error("hfh_book: message channel out of range");
+  assert property (@(posedge clk) disable iff (!rst_n) take_sweep && !init_done |-> sweep.init)
+  else $error("hfh_book: stale step before initialization");
+  assert property (@(posedge clk) disable iff (!rst_n) take_sweep && sweep.init |-> !init_done)
+  else $error("hfh_book: initialization step after initialization");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rec_valid && !rec.marker |-> $past(out_credit))
+  else $error("hfh_book: record sent without credit");
+  assert property (@(posedge clk) disable iff (!rst_n) !(rec_valid && dirty_push_valid))
+  else $error("hfh_book: record sent and instrument listed dirty");
+  assert property (@(posedge clk) disable iff (!rst_n) read_rsp_valid |-> read_busy)
+  else $error("hfh_book: read response with no read");
+  assert property (@(posedge clk) disable iff (!rst_n) pass_end_taken |-> !token_valid)
+  else $error("hfh_book: pass end taken beside a token");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_valid && !upd_ready |=> upd_valid && $stable(upd))
+  else $error("hfh_book: update changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reissue_valid && !reissue_ready |=> reissue_valid && $stable(reissue))
+  else $error("hfh_book: reissue changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_req_valid && !read_req_ready |=> read_req_valid && $stable(read_req))
+  else $error("hfh_book: read request changed while waiting");
+`endif
+
+endmodule

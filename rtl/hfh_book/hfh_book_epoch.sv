@@ -1,0 +1,139 @@
+// Per-channel epoch, merge-stale, fresh and pass flags, with the token outcome.
+module hfh_book_epoch #(
+    parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
+    parameter type pass_start_t = hfh_pkg::pass_start_t,
+    localparam int unsigned CHANNELS = hfh_pkg::MAX_CHANNELS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Token in its merge cycle
+    input  logic              token_valid,
+    input  hfh_pkg::chan_t    token_channel,
+    output hfh_pkg::outcome_e outcome,
+
+    // Message taken in its merge cycle
+    input logic           message_valid,
+    input hfh_pkg::chan_t message_channel,
+
+    // Pass end accepted from hfh_sweep
+    input logic           pass_end_valid,
+    input hfh_pkg::chan_t pass_end_channel,
+
+    output logic [CHANNELS-1:0] epoch,
+    output logic [CHANNELS-1:0] merge_stale,
+
+    output logic        pass_start_valid,
+    output pass_start_t pass_start
+);
+
+  logic [CHANNELS-1:0] fresh;
+  logic [CHANNELS-1:0] pass_running;
+  // Channels past CFG.channels keep no flags
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CHANNELS-1:0] epoch_next;
+  logic [CHANNELS-1:0] merge_stale_next;
+  logic [CHANNELS-1:0] pass_running_next;
+  logic [CHANNELS-1:0] fresh_next;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                flip;
+  logic                follow_up_flip;
+
+  // TOKEN OUTCOME
+  always_comb begin
+    if (fresh[token_channel]) begin
+      outcome = hfh_pkg::OUTCOME_REUSE;
+    end else if (pass_running[token_channel]) begin
+      outcome = hfh_pkg::OUTCOME_MERGE;
+    end else begin
+      outcome = hfh_pkg::OUTCOME_FLIP;
+    end
+  end
+
+  assign flip = token_valid && (outcome == hfh_pkg::OUTCOME_FLIP);
+  assign follow_up_flip = pass_end_valid && merge_stale[pass_end_channel];
+
+  // NEXT STATE
+  // A pass end is ordered after the message in the same cycle, so its fresh wins.
+  always_comb begin
+    epoch_next        = epoch;
+    merge_stale_next  = merge_stale;
+    pass_running_next = pass_running;
+    fresh_next        = fresh;
+
+    if (flip) begin
+      epoch_next[token_channel]        = !epoch[token_channel];
+      fresh_next[token_channel]        = 1'b1;
+      pass_running_next[token_channel] = 1'b1;
+    end
+    if (token_valid && outcome == hfh_pkg::OUTCOME_MERGE) begin
+      merge_stale_next[token_channel] = 1'b1;
+    end
+
+    if (message_valid) begin
+      fresh_next[message_channel] = 1'b0;
+    end
+
+    if (pass_end_valid) begin
+      pass_running_next[pass_end_channel] = 1'b0;
+      if (follow_up_flip) begin
+        epoch_next[pass_end_channel]        = !epoch[pass_end_channel];
+        merge_stale_next[pass_end_channel]  = 1'b0;
+        fresh_next[pass_end_channel]        = 1'b1;
+        pass_running_next[pass_end_channel] = 1'b1;
+      end
+    end
+  end
+
+  // CHANNEL FLAGS
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
+    if (channel < CFG.channels) begin : g_used
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          epoch[channel]        <= 1'b0;
+          merge_stale[channel]  <= 1'b0;
+          pass_running[channel] <= 1'b0;
+          fresh[channel]        <= 1'b0;
+        end else begin
+          epoch[channel]        <= epoch_next[channel];
+          merge_stale[channel]  <= merge_stale_next[channel];
+          pass_running[channel] <= pass_running_next[channel];
+          fresh[channel]        <= fresh_next[channel];
+        end
+      end
+    end else begin : g_unused
+      assign epoch[channel]        = 1'b0;
+      assign merge_stale[channel]  = 1'b0;
+      assign pass_running[channel] = 1'b0;
+      assign fresh[channel]        = 1'b0;
+    end
+  end
+
+  // PASS START
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pass_start_valid <= 1'b0;
+      pass_start       <= '0;
+    end else begin
+      pass_start_valid <= flip || follow_up_flip;
+      pass_start.channel <= flip ? token_channel : pass_end_channel;
+    end
+  end
+
+  // ASSERTIONS
+`ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n) !(token_valid && pass_end_valid))
+  else $error("hfh_book_epoch: token and pass end in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_end_valid |-> pass_running[pass_end_channel])
+  else $error("hfh_book_epoch: pass end for a channel with no pass");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token_valid |-> 32'(token_channel) < CFG.channels)
+  else $error("hfh_book_epoch: token channel out of range");
+  assert property (@(posedge clk) disable iff (!rst_n) (merge_stale & ~pass_running) == '0)
+  else $error("hfh_book_epoch: merge-stale channel with no pass");
+  assert property (@(posedge clk) disable iff (!rst_n) (merge_stale & fresh) == '0)
+  else $error("hfh_book_epoch: merge-stale channel still fresh");
+`endif
+
+endmodule

@@ -1,0 +1,102 @@
+// In-flight entries keyed by instrument, forwarded in place of a bank read that is out of date.
+module hfh_book_hazard #(
+    localparam int unsigned VENUES = hfh_book_pkg::VENUES
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Venue entries: an operation is looked up in its read cycle against the one in its merge cycle
+    input  logic                                  read_valid,
+    input  hfh_pkg::inst_t                        read_instrument,
+    input  logic                                  merge_valid,
+    input  hfh_pkg::inst_t                        merge_instrument,
+    input  logic                     [VENUES-1:0] merge_write_mask,
+    input  hfh_book_pkg::venue_row_t              merge_entries,
+    input  hfh_book_pkg::venue_row_t              bank_entries,
+    input  hfh_pkg::inst_t                        entries_instrument,  // for checks only
+    output hfh_book_pkg::venue_row_t              entries,
+    output logic                     [VENUES-1:0] venue_write_mask,
+    output hfh_pkg::inst_t                        venue_write_instrument,
+    output hfh_book_pkg::venue_row_t              venue_write_entries,
+
+    // Consolidated entry: looked up in its read cycle against the one in its result cycle
+    input  logic                 cons_read_valid,
+    input  hfh_pkg::inst_t       cons_read_instrument,
+    input  logic                 result_valid,
+    input  logic                 result_write,
+    input  hfh_pkg::inst_t       result_instrument,
+    input  hfh_pkg::cons_entry_t result_entry,
+    input  hfh_pkg::cons_entry_t bank_cons,
+    input  hfh_pkg::inst_t       cons_instrument,  // for checks only
+    output hfh_pkg::cons_entry_t cons,
+    output logic                 cons_write,
+    output hfh_pkg::inst_t       cons_write_instrument,
+    output hfh_pkg::cons_entry_t cons_write_entry
+);
+
+  logic venue_held;
+  logic venue_forward;
+  logic cons_held;
+  logic cons_forward;
+
+  // VENUE ENTRIES
+  // Banks are written in the cycle after the merge, so only the operation one slot ahead can
+  // be missing from a read. Its whole row is forwarded, written venues or not.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      venue_held       <= 1'b0;
+      venue_forward    <= 1'b0;
+      venue_write_mask <= '0;
+    end else begin
+      venue_held       <= merge_valid;
+      venue_forward    <= read_valid && merge_valid && (read_instrument == merge_instrument);
+      venue_write_mask <= merge_valid ? merge_write_mask : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merge_valid) begin
+      venue_write_instrument <= merge_instrument;
+      venue_write_entries    <= merge_entries;
+    end
+  end
+
+  assign entries = venue_forward ? venue_write_entries : bank_entries;
+
+  // CONSOLIDATED ENTRY
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cons_held    <= 1'b0;
+      cons_forward <= 1'b0;
+      cons_write   <= 1'b0;
+    end else begin
+      cons_held    <= result_valid;
+      cons_forward <= cons_read_valid && result_valid && (cons_read_instrument == result_instrument);
+      cons_write   <= result_valid && result_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_valid) begin
+      cons_write_instrument <= result_instrument;
+      cons_write_entry      <= result_entry;
+    end
+  end
+
+  assign cons = cons_forward ? cons_write_entry : bank_cons;
+
+  // ASSERTIONS
+`ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n)
+      venue_forward |-> venue_held && venue_write_instrument == entries_instrument)
+  else $error("hfh_book_hazard: venue entries forwarded for another instrument");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cons_forward |-> cons_held && cons_write_instrument == cons_instrument)
+  else $error("hfh_book_hazard: consolidated entry forwarded for another instrument");
+  assert property (@(posedge clk) disable iff (!rst_n) !(merge_valid && venue_held))
+  else $error("hfh_book_hazard: merges in consecutive cycles");
+  assert property (@(posedge clk) disable iff (!rst_n) !(result_valid && cons_held))
+  else $error("hfh_book_hazard: results in consecutive cycles");
+`endif
+
+endmodule

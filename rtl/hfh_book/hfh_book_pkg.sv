@@ -1,0 +1,65 @@
+// Types shared by the book pipeline.
+package hfh_book_pkg;
+
+  localparam int unsigned VENUES = hfh_pkg::MAX_VENUES;
+
+  typedef enum logic [2:0] {
+    OP_UPDATE  = 3'd0,  // message from hfh_sym, IGNORE included
+    OP_TOKEN   = 3'd1,
+    OP_REISSUE = 3'd2,
+    OP_READ    = 3'd3,
+    OP_SWEEP   = 3'd4,
+    OP_INIT    = 3'd5
+  } op_kind_e;
+
+  // Venue entries of one instrument, venue 0 in the low word
+  typedef hfh_pkg::venue_entry_t [VENUES-1:0] venue_row_t;
+
+  // Best price on one side with its summed size and venue mask
+  typedef struct packed {
+    logic                 valid;
+    hfh_pkg::price_t      price;
+    hfh_pkg::sum_t        size;
+    logic [VENUES-1:0]    venues;
+  } node_t;
+
+  // Operation as granted, held for the read and merge cycles
+  typedef struct packed {
+    op_kind_e                         kind;
+    hfh_pkg::inst_t                   instrument;
+    hfh_pkg::book_upd_t               update;
+    logic [hfh_pkg::MAX_CHANNELS-1:0] sweep_channels;
+    hfh_pkg::venue_t                  read_venue;
+    logic                             every_change;
+  } op_t;
+
+  // Operation after the merge, carried to the record decision
+  typedef struct packed {
+    op_kind_e           kind;
+    hfh_pkg::inst_t     instrument;
+    hfh_pkg::trigger_t  trigger;
+    hfh_pkg::origin_e   origin;
+    hfh_pkg::token_e    token_kind;
+    hfh_pkg::outcome_e  outcome;
+    logic               has_instrument;
+    logic               every_change;
+    logic               applied;       // message taken and not IGNORE
+    logic               side_changed;  // sweep marked a side stale
+    logic [VENUES-1:0]  stale_venues;
+  } late_op_t;
+
+  // Tokens and IGNORE messages name no instrument and skip the banks
+  function automatic logic has_instrument(input op_kind_e kind, input hfh_pkg::action_e action);
+    return !(kind == OP_TOKEN || (kind == OP_UPDATE && action == hfh_pkg::ACT_IGNORE));
+  endfunction
+
+  // Entry written by the initialization walk, every side stale and empty
+  function automatic hfh_pkg::venue_entry_t reset_entry();
+    hfh_pkg::venue_entry_t entry;
+    entry = '0;
+    entry.bid.state.stale = 1'b1;
+    entry.ask.state.stale = 1'b1;
+    return entry;
+  endfunction
+
+endpackage

@@ -1,0 +1,583 @@
+// AXI4-Lite registers, table commands, book read window, statistics and interrupt.
+module hfh_csr #(
+    parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
+    parameter int unsigned STAT_SOURCES = 32,
+    parameter type host_req_t = hfh_pkg::host_req_t,
+    parameter type host_rsp_t = hfh_pkg::host_rsp_t,
+    parameter type book_read_req_t = hfh_pkg::book_read_req_t,
+    parameter type book_read_rsp_t = hfh_pkg::book_read_rsp_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // AXI4-Lite
+    input  logic [  hfh_pkg::AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic                              s_axil_awvalid,
+    output logic                              s_axil_awready,
+    input  logic [  hfh_pkg::AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [hfh_pkg::AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input  logic                              s_axil_wvalid,
+    output logic                              s_axil_wready,
+    output logic [                       1:0] s_axil_bresp,
+    output logic                              s_axil_bvalid,
+    input  logic                              s_axil_bready,
+    input  logic [  hfh_pkg::AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic                              s_axil_arvalid,
+    output logic                              s_axil_arready,
+    output logic [  hfh_pkg::AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [                       1:0] s_axil_rresp,
+    output logic                              s_axil_rvalid,
+    input  logic                              s_axil_rready,
+
+    input hfh_pkg::time_t ptp_time,
+
+    // Configuration out
+    output hfh_pkg::chan_cfg_t chan_cfg [ hfh_pkg::MAX_CHANNELS],
+    output hfh_pkg::template_t templates[hfh_pkg::MAX_TEMPLATES],
+    output logic               accept,
+
+    // Table commands, one target at a time
+    output logic      chan_host_valid,
+    output logic      fld_host_valid,
+    output logic      sym_host_valid,
+    output host_req_t host_req,
+    input  logic      chan_host_ready,
+    input  logic      fld_host_ready,
+    input  logic      sym_host_ready,
+    input  logic      chan_host_done,
+    input  logic      fld_host_done,
+    input  logic      sym_host_done,
+    input  host_rsp_t chan_host_rsp,
+    input  host_rsp_t fld_host_rsp,
+    input  host_rsp_t sym_host_rsp,
+
+    // Book read window
+    output logic           book_read_valid,
+    input  logic           book_read_ready,
+    output book_read_req_t book_read_req,
+    input  logic           book_read_done,
+    input  book_read_rsp_t book_read_rsp,
+
+    // Status and statistics
+    input  logic                                  init_done,
+    input  logic                                  event_pending,
+    input  hfh_pkg::stat_inc_t                    stat_inc     [STAT_SOURCES],
+    input  logic               [STAT_SOURCES-1:0] stat_is_drop,
+    output logic                                  irq
+);
+
+  import hfh_pkg::*;
+
+  localparam int unsigned TEMPLATE_W = $bits(template_t);
+  localparam int unsigned TEMPLATE_WORDS = (TEMPLATE_W + 31) / 32;
+  localparam int unsigned BOOK_WINDOW_W = $bits(book_read_rsp_t);
+  localparam int unsigned IRQ_CAUSES = 4;
+
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // REGISTER STATE
+  logic                                 ctrl_accept;
+  logic         [       IRQ_CAUSES-1:0] irq_status;
+  logic         [       IRQ_CAUSES-1:0] irq_enable;
+  logic         [      HOST_ADDR_W-1:0] table_addr;
+  logic         [      HOST_DATA_W-1:0] table_data;
+  logic                                 table_busy;
+  host_status_e                         table_status;
+  logic         [    BOOK_WINDOW_W-1:0] book_window;
+  logic         [                 31:0] time_high_latch;
+  logic         [                 31:0] stat_high_latch;
+  logic                                 init_done_q;
+  chan_cfg_t                            chan_regs       [ MAX_CHANNELS];
+  logic         [TEMPLATE_WORDS*32-1:0] tmpl_regs       [MAX_TEMPLATES];
+
+  assign accept = ctrl_accept && init_done;
+
+  for (genvar channel = 0; channel < MAX_CHANNELS; channel++) begin : g_chan_out
+    if (channel < CFG.channels) begin : g_used
+      assign chan_cfg[channel] = chan_regs[channel];
+    end else begin : g_unused
+      assign chan_cfg[channel] = '0;
+    end
+  end
+
+  for (genvar index = 0; index < MAX_TEMPLATES; index++) begin : g_tmpl_out
+    assign templates[index] = template_t'(tmpl_regs[index][TEMPLATE_W-1:0]);
+  end
+
+  // TABLE COMMAND STATE
+  typedef enum logic [2:0] {
+    TARGET_NONE,
+    TARGET_CHAN,
+    TARGET_FLD,
+    TARGET_SYM,
+    TARGET_BOOK
+  } target_e;
+
+  target_e                        target;
+  logic                           request_pending;
+  logic                           table_done_any;
+  logic                           table_result_is_read;
+  logic         [HOST_DATA_W-1:0] table_result_data;
+  host_status_e                   table_result_status;
+  host_op_e                       table_op;
+
+  // ADDRESS DECODE
+  typedef enum logic [3:0] {
+    SPACE_NONE,
+    SPACE_GLOBAL,
+    SPACE_TABLE,
+    SPACE_WINDOW,
+    SPACE_CHAN,
+    SPACE_TMPL,
+    SPACE_STAT
+  } space_e;
+
+  function automatic space_e decode(input logic [AXIL_ADDR_W-1:0] address);
+    if (address[1:0] != 2'b00) return SPACE_NONE;
+    if (address >= STAT_BASE && address < STAT_BASE + AXIL_ADDR_W'(8 * STAT_COUNTERS))
+      return SPACE_STAT;
+    if (address >= TMPL_BASE && address < TMPL_BASE + AXIL_ADDR_W'(TMPL_STRIDE * MAX_TEMPLATES)) begin
+      return (address[5:2] < 4'(TEMPLATE_WORDS)) ? SPACE_TMPL : SPACE_NONE;
+    end
+    if (address >= CHAN_BASE && address < CHAN_BASE + AXIL_ADDR_W'(CHAN_STRIDE * CFG.channels)) begin
+      return SPACE_CHAN;
+    end
+    if (address >= BOOK_WINDOW_BASE && address < BOOK_WINDOW_BASE + AXIL_ADDR_W'(4 * BOOK_WINDOW_WORDS)) begin
+      return SPACE_WINDOW;
+    end
+    if (address >= REG_TABLE_ADDR && address <= REG_TABLE_STATUS) return SPACE_TABLE;
+    if (address <= REG_TIME_HI) return SPACE_GLOBAL;
+    return SPACE_NONE;
+  endfunction
+
+  function automatic logic [31:0] merge_bytes(input logic [31:0] old, input logic [31:0] data,
+                                              input logic [3:0] strobe);
+    logic [31:0] result;
+    for (int lane = 0; lane < 4; lane++) begin
+      result[lane*8+:8] = strobe[lane] ? data[lane*8+:8] : old[lane*8+:8];
+    end
+    return result;
+  endfunction
+
+  // WRITE CHANNEL
+  // Address and data are taken together, and the response is held until accepted.
+  logic                       write_fire;
+  logic     [AXIL_ADDR_W-1:0] write_addr;
+  space_e                     write_space;
+  logic     [     CHAN_W-1:0] write_channel;
+  logic     [     TMPL_W-1:0] write_template;
+  logic     [            3:0] write_word;
+  logic     [            2:0] write_chan_word;
+  logic     [           31:0] chan_word_old;
+  logic     [           31:0] chan_word_new;
+  logic                       command_start;
+  host_op_e                   command_op;
+
+  assign write_fire = s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid;
+  assign s_axil_awready = write_fire;
+  assign s_axil_wready = write_fire;
+  assign write_addr = s_axil_awaddr;
+  assign write_space = decode(write_addr);
+  assign write_channel = CHAN_W'((write_addr - CHAN_BASE) >> 5);
+  assign write_template = TMPL_W'((write_addr - TMPL_BASE) >> 6);
+  assign write_word = write_addr[5:2];
+  assign write_chan_word = write_addr[4:2];
+  assign command_op = host_op_e'(s_axil_wdata[3:0]);
+  assign command_start  = write_fire && write_space == SPACE_TABLE && write_addr == REG_TABLE_CMD
+      && s_axil_wstrb[0] && !table_busy;
+
+  function automatic logic [31:0] chan_word(input chan_cfg_t config_value, input logic [2:0] word);
+    logic [31:0] value;
+    value = '0;
+    unique case (word)
+      3'd0: begin
+        value[CHAN_CFG_ENABLE]           = config_value.enable;
+        value[CHAN_CFG_MODE+:2]          = config_value.arb_mode;
+        value[CHAN_CFG_TEMPLATE+:TMPL_W] = config_value.template_id;
+        value[CHAN_CFG_VENUE+:VENUE_W]   = config_value.venue;
+        value[CHAN_CFG_KEY]              = config_value.key_kind;
+        value[CHAN_CFG_REPLAY]           = config_value.replay_on;
+        value[CHAN_CFG_EVERY]            = config_value.every_change;
+      end
+      3'd1: value = {config_value.ahead_cap, config_value.wait_window};
+      3'd2: value = config_value.recovery_timeout;
+      default: value = '0;
+    endcase
+    return value;
+  endfunction
+
+  function automatic chan_cfg_t chan_update(input chan_cfg_t config_value, input logic [2:0] word,
+                                            input logic [31:0] value);
+    chan_cfg_t result;
+    result = config_value;
+    unique case (word)
+      3'd0: begin
+        result.enable       = value[CHAN_CFG_ENABLE];
+        result.arb_mode     = arb_mode_e'(value[CHAN_CFG_MODE+:2]);
+        result.template_id  = value[CHAN_CFG_TEMPLATE+:TMPL_W];
+        result.venue        = value[CHAN_CFG_VENUE+:VENUE_W];
+        result.key_kind     = key_kind_e'(value[CHAN_CFG_KEY]);
+        result.replay_on    = value[CHAN_CFG_REPLAY];
+        result.every_change = value[CHAN_CFG_EVERY];
+      end
+      3'd1: begin
+        result.wait_window = value[15:0];
+        result.ahead_cap   = value[31:16];
+      end
+      3'd2: result.recovery_timeout = value;
+      default: ;
+    endcase
+    return result;
+  endfunction
+
+  assign chan_word_old = chan_word(chan_regs[write_channel], write_chan_word);
+  assign chan_word_new = merge_bytes(chan_word_old, s_axil_wdata, s_axil_wstrb);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s_axil_bvalid <= 1'b0;
+      s_axil_bresp  <= RESP_OKAY;
+      ctrl_accept   <= 1'b1;
+      irq_enable    <= '0;
+      table_addr    <= '0;
+      table_data    <= '0;
+      for (int channel = 0; channel < int'(MAX_CHANNELS); channel++) begin
+        chan_regs[channel] <= '0;
+      end
+      for (int index = 0; index < int'(MAX_TEMPLATES); index++) begin
+        tmpl_regs[index] <= '0;
+      end
+    end else begin
+      if (s_axil_bvalid && s_axil_bready) begin
+        s_axil_bvalid <= 1'b0;
+      end
+      if (write_fire) begin
+        s_axil_bvalid <= 1'b1;
+        s_axil_bresp  <= RESP_OKAY;
+        unique case (write_space)
+          SPACE_GLOBAL: begin
+            if (write_addr == REG_CTRL) begin
+              ctrl_accept <= s_axil_wstrb[0] ? s_axil_wdata[0] : ctrl_accept;
+            end else if (write_addr == REG_IRQ_ENABLE) begin
+              irq_enable <= s_axil_wstrb[0] ? s_axil_wdata[IRQ_CAUSES-1:0] : irq_enable;
+            end else if (write_addr != REG_IRQ_STATUS) begin
+              s_axil_bresp <= RESP_SLVERR;
+            end
+          end
+          SPACE_TABLE: begin
+            if (table_busy && write_addr != REG_TABLE_STATUS) begin
+              s_axil_bresp <= RESP_SLVERR;
+            end else if (write_addr == REG_TABLE_ADDR) begin
+              table_addr <= HOST_ADDR_W'(merge_bytes(32'(table_addr), s_axil_wdata, s_axil_wstrb));
+            end else if (write_addr == REG_TABLE_DATA0) begin
+              table_data[31:0] <= merge_bytes(table_data[31:0], s_axil_wdata, s_axil_wstrb);
+            end else if (write_addr == REG_TABLE_DATA1) begin
+              table_data[63:32] <= merge_bytes(table_data[63:32], s_axil_wdata, s_axil_wstrb);
+            end else if (write_addr == REG_TABLE_DATA2) begin
+              table_data[95:64] <= merge_bytes(table_data[95:64], s_axil_wdata, s_axil_wstrb);
+            end else if (write_addr == REG_TABLE_CMD) begin
+              if (!command_start) begin
+                s_axil_bresp <= RESP_SLVERR;
+              end
+            end else begin
+              s_axil_bresp <= RESP_SLVERR;
+            end
+          end
+          SPACE_CHAN: begin
+            if (write_chan_word < 3'd3) begin
+              chan_regs[write_channel] <=
+                  chan_update(chan_regs[write_channel], write_chan_word, chan_word_new);
+            end else begin
+              s_axil_bresp <= RESP_SLVERR;
+            end
+          end
+          SPACE_TMPL: begin
+            tmpl_regs[write_template][write_word*32+:32] <= merge_bytes(
+                tmpl_regs[write_template][write_word*32+:32], s_axil_wdata, s_axil_wstrb);
+          end
+          default: s_axil_bresp <= RESP_SLVERR;
+        endcase
+      end
+      if (table_done_any && table_result_is_read) begin
+        table_data <= table_result_data;
+      end
+    end
+  end
+
+  // TABLE COMMANDS
+  // One command runs at a time; the owning unit applies it in its own spare cycles.
+
+  function automatic target_e route(input host_op_e op);
+    unique case (op)
+      HOST_MATCH_INSERT, HOST_MATCH_DELETE, HOST_MATCH_READ: return TARGET_CHAN;
+      HOST_TYPE_WRITE, HOST_TYPE_READ: return TARGET_FLD;
+      HOST_MAP_WRITE, HOST_MAP_READ, HOST_TICKER_INSERT, HOST_TICKER_DELETE: return TARGET_SYM;
+      HOST_BOOK_READ: return TARGET_BOOK;
+      default: return TARGET_NONE;
+    endcase
+  endfunction
+
+  assign host_req.op                = table_op;
+  assign host_req.addr              = table_addr;
+  assign host_req.data              = table_data;
+
+  assign chan_host_valid            = request_pending && target == TARGET_CHAN;
+  assign fld_host_valid             = request_pending && target == TARGET_FLD;
+  assign sym_host_valid             = request_pending && target == TARGET_SYM;
+  assign book_read_valid            = request_pending && target == TARGET_BOOK;
+
+  assign book_read_req.instrument   = INST_W'(table_addr);
+  assign book_read_req.venue        = table_addr[INST_W+:VENUE_W];
+  assign book_read_req.consolidated = table_addr[INST_W+VENUE_W];
+
+  always_comb begin
+    table_done_any = 1'b0;
+    table_result_data = '0;
+    table_result_status = HOST_OK;
+    table_result_is_read = (table_op == HOST_MATCH_READ) || (table_op == HOST_TYPE_READ)
+        || (table_op == HOST_MAP_READ);
+    unique case (target)
+      TARGET_CHAN: begin
+        table_done_any      = chan_host_done;
+        table_result_data   = chan_host_rsp.data;
+        table_result_status = chan_host_rsp.status;
+      end
+      TARGET_FLD: begin
+        table_done_any      = fld_host_done;
+        table_result_data   = fld_host_rsp.data;
+        table_result_status = fld_host_rsp.status;
+      end
+      TARGET_SYM: begin
+        table_done_any      = sym_host_done;
+        table_result_data   = sym_host_rsp.data;
+        table_result_status = sym_host_rsp.status;
+      end
+      TARGET_BOOK: table_done_any = book_read_done;
+      default: ;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      target          <= TARGET_NONE;
+      request_pending <= 1'b0;
+      table_busy      <= 1'b0;
+      table_status    <= HOST_OK;
+      table_op        <= host_op_e'(4'd0);
+      book_window     <= '0;
+    end else begin
+      if (command_start) begin
+        table_op        <= command_op;
+        target          <= route(command_op);
+        table_busy      <= (route(command_op) != TARGET_NONE);
+        request_pending <= (route(command_op) != TARGET_NONE);
+        table_status    <= (route(command_op) == TARGET_NONE) ? HOST_ERROR : HOST_OK;
+      end
+      if ((chan_host_valid && chan_host_ready) || (fld_host_valid && fld_host_ready)
+          || (sym_host_valid && sym_host_ready) || (book_read_valid && book_read_ready)) begin
+        request_pending <= 1'b0;
+      end
+      if (table_busy && table_done_any) begin
+        table_busy   <= 1'b0;
+        table_status <= table_result_status;
+        target       <= TARGET_NONE;
+        if (target == TARGET_BOOK) begin
+          book_window <= book_read_rsp;
+        end
+      end
+    end
+  end
+
+  // STATISTICS
+  logic                 stat_read_valid;
+  logic                 stat_read_ready;
+  logic [STAT_ID_W-1:0] stat_read_id;
+  logic                 stat_read_done;
+  logic [         63:0] stat_read_data;
+  logic                 stat_clearing;
+  logic [         15:0] stat_overruns;
+
+  hfh_csr_stats #(
+      .SOURCES(STAT_SOURCES)
+  ) u_stats (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .increments(stat_inc),
+      .read_valid(stat_read_valid),
+      .read_ready(stat_read_ready),
+      .read_id   (stat_read_id),
+      .read_done (stat_read_done),
+      .read_data (stat_read_data),
+      .clearing  (stat_clearing),
+      .overruns  (stat_overruns)
+  );
+
+  // READ CHANNEL
+  // A read of a counter waits for the statistics engine; every other read answers the next cycle.
+  typedef enum logic [1:0] {
+    READ_IDLE,
+    READ_STAT,
+    READ_RESPOND
+  } read_state_e;
+
+  read_state_e                   read_state;
+  logic        [AXIL_ADDR_W-1:0] read_addr;
+  space_e                        read_space;
+  logic        [           31:0] read_value;
+  logic                          read_error;
+  logic        [     CHAN_W-1:0] read_channel;
+  logic        [     TMPL_W-1:0] read_template;
+  logic        [            3:0] read_word;
+
+  assign s_axil_arready = (read_state == READ_IDLE) && !s_axil_rvalid;
+  assign read_addr      = s_axil_araddr;
+  assign read_space     = decode(read_addr);
+  assign read_channel   = CHAN_W'((read_addr - CHAN_BASE) >> 5);
+  assign read_template  = TMPL_W'((read_addr - TMPL_BASE) >> 6);
+  assign read_word      = read_addr[5:2];
+
+  always_comb begin
+    read_value = '0;
+    read_error = 1'b0;
+    unique case (read_space)
+      SPACE_GLOBAL: begin
+        unique case (read_addr)
+          REG_ID:         read_value = HFH_ID;
+          REG_VERSION:    read_value = HFH_VERSION;
+          REG_CTRL:       read_value = 32'(ctrl_accept);
+          REG_STATUS:     read_value = {stat_overruns, 13'd0, stat_clearing, table_busy, init_done};
+          REG_IRQ_STATUS: read_value = 32'(irq_status);
+          REG_IRQ_ENABLE: read_value = 32'(irq_enable);
+          REG_TIME_LO:    read_value = ptp_time[31:0];
+          REG_TIME_HI:    read_value = time_high_latch;
+          default:        read_error = 1'b1;
+        endcase
+      end
+      SPACE_TABLE: begin
+        unique case (read_addr)
+          REG_TABLE_ADDR:   read_value = 32'(table_addr);
+          REG_TABLE_DATA0:  read_value = table_data[31:0];
+          REG_TABLE_DATA1:  read_value = table_data[63:32];
+          REG_TABLE_DATA2:  read_value = table_data[95:64];
+          REG_TABLE_CMD:    read_value = 32'(table_op);
+          REG_TABLE_STATUS: read_value = {29'd0, table_status, table_busy};
+          default:          read_error = 1'b1;
+        endcase
+      end
+      SPACE_WINDOW: read_value = 32'(book_window >> (32 * read_addr[5:2]));
+      SPACE_CHAN: begin
+        read_value = chan_word(chan_regs[read_channel], read_addr[4:2]);
+      end
+      SPACE_TMPL: read_value = tmpl_regs[read_template][read_word*32+:32];
+      default: read_error = 1'b1;
+    endcase
+  end
+
+  assign stat_read_valid = (read_state == READ_STAT);
+  assign stat_read_id    = STAT_ID_W'((read_addr - STAT_BASE) >> 3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_state      <= READ_IDLE;
+      s_axil_rvalid   <= 1'b0;
+      s_axil_rdata    <= '0;
+      s_axil_rresp    <= RESP_OKAY;
+      time_high_latch <= '0;
+      stat_high_latch <= '0;
+    end else begin
+      if (s_axil_rvalid && s_axil_rready) begin
+        s_axil_rvalid <= 1'b0;
+      end
+      unique case (read_state)
+        READ_IDLE: begin
+          if (s_axil_arvalid && s_axil_arready) begin
+            if (read_space == SPACE_STAT) begin
+              if (read_addr[2]) begin
+                s_axil_rvalid <= 1'b1;
+                s_axil_rdata  <= stat_high_latch;
+                s_axil_rresp  <= RESP_OKAY;
+              end else begin
+                read_state <= READ_STAT;
+              end
+            end else begin
+              s_axil_rvalid <= 1'b1;
+              s_axil_rdata  <= read_value;
+              s_axil_rresp  <= read_error ? RESP_SLVERR : RESP_OKAY;
+              if (read_addr == REG_TIME_LO) begin
+                time_high_latch <= ptp_time[63:32];
+              end
+            end
+          end
+        end
+        READ_STAT: begin
+          if (stat_read_ready) begin
+            read_state <= READ_RESPOND;
+          end
+        end
+        READ_RESPOND: begin
+          if (stat_read_done) begin
+            read_state      <= READ_IDLE;
+            s_axil_rvalid   <= 1'b1;
+            s_axil_rdata    <= stat_read_data[31:0];
+            s_axil_rresp    <= RESP_OKAY;
+            stat_high_latch <= stat_read_data[63:32];
+          end
+        end
+        default: read_state <= READ_IDLE;
+      endcase
+    end
+  end
+
+  // INTERRUPT
+  logic [IRQ_CAUSES-1:0] irq_set;
+  logic [IRQ_CAUSES-1:0] irq_clear;
+  logic                  drop_seen;
+
+  always_comb begin
+    drop_seen = 1'b0;
+    for (int source = 0; source < int'(STAT_SOURCES); source++) begin
+      drop_seen = drop_seen || (stat_is_drop[source] && stat_inc[source].valid);
+    end
+  end
+
+  assign irq_set[IRQ_EVENT] = event_pending;
+  assign irq_set[IRQ_TABLE_DONE] = table_busy && table_done_any;
+  assign irq_set[IRQ_INIT_DONE] = init_done && !init_done_q;
+  assign irq_set[IRQ_DROP] = drop_seen;
+  assign irq_clear = (write_fire && write_addr == REG_IRQ_STATUS && s_axil_wstrb[0]) ?
+      s_axil_wdata[IRQ_CAUSES-1:0] : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status  <= '0;
+      init_done_q <= 1'b0;
+      irq         <= 1'b0;
+    end else begin
+      init_done_q <= init_done;
+      irq_status  <= (irq_status & ~irq_clear) | irq_set;
+      irq         <= |(irq_status & irq_enable);
+    end
+  end
+
+  // ASSERTIONS
+`ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid
+                   && $stable(
+      s_axil_bresp
+  ))
+  else $error("hfh_csr: write response dropped");
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid
+                   && $stable(
+      s_axil_rdata
+  ))
+  else $error("hfh_csr: read data changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {chan_host_valid, fld_host_valid, sym_host_valid, book_read_valid}
+  ))
+  else $error("hfh_csr: two table targets at once");
+  assert property (@(posedge clk) disable iff (!rst_n) request_pending |-> table_busy)
+  else $error("hfh_csr: request outside a command");
+`endif
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/hfh_fld/hfh_fld_gather.sv
+rtl/hfh_fld/hfh_fld_scale.sv
+rtl/hfh_fld/hfh_fld.sv

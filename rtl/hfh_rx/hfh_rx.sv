@@ -1,0 +1,446 @@
+// Receive port crossing from the MAC clock into the core clock.
+module hfh_rx #(
+    parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
+    parameter type beat_t = hfh_pkg::rx_beat_t,
+    parameter int unsigned PORT = 0,
+    parameter int unsigned DEPTH = 16,
+    localparam int unsigned STAT_LANES = 4
+) (
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   rx_clk,
+    input  logic                                   rx_rst_n,
+    input  logic          [hfh_pkg::RX_DATA_W-1:0] s_axis_tdata,
+    input  logic          [hfh_pkg::RX_KEEP_W-1:0] s_axis_tkeep,
+    input  logic                                   s_axis_tlast,
+    input  logic                                   s_axis_tuser,
+    input  logic                                   s_axis_tvalid,
+    output logic                                   s_axis_tready,
+    input  hfh_pkg::time_t                         time_now,
+    input  logic                                   accept_enable,
+    output logic                                   beat_valid,
+    input  logic                                   beat_ready,
+    output beat_t                                  beat,
+    output hfh_pkg::stat_inc_t [     STAT_LANES-1:0] stat_inc
+);
+
+  import hfh_pkg::*;
+
+  localparam int unsigned INDEX_W = $clog2(DEPTH);
+  localparam int unsigned PTR_W = INDEX_W + 1;
+  localparam int unsigned STAMPS = 4;  // frames whose first beat may wait in the FIFO
+  localparam int unsigned COUNT_W = 4;
+  localparam int unsigned STAT_PORT = PORT_STAT_BASE + 16 * PORT;
+
+  typedef struct packed {
+    logic [RX_DATA_W-1:0] data;
+    logic [RX_KEEP_W-1:0] keep;
+    logic                 last;
+    logic                 fcs_error;
+    logic                 overflow;  // entry closes a frame cut by overflow
+  } entry_t;
+
+  function automatic logic [PTR_W-1:0] to_gray(input logic [PTR_W-1:0] value);
+    return value ^ (value >> 1);
+  endfunction
+
+  function automatic logic [PTR_W-1:0] from_gray(input logic [PTR_W-1:0] gray);
+    logic [PTR_W-1:0] value;
+    value[PTR_W-1] = gray[PTR_W-1];
+    for (int i = PTR_W - 2; i >= 0; i--) begin
+      value[i] = value[i+1] ^ gray[i];
+    end
+    return value;
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] count_to_gray(input logic [COUNT_W-1:0] value);
+    return value ^ (value >> 1);
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] count_from_gray(input logic [COUNT_W-1:0] gray);
+    logic [COUNT_W-1:0] value;
+    value[COUNT_W-1] = gray[COUNT_W-1];
+    for (int i = COUNT_W - 2; i >= 0; i--) begin
+      value[i] = value[i+1] ^ gray[i];
+    end
+    return value;
+  endfunction
+
+  if (PORT >= CFG.ports || DEPTH < 8 || (1 << INDEX_W) != DEPTH) begin : g_bad_parameters
+    $error("hfh_rx: PORT must name a receive port and DEPTH must be a power of two from 8");
+  end
+
+  // RESETS
+  // The receive FIFO logic is held while either domain is in reset. The frame tracker sees only
+  // the port reset, so after a core reset it still knows whether the MAC is in mid-frame.
+  logic both_rst_n;
+  logic rx_port_rst_n;
+  logic rx_fifo_rst_n;
+
+  assign both_rst_n = rst_n & rx_rst_n;
+
+  hfh_reset_sync u_port_reset (
+      .clk      (rx_clk),
+      .rst_n_in (rx_rst_n),
+      .rst_n_out(rx_port_rst_n)
+  );
+
+  hfh_reset_sync u_fifo_reset (
+      .clk      (rx_clk),
+      .rst_n_in (both_rst_n),
+      .rst_n_out(rx_fifo_rst_n)
+  );
+
+  // STORAGE
+  entry_t             cells            [DEPTH];
+  entry_t             write_entry;
+  logic               write_enable;
+  logic [  PTR_W-1:0] write_ptr;
+  logic [  PTR_W-1:0] write_gray;
+  logic [  PTR_W-1:0] read_ptr;
+  logic [  PTR_W-1:0] read_gray;
+  entry_t             head;
+
+  always_ff @(posedge rx_clk) begin
+    if (write_enable) begin
+      cells[write_ptr[INDEX_W-1:0]] <= write_entry;
+    end
+  end
+
+  assign head = cells[read_ptr[INDEX_W-1:0]];
+
+  // RECEIVE SIDE
+  logic               rx_live;  // FIFO logic out of reset, seen by the core side
+  logic               accept_rx;
+  logic               mid_frame;
+  logic               keeping;
+  logic [  PTR_W-1:0] read_gray_rx;
+  logic [  PTR_W-1:0] used_rx;
+  logic [COUNT_W-1:0] starts_written;
+  logic [COUNT_W-1:0] starts_gray;
+  logic [COUNT_W-1:0] starts_read_gray;
+  logic [COUNT_W-1:0] starts_read_gray_rx;
+  logic [COUNT_W-1:0] frames_waiting;
+  logic [COUNT_W-1:0] drops_written;
+  logic [COUNT_W-1:0] drops_gray;
+  logic               transfer;
+  logic               frame_start;
+  logic               room_beat;
+  logic               room_frame;
+  logic               write_data;
+  logic               write_close;
+  logic               refuse;
+
+  hfh_sync #(
+      .WIDTH(1)
+  ) u_accept_sync (
+      .clk  (rx_clk),
+      .rst_n(rx_fifo_rst_n),
+      .d    (accept_enable),
+      .q    (accept_rx)
+  );
+
+  hfh_sync #(
+      .WIDTH(PTR_W)
+  ) u_read_sync (
+      .clk  (rx_clk),
+      .rst_n(rx_fifo_rst_n),
+      .d    (read_gray),
+      .q    (read_gray_rx)
+  );
+
+  hfh_sync #(
+      .WIDTH(COUNT_W)
+  ) u_starts_read_sync (
+      .clk  (rx_clk),
+      .rst_n(rx_fifo_rst_n),
+      .d    (starts_read_gray),
+      .q    (starts_read_gray_rx)
+  );
+
+  assign s_axis_tready = accept_rx;
+  assign transfer = s_axis_tvalid && s_axis_tready;
+  assign frame_start = !mid_frame;
+  assign used_rx = write_ptr - from_gray(read_gray_rx);
+  assign frames_waiting = starts_written - count_from_gray(starts_read_gray_rx);
+
+  // One slot is kept back so that a frame cut by overflow can always be closed at once.
+  assign room_beat = used_rx < PTR_W'(DEPTH - 1);
+  assign room_frame = room_beat && (frames_waiting < COUNT_W'(STAMPS));
+
+  assign write_data = transfer && (frame_start ? room_frame : keeping && (room_beat || s_axis_tlast));
+  assign write_close = transfer && !frame_start && keeping && !room_beat && !s_axis_tlast;
+  assign refuse = transfer && frame_start && !room_frame;
+  assign write_enable = write_data || write_close;
+
+  always_comb begin
+    write_entry = '0;
+    write_entry.last = 1'b1;
+    write_entry.overflow = 1'b1;
+    if (write_data) begin
+      write_entry.data      = s_axis_tdata;
+      write_entry.keep      = s_axis_tkeep;
+      write_entry.last      = s_axis_tlast;
+      write_entry.fcs_error = s_axis_tlast && s_axis_tuser;
+      write_entry.overflow  = 1'b0;
+    end
+  end
+
+  always_ff @(posedge rx_clk or negedge rx_port_rst_n) begin
+    if (!rx_port_rst_n) begin
+      mid_frame <= 1'b0;
+    end else if (transfer) begin
+      mid_frame <= !s_axis_tlast;
+    end
+  end
+
+  always_ff @(posedge rx_clk or negedge rx_fifo_rst_n) begin
+    if (!rx_fifo_rst_n) begin
+      rx_live        <= 1'b0;
+      keeping        <= 1'b0;
+      write_ptr      <= '0;
+      write_gray     <= '0;
+      starts_written <= '0;
+      starts_gray    <= '0;
+      drops_written  <= '0;
+      drops_gray     <= '0;
+    end else begin
+      rx_live <= 1'b1;
+      if (transfer) begin
+        keeping <= write_data && !s_axis_tlast;
+      end
+      if (write_enable) begin
+        write_ptr  <= write_ptr + 1'b1;
+        write_gray <= to_gray(write_ptr + 1'b1);
+      end
+      if (write_data && frame_start) begin
+        starts_written <= starts_written + 1'b1;
+        starts_gray    <= count_to_gray(starts_written + 1'b1);
+      end
+      if (write_close || refuse) begin
+        drops_written <= drops_written + 1'b1;
+        drops_gray    <= count_to_gray(drops_written + 1'b1);
+      end
+    end
+  end
+
+  // CORE SIDE CROSSINGS
+  logic               rx_live_core;
+  logic               flushing;
+  logic [  PTR_W-1:0] write_gray_core;
+  logic [COUNT_W-1:0] starts_gray_core;
+  logic [COUNT_W-1:0] drops_gray_core;
+
+  hfh_sync #(
+      .WIDTH(1)
+  ) u_live_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (rx_live),
+      .q    (rx_live_core)
+  );
+
+  hfh_sync #(
+      .WIDTH(PTR_W)
+  ) u_write_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (write_gray),
+      .q    (write_gray_core)
+  );
+
+  hfh_sync #(
+      .WIDTH(COUNT_W)
+  ) u_starts_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (starts_gray),
+      .q    (starts_gray_core)
+  );
+
+  hfh_sync #(
+      .WIDTH(COUNT_W)
+  ) u_drops_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (drops_gray),
+      .q    (drops_gray_core)
+  );
+
+  // The core side flushes synchronously while the receive side is held, so a receive reset never
+  // resets flops whose outputs the core side is sampling.
+  assign flushing = !rx_live_core;
+
+  // FRAME STAMPS
+  logic [COUNT_W-1:0] starts_seen;
+  logic [COUNT_W-1:0] starts_read;
+  logic               stamp_push;
+  logic               stamp_push_ready;
+  logic               stamp_valid;
+  logic               stamp_pop;
+  time_t              stamp_head;
+
+  assign stamp_push = !flushing && (starts_seen != count_from_gray(starts_gray_core));
+
+  hfh_fifo #(
+      .item_t(time_t),
+      .DEPTH (STAMPS)
+  ) u_stamps (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flushing),
+      .in_valid (stamp_push),
+      .in_ready (stamp_push_ready),
+      .in_item  (time_now),
+      .out_valid(stamp_valid),
+      .out_ready(stamp_pop),
+      .out_item (stamp_head),
+      .count    ()
+  );
+
+  // READ SIDE
+  logic out_open;  // a frame has begun at the output and not yet ended
+  logic close_pending;
+  logic can_load;
+  logic fifo_empty;
+  logic load_data;
+  logic load_close;
+  logic drop_seen;
+
+  assign fifo_empty = (read_gray == write_gray_core);
+  assign can_load = !beat_valid || beat_ready;
+  assign load_close = can_load && close_pending;
+  assign load_data = can_load && !close_pending && !flushing && !fifo_empty &&
+      (out_open || stamp_valid);
+  assign stamp_pop = load_data && !out_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_ptr         <= '0;
+      read_gray        <= '0;
+      starts_seen      <= '0;
+      starts_read      <= '0;
+      starts_read_gray <= '0;
+    end else if (flushing) begin
+      read_ptr         <= '0;
+      read_gray        <= '0;
+      starts_seen      <= '0;
+      starts_read      <= '0;
+      starts_read_gray <= '0;
+    end else begin
+      if (load_data) begin
+        read_ptr  <= read_ptr + 1'b1;
+        read_gray <= to_gray(read_ptr + 1'b1);
+      end
+      if (stamp_push) begin
+        starts_seen <= starts_seen + 1'b1;
+      end
+      if (stamp_pop) begin
+        starts_read      <= starts_read + 1'b1;
+        starts_read_gray <= count_to_gray(starts_read + 1'b1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_open      <= 1'b0;
+      close_pending <= 1'b0;
+      beat_valid    <= 1'b0;
+    end else begin
+      close_pending <= (close_pending || (flushing && out_open)) && !load_close;
+      if (load_data) begin
+        out_open <= !head.last;
+      end else if (load_close) begin
+        out_open <= 1'b0;
+      end
+      if (load_data || load_close) begin
+        beat_valid <= 1'b1;
+      end else if (beat_ready) begin
+        beat_valid <= 1'b0;
+      end
+    end
+  end
+
+  // OUTPUT BEAT
+  always_ff @(posedge clk) begin
+    if (load_data) begin
+      beat.data    <= head.data;
+      beat.keep    <= head.keep;
+      beat.first   <= !out_open;
+      beat.last    <= head.last;
+      beat.aborted <= head.last && (head.fcs_error || head.overflow);
+      if (!out_open) begin
+        beat.stamp <= stamp_head;
+      end
+    end else if (load_close) begin
+      beat.data    <= '0;
+      beat.keep    <= '0;
+      beat.first   <= 1'b0;
+      beat.last    <= 1'b1;
+      beat.aborted <= 1'b1;
+    end
+  end
+
+  // STATISTICS
+  logic [COUNT_W-1:0] drops_seen;
+
+  assign drop_seen = !flushing && (drops_seen != count_from_gray(drops_gray_core));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drops_seen <= '0;
+    end else if (flushing) begin
+      drops_seen <= '0;
+    end else if (drop_seen) begin
+      drops_seen <= drops_seen + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_inc <= '0;
+    end else begin
+      stat_inc[0].valid <= load_data && !out_open;
+      stat_inc[0].id    <= STAT_ID_W'(STAT_PORT + STAT_PORT_FRAMES);
+      stat_inc[1].valid <= load_data && head.last && head.fcs_error;
+      stat_inc[1].id    <= STAT_ID_W'(STAT_PORT + STAT_PORT_FCS);
+      stat_inc[2].valid <= drop_seen;
+      stat_inc[2].id    <= STAT_ID_W'(STAT_PORT + STAT_PORT_OVERFLOW);
+      stat_inc[3].valid <= load_close;
+      stat_inc[3].id    <= STAT_ID_W'(STAT_PORT + STAT_PORT_RESET_ABORT);
+    end
+  end
+
+  // ASSERTIONS
+`ifdef HFH_ASSERT
+
+  assert property (@(posedge rx_clk) disable iff (!rx_fifo_rst_n) used_rx <= PTR_W'(DEPTH))
+  else $error("hfh_rx: receive side sees more entries than the FIFO holds");
+
+  assert property (@(posedge rx_clk) disable iff (!rx_fifo_rst_n)
+      write_enable |-> used_rx < PTR_W'(DEPTH))
+  else $error("hfh_rx: write into a full FIFO");
+
+  assert property (@(posedge rx_clk) disable iff (!rx_fifo_rst_n)
+      keeping |-> used_rx < PTR_W'(DEPTH))
+  else $error("hfh_rx: open frame without room for its close");
+
+  assert property (@(posedge clk) disable iff (!rst_n) stamp_push |-> stamp_push_ready)
+  else $error("hfh_rx: stamp FIFO overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(load_data && load_close))
+  else $error("hfh_rx: data and close loaded together");
+
+  assert property (@(posedge clk) disable iff (!rst_n) close_pending |-> out_open)
+  else $error("hfh_rx: close pending without an open frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && !beat_ready |=> beat_valid && $stable(beat))
+  else $error("hfh_rx: output beat changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && beat.aborted |-> beat.last)
+  else $error("hfh_rx: abort mark on a beat that is not last");
+`endif
+
+endmodule

@@ -1,0 +1,80 @@
+// Internal types of the message framer.
+package hfh_split_pkg;
+
+  import hfh_pkg::*;
+
+  localparam int unsigned SOURCES = 5;
+  localparam int unsigned SOURCE_W = 3;
+  localparam int unsigned DEFERRED_SOURCE = 4;
+  localparam int unsigned LANES = MRG_BYTES;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned BEAT_POS_W = LANE_W + 1;
+  localparam int unsigned TOTAL_W = MSG_LEN_W + 1;
+  localparam int unsigned WINDOW_POS_W = $clog2(WINDOW_BYTES) + 1;
+  localparam int unsigned GOT_W = 9;
+  localparam int unsigned FIELD_POS_W = 10;
+
+  // Beat credits hfh_arb holds for the deferred source after reset
+  localparam int unsigned DEFERRED_CREDITS = 2;
+
+  typedef logic [LANE_W-1:0] lane_t;
+  typedef logic [BEAT_POS_W-1:0] beat_pos_t;  // 0 to 16
+  typedef logic [TOTAL_W-1:0] total_t;  // length field plus adjust
+  typedef logic [WINDOW_POS_W-1:0] window_pos_t;  // 0 to 64
+  typedef logic [GOT_W-1:0] got_t;  // saturates, exact while a length field is pending
+  typedef logic signed [FIELD_POS_W-1:0] field_pos_t;
+
+  // Framing of a message that starts at one lane of the beat
+  typedef struct packed {
+    logic        field_in;  // length field wholly inside this beat
+    logic        bad;       // shorter than its own length field, or a field over 2 bytes
+    logic        ends;      // last byte inside this beat
+    beat_pos_t   end_pos;   // lane after the last byte
+    total_t      rest;      // bytes after this beat
+    window_pos_t window_bytes;
+  } lane_scan_t;
+
+  typedef struct packed {
+    mrg_beat_t              beat;
+    lane_scan_t [LANES-1:0] lanes;
+  } scanned_t;
+
+  // Message metadata carried beside the window
+  typedef struct packed {
+    logic        token;
+    token_e      token_kind;
+    chan_t       channel;
+    tmpl_t       template_id;
+    origin_e     origin;
+    logic        epoch;
+    seq_t        seq;
+    time_t       stamp;
+    window_pos_t window_bytes;
+  } meta_t;
+
+  // One framer step, applied to the window of its source
+  typedef struct packed {
+    logic [SOURCE_W-1:0]   source;
+    logic [MRG_DATA_W-1:0] data;
+    logic                  head_en;      // bytes for the message in progress
+    logic                  head_first;   // that message starts with them
+    lane_t                 head_lane;
+    beat_pos_t             head_bytes;
+    window_pos_t           head_offset;  // 64 once past the window
+    logic                  tail_en;      // a new message takes the rest of the beat
+    lane_t                 tail_lane;
+    beat_pos_t             tail_bytes;
+    logic                  emit;
+    logic                  deferred;
+    meta_t                 meta;
+  } step_t;
+
+  typedef struct packed {
+    chan_t  channel;
+    seq_t   first_missing;
+    count_t left;
+    logic   delivered_any;
+    logic   malformed;
+  } report_t;
+
+endpackage

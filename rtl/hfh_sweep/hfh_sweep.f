@@ -1,0 +1,1 @@
+rtl/hfh_sweep/hfh_sweep.sv
