@@ -435,7 +435,7 @@ Wait window
 
 Each channel has a wait window ``W`` in core cycles (``CHAN_WINDOW.WAIT_WINDOW``). A hole opened by a decision that takes effect in core cycle ``t0`` is declared in cycle ``t0 + W``, unless a fill decision took effect in a cycle before ``t0 + W``. A fill whose decision takes effect in cycle ``t0 + W - 1`` fills silently. A window of 0 declares the hole in the cycle it opens.
 
-The declared range is ``[next, b)``, where ``b`` is the first buffered sequence, or the highest end seen in the session if nothing is buffered. ``next`` becomes ``b`` and moves on over the buffered run, which is then released in order. If the session has seen sequences beyond the new ``next`` that are not buffered, because of a second break or a packet dropped for lack of pages, a new hole opens at once with a fresh window. ``STAT_CHAN_GAPS`` counts each declared range.
+The declared range is ``[next, b)``, where ``b`` is the first buffered sequence, or the highest end seen in the session if nothing is buffered. ``next`` becomes ``b`` and moves on over the buffered run, which is then released in order. Whether a hole fills or is declared, if the session has seen sequences beyond the new ``next`` that are not buffered, because of a second break or a packet dropped for lack of pages, a new hole opens in that cycle with a fresh window. ``STAT_CHAN_GAPS`` counts each declared range.
 
 A channel whose ahead pages reach its cap declares its hole at once instead of waiting (``STAT_CHAN_CAP``, and the event carries ``AT_CAP``). Declaration also waits for a free slot in the event FIFO, so with the event sink held off a hole can be declared later than ``t0 + W`` but never earlier.
 

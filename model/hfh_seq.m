@@ -2,9 +2,10 @@
 
 -- SIZES
 const
-  NSEQ: 3;           -- sequences per session
+  NSEQ: 3;           -- sequences in the first session
+  NSEQ1: 1;          -- sequences in the second session
   NSESS: 2;          -- real sessions, value NSESS is a corrupt session field
-  NPAT: 1;           -- message content patterns
+  NPAT: 2;           -- message content patterns
   QDEPTH: 2;         -- merged stream between arbitration and book
   RQDEPTH: 1;        -- admitted replay waiting for the book
   TDEPTH: 2;         -- tokens sent and not yet reported back
@@ -18,6 +19,7 @@ const
   FIX_PREV_TAIL: true;       -- previous-session tail beyond its end is reported
   FIX_RECOVERED: true;       -- record recovered only when the book applied it
   FIX_REUSE_EXTENDS: true;   -- reused epoch extends the open record
+  FIX_TOKEN_WAITS_REPLAY: true;  -- token waits until admitted replay is applied
 
 type
   seq_t: 0..NSEQ;
@@ -142,9 +144,11 @@ var
 function Target(p: 0..NPAT-1; s: rsess_t; n: msg_t): kind_t;
 begin
   if p = 0 then
-    if n = 0 then return XBID; elsif n = 1 then return YBID; else return XBID; end;
+    if s = 1 then return XBID; end;
+    if n = 0 then return XBID; elsif n = 1 then return YBID; else return XHALT; end;
   else
-    if n = 0 then return XHALT; elsif n = 1 then return XBID; else return XASK; end;
+    if s = 1 then return YBID; end;
+    if n = 2 then return YBID; else return XBID; end;
   end;
 end;
 
@@ -161,6 +165,11 @@ end;
 function SideInst(d: side_t): inst_t;
 begin
   if d = 2 then return 1; else return 0; end;
+end;
+
+function SessLen(s: rsess_t): seq_t;
+begin
+  if s = 0 then return NSEQ; else return NSEQ1; end;
 end;
 
 function Key(s: rsess_t; n: seq_t): key_t;
@@ -199,7 +208,7 @@ end;
 function LinesDone(): boolean;
 begin
   for l: line_t do
-    if lsess[l] != NSESS-1 | lpos[l] != NSEQ | pk[l].on then return false; end;
+    if lsess[l] != NSESS-1 | lpos[l] != SessLen(lsess[l]) | pk[l].on then return false; end;
   end;
   return true;
 end;
@@ -216,6 +225,13 @@ begin
     end;
   end;
   return false;
+end;
+
+-- Replay admitted before a token must reach the book before the token, or a
+-- second flip can bring its one-bit stamp back to E[c].
+function ReplayClear(): boolean;
+begin
+  return !FIX_TOKEN_WAITS_REPLAY | rqn = 0;
 end;
 
 function TokenAt(s: rsess_t; n: seq_t): boolean;
@@ -289,7 +305,7 @@ begin
     t.lo := lo;
     t.hi := hi;
   end;
-  if ssess = s & snext = pos & qn < QDEPTH & tpn < TDEPTH & !BusyOther(2) then
+  if ssess = s & snext = pos & qn < QDEPTH & tpn < TDEPTH & !BusyOther(2) & ReplayClear() then
     SendToken(t);
     if k = T_SESSION then
       ssess := cur;
@@ -646,7 +662,7 @@ end;
 -- LINE RULES
 ruleset l: line_t; n: 1..2; bad: boolean do
 rule "line sends packet"
-  !pk[l].on & lpos[l] + n <= NSEQ & (!bad | faults < MAXFAULT)
+  !pk[l].on & lpos[l] + n <= SessLen(lsess[l]) & (!bad | faults < MAXFAULT)
 ==>
 begin
   if bad then faults := faults + 1; end;
@@ -678,7 +694,7 @@ end;
 
 ruleset l: line_t; n: 1..2 do
 rule "line loses packet"
-  !pk[l].on & lpos[l] + n <= NSEQ
+  !pk[l].on & lpos[l] + n <= SessLen(lsess[l])
 ==>
 begin
   lpos[l] := lpos[l] + n;
@@ -749,8 +765,8 @@ end;
 -- was delivered.
 rule "admitted packet aborts"
   pk[l].on & pk[l].mode = CUT & pk[l].abort &
-  ((pk[l].cur > pk[l].lo) | (ssess = pk[l].sess & snext = pk[l].cur) | !tokwon) &
-  qn < QDEPTH & tpn < TDEPTH
+  qn < QDEPTH & tpn < TDEPTH &
+  (!tokwon | (ssess = pk[l].sess & snext = pk[l].cur & ReplayClear()))
 ==>
 var k: seq_t; e: seq_t; any: boolean; s: rsess_t;
 begin
@@ -761,10 +777,17 @@ begin
   ClearPacket(l);
 
   if FIX_ABORT_SESSION & s != cur then
-    -- Session reset came after this packet. The pending session token
-    -- follows it and covers what was delivered.
-    Declare(s, k, e);
-    if ssess = s & snext = k then snext := e; end;
+    -- A session reset came after this packet was admitted. The report is
+    -- judged against the old session, whose end is the waiting session token.
+    assert tokwon & tokw.kind = T_SESSION & tokw.sess = s "session token gone";
+    if tokw.pos = e then
+      tokw.pos := k;
+      tokw.lo := k;
+    elsif any then
+      PlaceToken(T_ABORT, s, k, true, k, e);
+    else
+      PlaceToken(T_GAP, s, k, true, k, e);
+    end;
   elsif next = e then
     next := k;
     if any then PlaceToken(T_ABORT, s, k, false, 0, 0); end;
@@ -817,7 +840,7 @@ end;
 
 rule "waiting token enters stream"
   tokwon & ssess = tokw.sess & snext = tokw.pos & qn < QDEPTH & tpn < TDEPTH &
-  !BusyOther(2)
+  !BusyOther(2) & ReplayClear()
 ==>
 begin
   SendToken(tokw);
@@ -970,3 +993,20 @@ invariant "live side written live is current"
 
 invariant "session never goes back"
   isundefined(prev) | prev < cur;
+
+-- REACHABILITY
+cover "flip applied" tpn > 0 & tp[0].applied & tp[0].outcome = FLIP;
+cover "merge applied" tpn > 0 & tp[0].applied & tp[0].outcome = MERGE;
+cover "reuse applied" tpn > 0 & tp[0].applied & tp[0].outcome = REUSE;
+cover "follow-up flip pending" mstale & passon;
+cover "late abort token" tpn > 0 & tp[0].kind = T_ABORT;
+cover "session token" tpn > 0 & tp[0].kind = T_SESSION;
+cover "replay wrote a side" exists d: side_t do bank[d].replayed & !bank[d].stale end;
+cover "replay refused" rqn > 0 & rq[0].epoch = epoch & !mstale &
+  exists d: side_t do Covers(Target(pat, rq[0].sess, rq[0].seq), d) & !ReplayMayWrite(d) end;
+cover "stale replay pending" rqn > 0 & (rq[0].epoch != epoch | mstale);
+cover "record extended" rec[0].on & rec[0].hi > rec[0].lo + 1;
+cover "recovered" exists s: rsess_t do exists n: msg_t do claimed[s][n] end end;
+cover "abort after session reset" exists l: line_t do
+  pk[l].on & pk[l].mode = CUT & pk[l].abort & pk[l].sess != cur end;
+cover "halted" halted;

@@ -215,15 +215,14 @@ module hfh_csr_stats #(
         PHASE_READ: begin
           phase        <= PHASE_WRITE;
           host_pending <= host_read;
-          update_valid <= !read_valid && pick_valid;
-          if (!read_valid && pick_valid) begin
-            update    <= slot[pick][0];
+          update_valid <= take[pick];
+          update       <= slot[pick][0];
+          if (take[pick]) begin
             last_pick <= pick;
           end
         end
         PHASE_WRITE: begin
           phase        <= PHASE_READ;
-          update_valid <= 1'b0;
           if (host_pending) begin
             read_done <= 1'b1;
             read_data <= ram_rdata;

@@ -29,7 +29,7 @@ module hfh_rx #(
   localparam int unsigned INDEX_W = $clog2(DEPTH);
   localparam int unsigned PTR_W = INDEX_W + 1;
   localparam int unsigned STAMPS = 4;  // frames whose first beat may wait in the FIFO
-  localparam int unsigned COUNT_W = 4;
+  localparam int unsigned TALLY_W = 4;
   localparam int unsigned STAT_PORT = PORT_STAT_BASE + 16 * PORT;
 
   typedef struct packed {
@@ -53,14 +53,14 @@ module hfh_rx #(
     return value;
   endfunction
 
-  function automatic logic [COUNT_W-1:0] count_to_gray(input logic [COUNT_W-1:0] value);
+  function automatic logic [TALLY_W-1:0] count_to_gray(input logic [TALLY_W-1:0] value);
     return value ^ (value >> 1);
   endfunction
 
-  function automatic logic [COUNT_W-1:0] count_from_gray(input logic [COUNT_W-1:0] gray);
-    logic [COUNT_W-1:0] value;
-    value[COUNT_W-1] = gray[COUNT_W-1];
-    for (int i = COUNT_W - 2; i >= 0; i--) begin
+  function automatic logic [TALLY_W-1:0] count_from_gray(input logic [TALLY_W-1:0] gray);
+    logic [TALLY_W-1:0] value;
+    value[TALLY_W-1] = gray[TALLY_W-1];
+    for (int i = TALLY_W - 2; i >= 0; i--) begin
       value[i] = value[i+1] ^ gray[i];
     end
     return value;
@@ -116,13 +116,13 @@ module hfh_rx #(
   logic               keeping;
   logic [  PTR_W-1:0] read_gray_rx;
   logic [  PTR_W-1:0] used_rx;
-  logic [COUNT_W-1:0] starts_written;
-  logic [COUNT_W-1:0] starts_gray;
-  logic [COUNT_W-1:0] starts_read_gray;
-  logic [COUNT_W-1:0] starts_read_gray_rx;
-  logic [COUNT_W-1:0] frames_waiting;
-  logic [COUNT_W-1:0] drops_written;
-  logic [COUNT_W-1:0] drops_gray;
+  logic [TALLY_W-1:0] starts_written;
+  logic [TALLY_W-1:0] starts_gray;
+  logic [TALLY_W-1:0] starts_read_gray;
+  logic [TALLY_W-1:0] starts_read_gray_rx;
+  logic [TALLY_W-1:0] frames_waiting;
+  logic [TALLY_W-1:0] drops_written;
+  logic [TALLY_W-1:0] drops_gray;
   logic               transfer;
   logic               frame_start;
   logic               room_beat;
@@ -150,7 +150,7 @@ module hfh_rx #(
   );
 
   hfh_sync #(
-      .WIDTH(COUNT_W)
+      .WIDTH(TALLY_W)
   ) u_starts_read_sync (
       .clk  (rx_clk),
       .rst_n(rx_fifo_rst_n),
@@ -166,7 +166,7 @@ module hfh_rx #(
 
   // One slot is kept back so that a frame cut by overflow can always be closed at once.
   assign room_beat = used_rx < PTR_W'(DEPTH - 1);
-  assign room_frame = room_beat && (frames_waiting < COUNT_W'(STAMPS));
+  assign room_frame = room_beat && (frames_waiting < TALLY_W'(STAMPS));
 
   assign write_data = transfer && (frame_start ? room_frame : keeping && (room_beat || s_axis_tlast));
   assign write_close = transfer && !frame_start && keeping && !room_beat && !s_axis_tlast;
@@ -228,8 +228,8 @@ module hfh_rx #(
   logic               rx_live_core;
   logic               flushing;
   logic [  PTR_W-1:0] write_gray_core;
-  logic [COUNT_W-1:0] starts_gray_core;
-  logic [COUNT_W-1:0] drops_gray_core;
+  logic [TALLY_W-1:0] starts_gray_core;
+  logic [TALLY_W-1:0] drops_gray_core;
 
   hfh_sync #(
       .WIDTH(1)
@@ -250,7 +250,7 @@ module hfh_rx #(
   );
 
   hfh_sync #(
-      .WIDTH(COUNT_W)
+      .WIDTH(TALLY_W)
   ) u_starts_sync (
       .clk  (clk),
       .rst_n(rst_n),
@@ -259,7 +259,7 @@ module hfh_rx #(
   );
 
   hfh_sync #(
-      .WIDTH(COUNT_W)
+      .WIDTH(TALLY_W)
   ) u_drops_sync (
       .clk  (clk),
       .rst_n(rst_n),
@@ -272,16 +272,20 @@ module hfh_rx #(
   assign flushing = !rx_live_core;
 
   // FRAME STAMPS
-  logic [COUNT_W-1:0] starts_seen;
-  logic [COUNT_W-1:0] starts_read;
+  logic [TALLY_W-1:0] starts_seen;
+  logic [TALLY_W-1:0] starts_read;
+  logic               stamp_due;
   logic               stamp_push;
   logic               stamp_push_ready;
   logic               stamp_valid;
   logic               stamp_pop;
   time_t              stamp_head;
 
-  assign stamp_push = !flushing && (starts_seen != count_from_gray(starts_gray_core));
+  assign stamp_due  = !flushing && (starts_seen != count_from_gray(starts_gray_core));
+  assign stamp_push = stamp_due && stamp_push_ready;
 
+  // The occupancy output is not needed because the receive side limits the frames in flight
+  /* verilator lint_off PINCONNECTEMPTY */
   hfh_fifo #(
       .item_t(time_t),
       .DEPTH (STAMPS)
@@ -297,6 +301,7 @@ module hfh_rx #(
       .out_item (stamp_head),
       .count    ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // READ SIDE
   logic out_open;  // a frame has begun at the output and not yet ended
@@ -383,7 +388,7 @@ module hfh_rx #(
   end
 
   // STATISTICS
-  logic [COUNT_W-1:0] drops_seen;
+  logic [TALLY_W-1:0] drops_seen;
 
   assign drop_seen = !flushing && (drops_seen != count_from_gray(drops_gray_core));
 
@@ -426,7 +431,7 @@ module hfh_rx #(
       keeping |-> used_rx < PTR_W'(DEPTH))
   else $error("hfh_rx: open frame without room for its close");
 
-  assert property (@(posedge clk) disable iff (!rst_n) stamp_push |-> stamp_push_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) stamp_due |-> stamp_push_ready)
   else $error("hfh_rx: stamp FIFO overflow");
 
   assert property (@(posedge clk) disable iff (!rst_n) !(load_data && load_close))

@@ -15,7 +15,9 @@ package hfh_split_pkg;
   localparam int unsigned FIELD_POS_W = 10;
 
   // Beat credits hfh_arb holds for the deferred source after reset
+  /* verilator lint_off UNUSEDPARAM */  // read by hfh_arb, not by the framer
   localparam int unsigned DEFERRED_CREDITS = 2;
+  /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [LANE_W-1:0] lane_t;
   typedef logic [BEAT_POS_W-1:0] beat_pos_t;  // 0 to 16
@@ -52,7 +54,14 @@ package hfh_split_pkg;
     window_pos_t window_bytes;
   } meta_t;
 
-  // One framer step, applied to the window of its source
+  // Length fields of a layout template
+  typedef struct packed {
+    logic       little_endian;
+    field_t     msg_len;
+    logic [7:0] adjust;
+  } length_layout_t;
+
+  // Placement of one beat's bytes into the window of its source
   typedef struct packed {
     logic [SOURCE_W-1:0]   source;
     logic [MRG_DATA_W-1:0] data;
@@ -64,9 +73,14 @@ package hfh_split_pkg;
     logic                  tail_en;      // a new message takes the rest of the beat
     lane_t                 tail_lane;
     beat_pos_t             tail_bytes;
-    logic                  emit;
-    logic                  deferred;
-    meta_t                 meta;
+  } place_t;
+
+  // One framer step
+  typedef struct packed {
+    place_t place;
+    logic   emit;
+    logic   deferred;
+    meta_t  meta;
   } step_t;
 
   typedef struct packed {

@@ -256,9 +256,9 @@ def udp_frame(channel, line, payload, vlan=None, options=False, ident=0):
     inner = (IP(src="10.%d.0.%d" % (line, channel + 1), dst=dotted, ttl=8, id=ident & 0xFFFF,
                 options=ip_options) /
              UDP(sport=40000 + channel, dport=group_port(channel, line)) / Raw(payload))
-    if vlan is not None:
-        return bytes(ether / Dot1Q(vlan=vlan) / inner)
-    return bytes(ether / inner)
+    frame = bytes(ether / Dot1Q(vlan=vlan) / inner) if vlan is not None else bytes(ether / inner)
+    # the MAC pads short frames to 60 bytes before the FCS
+    return frame + bytes(max(0, 60 - len(frame)))
 
 
 class Case:

@@ -1,0 +1,1 @@
+dv/unit/hfh_rx/tb_hfh_rx.sv

@@ -1,0 +1,1 @@
+rtl/hfh_rx/hfh_rx.sv
