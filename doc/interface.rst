@@ -82,13 +82,13 @@ Reset of one domain
    * - Reset
      - Effect
    * - ``rx_rst_n[p]`` alone
-     - Port p stops accepting beats and both sides of its receive FIFO are flushed. If the core side had a frame open, it closes it with an abort mark, which is handled as described under `Late aborts`_ and counted in ``STAT_PORT_RESET_ABORT``. Channel state, tables, templates, counters and the other ports are unaffected. After release, the first beat the port accepts starts a frame, because the MAC shares the receive reset.
+     - Port p stops accepting beats and both sides of its receive FIFO are flushed. If the core side had a frame open, it closes it with an abort mark, which is handled as described under `Provisional packets`_ and `Late aborts`_ and counted in ``STAT_PORT_RESET_ABORT``. Channel state, tables, templates, counters and the other ports are unaffected. After release, the first beat the port accepts starts a frame, because the MAC shares the receive reset.
    * - ``rst_n`` (core)
      - Every register, table, template, counter, channel state, gap record and book entry returns to its reset value and initialization runs again. Every receive port stops accepting, flushes its FIFO, and when it resumes it drops the rest of any frame that was in progress at its MAC through that frame's ``tlast``. Records and events not yet transferred are lost, and AXI4-Lite transactions in flight receive no response.
 
 No port accepts a transfer while the logic behind it is in reset or initializing. In detail:
 
-* ``rx_tready[p]`` is low while either reset of port p is asserted, and until both are released and the flush is complete. It rises within 20 cycles of the slower of the two clocks after the later release. From then on it stays high, because a MAC cannot be stalled. Frames received before ``INIT_DONE`` are accepted and discarded whole, and counted in ``STAT_INIT_DROP``.
+* ``rx_tready[p]`` is low while either reset of port p is asserted, and until both are released and the flush is complete. It also stays low until ``INIT_DONE`` and while ``REG_CTRL.ACCEPT`` is clear. It rises within 20 cycles of the slower of the two clocks after the last of these conditions ends, and from then on it stays high, because a MAC cannot be stalled. A MAC that cannot hold its frames while ``rx_tready`` is low drops them itself.
 * ``replay_tready`` is low from reset until ``INIT_DONE``.
 * ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low during reset and for the two cycles after ``rst_n`` rises. From the third cycle every register can be read and written. Table commands issued before ``INIT_DONE`` stay busy until it.
 * ``rec_tvalid``, ``evt_tvalid`` and ``irq`` are low during reset and in the first cycle after it.
@@ -387,7 +387,7 @@ The type table maps ``{template, msg_type}`` to an action. The reset value of ev
 Instrument map
 --------------
 
-A locate key maps through the direct map at ``{venue, locate}`` to an instrument. A locate at or above the instrument count, or an entry whose valid bit is clear, is unmapped. A ticker key maps through the ticker table at ``{venue, ticker}``. An unmapped key skips the message, which counts as applied (``STAT_CHAN_SKIPPED``).
+A locate key maps through the direct map at ``{venue, locate}`` to an instrument. A locate at or above the instrument count, or an entry whose valid bit is clear, is unmapped. A ticker key maps through the ticker table, which is shared by every venue because a ticker names the same instrument wherever it trades. An unmapped key skips the message, which counts as applied (``STAT_CHAN_SKIPPED``).
 
 Sequencing and arbitration
 ==========================
@@ -409,14 +409,14 @@ Packet decision
    * - Case
      - Outcome
    * - ``S`` is the previous session
-     - Duplicate, dropped (``STAT_CHAN_DUPLICATE``). If it carries no abort mark and ``e`` is beyond the end reported for the previous session, the sequences between are reported (`Sessions`_).
+     - Duplicate, dropped (``STAT_CHAN_DUPLICATE``). If it carries no abort mark and ``e`` is beyond the end reported for the previous session, the sequences between are reported at its last beat (`Sessions`_).
    * - ``S`` is neither current nor previous
      - Provisional session change (`Provisional packets`_).
-   * - ``e <= next``
+   * - ``S`` current, ``e <= next``
      - Duplicate, dropped before decode (``STAT_CHAN_DUPLICATE``).
-   * - ``s <= next < e``
+   * - ``S`` current, ``s <= next < e``
      - Admitted as ``[next, e)`` and ``next`` becomes ``e``. A head or tail trim is counted in ``STAT_CHAN_TRIMMED``. The packet is cut-through.
-   * - ``s > next``
+   * - ``S`` current, ``s > next``
      - Provisional ahead packet (`Provisional packets`_).
 
 When a hole is open its lower end is ``next``. A packet that covers ``next`` fills the hole from the bottom and is sent to decode ahead of the channel's buffered packets. Its tail is trimmed where it overlaps buffered data. If it reaches the buffered data, ``next`` moves to the end of the buffered run, the hole closes, and the buffered packets are released after the filling packet's last beat. A fill that stops short of the buffered data leaves the rest of the hole open with its original expiry. Messages of later packets that are already buffered are dropped, and messages beyond the buffered range are added to it.
@@ -433,7 +433,7 @@ A provisional packet that takes effect with ``s > next`` opens the hole ``[next,
 Wait window
 -----------
 
-Each channel has a wait window ``W`` in core cycles (``CHAN_WINDOW.WAIT_WINDOW``). A hole opened by a decision that takes effect in core cycle ``t0`` is declared in cycle ``t0 + W``, unless a fill decision took effect in a cycle before ``t0 + W``. A fill whose decision takes effect in cycle ``t0 + W - 1`` fills silently. A window of 0 declares the hole in the cycle it opens.
+Each channel has a wait window ``W`` in core cycles (``CHAN_WINDOW.WAIT_WINDOW``). A hole opened by a decision that takes effect in core cycle ``t0`` is declared in cycle ``t0 + W``, unless a fill decision took effect in a cycle before ``t0 + W``. A fill whose decision takes effect in cycle ``t0 + W - 1`` fills silently. A fill decision in cycle ``t0 + W`` or later comes after the declaration and is decided against the new ``next``, usually as a duplicate. A window of 0 declares the hole in the cycle it opens.
 
 The declared range is ``[next, b)``, where ``b`` is the first buffered sequence, or the highest end seen in the session if nothing is buffered. ``next`` becomes ``b`` and moves on over the buffered run, which is then released in order. Whether a hole fills or is declared, if the session has seen sequences beyond the new ``next`` that are not buffered, because of a second break or a packet dropped for lack of pages, a new hole opens in that cycle with a fresh window. ``STAT_CHAN_GAPS`` counts each declared range.
 
@@ -455,7 +455,7 @@ The ahead buffer is 16 KiB in 64 pages of 256 bytes. A stored packet takes one 3
 
 Pages are ahead pages when they hold data stored beyond an open hole, and in-sequence pages otherwise. When the hole closes or is declared, the channel's ahead pages become in-sequence pages. Eight pages are reserved for in-sequence data, so ahead data can be stored only while more than eight pages are free. A packet that cannot get its pages is dropped and its range becomes a hole (``STAT_CHAN_BUFFER_FULL``).
 
-Each channel has a cap on its ahead pages (``CHAN_WINDOW.AHEAD_CAP``). The cap is checked after each store. A cap above 56 acts as 56, the pages left by the reserve.
+Each channel has a cap on its ahead pages (``CHAN_WINDOW.AHEAD_CAP``). The cap is checked after each store, so a cap of 0 declares the hole at the first ahead store. A cap above 56 acts as 56, the pages left by the reserve.
 
 The relation of the wait window to the buffer follows from the line rate. One channel at 25 Gb/s delivers at most 5.21 bytes a core cycle, and the stored bytes of a packet never exceed its bytes on the wire. The whole buffer is about 5.2 µs, or 3,150 core cycles, of one channel's data. A hole's first stored packet takes at most 1,504 bytes and the partly filled page at most 256 more. A channel at line rate therefore reaches its cap before its window expires unless::
 
@@ -468,9 +468,9 @@ Sessions
 
 A packet of a session that is neither current nor previous is provisional. When it takes effect, the channel resets:
 
-1. The old session's sequences that were neither applied nor declared, ``[next, h)`` with ``h`` the highest end seen in the old session, are reported in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` that names the old session. Nothing is reported if the range is empty.
+1. The old session's sequences that were neither applied nor declared, ``[next, h)`` with ``h`` the highest end seen in the old session, are reported in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` that names the old session. It leaves with the events of the session token, and nothing is reported if the range is empty.
 2. Buffered ahead data of the old session is flushed. Packets of the old session already admitted, and its in-sequence buffered packets, still go to decode ahead of the session token.
-3. A ``TOKEN_SESSION`` goes into the stream, the current session becomes the previous one with end ``h``, and ``next`` becomes the new packet's ``s``.
+3. A ``TOKEN_SESSION`` goes into the stream, the current session becomes the previous one with end ``h``, and ``next`` becomes the new packet's ``s``. A channel's first session has no old session to report or keep.
 4. ``STAT_CHAN_SESSIONS`` counts the reset, and an ``EVENT_SESSION`` names the new session once the token's outcome is known.
 
 A packet of the previous session is a duplicate, so a lagging line cannot toggle the session back. If such a packet arrives without an abort mark and ends beyond the end reported for the previous session, the sequences from that end to the packet's ``e`` are reported in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION``, and the reported end moves to ``e``.
@@ -620,7 +620,7 @@ Records
      - 3
      - the reissue of a dirty instrument, always sent
 
-For UPDATE and REPLAY, the mode of the message's channel applies. In every-change mode (``CHAN_CFG.EVERY_CHANGE`` set) each message produces one record. In consolidated-changes mode a record is sent only when the new view differs from the stored view. A replayed message dropped by the epoch check produces nothing. The stored view and trigger of the instrument are updated by every operation except a host read.
+For UPDATE and REPLAY, the mode of the message's channel applies. In every-change mode (``CHAN_CFG.EVERY_CHANGE`` set) each message produces one record. In consolidated-changes mode a record is sent only when the new view differs from the stored view. A replayed message dropped by the epoch check produces nothing. Every operation except a host read updates the instrument's stored view, and every message taken updates its stored trigger.
 
 An UPDATE or REPLAY record carries the message's channel, sequence and stamp. SWEEP and CONFLATED records carry the instrument's latest trigger. A record equals the view computed from the venue state in the operation that produced it, which for an update is the state just after its message.
 
@@ -796,7 +796,7 @@ Bits 23:17 are the ``flags`` field of ``hfh_pkg::event_t``. Flags not listed for
 Registers
 =========
 
-AXI4-Lite addresses are byte addresses of 32-bit registers. Address bits 1:0 are ignored. One access is served at a time, and when a read and a write are waiting together the write is served first. A write must set all four strobes. A write with a strobe clear, and any access to an unmapped address, is answered with SLVERR and has no effect, and such a read returns zero. Writes to read-only registers are ignored with OKAY. Reserved bits read as zero and ignore writes.
+AXI4-Lite addresses are byte addresses of 32-bit registers. The read and write channels are served independently, one access each at a time, so a read that meets a write to the same register returns the old or the new value. Byte strobes are honoured, and a byte lane whose strobe is clear keeps its value. A write to ``REG_TABLE_CMD`` or ``REG_IRQ_STATUS`` acts only on the lanes it writes, so a command starts only when ``wstrb[0]`` is set. An access to an unmapped address, including one with address bits 1:0 nonzero, and a write to a read-only register are answered with SLVERR and have no effect, and such a read returns zero. Reserved bits read as zero and ignore writes.
 
 .. list-table::
    :header-rows: 1
@@ -805,6 +805,8 @@ AXI4-Lite addresses are byte addresses of 32-bit registers. Address bits 1:0 are
      - Addresses
    * - Global registers
      - 0x00000 to 0x00057
+   * - Book read window, 16 words
+     - 0x00100 to 0x0013F
    * - Channel registers, 32 bytes a channel
      - 0x01000 to 0x017FF
    * - Template registers, 64 bytes a template
@@ -812,7 +814,7 @@ AXI4-Lite addresses are byte addresses of 32-bit registers. Address bits 1:0 are
    * - Statistics, 8 bytes a counter
      - 0x10000 to 0x123FF
 
-A 64-bit value is read low word first. Reading ``REG_TIME_LO``, ``CHAN_NEXT_LO`` or the low word of a counter returns bits 31:0 and loads bits 63:32 of the same value into one shared holding register. Reading ``REG_TIME_HI``, ``CHAN_NEXT_HI`` or the high word of a counter returns that holding register, whichever low word loaded it.
+A 64-bit value is read low word first. Reading the low word returns bits 31:0 and latches bits 63:32 of the same value, and reading the high word returns the latched half. There are three latches. ``REG_TIME_HI`` returns the half latched by the last ``REG_TIME_LO`` read, ``CHAN_NEXT_HI`` the half latched by the last ``CHAN_NEXT_LO`` read of any channel, and the high word of a counter the half latched by the last low-word read of any counter.
 
 Global registers
 ----------------
@@ -839,13 +841,13 @@ Global registers
    * - ``REG_CTRL``
      - 0x08
      - RW
-     - 0
-     - bit 0 ``STATS_CLEAR``
+     - 0x00000001
+     - bit 0 ``ACCEPT``, receive ports may take frames
    * - ``REG_STATUS``
      - 0x0C
      - RO
      - 0
-     - bit 0 ``INIT_DONE``, bit 1 ``TABLE_BUSY``, bit 2 ``STATS_CLEARING``, bits 7:4 ``RX_IN_RESET``
+     - bit 0 ``INIT_DONE``, bit 1 ``TABLE_BUSY``, bit 2 ``STATS_CLEARING``, bits 31:16 ``STAT_OVERRUNS``
    * - ``REG_IRQ_STATUS``
      - 0x10
      - W1C
@@ -897,7 +899,7 @@ Global registers
      - 0
      - bit 0 ``BUSY``, bits 2:1 ``RESULT`` (``host_status_e``)
 
-Writing 1 to ``STATS_CLEAR`` zeroes every counter in one walk. The bit reads 1, and ``STATUS.STATS_CLEARING`` is set, until the walk ends. An increment that arrives during the walk is kept only if its counter has already been cleared. ``RX_IN_RESET`` bit ``p`` is set while port ``p``'s receive logic is in reset or flushing.
+``STATS_CLEARING`` is set while the counters are zeroed after a core reset. ``STAT_OVERRUNS`` counts increments lost because a unit's accumulator was full, and it saturates at 0xFFFF. It must stay zero under the traffic of the throughput target. Clearing ``ACCEPT`` stops the receive ports as described under `Reset of one domain`_, and a frame in progress when it is cleared is stalled until it is set again.
 
 Interrupt
 ---------
@@ -912,7 +914,7 @@ Interrupt
      - Set when
    * - 0
      - ``IRQ_EVENT``
-     - an event becomes valid on the event stream
+     - in every cycle an event waits on the event stream
    * - 1
      - ``IRQ_TABLE_DONE``
      - a table command finishes
@@ -921,12 +923,12 @@ Interrupt
      - initialization finishes
    * - 3
      - ``IRQ_DROP``
-     - ``STAT_INIT_DROP``, port counters 1 to 6 or ``STAT_CHAN_BUFFER_FULL`` count
+     - port counters 1 to 6 or ``STAT_CHAN_BUFFER_FULL`` count
 
 Table commands
 --------------
 
-Tables are reached indirectly. Software writes ``REG_TABLE_ADDR`` and the data words, then the operation code to ``REG_TABLE_CMD``, and polls ``REG_TABLE_STATUS.BUSY`` or waits for ``IRQ_TABLE_DONE``. Read operations return their data in ``REG_TABLE_DATA0`` to ``REG_TABLE_DATA2`` when they finish. While ``BUSY`` is set, a write to the address, data or command registers is answered with SLVERR and ignored. An unknown operation code, or an address or value outside the build, finishes at once with ``HOST_ERROR`` and changes nothing. The owning unit applies the command in its spare cycles.
+Tables are reached indirectly. Software writes ``REG_TABLE_ADDR`` and the data words, then the operation code to ``REG_TABLE_CMD``, and polls ``REG_TABLE_STATUS.BUSY`` or waits for ``IRQ_TABLE_DONE``. Match, type and map reads return their data in ``REG_TABLE_DATA0`` to ``REG_TABLE_DATA2`` when they finish, and a book read loads the book read window instead. While ``BUSY`` is set, a write to the address, data or command registers is answered with SLVERR and ignored. An unknown operation code, or an address or value outside the build, finishes at once with ``HOST_ERROR`` and changes nothing. The owning unit applies the command in its spare cycles.
 
 .. list-table::
    :header-rows: 1
@@ -964,7 +966,7 @@ Tables are reached indirectly. Software writes ``REG_TABLE_ADDR`` and the data w
      - OK or NOT_FOUND
    * - 10
      - ``HOST_BOOK_READ``
-     - OK with one word of the book read window
+     - OK, with the book read window loaded
 
 ``RESULT`` codes are 0 ``HOST_OK``, 1 ``HOST_FULL``, 2 ``HOST_NOT_FOUND`` and 3 ``HOST_ERROR``.
 
@@ -985,62 +987,98 @@ Packing of each table:
      - ``DATA0[2:0]`` action (``action_e``)
    * - Direct map
      - ``[12:0]`` locate, ``[15:13]`` venue
-     - ``DATA0[12:0]`` instrument, ``DATA0[31]`` valid
+     - ``DATA0[12:0]`` instrument, ``DATA0[13]`` valid
    * - Ticker
-     - ``[2:0]`` venue
+     - unused, write 0
      - ``DATA1`` ticker bits 63:32 (first four bytes), ``DATA0`` ticker bits 31:0, ``DATA2[12:0]`` instrument
    * - Book read
-     - ``[12:0]`` instrument, ``[15:13]`` venue, ``[16]`` consolidated, ``[21:20]`` word
-     - one word of the book read window, below
+     - ``[12:0]`` instrument, ``[15:13]`` venue, ``[16]`` consolidated (no effect)
+     - none, the result goes to the book read window
 
 Book read window
 ----------------
 
-A ``HOST_BOOK_READ`` is a book operation. It returns one word of a venue entry or of the stored consolidated entry as they stand after every earlier update, and it changes nothing and sends no record. Each command reads the book anew, so words read by separate commands can reflect different states. The ``live`` bit is the read-time liveness of the side.
+A ``HOST_BOOK_READ`` is a book operation. It loads the book read window with the named venue entry and the instrument's stored consolidated entry, together, as they stand after every earlier update. It changes nothing and sends no record. The window holds the 434-bit ``hfh_pkg::book_read_rsp_t`` from bit 0 upward, so the word at ``BOOK_WINDOW_BASE + 4 × w`` (``BOOK_WINDOW_BASE`` is 0x00100) holds bits ``32w + 31`` to ``32w``. Words 14 and 15 read bits above 433 as zero. The window keeps its contents until the next book read, so all its words describe one state. ``live_bid`` and ``live_ask`` are the read-time liveness of the venue entry's sides. Address bit 16 is accepted for compatibility and has no effect, because both entries are always returned.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 10 24 24 24
+   :widths: 40 20 40
 
-   * - Entry
-     - Word
-     - ``DATA0``
-     - ``DATA1``
-     - ``DATA2``
-   * - Venue
-     - 0 (bid), 1 (ask)
-     - ``[23:0]`` size, ``[24]`` stale, ``[25]`` tag, ``[26]`` replayed, ``[27]`` live
-     - price bits 31:0
-     - ``[3:0]`` price bits 35:32, ``[13:8]`` entry channel, ``[16]`` halted
-   * - Consolidated
-     - 0 (bid), 1 (ask)
-     - size at best
-     - price bits 31:0
-     - ``[3:0]`` price bits 35:32, ``[15:8]`` venue mask, ``[16]`` valid
-   * - Consolidated
-     - 2
-     - ``[7:0]`` stale venues, ``[8]`` locked, ``[9]`` crossed, ``[16]`` dirty, ``[29:24]`` trigger channel
-     - trigger sequence bits 31:0
-     - trigger sequence bits 63:32
-   * - Consolidated
-     - 3
-     - trigger stamp bits 31:0
-     - trigger stamp bits 63:32
-     - zero
-
-Words 2 and 3 of a venue entry answer ``HOST_ERROR``.
+   * - Field
+     - Bits
+     - Notes
+   * - venue bid price
+     - 433:398
+     -
+   * - venue bid size
+     - 397:374
+     -
+   * - venue bid stale, tag, replayed
+     - 373, 372, 371
+     -
+   * - venue ask price
+     - 370:335
+     -
+   * - venue ask size
+     - 334:311
+     -
+   * - venue ask stale, tag, replayed
+     - 310, 309, 308
+     -
+   * - venue halted
+     - 307
+     -
+   * - venue entry channel
+     - 306:301
+     -
+   * - ``live_bid``, ``live_ask``
+     - 300, 299
+     - read-time liveness
+   * - consolidated ``bid_valid``, ``ask_valid``
+     - 298, 297
+     - stored view
+   * - consolidated bid price
+     - 296:261
+     -
+   * - consolidated ask price
+     - 260:225
+     -
+   * - consolidated bid size
+     - 224:193
+     -
+   * - consolidated ask size
+     - 192:161
+     -
+   * - bid venues, ask venues, stale venues
+     - 160:153, 152:145, 144:137
+     -
+   * - locked, crossed
+     - 136, 135
+     -
+   * - trigger channel
+     - 134:129
+     -
+   * - trigger sequence
+     - 128:65
+     -
+   * - trigger stamp
+     - 64:1
+     -
+   * - dirty
+     - 0
+     -
 
 Hash functions
 --------------
 
 The match table has one row per key (128 rows in the full build) of two slots each, and a stash of four entries. Its key is the six bytes of the IPv4 destination address and the UDP destination port in network order. With ``c`` the CRC-32 of these bytes (the Ethernet FCS CRC, equal to ``zlib.crc32``) and ``r`` the number of row bits, the two candidate rows are ``c[r-1:0]`` and ``c[16+r-1:16]``. An insert places a new key in the first free slot in this order: row one slot 0, row one slot 1, row two slot 0, row two slot 1, stash entries 0 to 3. A test can therefore predict every FULL answer.
 
-The ticker table has two tables of four-slot buckets with ``B = ticker_slots / 8`` buckets each, and a stash of eight entries. With ``c`` the CRC-32 of the venue byte followed by the eight ticker bytes, the candidate buckets are ``(c[15:0] × B) >> 16`` in table 0 and ``(c[31:16] × B) >> 16`` in table 1. An insert may move other keys between their candidate buckets. The specification requires that 9,216 random keys (90% of the full build's slots) insert without a FULL answer on every fixed seed of the test.
+The ticker table has two tables of four-slot buckets with ``B = ticker_slots / 8`` buckets each, and a stash of eight entries. Each table hashes the 64-bit ticker to 16 bits ``h`` with its own fixed XOR matrix, and the candidate bucket is ``(h × B) >> 16``. An insert may move other keys between their candidate buckets, so its FULL answer depends on the order of earlier inserts and is not predicted bit for bit. The specification requires that 9,216 random keys (90% of the full build's slots) insert without a FULL answer on every fixed seed of the test.
 
 Channel registers
 -----------------
 
-Channel ``c`` has its registers at ``CHAN_BASE + 32 × c`` (``CHAN_BASE`` is 0x01000). Offsets 0x0C and 0x1C are reserved.
+Channel ``c`` has its registers at ``CHAN_BASE + 32 × c`` (``CHAN_BASE`` is 0x01000). Offsets 0x0C and 0x1C are reserved and read zero. Channels beyond the build are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -1059,7 +1097,7 @@ Channel ``c`` has its registers at ``CHAN_BASE + 32 × c`` (``CHAN_BASE`` is 0x0
    * - ``CHAN_WINDOW``
      - 0x04
      - RW
-     - 0x00100190
+     - 0
      - ``[15:0]`` ``WAIT_WINDOW`` in core cycles, ``[31:16]`` ``AHEAD_CAP`` in pages
    * - ``CHAN_RECOVERY``
      - 0x08
@@ -1156,7 +1194,7 @@ The ``CHAN_STATE`` bits come from several units and are not sampled in one cycle
 Template registers
 ------------------
 
-Template ``t`` occupies ``TMPL_BASE + 64 × t`` (``TMPL_BASE`` is 0x02000). The 172-bit ``hfh_pkg::template_t`` is split into six 32-bit words from bit 0 upward, so word ``w`` at offset ``4 × w`` holds bits ``32w + 31`` to ``32w``. Bits 31:12 of word 5 and words 6 to 15 are reserved. Every word resets to zero. The field positions below are in the 172-bit vector. A field written as ``offset`` and ``bytes`` holds the offset in its upper eight bits and the width in its lower four.
+Template ``t`` occupies ``TMPL_BASE + 64 × t`` (``TMPL_BASE`` is 0x02000). The 172-bit ``hfh_pkg::template_t`` is split into six 32-bit words from bit 0 upward, so word ``w`` at offset ``4 × w`` holds bits ``32w + 31`` to ``32w``. Bits 31:12 of word 5 are reserved, and words 6 to 15 are unmapped. Every word resets to zero. The field positions below are in the 172-bit vector. A field written as ``offset`` and ``bytes`` holds the offset in its upper eight bits and the width in its lower four.
 
 .. list-table::
    :header-rows: 1
@@ -1249,7 +1287,7 @@ Counters are 64 bits at ``STAT_BASE + 8 × id`` (``STAT_BASE`` is 0x10000), and 
      - Counts
    * - 0
      - ``STAT_INIT_DROP``
-     - frames discarded before ``INIT_DONE``
+     - not incremented, because the receive ports refuse frames before ``INIT_DONE``
    * - 1
      - ``STAT_MATCH_FULL``
      - match inserts refused with FULL
@@ -1403,9 +1441,9 @@ Errors
    * - Replay for a disabled or absent channel
      - replay packet dropped
      - ``STAT_REPLAY_NO_CHAN``
-   * - Book initializing
-     - receive frames discarded
-     - ``STAT_INIT_DROP``
+   * - Book initializing or ``ACCEPT`` clear
+     - ``rx_tready`` low
+     - none
    * - No free gap record
      - range abandoned with cause ``NO_RECORD``
      - none
@@ -1448,8 +1486,8 @@ Requests that meet
      - The read returns the entry before or after the update, never a mix.
    * - Interrupt cause and W1C clear of the same bit
      - The bit stays set.
-   * - Read and write waiting on AXI4-Lite together
-     - The write is served first.
+   * - AXI4-Lite read and write of one register together
+     - The read returns the old or the new value.
    * - Table command while ``BUSY``
      - SLVERR, ignored.
    * - Counter read and increment

@@ -17,13 +17,12 @@
 #define HFH_ID_VALUE            0x48464831u /* "HFH1" */
 #define HFH_VERSION_VALUE       0x00010000u
 
-#define HFH_CTRL_STATS_CLEAR    (1u << 0)
+#define HFH_CTRL_ACCEPT         (1u << 0)
 
 #define HFH_STATUS_INIT_DONE    (1u << 0)
 #define HFH_STATUS_TABLE_BUSY   (1u << 1)
 #define HFH_STATUS_STATS_CLEARING (1u << 2)
-#define HFH_STATUS_RX_IN_RESET_SHIFT 4
-#define HFH_STATUS_RX_IN_RESET(port) (1u << (HFH_STATUS_RX_IN_RESET_SHIFT + (port)))
+#define HFH_STATUS_STAT_OVERRUNS(status) (((status) >> 16) & 0xFFFFu)
 
 /* INTERRUPT CAUSES */
 
@@ -86,37 +85,65 @@ enum hfh_action {
 /* Direct map */
 #define HFH_MAP_ADDR(venue, locate) \
     ((((uint32_t)(venue) & 0x7u) << 13) | ((uint32_t)(locate) & 0x1FFFu))
-#define HFH_MAP_VALID           (1u << 31)
+#define HFH_MAP_VALID           (1u << 13)
 #define HFH_MAP_DATA0(instrument) (HFH_MAP_VALID | ((uint32_t)(instrument) & 0x1FFFu))
 
-/* Ticker table: ADDR venue, DATA1 ticker[63:32], DATA0 ticker[31:0], DATA2 instrument */
-#define HFH_TICKER_ADDR(venue)  ((uint32_t)(venue) & 0x7u)
+/* Ticker table: DATA1 ticker[63:32], DATA0 ticker[31:0], DATA2 instrument; ADDR unused */
 
-/* Book read window */
-#define HFH_BOOK_ADDR(instrument, venue, consolidated, word) \
-    (((uint32_t)(instrument) & 0x1FFFu) | (((uint32_t)(venue) & 0x7u) << 13) | \
-     (((uint32_t)(consolidated) & 0x1u) << 16) | (((uint32_t)(word) & 0x3u) << 20))
+/* Book read window: HOST_BOOK_READ loads book_read_rsp_t, read as 32-bit words from bit 0 */
+#define HFH_BOOK_ADDR(instrument, venue) \
+    (((uint32_t)(instrument) & 0x1FFFu) | (((uint32_t)(venue) & 0x7u) << 13))
 
-#define HFH_BOOK_WORD_BID       0u
-#define HFH_BOOK_WORD_ASK       1u
-#define HFH_BOOK_WORD_TRIGGER   2u
-#define HFH_BOOK_WORD_STAMP     3u
+#define HFH_BOOK_WINDOW_BASE    0x00100u
+#define HFH_BOOK_WINDOW_WORDS   16u
+#define HFH_BOOK_WINDOW_REG(word) (HFH_BOOK_WINDOW_BASE + 4u * (uint32_t)(word))
 
-#define HFH_BOOK_SIDE_SIZE(data0)     ((data0) & 0xFFFFFFu)
-#define HFH_BOOK_SIDE_STALE           (1u << 24)
-#define HFH_BOOK_SIDE_TAG             (1u << 25)
-#define HFH_BOOK_SIDE_REPLAYED        (1u << 26)
-#define HFH_BOOK_SIDE_LIVE            (1u << 27)
-#define HFH_BOOK_PRICE(data1, data2)  ((uint64_t)(data1) | ((uint64_t)((data2) & 0xFu) << 32))
-#define HFH_BOOK_ENTRY_CHANNEL(data2) (((data2) >> 8) & 0x3Fu)
-#define HFH_BOOK_ENTRY_HALTED         (1u << 16)
-#define HFH_BOOK_CONS_VENUES(data2)   (((data2) >> 8) & 0xFFu)
-#define HFH_BOOK_CONS_VALID           (1u << 16)
-#define HFH_BOOK_CONS_STALE(data0)    ((data0) & 0xFFu)
-#define HFH_BOOK_CONS_LOCKED          (1u << 8)
-#define HFH_BOOK_CONS_CROSSED         (1u << 9)
-#define HFH_BOOK_CONS_DIRTY           (1u << 16)
-#define HFH_BOOK_CONS_CHANNEL(data0)  (((data0) >> 24) & 0x3Fu)
+#define HFH_BOOK_BID_PRICE_LSB      398u
+#define HFH_BOOK_BID_SIZE_LSB       374u
+#define HFH_BOOK_BID_STALE_LSB      373u
+#define HFH_BOOK_BID_TAG_LSB        372u
+#define HFH_BOOK_BID_REPLAYED_LSB   371u
+#define HFH_BOOK_ASK_PRICE_LSB      335u
+#define HFH_BOOK_ASK_SIZE_LSB       311u
+#define HFH_BOOK_ASK_STALE_LSB      310u
+#define HFH_BOOK_ASK_TAG_LSB        309u
+#define HFH_BOOK_ASK_REPLAYED_LSB   308u
+#define HFH_BOOK_HALTED_LSB         307u
+#define HFH_BOOK_ENTRY_CHANNEL_LSB  301u
+#define HFH_BOOK_LIVE_BID_LSB       300u
+#define HFH_BOOK_LIVE_ASK_LSB       299u
+#define HFH_BOOK_CONS_BID_VALID_LSB 298u
+#define HFH_BOOK_CONS_ASK_VALID_LSB 297u
+#define HFH_BOOK_CONS_BID_PRICE_LSB 261u
+#define HFH_BOOK_CONS_ASK_PRICE_LSB 225u
+#define HFH_BOOK_CONS_BID_SIZE_LSB  193u
+#define HFH_BOOK_CONS_ASK_SIZE_LSB  161u
+#define HFH_BOOK_CONS_BID_VENUES_LSB 153u
+#define HFH_BOOK_CONS_ASK_VENUES_LSB 145u
+#define HFH_BOOK_CONS_STALE_VENUES_LSB 137u
+#define HFH_BOOK_CONS_LOCKED_LSB    136u
+#define HFH_BOOK_CONS_CROSSED_LSB   135u
+#define HFH_BOOK_TRIGGER_CHANNEL_LSB 129u
+#define HFH_BOOK_TRIGGER_SEQ_LSB    65u
+#define HFH_BOOK_TRIGGER_STAMP_LSB  1u
+#define HFH_BOOK_DIRTY_LSB          0u
+
+#define HFH_PRICE_W             36u
+#define HFH_SIZE_W              24u
+#define HFH_SUM_W               32u
+#define HFH_CHANNEL_W           6u
+
+/* Bits [lsb + width - 1 : lsb] of a window read into words[HFH_BOOK_WINDOW_WORDS] */
+static inline uint64_t hfh_book_field(const uint32_t words[HFH_BOOK_WINDOW_WORDS], unsigned lsb,
+                                      unsigned width)
+{
+    uint64_t value = 0;
+    for (unsigned bit = 0; bit < width; bit++) {
+        unsigned position = lsb + bit;
+        value |= (uint64_t)((words[position / 32u] >> (position % 32u)) & 1u) << bit;
+    }
+    return value;
+}
 
 /* CHANNEL REGISTERS */
 
@@ -151,7 +178,6 @@ enum hfh_arb_mode {
 
 #define HFH_CHAN_WINDOW_VALUE(wait_window, ahead_cap) \
     (((uint32_t)(wait_window) & 0xFFFFu) | (((uint32_t)(ahead_cap) & 0xFFFFu) << 16))
-#define HFH_CHAN_WINDOW_RESET   0x00100190u
 #define HFH_AHEAD_PAGES_MAX     56u
 
 #define HFH_CHAN_STATE_EPOCH        (1u << 0)
