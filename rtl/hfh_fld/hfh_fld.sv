@@ -17,8 +17,8 @@ module hfh_fld #(
     input  logic dec_ready,
     output dec_t dec,
 
-    input hfh_pkg::template_t templates[CFG.templates],
-    input hfh_pkg::chan_cfg_t chan_cfg [ CFG.channels],
+    input hfh_pkg::template_t templates[hfh_pkg::MAX_TEMPLATES],
+    input hfh_pkg::chan_cfg_t chan_cfg [ hfh_pkg::MAX_CHANNELS],
 
     input  logic      host_req_valid,
     output logic      host_req_ready,
@@ -35,7 +35,6 @@ module hfh_fld #(
   localparam int unsigned CODES_PER_ROW = 8;
   localparam int unsigned SLOT_W = $clog2(CODES_PER_ROW);
   localparam int unsigned TMPL_IDX_W = clog2_min1(CFG.templates);
-  localparam int unsigned CHAN_IDX_W = clog2_min1(CFG.channels);
   localparam int unsigned ROW_ADDR_W = TMPL_IDX_W + TYPE_CODE_W - SLOT_W;
   localparam int unsigned ROWS = 1 << ROW_ADDR_W;
   localparam int unsigned ROW_W = CODES_PER_ROW * ACTION_W;
@@ -97,16 +96,14 @@ module hfh_fld #(
   // INPUT SELECT
   // Framing fields of the layout and most of the channel configuration belong to other units
   /* verilator lint_off UNUSEDSIGNAL */
-  template_t           in_template;
-  chan_cfg_t           in_chan;
-  logic [WINDOW_W-1:0] in_type_shifted;
-  logic [WINDOW_W-1:0] in_side_shifted;
+  template_t                 in_template;
+  chan_cfg_t                 in_chan;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [WINDOW_W-1:0] in_window;
-  type_code_t          in_type_code;
+  logic       [WINDOW_W-1:0] in_window;
+  type_code_t                in_type_code;
 
-  assign in_template = templates[msg.template_id[TMPL_IDX_W-1:0]];
-  assign in_chan     = chan_cfg[msg.channel[CHAN_IDX_W-1:0]];
+  assign in_template = templates[msg.template_id];
+  assign in_chan     = chan_cfg[msg.channel];
 
   always_comb begin
     for (int unsigned byte_index = 0; byte_index < WINDOW_BYTES; byte_index++) begin
@@ -115,25 +112,28 @@ module hfh_fld #(
     end
   end
 
-  assign in_type_shifted = in_window >> {in_template.msg_type.offset, 3'b000};
-  assign in_type_code = (in_template.msg_type.bytes != '0) ? in_type_shifted[7:0] : '0;
+  hfh_fld_gather #(
+      .BYTES(1)
+  ) u_gather_type (
+      .window(in_window),
+      .field (in_template.msg_type),
+      .bytes (in_type_code)
+  );
 
   // FIELD GATHER
-  gathered_t   in_bid_price;
-  gathered_t   in_bid_size;
-  gathered_t   in_ask_price;
-  gathered_t   in_ask_size;
-  gathered_t   in_key;
+  gathered_t in_bid_price;
+  gathered_t in_bid_size;
+  gathered_t in_ask_price;
+  gathered_t in_ask_size;
+  gathered_t in_key;
   logic [63:0] in_halt;
-  logic [7:0]  in_side;
+  logic [7:0] in_side;
 
   assign in_bid_price.count = field_count(in_template.bid_price.bytes);
   assign in_bid_size.count  = field_count(in_template.bid_size.bytes);
   assign in_ask_price.count = field_count(in_template.ask_price.bytes);
   assign in_ask_size.count  = field_count(in_template.ask_size.bytes);
   assign in_key.count       = field_count(in_template.key.bytes);
-  assign in_side_shifted    = in_window >> {in_template.side.offset, 3'b000};
-  assign in_side = (in_template.side.bytes != '0) ? in_side_shifted[7:0] : '0;
 
   hfh_fld_gather u_gather_bid_price (
       .window(in_window),
@@ -165,6 +165,14 @@ module hfh_fld #(
       .bytes (in_key.bytes)
   );
 
+  hfh_fld_gather #(
+      .BYTES(1)
+  ) u_gather_side (
+      .window(in_window),
+      .field (in_template.side),
+      .bytes (in_side)
+  );
+
   hfh_fld_gather u_gather_halt (
       .window(in_window),
       .field (in_template.halt),
@@ -180,39 +188,39 @@ module hfh_fld #(
     HOST_DONE
   } host_state_e;
 
-  host_state_e             host_state;
-  host_op_e                host_op;
-  logic [TYPE_ADDR_W-1:0]  host_addr;
-  action_e                 host_action;
-  row_t                    host_row;
-  logic [HOST_WAIT_W-1:0]  host_wait;
-  logic                    host_want;
-  logic                    host_force;
-  logic                    host_access;
-  logic                    lookup_read;
-  logic                    ram_enable;
-  logic                    ram_write;
-  row_addr_t               ram_addr;
-  row_addr_t               host_row_addr;
-  row_addr_t               lookup_row_addr;
-  row_t                    ram_wdata;
-  row_t                    ram_rdata;
-  logic                    a_free;
+  host_state_e                   host_state;
+  host_op_e                      host_op;
+  logic        [TYPE_ADDR_W-1:0] host_addr;
+  action_e                       host_action;
+  row_t                          host_row;
+  logic        [HOST_WAIT_W-1:0] host_wait;
+  logic                          host_want;
+  logic                          host_force;
+  logic                          host_access;
+  logic                          lookup_read;
+  logic                          ram_enable;
+  logic                          ram_write;
+  row_addr_t                     ram_addr;
+  row_addr_t                     host_row_addr;
+  row_addr_t                     lookup_row_addr;
+  row_t                          ram_wdata;
+  row_t                          ram_rdata;
+  logic                          a_free;
 
   // A waiting host access takes the port after HOST_WAIT_LIMIT cycles, holding off one message
-  assign host_want   = (host_state == HOST_READ) || (host_state == HOST_WRITE);
-  assign host_force  = host_want && (host_wait == HOST_WAIT_W'(HOST_WAIT_LIMIT));
-  assign msg_ready   = a_free && !init_busy && !host_force;
+  assign host_want = (host_state == HOST_READ) || (host_state == HOST_WRITE);
+  assign host_force = host_want && (host_wait == HOST_WAIT_W'(HOST_WAIT_LIMIT));
+  assign msg_ready = a_free && !init_busy && !host_force;
   assign lookup_read = msg_valid && msg_ready && !msg.token;
   assign host_access = host_want && !lookup_read;
 
-  assign host_row_addr   = {host_addr[TYPE_CODE_W+:TMPL_IDX_W], host_addr[TYPE_CODE_W-1:SLOT_W]};
+  assign host_row_addr = {host_addr[TYPE_CODE_W+:TMPL_IDX_W], host_addr[TYPE_CODE_W-1:SLOT_W]};
   assign lookup_row_addr = {msg.template_id[TMPL_IDX_W-1:0], in_type_code[TYPE_CODE_W-1:SLOT_W]};
 
   assign ram_enable = init_busy || lookup_read || host_access;
-  assign ram_write  = init_busy || (host_access && (host_state == HOST_WRITE));
-  assign ram_wdata  = init_busy ? '0 : host_row;
-  assign ram_addr   = init_busy ? init_row : (lookup_read ? lookup_row_addr : host_row_addr);
+  assign ram_write = init_busy || (host_access && (host_state == HOST_WRITE));
+  assign ram_wdata = init_busy ? '0 : host_row;
+  assign ram_addr = init_busy ? init_row : (lookup_read ? lookup_row_addr : host_row_addr);
 
   hfh_ram_sp #(
       .DEPTH(ROWS),
@@ -281,10 +289,10 @@ module hfh_fld #(
 
   always_ff @(posedge clk) begin
     if (host_accept) begin
-      host_op       <= host_req.op;
-      host_addr     <= host_req.addr[TYPE_ADDR_W-1:0];
-      host_action   <= action_e'(host_req.data[ACTION_W-1:0]);
-      host_rsp      <= '0;
+      host_op         <= host_req.op;
+      host_addr       <= host_req.addr[TYPE_ADDR_W-1:0];
+      host_action     <= action_e'(host_req.data[ACTION_W-1:0]);
+      host_rsp        <= '0;
       host_rsp.status <= host_legal ? HOST_OK : HOST_ERROR;
     end
     if (host_state == HOST_CAPTURE) begin
@@ -295,25 +303,25 @@ module hfh_fld #(
   end
 
   // STAGE A: GATHERED BYTES, ACTION FROM THE TABLE
-  logic        a_valid;
-  logic        a_fresh;     // table row arrives this cycle
-  action_e     a_action_held;
-  logic [SLOT_W-1:0] a_slot;
-  dec_t        a_meta;
-  logic        a_little_endian;
-  logic [2:0]  a_scale;
-  logic [7:0]  a_side_bid_code;
-  gathered_t   a_bid_price;
-  gathered_t   a_bid_size;
-  gathered_t   a_ask_price;
-  gathered_t   a_ask_size;
-  gathered_t   a_key;
-  logic [63:0] a_halt;
-  logic [7:0]  a_side;
-  action_e     a_action;
-  logic        b_free;
-  logic        a_load;
-  logic        a_advance;
+  logic                   a_valid;
+  logic                   a_fresh;  // table row arrives this cycle
+  action_e                a_action_held;
+  logic      [SLOT_W-1:0] a_slot;
+  dec_t                   a_meta;
+  logic                   a_little_endian;
+  logic      [       2:0] a_scale;
+  logic      [       7:0] a_side_bid_code;
+  gathered_t              a_bid_price;
+  gathered_t              a_bid_size;
+  gathered_t              a_ask_price;
+  gathered_t              a_ask_size;
+  gathered_t              a_key;
+  logic      [      63:0] a_halt;
+  logic      [       7:0] a_side;
+  action_e                a_action;
+  logic                   b_free;
+  logic                   a_load;
+  logic                   a_advance;
 
   assign a_load    = msg_valid && msg_ready;
   assign a_advance = a_valid && b_free;
@@ -364,17 +372,17 @@ module hfh_fld #(
   end
 
   // STAGE B: ASSEMBLED VALUES ROUTED BY ACTION
-  logic [63:0] a_bid_price_value;
-  logic [63:0] a_ask_price_value;
-  logic [63:0] a_bid_size_value;
-  logic [63:0] a_ask_size_value;
-  side_e       a_side_decoded;
-  price_t      a_route_bid_price;
-  price_t      a_route_ask_price;
-  logic        a_route_bid_overflow;
-  logic        a_route_ask_overflow;
-  size_t       a_route_bid_size;
-  size_t       a_route_ask_size;
+  logic   [63:0] a_bid_price_value;
+  logic   [63:0] a_ask_price_value;
+  logic   [63:0] a_bid_size_value;
+  logic   [63:0] a_ask_size_value;
+  side_e         a_side_decoded;
+  price_t        a_route_bid_price;
+  price_t        a_route_ask_price;
+  logic          a_route_bid_overflow;
+  logic          a_route_ask_overflow;
+  size_t         a_route_bid_size;
+  size_t         a_route_ask_size;
 
   assign a_bid_price_value = assemble(a_bid_price, a_little_endian);
   assign a_ask_price_value = assemble(a_ask_price, a_little_endian);
@@ -437,19 +445,20 @@ module hfh_fld #(
 
   always_ff @(posedge clk) begin
     if (a_advance) begin
-      b_dec           <= a_meta;
-      b_dec.action    <= a_action;
-      b_dec.side      <= a_meta.token ? SIDE_BID : a_side_decoded;
-      b_dec.halted    <= !a_meta.token && (a_halt != '0);
-      b_dec.key       <= a_meta.token ? '0 :
-          assemble(a_key, a_little_endian && (a_meta.key_kind == KEY_LOCATE));
+      b_dec <= a_meta;
+      b_dec.action <= a_action;
+      b_dec.side <= a_meta.token ? SIDE_BID : a_side_decoded;
+      b_dec.halted <= !a_meta.token && (a_halt != '0);
+      b_dec.key <= a_meta.token ? '0 : assemble(
+          a_key, a_little_endian && (a_meta.key_kind == KEY_LOCATE)
+      );
       b_dec.bid_price <= a_route_bid_price;
       b_dec.ask_price <= a_route_ask_price;
-      b_dec.bid_size  <= a_route_bid_size;
-      b_dec.ask_size  <= a_route_ask_size;
-      b_bid_overflow  <= a_route_bid_overflow;
-      b_ask_overflow  <= a_route_ask_overflow;
-      b_scale         <= a_scale;
+      b_dec.bid_size <= a_route_bid_size;
+      b_dec.ask_size <= a_route_ask_size;
+      b_bid_overflow <= a_route_bid_overflow;
+      b_ask_overflow <= a_route_ask_overflow;
+      b_scale <= a_scale;
     end
   end
 
@@ -642,7 +651,8 @@ module hfh_fld #(
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
-  assert property (@(posedge clk) disable iff (!rst_n) dec_valid && !dec_ready |=> dec_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dec_valid && !dec_ready |=> dec_valid && $stable(
       dec
   ))
   else $error("hfh_fld: output changed while stalled");

@@ -4,8 +4,8 @@ module hfh_sym_hash #(
     parameter int unsigned BUCKETS = 1280,
     localparam int unsigned BUCKET_W = (BUCKETS > 1) ? $clog2(BUCKETS) : 1
 ) (
-    input  hfh_pkg::key_t        key,
-    output logic [BUCKET_W-1:0] bucket
+    input  hfh_pkg::key_t                key,
+    output logic          [BUCKET_W-1:0] bucket
 );
 
   import hfh_pkg::*;

@@ -9,13 +9,13 @@ module hfh_sym_ticker #(
     input  logic rst_n,
     output logic init_busy,
 
-    input  logic                lookup_read,
-    input  hfh_pkg::key_t       lookup_key,
-    input  logic [BUCKET_W-1:0] lookup_bucket0,
-    input  logic [BUCKET_W-1:0] lookup_bucket1,
-    output logic                engine_force,
-    output logic                result_hit,
-    output hfh_pkg::inst_t      result_instrument,
+    input  logic                          lookup_read,
+    input  hfh_pkg::key_t                 lookup_key,
+    input  logic           [BUCKET_W-1:0] lookup_bucket0,
+    input  logic           [BUCKET_W-1:0] lookup_bucket1,
+    output logic                          engine_force,
+    output logic                          result_hit,
+    output hfh_pkg::inst_t                result_instrument,
 
     input  logic                  op_valid,
     output logic                  op_ready,
@@ -32,7 +32,7 @@ module hfh_sym_ticker #(
   localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned STASH = CFG.stash_entries;
   localparam int unsigned STASH_W = clog2_min1(STASH);
-  localparam int unsigned MAX_KICKS = 32;
+  localparam int unsigned MAX_KICKS = 64;
   localparam int unsigned KICK_W = $clog2(MAX_KICKS + 1);
   localparam int unsigned ENGINE_WAIT_LIMIT = 8;
   localparam int unsigned ENGINE_WAIT_W = $clog2(ENGINE_WAIT_LIMIT + 1);
@@ -75,38 +75,46 @@ module hfh_sym_ticker #(
   } engine_state_e;
 
   typedef enum logic [1:0] {
-    WRITE_PLAIN,   // the operation ends with this write
-    WRITE_EVICT,   // the victim becomes the key in motion
-    WRITE_SETTLE   // the key in motion lands, nothing moves on
+    WRITE_PLAIN,  // the operation ends with this write
+    WRITE_EVICT,  // the victim becomes the key in motion
+    WRITE_SETTLE  // the key in motion lands, nothing moves on
   } write_kind_e;
 
-  engine_state_e             engine_state;
-  logic                      op_delete_held;
-  key_t                      op_key_held;
-  inst_t                     op_instrument_held;
-  logic                      motion_valid;
-  key_t                      motion_key;
-  inst_t                     motion_instrument;
-  slot_t                     motion;
-  host_status_e              done_status_next;
-  logic                      motion_table;  // table the key in motion goes to next
-  logic                      stash_valid[STASH];
-  key_t                      stash_key[STASH];
-  inst_t                     stash_instrument[STASH];
-  logic [KICK_W-1:0]         kicks;
-  logic [15:0]               lfsr;
-  logic [ENGINE_WAIT_W-1:0]  engine_wait;
-  row_t                      write_row;
-  logic                      write_table;
-  bucket_t                   write_bucket;
-  write_kind_e               write_kind;
-  slot_t                     victim;
-  logic                      engine_want;
-  logic                      engine_grant;
-  key_t                      engine_key;
-  bucket_t                   engine_bucket[TABLES];
+  engine_state_e                     engine_state;
+  logic                              op_delete_held;
+  key_t                              op_key_held;
+  inst_t                             op_instrument_held;
+  host_status_e                      done_status_next;
 
-  assign op_ready     = (engine_state == ENGINE_IDLE) && !init_busy;
+  // Key in motion and the table it goes to next
+  logic                              motion_valid;
+  key_t                              motion_key;
+  inst_t                             motion_instrument;
+  logic                              motion_table;
+  slot_t                             motion;
+
+  // Stash
+  logic                              stash_valid        [ STASH];
+  key_t                              stash_key          [ STASH];
+  inst_t                             stash_instrument   [ STASH];
+
+  // Move sequence
+  logic          [       KICK_W-1:0] kicks;
+  logic          [             15:0] lfsr;
+  logic          [ENGINE_WAIT_W-1:0] engine_wait;
+  row_t                              write_row;
+  logic                              write_table;
+  bucket_t                           write_bucket;
+  write_kind_e                       write_kind;
+  slot_t                             victim;
+
+  // Table access
+  logic                              engine_want;
+  logic                              engine_grant;
+  key_t                              engine_key;
+  bucket_t                           engine_bucket      [TABLES];
+
+  assign op_ready = (engine_state == ENGINE_IDLE) && !init_busy;
   assign engine_want  = (engine_state == ENGINE_PROBE) || (engine_state == ENGINE_MOVE_READ) ||
       (engine_state == ENGINE_WRITE);
   assign engine_force = engine_want && (engine_wait == ENGINE_WAIT_W'(ENGINE_WAIT_LIMIT));
@@ -181,29 +189,36 @@ module hfh_sym_ticker #(
 
   // LOOKUP
   // The stash and the key in motion are compared in the read cycle, so all four places are seen
-  // at one instant and a key moved by the engine is never missed.
-  logic  early_hit;
-  inst_t early_instrument;
-  logic  early_hit_held;
-  inst_t early_instrument_held;
-  key_t  lookup_key_held;
-  logic [TABLES*SLOTS-1:0] table_match;
+  // at one instant and a key moved by the engine is never missed. A probe of the engine uses the
+  // same comparators with the operation's key, in a cycle without a lookup.
+  key_t                     compare_key;
+  logic  [       STASH-1:0] stash_hit;
+  logic                     motion_hit;
+  logic  [       STASH-1:0] stash_hit_held;
+  logic                     motion_hit_held;
+  inst_t                    early_instrument;
+  inst_t                    early_instrument_held;
+  key_t                     compare_key_held;
+  logic  [TABLES*SLOTS-1:0] table_match;
+
+  assign compare_key = lookup_read ? lookup_key : op_key_held;
 
   always_comb begin
-    early_hit        = motion_valid && (motion_key == lookup_key);
-    early_instrument = early_hit ? motion_instrument : '0;
+    motion_hit       = motion_valid && (motion_key == compare_key);
+    early_instrument = motion_hit ? motion_instrument : '0;
     for (int unsigned entry = 0; entry < STASH; entry++) begin
-      if (stash_valid[entry] && (stash_key[entry] == lookup_key)) begin
-        early_hit        = 1'b1;
+      stash_hit[entry] = stash_valid[entry] && (stash_key[entry] == compare_key);
+      if (stash_hit[entry]) begin
         early_instrument = early_instrument | stash_instrument[entry];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    early_hit_held        <= early_hit;
+    stash_hit_held        <= stash_hit;
+    motion_hit_held       <= motion_hit;
     early_instrument_held <= early_instrument;
-    lookup_key_held       <= lookup_key;
+    compare_key_held      <= compare_key;
   end
 
   always_comb begin
@@ -211,30 +226,27 @@ module hfh_sym_ticker #(
     for (int unsigned table_index = 0; table_index < TABLES; table_index++) begin
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
         table_match[table_index*SLOTS+slot] = ram_rdata[table_index][slot].valid &&
-            (ram_rdata[table_index][slot].key == lookup_key_held);
+            (ram_rdata[table_index][slot].key == compare_key_held);
         if (table_match[table_index*SLOTS+slot]) begin
           result_instrument = result_instrument | ram_rdata[table_index][slot].instrument;
         end
       end
     end
-    result_hit = early_hit_held || (table_match != '0);
+    result_hit = motion_hit_held || (stash_hit_held != '0) || (table_match != '0);
   end
 
   // ENGINE DECISIONS
   // A probe reads both buckets of the operation's key, a move reads the bucket the key in motion
   // goes to. The decision is taken in the cycle the row arrives.
-  logic [SLOTS-1:0]   match[TABLES];
-  logic [SLOTS-1:0]   free[TABLES];
-  logic [SLOT_W-1:0]  match_slot[TABLES];
-  logic [SLOT_W-1:0]  free_slot[TABLES];
-  logic [STASH-1:0]   stash_match;
+  logic [  SLOTS-1:0] match             [TABLES];
+  logic [  SLOTS-1:0] free              [TABLES];
+  logic [ SLOT_W-1:0] match_slot        [TABLES];
+  logic [ SLOT_W-1:0] free_slot         [TABLES];
   logic [STASH_W-1:0] stash_match_index;
   logic [STASH_W-1:0] stash_free_index;
   logic               stash_full;
-  logic [SLOT_W-1:0]  victim_slot;
-  row_t               move_row;
+  logic [ SLOT_W-1:0] victim_slot;
 
-  assign move_row    = ram_rdata[motion_table];
   assign victim_slot = lfsr[SLOT_W-1:0];
 
   always_comb begin
@@ -242,9 +254,8 @@ module hfh_sym_ticker #(
       match_slot[table_index] = '0;
       free_slot[table_index]  = '0;
       for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-        match[table_index][slot] = ram_rdata[table_index][slot].valid &&
-            (ram_rdata[table_index][slot].key == op_key_held);
-        free[table_index][slot] = !ram_rdata[table_index][slot].valid;
+        match[table_index][slot] = table_match[table_index*SLOTS+slot];
+        free[table_index][slot]  = !ram_rdata[table_index][slot].valid;
         if (match[table_index][slot]) match_slot[table_index] = SLOT_W'(slot);
         if (free[table_index][slot]) free_slot[table_index] = SLOT_W'(slot);
       end
@@ -253,8 +264,7 @@ module hfh_sym_ticker #(
     stash_free_index  = '0;
     stash_full        = 1'b1;
     for (int entry = STASH - 1; entry >= 0; entry--) begin
-      stash_match[entry] = stash_valid[entry] && (stash_key[entry] == op_key_held);
-      if (stash_match[entry]) stash_match_index = STASH_W'(entry);
+      if (stash_hit_held[entry]) stash_match_index = STASH_W'(entry);
       if (!stash_valid[entry]) begin
         stash_free_index = STASH_W'(entry);
         stash_full       = 1'b0;
@@ -263,23 +273,26 @@ module hfh_sym_ticker #(
   end
 
   // ENGINE SEQUENCE
-  slot_t         new_slot;
-  engine_state_e state_next;
-  logic          motion_valid_next;
-  logic [STASH-1:0] stash_valid_next;
-  logic          stash_write;
-  logic [STASH_W-1:0] stash_write_index;
-  key_t          stash_write_key;
-  inst_t         stash_write_instrument;
-  logic          motion_load;
-  logic          stage_write;
-  logic          stage_table;
-  row_t          stage_row;
-  write_kind_e   stage_kind;
-  slot_t         stage_victim;
+  // Every row write replaces one slot of a row just read: the operation's key after a probe, the
+  // key in motion after a move read.
+  engine_state_e               state_next;
+  logic                        motion_valid_next;
+  logic          [  STASH-1:0] stash_valid_next;
+  logic                        stash_write;
+  logic          [STASH_W-1:0] stash_write_index;
+  key_t                        stash_write_key;
+  inst_t                       stash_write_instrument;
+  logic                        motion_load;
+  logic                        stage_write;
+  logic                        stage_table;
+  logic          [ SLOT_W-1:0] stage_slot;
+  write_kind_e                 stage_kind;
+  slot_t                       stage_content;
+  row_t                        stage_source;
+  row_t                        stage_row;
+  slot_t                       stage_victim;
 
-  assign new_slot = '{valid: 1'b1, instrument: op_instrument_held, key: op_key_held};
-  assign motion   = '{valid: motion_valid, instrument: motion_instrument, key: motion_key};
+  assign motion = '{valid: motion_valid, instrument: motion_instrument, key: motion_key};
 
   always_comb begin
     state_next        = engine_state;
@@ -287,17 +300,17 @@ module hfh_sym_ticker #(
     for (int unsigned entry = 0; entry < STASH; entry++) begin
       stash_valid_next[entry] = stash_valid[entry];
     end
-    stash_write       = 1'b0;
+    stash_write = 1'b0;
     stash_write_index = stash_match_index;
-    stash_write_key        = op_key_held;
+    stash_write_key = op_key_held;
     stash_write_instrument = op_instrument_held;
-    motion_load       = 1'b0;
-    stage_write       = 1'b0;
-    stage_table       = 1'b0;
-    stage_row         = ram_rdata[0];
-    stage_kind        = WRITE_PLAIN;
-    stage_victim      = ram_rdata[0][victim_slot];
-    done_status_next  = done_status;
+    motion_load = 1'b0;
+    stage_write = 1'b0;
+    stage_table = 1'b0;
+    stage_slot = victim_slot;
+    stage_kind = WRITE_PLAIN;
+    stage_content = '{valid: !op_delete_held, instrument: op_instrument_held, key: op_key_held};
+    done_status_next = done_status;
 
     unique case (engine_state)
       ENGINE_IDLE: begin
@@ -313,35 +326,30 @@ module hfh_sym_ticker #(
         state_next       = ENGINE_WRITE;
         stage_write      = 1'b1;
         if (match[0] != '0) begin
-          stage_row[match_slot[0]].valid      = !op_delete_held;
-          stage_row[match_slot[0]].instrument = op_instrument_held;
+          stage_slot = match_slot[0];
         end else if (match[1] != '0) begin
           stage_table = 1'b1;
-          stage_row   = ram_rdata[1];
-          stage_row[match_slot[1]].valid      = !op_delete_held;
-          stage_row[match_slot[1]].instrument = op_instrument_held;
-        end else if (stash_match != '0) begin
-          state_next       = ENGINE_DONE;
-          stage_write      = 1'b0;
-          stash_write      = 1'b1;
+          stage_slot  = match_slot[1];
+        end else if (stash_hit_held != '0) begin
+          state_next                          = ENGINE_DONE;
+          stage_write                         = 1'b0;
+          stash_write                         = 1'b1;
           stash_valid_next[stash_match_index] = !op_delete_held;
         end else if (op_delete_held) begin
           state_next       = ENGINE_DONE;
           stage_write      = 1'b0;
           done_status_next = HOST_NOT_FOUND;
         end else if (free[0] != '0) begin
-          stage_row[free_slot[0]] = new_slot;
+          stage_slot = free_slot[0];
         end else if (free[1] != '0) begin
           stage_table = 1'b1;
-          stage_row   = ram_rdata[1];
-          stage_row[free_slot[1]] = new_slot;
+          stage_slot  = free_slot[1];
         end else if (stash_full) begin
           state_next       = ENGINE_DONE;
           stage_write      = 1'b0;
           done_status_next = HOST_FULL;
         end else begin
           stage_kind = WRITE_EVICT;
-          stage_row[victim_slot] = new_slot;
         end
       end
 
@@ -351,27 +359,25 @@ module hfh_sym_ticker #(
 
       // Past MAX_KICKS the key in motion parks in the stash, which had a free entry at the start
       ENGINE_MOVE_CAPTURE: begin
-        stage_table  = motion_table;
-        stage_row    = move_row;
-        stage_victim = move_row[victim_slot];
+        stage_table   = motion_table;
+        stage_content = motion;
         if (free[motion_table] != '0) begin
           state_next  = ENGINE_WRITE;
           stage_write = 1'b1;
           stage_kind  = WRITE_SETTLE;
-          stage_row[free_slot[motion_table]] = motion;
+          stage_slot  = free_slot[motion_table];
         end else if (kicks == KICK_W'(MAX_KICKS)) begin
-          state_next        = ENGINE_DONE;
-          motion_valid_next = 1'b0;
-          stash_write       = 1'b1;
-          stash_write_index = stash_free_index;
-          stash_write_key        = motion_key;
-          stash_write_instrument = motion_instrument;
+          state_next                         = ENGINE_DONE;
+          motion_valid_next                  = 1'b0;
+          stash_write                        = 1'b1;
+          stash_write_index                  = stash_free_index;
+          stash_write_key                    = motion_key;
+          stash_write_instrument             = motion_instrument;
           stash_valid_next[stash_free_index] = 1'b1;
         end else begin
           state_next  = ENGINE_WRITE;
           stage_write = 1'b1;
           stage_kind  = WRITE_EVICT;
-          stage_row[victim_slot] = motion;
         end
       end
 
@@ -395,6 +401,14 @@ module hfh_sym_ticker #(
 
       default: state_next = ENGINE_IDLE;
     endcase
+  end
+
+  // Slot replacement
+  always_comb begin
+    stage_source = ram_rdata[stage_table];
+    stage_victim = stage_source[stage_slot];
+    stage_row    = stage_source;
+    stage_row[stage_slot] = stage_content;
   end
 
   // Control state
@@ -469,10 +483,12 @@ module hfh_sym_ticker #(
   else $error("hfh_sym_ticker: lookup issued while the engine holds the tables");
   assert property (@(posedge clk) disable iff (!rst_n) !(init_busy && lookup_read))
   else $error("hfh_sym_ticker: lookup during initialization");
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   lookup_read_held |-> $onehot0({early_hit_held, table_match}))
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_read_held |-> $onehot0(
+      {motion_hit_held, stash_hit_held, table_match}
+  ))
   else $error("hfh_sym_ticker: ticker key present in two places");
-  assert property (@(posedge clk) disable iff (!rst_n) engine_wait <= ENGINE_WAIT_W'(ENGINE_WAIT_LIMIT))
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   engine_wait <= ENGINE_WAIT_W'(ENGINE_WAIT_LIMIT))
   else $error("hfh_sym_ticker: engine wait past its limit");
   assert property (@(posedge clk) disable iff (!rst_n)
                    (engine_state == ENGINE_IDLE) |-> !motion_valid)

@@ -28,8 +28,8 @@ module tb_hfh_fld;
   logic      dec_valid;
   logic      dec_ready;
   dec_t      dec;
-  template_t templates[TEMPLATES];
-  chan_cfg_t chan_cfg[CHANNELS];
+  template_t templates      [MAX_TEMPLATES];
+  chan_cfg_t chan_cfg       [ MAX_CHANNELS];
   logic      host_req_valid;
   logic      host_req_ready;
   host_req_t host_req;
@@ -59,25 +59,25 @@ module tb_hfh_fld;
   );
 
   // TEST CONTROLS
-  int unsigned seed;
-  int unsigned offer_percent;  // chance of a new message each cycle
-  int unsigned ready_percent;  // chance of dec_ready each cycle
-  int unsigned host_percent;  // chance of a host request each idle cycle
-  int unsigned messages_left;
-  int unsigned errors;
+  int unsigned     seed;
+  int unsigned     offer_percent;  // chance of a new message each cycle
+  int unsigned     ready_percent;  // chance of dec_ready each cycle
+  int unsigned     host_percent;  // chance of a host request each idle cycle
+  int unsigned     messages_left;
+  int unsigned     errors;
   longint unsigned cycle;
 
   // REFERENCE MODEL STATE
-  action_e   table_model[TEMPLATES][CODES];
-  logic      pending_valid;
-  int unsigned pending_template;
-  int unsigned pending_code;
-  action_e   pending_action;
+  action_e         table_model                                               [TEMPLATES][CODES];
+  logic            pending_valid;
+  int unsigned     pending_template;
+  int unsigned     pending_code;
+  action_e         pending_action;
 
   typedef struct {
     action_e         table_action;
     dec_t            primary;
-    dec_t            alternate;  // same message under a type-table write still in progress
+    dec_t            alternate;     // same message under a type-table write still in progress
     logic            ambiguous;
     longint unsigned accepted;
   } expect_t;
@@ -95,6 +95,7 @@ module tb_hfh_fld;
   int unsigned seen_short_window;
   int unsigned min_latency;
   int unsigned max_latency;
+  int unsigned max_host_wait;
 
   function automatic int unsigned rand_range(int unsigned low, int unsigned high);
     return low + ($urandom % (high - low + 1));
@@ -132,18 +133,18 @@ module tb_hfh_fld;
   endfunction
 
   function automatic dec_t model_decode(msg_t m, action_e act);
-    template_t    t = templates[m.template_id];
-    chan_cfg_t    c = chan_cfg[m.channel];
-    dec_t         d = '0;
-    logic [127:0] scale = power_of_ten(t.price_scale);
-    logic [127:0] bid_wire;
-    logic [127:0] ask_wire;
-    logic [127:0] bid_scaled;
-    logic [127:0] ask_scaled;
-    logic [63:0]  bid_size_wire;
-    logic [63:0]  ask_size_wire;
-    logic         side_bid;
-    logic         overflow;
+    template_t         t = templates[m.template_id];
+    chan_cfg_t         c = chan_cfg[m.channel];
+    dec_t              d = '0;
+    logic      [127:0] scale = power_of_ten(t.price_scale);
+    logic      [127:0] bid_wire;
+    logic      [127:0] ask_wire;
+    logic      [127:0] bid_scaled;
+    logic      [127:0] ask_scaled;
+    logic      [ 63:0] bid_size_wire;
+    logic      [ 63:0] ask_size_wire;
+    logic              side_bid;
+    logic              overflow;
 
     d.token = m.token;
     d.token_kind = m.token_kind;
@@ -183,10 +184,10 @@ module tb_hfh_fld;
         overflow = (bid_scaled >= PRICE_LIMIT);
         if (side_bid) begin
           d.bid_price = price_t'(bid_scaled);
-          d.bid_size = (bid_size_wire >= (64'd1 << SIZE_W)) ? '1 : size_t'(bid_size_wire);
+          d.bid_size  = (bid_size_wire >= (64'd1 << SIZE_W)) ? '1 : size_t'(bid_size_wire);
         end else begin
           d.ask_price = price_t'(bid_scaled);
-          d.ask_size = (bid_size_wire >= (64'd1 << SIZE_W)) ? '1 : size_t'(bid_size_wire);
+          d.ask_size  = (bid_size_wire >= (64'd1 << SIZE_W)) ? '1 : size_t'(bid_size_wire);
         end
       end
       default: ;
@@ -208,7 +209,9 @@ module tb_hfh_fld;
     field_t f;
     offset += rand_range(0, 2);
     f.offset = 8'(offset);
-    case (rand_range(0, 15))
+    case (rand_range(
+        0, 15
+    ))
       0: f.bytes = 4'd0;
       1: f.bytes = 4'(rand_range(9, 15));
       2, 3, 4, 5, 6, 7: f.bytes = 4'(max_bytes);
@@ -222,17 +225,18 @@ module tb_hfh_fld;
     int unsigned scale_rotation = rand_range(0, 7);
     for (int unsigned t = 0; t < TEMPLATES; t++) begin
       int unsigned offset = rand_range(0, 4);
-      template_t tmpl = '0;
-      tmpl.little_endian = 1'($urandom);
+      template_t   tmpl = '0;
+      tmpl.little_endian   = 1'($urandom);
       tmpl.msg_type.offset = 8'(offset);
-      tmpl.msg_type.bytes = (rand_range(0, 15) == 0) ? 4'd0 : 4'd1;
+      tmpl.msg_type.bytes  = (rand_range(0, 15) == 0) ? 4'd0 : 4'd1;
       offset++;
       tmpl.side = random_field(offset, 1);
       tmpl.side_bid_code = 8'($urandom);
       tmpl.key = random_field(offset, 8);
       // Bid prices are wide enough to reach overflow at every scale
       tmpl.bid_price = random_field(offset, 8);
-      if (tmpl.bid_price.bytes < 5 || tmpl.bid_price.bytes > 8) tmpl.bid_price.bytes = 4'(rand_range(5, 8));
+      if (tmpl.bid_price.bytes < 5 || tmpl.bid_price.bytes > 8)
+        tmpl.bid_price.bytes = 4'(rand_range(5, 8));
       tmpl.bid_size = random_field(offset, 8);
       tmpl.ask_price = random_field(offset, 8);
       tmpl.ask_size = random_field(offset, 8);
@@ -248,9 +252,10 @@ module tb_hfh_fld;
       tmpl.seq.offset = 8'($urandom);
       templates[t] = tmpl;
     end
-    for (int unsigned c = 0; c < CHANNELS; c++) begin
+    for (int unsigned c = 0; c < MAX_CHANNELS; c++) begin
       logic [$bits(chan_cfg_t)-1:0] bits = {$urandom, $urandom, $urandom};
       chan_cfg[c] = chan_cfg_t'(bits);
+      chan_cfg[c].venue = venue_t'(rand_range(0, CFG.venues - 1));
     end
   endtask
 
@@ -267,7 +272,9 @@ module tb_hfh_fld;
   // Prices near the largest wire value that still fits 36 bits after scaling
   function automatic logic [63:0] pick_price(int unsigned scale);
     logic [63:0] limit = 64'((PRICE_LIMIT - 1) / power_of_ten(scale));
-    case (rand_range(0, 5))
+    case (rand_range(
+        0, 5
+    ))
       0: return limit;
       1: return limit + 1;
       2: return limit - 64'(rand_range(1, 3));
@@ -278,7 +285,9 @@ module tb_hfh_fld;
   endfunction
 
   function automatic logic [63:0] pick_size();
-    case (rand_range(0, 4))
+    case (rand_range(
+        0, 4
+    ))
       0: return (64'd1 << SIZE_W) - 1;
       1: return (64'd1 << SIZE_W) + 64'(rand_range(0, 1));
       2: return rand64();
@@ -305,7 +314,8 @@ module tb_hfh_fld;
     end
     t = templates[m.template_id];
     if (t.msg_type.offset < WINDOW_BYTES) begin
-      m.window[8*t.msg_type.offset+:8] = (rand_range(0, 7) == 0) ? 8'($urandom) : 8'(rand_range(0, 15));
+      m.window[8*t.msg_type.offset+:8] = (rand_range(0, 7) == 0) ? 8'($urandom) :
+          8'(rand_range(0, 15));
     end
     if (t.side.offset < WINDOW_BYTES && $urandom % 2 == 0) begin
       m.window[8*t.side.offset+:8] = t.side_bid_code;
@@ -335,15 +345,37 @@ module tb_hfh_fld;
   logic            force_code_focus;
 
   function automatic string show(dec_t d);
-    return $sformatf({"token %0d/%0d action %0d side %0d halted %0d key %0d:%h venue %0d ",
-                      "bid %h x %h ask %h x %h chan %0d origin %0d epoch %0d seq %h stamp %h"},
-                     d.token, d.token_kind, d.action, d.side, d.halted, d.key_kind, d.key, d.venue,
-                     d.bid_price, d.bid_size, d.ask_price, d.ask_size, d.channel, d.origin, d.epoch,
-                     d.seq, d.stamp);
+    return $sformatf(
+        {
+          "token %0d/%0d action %0d side %0d halted %0d key %0d:%h venue %0d ",
+          "bid %h x %h ask %h x %h chan %0d origin %0d epoch %0d seq %h stamp %h"
+        },
+        d.token,
+        d.token_kind,
+        d.action,
+        d.side,
+        d.halted,
+        d.key_kind,
+        d.key,
+        d.venue,
+        d.bid_price,
+        d.bid_size,
+        d.ask_price,
+        d.ask_size,
+        d.channel,
+        d.origin,
+        d.epoch,
+        d.seq,
+        d.stamp
+    );
   endfunction
 
   function automatic logic dec_equal(dec_t a, dec_t b);
     return a === b;
+  endfunction
+
+  function automatic logic [STAT_ID_W-1:0] skipped_id(chan_t channel);
+    return STAT_ID_W'(CHAN_STAT_BASE + 16 * channel + STAT_CHAN_SKIPPED);
   endfunction
 
   task automatic fail(string text);
@@ -366,12 +398,12 @@ module tb_hfh_fld;
 
   function automatic host_req_t random_host_request(output action_e read_expect,
                                                     output logic is_error);
-    host_req_t r = '0;
+    host_req_t   r = '0;
     int unsigned t = rand_range(0, TEMPLATES - 1);
     int unsigned code = force_code_focus ? rand_range(0, 15) : rand_range(0, CODES - 1);
     int unsigned kind = rand_range(0, 19);
-    r.addr = HOST_ADDR_W'({t[2:0], code[7:0]});
-    r.data = '0;
+    r.addr   = HOST_ADDR_W'({t[2:0], code[7:0]});
+    r.data   = '0;
     is_error = 1'b0;
     if (kind < 12) begin
       r.op = HOST_TYPE_WRITE;
@@ -428,11 +460,16 @@ module tb_hfh_fld;
           fail($sformatf("host request refused: %0d", host_rsp.status));
         end else if (host_sent.op == HOST_TYPE_READ) begin
           if (host_rsp.data[2:0] !== host_expect_read) begin
-            fail($sformatf("type read %0h returned %0d, expected %0d", host_sent.addr,
-                           host_rsp.data[2:0], host_expect_read));
+            fail($sformatf(
+                 "type read %0h returned %0d, expected %0d",
+                 host_sent.addr,
+                 host_rsp.data[2:0],
+                 host_expect_read
+                 ));
           end
           host_reads_done++;
         end else begin
+          if (cycle - host_issued > max_host_wait) max_host_wait = int'(cycle - host_issued);
           table_model[pending_template][pending_code] = pending_action;
           host_writes_done++;
         end
@@ -444,7 +481,7 @@ module tb_hfh_fld;
       // Host request accepted
       if (host_req_valid && host_req_ready) begin
         host_req_valid <= 1'b0;
-        host_busy = 1'b1;
+        host_busy   = 1'b1;
         host_issued = cycle;
         if (host_sent.op == HOST_TYPE_WRITE && !host_expect_error) begin
           pending_valid = 1'b1;
@@ -468,7 +505,7 @@ module tb_hfh_fld;
         expected.push_back(e);
         accepted_msg.push_back(msg);
         msg_valid <= 1'b0;
-        messages_left--;
+        if (messages_left != 0) messages_left--;
       end
 
       // Output check
@@ -482,7 +519,8 @@ module tb_hfh_fld;
           m = accepted_msg.pop_front();
           latency = int'(cycle - e.accepted);
           if (!dec_equal(dec, e.primary) && !(e.ambiguous && dec_equal(dec, e.alternate))) begin
-            fail($sformatf("decode mismatch\n  got      %s\n  expected %s", show(dec), show(e.primary)));
+            fail($sformatf(
+                 "decode mismatch\n  got      %s\n  expected %s", show(dec), show(e.primary)));
           end
           if (e.ambiguous) seen_ambiguous++;
           if (latency < min_latency) min_latency = latency;
@@ -504,10 +542,10 @@ module tb_hfh_fld;
 
       // Skipped counter, one cycle after the output handshake
       if (stat_inc.valid !== stat_expected) fail("skipped counter pulse mismatch");
-      else if (stat_expected && stat_inc.id != STAT_ID_W'(CHAN_STAT_BASE + 16 * stat_channel + STAT_CHAN_SKIPPED))
+      else if (stat_expected && stat_inc.id != skipped_id(stat_channel))
         fail("skipped counter id mismatch");
       stat_expected = dec_valid && dec_ready && !dec.token && dec.action == ACT_IGNORE;
-      stat_channel = dec.channel;
+      stat_channel  = dec.channel;
 
       // Next drive values
       dec_ready <= ($urandom % 100) < ready_percent;
@@ -515,7 +553,7 @@ module tb_hfh_fld;
         msg <= random_message();
         msg_valid <= 1'b1;
       end
-      if (!host_busy && !host_req_valid && host_percent != 0 && ($urandom % 100) < host_percent) begin
+      if (!host_busy && !host_req_valid && ($urandom % 100) < host_percent) begin
         host_sent = random_host_request(host_expect_read, host_expect_error);
         host_req <= host_sent;
         host_req_valid <= 1'b1;
@@ -527,7 +565,8 @@ module tb_hfh_fld;
 
   task automatic wait_drained();
     int unsigned guard = 0;
-    while (messages_left != 0 || msg_valid || expected.size() != 0 || host_busy || host_req_valid) begin
+    while (messages_left != 0 || msg_valid || expected.size() != 0 || host_busy || host_req_valid)
+    begin
       @(posedge clk);
       guard++;
       if (guard > 50_000) $fatal(1, "FAIL: pipeline did not drain");
@@ -566,7 +605,7 @@ module tb_hfh_fld;
                              int unsigned host);
     offer_percent = offer;
     ready_percent = ready;
-    host_percent = host;
+    host_percent  = host;
     messages_left = count;
     wait_drained();
     host_percent = 0;
@@ -575,12 +614,12 @@ module tb_hfh_fld;
   task automatic run_with_reset(int unsigned count);
     offer_percent = 90;
     ready_percent = 70;
-    host_percent = 20;
+    host_percent  = 20;
     messages_left = count;
     repeat (rand_range(50, 400)) @(posedge clk);
     apply_reset(rand_range(1, 4));
     messages_left = 0;
-    host_percent = 0;
+    host_percent  = 0;
     check_init_window();
     wait_drained();
   endtask
@@ -592,6 +631,7 @@ module tb_hfh_fld;
     errors = 0;
     min_latency = '1;
     max_latency = 0;
+    max_host_wait = 0;
     msg_valid = 1'b0;
     msg = '0;
     dec_ready = 1'b0;
@@ -636,10 +676,13 @@ module tb_hfh_fld;
     $display("messages checked %0d, host writes %0d, reads %0d, refused %0d, ambiguous %0d",
              seen_token + seen_endian[0] + seen_endian[1], host_writes_done, host_reads_done,
              host_errors_done, seen_ambiguous);
-    $display("latency min %0d max %0d cycles", min_latency, max_latency);
+    $display("latency min %0d max %0d cycles, longest table write %0d cycles", min_latency,
+             max_latency, max_host_wait);
     for (int unsigned s = 0; s < 8; s++) begin
-      $display("scale %0d: %0d in range, %0d overflowed", s, seen_scale_plain[s], seen_scale_overflow[s]);
-      if (seen_scale_plain[s] == 0 || seen_scale_overflow[s] == 0) fail($sformatf("scale %0d not covered", s));
+      $display("scale %0d: %0d in range, %0d overflowed", s, seen_scale_plain[s],
+               seen_scale_overflow[s]);
+      if (seen_scale_plain[s] == 0 || seen_scale_overflow[s] == 0)
+        fail($sformatf("scale %0d not covered", s));
     end
     for (int unsigned a = 0; a <= ACT_HALT; a++) begin
       if (seen_action[a] == 0) fail($sformatf("action %0d not covered", a));
@@ -648,7 +691,8 @@ module tb_hfh_fld;
         seen_short_window == 0 || host_errors_done == 0 || host_reads_done == 0) begin
       fail("coverage hole in endianness, saturation, tokens, short windows or host requests");
     end
-    if (min_latency != LATENCY) fail($sformatf("minimum latency %0d, expected %0d", min_latency, LATENCY));
+    if (min_latency != LATENCY)
+      fail($sformatf("minimum latency %0d, expected %0d", min_latency, LATENCY));
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_hfh_fld seed %0d", seed);
     $finish;

@@ -1,0 +1,1 @@
+dv/unit/hfh_sym/tb_hfh_sym.sv

@@ -1,0 +1,792 @@
+// Unit testbench for the instrument map.
+module tb_hfh_sym;
+
+  import hfh_pkg::*;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam hfh_cfg_t CFG = HFH_CFG;
+  localparam int unsigned VENUES = CFG.venues;
+  localparam int unsigned INSTRUMENTS = CFG.instruments;
+  localparam int unsigned INIT_CYCLES = VENUES * INSTRUMENTS / 16;
+  localparam int unsigned LATENCY = 3;
+  localparam int unsigned MAP_TIMEOUT = 64;
+  localparam int unsigned TICKER_TIMEOUT = 2000;
+  localparam longint unsigned WATCHDOG = 2_000_000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #1 clk = ~clk;
+
+  // DUT
+  logic      dec_valid;
+  logic      dec_ready;
+  dec_t      dec;
+  logic      upd_valid;
+  logic      upd_ready;
+  book_upd_t upd;
+  logic      host_req_valid;
+  logic      host_req_ready;
+  host_req_t host_req;
+  logic      host_rsp_valid;
+  host_rsp_t host_rsp;
+  stat_inc_t stat_inc;
+
+  hfh_sym #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dec_valid     (dec_valid),
+      .dec_ready     (dec_ready),
+      .dec           (dec),
+      .upd_valid     (upd_valid),
+      .upd_ready     (upd_ready),
+      .upd           (upd),
+      .host_req_valid(host_req_valid),
+      .host_req_ready(host_req_ready),
+      .host_req      (host_req),
+      .host_rsp_valid(host_rsp_valid),
+      .host_rsp      (host_rsp),
+      .stat_inc      (stat_inc)
+  );
+
+  // TEST CONTROLS
+  int unsigned     seed;
+  int unsigned     offer_percent;
+  int unsigned     ready_percent;
+  logic            book_pace;  // ready at most every other cycle, like the book
+  int unsigned     host_percent;
+  int unsigned     insert_percent;  // share of host requests that insert tickers
+  int unsigned     messages_left;
+  int unsigned     errors;
+  longint unsigned cycle;
+
+  // REFERENCE MODEL STATE
+  typedef struct packed {
+    logic  valid;
+    inst_t instrument;
+  } entry_t;
+
+  entry_t map_model[VENUES][INSTRUMENTS];
+  inst_t ticker_model[key_t];
+  key_t ticker_keys[$];  // every ticker ever offered to the host
+  int unsigned focus_locates[$];  // {venue, locate} indexes the host writes
+  logic narrow;  // messages and map writes only on the first NARROW focus entries
+  logic tickers_only;  // every message carries a ticker key
+  logic random_keys;  // tickers are random 64-bit values, not letters
+  localparam int unsigned NARROW = 3;
+
+  // Host request in flight and the entry or key it can change
+  logic        pending_valid;
+  logic        pending_ticker;
+  int unsigned pending_venue;
+  int unsigned pending_locate;
+  entry_t      pending_entry;
+  key_t        pending_key;
+  logic        pending_delete;
+  inst_t       pending_instrument;
+
+  typedef struct {
+    book_upd_t       primary;
+    book_upd_t       alternate;
+    logic            ambiguous;
+    logic            skip_primary;
+    logic            skip_alternate;
+    longint unsigned accepted;
+  } expect_t;
+
+  expect_t expected[$];
+
+  int unsigned seen_map_hit;
+  int unsigned seen_map_miss;
+  int unsigned seen_range_miss;
+  int unsigned seen_ticker_hit;
+  int unsigned seen_ticker_miss;
+  int unsigned seen_ambiguous;
+  int unsigned seen_token;
+  int unsigned seen_ignore;
+  int unsigned ticker_full;
+  int unsigned ticker_inserted;
+  int unsigned ticker_deleted;
+  int unsigned ticker_not_found;
+  int unsigned map_writes;
+  int unsigned map_reads;
+  int unsigned host_refused;
+  int unsigned min_latency;
+  int unsigned max_latency;
+  int unsigned max_ticker_wait;
+  int unsigned max_map_wait;
+
+  function automatic int unsigned rand_range(int unsigned low, int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic longint unsigned rand64();
+    return {$urandom, $urandom};
+  endfunction
+
+  // Eight-byte ticker, letters then spaces, first character in the top byte
+  function automatic key_t random_ticker();
+    key_t key = '0;
+    int unsigned letters = rand_range(1, 7);
+    for (int unsigned index = 0; index < 8; index++) begin
+      key = key << 8;
+      key[7:0] = (index < letters) ? 8'(rand_range(65, 90)) : 8'h20;
+    end
+    if (random_keys || rand_range(0, 3) == 0) key = rand64();
+    return key;
+  endfunction
+
+  // MODEL: MAP ONE MESSAGE FROM THE RULES
+
+  function automatic book_upd_t model_map(dec_t d, logic ticker_hit, inst_t ticker_instrument,
+                                          entry_t map_entry, output logic skip);
+    book_upd_t u = '0;
+    logic needs_instrument = !d.token && d.action != ACT_IGNORE;
+    logic hit = 1'b0;
+    inst_t instrument = '0;
+    if (needs_instrument) begin
+      if (d.key_kind == KEY_TICKER) begin
+        hit = ticker_hit;
+        instrument = ticker_instrument;
+      end else if (d.key < INSTRUMENTS && d.venue < VENUES) begin
+        hit = map_entry.valid;
+        instrument = map_entry.instrument;
+      end
+    end
+    skip = needs_instrument && !hit;
+    u.token = d.token;
+    u.token_kind = d.token_kind;
+    u.action = skip ? ACT_IGNORE : d.action;
+    u.side = d.side;
+    u.halted = d.halted;
+    u.instrument = (needs_instrument && hit) ? instrument : '0;
+    u.venue = d.venue;
+    u.bid_price = d.bid_price;
+    u.bid_size = d.bid_size;
+    u.ask_price = d.ask_price;
+    u.ask_size = d.ask_size;
+    u.channel = d.channel;
+    u.origin = d.origin;
+    u.epoch = d.epoch;
+    u.seq = d.seq;
+    u.stamp = d.stamp;
+    return u;
+  endfunction
+
+  function automatic entry_t map_entry_of(dec_t d);
+    if (d.key < INSTRUMENTS && d.venue < VENUES) return map_model[d.venue][d.key];
+    return '0;
+  endfunction
+
+  // STIMULUS
+
+  function automatic dec_t random_dec();
+    dec_t d = '0;
+    int unsigned kind = rand_range(0, 99);
+    d.channel = chan_t'($urandom);
+    d.origin = origin_e'(rand_range(0, 2));
+    d.epoch = 1'($urandom);
+    d.seq = rand64();
+    d.stamp = rand64();
+    d.side = side_e'($urandom);
+    d.halted = 1'($urandom);
+    d.bid_price = price_t'(rand64());
+    d.ask_price = price_t'(rand64());
+    d.bid_size = size_t'($urandom);
+    d.ask_size = size_t'($urandom);
+    d.venue = venue_t'(rand_range(0, VENUES - 1));
+    d.action = action_e'(rand_range(1, 4));
+    if (kind < 4) begin
+      d.token = 1'b1;
+      d.token_kind = token_e'(rand_range(0, 2));
+      d.action = ACT_IGNORE;
+      d.venue = '0;
+      return d;
+    end
+    if (kind < 10) d.action = ACT_IGNORE;
+    if (narrow) begin
+      int unsigned index = focus_locates[rand_range(0, NARROW-1)];
+      d.key_kind = KEY_LOCATE;
+      d.venue = venue_t'(index / INSTRUMENTS);
+      d.key = key_t'(index % INSTRUMENTS);
+      return d;
+    end
+    if (kind < 50 || tickers_only) begin
+      d.key_kind = KEY_TICKER;
+      // Keys being moved by the engine are picked from inside the design to aim at the hazard
+      if (u_dut.u_ticker.motion_valid && rand_range(0, 3) != 0) begin
+        d.key = u_dut.u_ticker.motion_key;
+      end else if (ticker_keys.size() != 0 && rand_range(0, 9) != 0) begin
+        d.key = ticker_keys[rand_range(0, ticker_keys.size()-1)];
+      end else begin
+        d.key = random_ticker();
+      end
+    end else begin
+      d.key_kind = KEY_LOCATE;
+      case (rand_range(
+          0, 9
+      ))
+        0: d.key = rand64();
+        1: d.key = key_t'(INSTRUMENTS + rand_range(0, 2));
+        2, 3: d.key = key_t'(rand_range(0, INSTRUMENTS - 1));
+        default: begin
+          if (focus_locates.size() != 0) begin
+            int unsigned index = focus_locates[rand_range(0, focus_locates.size()-1)];
+            d.venue = venue_t'(index / INSTRUMENTS);
+            d.key   = key_t'(index % INSTRUMENTS);
+          end
+        end
+      endcase
+    end
+    return d;
+  endfunction
+
+  // SCOREBOARD AND DRIVERS
+  // One clocked block handles every event of a cycle in a fixed order: host response, host request,
+  // message accept, output check, statistics, then the next drive values.
+
+  logic            host_busy;
+  longint unsigned host_issued;
+  host_req_t       host_sent;
+  logic            host_expect_error;
+  entry_t          host_expect_read;
+  logic            stat_expected;
+  chan_t           stat_channel;
+  logic            book_took;
+  longint unsigned host_limit;
+  logic            stat_next;
+
+  function automatic logic [STAT_ID_W-1:0] skipped_id(chan_t channel);
+    return STAT_ID_W'(CHAN_STAT_BASE + 16 * channel + STAT_CHAN_SKIPPED);
+  endfunction
+
+  task automatic fail(string text);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, text);
+    if (errors > 10) $fatal(1, "FAIL: too many errors");
+  endtask
+
+  function automatic string show(book_upd_t u);
+    return $sformatf(
+        {
+          "token %0d/%0d action %0d side %0d halted %0d inst %0d venue %0d ",
+          "bid %h x %h ask %h x %h chan %0d origin %0d epoch %0d seq %h stamp %h"
+        },
+        u.token,
+        u.token_kind,
+        u.action,
+        u.side,
+        u.halted,
+        u.instrument,
+        u.venue,
+        u.bid_price,
+        u.bid_size,
+        u.ask_price,
+        u.ask_size,
+        u.channel,
+        u.origin,
+        u.epoch,
+        u.seq,
+        u.stamp
+    );
+  endfunction
+
+  function automatic host_req_t random_host_request();
+    host_req_t r = '0;
+    int unsigned kind = rand_range(0, 99);
+    int unsigned venue = rand_range(0, VENUES - 1);
+    int unsigned locate = (focus_locates.size() != 0 && rand_range(
+        0, 3
+    ) != 0) ? focus_locates[rand_range(
+        0, focus_locates.size()-1
+    )] % INSTRUMENTS : rand_range(
+        0, INSTRUMENTS - 1
+    );
+    host_expect_error = 1'b0;
+    if (narrow) begin
+      int unsigned index = focus_locates[rand_range(0, NARROW-1)];
+      venue  = index / INSTRUMENTS;
+      locate = index % INSTRUMENTS;
+      kind   = rand_range(insert_percent + 8, 93);
+    end
+    r.addr = HOST_ADDR_W'((venue << INST_W) | locate);
+    if (kind < insert_percent) begin
+      key_t key;
+      if (ticker_keys.size() != 0 && rand_range(0, 4) == 0) begin
+        key = ticker_keys[rand_range(0, ticker_keys.size()-1)];
+      end else begin
+        key = random_ticker();
+        ticker_keys.push_back(key);
+      end
+      r.op = HOST_TICKER_INSERT;
+      r.data[KEY_W-1:0] = key;
+      r.data[KEY_W+:INST_W] = inst_t'(rand_range(0, INSTRUMENTS - 1));
+    end else if (kind < insert_percent + 8) begin
+      r.op = HOST_TICKER_DELETE;
+      r.data[KEY_W-1:0] = (ticker_keys.size() != 0) ?
+          ticker_keys[rand_range(0, ticker_keys.size()-1)] : random_ticker();
+    end else if (kind < 80) begin
+      r.op = HOST_MAP_WRITE;
+      r.data[INST_W] = (rand_range(0, 5) != 0);
+      r.data[INST_W-1:0] = inst_t'(rand_range(0, INSTRUMENTS - 1));
+      if (rand_range(0, 3) == 0) focus_locates.push_back(venue * INSTRUMENTS + locate);
+    end else if (kind < 94) begin
+      r.op = HOST_MAP_READ;
+    end else begin
+      host_expect_error = 1'b1;
+      case (rand_range(
+          0, 3
+      ))
+        0: r.op = HOST_TYPE_WRITE;
+        1: begin
+          r.op = HOST_MAP_WRITE;
+          r.addr[HOST_ADDR_W-1] = 1'b1;
+        end
+        2: begin
+          r.op = HOST_MAP_READ;
+          r.addr[INST_W+VENUE_W] = 1'b1;
+        end
+        default: r.op = HOST_BOOK_READ;
+      endcase
+      if (INSTRUMENTS < (1 << INST_W) && rand_range(0, 1) == 0) begin
+        r.op = HOST_MAP_WRITE;
+        r.data[INST_W-1:0] = inst_t'(INSTRUMENTS);
+      end
+    end
+    host_expect_read = map_model[venue][locate];
+    return r;
+  endfunction
+
+  task automatic reset_model();
+    for (int unsigned v = 0; v < VENUES; v++) begin
+      for (int unsigned l = 0; l < INSTRUMENTS; l++) map_model[v][l] = '0;
+    end
+    ticker_model.delete();
+    expected.delete();
+    pending_valid = 1'b0;
+    host_busy = 1'b0;
+    stat_expected = 1'b0;
+  endtask
+
+  dec_t accepted_dec[$];
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) $fatal(1, "FAIL: watchdog at cycle %0d", cycle);
+
+    if (!rst_n) begin
+      reset_model();
+      dec_valid <= 1'b0;
+      host_req_valid <= 1'b0;
+      if (dec_ready || host_req_ready || upd_valid || host_rsp_valid || stat_inc.valid) begin
+        fail("handshake signal active in reset");
+      end
+    end else begin
+      // Host response
+      if (host_rsp_valid) begin
+        int unsigned wait_cycles;
+        wait_cycles = int'(cycle - host_issued);
+        if (!host_busy) fail("host response without a request");
+        else if (host_expect_error) begin
+          if (host_rsp.status != HOST_ERROR)
+            fail($sformatf("illegal host request op %0d not refused", host_sent.op));
+          host_refused++;
+        end else begin
+          unique case (host_sent.op)
+            HOST_MAP_WRITE: begin
+              if (wait_cycles > max_map_wait) max_map_wait = wait_cycles;
+              if (host_rsp.status != HOST_OK) fail("map write refused");
+              map_model[pending_venue][pending_locate] = pending_entry;
+              map_writes++;
+            end
+            HOST_MAP_READ: begin
+              if (host_rsp.status != HOST_OK) fail("map read refused");
+              if (host_rsp.data[INST_W:0] !== host_expect_read) begin
+                fail($sformatf(
+                     "map read %h returned %h, expected %h",
+                     host_sent.addr,
+                     host_rsp.data[INST_W:0],
+                     host_expect_read
+                     ));
+              end
+              map_reads++;
+            end
+            HOST_TICKER_INSERT: begin
+              if (wait_cycles > max_ticker_wait) max_ticker_wait = wait_cycles;
+              if (host_rsp.status == HOST_OK) begin
+                ticker_model[pending_key] = pending_instrument;
+                ticker_inserted++;
+              end else if (host_rsp.status == HOST_FULL) begin
+                ticker_full++;
+                if (ticker_model.exists(pending_key)) fail("insert of a present key reported full");
+              end else fail($sformatf("ticker insert status %0d", host_rsp.status));
+            end
+            HOST_TICKER_DELETE: begin
+              if (ticker_model.exists(pending_key)) begin
+                if (host_rsp.status != HOST_OK) fail("delete of a present key failed");
+                ticker_model.delete(pending_key);
+                ticker_deleted++;
+              end else begin
+                if (host_rsp.status != HOST_NOT_FOUND) fail("delete of an absent key not reported");
+                ticker_not_found++;
+              end
+            end
+            default: fail("unexpected host operation");
+          endcase
+        end
+        pending_valid = 1'b0;
+        host_busy = 1'b0;
+      end
+      host_limit = (host_sent.op inside {HOST_TICKER_INSERT, HOST_TICKER_DELETE}) ? TICKER_TIMEOUT :
+          MAP_TIMEOUT;
+      if (host_busy && cycle - host_issued > host_limit) begin
+        fail("host request starved");
+        host_busy = 1'b0;
+      end
+
+      // Host request accepted
+      if (host_req_valid && host_req_ready) begin
+        host_req_valid <= 1'b0;
+        host_busy   = 1'b1;
+        host_issued = cycle;
+        if (!host_expect_error) begin
+          pending_valid = (host_sent.op != HOST_MAP_READ);
+          pending_ticker = host_sent.op inside {HOST_TICKER_INSERT, HOST_TICKER_DELETE};
+          pending_venue = host_sent.addr[INST_W+:VENUE_W];
+          pending_locate = host_sent.addr[INST_W-1:0];
+          pending_entry = entry_t'(host_sent.data[INST_W:0]);
+          pending_key = host_sent.data[KEY_W-1:0];
+          pending_delete = (host_sent.op == HOST_TICKER_DELETE);
+          pending_instrument = host_sent.data[KEY_W+:INST_W];
+        end
+      end
+
+      // Message accepted
+      if (dec_valid && dec_ready) begin
+        expect_t e;
+        logic    ticker_hit;
+        inst_t   ticker_instrument;
+        entry_t  alternate_entry;
+        logic    alternate_hit;
+        inst_t   alternate_instrument;
+        ticker_hit = ticker_model.exists(dec.key);
+        ticker_instrument = ticker_hit ? ticker_model[dec.key] : '0;
+        e.primary =
+            model_map(dec, ticker_hit, ticker_instrument, map_entry_of(dec), e.skip_primary);
+        e.ambiguous = 1'b0;
+        alternate_entry = map_entry_of(dec);
+        alternate_hit = ticker_hit;
+        alternate_instrument = ticker_instrument;
+        if (pending_valid && !pending_ticker && dec.key_kind == KEY_LOCATE &&
+            dec.venue == pending_venue && dec.key == pending_locate) begin
+          e.ambiguous = 1'b1;
+          alternate_entry = pending_entry;
+        end
+        if (pending_valid && pending_ticker && dec.key_kind == KEY_TICKER &&
+            dec.key == pending_key) begin
+          e.ambiguous = 1'b1;
+          alternate_hit = !pending_delete;
+          alternate_instrument = pending_instrument;
+        end
+        e.alternate =
+            model_map(dec, alternate_hit, alternate_instrument, alternate_entry, e.skip_alternate);
+        e.accepted = cycle;
+        expected.push_back(e);
+        accepted_dec.push_back(dec);
+        dec_valid <= 1'b0;
+        if (messages_left != 0) messages_left--;
+      end
+
+      // Output check
+      book_took = upd_valid && upd_ready;
+      stat_next = 1'b0;
+      if (book_took) begin
+        if (expected.size() == 0) fail("output with nothing expected");
+        else begin
+          expect_t e;
+          dec_t d;
+          int unsigned latency;
+          logic skipped;
+          e = expected.pop_front();
+          d = accepted_dec.pop_front();
+          latency = int'(cycle - e.accepted);
+          if (upd === e.primary) skipped = e.skip_primary;
+          else if (e.ambiguous && upd === e.alternate) skipped = e.skip_alternate;
+          else begin
+            fail($sformatf(
+                 "update mismatch for key %h\n  got      %s\n  expected %s",
+                 d.key,
+                 show(
+                     upd
+                 ),
+                 show(
+                     e.primary
+                 )
+                 ));
+            skipped = e.skip_primary;
+          end
+          if (e.ambiguous) seen_ambiguous++;
+          if (latency < min_latency) min_latency = latency;
+          if (latency > max_latency) max_latency = latency;
+          if (d.token) seen_token++;
+          else if (d.action == ACT_IGNORE) seen_ignore++;
+          else if (d.key_kind == KEY_TICKER) begin
+            if (skipped) seen_ticker_miss++;
+            else seen_ticker_hit++;
+          end else if (d.key >= INSTRUMENTS) seen_range_miss++;
+          else if (skipped) seen_map_miss++;
+          else seen_map_hit++;
+          stat_next = skipped;
+        end
+      end
+
+      // Skipped counter, one cycle after the output handshake
+      if (stat_inc.valid !== stat_expected) fail("skipped counter pulse mismatch");
+      else if (stat_expected && stat_inc.id != skipped_id(stat_channel))
+        fail("skipped counter id mismatch");
+      stat_expected = stat_next;
+      stat_channel  = upd.channel;
+
+      // Next drive values
+      if (book_pace) upd_ready <= !(upd_valid && upd_ready) && (($urandom % 100) < ready_percent);
+      else upd_ready <= ($urandom % 100) < ready_percent;
+      if (!(dec_valid && !dec_ready) && messages_left > 0 && ($urandom % 100) < offer_percent) begin
+        dec <= random_dec();
+        dec_valid <= 1'b1;
+      end
+      if (!host_busy && !host_req_valid && ($urandom % 100) < host_percent) begin
+        host_sent = random_host_request();
+        host_req <= host_sent;
+        host_req_valid <= 1'b1;
+      end
+    end
+  end
+
+  // Engine activity seen from outside, for coverage only
+  int unsigned evictions;
+  int unsigned stash_peak;
+  logic        motion_seen;
+  int unsigned motion_reads;  // table reads that found their key in motion
+
+  always @(posedge clk) begin
+    int unsigned stash_used;
+    stash_used = 0;
+    for (int unsigned entry = 0; entry < CFG.stash_entries; entry++) begin
+      stash_used += int'(u_dut.u_ticker.stash_valid[entry]);
+    end
+    if (stash_used > stash_peak) stash_peak = stash_used;
+    if (u_dut.u_ticker.motion_valid && !motion_seen) evictions++;
+    if (u_dut.ticker_read && u_dut.u_ticker.motion_valid &&
+        u_dut.u_ticker.motion_key == u_dut.s1_dec.key) begin
+      motion_reads++;
+    end
+    motion_seen <= u_dut.u_ticker.motion_valid;
+  end
+
+  // SEQUENCES
+
+  task automatic wait_drained();
+    int unsigned guard = 0;
+    while (messages_left != 0 || dec_valid || expected.size() != 0 || host_busy || host_req_valid)
+    begin
+      @(posedge clk);
+      guard++;
+      if (guard > 400_000) begin
+        $fatal(1,
+               "FAIL: pipeline did not drain: left %0d valid %0d expected %0d host %0d/%0d %0d %0d",
+               messages_left, dec_valid, expected.size(), host_busy, host_req_valid, host_issued,
+               cycle);
+      end
+    end
+  endtask
+
+  task automatic apply_reset(int unsigned low_cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (low_cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // Ready must stay low for the whole clearing walk, and a message offered throughout is taken next
+  task automatic check_init_window();
+    int unsigned waited = 0;
+    messages_left = 1;
+    offer_percent = 100;
+    host_percent  = 100;
+    while (!(dec_valid && dec_ready)) begin
+      @(posedge clk);
+      waited++;
+      if (waited > INIT_CYCLES + 8) $fatal(1, "FAIL: map never left initialization");
+    end
+    host_percent = 0;
+    if (waited < INIT_CYCLES) fail($sformatf("message taken %0d cycles after reset", waited));
+    wait_drained();
+  endtask
+
+  task automatic run_traffic(int unsigned count, int unsigned offer, int unsigned ready,
+                             int unsigned host, int unsigned inserts);
+    offer_percent  = offer;
+    ready_percent  = ready;
+    host_percent   = host;
+    insert_percent = inserts;
+    messages_left  = count;
+    while (messages_left != 0 || dec_valid) @(posedge clk);
+    host_percent = 0;
+    wait_drained();
+  endtask
+
+  // Fill the ticker tables with lookups running, until the load target or the first full answer
+  task automatic fill_tickers(int unsigned target);
+    offer_percent  = 100;
+    ready_percent  = 100;
+    host_percent   = 100;
+    insert_percent = 100;
+    while (ticker_model.size() < target && ticker_full == 0) begin
+      messages_left = 100;
+      repeat (50) @(posedge clk);
+    end
+    host_percent  = 0;
+    messages_left = 0;
+    wait_drained();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    cycle = 0;
+    errors = 0;
+    min_latency = '1;
+    max_latency = 0;
+    max_map_wait = 0;
+    max_ticker_wait = 0;
+    dec_valid = 1'b0;
+    dec = '0;
+    upd_ready = 1'b0;
+    book_pace = 1'b1;
+    narrow = 1'b0;
+    tickers_only = 1'b0;
+    random_keys = 1'b0;
+    motion_reads = 0;
+    evictions = 0;
+    stash_peak = 0;
+    host_req_valid = 1'b0;
+    host_req = '0;
+    offer_percent = 0;
+    ready_percent = 100;
+    host_percent = 0;
+    insert_percent = 30;
+    messages_left = 0;
+    reset_model();
+    #0.2 rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Reset state: nothing is mapped, and the host request held through initialization is taken
+    check_init_window();
+    run_traffic(500, 100, 100, 0, 0);
+
+    // Locates 0 and the last one of every venue are mapped, so range errors would show as hits
+    for (int unsigned v = 0; v < VENUES; v++) begin
+      focus_locates.push_front(v * INSTRUMENTS + INSTRUMENTS - 1);
+      focus_locates.push_front(v * INSTRUMENTS);
+    end
+    narrow = 1'b1;
+    run_traffic(300, 100, 100, 100, 0);
+    narrow = 1'b0;
+
+    // Host writes against lookups of the same few entries, with the output held off for long
+    // stretches
+    narrow = 1'b1;
+    run_traffic(3000, 100, 15, 100, 0);
+    book_pace = 1'b0;
+    run_traffic(3000, 100, 5, 100, 0);
+    book_pace = 1'b1;
+    narrow = 1'b0;
+
+    // Load, then traffic at the book's pace and under heavier backpressure with host traffic
+    run_traffic(4000, 100, 100, 60, 30);
+    run_traffic(4000, 80, 50, 40, 30);
+    book_pace = 1'b0;
+    run_traffic(4000, 100, 100, 30, 30);
+    book_pace = 1'b1;
+
+    // Fill to the instrument count with lookups of present keys throughout
+    $display("cycle %0d: filling the ticker map", cycle);
+    fill_tickers(INSTRUMENTS);
+    $display("tickers held %0d, full answers %0d", ticker_model.size(), ticker_full);
+    if (ticker_full != 0) fail($sformatf("ticker map full at %0d keys", ticker_model.size()));
+    run_traffic(4000, 100, 100, 50, 10);
+
+    // Keep inserting to the first full answer, which needs long eviction chains and the stash. A
+    // lookup every cycle starves the engine, so keys stay in motion long enough to be looked up.
+    tickers_only = 1'b1;
+    book_pace = 1'b0;
+    fill_tickers(CFG.ticker_slots);
+    tickers_only = 1'b0;
+    book_pace = 1'b1;
+    $display("first full answer at %0d keys of %0d slots, %0d evictions, stash peak %0d",
+             ticker_model.size(), CFG.ticker_slots, evictions, stash_peak);
+    if (ticker_full == 0 || evictions == 0 || stash_peak != CFG.stash_entries) begin
+      fail("fill to capacity did not reach the stash");
+    end
+    run_traffic(4000, 100, 100, 50, 5);
+
+    // Reset in mid-traffic, reload and carry on
+    for (int unsigned round = 0; round < 2; round++) begin
+      offer_percent = 90;
+      ready_percent = 70;
+      host_percent  = 30;
+      messages_left = 3000;
+      repeat (rand_range(100, 1500)) @(posedge clk);
+      apply_reset(rand_range(1, 4));
+      messages_left = 0;
+      check_init_window();
+      run_traffic(2000, 90, 60, 60, 40);
+    end
+
+    // Capacity from empty with random keys: the specification's 90% of the slots must insert
+    apply_reset(2);
+    check_init_window();
+    ticker_keys.delete();
+    ticker_full = 0;
+    random_keys = 1'b1;
+    tickers_only = 1'b1;
+    book_pace = 1'b0;
+    fill_tickers(CFG.ticker_slots * 9 / 10);
+    $display("random keys held %0d, full answers %0d", ticker_model.size(), ticker_full);
+    if (ticker_full != 0)
+      fail($sformatf("ticker map full at %0d random keys", ticker_model.size()));
+    fill_tickers(CFG.ticker_slots);
+    $display("first full answer at %0d random keys", ticker_model.size());
+    tickers_only = 1'b0;
+    book_pace = 1'b1;
+    random_keys = 1'b0;
+    run_traffic(2000, 100, 100, 20, 20);
+
+    $display("map hits %0d misses %0d out of range %0d, ticker hits %0d misses %0d", seen_map_hit,
+             seen_map_miss, seen_range_miss, seen_ticker_hit, seen_ticker_miss);
+    $display("tokens %0d ignored %0d ambiguous %0d, reads of a key in motion %0d", seen_token,
+             seen_ignore, seen_ambiguous, motion_reads);
+    $display(
+        "host: map writes %0d reads %0d, tickers inserted %0d deleted %0d absent %0d, refused %0d",
+        map_writes, map_reads, ticker_inserted, ticker_deleted, ticker_not_found, host_refused);
+    $display("latency min %0d max %0d cycles, longest map write %0d, longest ticker operation %0d",
+             min_latency, max_latency, max_map_wait, max_ticker_wait);
+    if (seen_map_hit == 0 || seen_map_miss == 0 || seen_range_miss == 0 || seen_ticker_hit == 0 ||
+        seen_ticker_miss == 0 || seen_token == 0 || seen_ignore == 0 || seen_ambiguous == 0 ||
+        ticker_deleted == 0 || ticker_not_found == 0 || host_refused == 0 || map_reads == 0 ||
+        motion_reads == 0) begin
+      fail("coverage hole");
+    end
+    if (min_latency != LATENCY)
+      fail($sformatf("minimum latency %0d, expected %0d", min_latency, LATENCY));
+    if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
+    $display("PASS tb_hfh_sym seed %0d", seed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,485 @@
+// Instrument map: turns a decoded message's locate or ticker key into a book instrument.
+module hfh_sym #(
+    parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
+    parameter type dec_t = hfh_pkg::dec_t,
+    parameter type upd_t = hfh_pkg::book_upd_t,
+    parameter type host_req_t = hfh_pkg::host_req_t,
+    parameter type host_rsp_t = hfh_pkg::host_rsp_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic dec_valid,
+    output logic dec_ready,
+    input  dec_t dec,
+
+    output logic upd_valid,
+    input  logic upd_ready,
+    output upd_t upd,
+
+    input  logic      host_req_valid,
+    output logic      host_req_ready,
+    input  host_req_t host_req,
+    output logic      host_rsp_valid,
+    output host_rsp_t host_rsp,
+
+    output hfh_pkg::stat_inc_t stat_inc
+);
+
+  import hfh_pkg::*;
+
+  localparam int unsigned VENUE_IDX_W = clog2_min1(CFG.venues);
+  localparam int unsigned LOCATE_W = clog2_min1(CFG.instruments);
+  localparam int unsigned ENTRIES_PER_ROW = 16;
+  localparam int unsigned ENTRY_SLOT_W = $clog2(ENTRIES_PER_ROW);
+  localparam int unsigned MAP_INDEX_W = VENUE_IDX_W + LOCATE_W;
+  localparam int unsigned MAP_ROW_W = MAP_INDEX_W - ENTRY_SLOT_W;
+  localparam int unsigned MAP_ROWS = 1 << MAP_ROW_W;
+  localparam int unsigned BUCKETS = CFG.ticker_slots / 8;
+  localparam int unsigned BUCKET_W = (BUCKETS > 1) ? $clog2(BUCKETS) : 1;
+  localparam int unsigned HOST_WAIT_LIMIT = 8;
+  localparam int unsigned HOST_WAIT_W = $clog2(HOST_WAIT_LIMIT + 1);
+
+  // Host address of a map entry: locate in [12:0], venue in [15:13]
+  localparam int unsigned HOST_VENUE_LSB = INST_W;
+
+  typedef struct packed {
+    logic  valid;
+    inst_t instrument;
+  } map_entry_t;
+
+  localparam int unsigned ENTRY_W = $bits(map_entry_t);
+
+  typedef logic [MAP_ROW_W-1:0] map_row_addr_t;
+  typedef map_entry_t [ENTRIES_PER_ROW-1:0] map_row_t;
+  typedef logic [ENTRY_SLOT_W-1:0] entry_slot_t;
+
+  typedef enum logic [1:0] {
+    LOOKUP_NONE,   // token, ignored message or out-of-range locate
+    LOOKUP_MAP,
+    LOOKUP_TICKER
+  } lookup_kind_e;
+
+  // RESET INITIALIZATION
+  // The map has no reset of its own, so every row is written empty before traffic.
+  logic          map_init_busy;
+  map_row_addr_t map_init_row;
+  logic          ticker_init_busy;
+  logic          init_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_init_busy <= 1'b1;
+      map_init_row  <= '0;
+    end else if (map_init_busy) begin
+      map_init_row <= map_init_row + 1'b1;
+      if (map_init_row == map_row_addr_t'(MAP_ROWS - 1)) begin
+        map_init_busy <= 1'b0;
+      end
+    end
+  end
+
+  assign init_busy = map_init_busy || ticker_init_busy;
+
+  // INPUT CLASSIFICATION
+  logic                        in_lookup;
+  logic                        in_locate_range;
+  lookup_kind_e                in_kind;
+  logic         [BUCKET_W-1:0] in_bucket0;
+  logic         [BUCKET_W-1:0] in_bucket1;
+
+  assign in_lookup       = !dec.token && (dec.action != ACT_IGNORE);
+  assign in_locate_range = (dec.key < KEY_W'(CFG.instruments)) && (32'(dec.venue) < CFG.venues);
+
+  always_comb begin
+    if (!in_lookup) begin
+      in_kind = LOOKUP_NONE;
+    end else if (dec.key_kind == KEY_TICKER) begin
+      in_kind = LOOKUP_TICKER;
+    end else begin
+      in_kind = in_locate_range ? LOOKUP_MAP : LOOKUP_NONE;
+    end
+  end
+
+  hfh_sym_hash #(
+      .WHICH  (0),
+      .BUCKETS(BUCKETS)
+  ) u_lookup_hash0 (
+      .key   (dec.key),
+      .bucket(in_bucket0)
+  );
+
+  hfh_sym_hash #(
+      .WHICH  (1),
+      .BUCKETS(BUCKETS)
+  ) u_lookup_hash1 (
+      .key   (dec.key),
+      .bucket(in_bucket1)
+  );
+
+  // STAGE 1: TABLE READ
+  logic                           s1_valid;
+  // The key kind is used up by the input classification
+  /* verilator lint_off UNUSEDSIGNAL */
+  dec_t                           s1_dec;
+  /* verilator lint_on UNUSEDSIGNAL */
+  lookup_kind_e                   s1_kind;
+  logic                           s1_skip;  // needs an instrument and will not get one from a table
+  logic         [   BUCKET_W-1:0] s1_bucket0;
+  logic         [   BUCKET_W-1:0] s1_bucket1;
+  logic         [MAP_INDEX_W-1:0] s1_map_index;
+  logic                           s1_advance;
+  logic                           s1_free;
+  logic                           s2_free;
+  logic                           map_read;
+  logic                           ticker_read;
+  logic                           map_force;
+  logic                           ticker_force;
+
+  assign s1_advance  = s1_valid && s2_free && !((s1_kind == LOOKUP_MAP) && map_force) &&
+      !((s1_kind == LOOKUP_TICKER) && ticker_force);
+  assign s1_free = !s1_valid || s1_advance;
+  assign dec_ready = s1_free && !init_busy;
+  assign map_read = s1_advance && (s1_kind == LOOKUP_MAP);
+  assign ticker_read = s1_advance && (s1_kind == LOOKUP_TICKER);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else if (dec_valid && dec_ready) begin
+      s1_valid <= 1'b1;
+    end else if (s1_advance) begin
+      s1_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dec_valid && dec_ready) begin
+      s1_dec       <= dec;
+      s1_kind      <= in_kind;
+      s1_skip      <= in_lookup && (in_kind == LOOKUP_NONE);
+      s1_bucket0   <= in_bucket0;
+      s1_bucket1   <= in_bucket1;
+      s1_map_index <= {dec.venue[VENUE_IDX_W-1:0], dec.key[LOCATE_W-1:0]};
+    end
+  end
+
+  // DIRECT MAP PORT
+  typedef enum logic [2:0] {
+    HOST_IDLE,
+    HOST_MAP_READ_ROW,
+    HOST_MAP_CAPTURE,
+    HOST_MAP_WRITE_ROW,
+    HOST_TICKER_WAIT,
+    HOST_DONE
+  } host_state_e;
+
+  host_state_e                     host_state;
+  host_op_e                        host_op;
+  logic          [MAP_INDEX_W-1:0] host_map_index;
+  map_entry_t                      host_entry;
+  map_row_t                        host_row;
+  logic          [HOST_WAIT_W-1:0] host_wait;
+  logic                            host_want;
+  logic                            host_access;
+  logic                            map_enable;
+  logic                            map_write;
+  map_row_addr_t                   map_addr;
+  map_row_t                        map_wdata;
+  map_row_t                        map_rdata;
+
+  // A waiting host access takes the port after HOST_WAIT_LIMIT cycles, holding off one lookup
+  assign host_want   = (host_state == HOST_MAP_READ_ROW) || (host_state == HOST_MAP_WRITE_ROW);
+  assign map_force   = host_want && (host_wait == HOST_WAIT_W'(HOST_WAIT_LIMIT));
+  assign host_access = host_want && !map_read;
+
+  assign map_enable  = map_init_busy || map_read || host_access;
+  assign map_write   = map_init_busy || (host_access && (host_state == HOST_MAP_WRITE_ROW));
+  assign map_wdata   = map_init_busy ? '0 : host_row;
+
+  always_comb begin
+    if (map_init_busy) begin
+      map_addr = map_init_row;
+    end else if (map_read) begin
+      map_addr = s1_map_index[MAP_INDEX_W-1:ENTRY_SLOT_W];
+    end else begin
+      map_addr = host_map_index[MAP_INDEX_W-1:ENTRY_SLOT_W];
+    end
+  end
+
+  hfh_ram_sp #(
+      .DEPTH(MAP_ROWS),
+      .WIDTH(ENTRIES_PER_ROW * ENTRY_W)
+  ) u_map (
+      .clk   (clk),
+      .enable(map_enable),
+      .write (map_write),
+      .addr  (map_addr),
+      .wdata (map_wdata),
+      .rdata (map_rdata)
+  );
+
+  // TICKER MAP
+  logic         ticker_hit;
+  inst_t        ticker_instrument;
+  logic         ticker_op_valid;
+  logic         ticker_op_ready;
+  logic         ticker_done;
+  host_status_e ticker_status;
+
+  hfh_sym_ticker #(
+      .CFG(CFG)
+  ) u_ticker (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_busy        (ticker_init_busy),
+      .lookup_read      (ticker_read),
+      .lookup_key       (s1_dec.key),
+      .lookup_bucket0   (s1_bucket0),
+      .lookup_bucket1   (s1_bucket1),
+      .engine_force     (ticker_force),
+      .result_hit       (ticker_hit),
+      .result_instrument(ticker_instrument),
+      .op_valid         (ticker_op_valid),
+      .op_ready         (ticker_op_ready),
+      .op_delete        (host_req.op == HOST_TICKER_DELETE),
+      .op_key           (host_req.data[KEY_W-1:0]),
+      .op_instrument    (host_req.data[KEY_W+:INST_W]),
+      .done_valid       (ticker_done),
+      .done_status      (ticker_status)
+  );
+
+  // HOST ACCESS
+  logic host_accept;
+  logic host_legal;
+  logic host_is_ticker;
+
+  // A request waits while stage 1 holds an older message that has not read its table yet, so every
+  // message taken before the request sees the tables as they were.
+  assign host_req_ready = (host_state == HOST_IDLE) && !init_busy && ticker_op_ready && s1_free;
+  assign host_accept = host_req_valid && host_req_ready;
+  assign host_is_ticker = host_req.op inside {HOST_TICKER_INSERT, HOST_TICKER_DELETE};
+  assign ticker_op_valid = host_accept && host_legal && host_is_ticker;
+
+  logic host_map_legal;
+
+  assign host_map_legal = (host_req.addr[HOST_ADDR_W-1:HOST_VENUE_LSB+VENUE_W] == '0) &&
+      (32'(host_req.addr[HOST_VENUE_LSB+:VENUE_W]) < CFG.venues) &&
+      (32'(host_req.addr[INST_W-1:0]) < CFG.instruments);
+
+  always_comb begin
+    unique case (host_req.op)
+      HOST_MAP_READ: host_legal = host_map_legal;
+      HOST_MAP_WRITE:
+      host_legal = host_map_legal && (32'(host_req.data[INST_W-1:0]) < CFG.instruments);
+      HOST_TICKER_INSERT: host_legal = (32'(host_req.data[KEY_W+:INST_W]) < CFG.instruments);
+      HOST_TICKER_DELETE: host_legal = 1'b1;
+      default: host_legal = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_state     <= HOST_IDLE;
+      host_wait      <= '0;
+      host_rsp_valid <= 1'b0;
+    end else begin
+      host_rsp_valid <= 1'b0;
+      if (host_want) begin
+        host_wait <= host_access ? '0 : host_wait + 1'b1;
+      end
+      unique case (host_state)
+        HOST_IDLE: begin
+          if (host_accept) begin
+            if (!host_legal) begin
+              host_state <= HOST_DONE;
+            end else if (host_is_ticker) begin
+              host_state <= HOST_TICKER_WAIT;
+            end else begin
+              host_state <= HOST_MAP_READ_ROW;
+            end
+          end
+        end
+        HOST_MAP_READ_ROW: begin
+          if (host_access) begin
+            host_state <= HOST_MAP_CAPTURE;
+          end
+        end
+        HOST_MAP_CAPTURE: begin
+          host_state <= (host_op == HOST_MAP_WRITE) ? HOST_MAP_WRITE_ROW : HOST_DONE;
+        end
+        HOST_MAP_WRITE_ROW: begin
+          if (host_access) begin
+            host_state <= HOST_DONE;
+          end
+        end
+        HOST_TICKER_WAIT: begin
+          if (ticker_done) begin
+            host_state <= HOST_DONE;
+          end
+        end
+        default: begin
+          host_state     <= HOST_IDLE;
+          host_rsp_valid <= 1'b1;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (host_accept) begin
+      host_op         <= host_req.op;
+      host_map_index  <= {host_req.addr[HOST_VENUE_LSB+:VENUE_IDX_W], host_req.addr[LOCATE_W-1:0]};
+      host_entry      <= map_entry_t'(host_req.data[ENTRY_W-1:0]);
+      host_rsp        <= '0;
+      host_rsp.status <= host_legal ? HOST_OK : HOST_ERROR;
+    end
+    if (host_state == HOST_MAP_CAPTURE) begin
+      host_row <= map_rdata;
+      host_row[host_map_index[ENTRY_SLOT_W-1:0]] <= host_entry;
+      host_rsp.data[ENTRY_W-1:0] <= map_rdata[host_map_index[ENTRY_SLOT_W-1:0]];
+    end
+    if (host_state == HOST_TICKER_WAIT && ticker_done) begin
+      host_rsp.status <= ticker_status;
+    end
+  end
+
+  // STAGE 2: RESULT
+  // Table data is valid only in the cycle after the read, so a stalled stage keeps its own copy.
+  logic         s2_valid;
+  logic         s2_fresh;
+  upd_t         s2_upd;
+  lookup_kind_e s2_kind;
+  logic         s2_skip;
+  entry_slot_t  s2_entry_slot;
+  logic         s2_hit_held;
+  inst_t        s2_instrument_held;
+  logic         s2_hit;
+  inst_t        s2_instrument;
+  map_entry_t   s2_map_entry;
+  logic         s2_advance;
+  logic         s3_free;
+
+  assign s2_advance   = s2_valid && s3_free;
+  assign s2_free      = !s2_valid || s3_free;
+  assign s2_map_entry = map_rdata[s2_entry_slot];
+
+  always_comb begin
+    if (!s2_fresh) begin
+      s2_hit        = s2_hit_held;
+      s2_instrument = s2_instrument_held;
+    end else if (s2_kind == LOOKUP_TICKER) begin
+      s2_hit        = ticker_hit;
+      s2_instrument = ticker_instrument;
+    end else begin
+      s2_hit        = s2_map_entry.valid;
+      s2_instrument = s2_map_entry.instrument;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+      s2_fresh <= 1'b0;
+    end else begin
+      if (s1_advance) begin
+        s2_valid <= 1'b1;
+      end else if (s2_advance) begin
+        s2_valid <= 1'b0;
+      end
+      s2_fresh <= map_read || ticker_read;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_advance) begin
+      s2_upd             <= '0;
+      s2_upd.token       <= s1_dec.token;
+      s2_upd.token_kind  <= s1_dec.token_kind;
+      s2_upd.action      <= s1_dec.action;
+      s2_upd.side        <= s1_dec.side;
+      s2_upd.halted      <= s1_dec.halted;
+      s2_upd.venue       <= s1_dec.venue;
+      s2_upd.bid_price   <= s1_dec.bid_price;
+      s2_upd.bid_size    <= s1_dec.bid_size;
+      s2_upd.ask_price   <= s1_dec.ask_price;
+      s2_upd.ask_size    <= s1_dec.ask_size;
+      s2_upd.channel     <= s1_dec.channel;
+      s2_upd.origin      <= s1_dec.origin;
+      s2_upd.epoch       <= s1_dec.epoch;
+      s2_upd.seq         <= s1_dec.seq;
+      s2_upd.stamp       <= s1_dec.stamp;
+      s2_kind            <= s1_kind;
+      s2_skip            <= s1_skip;
+      s2_entry_slot      <= s1_map_index[ENTRY_SLOT_W-1:0];
+      s2_hit_held        <= 1'b0;
+      s2_instrument_held <= '0;
+    end else if (s2_fresh) begin
+      s2_hit_held        <= s2_hit;
+      s2_instrument_held <= s2_instrument;
+    end
+  end
+
+  // STAGE 3: OUTPUT REGISTER
+  // A message whose key is not mapped leaves as ACT_IGNORE for instrument 0, so the book still
+  // counts it as applied but changes no entry.
+  logic s3_skip;
+  logic s3_advance;
+  logic s2_miss;
+
+  assign s2_miss    = s2_skip || ((s2_kind != LOOKUP_NONE) && !s2_hit);
+  assign s3_advance = upd_valid && upd_ready;
+  assign s3_free    = !upd_valid || upd_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_valid <= 1'b0;
+    end else if (s2_advance) begin
+      upd_valid <= 1'b1;
+    end else if (s3_advance) begin
+      upd_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s2_advance) begin
+      upd            <= s2_upd;
+      upd.action     <= s2_miss ? ACT_IGNORE : s2_upd.action;
+      upd.instrument <= (s2_miss || s2_kind == LOOKUP_NONE) ? '0 : s2_instrument;
+      s3_skip        <= s2_miss;
+    end
+  end
+
+  // SKIPPED COUNTER
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_inc <= '0;
+    end else begin
+      stat_inc.valid <= s3_advance && s3_skip;
+      stat_inc.id    <= STAT_ID_W'(CHAN_STAT_BASE + 16 * upd.channel + STAT_CHAN_SKIPPED);
+    end
+  end
+
+  // ASSERTIONS
+`ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   upd_valid && !upd_ready |=> upd_valid && $stable(
+      upd
+  ))
+  else $error("hfh_sym: output changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) dec_valid && !dec_ready |=> dec_valid)
+  else $error("hfh_sym: message withdrawn before it was taken");
+  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !dec_ready && !host_req_ready)
+  else $error("hfh_sym: transfer accepted during initialization");
+  assert property (@(posedge clk) disable iff (!rst_n) !(map_read && host_access))
+  else $error("hfh_sym: map port granted twice");
+  assert property (@(posedge clk) disable iff (!rst_n) host_rsp_valid |=> !host_rsp_valid)
+  else $error("hfh_sym: host response longer than one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) host_wait <= HOST_WAIT_W'(HOST_WAIT_LIMIT))
+  else $error("hfh_sym: host wait past its limit");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   upd_valid && upd.token |-> upd.action == ACT_IGNORE)
+  else $error("hfh_sym: token carries an action");
+`endif
+
+endmodule
