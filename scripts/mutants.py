@@ -31,7 +31,8 @@ OPERATORS = [
 
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|busy|hole|grant|full|empty)\b|&&|\|\||==|!=")
 SKIP = re.compile(r"^\s*(//|\*|/\*|`|import|module|endmodule|input|output|parameter|localparam|typedef|logic|"
-                  r"genvar|function|assert|assume|cover|else\s*\$)")
+                  r"genvar|function|assert|assume|cover|else\s*\$|for\s*\()")
+RESET = re.compile(r"\brst_n\b")
 
 
 def read_table():
@@ -67,23 +68,29 @@ def candidates(unit):
             for number, text in enumerate(source, 1):
                 if "ASSERTIONS" in text:
                     in_assertions = True
-                if in_assertions or SKIP.match(text) or not text.strip():
+                if in_assertions or SKIP.match(text) or RESET.search(text) or not text.strip():
                     continue
                 code = text.split("//")[0]
                 for operator, pattern, _ in OPERATORS:
-                    if re.search(pattern, code):
+                    if mutate(code, operator) is not None:
                         kind = "control" if CONTROL.search(code) else "data"
                         found.append(f"{path}:{number}:{kind}")
                         break
     return found
 
 
+def outside_brackets(code, position):
+    return code[:position].count("[") == code[:position].count("]")
+
+
 def mutate(text, operator):
     for name, pattern, replacement in OPERATORS:
         if name == operator:
             code, sep, comment = text.partition("//")
-            changed = re.sub(pattern, replacement, code, count=1)
-            return changed + sep + comment if changed != code else None
+            for found in re.finditer(pattern, code):
+                if outside_brackets(code, found.start()):
+                    changed = code[:found.start()] + replacement + code[found.end():]
+                    return changed + sep + comment
     return None
 
 
