@@ -6,22 +6,22 @@ module hfh_rx #(
     parameter int unsigned DEPTH = 16,
     localparam int unsigned STAT_LANES = 4
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   rx_clk,
-    input  logic                                   rx_rst_n,
-    input  logic          [hfh_pkg::RX_DATA_W-1:0] s_axis_tdata,
-    input  logic          [hfh_pkg::RX_KEEP_W-1:0] s_axis_tkeep,
-    input  logic                                   s_axis_tlast,
-    input  logic                                   s_axis_tuser,
-    input  logic                                   s_axis_tvalid,
-    output logic                                   s_axis_tready,
-    input  hfh_pkg::time_t                         time_now,
-    input  logic                                   accept_enable,
-    output logic                                   beat_valid,
-    input  logic                                   beat_ready,
-    output beat_t                                  beat,
-    output hfh_pkg::stat_inc_t [     STAT_LANES-1:0] stat_inc
+    input  logic                                        clk,
+    input  logic                                        rst_n,
+    input  logic                                        rx_clk,
+    input  logic                                        rx_rst_n,
+    input  logic               [hfh_pkg::RX_DATA_W-1:0] s_axis_tdata,
+    input  logic               [hfh_pkg::RX_KEEP_W-1:0] s_axis_tkeep,
+    input  logic                                        s_axis_tlast,
+    input  logic                                        s_axis_tuser,
+    input  logic                                        s_axis_tvalid,
+    output logic                                        s_axis_tready,
+    input  hfh_pkg::time_t                              time_now,
+    input  logic                                        accept_enable,
+    output logic                                        beat_valid,
+    input  logic                                        beat_ready,
+    output beat_t                                       beat,
+    output hfh_pkg::stat_inc_t [        STAT_LANES-1:0] stat_inc
 );
 
   import hfh_pkg::*;
@@ -37,7 +37,7 @@ module hfh_rx #(
     logic [RX_KEEP_W-1:0] keep;
     logic                 last;
     logic                 fcs_error;
-    logic                 overflow;  // entry closes a frame cut by overflow
+    logic                 overflow;   // entry closes a frame cut by overflow
   } entry_t;
 
   function automatic logic [PTR_W-1:0] to_gray(input logic [PTR_W-1:0] value);
@@ -92,13 +92,13 @@ module hfh_rx #(
   );
 
   // STORAGE
-  entry_t             cells            [DEPTH];
+  entry_t             cells        [DEPTH];
   entry_t             write_entry;
   logic               write_enable;
-  logic [  PTR_W-1:0] write_ptr;
-  logic [  PTR_W-1:0] write_gray;
-  logic [  PTR_W-1:0] read_ptr;
-  logic [  PTR_W-1:0] read_gray;
+  logic   [PTR_W-1:0] write_ptr;
+  logic   [PTR_W-1:0] write_gray;
+  logic   [PTR_W-1:0] read_ptr;
+  logic   [PTR_W-1:0] read_gray;
   entry_t             head;
 
   always_ff @(posedge rx_clk) begin
@@ -272,14 +272,14 @@ module hfh_rx #(
   assign flushing = !rx_live_core;
 
   // FRAME STAMPS
-  logic [TALLY_W-1:0] starts_seen;
-  logic [TALLY_W-1:0] starts_read;
-  logic               stamp_due;
-  logic               stamp_push;
-  logic               stamp_push_ready;
-  logic               stamp_valid;
-  logic               stamp_pop;
-  time_t              stamp_head;
+  logic  [TALLY_W-1:0] starts_seen;
+  logic  [TALLY_W-1:0] starts_read;
+  logic                stamp_due;
+  logic                stamp_push;
+  logic                stamp_push_ready;
+  logic                stamp_valid;
+  logic                stamp_pop;
+  time_t               stamp_head;
 
   assign stamp_due  = !flushing && (starts_seen != count_from_gray(starts_gray_core));
   assign stamp_push = stamp_due && stamp_push_ready;
@@ -441,7 +441,9 @@ module hfh_rx #(
   else $error("hfh_rx: close pending without an open frame");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_valid && !beat_ready |=> beat_valid && $stable(beat))
+      beat_valid && !beat_ready |=> beat_valid && $stable(
+      beat
+  ))
   else $error("hfh_rx: output beat changed while stalled");
 
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid && beat.aborted |-> beat.last)

@@ -1,5 +1,4 @@
 // Unit testbench of the receive port crossing.
-`timescale 1ps / 1ps
 
 module tb_hfh_rx;
 
@@ -165,18 +164,27 @@ module tb_hfh_rx;
           tvalid <= 1'b0;
         end else begin
           tvalid <= 1'b1;
-          tdata  <= beat_word(mac_id, mac_beat);
-          tlast  <= (mac_beat == frame_beats[mac_id] - 1);
-          tkeep  <= (mac_beat == frame_beats[mac_id] - 1) ? keep_of(frame_tail_bytes[mac_id]) : 8'hff;
-          tuser  <= (mac_beat == frame_beats[mac_id] - 1) && frame_fcs[mac_id];
+          tdata <= beat_word(mac_id, mac_beat);
+          tlast <= (mac_beat == frame_beats[mac_id] - 1);
+          tkeep <= (mac_beat == frame_beats[mac_id] - 1) ? keep_of(
+              frame_tail_bytes[mac_id]
+          ) : 8'hff;
+          tuser <= (mac_beat == frame_beats[mac_id] - 1) && frame_fcs[mac_id];
         end
       end
     end
   end
 
-  // No transfer while either side is in reset
+  // No transfer while either side is in reset. The first edges are skipped because a reset that
+  // is low from time zero reaches flops only at their first clock edge in simulation.
+  // A reset that falls in the same time step as the edge is checked one edge later.
+  int unsigned rx_edges = 0;
+  bit in_reset_before = 1'b0;
+
   always @(posedge rx_clk) begin
-    if ((!rx_rst_n || !rst_n) && tready) begin
+    rx_edges <= rx_edges + 1;
+    in_reset_before <= !rx_rst_n || !rst_n;
+    if (rx_edges > 2 && in_reset_before && (!rx_rst_n || !rst_n) && tready) begin
       $error("tready high during reset");
       errors++;
     end
@@ -190,7 +198,9 @@ module tb_hfh_rx;
   int unsigned last_id = 0;
   bit any_seen = 1'b0;
   int unsigned stamp_histogram[STAMP_MAX+2];
+  int unsigned crossing_histogram[8];  // first beat out, in cycles after its write, sink ready
   int unsigned frames_out = 0;
+  int unsigned closes_out = 0;
 
   task automatic fail(string text);
     $fatal(1, "FAIL: %s (frame %0d beat %0d, cycle %0d)", text, sink_id, sink_index, core_cycle);
@@ -211,6 +221,9 @@ module tb_hfh_rx;
       sink_open = 1'b1;
       sink_stamp = beat.stamp;
       frames_out++;
+      if (knob_ready_pct == 100)
+        crossing_histogram[(core_cycle - frame_first_time[sink_id] > 7) ?
+          7 : core_cycle - frame_first_time[sink_id]]++;
       delay = beat.stamp - frame_first_time[sink_id];
       if (delay < STAMP_MIN || delay > STAMP_MAX) begin
         fail($sformatf("stamp %0d cycles after the first beat", delay));
@@ -226,6 +239,7 @@ module tb_hfh_rx;
     if (beat.last && beat.aborted && beat.keep == '0) begin
       if (beat.first) fail("close mark on a first beat");
       frame_outcome[sink_id] = OUT_CUT;
+      closes_out++;
       sink_open = 1'b0;
       return;
     end
@@ -252,7 +266,8 @@ module tb_hfh_rx;
     end else begin
       if (beat_valid && beat_ready && $test$plusargs("trace")) begin
         $display("%0d out first=%0d last=%0d abort=%0d keep=%h id=%0d idx=%0d", core_cycle,
-                 beat.first, beat.last, beat.aborted, beat.keep, beat.data[63:32], beat.data[31:16]);
+                 beat.first, beat.last, beat.aborted, beat.keep, beat.data[63:32],
+                 beat.data[31:16]);
       end
       if (beat_valid && beat_ready) begin
         check_beat();
@@ -331,8 +346,8 @@ module tb_hfh_rx;
           whole++;
           fcs++;
         end
-        OUT_CUT: cut++;
-        default: lost++;
+        OUT_CUT:  cut++;
+        default:  lost++;
       endcase
     end
     if (stat_count[2] != cut + lost) begin
@@ -390,7 +405,8 @@ module tb_hfh_rx;
     #($urandom_range(RX_HALF, 1));
     rx_rst_n = 1'b0;
     epoch++;
-    if ($test$plusargs("trace")) $display("%0d receive reset, mac frame %0d beat %0d", core_cycle, mac_id, mac_beat);
+    if ($test$plusargs("trace"))
+      $display("%0d receive reset, mac frame %0d beat %0d", core_cycle, mac_id, mac_beat);
     repeat (hold) @(posedge rx_clk);
     #($urandom_range(RX_HALF, 1));
     rx_rst_n = 1'b1;
@@ -403,7 +419,8 @@ module tb_hfh_rx;
     rst_n = 1'b0;
     accept_enable = 1'b0;
     epoch++;
-    if ($test$plusargs("trace")) $display("%0d core reset, mac frame %0d beat %0d", core_cycle, mac_id, mac_beat);
+    if ($test$plusargs("trace"))
+      $display("%0d core reset, mac frame %0d beat %0d", core_cycle, mac_id, mac_beat);
     repeat (hold) @(posedge clk);
     #($urandom_range(CORE_HALF, 1));
     rst_n = 1'b1;
@@ -417,6 +434,7 @@ module tb_hfh_rx;
 
   initial begin
     for (int i = 0; i < STAMP_MAX + 2; i++) stamp_histogram[i] = 0;
+    for (int i = 0; i < 8; i++) crossing_histogram[i] = 0;
     for (int lane = 0; lane < 4; lane++) stat_count[lane] = 0;
 
     fork
@@ -433,7 +451,7 @@ module tb_hfh_rx;
     repeat (5) @(posedge clk);
     rx_rst_n = 1'b1;
     repeat (7) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     mac_run = 1'b1;
     repeat (40) @(posedge rx_clk);
     if (tready) begin
@@ -446,7 +464,7 @@ module tb_hfh_rx;
     // Clean traffic, sink always ready
     phase_first = 0;
     clear_stats();
-    knob_gap_max = 3;
+    knob_gap_max  = 3;
     knob_hole_pct = 5;
     repeat (4000) @(posedge clk);
     stop_and_drain();
@@ -464,7 +482,7 @@ module tb_hfh_rx;
     check_clean("line rate, ready 75%", phase_first);
 
     // Heavy backpressure: overflow cuts and drops
-    phase_first = mac_id;
+    phase_first   = mac_id;
     frames_before = frames_out;
     clear_stats();
     knob_short_pct = 15;
@@ -485,6 +503,8 @@ module tb_hfh_rx;
     knob_gap_max = 2;
     mac_run = 1'b1;
     settled_from = mac_id;
+    clear_stats();
+    closes_out = 0;
     for (int round = 0; round < 24; round++) begin
       repeat ($urandom_range(400, 150)) @(posedge clk);
       receive_reset($urandom_range(6, 1));
@@ -492,6 +512,12 @@ module tb_hfh_rx;
     end
     repeat (600) @(posedge clk);
     check_settled("receive resets");
+    if (stat_count[2] != 0 || stat_count[3] != closes_out) begin
+      $error("receive resets: %0d frames closed, %0d reset aborts and %0d overflows counted",
+             closes_out, stat_count[3], stat_count[2]);
+      errors++;
+    end
+    $display("receive resets: %0d open frames closed by the core side", closes_out);
 
     // Core resets alone in mid-traffic
     for (int round = 0; round < 24; round++) begin
@@ -558,6 +584,10 @@ module tb_hfh_rx;
 
     $display("stamp delay histogram (core cycles):");
     for (int i = STAMP_MIN; i <= STAMP_MAX; i++) $display("  %0d: %0d", i, stamp_histogram[i]);
+    $display("first beat handed over, cycles after its write, sink ready:");
+    for (int i = 0; i < 8; i++) begin
+      if (crossing_histogram[i] != 0) $display("  %0d: %0d", i, crossing_histogram[i]);
+    end
     $display("frames sent %0d, frames received %0d", mac_id, frames_out);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_hfh_rx seed %0d", seed);

@@ -1,0 +1,177 @@
+========
+hfh_chan
+========
+
+The match table maps a 48-bit key, the IPv4 destination address above the UDP destination port, to a channel and a line. It holds the 128 keys of 64 channels with A and B lines in 256 slots: 128 rows of 2 slots in one single-port RAM, and an 8-entry stash in flops. Rows 0 to 63 are indexed by hash h0 of the key and rows 64 to 127 by hash h1, so a key has 4 candidate slots. The four ``hfh_hdr`` instances share the table through a round-robin arbiter. Host commands use the RAM cycles that lookups leave.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 10 30 25
+
+   * - Port
+     - Dir
+     - Type
+     - Notes
+   * - ``clk``, ``rst_n``
+     - in
+     - ``logic``
+     -
+   * - ``lookup_req_valid``, ``lookup_req_ready``
+     - in, out
+     - ``logic [3:0]``
+     - one per port, a request is held until taken
+   * - ``lookup_req``
+     - in
+     - ``chan_req_t [3:0]`` (``lookup_req_t``)
+     -
+   * - ``lookup_rsp_valid``, ``lookup_rsp``
+     - out
+     - ``logic [3:0]``, ``chan_rsp_t [3:0]`` (``lookup_rsp_t``)
+     - a miss gives channel 0 and line 0
+   * - ``host_req_valid``, ``host_req_ready``, ``host_req``
+     - in, out, in
+     - ``host_req_t`` (``table_req_t``)
+     - one command at a time
+   * - ``host_rsp_valid``, ``host_rsp``
+     - out
+     - ``host_rsp_t`` (``table_rsp_t``)
+     - one pulse per command
+   * - ``init_done``
+     - out
+     - ``logic``
+     - rows cleared after reset
+   * - ``stat_inc``
+     - out
+     - ``stat_inc_t``
+     - ``STAT_MATCH_FULL`` on each refused insert
+
+The table size is ``CFG.match_entries`` rows, 128 in the full build and 32 in the reduced build. The RAM is 128 × 112 bits, stored by the wrapper in two fakeram7_128x64 macros. The reduced build's 32 rows fit in flops.
+
+Hash functions
+==============
+
+Bit i of hash s is the parity of the key ANDed with mask M[s][i]. The reduced build uses bits 0 to 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - M[0][i]
+     - M[1][i]
+   * - 0
+     - 0xb4f05bf05b25
+     - 0xb5c641026483
+   * - 1
+     - 0xeef589167314
+     - 0x783b0c7def51
+   * - 2
+     - 0xe124dce825d7
+     - 0x5350dd8a2a7b
+   * - 3
+     - 0x9c1e6f1eb3a5
+     - 0x4ee789b77a30
+   * - 4
+     - 0x25eaefb5f6b8
+     - 0x1b73d526005b
+   * - 5
+     - 0xc17367ccb7cc
+     - 0xd7ec3544fb14
+
+Each hash has full rank on each 16-bit field of the key, and so do the twelve masks together. Keys that differ only in the port, or only in the low half of the address, therefore spread over the rows.
+
+Lookups
+=======
+
+A lookup takes the RAM for two cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Work
+   * - 0
+     - arbitration, ``lookup_req_ready`` to the granted port, key registered
+   * - 1
+     - row h0 read
+   * - 2
+     - row 64 + h1 read, first row compared
+   * - 3
+     - second row and the stash compared, answer registered
+   * - 4
+     - ``lookup_rsp_valid`` for the requesting port
+
+A new lookup can start every second cycle, which is 300 million a second. Each port is served at most three lookups after it asks, and answers come in request order. ``lookup_req_ready`` stays low until ``init_done``.
+
+Host commands
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - ``op``
+     - Request
+     - Answer
+   * - ``HOST_MATCH_INSERT``
+     - ``data[47:0]`` key (address in 47:16, port in 15:0), ``data[53:48]`` channel, ``data[54]`` line
+     - ``HOST_OK`` with the slot index in ``data[8:0]``, or ``HOST_FULL``
+   * - ``HOST_MATCH_DELETE``
+     - ``data[47:0]`` key
+     - ``HOST_OK`` with the freed slot index, or ``HOST_NOT_FOUND``
+   * - ``HOST_MATCH_READ``
+     - ``addr[8:0]`` slot index
+     - ``HOST_OK`` with ``data[47:0]`` key, ``data[53:48]`` channel, ``data[54]`` line and ``data[55]`` valid. ``HOST_ERROR`` past the stash.
+   * - other
+     -
+     - ``HOST_ERROR``
+
+Slot index 2r + s is slot s of row r, and index 256 + e is stash entry e (2 × rows + e in a reduced build).
+
+An insert or a delete reads both candidate rows, decides, and writes one row or one stash entry. An insert places the key as follows:
+
+* If the key is present in a row or the stash, its slot is updated in place.
+* Otherwise it goes to the candidate row with more free slots, the h0 row on a tie, in its lower free slot.
+* If both rows are full it takes the lowest free stash entry.
+* If the stash is full too, the insert is refused with ``HOST_FULL``.
+
+Keys never move once placed. A stash key stays in the stash until it is deleted, and software can delete and insert it again to bring it back into a row that has room.
+
+A host read or write takes a cycle when neither lookup read needs the RAM. If the host has waited a cycle, no new lookup starts until it is served, so every host access is served within 4 cycles. With no lookups running, ``host_rsp_valid`` rises 6 clock edges after the edge that takes an insert or delete that writes a row, 5 for one that only touches the stash or finds nothing to do, and 3 for a read.
+
+Because keys never move, a lookup that overlaps an insert or a delete of its own key finds either the old or the new state, and lookups of other keys are never affected.
+
+After reset the rows are written to zero one a cycle, and ``init_done`` rises after 128 cycles. Neither interface takes a request before that.
+
+Verification
+============
+
+``make unit-hfh_chan`` runs ``tb_hfh_chan`` on seeds 1 to 3 from random initial state. The testbench keeps its own table and places keys by the rules above, so it predicts each slot index and each answer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Checked
+   * - lookups waiting on all ports from the first cycle after reset
+     - held through initialization, then answered as misses
+   * - 128 random keys inserted and looked up from four ports at once
+     - no refusal, every slot index as predicted, every answer, every slot read back (0 to 3 keys in the stash)
+   * - updates, deletes, repeated deletes
+     - slot indices, ``HOST_NOT_FOUND``, misses after delete
+   * - 6 rounds of lookups on all ports without gaps while 64 keys are inserted or deleted
+     - host commands complete, every lookup of an untouched key is right
+   * - 64 channels on A and B with consecutive addresses and ports
+     - no refusal, every answer
+   * - 14 keys with the same h0 and h1
+     - 4 in the rows, 8 in the stash, 2 refused and counted, accepted again after a delete
+   * - 4 resets in mid-traffic with a command in flight
+     - table empty after each reset and served from ``init_done``
+   * - all tests
+     - a port waits at most 11 cycles to be taken, the unit's assertions
+
+All three seeds pass, and seeds 4 to 80 were also run and pass.

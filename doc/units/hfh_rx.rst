@@ -1,0 +1,161 @@
+======
+hfh_rx
+======
+
+Each receive port has its own ``hfh_rx``. The receive side takes the MAC's AXI4-Stream on ``rx_clk`` and writes every beat it keeps into a 16-entry FIFO of flops. The core side reads the FIFO on ``clk``, stamps each frame with ``time_now`` and hands the beats to ``hfh_hdr``. The MAC is never held off by the core side. ``s_axis_tready`` is low only while either domain is in reset and while ``accept_enable`` is low.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 10 25 40
+
+   * - Port
+     - Dir
+     - Type
+     - Notes
+   * - ``clk``, ``rst_n``
+     - in
+     - ``logic``
+     - core clock and reset
+   * - ``rx_clk``, ``rx_rst_n``
+     - in
+     - ``logic``
+     - receive clock and the port's own asynchronous reset
+   * - ``s_axis_tdata``
+     - in
+     - ``logic [63:0]``
+     - byte 0 in bits 7:0
+   * - ``s_axis_tkeep``
+     - in
+     - ``logic [7:0]``
+     - all ones except on the last beat, where the valid bytes start at byte 0
+   * - ``s_axis_tlast``, ``s_axis_tvalid``
+     - in
+     - ``logic``
+     -
+   * - ``s_axis_tuser``
+     - in
+     - ``logic``
+     - FCS error, read on the last beat only
+   * - ``s_axis_tready``
+     - out
+     - ``logic``
+     -
+   * - ``time_now``
+     - in
+     - ``time_t``
+     - core-clock PTP time
+   * - ``accept_enable``
+     - in
+     - ``logic``
+     - core side, low while the book initializes
+   * - ``beat_valid``, ``beat_ready``, ``beat``
+     - out, in, out
+     - ``rx_beat_t`` (type parameter ``beat_t``)
+     - to ``hfh_hdr``
+   * - ``stat_inc``
+     - out
+     - ``stat_inc_t [3:0]``
+     - one lane per counter, see below
+
+Parameters are ``CFG``, ``beat_t``, ``PORT`` (0 to 3) and ``DEPTH`` (16, a power of two from 8).
+
+Crossing
+========
+
+An entry is 75 bits: data, keep, last, an FCS error bit and an overflow bit. The write and read pointers are 5-bit Gray counters that cross through ``hfh_sync``. The storage is written on ``rx_clk`` and read on ``clk`` at the read pointer. An entry is read only after its write pointer has crossed, so it is stable when read.
+
+Three 4-bit Gray counters cross beside the pointers:
+
+* frame starts written, from which the core side takes stamps,
+* frame starts read, returned to the receive side,
+* frames dropped or cut by overflow, counted on the core side.
+
+When the crossed frame-start count moves, the core side pushes ``time_now`` into a 4-entry stamp FIFO, one step a cycle. The first beat of a frame leaves only together with its stamp, and every beat of the frame carries it. The count and the write pointer change on the same receive edge, so the stamp is taken at a fixed synchronizer delay after the first beat is written, whatever ``beat_ready`` does. In simulation the stamp is the core time two cycles after the write. The core clock must be at least as fast as the receive clock, because the counters are followed one step a cycle.
+
+With an empty FIFO and ``beat_ready`` high, ``beat_valid`` rises at the third core clock edge after the receive edge that writes the beat.
+
+Overflow and FCS errors
+=======================
+
+The receive side works from a fill level that can only overstate the truth, and it keeps one slot spare for a close entry:
+
+* A first beat is written only when fewer than 15 entries are in use and fewer than 4 frames have an unread first beat. Otherwise the whole frame is dropped.
+* A later beat is written when fewer than 15 entries are in use, or when it is the frame's last beat. Otherwise the spare slot takes a close entry and the rest of the frame is dropped.
+* A close entry has keep 0, last and the abort mark, so ``hfh_hdr`` always sees the frame end.
+
+Each dropped or cut frame counts once as an overflow. The core side reads about 1.5 beats for every beat written, so with the sink ready no frame of 8 beats or more is lost. Frames of fewer than 4 beats sent back to back can meet the limit of 4 waiting frames and are then dropped and counted.
+
+``s_axis_tuser`` on the last beat sets ``aborted`` on that beat. Its data and keep pass unchanged, because the frame has already started to flow.
+
+Resets
+======
+
+Either reset holds the FIFO logic of both sides until both resets are released. The receive side is held through ``hfh_reset_sync`` on ``rst_n & rx_rst_n``, so a pulse of any length asserts it at once and it stays held for at least two receive edges after release. The core side does not take the receive reset as an asynchronous reset. It sees the receive side held through ``hfh_sync`` and flushes its pointers, counters and stamp FIFO synchronously, to avoid resetting flops whose outputs the core side is sampling.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Event
+     - Receive side
+     - Core side
+   * - ``rx_rst_n`` low
+     - FIFO logic and frame tracker reset, ``s_axis_tready`` low. The MAC must share this reset, because the first beat after it is taken as a start of frame.
+     - flushes two to three cycles later and while the receive side is held. A frame already begun at the output is closed with an empty aborted beat before any new data, and counted as a reset abort. Beats read before the flush are genuine beats of that frame.
+   * - ``rst_n`` low
+     - FIFO logic reset and ``s_axis_tready`` low. The frame tracker keeps running, so the rest of a frame the MAC was sending is dropped and the next start of frame is taken.
+     - everything reset. No close beat is sent, because ``hfh_hdr`` is reset with it.
+   * - ``accept_enable`` low
+     - ``s_axis_tready`` falls within three receive edges. The FIFO is kept and a frame in progress resumes when the MAC is let go.
+     - unaffected
+
+Statistics
+==========
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Counter
+     - Pulsed when
+   * - 0
+     - ``STAT_PORT_FRAMES``
+     - a first beat is handed to ``hfh_hdr``
+   * - 1
+     - ``STAT_PORT_FCS``
+     - a last beat with an FCS error is handed over
+   * - 2
+     - ``STAT_PORT_OVERFLOW``
+     - a frame was dropped or cut by overflow
+   * - 3
+     - ``STAT_PORT_RESET_ABORT``
+     - the core side closes a frame after a receive reset
+
+Verification
+============
+
+``make unit-hfh_rx`` runs ``tb_hfh_rx`` on seeds 1 to 3 from random initial state. A MAC model sends numbered frames, each beat carrying its frame and beat number, with random lengths, gaps, partial last beats and FCS errors. The checker follows every output frame against what was sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Phase
+     - Checked
+   * - clean traffic, line rate with 75% ready
+     - every frame whole and in order, abort mark equal to the FCS error, no overflow counted
+   * - bursts of 0 to 40% ready
+     - every frame whole, cut by a close beat, or absent, and overflows counted equal cut plus absent (about 140 cut and 80 dropped a seed)
+   * - 24 receive resets and 24 core resets in mid-traffic, 8 receive reset pulses shorter than a receive cycle
+     - no stale beat, every frame begun after a reset arrives whole, reset aborts counted equal the close beats seen, the waiting beat moves in the first cycle ``s_axis_tready`` is high
+   * - core resets at a frame boundary with the next beat waiting
+     - that frame arrives whole
+   * - ``accept_enable`` pulses
+     - ``s_axis_tready`` low within three receive edges, no frame lost
+   * - all phases
+     - stamp 1 to 5 core cycles after the first beat's write (2 in every case seen), ``s_axis_tready`` low in reset, the unit's assertions
+
+All three seeds pass, and seeds 4 to 80 were also run and pass.

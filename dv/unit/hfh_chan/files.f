@@ -1,0 +1,1 @@
+dv/unit/hfh_chan/tb_hfh_chan.sv

@@ -1,0 +1,1 @@
+dv/unit/hfh_hdr/tb_hfh_hdr.sv

@@ -1,0 +1,1 @@
+rtl/hfh_chan/hfh_chan.sv

@@ -1,0 +1,1 @@
+rtl/hfh_hdr/hfh_hdr.sv

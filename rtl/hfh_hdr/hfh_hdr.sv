@@ -1,0 +1,623 @@
+// Ethernet, VLAN, IPv4 and UDP header parser that realigns the UDP payload.
+module hfh_hdr #(
+    parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
+    parameter type beat_t = hfh_pkg::rx_beat_t,
+    parameter type pay_t = hfh_pkg::pay_beat_t,
+    parameter type info_t = hfh_pkg::pkt_info_t,
+    parameter type lookup_req_t = hfh_pkg::chan_req_t,
+    parameter type lookup_rsp_t = hfh_pkg::chan_rsp_t,
+    parameter int unsigned PORT = 0,
+    localparam int unsigned STAT_LANES = 2
+) (
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                beat_valid,
+    output logic                                beat_ready,
+    input  beat_t                               beat,
+    output logic                                chan_req_valid,
+    input  logic                                chan_req_ready,
+    output lookup_req_t                         chan_req,
+    input  logic                                chan_rsp_valid,
+    input  lookup_rsp_t                         chan_rsp,
+    output logic                                pay_valid,
+    input  logic                                pay_ready,
+    output pay_t                                pay,
+    output info_t                               info,
+    output hfh_pkg::stat_inc_t [STAT_LANES-1:0] stat_inc
+);
+
+  import hfh_pkg::*;
+
+  localparam logic [15:0] ETHERTYPE_IPV4 = 16'h0800;
+  localparam logic [15:0] ETHERTYPE_VLAN = 16'h8100;
+  localparam logic [7:0] PROTOCOL_UDP = 8'd17;
+  localparam int unsigned INDEX_W = 4;
+  localparam int unsigned CHECKSUM_W = 21;  // sum of up to 30 header words
+  localparam int unsigned STAT_PORT = PORT_STAT_BASE + 16 * PORT;
+
+  typedef enum logic [1:0] {
+    HEADER,
+    PAYLOAD,
+    PADDING,  // last payload beat held until the frame ends
+    DISCARD
+  } state_e;
+
+  if (PORT >= CFG.ports) begin : g_bad_port
+    $error("hfh_hdr: PORT must name a receive port");
+  end
+
+  function automatic logic [15:0] word_at(input logic [RX_DATA_W-1:0] data, input int unsigned at);
+    return {data[8*at+:8], data[8*(at+1)+:8]};
+  endfunction
+
+  // ITEM STAGE
+  // One input beat, or a tail item that sends payload bytes left in the frame's last beat.
+  logic                 item_valid;
+  logic [RX_DATA_W-1:0] item_data;
+  logic [          3:0] item_bytes;
+  logic                 item_last;
+  logic                 item_aborted;
+  logic                 item_tail;
+  logic [        63:16] prev_data;  // bytes 2 to 7 of the previous beat
+  logic [          3:0] prev_bytes;
+  logic                 consume;
+  logic                 load_tail;
+  logic                 item_end;
+
+  logic                 running;  // first clock edge after reset has passed
+
+  assign beat_ready = running && (!item_valid || (consume && !load_tail));
+  assign item_end   = item_last || item_tail;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      item_valid <= 1'b0;
+      item_tail  <= 1'b0;
+    end else if (load_tail) begin
+      item_valid <= 1'b1;
+      item_tail  <= 1'b1;
+    end else if (beat_valid && beat_ready) begin
+      item_valid <= 1'b1;
+      item_tail  <= 1'b0;
+    end else if (consume) begin
+      item_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (consume && !item_tail) begin
+      prev_data  <= item_data[63:16];
+      prev_bytes <= item_bytes;
+    end
+    if (load_tail) begin
+      item_bytes   <= '0;
+      item_last    <= 1'b0;
+      item_aborted <= 1'b0;
+    end else if (beat_valid && beat_ready) begin
+      item_data    <= beat.data;
+      item_bytes   <= 4'($countones(beat.keep));
+      item_last    <= beat.last;
+      item_aborted <= beat.aborted;
+    end
+  end
+
+  // FRAME STATE
+  state_e                 state;
+  logic   [  INDEX_W-1:0] beat_index;
+  logic                   vlan;
+  logic                   ip_known;
+  logic   [          3:0] ihl;
+  logic   [         15:0] ip_payload;
+  logic   [  INDEX_W-1:0] start_beat;  // beat holding the first payload byte
+  logic                   shift6;  // payload starts at byte 6 of that beat, else byte 2
+  logic   [         15:0] left;  // payload bytes not yet sent
+  logic   [         15:0] payload_bytes;
+  logic   [         31:0] address;
+  logic                   issued;
+  logic                   waiting;
+  logic                   answered;
+  logic                   hit;
+  chan_t                  channel;
+  logic                   line;
+  logic                   checksum_done;
+  logic                   checksum_ok;
+  time_t                  frame_stamp;
+
+  // VIEWS
+  logic   [RX_DATA_W-1:0] align2;
+  logic   [RX_DATA_W-1:0] align6;
+  logic   [RX_DATA_W-1:0] ip_view;
+  logic   [RX_DATA_W-1:0] pay_view;
+
+  assign align2   = {item_data[15:0], prev_data[63:16]};
+  assign align6   = {item_data[47:0], prev_data[63:48]};
+  assign ip_view  = vlan ? align2 : align6;
+  assign pay_view = shift6 ? align6 : align2;
+
+  // HEADER FIELDS
+  logic [INDEX_W-1:0] ip_base;
+  logic               ip_active;
+  logic [INDEX_W-1:0] ip_index;
+  logic [INDEX_W-1:0] header_last_index;
+  logic [INDEX_W-1:0] udp_beat;
+  logic               udp_item;
+  logic [       15:0] outer_type;
+  logic [       15:0] inner_type;
+  logic [        3:0] version;
+  logic [        3:0] ihl_new;
+  logic [       15:0] total_length;
+  logic               more_fragments;
+  logic [       12:0] fragment_offset;
+  logic [       16:0] ip_payload_new;
+  logic [        4:0] payload_word;
+  logic [       31:0] address_new;
+  logic [       15:0] udp_port;
+  logic [       15:0] udp_length;
+  logic               bad_ip;
+
+  assign ip_base = INDEX_W'(2) + INDEX_W'(vlan);
+  assign ip_active = !item_tail && (beat_index >= ip_base);
+  assign ip_index = beat_index - ip_base;
+  assign header_last_index = INDEX_W'((ihl - 4'd1) >> 1);
+  assign udp_beat = shift6 ? start_beat : start_beat - 1'b1;
+  assign udp_item = ip_known && !item_tail && (beat_index == udp_beat);
+
+  assign outer_type = word_at(item_data, 4);
+  assign inner_type = word_at(item_data, 0);
+  assign version = ip_view[7:4];
+  assign ihl_new = ip_view[3:0];
+  assign total_length = word_at(ip_view, 2);
+  assign more_fragments = ip_view[53];
+  assign fragment_offset = {ip_view[52:48], ip_view[63:56]};
+  assign ip_payload_new = {1'b0, total_length} - {11'd0, ihl_new, 2'b00};
+
+  // The payload starts at byte 4 * payload_word + 2 of the frame, that is 42 bytes plus the tag
+  // and the options, so it begins at byte 2 or 6 of a beat.
+  assign payload_word = 5'd5 + 5'(vlan) + 5'(ihl_new);
+  assign address_new = {word_at(ip_view, 0), word_at(ip_view, 2)};
+
+  // UDP ports and length are taken from the raw beat because the realigned view of the IPv4
+  // stream can complete one beat too late with a VLAN tag or an odd IHL.
+  assign udp_port = shift6 ? word_at(item_data, 0) : word_at(item_data, 4);
+  assign udp_length = shift6 ? word_at(item_data, 2) : word_at(item_data, 6);
+
+  // A fragment has MF set or a nonzero offset. DF is ignored.
+  assign bad_ip = (version != 4'd4) || (ihl_new < 4'd5) || more_fragments ||
+      (fragment_offset != '0) || ip_payload_new[16] || (ip_payload_new[15:0] < 16'd9);
+
+  // CHECKSUM PIPELINE
+  // Header words are summed as integers and folded once at the end, which is equivalent to the
+  // ones' complement sum. The clear at the frame's first IPv4 beat cannot meet a late result of
+  // the previous frame, because three items separate the two.
+  logic                  checksum_feed;
+  logic [           5:0] word_base;
+  logic [          15:0] header_word   [4];
+  logic                  pair_valid;
+  logic                  pair_first;
+  logic                  pair_end;
+  logic [          16:0] pair_low;
+  logic [          16:0] pair_high;
+  logic                  sum_end;
+  logic [CHECKSUM_W-1:0] sum;
+  logic [          16:0] folded;
+
+  assign word_base = {ip_index, 2'b00};
+
+  always_comb begin
+    for (int word = 0; word < 4; word++) begin
+      header_word[word] = word_at(ip_view, 2 * word);
+      if (ip_index >= INDEX_W'(2) && (word_base + 6'(word) >= {1'b0, ihl, 1'b0})) begin
+        header_word[word] = '0;
+      end
+    end
+  end
+
+  assign folded = {1'b0, sum[15:0]} + {12'd0, sum[CHECKSUM_W-1:16]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_valid <= 1'b0;
+      pair_first <= 1'b0;
+      pair_end   <= 1'b0;
+      sum_end    <= 1'b0;
+    end else begin
+      pair_valid <= checksum_feed;
+      pair_first <= checksum_feed && (ip_index == '0);
+      pair_end   <= checksum_feed && (ip_index != '0) && (ip_index == header_last_index);
+      sum_end    <= pair_valid && pair_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (checksum_feed) begin
+      pair_low  <= {1'b0, header_word[0]} + {1'b0, header_word[1]};
+      pair_high <= {1'b0, header_word[2]} + {1'b0, header_word[3]};
+    end
+    if (pair_valid) begin
+      sum <= (pair_first ? '0 : sum) + CHECKSUM_W'(pair_low) + CHECKSUM_W'(pair_high);
+    end
+  end
+
+  // ITEM DECISIONS
+  typedef enum logic [2:0] {
+    SEND_NONE,
+    SEND_FULL,   // eight payload bytes, more to come
+    SEND_FINAL,  // last payload bytes at the end of the frame
+    SEND_PARK,   // last payload bytes, frame continues with padding
+    SEND_ABORT   // empty last beat with the abort mark
+  } send_e;
+
+  logic        lookup_busy;
+  logic        decided;
+  logic        started;
+  logic        first_payload;
+  logic        parse_item;
+  logic        fail_now;
+  logic        issue_now;
+  logic        out_free;
+  logic        parked;
+  logic  [3:0] shift_bytes;
+  logic  [3:0] low_bytes;
+  logic  [3:0] high_bytes;
+  logic  [3:0] view_bytes;
+  logic  [3:0] rest_bytes;
+  logic        fits_view;
+  logic        fits_tail;
+  send_e       send;
+  logic        tail_after;
+  logic        count_drop;
+  logic        count_miss;
+  logic        frame_end;
+  logic        to_discard;
+  logic        release_parked;
+  logic        cancel_parked;
+
+  assign lookup_busy = chan_req_valid || waiting;
+  assign decided = issued && answered && checksum_done;
+  assign started = (state == PAYLOAD);
+  assign first_payload = (state == HEADER) && ip_known && (beat_index == start_beat + 1'b1);
+  assign parse_item = (state == HEADER) && !first_payload;
+  assign out_free = !parked && (!pay_valid || pay_ready);
+
+  assign fail_now = parse_item && !(item_last && item_aborted) &&
+      (((beat_index == 4'd1) && (outer_type != ETHERTYPE_IPV4) && (outer_type != ETHERTYPE_VLAN)) ||
+       ((beat_index == 4'd2) && vlan && (inner_type != ETHERTYPE_IPV4)) ||
+       (ip_active && (ip_index == 4'd0) && bad_ip) ||
+       (ip_active && (ip_index == 4'd1) && (ip_view[15:8] != PROTOCOL_UDP)) ||
+       (udp_item && (udp_length != ip_payload)));
+  assign issue_now = parse_item && udp_item && !fail_now && !(item_last && item_aborted);
+  assign checksum_feed = consume && parse_item && ip_active && !fail_now &&
+      ((ip_index == '0) || (ip_index <= header_last_index));
+
+  // Payload byte accounting for the realigned view
+  assign shift_bytes = shift6 ? 4'd6 : 4'd2;
+  assign low_bytes = (prev_bytes > shift_bytes) ? prev_bytes - shift_bytes : 4'd0;
+  assign high_bytes = (item_bytes < shift_bytes) ? item_bytes : shift_bytes;
+  assign view_bytes = low_bytes + high_bytes;
+  assign rest_bytes = (item_bytes > shift_bytes) ? item_bytes - shift_bytes : 4'd0;
+  assign fits_view = left <= 16'(view_bytes);
+  assign fits_tail = left <= 16'(view_bytes) + 16'(rest_bytes);
+
+  always_comb begin
+    consume        = 1'b0;
+    load_tail      = 1'b0;
+    send           = SEND_NONE;
+    tail_after     = 1'b0;
+    count_drop     = 1'b0;
+    count_miss     = 1'b0;
+    frame_end      = 1'b0;
+    to_discard     = 1'b0;
+    release_parked = 1'b0;
+    cancel_parked  = 1'b0;
+
+    if (item_valid) begin
+      unique case (state)
+        HEADER: begin
+          if (parse_item) begin
+            consume = !(issue_now && lookup_busy);
+            if (fail_now) begin
+              count_drop = 1'b1;
+              frame_end  = item_last;
+              to_discard = !item_last;
+            end else if (item_last) begin
+              if (!item_aborted && ip_known && (beat_index == start_beat)) begin
+                load_tail = consume;
+              end else begin
+                count_drop = !item_aborted;
+                frame_end  = 1'b1;
+              end
+            end
+          end else if (item_last && item_aborted) begin
+            consume   = 1'b1;
+            frame_end = 1'b1;
+          end else if (decided) begin
+            if (!checksum_ok || !hit) begin
+              consume    = 1'b1;
+              count_drop = !checksum_ok;
+              count_miss = checksum_ok;
+              frame_end  = item_end;
+              to_discard = !item_end;
+            end else begin
+              consume = out_free;
+              if (fits_view) begin
+                send = item_end ? SEND_FINAL : SEND_PARK;
+                frame_end = item_end;
+              end else if (!item_end) begin
+                send = SEND_FULL;
+              end else if (item_last && fits_tail) begin
+                send = SEND_FULL;
+                tail_after = 1'b1;
+              end else begin
+                count_drop = 1'b1;
+                frame_end  = 1'b1;
+              end
+            end
+          end
+        end
+
+        PAYLOAD: begin
+          consume = out_free;
+          if (item_last && item_aborted) begin
+            send      = SEND_ABORT;
+            frame_end = 1'b1;
+          end else if (fits_view) begin
+            send      = item_end ? SEND_FINAL : SEND_PARK;
+            frame_end = item_end;
+          end else if (!item_end) begin
+            send = SEND_FULL;
+          end else if (item_last && fits_tail) begin
+            send       = SEND_FULL;
+            tail_after = 1'b1;
+          end else begin
+            send       = SEND_ABORT;
+            count_drop = 1'b1;
+            frame_end  = 1'b1;
+          end
+        end
+
+        PADDING: begin
+          consume = 1'b1;
+          if (item_last) begin
+            frame_end      = 1'b1;
+            cancel_parked  = item_aborted && pay.first;
+            release_parked = !cancel_parked;
+          end
+        end
+
+        default: begin
+          consume   = 1'b1;
+          frame_end = item_last;
+        end
+      endcase
+
+      if (tail_after) begin
+        load_tail = consume;
+      end
+    end
+
+    // Nothing is counted or changed for an item that is not consumed
+    if (!consume) begin
+      send           = SEND_NONE;
+      count_drop     = 1'b0;
+      count_miss     = 1'b0;
+      frame_end      = 1'b0;
+      to_discard     = 1'b0;
+      release_parked = 1'b0;
+      cancel_parked  = 1'b0;
+    end
+  end
+
+  // FRAME REGISTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state         <= HEADER;
+      beat_index    <= '0;
+      vlan          <= 1'b0;
+      ip_known      <= 1'b0;
+      ihl           <= 4'd5;
+      ip_payload    <= '0;
+      start_beat    <= '0;
+      shift6        <= 1'b0;
+      left          <= '0;
+      payload_bytes <= '0;
+      issued        <= 1'b0;
+      checksum_done <= 1'b0;
+      checksum_ok   <= 1'b0;
+    end else begin
+      if (sum_end) begin
+        checksum_done <= 1'b1;
+        checksum_ok   <= (folded == 17'h0ffff);
+      end
+      if (checksum_feed && (ip_index == '0)) begin
+        checksum_done <= 1'b0;
+      end
+
+      if (consume) begin
+        if (!item_tail && (beat_index != '1)) begin
+          beat_index <= beat_index + 1'b1;
+        end
+
+        if (parse_item && (beat_index == 4'd1)) begin
+          vlan <= (outer_type == ETHERTYPE_VLAN);
+        end
+        if (parse_item && ip_active && (ip_index == 4'd0)) begin
+          ip_known   <= 1'b1;
+          ihl        <= ihl_new;
+          ip_payload <= ip_payload_new[15:0];
+          start_beat <= payload_word[4:1];
+          shift6     <= payload_word[0];
+        end
+        if (parse_item && udp_item) begin
+          left          <= udp_length - 16'd8;
+          payload_bytes <= udp_length - 16'd8;
+        end
+        if (issue_now) begin
+          issued <= 1'b1;
+        end
+        if (send == SEND_FULL) begin
+          left <= left - 16'd8;
+        end
+
+        if (send == SEND_FULL) begin
+          state <= PAYLOAD;
+        end else if (send == SEND_PARK) begin
+          state <= PADDING;
+        end else if (to_discard) begin
+          state <= DISCARD;
+        end
+
+        if (frame_end) begin
+          state      <= HEADER;
+          beat_index <= '0;
+          vlan       <= 1'b0;
+          ip_known   <= 1'b0;
+          issued     <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid && beat_ready && beat.first) begin
+      frame_stamp <= beat.stamp;
+    end
+  end
+
+  // LOOKUP
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_req_valid <= 1'b0;
+      waiting        <= 1'b0;
+      answered       <= 1'b0;
+      hit            <= 1'b0;
+      channel        <= '0;
+      line           <= 1'b0;
+    end else begin
+      if (issue_now && consume) begin
+        chan_req_valid <= 1'b1;
+        answered       <= 1'b0;
+      end else if (chan_req_valid && chan_req_ready) begin
+        chan_req_valid <= 1'b0;
+        waiting        <= 1'b1;
+      end
+      if (chan_rsp_valid) begin
+        waiting  <= 1'b0;
+        answered <= 1'b1;
+        hit      <= chan_rsp.hit;
+        channel  <= chan_rsp.channel;
+        line     <= chan_rsp.line;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (parse_item && ip_active && (ip_index == 4'd2) && consume) begin
+      address <= address_new;
+    end
+    if (issue_now && consume) begin
+      chan_req.address  <= (ip_index == 4'd2) ? address_new : address;
+      chan_req.udp_port <= udp_port;
+    end
+  end
+
+  // OUTPUT
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pay_valid <= 1'b0;
+      parked    <= 1'b0;
+    end else begin
+      if (send != SEND_NONE) begin
+        pay_valid <= (send != SEND_PARK);
+        parked    <= (send == SEND_PARK);
+      end else if (release_parked) begin
+        pay_valid <= 1'b1;
+        parked    <= 1'b0;
+      end else if (cancel_parked) begin
+        parked <= 1'b0;
+      end else if (pay_ready) begin
+        pay_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send != SEND_NONE) begin
+      pay.data    <= pay_view;
+      pay.keep    <= (send == SEND_FULL) ? 8'hff : 8'((9'd1 << left[3:0]) - 1'b1);
+      pay.first   <= !started;
+      pay.last    <= (send != SEND_FULL);
+      pay.aborted <= 1'b0;
+      if (send == SEND_ABORT) begin
+        pay.data    <= '0;
+        pay.keep    <= '0;
+        pay.aborted <= 1'b1;
+      end
+      if (!started) begin
+        info.channel   <= channel;
+        info.line      <= line;
+        info.udp_bytes <= payload_bytes;
+        info.stamp     <= frame_stamp;
+      end
+    end else if (release_parked && item_aborted) begin
+      pay.data    <= '0;
+      pay.keep    <= '0;
+      pay.aborted <= 1'b1;
+    end
+  end
+
+  // STATISTICS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_inc <= '0;
+    end else begin
+      stat_inc[0].valid <= count_drop;
+      stat_inc[0].id    <= STAT_ID_W'(STAT_PORT + STAT_PORT_HDR_DROP);
+      stat_inc[1].valid <= count_miss;
+      stat_inc[1].id    <= STAT_ID_W'(STAT_PORT + STAT_PORT_MISS);
+    end
+  end
+
+  // ASSERTIONS
+`ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pay_valid && !pay_ready |=> pay_valid && $stable(
+      pay
+  ) && $stable(
+      info
+  ))
+  else $error("hfh_hdr: payload beat changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_req_valid && !chan_req_ready |=> chan_req_valid && $stable(
+      chan_req
+  ))
+  else $error("hfh_hdr: lookup request changed while waiting");
+
+  assert property (@(posedge clk) disable iff (!rst_n) chan_rsp_valid |-> waiting)
+  else $error("hfh_hdr: lookup response without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(pay_valid && parked))
+  else $error("hfh_hdr: parked beat also valid");
+
+  assert property (@(posedge clk) disable iff (!rst_n) pay_valid && pay.aborted |-> pay.last)
+  else $error("hfh_hdr: abort mark on a beat that is not last");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      item_valid && first_payload && !(item_last && item_aborted) |-> issued || !decided)
+  else $error("hfh_hdr: payload decision without a lookup");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && beat_ready |-> beat.first == (!item_valid && state == HEADER && beat_index == '0
+      || item_valid && consume && frame_end && !load_tail))
+  else $error("hfh_hdr: input frame start disagrees with the parser");
+`endif
+
+endmodule
