@@ -980,8 +980,8 @@ Packing of each table:
      - ``REG_TABLE_ADDR``
      - Data words
    * - Match
-     - unused, write 0
-     - ``DATA0`` IPv4 destination (first octet in 31:24), ``DATA1[15:0]`` UDP destination port, ``DATA2[5:0]`` channel, ``DATA2[8]`` line (0 A, 1 B). A read returns ``DATA2`` with bit 31 set.
+     - insert and delete: unused, write 0. Read: ``[8:0]`` slot index
+     - ``DATA0[15:0]`` UDP destination port, ``DATA1[15:0]:DATA0[31:16]`` IPv4 destination (first octet in ``DATA1[15:8]``), ``DATA1[21:16]`` channel, ``DATA1[22]`` line (0 A, 1 B). Insert and delete return the slot index in ``DATA0[8:0]``. A read returns the slot in the same packing with ``DATA1[23]`` set when it holds a key.
    * - Type
      - ``[7:0]`` message type code, ``[10:8]`` template
      - ``DATA0[2:0]`` action (``action_e``)
@@ -1071,7 +1071,34 @@ A ``HOST_BOOK_READ`` is a book operation. It loads the book read window with the
 Hash functions
 --------------
 
-The match table has one row per key (128 rows in the full build) of two slots each, and a stash of four entries. Its key is the six bytes of the IPv4 destination address and the UDP destination port in network order. With ``c`` the CRC-32 of these bytes (the Ethernet FCS CRC, equal to ``zlib.crc32``) and ``r`` the number of row bits, the two candidate rows are ``c[r-1:0]`` and ``c[16+r-1:16]``. An insert places a new key in the first free slot in this order: row one slot 0, row one slot 1, row two slot 0, row two slot 1, stash entries 0 to 3. A test can therefore predict every FULL answer.
+The match table has 128 rows of two slots in the full build (32 in the reduced build) and a stash of eight entries. Its key is the 48-bit value with the IPv4 destination address in bits 47:16 and the UDP destination port in bits 15:0. Rows 0 to 63 are indexed by hash ``h0`` of the key and rows 64 to 127 by hash ``h1`` (rows 0 to 15 and 16 to 31 in the reduced build). Bit ``i`` of hash ``s`` is the parity of the key ANDed with mask ``M[s][i]``, and the reduced build uses bits 0 to 3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - ``M[0][i]``
+     - ``M[1][i]``
+   * - 0
+     - 0xb4f05bf05b25
+     - 0xb5c641026483
+   * - 1
+     - 0xeef589167314
+     - 0x783b0c7def51
+   * - 2
+     - 0xe124dce825d7
+     - 0x5350dd8a2a7b
+   * - 3
+     - 0x9c1e6f1eb3a5
+     - 0x4ee789b77a30
+   * - 4
+     - 0x25eaefb5f6b8
+     - 0x1b73d526005b
+   * - 5
+     - 0xc17367ccb7cc
+     - 0xd7ec3544fb14
+
+An insert of a key already present updates it in place. A new key goes to the candidate row with more free slots (the ``h0`` row on a tie), into its lower free slot, else to the lowest free stash entry, else the insert answers FULL. Keys never move, so a test can predict every slot index and every FULL answer. The slot index of slot ``s`` of row ``r`` is ``2r + s``, and stash entry ``e`` has index ``2 × rows + e``. A miss answers channel 0 and line 0. The table clears itself in 128 cycles after reset.
 
 The ticker table has two tables of four-slot buckets with ``B = ticker_slots / 8`` buckets each, and a stash of eight entries. Each table hashes the 64-bit ticker to 16 bits ``h`` with its own fixed XOR matrix, and the candidate bucket is ``(h × B) >> 16``. An insert may move other keys between their candidate buckets, so its FULL answer depends on the order of earlier inserts and is not predicted bit for bit. The specification requires that 9,216 random keys (90% of the full build's slots) insert without a FULL answer on every fixed seed of the test.
 
