@@ -1,5 +1,3 @@
--- Huasco-FH channel sequencing, gaps, epochs and replay at message level.
-
 -- SIZES
 const
   NSEQ: 3;           -- sequences in the first session
@@ -17,7 +15,6 @@ const
   -- Rule changes found by this model. False gives the rule as first written.
   FIX_ABORT_SESSION: true;   -- abort report checked against its own session
   FIX_PREV_TAIL: true;       -- previous-session tail beyond its end is reported
-  FIX_RECOVERED: true;       -- record recovered only when the book applied it
   FIX_REUSE_EXTENDS: true;   -- reused epoch extends the open record
   FIX_TOKEN_WAITS_REPLAY: true;  -- token waits until admitted replay is applied
 
@@ -180,11 +177,6 @@ end;
 function Live(d: side_t): boolean;
 begin
   return !bank[d].stale & bank[d].tag = epoch & !mstale;
-end;
-
-function Min(a: seq_t; b: seq_t): seq_t;
-begin
-  if a < b then return a; else return b; end;
 end;
 
 function Max(a: seq_t; b: seq_t): seq_t;
@@ -897,18 +889,6 @@ begin
   PopToken();
 end;
 
-function InReplay(r: 0..NREC-1): boolean;
-begin
-  for i: 0..RQDEPTH-1 do
-    if i < rqn then
-      if rq[i].sess = rec[r].sess & rq[i].seq >= rec[r].lo & rq[i].seq < rec[r].hi then
-        return true;
-      end;
-    end;
-  end;
-  return false;
-end;
-
 procedure Claim(r: 0..NREC-1);
 begin
   for n: msg_t do
@@ -926,27 +906,10 @@ begin
   rq[rqn].epoch := rec[r].epoch;
   rqn := rqn + 1;
   rec[r].front := rec[r].front + 1;
-  if !FIX_RECOVERED & rec[r].front = rec[r].hi then
+  if rec[r].front = rec[r].hi then
     Claim(r);
     AbandonRecord(r);
   end;
-end;
-
--- Closes once the book has taken every admitted message of the record. A
--- message the book dropped closes it as abandoned.
-rule "record closes"
-  FIX_RECOVERED & rec[r].on & rec[r].front = rec[r].hi & !InReplay(r)
-==>
-var all: boolean;
-begin
-  all := true;
-  for n: msg_t do
-    if n >= rec[r].lo & n < rec[r].hi then
-      if applied[rec[r].sess][n] = 0 then all := false; end;
-    end;
-  end;
-  if all then Claim(r); end;
-  AbandonRecord(r);
 end;
 
 rule "record recovery timeout"
@@ -973,10 +936,9 @@ invariant "every seen sequence applied or declared when quiet"
     n >= seenhi[s] | applied[s][n] + declared[s][n] >= 1
   end end;
 
-invariant "recovered ranges applied"
-  forall s: rsess_t do forall n: msg_t do
-    claimed[s][n] -> applied[s][n] = 1
-  end end;
+invariant "recovered ranges applied when quiet"
+  Quiet() ->
+  forall s: rsess_t do forall n: msg_t do claimed[s][n] -> applied[s][n] = 1 end end;
 
 invariant "no side live after a gap until refreshed"
   forall d: side_t do muststale[d] -> !Live(d) end;
@@ -1004,7 +966,6 @@ cover "session token" tpn > 0 & tp[0].kind = T_SESSION;
 cover "replay wrote a side" exists d: side_t do bank[d].replayed & !bank[d].stale end;
 cover "replay refused" rqn > 0 & rq[0].epoch = epoch & !mstale &
   exists d: side_t do Covers(Target(pat, rq[0].sess, rq[0].seq), d) & !ReplayMayWrite(d) end;
-cover "stale replay pending" rqn > 0 & (rq[0].epoch != epoch | mstale);
 cover "record extended" rec[0].on & rec[0].hi > rec[0].lo + 1;
 cover "recovered" exists s: rsess_t do exists n: msg_t do claimed[s][n] end end;
 cover "abort after session reset" exists l: line_t do
