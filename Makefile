@@ -81,6 +81,8 @@ test-top:
 	else echo "test-top: no top-level suite yet"; fi
 
 -include model/model.mk
+-include syn/syn.mk
+-include dv/coverage.mk
 
 clean:
 	rm -rf $(BUILD)
@@ -93,3 +95,14 @@ ci: lint elab test mutants
 # Deliberate one-line faults from dv/mutants/mutants.tsv, each applied to a copy and run against its test.
 mutants:
 	@python3 scripts/mutants.py run --jobs $(JOBS)
+
+# FORMAL
+# SymbiYosys runs of formal/*.sby; an undecided or failed proof fails the target.
+formal:
+	@set -e; mkdir -p $(BUILD)/formal; ls formal/*.sby >/dev/null 2>&1 || { echo "formal: no proof files"; exit 1; }; \
+	for proof in formal/*.sby; do \
+	  name=$$(basename $$proof .sby); \
+	  sby -f -d $(BUILD)/formal/$$name $$proof > $(BUILD)/formal/$$name.log 2>&1 || true; \
+	  if grep -q "DONE (PASS" $(BUILD)/formal/$$name.log; then echo "formal $$name: PASS"; \
+	  else tail -20 $(BUILD)/formal/$$name.log; echo "formal $$name: FAIL"; exit 1; fi; \
+	done
