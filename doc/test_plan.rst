@@ -1,0 +1,301 @@
+=========
+Test plan
+=========
+
+Huasco-FH is verified at two levels. Every unit has a self-checking testbench of its own in ``dv/unit/<unit>``, driven by tasks and bus-functional models and checked against a model written from the interface specification. The top-level suite in ``dv/top`` drives ``hfh_top`` through MAC models, a replay source, an AXI4-Lite master and two sinks, and checks every record and event against the behavioral reference model (``tb_model.sv``).
+
+Every test runs on the CI seeds 1, 2 and 3 with random initial state (``+verilator+rand+reset+2``), assertions on, random backpressure on every sink, a reset in mid-traffic and a cycle watchdog. A test prints a ``PASS`` line and exits nonzero on failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Command
+     - Runs
+   * - ``make unit-<unit>``
+     - one unit testbench on every seed
+   * - ``make test``
+     - every unit testbench, then the top-level suite (``dv/top/top.mk``, target ``top-tests``)
+   * - ``make coverage``
+     - both again with coverage counters, then the report and the check below
+
+Features and tests
+==================
+
+The table follows the interface specification from the ports inward. A unit test named in italics is a phase of that unit's single testbench run rather than a task of its own. A dash means no test exercises the feature yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 34 26
+
+   * - Feature
+     - Specification section
+     - Unit tests
+     - Top-level tests
+   * - Receive crossing, frame stamps, FCS mark
+     - Receive ports
+     - hfh_rx *clean traffic*, *line rate with 75% ready*, stamp histogram
+     - ``top_one_port``, ``top_four_ports_ab``
+   * - Receive FIFO overflow
+     - Receive ports, Errors
+     - hfh_rx *overflow cuts and drops*
+     - \-
+   * - Header checks, VLAN, IPv4 options
+     - Frame format
+     - hfh_hdr *every error kind*, *random frames with 45% errors*
+     - ``top_one_port``
+   * - Match table lookup and commands
+     - Frame format, Hash functions, Table commands
+     - hfh_chan *128 random keys*, *update and delete*, *host commands under lookup load*, *structured keys*, *full refusal*
+     - ``top_four_ports_ab``
+   * - Packet decision, duplicates, trims
+     - Packet decision
+     - ``arb_in_order``, ``arb_duplicates``, ``arb_trim_overlap``, ``arb_trim_line_rate``
+     - ``top_four_ports_ab``, ``top_ab_overlap``
+   * - Arbitration modes
+     - Channel state
+     - ``arb_modes``
+     - \-
+   * - Holes, fill ahead of the buffered run, heartbeats
+     - Packet decision, Wait window
+     - ``arb_fill_ahead_of_buffer``, ``arb_loss_both_lines``, ``arb_heartbeat``
+     - ``top_fill_before_expiry``
+   * - Exact expiry of the wait window
+     - Wait window
+     - ``arb_window_edge``, hfh_gap ``test_expiry``
+     - ``top_fill_before_expiry``
+   * - Ahead cap and page reserve
+     - Ahead buffer
+     - ``arb_cap_starvation``
+     - \-
+   * - Sessions, lagging line, provisional packets
+     - Sessions, Provisional packets
+     - ``arb_session_skew``, ``arb_corrupt_session``
+     - ``top_session_skew``
+   * - Late aborts, both branches
+     - Late aborts
+     - ``arb_late_abort_rehole``, ``arb_late_abort_expiry``, ``arb_late_abort_overtaken``, hfh_split ``test_directed``
+     - ``top_fcs_early``, ``top_fcs_mid``, ``top_fcs_last``
+   * - Message framing and malformed packets
+     - Message framing
+     - hfh_split ``test_directed``, ``test_full_rate``, ``test_random``
+     - ``top_one_port``
+   * - Type table, field extraction, price scaling
+     - Fields within a message, Type table
+     - hfh_fld *table load*, *traffic with host access*, *configuration change*
+     - ``top_venue_clear``
+   * - Instrument map, tickers, hitless insert
+     - Instrument map, Hash functions
+     - hfh_sym *host writes against lookups*, *fill to the first FULL*, *90% capacity*
+     - \-
+   * - Token outcomes and fresh reuse
+     - Tokens and outcomes
+     - ``book_fresh_reuse``, ``book_reissue_after_flip``, hfh_gap ``test_outcomes``
+     - ``top_fcs_early``, ``top_gap_replay_off``
+   * - Sweep passes and the follow-up flip
+     - Sweep passes
+     - hfh_sweep *random passes*, ``book_ce_pass_wrap_in_flight``
+     - ``top_recovery``
+   * - Gap records, replay admission, recovery and timeout
+     - Gap records, Replay
+     - hfh_gap ``test_replay``, ``test_timeout``, ``test_random``, ``arb_replay``
+     - ``top_replay_epoch``, ``top_recovery``
+   * - Replay rule, epoch stamp, replayed halt
+     - Replay, Writes
+     - ``book_replay_epoch_stamp``, ``book_replayed_halt``
+     - ``top_replay_epoch``
+   * - Hazard forwarding
+     - Requests that meet
+     - ``book_ce_forward_after_write``, hfh_book *random*
+     - ``top_venue_clear``
+   * - Conflation and the dirty FIFO
+     - Records
+     - hfh_out *sink held for long stretches*, ``book_dirty_push_once``
+     - ``top_sink_held``
+   * - Event order behind a held sink
+     - Event order
+     - hfh_gap ``test_event_hold``, hfh_out *sink stopped then released*
+     - ``top_gap_sink_held``
+   * - Registers, strobes, SLVERR, statistics, interrupt
+     - Registers
+     - hfh_csr, every phase
+     - \-
+   * - Reset of one domain, access in the first cycle after it
+     - Reset of one domain
+     - hfh_rx *receive resets* and *core resets*, reset phases of hfh_hdr, hfh_chan, hfh_gap, hfh_split, hfh_fld, hfh_sym, hfh_book, hfh_sweep, hfh_csr and ``arb_random``
+     - ``top_rx_reset``, ``top_core_reset``
+   * - Throughput, latency and recovery targets
+     - Performance targets
+     - hfh_hdr latency histogram, hfh_split ``test_latency``
+     - ``top_throughput``, ``top_latency``, ``top_recovery``
+
+Cover points
+============
+
+Cover points are ``cover property`` statements in bind modules under ``dv/cover``, one file per unit (``hfh_<unit>_cover.sv``). They attach to the RTL by ``bind``, so they count in the unit testbench and in the top-level suite alike. Every point must be hit by at least one run. Error counters are recognized by their counter index, whatever the port or channel.
+
+==================================  =========  ===============================================================
+Cover point                         Unit       Condition
+==================================  =========  ===============================================================
+rx_fcs_error                        hfh_rx     a last beat with ``tuser`` set is written to the receive FIFO
+rx_overflow_cut                     hfh_rx     a frame in progress is closed by overflow
+rx_overflow_refused                 hfh_rx     a frame is refused at its first beat for lack of room
+rx_reset_alone_mid_frame            hfh_rx     ``rx_rst_n`` asserts alone while the MAC is in mid-frame
+rx_core_reset_alone_mid_frame       hfh_rx     ``rst_n`` asserts alone while the core side has a frame open
+rx_reset_closes_frame               hfh_rx     the core side closes an open frame with an abort mark
+rx_beat_waits_for_ready             hfh_rx     a beat offered while ``tready`` is low is taken when it rises
+hdr_header_drop                     hfh_hdr    ``STAT_PORT_HDR_DROP`` counts
+hdr_match_miss                      hfh_hdr    ``STAT_PORT_MISS`` counts
+hdr_vlan_accepted                   hfh_hdr    a frame with an 802.1Q tag passes every check
+hdr_options_accepted                hfh_hdr    a frame with IPv4 options passes every check
+hdr_padding_skipped                 hfh_hdr    Ethernet padding after the UDP payload is consumed
+hdr_abort_after_payload             hfh_hdr    an abort mark leaves on a later payload beat
+hdr_reset_in_traffic                hfh_hdr    core reset while a beat is offered
+chan_insert_full                    hfh_chan   an insert answers ``HOST_FULL``
+chan_not_found                      hfh_chan   a command answers ``HOST_NOT_FOUND``
+chan_insert_in_stash                hfh_chan   an insert places its key in the stash
+chan_lookup_stash_hit               hfh_chan   a lookup hits a stash entry only
+chan_all_ports_look_up              hfh_chan   all four ports request a lookup in one cycle
+chan_host_waits_for_lookups         hfh_chan   a host access waits a cycle for lookups
+chan_reset_in_traffic               hfh_chan   core reset while a lookup is requested
+arb_hole_filled                     hfh_arb    a hole closes by a fill
+arb_declared_at_expiry              hfh_arb    a hole is declared at the end of its window
+arb_declared_at_cap                 hfh_arb    a hole is declared at the ahead cap
+arb_late_abort_rehole               hfh_arb    a late abort that delivered messages reopens ``[k, e)`` as a hole (``next == e``)
+arb_late_abort_declared             hfh_arb    a late abort is declared at once with a token (``next > e``)
+arb_late_abort_old_session          hfh_arb    a late abort of a session that is no longer current
+arb_abort_nothing_delivered         hfh_arb    an abort that delivered no message
+arb_session_reset_abandons          hfh_arb    a session change reports a nonempty old-session range
+arb_session_old_tail                hfh_arb    a previous-session packet extends the reported end
+arb_duplicate                       hfh_arb    ``STAT_CHAN_DUPLICATE`` counts
+arb_trimmed                         hfh_arb    ``STAT_CHAN_TRIMMED`` counts
+arb_buffer_full                     hfh_arb    ``STAT_CHAN_BUFFER_FULL`` counts
+arb_disabled_line                   hfh_arb    ``STAT_CHAN_DISABLED`` counts
+arb_malformed                       hfh_arb    ``STAT_CHAN_MALFORMED`` counts
+arb_replay_beside_live              hfh_arb    replay and live beats wait together on a held merge
+arb_reset_in_traffic                hfh_arb    core reset while a payload beat is offered
+arb_fill_last_cycle                 hfh_arb    a fill takes effect in cycle ``t0 + W - 1``
+arb_fill_at_expiry_declares         hfh_arb    a fill decided in cycle ``t0 + W`` finds the hole declared
+arb_first_arrival_a                 hfh_arb    first-arrival mode decides a packet of line A
+arb_first_arrival_b                 hfh_arb    first-arrival mode decides a packet of line B
+arb_a_only_refuses_b                hfh_arb    A-only mode refuses a packet of line B
+arb_b_only_refuses_a                hfh_arb    B-only mode refuses a packet of line A
+arb_b_only_takes_b                  hfh_arb    B-only mode decides a packet of line B
+arb_previous_session_copy           hfh_arb    a lagging line sends a packet of the previous session
+gap_event_declared                  hfh_gap    ``EVENT_DECLARED`` leaves
+gap_event_declared_late             hfh_gap    ``EVENT_DECLARED`` with ``late`` set
+gap_event_declared_at_cap           hfh_gap    ``EVENT_DECLARED`` with ``at_cap`` set
+gap_event_request                   hfh_gap    ``EVENT_REQUEST`` leaves
+gap_event_recovered                 hfh_gap    ``EVENT_RECOVERED`` leaves
+gap_event_late_abort                hfh_gap    ``EVENT_LATE_ABORT`` leaves
+gap_event_session                   hfh_gap    ``EVENT_SESSION`` leaves
+gap_abandoned_replay_off            hfh_gap    ``EVENT_ABANDONED`` with cause ``REPLAY_OFF``
+gap_abandoned_timeout               hfh_gap    ``EVENT_ABANDONED`` with cause ``TIMEOUT``
+gap_abandoned_merged                hfh_gap    ``EVENT_ABANDONED`` with cause ``MERGED``
+gap_abandoned_new_epoch             hfh_gap    ``EVENT_ABANDONED`` with cause ``NEW_EPOCH``
+gap_abandoned_session_reset         hfh_gap    ``EVENT_ABANDONED`` with cause ``SESSION_RESET``
+gap_abandoned_old_session           hfh_gap    ``EVENT_ABANDONED`` with cause ``OLD_SESSION``
+gap_abandoned_no_record             hfh_gap    ``EVENT_ABANDONED`` with cause ``NO_RECORD``
+gap_event_sink_held                 hfh_gap    the event sink holds off while a hole event waits
+gap_replay_admitted                 hfh_gap    a replay packet is admitted against a record
+gap_replay_refused                  hfh_gap    a replay packet matches no record or frontier
+gap_replay_waits_for_outcome        hfh_gap    replay waits with ``replay_tready`` low while its channel's token is pending
+gap_replay_off_dropped              hfh_gap    ``STAT_CHAN_REPLAY_DROP`` counts
+gap_replay_no_channel               hfh_gap    ``STAT_REPLAY_NO_CHAN`` counts
+gap_reset_in_traffic                hfh_gap    core reset while a hole event or replay beat is offered
+gap_fill_in_expiry_cycle            hfh_gap    a fill reaches the timer in the cycle its channel expires
+gap_declaration_waits_for_room      hfh_gap    an expired window waits for an event slot
+gap_zero_window                     hfh_gap    a hole opens with a window of 0
+split_malformed                     hfh_split  an abort report for a malformed packet
+split_abort_after_delivery          hfh_split  an abort mark after some messages were delivered
+split_abort_before_delivery         hfh_split  an abort report with nothing delivered
+split_token_in_order                hfh_split  a token leaves in the message stream
+split_replay_message                hfh_split  a replayed message leaves
+split_full_window                   hfh_split  a message fills the 64-byte field window
+split_report_held                   hfh_split  an abort report waits for ``hfh_arb``
+split_reset_in_traffic              hfh_split  core reset in the middle of a packet
+fld_quote_two_sided                 hfh_fld    ``ACT_QUOTE2`` decoded
+fld_quote_one_sided                 hfh_fld    ``ACT_QUOTE1`` decoded
+fld_side_clear                      hfh_fld    ``ACT_CLEAR`` decoded
+fld_halt                            hfh_fld    ``ACT_HALT`` with a nonzero halt field
+fld_resume                          hfh_fld    ``ACT_HALT`` with a zero halt field
+fld_ticker_key                      hfh_fld    a message of a ticker channel decoded
+fld_little_endian                   hfh_fld    a message of a little-endian template decoded
+fld_price_overflow                  hfh_fld    a price past 36 bits turns the message into a skip
+fld_skipped                         hfh_fld    ``STAT_CHAN_SKIPPED`` counts
+fld_host_under_traffic              hfh_fld    a type-table command is taken while a message waits
+fld_reset_in_traffic                hfh_fld    core reset while a message is offered
+sym_ticker_hit                      hfh_sym    a ticker lookup hits
+sym_unmapped_skipped                hfh_sym    ``STAT_CHAN_SKIPPED`` counts for an unmapped key
+sym_ticker_full                     hfh_sym    a ticker insert answers ``HOST_FULL``
+sym_ticker_not_found                hfh_sym    a ticker delete answers ``HOST_NOT_FOUND``
+sym_host_under_traffic              hfh_sym    a map command is taken while a message waits
+sym_reset_in_traffic                hfh_sym    core reset while a message is offered
+sym_lookup_sees_key_in_motion       hfh_sym    a lookup compares against the key in motion
+sym_stash_used                      hfh_sym    a lookup hits the ticker stash
+sym_eviction_chain                  hfh_sym    an insert evicts a key
+book_outcome_flip                   hfh_book   a token's outcome is FLIP
+book_outcome_merge                  hfh_book   a token's outcome is MERGE
+book_outcome_reuse                  hfh_book   a token's outcome is REUSE
+book_session_merge_sink_held        hfh_book   a session token merges into a running pass with no record credit
+book_follow_up_flip                 hfh_book   a merged pass ends and flips the epoch again
+book_replay_applied                 hfh_book   a replayed message writes its sides
+book_replay_refused                 hfh_book   a replayed message is refused by the replay rule
+book_replay_halt_refused            hfh_book   a replayed halt is refused
+book_replay_epoch_drop              hfh_book   a replayed message of another epoch is dropped
+book_replay_merge_stale_drop        hfh_book   a replayed message of a merge-stale channel is dropped
+book_halt_applied                   hfh_book   a halt is applied
+book_clear_behind_other_venue       hfh_book   a side clear follows an update of another venue of the same instrument in the next slot
+book_read_behind_update             hfh_book   a host read follows an update of the same instrument in the next slot
+book_sweep_behind_update            hfh_book   a sweep step follows an update of the same instrument in the next slot
+book_dirty_push                     hfh_book   an instrument is pushed into the dirty FIFO
+book_update_while_dirty             hfh_book   an operation needs a record for an instrument that is already dirty
+book_reissue_record                 hfh_book   a CONFLATED record is sent
+book_sweep_record                   hfh_book   a SWEEP record is sent
+book_replay_record                  hfh_book   a REPLAY record is sent
+book_locked                         hfh_book   a record shows a locked book
+book_crossed                        hfh_book   a record shows a crossed book
+book_reset_in_traffic               hfh_book   core reset while an update is offered
+book_forward_venue_entries          hfh_book   venue entries are forwarded by the hazard table
+book_forward_consolidated           hfh_book   the consolidated entry is forwarded by the hazard table
+sweep_step_serves_two_passes        hfh_sweep  one step carries two channels' passes
+sweep_pass_over_wrap                hfh_sweep  a pass steps over the last instrument and wraps
+sweep_start_during_pass             hfh_sweep  a pass starts in a cycle a step is taken
+sweep_pass_end_waits                hfh_sweep  a pass end waits for the book
+sweep_reset_in_pass                 hfh_sweep  core reset while a pass is stepping
+out_dirty_push_sink_held            hfh_out    a dirty push arrives while the record sink holds off
+out_marker_behind_held_record       hfh_out    a token marker waits behind a held record
+out_reissue_taken                   hfh_out    a reissue is taken by the book
+out_reissue_waits_for_book          hfh_out    a reissue waits for a book slot
+out_outcome_held                    hfh_out    an outcome waits for ``hfh_gap``
+out_reset_in_traffic                hfh_out    core reset while a record is in flight
+csr_write_slverr                    hfh_csr    a write is answered with SLVERR
+csr_read_slverr                     hfh_csr    a read is answered with SLVERR
+csr_command_while_busy              hfh_csr    a table register is written while ``BUSY`` is set
+csr_irq_set_and_clear               hfh_csr    an interrupt cause and its W1C clear meet in one cycle
+csr_read_meets_write                hfh_csr    a read and a write of one register are taken in one cycle
+csr_irq_raised                      hfh_csr    ``irq`` rises
+csr_access_after_reset              hfh_csr    an access is offered at the first clock edge after ``rst_n`` rises
+==================================  =========  ===============================================================
+
+Coverage measurement
+====================
+
+``make coverage`` (rules in ``dv/coverage.mk``) rebuilds every unit testbench with ``--coverage-line --coverage-user`` and the bind modules of the units it contains, and runs it on the CI seeds. Each run writes its own counts to ``build/coverage/dat``. The top-level suite is built the same way once ``rtl/hfh_top.f`` exists, after ``dv/top/top.mk`` has written its cases (target ``top-cases``), and every ``top_*`` test runs on every seed. At most three builds run at once.
+
+``scripts/coverage.py`` merges the runs with ``verilator_coverage`` into ``build/coverage/merged.dat`` and writes the annotated sources (``annotated/``), an lcov file (``merged.info``), the report (``report.txt``) and every missed line range and branch arm (``uncovered.txt``). The figures are counted as follows.
+
+* Only files under ``rtl/`` count, except the macro models in ``rtl/macros/sim``. The library and the package form the row ``lib``.
+* A line counts when a Verilator line or branch point names it, and it is hit when any such point has a nonzero count. Continuous assignments carry no point.
+* A branch is every arm that Verilator instruments: ``if`` and ``else`` (the implied one included), each case item, and both sides of ``?:``.
+* Instances of one module and runs of one test add up.
+* A unit whose testbench is missing, does not build or fails on every seed is verilated alone and run for no cycles, so all of its lines and branches count as missed.
+
+``dv/cover/exclusions.txt`` removes lines and the branches that start on them, one range a line, as the file, the range and the reason. Two kinds are excluded. Verilator 5.052 never counts an arm that leaves its function by ``return``, and the default arm of a reset state register is unreachable.
+
+The check passes when the RTL reaches 90% of its lines and 90% of its branches, every cover point above is hit, and every run passes.
+
+Status
+======
+
+The top-level suite does not run under ``make coverage`` yet, because ``rtl/hfh_top.f`` does not exist. Until it does, every figure comes from the unit testbenches alone. The figures themselves are not kept here, since ``build/coverage/report.txt`` is written again by every run.
