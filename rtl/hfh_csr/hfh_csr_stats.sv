@@ -30,10 +30,12 @@ module hfh_csr_stats #(
   } pending_t;
 
   // SOURCE ACCUMULATORS
-  // Each source keeps two pending counters and merges a repeat of either id, so a burst on one
-  // counter costs one read-modify-write.
-  pending_t               slot         [SOURCES] [2];
-  logic                   slot_used    [SOURCES] [2];
+  // Each source keeps a short queue of pending counters and merges a repeat of any queued id, so a
+  // burst on one counter costs one read-modify-write.
+  localparam int unsigned SLOTS = 4;
+
+  pending_t               slot         [SOURCES] [SLOTS];
+  logic     [  SLOTS-1:0] slot_used    [SOURCES];
   logic                   take         [SOURCES];
   logic     [SOURCES-1:0] lost;
   logic     [SOURCES-1:0] ready_vector;
@@ -41,65 +43,72 @@ module hfh_csr_stats #(
   logic     [SOURCES-1:0] pick_vector;
 
   for (genvar source = 0; source < SOURCES; source++) begin : g_source
-    logic hit0;
-    logic hit1;
-    logic increment;
+    pending_t             shifted      [SLOTS];
+    logic     [SLOTS-1:0] shifted_used;
+    pending_t             next_slot    [SLOTS];
+    logic     [SLOTS-1:0] next_used;
+    logic                 next_lost;
 
-    assign increment = increments[source].valid;
-    assign hit0 = slot_used[source][0] && slot[source][0].id == increments[source].id
-        && slot[source][0].amount != '1;
-    assign hit1 = slot_used[source][1] && slot[source][1].id == increments[source].id
-        && slot[source][1].amount != '1;
     assign ready_vector[source] = slot_used[source][0];
-    assign full_vector[source] = slot_used[source][1];
+    assign full_vector[source]  = slot_used[source][SLOTS-1];
+
+    always_comb begin
+      logic placed;
+
+      // Head leaves when the engine takes it
+      for (int index = 0; index < int'(SLOTS); index++) begin
+        if (take[source]) begin
+          shifted[index] = (index == int'(SLOTS) - 1) ? '0 : slot[source][index+1];
+          shifted_used[index] = (index == int'(SLOTS) - 1) ? 1'b0 : slot_used[source][index+1];
+        end else begin
+          shifted[index] = slot[source][index];
+          shifted_used[index] = slot_used[source][index];
+        end
+      end
+
+      // Merge into a queued id, else append
+      next_slot = shifted;
+      next_used = shifted_used;
+      next_lost = 1'b0;
+      placed    = 1'b0;
+      if (increments[source].valid) begin
+        for (int index = 0; index < int'(SLOTS); index++) begin
+          if (!placed && shifted_used[index] && shifted[index].id == increments[source].id
+              && shifted[index].amount != '1) begin
+            next_slot[index].amount = shifted[index].amount + 1'b1;
+            placed = 1'b1;
+          end
+        end
+        for (int index = 0; index < int'(SLOTS); index++) begin
+          if (!placed && !shifted_used[index]) begin
+            next_slot[index] = '{id: increments[source].id, amount: ADD_W'(1)};
+            next_used[index] = 1'b1;
+            placed = 1'b1;
+          end
+        end
+        next_lost = !placed;
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        slot_used[source][0] <= 1'b0;
-        slot_used[source][1] <= 1'b0;
-        slot[source][0]      <= '0;
-        slot[source][1]      <= '0;
-        lost[source]         <= 1'b0;
+        slot_used[source] <= '0;
+        lost[source]      <= 1'b0;
+        for (int index = 0; index < int'(SLOTS); index++) begin
+          slot[source][index] <= '0;
+        end
       end else begin
-        lost[source] <= 1'b0;
-
-        // Slot 0 is the head; taking it shifts slot 1 down
-        if (take[source]) begin
-          slot[source][0]      <= slot[source][1];
-          slot_used[source][0] <= slot_used[source][1];
-          slot_used[source][1] <= 1'b0;
-          if (increment) begin
-            if (hit1) begin
-              slot[source][0].amount <= slot[source][1].amount + 1'b1;
-            end else if (!slot_used[source][1]) begin
-              slot[source][0]      <= '{id: increments[source].id, amount: ADD_W'(1)};
-              slot_used[source][0] <= 1'b1;
-            end else begin
-              slot[source][1]      <= '{id: increments[source].id, amount: ADD_W'(1)};
-              slot_used[source][1] <= 1'b1;
-            end
-          end
-        end else if (increment) begin
-          if (hit0) begin
-            slot[source][0].amount <= slot[source][0].amount + 1'b1;
-          end else if (hit1) begin
-            slot[source][1].amount <= slot[source][1].amount + 1'b1;
-          end else if (!slot_used[source][0]) begin
-            slot[source][0]      <= '{id: increments[source].id, amount: ADD_W'(1)};
-            slot_used[source][0] <= 1'b1;
-          end else if (!slot_used[source][1]) begin
-            slot[source][1]      <= '{id: increments[source].id, amount: ADD_W'(1)};
-            slot_used[source][1] <= 1'b1;
-          end else begin
-            lost[source] <= 1'b1;
-          end
+        slot_used[source] <= next_used;
+        lost[source]      <= next_lost;
+        for (int index = 0; index < int'(SLOTS); index++) begin
+          slot[source][index] <= next_slot[index];
         end
       end
     end
   end
 
   // ROUND-ROBIN PICK
-  // A source with both slots taken goes first, because its next new id would be lost.
+  // A source with a full queue goes first, because its next new id would be lost.
   assign pick_vector = (|full_vector) ? full_vector : ready_vector;
 
   logic [SOURCE_W-1:0] last_pick;
@@ -222,7 +231,7 @@ module hfh_csr_stats #(
           end
         end
         PHASE_WRITE: begin
-          phase        <= PHASE_READ;
+          phase <= PHASE_READ;
           if (host_pending) begin
             read_done <= 1'b1;
             read_data <= ram_rdata;

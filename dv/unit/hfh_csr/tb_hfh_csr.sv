@@ -134,8 +134,8 @@ module tb_hfh_csr;
   endtask
 
   task automatic read32(input logic [AXIL_ADDR_W-1:0] address, output logic [31:0] value,
-                        output logic [1:0] response);
-    @(negedge clk);
+                        output logic [1:0] response, input bit now = 1'b0);
+    if (!now) @(negedge clk);
     araddr  = address;
     arvalid = 1'b1;
     do @(posedge clk); while (!arready);
@@ -151,10 +151,10 @@ module tb_hfh_csr;
   endtask
 
   task automatic expect_read(input logic [AXIL_ADDR_W-1:0] address, input logic [31:0] want,
-                             input logic [1:0] want_response = 2'b00);
+                             input logic [1:0] want_response = 2'b00, input bit now = 1'b0);
     logic [31:0] value;
     logic [ 1:0] response;
-    read32(address, value, response);
+    read32(address, value, response, now);
     if (value !== want || response !== want_response) begin
       $error("read %h: got %h/%0d, want %h/%0d", address, value, response, want, want_response);
       errors++;
@@ -170,6 +170,8 @@ module tb_hfh_csr;
     end
   endtask
 
+  logic chan_busy_hold = 1'b0;
+
   // TABLE UNITS
   // Each stand-in unit accepts after a random delay and answers with a function of the request.
   host_req_t seen_req;
@@ -181,6 +183,7 @@ module tb_hfh_csr;
           || (which == 2 && sym_host_valid)) begin
         host_rsp_t answer;
         repeat ($urandom_range(3)) @(negedge clk);
+        while (chan_busy_hold) @(negedge clk);
         @(negedge clk);
         seen_req = host_req;
         answer.status = host_status_e'(host_req.addr[1:0]);
@@ -258,12 +261,13 @@ module tb_hfh_csr;
   // STATISTICS MODEL
   longint unsigned counts[int unsigned];
 
-  task automatic pulse_stats(input int cycles, input int unsigned percent = 5);
+  task automatic pulse_stats(input int cycles, input int unsigned percent = 5,
+                             input int unsigned spread = 3);
     for (int cycle = 0; cycle < cycles; cycle++) begin
       @(negedge clk);
       for (int source = 0; source < int'(SOURCES); source++) begin
         stat_inc[source].valid = ($urandom_range(99) < percent);
-        stat_inc[source].id    = STAT_ID_W'(source * 7 + $urandom_range(2));
+        stat_inc[source].id    = STAT_ID_W'(source * 7 + $urandom_range(spread - 1));
         if (stat_inc[source].valid) counts[stat_inc[source].id]++;
       end
     end
@@ -303,7 +307,7 @@ module tb_hfh_csr;
     rst_n = 1'b1;
 
     // First access in the cycle after reset
-    expect_read(REG_ID, HFH_ID);
+    expect_read(REG_ID, HFH_ID, 2'b00, 1'b1);
     expect_read(REG_VERSION, HFH_VERSION);
     expect_read(REG_CTRL, 32'h1);
 
@@ -418,13 +422,67 @@ module tb_hfh_csr;
     expect_read(REG_STATUS, 32'h0);
 
     // Overload past the fold rate must show in the overrun count
-    pulse_stats(400, 60);
+    pulse_stats(400, 60, 7);
     repeat (600) @(negedge clk);
     read32(REG_STATUS, value, response);
     if (value[31:16] == 16'd0) begin
       $error("overload left no overrun count");
       errors++;
     end
+
+    // Remaining global and table registers
+    expect_read(REG_IRQ_STATUS, 32'hA);
+    write_ok(REG_IRQ_STATUS, 32'hF);
+    expect_read(REG_IRQ_STATUS, 32'h0);
+    write_ok(REG_IRQ_ENABLE, 32'h5);
+    expect_read(REG_IRQ_ENABLE, 32'h5);
+    write_ok(REG_IRQ_ENABLE, 32'h0);
+    ptp_time = 64'hFEDC_BA98_7654_3210;
+    expect_read(REG_TIME_LO, 32'h7654_3210);
+    ptp_time = 64'h0;
+    expect_read(REG_TIME_HI, 32'hFEDC_BA98);
+    write_ok(REG_TABLE_ADDR, 32'h00AB_CDEF);
+    write_ok(REG_TABLE_DATA1, 32'h1111_2222);
+    write_ok(REG_TABLE_DATA2, 32'h3333_4444);
+    expect_read(REG_TABLE_ADDR, 32'h00AB_CDEF);
+    expect_read(REG_TABLE_DATA1, 32'h1111_2222);
+    expect_read(REG_TABLE_DATA2, 32'h3333_4444);
+    expect_read(REG_TABLE_CMD, 32'(HOST_BOOK_READ));
+    write32(REG_TABLE_DATA0, 32'hAAAA_0000, 4'b1100, response);
+    expect_read(REG_TABLE_DATA0, 32'hAAAA_0000);
+
+    // Refused writes
+    write32(REG_ID, 32'h1, 4'hF, response);
+    if (response !== 2'b10) begin
+      $error("write to a read-only register not refused");
+      errors++;
+    end
+    write32(CHAN_BASE + 20'h0C, 32'h1, 4'hF, response);
+    if (response !== 2'b10) begin
+      $error("write to a reserved channel word not refused");
+      errors++;
+    end
+    write32(TMPL_BASE + 20'h3C, 32'h1, 4'hF, response);
+    if (response !== 2'b10) begin
+      $error("write past the template words not refused");
+      errors++;
+    end
+
+    // Writes while a command runs
+    chan_busy_hold = 1'b1;
+    write_ok(REG_TABLE_CMD, 32'(HOST_MATCH_INSERT));
+    write32(REG_TABLE_DATA0, 32'h1, 4'hF, response);
+    if (response !== 2'b10) begin
+      $error("data write while busy not refused");
+      errors++;
+    end
+    write32(REG_TABLE_CMD, 32'(HOST_MATCH_INSERT), 4'hF, response);
+    if (response !== 2'b10) begin
+      $error("command while busy not refused");
+      errors++;
+    end
+    chan_busy_hold = 1'b0;
+    do read32(REG_TABLE_STATUS, status, response); while (status[0]);
 
     // Interrupt
     write_ok(REG_IRQ_STATUS, 32'hF);

@@ -165,7 +165,7 @@ module tb_hfh_out;
 
   // BOOK MODEL
   // Sends at most one item every other cycle, honouring the registered credits.
-  task automatic book_slot(input int unsigned records_wanted);
+  task automatic book_slot(input int unsigned records_wanted, input int unsigned span = 64);
     int sent = 0;
     int pushes = 0;
     while (sent < records_wanted || reissue_pending.size() != 0) begin
@@ -180,7 +180,7 @@ module tb_hfh_out;
         expected.push_back(item);
       end else if (sent < records_wanted) begin
         int unsigned pick = $urandom_range(99);
-        inst_t instrument = inst_t'($urandom_range(63));
+        inst_t instrument = inst_t'($urandom_range(span - 1));
         if (pick < 5 && marker_credit) begin
           book_rec_t item = '0;
           item.marker         = 1'b1;
@@ -247,6 +247,44 @@ module tb_hfh_out;
     sink_hold_percent = 100;
     book_slot(1000);
     sink_hold_percent = 0;
+    drain();
+
+    // Wide spread with the sink stopped, so the dirty FIFO pointers wrap
+    sink_hold_percent = 100;
+    book_slot(9000, CFG.instruments);
+    sink_hold_percent = 5;
+    drain();
+    sink_hold_percent = 100;
+    book_slot(4000, CFG.instruments);
+    sink_hold_percent = 5;
+    drain();
+
+    // Reset in mid-traffic, then a record in the first cycle after it
+    sink_hold_percent = 50;
+    fork
+      book_slot(400);
+      begin
+        repeat (300) @(negedge clk);
+        rst_n = 1'b0;
+      end
+    join_any
+    disable fork;
+    @(negedge clk);
+    rec_valid        = 1'b0;
+    dirty_push_valid = 1'b0;
+    expected.delete();
+    dirty_expected.delete();
+    reissue_pending.delete();
+    dirty_set.delete();
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (m_rec_tvalid || outcome_valid || reissue_valid || dirty_count != '0) begin
+      $error("state left after reset");
+      errors++;
+    end
+    repeat (2) @(negedge clk);
+    sink_hold_percent = 10;
+    book_slot(500);
     drain();
 
     if (expected.size() != 0 || dirty_expected.size() != 0) begin
