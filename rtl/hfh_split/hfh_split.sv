@@ -45,47 +45,47 @@ module hfh_split #(
   } out_item_t;
 
   // INPUT SKID
-  logic                             alive;
-  logic                             skid_valid;
-  hfh_pkg::mrg_beat_t               skid_beat;
-  logic                             scan_load;
-  logic                             scan_in_valid;
-  hfh_pkg::mrg_beat_t               scan_in_beat;
+  logic                                    alive;
+  logic                                    skid_valid;
+  hfh_pkg::mrg_beat_t                      skid_beat;
+  logic                                    scan_load;
+  logic                                    scan_in_valid;
+  hfh_pkg::mrg_beat_t                      scan_in_beat;
 
   // SCAN STAGE
-  tmpl_t                            source_template[SOURCES];
-  tmpl_t                            scan_template;
-  length_layout_t                   layouts[CFG.templates];
-  length_layout_t                   scan_layout;
-  lane_scan_t         [  LANES-1:0] scan_lanes;
-  logic                             scan_valid;
-  scanned_t                         scan;
-  logic                             scan_done;
+  tmpl_t                                   source_template [      SOURCES];
+  tmpl_t                                   scan_template;
+  length_layout_t                          layouts         [CFG.templates];
+  length_layout_t                          scan_layout;
+  lane_scan_t         [         LANES-1:0] scan_lanes;
+  logic                                    scan_valid;
+  scanned_t                                scan;
+  logic                                    scan_done;
 
   // FRAMER AND WINDOWS
-  logic                             step_valid;
-  step_t                            step;
-  logic                             report_valid;
-  report_t                          report;
-  logic                             deferred_take;
-  logic                             deferred_done;
-  logic                             emit_room;
-  logic                             report_room;
-  logic               [WINDOW_W-1:0] window;
+  logic                                    step_valid;
+  step_t                                   step;
+  logic                                    report_valid;
+  report_t                                 report;
+  logic                                    deferred_take;
+  logic                                    deferred_done;
+  logic                                    emit_room;
+  logic                                    report_room;
+  logic               [      WINDOW_W-1:0] window;
 
   // QUEUES
-  out_item_t                        out_in;
-  out_item_t                        out_head;
-  logic                             out_in_ready;
-  logic               [OUT_COUNT_W-1:0] out_count;
-  abort_rpt_t                       report_in;
-  logic                             report_in_ready;
+  out_item_t                               out_in;
+  out_item_t                               out_head;
+  logic                                    out_in_ready;
+  logic               [   OUT_COUNT_W-1:0] out_count;
+  abort_rpt_t                              report_in;
+  logic                                    report_in_ready;
   logic               [REPORT_COUNT_W-1:0] report_count;
 
   // DEFERRED CREDIT
-  logic               [HELD_W-1:0]  deferred_held;
-  logic               [OWED_W-1:0]  deferred_owed;
-  logic                             credit_give;
+  logic               [        HELD_W-1:0] deferred_held;
+  logic               [        OWED_W-1:0] deferred_owed;
+  logic                                    credit_give;
 
   // The input stays closed for the first cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -134,9 +134,16 @@ module hfh_split #(
 
   always_comb begin
     for (int index = 0; index < CFG.templates; index++) begin
+      logic [3:0] width;
+      width = (templates[index].msg_len.bytes > 4'd8) ? 4'd8 : templates[index].msg_len.bytes;
       layouts[index].little_endian = templates[index].little_endian;
-      layouts[index].msg_len       = templates[index].msg_len;
-      layouts[index].adjust        = templates[index].msg_len_adjust;
+      layouts[index].offset = templates[index].msg_len.offset;
+      layouts[index].width = width;
+      layouts[index].value_skip    = (width >= 4'd2 && !templates[index].little_endian) ?
+          3'(width - 4'd2) : 3'd0;
+      layouts[index].shortest      = (width == 4'd0) ? 9'd0 :
+          9'(templates[index].msg_len.offset) + 9'(width);
+      layouts[index].adjust = templates[index].msg_len_adjust;
     end
   end
 
@@ -272,7 +279,9 @@ module hfh_split #(
   // ASSERTIONS
 `ifdef HFH_ASSERT
   assert property (@(posedge clk) disable iff (!rst_n)
-      mrg_beat_valid && !mrg_beat_ready |=> mrg_beat_valid && $stable(mrg_beat))
+      mrg_beat_valid && !mrg_beat_ready |=> mrg_beat_valid && $stable(
+      mrg_beat
+  ))
   else $error("hfh_split: input beat changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n)
       mrg_beat_valid && !mrg_beat.last && !mrg_beat.first |-> mrg_beat.bytes == 5'd16)
@@ -288,7 +297,9 @@ module hfh_split #(
   assert property (@(posedge clk) disable iff (!rst_n) report_valid |-> report_in_ready)
   else $error("hfh_split: report queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n)
-      abort_rpt_valid && !abort_rpt_ready |=> abort_rpt_valid && $stable(abort_rpt))
+      abort_rpt_valid && !abort_rpt_ready |=> abort_rpt_valid && $stable(
+      abort_rpt
+  ))
   else $error("hfh_split: report changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) deferred_owed <= OWED_W'(8))
   else $error("hfh_split: more deferred beats than credits");

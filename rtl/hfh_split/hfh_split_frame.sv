@@ -33,48 +33,50 @@ module hfh_split_frame #(
     PHASE_BODY  = 3'd2,  // length known, rest bytes to come
     PHASE_FIELD = 3'd3,  // length field not complete yet
     PHASE_CALC  = 3'd4,  // length field captured, rest to compute
-    PHASE_SKIP  = 3'd5   // malformed, dropping to the last beat
+    PHASE_SKIP  = 3'd5,  // malformed, dropping to the last beat
+    PHASE_DRAIN = 3'd6   // every counted message framed, the rest is ignored
   } phase_e;
 
   typedef struct packed {
-    phase_e               phase;
-    chan_t                channel;
-    tmpl_t                template_id;
-    origin_e              origin;
-    logic                 epoch;
-    time_t                stamp;
-    seq_t                 seq;
-    count_t               left;
-    logic                 delivered_any;
-    total_t               rest;
-    got_t                 got;
-    window_pos_t          window_bytes;
-    field_pos_t           field_pos;
-    logic [7:0]           carry;  // last byte of the previous beat
-    logic [MSG_LEN_W-1:0] field_value;
+    phase_e      phase;
+    chan_t       channel;
+    tmpl_t       template_id;
+    origin_e     origin;
+    logic        epoch;
+    time_t       stamp;
+    seq_t        seq;
+    count_t      left;
+    logic        delivered_any;
+    total_t      rest;
+    got_t        got;
+    window_pos_t window_bytes;
+    field_pos_t  field_pos;
+    logic [63:0] carry;          // upper half of the previous beat
+    length_t     field_value;
   } context_t;
 
-  context_t                   contexts     [SOURCES];
-  lane_t                      lane;
+  context_t contexts[SOURCES];
+  lane_t lane;
+  logic held;  // the beat in the scan register already took a step
 
   // STEP DECISION
-  context_t                   current;
-  context_t                   updated;
-  length_layout_t             layout;
-  logic                       is_first;
-  logic                       is_token;
-  logic                       is_last;
-  logic                       is_abort;
-  beat_pos_t                  beat_bytes;
-  logic       [SOURCE_W-1:0]  source;
-  logic                       need_emit;
-  logic                       need_report;
-  logic                       fault;
-  logic                       done;
-  logic                       take;
-  lane_t                      next_lane;
-  step_t                      step_next;
-  report_t                    report_next;
+  context_t current;
+  context_t updated;
+  length_layout_t layout;
+  logic is_first;
+  logic is_token;
+  logic is_last;
+  logic is_abort;
+  beat_pos_t beat_bytes;
+  logic [SOURCE_W-1:0] source;
+  logic need_emit;
+  logic need_report;
+  logic fault;
+  logic done;
+  logic take;
+  lane_t next_lane;
+  step_t step_next;
+  report_t report_next;
 
   function automatic window_pos_t window_offset(input got_t got);
     return (got >= got_t'(WINDOW_BYTES)) ? window_pos_t'(WINDOW_BYTES) : got[WINDOW_POS_W-1:0];
@@ -86,78 +88,86 @@ module hfh_split_frame #(
     return sum[GOT_W] ? '1 : sum[GOT_W-1:0];
   endfunction
 
-  function automatic logic [7:0] beat_byte(input logic [MRG_DATA_W-1:0] data, input lane_t index);
-    return data[8*index+:8];
+  // Byte at a signed lane, where lanes -8 to -1 are the upper half of the previous beat
+  function automatic logic [7:0] field_byte(input logic [MRG_DATA_W-1:0] data,
+                                            input logic [63:0] carry, input field_pos_t position);
+    if (position[FIELD_POS_W-1]) begin
+      return carry[8*position[2:0]+:8];
+    end
+    return data[8*position[LANE_W-1:0]+:8];
   endfunction
 
   always_comb begin
-    lane_scan_t at_lane;
-    logic       next_bad;
-    logic       next_field_in;
-    logic       next_ends;
-    total_t     next_rest;
-    window_pos_t next_window_bytes;
-    beat_pos_t  end_pos;
-    total_t     total;
-    logic [7:0] first_byte;
-    logic [7:0] second_byte;
-    field_pos_t field_last;
+    lane_scan_t        at_lane;
+    logic              next_bad;
+    logic              next_field_in;
+    logic              next_ends;
+    total_t            next_rest;
+    window_pos_t       next_window_bytes;
+    beat_pos_t         end_pos;
+    length_t           length;
+    logic        [7:0] first_byte;
+    logic        [7:0] second_byte;
+    field_pos_t        field_last;
+    field_pos_t        value_pos;
 
-    source      = scan.beat.source;
-    is_first    = scan.beat.first;
-    is_token    = is_first && scan.beat.desc.token;
-    is_last     = scan.beat.last;
-    is_abort    = scan.beat.last && scan.beat.aborted;
-    beat_bytes  = scan.beat.bytes;
+    source     = scan.beat.source;
+    is_first   = scan.beat.first && !held;
+    is_token   = is_first && scan.beat.desc.token;
+    is_last    = scan.beat.last;
+    is_abort   = scan.beat.last && scan.beat.aborted;
+    beat_bytes = scan.beat.bytes;
 
     // A first beat opens the context in place
-    current     = contexts[source];
+    current    = contexts[source];
     if (is_first && !is_token) begin
-      current               = '0;
-      current.phase         = PHASE_START;
-      current.channel       = scan.beat.desc.channel;
-      current.template_id   = scan.beat.desc.template_id;
-      current.origin        = scan.beat.desc.origin;
-      current.epoch         = scan.beat.desc.epoch;
-      current.stamp         = scan.beat.desc.stamp;
-      current.seq           = scan.beat.desc.first_seq;
-      current.left          = scan.beat.desc.count;
+      current             = '0;
+      current.phase       = PHASE_START;
+      current.channel     = scan.beat.desc.channel;
+      current.template_id = scan.beat.desc.template_id;
+      current.origin      = scan.beat.desc.origin;
+      current.epoch       = scan.beat.desc.epoch;
+      current.stamp       = scan.beat.desc.stamp;
+      current.seq         = scan.beat.desc.first_seq;
+      current.left        = scan.beat.desc.count;
     end
-    layout                  = layouts[current.template_id[TMPL_IDX_W-1:0]];
+    layout                     = layouts[current.template_id[TMPL_IDX_W-1:0]];
 
-    updated                 = current;
-    next_lane               = lane;
-    need_emit               = 1'b0;
-    need_report             = 1'b0;
-    fault                   = 1'b0;
-    done                    = 1'b0;
-    at_lane                 = scan.lanes[lane];
-    next_bad                = 1'b0;
-    next_field_in           = 1'b0;
-    next_ends               = 1'b0;
-    next_rest               = '0;
-    next_window_bytes       = '0;
-    end_pos                 = '0;
-    total                   = '0;
-    first_byte              = '0;
-    second_byte             = '0;
-    field_last              = '0;
+    updated                    = current;
+    next_lane                  = lane;
+    need_emit                  = 1'b0;
+    need_report                = 1'b0;
+    fault                      = 1'b0;
+    done                       = 1'b0;
+    at_lane                    = scan.lanes[lane];
+    next_bad                   = 1'b0;
+    next_field_in              = 1'b0;
+    next_ends                  = 1'b0;
+    next_rest                  = '0;
+    next_window_bytes          = '0;
+    end_pos                    = '0;
+    length                     = '0;
+    first_byte                 = '0;
+    second_byte                = '0;
+    field_last                 = '0;
+    value_pos                  = '0;
 
-    step_next               = '0;
-    step_next.place.source  = source;
-    step_next.place.data    = scan.beat.data;
-    step_next.deferred      = (source == SOURCE_W'(DEFERRED_SOURCE));
-    step_next.meta.channel  = current.channel;
+    step_next                  = '0;
+    step_next.place.source     = source;
+    step_next.place.data       = scan.beat.data;
+    step_next.deferred         = (source == SOURCE_W'(DEFERRED_SOURCE));
+    step_next.meta.channel     = current.channel;
     step_next.meta.template_id = current.template_id;
-    step_next.meta.origin   = current.origin;
-    step_next.meta.epoch    = current.epoch;
-    step_next.meta.stamp    = current.stamp;
-    step_next.meta.seq      = current.seq;
+    step_next.meta.origin      = current.origin;
+    step_next.meta.epoch       = current.epoch;
+    step_next.meta.stamp       = current.stamp;
+    step_next.meta.seq         = current.seq;
 
     if (is_token) begin
       // TOKEN
       need_emit                  = 1'b1;
       done                       = 1'b1;
+      step_next.emit             = 1'b1;
       step_next.meta.token       = 1'b1;
       step_next.meta.token_kind  = scan.beat.desc.token_kind;
       step_next.meta.channel     = scan.beat.desc.channel;
@@ -173,32 +183,35 @@ module hfh_split_frame #(
     end else begin
       unique case (current.phase)
         PHASE_START: begin
-          if (current.left == '0 || at_lane.bad) begin
+          if (current.left == '0) begin
+            updated.phase = PHASE_DRAIN;
+            done          = 1'b1;
+          end else if (at_lane.bad) begin
             fault = 1'b1;
           end else if (!at_lane.field_in) begin
             if (is_last) begin
               fault = 1'b1;
             end else begin
-              step_next.place.head_en    = 1'b1;
+              step_next.place.head_en = 1'b1;
               step_next.place.head_first = 1'b1;
-              step_next.place.head_lane  = lane;
+              step_next.place.head_lane = lane;
               step_next.place.head_bytes = beat_pos_t'(LANES) - beat_pos_t'(lane);
-              updated.phase        = PHASE_FIELD;
-              updated.got          = got_t'(LANES - 32'(lane));
-              updated.field_pos    = field_pos_t'(lane) + field_pos_t'(layout.msg_len.offset) -
+              updated.phase = PHASE_FIELD;
+              updated.got = got_t'(LANES - 32'(lane));
+              updated.field_pos    = field_pos_t'(lane) + field_pos_t'(layout.offset) -
                   field_pos_t'(LANES);
-              updated.carry        = scan.beat.data[MRG_DATA_W-1-:8];
-              done                 = 1'b1;
+              updated.carry = scan.beat.data[MRG_DATA_W-1-:64];
+              done = 1'b1;
             end
           end else if (at_lane.ends) begin
-            need_emit                    = 1'b1;
-            step_next.emit               = 1'b1;
-            step_next.place.head_en            = 1'b1;
-            step_next.place.head_first         = 1'b1;
-            step_next.place.head_lane          = lane;
-            step_next.place.head_bytes         = at_lane.end_pos - beat_pos_t'(lane);
-            step_next.meta.window_bytes  = at_lane.window_bytes;
-            end_pos                      = at_lane.end_pos;
+            need_emit                   = 1'b1;
+            step_next.emit              = 1'b1;
+            step_next.place.head_en     = 1'b1;
+            step_next.place.head_first  = 1'b1;
+            step_next.place.head_lane   = lane;
+            step_next.place.head_bytes  = at_lane.end_pos - beat_pos_t'(lane);
+            step_next.meta.window_bytes = at_lane.window_bytes;
+            end_pos                     = at_lane.end_pos;
           end else if (is_last) begin
             fault = 1'b1;
           end else begin
@@ -206,11 +219,11 @@ module hfh_split_frame #(
             step_next.place.head_first = 1'b1;
             step_next.place.head_lane  = lane;
             step_next.place.head_bytes = beat_pos_t'(LANES) - beat_pos_t'(lane);
-            updated.phase        = PHASE_BODY;
-            updated.rest         = at_lane.rest;
-            updated.got          = got_t'(LANES - 32'(lane));
-            updated.window_bytes = at_lane.window_bytes;
-            done                 = 1'b1;
+            updated.phase              = PHASE_BODY;
+            updated.rest               = at_lane.rest;
+            updated.got                = got_t'(LANES - 32'(lane));
+            updated.window_bytes       = at_lane.window_bytes;
+            done                       = 1'b1;
           end
         end
 
@@ -220,28 +233,28 @@ module hfh_split_frame #(
           if (current.rest <= total_t'(beat_bytes)) begin
             need_emit                   = 1'b1;
             step_next.emit              = 1'b1;
-            step_next.place.head_bytes        = current.rest[BEAT_POS_W-1:0];
+            step_next.place.head_bytes  = current.rest[BEAT_POS_W-1:0];
             step_next.meta.window_bytes = current.window_bytes;
             end_pos                     = current.rest[BEAT_POS_W-1:0];
           end else if (is_last) begin
-            fault             = 1'b1;
+            fault                   = 1'b1;
             step_next.place.head_en = 1'b0;
           end else begin
             step_next.place.head_bytes = beat_pos_t'(LANES);
-            updated.rest         = current.rest - total_t'(LANES);
-            updated.got          = got_add(current.got, beat_pos_t'(LANES));
-            done                 = 1'b1;
+            updated.rest               = current.rest - total_t'(LANES);
+            updated.got                = got_add(current.got, beat_pos_t'(LANES));
+            done                       = 1'b1;
           end
         end
 
         PHASE_FIELD: begin
-          field_last = current.field_pos + field_pos_t'(layout.msg_len.bytes);
+          field_last = current.field_pos + field_pos_t'(layout.width);
           if (field_last <= field_pos_t'(beat_bytes)) begin
             // Capture now, so the next cycle only adds
-            first_byte = current.field_pos[FIELD_POS_W-1] ? current.carry :
-                beat_byte(scan.beat.data, current.field_pos[LANE_W-1:0]);
-            second_byte = beat_byte(scan.beat.data, current.field_pos[LANE_W-1:0] + 1'b1);
-            if (layout.msg_len.bytes == 4'd1) begin
+            value_pos   = current.field_pos + field_pos_t'(layout.value_skip);
+            first_byte  = field_byte(scan.beat.data, current.carry, value_pos);
+            second_byte = field_byte(scan.beat.data, current.carry, value_pos + 1'b1);
+            if (layout.width == 4'd1) begin
               updated.field_value = {8'h00, first_byte};
             end else if (layout.little_endian) begin
               updated.field_value = {second_byte, first_byte};
@@ -255,27 +268,26 @@ module hfh_split_frame #(
             step_next.place.head_en     = 1'b1;
             step_next.place.head_offset = window_offset(current.got);
             step_next.place.head_bytes  = beat_pos_t'(LANES);
-            updated.got           = got_add(current.got, beat_pos_t'(LANES));
-            updated.field_pos     = current.field_pos - field_pos_t'(LANES);
-            updated.carry         = scan.beat.data[MRG_DATA_W-1-:8];
-            done                  = 1'b1;
+            updated.got                 = got_add(current.got, beat_pos_t'(LANES));
+            updated.field_pos           = current.field_pos - field_pos_t'(LANES);
+            updated.carry               = scan.beat.data[MRG_DATA_W-1-:64];
+            done                        = 1'b1;
           end
         end
 
         PHASE_CALC: begin
-          total = total_t'(current.field_value) + total_t'(layout.adjust);
-          if (total == '0 || total < total_t'(layout.msg_len.offset) + total_t'(layout.msg_len.bytes))
-          begin
+          length = current.field_value + length_t'(layout.adjust);
+          if (length == '0 || TOTAL_W'(length) < TOTAL_W'(layout.shortest)) begin
             fault = 1'b1;
           end else begin
-            updated.phase        = PHASE_BODY;
-            updated.rest         = total - total_t'(current.got);
-            updated.window_bytes = (total >= total_t'(WINDOW_BYTES)) ?
-                window_pos_t'(WINDOW_BYTES) : total[WINDOW_POS_W-1:0];
+            updated.phase = PHASE_BODY;
+            updated.rest = total_t'(length) - total_t'(current.got);
+            updated.window_bytes = (length >= length_t'(WINDOW_BYTES)) ?
+                window_pos_t'(WINDOW_BYTES) : length[WINDOW_POS_W-1:0];
           end
         end
 
-        PHASE_SKIP: begin
+        PHASE_SKIP, PHASE_DRAIN: begin
           done = 1'b1;
         end
 
@@ -291,11 +303,14 @@ module hfh_split_frame #(
         updated.delivered_any = 1'b1;
         if (end_pos == beat_bytes) begin
           done          = 1'b1;
-          updated.phase = PHASE_START;
+          updated.phase = (updated.left == '0) ? PHASE_DRAIN : PHASE_START;
           next_lane     = '0;
           if (is_last && updated.left != '0) begin
             fault = 1'b1;
           end
+        end else if (updated.left == '0) begin
+          done          = 1'b1;
+          updated.phase = PHASE_DRAIN;
         end else begin
           // The next message takes the rest of the beat in this step when it cannot end here
           next_bad          = scan.lanes[end_pos[LANE_W-1:0]].bad;
@@ -303,21 +318,20 @@ module hfh_split_frame #(
           next_ends         = scan.lanes[end_pos[LANE_W-1:0]].ends;
           next_rest         = scan.lanes[end_pos[LANE_W-1:0]].rest;
           next_window_bytes = scan.lanes[end_pos[LANE_W-1:0]].window_bytes;
-          if (!is_last && updated.left != '0 && !next_bad && !(next_field_in && next_ends))
-          begin
+          if (!is_last && !next_bad && !(next_field_in && next_ends)) begin
             step_next.place.tail_en    = 1'b1;
             step_next.place.tail_lane  = end_pos[LANE_W-1:0];
             step_next.place.tail_bytes = beat_pos_t'(LANES) - end_pos;
-            updated.got          = got_t'(LANES) - got_t'(end_pos);
+            updated.got                = got_t'(LANES) - got_t'(end_pos);
             if (next_field_in) begin
               updated.phase        = PHASE_BODY;
               updated.rest         = next_rest;
               updated.window_bytes = next_window_bytes;
             end else begin
-              updated.phase     = PHASE_FIELD;
-              updated.field_pos = field_pos_t'(end_pos) + field_pos_t'(layout.msg_len.offset) -
+              updated.phase = PHASE_FIELD;
+              updated.field_pos = field_pos_t'(end_pos) + field_pos_t'(layout.offset) -
                   field_pos_t'(LANES);
-              updated.carry     = scan.beat.data[MRG_DATA_W-1-:8];
+              updated.carry = scan.beat.data[MRG_DATA_W-1-:64];
             end
             done = 1'b1;
           end else begin
@@ -340,11 +354,11 @@ module hfh_split_frame #(
       need_report   = is_abort || fault || (current.phase == PHASE_SKIP);
       updated.phase = PHASE_IDLE;
     end
-    report_next.channel       = current.channel;
+    report_next.channel = current.channel;
     report_next.first_missing = updated.seq;
-    report_next.left          = updated.left;
+    report_next.left = updated.left;
     report_next.delivered_any = updated.delivered_any;
-    report_next.malformed     = !is_abort || (current.phase == PHASE_SKIP);
+    report_next.malformed = !is_abort || (current.phase == PHASE_SKIP);
 
     take = scan_valid && (!need_emit || emit_room) && (!need_report || report_room);
   end
@@ -360,9 +374,11 @@ module hfh_split_frame #(
         contexts[index] <= '0;
       end
       lane <= '0;
+      held <= 1'b0;
     end else if (take) begin
       contexts[source] <= updated;
       lane             <= done ? '0 : next_lane;
+      held             <= !done;
     end
   end
 
@@ -372,7 +388,7 @@ module hfh_split_frame #(
       step_valid   <= 1'b0;
       report_valid <= 1'b0;
     end else begin
-      step_valid   <= take && (step_next.place.head_en || step_next.place.tail_en || step_next.emit);
+      step_valid <= take && (step_next.place.head_en || step_next.place.tail_en || step_next.emit);
       report_valid <= take && need_report;
     end
   end
@@ -390,9 +406,14 @@ module hfh_split_frame #(
   else $error("hfh_split_frame: source out of range");
   assert property (@(posedge clk) disable iff (!rst_n)
       scan_valid && is_first && !is_token |-> contexts[source].phase == PHASE_IDLE)
-  else $error("hfh_split_frame: first beat while the source has a packet open");
+  else
+    $error(
+        "hfh_split_frame: first beat while the source has a packet open (source %0d phase %0d)",
+        source,
+        contexts[source].phase
+    );
   assert property (@(posedge clk) disable iff (!rst_n)
-      scan_valid && !is_first |-> contexts[source].phase != PHASE_IDLE)
+      scan_valid && !scan.beat.first |-> contexts[source].phase != PHASE_IDLE)
   else $error("hfh_split_frame: beat outside a packet");
   assert property (@(posedge clk) disable iff (!rst_n)
       scan_valid && !done |-> !is_abort && !is_token)

@@ -2,7 +2,7 @@
 module hfh_split_pack (
     input logic clk,
 
-    input logic                 step_valid,
+    input logic                  step_valid,
     input hfh_split_pkg::place_t step,
 
     output logic [hfh_pkg::WINDOW_W-1:0] window  // message ending with this step
@@ -13,16 +13,16 @@ module hfh_split_pack (
 
   localparam int unsigned MASK_POS_W = WINDOW_POS_W + 1;
 
-  logic [      WINDOW_W-1:0] windows    [SOURCES];
-  logic [    MRG_DATA_W-1:0] head_rotated;
-  logic [    MRG_DATA_W-1:0] tail_rotated;
-  logic [  WINDOW_BYTES-1:0] head_mask;
-  logic [  WINDOW_BYTES-1:0] tail_mask;
-  logic [      WINDOW_W-1:0] merged;
-  logic [      WINDOW_W-1:0] started;
-  lane_t                     head_amount;
-  lane_t                     tail_amount;
-  logic [    MASK_POS_W-1:0] head_end;
+  logic  [    WINDOW_W-1:0] windows      [SOURCES];
+  logic  [  MRG_DATA_W-1:0] head_rotated;
+  logic  [  MRG_DATA_W-1:0] tail_rotated;
+  logic  [WINDOW_BYTES-1:0] head_mask;
+  logic  [WINDOW_BYTES-1:0] tail_mask;
+  logic  [    WINDOW_W-1:0] merged;
+  logic  [    WINDOW_W-1:0] started;
+  lane_t                    head_amount;
+  lane_t                    tail_amount;
+  logic  [  MASK_POS_W-1:0] head_end;
 
   // Beat byte j lands on lane (j + amount) mod 16
   function automatic logic [MRG_DATA_W-1:0] rotate(input logic [MRG_DATA_W-1:0] data,

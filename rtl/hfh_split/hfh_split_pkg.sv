@@ -1,6 +1,9 @@
 // Internal types of the message framer.
 package hfh_split_pkg;
 
+  // Lint of another unit loads this package without using it
+  /* verilator lint_off UNUSEDPARAM */
+
   import hfh_pkg::*;
 
   localparam int unsigned SOURCES = 5;
@@ -15,24 +18,23 @@ package hfh_split_pkg;
   localparam int unsigned FIELD_POS_W = 10;
 
   // Beat credits hfh_arb holds for the deferred source after reset
-  /* verilator lint_off UNUSEDPARAM */  // read by hfh_arb, not by the framer
   localparam int unsigned DEFERRED_CREDITS = 2;
-  /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [LANE_W-1:0] lane_t;
   typedef logic [BEAT_POS_W-1:0] beat_pos_t;  // 0 to 16
-  typedef logic [TOTAL_W-1:0] total_t;  // length field plus adjust
+  typedef logic [TOTAL_W-1:0] total_t;  // bytes still to come, past the 16-bit length
+  typedef logic [MSG_LEN_W-1:0] length_t;
   typedef logic [WINDOW_POS_W-1:0] window_pos_t;  // 0 to 64
   typedef logic [GOT_W-1:0] got_t;  // saturates, exact while a length field is pending
   typedef logic signed [FIELD_POS_W-1:0] field_pos_t;
 
   // Framing of a message that starts at one lane of the beat
   typedef struct packed {
-    logic        field_in;  // length field wholly inside this beat
-    logic        bad;       // shorter than its own length field, or a field over 2 bytes
-    logic        ends;      // last byte inside this beat
-    beat_pos_t   end_pos;   // lane after the last byte
-    total_t      rest;      // bytes after this beat
+    logic        field_in;      // length field wholly inside this beat
+    logic        bad;           // length zero or shorter than its own length field
+    logic        ends;          // last byte inside this beat
+    beat_pos_t   end_pos;       // lane after the last byte
+    total_t      rest;          // bytes after this beat
     window_pos_t window_bytes;
   } lane_scan_t;
 
@@ -54,10 +56,13 @@ package hfh_split_pkg;
     window_pos_t window_bytes;
   } meta_t;
 
-  // Length fields of a layout template
+  // Length field of a layout template, widths above 8 taken as 8
   typedef struct packed {
     logic       little_endian;
-    field_t     msg_len;
+    logic [7:0] offset;
+    logic [3:0] width;
+    logic [2:0] value_skip;     // field bytes before the two least significant ones
+    logic [8:0] shortest;       // offset plus width, the least length that covers the field
     logic [7:0] adjust;
   } length_layout_t;
 
@@ -90,5 +95,7 @@ package hfh_split_pkg;
     logic   delivered_any;
     logic   malformed;
   } report_t;
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage

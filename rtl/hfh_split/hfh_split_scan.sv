@@ -1,9 +1,9 @@
 // Length field, end and remainder of a message starting at each lane of one beat.
 module hfh_split_scan (
-    input  logic                      [hfh_pkg::MRG_DATA_W-1:0] data,
-    input  hfh_split_pkg::beat_pos_t                            bytes,
-    input  hfh_split_pkg::length_layout_t                       layout,
-    output hfh_split_pkg::lane_scan_t [ hfh_split_pkg::LANES-1:0] lanes
+    input  logic                          [ hfh_pkg::MRG_DATA_W-1:0] data,
+    input  hfh_split_pkg::beat_pos_t                                 bytes,
+    input  hfh_split_pkg::length_layout_t                            layout,
+    output hfh_split_pkg::lane_scan_t     [hfh_split_pkg::LANES-1:0] lanes
 );
 
   import hfh_pkg::*;
@@ -11,49 +11,46 @@ module hfh_split_scan (
 
   localparam int unsigned FIELD_END_W = 10;
 
-  logic [MRG_DATA_W-1:0] shifted;
-  logic [           7:0] offset;
-  logic [           3:0] width;
-  logic [           7:0] adjust;
-  total_t                shortest;
+  logic  [MRG_DATA_W-1:0] shifted;
+  lane_t                  value_lane;
 
-  assign offset   = layout.msg_len.offset;
-  assign width    = layout.msg_len.bytes;
-  assign adjust   = layout.adjust;
-  assign shortest = TOTAL_W'(offset) + TOTAL_W'(width);
-
-  // Lane j then sees its own length field at lanes j and j + 1
-  assign shifted  = data >> {offset[LANE_W-1:0], 3'b000};
+  // Lane j then sees the two low-order bytes of its own length field at lanes j and j + 1
+  assign value_lane = layout.offset[LANE_W-1:0] + lane_t'(layout.value_skip);
+  assign shifted    = data >> {value_lane, 3'b000};
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic [7:0] first_byte;
       logic [7:0] second_byte;
-      logic [MSG_LEN_W-1:0] value;
-      total_t total;
+      length_t value;
+      length_t total;
       logic [FIELD_END_W-1:0] field_end;
       beat_pos_t room;
 
       // FIELD VALUE
-      first_byte = shifted[8*lane+:8];
+      first_byte  = shifted[8*lane+:8];
       second_byte = (lane + 1 < LANES) ? shifted[8*((lane+1)%LANES)+:8] : 8'h00;
-      unique case (width)
-        4'd0: value = '0;
-        4'd1: value = {8'h00, first_byte};
-        default: value = layout.little_endian ? {second_byte, first_byte} : {first_byte, second_byte};
-      endcase
-      total = TOTAL_W'(value) + TOTAL_W'(adjust);
-      field_end = FIELD_END_W'(lane) + FIELD_END_W'(offset) + FIELD_END_W'(width);
+      if (layout.width == 4'd0) begin
+        value = '0;
+      end else if (layout.width == 4'd1) begin
+        value = {8'h00, first_byte};
+      end else if (layout.little_endian) begin
+        value = {second_byte, first_byte};
+      end else begin
+        value = {first_byte, second_byte};
+      end
+      total = value + length_t'(layout.adjust);
+      field_end = FIELD_END_W'(lane) + FIELD_END_W'(layout.shortest);
 
       // END OF MESSAGE
       room = bytes - BEAT_POS_W'(lane);
-      lanes[lane].field_in = (width == '0) || (field_end <= FIELD_END_W'(bytes));
-      lanes[lane].bad = (width > 4'd2) || (lanes[lane].field_in &&
-          ((total == '0) || ((width != '0) && (total < shortest))));
-      lanes[lane].ends = (BEAT_POS_W'(lane) < bytes) && (total <= TOTAL_W'(room));
+      lanes[lane].field_in = (layout.width == '0) || (field_end <= FIELD_END_W'(bytes));
+      lanes[lane].bad = lanes[lane].field_in &&
+          ((total == '0) || (TOTAL_W'(total) < TOTAL_W'(layout.shortest)));
+      lanes[lane].ends = (BEAT_POS_W'(lane) < bytes) && (TOTAL_W'(total) <= TOTAL_W'(room));
       lanes[lane].end_pos = BEAT_POS_W'(lane) + total[BEAT_POS_W-1:0];
-      lanes[lane].rest = TOTAL_W'(lane) + total - TOTAL_W'(LANES);
-      lanes[lane].window_bytes = (total >= TOTAL_W'(WINDOW_BYTES)) ?
+      lanes[lane].rest = TOTAL_W'(lane) + TOTAL_W'(total) - TOTAL_W'(LANES);
+      lanes[lane].window_bytes = (total >= length_t'(WINDOW_BYTES)) ?
           WINDOW_POS_W'(WINDOW_BYTES) : total[WINDOW_POS_W-1:0];
     end
   end

@@ -1,0 +1,212 @@
+=======
+hfh_gap
+=======
+
+The gap unit runs one wait timer per channel, turns token outcomes into events, keeps the gap records, admits replay at each record's frontier and owns the event stream. It has four parts:
+
+* the timers, 64 deadlines in flops compared against a free-running count,
+* a token table and an outcome queue, which pair each outcome with the hole event that announced its token,
+* a record engine, one operation at a time over the record RAM, which also pushes every event,
+* the replay port, which holds a packet's header, asks the engine for a decision and forwards or drops the packet.
+
+Wait timers
+===========
+
+A hole's window starts in the cycle ``t0`` in which ``hfh_gap`` accepts the ``HOLE_OPEN`` event, or a ``HOLE_ABORT`` that is not declared at once and has a non-empty range. The unit stores ``t0 + W`` (16 bits) for the channel and compares it with a count that runs one cycle ahead, so the channel is found due at the end of cycle ``t0 + W - 1``.
+
+* The declare command for the channel is offered from cycle ``t0 + W``. A window of 0 or 1 offers it in cycle ``t0 + 1``.
+* A ``HOLE_FILLED``, ``HOLE_DECLARED`` or token-carrying ``HOLE_SESSION`` of the channel accepted in a cycle before ``t0 + W`` stops the timer, and no command is offered. Accepted in cycle ``t0 + W`` or later, it withdraws the offer if ``hfh_arb`` has not taken it yet. A new ``HOLE_OPEN`` of the channel also withdraws a pending offer and restarts the window.
+* Hole events without a token (``HOLE_OPEN``, ``HOLE_FILLED``, ``HOLE_NONE``) are accepted in the cycle they are offered, so ``t0`` is the cycle in which ``hfh_arb`` presents the event whenever no token event is waiting ahead of it.
+* One command is offered at a time. When several channels are due, they are offered in channel order starting after the last channel offered, so a channel can be offered later than ``t0 + W`` but never earlier.
+* An offer also waits for a free token slot and seven free event slots, so with the event sink held off a declaration waits instead of owing events it has no room for.
+
+``hfh_arb`` decides fills against its own ``t0`` and ``W``, so a command that reaches it late still gives the exact outcome of the wait-window rule.
+
+Tokens and outcomes
+===================
+
+A hole event with ``token_sent`` set (``HOLE_DECLARED``, ``HOLE_ABORT``, ``HOLE_SESSION``) takes a slot of the 8-entry token table and waits while none is free. From that cycle until the token's outcome has been processed, a replay packet of the channel waits at the port.
+
+Outcomes from ``hfh_out`` enter a 4-entry queue and are taken while it has room. The engine serves the oldest queued outcome whose channel has a token in the table, and pairs it with that channel's oldest token. Outcomes and tokens of one channel are therefore paired in order, and an outcome that arrives before its hole event does not hold up other channels.
+
+An outcome starts only when the event FIFO has a free slot for every event it can send (one per open record of the channel, plus two, plus one for a session or an abort token). It then sends, in this order:
+
+1. ``EVENT_ABANDONED`` for each open record of the channel, in record-slot order, when the outcome is FLIP (cause ``NEW_EPOCH``) or MERGE (cause ``MERGED``), or the token is a session token (cause ``SESSION_RESET``),
+2. ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` for a session token with a non-empty old range,
+3. ``EVENT_LATE_ABORT``, ``EVENT_SESSION`` or ``EVENT_DECLARED``, then ``EVENT_DECLARED`` with ``late`` set when a late abort was declared at once,
+4. for a declared range: ``EVENT_ABANDONED`` with cause ``MERGED`` when the outcome is MERGE, else with cause ``REPLAY_OFF`` when ``REPLAY_ON`` is clear, else ``EVENT_REQUEST``, else ``EVENT_ABANDONED`` with cause ``NO_RECORD`` when the channel has four open records.
+
+A REUSE range that starts at the ``hi`` of an open record of the same session and epoch extends that record to the new ``hi`` instead of taking a slot, and its ``EVENT_REQUEST`` names the added range. The first such record in slot order is extended.
+
+``HOLE_ABORT`` declared at once and ``HOLE_SESSION`` without a token carry a range of a session that is no longer current. Each is reported at once, in the cycle it is accepted, as ``EVENT_ABANDONED`` with cause ``OLD_SESSION``.
+
+The event flags follow the event format of the specification. ``EVENT_SESSION`` carries the new session and ``lo == hi``. The ``epoch`` of an event about a token, and the epoch a new record takes, is the book's ``E[c]`` (the ``chan_epoch`` input) in the cycle the outcome is processed.
+
+A ``DECLARED`` or ``LATE_ABORT`` event leaves 5 cycles after its outcome is taken when the channel has no open record. Each open record adds 2 cycles.
+
+Gap records
+===========
+
+Each channel has four record slots. A record holds ``lo``, ``hi``, the replay frontier, the session and the core cycle of its opening in one 288-bit word of the record RAM, 256 words deep (64 in the reduced build), which maps to one ``fakeram7_256x256`` and one ``fakeram7_256x32``. Its open, finished and epoch bits are flops, so the choice of the next operation and the replay candidates need no RAM read.
+
+A record closes in one of these ways:
+
+* Recovered, after the replay packet that moves its frontier to ``hi`` has been handed on to ``hfh_arb`` completely. ``EVENT_RECOVERED`` reports the record.
+* Abandoned by timeout. A background walk visits one record slot in each engine cycle with nothing else to do, and reads the open records of channels with a nonzero ``recovery_timeout``. A record is abandoned when ``recovery_timeout`` cycles or more have passed since its opening, at a visit. A free slot costs one cycle of the walk and an open record four, so with no other work and room in the event FIFO a record is abandoned between ``recovery_timeout`` and ``recovery_timeout + 1,030`` cycles after its opening in the full build.
+* Abandoned by a token outcome, as listed above.
+
+Every closure needs one free event slot, which it reserves before it reads the record.
+
+Replay admission
+================
+
+The port takes a packet's first beat only after initialization and only when the channel in ``tdest`` has no token waiting. A channel beyond the build or with ``enable`` clear drops the packet (``STAT_REPLAY_NO_CHAN``), and one with ``REPLAY_ON`` clear drops it (``STAT_CHAN_REPLAY_DROP``). Otherwise the first beats go into an 8-beat hold buffer until the ``seq``, ``count`` and ``session`` fields of the channel's template are in. The three fields are read one a cycle, with widths above 8 taken as 8 and a missing session read as zero, and ``e = s + count`` follows.
+
+The engine then reads each candidate record (open, not finished, with the book's current epoch), one every four cycles, and admits the packet to the first one in slot order whose session matches and whose frontier ``f`` satisfies ``s <= f < e``. The admitted part is ``[f, min(e, hi))``, and the frontier moves to its end. The packet is forwarded unchanged, each beat as a ``pay_beat_t``, with ``replay_desc`` (channel, record epoch, ``first_seq = f``, ``count = min(e, hi) - f``) valid with its first beat. The walker in ``hfh_arb`` trims the messages to that range. A packet that matches no record, or whose header does not fit in its payload or in the first 64 bytes, is dropped (``STAT_CHAN_REPLAY_DROP``). A dropped packet is consumed at one beat a cycle.
+
+With one candidate record and no stall, the first beat leaves 11 cycles after the last header beat is taken. Each further candidate adds four cycles.
+
+Events
+======
+
+Events wait in a 16-entry flop FIFO that stores 274 bits of each ``event_t`` and leaves the reserved bits out. ``stamp`` is ``ptp_time`` in the cycle the event enters the FIFO. Every state that sends events reserves its slots first: an outcome at its start, a closure before its read, and an old-session range in the cycle it is accepted. A held sink therefore stalls outcomes, closures, declare offers and finally token hole events, and no event is lost.
+
+Reset
+=====
+
+``hole_evt_ready``, ``outcome_ready`` and ``replay_tready`` are low during reset and in the first cycle after it, and ``replay_tready`` stays low until ``init_done``. ``evt_tvalid``, ``declare_cmd_valid`` and ``replay_beat_valid`` are low in those cycles. Timers, tokens, outcomes, record flags, the replay port and the event FIFO are reset, and the record RAM is not, because a record is only read while its open flag is set.
+
+Storage
+=======
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Size
+   * - Timers (deadline, armed, due)
+     - 64 × 18 bits
+   * - Token table
+     - 8 × 267 bits
+   * - Outcome queue
+     - 4 × 10 bits
+   * - Record flags (open, finished, epoch)
+     - 256 × 3 bits
+   * - Record RAM
+     - 256 × 288 bits in two macros
+   * - Event FIFO
+     - 16 × 274 bits
+   * - Replay hold buffer
+     - 8 × 73 bits
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 8 18 38
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - core clock, active-low asynchronous reset
+   * - ``chan_cfg``
+     - in
+     - ``chan_cfg_t [64]``
+     - ``enable``, ``replay_on``, ``template_id``, ``wait_window``, ``recovery_timeout``
+   * - ``templates``
+     - in
+     - ``template_t [8]``
+     - ``seq``, ``count``, ``session`` and ``little_endian`` of replay headers
+   * - ``chan_epoch``
+     - in
+     - ``logic [64]``
+     - ``E[c]`` from ``hfh_book``
+   * - ``ptp_time``
+     - in
+     - ``time_t``
+     - event stamps
+   * - ``init_done``
+     - in
+     - logic
+     - book initialized, replay port may accept
+   * - ``hole_evt_valid``, ``hole_evt_ready``, ``hole_evt``
+     - in
+     - ``hole_evt_t``
+     - hole changes from ``hfh_arb``
+   * - ``declare_cmd_valid``, ``declare_cmd_ready``, ``declare_cmd``
+     - out
+     - ``declare_cmd_t``
+     - expired windows to ``hfh_arb``
+   * - ``outcome_valid``, ``outcome_ready``, ``outcome``
+     - in
+     - ``outcome_t``
+     - token outcomes from ``hfh_out``
+   * - ``replay_tvalid``, ``replay_tready``, ``replay_tdata``, ``replay_tkeep``, ``replay_tlast``, ``replay_tdest``
+     - in
+     - 64, 8, 1, 6 bits
+     - replay port, one UDP payload per packet
+   * - ``replay_beat_valid``, ``replay_beat_ready``, ``replay_beat``, ``replay_desc``
+     - out
+     - ``pay_beat_t``, ``replay_desc_t``
+     - admitted replay packets to the deferred source of ``hfh_arb``
+   * - ``evt_tvalid``, ``evt_tready``, ``evt_tdata``
+     - out
+     - 320 bits
+     - event stream
+   * - ``stat_inc``
+     - out
+     - ``stat_inc_t``
+     - ``STAT_REPLAY_NO_CHAN`` and ``STAT_CHAN_REPLAY_DROP``, one pulse per dropped packet
+
+Verification
+============
+
+``tb_hfh_gap`` plays ``hfh_arb``, ``hfh_book``, ``hfh_out``, the host and the event sink. A model in the testbench keeps every channel's records and the events each hole event and outcome must produce in the order above. Events of one token are checked in order, record closures in any order among them, and every stamp against the cycle of its cause. Forwarded replay beats and descriptors are checked against the model's admission decision, and the statistics pulses are counted.
+
+Directed cases:
+
+* a fill accepted in cycle ``t0 + W - 1`` stays silent, a window of 20 is offered in cycle ``t0 + W``, a fill accepted in cycle ``t0 + W`` meets the offer and withdraws it, windows of 0 and 1, and ten channels due together are each offered once,
+* FLIP, REUSE and MERGE outcomes, a REUSE that extends a record and its replay, replay off, a fifth record on a channel with four, late aborts reopened and declared at once, old-session ranges, and a session token closing a record under REUSE,
+* replay recovered in pieces with strays, copies, wrong sessions and overlaps dropped, a little-endian template without a session, a packet held at the port while its channel's token is out, and drops for a disabled channel, replay off and a header past 64 bytes,
+* two records abandoned by timeout, checked against their opening and the walk bound,
+* the event sink held off for 3,000 cycles across outcomes on 20 channels.
+
+A random phase then runs four stories on every channel at once (declared gaps with random outcomes and replay, late aborts, sessions and timers filled or expiring) with backpressure on every port. Before it, tokens, outcomes and replay are left in flight and the unit is reset. After the run a replay packet and a hole event are offered in the first cycle after a reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Result
+   * - ``make unit-hfh_gap`` (seeds 1, 2, 3)
+     - PASS, about 570 events, 350 forwarded and 160 dropped replay packets a seed
+   * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
+     - PASS
+   * - seeds 4 to 8
+     - PASS
+
+Seven one-line faults were tried by hand on copies of the RTL (deadline one cycle late, frontier compared strictly, closure causes swapped, offers not withdrawn, no replay stall at the port, no record extension, a fixed timeout). The testbench caught each one, the replay stall only after its check was tightened to count the beats taken.
+
+Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the unit with no latch, loop or multiple driver. Timing has not been run. The widest paths are the 64 deadline comparisons feeding the offer's priority pick and the 64-bit frontier compares, which sit in a stage of their own.
+
+Open points
+===========
+
+* A replay packet that turns out malformed or ends early should move its record's frontier back. ``hfh_arb`` does not pass ``hfh_split``'s report for replay packets on, and there is no port for it, so this is not built. The record then waits for its timeout.
+* ``hole_evt_t`` does not carry the new session's first sequence, so ``EVENT_SESSION`` carries the old session's end in ``lo`` and ``hi`` (the first sequence only for a channel's first session).
+* ``replay_desc_t`` has no stamp field, so the ``ptp_time`` of the replay packet's first beat cannot reach the descriptor.
+
+For the specification
+=====================
+
+* The wait-window rule in this unit's terms: ``t0`` is the cycle ``hfh_gap`` accepts the event, offers start in ``t0 + W`` (``t0 + 1`` for a window of 0), one offer at a time in rotating channel order, an offer is withdrawn by a later hole event of its channel, and offers wait for a token slot and seven event slots.
+* ``hfh_arb`` should declare on a command only when the channel's hole is at least ``W`` cycles old, and answer ``HOLE_NONE`` otherwise. A command taken just before ``hfh_gap`` sees a fill and a new hole could otherwise declare the new hole early.
+* The token outcome should carry ``E[c]`` as the token left it, as the protocol models assume. Until it does, an event about a token can show a later epoch when a further token of the channel reaches the book before the outcome is processed. The record then takes that epoch, and the further token's outcome closes it before any replay is admitted.
+* ``EVENT_RECOVERED`` is sent once the last admitted packet has been forwarded. This is correct only with the token rule of the protocol models (a token waits until none of its channel's admitted replay is ahead of the book).
+* At most 8 tokens may wait for their outcomes and 4 outcomes for their tokens. With more outstanding in an adverse order, hole events and outcomes stall each other.
+* Replay is admitted to the first matching record in slot order, and a REUSE range that continues a record extends it, with ``EVENT_REQUEST`` for the added range only.

@@ -1,0 +1,1 @@
+dv/unit/hfh_gap/tb_hfh_gap.sv

@@ -1,0 +1,1 @@
+dv/unit/hfh_split/tb_hfh_split.sv

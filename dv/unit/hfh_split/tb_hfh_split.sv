@@ -1,0 +1,774 @@
+// Unit testbench for the message framer.
+module tb_hfh_split;
+
+  import hfh_pkg::*;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam hfh_cfg_t CFG = HFH_CFG;
+  localparam int unsigned TEMPLATES = CFG.templates;
+  localparam int unsigned SOURCES = 5;
+  localparam int unsigned DEFERRED = 4;
+  localparam int unsigned CREDITS = hfh_split_pkg::DEFERRED_CREDITS;
+  localparam int unsigned LATENCY = 3;
+  localparam longint unsigned WATCHDOG = 2_000_000;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #1 clk = ~clk;
+
+  // DUT
+  logic       mrg_beat_valid;
+  logic       mrg_beat_ready;
+  mrg_beat_t  mrg_beat;
+  logic       msg_valid;
+  logic       msg_ready;
+  msg_t       msg;
+  logic       abort_rpt_valid;
+  logic       abort_rpt_ready;
+  abort_rpt_t abort_rpt;
+  logic       deferred_credit;
+  template_t  templates       [TEMPLATES];
+
+  hfh_split #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mrg_beat_valid (mrg_beat_valid),
+      .mrg_beat_ready (mrg_beat_ready),
+      .mrg_beat       (mrg_beat),
+      .msg_valid      (msg_valid),
+      .msg_ready      (msg_ready),
+      .msg            (msg),
+      .abort_rpt_valid(abort_rpt_valid),
+      .abort_rpt_ready(abort_rpt_ready),
+      .abort_rpt      (abort_rpt),
+      .deferred_credit(deferred_credit),
+      .templates      (templates)
+  );
+
+  // TEST CONTROLS
+  int unsigned     seed;
+  int unsigned     offer_percent;
+  int unsigned     ready_percent;
+  int unsigned     report_ready_percent;
+  int unsigned     abort_percent;
+  int unsigned     corrupt_percent;
+  int unsigned     token_percent;
+  int unsigned     long_percent;
+  int unsigned     errors;
+  longint unsigned cycle;
+  longint unsigned messages_seen;
+  longint unsigned tokens_seen;
+  longint unsigned reports_seen;
+  longint unsigned malformed_seen;
+  longint unsigned beats_sent;
+  longint unsigned stall_cycles;
+  bit              traffic_on;
+
+  // REFERENCE MODEL STATE
+  // Per source: beats still to send, and for each beat how many expected messages it releases.
+  mrg_beat_t       beat_q               [SOURCES] [$];
+  int              beat_messages        [SOURCES] [$];
+  bit              beat_report          [SOURCES] [$];
+  msg_t            pending_msgs         [SOURCES] [$];
+  abort_rpt_t      pending_rpts         [SOURCES] [$];
+  msg_t            expected_msgs        [      $];
+  abort_rpt_t      expected_rpts        [      $];
+  int              credits;
+  int              current_source;
+  longint unsigned offer_cycle;
+  longint unsigned accept_cycle;
+  longint unsigned first_valid_cycle;
+  bit              latency_probe;
+
+  // HELPERS
+  function automatic int unsigned pick(int unsigned low, int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // Low 16 bits of the length field, widths above 8 taken as 8
+  function automatic int unsigned read_length(byte unsigned bytes[$], int unsigned at,
+                                              template_t layout);
+    int unsigned width;
+    width = (layout.msg_len.bytes > 8) ? 8 : layout.msg_len.bytes;
+    if (width == 0) return 0;
+    if (width == 1) return bytes[at];
+    if (layout.little_endian) return {bytes[at+1], bytes[at]};
+    return {bytes[at+width-2], bytes[at+width-1]};
+  endfunction
+
+  function automatic int unsigned field_width(template_t layout);
+    return (layout.msg_len.bytes > 8) ? 8 : layout.msg_len.bytes;
+  endfunction
+
+  // RANDOM LAYOUTS
+  task automatic randomize_templates(bit allow_wide);
+    for (int index = 0; index < TEMPLATES; index++) begin
+      template_t   layout;
+      int unsigned draw;
+      layout = '0;
+      layout.little_endian = 1'($urandom);
+      draw = $urandom % 10;
+      unique case (draw)
+        0: layout.msg_len.bytes = 4'd0;
+        1, 2: layout.msg_len.bytes = 4'd1;
+        default: layout.msg_len.bytes = 4'd2;
+      endcase
+      if (allow_wide && index >= TEMPLATES - 2) begin
+        layout.msg_len.bytes = 4'(pick(3, 15));
+      end
+      draw = $urandom % 6;
+      unique case (draw)
+        0: layout.msg_len.offset = 8'(pick(4, 40));
+        1: layout.msg_len.offset = 8'(pick(1, 3));
+        default: layout.msg_len.offset = 8'd0;
+      endcase
+      if (layout.msg_len.bytes == 4'd0) begin
+        layout.msg_len_adjust = 8'(pick(1, 80));
+      end else begin
+        layout.msg_len_adjust = chance(50) ? 8'(field_width(layout)) : 8'(pick(0, 20));
+      end
+      layout.header_bytes = 8'd0;
+      templates[index] = layout;
+    end
+  endtask
+
+  // PACKET MODEL
+  // Frames the payload from the layout rules alone and queues the beats with what each releases.
+  task automatic add_packet(int unsigned source, desc_t desc, byte unsigned bytes[$], bit aborted);
+    template_t   layout;
+    int unsigned size;
+    int unsigned beats;
+    int unsigned last_beat;
+    int unsigned position;
+    int unsigned index;
+    int unsigned offset;
+    int unsigned width;
+    int          fault_beat;
+    int unsigned total;
+    int unsigned end_beat     [ $];
+    msg_t        framed       [ $];
+    int          release_count[];
+    int unsigned delivered;
+    abort_rpt_t  report;
+    bit          has_report;
+
+    layout     = templates[desc.template_id];
+    size       = bytes.size();
+    beats      = (size + 15) / 16;
+    last_beat  = beats - 1;
+    offset     = layout.msg_len.offset;
+    width      = field_width(layout);
+    position   = 0;
+    index      = 0;
+    fault_beat = -1;
+
+    // Walk the messages
+    forever begin
+      if (position == size) begin
+        if (index < desc.count) fault_beat = last_beat;
+        break;
+      end
+      // Bytes after the last counted message are ignored
+      if (index == desc.count) break;
+      if (width > 0 && position + offset + width > size) begin
+        fault_beat = last_beat;
+        break;
+      end
+      total = (read_length(bytes, position + offset, layout) + layout.msg_len_adjust) % 65536;
+      if (total == 0 || (width > 0 && total < offset + width)) begin
+        fault_beat = (width > 0) ? (position + offset + width - 1) / 16 : position / 16;
+        break;
+      end
+      if (position + total > size) begin
+        fault_beat = last_beat;
+        break;
+      end
+      begin
+        msg_t expected;
+        expected = '0;
+        expected.channel = desc.channel;
+        expected.template_id = desc.template_id;
+        expected.origin = desc.origin;
+        expected.epoch = desc.epoch;
+        expected.seq = desc.first_seq + seq_t'(index);
+        expected.stamp = desc.stamp;
+        expected.window_bytes = 7'((total > 64) ? 64 : total);
+        for (int unsigned byte_index = 0; byte_index < 64 && byte_index < total; byte_index++) begin
+          expected.window[8*byte_index+:8] = bytes[position+byte_index];
+        end
+        framed.push_back(expected);
+        end_beat.push_back((position + total - 1) / 16);
+      end
+      position += total;
+      index++;
+    end
+
+    // Abort mark and malformed report
+    delivered  = framed.size();
+    has_report = 1'b0;
+    report     = '0;
+    if (aborted) begin
+      has_report = 1'b1;
+      if (fault_beat >= 0 && fault_beat < int'(last_beat)) begin
+        report.malformed = 1'b1;
+      end else begin
+        delivered = 0;
+        for (int item = 0; item < framed.size(); item++) begin
+          if (end_beat[item] < last_beat) delivered++;
+        end
+        report.malformed = 1'b0;
+      end
+    end else if (fault_beat >= 0) begin
+      has_report = 1'b1;
+      report.malformed = 1'b1;
+    end
+    report.channel       = desc.channel;
+    report.first_missing = desc.first_seq + seq_t'(delivered);
+    report.packet_end    = desc.first_seq + seq_t'(desc.count);
+    report.delivered_any = (delivered != 0);
+
+    // Beats
+    release_count        = new[beats];
+    for (int item = 0; item < int'(delivered); item++) begin
+      release_count[end_beat[item]]++;
+      pending_msgs[source].push_back(framed[item]);
+    end
+    for (int unsigned beat_index = 0; beat_index < beats; beat_index++) begin
+      mrg_beat_t   beat;
+      int unsigned valid_bytes;
+      beat = '0;
+      beat.source = 3'(source);
+      beat.first = (beat_index == 0);
+      beat.last = (beat_index == last_beat);
+      beat.aborted = beat.last && aborted;
+      valid_bytes = (beat_index == last_beat) ? size - 16 * beat_index : 16;
+      beat.bytes = 5'(valid_bytes);
+      for (int unsigned byte_index = 0; byte_index < 16; byte_index++) begin
+        beat.data[8*byte_index+:8] = (byte_index < valid_bytes) ?
+            bytes[16*beat_index+byte_index] : 8'($urandom);
+      end
+      if (beat.first) beat.desc = desc;
+      beat_q[source].push_back(beat);
+      beat_messages[source].push_back(release_count[beat_index]);
+      beat_report[source].push_back(beat.last && has_report);
+    end
+    if (has_report) pending_rpts[source].push_back(report);
+  endtask
+
+  task automatic add_token(int unsigned source, token_e kind, chan_t channel);
+    mrg_beat_t beat;
+    msg_t      expected;
+    beat = '0;
+    beat.source = 3'(source);
+    beat.first = 1'b1;
+    beat.last = 1'b1;
+    beat.bytes = 5'd1;
+    beat.data = {$urandom, $urandom, $urandom, $urandom};
+    beat.desc.token = 1'b1;
+    beat.desc.token_kind = kind;
+    beat.desc.channel = channel;
+    beat.desc.template_id = 3'($urandom);
+    beat.desc.origin = origin_e'($urandom % 3);
+    beat.desc.epoch = 1'($urandom);
+    beat.desc.first_seq = {$urandom, $urandom};
+    beat.desc.stamp = {$urandom, $urandom};
+    expected = '0;
+    expected.token = 1'b1;
+    expected.token_kind = kind;
+    expected.channel = channel;
+    expected.template_id = beat.desc.template_id;
+    expected.origin = beat.desc.origin;
+    expected.epoch = beat.desc.epoch;
+    expected.seq = beat.desc.first_seq;
+    expected.stamp = beat.desc.stamp;
+    beat_q[source].push_back(beat);
+    beat_messages[source].push_back(1);
+    beat_report[source].push_back(1'b0);
+    pending_msgs[source].push_back(expected);
+  endtask
+
+  function automatic desc_t random_desc(int unsigned template_id, int unsigned count);
+    desc_t desc;
+    desc = '0;
+    desc.channel = 6'($urandom);
+    desc.template_id = 3'(template_id);
+    desc.origin = origin_e'($urandom % 3);
+    desc.epoch = 1'($urandom);
+    desc.first_seq = chance(10) ?
+        64'hFFFF_FFFF_FFFF_FFF0 + 64'($urandom % 8) : {$urandom, $urandom};
+    desc.count = count_t'(count);
+    desc.stamp = {$urandom, $urandom};
+    return desc;
+  endfunction
+
+  // Well-formed messages under a layout, then an optional fault
+  task automatic random_packet(int unsigned source, int unsigned max_count);
+    int unsigned  template_id;
+    template_t    layout;
+    int unsigned  count;
+    byte unsigned bytes       [$];
+    int unsigned  offset;
+    int unsigned  width;
+    int unsigned  low;
+    int unsigned  high;
+    desc_t        desc;
+    bit           aborted;
+    int unsigned  fault_kind;
+
+    template_id = pick(0, TEMPLATES - 1);
+    layout = templates[template_id];
+    offset = layout.msg_len.offset;
+    width = field_width(layout);
+    count = pick(1, max_count);
+    for (int unsigned item = 0; item < count; item++) begin
+      int unsigned total;
+      int unsigned value;
+      int unsigned start;
+      low = (offset + width > layout.msg_len_adjust) ? offset + width : layout.msg_len_adjust;
+      if (low == 0) low = 1;
+      high = layout.msg_len_adjust + ((width == 1) ? 255 : 400);
+      if (width > 2) low = (low > layout.msg_len_adjust) ? low : layout.msg_len_adjust + 1;
+      if (width == 0) begin
+        total = layout.msg_len_adjust;
+      end else if (chance(long_percent)) begin
+        total = pick(low, high);
+      end else if (chance(30)) begin
+        total = (low > 24) ? low : 24;
+      end else begin
+        total = pick(low, (low + 40 < high) ? low + 40 : high);
+      end
+      start = bytes.size();
+      for (int unsigned byte_index = 0; byte_index < total; byte_index++) begin
+        bytes.push_back(8'($urandom));
+      end
+      value = total - layout.msg_len_adjust;
+      if (width == 1) begin
+        bytes[start+offset] = 8'(value);
+      end else if (width >= 2) begin
+        int unsigned low_at;
+        low_at = layout.little_endian ? start + offset : start + offset + width - 2;
+        bytes[low_at] = layout.little_endian ? 8'(value) : 8'(value >> 8);
+        bytes[low_at+1] = layout.little_endian ? 8'(value >> 8) : 8'(value);
+      end
+    end
+
+    // Faults
+    if (chance(corrupt_percent)) begin
+      fault_kind = $urandom % 5;
+      unique case (fault_kind)
+        0: count = count + 1;
+        1: count = count - 1;
+        2: if (bytes.size() > 1) void'(bytes.pop_back());
+        3: bytes[pick(0, bytes.size()-1)] = 8'($urandom);
+        default: begin
+          for (int unsigned extra = pick(1, 20); extra > 0; extra--) bytes.push_back(8'($urandom));
+        end
+      endcase
+    end
+    aborted = chance(abort_percent);
+    desc = random_desc(template_id, count);
+    add_packet(source, desc, bytes, aborted);
+  endtask
+
+  // DRIVER AND CHECKER
+  function automatic bit sources_busy();
+    for (int index = 0; index < SOURCES; index++) begin
+      if (beat_q[index].size() != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int choose_source();
+    int candidates[$];
+    for (int index = 0; index < SOURCES; index++) begin
+      if (beat_q[index].size() != 0 && (index != DEFERRED || credits > 0)) begin
+        candidates.push_back(index);
+      end
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom%candidates.size()];
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      mrg_beat_valid  <= 1'b0;
+      msg_ready       <= 1'b0;
+      abort_rpt_ready <= 1'b0;
+      if (msg_valid || abort_rpt_valid || mrg_beat_ready) begin
+        $display("ERROR cycle %0d: outputs active in reset", cycle);
+        errors++;
+      end
+    end else begin
+      // Input handshake of the cycle just ended
+      if (mrg_beat_valid && mrg_beat_ready) begin
+        int unsigned release_count;
+        beats_sent++;
+        accept_cycle = cycle;
+        void'(beat_q[current_source].pop_front());
+        release_count = beat_messages[current_source].pop_front();
+        for (int unsigned item = 0; item < release_count; item++) begin
+          expected_msgs.push_back(pending_msgs[current_source].pop_front());
+        end
+        if (beat_report[current_source].pop_front()) begin
+          expected_rpts.push_back(pending_rpts[current_source].pop_front());
+        end
+        if (current_source == DEFERRED) credits--;
+      end
+
+      // Message handshake
+      if (msg_valid && msg_ready) begin
+        if (expected_msgs.size() == 0) begin
+          $display("ERROR cycle %0d: unexpected message seq %0h channel %0d", cycle, msg.seq,
+                   msg.channel);
+          errors++;
+        end else begin
+          msg_t expected;
+          expected = expected_msgs.pop_front();
+          if (msg !== expected) begin
+            $display("ERROR cycle %0d: message mismatch", cycle);
+            $display("  got      token %0d ch %0d seq %0h bytes %0d win %0h", msg.token,
+                     msg.channel, msg.seq, msg.window_bytes, msg.window[127:0]);
+            $display("  expected token %0d ch %0d seq %0h bytes %0d win %0h", expected.token,
+                     expected.channel, expected.seq, expected.window_bytes, expected.window[127:0]);
+            errors++;
+          end
+          if (msg.token) tokens_seen++;
+          else messages_seen++;
+        end
+      end
+
+      // Report handshake
+      if (abort_rpt_valid && abort_rpt_ready) begin
+        if (expected_rpts.size() == 0) begin
+          $display("ERROR cycle %0d: unexpected report channel %0d k %0h", cycle,
+                   abort_rpt.channel, abort_rpt.first_missing);
+          errors++;
+        end else begin
+          abort_rpt_t expected;
+          expected = expected_rpts.pop_front();
+          if (abort_rpt !== expected) begin
+            $display("ERROR cycle %0d: report mismatch got ch %0d k %0h e %0h any %0d mal %0d",
+                     cycle, abort_rpt.channel, abort_rpt.first_missing, abort_rpt.packet_end,
+                     abort_rpt.delivered_any, abort_rpt.malformed);
+            $display("  expected ch %0d k %0h e %0h any %0d mal %0d", expected.channel,
+                     expected.first_missing, expected.packet_end, expected.delivered_any,
+                     expected.malformed);
+            errors++;
+          end
+          reports_seen++;
+          if (abort_rpt.malformed) malformed_seen++;
+        end
+      end
+
+      // Deferred credits
+      if (deferred_credit) credits++;
+      if (credits > int'(CREDITS)) begin
+        $display("ERROR cycle %0d: deferred credits above %0d", cycle, CREDITS);
+        errors++;
+      end
+
+      if (msg_valid && first_valid_cycle == 0) first_valid_cycle = cycle;
+      if (mrg_beat_valid && !mrg_beat_ready) stall_cycles++;
+
+      // Next beat
+      if (!(mrg_beat_valid && !mrg_beat_ready)) begin
+        int source;
+        source = traffic_on && chance(offer_percent) ? choose_source() : -1;
+        if (source >= 0) begin
+          current_source <= source;
+          mrg_beat_valid <= 1'b1;
+          mrg_beat <= beat_q[source][0];
+          offer_cycle = cycle;
+        end else begin
+          mrg_beat_valid <= 1'b0;
+          mrg_beat <= '0;
+        end
+      end
+      msg_ready <= chance(ready_percent);
+      abort_rpt_ready <= chance(report_ready_percent);
+    end
+  end
+
+  // TEST SEQUENCES
+  task automatic clear_model();
+    for (int index = 0; index < SOURCES; index++) begin
+      beat_q[index].delete();
+      beat_messages[index].delete();
+      beat_report[index].delete();
+      pending_msgs[index].delete();
+      pending_rpts[index].delete();
+    end
+    expected_msgs.delete();
+    expected_rpts.delete();
+    credits = CREDITS;
+  endtask
+
+  task automatic apply_reset(int unsigned length);
+    #0.2 rst_n = 1'b0;
+    clear_model();
+    repeat (length) @(posedge clk);
+    #0.2 rst_n = 1'b1;
+  endtask
+
+  task automatic wait_drained(string name);
+    longint unsigned start;
+    start = cycle;
+    while (sources_busy() || expected_msgs.size() != 0 || expected_rpts.size() != 0 ||
+           mrg_beat_valid) begin
+      @(posedge clk);
+      if (cycle - start > 200_000) begin
+        $display("ERROR: %s did not drain (%0d messages, %0d reports left)", name,
+                 expected_msgs.size(), expected_rpts.size());
+        errors++;
+        break;
+      end
+    end
+    repeat (20) @(posedge clk);
+    if (msg_valid || abort_rpt_valid) begin
+      $display("ERROR: %s left extra output", name);
+      errors++;
+    end
+    if (credits != int'(CREDITS)) begin
+      $display("ERROR: %s lost deferred credits (%0d of %0d)", name, credits, CREDITS);
+      errors++;
+    end
+  endtask
+
+  task automatic set_rates(int unsigned offer, int unsigned ready, int unsigned report_ready);
+    offer_percent = offer;
+    ready_percent = ready;
+    report_ready_percent = report_ready;
+  endtask
+
+  function automatic template_t plain_layout(int unsigned offset, int unsigned width,
+                                             int unsigned adjust, bit little);
+    template_t layout;
+    layout = '0;
+    layout.msg_len.offset = 8'(offset);
+    layout.msg_len.bytes = 4'(width);
+    layout.msg_len_adjust = 8'(adjust);
+    layout.little_endian = little;
+    return layout;
+  endfunction
+
+  // Builds a packet from message totals under one template
+  task automatic fixed_packet(int unsigned source, int unsigned template_id, int unsigned totals[$],
+                              int unsigned count, bit aborted, seq_t first);
+    byte unsigned bytes  [$];
+    template_t    layout;
+    desc_t        desc;
+    layout = templates[template_id];
+    foreach (totals[item]) begin
+      int unsigned start;
+      int unsigned value;
+      int unsigned at;
+      start = bytes.size();
+      if (totals[item] == 0) begin
+        // A length field of zero
+        for (
+            int unsigned byte_index = 0; byte_index < 32'(layout.msg_len.bytes); byte_index++
+        ) begin
+          bytes.push_back(8'h00);
+        end
+        continue;
+      end
+      for (int unsigned byte_index = 0; byte_index < totals[item]; byte_index++) begin
+        bytes.push_back(8'(start + byte_index));
+      end
+      value = totals[item] - layout.msg_len_adjust;
+      at = start + 32'(layout.msg_len.offset);
+      if (layout.msg_len.bytes == 4'd2 && at + 1 < bytes.size()) begin
+        bytes[at]   = layout.little_endian ? 8'(value) : 8'(value >> 8);
+        bytes[at+1] = layout.little_endian ? 8'(value >> 8) : 8'(value);
+      end
+    end
+    desc = random_desc(template_id, count);
+    desc.first_seq = first;
+    add_packet(source, desc, bytes, aborted);
+  endtask
+
+  task automatic test_latency();
+    int unsigned totals[$];
+    templates[0] = plain_layout(0, 2, 2, 1'b0);
+    set_rates(100, 100, 100);
+    totals = '{10};
+    first_valid_cycle = 0;
+    fixed_packet(0, 0, totals, 1, 1'b0, 64'd100);
+    traffic_on = 1'b1;
+    wait_drained("latency");
+    if (first_valid_cycle - accept_cycle != LATENCY) begin
+      $display("ERROR: latency %0d cycles, expected %0d", first_valid_cycle - accept_cycle,
+               LATENCY);
+      errors++;
+    end
+    $display("latency: message valid %0d cycles after its beat was taken",
+             first_valid_cycle - accept_cycle);
+  endtask
+
+  task automatic test_full_rate();
+    int unsigned     totals      [$];
+    longint unsigned start_beats;
+    templates[0] = plain_layout(0, 2, 2, 1'b0);
+    set_rates(100, 100, 100);
+    for (int item = 0; item < 60; item++) totals.push_back(24);
+    fixed_packet(1, 0, totals, 60, 1'b0, 64'd1000);
+    start_beats  = beats_sent;
+    stall_cycles = 0;
+    wait_drained("full rate");
+    // 60 messages of 24 bytes are 90 beats, taken one a cycle
+    $display("full rate: %0d beats, %0d stalled cycles", beats_sent - start_beats, stall_cycles);
+    if (stall_cycles > 1) begin
+      $display("ERROR: 24-byte messages not framed at one beat a cycle");
+      errors++;
+    end
+  endtask
+
+  task automatic test_directed();
+    int unsigned totals[$];
+    set_rates(100, 100, 100);
+
+    templates[0] = plain_layout(0, 2, 2, 1'b0);
+    templates[1] = plain_layout(0, 2, 2, 1'b1);
+    templates[2] = plain_layout(0, 2, 0, 1'b0);
+    templates[3] = plain_layout(20, 2, 0, 1'b0);
+
+    // Short messages, several ends in one beat
+    totals = '{3, 2, 5, 4, 2, 7, 9, 16, 2, 33};
+    fixed_packet(0, 1, totals, totals.size(), 1'b0, 64'd10);
+
+    // Length field across a beat edge and past the window
+    totals = '{15, 30, 100, 2, 70};
+    fixed_packet(2, 2, totals, totals.size(), 1'b0, 64'd20);
+    wait_drained("short and straddling");
+
+    // Length field deep in the message
+    totals = '{22, 40, 23, 64, 65};
+    fixed_packet(3, 3, totals, totals.size(), 1'b0, 64'd30);
+    wait_drained("deep length field");
+
+    // Abort after two messages and on the first beat
+    totals = '{16, 16, 20, 30};
+    fixed_packet(0, 0, totals, totals.size(), 1'b1, 64'd40);
+    totals = '{8};
+    fixed_packet(4, 0, totals, 1, 1'b1, 64'd50);
+    wait_drained("aborts");
+
+    // Zero length and a count past the payload are malformed, bytes past the count are ignored
+    totals = '{10, 0, 10};
+    fixed_packet(1, 2, totals, 3, 1'b0, 64'd60);
+    totals = '{10, 10};
+    fixed_packet(2, 0, totals, 3, 1'b0, 64'd70);
+    fixed_packet(2, 0, totals, 1, 1'b0, 64'd80);
+    fixed_packet(2, 0, totals, 0, 1'b0, 64'd90);
+    wait_drained("malformed");
+
+    // Tokens in order with packets of the same source
+    totals = '{20, 20};
+    fixed_packet(4, 0, totals, 2, 1'b0, 64'd200);
+    add_token(4, TOKEN_GAP, 6'd5);
+    fixed_packet(4, 0, totals, 2, 1'b0, 64'd202);
+    add_token(0, TOKEN_ABORT, 6'd7);
+    add_token(1, TOKEN_SESSION, 6'd8);
+    wait_drained("tokens");
+  endtask
+
+  task automatic test_random(int unsigned packets, bit with_reset);
+    int unsigned reset_at;
+    reset_at = with_reset ? pick(packets / 4, packets / 2) : packets + 1;
+    for (int unsigned packet = 0; packet < packets; packet++) begin
+      int unsigned source;
+      source = pick(0, SOURCES - 1);
+      while (beat_q[source].size() > 200) @(posedge clk);
+      if (chance(token_percent)) begin
+        add_token(source, token_e'($urandom % 3), 6'($urandom));
+      end else begin
+        random_packet(source, 12);
+      end
+      if (packet == reset_at) begin
+        repeat (pick(0, 30)) @(posedge clk);
+        $display("reset in traffic at cycle %0d", cycle);
+        apply_reset(pick(1, 5));
+      end
+    end
+    wait_drained("random");
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    traffic_on = 1'b0;
+    current_source = 0;
+    mrg_beat_valid = 1'b0;
+    mrg_beat = '0;
+    for (int index = 0; index < TEMPLATES; index++) templates[index] = '0;
+    clear_model();
+    corrupt_percent = 0;
+    abort_percent = 0;
+    token_percent = 0;
+    long_percent = 10;
+    set_rates(100, 100, 100);
+
+    #0.5 apply_reset(3);
+    traffic_on = 1'b1;
+    test_latency();
+    test_full_rate();
+    test_directed();
+
+    // Random layouts, interleaving and backpressure
+    randomize_templates(1'b0);
+    abort_percent   = 10;
+    corrupt_percent = 10;
+    token_percent   = 8;
+    set_rates(70, 60, 50);
+    test_random(1500, 1'b0);
+
+    randomize_templates(1'b1);
+    set_rates(95, 30, 20);
+    long_percent = 30;
+    test_random(1000, 1'b1);
+
+    randomize_templates(1'b0);
+    set_rates(100, 95, 95);
+    long_percent = 5;
+    test_random(1500, 1'b1);
+
+    // Access in the first cycle after reset
+    #0.2 rst_n = 1'b0;
+    clear_model();
+    repeat (2) @(posedge clk);
+    random_packet(0, 3);
+    set_rates(100, 100, 100);
+    #0.2 rst_n = 1'b1;
+    wait_drained("first cycle after reset");
+
+    $display("messages %0d tokens %0d reports %0d (malformed %0d) beats %0d cycles %0d",
+             messages_seen, tokens_seen, reports_seen, malformed_seen, beats_sent, cycle);
+    if (errors != 0) begin
+      $display("FAIL: %0d errors, seed %0d", errors, seed);
+      $fatal(1);
+    end
+    $display("PASS tb_hfh_split seed %0d", seed);
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    #(2 * WATCHDOG);
+    $display("FAIL: watchdog at cycle %0d, seed %0d", cycle, seed);
+    $fatal(1);
+  end
+
+endmodule

@@ -1,0 +1,197 @@
+// Gap control: wait timers, gap records, replay admission and the event stream.
+module hfh_gap #(
+    parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
+    parameter type hole_evt_t = hfh_pkg::hole_evt_t,
+    parameter type declare_cmd_t = hfh_pkg::declare_cmd_t,
+    parameter type outcome_t = hfh_pkg::outcome_t,
+    parameter type replay_desc_t = hfh_pkg::replay_desc_t,
+    parameter type event_t = hfh_pkg::event_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input hfh_pkg::chan_cfg_t chan_cfg[CFG.channels],
+    input hfh_pkg::template_t templates[CFG.templates],
+    input logic [hfh_pkg::MAX_CHANNELS-1:0] chan_epoch,  // E[c] from the book
+    input hfh_pkg::time_t ptp_time,
+    input logic init_done,
+
+    // hfh_arb
+    input  logic         hole_evt_valid,
+    output logic         hole_evt_ready,
+    input  hole_evt_t    hole_evt,
+    output logic         declare_cmd_valid,
+    input  logic         declare_cmd_ready,
+    output declare_cmd_t declare_cmd,
+
+    // hfh_out
+    input  logic     outcome_valid,
+    output logic     outcome_ready,
+    input  outcome_t outcome,
+
+    // Replay port
+    input  logic                                    replay_tvalid,
+    output logic                                    replay_tready,
+    input  logic           [hfh_pkg::RX_DATA_W-1:0] replay_tdata,
+    input  logic           [hfh_pkg::RX_KEEP_W-1:0] replay_tkeep,
+    input  logic                                    replay_tlast,
+    input  hfh_pkg::chan_t                          replay_tdest,
+
+    // Admitted replay to hfh_arb
+    output logic               replay_beat_valid,
+    input  logic               replay_beat_ready,
+    output hfh_pkg::pay_beat_t replay_beat,
+    output replay_desc_t       replay_desc,        // with the first beat
+
+    // Event stream
+    output logic                        evt_tvalid,
+    input  logic                        evt_tready,
+    output logic [hfh_pkg::EVENT_W-1:0] evt_tdata,
+
+    output hfh_pkg::stat_inc_t stat_inc
+);
+
+  import hfh_pkg::*;
+  import hfh_gap_pkg::*;
+
+  localparam int unsigned CHAN_IDX_W = clog2_min1(CFG.channels);
+
+  logic                                    alive;
+  logic                                    hole_valid;
+  logic                                    engine_hole_ready;
+  logic                                    hole_take;
+  logic                                    hole_arms;
+  logic                                    hole_stops;
+  logic                                    declare_room;
+  logic                                    engine_outcome_ready;
+  logic                                    req_valid;
+  logic                                    req_ready;
+  replay_req_t                             req;
+  logic                                    rsp_valid;
+  replay_rsp_t                             rsp;
+  logic                                    forward_done;
+  logic        [hfh_pkg::MAX_CHANNELS-1:0] token_pending;
+  event_t                                  event_beat;
+
+  // No port takes a transfer in reset or in the first cycle after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive <= 1'b0;
+    end else begin
+      alive <= 1'b1;
+    end
+  end
+
+  assign hole_valid = hole_evt_valid && alive;
+  assign hole_evt_ready = alive && engine_hole_ready;
+  assign hole_take = hole_evt_valid && hole_evt_ready;
+  assign outcome_ready = alive && engine_outcome_ready;
+
+  // A late abort that is not declared at once reopens its range as a hole in a fresh window
+  assign hole_arms = hole_take && ((hole_evt.kind == HOLE_OPEN) ||
+      (hole_evt.kind == HOLE_ABORT && !hole_evt.declared_now && hole_evt.lo != hole_evt.hi));
+  assign hole_stops = hole_take && ((hole_evt.kind == HOLE_FILLED) ||
+      (hole_evt.kind == HOLE_DECLARED) || (hole_evt.kind == HOLE_SESSION && hole_evt.token_sent));
+
+  // WAIT TIMERS
+  hfh_gap_timer #(
+      .CFG          (CFG),
+      .declare_cmd_t(declare_cmd_t)
+  ) u_timer (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .hole_arms        (hole_arms),
+      .hole_stops       (hole_stops),
+      .hole_channel_id  (hole_evt.channel[CHAN_IDX_W-1:0]),
+      .hole_window      (chan_cfg[hole_evt.channel[CHAN_IDX_W-1:0]].wait_window),
+      .declare_room     (declare_room),
+      .declare_cmd_valid(declare_cmd_valid),
+      .declare_cmd_ready(declare_cmd_ready),
+      .declare_cmd      (declare_cmd)
+  );
+
+  // RECORDS, OUTCOMES AND EVENTS
+  hfh_gap_engine #(
+      .CFG      (CFG),
+      .outcome_t(outcome_t),
+      .event_t  (event_t)
+  ) u_engine (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .chan_cfg     (chan_cfg),
+      .chan_epoch   (chan_epoch),
+      .now_time     (ptp_time),
+      .hole_valid   (hole_valid),
+      .hole_ready   (engine_hole_ready),
+      .hole         (hole_evt),
+      .declare_room (declare_room),
+      .outcome_valid(outcome_valid && alive),
+      .outcome_ready(engine_outcome_ready),
+      .outcome      (outcome),
+      .req_valid    (req_valid),
+      .req_ready    (req_ready),
+      .req          (req),
+      .rsp_valid    (rsp_valid),
+      .rsp          (rsp),
+      .forward_done (forward_done),
+      .token_pending(token_pending),
+      .event_valid  (evt_tvalid),
+      .event_ready  (evt_tready),
+      .event_beat   (event_beat)
+  );
+
+  assign evt_tdata = EVENT_W'(event_beat);
+
+  // REPLAY PORT
+  hfh_gap_replay #(
+      .CFG          (CFG),
+      .replay_desc_t(replay_desc_t)
+  ) u_replay (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .chan_cfg         (chan_cfg),
+      .templates        (templates),
+      .accept           (alive && init_done),
+      .token_pending    (token_pending),
+      .replay_tvalid    (replay_tvalid),
+      .replay_tready    (replay_tready),
+      .replay_tdata     (replay_tdata),
+      .replay_tkeep     (replay_tkeep),
+      .replay_tlast     (replay_tlast),
+      .replay_tdest     (replay_tdest),
+      .req_valid        (req_valid),
+      .req_ready        (req_ready),
+      .req              (req),
+      .rsp_valid        (rsp_valid),
+      .rsp              (rsp),
+      .forward_done     (forward_done),
+      .replay_beat_valid(replay_beat_valid),
+      .replay_beat_ready(replay_beat_ready),
+      .replay_beat      (replay_beat),
+      .replay_desc      (replay_desc),
+      .stat_inc         (stat_inc)
+  );
+
+  // ASSERTIONS
+`ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hole_evt_valid && !hole_evt_ready |=> hole_evt_valid && $stable(
+      hole_evt
+  ))
+  else $error("hfh_gap: hole event changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outcome_valid && !outcome_ready |=> outcome_valid && $stable(
+      outcome
+  ))
+  else $error("hfh_gap: outcome changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_tvalid && !evt_tready |=> evt_tvalid && $stable(
+      evt_tdata
+  ))
+  else $error("hfh_gap: event changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_tvalid && !replay_tready |=> replay_tvalid)
+  else $error("hfh_gap: replay beat withdrawn");
+`endif
+
+endmodule

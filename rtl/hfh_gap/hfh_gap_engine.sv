@@ -1,0 +1,735 @@
+// Token table, gap records in RAM, outcome and replay decisions, record closure and the event FIFO.
+module hfh_gap_engine #(
+    parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
+    parameter type outcome_t = hfh_pkg::outcome_t,
+    parameter type event_t = hfh_pkg::event_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input hfh_pkg::chan_cfg_t                             chan_cfg  [CFG.channels],
+    input logic               [hfh_pkg::MAX_CHANNELS-1:0] chan_epoch,
+    input hfh_pkg::time_t                                 now_time,
+
+    // Hole events that carry a token or an immediate range
+    input  logic               hole_valid,
+    output logic               hole_ready,
+    input  hfh_pkg::hole_evt_t hole,
+    output logic               declare_room,
+
+    input  logic     outcome_valid,
+    output logic     outcome_ready,
+    input  outcome_t outcome,
+
+    // Replay admission
+    input logic req_valid,
+    output logic req_ready,
+    input hfh_gap_pkg::replay_req_t req,
+    output logic rsp_valid,
+    output hfh_gap_pkg::replay_rsp_t rsp,
+    input logic forward_done,  // last beat of an admitted packet handed on
+    output logic [hfh_pkg::MAX_CHANNELS-1:0] token_pending,
+
+    output logic   event_valid,
+    input  logic   event_ready,
+    output event_t event_beat
+);
+
+  import hfh_pkg::*;
+  import hfh_gap_pkg::*;
+
+  localparam int unsigned CHANNELS = CFG.channels;
+  localparam int unsigned CHAN_IDX_W = clog2_min1(CHANNELS);
+  localparam int unsigned RECORDS = CHANNELS * RECORDS_PER_CHANNEL;
+  localparam int unsigned RECORD_IDX_W = CHAN_IDX_W + RECORD_SLOT_W;
+  localparam int unsigned RECORD_BITS = $bits(gap_record_t);
+
+  typedef logic [RECORD_IDX_W-1:0] record_idx_t;
+
+  typedef enum logic [3:0] {
+    STATE_IDLE,
+    STATE_CLOSE_READ,   // outcome: next open record, to close or to extend
+    STATE_CLOSE_SEND,
+    STATE_ANNOUNCE,     // outcome: events after the closures
+    STATE_DONE,
+    STATE_MATCH_READ,   // replay: next candidate record
+    STATE_MATCH_LATCH,
+    STATE_MATCH_COMPARE,
+    STATE_MATCH_DECIDE,
+    STATE_END_READ,     // recovered or timed-out record
+    STATE_END_CHECK
+  } state_e;
+
+  // TOKENS AND OUTCOMES
+  token_t token_in;
+  logic pair_valid;
+  logic [TOKEN_SLOT_W-1:0] pair_slot;
+  token_t pair_token;
+  outcome_e pair_outcome;
+
+  // RECORD STATE
+  logic [RECORDS-1:0] rec_open;
+  logic [RECORDS-1:0] rec_done;  // frontier reached hi
+  logic [RECORDS-1:0] rec_epoch;
+  logic forwarding;
+  record_idx_t forward_idx;
+  logic ram_enable;
+  logic ram_write;
+  record_idx_t ram_addr;
+  gap_record_t ram_wdata;
+  gap_record_t ram_rdata;
+  logic [OPENED_W-1:0] now_cycle;
+  record_idx_t scan_idx;
+
+  // ENGINE REGISTERS
+  state_e state;
+  logic [TOKEN_SLOT_W-1:0] op_slot;
+  token_t op_token;
+  outcome_e op_outcome;
+  slot_mask_t op_mask;
+  logic [RECORD_SLOT_W-1:0] op_record;
+  logic [1:0] op_step;
+  logic [3:0] op_sent;
+  logic [3:0] op_need;
+  logic [3:0] need_now;
+  cause_e op_cause;
+  logic op_close;  // the outcome closes the channel's records
+  logic op_extend;  // a REUSE range continues an open record
+  logic [RECORD_SLOT_W-1:0] extend_slot;
+  gap_record_t extend_rec;
+  logic extend_match;
+  replay_req_t op_req;
+  gap_record_t op_rec;
+  record_idx_t end_idx;
+  logic end_recovered;
+  logic match_ge_first;
+  logic match_lt_stop;
+  logic match_lt_hi;
+  logic match_stop_below_hi;
+  logic match_session;
+  logic [OPENED_W-1:0] elapsed;
+
+  // EVENT FIFO
+  logic push;
+  held_event_t push_event;
+  event_e event_kind;  // fields of the event pushed this cycle
+  chan_t event_channel;
+  seq_t event_lo;
+  seq_t event_hi;
+  session_t event_session;
+  logic event_epoch;
+  cause_e event_cause;
+  outcome_e event_result;
+  logic event_late;
+  logic event_at_cap;
+  logic push_reserved;
+  logic [EVENT_COUNT_W-1:0] event_count;
+  logic [EVENT_COUNT_W-1:0] reserved;
+  logic [EVENT_COUNT_W-1:0] room;
+  logic event_in_ready;
+  held_event_t held_in;
+  held_event_t held_out;
+
+  // DECISIONS IN IDLE
+  logic hole_token;
+  logic hole_note;
+  logic token_free;
+  logic alloc;
+  logic note_push;
+  logic start_outcome;
+  logic start_replay;
+  logic start_recovered;
+  logic start_scan;
+  logic scan_step;
+  record_idx_t done_idx;
+  logic done_any;
+  logic release_slot;
+  logic [3:0] release_left;
+
+  // Channel numbers keep the full-build width, so a reduced build leaves their upper bits unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic record_idx_t record_index(input chan_t channel,
+                                               input logic [RECORD_SLOT_W-1:0] slot);
+    return {channel[CHAN_IDX_W-1:0], slot};
+  endfunction
+
+  function automatic slot_mask_t channel_slots(input logic [RECORDS-1:0] bits,
+                                               input chan_t channel);
+    return bits[RECORDS_PER_CHANNEL*channel[CHAN_IDX_W-1:0]+:RECORDS_PER_CHANNEL];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+
+  // HOLE EVENT INTAKE
+  // A token takes a table slot. An old-session range is sent at once and needs a free event slot.
+  assign hole_token = hole.token_sent &&
+      (hole.kind == HOLE_DECLARED || hole.kind == HOLE_ABORT || hole.kind == HOLE_SESSION);
+  assign hole_note = !hole.token_sent && (hole.lo != hole.hi) &&
+      (hole.kind == HOLE_SESSION || (hole.kind == HOLE_ABORT && hole.declared_now));
+
+  assign room = EVENT_COUNT_W'(EVENT_DEPTH) - event_count - reserved;
+  assign note_push = hole_valid && hole_note && (state == STATE_IDLE) && (room != '0);
+  assign hole_ready = hole_token ? token_free : (hole_note ? note_push : 1'b1);
+  assign alloc = hole_valid && hole_token && token_free;
+  assign declare_room = token_free && (32'(room) >= OUTCOME_EVENTS);
+
+  // TOKENS AND OUTCOMES
+  always_comb begin
+    token_in = '0;
+    token_in.channel = hole.channel;
+    token_in.kind        = (hole.kind == HOLE_SESSION) ? TOKEN_SESSION :
+        ((hole.kind == HOLE_ABORT && hole.delivered_any) ? TOKEN_ABORT : TOKEN_GAP);
+    token_in.ranged      = (hole.kind == HOLE_DECLARED) ||
+        (hole.kind == HOLE_ABORT && hole.declared_now);
+    token_in.late = (hole.kind == HOLE_ABORT);
+    token_in.at_cap = hole.at_cap;
+    token_in.lo = hole.lo;
+    token_in.hi = hole.hi;
+    token_in.session = hole.session;
+    token_in.new_session = hole.new_session;
+  end
+
+  hfh_gap_tokens #(
+      .outcome_t(outcome_t)
+  ) u_tokens (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .alloc        (alloc),
+      .token_in     (token_in),
+      .token_free   (token_free),
+      .outcome_valid(outcome_valid),
+      .outcome_ready(outcome_ready),
+      .outcome      (outcome),
+      .pair_valid   (pair_valid),
+      .pair_slot    (pair_slot),
+      .pair_token   (pair_token),
+      .pair_outcome (pair_outcome),
+      .pair_take    (start_outcome),
+      .release_slot (release_slot),
+      .release_index(op_slot),
+      .token_pending(token_pending)
+  );
+
+  // CHOICE OF THE NEXT OPERATION
+  // Outcomes first, then replay decisions, then recovered records, then one timeout check.
+  // Closures need one free event slot and wait while a hole event would need it.
+  always_comb begin
+    logic found;
+    found    = 1'b0;
+    done_idx = '0;
+    for (int index = 0; index < RECORDS; index++) begin
+      if (!found && rec_done[index] && rec_open[index] &&
+          !(forwarding && forward_idx == record_idx_t'(index))) begin
+        found    = 1'b1;
+        done_idx = record_idx_t'(index);
+      end
+    end
+    done_any = found;
+  end
+
+  always_comb begin
+    logic idle;
+    logic quiet;
+    logic [2:0] closures;
+    idle = (state == STATE_IDLE) && !note_push;
+    quiet = !(hole_valid && hole_note);
+    closures = count_ones(channel_slots(rec_open, pair_token.channel));
+    need_now = 4'(closures) + 4'(pair_token.kind == TOKEN_SESSION) +
+        4'(pair_token.kind == TOKEN_ABORT) + 4'd2;
+    start_outcome = idle && pair_valid && (32'(room) >= 32'(need_now));
+    start_replay = idle && !start_outcome && req_valid;
+    start_recovered = idle && !start_outcome && !start_replay && done_any && quiet && (room != '0);
+    scan_step = idle && !start_outcome && !start_replay && !start_recovered;
+    start_scan = scan_step && rec_open[scan_idx] && quiet && (room != '0) &&
+        (chan_cfg[scan_idx[RECORD_IDX_W-1:RECORD_SLOT_W]].recovery_timeout != '0);
+  end
+
+  assign req_ready = start_replay;
+
+  // A REUSE range that starts where an open record of the same epoch ends extends that record
+  assign extend_match = !op_close && op_token.ranged && (ram_rdata.hi == op_token.lo) &&
+      (ram_rdata.session == op_token.session) &&
+      (rec_epoch[record_index(
+      op_token.channel, op_record
+  )] == chan_epoch[op_token.channel]);
+
+  // RECORD RAM
+  hfh_ram_sp #(
+      .DEPTH(RECORDS),
+      .WIDTH(RECORD_BITS)
+  ) u_records (
+      .clk   (clk),
+      .enable(ram_enable),
+      .write (ram_write),
+      .addr  (ram_addr),
+      .wdata (ram_wdata),
+      .rdata (ram_rdata)
+  );
+
+  // ENGINE
+  always_comb begin
+    logic       [RECORD_SLOT_W-1:0] free_record;
+    slot_mask_t                     open_slots;
+    seq_t                           stop;
+    event_kind    = EVENT_ABANDONED;
+    event_channel = op_token.channel;
+    event_lo      = op_token.lo;
+    event_hi      = op_token.hi;
+    event_session = op_token.session;
+    event_epoch   = chan_epoch[op_token.channel];
+    event_cause   = CAUSE_REPLAY_OFF;
+    event_result  = op_outcome;
+    event_late    = 1'b0;
+    event_at_cap  = 1'b0;
+    ram_enable    = 1'b0;
+    ram_write     = 1'b0;
+    ram_addr      = '0;
+    ram_wdata     = op_rec;
+    push          = 1'b0;
+    push_reserved = 1'b1;
+    release_slot  = 1'b0;
+    release_left  = '0;
+    rsp_valid     = 1'b0;
+    rsp           = '0;
+    open_slots    = channel_slots(rec_open, op_token.channel);
+    free_record   = lowest(~open_slots);
+    stop          = op_req.stop;
+
+    unique case (state)
+      STATE_IDLE: begin
+        if (note_push) begin
+          push = 1'b1;
+          push_reserved = 1'b0;
+          event_kind = EVENT_ABANDONED;
+          event_channel = hole.channel;
+          event_lo = hole.lo;
+          event_hi = hole.hi;
+          event_session = hole.session;
+          event_epoch = chan_epoch[hole.channel];
+          event_cause = CAUSE_OLD_SESSION;
+        end else if (start_recovered) begin
+          ram_enable = 1'b1;
+          ram_addr   = done_idx;
+        end else if (start_scan) begin
+          ram_enable = 1'b1;
+          ram_addr   = scan_idx;
+        end
+      end
+
+      STATE_CLOSE_READ: begin
+        if (op_mask != '0) begin
+          ram_enable = 1'b1;
+          ram_addr   = record_index(op_token.channel, lowest(op_mask));
+        end
+      end
+
+      STATE_CLOSE_SEND: begin
+        if (op_close) begin
+          push = 1'b1;
+          event_kind = EVENT_ABANDONED;
+          event_lo = ram_rdata.lo;
+          event_hi = ram_rdata.hi;
+          event_session = ram_rdata.session;
+          event_epoch = rec_epoch[record_index(op_token.channel, op_record)];
+          event_cause = op_cause;
+        end
+      end
+
+      STATE_ANNOUNCE: begin
+        unique case (op_step)
+          2'd0: begin
+            // Range of the old session
+            if (op_token.kind == TOKEN_SESSION && op_token.lo != op_token.hi) begin
+              push = 1'b1;
+              event_kind = EVENT_ABANDONED;
+              event_cause = CAUSE_OLD_SESSION;
+            end
+          end
+          2'd1: begin
+            push = 1'b1;
+            unique case (op_token.kind)
+              TOKEN_SESSION: begin
+                event_kind = EVENT_SESSION;
+                event_lo = op_token.hi;
+                event_session = op_token.new_session;
+              end
+              TOKEN_ABORT: begin
+                event_kind = EVENT_LATE_ABORT;
+              end
+              default: begin
+                event_kind   = EVENT_DECLARED;
+                event_late   = op_token.late;
+                event_at_cap = op_token.at_cap;
+              end
+            endcase
+          end
+          2'd2: begin
+            // A late abort declared at once is declared after its announcement
+            if (op_token.kind == TOKEN_ABORT && op_token.ranged) begin
+              push = 1'b1;
+              event_kind = EVENT_DECLARED;
+              event_late = 1'b1;
+            end
+          end
+          default: begin
+            // NEW RANGE
+            if (op_token.ranged && op_token.lo != op_token.hi) begin
+              push = 1'b1;
+              if (op_outcome == OUTCOME_MERGE) begin
+                event_kind  = EVENT_ABANDONED;
+                event_cause = CAUSE_MERGED;
+              end else if (!chan_cfg[op_token.channel[CHAN_IDX_W-1:0]].replay_on) begin
+                event_kind = EVENT_ABANDONED;
+              end else if (op_extend) begin
+                ram_enable = 1'b1;
+                ram_write = 1'b1;
+                ram_addr = record_index(op_token.channel, extend_slot);
+                ram_wdata = extend_rec;
+                ram_wdata.hi = op_token.hi;
+                event_kind = EVENT_REQUEST;
+                event_epoch = rec_epoch[record_index(op_token.channel, extend_slot)];
+              end else if (open_slots == '1) begin
+                event_kind  = EVENT_ABANDONED;
+                event_cause = CAUSE_NO_RECORD;
+              end else begin
+                ram_enable = 1'b1;
+                ram_write = 1'b1;
+                ram_addr = record_index(op_token.channel, free_record);
+                ram_wdata = '{
+                    lo: op_token.lo,
+                    hi: op_token.hi,
+                    frontier: op_token.lo,
+                    session: op_token.session,
+                    opened: now_cycle
+                };
+                event_kind = EVENT_REQUEST;
+              end
+            end
+          end
+        endcase
+      end
+
+      STATE_DONE: begin
+        release_slot = 1'b1;
+        release_left = op_need - op_sent;
+      end
+
+      STATE_MATCH_READ: begin
+        if (op_mask != '0) begin
+          ram_enable = 1'b1;
+          ram_addr   = record_index(op_req.channel, lowest(op_mask));
+        end else begin
+          rsp_valid = 1'b1;
+        end
+      end
+
+      STATE_MATCH_DECIDE: begin
+        if (match_ge_first && match_lt_stop && match_lt_hi && match_session) begin
+          seq_t upper;
+          upper              = match_stop_below_hi ? stop : op_rec.hi;
+          ram_enable         = 1'b1;
+          ram_write          = 1'b1;
+          ram_addr           = record_index(op_req.channel, op_record);
+          ram_wdata.frontier = upper;
+          rsp_valid          = 1'b1;
+          rsp.admit          = 1'b1;
+          rsp.desc.channel   = op_req.channel;
+          rsp.desc.epoch     = rec_epoch[record_index(op_req.channel, op_record)];
+          rsp.desc.first_seq = op_rec.frontier;
+          rsp.desc.count     = count_t'(upper[COUNT_W-1:0] - op_rec.frontier[COUNT_W-1:0]);
+        end
+      end
+
+      STATE_END_READ: begin
+        if (end_recovered) begin
+          push = 1'b1;
+          event_kind = EVENT_RECOVERED;
+          event_channel = chan_t'(end_idx[RECORD_IDX_W-1:RECORD_SLOT_W]);
+          event_lo = ram_rdata.lo;
+          event_hi = ram_rdata.hi;
+          event_session = ram_rdata.session;
+          event_epoch = rec_epoch[end_idx];
+        end
+      end
+
+      STATE_END_CHECK: begin
+        if (chan_cfg[end_idx[RECORD_IDX_W-1:RECORD_SLOT_W]].recovery_timeout != '0 &&
+            elapsed >= chan_cfg[end_idx[RECORD_IDX_W-1:RECORD_SLOT_W]].recovery_timeout) begin
+          push = 1'b1;
+          event_kind = EVENT_ABANDONED;
+          event_channel = chan_t'(end_idx[RECORD_IDX_W-1:RECORD_SLOT_W]);
+          event_lo = op_rec.lo;
+          event_hi = op_rec.hi;
+          event_session = op_rec.session;
+          event_epoch = rec_epoch[end_idx];
+          event_cause = CAUSE_TIMEOUT;
+        end
+      end
+
+      default: begin
+      end
+    endcase
+
+    push_event = make_event(
+      event_kind,
+      event_channel,
+      event_lo,
+      event_hi,
+      event_session,
+      event_epoch,
+      event_cause,
+      event_result,
+      event_late,
+      event_at_cap,
+      now_time
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state         <= STATE_IDLE;
+      rec_open      <= '0;
+      rec_done      <= '0;
+      rec_epoch     <= '0;
+      forwarding    <= 1'b0;
+      forward_idx   <= '0;
+      now_cycle     <= '0;
+      scan_idx      <= '0;
+      op_step       <= '0;
+      op_sent       <= '0;
+      op_need       <= '0;
+      op_mask       <= '0;
+      op_record     <= '0;
+      op_slot       <= '0;
+      op_outcome    <= OUTCOME_FLIP;
+      op_cause      <= CAUSE_REPLAY_OFF;
+      op_close      <= 1'b0;
+      op_extend     <= 1'b0;
+      extend_slot   <= '0;
+      end_idx       <= '0;
+      end_recovered <= 1'b0;
+    end else begin
+      now_cycle <= now_cycle + 1'b1;
+      if (forward_done) begin
+        forwarding <= 1'b0;
+      end
+      if (push && push_reserved) begin
+        op_sent <= op_sent + 1'b1;
+      end
+
+      unique case (state)
+        STATE_IDLE: begin
+          op_sent <= '0;
+          op_step <= '0;
+          if (start_outcome) begin
+            op_slot <= pair_slot;
+            op_outcome <= pair_outcome;
+            op_need <= need_now;
+            op_close <= (pair_token.kind == TOKEN_SESSION || pair_outcome != OUTCOME_REUSE);
+            op_extend <= 1'b0;
+            op_mask <= channel_slots(rec_open, pair_token.channel);
+            op_cause   <= (pair_token.kind == TOKEN_SESSION) ? CAUSE_SESSION_RESET :
+                ((pair_outcome == OUTCOME_MERGE) ? CAUSE_MERGED :
+                CAUSE_NEW_EPOCH);
+            state <= STATE_CLOSE_READ;
+          end else if (start_replay) begin
+            op_mask <= channel_slots(
+                rec_open, req.channel
+            ) & ~channel_slots(
+                rec_done, req.channel
+            ) & (channel_slots(
+                rec_epoch, req.channel
+            ) ^ ~{RECORDS_PER_CHANNEL{chan_epoch[req.channel]}});
+            state <= STATE_MATCH_READ;
+          end else if (start_recovered) begin
+            end_idx       <= done_idx;
+            end_recovered <= 1'b1;
+            state         <= STATE_END_READ;
+          end else if (start_scan) begin
+            end_idx       <= scan_idx;
+            end_recovered <= 1'b0;
+            state         <= STATE_END_READ;
+          end
+          if (scan_step) begin
+            scan_idx <= (32'(scan_idx) == RECORDS - 1) ? '0 : scan_idx + 1'b1;
+          end
+        end
+
+        STATE_CLOSE_READ: begin
+          if (op_mask != '0) begin
+            op_record <= lowest(op_mask);
+            op_mask[lowest(op_mask)] <= 1'b0;
+            state <= STATE_CLOSE_SEND;
+          end else begin
+            state <= STATE_ANNOUNCE;
+          end
+        end
+
+        STATE_CLOSE_SEND: begin
+          if (op_close) begin
+            rec_open[record_index(op_token.channel, op_record)] <= 1'b0;
+            rec_done[record_index(op_token.channel, op_record)] <= 1'b0;
+          end else if (extend_match && !op_extend) begin
+            op_extend   <= 1'b1;
+            extend_slot <= op_record;
+          end
+          state <= STATE_CLOSE_READ;
+        end
+
+        STATE_ANNOUNCE: begin
+          op_step <= op_step + 1'b1;
+          if (op_step == 2'd3) begin
+            if (ram_write && op_extend) begin
+              rec_done[ram_addr] <= 1'b0;
+            end else if (ram_write) begin
+              rec_open[ram_addr]  <= 1'b1;
+              rec_done[ram_addr]  <= 1'b0;
+              rec_epoch[ram_addr] <= chan_epoch[op_token.channel];
+            end
+            state <= STATE_DONE;
+          end
+        end
+
+        STATE_DONE: begin
+          state <= STATE_IDLE;
+        end
+
+        STATE_MATCH_READ: begin
+          if (op_mask != '0) begin
+            op_record <= lowest(op_mask);
+            op_mask[lowest(op_mask)] <= 1'b0;
+            state <= STATE_MATCH_LATCH;
+          end else begin
+            state <= STATE_IDLE;
+          end
+        end
+
+        STATE_MATCH_LATCH: begin
+          state <= STATE_MATCH_COMPARE;
+        end
+
+        STATE_MATCH_COMPARE: begin
+          state <= STATE_MATCH_DECIDE;
+        end
+
+        STATE_MATCH_DECIDE: begin
+          if (rsp_valid) begin
+            if (!match_stop_below_hi) begin
+              rec_done[record_index(op_req.channel, op_record)] <= 1'b1;
+              forwarding <= 1'b1;
+              forward_idx <= record_index(op_req.channel, op_record);
+            end
+            state <= STATE_IDLE;
+          end else begin
+            state <= STATE_MATCH_READ;
+          end
+        end
+
+        STATE_END_READ: begin
+          if (end_recovered) begin
+            rec_open[end_idx] <= 1'b0;
+            rec_done[end_idx] <= 1'b0;
+            state <= STATE_IDLE;
+          end else begin
+            state <= STATE_END_CHECK;
+          end
+        end
+
+        STATE_END_CHECK: begin
+          if (push) begin
+            rec_open[end_idx] <= 1'b0;
+            rec_done[end_idx] <= 1'b0;
+          end
+          state <= STATE_IDLE;
+        end
+
+        default: begin
+          state <= STATE_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // Operation data
+  always_ff @(posedge clk) begin
+    if (state == STATE_IDLE && start_outcome) begin
+      op_token <= pair_token;
+    end
+    if (state == STATE_IDLE && start_replay) begin
+      op_req <= req;
+    end
+    if (state == STATE_MATCH_LATCH || (state == STATE_END_READ && !end_recovered)) begin
+      op_rec <= ram_rdata;
+    end
+    if (state == STATE_CLOSE_SEND && extend_match && !op_extend) begin
+      extend_rec <= ram_rdata;
+    end
+    if (state == STATE_END_READ) begin
+      elapsed <= now_cycle - ram_rdata.opened;
+    end
+    if (state == STATE_MATCH_COMPARE) begin
+      match_ge_first      <= !(op_rec.frontier < op_req.first);
+      match_lt_stop       <= op_rec.frontier < op_req.stop;
+      match_lt_hi         <= op_rec.frontier < op_rec.hi;
+      match_stop_below_hi <= op_req.stop < op_rec.hi;
+      match_session       <= (op_rec.session == op_req.session);
+    end
+  end
+
+  // EVENT FIFO
+  // Outcome and closure events use the slots reserved when their operation started.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserved <= '0;
+    end else begin
+      reserved <= reserved + (start_outcome ? EVENT_COUNT_W'(need_now) : '0) +
+          EVENT_COUNT_W'(start_recovered || start_scan) - EVENT_COUNT_W'(push && push_reserved) -
+          EVENT_COUNT_W'(release_left) -
+          EVENT_COUNT_W'(state == STATE_END_CHECK && !push);
+    end
+  end
+
+  assign held_in = push_event;
+
+  hfh_fifo #(
+      .item_t(held_event_t),
+      .DEPTH (EVENT_DEPTH)
+  ) u_events (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (push),
+      .in_ready (event_in_ready),
+      .in_item  (held_in),
+      .out_valid(event_valid),
+      .out_ready(event_ready),
+      .out_item (held_out),
+      .count    (event_count)
+  );
+
+  always_comb begin
+    event_beat         = '0;
+    event_beat.stamp   = held_out.stamp;
+    event_beat.session = held_out.session;
+    event_beat.hi      = held_out.hi;
+    event_beat.lo      = held_out.lo;
+    event_beat.flags   = held_out.flags;
+    event_beat.epoch   = held_out.epoch;
+    event_beat.channel = 8'(held_out.channel);
+    event_beat.kind    = held_out.kind;
+  end
+
+  // ASSERTIONS
+`ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> event_in_ready)
+  else $error("hfh_gap_engine: event pushed without a slot");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(event_count) + 32'(reserved) <= EVENT_DEPTH)
+  else $error("hfh_gap_engine: event slots overcommitted");
+  assert property (@(posedge clk) disable iff (!rst_n) state == STATE_DONE |-> op_sent <= op_need)
+  else $error("hfh_gap_engine: outcome sent more events than it reserved");
+  assert property (@(posedge clk) disable iff (!rst_n) (rec_done & ~rec_open) == '0)
+  else $error("hfh_gap_engine: finished record not open");
+`endif
+
+endmodule

@@ -1,0 +1,374 @@
+// Replay port: header capture, admission request, and forwarding or dropping of each packet.
+module hfh_gap_replay #(
+    parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
+    parameter type replay_desc_t = hfh_pkg::replay_desc_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input hfh_pkg::chan_cfg_t chan_cfg[CFG.channels],
+    // Only the header fields of a template are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hfh_pkg::template_t templates[CFG.templates],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic accept,  // out of reset and initialized
+    input logic [hfh_pkg::MAX_CHANNELS-1:0] token_pending,
+
+    input  logic                                    replay_tvalid,
+    output logic                                    replay_tready,
+    input  logic           [hfh_pkg::RX_DATA_W-1:0] replay_tdata,
+    input  logic           [hfh_pkg::RX_KEEP_W-1:0] replay_tkeep,
+    input  logic                                    replay_tlast,
+    input  hfh_pkg::chan_t                          replay_tdest,
+
+    output logic                     req_valid,
+    input  logic                     req_ready,
+    output hfh_gap_pkg::replay_req_t req,
+    input  logic                     rsp_valid,
+    input  hfh_gap_pkg::replay_rsp_t rsp,
+    output logic                     forward_done,
+
+    output logic               replay_beat_valid,
+    input  logic               replay_beat_ready,
+    output hfh_pkg::pay_beat_t replay_beat,
+    output replay_desc_t       replay_desc,
+
+    output hfh_pkg::stat_inc_t stat_inc
+);
+
+  import hfh_pkg::*;
+  import hfh_gap_pkg::*;
+
+  localparam int unsigned CHANNELS = CFG.channels;
+  localparam int unsigned CHAN_IDX_W = clog2_min1(CHANNELS);
+  localparam int unsigned TMPL_IDX_W = clog2_min1(CFG.templates);
+  localparam int unsigned HOLD_PTR_W = $clog2(HOLD_BEATS);
+  localparam int unsigned HOLD_COUNT_W = HOLD_PTR_W + 1;
+  localparam int unsigned BYTE_POS_W = 9;
+
+  typedef enum logic [2:0] {
+    PORT_IDLE,
+    PORT_COLLECT,  // header beats into the hold buffer
+    PORT_EXTRACT,  // seq, count and session read one a cycle
+    PORT_ASK,      // waiting for the channel's token and the engine
+    PORT_ANSWER,
+    PORT_SEND,
+    PORT_DROP
+  } port_state_e;
+
+  typedef struct packed {
+    logic   little_endian;
+    field_t seq;
+    field_t count;
+    field_t session;
+  } header_layout_t;
+
+  typedef struct packed {
+    logic [RX_DATA_W-1:0] data;
+    logic [RX_KEEP_W-1:0] keep;
+    logic                 last;
+  } held_t;
+
+  port_state_e state;
+  held_t hold[HOLD_BEATS];
+  logic [HOLD_PTR_W-1:0] write_ptr;
+  logic [HOLD_PTR_W-1:0] read_ptr;
+  logic [HOLD_COUNT_W-1:0] held;
+  logic last_in;  // the packet's last beat is in the buffer or was dropped
+  logic sent_first;
+  logic take_in;
+  logic take_out;
+  chan_t channel;
+  header_layout_t headers[CFG.templates];
+  header_layout_t layout;
+  logic [BYTE_POS_W-1:0] need_end;
+  logic [BYTE_POS_W-1:0] held_bytes;
+  logic [1:0] step;
+  field_t field;
+  logic [63:0] value;
+  seq_t first_seq;
+  seq_t stop;
+  count_t count_value;
+  session_t session;
+  replay_desc_t desc;
+  logic drop_no_channel;
+  logic drop_channel;
+
+  function automatic logic [3:0] capped(input logic [3:0] bytes);
+    return (bytes > 4'd8) ? 4'd8 : bytes;
+  endfunction
+
+  function automatic logic [BYTE_POS_W-1:0] field_end(input field_t header_field);
+    if (header_field.bytes == '0) begin
+      return '0;
+    end
+    return BYTE_POS_W'(header_field.offset) + BYTE_POS_W'(capped(header_field.bytes));
+  endfunction
+
+  // FIELD EXTRACTION
+  // Two held beats around the field, shifted to its first byte, in the layout's byte order.
+  always_comb begin
+    logic [            4:0] beat_index;
+    logic [2*RX_DATA_W-1:0] pair;
+    logic [  RX_DATA_W-1:0] window;
+    logic [  RX_DATA_W-1:0] reversed;
+    logic [            3:0] width;
+    unique case (step)
+      2'd0: field = layout.seq;
+      2'd1: field = layout.count;
+      default: field = layout.session;
+    endcase
+    width = capped(field.bytes);
+    beat_index = field.offset[7:3];
+    pair[RX_DATA_W-1:0] = (beat_index < 5'(HOLD_BEATS)) ? hold[beat_index[HOLD_PTR_W-1:0]].data : '0;
+    pair[2*RX_DATA_W-1:RX_DATA_W] = (beat_index < 5'(HOLD_BEATS - 1)) ?
+        hold[beat_index[HOLD_PTR_W-1:0]+1'b1].data : '0;
+    window = RX_DATA_W'(pair >> {field.offset[2:0], 3'b000});
+    for (int index = 0; index < 8; index++) begin
+      if (4'(index) >= width) begin
+        window[8*index+:8] = 8'h00;
+      end
+      reversed[8*(7-index)+:8] = window[8*index+:8];
+    end
+    if (width == '0) begin
+      value = '0;
+    end else if (layout.little_endian) begin
+      value = window;
+    end else begin
+      value = reversed >> {4'd8 - width, 3'b000};
+    end
+  end
+
+  // HOLD BUFFER
+  always_comb begin
+    logic channel_known;
+    channel_known = (32'(replay_tdest) < CHANNELS);
+    replay_tready = 1'b0;
+    unique case (state)
+      PORT_IDLE: begin
+        replay_tready = accept && !(channel_known && token_pending[replay_tdest]);
+      end
+      PORT_COLLECT, PORT_SEND: begin
+        replay_tready = !last_in && (held != HOLD_COUNT_W'(HOLD_BEATS)) &&
+            !(state == PORT_COLLECT && held_bytes >= need_end);
+      end
+      PORT_DROP: begin
+        replay_tready = !last_in;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign take_in = replay_tvalid && replay_tready;
+  assign take_out = replay_beat_valid && replay_beat_ready;
+  assign held_bytes = BYTE_POS_W'({held, 3'b000});
+
+  always_ff @(posedge clk) begin
+    if (take_in && state != PORT_DROP) begin
+      hold[(state==PORT_IDLE)?'0 : write_ptr] <= '{
+          data: replay_tdata,
+          keep: replay_tkeep,
+          last: replay_tlast
+      };
+    end
+  end
+
+  // PACKET STATE
+  assign drop_no_channel = (32'(replay_tdest) >= CHANNELS) ||
+      !chan_cfg[replay_tdest[CHAN_IDX_W-1:0]].enable;
+  assign drop_channel = !chan_cfg[replay_tdest[CHAN_IDX_W-1:0]].replay_on;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state      <= PORT_IDLE;
+      write_ptr  <= '0;
+      read_ptr   <= '0;
+      held       <= '0;
+      last_in    <= 1'b0;
+      sent_first <= 1'b0;
+      step       <= '0;
+      channel    <= '0;
+      stat_inc   <= '0;
+    end else begin
+      stat_inc <= '0;
+      if (take_in && state != PORT_DROP && state != PORT_IDLE) begin
+        write_ptr <= write_ptr + 1'b1;
+      end
+      if (take_in && replay_tlast) begin
+        last_in <= 1'b1;
+      end
+      if (take_out) begin
+        read_ptr   <= read_ptr + 1'b1;
+        sent_first <= 1'b1;
+      end
+      held <= held + HOLD_COUNT_W'(take_in && state != PORT_DROP && state != PORT_IDLE) -
+          HOLD_COUNT_W'(take_out);
+
+      unique case (state)
+        PORT_IDLE: begin
+          if (take_in) begin
+            channel    <= replay_tdest;
+            write_ptr  <= HOLD_PTR_W'(1);
+            read_ptr   <= '0;
+            held       <= HOLD_COUNT_W'(1);
+            last_in    <= replay_tlast;
+            sent_first <= 1'b0;
+            step       <= '0;
+            if (drop_no_channel) begin
+              stat_inc <= '{valid: 1'b1, id: STAT_ID_W'(GLOBAL_STAT_BASE + STAT_REPLAY_NO_CHAN)};
+              state    <= PORT_DROP;
+            end else if (drop_channel) begin
+              stat_inc <= '{
+                  valid: 1'b1,
+                  id: STAT_ID_W'(CHAN_STAT_BASE + 16 * 32'(replay_tdest) + STAT_CHAN_REPLAY_DROP)
+              };
+              state <= PORT_DROP;
+            end else begin
+              state <= PORT_COLLECT;
+            end
+          end
+        end
+
+        PORT_COLLECT: begin
+          if (last_in || held_bytes >= need_end || held == HOLD_COUNT_W'(HOLD_BEATS)) begin
+            state <= PORT_EXTRACT;
+          end
+        end
+
+        PORT_EXTRACT: begin
+          step <= step + 1'b1;
+          if (step == 2'd3) begin
+            // A header past the hold buffer or past the packet cannot be read
+            if (need_end > BYTE_POS_W'(8 * HOLD_BEATS) || held_bytes < need_end ||
+                (last_in && !header_fits())) begin
+              stat_inc <= drop_stat();
+              state    <= PORT_DROP;
+            end else begin
+              state <= PORT_ASK;
+            end
+          end
+        end
+
+        PORT_ASK: begin
+          if (req_valid && req_ready) begin
+            state <= PORT_ANSWER;
+          end
+        end
+
+        PORT_ANSWER: begin
+          if (rsp_valid) begin
+            if (rsp.admit) begin
+              state <= PORT_SEND;
+            end else begin
+              stat_inc <= drop_stat();
+              state    <= PORT_DROP;
+            end
+          end
+        end
+
+        PORT_SEND: begin
+          if (take_out && replay_beat.last) begin
+            state <= PORT_IDLE;
+          end
+        end
+
+        PORT_DROP: begin
+          // Held beats are discarded and the rest of the packet is taken one beat a cycle
+          held <= '0;
+          if (last_in || (take_in && replay_tlast)) begin
+            state <= PORT_IDLE;
+          end
+        end
+
+        default: begin
+          state <= PORT_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // The last held beat may be partial, so the header must fit in its kept bytes
+  function automatic logic header_fits();
+    logic [BYTE_POS_W-1:0] kept;
+    kept = held_bytes - BYTE_POS_W'(8) +
+        BYTE_POS_W'($countones(hold[held[HOLD_PTR_W-1:0]-1'b1].keep));
+    return need_end <= kept;
+  endfunction
+
+  function automatic stat_inc_t drop_stat();
+    return
+    '{valid: 1'b1, id: STAT_ID_W'(CHAN_STAT_BASE + 16 * 32'(channel) + STAT_CHAN_REPLAY_DROP)}
+    ;
+  endfunction
+
+  // HEADER FIELDS
+  always_comb begin
+    for (int index = 0; index < CFG.templates; index++) begin
+      headers[index].little_endian = templates[index].little_endian;
+      headers[index].seq           = templates[index].seq;
+      headers[index].count         = templates[index].count;
+      headers[index].session       = templates[index].session;
+    end
+  end
+
+  assign layout = headers[chan_cfg[channel[CHAN_IDX_W-1:0]].template_id[TMPL_IDX_W-1:0]];
+
+  always_comb begin
+    need_end = field_end(layout.seq);
+    if (field_end(layout.count) > need_end) begin
+      need_end = field_end(layout.count);
+    end
+    if (field_end(layout.session) > need_end) begin
+      need_end = field_end(layout.session);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == PORT_EXTRACT) begin
+      unique case (step)
+        2'd0: first_seq <= value;
+        2'd1: count_value <= value[COUNT_W-1:0];
+        2'd2: session <= value;
+        default: begin
+        end
+      endcase
+    end
+    if (state == PORT_EXTRACT && step == 2'd3) begin
+      stop <= first_seq + seq_t'(count_value);
+    end
+    if (rsp_valid && rsp.admit) begin
+      desc <= rsp.desc;
+    end
+  end
+
+  assign req_valid           = (state == PORT_ASK) && !token_pending[channel];
+  assign req.channel         = channel;
+  assign req.first           = first_seq;
+  assign req.session         = session;
+  assign req.stop            = stop;
+
+  // FORWARDING
+  assign replay_beat_valid   = (state == PORT_SEND) && (held != '0);
+  assign replay_beat.data    = hold[read_ptr].data;
+  assign replay_beat.keep    = hold[read_ptr].keep;
+  assign replay_beat.last    = hold[read_ptr].last;
+  assign replay_beat.first   = !sent_first;
+  assign replay_beat.aborted = 1'b0;
+  assign replay_desc         = desc;
+  assign forward_done        = take_out && replay_beat.last;
+
+  // ASSERTIONS
+`ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(held) <= HOLD_BEATS)
+  else $error("hfh_gap_replay: hold buffer overflow");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_beat_valid && !replay_beat_ready |=> replay_beat_valid && $stable(
+      replay_beat
+  ))
+  else $error("hfh_gap_replay: forwarded beat changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> $stable(req))
+  else $error("hfh_gap_replay: admission request changed while waiting");
+`endif
+
+endmodule
