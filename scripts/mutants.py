@@ -132,11 +132,11 @@ def run_one(row, root, timeout):
         lines = source.readlines()
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # The line may have moved; it is gone only if its text is no longer found exactly once
+        # The line may have moved: take the nearest line with the same text, or call it gone
         matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return row, "line-gone"
-        index = matches[0]
+        index = min(matches, key=lambda number: abs(number - index))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     with open(path, "w") as source:
