@@ -29,7 +29,7 @@ all: lint elab test
 # Verilator -Wall and slang on the full and reduced builds; waivers with their reasons in rtl/lint.vlt.
 lint:
 	@set -e; for build in full reduced; do \
-	  def=$$([ $$build = reduced ] && echo +define+HFH_REDUCED); \
+	  def=$$([ $$build = reduced ] && echo +define+HFH_REDUCED || true); \
 	  for top in $(BUILT_UNITS) $(TOP); do \
 	    echo "lint $$build $$top"; \
 	    $(VERILATOR) --lint-only -Wall --timing +define+HFH_ASSERT $$def rtl/lint.vlt \

@@ -21,14 +21,14 @@ module hfh_book #(
     // Reissues from hfh_out
     input  logic           reissue_valid,
     output logic           reissue_ready,
-    input  hfh_pkg::inst_t reissue,
+    input  hfh_pkg::inst_t reissue_instrument,
 
     // Book read window from hfh_csr
-    input  logic      read_req_valid,
-    output logic      read_req_ready,
-    input  read_req_t read_req,
-    output logic      read_rsp_valid,
-    output read_rsp_t read_rsp,
+    input  logic      book_read_valid,
+    output logic      book_read_ready,
+    input  read_req_t book_read_req,
+    output logic      book_read_done,
+    output read_rsp_t book_read_rsp,
 
     // Sweep steps and passes with hfh_sweep
     input  logic           sweep_valid,
@@ -42,12 +42,14 @@ module hfh_book #(
 
     input logic [CHANNELS-1:0] every_change,  // per channel, from hfh_csr
 
-    // Records and dirty instruments to hfh_out
-    input  logic           out_credit,
+    // Records, markers and dirty instruments to hfh_out
+    input  logic           rec_credit,
+    input  logic           marker_credit,
     output logic           rec_valid,
     output rec_t           rec,
+    output logic           rec_epoch,             // with a marker, E[c] as its token left it
     output logic           dirty_push_valid,
-    output hfh_pkg::inst_t dirty_push,
+    output hfh_pkg::inst_t dirty_push_instrument,
 
     output hfh_pkg::stat_inc_t stat_inc,
     output logic               init_done
@@ -60,106 +62,112 @@ module hfh_book #(
   localparam inst_t LAST_INSTRUMENT = inst_t'(CFG.instruments - 1);
   localparam int unsigned CONS_W = $bits(cons_entry_t);
 
-  logic                read_cycle;  // banks are read in this cycle and written in the next
-  logic                read_busy;
+  logic                        read_cycle;  // banks are read in this cycle and written in the next
+  logic                        read_busy;
 
   // Grant
-  logic                merge_token;
-  logic                hold_update;
-  logic                take_update;
-  logic                take_read;
-  logic                take_reissue;
-  logic                take_sweep;
-  logic                granted_valid;
-  logic                granted_has_instrument;
-  op_t                 granted;
+  logic                        merge_token;
+  logic                        marker_busy;
+  logic                        token_blocked;
+  logic                        take_update;
+  logic                        take_read;
+  logic                        take_reissue;
+  logic                        take_sweep;
+  logic                        granted_valid;
+  logic                        granted_has_instrument;
+  op_t                         granted;
 
   // Read and merge slot
-  logic                early_valid;
-  op_t                 early_op;
-  logic                early_has_instrument;
-  venue_row_t          bank_entries;
-  venue_row_t          read_entries;
-  venue_row_t          merge_entries;
-  venue_row_t          entries_next;
-  logic   [VENUES-1:0] write_mask;
-  logic   [VENUES-1:0] live_bid;
-  logic   [VENUES-1:0] live_ask;
-  node_t  [VENUES-1:0] bid_leaves;
-  node_t  [VENUES-1:0] ask_leaves;
-  logic   [VENUES-1:0] stale_venues;
-  logic                taken;
-  logic                dropped;
-  logic                side_changed;
-  logic                merge_valid;
-  logic                token_valid;
-  logic                message_valid;
-  logic                pass_end_taken;
-  outcome_e            outcome;
-  logic [CHANNELS-1:0] epoch;
-  logic [CHANNELS-1:0] merge_stale;
+  logic                        early_valid;
+  op_t                         early_op;
+  logic                        early_has_instrument;
+  venue_row_t                  bank_entries;
+  venue_row_t                  read_entries;
+  venue_row_t                  merge_entries;
+  venue_row_t                  entries_next;
+  logic         [  VENUES-1:0] write_mask;
+  logic         [  VENUES-1:0] live_bid;
+  logic         [  VENUES-1:0] live_ask;
+  node_t        [  VENUES-1:0] bid_leaves;
+  node_t        [  VENUES-1:0] ask_leaves;
+  logic         [  VENUES-1:0] stale_venues;
+  logic                        taken;
+  logic                        dropped;
+  logic                        side_changed;
+  logic                        merge_valid;
+  logic                        token_valid;
+  logic                        message_valid;
+  logic                        pass_end_taken;
+  outcome_e                    outcome;
+  logic         [CHANNELS-1:0] epoch;
+  logic         [CHANNELS-1:0] merge_stale;
 
   // Venue write slot
   // A reduced build has fewer banks and address bits than these carry
   /* verilator lint_off UNUSEDSIGNAL */
-  logic   [VENUES-1:0] venue_write_mask;
-  inst_t               venue_write_instrument;
-  venue_row_t          venue_write_entries;
-  inst_t               cons_write_instrument;
+  logic         [  VENUES-1:0] venue_write_mask;
+  inst_t                       venue_write_instrument;
+  venue_row_t                  venue_write_entries;
+  inst_t                       cons_write_instrument;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Tree and consolidated read slot
-  logic                middle_valid;
-  late_op_t            middle_op;
-  node_t               bid_best;
-  node_t               ask_best;
-  cons_entry_t         bank_cons;
-  cons_entry_t         read_cons;
-  cons_entry_t         stored;
+  logic                        middle_valid;
+  late_op_t                    middle_op;
+  node_t                       bid_best;
+  node_t                       ask_best;
+  cons_entry_t                 bank_cons;
+  cons_entry_t                 read_cons;
+  cons_entry_t                 stored;
 
   // Result slot
-  logic                late_valid;
-  late_op_t            late_op;
-  logic                result_valid;
-  view_t               view;
-  logic                view_changed;
-  logic                need_record;
-  logic                result_write;
-  logic                send;
-  logic                push;
-  reason_e             reason;
-  trigger_t            trigger_next;
-  cons_entry_t         cons_next;
-  rec_t                rec_next;
-  logic                cons_write;
-  cons_entry_t         cons_write_entry;
+  logic                        late_valid;
+  late_op_t                    late_op;
+  logic                        result_valid;
+  view_t                       view;
+  logic                        view_changed;
+  logic                        need_record;
+  logic                        result_write;
+  logic                        send;
+  logic                        conflate;
+  logic                        push;
+  reason_e                     reason;
+  trigger_t                    trigger_next;
+  cons_entry_t                 cons_next;
+  rec_t                        rec_next;
+  logic                        cons_write;
+  cons_entry_t                 cons_write_entry;
 
   // Host read
-  venue_entry_t        read_entry;
-  logic                read_live_bid;
-  logic                read_live_ask;
+  venue_entry_t                read_entry;
+  logic                        read_live_bid;
+  logic                        read_live_ask;
 
   // SLOT PHASE
+  // Reset to a write cycle, so that no port is ready while the book is in reset
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_cycle <= 1'b1;
+      read_cycle <= 1'b0;
     end else begin
       read_cycle <= !read_cycle;
     end
   end
 
   // GRANT
-  // A pass end is not taken while a token merges, and a waiting pass end holds off the next
-  // token, so the epoch flags change for one cause at a time.
+  // One token at a time is in the pipeline, and only with marker credit, because hfh_out
+  // counts markers only once they arrive. A pass end is not taken beside a merging token, so
+  // the epoch flags change for one cause at a time.
   assign merge_token = early_valid && (early_op.kind == OP_TOKEN);
-  assign hold_update = pass_end_valid && merge_token;
+  assign marker_busy = merge_token || (middle_valid && middle_op.kind == OP_TOKEN) ||
+      (late_valid && late_op.kind == OP_TOKEN) || (rec_valid && rec.marker);
+  assign token_blocked = upd.token && (marker_busy || !marker_credit);
   assign pass_end_ready = read_cycle && !merge_token;
   assign pass_end_taken = pass_end_valid && pass_end_ready;
 
-  assign upd_ready = read_cycle && init_done && !hold_update;
+  assign upd_ready = read_cycle && init_done && !token_blocked;
   assign take_update = upd_valid && upd_ready;
-  assign read_req_ready = read_cycle && init_done && !read_busy && !take_update;
-  assign take_read = read_req_valid && read_req_ready;
+  assign book_read_ready = read_cycle && init_done && !read_busy && !take_update;
+  assign take_read = book_read_valid && book_read_ready;
   assign reissue_ready = read_cycle && init_done && !take_update && !take_read;
   assign take_reissue = reissue_valid && reissue_ready;
   assign sweep_ready = read_cycle && !take_update && !take_read && !take_reissue;
@@ -175,11 +183,11 @@ module hfh_book #(
       granted.every_change = every_change[upd.channel];
     end else if (take_read) begin
       granted.kind       = OP_READ;
-      granted.instrument = read_req.instrument;
-      granted.read_venue = read_req.venue;
+      granted.instrument = book_read_req.instrument;
+      granted.read_venue = book_read_req.venue;
     end else if (take_reissue) begin
       granted.kind       = OP_REISSUE;
-      granted.instrument = reissue;
+      granted.instrument = reissue_instrument;
     end else if (take_sweep) begin
       granted.kind           = sweep.init ? OP_INIT : OP_SWEEP;
       granted.instrument     = sweep.instrument;
@@ -187,7 +195,9 @@ module hfh_book #(
     end
   end
 
-  assign granted_has_instrument = granted_valid && has_instrument(granted.kind, granted.update.action);
+  assign granted_has_instrument = granted_valid && has_instrument(
+      granted.kind, granted.update.action
+  );
 
   // VENUE BANKS
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_bank
@@ -226,7 +236,9 @@ module hfh_book #(
     end
   end
 
-  assign early_has_instrument = early_valid && has_instrument(early_op.kind, early_op.update.action);
+  assign early_has_instrument = early_valid && has_instrument(
+      early_op.kind, early_op.update.action
+  );
   assign merge_valid = read_cycle && early_has_instrument;
 
   hfh_book_merge #(
@@ -251,7 +263,7 @@ module hfh_book #(
   );
 
   // EPOCHS
-  assign token_valid = read_cycle && merge_token;
+  assign token_valid   = read_cycle && merge_token;
   assign message_valid = read_cycle && early_valid && taken;
 
   hfh_book_epoch #(
@@ -343,6 +355,7 @@ module hfh_book #(
           origin: early_op.update.origin,
           token_kind: early_op.update.token_kind,
           outcome: outcome,
+          epoch: epoch[early_op.update.channel] ^ (outcome == OUTCOME_FLIP),
           has_instrument: has_instrument(early_op.kind, early_op.update.action),
           every_change: early_op.every_change,
           applied: taken && early_op.update.action != ACT_IGNORE,
@@ -391,38 +404,33 @@ module hfh_book #(
 
   assign view_changed = (view != stored.view);
 
+  // Every operation but a host read stores its view. Only a taken message moves the trigger.
   always_comb begin
     need_record  = 1'b0;
-    result_write = 1'b0;
+    result_write = late_op.kind != OP_READ;
     reason       = REASON_UPDATE;
     trigger_next = stored.trigger;
     unique case (late_op.kind)
       OP_UPDATE: begin
         if (late_op.applied) begin
-          need_record  = late_op.every_change || view_changed;
-          result_write = 1'b1;
+          need_record = late_op.every_change || view_changed;
           trigger_next = late_op.trigger;
           reason = (late_op.origin == ORIGIN_REPLAY) ? REASON_REPLAY : REASON_UPDATE;
         end
       end
-      OP_REISSUE: begin
-        need_record  = 1'b1;
-        result_write = 1'b1;
-        reason       = REASON_CONFLATED;
-      end
+      OP_REISSUE: reason = REASON_CONFLATED;
       OP_SWEEP: begin
-        need_record  = late_op.side_changed;
-        result_write = late_op.side_changed;
-        reason       = REASON_SWEEP;
+        need_record = late_op.side_changed;
+        reason      = REASON_SWEEP;
       end
-      OP_INIT: result_write = 1'b1;
-      default: ;
+      default:    ;
     endcase
   end
 
-  // A reissue takes its instrument off the dirty list, so one that finds no credit lists it again.
-  assign send = need_record && out_credit;
-  assign push = need_record && !out_credit && (!stored.dirty || late_op.kind == OP_REISSUE);
+  // A dirty instrument sends nothing until its reissue, which hfh_out has room for already.
+  assign conflate = need_record && (!rec_credit || stored.dirty);
+  assign send = (late_op.kind == OP_REISSUE) || (need_record && !conflate);
+  assign push = conflate && !stored.dirty;
 
   always_comb begin
     cons_next = stored;
@@ -431,7 +439,7 @@ module hfh_book #(
     end else if (result_write) begin
       cons_next.view    = view;
       cons_next.trigger = trigger_next;
-      if (need_record && !out_credit) begin
+      if (conflate) begin
         cons_next.dirty = 1'b1;
       end else if (late_op.kind == OP_REISSUE) begin
         cons_next.dirty = 1'b0;
@@ -444,12 +452,12 @@ module hfh_book #(
     if (!rst_n) begin
       rec_valid        <= 1'b0;
       dirty_push_valid <= 1'b0;
-      read_rsp_valid   <= 1'b0;
+      book_read_done   <= 1'b0;
       stat_inc         <= '0;
     end else begin
       rec_valid <= read_cycle && late_valid && (late_op.kind == OP_TOKEN || send);
       dirty_push_valid <= read_cycle && late_valid && push;
-      read_rsp_valid <= read_cycle && late_valid && (late_op.kind == OP_READ);
+      book_read_done <= read_cycle && late_valid && (late_op.kind == OP_READ);
       stat_inc.valid <= read_cycle && early_valid && dropped;
       stat_inc.id <= STAT_ID_W'(CHAN_STAT_BASE + 16 * early_op.update.channel +
                                 STAT_CHAN_REPLAY_STALE);
@@ -474,9 +482,15 @@ module hfh_book #(
 
   always_ff @(posedge clk) begin
     if (read_cycle && late_valid) begin
-      rec        <= rec_next;
-      dirty_push <= late_op.instrument;
-      read_rsp   <= '{entry: read_entry, live_bid: read_live_bid, live_ask: read_live_ask, cons: stored};
+      rec <= rec_next;
+      rec_epoch <= late_op.epoch;
+      dirty_push_instrument <= late_op.instrument;
+      book_read_rsp <= '{
+          entry: read_entry,
+          live_bid: read_live_bid,
+          live_ask: read_live_ask,
+          cons: stored
+      };
     end
   end
 
@@ -512,8 +526,9 @@ module hfh_book #(
 `ifdef HFH_ASSERT
   assert property (@(posedge clk) disable iff (!rst_n) granted_valid |-> read_cycle)
   else $error("hfh_book: grant outside a read cycle");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({take_update, take_read, take_reissue, take_sweep}))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {take_update, take_read, take_reissue, take_sweep}
+  ))
   else $error("hfh_book: two grants in one slot");
   assert property (@(posedge clk) disable iff (!rst_n)
       granted_has_instrument |-> 32'(granted.instrument) < CFG.instruments)
@@ -526,22 +541,42 @@ module hfh_book #(
   assert property (@(posedge clk) disable iff (!rst_n) take_sweep && sweep.init |-> !init_done)
   else $error("hfh_book: initialization step after initialization");
   assert property (@(posedge clk) disable iff (!rst_n)
-      rec_valid && !rec.marker |-> $past(out_credit))
+      rec_valid && !rec.marker && rec.reason != REASON_CONFLATED |-> $past(
+      rec_credit
+  ))
   else $error("hfh_book: record sent without credit");
+  assert property (@(posedge clk) disable iff (!rst_n) take_update && upd.token |-> marker_credit)
+  else $error("hfh_book: token taken without marker credit");
   assert property (@(posedge clk) disable iff (!rst_n) !(rec_valid && dirty_push_valid))
   else $error("hfh_book: record sent and instrument listed dirty");
-  assert property (@(posedge clk) disable iff (!rst_n) read_rsp_valid |-> read_busy)
+  assert property (@(posedge clk) disable iff (!rst_n) book_read_done |-> $past(read_busy))
   else $error("hfh_book: read response with no read");
+  for (genvar venue = 0; venue < VENUES; venue++) begin : g_merge_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_valid && !write_mask[venue] |-> entries_next[venue] == merge_entries[venue])
+    else $error("hfh_book: venue %0d changed without a write", venue);
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid && !result_write |-> cons_next == stored)
+  else $error("hfh_book: consolidated entry changed without a write");
   assert property (@(posedge clk) disable iff (!rst_n) pass_end_taken |-> !token_valid)
   else $error("hfh_book: pass end taken beside a token");
+  assert property (@(posedge clk) disable iff (!rst_n) take_update && upd.token |-> !marker_busy)
+  else $error("hfh_book: second token in the pipeline");
   assert property (@(posedge clk) disable iff (!rst_n)
-      upd_valid && !upd_ready |=> upd_valid && $stable(upd))
+      upd_valid && !upd_ready |=> upd_valid && $stable(
+      upd
+  ))
   else $error("hfh_book: update changed while waiting");
   assert property (@(posedge clk) disable iff (!rst_n)
-      reissue_valid && !reissue_ready |=> reissue_valid && $stable(reissue))
+      reissue_valid && !reissue_ready |=> reissue_valid && $stable(
+      reissue_instrument
+  ))
   else $error("hfh_book: reissue changed while waiting");
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_req_valid && !read_req_ready |=> read_req_valid && $stable(read_req))
+      book_read_valid && !book_read_ready |=> book_read_valid && $stable(
+      book_read_req
+  ))
   else $error("hfh_book: read request changed while waiting");
 `endif
 

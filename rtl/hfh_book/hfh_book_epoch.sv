@@ -115,7 +115,7 @@ module hfh_book_epoch #(
       pass_start_valid <= 1'b0;
       pass_start       <= '0;
     end else begin
-      pass_start_valid <= flip || follow_up_flip;
+      pass_start_valid   <= flip || follow_up_flip;
       pass_start.channel <= flip ? token_channel : pass_end_channel;
     end
   end

@@ -13,7 +13,7 @@ module hfh_book_hazard #(
     input  logic                     [VENUES-1:0] merge_write_mask,
     input  hfh_book_pkg::venue_row_t              merge_entries,
     input  hfh_book_pkg::venue_row_t              bank_entries,
-    input  hfh_pkg::inst_t                        entries_instrument,  // for checks only
+    input  hfh_pkg::inst_t                        entries_instrument,      // for checks only
     output hfh_book_pkg::venue_row_t              entries,
     output logic                     [VENUES-1:0] venue_write_mask,
     output hfh_pkg::inst_t                        venue_write_instrument,
@@ -27,7 +27,7 @@ module hfh_book_hazard #(
     input  hfh_pkg::inst_t       result_instrument,
     input  hfh_pkg::cons_entry_t result_entry,
     input  hfh_pkg::cons_entry_t bank_cons,
-    input  hfh_pkg::inst_t       cons_instrument,  // for checks only
+    input  hfh_pkg::inst_t       cons_instrument,        // for checks only
     output hfh_pkg::cons_entry_t cons,
     output logic                 cons_write,
     output hfh_pkg::inst_t       cons_write_instrument,
@@ -70,9 +70,9 @@ module hfh_book_hazard #(
       cons_forward <= 1'b0;
       cons_write   <= 1'b0;
     end else begin
-      cons_held    <= result_valid;
+      cons_held <= result_valid;
       cons_forward <= cons_read_valid && result_valid && (cons_read_instrument == result_instrument);
-      cons_write   <= result_valid && result_write;
+      cons_write <= result_valid && result_write;
     end
   end
 

@@ -4,51 +4,51 @@ module hfh_book_merge #(
     localparam int unsigned CHANNELS = hfh_pkg::MAX_CHANNELS,
     localparam int unsigned VENUES = hfh_book_pkg::VENUES
 ) (
-    input hfh_book_pkg::op_kind_e   kind,
+    input hfh_book_pkg::op_kind_e                  kind,
     // The trigger and key fields of the message are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input hfh_pkg::book_upd_t       update,
+    input hfh_pkg::book_upd_t                      update,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [     CHANNELS-1:0] sweep_channels,
-    input hfh_book_pkg::venue_row_t entries,
-    input logic [     CHANNELS-1:0] epoch,
-    input logic [     CHANNELS-1:0] merge_stale,
+    input logic                     [CHANNELS-1:0] sweep_channels,
+    input hfh_book_pkg::venue_row_t                entries,
+    input logic                     [CHANNELS-1:0] epoch,
+    input logic                     [CHANNELS-1:0] merge_stale,
 
-    output hfh_book_pkg::venue_row_t                   entries_next,
-    output logic                     [VENUES-1:0]      write_mask,
-    output logic                     [VENUES-1:0]      live_bid,
-    output logic                     [VENUES-1:0]      live_ask,
-    output hfh_book_pkg::node_t      [VENUES-1:0]      bid_leaves,
-    output hfh_book_pkg::node_t      [VENUES-1:0]      ask_leaves,
-    output logic                     [VENUES-1:0]      stale_venues,
-    output logic                                       taken,         // message not dropped
-    output logic                                       dropped,       // replay failed the epoch check
-    output logic                                       side_changed   // sweep marked a side stale
+    output hfh_book_pkg::venue_row_t              entries_next,
+    output logic                     [VENUES-1:0] write_mask,
+    output logic                     [VENUES-1:0] live_bid,
+    output logic                     [VENUES-1:0] live_ask,
+    output hfh_book_pkg::node_t      [VENUES-1:0] bid_leaves,
+    output hfh_book_pkg::node_t      [VENUES-1:0] ask_leaves,
+    output logic                     [VENUES-1:0] stale_venues,
+    output logic                                  taken,         // message not dropped
+    output logic                                  dropped,       // replay failed the epoch check
+    output logic                                  side_changed   // sweep marked a side stale
 );
 
   import hfh_pkg::*;
 
-  logic          message;
-  logic          replay;
-  logic          writer_epoch;
-  logic          writer_merge;
-  logic          want_bid;
-  logic          want_ask;
-  logic          halt;
-  price_t        bid_price;
-  size_t         bid_size;
-  price_t        ask_price;
-  size_t         ask_size;
-  side_state_t   written_state;
+  logic        message;
+  logic        replay;
+  logic        writer_epoch;
+  logic        writer_merge;
+  logic        want_bid;
+  logic        want_ask;
+  logic        halt;
+  price_t      bid_price;
+  size_t       bid_size;
+  price_t      ask_price;
+  size_t       ask_size;
+  side_state_t written_state;
 
   // MESSAGE DECODE
-  assign message      = (kind == hfh_book_pkg::OP_UPDATE);
-  assign replay       = (update.origin == ORIGIN_REPLAY);
-  assign writer_epoch = epoch[update.channel];
-  assign writer_merge = merge_stale[update.channel];
-  assign dropped      = message && replay && (update.epoch != writer_epoch || writer_merge);
-  assign taken        = message && !dropped;
-  assign halt         = (update.action == ACT_HALT);
+  assign message       = (kind == hfh_book_pkg::OP_UPDATE);
+  assign replay        = (update.origin == ORIGIN_REPLAY);
+  assign writer_epoch  = epoch[update.channel];
+  assign writer_merge  = merge_stale[update.channel];
+  assign dropped       = message && replay && (update.epoch != writer_epoch || writer_merge);
+  assign taken         = message && !dropped;
+  assign halt          = (update.action == ACT_HALT);
 
   assign written_state = '{stale: 1'b0, tag: writer_epoch, replayed: replay};
 
@@ -97,6 +97,7 @@ module hfh_book_merge #(
     logic         keep_bid;
     logic         keep_ask;
     logic         target;
+    logic         refused;
     logic         write_bid;
     logic         write_ask;
     logic         written;
@@ -106,26 +107,23 @@ module hfh_book_merge #(
     logic         next_epoch;
     logic         next_merge;
 
-    assign entry       = entries[venue];
+    assign entry = entries[venue];
     assign owner_epoch = epoch[entry.channel];
     assign owner_merge = merge_stale[entry.channel];
 
-    // A replay leaves a side alone if live traffic wrote it in its channel's current epoch
+    // A replay leaves a side alone if it is live and was written live in this epoch
     assign keep_bid = !entry.bid.state.stale && entry.bid.state.tag == owner_epoch &&
-        !entry.bid.state.replayed;
+        !owner_merge && !entry.bid.state.replayed;
     assign keep_ask = !entry.ask.state.stale && entry.ask.state.tag == owner_epoch &&
-        !entry.ask.state.replayed;
+        !owner_merge && !entry.ask.state.replayed;
 
-    // Message write
+    // Message write, a replay all or nothing
     always_comb begin
       target    = taken && (venue < CFG.venues) && (update.venue == venue_t'(venue));
-      write_bid = target && want_bid && !(replay && keep_bid);
-      write_ask = target && want_ask && !(replay && keep_ask);
-      if (replay && halt && (keep_bid || keep_ask)) begin
-        write_bid = 1'b0;
-        write_ask = 1'b0;
-      end
-      written = write_bid || write_ask;
+      refused   = replay && ((want_bid && keep_bid) || (want_ask && keep_ask));
+      write_bid = target && want_bid && !refused;
+      write_ask = target && want_ask && !refused;
+      written   = write_bid || write_ask;
     end
 
     // Sweep marking

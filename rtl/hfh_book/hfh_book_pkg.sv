@@ -17,10 +17,10 @@ package hfh_book_pkg;
 
   // Best price on one side with its summed size and venue mask
   typedef struct packed {
-    logic                 valid;
-    hfh_pkg::price_t      price;
-    hfh_pkg::sum_t        size;
-    logic [VENUES-1:0]    venues;
+    logic              valid;
+    hfh_pkg::price_t   price;
+    hfh_pkg::sum_t     size;
+    logic [VENUES-1:0] venues;
   } node_t;
 
   // Operation as granted, held for the read and merge cycles
@@ -35,17 +35,18 @@ package hfh_book_pkg;
 
   // Operation after the merge, carried to the record decision
   typedef struct packed {
-    op_kind_e           kind;
-    hfh_pkg::inst_t     instrument;
-    hfh_pkg::trigger_t  trigger;
-    hfh_pkg::origin_e   origin;
-    hfh_pkg::token_e    token_kind;
-    hfh_pkg::outcome_e  outcome;
-    logic               has_instrument;
-    logic               every_change;
-    logic               applied;       // message taken and not IGNORE
-    logic               side_changed;  // sweep marked a side stale
-    logic [VENUES-1:0]  stale_venues;
+    op_kind_e          kind;
+    hfh_pkg::inst_t    instrument;
+    hfh_pkg::trigger_t trigger;
+    hfh_pkg::origin_e  origin;
+    hfh_pkg::token_e   token_kind;
+    hfh_pkg::outcome_e outcome;
+    logic              epoch;           // E[c] as a token left it
+    logic              has_instrument;
+    logic              every_change;
+    logic              applied;         // message taken and not IGNORE
+    logic              side_changed;    // sweep marked a side stale
+    logic [VENUES-1:0] stale_venues;
   } late_op_t;
 
   // Tokens and IGNORE messages name no instrument and skip the banks

@@ -16,12 +16,14 @@ module hfh_book_tree #(
     if (!left.valid) return right;
     if (!right.valid) return left;
     if (left.price == right.price) begin
-      return '{
+      return
+      '{
           valid: 1'b1,
           price: left.price,
           size: left.size + right.size,
           venues: left.venues | right.venues
-      };
+      }
+      ;
     end
     left_better = ASK ? (left.price < right.price) : (left.price > right.price);
     return left_better ? left : right;

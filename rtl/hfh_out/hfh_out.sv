@@ -8,8 +8,9 @@ module hfh_out #(
     input logic rst_n,
 
     // Book records and markers
-    input  logic rec_valid,
-    input  rec_t rec,
+    input logic rec_valid,
+    input rec_t rec,
+    input logic rec_epoch,  // with a marker, E[c] after its token
     output logic rec_credit,
     output logic marker_credit,
 
@@ -28,9 +29,10 @@ module hfh_out #(
     input  logic                         m_rec_tready,
 
     // Token outcomes to hfh_gap
-    output logic     outcome_valid,
-    input  logic     outcome_ready,
-    output outcome_t outcome,
+    output logic                                 outcome_valid,
+    input  logic                                 outcome_ready,
+    output outcome_t                             outcome,
+    output logic     [hfh_pkg::MAX_CHANNELS-1:0] chan_epoch,     // E[c] as of the outcome on offer
 
     output hfh_pkg::stat_inc_t                                 stat_record,
     output hfh_pkg::stat_inc_t                                 stat_conflated,
@@ -48,14 +50,21 @@ module hfh_out #(
 
   // ORDERED QUEUE
   // Records and markers share one queue so a marker leaves only after every earlier record.
-  rec_t                     head;
-  logic                     head_valid;
-  logic                     head_ready;
-  logic [QUEUE_COUNT_W-1:0] queue_count;
-  logic                     queue_in_ready;
+  typedef struct packed {
+    rec_t rec;
+    logic epoch;
+  } queued_t;
+
+  queued_t                     queue_in;
+  queued_t                     queue_head;
+  rec_t                        head;
+  logic                        head_valid;
+  logic                        head_ready;
+  logic    [QUEUE_COUNT_W-1:0] queue_count;
+  logic                        queue_in_ready;
 
   hfh_fifo #(
-      .item_t(rec_t),
+      .item_t(queued_t),
       .DEPTH (QUEUE_DEPTH)
   ) u_queue (
       .clk      (clk),
@@ -63,12 +72,15 @@ module hfh_out #(
       .flush    (1'b0),
       .in_valid (rec_valid),
       .in_ready (queue_in_ready),
-      .in_item  (rec),
+      .in_item  (queue_in),
       .out_valid(head_valid),
       .out_ready(head_ready),
-      .out_item (head),
+      .out_item (queue_head),
       .count    (queue_count)
   );
+
+  assign queue_in = '{rec: rec, epoch: rec_epoch};
+  assign head     = queue_head.rec;
 
   // CREDITS
   // Credits are registered and ask for two free slots, because the book may use one in this cycle or the next.
@@ -163,13 +175,33 @@ module hfh_out #(
 
   // OUTPUT STAGE
   // The head drives the stream directly, so a record leaves the cycle after it is queued.
-  assign m_rec_tvalid         = head_valid && !head.marker;
-  assign m_rec_tdata          = record;
+  assign m_rec_tvalid       = head_valid && !head.marker;
+  assign m_rec_tdata        = record;
 
-  assign outcome_valid        = head_valid && head.marker;
-  assign outcome.channel      = head.marker_channel;
-  assign outcome.token_kind   = head.token_kind;
-  assign outcome.outcome      = head.outcome;
+  assign outcome_valid      = head_valid && head.marker;
+  assign outcome.channel    = head.marker_channel;
+  assign outcome.token_kind = head.token_kind;
+  assign outcome.outcome    = head.outcome;
+
+  // CHANNEL EPOCHS
+  // The epoch of a channel follows its markers in record order. The marker on offer shows its own
+  // epoch at once, so hfh_gap reads the value its token left while it takes the outcome.
+  logic [MAX_CHANNELS-1:0] epoch_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_held <= '0;
+    end else if (outcome_valid && outcome_ready) begin
+      epoch_held[head.marker_channel] <= queue_head.epoch;
+    end
+  end
+
+  always_comb begin
+    chan_epoch = epoch_held;
+    if (outcome_valid) begin
+      chan_epoch[head.marker_channel] = queue_head.epoch;
+    end
+  end
 
   assign head_ready           = head.marker ? outcome_ready : m_rec_tready;
 

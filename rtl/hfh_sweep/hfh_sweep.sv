@@ -25,19 +25,22 @@ module hfh_sweep #(
 
   localparam inst_t LAST_INSTRUMENT = inst_t'(CFG.instruments - 1);
 
-  logic                initializing;
-  inst_t               pointer;
-  inst_t               pointer_next;
-  logic                step;
-  logic [CHANNELS-1:0] sweeping;
-  logic [CHANNELS-1:0] ending;
+  logic                 initializing;
+  inst_t                pointer;
+  inst_t                pointer_next;
+  logic                 step;
+  logic  [CHANNELS-1:0] sweeping;
+  logic  [CHANNELS-1:0] ending;
   // Channels past CFG.channels keep no pass state
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [CHANNELS-1:0] starting;
-  logic [CHANNELS-1:0] finishing;
-  logic [CHANNELS-1:0] end_taken;
+  logic  [CHANNELS-1:0] starting;
+  logic  [CHANNELS-1:0] finishing;
+  logic  [CHANNELS-1:0] end_taken;
   /* verilator lint_on UNUSEDSIGNAL */
-  inst_t               start       [CHANNELS];
+  inst_t                start         [CHANNELS];
+  chan_t                lowest_ending;
+  logic                 end_held;
+  chan_t                end_channel;
 
   // STEP
   assign sweep_valid = initializing || (sweeping != '0);
@@ -91,16 +94,29 @@ module hfh_sweep #(
   end
 
   // PASS END
+  // The lowest ending channel is offered, and held until taken so the offer stays stable.
   assign pass_end_valid = (ending != '0);
 
   always_comb begin
-    pass_end = '0;
+    lowest_ending = '0;
     for (int channel = CHANNELS - 1; channel >= 0; channel--) begin
       if (ending[channel]) begin
-        pass_end = chan_t'(channel);
+        lowest_ending = chan_t'(channel);
       end
     end
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_held    <= 1'b0;
+      end_channel <= '0;
+    end else begin
+      end_held    <= pass_end_valid && !pass_end_ready;
+      end_channel <= pass_end;
+    end
+  end
+
+  assign pass_end = end_held ? end_channel : lowest_ending;
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
@@ -115,11 +131,18 @@ module hfh_sweep #(
   assert property (@(posedge clk) disable iff (!rst_n) (sweeping & ending) == '0)
   else $error("hfh_sweep: channel both sweeping and ending");
   assert property (@(posedge clk) disable iff (!rst_n)
-      sweep_valid && !sweep_ready |=> sweep_valid && $stable(sweep.instrument) &&
-      $stable(sweep.init) && (($past(sweep.channels) & ~sweep.channels) == '0))
+      sweep_valid && !sweep_ready |=> sweep_valid && $stable(
+      sweep.instrument
+  ) && $stable(
+      sweep.init
+  ) && (($past(
+      sweep.channels
+  ) & ~sweep.channels) == '0))
   else $error("hfh_sweep: waiting step changed");
   assert property (@(posedge clk) disable iff (!rst_n)
-      pass_end_valid && !pass_end_ready |=> pass_end_valid && $stable(pass_end))
+      pass_end_valid && !pass_end_ready |=> pass_end_valid && $stable(
+      pass_end
+  ))
   else $error("hfh_sweep: pass end changed while waiting");
 `endif
 

@@ -21,7 +21,7 @@ module tb_hfh_book;
   localparam int CHANNELS = CFG.channels;
   localparam int VENUES = CFG.venues;
   localparam int INSTRUMENTS = CFG.instruments;
-  localparam int CREDIT_LAG = 6;  // out_credit is sampled this many cycles after the grant
+  localparam int CREDIT_LAG = 6;  // rec_credit is sampled this many cycles after the grant
   localparam int OUTPUT_LAG = 7;  // records, pushes and read responses follow the grant by this
   localparam longint WATCHDOG = 3_000_000;
 
@@ -31,66 +31,70 @@ module tb_hfh_book;
   always #5 clk = !clk;
 
   // DUT PORTS
-  logic                      upd_valid;
-  logic                      upd_ready;
-  book_upd_t                 upd;
-  logic                      reissue_valid;
-  logic                      reissue_ready;
-  inst_t                     reissue;
-  logic                      read_req_valid;
-  logic                      read_req_ready;
-  book_read_req_t            read_req;
-  logic                      read_rsp_valid;
-  book_read_rsp_t            read_rsp;
-  logic                      sweep_valid;
-  logic                      sweep_ready;
-  sweep_req_t                sweep;
-  logic                      pass_start_valid;
-  pass_start_t               pass_start;
-  logic                      pass_end_valid;
-  logic                      pass_end_ready;
-  chan_t                     pass_end;
-  logic [MAX_CHANNELS-1:0]   every_change;
-  logic                      out_credit;
-  logic                      rec_valid;
-  book_rec_t                 rec;
-  logic                      dirty_push_valid;
-  inst_t                     dirty_push;
-  stat_inc_t                 stat_inc;
-  logic                      init_done;
+  logic                              upd_valid;
+  logic                              upd_ready;
+  book_upd_t                         upd;
+  logic                              reissue_valid;
+  logic                              reissue_ready;
+  inst_t                             reissue_instrument;
+  logic                              book_read_valid;
+  logic                              book_read_ready;
+  book_read_req_t                    book_read_req;
+  logic                              book_read_done;
+  book_read_rsp_t                    book_read_rsp;
+  logic                              sweep_valid;
+  logic                              sweep_ready;
+  sweep_req_t                        sweep;
+  logic                              pass_start_valid;
+  pass_start_t                       pass_start;
+  logic                              pass_end_valid;
+  logic                              pass_end_ready;
+  chan_t                             pass_end;
+  logic           [MAX_CHANNELS-1:0] every_change;
+  logic                              rec_credit;
+  logic                              marker_credit;
+  logic                              rec_valid;
+  book_rec_t                         rec;
+  logic                              rec_epoch;
+  logic                              dirty_push_valid;
+  inst_t                             dirty_push_instrument;
+  stat_inc_t                         stat_inc;
+  logic                              init_done;
 
   hfh_book #(
       .CFG(CFG)
   ) u_book (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .upd_valid       (upd_valid),
-      .upd_ready       (upd_ready),
-      .upd             (upd),
-      .reissue_valid   (reissue_valid),
-      .reissue_ready   (reissue_ready),
-      .reissue         (reissue),
-      .read_req_valid  (read_req_valid),
-      .read_req_ready  (read_req_ready),
-      .read_req        (read_req),
-      .read_rsp_valid  (read_rsp_valid),
-      .read_rsp        (read_rsp),
-      .sweep_valid     (sweep_valid),
-      .sweep_ready     (sweep_ready),
-      .sweep           (sweep),
-      .pass_start_valid(pass_start_valid),
-      .pass_start      (pass_start),
-      .pass_end_valid  (pass_end_valid),
-      .pass_end_ready  (pass_end_ready),
-      .pass_end        (pass_end),
-      .every_change    (every_change),
-      .out_credit      (out_credit),
-      .rec_valid       (rec_valid),
-      .rec             (rec),
-      .dirty_push_valid(dirty_push_valid),
-      .dirty_push      (dirty_push),
-      .stat_inc        (stat_inc),
-      .init_done       (init_done)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .upd_valid            (upd_valid),
+      .upd_ready            (upd_ready),
+      .upd                  (upd),
+      .reissue_valid        (reissue_valid),
+      .reissue_ready        (reissue_ready),
+      .reissue_instrument   (reissue_instrument),
+      .book_read_valid      (book_read_valid),
+      .book_read_ready      (book_read_ready),
+      .book_read_req        (book_read_req),
+      .book_read_done       (book_read_done),
+      .book_read_rsp        (book_read_rsp),
+      .sweep_valid          (sweep_valid),
+      .sweep_ready          (sweep_ready),
+      .sweep                (sweep),
+      .pass_start_valid     (pass_start_valid),
+      .pass_start           (pass_start),
+      .pass_end_valid       (pass_end_valid),
+      .pass_end_ready       (pass_end_ready),
+      .pass_end             (pass_end),
+      .every_change         (every_change),
+      .rec_credit           (rec_credit),
+      .marker_credit        (marker_credit),
+      .rec_valid            (rec_valid),
+      .rec                  (rec),
+      .rec_epoch            (rec_epoch),
+      .dirty_push_valid     (dirty_push_valid),
+      .dirty_push_instrument(dirty_push_instrument),
+      .stat_inc             (stat_inc),
+      .init_done            (init_done)
   );
 
   hfh_sweep #(
@@ -127,6 +131,8 @@ module tb_hfh_book;
   int          flips = 0;
   int          pass_ends = 0;
   int          resets_in_traffic = 0;
+  int          venue_forwards = 0;  // read from the design for the summary only
+  int          cons_forwards = 0;
 
   function automatic void fail(string message);
     errors++;
@@ -135,20 +141,27 @@ module tb_hfh_book;
   endfunction
 
   // REFERENCE MODEL
-  venue_entry_t m_entry [INSTRUMENTS][VENUES];
-  view_t        m_view  [INSTRUMENTS];
-  trigger_t     m_trigger[INSTRUMENTS];
-  bit           m_dirty [INSTRUMENTS];
-  bit           m_epoch  [CHANNELS];
-  bit           m_merge  [CHANNELS];
-  bit           m_fresh  [CHANNELS];
-  bit           m_running[CHANNELS];
+  venue_entry_t m_entry        [INSTRUMENTS] [VENUES];
+  view_t        m_view         [INSTRUMENTS];
+  trigger_t     m_trigger      [INSTRUMENTS];
+  bit           m_dirty        [INSTRUMENTS];
+  bit           m_epoch        [   CHANNELS];
+  bit           m_merge        [   CHANNELS];
+  bit           m_fresh        [   CHANNELS];
+  bit           m_running      [   CHANNELS];
   bit           m_init_seen;
+
+  // Pass accounting seen at the sweep ports
+  bit           pass_open      [   CHANNELS];
+  int           pass_steps     [   CHANNELS];
+  int           last_pass_steps[   CHANNELS];
+  longint       last_grant;
   longint       m_init_due;
 
   // Last record delivered per instrument, for the drain check
   bit           delivered_valid[INSTRUMENTS];
-  view_t        delivered[INSTRUMENTS];
+  int           records_of     [INSTRUMENTS];
+  view_t        delivered      [INSTRUMENTS];
 
   typedef enum {
     EV_UPDATE,
@@ -174,6 +187,7 @@ module tb_hfh_book;
   typedef struct {
     longint    due;
     book_rec_t rec;
+    bit        epoch;  // markers only
   } expected_rec_s;
 
   typedef struct {
@@ -186,14 +200,27 @@ module tb_hfh_book;
     book_read_rsp_t rsp;
   } expected_read_s;
 
-  event_s         events[$];
-  expected_rec_s  expected_recs[$];
-  expected_push_s expected_pushes[$];
-  expected_read_s expected_reads[$];
-  chan_t          expected_starts[$];
-  chan_t          seen_starts[$];
-  bit             credit_log[64];
-  book_rec_t      seen_recs[$];  // for directed checks
+  event_s events[$];
+
+  function automatic event_s new_event(event_kind_e kind, longint at);
+    event_s operation;
+    operation.kind         = kind;
+    operation.cycle        = at;
+    operation.update       = '0;
+    operation.instrument   = '0;
+    operation.venue        = '0;
+    operation.channels     = '0;
+    operation.every_change = 1'b0;
+    operation.channel      = '0;
+    return operation;
+  endfunction
+  expected_rec_s  expected_recs  [ $];
+  expected_push_s expected_pushes[ $];
+  expected_read_s expected_reads [ $];
+  chan_t          expected_starts[ $];
+  chan_t          seen_starts    [ $];
+  bit             credit_log     [64];
+  book_rec_t      seen_recs      [ $];  // for directed checks
 
   function automatic bit side_live(venue_entry_t entry, bit ask);
     side_state_t state;
@@ -241,26 +268,28 @@ module tb_hfh_book;
     return view;
   endfunction
 
-  // Record, or dirty mark when the sink has no room
+  // Record, or dirty mark when the sink has no room or the instrument is dirty already
   function automatic void model_publish(int instrument, view_t view, trigger_t trigger,
-                                        reason_e reason, bit credit, bit reissue_op,
-                                        longint due);
+                                        reason_e reason, bit needed, bit credit, longint due);
     book_rec_t record;
-    if (credit) begin
+    bit        reissue_op;
+    reissue_op = (reason == REASON_CONFLATED);
+    if (reissue_op || (needed && credit && !m_dirty[instrument])) begin
       record            = '0;
       record.instrument = inst_t'(instrument);
       record.view       = view;
       record.trigger    = trigger;
       record.reason     = reason;
-      expected_recs.push_back('{due: due, rec: record});
+      expected_recs.push_back('{due: due, rec: record, epoch: 1'b0});
       if (reissue_op) m_dirty[instrument] = 1'b0;
-    end else begin
-      if (!m_dirty[instrument] || reissue_op) begin
+    end else if (needed) begin
+      if (!m_dirty[instrument]) begin
         expected_pushes.push_back('{due: due, instrument: inst_t'(instrument)});
       end
       m_dirty[instrument] = 1'b1;
     end
-    m_view[instrument] = view;
+    m_view[instrument]    = view;
+    m_trigger[instrument] = trigger;
   endfunction
 
   function automatic void model_update(event_s operation, bit credit, longint due);
@@ -283,11 +312,12 @@ module tb_hfh_book;
     channel    = update.channel;
     replay     = (update.origin == ORIGIN_REPLAY);
 
-    if (replay && (update.epoch != m_epoch[channel] || m_merge[channel])) begin
+    if (replay && (update.epoch != m_epoch[int'(channel)] || m_merge[int'(channel)])) begin
       model_drops++;
+      if (update.action != ACT_IGNORE) m_view[instrument] = model_view(instrument);
       return;
     end
-    m_fresh[channel] = 1'b0;
+    m_fresh[int'(channel)] = 1'b0;
     if (update.action == ACT_IGNORE) return;
 
     want_bid = update.action inside {ACT_QUOTE2, ACT_HALT} ||
@@ -299,25 +329,19 @@ module tb_hfh_book;
       entry     = m_entry[instrument][venue];
       write_bid = want_bid;
       write_ask = want_ask;
+      // A replay is refused whole when any side it names was written live in this epoch
       if (replay) begin
         bit refuse_bid;
         bit refuse_ask;
-        refuse_bid = !entry.bid.state.stale && entry.bid.state.tag == m_epoch[entry.channel] &&
-            !entry.bid.state.replayed;
-        refuse_ask = !entry.ask.state.stale && entry.ask.state.tag == m_epoch[entry.channel] &&
-            !entry.ask.state.replayed;
-        if (update.action == ACT_HALT) begin
-          if ((want_bid && refuse_bid) || (want_ask && refuse_ask)) begin
-            write_bid = 1'b0;
-            write_ask = 1'b0;
-          end
-        end else begin
-          write_bid = want_bid && !refuse_bid;
-          write_ask = want_ask && !refuse_ask;
+        refuse_bid = side_live(entry, 1'b0) && !entry.bid.state.replayed;
+        refuse_ask = side_live(entry, 1'b1) && !entry.ask.state.replayed;
+        if ((want_bid && refuse_bid) || (want_ask && refuse_ask)) begin
+          write_bid = 1'b0;
+          write_ask = 1'b0;
+          refused_sides++;
         end
-        refused_sides += int'(want_bid && !write_bid) + int'(want_ask && !write_ask);
       end
-      state = '{stale: 1'b0, tag: m_epoch[channel], replayed: replay};
+      state = '{stale: 1'b0, tag: m_epoch[int'(channel)], replayed: replay};
       if (write_bid) begin
         entry.bid.state = state;
         entry.bid.price = 0;
@@ -349,11 +373,8 @@ module tb_hfh_book;
 
     view = model_view(instrument);
     trigger = '{channel: channel, seq: update.seq, stamp: update.stamp};
-    m_trigger[instrument] = trigger;
-    if (operation.every_change || view != m_view[instrument]) begin
-      model_publish(instrument, view, trigger, replay ? REASON_REPLAY : REASON_UPDATE, credit,
-                    1'b0, due);
-    end
+    model_publish(instrument, view, trigger, replay ? REASON_REPLAY : REASON_UPDATE,
+                  operation.every_change || view != m_view[instrument], credit, due);
   endfunction
 
   function automatic void model_token(event_s operation, longint due);
@@ -361,18 +382,18 @@ module tb_hfh_book;
     outcome_e  outcome;
     book_rec_t marker;
     channel = operation.update.channel;
-    if (m_fresh[channel]) begin
+    if (m_fresh[int'(channel)]) begin
       outcome = OUTCOME_REUSE;
       reuses++;
-    end else if (m_running[channel]) begin
+    end else if (m_running[int'(channel)]) begin
       outcome = OUTCOME_MERGE;
-      m_merge[channel] = 1'b1;
+      m_merge[int'(channel)] = 1'b1;
       merges++;
     end else begin
       outcome = OUTCOME_FLIP;
-      m_epoch[channel]   = !m_epoch[channel];
-      m_fresh[channel]   = 1'b1;
-      m_running[channel] = 1'b1;
+      m_epoch[int'(channel)] = !m_epoch[int'(channel)];
+      m_fresh[int'(channel)] = 1'b1;
+      m_running[int'(channel)] = 1'b1;
       expected_starts.push_back(channel);
       flips++;
     end
@@ -381,18 +402,19 @@ module tb_hfh_book;
     marker.outcome        = outcome;
     marker.token_kind     = operation.update.token_kind;
     marker.marker_channel = channel;
-    expected_recs.push_back('{due: due, rec: marker});
+    expected_recs.push_back('{due: due, rec: marker, epoch: m_epoch[int'(channel)]});
   endfunction
 
   function automatic void model_pass_end(chan_t channel);
-    if (!m_running[channel]) fail($sformatf("pass end for channel %0d with no pass", channel));
-    m_running[channel] = 1'b0;
+    if (!m_running[int'(channel)])
+      fail($sformatf("pass end for channel %0d with no pass", channel));
+    m_running[int'(channel)] = 1'b0;
     pass_ends++;
-    if (m_merge[channel]) begin
-      m_epoch[channel]   = !m_epoch[channel];
-      m_merge[channel]   = 1'b0;
-      m_fresh[channel]   = 1'b1;
-      m_running[channel] = 1'b1;
+    if (m_merge[int'(channel)]) begin
+      m_epoch[int'(channel)]   = !m_epoch[int'(channel)];
+      m_merge[int'(channel)]   = 1'b0;
+      m_fresh[int'(channel)]   = 1'b1;
+      m_running[int'(channel)] = 1'b1;
       expected_starts.push_back(channel);
     end
   endfunction
@@ -419,38 +441,39 @@ module tb_hfh_book;
       end
       m_entry[instrument][venue] = entry;
     end
-    if (changed) begin
-      model_publish(instrument, model_view(instrument), m_trigger[instrument], REASON_SWEEP, credit,
-                    1'b0, due);
-    end
+    model_publish(instrument, model_view(instrument), m_trigger[instrument], REASON_SWEEP, changed,
+                  credit, due);
   endfunction
 
   function automatic void model_process(event_s operation);
     bit     credit;
     longint due;
     int     instrument;
-    credit     = credit_log[(operation.cycle + CREDIT_LAG) % 64];
+    credit     = credit_log[(operation.cycle+CREDIT_LAG)%64];
     due        = operation.cycle + OUTPUT_LAG;
     instrument = int'(operation.instrument);
     unique case (operation.kind)
-      EV_UPDATE: model_update(operation, credit, due);
-      EV_TOKEN: model_token(operation, due);
+      EV_UPDATE:   model_update(operation, credit, due);
+      EV_TOKEN:    model_token(operation, due);
       EV_REISSUE: begin
         model_publish(instrument, model_view(instrument), m_trigger[instrument], REASON_CONFLATED,
-                      credit, 1'b1, due);
+                      1'b1, credit, due);
       end
       EV_READ: begin
         book_read_rsp_t rsp;
         venue_entry_t   entry;
-        entry         = m_entry[instrument][operation.venue];
-        rsp.entry     = entry;
-        rsp.live_bid  = side_live(entry, 1'b0);
-        rsp.live_ask  = side_live(entry, 1'b1);
-        rsp.cons      = '{view: m_view[instrument], trigger: m_trigger[instrument],
-                          dirty: m_dirty[instrument]};
+        entry = m_entry[instrument][operation.venue];
+        rsp.entry = entry;
+        rsp.live_bid = side_live(entry, 1'b0);
+        rsp.live_ask = side_live(entry, 1'b1);
+        rsp.cons = '{
+            view: m_view[instrument],
+            trigger: m_trigger[instrument],
+            dirty: m_dirty[instrument]
+        };
         expected_reads.push_back('{due: due, rsp: rsp});
       end
-      EV_SWEEP: model_sweep(operation, credit, due);
+      EV_SWEEP:    model_sweep(operation, credit, due);
       EV_INIT: begin
         for (int venue = 0; venue < VENUES; venue++) begin
           m_entry[instrument][venue] = '0;
@@ -466,7 +489,7 @@ module tb_hfh_book;
         end
       end
       EV_PASS_END: model_pass_end(operation.channel);
-      default: ;
+      default:     ;
     endcase
   endfunction
 
@@ -478,10 +501,12 @@ module tb_hfh_book;
     expected_starts.delete();
     seen_starts.delete();
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      m_epoch[channel]   = 1'b0;
-      m_merge[channel]   = 1'b0;
-      m_fresh[channel]   = 1'b0;
-      m_running[channel] = 1'b0;
+      pass_open[channel]       = 1'b0;
+      pass_steps[channel]      = 0;
+      m_epoch[int'(channel)]   = 1'b0;
+      m_merge[int'(channel)]   = 1'b0;
+      m_fresh[int'(channel)]   = 1'b0;
+      m_running[int'(channel)] = 1'b0;
     end
     for (int instrument = 0; instrument < INSTRUMENTS; instrument++) begin
       delivered_valid[instrument] = 1'b0;
@@ -494,40 +519,42 @@ module tb_hfh_book;
   inst_t dirty_list[$];
   bit    dirty_member[INSTRUMENTS];
   bit    reissue_enable = 1'b1;
-  bit    reissue_any_credit = 1'b0;  // issue reissues even with out_credit low
 
   // MONITOR
   always @(posedge clk) begin
     if (rst_n) begin
       event_s operation;
-      credit_log[cycle % 64] = out_credit;
+      credit_log[cycle%64] = rec_credit;
+
+      if (!init_done && ((upd_valid && upd_ready) || (book_read_valid && book_read_ready) ||
+                         (reissue_valid && reissue_ready))) begin
+        fail("transfer taken before init_done");
+      end
 
       // Handshakes in grant order; a pass end goes ahead of the operation granted with it
       if (pass_end_valid && pass_end_ready) begin
-        operation         = '{default: '0};
-        operation.kind    = EV_PASS_END;
-        operation.cycle   = cycle;
+        operation         = new_event(EV_PASS_END, cycle);
         operation.channel = pass_end;
         events.push_back(operation);
       end
-      operation       = '{default: '0};
-      operation.cycle = cycle;
+      operation = new_event(EV_UPDATE, cycle);
       if (upd_valid && upd_ready) begin
+        last_grant             = cycle;
         operation.kind         = upd.token ? EV_TOKEN : EV_UPDATE;
         operation.update       = upd;
         operation.instrument   = upd.instrument;
         operation.every_change = every_change[upd.channel];
         events.push_back(operation);
       end
-      if (read_req_valid && read_req_ready) begin
+      if (book_read_valid && book_read_ready) begin
         operation.kind       = EV_READ;
-        operation.instrument = read_req.instrument;
-        operation.venue      = read_req.venue;
+        operation.instrument = book_read_req.instrument;
+        operation.venue      = book_read_req.venue;
         events.push_back(operation);
       end
       if (reissue_valid && reissue_ready) begin
         operation.kind       = EV_REISSUE;
-        operation.instrument = reissue;
+        operation.instrument = reissue_instrument;
         events.push_back(operation);
       end
       if (sweep_valid && sweep_ready) begin
@@ -538,7 +565,7 @@ module tb_hfh_book;
       end
 
       while (events.size() != 0 &&
-             (events[0].kind == EV_PASS_END || cycle >= events[0].cycle + CREDIT_LAG)) begin
+             (events[0].kind == EV_PASS_END || cycle >= events[0].cycle + longint'(CREDIT_LAG))) begin
         model_process(events.pop_front());
       end
 
@@ -549,28 +576,43 @@ module tb_hfh_book;
       end
       if (rec_valid) begin
         if (expected_recs.size() == 0 || expected_recs[0].due != cycle) begin
-          fail($sformatf("unexpected record: marker %0d instrument %0d reason %0d", rec.marker,
-                         rec.instrument, rec.reason));
+          fail($sformatf(
+               "unexpected record: marker %0d instrument %0d reason %0d",
+               rec.marker,
+               rec.instrument,
+               rec.reason
+               ));
         end else begin
           expected_rec_s expected;
           expected = expected_recs.pop_front();
           if (expected.rec.marker) begin
             if (!rec.marker || rec.outcome != expected.rec.outcome ||
                 rec.token_kind != expected.rec.token_kind ||
-                rec.marker_channel != expected.rec.marker_channel) begin
-              fail($sformatf("marker mismatch: got marker %0d outcome %0d channel %0d, want outcome %0d channel %0d",
-                             rec.marker, rec.outcome, rec.marker_channel, expected.rec.outcome,
-                             expected.rec.marker_channel));
+                rec.marker_channel != expected.rec.marker_channel ||
+                rec_epoch != expected.epoch) begin
+              fail($sformatf(
+                   "marker mismatch: got marker %0d outcome %0d channel %0d, want outcome %0d channel %0d",
+                   rec.marker,
+                   rec.outcome,
+                   rec.marker_channel,
+                   expected.rec.outcome,
+                   expected.rec.marker_channel
+                   ));
             end
             markers_seen++;
           end else begin
             if (rec.marker || rec.instrument != expected.rec.instrument ||
                 rec.view != expected.rec.view || rec.trigger != expected.rec.trigger ||
                 rec.reason != expected.rec.reason) begin
-              fail($sformatf("record mismatch for instrument %0d: got %p want %p", rec.instrument,
-                             rec, expected.rec));
+              fail($sformatf(
+                   "record mismatch for instrument %0d: got %p want %p",
+                   rec.instrument,
+                   rec,
+                   expected.rec
+                   ));
             end
             records_seen++;
+            records_of[rec.instrument]++;
             delivered_valid[rec.instrument] = 1'b1;
             delivered[rec.instrument] = rec.view;
           end
@@ -587,16 +629,17 @@ module tb_hfh_book;
       if (dirty_push_valid) begin
         pushes_seen++;
         if (expected_pushes.size() == 0 || expected_pushes[0].due != cycle ||
-            expected_pushes[0].instrument != dirty_push) begin
-          fail($sformatf("unexpected dirty push of instrument %0d", dirty_push));
+            expected_pushes[0].instrument != dirty_push_instrument) begin
+          fail($sformatf("unexpected dirty push of instrument %0d", dirty_push_instrument));
         end else begin
           void'(expected_pushes.pop_front());
         end
-        if (dirty_member[dirty_push]) begin
-          fail($sformatf("instrument %0d pushed while already on the dirty list", dirty_push));
+        if (dirty_member[dirty_push_instrument]) begin
+          fail($sformatf(
+               "instrument %0d pushed while already on the dirty list", dirty_push_instrument));
         end
-        dirty_member[dirty_push] = 1'b1;
-        dirty_list.push_back(dirty_push);
+        dirty_member[dirty_push_instrument] = 1'b1;
+        dirty_list.push_back(dirty_push_instrument);
       end
 
       // Read responses
@@ -604,16 +647,39 @@ module tb_hfh_book;
         fail("read response missing");
         void'(expected_reads.pop_front());
       end
-      if (read_rsp_valid) begin
+      if (book_read_done) begin
         if (expected_reads.size() == 0 || expected_reads[0].due != cycle) begin
           fail("unexpected read response");
         end else begin
           expected_read_s expected;
           expected = expected_reads.pop_front();
-          if (read_rsp != expected.rsp) begin
-            fail($sformatf("read response mismatch: got %p want %p", read_rsp, expected.rsp));
+          if (book_read_rsp != expected.rsp) begin
+            fail($sformatf("read response mismatch: got %p want %p", book_read_rsp, expected.rsp));
           end
         end
+      end
+
+      // Every pass is one step per instrument carrying its channel
+      if (sweep_valid && sweep_ready && !sweep.init) begin
+        for (int channel = 0; channel < CHANNELS; channel++) begin
+          if (sweep.channels[channel]) begin
+            if (!pass_open[channel])
+              fail($sformatf("step carries channel %0d with no pass", channel));
+            pass_steps[channel]++;
+          end
+        end
+      end
+      if (pass_end_valid && pass_end_ready) begin
+        if (pass_steps[pass_end] != INSTRUMENTS) begin
+          fail($sformatf("pass of channel %0d ended after %0d steps", pass_end, pass_steps[pass_end]
+               ));
+        end
+        last_pass_steps[pass_end] = pass_steps[pass_end];
+        pass_open[pass_end] = 1'b0;
+      end
+      if (pass_start_valid) begin
+        pass_open[pass_start.channel]  = 1'b1;
+        pass_steps[pass_start.channel] = 0;
       end
 
       // Pass starts, in order
@@ -624,8 +690,8 @@ module tb_hfh_book;
         seen_channel = seen_starts.pop_front();
         expected_channel = expected_starts.pop_front();
         if (seen_channel != expected_channel) begin
-          fail($sformatf("pass start for channel %0d, expected %0d", seen_channel,
-                         expected_channel));
+          fail($sformatf("pass start for channel %0d, expected %0d", seen_channel, expected_channel
+               ));
         end
       end
       if (seen_starts.size() > 2) fail("pass start with no flip in the model");
@@ -648,18 +714,18 @@ module tb_hfh_book;
   end
 
   // DRIVERS
-  book_upd_t update_queue[$];
-  book_read_req_t read_queue[$];
-  bit        read_pending = 1'b0;
+  book_upd_t      update_queue                                                  [$];
+  book_read_req_t read_queue                                                    [$];
+  bit             read_pending = 1'b0;
   book_read_rsp_t last_read;
-  int        credit_mode = 0;  // 0 random stretches, 1 held on, 2 held off
-  int        credit_left = 0;
+  int             credit_mode = 0;  // 0 random stretches, 1 held on, 2 held off
+  int             credit_left = 0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      upd_valid      <= 1'b0;
-      read_req_valid <= 1'b0;
-      reissue_valid  <= 1'b0;
+      upd_valid       <= 1'b0;
+      book_read_valid <= 1'b0;
+      reissue_valid   <= 1'b0;
     end else begin
       if (upd_valid && upd_ready) upd_valid <= 1'b0;
       if ((!upd_valid || upd_ready) && update_queue.size() != 0) begin
@@ -667,10 +733,10 @@ module tb_hfh_book;
         upd_valid <= 1'b1;
       end
 
-      if (read_req_valid && read_req_ready) read_req_valid <= 1'b0;
-      if ((!read_req_valid || read_req_ready) && read_queue.size() != 0) begin
-        read_req       <= read_queue.pop_front();
-        read_req_valid <= 1'b1;
+      if (book_read_valid && book_read_ready) book_read_valid <= 1'b0;
+      if ((!book_read_valid || book_read_ready) && read_queue.size() != 0) begin
+        book_read_req   <= read_queue.pop_front();
+        book_read_valid <= 1'b1;
       end
 
       if (reissue_valid && reissue_ready) begin
@@ -678,44 +744,49 @@ module tb_hfh_book;
         reissues_sent++;
       end
       if ((!reissue_valid || reissue_ready) && reissue_enable && dirty_list.size() != 0 &&
-          (out_credit || reissue_any_credit) && ($urandom % 3 == 0)) begin
+          rec_credit && ($urandom % 3 == 0)) begin
         inst_t instrument;
         instrument = dirty_list.pop_front();
         dirty_member[instrument] = 1'b0;
-        reissue       <= instrument;
-        reissue_valid <= 1'b1;
+        reissue_instrument <= instrument;
+        reissue_valid      <= 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (read_rsp_valid) begin
-      last_read    <= read_rsp;
+    if (book_read_done) begin
+      last_read    <= book_read_rsp;
       read_pending <= 1'b0;
     end
   end
 
+  // Marker credit drops now and then
+  always @(posedge clk) marker_credit <= ($urandom % 8) != 0;
+
   // Credit in long stretches, held, or toggling
   always @(posedge clk) begin
-    unique case (credit_mode)
-      1: out_credit <= 1'b1;
-      2: out_credit <= 1'b0;
+    int choice;
+    choice = int'($urandom % 4);
+    case (credit_mode)
+      1: rec_credit <= 1'b1;
+      2: rec_credit <= 1'b0;
       default: begin
         if (credit_left == 0) begin
-          unique case ($urandom % 4)
+          case (choice)
             0: begin
               credit_left <= 200 + int'($urandom % 2000);
-              out_credit  <= 1'b0;
+              rec_credit  <= 1'b0;
             end
             1: begin
               credit_left <= 100 + int'($urandom % 300);
-              out_credit  <= 1'b1;
+              rec_credit  <= 1'b1;
             end
             default: credit_left <= 50 + int'($urandom % 200);
           endcase
         end else begin
           credit_left <= credit_left - 1;
-          if (credit_left % 200 < 60) out_credit <= ($urandom % 2) != 0;
+          if (credit_left % 200 < 60) rec_credit <= ($urandom % 2) != 0;
         end
       end
     endcase
@@ -724,11 +795,10 @@ module tb_hfh_book;
   // STIMULUS HELPERS
   seq_t next_seq[CHANNELS];
 
-  function automatic book_upd_t make_message(chan_t channel, int instrument, int venue,
-                                             action_e action, side_e side, int bid_price,
-                                             int bid_size, int ask_price, int ask_size,
-                                             bit replay = 1'b0, bit epoch = 1'b0,
-                                             bit halted = 1'b0);
+  function automatic book_upd_t make_message(
+      chan_t channel, int instrument, int venue, action_e action, side_e side, int bid_price,
+      int bid_size, int ask_price, int ask_size, bit replay = 1'b0, bit epoch = 1'b0,
+      bit halted = 1'b0);
     book_upd_t update;
     update            = '0;
     update.action     = action;
@@ -772,7 +842,7 @@ module tb_hfh_book;
   task automatic host_read(int instrument, int venue, output book_read_rsp_t rsp);
     read_pending = 1'b1;
     read_queue.push_back('{instrument: inst_t'(instrument), venue: venue_t'(venue),
-                           consolidated: 1'b0});
+                         consolidated: 1'b0});
     while (read_pending) @(posedge clk);
     @(posedge clk);
     rsp = last_read;
@@ -781,7 +851,7 @@ module tb_hfh_book;
   task automatic wait_pass_idle(chan_t channel);
     int guard;
     guard = 0;
-    while (m_running[channel] || events.size() != 0) begin
+    while (m_running[int'(channel)] || events.size() != 0) begin
       @(posedge clk);
       guard++;
       if (guard > 20000) begin
@@ -811,6 +881,7 @@ module tb_hfh_book;
 
   task automatic apply_reset(int cycles);
     @(negedge clk);
+    $display("reset at cycle %0d for %0d cycles", cycle, cycles);
     rst_n = 1'b0;
     update_queue.delete();
     read_queue.delete();
@@ -820,8 +891,16 @@ module tb_hfh_book;
       dirty_member[instrument] = 1'b0;
     end
     model_reset();
+    // Drops counted before the reset may belong to operations the reset cut off
+    replay_drops = 0;
+    model_drops  = 0;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
+    // Offer an update and a host read in the first cycle after the reset; both wait for init_done
+    update_queue.push_back(random_update());
+    read_queue.push_back('{instrument: inst_t'($urandom % INSTRUMENTS),
+                         venue: venue_t'($urandom % VENUES), consolidated: 1'b0});
+    read_pending = 1'b1;
   endtask
 
   task automatic wait_init();
@@ -855,7 +934,8 @@ module tb_hfh_book;
     send(make_token(channel, TOKEN_GAP));
     expect_outcome(channel, OUTCOME_FLIP);
     drops = replay_drops;
-    send(make_message(channel, 5, 1, ACT_QUOTE1, SIDE_BID, 103, 30, 0, 0, 1'b1, !m_epoch[channel]));
+    send(make_message(
+         channel, 5, 1, ACT_QUOTE1, SIDE_BID, 103, 30, 0, 0, 1'b1, !m_epoch[int'(channel)]));
     settle();
     if (replay_drops != drops + 1) fail("replay with an old epoch stamp was not dropped");
     host_read(5, 1, rsp);
@@ -865,10 +945,10 @@ module tb_hfh_book;
 
   // A conflated reissue after a flip recomputes liveness and shows the flipped venue stale
   task automatic book_reissue_after_flip();
-    chan_t     channel;
-    int        instrument;
-    int        guard;
-    bit        found;
+    chan_t channel;
+    int    instrument;
+    int    guard;
+    bit    found;
     start_test("book_reissue_after_flip");
     channel = 2;
     // Put the instrument far from the sweep pointer so the reissue comes first
@@ -904,6 +984,7 @@ module tb_hfh_book;
   // The dirty list gets an instrument once, however many records it misses
   task automatic book_dirty_push_once();
     int pushes;
+    int records;
     int instrument;
     start_test("book_dirty_push_once");
     instrument = 9;
@@ -915,21 +996,36 @@ module tb_hfh_book;
       send(make_message(4, instrument, 4, ACT_QUOTE1, SIDE_ASK, 0, 0, 290 - index, 2));
     end
     settle();
-    if (pushes_seen != pushes + 1) fail($sformatf("%0d pushes for one dirty instrument",
-                                                  pushes_seen - pushes));
-    // A reissue that meets no credit lists the instrument again
-    reissue_any_credit = 1'b1;
+    if (pushes_seen != pushes + 1) begin
+      fail($sformatf("%0d pushes for one dirty instrument", pushes_seen - pushes));
+    end
+
+    // With room again, a dirty instrument still waits for its reissue
+    credit_mode = 1;
+    records = records_of[instrument];
+    send(make_message(3, instrument, 3, ACT_QUOTE2, SIDE_BID, 250, 9, 300, 5));
+    settle();
+    if (records_of[instrument] != records)
+      fail("dirty instrument sent a record before its reissue");
+    if (pushes_seen != pushes + 1) fail("dirty instrument pushed twice");
     reissue_enable = 1'b1;
     settle(40);
-    reissue_enable = 1'b0;
-    reissue_any_credit = 1'b0;
-    if (pushes_seen < pushes + 2) fail("reissue without credit did not list the instrument again");
-    credit_mode = 1;
-    reissue_enable = 1'b1;
-    settle(60);
-    if (m_dirty[instrument]) fail("dirty instrument never delivered");
+    if (m_dirty[instrument]) fail("dirty instrument never reissued");
     if (!delivered_valid[instrument] || delivered[instrument] != m_view[instrument]) begin
       fail("final view not delivered");
+    end
+
+    // A second miss lists it again
+    credit_mode = 2;
+    reissue_enable = 1'b0;
+    send(make_message(3, instrument, 3, ACT_QUOTE2, SIDE_BID, 260, 9, 300, 5));
+    settle();
+    if (pushes_seen != pushes + 2) fail("second miss did not list the instrument again");
+    credit_mode = 1;
+    reissue_enable = 1'b1;
+    settle(40);
+    if (m_dirty[instrument] || delivered[instrument] != m_view[instrument]) begin
+      fail("second conflation not delivered");
     end
   endtask
 
@@ -949,7 +1045,8 @@ module tb_hfh_book;
     send(make_message(channel, 12, 5, ACT_QUOTE1, SIDE_BID, 71, 4, 0, 0));
     settle();
     refused = refused_sides;
-    send(make_message(channel, 12, 5, ACT_HALT, SIDE_BID, 0, 0, 0, 0, 1'b1, m_epoch[channel], 1'b1));
+    send(make_message(
+         channel, 12, 5, ACT_HALT, SIDE_BID, 0, 0, 0, 0, 1'b1, m_epoch[int'(channel)], 1'b1));
     settle();
     host_read(12, 5, rsp);
     if (rsp.entry.halted || rsp.entry.bid.price != 71 || !rsp.entry.ask.state.stale) begin
@@ -957,7 +1054,8 @@ module tb_hfh_book;
     end
     if (refused_sides == refused) fail("replayed halt not refused");
     // Both sides stale: the replayed halt applies to both
-    send(make_message(channel, 13, 5, ACT_HALT, SIDE_BID, 0, 0, 0, 0, 1'b1, m_epoch[channel], 1'b1));
+    send(make_message(
+         channel, 13, 5, ACT_HALT, SIDE_BID, 0, 0, 0, 0, 1'b1, m_epoch[int'(channel)], 1'b1));
     settle();
     host_read(13, 5, rsp);
     if (!rsp.entry.halted || !rsp.live_bid || !rsp.live_ask || !rsp.entry.bid.state.replayed) begin
@@ -979,20 +1077,76 @@ module tb_hfh_book;
     send(make_message(channel, 20, 6, ACT_QUOTE2, SIDE_BID, 40, 2, 42, 2));
     send(make_token(channel, TOKEN_GAP));
     expect_outcome(channel, OUTCOME_FLIP);
-    epoch = m_epoch[channel];
+    epoch = m_epoch[int'(channel)];
     send(make_token(channel, TOKEN_ABORT));
     expect_outcome(channel, OUTCOME_REUSE);
-    if (m_epoch[channel] != epoch) fail("reuse changed the epoch");
+    if (m_epoch[int'(channel)] != epoch) fail("reuse changed the epoch");
     send(make_message(channel, 21, 6, ACT_QUOTE2, SIDE_BID, 44, 2, 46, 2));
     send(make_token(channel, TOKEN_GAP));
     expect_outcome(channel, OUTCOME_MERGE);
     host_read(21, 6, rsp);
     if (rsp.live_bid || rsp.live_ask) fail("merge-stale channel shown live");
     wait_pass_idle(channel);
-    if (m_epoch[channel] == epoch) fail("no follow-up flip at the end of the merged pass");
+    if (m_epoch[int'(channel)] == epoch) fail("no follow-up flip at the end of the merged pass");
     send(make_token(channel, TOKEN_SESSION));
     expect_outcome(channel, OUTCOME_REUSE);
     wait_pass_idle(channel);
+  endtask
+
+  // Two updates of one instrument a given number of slots apart
+  task automatic send_spaced(book_upd_t first, book_upd_t second, int slots, output int spacing);
+    longint first_grant;
+    update_queue.push_back(first);
+    @(posedge clk iff (upd_valid && upd_ready));
+    first_grant = cycle;
+    @(negedge clk);
+    repeat (2 * slots - 2) @(negedge clk);
+    update_queue.push_back(second);
+    @(posedge clk iff (upd_valid && upd_ready));
+    spacing = int'(cycle - first_grant);
+  endtask
+
+  // A halt still on its way to the bank when a later quote of the instrument is read
+  task automatic book_ce_forward_after_write();
+    book_read_rsp_t rsp;
+    int             spacing;
+    start_test("book_ce_forward_after_write");
+    credit_mode = 1;
+    for (int slots = 1; slots <= 4; slots++) begin
+      send_spaced(make_message(0, 3, 0, ACT_HALT, SIDE_BID, 0, 0, 0, 0, 1'b0, 1'b0, 1'b1),
+                  make_message(0, 3, 0, ACT_QUOTE2, SIDE_BID, 60 + slots, 5, 70, 5), slots,
+                  spacing);
+      if (spacing != 2 * slots)
+        fail($sformatf("updates %0d cycles apart, wanted %0d", spacing, 2 * slots));
+      settle();
+      host_read(3, 0, rsp);
+      if (rsp.entry.halted || rsp.entry.bid.price != price_t'(60 + slots)) begin
+        fail($sformatf("quote %0d slots after a halt did not merge onto it", slots));
+      end
+    end
+  endtask
+
+  // A follow-up pass must still cover an instrument written while the channel was merge-stale
+  task automatic book_ce_pass_wrap_in_flight();
+    book_read_rsp_t rsp;
+    chan_t          channel;
+    start_test("book_ce_pass_wrap_in_flight");
+    channel = 7;
+    credit_mode = 1;
+    wait_pass_idle(channel);
+    send(make_message(channel, 1, 7, ACT_QUOTE2, SIDE_BID, 90, 1, 95, 1));
+    send(make_token(channel, TOKEN_GAP));
+    expect_outcome(channel, OUTCOME_FLIP);
+    send(make_message(channel, 0, 7, ACT_QUOTE2, SIDE_BID, 91, 1, 94, 1));
+    send(make_token(channel, TOKEN_GAP));
+    expect_outcome(channel, OUTCOME_MERGE);
+    send(make_message(channel, 1, 7, ACT_QUOTE2, SIDE_BID, 92, 1, 93, 1));
+    wait_pass_idle(channel);
+    if (last_pass_steps[channel] != INSTRUMENTS) fail("follow-up pass not one step per instrument");
+    host_read(1, 7, rsp);
+    if (rsp.live_bid || rsp.live_ask || !rsp.entry.bid.state.stale) begin
+      fail("side written while merge-stale was not swept by the follow-up pass");
+    end
   endtask
 
   // RANDOM TRAFFIC
@@ -1006,8 +1160,8 @@ module tb_hfh_book;
     bit      replay;
     bit      epoch;
     channel = chan_t'($urandom % CHANNELS);
-    if ($urandom % 100 < 4) return make_token(channel, token_e'($urandom % 3));
-    instrument = ($urandom % 2) ? int'($urandom % 3) : int'($urandom % INSTRUMENTS);
+    if ($urandom % 1000 < 6) return make_token(channel, token_e'($urandom % 3));
+    instrument = ($urandom % 2 != 0) ? int'($urandom % 3) : int'($urandom % INSTRUMENTS);
     venue = ($urandom % 10 == 0) ? int'($urandom % VENUES) : int'(channel) % VENUES;
     side = side_e'($urandom % 2);
     pick = int'($urandom % 100);
@@ -1025,16 +1179,31 @@ module tb_hfh_book;
       end
     end
     replay = ($urandom % 5 == 0);
-    epoch  = ($urandom % 4 == 0) ? !m_epoch[channel] : m_epoch[channel];
-    return make_message(channel, instrument, venue, action, side, 100 + int'($urandom % 4),
-                        int'($urandom % 4), 102 + int'($urandom % 4), int'($urandom % 4), replay,
-                        epoch, ($urandom % 3) != 0);
+    epoch  = ($urandom % 4 == 0) ? !m_epoch[int'(channel)] : m_epoch[int'(channel)];
+    return make_message(
+        channel,
+        instrument,
+        venue,
+        action,
+        side,
+        100 + int'($urandom % 4),
+        int'($urandom % 4),
+        102 + int'($urandom % 4),
+        int'($urandom % 4),
+        replay,
+        epoch,
+        ($urandom % 3) != 0
+    );
   endfunction
 
   task automatic random_traffic(int operations, bit reset_midway);
     int reset_at;
+    bit burst;
     reset_at = reset_midway ? operations / 3 + int'($urandom % (operations / 3)) : -1;
+    burst = 1'b1;
     for (int index = 0; index < operations; index++) begin
+      // Bursts fill every slot, quiet stretches leave slots to the sweep
+      if (index % 200 == 0) burst = ($urandom % 2) != 0;
       if (index == reset_at) begin
         apply_reset(2 + int'($urandom % 5));
         resets_in_traffic++;
@@ -1045,9 +1214,9 @@ module tb_hfh_book;
       update_queue.push_back(random_update());
       if ($urandom % 50 == 0 && !read_pending && read_queue.size() == 0) begin
         read_queue.push_back('{instrument: inst_t'($urandom % INSTRUMENTS),
-                               venue: venue_t'($urandom % VENUES), consolidated: 1'b0});
+                             venue: venue_t'($urandom % VENUES), consolidated: 1'b0});
       end
-      if ($urandom % 4 == 0) repeat (1 + $urandom % 6) @(posedge clk);
+      if (!burst && $urandom % 2 == 0) repeat (1 + $urandom % 10) @(posedge clk);
     end
   endtask
 
@@ -1076,11 +1245,12 @@ module tb_hfh_book;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    every_change   = {$urandom, $urandom};
-    out_credit     = 1'b1;
-    upd            = '0;
-    read_req       = '0;
-    reissue        = '0;
+    every_change       = {$urandom, $urandom};
+    rec_credit         = 1'b1;
+    marker_credit      = 1'b1;
+    upd                = '0;
+    book_read_req      = '0;
+    reissue_instrument = '0;
     for (int channel = 0; channel < CHANNELS; channel++) next_seq[channel] = seq_t'($urandom);
     model_reset();
     repeat (3) @(negedge clk);
@@ -1093,24 +1263,33 @@ module tb_hfh_book;
     book_dirty_push_once();
     book_replayed_halt();
     book_fresh_reuse();
+    book_ce_forward_after_write();
+    book_ce_pass_wrap_in_flight();
 
     start_test("random");
     credit_mode = 0;
-    random_traffic(12000, 1'b1);
+    random_traffic(30000, 1'b1);
+    random_traffic(30000, 1'b1);
     start_test("random consolidated");
     every_change = '0;
-    random_traffic(6000, 1'b0);
+    random_traffic(20000, 1'b0);
     drain();
 
     $display("records %0d markers %0d pushes %0d reissues %0d replay drops %0d refused sides %0d",
              records_seen, markers_seen, pushes_seen, reissues_sent, replay_drops, refused_sides);
     $display("flips %0d merges %0d reuses %0d pass ends %0d resets in traffic %0d", flips, merges,
              reuses, pass_ends, resets_in_traffic);
-    if (replay_drops != model_drops) fail($sformatf("replay drops %0d, model %0d", replay_drops,
-                                                    model_drops));
+    $display("forwarded venue rows %0d consolidated entries %0d", venue_forwards, cons_forwards);
+    if (replay_drops != model_drops)
+      fail($sformatf("replay drops %0d, model %0d", replay_drops, model_drops));
     if (errors != 0) $fatal(1, "FAIL: %0d errors, seed %0d", errors, seed);
     $display("PASS tb_hfh_book seed %0d", seed);
     $finish;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_book.u_hazard.venue_forward) venue_forwards++;
+    if (rst_n && u_book.u_hazard.cons_forward) cons_forwards++;
   end
 
   // WATCHDOG

@@ -13,6 +13,9 @@ module tb_hfh_out;
 
   logic                                      rec_valid;
   book_rec_t                                 rec;
+  logic                                      rec_epoch;
+  logic      [             MAX_CHANNELS-1:0] chan_epoch;
+  bit                                        epoch_expected        [$];
   logic                                      rec_credit;
   logic                                      marker_credit;
   logic                                      dirty_push_valid;
@@ -37,6 +40,7 @@ module tb_hfh_out;
       .rst_n                (rst_n),
       .rec_valid            (rec_valid),
       .rec                  (rec),
+      .rec_epoch            (rec_epoch),
       .rec_credit           (rec_credit),
       .marker_credit        (marker_credit),
       .dirty_push_valid     (dirty_push_valid),
@@ -50,6 +54,7 @@ module tb_hfh_out;
       .outcome_valid        (outcome_valid),
       .outcome_ready        (outcome_ready),
       .outcome              (outcome),
+      .chan_epoch           (chan_epoch),
       .stat_record          (stat_record),
       .stat_conflated       (stat_conflated),
       .dirty_count          (dirty_count)
@@ -138,7 +143,8 @@ module tb_hfh_out;
         errors++;
       end else begin
         want = expected.pop_front();
-        if (outcome.channel != want.marker_channel || outcome.outcome != want.outcome) begin
+        if (outcome.channel != want.marker_channel || outcome.outcome != want.outcome
+            || chan_epoch[outcome.channel] != epoch_expected.pop_front()) begin
           $error("outcome mismatch");
           errors++;
         end
@@ -188,6 +194,11 @@ module tb_hfh_out;
           item.outcome        = outcome_e'($urandom_range(2));
           rec       <= item;
           rec_valid <= 1'b1;
+          begin
+            bit epoch = 1'($urandom);
+            rec_epoch <= epoch;
+            epoch_expected.push_back(epoch);
+          end
           expected.push_back(item);
         end else if (rec_credit && !dirty_set.exists(instrument)) begin
           book_rec_t item = random_record(instrument, REASON_UPDATE);
@@ -271,8 +282,10 @@ module tb_hfh_out;
     disable fork;
     @(negedge clk);
     rec_valid        = 1'b0;
+    rec_epoch        = 1'b0;
     dirty_push_valid = 1'b0;
     expected.delete();
+    epoch_expected.delete();
     dirty_expected.delete();
     reissue_pending.delete();
     dirty_set.delete();

@@ -1,0 +1,305 @@
+========
+hfh_book
+========
+
+The book keeps one 133-bit entry per instrument and venue in eight venue banks, and the last consolidated view of each instrument in a ninth bank. Every bank is a single-port RAM behind ``hfh_ram_sp``. The core clock is split into two-cycle slots. A slot starts in an even cycle, in which one operation is granted and all venue banks are read for its instrument. Odd cycles are write cycles. One operation therefore enters every two cycles, which is 300 million a second at 600 MHz.
+
+Every operation with an instrument reads all venue entries of it, applies the read-time liveness check to each side, runs the compare tree and produces a fresh view. An update, a reissue, a host read and a sweep step differ only in what they change and in what they send.
+
+Pipeline
+========
+
+Cycle numbers count from the grant, which is always in an even cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Cycle
+     - Stage
+     - Work
+   * - 0
+     - read
+     - grant by priority, read of the eight venue banks, hazard lookup against the operation in its merge cycle
+   * - 1
+     - forward
+     - bank data or the forwarded row, registered
+   * - 2
+     - merge
+     - liveness from ``E[c]`` and ``merge_stale[c]``, the operation applied to its venue entry, sweep marking, tree leaves, token outcome and epoch update
+   * - 3
+     - write, tree 1
+     - venue banks written where the row changed, four comparators per side
+   * - 4
+     - tree 2
+     - two comparators per side, consolidated bank read, hazard lookup against the operation in its result cycle
+   * - 5
+     - tree 3
+     - one comparator per side, consolidated data or the forwarded entry, registered
+   * - 6
+     - result
+     - locked and crossed, change check against the stored view, record and dirty decision, ``rec_credit`` sampled
+   * - 7
+     - write, out
+     - consolidated bank written, record, marker, dirty push or read response leaves
+
+Reset leaves the book in a write cycle, so no port is ready during reset and the first read cycle is the second cycle after it. The venue banks are written in cycle 3 and the consolidated bank in cycle 7, both odd. The consolidated bank is read in cycle 4 instead of cycle 0, so that its read and its write are only three cycles apart, as for the venue banks. A record leaves seven cycles after its grant. With one cycle of slot wait and the handshake from ``hfh_sym``, this is within the nine cycles the latency budget gives the book.
+
+Each comparator node carries a valid bit, a 36-bit price, a 32-bit summed size and an eight-bit venue mask. Equal prices merge by adding sizes and or-ing masks. The add and the compare run side by side, so a tree level is one 36-bit compare followed by a select.
+
+Hazard forwarding
+=================
+
+Because a row is written in the cycle after its merge, only the operation one slot ahead can be missing from a bank read. The hazard table therefore has two entries, one in front of each write port. Each holds the instrument, the whole row after its operation and, for the venue banks, the mask of banks to write. The row is held whether or not any bank changed, so a forwarded row is always the current one.
+
+* In cycle 0 the instrument being granted is compared with the instrument in its merge cycle. On a match the whole row from the table is used in cycle 1 in place of the bank data.
+* In cycle 4 the instrument is compared with the one in its result cycle. On a match the table's consolidated entry is used in cycle 5.
+
+Tokens and ``ACT_IGNORE`` messages name no instrument. They skip the banks and never forward.
+
+The architecture notes planned a table of about four entries with forwarding at the merge stage. Writing each bank as soon as its data is final cuts that to one entry per bank group and removes about 4,000 flops of row storage from the later stages. The book pipeline model found that an entry must stay in the table for one slot after its write when the write comes late in the following slot. Here the write lands in the very cycle in which the next operation takes the forwarded row, and the operation after that reads the bank after the write, so the one-entry table covers that case.
+
+Operations
+==========
+
+A slot goes to the first of these that is waiting:
+
+1. a message or token from ``hfh_sym``,
+2. a host read from ``hfh_csr``,
+3. a reissue from ``hfh_out``,
+4. a sweep step from ``hfh_sweep``.
+
+A host read has only one request outstanding, so it cannot starve reissues. Until ``init_done`` only sweep steps are taken, and ``hfh_sweep`` sends only initialization steps then.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Operation
+     - Venue banks
+     - Consolidated entry and output
+   * - quote, clear, halt
+     - the named sides written (see below)
+     - view and trigger stored, record by the channel's mode
+   * - replay
+     - as a quote, or nothing when refused or dropped
+     - as a quote when taken, view stored only when dropped
+   * - ``ACT_IGNORE``
+     - none
+     - none, clears ``fresh[c]``
+   * - token
+     - none
+     - outcome marker
+   * - reissue
+     - none
+     - view stored, dirty bit cleared, CONFLATED record
+   * - host read
+     - none
+     - none, read response
+   * - sweep step
+     - stale marking for channels in the step's mask
+     - view stored, SWEEP record if a side changed
+   * - initialization step
+     - every venue entry reset
+     - entry cleared
+
+A live write sets ``stale = 0``, ``tag = E[c]`` and ``replayed = 0`` on each side it writes. A side clear writes price 0 and size 0. A halt writes both sides with price 0 and size 0 and sets ``halted`` to the message's halt value. Any quote or clear that writes clears ``halted``. A write from a channel other than the entry's sets ``stale`` on every side it does not write and moves the entry to the writer.
+
+A replayed message is dropped when its epoch stamp differs from ``E[c]`` or ``merge_stale[c]`` is set, and ``STAT_CHAN_REPLAY_STALE`` is counted. Otherwise it is refused whole when any side it names is live and has ``replayed == 0``, where liveness uses the entry's own channel. A replayed write sets ``replayed = 1``. A refused replay counts as taken, so it still clears ``fresh[c]``, moves the trigger and can send a record.
+
+Epochs and passes
+=================
+
+``E[c]``, ``merge_stale[c]``, ``fresh[c]`` and a pass-running bit are flops for each built channel, reset to zero. They are read and written only in the merge cycle, so every operation sees the state left by the operations granted before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event in the merge cycle
+     - Effect
+   * - token, ``fresh[c]`` set
+     - REUSE
+   * - token, pass running
+     - MERGE, ``merge_stale[c]`` set
+   * - token otherwise
+     - FLIP, ``E[c]`` flips, ``fresh[c]`` and pass running set, pass start to ``hfh_sweep``
+   * - message of ``c`` taken
+     - ``fresh[c]`` cleared
+   * - pass end of ``c``
+     - pass running cleared, and if ``merge_stale[c]`` is set: ``E[c]`` flips, ``merge_stale[c]`` clears, ``fresh[c]`` and pass running set, pass start
+
+A pass end is taken only in an even cycle whose merge stage holds no token. It takes effect at the end of that cycle, so it is ordered after every operation granted before it and before the operation granted in the same cycle. This matters because a step of the pass granted just before the end must still see the old epoch.
+
+A flip of a pass end reaches ``hfh_sweep`` one cycle later, and the sweep adds the channel to the masks of steps it issues from then on. A step already granted keeps the mask it was granted with, so it does not count for the new pass, and the pass still takes exactly one step per instrument.
+
+The token outcome leaves as a marker (``book_rec_t.marker = 1``) in order with the records. ``hfh_out`` counts markers only as they arrive, so the book keeps at most one token between grant and output, and grants a token only while ``marker_credit`` is high. A token can wait up to eight cycles behind another, which delays the messages behind it as well. Tokens are rare, so we accepted this.
+
+Records and conflation
+======================
+
+The result stage stores the new view in the consolidated entry for every operation but a host read. A taken message also stores its channel, sequence and stamp as the latest trigger.
+
+* An UPDATE or REPLAY record is needed for every taken message of a channel in every-change mode, and otherwise only when the view differs from the stored one.
+* A SWEEP record is needed when the step changed a side, whatever the mode.
+* A CONFLATED record is always sent for a reissue, because ``hfh_out`` asks for one only with a slot reserved for its answer.
+
+A needed record is sent when ``rec_credit`` is high in the result cycle and the dirty bit is clear. Otherwise the dirty bit is set, nothing is sent, and the instrument is pushed to the dirty FIFO only if the bit was clear. A reissue clears the bit and sends the current view with the stored trigger. So the FIFO never holds an instrument twice, and once the sink drains every dirty instrument's latest view is sent.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 22 44
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - core clock, active-low asynchronous reset
+   * - ``upd_valid``, ``upd_ready``, ``upd``
+     - in
+     - ``book_upd_t``
+     - messages and tokens from ``hfh_sym``, ready only in even cycles after ``init_done``
+   * - ``reissue_valid``, ``reissue_ready``, ``reissue_instrument``
+     - in
+     - ``inst_t``
+     - reissues from ``hfh_out``
+   * - ``book_read_valid``, ``book_read_ready``, ``book_read_req``
+     - in
+     - ``book_read_req_t``
+     - host read from ``hfh_csr``, one outstanding
+   * - ``book_read_done``, ``book_read_rsp``
+     - out
+     - ``book_read_rsp_t``
+     - venue entry of the requested venue with read-time liveness, and the consolidated entry, seven cycles after the grant
+   * - ``sweep_valid``, ``sweep_ready``, ``sweep``
+     - in
+     - ``sweep_req_t``
+     - steps from ``hfh_sweep``, only in slots left free
+   * - ``pass_start_valid``, ``pass_start``
+     - out
+     - ``pass_start_t``
+     - a flip, one cycle after the merge cycle that made it
+   * - ``pass_end_valid``, ``pass_end_ready``, ``pass_end``
+     - in
+     - ``chan_t``
+     - end of a channel's pass from ``hfh_sweep``
+   * - ``every_change``
+     - in
+     - 64 bits
+     - ``CHAN_CFG.EVERY_CHANGE`` of each channel, sampled at the grant
+   * - ``rec_credit``
+     - in
+     - logic
+     - ``hfh_out`` has room for a record sent in the next cycle
+   * - ``marker_credit``
+     - in
+     - logic
+     - ``hfh_out`` has room for a marker
+   * - ``rec_valid``, ``rec``
+     - out
+     - ``book_rec_t``
+     - records and markers, no ready
+   * - ``rec_epoch``
+     - out
+     - logic
+     - with a marker, ``E[c]`` as its token left it
+   * - ``dirty_push_valid``, ``dirty_push_instrument``
+     - out
+     - ``inst_t``
+     - instrument whose dirty bit went from 0 to 1
+   * - ``stat_inc``
+     - out
+     - ``stat_inc_t``
+     - ``STAT_CHAN_REPLAY_STALE`` of the dropping channel
+   * - ``init_done``
+     - out
+     - logic
+     - rises when the initialization step of the last instrument has been written
+
+RAMs
+====
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bank
+     - Full build
+     - Reduced build
+   * - venue, one per built venue
+     - 8,192 × 133
+     - 1,024 × 133
+   * - consolidated
+     - 8,192 × 299
+     - 1,024 × 299
+
+``hfh_ram_sp`` chooses the macros. The venue entry keeps the 133-bit layout of ``venue_entry_t``, and the wrapper stores it in 117 bits of ``fakeram7_2048x39`` and 16 bits of ``fakeram_512x8``.
+
+Verification
+============
+
+``tb_hfh_book`` runs the book with ``hfh_sweep`` at 32 instruments, eight venues and eight channels, so that passes end often and instruments meet in the pipeline. A model written from the rules above applies each operation alone, in grant order, and predicts every record, marker, dirty push, read response, pass start and replay drop to the cycle. The testbench stands in for ``hfh_out`` with a dirty list that fails on a second push of one instrument. ``rec_credit`` is withheld for stretches of up to 2,200 cycles.
+
+The directed tests run first:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``book_replay_epoch_stamp``
+     - a flip and its pass, a live refresh, a second flip, then a replay stamped with the first epoch, which must be dropped and leave the side as it was
+   * - ``book_reissue_after_flip``
+     - a dirty instrument whose best venue's channel flips before the reissue, which must show that venue stale
+   * - ``book_dirty_push_once``
+     - 24 missed records give one push, a dirty instrument sends nothing with credit back, and a later miss pushes again
+   * - ``book_replayed_halt``
+     - a replayed halt over one live-refreshed side is refused whole, and over two stale sides it is applied
+   * - ``book_fresh_reuse``
+     - a second token right after a flip reuses the epoch, a token after a message merges, and the pass end flips again
+   * - ``book_ce_forward_after_write``
+     - a halt and a quote of one instrument one to four slots apart, where the quote must merge onto the halted entry
+   * - ``book_ce_pass_wrap_in_flight``
+     - an instrument written while its channel is merge-stale must be swept by the follow-up pass, which takes one step per instrument
+
+Then come 60,000 random operations in every-change mode with a reset in each half, and 20,000 in consolidated-changes mode. Half of the instruments are drawn from three, and traffic alternates between bursts that fill every slot and quiet stretches for the sweep. After a reset an update and a host read are offered in the first cycle, and the test checks that neither is taken before ``init_done``. Every pass seen at the sweep ports must take exactly one step per instrument. The test ends by draining the dirty list and checking that every instrument's last record is its stored view.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make unit-hfh_book`` (seeds 1, 2, 3)
+     - pass, about one second per seed
+   * - seeds 1 to 10
+     - pass
+   * - eleven hand-made RTL faults (forwarding off on either bank, replayed bit, sweep stale check, follow-up flip, repeated push, other-side stale, replay refusal, pass end outside a read cycle, pass start pointer, marker epoch)
+     - each fails ``tb_hfh_book`` or ``tb_hfh_sweep``
+
+The proofs in ``formal/`` check the forwarding at four instruments, two venues and two channels, with free inputs apart from their ranges and four values for each price, size, sequence and stamp. Every row an operation finishes with is kept in an unpipelined copy, and the next operation of the instrument must see exactly that row, for the venue banks at its merge and for the consolidated entry at its result. The merge and result logic are cut free for the proofs, keeping only their promise that an unwritten venue or entry comes out unchanged. The book asserts that promise in simulation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``formal/book_hazard_venue.sby``, BMC to depth 12 with yices
+     - pass, about 5 minutes of CPU
+   * - ``formal/book_hazard_cons.sby``, BMC to depth 16 with yices
+     - pass, about 5 minutes of CPU
+   * - ``formal/book_hazard_cover.sby``
+     - both forwarding paths reached, at steps 6 and 10
+   * - either forwarding path turned off
+     - counterexample at step 7 (venue) and 11 (consolidated)
+
+Reset ends at step 1 and the first grant comes at step 2, so both depths check the first five operations after reset, against a hazard window of one slot. The proofs are bounded. An unbounded run of both properties with ``abc pdr`` had not converged after 40 minutes (frames 9 and 13) and was stopped, so no unbounded proof exists yet.
+
+Open issues
+===========
+
+* The protocol models require the marker to carry ``E[c]`` as the token left it, so that ``hfh_gap`` can stamp a new gap record after a follow-up flip it cannot see. ``book_rec_t`` and ``outcome_t`` have no field for it, so the book drives it on ``rec_epoch`` beside the marker, and ``hfh_out`` does not yet pass it on.

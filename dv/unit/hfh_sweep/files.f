@@ -1,0 +1,1 @@
+dv/unit/hfh_sweep/tb_hfh_sweep.sv
