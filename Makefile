@@ -17,8 +17,9 @@ unit_f = -f $(LIB_F) -f $(MACRO_F) $(foreach u,$(BUILT_UNITS),-f rtl/$(u)/$(u).f
 
 VERILATOR ?= verilator
 VFLAGS := --timing --assert -Wno-fatal -Wno-DECLFILENAME +define+HFH_ASSERT rtl/lint.vlt
+CXX_OPT ?= -O1
 VSIM_FLAGS := --binary -j $(JOBS) --x-assign unique --x-initial unique -O2 \
-  -CFLAGS -O1 -CFLAGS -march=x86-64
+  -CFLAGS $(CXX_OPT) -CFLAGS -march=x86-64
 SLANG ?= slang
 
 .PHONY: all ci lint elab test test-unit test-top coverage formal mutants model synth pnr clean
@@ -26,17 +27,20 @@ SLANG ?= slang
 all: lint elab test
 
 # LINT
-# Verilator -Wall and slang on the full and reduced builds; waivers with their reasons in rtl/lint.vlt.
+# Verilator -Wall and slang on the full and reduced builds of the top, or of each unit alone until
+# the top exists; waivers with their reasons in rtl/lint.vlt.
+LINT_TOPS := $(if $(TOP),hfh_top,$(BUILT_UNITS))
+
 lint:
 	@set -e; for build in full reduced; do \
-	  def=$$([ $$build = reduced ] && echo +define+HFH_REDUCED || true); \
-	  for top in $(BUILT_UNITS) $(TOP); do \
+	  def=$$([ $$build = reduced ] && echo HFH_REDUCED || echo HFH_FULL); \
+	  for top in $(LINT_TOPS); do \
 	    echo "lint $$build $$top"; \
-	    $(VERILATOR) --lint-only -Wall --timing +define+HFH_ASSERT $$def rtl/lint.vlt \
-	      $(unit_f) --top-module $$top 2>&1 | tee $(BUILD)/lint.log.tmp >/dev/null || true; \
+	    files="$$([ -n "$(TOP)" ] && echo '$(unit_f)' || echo "-f $(LIB_F) -f $(MACRO_F) -f rtl/$$top/$$top.f")"; \
+	    $(VERILATOR) --lint-only -Wall --timing +define+HFH_ASSERT +define+$$def rtl/lint.vlt \
+	      $$files --top-module $$top > $(BUILD)/lint.log.tmp 2>&1 || true; \
 	    if grep -q '%\(Warning\|Error\)' $(BUILD)/lint.log.tmp; then cat $(BUILD)/lint.log.tmp; exit 1; fi; \
-	    $(SLANG) -q $$( [ $$build = reduced ] && echo -D HFH_REDUCED ) -D HFH_ASSERT \
-	      $(unit_f) --top $$top; \
+	    $(SLANG) -q -D $$def -D HFH_ASSERT $$files --top $$top; \
 	  done; \
 	done
 	@echo "lint: PASS"
@@ -76,9 +80,21 @@ unit-%:
 	  echo "unit $* seed $$seed: PASS"; \
 	done
 
+# A top-level test listed in dv/known_failures.txt fails without failing the target; every other
+# failure does. The list and its reasons are the README's known issues.
 test-top:
-	@if [ -f dv/top/top.mk ]; then $(MAKE) --no-print-directory -f dv/top/top.mk top-tests; \
-	else echo "test-top: no top-level suite yet"; fi
+	@if [ ! -f dv/top/top.mk ]; then echo "test-top: no top-level suite"; exit 1; fi
+	@mkdir -p $(BUILD)/top
+	@$(MAKE) --no-print-directory -f dv/top/top.mk top-tests BUILD=$(BUILD) 2>&1 | tee $(BUILD)/top/suite.log || true
+	@grep -q '^top-tests: \(PASS\|FAIL\)' $(BUILD)/top/suite.log || { echo "test-top: the suite did not run to its end"; exit 1; }
+	@failed=$$(cat $(BUILD)/top/logs/failed 2>/dev/null | cut -d: -f1 | sort -u); \
+	known=$$(grep -v '^#' dv/known_failures.txt 2>/dev/null | cut -d' ' -f1); \
+	bad=0; for test in $$failed; do \
+	  if echo "$$known" | grep -qx "$$test"; then echo "test-top: $$test fails, a known issue"; \
+	  else echo "test-top: $$test FAILED"; bad=1; fi; \
+	done; \
+	for test in $$known; do echo "$$failed" | grep -qx "$$test" || echo "test-top: $$test listed as failing but passed"; done; \
+	exit $$bad
 
 -include model/model.mk
 -include syn/syn.mk

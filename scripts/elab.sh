@@ -5,8 +5,11 @@ top=$1
 files=$2
 out=$3/$top
 mkdir -p "$out"
+
+# Macros are checked as black boxes, as synthesis sees them
+macros=$(sed -n 's|.*/\(fake[a-z0-9_]*\)\.sv$|--blackboxed-module \1|p' rtl/macros/sim/macros.f | tr '\n' ' ')
 yosys -q -l "$out/yosys.log" -p "
-  read_slang $files --top $top --ignore-assertions;
+  read_slang $files --top $top --ignore-assertions $macros;
   hierarchy -top $top;
   proc;
   flatten;

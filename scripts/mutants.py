@@ -142,7 +142,7 @@ def run_one(row, root, timeout):
     with open(path, "w") as source:
         source.writelines(lines)
     try:
-        result = subprocess.run(["make", "-C", copy, row["test"], "SEEDS=1", "JOBS=1"],
+        result = subprocess.run(["make", "-C", copy, row["test"], "SEEDS=1", "JOBS=1", "CXX_OPT=-O0"],
                                 capture_output=True, text=True, timeout=timeout)
     except subprocess.TimeoutExpired:
         return row, "timeout"

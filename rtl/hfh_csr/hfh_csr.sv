@@ -335,8 +335,10 @@ module hfh_csr #(
     table_done_any = 1'b0;
     table_result_data = '0;
     table_result_status = HOST_OK;
+    // Match inserts and deletes answer with the slot they used
     table_result_is_read = (table_op == HOST_MATCH_READ) || (table_op == HOST_TYPE_READ)
-        || (table_op == HOST_MAP_READ);
+        || (table_op == HOST_MAP_READ) || (table_op == HOST_MATCH_INSERT)
+        || (table_op == HOST_MATCH_DELETE);
     unique case (target)
       TARGET_CHAN: begin
         table_done_any      = chan_host_done;

@@ -915,6 +915,15 @@ module tb_hfh_book;
 
   // DIRECTED TESTS
 
+  // A token before any message of its channel flips, because fresh is clear out of reset
+  task automatic book_token_after_reset();
+    start_test("book_token_after_reset");
+    credit_mode = 1;
+    send(make_token(chan_t'(4), TOKEN_GAP));
+    expect_outcome(chan_t'(4), OUTCOME_FLIP);
+    wait_pass_idle(chan_t'(4));
+  endtask
+
   // A replay admitted in one epoch reaches the book after a second flip and must be dropped
   task automatic book_replay_epoch_stamp();
     book_read_rsp_t rsp;
@@ -1258,6 +1267,7 @@ module tb_hfh_book;
     wait_init();
 
     // Directed tests run in every-change and consolidated modes alike
+    book_token_after_reset();
     book_replay_epoch_stamp();
     book_reissue_after_flip();
     book_dirty_push_once();

@@ -382,6 +382,9 @@ module tb_hfh_csr;
       end
       expect_read(REG_TABLE_DATA0, ~data[31:0] ^ 32'(round % 3));
     end
+    // A match insert answers with its slot in the data words
+    run_command(HOST_MATCH_INSERT, 24'h0, 96'h0123_4567_89AB_CDEF_0F1E_2D3C, status);
+    expect_read(REG_TABLE_DATA0, ~32'h0F1E_2D3C);
     run_command(host_op_e'(4'd15), 24'h0, 96'h0, status);
     if (status[2:1] !== 2'(HOST_ERROR)) begin
       $error("unknown command not refused");
