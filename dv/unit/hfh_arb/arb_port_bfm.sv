@@ -1,0 +1,175 @@
+// Payload port model: frames become 64-bit beats at the receive rate or as fast as taken.
+module arb_port_bfm #(
+    parameter int PORT = 0,
+    parameter int RX_DEPTH = 24  // beats the receive FIFO and parser hold before an overflow
+) (
+    input logic clk,
+    input logic rst_n,
+
+    output logic                 beat_valid,
+    input  logic                 beat_ready,
+    output hfh_pkg::pay_beat_t   beat,
+    output hfh_pkg::pkt_info_t   info,
+    output hfh_pkg::replay_desc_t replay
+);
+
+  import hfh_pkg::*;
+  import arb_tb_pkg::*;
+
+  typedef struct {
+    pay_beat_t    beat;
+    pkt_info_t    info;
+    replay_desc_t replay;
+  } queued_beat_t;
+
+  Frame          frames[$];
+  replay_desc_t  descs[$];
+  queued_beat_t  fifo[$];
+  int            line_rate;      // 1: beats arrive at 390.625 MHz and wait in a bounded FIFO
+  int            idle_percent;   // free mode: chance of an idle cycle on the port
+  int            overflows;
+  int            beats_sent;
+  int            frames_sent;
+  longint        cycle;
+  int            phase;
+  int            pos;
+  bit            in_frame;
+  int            pre_slots;
+  Frame          current;
+  replay_desc_t  current_desc;
+  int unsigned   seed;
+
+  initial begin
+    line_rate    = 0;
+    idle_percent = 0;
+    overflows    = 0;
+    beats_sent   = 0;
+    frames_sent  = 0;
+    in_frame     = 0;
+    phase        = 0;
+    seed         = 32'(PORT * 7919 + 17);
+  end
+
+  function automatic void push(input Frame frame);
+    frames.push_back(frame);
+  endfunction
+
+  function automatic void push_replay(input Frame frame, input replay_desc_t desc);
+    frames.push_back(frame);
+    descs.push_back(desc);
+  endfunction
+
+  function automatic bit idle();
+    return frames.size() == 0 && fifo.size() == 0 && !in_frame && !beat_valid;
+  endfunction
+
+  function automatic void flush();
+    frames.delete();
+    descs.delete();
+    fifo.delete();
+    in_frame = 0;
+  endfunction
+
+  // One beat of the frame in progress enters the FIFO
+  function automatic void produce_beat();
+    queued_beat_t q;
+    int           total;
+    int           stop;
+    total = current.payload.size();
+    stop  = (current.cut_bytes > 0 && current.cut_bytes < total) ? current.cut_bytes : total;
+    q = '{default: '0};
+    q.beat.first = (pos == 0);
+    for (int lane = 0; lane < 8; lane++) begin
+      if (pos + lane < stop) begin
+        q.beat.data[8*lane+:8] = current.payload[pos+lane];
+        q.beat.keep[lane]      = 1'b1;
+      end
+    end
+    if (stop == 0) begin
+      q.beat.keep[0] = 1'b1;
+    end
+    pos += 8;
+    q.beat.last    = (pos >= stop);
+    q.beat.aborted = q.beat.last && current.aborted;
+    q.info.channel   = chan_t'(current.channel);
+    q.info.line      = current.line;
+    q.info.udp_bytes = 16'(total);
+    q.info.stamp     = time_t'(cycle);
+    q.replay         = current_desc;
+    if (line_rate != 0 && fifo.size() >= RX_DEPTH) begin
+      // The receive FIFO is full: the beat is lost and the frame closes with an abort mark
+      overflows++;
+      $display("BFM %0d overflow at cycle %0d", PORT, cycle);
+      if (fifo.size() > 0) begin
+        fifo[$].beat.last    = 1'b1;
+        fifo[$].beat.aborted = 1'b1;
+      end
+      in_frame = 0;
+      return;
+    end
+    fifo.push_back(q);
+    if (q.beat.last) begin
+      in_frame = 0;
+      frames_sent++;
+    end
+  endfunction
+
+  // PRODUCER AND CONSUMER
+  // One clocked process with registered outputs, so the block samples what was offered before the edge.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid <= 1'b0;
+      beat       <= '0;
+      info       <= '0;
+      replay     <= '0;
+      fifo.delete();
+      in_frame = 0;
+    end else begin
+      cycle = cycle + 1;
+
+      if (!in_frame && frames.size() > 0) begin
+        current      = frames.pop_front();
+        current_desc = (descs.size() > 0) ? descs.pop_front() : '0;
+        in_frame     = 1;
+        pos          = 0;
+        // Ethernet, IPv4 and UDP headers, FCS, preamble and gap take 66 bytes of wire time
+        pre_slots    = ((line_rate != 0) ? 9 : 0) + current.gap;
+      end
+      if (line_rate != 0) begin
+        // 390.625 / 600 of a beat slot per core cycle
+        phase = phase + 3125;
+        if (phase >= 4800) begin
+          phase = phase - 4800;
+          if (in_frame && pre_slots > 0) begin
+            pre_slots--;
+          end else if (in_frame) begin
+            produce_beat();
+          end
+        end
+      end else if (in_frame && pre_slots > 0) begin
+        pre_slots--;
+      end else begin
+        while (in_frame && fifo.size() < 4) begin
+          produce_beat();
+        end
+      end
+
+      if (beat_valid && beat_ready) begin
+        void'(fifo.pop_front());
+        beats_sent++;
+      end
+      if (!(beat_valid && !beat_ready)) begin
+        if (fifo.size() > 0 && ($urandom(seed) % 100) >= idle_percent) begin
+          beat_valid <= 1'b1;
+          beat       <= fifo[0].beat;
+          info       <= fifo[0].info;
+          replay     <= fifo[0].replay;
+        end else begin
+          beat_valid <= 1'b0;
+        end
+        seed = seed + 32'h9E37;
+      end
+    end
+  end
+
+endmodule

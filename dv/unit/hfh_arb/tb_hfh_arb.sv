@@ -1,0 +1,530 @@
+// Unit testbench of hfh_arb: directed cases from the review and random A/B traffic.
+module tb_hfh_arb;
+
+  import hfh_pkg::*;
+  import arb_tb_pkg::*;
+
+  localparam hfh_cfg_t CFG = HFH_CFG;
+  localparam int unsigned PORTS = CFG.ports;
+  localparam longint WATCHDOG = 3_000_000;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+  longint cycle;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("FAIL: watchdog after %0d cycles", cycle);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // DUT SIGNALS
+  logic      [PORTS-1:0] pay_beat_valid;
+  logic      [PORTS-1:0] pay_beat_ready;
+  pay_beat_t             pay_beat      [PORTS];
+  pkt_info_t             pkt_info      [PORTS];
+  replay_desc_t          unused_replay [PORTS];
+  chan_cfg_t             chan_cfg      [MAX_CHANNELS];
+  template_t             templates     [MAX_TEMPLATES];
+  int                    template_kind [64];
+  logic                  replay_beat_valid;
+  logic                  replay_beat_ready;
+  pay_beat_t             replay_beat;
+  replay_desc_t          replay_desc;
+  pkt_info_t             replay_info;
+  logic                  hole_evt_valid;
+  logic                  hole_evt_ready;
+  hole_evt_t             hole_evt;
+  logic                  declare_cmd_valid;
+  logic                  declare_cmd_ready;
+  declare_cmd_t          declare_cmd;
+  logic                  mrg_beat_valid;
+  logic                  mrg_beat_ready;
+  mrg_beat_t             mrg_beat;
+  logic                  abort_rpt_valid;
+  logic                  abort_rpt_ready;
+  abort_rpt_t            abort_rpt;
+  logic                  deferred_credit;
+  stat_inc_t             stat_inc      [hfh_arb_pkg::ENGINE_STATS];
+  logic      [1:0]       event_push;
+
+  hfh_arb #(
+      .CFG(CFG)
+  ) u_dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pay_beat_valid   (pay_beat_valid),
+      .pay_beat_ready   (pay_beat_ready),
+      .pay_beat         (pay_beat),
+      .pkt_info         (pkt_info),
+      .chan_cfg         (chan_cfg),
+      .templates        (templates),
+      .replay_beat_valid(replay_beat_valid),
+      .replay_beat_ready(replay_beat_ready),
+      .replay_beat      (replay_beat),
+      .replay_desc      (replay_desc),
+      .hole_evt_valid   (hole_evt_valid),
+      .hole_evt_ready   (hole_evt_ready),
+      .hole_evt         (hole_evt),
+      .declare_cmd_valid(declare_cmd_valid),
+      .declare_cmd_ready(declare_cmd_ready),
+      .declare_cmd      (declare_cmd),
+      .mrg_beat_valid   (mrg_beat_valid),
+      .mrg_beat_ready   (mrg_beat_ready),
+      .mrg_beat         (mrg_beat),
+      .abort_rpt_valid  (abort_rpt_valid),
+      .abort_rpt_ready  (abort_rpt_ready),
+      .abort_rpt        (abort_rpt),
+      .deferred_credit  (deferred_credit),
+      .stat_inc         (stat_inc)
+  );
+
+  // MODELS
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    arb_port_bfm #(
+        .PORT(port)
+    ) u_bfm (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .beat_valid(pay_beat_valid[port]),
+        .beat_ready(pay_beat_ready[port]),
+        .beat      (pay_beat[port]),
+        .info      (pkt_info[port]),
+        .replay    (unused_replay[port])
+    );
+  end
+
+  arb_port_bfm #(
+      .PORT(4)
+  ) u_replay_bfm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .beat_valid(replay_beat_valid),
+      .beat_ready(replay_beat_ready),
+      .beat      (replay_beat),
+      .info      (replay_info),
+      .replay    (replay_desc)
+  );
+
+  arb_split_model u_split (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mrg_valid      (mrg_beat_valid),
+      .mrg_ready      (mrg_beat_ready),
+      .mrg            (mrg_beat),
+      .abort_valid    (abort_rpt_valid),
+      .abort_ready    (abort_rpt_ready),
+      .abort          (abort_rpt),
+      .deferred_credit(deferred_credit),
+      .template_kind  (template_kind)
+  );
+
+  // The gap model stamps each event with the cycle it was made, read from the engine
+  assign event_push = u_dut.u_engine.event_push;
+
+  arb_gap_model u_gap (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .hole_valid   (hole_evt_valid),
+      .hole_ready   (hole_evt_ready),
+      .hole         (hole_evt),
+      .declare_valid(declare_cmd_valid),
+      .declare_ready(declare_cmd_ready),
+      .declare      (declare_cmd),
+      .event_push   (event_push),
+      .now          (cycle),
+      .chan_cfg     (chan_cfg[0:63]),
+      .template_kind(template_kind)
+  );
+
+  // TRACE
+  bit trace;
+  initial trace = $test$plusargs("trace");
+  always @(negedge clk) begin
+    if (trace && rst_n && u_dut.u_engine.e3_valid) begin
+      $display("[%0d] op %s ch %0d a %0d b %0d c %0d kind %0d ab %0d full %0d | next %0d high %0d F %0d[%0d,%0d) S %0d[%0d,%0d) iss %0d -> next %0d high %0d F %0d[%0d,%0d) S %0d[%0d,%0d) plan %0d keep %0d+%0d t %0d ev %b/%0d,%0d parks %b",
+               cycle, u_dut.u_engine.e3_op.op.name(), u_dut.u_engine.e3_op.channel,
+               u_dut.u_engine.e3_op.a, u_dut.u_engine.e3_op.b, u_dut.u_engine.e3_op.c,
+               u_dut.u_engine.e3_op.kind, u_dut.u_engine.e3_op.aborted, u_dut.u_engine.e3_op.full,
+               u_dut.u_engine.e3_state.next, u_dut.u_engine.e3_state.high,
+               u_dut.u_engine.e3_state.first.valid, u_dut.u_engine.e3_state.first.lo,
+               u_dut.u_engine.e3_state.first.hi, u_dut.u_engine.e3_state.second.valid,
+               u_dut.u_engine.e3_state.second.lo, u_dut.u_engine.e3_state.second.hi,
+               u_dut.u_engine.e3_state.issue,
+               u_dut.u_engine.rule_state.next, u_dut.u_engine.rule_state.high,
+               u_dut.u_engine.rule_state.first.valid, u_dut.u_engine.rule_state.first.lo,
+               u_dut.u_engine.rule_state.first.hi, u_dut.u_engine.rule_state.second.valid,
+               u_dut.u_engine.rule_state.second.lo, u_dut.u_engine.rule_state.second.hi,
+               u_dut.u_engine.rule_decision.plan, u_dut.u_engine.rule_decision.keep_first,
+               u_dut.u_engine.rule_decision.keep_count, u_dut.u_engine.rule_decision.ticket,
+               u_dut.u_engine.rule_event_valid, u_dut.u_engine.rule_events[0].kind,
+               u_dut.u_engine.rule_events[1].kind, u_dut.u_engine.rule_park_valid);
+    end
+    if (trace && rst_n && u_dut.u_buffer.take_item) begin
+      $display("[%0d]   release slot %0d kind %0d ch %0d ticket %0d page %0d packets %0d seq %0d",
+               cycle, u_dut.u_buffer.pick, u_dut.u_buffer.item.kind, u_dut.u_buffer.item.channel,
+               u_dut.u_buffer.item.ticket, u_dut.u_buffer.item.page, u_dut.u_buffer.item.packets,
+               u_dut.u_buffer.item.seq);
+    end
+    for (int i = 0; i < 2; i++) begin
+      if (trace && rst_n && u_dut.u_buffer.park_valid[i]) begin
+        $display("[%0d]   park kind %0d ch %0d ticket %0d page %0d packets %0d seq %0d", cycle,
+                 u_dut.u_buffer.parks[i].kind, u_dut.u_buffer.parks[i].channel,
+                 u_dut.u_buffer.parks[i].ticket, u_dut.u_buffer.parks[i].page,
+                 u_dut.u_buffer.parks[i].packets, u_dut.u_buffer.parks[i].seq);
+      end
+    end
+    if (trace && rst_n && mrg_beat_valid && mrg_beat_ready && mrg_beat.first) begin
+      $display("[%0d]   merge src %0d ch %0d token %0d/%0d first %0d count %0d origin %0d last %0d ab %0d",
+               cycle, mrg_beat.source, mrg_beat.desc.channel, mrg_beat.desc.token,
+               mrg_beat.desc.token_kind, mrg_beat.desc.first_seq, mrg_beat.desc.count,
+               mrg_beat.desc.origin, mrg_beat.last, mrg_beat.aborted);
+    end
+  end
+
+  // INGRESS PROBE
+  int overflow_seen[4];
+  always @(negedge clk) begin
+    if (trace && rst_n) begin
+      int now_overflows[4];
+      now_overflows[0] = g_port[0].u_bfm.overflows;
+      now_overflows[1] = g_port[1].u_bfm.overflows;
+      now_overflows[2] = g_port[2].u_bfm.overflows;
+      now_overflows[3] = g_port[3].u_bfm.overflows;
+      for (int p = 0; p < 4; p++) begin
+        if (now_overflows[p] != overflow_seen[p]) begin
+          $display("[%0d] OVERFLOW port %0d", cycle, p);
+          overflow_seen[p] = now_overflows[p];
+        end
+      end
+    end
+  end
+
+  // DECISION PROBE
+  // The exact expiry test needs the cycle in which a fill's decision takes effect.
+  longint decide_seq;
+  longint decide_at;
+  int     spills;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_engine.e3_valid && u_dut.u_engine.e3_op.op == hfh_arb_pkg::OP_DECIDE &&
+        u_dut.u_engine.e3_op.a == seq_t'(decide_seq)) begin
+      decide_at <= cycle;
+    end
+    if (rst_n) begin
+      for (int i = 0; i < 4; i++) begin
+        if (u_dut.u_buffer.spill_take[i]) spills <= spills + 1;
+      end
+    end
+  end
+
+  // STATISTICS
+  int stat_count[2048];
+  always @(posedge clk) begin
+    for (int i = 0; i < int'(hfh_arb_pkg::ENGINE_STATS); i++) begin
+      if (rst_n && stat_inc[i].valid) begin
+        stat_count[stat_inc[i].id]++;
+      end
+    end
+  end
+
+  function automatic int chan_stat(input int channel, input int index);
+    return stat_count[CHAN_STAT_BASE+16*channel+index];
+  endfunction
+
+  // TEST SUPPORT
+  int          length_min;
+  int          length_max;
+  int unsigned seed;
+  int          failures;
+  int          test_errors;
+  string       results[$];
+
+  function automatic int rand_range(input int lo, input int hi);
+    int v;
+    v = lo + int'($urandom(seed) % (hi - lo + 1));
+    seed = seed + 32'h3C6E_F372;
+    return v;
+  endfunction
+
+  function automatic void configure(input int channel, input int kind, input arb_mode_e mode,
+                                    input int window, input int cap);
+    template_kind[channel]        = kind;
+    chan_cfg[channel]             = '0;
+    chan_cfg[channel].enable      = 1'b1;
+    chan_cfg[channel].arb_mode    = mode;
+    chan_cfg[channel].template_id = tmpl_t'(kind);
+    chan_cfg[channel].wait_window = 16'(window);
+    chan_cfg[channel].ahead_cap   = 16'(cap);
+  endfunction
+
+  function automatic Frame make_frame(input int channel, input bit line, input int session,
+                                      input longint s, input int count);
+    Frame f;
+    int   kind;
+    f         = new();
+    kind      = template_kind[channel];
+    f.channel = channel;
+    f.line    = line;
+    f.session = session;
+    f.s       = s;
+    f.count   = count;
+    f.payload = packet_bytes(kind, channel, session, s, count,
+                             (session < 0) ? 64'hDEAD_BEEF_0BAD_0BAD : session_value(kind, session),
+                             length_min, length_max);
+    return f;
+  endfunction
+
+  task automatic send(input int port, input int channel, input bit line, input int session,
+                      input longint s, input int count, input int gap = 0,
+                      input bit aborted = 0, input int cut = 0);
+    Frame f;
+    f           = make_frame(channel, line, session, s, count);
+    f.gap       = gap;
+    f.aborted   = aborted;
+    f.cut_bytes = cut;
+    if (port == 0) g_port[0].u_bfm.push(f);
+    else if (port == 1) g_port[1].u_bfm.push(f);
+    else if (port == 2) g_port[2].u_bfm.push(f);
+    else g_port[3].u_bfm.push(f);
+  endtask
+
+  // A line sends [lo, hi) in packets of min_count to max_count messages. Lost packets never
+  // reach the port; an aborted one is cut at a random byte.
+  task automatic send_stream(input int port, input int channel, input bit line,
+                             input int session, input longint lo, input longint hi,
+                             input int min_count, input int max_count, input int loss = 0,
+                             input int abort = 0, input int gap_max = 0);
+    longint s;
+    int     count;
+    s = lo;
+    while (s < hi) begin
+      count = rand_range(min_count, max_count);
+      if (s + count > hi) begin
+        count = int'(hi - s);
+      end
+      if (rand_range(0, 99) < loss) begin
+        // lost on the wire
+      end else if (rand_range(0, 99) < abort) begin
+        send(port, channel, line, session, s, count, rand_range(0, gap_max), 1'b1,
+             rand_range(1, 20 + 24 * count));
+      end else begin
+        send(port, channel, line, session, s, count, rand_range(0, gap_max));
+      end
+      s += count;
+    end
+  endtask
+
+  function automatic bit ports_idle();
+    return g_port[0].u_bfm.idle() && g_port[1].u_bfm.idle() && g_port[2].u_bfm.idle() &&
+        g_port[3].u_bfm.idle() && u_replay_bfm.idle();
+  endfunction
+
+  // Waits until the ports, the merged stream and the gap model have been quiet for a while
+  task automatic drain(input int quiet_cycles = 400, input longint limit = 400_000);
+    int     quiet;
+    longint start;
+    quiet = 0;
+    start = cycle;
+    while (quiet < quiet_cycles) begin
+      @(posedge clk);
+      if (ports_idle() && !mrg_beat_valid && u_split.idle() && u_gap.idle() &&
+          !hole_evt_valid) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+      if (cycle - start > limit) begin
+        $display("drain: still busy after %0d cycles", limit);
+        break;
+      end
+    end
+  endtask
+
+  task automatic reset_dut(input int cycles = 5);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    ledger.clear();
+    for (int i = 0; i < 2048; i++) begin
+      stat_count[i] = 0;
+    end
+    spills = 0;
+    g_port[0].u_bfm.flush();
+    g_port[1].u_bfm.flush();
+    g_port[2].u_bfm.flush();
+    g_port[3].u_bfm.flush();
+    u_replay_bfm.flush();
+    u_gap.events_seen.delete();
+    u_gap.history.delete();
+    for (int c = 0; c < 64; c++) begin
+      u_split.tokens[c].delete();
+    end
+    #0.5 rst_n = 1'b1;
+  endtask
+
+  function automatic void setup_defaults();
+    for (int t = 0; t < int'(MAX_TEMPLATES); t++) begin
+      templates[t] = make_template(t % 3);
+    end
+    for (int c = 0; c < 64; c++) begin
+      chan_cfg[c]      = '0;
+      template_kind[c] = 0;
+    end
+    length_min = 24;
+    length_max = 24;
+    u_split.ready_percent = 100;
+    u_gap.ready_percent   = 100;
+    for (int p = 0; p < 4; p++) begin
+      set_port_mode(p, 0, 0);
+    end
+  endfunction
+
+  function automatic void set_port_mode(input int port, input int line_rate, input int idle);
+    if (port == 0) begin
+      g_port[0].u_bfm.line_rate = line_rate; g_port[0].u_bfm.idle_percent = idle;
+    end else if (port == 1) begin
+      g_port[1].u_bfm.line_rate = line_rate; g_port[1].u_bfm.idle_percent = idle;
+    end else if (port == 2) begin
+      g_port[2].u_bfm.line_rate = line_rate; g_port[2].u_bfm.idle_percent = idle;
+    end else begin
+      g_port[3].u_bfm.line_rate = line_rate; g_port[3].u_bfm.idle_percent = idle;
+    end
+  endfunction
+
+  function automatic int overflows();
+    return g_port[0].u_bfm.overflows + g_port[1].u_bfm.overflows + g_port[2].u_bfm.overflows +
+        g_port[3].u_bfm.overflows;
+  endfunction
+
+  // Tests listed in +known_failures=a,b fail without failing the run; they are the README's known issues
+  function automatic bit is_known_failure(input string name);
+    string list;
+    if (!$value$plusargs("known_failures=%s", list)) return 1'b0;
+    list = {",", list, ","};
+    for (int start = 0; start + name.len() + 2 <= list.len(); start++) begin
+      if (list.substr(start, start + name.len() + 1) == {",", name, ","}) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Ends a test: every channel's ledger is checked and the result recorded
+  task automatic finish_test(input string name, input int channels[$], input int extra_errors = 0);
+    int errors;
+    probe_report();
+    errors = extra_errors + u_split.errors;
+    u_split.errors = 0;
+    foreach (channels[i]) begin
+      errors += ledger.check(channels[i], 0);
+    end
+    errors += ledger.errors;
+    ledger.errors = 0;
+    if (errors == 0) begin
+      results.push_back($sformatf("  %-28s PASS  delivered %0d declared %0d", name,
+                                  ledger.delivered_total, ledger.declared_total));
+    end else if (is_known_failure(name)) begin
+      results.push_back($sformatf("  %-28s FAIL  %0d errors, a known issue", name, errors));
+    end else begin
+      results.push_back($sformatf("  %-28s FAIL  %0d errors", name, errors));
+      failures++;
+    end
+    $display("%s: %s (%0d errors, delivered %0d, declared %0d, cycle %0d)", name,
+             errors == 0 ? "pass" : "FAIL", errors, ledger.delivered_total,
+             ledger.declared_total, cycle);
+  endtask
+
+  // TEMP PROBE
+  int probe_stall[4][8];
+  int probe_maxcount[4];
+  int probe_maxrows[4];
+  int probe_ramuse[4];
+  for (genvar p = 0; p < 4; p++) begin : g_probe
+    always @(posedge clk) begin
+      if (rst_n) begin
+        if (u_dut.g_port[p].u_port.beat_valid && !u_dut.g_port[p].u_port.beat_ready) begin
+          if (!u_dut.g_port[p].u_port.u_staging.in_ready) probe_stall[p][0]++;
+          else if (u_dut.g_port[p].u_port.walk_head_valid && !u_dut.g_port[p].u_port.walk_head_ready) begin
+            if (!u_dut.g_port[p].u_port.room) probe_stall[p][1]++;
+            else if (u_dut.g_port[p].u_port.owed != 0) probe_stall[p][2]++;
+            else if (u_dut.g_port[p].u_port.pending_count != 0) probe_stall[p][3]++;
+            else probe_stall[p][4]++;
+          end else probe_stall[p][5]++;
+        end
+        if (u_dut.g_port[p].u_port.u_staging.rows > probe_maxrows[p]) probe_maxrows[p] = u_dut.g_port[p].u_port.u_staging.rows;
+        if (u_dut.g_port[p].u_port.spill_valid && !u_dut.g_port[p].u_port.spill_ready) probe_stall[p][6]++;
+        if (u_dut.g_port[p].u_port.fetch_valid && !u_dut.g_port[p].u_port.fetch_ready) probe_stall[p][7]++;
+      end
+    end
+  end
+  int probe_ram[6];
+  always @(posedge clk) if (rst_n) begin
+    if (u_dut.u_buffer.fetch_take != 0) probe_ram[0]++;
+    if (u_dut.u_buffer.spill_take != 0) probe_ram[1]++;
+    if (u_dut.u_buffer.read_grant) probe_ram[2]++;
+    if (u_dut.u_buffer.row_take != 0) probe_ram[3]++;
+    if (!u_dut.u_buffer.ram_enable) probe_ram[4]++;
+    probe_ram[5]++;
+  end
+  int probe_once = 0;
+  always @(posedge clk) if (rst_n && probe_once < 3) begin
+    for (int p = 0; p < 4; p++) if (u_dut.u_buffer.spill_valid[p] && !u_dut.u_buffer.spill_take[p] && u_dut.u_buffer.alloc_want[4+p] && !u_dut.u_buffer.alloc_grant[4+p]) begin
+      int k[4]; int ids[128];
+      k = '{0,0,0,0};
+      for (int i = 0; i < 128; i++) ids[i] = 0;
+      for (int g = 0; g < 64; g++) begin k[u_dut.u_buffer.owners[g].kind]++; ids[u_dut.u_buffer.owners[g].id]++; end
+      $display("PROBE cycle %0d port %0d alloc refused: free %0d writer %0d ahead %0d queued %0d ok %b want %b", cycle, p, u_dut.u_buffer.free_count, k[1], k[2], k[3], u_dut.u_buffer.alloc_ok, u_dut.u_buffer.alloc_want);
+      for (int i = 0; i < 128; i++) if (ids[i] != 0) $display("   id %0d: %0d pages", i, ids[i]);
+      probe_once++;
+    end
+  end
+  int probe_two = 0;
+  always @(posedge clk) if (rst_n && probe_two < 6) begin
+    if (u_dut.g_port[2].u_port.spill_valid && !u_dut.g_port[2].u_port.spill_ready) begin
+      $display("PROBE2 cycle %0d buf spill_valid %b has_page %b tail_full %b take %b fetch_take %b row_take %b read %b port_last %b", cycle, u_dut.u_buffer.spill_valid, u_dut.u_buffer.flags[2].has_page, u_dut.u_buffer.flags[2].tail_full, u_dut.u_buffer.spill_take, u_dut.u_buffer.fetch_take, u_dut.u_buffer.row_take, u_dut.u_buffer.read_grant, u_dut.u_buffer.port_last);
+      probe_two++;
+    end
+  end
+  function automatic void probe_report();
+    $display("PROBE ram fetch %0d spill %0d read %0d store %0d idle %0d cycles %0d", probe_ram[0], probe_ram[1], probe_ram[2], probe_ram[3], probe_ram[4], probe_ram[5]);
+    for (int p = 0; p < 4; p++) $display("PROBE port %0d: stage_full %0d room %0d owed %0d pending %0d head %0d other %0d spillwait %0d fetchwait %0d maxrows %0d",
+      p, probe_stall[p][0], probe_stall[p][1], probe_stall[p][2], probe_stall[p][3], probe_stall[p][4], probe_stall[p][5], probe_stall[p][6], probe_stall[p][7], probe_maxrows[p]);
+  endfunction
+
+  `include "arb_tests.svh"
+
+  // MAIN
+  initial begin
+    string only;
+    rst_n    = 1'b0;
+    cycle    = 0;
+    failures = 0;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    seed   = seed * 32'h01000193 + 32'h811C_9DC5;
+    ledger = new();
+    setup_defaults();
+    if (!$value$plusargs("test=%s", only)) begin
+      only = "";
+    end
+    run_tests(only);
+    $display("hfh_arb unit results:");
+    foreach (results[i]) begin
+      $display("%s", results[i]);
+    end
+    if (failures == 0) begin
+      $display("PASS: hfh_arb, %0d tests", results.size());
+      $finish;
+    end else begin
+      $display("FAIL: hfh_arb, %0d of %0d tests failed", failures, results.size());
+      $fatal(1, "hfh_arb tests failed");
+    end
+  end
+
+endmodule

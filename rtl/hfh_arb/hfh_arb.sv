@@ -1,0 +1,336 @@
+// Arbitration of the A and B lines: header decisions, trims, ahead buffer and the merged stream.
+module hfh_arb #(
+    parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
+    parameter type pay_beat_t = hfh_pkg::pay_beat_t,
+    parameter type pkt_info_t = hfh_pkg::pkt_info_t,
+    parameter type replay_desc_t = hfh_pkg::replay_desc_t,
+    parameter type mrg_beat_t = hfh_pkg::mrg_beat_t,
+    parameter type hole_evt_t = hfh_pkg::hole_evt_t,
+    parameter type declare_cmd_t = hfh_pkg::declare_cmd_t,
+    parameter type abort_rpt_t = hfh_pkg::abort_rpt_t,
+    localparam int unsigned PORTS = CFG.ports
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // UDP payloads from hfh_hdr, one per port
+    input  logic      [PORTS-1:0] pay_beat_valid,
+    output logic      [PORTS-1:0] pay_beat_ready,
+    input  pay_beat_t             pay_beat      [PORTS],
+    input  pkt_info_t             pkt_info      [PORTS],  // with the first beat
+
+    input hfh_pkg::chan_cfg_t chan_cfg [hfh_pkg::MAX_CHANNELS],
+    input hfh_pkg::template_t templates[hfh_pkg::MAX_TEMPLATES],
+
+    // Admitted replay from hfh_gap
+    input  logic         replay_beat_valid,
+    output logic         replay_beat_ready,
+    input  pay_beat_t    replay_beat,
+    input  replay_desc_t replay_desc,  // with the first beat
+
+    // Holes to hfh_gap and declarations back
+    output logic         hole_evt_valid,
+    input  logic         hole_evt_ready,
+    output hole_evt_t    hole_evt,
+    input  logic         declare_cmd_valid,
+    output logic         declare_cmd_ready,
+    input  declare_cmd_t declare_cmd,
+
+    // Merged stream to hfh_split, its abort reports and deferred credits
+    output logic       mrg_beat_valid,
+    input  logic       mrg_beat_ready,
+    output mrg_beat_t  mrg_beat,
+    input  logic       abort_rpt_valid,
+    output logic       abort_rpt_ready,
+    input  abort_rpt_t abort_rpt,
+    input  logic       deferred_credit,
+
+    output hfh_pkg::stat_inc_t stat_inc[hfh_arb_pkg::ENGINE_STATS]
+);
+
+  import hfh_pkg::*;
+  import hfh_arb_pkg::*;
+
+  localparam int unsigned CHANNELS = CFG.channels;
+
+  // PORT SIGNALS
+  logic        [PORTS-1:0] head_valid;
+  logic        [PORTS-1:0] head_ready;
+  head_t                   head            [PORTS];
+  logic        [PORTS-1:0] decision_valid;
+  decision_t               decision;
+  logic        [PORTS-1:0] live_valid;
+  logic        [PORTS-1:0] live_ready;
+  src_beat_t               live            [PORTS];
+  logic        [PORTS-1:0] write_valid;
+  logic        [PORTS-1:0] write_ready;
+  write_beat_t             write           [PORTS];
+  logic        [PORTS-1:0] write_done_valid;
+  write_done_t             write_done      [PORTS];
+  logic        [PORTS-1:0] end_valid;
+  logic        [PORTS-1:0] end_ready;
+  end_req_t                end_req         [PORTS];
+
+  // REPLAY PORT
+  logic                    replay_live_valid;
+  logic                    replay_live_ready;
+  src_beat_t               replay_live;
+
+  // STAGING OVERFLOW
+  logic        [PORTS-1:0] spill_valid;
+  logic        [PORTS-1:0] spill_ready;
+  logic        [ROW_DATA_W-1:0] spill_row [PORTS];
+  logic        [PORTS-1:0] fetch_valid;
+  logic        [PORTS-1:0] fetch_ready;
+  logic        [PORTS-1:0] fetch_done;
+  logic        [ROW_DATA_W-1:0] fetch_row;
+
+  // ENGINE AND BUFFER
+  logic        [4:0]       park_free;
+  logic        [1:0]       park_valid;
+  park_t                   parks           [2];
+  logic        [2:0]       relabel_valid;
+  relabel_t                relabels        [3];
+  logic        [1:0]       link_valid;
+  link_t                   links           [2];
+  logic                    session_sent_valid;
+  chan_t                   session_sent;
+  logic                    expect_valid;
+  expect_t                 expect_head;
+  logic                    expect_pop;
+
+  // MERGE
+  ticket_t                 serving         [CHANNELS];
+  logic                    page_freed_valid;
+  chan_t                   page_freed_channel;
+  logic        [1:0]       advance_valid;
+  chan_t                   advance_channel [2];
+  logic                    release_valid;
+  logic                    release_ready;
+  src_beat_t               release_beat;
+  logic                    skip_valid;
+  chan_t                   skip_channel;
+
+  // LIVE PORTS
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    hfh_arb_port #(
+        .CHANNELS(CHANNELS),
+        .PORT    (port),
+        .REPLAY  (1'b0),
+        .beat_t  (pay_beat_t),
+        .info_t  (pkt_info_t),
+        .replay_t(replay_desc_t)
+    ) u_port (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .beat_valid      (pay_beat_valid[port]),
+        .beat_ready      (pay_beat_ready[port]),
+        .beat            (pay_beat[port]),
+        .info            (pkt_info[port]),
+        .replay_desc     ('0),
+        .chan_cfg        (chan_cfg),
+        .templates       (templates),
+        .head_valid      (head_valid[port]),
+        .head_ready      (head_ready[port]),
+        .head            (head[port]),
+        .decision_valid  (decision_valid[port]),
+        .decision        (decision),
+        .serving         (serving),
+        .live_valid      (live_valid[port]),
+        .live_ready      (live_ready[port]),
+        .live            (live[port]),
+        .write_valid     (write_valid[port]),
+        .write_ready     (write_ready[port]),
+        .write           (write[port]),
+        .write_done_valid(write_done_valid[port]),
+        .write_done      (write_done[port]),
+        .end_valid       (end_valid[port]),
+        .end_ready       (end_ready[port]),
+        .end_req         (end_req[port]),
+        .spill_valid     (spill_valid[port]),
+        .spill_ready     (spill_ready[port]),
+        .spill_row       (spill_row[port]),
+        .fetch_valid     (fetch_valid[port]),
+        .fetch_ready     (fetch_ready[port]),
+        .fetch_done      (fetch_done[port]),
+        .fetch_row       (fetch_row)
+    );
+  end
+
+  // REPLAY PORT
+  // Admitted replay is trimmed to its descriptor's range by a walker of its own. The port decides
+  // locally and never stores, so its engine and buffer pins are tied off.
+  /* verilator lint_off PINCONNECTEMPTY */
+  hfh_arb_port #(
+      .CHANNELS(CHANNELS),
+      .PORT    (DEFERRED_SOURCE),
+      .REPLAY  (1'b1),
+      .beat_t  (pay_beat_t),
+      .info_t  (pkt_info_t),
+      .replay_t(replay_desc_t)
+  ) u_replay (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .beat_valid      (replay_beat_valid),
+      .beat_ready      (replay_beat_ready),
+      .beat            (replay_beat),
+      .info            ('0),
+      .replay_desc     (replay_desc),
+      .chan_cfg        (chan_cfg),
+      .templates       (templates),
+      .head_valid      (),
+      .head_ready      (1'b0),
+      .head            (),
+      .decision_valid  (1'b0),
+      .decision        ('0),
+      .serving         (serving),
+      .live_valid      (replay_live_valid),
+      .live_ready      (replay_live_ready),
+      .live            (replay_live),
+      .write_valid     (),
+      .write_ready     (1'b0),
+      .write           (),
+      .write_done_valid(1'b0),
+      .write_done      ('0),
+      .end_valid       (),
+      .end_ready       (1'b1),
+      .end_req         (),
+      .spill_valid     (),
+      .spill_ready     (1'b0),
+      .spill_row       (),
+      .fetch_valid     (),
+      .fetch_ready     (1'b0),
+      .fetch_done      (1'b0),
+      .fetch_row       ('0)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // DECISION ENGINE
+  hfh_arb_engine #(
+      .CFG          (CFG),
+      .hole_evt_t   (hole_evt_t),
+      .declare_cmd_t(declare_cmd_t),
+      .abort_rpt_t  (abort_rpt_t)
+  ) u_engine (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .chan_cfg          (chan_cfg),
+      .head_valid        (head_valid),
+      .head_ready        (head_ready),
+      .head              (head),
+      .decision_valid    (decision_valid),
+      .decision          (decision),
+      .end_valid         (end_valid),
+      .end_ready         (end_ready),
+      .end_req           (end_req),
+      .declare_cmd_valid (declare_cmd_valid),
+      .declare_cmd_ready (declare_cmd_ready),
+      .declare_cmd       (declare_cmd),
+      .hole_evt_valid    (hole_evt_valid),
+      .hole_evt_ready    (hole_evt_ready),
+      .hole_evt          (hole_evt),
+      .abort_rpt_valid   (abort_rpt_valid),
+      .abort_rpt_ready   (abort_rpt_ready),
+      .abort_rpt         (abort_rpt),
+      .expect_valid      (expect_valid),
+      .expect_head       (expect_head),
+      .expect_pop        (expect_pop),
+      .park_free         (park_free),
+      .park_valid        (park_valid),
+      .parks             (parks),
+      .relabel_valid     (relabel_valid),
+      .relabels          (relabels),
+      .link_valid        (link_valid),
+      .links             (links),
+      .session_sent_valid(session_sent_valid),
+      .session_sent      (session_sent),
+      .page_freed_valid  (page_freed_valid),
+      .page_freed_channel(page_freed_channel),
+      .stat_inc          (stat_inc)
+  );
+
+  // AHEAD BUFFER
+  hfh_arb_buffer #(
+      .CFG(CFG)
+  ) u_buffer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .write_valid       (write_valid),
+      .write_ready       (write_ready),
+      .write             (write),
+      .write_done_valid  (write_done_valid),
+      .write_done        (write_done),
+      .spill_valid       (spill_valid),
+      .spill_ready       (spill_ready),
+      .spill_row         (spill_row),
+      .fetch_valid       (fetch_valid),
+      .fetch_ready       (fetch_ready),
+      .fetch_done        (fetch_done),
+      .fetch_row         (fetch_row),
+      .park_valid        (park_valid),
+      .parks             (parks),
+      .relabel_valid     (relabel_valid),
+      .relabels          (relabels),
+      .link_valid        (link_valid),
+      .links             (links),
+      .park_free         (park_free),
+      .session_sent_valid(session_sent_valid),
+      .session_sent      (session_sent),
+      .serving           (serving),
+      .advance_valid     (advance_valid),
+      .advance_channel   (advance_channel),
+      .release_valid     (release_valid),
+      .release_ready     (release_ready),
+      .release_beat      (release_beat),
+      .skip_valid        (skip_valid),
+      .skip_channel      (skip_channel),
+      .page_freed_valid  (page_freed_valid),
+      .page_freed_channel(page_freed_channel)
+  );
+
+  // MERGE
+  hfh_arb_merge #(
+      .CFG       (CFG),
+      .mrg_beat_t(mrg_beat_t)
+  ) u_merge (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .live_valid     (live_valid),
+      .live_ready     (live_ready),
+      .live           (live),
+      .release_valid  (release_valid),
+      .release_ready  (release_ready),
+      .release_beat   (release_beat),
+      .replay_valid   (replay_live_valid),
+      .replay_ready   (replay_live_ready),
+      .replay_beat    (replay_live),
+      .deferred_credit(deferred_credit),
+      .skip_valid     (skip_valid),
+      .skip_channel   (skip_channel),
+      .mrg_beat_valid (mrg_beat_valid),
+      .mrg_beat_ready (mrg_beat_ready),
+      .mrg_beat       (mrg_beat),
+      .serving        (serving),
+      .advance_valid  (advance_valid),
+      .advance_channel(advance_channel),
+      .expect_valid   (expect_valid),
+      .expect_head    (expect_head),
+      .expect_pop     (expect_pop)
+  );
+
+  // ASSERTIONS
+`ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mrg_beat_valid |-> mrg_beat.source <= 3'(DEFERRED_SOURCE))
+  else $error("hfh_arb: merged beat from no source");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   mrg_beat_valid && mrg_beat.first && mrg_beat.desc.token |-> mrg_beat.last)
+  else $error("hfh_arb: token longer than one beat");
+  for (genvar port = 0; port < PORTS; port++) begin : g_assert_port
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     pay_beat_valid[port] && !pay_beat_ready[port] |=> pay_beat_valid[port])
+    else $error("hfh_arb: port %0d dropped a beat it offered", port);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,301 @@
+// Internal types and sizes of the arbitration unit.
+package hfh_arb_pkg;
+
+  import hfh_pkg::*;
+
+  // SIZES
+
+  localparam int unsigned PAGES = 64;
+  localparam int unsigned PAGE_W = 6;
+  localparam int unsigned PAGE_ROWS = 8;
+  localparam int unsigned ROW_IDX_W = 3;
+  localparam int unsigned ROW_DATA_W = 256;
+  localparam int unsigned ROW_BYTES = ROW_DATA_W / 8;
+  localparam int unsigned RESERVE_PAGES = 8;  // kept for in-sequence data
+  localparam int unsigned AHEAD_SHARE = PAGES - RESERVE_PAGES;
+  localparam int unsigned TICKET_W = 8;
+  localparam int unsigned POS_W = 16;  // byte position in a packet
+  localparam int unsigned MSG_W = 17;  // message number, 0 is the packet header
+  localparam int unsigned STAGE_DEPTH = 16;  // walker items per port
+  localparam int unsigned OPENED_W = 24;  // cycle stamp of a hole opening
+  localparam int unsigned EVENT_DEPTH = 8;
+  localparam int unsigned EXPECT_DEPTH = 4;
+  localparam int unsigned PARK_ENTRIES = 16;  // buffered runs and tokens waiting for their turn
+  localparam int unsigned PARK_W = 4;
+  localparam int unsigned ENGINE_STATS = 4;
+  localparam int unsigned DEFERRED_SOURCE = 4;
+  localparam int unsigned BEHIND_PAGES = 2;  // release backlog a live packet may wait behind
+
+  // Beat credits held for the deferred source after reset, matching hfh_split
+  localparam int unsigned DEFERRED_CREDITS = 2;
+
+  typedef logic [TICKET_W-1:0] ticket_t;
+  typedef logic [PAGE_W-1:0] page_t;
+  typedef logic [PAGE_W:0] pages_t;  // 0 to 64
+  typedef logic [ROW_IDX_W-1:0] row_t;
+  typedef logic [POS_W-1:0] pos_t;
+  typedef logic [MSG_W-1:0] msg_num_t;
+  typedef logic [OPENED_W-1:0] opened_t;
+
+  // WALKER
+
+  // A piece of one payload beat with at most one message boundary inside
+  typedef struct packed {
+    logic [RX_DATA_W-1:0] data;
+    logic [2:0]           from;       // first byte of the piece
+    logic [3:0]           to;         // end byte, exclusive, 1 to 8
+    logic [3:0]           bound;      // bytes from here to `to` belong to msg + 1
+    msg_num_t             msg;        // message of the bytes below bound
+    logic                 ends;       // the message of byte to - 1 ends with the piece
+    logic                 first;
+    logic                 last;
+    logic                 aborted;    // with last
+    logic                 malformed;  // with last
+    logic                 bad_next;   // with malformed: the bad message follows the last byte
+  } item_t;
+
+  // Header fields of a packet, raised once the word carrying the last of them has passed
+  typedef struct packed {
+    chan_t    channel;
+    logic     line;
+    logic     runt;  // the packet ended before its header fields
+    seq_t     seq;
+    count_t   count;
+    session_t session;
+    time_t    stamp;
+  } head_t;
+
+  // DECISIONS
+
+  typedef enum logic [1:0] {
+    PLAN_DROP  = 2'd0,
+    PLAN_LIVE  = 2'd1,
+    PLAN_STORE = 2'd2
+  } plan_e;
+
+  // Engine operation owed when a packet's last beat has passed
+  typedef enum logic [2:0] {
+    END_NONE      = 3'd0,
+    END_AHEAD     = 3'd1,  // stored packet of the current session
+    END_SESSION   = 3'd2,  // stored packet of a new session
+    END_HEARTBEAT = 3'd3,  // heartbeat past next
+    END_OLD_TAIL  = 3'd4,  // previous-session packet past the reported end
+    END_ABORT     = 3'd5,  // admitted packet that ended before its first kept byte
+    END_QUEUED    = 3'd6   // admitted packet stored behind its channel's buffered data
+  } end_kind_e;
+
+  typedef struct packed {
+    plan_e     plan;
+    end_kind_e end_kind;
+    msg_num_t  keep_first;  // first kept message number, messages count from 1
+    count_t    keep_count;
+    ticket_t   ticket;
+    seq_t      first_seq;   // sequence of the first kept message
+    tmpl_t     template_id;
+    logic      trimmed;
+  } decision_t;
+
+  // What the trim needs of one packet, held by its port until the last item
+  typedef struct packed {
+    chan_t     channel;
+    logic      line;
+    time_t     stamp;
+    decision_t decision;
+  } packet_t;
+
+  // Header fields of the one packet of a port that owes an end operation
+  typedef struct packed {
+    seq_t     seq;
+    count_t   count;
+    session_t session;
+  } owing_t;
+
+  // BUFFER
+
+  typedef enum logic [1:0] {
+    OWN_FREE   = 2'd0,
+    OWN_WRITER = 2'd1,  // id: port and generation
+    OWN_AHEAD  = 2'd2,  // id: segment and channel
+    OWN_QUEUED = 2'd3   // waiting for release
+  } owner_kind_e;
+
+  typedef struct packed {
+    owner_kind_e kind;
+    logic [6:0]  id;
+  } owner_t;
+
+  typedef struct packed {
+    logic [3:0] tag;  // writer port and generation
+    page_t      first;
+    page_t      last;
+    pages_t     pages;
+  } chain_t;
+
+  // A 128-bit beat on its way to the merge or the buffer, with its ordering sideband
+  typedef struct packed {
+    mrg_beat_t beat;
+    chan_t     channel;
+    ticket_t   ticket;
+    logic      advance;  // last beat of a ticketed item
+    logic      reported;   // hfh_split will report this packet
+    logic      queued;     // stored in sequence, so it may use the reserve
+  } src_beat_t;
+
+  typedef struct packed {
+    src_beat_t source;
+  } write_beat_t;
+
+  typedef struct packed {
+    chain_t chain;
+    logic   full;  // a page was refused and the packet was not stored
+  } write_done_t;
+
+  // Descriptor word at row 0 of a stored packet's first page
+  typedef struct packed {
+    desc_t desc;
+    pos_t  bytes;
+    logic  aborted;
+    logic  reported;
+  } stored_desc_t;
+
+  typedef enum logic [1:0] {
+    PARK_LIST  = 2'd0,  // stored packets from a page
+    PARK_TOKEN = 2'd1,
+    PARK_NULL  = 2'd2   // passes the ticket on
+  } park_kind_e;
+
+  typedef struct packed {
+    park_kind_e kind;
+    chan_t      channel;
+    ticket_t    ticket;
+    page_t      page;
+    logic [6:0] packets;
+    pages_t     pages;
+    token_e     token_kind;
+    seq_t       seq;
+  } park_t;
+
+  typedef struct packed {
+    owner_t from;
+    owner_t to;
+  } relabel_t;
+
+  typedef struct packed {
+    page_t page;
+    page_t target;
+  } link_t;
+
+  // ENGINE
+
+  typedef enum logic [1:0] {
+    OP_DECIDE  = 2'd0,
+    OP_END     = 2'd1,
+    OP_DECLARE = 2'd2,
+    OP_ABORT   = 2'd3
+  } op_e;
+
+  typedef struct packed {
+    end_kind_e kind;
+    chan_t     channel;
+    seq_t      lo;       // stored range, heartbeat sequence or k
+    seq_t      hi;       // stored range end or e
+    seq_t      seq_end;  // e of the whole packet
+    session_t  session;
+    ticket_t   ticket;   // END_ABORT
+    logic      aborted;
+    logic      malformed;
+    logic      full;
+    logic      trimmed;
+    chain_t    chain;
+  } end_req_t;
+
+  // Report from hfh_split paired with what the merge saw
+  typedef struct packed {
+    chan_t   channel;
+    ticket_t ticket;
+    logic    replay;
+  } expect_t;
+
+  typedef struct packed {
+    logic       valid;
+    seq_t       lo;
+    seq_t       hi;
+    page_t      head;
+    page_t      tail;
+    logic [6:0] packets;
+    pages_t     pages;
+  } segment_t;
+
+  // Channel state word in the state RAM
+  typedef struct packed {
+    logic     started;
+    logic     prev_valid;
+    session_t session;
+    session_t prev_session;
+    seq_t     prev_end;
+    seq_t     next;
+    seq_t     high;     // highest end seen in the session
+    opened_t  opened;   // cycle the open hole opened
+    segment_t first;    // buffered run above the hole
+    segment_t second;   // buffered run past a second break
+    ticket_t  issue;
+  } chan_state_t;
+
+  localparam int unsigned STATE_W = $bits(chan_state_t);
+
+  // One engine operation from E0 on
+  typedef struct packed {
+    op_e       op;
+    logic [1:0] port;
+    chan_t     channel;
+    seq_t      a;          // s, stored lo, heartbeat sequence or k
+    seq_t      b;          // count until E1 then e, stored hi, or e
+    seq_t      c;          // e of the whole packet
+    session_t  session;
+    count_t    count;
+    logic      line;
+    logic      runt;
+    end_kind_e kind;
+    ticket_t   ticket;
+    logic      aborted;
+    logic      malformed;
+    logic      full;
+    logic      trimmed;
+    logic      delivered;  // abort: a message was delivered
+    logic      expected;   // abort: the merge saw the packet end
+    logic      replay;
+    chain_t    chain;
+  } op_t;
+
+  // Compares made in E2 against the channel state
+  localparam int unsigned CMP_NEXT = 0;
+  localparam int unsigned CMP_HIGH = 1;
+  localparam int unsigned CMP_FIRST_LO = 2;
+  localparam int unsigned CMP_FIRST_HI = 3;
+  localparam int unsigned CMP_SECOND_LO = 4;
+  localparam int unsigned CMP_SECOND_HI = 5;
+  localparam int unsigned CMP_PREV_END = 6;
+  localparam int unsigned CMP_TARGETS = 7;
+  localparam int unsigned OPERAND_A = 0;
+  localparam int unsigned OPERAND_B = 1;
+  localparam int unsigned OPERAND_C = 2;
+
+  typedef struct packed {
+    logic [2:0][CMP_TARGETS-1:0] lt;  // operand below target
+    logic [2:0][CMP_TARGETS-1:0] eq;
+    logic c_above_b;
+    logic a_eq_b;
+    logic high_above_next;
+    logic high_above_first;   // high past the first run
+    logic high_above_second;  // high past the second run
+    logic current;            // session is the current one
+    logic previous;           // session is the previous one
+    logic late;               // the hole's window has run out
+  } compare_t;
+
+  typedef struct packed {
+    chan_t   channel;
+    ticket_t ticket;
+  } session_mark_t;
+
+endpackage

@@ -1,0 +1,325 @@
+// One payload port: walker, staging, decisions in packet order, trim and pack.
+module hfh_arb_port #(
+    parameter int unsigned CHANNELS = 64,
+    parameter int unsigned PORT = 0,
+    parameter bit REPLAY = 1'b0,
+    parameter type beat_t = hfh_pkg::pay_beat_t,
+    parameter type info_t = hfh_pkg::pkt_info_t,
+    parameter type replay_t = hfh_pkg::replay_desc_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // The live and the replay build each leave some of these inputs unused
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic    beat_valid,
+    output logic    beat_ready,
+    input  beat_t   beat,
+    input  info_t   info,         // live ports, with the first beat
+    input  replay_t replay_desc,  // replay port, with the first beat
+
+    input hfh_pkg::chan_cfg_t chan_cfg [hfh_pkg::MAX_CHANNELS],
+    input hfh_pkg::template_t templates[hfh_pkg::MAX_TEMPLATES],
+
+    output logic                   head_valid,
+    input  logic                   head_ready,
+    output hfh_arb_pkg::head_t     head,
+    input  logic                   decision_valid,
+    input  hfh_arb_pkg::decision_t decision,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input hfh_arb_pkg::ticket_t serving[CHANNELS],
+
+    output logic                   live_valid,
+    input  logic                   live_ready,
+    output hfh_arb_pkg::src_beat_t live,
+
+    output logic                     write_valid,
+    input  logic                     write_ready,
+    output hfh_arb_pkg::write_beat_t write,
+    input  logic                     write_done_valid,
+    input  hfh_arb_pkg::write_done_t write_done,
+
+    output logic                  end_valid,
+    input  logic                  end_ready,
+    output hfh_arb_pkg::end_req_t end_req,
+
+    // Staging overflow rows in the buffer
+    output logic                                 spill_valid,
+    input  logic                                 spill_ready,
+    output logic [hfh_arb_pkg::ROW_DATA_W-1:0]   spill_row,
+    output logic                                 fetch_valid,
+    input  logic                                 fetch_ready,
+    input  logic                                 fetch_done,
+    input  logic [hfh_arb_pkg::ROW_DATA_W-1:0]   fetch_row
+);
+
+  import hfh_pkg::*;
+  import hfh_arb_pkg::*;
+
+  localparam int unsigned RECORDS = 12;
+  localparam int unsigned RECORD_COUNT_W = $clog2(RECORDS + 1);
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            walk_valid;
+  logic                            walk_ready;
+  info_t                           walk_info;
+  logic                            replay_push_ready;
+
+  logic                            item_in_valid;
+  logic                            item_in_ready;
+  item_t                           item_in;
+  logic                            item_out_valid;
+  logic                            item_out_ready;
+  item_t                           item_out;
+  logic                            item_next_valid;
+  logic                            item_next_ready;
+  item_t                           item_next;
+
+  logic                            walk_head_valid;
+  logic                            walk_head_ready;
+  head_t                           walk_head;
+
+  logic                            pending_in_ready;
+  logic                            pending_out_valid;
+  head_t                           pending_head;
+  logic [1:0]                      pending_count;
+  logic                            record_in_valid;
+  logic                            record_in_ready;
+  packet_t                         record_in;
+  logic                            record_out_valid;
+  logic                            record_out_ready;
+  packet_t                         record_out;
+  logic [RECORD_COUNT_W-1:0]       record_count;
+  logic                            room;
+  logic [2:0]                      owed;
+  owing_t                          owing;
+  logic                            replay_out_valid;
+  replay_t                         replay_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // WALKER INPUT
+  // A replay packet's descriptor is queued at its first beat and read back with its header.
+  always_comb begin
+    walk_info = info;
+    if (REPLAY) begin
+      walk_info           = '0;
+      walk_info.channel   = replay_desc.channel;
+      walk_info.line      = replay_desc.epoch;
+    end
+  end
+
+  assign walk_valid = beat_valid && (!REPLAY || !beat.first || replay_push_ready);
+  assign beat_ready = walk_ready && (!REPLAY || !beat.first || replay_push_ready);
+
+  if (REPLAY) begin : g_replay_queue
+    hfh_fifo #(
+        .item_t(replay_t),
+        .DEPTH (2)
+    ) u_descs (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (beat_valid && beat_ready && beat.first),
+        .in_ready (replay_push_ready),
+        .in_item  (replay_desc),
+        .out_valid(replay_out_valid),
+        .out_ready(walk_head_valid && walk_head_ready),
+        .out_item (replay_out),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .count    ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+  end else begin : g_no_replay_queue
+    assign replay_push_ready = 1'b1;
+    assign replay_out_valid  = 1'b0;
+    assign replay_out        = '0;
+  end
+
+  hfh_arb_walker #(
+      .beat_t(beat_t),
+      .info_t(info_t)
+  ) u_walker (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .beat_valid(walk_valid),
+      .beat_ready(walk_ready),
+      .beat      (beat),
+      .info      (walk_info),
+      .info_limit(!REPLAY),
+      .chan_cfg  (chan_cfg),
+      .templates (templates),
+      .item_valid(item_in_valid),
+      .item_ready(item_in_ready),
+      .item      (item_in),
+      .head_valid(walk_head_valid),
+      .head_ready(walk_head_ready),
+      .head      (walk_head)
+  );
+
+  // STAGING
+  hfh_arb_stage u_staging (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .in_valid   (item_in_valid),
+      .in_ready   (item_in_ready),
+      .in_item    (item_in),
+      .out_valid  (item_out_valid),
+      .out_ready  (item_out_ready),
+      .out_item   (item_out),
+      .next_valid (item_next_valid),
+      .next_ready (item_next_ready),
+      .next_item  (item_next),
+      .spill_valid(spill_valid),
+      .spill_ready(spill_ready),
+      .spill_row  (spill_row),
+      .fetch_valid(fetch_valid),
+      .fetch_ready(fetch_ready),
+      .fetch_done (fetch_done),
+      .fetch_row  (fetch_row)
+  );
+
+  // DECISIONS IN PACKET ORDER
+  // A header goes to the engine only while its record has a place, so a decision is never refused.
+  assign room = (32'(pending_count) + 32'(record_count)) < RECORDS;
+
+  // A packet that takes effect at its end is committed before the next header of the port is
+  // decided, so back-to-back packets of one channel see each other in order. Only one such
+  // packet is queued at a time, and its header fields wait here for its end operation. A packet
+  // stored behind its channel's buffered data was admitted at its header and owes nothing.
+  always_ff @(posedge clk) begin
+    if (decision_valid && decision.end_kind != END_NONE && decision.end_kind != END_QUEUED) begin
+      owing <= '{seq: pending_head.seq, count: pending_head.count, session: pending_head.session};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed <= '0;
+    end else begin
+      owed <= owed + 3'(decision_valid && decision.end_kind != END_NONE &&
+                        decision.end_kind != END_QUEUED) -
+          3'(end_valid && end_ready && end_req.kind != END_ABORT && end_req.kind != END_QUEUED);
+    end
+  end
+
+  if (REPLAY) begin : g_local_decision
+    decision_t local_decision;
+
+    always_comb begin
+      seq_t packet_end;
+      seq_t admit_end;
+      seq_t lo;
+      seq_t hi;
+      packet_end = walk_head.seq + seq_t'(walk_head.count);
+      admit_end  = replay_out.first_seq + seq_t'(replay_out.count);
+      lo = (replay_out.first_seq > walk_head.seq) ? replay_out.first_seq : walk_head.seq;
+      hi = (admit_end < packet_end) ? admit_end : packet_end;
+      local_decision             = '0;
+      local_decision.template_id = chan_cfg[walk_head.channel].template_id;
+      if (!walk_head.runt && hi > lo) begin
+        local_decision.plan       = PLAN_LIVE;
+        local_decision.keep_first = msg_num_t'(lo - walk_head.seq) + 1'b1;
+        local_decision.keep_count = count_t'(hi - lo);
+        local_decision.first_seq  = lo;
+      end
+    end
+
+    assign head_valid      = 1'b0;
+    assign head            = '0;
+    assign walk_head_ready = record_in_ready && replay_out_valid;
+    assign record_in_valid = walk_head_valid && replay_out_valid;
+    assign record_in       = '{channel: walk_head.channel, line: walk_head.line,
+                               stamp: walk_head.stamp, decision: local_decision};
+    assign pending_count   = '0;
+    assign pending_in_ready  = 1'b1;
+    assign pending_out_valid = 1'b0;
+    assign pending_head      = '0;
+  end else begin : g_engine_decision
+    // One header is decided at a time per port, after any end operation it may depend on
+    assign head_valid      = walk_head_valid && room && (pending_count == '0) && (owed == '0);
+    assign head            = walk_head;
+    assign walk_head_ready = head_ready && room && (pending_count == '0) && (owed == '0);
+
+    hfh_fifo #(
+        .item_t(head_t),
+        .DEPTH (2)
+    ) u_pending (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (1'b0),
+        .in_valid (head_valid && head_ready),
+        .in_ready (pending_in_ready),
+        .in_item  (walk_head),
+        .out_valid(pending_out_valid),
+        .out_ready(decision_valid),
+        .out_item (pending_head),
+        .count    (pending_count)
+    );
+
+    assign record_in_valid = decision_valid;
+    assign record_in       = '{channel: pending_head.channel, line: pending_head.line,
+                               stamp: pending_head.stamp, decision: decision};
+  end
+
+  hfh_fifo #(
+      .item_t(packet_t),
+      .DEPTH (RECORDS)
+  ) u_records (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (record_in_valid),
+      .in_ready (record_in_ready),
+      .in_item  (record_in),
+      .out_valid(record_out_valid),
+      .out_ready(record_out_ready),
+      .out_item (record_out),
+      .count    (record_count)
+  );
+
+  // TRIM AND PACK
+  hfh_arb_trim #(
+      .CHANNELS(CHANNELS),
+      .PORT    (PORT),
+      .REPLAY  (REPLAY)
+  ) u_trim (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .head_valid      (item_out_valid),
+      .head_ready      (item_out_ready),
+      .head_item       (item_out),
+      .next_valid      (item_next_valid),
+      .next_ready      (item_next_ready),
+      .next_item       (item_next),
+      .packet_valid    (record_out_valid),
+      .packet_ready    (record_out_ready),
+      .packet          (record_out),
+      .owing           (owing),
+      .serving         (serving),
+      .live_valid      (live_valid),
+      .live_ready      (live_ready),
+      .live            (live),
+      .write_valid     (write_valid),
+      .write_ready     (write_ready),
+      .write           (write),
+      .write_done_valid(write_done_valid),
+      .write_done      (write_done),
+      .end_valid       (end_valid),
+      .end_ready       (end_ready),
+      .end_req         (end_req)
+  );
+
+  // ASSERTIONS
+`ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n) decision_valid |-> pending_out_valid || REPLAY)
+  else $error("hfh_arb_port: decision without a pending header");
+  assert property (@(posedge clk) disable iff (!rst_n) record_in_valid |-> record_in_ready)
+  else $error("hfh_arb_port: packet record refused");
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid && head_ready |-> pending_in_ready || REPLAY)
+  else $error("hfh_arb_port: pending headers overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) owed != 3'h7)
+  else $error("hfh_arb_port: owed end operations overflow");
+`endif
+
+endmodule
