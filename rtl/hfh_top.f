@@ -1,0 +1,1 @@
+rtl/hfh_top.sv

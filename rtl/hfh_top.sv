@@ -1,0 +1,520 @@
+// Feed handler top level: four receive ports to consolidated records and gap events.
+module hfh_top #(
+    parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Receive ports, each on its own clock
+    input  logic                           rx_clk   [hfh_pkg::PORTS],
+    input  logic                           rx_rst_n [hfh_pkg::PORTS],
+    input  logic [  hfh_pkg::RX_DATA_W-1:0] rx_tdata [hfh_pkg::PORTS],
+    input  logic [  hfh_pkg::RX_KEEP_W-1:0] rx_tkeep [hfh_pkg::PORTS],
+    input  logic                           rx_tlast [hfh_pkg::PORTS],
+    input  logic                           rx_tuser [hfh_pkg::PORTS],
+    input  logic                           rx_tvalid[hfh_pkg::PORTS],
+    output logic                           rx_tready[hfh_pkg::PORTS],
+
+    input hfh_pkg::time_t ptp_time,
+
+    // Replay from host software
+    input  logic [hfh_pkg::RX_DATA_W-1:0] replay_tdata,
+    input  logic [hfh_pkg::RX_KEEP_W-1:0] replay_tkeep,
+    input  logic                         replay_tlast,
+    input  hfh_pkg::chan_t               replay_tdest,
+    input  logic                         replay_tvalid,
+    output logic                         replay_tready,
+
+    // AXI4-Lite
+    input  logic [  hfh_pkg::AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input  logic                             s_axil_awvalid,
+    output logic                             s_axil_awready,
+    input  logic [  hfh_pkg::AXIL_DATA_W-1:0] s_axil_wdata,
+    input  logic [hfh_pkg::AXIL_DATA_W/8-1:0] s_axil_wstrb,
+    input  logic                             s_axil_wvalid,
+    output logic                             s_axil_wready,
+    output logic [                      1:0] s_axil_bresp,
+    output logic                             s_axil_bvalid,
+    input  logic                             s_axil_bready,
+    input  logic [  hfh_pkg::AXIL_ADDR_W-1:0] s_axil_araddr,
+    input  logic                             s_axil_arvalid,
+    output logic                             s_axil_arready,
+    output logic [  hfh_pkg::AXIL_DATA_W-1:0] s_axil_rdata,
+    output logic [                      1:0] s_axil_rresp,
+    output logic                             s_axil_rvalid,
+    input  logic                             s_axil_rready,
+
+    // Records and gap events
+    output logic [hfh_pkg::RECORD_W-1:0] m_rec_tdata,
+    output logic                         m_rec_tvalid,
+    input  logic                         m_rec_tready,
+    output logic [ hfh_pkg::EVENT_W-1:0] m_evt_tdata,
+    output logic                         m_evt_tvalid,
+    input  logic                         m_evt_tready,
+
+    output logic irq
+);
+
+  import hfh_pkg::*;
+
+  localparam int unsigned RX_STATS = 4;
+  localparam int unsigned HDR_STATS = 2;
+  localparam int unsigned ARB_STATS = hfh_arb_pkg::ENGINE_STATS;
+  localparam int unsigned STAT_RX_BASE = 0;
+  localparam int unsigned STAT_HDR_BASE = STAT_RX_BASE + PORTS * RX_STATS;
+  localparam int unsigned STAT_ARB_BASE = STAT_HDR_BASE + PORTS * HDR_STATS;
+  localparam int unsigned STAT_UNIT_BASE = STAT_ARB_BASE + ARB_STATS;
+  localparam int unsigned STAT_SOURCES = STAT_UNIT_BASE + 8;
+
+  // CONFIGURATION
+  chan_cfg_t chan_cfg [MAX_CHANNELS];
+  template_t templates[MAX_TEMPLATES];
+  logic      accept;
+  logic      init_done;
+  logic      book_init_done;
+  logic      chan_init_done;
+
+  assign init_done = book_init_done && chan_init_done;
+
+  // STATISTICS
+  stat_inc_t               stat_inc    [STAT_SOURCES];
+  logic [STAT_SOURCES-1:0] stat_is_drop;
+
+  // RECEIVE AND HEADER PATH
+  rx_beat_t                  rx_beat       [PORTS];
+  logic      [  PORTS-1:0]   rx_beat_valid;
+  logic      [  PORTS-1:0]   rx_beat_ready;
+  chan_req_t [  PORTS-1:0]   lookup_req;
+  logic      [  PORTS-1:0]   lookup_req_valid;
+  logic      [  PORTS-1:0]   lookup_req_ready;
+  chan_rsp_t [  PORTS-1:0]   lookup_rsp;
+  logic      [  PORTS-1:0]   lookup_rsp_valid;
+  pay_beat_t                 pay_beat      [PORTS];
+  pkt_info_t                 pkt_info      [PORTS];
+  logic      [  PORTS-1:0]   pay_beat_valid;
+  logic      [  PORTS-1:0]   pay_beat_ready;
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_port
+    stat_inc_t [RX_STATS-1:0]  rx_stats;
+    stat_inc_t [HDR_STATS-1:0] hdr_stats;
+
+    hfh_rx #(
+        .CFG (CFG),
+        .PORT(port)
+    ) u_rx (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .rx_clk       (rx_clk[port]),
+        .rx_rst_n     (rx_rst_n[port]),
+        .s_axis_tdata (rx_tdata[port]),
+        .s_axis_tkeep (rx_tkeep[port]),
+        .s_axis_tlast (rx_tlast[port]),
+        .s_axis_tuser (rx_tuser[port]),
+        .s_axis_tvalid(rx_tvalid[port]),
+        .s_axis_tready(rx_tready[port]),
+        .time_now     (ptp_time),
+        .accept_enable(accept),
+        .beat_valid   (rx_beat_valid[port]),
+        .beat_ready   (rx_beat_ready[port]),
+        .beat         (rx_beat[port]),
+        .stat_inc     (rx_stats)
+    );
+
+    hfh_hdr #(
+        .CFG (CFG),
+        .PORT(port)
+    ) u_hdr (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .beat_valid    (rx_beat_valid[port]),
+        .beat_ready    (rx_beat_ready[port]),
+        .beat          (rx_beat[port]),
+        .chan_req_valid(lookup_req_valid[port]),
+        .chan_req_ready(lookup_req_ready[port]),
+        .chan_req      (lookup_req[port]),
+        .chan_rsp_valid(lookup_rsp_valid[port]),
+        .chan_rsp      (lookup_rsp[port]),
+        .pay_valid     (pay_beat_valid[port]),
+        .pay_ready     (pay_beat_ready[port]),
+        .pay           (pay_beat[port]),
+        .info          (pkt_info[port]),
+        .stat_inc      (hdr_stats)
+    );
+
+    for (genvar lane = 0; lane < RX_STATS; lane++) begin : g_rx_stat
+      assign stat_inc[STAT_RX_BASE+port*RX_STATS+lane] = rx_stats[lane];
+      assign stat_is_drop[STAT_RX_BASE+port*RX_STATS+lane] = (lane != 0);
+    end
+    for (genvar lane = 0; lane < HDR_STATS; lane++) begin : g_hdr_stat
+      assign stat_inc[STAT_HDR_BASE+port*HDR_STATS+lane] = hdr_stats[lane];
+      assign stat_is_drop[STAT_HDR_BASE+port*HDR_STATS+lane] = 1'b1;
+    end
+  end
+
+  // CHANNEL MATCH
+  host_req_t host_req;
+  logic      chan_host_valid;
+  logic      chan_host_ready;
+  logic      chan_host_done;
+  host_rsp_t chan_host_rsp;
+
+  hfh_chan #(
+      .CFG(CFG)
+  ) u_chan (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lookup_req_valid(lookup_req_valid),
+      .lookup_req_ready(lookup_req_ready),
+      .lookup_req      (lookup_req),
+      .lookup_rsp_valid(lookup_rsp_valid),
+      .lookup_rsp      (lookup_rsp),
+      .host_req_valid  (chan_host_valid),
+      .host_req_ready  (chan_host_ready),
+      .host_req        (host_req),
+      .host_rsp_valid  (chan_host_done),
+      .host_rsp        (chan_host_rsp),
+      .init_done       (chan_init_done),
+      .stat_inc        (stat_inc[STAT_UNIT_BASE+0])
+  );
+
+  // ARBITRATION AND GAPS
+  logic         replay_beat_valid;
+  logic         replay_beat_ready;
+  pay_beat_t    replay_beat;
+  replay_desc_t replay_desc;
+  logic         hole_evt_valid;
+  logic         hole_evt_ready;
+  hole_evt_t    hole_evt;
+  logic         declare_cmd_valid;
+  logic         declare_cmd_ready;
+  declare_cmd_t declare_cmd;
+  logic         mrg_beat_valid;
+  logic         mrg_beat_ready;
+  mrg_beat_t    mrg_beat;
+  logic         abort_rpt_valid;
+  logic         abort_rpt_ready;
+  abort_rpt_t   abort_rpt;
+  logic         deferred_credit;
+  stat_inc_t    arb_stats         [ARB_STATS];
+
+  hfh_arb #(
+      .CFG(CFG)
+  ) u_arb (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pay_beat_valid   (pay_beat_valid),
+      .pay_beat_ready   (pay_beat_ready),
+      .pay_beat         (pay_beat),
+      .pkt_info         (pkt_info),
+      .chan_cfg         (chan_cfg),
+      .templates        (templates),
+      .replay_beat_valid(replay_beat_valid),
+      .replay_beat_ready(replay_beat_ready),
+      .replay_beat      (replay_beat),
+      .replay_desc      (replay_desc),
+      .hole_evt_valid   (hole_evt_valid),
+      .hole_evt_ready   (hole_evt_ready),
+      .hole_evt         (hole_evt),
+      .declare_cmd_valid(declare_cmd_valid),
+      .declare_cmd_ready(declare_cmd_ready),
+      .declare_cmd      (declare_cmd),
+      .mrg_beat_valid   (mrg_beat_valid),
+      .mrg_beat_ready   (mrg_beat_ready),
+      .mrg_beat         (mrg_beat),
+      .abort_rpt_valid  (abort_rpt_valid),
+      .abort_rpt_ready  (abort_rpt_ready),
+      .abort_rpt        (abort_rpt),
+      .deferred_credit  (deferred_credit),
+      .stat_inc         (arb_stats)
+  );
+
+  for (genvar lane = 0; lane < ARB_STATS; lane++) begin : g_arb_stat
+    assign stat_inc[STAT_ARB_BASE+lane] = arb_stats[lane];
+  end
+
+  logic                    outcome_valid;
+  logic                    outcome_ready;
+  outcome_t                outcome;
+  logic [MAX_CHANNELS-1:0] chan_epoch;
+
+  hfh_gap #(
+      .CFG(CFG)
+  ) u_gap (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .chan_cfg         (chan_cfg[0:CFG.channels-1]),
+      .templates        (templates[0:CFG.templates-1]),
+      .chan_epoch       (chan_epoch),
+      .ptp_time         (ptp_time),
+      .init_done        (init_done),
+      .hole_evt_valid   (hole_evt_valid),
+      .hole_evt_ready   (hole_evt_ready),
+      .hole_evt         (hole_evt),
+      .declare_cmd_valid(declare_cmd_valid),
+      .declare_cmd_ready(declare_cmd_ready),
+      .declare_cmd      (declare_cmd),
+      .outcome_valid    (outcome_valid),
+      .outcome_ready    (outcome_ready),
+      .outcome          (outcome),
+      .replay_tvalid    (replay_tvalid),
+      .replay_tready    (replay_tready),
+      .replay_tdata     (replay_tdata),
+      .replay_tkeep     (replay_tkeep),
+      .replay_tlast     (replay_tlast),
+      .replay_tdest     (replay_tdest),
+      .replay_beat_valid(replay_beat_valid),
+      .replay_beat_ready(replay_beat_ready),
+      .replay_beat      (replay_beat),
+      .replay_desc      (replay_desc),
+      .evt_tvalid       (m_evt_tvalid),
+      .evt_tready       (m_evt_tready),
+      .evt_tdata        (m_evt_tdata),
+      .stat_inc         (stat_inc[STAT_UNIT_BASE+1])
+  );
+
+  // MESSAGE DECODE
+  logic msg_valid;
+  logic msg_ready;
+  msg_t msg;
+  logic dec_valid;
+  logic dec_ready;
+  dec_t dec;
+  logic fld_host_valid;
+  logic fld_host_ready;
+  logic fld_host_done;
+  host_rsp_t fld_host_rsp;
+  logic sym_host_valid;
+  logic sym_host_ready;
+  logic sym_host_done;
+  host_rsp_t sym_host_rsp;
+  logic upd_valid;
+  logic upd_ready;
+  book_upd_t upd;
+
+  hfh_split #(
+      .CFG(CFG)
+  ) u_split (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mrg_beat_valid (mrg_beat_valid),
+      .mrg_beat_ready (mrg_beat_ready),
+      .mrg_beat       (mrg_beat),
+      .msg_valid      (msg_valid),
+      .msg_ready      (msg_ready),
+      .msg            (msg),
+      .abort_rpt_valid(abort_rpt_valid),
+      .abort_rpt_ready(abort_rpt_ready),
+      .abort_rpt      (abort_rpt),
+      .deferred_credit(deferred_credit),
+      .templates      (templates[0:CFG.templates-1])
+  );
+
+  hfh_fld #(
+      .CFG(CFG)
+  ) u_fld (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .msg_valid     (msg_valid),
+      .msg_ready     (msg_ready),
+      .msg           (msg),
+      .dec_valid     (dec_valid),
+      .dec_ready     (dec_ready),
+      .dec           (dec),
+      .templates     (templates),
+      .chan_cfg      (chan_cfg),
+      .host_req_valid(fld_host_valid),
+      .host_req_ready(fld_host_ready),
+      .host_req      (host_req),
+      .host_rsp_valid(fld_host_done),
+      .host_rsp      (fld_host_rsp),
+      .stat_inc      (stat_inc[STAT_UNIT_BASE+2])
+  );
+
+  hfh_sym #(
+      .CFG(CFG)
+  ) u_sym (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .dec_valid     (dec_valid),
+      .dec_ready     (dec_ready),
+      .dec           (dec),
+      .upd_valid     (upd_valid),
+      .upd_ready     (upd_ready),
+      .upd           (upd),
+      .host_req_valid(sym_host_valid),
+      .host_req_ready(sym_host_ready),
+      .host_req      (host_req),
+      .host_rsp_valid(sym_host_done),
+      .host_rsp      (sym_host_rsp),
+      .stat_inc      (stat_inc[STAT_UNIT_BASE+3])
+  );
+
+  // BOOK AND SWEEP
+  logic              reissue_valid;
+  logic              reissue_ready;
+  inst_t             reissue_instrument;
+  logic              book_read_valid;
+  logic              book_read_ready;
+  book_read_req_t    book_read_req;
+  logic              book_read_done;
+  book_read_rsp_t    book_read_rsp;
+  logic              sweep_valid;
+  logic              sweep_ready;
+  sweep_req_t        sweep;
+  logic              pass_start_valid;
+  pass_start_t       pass_start;
+  logic              pass_end_valid;
+  logic              pass_end_ready;
+  chan_t             pass_end;
+  logic              rec_credit;
+  logic              marker_credit;
+  logic              rec_valid;
+  book_rec_t         rec;
+  logic              rec_epoch;
+  logic              dirty_push_valid;
+  inst_t             dirty_push_instrument;
+  logic [MAX_CHANNELS-1:0] every_change;
+
+  for (genvar channel = 0; channel < MAX_CHANNELS; channel++) begin : g_every
+    assign every_change[channel] = chan_cfg[channel].every_change;
+  end
+
+  hfh_book #(
+      .CFG(CFG)
+  ) u_book (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .upd_valid            (upd_valid),
+      .upd_ready            (upd_ready),
+      .upd                  (upd),
+      .reissue_valid        (reissue_valid),
+      .reissue_ready        (reissue_ready),
+      .reissue_instrument   (reissue_instrument),
+      .book_read_valid      (book_read_valid),
+      .book_read_ready      (book_read_ready),
+      .book_read_req        (book_read_req),
+      .book_read_done       (book_read_done),
+      .book_read_rsp        (book_read_rsp),
+      .sweep_valid          (sweep_valid),
+      .sweep_ready          (sweep_ready),
+      .sweep                (sweep),
+      .pass_start_valid     (pass_start_valid),
+      .pass_start           (pass_start),
+      .pass_end_valid       (pass_end_valid),
+      .pass_end_ready       (pass_end_ready),
+      .pass_end             (pass_end),
+      .every_change         (every_change),
+      .rec_credit           (rec_credit),
+      .marker_credit        (marker_credit),
+      .rec_valid            (rec_valid),
+      .rec                  (rec),
+      .dirty_push_valid     (dirty_push_valid),
+      .dirty_push_instrument(dirty_push_instrument),
+      .rec_epoch            (rec_epoch),
+      .stat_inc             (stat_inc[STAT_UNIT_BASE+4]),
+      .init_done            (book_init_done)
+  );
+
+  hfh_sweep #(
+      .CFG(CFG)
+  ) u_sweep (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sweep_valid     (sweep_valid),
+      .sweep_ready     (sweep_ready),
+      .sweep           (sweep),
+      .pass_start_valid(pass_start_valid),
+      .pass_start      (pass_start),
+      .pass_end_valid  (pass_end_valid),
+      .pass_end_ready  (pass_end_ready),
+      .pass_end        (pass_end)
+  );
+
+  // RECORD OUTPUT
+  hfh_out #(
+      .CFG(CFG)
+  ) u_out (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .rec_valid            (rec_valid),
+      .rec                  (rec),
+      .rec_epoch            (rec_epoch),
+      .rec_credit           (rec_credit),
+      .marker_credit        (marker_credit),
+      .dirty_push_valid     (dirty_push_valid),
+      .dirty_push_instrument(dirty_push_instrument),
+      .reissue_valid        (reissue_valid),
+      .reissue_ready        (reissue_ready),
+      .reissue_instrument   (reissue_instrument),
+      .m_rec_tdata          (m_rec_tdata),
+      .m_rec_tvalid         (m_rec_tvalid),
+      .m_rec_tready         (m_rec_tready),
+      .outcome_valid        (outcome_valid),
+      .outcome_ready        (outcome_ready),
+      .outcome              (outcome),
+      .chan_epoch           (chan_epoch),
+      .stat_record          (stat_inc[STAT_UNIT_BASE+5]),
+      .stat_conflated       (stat_inc[STAT_UNIT_BASE+6]),
+      // The dirty FIFO level is for tests only
+      /* verilator lint_off PINCONNECTEMPTY */
+      .dirty_count          ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // REGISTERS
+  assign stat_inc[STAT_UNIT_BASE+7] = '0;
+  assign stat_is_drop[STAT_SOURCES-1:STAT_ARB_BASE] = '0;
+
+  hfh_csr #(
+      .CFG         (CFG),
+      .STAT_SOURCES(STAT_SOURCES)
+  ) u_csr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_axil_awaddr  (s_axil_awaddr),
+      .s_axil_awvalid (s_axil_awvalid),
+      .s_axil_awready (s_axil_awready),
+      .s_axil_wdata   (s_axil_wdata),
+      .s_axil_wstrb   (s_axil_wstrb),
+      .s_axil_wvalid  (s_axil_wvalid),
+      .s_axil_wready  (s_axil_wready),
+      .s_axil_bresp   (s_axil_bresp),
+      .s_axil_bvalid  (s_axil_bvalid),
+      .s_axil_bready  (s_axil_bready),
+      .s_axil_araddr  (s_axil_araddr),
+      .s_axil_arvalid (s_axil_arvalid),
+      .s_axil_arready (s_axil_arready),
+      .s_axil_rdata   (s_axil_rdata),
+      .s_axil_rresp   (s_axil_rresp),
+      .s_axil_rvalid  (s_axil_rvalid),
+      .s_axil_rready  (s_axil_rready),
+      .ptp_time       (ptp_time),
+      .chan_cfg       (chan_cfg),
+      .templates      (templates),
+      .accept         (accept),
+      .chan_host_valid(chan_host_valid),
+      .fld_host_valid (fld_host_valid),
+      .sym_host_valid (sym_host_valid),
+      .host_req       (host_req),
+      .chan_host_ready(chan_host_ready),
+      .fld_host_ready (fld_host_ready),
+      .sym_host_ready (sym_host_ready),
+      .chan_host_done (chan_host_done),
+      .fld_host_done  (fld_host_done),
+      .sym_host_done  (sym_host_done),
+      .chan_host_rsp  (chan_host_rsp),
+      .fld_host_rsp   (fld_host_rsp),
+      .sym_host_rsp   (sym_host_rsp),
+      .book_read_valid(book_read_valid),
+      .book_read_ready(book_read_ready),
+      .book_read_req  (book_read_req),
+      .book_read_done (book_read_done),
+      .book_read_rsp  (book_read_rsp),
+      .init_done      (init_done),
+      .event_pending  (m_evt_tvalid),
+      .stat_inc       (stat_inc),
+      .stat_is_drop   (stat_is_drop),
+      .irq            (irq)
+  );
+
+endmodule
