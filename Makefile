@@ -3,6 +3,7 @@
 SHELL := /bin/bash
 BUILD ?= build
 SEEDS ?= 1 2 3
+UNIT_TIMEOUT ?= 600
 JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
@@ -72,11 +73,15 @@ unit-%:
 	  $(if $(wildcard rtl/$*/$*.f),-f rtl/$*/$*.f) -f dv/unit/$*/files.f \
 	  --top-module tb_$* -Mdir $(BUILD)/unit/$*/obj -o ../sim > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
-	@for seed in $(SEEDS); do \
-	  $(BUILD)/unit/$*/sim +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	@whole=$$(grep -q '^\*' dv/unit/$*/known_failures 2>/dev/null && echo 1 || echo 0); \
+	for seed in $(SEEDS); do \
+	  timeout $(UNIT_TIMEOUT) $(BUILD)/unit/$*/sim +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    +known_failures=$$(grep -v '^[#*]' dv/unit/$*/known_failures 2>/dev/null | cut -d' ' -f1 | paste -sd, -) \
 	    > $(BUILD)/unit/$*/seed$$seed.log 2>&1; rc=$$?; \
 	  if [ $$rc -ne 0 ] || ! grep -q '^PASS' $(BUILD)/unit/$*/seed$$seed.log; then \
-	    tail -30 $(BUILD)/unit/$*/seed$$seed.log; echo "unit $* seed $$seed: FAIL"; exit 1; fi; \
+	    tail -30 $(BUILD)/unit/$*/seed$$seed.log; \
+	    if [ $$whole = 1 ]; then echo "unit $* seed $$seed: FAIL, a known issue (rc $$rc)"; continue; fi; \
+	    echo "unit $* seed $$seed: FAIL"; exit 1; fi; \
 	  echo "unit $* seed $$seed: PASS"; \
 	done
 

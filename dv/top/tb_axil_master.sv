@@ -22,108 +22,115 @@ module tb_axil_master (
 
   import tb_top_pkg::*;
 
-  int  timeout_cycles = 20000;
-  int  errors;
-  bit  busy;
+  typedef struct {
+    bit          write;
+    logic [19:0] address;
+    logic [31:0] data;
+  } request_t;
+
+  int              timeout_cycles = 20000;
+  int              errors;
+  request_t        requests               [$];
+  int              posted;
+  int              completed;
+  logic     [31:0] result_data;
+  logic     [ 1:0] result_response;
 
   initial begin
     awvalid = 0;
-    wvalid = 0;
-    bready = 0;
+    wvalid  = 0;
+    bready  = 0;
     arvalid = 0;
-    rready = 0;
-    awaddr = '0;
-    wdata = '0;
-    wstrb = '0;
-    araddr = '0;
+    rready  = 0;
+    awaddr  = '0;
+    wdata   = '0;
+    wstrb   = '0;
+    araddr  = '0;
   end
 
-  task automatic wait_cycles(int cycles);
-    repeat (cycles) @(posedge clk);
-  endtask
+  // Requests run one at a time in a single process, so the handshake code exists once
+  function automatic int post(bit write, logic [19:0] address, logic [31:0] data);
+    requests.push_back('{write: write, address: address, data: data});
+    posted++;
+    return posted;
+  endfunction
 
-  // Address and data are offered together; either may be taken first
   task automatic write32(input logic [19:0] address, input logic [31:0] data,
                          output logic [1:0] response);
-    bit address_done = 0;
-    bit data_done = 0;
-    int waited = 0;
-    while (busy) @(posedge clk);
-    busy = 1;
-    awaddr  <= address;
-    awvalid <= 1'b1;
-    wdata   <= data;
-    wstrb   <= 4'hF;
-    wvalid  <= 1'b1;
-    bready  <= 1'b1;
-    do begin
-      @(posedge clk);
-      if (awvalid && awready) begin
-        address_done = 1;
-        awvalid <= 1'b0;
-      end
-      if (wvalid && wready) begin
-        data_done = 1;
-        wvalid <= 1'b0;
-      end
-      waited++;
-    end while (!(address_done && data_done) && waited < timeout_cycles);
-    while (!bvalid && waited < timeout_cycles) begin
-      @(posedge clk);
-      waited++;
-    end
-    response = bresp;
-    bready <= 1'b0;
-    if (waited >= timeout_cycles) begin
-      errors++;
-      $error("axil: write to %05h timed out", address);
-    end
-    busy = 0;
+    int ticket = post(1, address, data);
+    while (completed < ticket) @(posedge clk);
+    response = result_response;
   endtask
 
   task automatic read32(input logic [19:0] address, output logic [31:0] data,
                         output logic [1:0] response);
-    int waited = 0;
-    while (busy) @(posedge clk);
-    busy = 1;
-    araddr  <= address;
-    arvalid <= 1'b1;
-    rready  <= 1'b1;
-    do begin
-      @(posedge clk);
-      waited++;
-    end while (!(arvalid && arready) && waited < timeout_cycles);
-    arvalid <= 1'b0;
-    while (!rvalid && waited < timeout_cycles) begin
-      @(posedge clk);
-      waited++;
-    end
-    data = rdata;
-    response = rresp;
-    rready <= 1'b0;
-    if (waited >= timeout_cycles) begin
-      errors++;
-      $error("axil: read of %05h timed out", address);
-    end
-    busy = 0;
+    int ticket = post(0, address, 0);
+    while (completed < ticket) @(posedge clk);
+    data = result_data;
+    response = result_response;
   endtask
 
-  task automatic write(input logic [19:0] address, input logic [31:0] data);
-    logic [1:0] response;
-    write32(address, data, response);
-    if (response != 2'b00) begin
-      errors++;
-      $error("axil: write to %05h answered %0d", address, response);
-    end
-  endtask
+  // DRIVER
 
-  task automatic read(input logic [19:0] address, output logic [31:0] data);
-    logic [1:0] response;
-    read32(address, data, response);
-    if (response != 2'b00) begin
-      errors++;
-      $error("axil: read of %05h answered %0d", address, response);
+  initial begin
+    forever begin
+      request_t request;
+      automatic int waited = 0;
+      while (requests.size() == 0) @(posedge clk);
+      request = requests.pop_front();
+      if (request.write) begin
+        automatic bit address_done = 0;
+        automatic bit data_done = 0;
+        awaddr  <= request.address;
+        awvalid <= 1'b1;
+        wdata   <= request.data;
+        wstrb   <= 4'hF;
+        wvalid  <= 1'b1;
+        bready  <= 1'b1;
+        do begin
+          @(posedge clk);
+          if (awvalid && awready) begin
+            address_done = 1;
+            awvalid <= 1'b0;
+          end
+          if (wvalid && wready) begin
+            data_done = 1;
+            wvalid <= 1'b0;
+          end
+          waited++;
+        end while (!(address_done && data_done) && waited < timeout_cycles);
+        while (!bvalid && waited < timeout_cycles) begin
+          @(posedge clk);
+          waited++;
+        end
+        result_response = bresp;
+        bready <= 1'b0;
+      end else begin
+        araddr  <= request.address;
+        arvalid <= 1'b1;
+        rready  <= 1'b1;
+        do begin
+          @(posedge clk);
+          waited++;
+        end while (!(arvalid && arready) && waited < timeout_cycles);
+        arvalid <= 1'b0;
+        while (!rvalid && waited < timeout_cycles) begin
+          @(posedge clk);
+          waited++;
+        end
+        result_data = rdata;
+        result_response = rresp;
+        rready <= 1'b0;
+      end
+      if (waited >= timeout_cycles) begin
+        errors++;
+        $error("axil: %s of %05h timed out", request.write ? "write" : "read", request.address);
+        awvalid <= 1'b0;
+        wvalid  <= 1'b0;
+        arvalid <= 1'b0;
+      end
+      completed++;
     end
-  endtask
+  end
 
 endmodule

@@ -13,18 +13,18 @@ module tb_mac #(
 
   import tb_top_pkg::*;
 
-  bit                running;
-  bit                timed;         // start each frame no earlier than its pcap time
-  longint            origin_ps;
-  int                gap_percent;   // idle beats after a frame, in percent of its beats
-  int                next_frame;
-  bit                count_stalls;
-  longint            stall_cycles;  // tready low in mid-frame outside resets
-  int                frames_cut;
+  bit      running;
+  bit      timed;  // start each frame no earlier than its pcap time
+  longint  origin_ps;
+  int      gap_percent;  // idle beats after a frame, in percent of its beats
+  int      next_frame;
+  bit      count_stalls;
+  longint  stall_cycles;  // tready low in mid-frame outside resets
+  int      frames_cut;
 
-  tb_frame           frame;
-  int                beat;
-  int                idle;
+  tb_frame frame;
+  int      beat;
+  int      idle;
 
   // CONTROL
 
@@ -41,17 +41,10 @@ module tb_mac #(
 
   function automatic void release_frame(int index);
     port_frames[PORT][index].hold = 0;
-    port_frames[PORT][index].release_cycle = core_cycle;
   endfunction
 
   function automatic bit done();
     return next_frame >= port_frames[PORT].size() && frame == null;
-  endfunction
-
-  function automatic void rewind();
-    next_frame = 0;
-    frame = null;
-    idle = 0;
   endfunction
 
   function automatic bit frame_due(tb_frame candidate);
@@ -64,17 +57,17 @@ module tb_mac #(
 
   initial begin
     tvalid = 0;
-    tlast = 0;
-    tuser = 0;
-    tdata = '0;
-    tkeep = '0;
+    tlast  = 0;
+    tuser  = 0;
+    tdata  = '0;
+    tkeep  = '0;
   end
 
   always @(posedge rx_clk or negedge rx_rst_n) begin
     if (!rx_rst_n) begin
       if (frame != null) begin
         frame.reset_cut = 1;
-        frame.finished = 1;
+        frame.finished  = 1;
         frames_cut++;
         frame = null;
       end
@@ -103,8 +96,9 @@ module tb_mac #(
       if (frame == null) begin
         if (idle > 0) begin
           idle--;
-        end else if (running && next_frame < port_frames[PORT].size() &&
-                     frame_due(port_frames[PORT][next_frame])) begin
+        end else if (running && next_frame < port_frames[PORT].size() && frame_due(
+                port_frames[PORT][next_frame]
+            )) begin
           frame = port_frames[PORT][next_frame];
           next_frame++;
           beat = 0;
@@ -115,11 +109,11 @@ module tb_mac #(
 
       if (frame != null) begin
         for (int lane = 0; lane < 8; lane++) begin
-          int position = 8 * beat + lane;
+          automatic int position = 8 * beat + lane;
           tdata[8*lane+:8] <= position < frame.data.size() ? frame.data[position] : 8'h00;
         end
         if (beat == frame.last_beat()) begin
-          int remaining = frame.data.size() - 8 * beat;
+          automatic int remaining = frame.data.size() - 8 * beat;
           tkeep <= remaining >= 8 ? 8'hFF : 8'((1 << remaining) - 1);
           tlast <= 1'b1;
           tuser <= frame.cut_beat >= 0;

@@ -11,29 +11,22 @@ module tb_sink #(
 
   import tb_top_pkg::*;
 
-  typedef struct {
-    logic [WIDTH-1:0] data;
-    longint           valid_cycle;   // first cycle the beat was offered
-    longint           accept_cycle;
-  } beat_t;
+  stream_beat_t             beats                                                   [$];
+  int                       ready_percent = 100;
+  int                       pattern_off;  // cycles held in each stretch, 0 for none
+  int                       pattern_on;
+  longint                   pattern_base;
+  int                       protocol_errors;
 
-  beat_t            beats[$];
-  int               ready_percent = 100;
-  longint           hold_until;
-  int               pattern_off;     // cycles held in each stretch, 0 for none
-  int               pattern_on;
-  longint           pattern_base;
-  int               protocol_errors;
-
-  bit               pending;
-  longint           pending_since;
-  logic [WIDTH-1:0] pending_data;
+  bit                       pending;
+  longint                   pending_since;
+  logic         [WIDTH-1:0] pending_data;
 
   // CONTROL
 
   function automatic void set_ready(int percent);
     ready_percent = percent;
-    pattern_off = 0;
+    pattern_off   = 0;
   endfunction
 
   function automatic void set_stretches(int off_cycles, int on_cycles, int percent = 100);
@@ -43,12 +36,7 @@ module tb_sink #(
     ready_percent = percent;
   endfunction
 
-  function automatic void hold(longint cycles);
-    hold_until = core_cycle + cycles;
-  endfunction
-
   function automatic bit ready_now();
-    if (core_cycle < hold_until) return 0;
     if (pattern_off > 0 && (core_cycle - pattern_base) % (pattern_off + pattern_on) < pattern_off)
       return 0;
     return ready_percent >= 100 || $urandom_range(99) < ready_percent;
@@ -62,12 +50,12 @@ module tb_sink #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tready  <= 1'b0;
+      tready <= 1'b0;
       pending = 0;
     end else begin
       if (tvalid && tready) begin
-        beats.push_back('{data: tdata, valid_cycle: pending ? pending_since : core_cycle,
-                          accept_cycle: core_cycle});
+        beats.push_back('{data: 320'(tdata), valid_cycle: pending ? pending_since : core_cycle,
+                        accept_cycle: core_cycle});
         if (pending && tdata != pending_data) begin
           protocol_errors++;
           $error("%s: tdata changed while stalled at cycle %0d", NAME, core_cycle);

@@ -1,7 +1,7 @@
 package tb_top_pkg;
 
   // CLOCKS
-  // Core edges fall on even picoseconds and receive edges on odd ones, so the two never coincide.
+  // Core rising edges fall on odd picoseconds and receive edges on even ones, so they never meet.
 
   localparam int unsigned CORE_HALF_PS = 833;
   localparam int unsigned RX_HALF_PS = 1280;
@@ -80,10 +80,9 @@ package tb_top_pkg;
     // Filled in by the MAC model
     bit started;
     bit finished;
-    bit reset_cut;            // a receive reset ended the frame early
+    bit reset_cut;  // a receive reset ended the frame early
     int beats_sent;
-    longint beat_cycle[];     // core cycle of each accepted beat
-    longint release_cycle = -1;
+    longint beat_cycle[];  // core cycle of each accepted beat
 
     // Filled in by the header parse
     bit parsed;
@@ -120,7 +119,97 @@ package tb_top_pkg;
     endfunction
   endclass
 
-  tb_frame port_frames[4][$];
+  localparam int ARCHIVE = 4;  // frame list of packets that no port sends
+
+  tb_frame port_frames[ARCHIVE+1][$];
+
+  // MESSAGES AND BOOK OPERATIONS
+
+  typedef enum int {
+    OP_LIVE,
+    OP_REPLAY,
+    OP_FLIP,    // token that flipped the epoch, or the flip at the end of a merged pass
+    OP_MERGE,
+    OP_REUSE
+  } op_kind_e;
+
+  typedef struct {
+    logic [319:0] data;
+    longint       valid_cycle;   // first cycle the beat was offered
+    longint       accept_cycle;
+  } stream_beat_t;
+
+  class tb_message;
+    int channel;
+    int session_index;
+    longint unsigned session;
+    longint unsigned seq;
+    byte unsigned raw[];
+    int code;
+    int action;
+    bit ask_side;
+    bit halted;
+    longint unsigned key;
+    int instrument = -1;
+    int venue;
+    longint unsigned bid_price;
+    longint unsigned bid_size;
+    longint unsigned ask_price;
+    longint unsigned ask_size;
+    bit overflow;
+    bit effect;
+
+    // Deliveries in the era being checked
+    bit offered;  // in a frame of an admitted line that reached the block
+    longint ingress = -1;  // earliest cycle its last word was taken from a whole frame
+    longint frame_starts[$];  // first beat cycle of every frame that delivered it
+    bit first_in_packet;
+    int live_records;
+    int replay_records;
+    int live_record = -1;  // index of the record that applied it live
+    longint replay_cycle = -1;  // last word presented on the replay port
+    longint unsigned replay_stamp;
+    longint latest_before = -1;  // latest ingress of an earlier sequence of its session
+  endclass
+
+  class tb_op;
+    op_kind_e kind;
+    int channel;
+    tb_message message;
+    int position_min;  // first record index that can reflect the operation
+    int position_max;  // first record index that must reflect it
+    int generation;  // replay: generation of its gap record
+    int before_seq = -1;  // token: live operations at or past this sequence follow it
+    int after_seq = -1;  // token: live operations below this sequence precede it
+    int session_index;
+    tb_op pass_flip;  // end-of-pass flip: the flip that started the pass
+    function bit exact();
+      return position_min == position_max;
+    endfunction
+  endclass
+
+  typedef struct {
+    longint unsigned price;
+    longint unsigned size;
+    bit              stale;
+    int              generation;
+    bit              replayed;
+  } side_model_t;
+
+  localparam int ENTRY_WRITERS = 4;  // channels whose epoch state travels with an entry
+
+  typedef struct {
+    side_model_t bid;
+    side_model_t ask;
+    bit          halted;
+    int          channel;
+    int          writers;
+    int          writer_channel[ENTRY_WRITERS];
+    int          writer_generation[ENTRY_WRITERS];
+    bit          writer_merge[ENTRY_WRITERS];
+    bit          valid;                             // every operation of the candidate was legal
+    tb_message   trigger;
+  } entry_model_t;
 
   // SHARED TIME BASE
 
@@ -175,22 +264,25 @@ package tb_top_pkg;
     fragment = int'(field_value(frame.data, position, 6, 2, 0));
     if ((fragment & 'h3FFF) != 0) return;
     if (frame.data[position+9] != 17) return;
-    if (position + total_length > frame.data.size()) return;
+    if (total_length > 1500 || total_length < 4 * header_words + 8) return;
     frame.address = 32'(field_value(frame.data, position, 16, 4, 0));
     position += 4 * header_words;
     frame.udp_port = int'(field_value(frame.data, position, 2, 2, 0));
     udp_length = int'(field_value(frame.data, position, 4, 2, 0));
     if (udp_length < 8 || udp_length > total_length - 4 * header_words) return;
     frame.payload_offset = position + 8;
-    frame.payload_bytes = udp_length - 8;
+    frame.payload_bytes  = udp_length - 8;
+    // A frame that ends inside its payload is a malformed packet, not a header drop
+    if (frame.payload_offset + frame.payload_bytes > frame.data.size())
+      frame.payload_bytes = frame.data.size() - frame.payload_offset;
     frame.udp_ok = 1;
   endfunction
 
   // Full bytes of a message from its length field
   function automatic int message_length(const ref byte unsigned data[], input int base,
                                         input layout_t layout);
-    return int'(field_value(data, base, layout.length_offset, layout.length_bytes, layout.little)) +
-        layout.length_adjust;
+    return (int'(field_value(data, base, layout.length_offset, layout.length_bytes, layout.little))
+            + layout.length_adjust) & 'hFFFF;
   endfunction
 
   // PCAP FILES
@@ -198,8 +290,12 @@ package tb_top_pkg;
   logic [7:0] pcap_buffer[PCAP_BYTES_MAX];
 
   function automatic longint unsigned pcap_word(int position);
-    return {pcap_buffer[position+3], pcap_buffer[position+2], pcap_buffer[position+1],
-            pcap_buffer[position]};
+    return {
+      pcap_buffer[position+3],
+      pcap_buffer[position+2],
+      pcap_buffer[position+1],
+      pcap_buffer[position]
+    };
   endfunction
 
   // Reads a little-endian pcap with nanosecond or microsecond stamps into the port's frame list
@@ -219,7 +315,9 @@ package tb_top_pkg;
     end
     void'($fread(pcap_buffer, descriptor, 0, size));
     $fclose(descriptor);
-    case (pcap_word(0))
+    case (pcap_word(
+        0
+    ))
       'hA1B23C4D: nano = 1;
       'hA1B2C3D4: nano = 0;
       default: return -3;

@@ -11,7 +11,6 @@ from scapy.packet import Raw
 from scapy.utils import PcapWriter
 
 BEAT_NS = Decimal("2.56")
-CORE_NS = Decimal(5) / Decimal(3)
 PORTS = 4
 
 # Type codes shared by both layouts
@@ -31,7 +30,6 @@ ACTION_HALT = 4
 
 ARB_FIRST = 0
 ARB_A_ONLY = 1
-ARB_B_ONLY = 2
 
 
 # LAYOUT TEMPLATES
@@ -124,8 +122,42 @@ def group_address(channel, line):
     return (239 << 24) | ((1 + line) << 16) | channel
 
 
+# Match-table hash: bit i of hash s is the parity of the 48-bit key ANDed with MATCH_MASKS[s][i]
+MATCH_MASKS = ((0xb4f05bf05b25, 0xeef589167314, 0xe124dce825d7, 0x9c1e6f1eb3a5, 0x25eaefb5f6b8,
+                0xc17367ccb7cc),
+               (0xb5c641026483, 0x783b0c7def51, 0x5350dd8a2a7b, 0x4ee789b77a30, 0x1b73d526005b,
+                0xd7ec3544fb14))
+
+
+def match_hash(key, masks):
+    return sum((bin(key & mask).count("1") & 1) << bit for bit, mask in enumerate(masks))
+
+
+def match_keys_fit(base, half=64, stash=8):
+    # A key goes to the candidate row with more free slots, the first on a tie, else the stash
+    used = {}
+    stashed = 0
+    for channel in range(64):
+        for line in range(2):
+            key = (group_address(channel, line) << 16) | (base + 1000 * line + channel)
+            rows = (match_hash(key, MATCH_MASKS[0]), half + match_hash(key, MATCH_MASKS[1]))
+            free = [2 - used.get(row, 0) for row in rows]
+            if max(free) == 0:
+                stashed += 1
+                if stashed > stash:
+                    return False
+                continue
+            row = rows[0] if free[0] >= free[1] else rows[1]
+            used[row] = used.get(row, 0) + 1
+    return True
+
+
+# UDP ports start where every key of 64 channels on two lines fits the match table
+PORT_BASE = next(base for base in range(30000, 31000) if match_keys_fit(base))
+
+
 def group_port(channel, line):
-    return 30000 + 1000 * line + channel
+    return PORT_BASE + 1000 * line + channel
 
 
 def ticker_of(instrument):
@@ -270,6 +302,7 @@ class Case:
         self.lines = []
         self.ident = 0
         self.pending_marks = []
+        self.archived = []
 
     def channel(self, number, **kwargs):
         channel = Channel(number, **kwargs)
@@ -283,6 +316,12 @@ class Case:
         data = udp_frame(channel.number, line, payload, vlan, options, self.ident)
         note = f"{channel.number} {line} {lo} {hi}"
         self.frames[port].append(Frame(port, at_ns, data, hold, note))
+
+    def archive(self, channel, lo, hi, session=None):
+        # packets that no line delivers, written so that replays can be built from them
+        self.ident += 1
+        data = udp_frame(channel.number, 0, channel.payload(lo, hi, session), ident=self.ident)
+        self.archived.append(Frame(0, 0, data))
 
     def mark(self, port, label, value):
         # the next frame sent on the port carries the mark
@@ -338,6 +377,15 @@ class Case:
                     lines.append(f"hold {port} {index}")
                 for label, value in frame.marks:
                     lines.append(f"mark {port} {index} {label} {value}")
+        if self.archived:
+            name = f"{self.name}_archive.pcap"
+            writer = PcapWriter(str(self.out / name), nano=True, linktype=1, sync=False)
+            for frame in self.archived:
+                packet = Ether(frame.data)
+                packet.time = Decimal(0)
+                writer.write(packet)
+            writer.close()
+            lines.append(f"archive {name}")
         lines.extend(self.lines)
         (self.out / f"{self.name}.cfg").write_text("\n".join(lines) + "\n")
 
@@ -352,6 +400,16 @@ def stream(case, port, channel, line, ranges, start_ns, step_ns, rng=None, vlan_
         case.send(port, channel, line, lo, hi, at + Decimal(skew_ns) + jitter, session, vlan, options)
         at += Decimal(step_ns)
     return at
+
+
+# A heartbeat starts each channel's first session, whose epoch flip starts a sweep pass. Traffic
+# that must see gaps flip rather than merge begins after that pass.
+WARMUP_NS = 36000
+
+
+def warmup(case, channel, a_port, b_port):
+    case.send(a_port, channel, 0, 1, 1, 50 + 20 * channel.number)
+    case.send(b_port, channel, 1, 1, 1, 60 + 20 * channel.number)
 
 
 # DIRECTED CASES
@@ -429,17 +487,22 @@ def case_ab_overlap(out, seed):
 
 def case_fill_expiry(out, seed):
     case = Case("fill_expiry", out)
-    for number in range(8):
-        channel = case.channel(number, keys=range(8), window=1000, seed=seed)
-        channel.add_random(16, "quotes")
-        start = 200 + 4000 * number
-        case.send(0, channel, 0, 1, 5, start)
-        case.send(0, channel, 0, 9, 13, start + 300)
-        case.send(1, channel, 1, 5, 9, start + 300, hold=1)
-        case.send(0, channel, 0, 13, 17, start + 2500)
-        case.send(1, channel, 1, 13, 17, start + 2600)
-        case.send(0, channel, 0, 17, 17, start + 3000)
-        case.send(1, channel, 1, 17, 17, start + 3100)
+    channels = [case.channel(number, keys=range(8), window=1000, seed=seed) for number in range(16)]
+    for channel in channels:
+        channel.add_random(32, "quotes")
+    for trial in range(32):
+        channel = channels[trial % 16]
+        base = 1 + 16 * (trial // 16)
+        start = 300 + 2600 * trial
+        case.send(0, channel, 0, base, base + 4, start)
+        case.mark(0, "hole", trial)
+        case.send(0, channel, 0, base + 8, base + 12, start + 300)
+        case.mark(1, "fill", trial)
+        case.send(1, channel, 1, base + 4, base + 8, start + 300, hold=1)
+        case.send(0, channel, 0, base + 12, base + 16, start + 2300)
+        case.send(1, channel, 1, base + 12, base + 16, start + 2350)
+    for channel in channels:
+        case.send(0, channel, 0, 33, 33, 300 + 2600 * 32 + 30 * channel.number)
     case.write()
 
 
@@ -457,9 +520,13 @@ def case_gap_replay_off(out, seed):
                       "bid_size": 7} for key in range(0, 16, 3)])
         end = channel.add_random(40, "quotes")
         ranges = split_range(1, end, rng, 3, 6) + [(end, end)]
+        # channel 1 loses a second packet while the pass of its first gap runs
         lost = {6} if number != 1 else {6, 9}
         kept = [item for index, item in enumerate(ranges) if index not in lost]
-        start = 300 + 113 * number
+        for index in sorted(lost):
+            case.archive(channel, *ranges[index])
+        warmup(case, channel, 0, 1)
+        start = WARMUP_NS + 113 * number
         step = 500 if number != 1 else 4000
         stream(case, 0, channel, 0, kept, start, step)
         stream(case, 1, channel, 1, kept, start + 250, step)
@@ -523,8 +590,8 @@ def case_resets(out, seed):
         ranges = split_range(1, end, rng, 4, 10) + [(end, end)]
         a_port, b_port = number // 8, 2 + number // 8
         start = 200 + 37 * number
-        stream(case, a_port, channel, 0, ranges, start, 550, vlan_every=5)
-        stream(case, b_port, channel, 1, ranges, start + 700, 550, options_every=4)
+        stream(case, a_port, channel, 0, ranges, start, 1400, vlan_every=5)
+        stream(case, b_port, channel, 1, ranges, start + 700, 1400, options_every=4)
     case.write()
 
 
@@ -570,11 +637,14 @@ def case_replay_epoch(out, seed):
         channel.add([{"code": CODE_QUOTE1, "key": 0, "side": "B", "bid_price": 4150,
                       "bid_size": 15}])
         end = channel.add_random(30, "quotes")
+        case.archive(channel, 40, 50)
+        case.archive(channel, 71, 80)
         first = split_range(1, 40, rng, 5, 9)
         after_first_gap = split_range(50, 60, rng, 5, 9)
         refresh = split_range(60, 71, rng, 5, 9)
         after_second_gap = split_range(80, end, rng, 5, 9) + [(end, end)]
-        start = 300 + 2700 * number
+        warmup(case, channel, 0, 1)
+        start = WARMUP_NS + 2700 * number
         for line, port, skew in ((0, 0, 0), (1, 1, 200)):
             stream(case, port, channel, line, first, start + skew, 120)
             stream(case, port, channel, line, after_first_gap, start + 1500 + skew, 120)
@@ -588,39 +658,40 @@ def case_replay_epoch(out, seed):
 
 # LOAD CASES, GENERATED AT TEST TIME
 
-def case_load(out, seed, name, messages, gap_ratio, gap_channel=-1, lag_channel=-1,
-              same_split=True, mixed_split=False):
+def case_load(out, seed, name, messages, gap_ratio=0, gap_channel=-1, lag_channel=-1,
+              mixed_split=False, warm=False):
     case = Case(name, out)
     rng = random.Random(seed)
     per_channel = messages // 16
+    origin = WARMUP_NS if warm else 0
     for number in range(16):
         group = number // 8
         channel = case.channel(number, keys=range(128 * group, 128 * group + 128), window=4000,
-                               cap=64, seed=seed)
+                               cap=56, seed=seed)
         end = channel.add_random(per_channel, "quotes")
         a_ranges = split_range(1, end, rng, 24, 40) + [(end, end)]
-        if same_split:
-            b_ranges = list(a_ranges)
-        elif mixed_split:
+        b_ranges = list(a_ranges)
+        if mixed_split:
+            # the second half is packetized differently on B, with overlapping ranges
             half = a_ranges[len(a_ranges) // 2][0]
             b_ranges = ([item for item in a_ranges if item[1] <= half] +
                         split_range(half, end, rng, 20, 44) + [(end, end)])
-        else:
-            b_ranges = split_range(1, end, rng, 20, 44) + [(end, end)]
         a_kept, b_kept = a_ranges, b_ranges
         if number == gap_channel:
             lost = a_ranges[len(a_ranges) // 3]
+            case.archive(channel, *lost)
             a_kept = [item for item in a_ranges if item != lost]
             b_kept = [item for item in b_ranges if item[1] <= lost[0] or item[0] >= lost[1]]
         if number == lag_channel:
             a_kept = [item for index, item in enumerate(a_ranges) if index != len(a_ranges) // 2]
         a_port, b_port = 2 * group, 2 * group + 1
-        # channels of one port interleave in packet order, so time stamps only order them
+        if warm:
+            warmup(case, channel, a_port, b_port)
+        # packets of one port interleave by channel, and the schedule packs them back to back
         for line, port, ranges in ((0, a_port, a_kept), (1, b_port, b_kept)):
             lag = 3000 if (number == lag_channel and line == 1) else 0
             for index, (lo, hi) in enumerate(ranges):
-                at = index * 16 + (number % 8) + lag
-                case.send(port, channel, line, lo, hi, at)
+                case.send(port, channel, line, lo, hi, origin + index * 16 + (number % 8) + lag)
     case.write(Decimal(gap_ratio))
 
 
@@ -638,10 +709,11 @@ CASES = {
 }
 
 LOADS = {
-    "load_full": dict(gap_ratio=0, same_split=False, mixed_split=True),
-    "load_latency": dict(gap_ratio=0, lag_channel=3),
-    "load_held": dict(gap_ratio=0, gap_channel=0),
-    "load_half": dict(gap_ratio=1, gap_channel=0),
+    "load_full": dict(mixed_split=True),
+    "load_latency": dict(lag_channel=3),
+    "load_held": dict(),
+    "load_gap_held": dict(gap_channel=0, warm=True),
+    "load_half": dict(gap_ratio=1, gap_channel=0, warm=True),
 }
 
 

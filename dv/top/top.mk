@@ -1,0 +1,119 @@
+SHELL := /bin/bash
+BUILD ?= build
+TOP_BUILD := $(BUILD)/top
+JOBS ?= $(shell nproc)
+TOP_JOBS ?= 2
+TOP_SEEDS ?= 1
+VERILATOR ?= verilator
+PYTHON ?= python3
+TSHARK ?= tshark
+
+# Message counts of the feeds generated at test time; measure runs the specification's count
+THROUGHPUT_MESSAGES ?= 10000
+LOAD_MESSAGES ?= 8000
+RECOVERY_MESSAGES ?= 16000
+MEASURE_MESSAGES ?= 100000
+MEASURE_SEEDS ?= 1 2 3
+
+TOP_TESTS := top_one_port top_four_ports_ab top_ab_overlap top_fill_before_expiry \
+  top_gap_replay_off top_venue_clear top_sink_held top_gap_sink_held top_fcs_early top_fcs_mid \
+  top_fcs_last top_rx_reset top_core_reset top_session_skew top_replay_epoch top_throughput \
+  top_latency top_recovery
+MEASURE_TESTS := top_throughput top_latency top_recovery
+
+CASES_DIR := dv/tests/cases
+LOAD_DIR = $(TOP_BUILD)/cases/seed$(1)
+
+RTL_F := -f rtl/hfh_lib.f -f rtl/macros/sim/macros.f $(foreach f,$(wildcard rtl/*/*.f),-f $(f)) \
+  -f rtl/hfh_top.f
+
+# The record and event ports are m_rec_* and m_evt_* unless the top names them rec_* and evt_*
+TOP_NAMES := $(if $(wildcard rtl/hfh_top.sv),$(if $(shell grep -l 'm_rec_tdata' rtl/hfh_top.sv),,+define+HFH_TOP_SHORT_NAMES))
+
+TOP_VFLAGS := --binary --timing --assert +define+HFH_ASSERT --timescale 1ps/1ps -Wno-fatal -Wno-DECLFILENAME \
+  rtl/lint.vlt -j $(JOBS) --x-assign unique --x-initial unique -O2 -CFLAGS -O1 \
+  -CFLAGS -march=x86-64 $(TOP_NAMES)
+
+TOP_FILES ?= -f dv/top/files.f
+
+TOP_SOURCES := $(wildcard dv/top/*.sv dv/top/*.svh dv/top/files.f rtl/*.sv rtl/*.f rtl/*/*.sv \
+  rtl/*/*.f rtl/macros/sim/*.sv rtl/macros/sim/*.f)
+
+.PHONY: top-tests top-run top-one top-build top-cases top-pcap-check measure
+
+# The suite needs the top. Until rtl/hfh_top.f exists it is skipped, and fails only when
+# TOP_REQUIRED=1.
+top-tests:
+	@if [ ! -f rtl/hfh_top.f ]; then \
+	  echo "top-tests: rtl/hfh_top.f does not exist, so the top is not built and no top-level test ran"; \
+	  [ "$(TOP_REQUIRED)" != 1 ]; \
+	else \
+	  $(MAKE) --no-print-directory -f dv/top/top.mk top-run TESTS="$(TOP_TESTS)"; \
+	fi
+
+measure:
+	@$(MAKE) --no-print-directory -f dv/top/top.mk top-run TESTS="$(MEASURE_TESTS)" \
+	  TOP_SEEDS="$(MEASURE_SEEDS)" THROUGHPUT_MESSAGES=$(MEASURE_MESSAGES)
+
+# BUILD
+
+top-build: $(TOP_BUILD)/sim
+
+$(TOP_BUILD)/sim: $(TOP_SOURCES)
+	@mkdir -p $(TOP_BUILD)
+	@echo "top: building tb_top"
+	@$(VERILATOR) $(TOP_VFLAGS) $(RTL_F) $(TOP_FILES) --top-module tb_top \
+	  -Mdir $(TOP_BUILD)/obj -o ../sim > $(TOP_BUILD)/build.log 2>&1 \
+	  || { tail -40 $(TOP_BUILD)/build.log; exit 1; }
+
+# TEST INPUTS
+# Directed feeds are committed in dv/tests/cases; the load feeds are written per seed here.
+
+top-cases:
+	@for seed in $(TOP_SEEDS); do \
+	  dir=$(TOP_BUILD)/cases/seed$$seed; mkdir -p $$dir; \
+	  for item in load_full:$(THROUGHPUT_MESSAGES) load_latency:$(LOAD_MESSAGES) \
+	      load_held:$(LOAD_MESSAGES) load_gap_held:$(LOAD_MESSAGES) \
+	      load_half:$(RECOVERY_MESSAGES); do \
+	    name=$${item%%:*}; count=$${item##*:}; stamp=$$dir/$$name.$$count.stamp; \
+	    if [ ! -f $$stamp ] || [ dv/tests/gen/gen_feed.py -nt $$stamp ]; then \
+	      $(PYTHON) dv/tests/gen/gen_feed.py --out $$dir --seed $$seed --messages $$count $$name \
+	        || exit 1; \
+	      rm -f $$dir/$$name.*.stamp; touch $$stamp; \
+	    fi; \
+	  done; \
+	done
+
+# tshark must find no malformed packet and no bad IPv4 checksum in any feed
+top-pcap-check: top-cases
+	@command -v $(TSHARK) >/dev/null || { echo "top-pcap-check: tshark is not installed"; exit 1; }
+	@for file in $(CASES_DIR)/*.pcap $(foreach s,$(TOP_SEEDS),$(call LOAD_DIR,$(s))/*.pcap); do \
+	  report=$$($(TSHARK) -r $$file -o ip.check_checksum:TRUE \
+	    -Y '_ws.malformed || _ws.expert.severity == error' 2>&1) \
+	    || { echo "tshark could not read $$file"; exit 1; }; \
+	  report=$$(echo "$$report" | grep -v 'Running as user' | sed '/^$$/d'); \
+	  if [ -n "$$report" ]; then echo "tshark: $$file is malformed:"; echo "$$report" | head; exit 1; fi; \
+	done
+	@echo "top-pcap-check: every pcap is well formed"
+
+# RUNS
+
+top-run: top-build top-pcap-check
+	@mkdir -p $(TOP_BUILD)/logs
+	@rm -f $(TOP_BUILD)/logs/failed
+	@printf '%s\n' $(foreach t,$(TESTS),$(foreach s,$(TOP_SEEDS),$(t):$(s))) | \
+	  xargs -P $(TOP_JOBS) -I{} bash -c 'item={}; \
+	    $(MAKE) --no-print-directory -f dv/top/top.mk top-one TEST=$${item%%:*} SEED=$${item##*:} \
+	      THROUGHPUT_MESSAGES=$(THROUGHPUT_MESSAGES) || echo {} >> $(TOP_BUILD)/logs/failed'
+	@if [ -f $(TOP_BUILD)/logs/failed ]; then \
+	  echo "top-tests: FAIL ($$(sort $(TOP_BUILD)/logs/failed | tr '\n' ' '))"; exit 1; fi
+	@echo "top-tests: PASS"
+
+top-one:
+	@log=$(TOP_BUILD)/logs/$(TEST).seed$(SEED).log; \
+	$(TOP_BUILD)/sim +test=$(TEST) +seed=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	  +cases=$(CASES_DIR) +load_cases=$(call LOAD_DIR,$(SEED)) +messages=$(THROUGHPUT_MESSAGES) \
+	  > $$log 2>&1; rc=$$?; \
+	result=$$(grep -E '^(PASS|FAIL) ' $$log | tail -1); \
+	if [ $$rc -eq 0 ] && [ "$${result%% *}" = PASS ]; then echo "$$result"; \
+	else echo "$${result:-FAIL $(TEST) seed $(SEED): no result line} (see $$log)"; tail -15 $$log; exit 1; fi
