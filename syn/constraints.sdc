@@ -1,0 +1,51 @@
+set core_period 1667
+set rx_period 2560
+set rx_ports 4
+
+# CLOCKS
+create_clock -name core_clk -period $core_period [get_ports clk]
+set clock_groups [list -group [get_clocks core_clk]]
+for {set port 0} {$port < $rx_ports} {incr port} {
+  create_clock -name rx_clk$port -period $rx_period [get_ports "rx_clk\[$port\]"]
+  lappend clock_groups -group [get_clocks rx_clk$port]
+}
+
+# Each receive clock reaches the core only through the FIFO's Gray pointers and the two-flop
+# synchronizers, so no path between the five clocks is timed.
+set_clock_groups -asynchronous {*}$clock_groups
+
+# CORE PORTS
+# Inputs arrive at most 30% and at least 5% into the period, and outputs are budgeted alike.
+set core_inputs [get_ports -filter "direction == input" {ptp_time* replay_t* s_axil_* m_rec_tready m_evt_tready}]
+set core_outputs [get_ports -filter "direction == output" {m_rec_t* m_evt_t* s_axil_* replay_tready irq}]
+set_input_delay -clock core_clk -max [expr {0.30 * $core_period}] $core_inputs
+set_input_delay -clock core_clk -min [expr {0.05 * $core_period}] $core_inputs
+set_output_delay -clock core_clk -max [expr {0.30 * $core_period}] $core_outputs
+set_output_delay -clock core_clk -min [expr {0.05 * $core_period}] $core_outputs
+
+# RECEIVE PORTS
+# The netlist flattens the unpacked port arrays, with port p in the p-th slice of each vector.
+for {set port 0} {$port < $rx_ports} {incr port} {
+  set inputs [get_ports [list "rx_tlast\[$port\]" "rx_tuser\[$port\]" "rx_tvalid\[$port\]"]]
+  for {set bit [expr {64 * $port}]} {$bit < 64 * ($port + 1)} {incr bit} {
+    lappend inputs [get_ports "rx_tdata\[$bit\]"]
+  }
+  for {set bit [expr {8 * $port}]} {$bit < 8 * ($port + 1)} {incr bit} {
+    lappend inputs [get_ports "rx_tkeep\[$bit\]"]
+  }
+  set_input_delay -clock rx_clk$port -max [expr {0.30 * $rx_period}] $inputs
+  set_input_delay -clock rx_clk$port -min [expr {0.05 * $rx_period}] $inputs
+  set_output_delay -clock rx_clk$port -max [expr {0.30 * $rx_period}] [get_ports "rx_tready\[$port\]"]
+  set_output_delay -clock rx_clk$port -min [expr {0.05 * $rx_period}] [get_ports "rx_tready\[$port\]"]
+}
+
+# RESETS
+# Resets assert asynchronously and are released through the reset synchronizers, so the ports
+# are not timed. They still get delays, so that every port carries a minimum and a maximum.
+set_input_delay -clock core_clk -max [expr {0.30 * $core_period}] [get_ports rst_n]
+set_input_delay -clock core_clk -min [expr {0.05 * $core_period}] [get_ports rst_n]
+for {set port 0} {$port < $rx_ports} {incr port} {
+  set_input_delay -clock rx_clk$port -max [expr {0.30 * $rx_period}] [get_ports "rx_rst_n\[$port\]"]
+  set_input_delay -clock rx_clk$port -min [expr {0.05 * $rx_period}] [get_ports "rx_rst_n\[$port\]"]
+}
+set_false_path -from [get_ports {rst_n rx_rst_n*}]

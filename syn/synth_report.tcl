@@ -1,0 +1,97 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] timing_report.tcl]
+load_design 1_synth.odb 1_synth.sdc
+
+set cell_limit 120000
+set entry_bit_limit 136
+set venue_entries $::env(HFH_VENUE_ENTRIES)
+set corner WC
+set missing {}
+
+# Flattened names keep the hierarchy, and the first u_ level names the unit.
+proc unit_of {name} {
+  foreach level [split $name .] {
+    if {[string match u_* $level]} {
+      return $level
+    }
+  }
+  return top
+}
+
+proc macro_bits {master} {
+  if {![regexp {_([0-9]+)x([0-9]+)$} $master -> depth width]} {
+    error "macro $master has no size in its name"
+  }
+  return [expr {$depth * $width}]
+}
+
+# CELL COUNT
+set standard_cells 0
+set macro_counts {}
+set venue_bits 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [[$inst getMaster] getName]
+  if {![string match fake* $master]} {
+    incr standard_cells
+    continue
+  }
+  set name [string map {\\ {}} [$inst getName]]
+  dict incr macro_counts "[unit_of $name] $master"
+  if {[string match {*g_bank\[*} $name]} {
+    incr venue_bits [macro_bits $master]
+  }
+}
+
+set report [open $::env(HFH_REPORT) w]
+puts $report "Design $::env(DESIGN_NAME), $::env(HFH_BUILD) build, synthesized netlist at the $corner corner"
+puts $report "Timing is taken before placement, after buffering of high-fanout nets."
+puts $report ""
+puts $report "Standard cells outside the macros"
+puts $report [format "  %d (target under %d: %s)" $standard_cells $cell_limit \
+  [expr {$standard_cells < $cell_limit ? "met" : "missed"}]]
+puts $report ""
+
+# MACROS PER UNIT
+puts $report "Macros by unit and kind"
+if {[dict size $macro_counts] == 0} {
+  puts $report "  none found"
+  lappend missing macros
+}
+foreach key [lsort [dict keys $macro_counts]] {
+  lassign $key unit master
+  puts $report [format "  %-12s %-20s %4d" $unit $master [dict get $macro_counts $key]]
+}
+puts $report ""
+
+# VENUE BANK BITS
+puts $report "Stored macro bits per venue entry"
+if {$venue_bits == 0} {
+  puts $report "  no venue bank macros found"
+  lappend missing venue_bits
+} else {
+  set per_entry [expr {double($venue_bits) / $venue_entries}]
+  puts $report [format "  %.1f over %d entries (target at most %d: %s)" $per_entry $venue_entries \
+    $entry_bit_limit [expr {$per_entry <= $entry_bit_limit ? "met" : "missed"}]]
+}
+puts $report ""
+
+# TIMING
+# The reset tree is not built before placement, so only data pins are timed. High-fanout nets
+# are buffered as placement would buffer them, because unbuffered they hide the logic depth.
+sta::set_recovery_removal_checks_enabled 0
+repair_design -pre_placement
+puts $report "Worst setup slack per clock (ps)"
+if {[report_clock_slacks $report $corner] ne "ok"} {
+  lappend missing clock_slack
+}
+puts $report ""
+puts $report "Worst paths, bus bits merged (ps)"
+if {[report_worst_paths $report 10 $corner] == 0} {
+  lappend missing paths
+}
+close $report
+
+if {[llength $missing]} {
+  puts "synth report: missing sections: $missing"
+  exit 1
+}
