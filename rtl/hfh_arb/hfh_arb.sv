@@ -101,8 +101,6 @@ module hfh_arb #(
 
   // MERGE
   ticket_t                 serving         [CHANNELS];
-  logic                    page_freed_valid;
-  chan_t                   page_freed_channel;
   logic        [1:0]       advance_valid;
   chan_t                   advance_channel [2];
   logic                    release_valid;
@@ -244,8 +242,7 @@ module hfh_arb #(
       .links             (links),
       .session_sent_valid(session_sent_valid),
       .session_sent      (session_sent),
-      .page_freed_valid  (page_freed_valid),
-      .page_freed_channel(page_freed_channel),
+      .serving           (serving),
       .stat_inc          (stat_inc)
   );
 
@@ -283,9 +280,7 @@ module hfh_arb #(
       .release_ready     (release_ready),
       .release_beat      (release_beat),
       .skip_valid        (skip_valid),
-      .skip_channel      (skip_channel),
-      .page_freed_valid  (page_freed_valid),
-      .page_freed_channel(page_freed_channel)
+      .skip_channel      (skip_channel)
   );
 
   // MERGE

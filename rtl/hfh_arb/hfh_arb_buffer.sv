@@ -44,9 +44,7 @@ module hfh_arb_buffer #(
     input  logic                   release_ready,
     output hfh_arb_pkg::src_beat_t release_beat,
     output logic                   skip_valid,
-    output hfh_pkg::chan_t         skip_channel,
-    output logic                   page_freed_valid,  // the reader left a page of a parked item
-    output hfh_pkg::chan_t         page_freed_channel
+    output hfh_pkg::chan_t         skip_channel
 );
 
   import hfh_pkg::*;
@@ -723,8 +721,6 @@ module hfh_arb_buffer #(
 
   // A page is freed when the reader leaves it or its packet ends in it
   assign free_read_page = follow_now || packet_end;
-  assign page_freed_valid   = free_read_page;
-  assign page_freed_channel = read_channel;
 
   always_comb begin
     src_beat_t beat;

@@ -47,9 +47,11 @@ module hfh_arb_engine #(
     output logic                  [1:0] link_valid,
     output hfh_arb_pkg::link_t          links          [2],
     input  logic                        session_sent_valid,
+    // The reduced build indexes fewer channels than the field can name
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hfh_pkg::chan_t              session_sent,
-    input  logic                        page_freed_valid,  // the release reader left a page
-    input  hfh_pkg::chan_t              page_freed_channel,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  hfh_arb_pkg::ticket_t        serving        [CHANNELS],
 
     output hfh_pkg::stat_inc_t stat_inc[hfh_arb_pkg::ENGINE_STATS]
 );
@@ -85,10 +87,11 @@ module hfh_arb_engine #(
   logic      [CHANNELS-1:0]   chan_known;
   logic      [CHANNELS-1:0]   session_pending;
   ticket_t                    session_ticket  [CHANNELS];
-  logic      [3:0]            queued_open     [CHANNELS];  // admitted packets being stored
-  pages_t                     release_pages   [CHANNELS];  // parked pages not yet read out
-  pages_t                     release_add;
+  logic      [CHANNELS-1:0]   behind_valid;
+  ticket_t                    behind_last     [CHANNELS];  // last buffered item in the stream
   logic                       behind_now;
+  logic                       rule_behind_mark;
+  ticket_t                    rule_behind_ticket;
   opened_t                    now;
 
   // ISSUE
@@ -381,44 +384,54 @@ module hfh_arb_engine #(
       .links          (rule_links),
       .stat_valid     (rule_stat_valid),
       .stat_ids       (rule_stat_ids),
-      .session_mark   (rule_session_mark)
+      .session_mark   (rule_session_mark),
+      .behind_mark    (rule_behind_mark),
+      .behind_ticket  (rule_behind_ticket)
   );
 
   // BEHIND BUFFERED DATA
-  // Released data drains at the deferred source's pace. While a channel has more than a few pages
-  // waiting for release, or an admitted packet still being stored, its next admitted packets are
-  // stored behind them instead of waiting in staging, so their ports are not held up.
+  // Released data drains at the deferred source's pace. Until the stream has passed a channel's
+  // last buffered item, its admitted packets are stored behind it instead of waiting in staging.
   always_comb begin
-    pages_t added;
-    added = '0;
-    for (int i = 0; i < 2; i++) begin
-      if (rule_park_valid[i] && rule_parks[i].kind == PARK_LIST) begin
-        added = added + rule_parks[i].pages;
-      end
-    end
-    release_add = e3_valid ? added : '0;
-    behind_now  = (queued_open[e3_op.channel[CHAN_IDX_W-1:0]] != '0) ||
-        (release_pages[e3_op.channel[CHAN_IDX_W-1:0]] > pages_t'(BEHIND_PAGES));
+    ticket_t since;
+    since      = serving[e3_op.channel[CHAN_IDX_W-1:0]] - behind_last[e3_op.channel[CHAN_IDX_W-1:0]];
+    behind_now = behind_valid[e3_op.channel[CHAN_IDX_W-1:0]] && (since == '0 || since[TICKET_W-1]);
   end
 
-  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_behind
-    logic here;
-    assign here = e3_valid && (e3_op.channel[CHAN_IDX_W-1:0] == CHAN_IDX_W'(channel));
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      behind_valid <= '0;
+    end else if (e3_valid) begin
+      behind_valid[e3_op.channel[CHAN_IDX_W-1:0]] <= rule_behind_mark || behind_now;
+    end
+  end
 
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        queued_open[channel]   <= '0;
-        release_pages[channel] <= '0;
-      end else begin
-        if (here && rule_decision.end_kind == END_QUEUED) begin
-          queued_open[channel] <= queued_open[channel] + 1'b1;
-        end else if (here && e3_op.op == OP_END && e3_op.kind == END_QUEUED) begin
-          queued_open[channel] <= queued_open[channel] - 1'b1;
-        end
-        release_pages[channel] <= release_pages[channel] + (here ? release_add : '0) -
-            pages_t'(page_freed_valid && page_freed_channel[CHAN_IDX_W-1:0] ==
-                     CHAN_IDX_W'(channel));
+  always_ff @(posedge clk) begin
+    if (e3_valid && rule_behind_mark) begin
+      behind_last[e3_op.channel[CHAN_IDX_W-1:0]] <= rule_behind_ticket;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_known      <= '0;
+      session_pending <= '0;
+    end else begin
+      if (session_sent_valid) begin
+        session_pending[session_sent[CHAN_IDX_W-1:0]] <= 1'b0;
       end
+      if (e3_valid) begin
+        chan_known[e3_op.channel[CHAN_IDX_W-1:0]] <= 1'b1;
+        if (rule_session_mark) begin
+          session_pending[e3_op.channel[CHAN_IDX_W-1:0]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (e3_valid && rule_session_mark) begin
+      session_ticket[e3_op.channel[CHAN_IDX_W-1:0]] <= e3_state.issue;
     end
   end
 

@@ -65,7 +65,10 @@ module hfh_arb_merge #(
   logic [CREDIT_W-1:0]         credits;
   logic                        take_live;
   logic                        take_defer;
+  // The reserve flag matters only to the buffer
+  /* verilator lint_off UNUSEDSIGNAL */
   src_beat_t                   chosen;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                        chosen_replay;
   logic                        expect_push;
   expect_t                     expect_in;

@@ -24,7 +24,6 @@ package hfh_arb_pkg;
   localparam int unsigned PARK_W = 4;
   localparam int unsigned ENGINE_STATS = 4;
   localparam int unsigned DEFERRED_SOURCE = 4;
-  localparam int unsigned BEHIND_PAGES = 2;  // release backlog a live packet may wait behind
 
   // Beat credits held for the deferred source after reset, matching hfh_split
   localparam int unsigned DEFERRED_CREDITS = 2;
@@ -170,7 +169,6 @@ package hfh_arb_pkg;
     ticket_t    ticket;
     page_t      page;
     logic [6:0] packets;
-    pages_t     pages;
     token_e     token_kind;
     seq_t       seq;
   } park_t;

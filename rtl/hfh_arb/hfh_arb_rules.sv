@@ -24,7 +24,9 @@ module hfh_arb_rules (
     output hfh_arb_pkg::link_t       links       [2],
     output logic               [3:0] stat_valid,
     output logic [hfh_pkg::STAT_ID_W-1:0] stat_ids[4],
-    output logic                     session_mark
+    output logic                     session_mark,
+    output logic                     behind_mark,
+    output hfh_arb_pkg::ticket_t     behind_ticket
 );
 
   import hfh_pkg::*;
@@ -305,7 +307,6 @@ module hfh_arb_rules (
             pk.ticket  = op.ticket;
             pk.page    = op.chain.first;
             pk.packets = 7'd1;
-            pk.pages   = op.chain.pages;
             pk.seq     = op.a;
             parks[parks_used] = pk;
             park_valid[parks_used] = 1'b1;
@@ -395,7 +396,6 @@ module hfh_arb_rules (
             pk.ticket  = issue;
             pk.page    = op.chain.first;
             pk.packets = 7'd1;
-            pk.pages   = op.chain.pages;
             pk.seq     = op.a;
             parks[parks_used] = pk;
             park_valid[parks_used] = 1'b1;
@@ -451,7 +451,6 @@ module hfh_arb_rules (
               pk.ticket  = issue;
               pk.page    = op.chain.first;
               pk.packets = 7'd1;
-              pk.pages   = op.chain.pages;
               pk.seq     = op.a;
               relabels[relabels_used] = '{from: writer_owner(op.chain.tag), to: QUEUED};
               relabel_valid[relabels_used] = 1'b1;
@@ -462,7 +461,6 @@ module hfh_arb_rules (
                 link_valid[links_used] = 1'b1;
                 links_used++;
                 pk.packets = state.first.packets + 1'b1;
-                pk.pages   = op.chain.pages + state.first.pages;
                 do_fill = 1'b1;
                 above = cmp.high_above_first || !(cmp.lt[OPERAND_C][CMP_FIRST_HI] ||
                                                   cmp.eq[OPERAND_C][CMP_FIRST_HI]);
@@ -764,7 +762,6 @@ module hfh_arb_rules (
           pk.ticket  = issue;
           pk.page    = st.first.head;
           pk.packets = st.first.packets;
-          pk.pages   = st.first.pages;
           pk.seq     = st.first.lo;
           parks[parks_used] = pk;
           park_valid[parks_used] = 1'b1;
@@ -826,6 +823,16 @@ module hfh_arb_rules (
       event_valid[events_used] = 1'b1;
       events_used++;
       st.opened = now;
+    end
+
+    // The channel stays behind until the stream has passed its last buffered item
+    behind_mark   = (decision.end_kind == END_QUEUED);
+    behind_ticket = decision.ticket;
+    for (int i = 0; i < 2; i++) begin
+      if (i < int'(parks_used) && park_valid[i] && parks[i].kind == PARK_LIST) begin
+        behind_mark   = 1'b1;
+        behind_ticket = parks[i].ticket;
+      end
     end
 
     st.issue   = issue;

@@ -490,6 +490,14 @@ module tb_hfh_arb;
       probe_two++;
     end
   end
+  always @(posedge clk) if (rst_n && cycle >= 120 && cycle < 215) begin
+      $display("P3 %0d: v%b r%b cnt %0d rows %0d fetches %0d pair %b spv %b spr %b fv %b fr %b | out_v %b out_r %b rec_v %b live_v %b live_r %b wr_v %b wr_r %b", cycle,
+        u_dut.g_port[2].u_port.beat_valid, u_dut.g_port[2].u_port.beat_ready,
+        u_dut.g_port[2].u_port.u_staging.count, u_dut.g_port[2].u_port.u_staging.rows, u_dut.g_port[2].u_port.u_staging.fetches, u_dut.g_port[2].u_port.u_staging.pair_valid,
+        u_dut.g_port[2].u_port.spill_valid, u_dut.g_port[2].u_port.spill_ready, u_dut.g_port[2].u_port.fetch_valid, u_dut.g_port[2].u_port.fetch_ready,
+        u_dut.g_port[2].u_port.item_out_valid, u_dut.g_port[2].u_port.item_out_ready, u_dut.g_port[2].u_port.record_out_valid,
+        u_dut.g_port[2].u_port.live_valid, u_dut.g_port[2].u_port.live_ready, u_dut.g_port[2].u_port.write_valid, u_dut.g_port[2].u_port.write_ready);
+  end
   function automatic void probe_report();
     $display("PROBE ram fetch %0d spill %0d read %0d store %0d idle %0d cycles %0d", probe_ram[0], probe_ram[1], probe_ram[2], probe_ram[3], probe_ram[4], probe_ram[5]);
     for (int p = 0; p < 4; p++) $display("PROBE port %0d: stage_full %0d room %0d owed %0d pending %0d head %0d other %0d spillwait %0d fetchwait %0d maxrows %0d",
