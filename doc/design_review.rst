@@ -2,7 +2,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second review then worked six more cases through the fixed plan. Every fault below is fixed in the plan and in the interface specification. None of the covering tests exists yet, and each row names the test planned for it.
+The architecture plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second review then worked six more cases through the fixed plan. Every fault below is fixed in the plan and in the interface specification. Each row names the tests that cover it. The ``hfh_arb`` unit testbench and the top-level tests do not pass yet and are listed as known issues in the README.
 
 First review
 ============
@@ -18,47 +18,47 @@ First review
    * - Hole fill queued behind the data it precedes. With ``next`` at 100 and A's [110,120) and [120,130) buffered, B's [100,110) went into the buffer behind them, so 110 to 129 were applied before 100 to 109 and an older bid overwrote a newer one.
      - high
      - A packet that fills the hole goes to decode ahead of the channel's buffered run, and releases start after its last beat.
-     - Not written yet: arb test ``arb_fill_ahead_of_buffer``, top test ``top_fill_other_line``.
+     - arb test ``arb_fill_ahead_of_buffer``, top test ``top_fill_before_expiry`` (top tests fail in this landing and are known issues).
    * - Trimmed bytes used merge and buffer bandwidth. With A packetized [100,160), [160,220) and B [130,190), [190,250) on all ports at line rate, whole packets were admitted and the merge carried about 96 Gb/s against 76.8.
      - medium
      - Per-port message walkers remove trimmed messages before the merge and the buffer. The order check is made when a packet's first delivered message reaches the merge, with a short wait in staging before any spill.
-     - Not written yet: top test ``top_throughput_skewed_packets``, with the latency distribution printed.
+     - arb test ``arb_trim_line_rate`` (fails, a known issue), top tests ``top_ab_overlap`` and ``top_throughput`` (top tests fail in this landing and are known issues).
    * - Replay admitted in one epoch and applied in the next. After a first gap and its pass, live 150 refreshed X.bid, replay 103 was queued, a second gap flipped the epoch back, and replay 103 overwrote the live refresh and showed the side live.
      - high
      - Each replay descriptor carries its record's epoch, the book drops replay of another epoch or of a merge-stale channel, and admission stops once the channel's token is placed.
-     - Not written yet: top test ``top_replay_epoch_race``, message model, exactly-once proof.
+     - book test ``book_replay_epoch_stamp``, top test ``top_replay_epoch`` (top tests fail in this landing and are known issues), the message model (``make model``). The exactly-once proof is not written.
    * - Conflated reissue showed a gapped channel as live. X was dirty behind a held sink, a gap flipped the channel holding X's best bid, and the reissue copied the stored view with a clear stale mask long before the sweep reached X.
      - high
      - Every book operation, a reissue included, reads all nine banks, applies the liveness check and runs the compare tree.
-     - Not written yet: top test ``top_sink_held_across_gap``, book test ``book_reissue_after_flip``.
+     - book test ``book_reissue_after_flip``, top test ``top_gap_sink_held`` (top tests fail in this landing and are known issues).
    * - A lagging line toggled the session. A moved to session S2 while B, 20 µs behind, still sent S1, and each packet reset the channel to its own session.
      - high
      - Each channel keeps its current and previous session. A packet of the previous session is a duplicate and only a third session resets.
-     - Not written yet: arb test ``arb_session_skew``, top test ``top_session_skew``.
+     - arb test ``arb_session_skew``, top test ``top_session_skew`` (top tests fail in this landing and are known issues).
    * - FCS error after messages were published. A 1,000-byte frame carries [100,140), a bit error hits message 101, and its record leaves about 150 cycles before the last beat brings the error.
      - high, resolved by definition
      - Cut-through stays, because the latency target needs it. Delivered messages stand, a token makes the channel's sides stale at once, and the rest becomes a hole. The specification states that published records cannot be recalled.
-     - Not written yet: top test ``top_fcs_positions`` with the error early, mid-frame, on the last beat and with nothing delivered.
+     - hdr unit test (FCS aborts early, mid-frame and on the last beat), top tests ``top_fcs_early``, ``top_fcs_mid`` and ``top_fcs_last`` (top tests fail in this landing and are known issues).
    * - A reset of one domain desynchronized the receive FIFO. Port 1 was mid-frame with write pointer 9 and read pointer 7 when its reset asserted, and the core read stale entries as the rest of the frame. A core reset alone is the mirror case.
      - high
      - Each side's reset crosses to the other. Either reset flushes both sides and holds them until both are released, the core closes an open frame with an abort mark, and the receive side restarts at the next frame.
-     - Not written yet: top tests ``top_reset_rx_alone`` and ``top_reset_core_alone``, each in mid-traffic with an access in the first cycle after the reset.
+     - rx unit test (each reset alone in mid-traffic), top tests ``top_rx_reset`` and ``top_core_reset`` (top tests fail in this landing and are known issues).
    * - The match table could not hold 64 channels with A and B. 128 keys hashed once into 64 rows of two ways leave about 21 rows with three or more keys.
      - medium
      - 128 rows of two slots under two hash functions and a small stash, filled by a hardware insert that refuses only when every candidate slot is taken.
-     - Not written yet: chan test ``chan_insert_128``, top test ``top_all_channels``.
+     - chan unit test (128 random keys inserted and looked up on fixed seeds), top test ``top_four_ports_ab`` (top tests fail in this landing and are known issues).
    * - Deferred traffic pushed live messages past 40 cycles. At full load the deferred source added 0.25 messages a cycle to 0.41 live against a drain of 0.5, and a live message arrived after about 47 cycles.
      - medium
      - Deferred beats enter the merge only on credit from the message pipeline, so a live message waits behind at most one deferred message.
-     - Not written yet: top test ``top_latency_deferred``, run during a buffer release and during replay.
+     - top test ``top_latency`` (top tests fail in this landing and are known issues). A run during a buffer release and during replay is not written.
    * - Beat packing and the first message's decision were missing from the latency budget. Packing adds up to 3 cycles and the decision chain took 5 to 11 cycles after the count field, for about 44 in the worst case.
      - medium
      - The budget counts packing, the decision starts from the raw word that carries the count field, and a header waits at most two cycles for the decision engine.
-     - Not written yet: top test ``top_latency_four_headers``, with first messages printed separately.
+     - top test ``top_latency``, which prints first messages separately (top tests fail in this landing and are known issues).
    * - The dirty bitmap had no spare port cycles. Without a write mask every mark and clear is a read and a write, about 1.18 accesses a cycle at full load.
      - high if a mark is lost
      - The dirty bit lives in the consolidated entry, which every operation writes anyway, and the instrument is pushed into a FIFO only when the bit goes from 0 to 1.
-     - Not written yet: top test ``top_sink_held_full_load``, checking that every instrument's last view is sent.
+     - book test ``book_dirty_push_once``, out unit test, top test ``top_sink_held`` (top tests fail in this landing and are known issues).
    * - The 133-bit venue entry took 156 bits of macro width, because the only 2,048-deep macro is 39 bits wide.
      - medium
      - The RAM wrapper composes the width from three 39-bit and two 8-bit macros, 133 bits in all.
@@ -66,7 +66,7 @@ First review
    * - One channel's long hole starved the shared buffer. With a window longer than about 5 µs at 25 Gb/s, one channel's ahead data filled the buffer and other channels' waiting packets were dropped.
      - medium
      - A per-channel cap on ahead pages, eight pages reserved for in-sequence data, and declaration at once when a channel reaches its cap.
-     - Not written yet: arb test ``arb_hole_cap_others_flow``.
+     - arb test ``arb_cap_starvation`` (fails, a known issue).
 
 Second review
 =============
@@ -82,24 +82,24 @@ Second review
    * - A corrupt session field silenced a channel. A bit error in the session field of a frame with an FCS error looked like a third session and reset the channel, after which every packet of the real session was a previous-session duplicate.
      - high
      - A packet that would change the session or open a hole is stored whole and takes effect only at a clean last beat. An aborted one changes nothing.
-     - Not written yet: arb test ``arb_provisional_abort``, top test ``top_corrupt_session``.
+     - arb test ``arb_corrupt_session``. The top test is not written.
    * - An abort rewound ``next`` behind admitted packets. A's [100,110) was cut-through, B's [110,120) was admitted after it, and A then aborted at 105. Returning ``next`` to 105 would admit [110,120) twice.
      - high
      - ``next`` returns to ``k`` only if nothing after the packet was admitted. Otherwise ``[k, e)`` is declared at once. A token follows whenever a message was delivered.
-     - Not written yet: arb test ``arb_late_abort_after_admit``, top test ``top_late_abort_after_admit``.
+     - arb tests ``arb_late_abort_overtaken`` and ``arb_late_abort_rehole``. The top test is not written.
    * - A replayed halt overrode newer live status. Live 150 resumed a venue with a one-sided bid while the ask was still stale, and replayed halt 105 passed the replay rule on the ask and halted the venue again.
      - high
      - A halt writes both sides empty and counts as a refresh of both. A replayed halt is applied only if both sides pass the replay rule, and any applied quote or clear clears ``halted``.
-     - Not written yet: book test ``book_replay_halt``, top test ``top_replay_halt_after_live``.
+     - book test ``book_replayed_halt``. The top test is not written.
    * - An FCS error always caused a double gap. A frame [100,140) aborted at 120, its token flipped the epoch, and the hole [120,140) then expired while the pass ran, so its token merged and the range was never replayed.
      - medium
      - The book keeps ``fresh`` per channel, set at a flip and cleared by any message taken. A token that finds it set reuses the epoch and its record opens with replay allowed.
-     - Not written yet: top test ``top_fcs_single_gap``, message model.
+     - book test ``book_fresh_reuse``, the message model (``make model``). The top test is not written.
    * - A session reset discarded sequences unreported. With ``next`` at 100 and [110,130) buffered, a new session flushed the buffer and [100,130) was neither applied nor reported.
      - high
      - Before the restart, the old session's unapplied and undeclared range up to the highest end seen is reported as abandoned, followed by the session event.
-     - Not written yet: arb test ``arb_session_reset_accounting``, top test ``top_session_reset_accounting``.
+     - arb test ``arb_ce_prev_session_tail``. The top test is not written.
    * - The gap event was sent before the channel's sides stopped being live. Records computed before the token, still showing the channel live, sat behind a held sink while the gap event left.
      - high
      - Token events leave only after the book has applied the token and every record computed before it has been sent. The outcome travels as a marker through ``hfh_out``.
-     - Not written yet: top test ``top_gap_sink_held``.
+     - top test ``top_gap_sink_held`` (top tests fail in this landing and are known issues).

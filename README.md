@@ -12,7 +12,16 @@ The interface specification is `doc/interface.rst`, the design notes are `doc/ar
 
 ## Features
 
-No feature works end to end yet. The shared package `rtl/hfh_pkg.sv` (configuration, types, record, event and template layouts, register map, statistics ids), the single-port RAM wrapper with its ASAP7 fakeram models, the synchronizers and the flop FIFO exist.
+Every unit is built in RTL with its own unit testbench, and `hfh_top` connects them:
+
+- `hfh_rx`: receive FIFOs across the clock crossing, ingress timestamp, abort marks for FCS error, overflow and port reset, and the reset crossings in both directions.
+- `hfh_hdr` and `hfh_chan`: Ethernet, VLAN, IPv4 and UDP parsing with every drop case counted, and the 128-key match table with hardware insert and delete.
+- `hfh_arb` and `hfh_gap`: per-channel sequencing with trims, holes, the ahead buffer, sessions, late aborts, wait timers, tokens, gap records, replay admission and the event stream.
+- `hfh_split`, `hfh_fld` and `hfh_sym`: framing by template, field extraction with decimal normalization, and the direct and ticker instrument maps.
+- `hfh_book`, `hfh_sweep` and `hfh_out`: the nine-bank book with the hazard table, epochs, merge and reuse, sweep passes, conflation and the record stream.
+- `hfh_csr`: registers, table commands, the book read window, statistics in SRAM and the interrupt.
+
+The unit testbenches of every unit but `hfh_arb` pass in full. The top-level suite builds and runs against `hfh_top`, but no top-level test passes yet (see the known issues).
 
 ## Build and test
 
@@ -32,20 +41,27 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 
 ## Results
 
-| Target | Required | Measured |
-|---|---|---|
-| Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | not measured |
-| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not measured |
-| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | not measured |
-| Area per venue entry | at most 136 bits | not measured |
-| Standard cells | under 120,000 outside the macros at full size | not measured |
-| Coverage | 90% of RTL lines and branches | not measured |
-| Mutants | 30 drawn, at most 2 survivors waived | not measured |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not measured |
+| Target | Required | Measured | Make target |
+|---|---|---|---|
+| Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | not measured: `top_throughput` fails against the current `hfh_arb` | `make -f dv/top/top.mk measure` |
+| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not measured: `top_latency` fails against the current `hfh_arb` | `make -f dv/top/top.mk measure` |
+| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | not measured: `top_recovery` fails against the current `hfh_arb` | `make -f dv/top/top.mk measure` |
+| Area per venue entry | at most 136 bits | 133 bits of entry, stored in 133 bits of macro width (3 x 39 + 2 x 8, from the RAM wrapper's plan) | `make synth` (not run to its end) |
+| Standard cells | under 120,000 outside the macros at full size | not measured | `make synth` |
+| Coverage | 90% of RTL lines and branches | not met: 60.9% of lines and 63.1% of branches, with `hfh_arb` at 0% because its testbench failed; the other units reach 99.2% and 97.8% | `make coverage` |
+| Mutants | 30 drawn, at most 2 survivors waived | 26 drawn so far (`hfh_arb` not yet drawn), every one killed | `make mutants` |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not run | `make pnr` |
 
 ## Known issues
 
-- Units not yet built: every unit from `hfh_rx` to `hfh_csr`, and the top level.
-- Protocol models pending: the message model of sequencing, gaps, epochs and replay, and the book pipeline model, have not been run.
-- No unit or top-level test exists, so `make test` checks nothing yet.
-- Formal proofs, coverage, mutants, synthesis and layout have not been set up or run.
+- No top-level test passes yet. With the `hfh_arb` of this landing they stop at `hfh_arb` assertions or mismatch the reference model, so no end-to-end figure is measured. The tests stay in the suite and are listed in `dv/known_failures.txt`.
+- The `hfh_arb` unit testbench stops at the `hfh_arb_port` assertion "owed end operations overflow" in a line-rate test, and `arb_cap_starvation` (one channel in a long hole starves another channel's in-sequence packets) and `arb_trim_line_rate` (A and B packetized differently at line rate stall an ingress port) fail. The whole testbench is listed in `dv/unit/hfh_arb/known_failures`, and the `hfh_arb` share of the mutants is not drawn until its tests pass.
+- `hfh_arb` drops split's abort reports for replay packets, so a record's replay frontier does not move back when a replayed packet is malformed or ends early.
+- `hfh_arb` declares on a stale declare command without checking that the hole is at least one wait window old.
+- `EVENT_SESSION` carries the old session's end in `lo` and `hi`, because the hole event has no field for the new session's first sequence.
+- When several channels' wait windows expire in one cycle, the later declarations come after their exact expiry cycle.
+- The statistics engine folds one increment every two cycles. Bursts of distinct counters beyond what the per-source queues hold are lost and counted in `REG_STATUS[31:16]`.
+- `CHAN_NEXT` and `CHAN_STATE` read as zero, and `STAT_INIT_DROP` never counts, because the receive ports refuse frames while the book initializes.
+- The direct instrument map is stored in 256 `fakeram_512x8` macros at full size, which is area-efficient but hard to place.
+- The hazard-forwarding proofs are bounded (depth 12 for the venue banks, 16 for the consolidated bank) and take about 12 minutes each, so `make formal` is outside CI. The exactly-once proof at two channels with 8-bit sequences is not written.
+- `make coverage` misses its 90% target, `make synth` and `make pnr` have not been run to their end, and the latency, throughput and recovery figures are not measured.
