@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 BUILD ?= build
 SEEDS ?= 1 2 3
-UNIT_TIMEOUT ?= 600
+UNIT_TIMEOUT ?= 300
 JOBS ?= $(shell nproc)
 export TMPDIR := /tmp
 
@@ -18,7 +18,7 @@ unit_f = -f $(LIB_F) -f $(MACRO_F) $(foreach u,$(BUILT_UNITS),-f rtl/$(u)/$(u).f
 
 VERILATOR ?= verilator
 VFLAGS := --timing --assert -Wno-fatal -Wno-DECLFILENAME +define+HFH_ASSERT rtl/lint.vlt
-CXX_OPT ?= -O1
+CXX_OPT ?= -O0
 VSIM_FLAGS := --binary -j $(JOBS) --x-assign unique --x-initial unique -O2 \
   -CFLAGS $(CXX_OPT) -CFLAGS -march=x86-64
 SLANG ?= slang
