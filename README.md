@@ -49,7 +49,7 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Area per venue entry | at most 136 bits | 133 bits of entry, stored in 133 bits of macro width (3 x 39 + 2 x 8, from the RAM wrapper's plan) | `make synth` (not run to its end) |
 | Standard cells | under 120,000 outside the macros at full size | not measured | `make synth` |
 | Coverage | 90% of RTL lines and branches | not met: 60.9% of lines and 63.1% of branches, with `hfh_arb` at 0% because its testbench failed; the other units reach 99.2% and 97.8% | `make coverage` |
-| Mutants | 30 drawn, at most 2 survivors waived | 26 drawn so far (`hfh_arb` not yet drawn), every one killed | `make mutants` |
+| Mutants | 30 drawn, at most 2 survivors waived | 25 rows in the table (`hfh_arb` not yet drawn), every one killed | `make mutants` |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not run | `make pnr` |
 
 ## Known issues
