@@ -19,14 +19,14 @@ module hfh_arb #(
     input  pay_beat_t             pay_beat      [PORTS],
     input  pkt_info_t             pkt_info      [PORTS],  // with the first beat
 
-    input hfh_pkg::chan_cfg_t chan_cfg [hfh_pkg::MAX_CHANNELS],
+    input hfh_pkg::chan_cfg_t chan_cfg [ hfh_pkg::MAX_CHANNELS],
     input hfh_pkg::template_t templates[hfh_pkg::MAX_TEMPLATES],
 
     // Admitted replay from hfh_gap
     input  logic         replay_beat_valid,
     output logic         replay_beat_ready,
     input  pay_beat_t    replay_beat,
-    input  replay_desc_t replay_desc,  // with the first beat
+    input  replay_desc_t replay_desc,        // with the first beat
 
     // Holes to hfh_gap and declarations back
     output logic         hole_evt_valid,
@@ -53,61 +53,84 @@ module hfh_arb #(
 
   localparam int unsigned CHANNELS = CFG.channels;
 
+  // INPUTS AFTER RESET
+  // Nothing is taken in reset or in the first cycle after it
+  logic             alive;
+  logic [PORTS-1:0] port_ready;
+  logic             replay_ready;
+  logic             declare_ready;
+  logic             abort_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive <= 1'b0;
+    end else begin
+      alive <= 1'b1;
+    end
+  end
+
+  assign pay_beat_ready    = port_ready & {PORTS{alive}};
+  assign replay_beat_ready = replay_ready && alive;
+  assign declare_cmd_ready = declare_ready && alive;
+  assign abort_rpt_ready   = abort_ready && alive;
+
   // PORT SIGNALS
-  logic        [PORTS-1:0] head_valid;
-  logic        [PORTS-1:0] head_ready;
-  head_t                   head            [PORTS];
-  logic        [PORTS-1:0] decision_valid;
-  decision_t               decision;
-  logic        [PORTS-1:0] live_valid;
-  logic        [PORTS-1:0] live_ready;
-  src_beat_t               live            [PORTS];
-  logic        [PORTS-1:0] write_valid;
-  logic        [PORTS-1:0] write_ready;
-  write_beat_t             write           [PORTS];
-  logic        [PORTS-1:0] write_done_valid;
-  write_done_t             write_done      [PORTS];
-  logic        [PORTS-1:0] end_valid;
-  logic        [PORTS-1:0] end_ready;
-  end_req_t                end_req         [PORTS];
+  logic        [     PORTS-1:0] head_valid;
+  logic        [     PORTS-1:0] head_ready;
+  head_t                        head               [   PORTS];
+  logic        [     PORTS-1:0] decision_valid;
+  decision_t                    decision;
+  logic        [     PORTS-1:0] live_valid;
+  logic        [     PORTS-1:0] live_ready;
+  src_beat_t                    live               [   PORTS];
+  logic        [     PORTS-1:0] write_valid;
+  logic        [     PORTS-1:0] write_ready;
+  write_beat_t                  write              [   PORTS];
+  logic        [     PORTS-1:0] write_done_valid;
+  write_done_t                  write_done         [   PORTS];
+  logic        [     PORTS-1:0] end_valid;
+  logic        [     PORTS-1:0] end_ready;
+  end_req_t                     end_req            [   PORTS];
 
   // REPLAY PORT
-  logic                    replay_live_valid;
-  logic                    replay_live_ready;
-  src_beat_t               replay_live;
+  logic                         replay_live_valid;
+  logic                         replay_live_ready;
+  src_beat_t                    replay_live;
 
   // STAGING OVERFLOW
-  logic        [PORTS-1:0] spill_valid;
-  logic        [PORTS-1:0] spill_ready;
-  logic        [ROW_DATA_W-1:0] spill_row [PORTS];
-  logic        [PORTS-1:0] fetch_valid;
-  logic        [PORTS-1:0] fetch_ready;
-  logic        [PORTS-1:0] fetch_done;
+  logic        [     PORTS-1:0] spill_valid;
+  logic        [     PORTS-1:0] spill_ready;
+  logic        [ROW_DATA_W-1:0] spill_row          [   PORTS];
+  logic        [     PORTS-1:0] fetch_valid;
+  logic        [     PORTS-1:0] fetch_ready;
+  logic        [     PORTS-1:0] fetch_done;
   logic        [ROW_DATA_W-1:0] fetch_row;
 
   // ENGINE AND BUFFER
-  logic        [4:0]       park_free;
-  logic        [1:0]       park_valid;
-  park_t                   parks           [2];
-  logic        [2:0]       relabel_valid;
-  relabel_t                relabels        [3];
-  logic        [1:0]       link_valid;
-  link_t                   links           [2];
-  logic                    session_sent_valid;
-  chan_t                   session_sent;
-  logic                    expect_valid;
-  expect_t                 expect_head;
-  logic                    expect_pop;
+  logic        [           4:0] park_free;
+  logic        [           1:0] park_valid;
+  park_t                        parks              [       2];
+  logic        [           2:0] relabel_valid;
+  relabel_t                     relabels           [       3];
+  logic        [           1:0] link_valid;
+  link_t                        links              [       2];
+  logic                         session_sent_valid;
+  chan_t                        session_sent;
+  logic                         expect_valid;
+  expect_t                      expect_head;
+  logic                         expect_pop;
 
   // MERGE
-  ticket_t                 serving         [CHANNELS];
-  logic        [1:0]       advance_valid;
-  chan_t                   advance_channel [2];
-  logic                    release_valid;
-  logic                    release_ready;
-  src_beat_t               release_beat;
-  logic                    skip_valid;
-  chan_t                   skip_channel;
+  ticket_t                      serving            [CHANNELS];
+  logic                         page_freed_valid;
+  chan_t                        page_freed_channel;
+  logic        [           1:0] advance_valid;
+  chan_t                        advance_channel    [       2];
+  logic                         release_valid;
+  logic                         release_ready;
+  src_beat_t                    release_beat;
+  logic                         skip_valid;
+  chan_t                        skip_channel;
 
   // LIVE PORTS
   for (genvar port = 0; port < PORTS; port++) begin : g_port
@@ -121,8 +144,8 @@ module hfh_arb #(
     ) u_port (
         .clk             (clk),
         .rst_n           (rst_n),
-        .beat_valid      (pay_beat_valid[port]),
-        .beat_ready      (pay_beat_ready[port]),
+        .beat_valid      (pay_beat_valid[port] && alive),
+        .beat_ready      (port_ready[port]),
         .beat            (pay_beat[port]),
         .info            (pkt_info[port]),
         .replay_desc     ('0),
@@ -169,8 +192,8 @@ module hfh_arb #(
   ) u_replay (
       .clk             (clk),
       .rst_n           (rst_n),
-      .beat_valid      (replay_beat_valid),
-      .beat_ready      (replay_beat_ready),
+      .beat_valid      (replay_beat_valid && alive),
+      .beat_ready      (replay_ready),
       .beat            (replay_beat),
       .info            ('0),
       .replay_desc     (replay_desc),
@@ -221,14 +244,14 @@ module hfh_arb #(
       .end_valid         (end_valid),
       .end_ready         (end_ready),
       .end_req           (end_req),
-      .declare_cmd_valid (declare_cmd_valid),
-      .declare_cmd_ready (declare_cmd_ready),
+      .declare_cmd_valid (declare_cmd_valid && alive),
+      .declare_cmd_ready (declare_ready),
       .declare_cmd       (declare_cmd),
       .hole_evt_valid    (hole_evt_valid),
       .hole_evt_ready    (hole_evt_ready),
       .hole_evt          (hole_evt),
-      .abort_rpt_valid   (abort_rpt_valid),
-      .abort_rpt_ready   (abort_rpt_ready),
+      .abort_rpt_valid   (abort_rpt_valid && alive),
+      .abort_rpt_ready   (abort_ready),
       .abort_rpt         (abort_rpt),
       .expect_valid      (expect_valid),
       .expect_head       (expect_head),
@@ -242,7 +265,8 @@ module hfh_arb #(
       .links             (links),
       .session_sent_valid(session_sent_valid),
       .session_sent      (session_sent),
-      .serving           (serving),
+      .page_freed_valid  (page_freed_valid),
+      .page_freed_channel(page_freed_channel),
       .stat_inc          (stat_inc)
   );
 
@@ -280,7 +304,9 @@ module hfh_arb #(
       .release_ready     (release_ready),
       .release_beat      (release_beat),
       .skip_valid        (skip_valid),
-      .skip_channel      (skip_channel)
+      .skip_channel      (skip_channel),
+      .page_freed_valid  (page_freed_valid),
+      .page_freed_channel(page_freed_channel)
   );
 
   // MERGE

@@ -15,21 +15,21 @@ module hfh_arb_buffer #(
     output hfh_arb_pkg::write_done_t             write_done      [PORTS],
 
     // Staging overflow of each port, one row of two items at a time
-    input  logic [PORTS-1:0]                   spill_valid,
-    output logic [PORTS-1:0]                   spill_ready,
+    input  logic [                  PORTS-1:0] spill_valid,
+    output logic [                  PORTS-1:0] spill_ready,
     input  logic [hfh_arb_pkg::ROW_DATA_W-1:0] spill_row  [PORTS],
-    input  logic [PORTS-1:0]                   fetch_valid,
-    output logic [PORTS-1:0]                   fetch_ready,
-    output logic [PORTS-1:0]                   fetch_done,
+    input  logic [                  PORTS-1:0] fetch_valid,
+    output logic [                  PORTS-1:0] fetch_ready,
+    output logic [                  PORTS-1:0] fetch_done,
     output logic [hfh_arb_pkg::ROW_DATA_W-1:0] fetch_row,
 
     // Engine commands
     input  logic                  [1:0] park_valid,
-    input  hfh_arb_pkg::park_t          parks         [2],
+    input  hfh_arb_pkg::park_t          parks             [2],
     input  logic                  [2:0] relabel_valid,
-    input  hfh_arb_pkg::relabel_t       relabels      [3],
+    input  hfh_arb_pkg::relabel_t       relabels          [3],
     input  logic                  [1:0] link_valid,
-    input  hfh_arb_pkg::link_t          links         [2],
+    input  hfh_arb_pkg::link_t          links             [2],
     output logic                  [4:0] park_free,
     output logic                        session_sent_valid,
     output hfh_pkg::chan_t              session_sent,
@@ -37,14 +37,16 @@ module hfh_arb_buffer #(
     // Turn of each channel, and the turns that advance this cycle
     input hfh_arb_pkg::ticket_t       serving        [CHANNELS],
     input logic                 [1:0] advance_valid,
-    input hfh_pkg::chan_t             advance_channel[2],
+    input hfh_pkg::chan_t             advance_channel[       2],
 
     // Releases to the deferred source
     output logic                   release_valid,
     input  logic                   release_ready,
     output hfh_arb_pkg::src_beat_t release_beat,
     output logic                   skip_valid,
-    output hfh_pkg::chan_t         skip_channel
+    output hfh_pkg::chan_t         skip_channel,
+    output logic                   page_freed_valid,   // the reader left a page of a parked item
+    output hfh_pkg::chan_t         page_freed_channel
 );
 
   import hfh_pkg::*;
@@ -68,14 +70,15 @@ module hfh_arb_buffer #(
   typedef enum logic [1:0] {
     WRITER_IDLE   = 2'd0,
     WRITER_ACTIVE = 2'd1,
-    WRITER_CLOSE  = 2'd2   // the descriptor row is next
+    WRITER_CLOSE  = 2'd2,  // the descriptor row is next
+    WRITER_SETTLE = 2'd3   // the descriptor row is on its way to the RAM
   } writer_state_e;
 
   typedef struct packed {
     writer_state_e state;
     logic          full;
     logic          need_page;
-    logic          queued;  // in-sequence data, allowed into the reserve
+    logic          queued;     // in-sequence data, allowed into the reserve
     logic [1:0]    gen;
   } writer_control_t;
 
@@ -107,7 +110,7 @@ module hfh_arb_buffer #(
   typedef struct packed {
     logic  valid;
     logic  ready;
-    logic  busy;  // being read
+    logic  busy;   // being read
     park_t item;
   } park_entry_t;
 
@@ -118,85 +121,88 @@ module hfh_arb_buffer #(
   } read_state_e;
 
   // PAGES
-  owner_t                     owners      [PAGES];
-  page_t                      link_table  [PAGES];
-  logic   [PAGES-1:0]         free_pages;
-  logic   [FREE_W-1:0]        free_count;
-  page_t                      alloc_page;
-  logic   [USERS-1:0]         alloc_want;
-  logic   [USERS-1:0]         alloc_ok;
-  logic   [USERS-1:0]         alloc_grant;
-  logic   [USER_W-1:0]        alloc_rr;
+  owner_t owners[PAGES];
+  page_t link_table[PAGES];
+  logic [PAGES-1:0] free_pages;
+  logic [FREE_W-1:0] free_count;
+  page_t alloc_page;
+  logic [USERS-1:0] alloc_want;
+  logic [USERS-1:0] alloc_ok;
+  logic [USERS-1:0] alloc_grant;
+  logic [USER_W-1:0] alloc_rr;
 
   // WRITERS AND OVERFLOW QUEUES
-  writer_control_t            control     [PORTS];
-  writer_t                    writers     [PORTS];
-  logic   [PORTS-1:0]         row_valid;
-  logic   [PORTS-1:0]         writer_queued;
-  row_write_t                 row_queue   [PORTS];
-  logic   [PORTS-1:0]         row_take;
-  queue_flags_t               flags       [PORTS];
-  overflow_t                  queues      [PORTS];
-  logic   [PORTS-1:0]         spill_take;
-  logic   [PORTS-1:0]         fetch_take;
-  logic   [PORTS-1:0]         queue_free;   // a fetch leaves the queue's head page
-  logic   [PORTS-1:0]         queue_empty;  // ... and the queue holds no page after it
+  writer_control_t control[PORTS];
+  writer_t writers[PORTS];
+  logic [PORTS-1:0] row_valid;
+  logic [PORTS-1:0] writer_queued;
+  row_write_t row_queue[PORTS];
+  logic [PORTS-1:0] row_take;
+  queue_flags_t flags[PORTS];
+  overflow_t queues[PORTS];
+  logic [PORTS-1:0] spill_take;
+  logic [PORTS-1:0] fetch_take;
+  logic [PORTS-1:0] queue_free;  // a fetch leaves the queue's head page
+  logic [PORTS-1:0] queue_empty;  // ... and the queue holds no page after it
 
   // RAM
-  logic                       ram_enable;
-  logic                       ram_write;
-  logic   [ROW_ADDR_W-1:0]    ram_addr;
-  logic   [ROW_DATA_W-1:0]    ram_wdata;
-  logic   [ROW_DATA_W-1:0]    ram_rdata;
-  logic   [PORT_SEL_W-1:0]    port_rr;
-  logic   [OTHER_SEL_W-1:0]   other_rr;
-  logic                       port_last;
-  logic                       read_grant;
+  logic ram_enable;
+  logic ram_write;
+  logic [ROW_ADDR_W-1:0] ram_addr;
+  logic [ROW_DATA_W-1:0] ram_wdata;
+  logic [ROW_DATA_W-1:0] ram_rdata;
+  logic [PORT_SEL_W-1:0] port_rr;
+  logic [OTHER_SEL_W-1:0] other_rr;
+  logic port_last;
+  logic read_grant;
 
   // PARKING
-  park_entry_t                park_table  [PARK_ENTRIES];
-  logic   [PARK_ENTRIES-1:0]  park_ready_mask;
-  logic                       pick_any;
-  logic   [PARK_W-1:0]        pick;
-  logic   [PARK_W-1:0]        pick_rr;
-  logic   [PARK_W-1:0]        engine_slot [2];
+  park_entry_t park_table[PARK_ENTRIES];
+  logic [PARK_ENTRIES-1:0] park_ready_mask;
+  logic pick_any;
+  logic [PARK_W-1:0] pick;
+  logic [PARK_W-1:0] pick_rr;
+  logic [PARK_W-1:0] engine_slot[2];
 
   // READER
-  read_state_e                read_state;
-  logic                       read_request;
-  logic                       read_pending;
-  logic                       take_item;
-  park_t                      item;
-  logic   [PARK_W-1:0]        read_slot;
-  chan_t                      read_channel;
-  ticket_t                    read_ticket;
-  page_t                      read_page;
-  row_t                       read_row;
-  logic                       read_follow;   // the next row is on the page linked from this one
-  logic                       follow_now;
-  logic   [6:0]               read_packets;
-  stored_desc_t               read_desc;
-  pos_t                       read_left;
-  logic                       read_first;
-  logic                       desc_waits;
-  logic   [ROW_DATA_W-1:0]    row_data;
-  logic   [1:0]               row_beats;
-  logic                       row_index;
-  logic                       token_valid;
-  src_beat_t                  token_beat;
-  logic                       beat_go;
-  logic                       packet_end;
-  logic                       read_yield;
-  logic                       read_done;
-  logic                       free_read_page;
-  logic   [PORTS-1:0]         fetch_pending;
+  read_state_e read_state;
+  logic read_request;
+  logic read_pending;
+  logic take_item;
+  // The page count of an item is for the engine's release count only
+  /* verilator lint_off UNUSEDSIGNAL */
+  park_t item;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PARK_W-1:0] read_slot;
+  chan_t read_channel;
+  ticket_t read_ticket;
+  page_t read_page;
+  row_t read_row;
+  logic read_follow;  // the next row is on the page linked from this one
+  logic follow_now;
+  logic [6:0] read_packets;
+  stored_desc_t read_desc;
+  pos_t read_left;
+  logic read_first;
+  logic desc_waits;
+  logic [ROW_DATA_W-1:0] row_data;
+  logic [1:0] row_beats;
+  logic row_index;
+  logic token_valid;
+  src_beat_t token_beat;
+  logic beat_go;
+  logic packet_end;
+  logic read_yield;
+  logic read_done;
+  logic free_read_page;
+  logic [PORTS-1:0] fetch_pending;
 
   function automatic owner_t writer_owner(input logic [1:0] port, input logic [1:0] gen);
     return '{kind: OWN_WRITER, id: 7'({port, gen})};
   endfunction
 
   // PAGE ALLOCATION
-  // One page a cycle, the lowest free one. Stored packets leave the reserve to in-sequence data.
+  // One page a cycle, the lowest free one. Ahead stores leave the reserve to in-sequence data.
   always_comb begin
     free_count = '0;
     for (int page = 0; page < int'(PAGES); page++) begin
@@ -237,11 +243,13 @@ module hfh_arb_buffer #(
     logic        push_desc;
     logic        row_room;
     logic        grow;
+    logic        settled;
 
-    assign in       = write[port];
+    assign in = write[port];
     assign row_room = !row_valid[port] || row_take[port];
-    assign opening  = (control[port].state == WRITER_IDLE) && write_valid[port];
-    assign grow     = control[port].need_page && alloc_grant[port];
+    assign opening = (control[port].state == WRITER_IDLE) && write_valid[port];
+    assign grow = control[port].need_page && alloc_grant[port];
+    assign settled = (control[port].state == WRITER_SETTLE) && (!row_valid[port] || row_take[port]);
     assign writer_queued[port] = opening ? in.source.queued : control[port].queued;
 
     always_comb begin
@@ -307,12 +315,17 @@ module hfh_arb_buffer #(
           WRITER_CLOSE: begin
             if (push_desc) begin
               row_valid[port]     <= !control[port].full;
+              control[port].state <= WRITER_SETTLE;
+            end
+          end
+
+          WRITER_SETTLE: begin
+            if (settled) begin
               control[port].state <= WRITER_IDLE;
               control[port].gen   <= control[port].gen + 1'b1;
             end
           end
 
-          default: control[port].state <= WRITER_IDLE;
         endcase
       end
     end
@@ -342,7 +355,7 @@ module hfh_arb_buffer #(
         end
         if (push_row) begin
           row_queue[port].page <= grow ? alloc_page : writers[port].page;
-          row_queue[port].row  <= grow ? '0 : writers[port].row;
+          row_queue[port].row <= grow ? '0 : writers[port].row;
           row_queue[port].data <= writers[port].half ? {in.source.beat.data, writers[port].low} :
               {{MRG_DATA_W{1'b0}}, in.source.beat.data};
           writers[port].row <= grow ? row_t'(1) : writers[port].row + 1'b1;
@@ -363,17 +376,18 @@ module hfh_arb_buffer #(
       end
     end
 
-    // The chain is known when the last beat is taken; the descriptor row follows
-    assign write_done_valid[port] = accept && write_valid[port] && in.source.beat.last;
+    // The packet is done once its last row is in the RAM. Its pages may be freed right after,
+    // so no write of this writer may still be pending then.
+    assign write_done_valid[port] = settled;
     assign write_done[port] = '{
-        chain: '{
-            tag: {2'(port), control[port].gen},
-            first: writers[port].first,
-            last: grow ? alloc_page : writers[port].page,
-            pages: writers[port].pages + pages_t'(grow)
-        },
-        full: control[port].full || (control[port].need_page && !grow)
-    };
+            chain: '{
+                tag: {2'(port), control[port].gen},
+                first: writers[port].first,
+                last: writers[port].page,
+                pages: writers[port].pages
+            },
+            full: control[port].full
+        };
   end
 
   // OVERFLOW QUEUES
@@ -385,7 +399,7 @@ module hfh_arb_buffer #(
     assign alloc_want[PORTS+port] = spill_valid[port] && need;
     assign spill_ready[port] = spill_take[port];
     assign fetch_ready[port] = fetch_take[port];
-    assign queue_free[port]  = fetch_take[port] && (queues[port].head_row == row_t'(PAGE_ROWS - 1));
+    assign queue_free[port] = fetch_take[port] && (queues[port].head_row == row_t'(PAGE_ROWS - 1));
     assign queue_empty[port] = queue_free[port] && flags[port].tail_full &&
         (queues[port].tail == queues[port].head);
 
@@ -432,20 +446,20 @@ module hfh_arb_buffer #(
   // One access a cycle. Staging rows of the ports (fetches and spills) alternate with the other
   // users (the reader and the store writers), each class in turn among its members.
   always_comb begin
-    logic [2*PORTS-1:0] port_want;
-    logic [PORTS:0]     other_want;
-    int unsigned        port_pick;
-    int unsigned        other_pick;
-    logic               port_any;
-    logic               other_any;
-    logic               use_port;
+    logic        [2*PORTS-1:0] port_want;
+    logic        [    PORTS:0] other_want;
+    int unsigned               port_pick;
+    int unsigned               other_pick;
+    logic                      port_any;
+    logic                      other_any;
+    logic                      use_port;
     for (int port = 0; port < int'(PORTS); port++) begin
       port_want[port]       = fetch_valid[port];
       port_want[PORTS+port] = spill_valid[port] && flags[port].has_page && !flags[port].tail_full;
       other_want[1+port]    = row_valid[port];
     end
     other_want[0] = read_request;
-    port_any  = 1'b0;
+    port_any = 1'b0;
     port_pick = 0;
     for (int offset = 0; offset < 2 * int'(PORTS); offset++) begin
       int unsigned index;
@@ -465,7 +479,7 @@ module hfh_arb_buffer #(
         other_pick = index;
       end
     end
-    use_port = port_any && (!other_any || !port_last);
+    use_port   = port_any && (!other_any || !port_last);
 
     read_grant = other_any && !use_port && (other_pick == 0);
     for (int port = 0; port < int'(PORTS); port++) begin
@@ -560,8 +574,8 @@ module hfh_arb_buffer #(
         end
         for (int user = 0; user < int'(USERS); user++) begin
           if (alloc_grant[user] && alloc_page == page_t'(page)) begin
-            owner = (user < int'(PORTS)) ? writer_owner(2'(user), control[user].gen) :
-                '{kind: OWN_QUEUED, id: '0};
+            owner = (user < int'(PORTS)) ?
+                writer_owner(2'(user), control[user].gen) : '{kind: OWN_QUEUED, id: '0};
           end
         end
         owners[page] <= owner;
@@ -616,15 +630,16 @@ module hfh_arb_buffer #(
     pick_any = 1'b0;
     pick     = pick_rr;
     for (int offset = PARK_ENTRIES - 1; offset >= 0; offset--) begin
-      if (park_ready_mask[PARK_W'(int'(pick_rr) + offset)]) begin
+      if (park_ready_mask[PARK_W'(int'(pick_rr)+offset)]) begin
         pick_any = 1'b1;
         pick     = PARK_W'(int'(pick_rr) + offset);
       end
     end
   end
 
-  function automatic logic ready_now(input chan_t channel, input ticket_t ticket, input ticket_t turn,
-                                     input logic [1:0] adv, input chan_t adv_chan[2]);
+  function automatic logic ready_now(input chan_t channel, input ticket_t ticket,
+                                     input ticket_t turn, input logic [1:0] adv,
+                                     input chan_t adv_chan[2]);
     logic result;
     result = (turn == ticket);
     for (int index = 0; index < 2; index++) begin
@@ -674,11 +689,15 @@ module hfh_arb_buffer #(
       for (int index = 0; index < 2; index++) begin
         if (park_valid[index]) begin
           park_table[engine_slot[index]].valid <= 1'b1;
-          park_table[engine_slot[index]].busy  <= 1'b0;
-          park_table[engine_slot[index]].item  <= parks[index];
-          park_table[engine_slot[index]].ready <=
-              ready_now(parks[index].channel, parks[index].ticket, serving[parks[index].channel[CHAN_IDX_W-1:0]],
-                        advance_valid, advance_channel);
+          park_table[engine_slot[index]].busy <= 1'b0;
+          park_table[engine_slot[index]].item <= parks[index];
+          park_table[engine_slot[index]].ready <= ready_now(
+              parks[index].channel,
+              parks[index].ticket,
+              serving[parks[index].channel[CHAN_IDX_W-1:0]],
+              advance_valid,
+              advance_channel
+          );
         end
       end
     end
@@ -700,7 +719,7 @@ module hfh_arb_buffer #(
     end
   end
 
-  assign read_left  = read_desc.bytes;
+  assign read_left = read_desc.bytes;
   assign follow_now = (read_state == READ_DATA) && read_follow && (row_beats == '0) && !read_pending;
 
   always_comb begin
@@ -721,6 +740,8 @@ module hfh_arb_buffer #(
 
   // A page is freed when the reader leaves it or its packet ends in it
   assign free_read_page = follow_now || packet_end;
+  assign page_freed_valid   = free_read_page;
+  assign page_freed_channel = read_channel;
 
   always_comb begin
     src_beat_t beat;
@@ -774,7 +795,7 @@ module hfh_arb_buffer #(
                 token_valid        <= 1'b1;
                 session_sent_valid <= (item.token_kind == TOKEN_SESSION);
               end
-              default: skip_valid <= 1'b1;
+              default:   skip_valid <= 1'b1;
             endcase
           end
         end
@@ -807,12 +828,12 @@ module hfh_arb_buffer #(
 
   always_ff @(posedge clk) begin
     if (take_item) begin
-      read_slot    <= pick;
-      read_channel <= item.channel;
-      read_ticket  <= item.ticket;
-      read_page    <= item.page;
-      read_row     <= '0;
-      read_packets <= item.packets;
+      read_slot                       <= pick;
+      read_channel                    <= item.channel;
+      read_ticket                     <= item.ticket;
+      read_page                       <= item.page;
+      read_row                        <= '0;
+      read_packets                    <= item.packets;
       token_beat                      <= '0;
       token_beat.channel              <= item.channel;
       token_beat.ticket               <= item.ticket;
@@ -860,11 +881,14 @@ module hfh_arb_buffer #(
   else $error("hfh_arb_buffer: second engine item without a free parking place");
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(alloc_grant))
   else $error("hfh_arb_buffer: two pages granted in one cycle");
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   $onehot0({read_grant, row_take, spill_take, fetch_take}))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {read_grant, row_take, spill_take, fetch_take}
+  ))
   else $error("hfh_arb_buffer: two RAM accesses in one cycle");
   assert property (@(posedge clk) disable iff (!rst_n) release_valid && !release_ready |=>
-                   release_valid && $stable(release_beat))
+                   release_valid && $stable(
+      release_beat
+  ))
   else $error("hfh_arb_buffer: release beat changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) read_grant |-> read_state != READ_IDLE)
   else $error("hfh_arb_buffer: row read with no item");

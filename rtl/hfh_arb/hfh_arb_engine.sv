@@ -41,17 +41,18 @@ module hfh_arb_engine #(
     // Buffer commands, one cycle after the operation takes effect
     input  logic                  [4:0] park_free,
     output logic                  [1:0] park_valid,
-    output hfh_arb_pkg::park_t          parks          [2],
+    output hfh_arb_pkg::park_t          parks             [2],
     output logic                  [2:0] relabel_valid,
-    output hfh_arb_pkg::relabel_t       relabels       [3],
+    output hfh_arb_pkg::relabel_t       relabels          [3],
     output logic                  [1:0] link_valid,
-    output hfh_arb_pkg::link_t          links          [2],
+    output hfh_arb_pkg::link_t          links             [2],
     input  logic                        session_sent_valid,
     // The reduced build indexes fewer channels than the field can name
     /* verilator lint_off UNUSEDSIGNAL */
     input  hfh_pkg::chan_t              session_sent,
+    input  logic                        page_freed_valid,       // the release reader left a page
+    input  hfh_pkg::chan_t              page_freed_channel,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  hfh_arb_pkg::ticket_t        serving        [CHANNELS],
 
     output hfh_pkg::stat_inc_t stat_inc[hfh_arb_pkg::ENGINE_STATS]
 );
@@ -66,72 +67,71 @@ module hfh_arb_engine #(
   localparam int unsigned EVENT_PTR_W = $clog2(EVENT_DEPTH);
 
   // PIPELINE REGISTERS
-  logic                       e1_valid;
-  op_t                        e1_op;
-  logic                       e2_valid;
-  op_t                        e2_op;
-  chan_state_t                e2_state;
-  chan_cfg_t                  e2_cfg;
-  logic                       e3_valid;
-  op_t                        e3_op;
-  chan_state_t                e3_state;
-  chan_cfg_t                  e3_cfg;
-  compare_t                   e3_cmp;
-  logic                       e4_valid;
+  logic e1_valid;
+  op_t e1_op;
+  logic e2_valid;
+  op_t e2_op;
+  chan_state_t e2_state;
+  chan_cfg_t e2_cfg;
+  logic e3_valid;
+  op_t e3_op;
+  chan_state_t e3_state;
+  chan_cfg_t e3_cfg;
+  compare_t e3_cmp;
+  logic e4_valid;
 
   // STATE RAM AND PER-CHANNEL FLAGS
-  logic                       ram_enable;
-  logic                       ram_write;
-  logic      [CHAN_IDX_W-1:0] ram_addr;
-  chan_state_t                ram_rdata;
-  logic      [CHANNELS-1:0]   chan_known;
-  logic      [CHANNELS-1:0]   session_pending;
-  ticket_t                    session_ticket  [CHANNELS];
-  logic      [CHANNELS-1:0]   behind_valid;
-  ticket_t                    behind_last     [CHANNELS];  // last buffered item in the stream
-  logic                       behind_now;
-  logic                       rule_behind_mark;
-  ticket_t                    rule_behind_ticket;
-  opened_t                    now;
+  logic ram_enable;
+  logic ram_write;
+  logic [CHAN_IDX_W-1:0] ram_addr;
+  chan_state_t ram_rdata;
+  logic [CHANNELS-1:0] chan_known;
+  logic [CHANNELS-1:0] session_pending;
+  ticket_t session_ticket[CHANNELS];
+  logic [3:0] queued_open[CHANNELS];  // admitted packets being stored
+  pages_t release_pages[CHANNELS];  // parked pages not yet read out
+  pages_t release_add;
+  logic behind_now;
+  opened_t now;
 
   // ISSUE
-  logic                       can_issue;
-  logic                       issue;
-  op_t                        op_in;
-  logic      [PORT_IDX_W-1:0] head_pick;
-  logic      [PORT_IDX_W-1:0] end_pick;
-  logic                       any_head;
-  logic                       any_end;
-  logic      [PORT_IDX_W-1:0] head_rr;
-  logic      [PORT_IDX_W-1:0] end_rr;
-  logic      [AGE_W-1:0]      other_age;
-  logic                       take_head;
-  logic                       take_abort;
-  logic                       take_declare;
-  logic                       take_end;
-  logic      [2:0]            in_flight;
+  logic can_issue;
+  logic issue;
+  op_t op_in;
+  logic [PORT_IDX_W-1:0] head_pick;
+  logic [PORT_IDX_W-1:0] end_pick;
+  logic any_head;
+  logic any_end;
+  logic [PORT_IDX_W-1:0] head_rr;
+  logic [PORT_IDX_W-1:0] end_rr;
+  logic [AGE_W-1:0] other_age;
+  logic take_head;
+  logic take_abort;
+  logic take_declare;
+  logic take_end;
+  logic [2:0] in_flight;
 
   // RULES
-  chan_state_t                rule_state;
-  decision_t                  rule_decision;
-  logic      [1:0]            rule_event_valid;
-  hfh_pkg::hole_evt_t         rule_events     [2];
-  logic      [1:0]            rule_park_valid;
-  park_t                      rule_parks      [2];
-  logic      [2:0]            rule_relabel_valid;
-  relabel_t                   rule_relabels   [3];
-  logic      [1:0]            rule_link_valid;
-  link_t                      rule_links      [2];
-  logic      [3:0]            rule_stat_valid;
-  logic      [STAT_ID_W-1:0]  rule_stat_ids   [4];
-  logic                       rule_session_mark;
+  chan_state_t rule_state;
+  decision_t rule_decision;
+  logic [1:0] rule_event_valid;
+  hfh_pkg::hole_evt_t rule_events[2];
+  logic [1:0] rule_park_valid;
+  park_t rule_parks[2];
+  logic [2:0] rule_relabel_valid;
+  relabel_t rule_relabels[3];
+  logic [1:0] rule_link_valid;
+  link_t rule_links[2];
+  logic [3:0] rule_stat_valid;
+  logic [STAT_ID_W-1:0] rule_stat_ids[4];
+  logic rule_session_mark;
 
   // EVENT FIFO
-  hfh_pkg::hole_evt_t         event_cells     [EVENT_DEPTH];
-  logic      [EVENT_PTR_W-1:0] event_read;
-  logic      [EVENT_PTR_W-1:0] event_write;
-  logic      [EVENT_COUNT_W-1:0] event_count;
-  logic      [1:0]            event_push;
+  hfh_pkg::hole_evt_t event_cells[EVENT_DEPTH];
+  logic [EVENT_PTR_W-1:0] event_read;
+  logic [EVENT_PTR_W-1:0] event_write;
+  logic [EVENT_COUNT_W-1:0] event_count;
+  logic [1:0] event_push;
 
   // CYCLE COUNT
   // Hole openings are stamped with the cycle in which they take effect.
@@ -156,7 +156,7 @@ module hfh_arb_engine #(
     any_head  = 1'b0;
     head_pick = head_rr;
     for (int offset = PORTS - 1; offset >= 0; offset--) begin
-      if (head_valid[PORT_IDX_W'(int'(head_rr) + offset)]) begin
+      if (head_valid[PORT_IDX_W'(int'(head_rr)+offset)]) begin
         any_head  = 1'b1;
         head_pick = PORT_IDX_W'(int'(head_rr) + offset);
       end
@@ -164,7 +164,7 @@ module hfh_arb_engine #(
     any_end  = 1'b0;
     end_pick = end_rr;
     for (int offset = PORTS - 1; offset >= 0; offset--) begin
-      if (end_valid[PORT_IDX_W'(int'(end_rr) + offset)]) begin
+      if (end_valid[PORT_IDX_W'(int'(end_rr)+offset)]) begin
         any_end  = 1'b1;
         end_pick = PORT_IDX_W'(int'(end_rr) + offset);
       end
@@ -206,9 +206,9 @@ module hfh_arb_engine #(
 
   always_comb begin
     head_ready = '0;
-    end_ready  = '0;
+    end_ready = '0;
     head_ready[head_pick] = take_head;
-    end_ready[end_pick]   = take_end;
+    end_ready[end_pick] = take_end;
   end
   assign abort_rpt_ready   = take_abort;
   assign declare_cmd_ready = take_declare;
@@ -330,16 +330,16 @@ module hfh_arb_engine #(
     seq_t    target [CMP_TARGETS];
     opened_t age;
     if (e2_valid) begin
-      operand[OPERAND_A]     = e2_op.a;
-      operand[OPERAND_B]     = e2_op.b;
-      operand[OPERAND_C]     = e2_op.c;
-      target[CMP_NEXT]       = e2_state.next;
-      target[CMP_HIGH]       = e2_state.high;
-      target[CMP_FIRST_LO]   = e2_state.first.lo;
-      target[CMP_FIRST_HI]   = e2_state.first.hi;
-      target[CMP_SECOND_LO]  = e2_state.second.lo;
-      target[CMP_SECOND_HI]  = e2_state.second.hi;
-      target[CMP_PREV_END]   = e2_state.prev_end;
+      operand[OPERAND_A]    = e2_op.a;
+      operand[OPERAND_B]    = e2_op.b;
+      operand[OPERAND_C]    = e2_op.c;
+      target[CMP_NEXT]      = e2_state.next;
+      target[CMP_HIGH]      = e2_state.high;
+      target[CMP_FIRST_LO]  = e2_state.first.lo;
+      target[CMP_FIRST_HI]  = e2_state.first.hi;
+      target[CMP_SECOND_LO] = e2_state.second.lo;
+      target[CMP_SECOND_HI] = e2_state.second.hi;
+      target[CMP_PREV_END]  = e2_state.prev_end;
       for (int o = 0; o < 3; o++) begin
         for (int t = 0; t < CMP_TARGETS; t++) begin
           e3_cmp.lt[o][t] <= below(operand[o], target[t]);
@@ -384,34 +384,10 @@ module hfh_arb_engine #(
       .links          (rule_links),
       .stat_valid     (rule_stat_valid),
       .stat_ids       (rule_stat_ids),
-      .session_mark   (rule_session_mark),
-      .behind_mark    (rule_behind_mark),
-      .behind_ticket  (rule_behind_ticket)
+      .session_mark   (rule_session_mark)
   );
 
-  // BEHIND BUFFERED DATA
-  // Released data drains at the deferred source's pace. Until the stream has passed a channel's
-  // last buffered item, its admitted packets are stored behind it instead of waiting in staging.
-  always_comb begin
-    ticket_t since;
-    since      = serving[e3_op.channel[CHAN_IDX_W-1:0]] - behind_last[e3_op.channel[CHAN_IDX_W-1:0]];
-    behind_now = behind_valid[e3_op.channel[CHAN_IDX_W-1:0]] && (since == '0 || since[TICKET_W-1]);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      behind_valid <= '0;
-    end else if (e3_valid) begin
-      behind_valid[e3_op.channel[CHAN_IDX_W-1:0]] <= rule_behind_mark || behind_now;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (e3_valid && rule_behind_mark) begin
-      behind_last[e3_op.channel[CHAN_IDX_W-1:0]] <= rule_behind_ticket;
-    end
-  end
-
+  // SESSION TOKENS IN FLIGHT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chan_known      <= '0;
@@ -432,6 +408,46 @@ module hfh_arb_engine #(
   always_ff @(posedge clk) begin
     if (e3_valid && rule_session_mark) begin
       session_ticket[e3_op.channel[CHAN_IDX_W-1:0]] <= e3_state.issue;
+    end
+  end
+
+  // BEHIND BUFFERED DATA
+  // Released data drains at the deferred source's pace. While a channel has more than a few pages
+  // waiting for release, or an admitted packet still being stored, its next admitted packets are
+  // stored behind them instead of waiting in staging, so their ports are not held up.
+  always_comb begin
+    pages_t added;
+    added = '0;
+    for (int i = 0; i < 2; i++) begin
+      if (rule_park_valid[i] && rule_parks[i].kind == PARK_LIST) begin
+        added = added + rule_parks[i].pages;
+      end
+    end
+    release_add = e3_valid ? added : '0;
+  end
+
+  assign behind_now = (queued_open[e3_op.channel[CHAN_IDX_W-1:0]] != '0) ||
+      (release_pages[e3_op.channel[CHAN_IDX_W-1:0]] > pages_t'(BEHIND_PAGES));
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_behind
+    logic here;
+    logic freed;
+    assign here = e3_valid && (e3_op.channel[CHAN_IDX_W-1:0] == CHAN_IDX_W'(channel));
+    assign freed = page_freed_valid && (page_freed_channel[CHAN_IDX_W-1:0] == CHAN_IDX_W'(channel));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queued_open[channel]   <= '0;
+        release_pages[channel] <= '0;
+      end else begin
+        if (here && rule_decision.end_kind == END_QUEUED) begin
+          queued_open[channel] <= queued_open[channel] + 1'b1;
+        end else if (here && e3_op.op == OP_END && e3_op.kind == END_QUEUED) begin
+          queued_open[channel] <= queued_open[channel] - 1'b1;
+        end
+        release_pages[channel] <= release_pages[channel] + (here ? release_add : '0) -
+            pages_t'(freed);
+      end
     end
   end
 

@@ -10,7 +10,7 @@ module hfh_arb_merge #(
 
     input  logic                   [PORTS-1:0] live_valid,
     output logic                   [PORTS-1:0] live_ready,
-    input  hfh_arb_pkg::src_beat_t             live         [PORTS],
+    input  hfh_arb_pkg::src_beat_t             live      [PORTS],
 
     // Deferred source: buffer releases and admitted replay, switched at packet boundaries
     input  logic                   release_valid,
@@ -31,7 +31,7 @@ module hfh_arb_merge #(
 
     output hfh_arb_pkg::ticket_t       serving        [CHANNELS],
     output logic                 [1:0] advance_valid,
-    output hfh_pkg::chan_t             advance_channel[2],
+    output hfh_pkg::chan_t             advance_channel[       2],
 
     output logic                 expect_valid,
     output hfh_arb_pkg::expect_t expect_head,
@@ -51,29 +51,29 @@ module hfh_arb_merge #(
     DEFER_REPLAY  = 2'd2
   } defer_e;
 
-  logic                        load;
-  logic                        expect_room;
-  logic [PORTS-1:0]            live_ok;
-  logic                        live_any;
-  logic [PORT_IDX_W-1:0]       live_pick;
-  logic [PORT_IDX_W-1:0]       live_rr;
-  defer_e                      defer_owner;
-  defer_e                      defer_pick;
-  logic                        defer_prefer_replay;
-  logic                        defer_ok;
-  src_beat_t                   defer_beat;
-  logic [CREDIT_W-1:0]         credits;
-  logic                        take_live;
-  logic                        take_defer;
+  logic                       load;
+  logic                       expect_room;
+  logic      [     PORTS-1:0] live_ok;
+  logic                       live_any;
+  logic      [PORT_IDX_W-1:0] live_pick;
+  logic      [PORT_IDX_W-1:0] live_rr;
+  defer_e                     defer_owner;
+  defer_e                     defer_pick;
+  logic                       defer_prefer_replay;
+  logic                       defer_ok;
+  src_beat_t                  defer_beat;
+  logic      [  CREDIT_W-1:0] credits;
+  logic                       take_live;
+  logic                       take_defer;
   // The reserve flag matters only to the buffer
   /* verilator lint_off UNUSEDSIGNAL */
-  src_beat_t                   chosen;
+  src_beat_t                  chosen;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                        chosen_replay;
-  logic                        expect_push;
-  expect_t                     expect_in;
+  logic                       chosen_replay;
+  logic                       expect_push;
+  expect_t                    expect_in;
 
-  assign load        = !mrg_beat_valid || mrg_beat_ready;
+  assign load = !mrg_beat_valid || mrg_beat_ready;
 
   // LIVE PORTS
   // A packet end that hfh_split will report needs a place in the expect FIFO first.
@@ -85,7 +85,7 @@ module hfh_arb_merge #(
     live_any  = 1'b0;
     live_pick = live_rr;
     for (int offset = PORTS - 1; offset >= 0; offset--) begin
-      if (live_ok[PORT_IDX_W'(int'(live_rr) + offset)]) begin
+      if (live_ok[PORT_IDX_W'(int'(live_rr)+offset)]) begin
         live_any  = 1'b1;
         live_pick = PORT_IDX_W'(int'(live_rr) + offset);
       end
@@ -166,12 +166,12 @@ module hfh_arb_merge #(
   assign expect_in   = '{channel: chosen.channel, ticket: chosen.ticket, replay: chosen_replay};
 
   always_comb begin
-    advance_valid      = '0;
+    advance_valid = '0;
     advance_channel[0] = chosen.channel;
     advance_channel[1] = skip_channel;
     advance_valid[0]   = (take_live || take_defer) && chosen.beat.last && chosen.advance &&
         !chosen.reported;
-    advance_valid[1]   = skip_valid;
+    advance_valid[1] = skip_valid;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -210,7 +210,9 @@ module hfh_arb_merge #(
   // ASSERTIONS
 `ifdef HFH_ASSERT
   assert property (@(posedge clk) disable iff (!rst_n)
-                   mrg_beat_valid && !mrg_beat_ready |=> mrg_beat_valid && $stable(mrg_beat))
+                   mrg_beat_valid && !mrg_beat_ready |=> mrg_beat_valid && $stable(
+      mrg_beat
+  ))
   else $error("hfh_arb_merge: output changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(advance_valid == 2'b11 && advance_channel[0] == advance_channel[1]))

@@ -24,6 +24,7 @@ package hfh_arb_pkg;
   localparam int unsigned PARK_W = 4;
   localparam int unsigned ENGINE_STATS = 4;
   localparam int unsigned DEFERRED_SOURCE = 4;
+  localparam int unsigned BEHIND_PAGES = 2;  // release backlog a live packet may wait behind
 
   // Beat credits held for the deferred source after reset, matching hfh_split
   localparam int unsigned DEFERRED_CREDITS = 2;
@@ -41,7 +42,7 @@ package hfh_arb_pkg;
   // A piece of one payload beat with at most one message boundary inside
   typedef struct packed {
     logic [RX_DATA_W-1:0] data;
-    logic [2:0]           from;       // first byte of the piece
+    logic [2:0] from;                 // first byte of the piece
     logic [3:0]           to;         // end byte, exclusive, 1 to 8
     logic [3:0]           bound;      // bytes from here to `to` belong to msg + 1
     msg_num_t             msg;        // message of the bytes below bound
@@ -57,7 +58,7 @@ package hfh_arb_pkg;
   typedef struct packed {
     chan_t    channel;
     logic     line;
-    logic     runt;  // the packet ended before its header fields
+    logic     runt;     // the packet ended before its header fields
     seq_t     seq;
     count_t   count;
     session_t session;
@@ -86,10 +87,10 @@ package hfh_arb_pkg;
   typedef struct packed {
     plan_e     plan;
     end_kind_e end_kind;
-    msg_num_t  keep_first;  // first kept message number, messages count from 1
+    msg_num_t  keep_first;   // first kept message number, messages count from 1
     count_t    keep_count;
     ticket_t   ticket;
-    seq_t      first_seq;   // sequence of the first kept message
+    seq_t      first_seq;    // sequence of the first kept message
     tmpl_t     template_id;
     logic      trimmed;
   } decision_t;
@@ -124,7 +125,7 @@ package hfh_arb_pkg;
   } owner_t;
 
   typedef struct packed {
-    logic [3:0] tag;  // writer port and generation
+    logic [3:0] tag;    // writer port and generation
     page_t      first;
     page_t      last;
     pages_t     pages;
@@ -135,18 +136,16 @@ package hfh_arb_pkg;
     mrg_beat_t beat;
     chan_t     channel;
     ticket_t   ticket;
-    logic      advance;  // last beat of a ticketed item
-    logic      reported;   // hfh_split will report this packet
-    logic      queued;     // stored in sequence, so it may use the reserve
+    logic      advance;   // last beat of a ticketed item
+    logic      reported;  // hfh_split will report this packet
+    logic      queued;    // stored in sequence, so it may use the reserve
   } src_beat_t;
 
-  typedef struct packed {
-    src_beat_t source;
-  } write_beat_t;
+  typedef struct packed {src_beat_t source;} write_beat_t;
 
   typedef struct packed {
     chain_t chain;
-    logic   full;  // a page was refused and the packet was not stored
+    logic   full;   // a page was refused and the packet was not stored
   } write_done_t;
 
   // Descriptor word at row 0 of a stored packet's first page
@@ -169,6 +168,7 @@ package hfh_arb_pkg;
     ticket_t    ticket;
     page_t      page;
     logic [6:0] packets;
+    pages_t     pages;
     token_e     token_kind;
     seq_t       seq;
   } park_t;
@@ -195,11 +195,11 @@ package hfh_arb_pkg;
   typedef struct packed {
     end_kind_e kind;
     chan_t     channel;
-    seq_t      lo;       // stored range, heartbeat sequence or k
-    seq_t      hi;       // stored range end or e
-    seq_t      seq_end;  // e of the whole packet
+    seq_t      lo;         // stored range, heartbeat sequence or k
+    seq_t      hi;         // stored range end or e
+    seq_t      seq_end;    // e of the whole packet
     session_t  session;
-    ticket_t   ticket;   // END_ABORT
+    ticket_t   ticket;     // END_ABORT and END_QUEUED
     logic      aborted;
     logic      malformed;
     logic      full;
@@ -232,10 +232,10 @@ package hfh_arb_pkg;
     session_t prev_session;
     seq_t     prev_end;
     seq_t     next;
-    seq_t     high;     // highest end seen in the session
-    opened_t  opened;   // cycle the open hole opened
-    segment_t first;    // buffered run above the hole
-    segment_t second;   // buffered run past a second break
+    seq_t     high;          // highest end seen in the session
+    opened_t  opened;        // cycle the open hole opened
+    segment_t first;         // buffered run above the hole
+    segment_t second;        // buffered run past a second break
     ticket_t  issue;
   } chan_state_t;
 
@@ -243,26 +243,26 @@ package hfh_arb_pkg;
 
   // One engine operation from E0 on
   typedef struct packed {
-    op_e       op;
+    op_e        op;
     logic [1:0] port;
-    chan_t     channel;
-    seq_t      a;          // s, stored lo, heartbeat sequence or k
-    seq_t      b;          // count until E1 then e, stored hi, or e
-    seq_t      c;          // e of the whole packet
-    session_t  session;
-    count_t    count;
-    logic      line;
-    logic      runt;
-    end_kind_e kind;
-    ticket_t   ticket;
-    logic      aborted;
-    logic      malformed;
-    logic      full;
-    logic      trimmed;
-    logic      delivered;  // abort: a message was delivered
-    logic      expected;   // abort: the merge saw the packet end
-    logic      replay;
-    chain_t    chain;
+    chan_t      channel;
+    seq_t       a;          // s, stored lo, heartbeat sequence or k
+    seq_t       b;          // count until E1 then e, stored hi, or e
+    seq_t       c;          // e of the whole packet
+    session_t   session;
+    count_t     count;
+    logic       line;
+    logic       runt;
+    end_kind_e  kind;
+    ticket_t    ticket;
+    logic       aborted;
+    logic       malformed;
+    logic       full;
+    logic       trimmed;
+    logic       delivered;  // abort: a message was delivered
+    logic       expected;   // abort: the merge saw the packet end
+    logic       replay;
+    chain_t     chain;
   } op_t;
 
   // Compares made in E2 against the channel state
@@ -279,16 +279,16 @@ package hfh_arb_pkg;
   localparam int unsigned OPERAND_C = 2;
 
   typedef struct packed {
-    logic [2:0][CMP_TARGETS-1:0] lt;  // operand below target
+    logic [2:0][CMP_TARGETS-1:0] lt;                 // operand below target
     logic [2:0][CMP_TARGETS-1:0] eq;
-    logic c_above_b;
-    logic a_eq_b;
-    logic high_above_next;
-    logic high_above_first;   // high past the first run
-    logic high_above_second;  // high past the second run
-    logic current;            // session is the current one
-    logic previous;           // session is the previous one
-    logic late;               // the hole's window has run out
+    logic                        c_above_b;
+    logic                        a_eq_b;
+    logic                        high_above_next;
+    logic                        high_above_first;   // high past the first run
+    logic                        high_above_second;  // high past the second run
+    logic                        current;            // session is the current one
+    logic                        previous;           // session is the previous one
+    logic                        late;               // the hole's window has run out
   } compare_t;
 
   typedef struct packed {

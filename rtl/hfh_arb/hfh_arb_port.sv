@@ -15,10 +15,10 @@ module hfh_arb_port #(
     input  logic    beat_valid,
     output logic    beat_ready,
     input  beat_t   beat,
-    input  info_t   info,         // live ports, with the first beat
-    input  replay_t replay_desc,  // replay port, with the first beat
+    input  info_t   info,        // live ports, with the first beat
+    input  replay_t replay_desc, // replay port, with the first beat
 
-    input hfh_pkg::chan_cfg_t chan_cfg [hfh_pkg::MAX_CHANNELS],
+    input hfh_pkg::chan_cfg_t chan_cfg [ hfh_pkg::MAX_CHANNELS],
     input hfh_pkg::template_t templates[hfh_pkg::MAX_TEMPLATES],
 
     output logic                   head_valid,
@@ -45,13 +45,13 @@ module hfh_arb_port #(
     output hfh_arb_pkg::end_req_t end_req,
 
     // Staging overflow rows in the buffer
-    output logic                                 spill_valid,
-    input  logic                                 spill_ready,
-    output logic [hfh_arb_pkg::ROW_DATA_W-1:0]   spill_row,
-    output logic                                 fetch_valid,
-    input  logic                                 fetch_ready,
-    input  logic                                 fetch_done,
-    input  logic [hfh_arb_pkg::ROW_DATA_W-1:0]   fetch_row
+    output logic                               spill_valid,
+    input  logic                               spill_ready,
+    output logic [hfh_arb_pkg::ROW_DATA_W-1:0] spill_row,
+    output logic                               fetch_valid,
+    input  logic                               fetch_ready,
+    input  logic                               fetch_done,
+    input  logic [hfh_arb_pkg::ROW_DATA_W-1:0] fetch_row
 );
 
   import hfh_pkg::*;
@@ -61,41 +61,41 @@ module hfh_arb_port #(
   localparam int unsigned RECORD_COUNT_W = $clog2(RECORDS + 1);
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                            walk_valid;
-  logic                            walk_ready;
-  info_t                           walk_info;
-  logic                            replay_push_ready;
+  logic                         walk_valid;
+  logic                         walk_ready;
+  info_t                        walk_info;
+  logic                         replay_push_ready;
 
-  logic                            item_in_valid;
-  logic                            item_in_ready;
-  item_t                           item_in;
-  logic                            item_out_valid;
-  logic                            item_out_ready;
-  item_t                           item_out;
-  logic                            item_next_valid;
-  logic                            item_next_ready;
-  item_t                           item_next;
+  logic                         item_in_valid;
+  logic                         item_in_ready;
+  item_t                        item_in;
+  logic                         item_out_valid;
+  logic                         item_out_ready;
+  item_t                        item_out;
+  logic                         item_next_valid;
+  logic                         item_next_ready;
+  item_t                        item_next;
 
-  logic                            walk_head_valid;
-  logic                            walk_head_ready;
-  head_t                           walk_head;
+  logic                         walk_head_valid;
+  logic                         walk_head_ready;
+  head_t                        walk_head;
 
-  logic                            pending_in_ready;
-  logic                            pending_out_valid;
-  head_t                           pending_head;
-  logic [1:0]                      pending_count;
-  logic                            record_in_valid;
-  logic                            record_in_ready;
-  packet_t                         record_in;
-  logic                            record_out_valid;
-  logic                            record_out_ready;
-  packet_t                         record_out;
-  logic [RECORD_COUNT_W-1:0]       record_count;
-  logic                            room;
-  logic [2:0]                      owed;
-  owing_t                          owing;
-  logic                            replay_out_valid;
-  replay_t                         replay_out;
+  logic                         pending_in_ready;
+  logic                         pending_out_valid;
+  head_t                        pending_head;
+  logic    [               1:0] pending_count;
+  logic                         record_in_valid;
+  logic                         record_in_ready;
+  packet_t                      record_in;
+  logic                         record_out_valid;
+  logic                         record_out_ready;
+  packet_t                      record_out;
+  logic    [RECORD_COUNT_W-1:0] record_count;
+  logic                         room;
+  logic    [               2:0] owed;
+  owing_t                       owing;
+  logic                         replay_out_valid;
+  replay_t                      replay_out;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // WALKER INPUT
@@ -103,9 +103,9 @@ module hfh_arb_port #(
   always_comb begin
     walk_info = info;
     if (REPLAY) begin
-      walk_info           = '0;
-      walk_info.channel   = replay_desc.channel;
-      walk_info.line      = replay_desc.epoch;
+      walk_info         = '0;
+      walk_info.channel = replay_desc.channel;
+      walk_info.line    = replay_desc.epoch;
     end
   end
 
@@ -189,7 +189,11 @@ module hfh_arb_port #(
   // stored behind its channel's buffered data was admitted at its header and owes nothing.
   always_ff @(posedge clk) begin
     if (decision_valid && decision.end_kind != END_NONE && decision.end_kind != END_QUEUED) begin
-      owing <= '{seq: pending_head.seq, count: pending_head.count, session: pending_head.session};
+      owing <= '{
+          seq: pending_head.seq,
+          count: pending_head.count,
+          session: pending_head.session
+      };
     end
   end
 
@@ -212,10 +216,10 @@ module hfh_arb_port #(
       seq_t lo;
       seq_t hi;
       packet_end = walk_head.seq + seq_t'(walk_head.count);
-      admit_end  = replay_out.first_seq + seq_t'(replay_out.count);
+      admit_end = replay_out.first_seq + seq_t'(replay_out.count);
       lo = (replay_out.first_seq > walk_head.seq) ? replay_out.first_seq : walk_head.seq;
       hi = (admit_end < packet_end) ? admit_end : packet_end;
-      local_decision             = '0;
+      local_decision = '0;
       local_decision.template_id = chan_cfg[walk_head.channel].template_id;
       if (!walk_head.runt && hi > lo) begin
         local_decision.plan       = PLAN_LIVE;
@@ -225,16 +229,20 @@ module hfh_arb_port #(
       end
     end
 
-    assign head_valid      = 1'b0;
-    assign head            = '0;
+    assign head_valid = 1'b0;
+    assign head = '0;
     assign walk_head_ready = record_in_ready && replay_out_valid;
     assign record_in_valid = walk_head_valid && replay_out_valid;
-    assign record_in       = '{channel: walk_head.channel, line: walk_head.line,
-                               stamp: walk_head.stamp, decision: local_decision};
-    assign pending_count   = '0;
-    assign pending_in_ready  = 1'b1;
+    assign record_in = '{
+            channel: walk_head.channel,
+            line: walk_head.line,
+            stamp: walk_head.stamp,
+            decision: local_decision
+        };
+    assign pending_count = '0;
+    assign pending_in_ready = 1'b1;
     assign pending_out_valid = 1'b0;
-    assign pending_head      = '0;
+    assign pending_head = '0;
   end else begin : g_engine_decision
     // One header is decided at a time per port, after any end operation it may depend on
     assign head_valid      = walk_head_valid && room && (pending_count == '0) && (owed == '0);
@@ -258,8 +266,12 @@ module hfh_arb_port #(
     );
 
     assign record_in_valid = decision_valid;
-    assign record_in       = '{channel: pending_head.channel, line: pending_head.line,
-                               stamp: pending_head.stamp, decision: decision};
+    assign record_in = '{
+            channel: pending_head.channel,
+            line: pending_head.line,
+            stamp: pending_head.stamp,
+            decision: decision
+        };
   end
 
   hfh_fifo #(

@@ -1,32 +1,30 @@
 // Sequencing rules of one engine operation: new channel state and everything it sends.
 module hfh_arb_rules (
-    input hfh_arb_pkg::op_t         op,
+    input hfh_arb_pkg::op_t op,
     input hfh_arb_pkg::chan_state_t state,
-    input hfh_arb_pkg::compare_t    cmp,
+    input hfh_arb_pkg::compare_t cmp,
     /* verilator lint_off UNUSEDSIGNAL */
-    input hfh_pkg::chan_cfg_t       cfg,
+    input hfh_pkg::chan_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input hfh_arb_pkg::opened_t     now,
-    input logic                     session_pending,
-    input hfh_arb_pkg::ticket_t     session_ticket,
-    input logic                     behind,  // buffered data of the channel is still ahead in the stream
+    input hfh_arb_pkg::opened_t now,
+    input logic session_pending,
+    input hfh_arb_pkg::ticket_t session_ticket,
+    input logic behind,  // buffered data of the channel is still ahead in the stream
 
     output hfh_arb_pkg::chan_state_t state_next,
     output hfh_arb_pkg::decision_t   decision,
 
-    output logic               [1:0] event_valid,
-    output hfh_pkg::hole_evt_t       events      [2],
-    output logic               [1:0] park_valid,
-    output hfh_arb_pkg::park_t       parks       [2],
-    output logic               [2:0] relabel_valid,
-    output hfh_arb_pkg::relabel_t    relabels    [3],
-    output logic               [1:0] link_valid,
-    output hfh_arb_pkg::link_t       links       [2],
-    output logic               [3:0] stat_valid,
-    output logic [hfh_pkg::STAT_ID_W-1:0] stat_ids[4],
-    output logic                     session_mark,
-    output logic                     behind_mark,
-    output hfh_arb_pkg::ticket_t     behind_ticket
+    output logic                  [                   1:0] event_valid,
+    output hfh_pkg::hole_evt_t                             events       [2],
+    output logic                  [                   1:0] park_valid,
+    output hfh_arb_pkg::park_t                             parks        [2],
+    output logic                  [                   2:0] relabel_valid,
+    output hfh_arb_pkg::relabel_t                          relabels     [3],
+    output logic                  [                   1:0] link_valid,
+    output hfh_arb_pkg::link_t                             links        [2],
+    output logic                  [                   3:0] stat_valid,
+    output logic                  [hfh_pkg::STAT_ID_W-1:0] stat_ids     [4],
+    output logic                                           session_mark
 );
 
   import hfh_pkg::*;
@@ -43,7 +41,8 @@ module hfh_arb_rules (
     return '{kind: OWN_WRITER, id: 7'(tag)};
   endfunction
 
-  function automatic logic [STAT_ID_W-1:0] chan_stat(input chan_t channel, input int unsigned index);
+  function automatic logic [STAT_ID_W-1:0] chan_stat(input chan_t channel,
+                                                     input int unsigned index);
     return STAT_ID_W'(CHAN_STAT_BASE + 16 * int'(channel) + index);
   endfunction
 
@@ -60,37 +59,37 @@ module hfh_arb_rules (
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
-    chan_state_t st;
-    ticket_t     issue;
-    int unsigned events_used;
-    int unsigned parks_used;
-    int unsigned relabels_used;
-    int unsigned links_used;
-    int unsigned stats_used;
-    chan_t       c;
-    seq_t        s;
-    seq_t        e;
-    logic        hole;
-    logic        line_ok;
-    logic        new_session;
-    logic        above;          // sequences were seen past the run being admitted
-    logic        do_declare;
-    logic        declare_cap;
-    logic        do_fill;
-    logic        added;
-    logic        discard;
-    logic        opened_now;
-    logic        third_break;
-    logic        drop_chain;
-    seq_t        hole_lo;
-    seq_t        hole_hi;
-    seq_t        u_lo;
-    seq_t        u_hi;
-    logic        covered;
-    logic [6:0]  cap;
-    pages_t      ahead_pages;
-    hole_evt_t   evt;
-    park_t       pk;
+    chan_state_t       st;
+    ticket_t           issue;
+    int unsigned       events_used;
+    int unsigned       parks_used;
+    int unsigned       relabels_used;
+    int unsigned       links_used;
+    int unsigned       stats_used;
+    chan_t             c;
+    seq_t              s;
+    seq_t              e;
+    logic              hole;
+    logic              line_ok;
+    logic              new_session;
+    logic              above;  // sequences were seen past the run being admitted
+    logic              do_declare;
+    logic              declare_cap;
+    logic              do_fill;
+    logic              added;
+    logic              discard;
+    logic              opened_now;
+    logic              third_break;
+    logic              drop_chain;
+    seq_t              hole_lo;
+    seq_t              hole_hi;
+    seq_t              u_lo;
+    seq_t              u_hi;
+    logic              covered;
+    logic        [6:0] cap;
+    pages_t            ahead_pages;
+    hole_evt_t         evt;
+    park_t             pk;
 
     st            = state;
     issue         = state.issue;
@@ -113,60 +112,59 @@ module hfh_arb_rules (
     for (int i = 0; i < 4; i++) begin
       stat_ids[i] = '0;
     end
-    events_used   = 0;
-    parks_used    = 0;
+    events_used = 0;
+    parks_used = 0;
     relabels_used = 0;
-    links_used    = 0;
-    stats_used    = 0;
+    links_used = 0;
+    stats_used = 0;
 
-    c             = op.channel;
-    s             = op.a;
-    e             = op.b;
-    hole          = cmp.high_above_next;
-    do_declare    = 1'b0;
-    declare_cap   = 1'b0;
-    do_fill       = 1'b0;
-    above         = 1'b0;
-    added         = 1'b0;
-    discard       = 1'b0;
-    opened_now    = 1'b0;
-    third_break   = 1'b0;
-    drop_chain    = 1'b0;
-    hole_lo       = state.next;
-    hole_hi       = state.first.valid ? state.first.lo : state.high;
-    cap           = (cfg.ahead_cap > 16'(AHEAD_SHARE)) ? 7'(AHEAD_SHARE) : 7'(cfg.ahead_cap);
-    ahead_pages   = '0;
-    u_lo          = s;
-    u_hi          = e;
-    covered       = 1'b0;
+    c = op.channel;
+    s = op.a;
+    e = op.b;
+    hole = cmp.high_above_next;
+    do_declare = 1'b0;
+    declare_cap = 1'b0;
+    do_fill = 1'b0;
+    above = 1'b0;
+    added = 1'b0;
+    discard = 1'b0;
+    opened_now = 1'b0;
+    third_break = 1'b0;
+    drop_chain = 1'b0;
+    hole_lo = state.next;
+    hole_hi = state.first.valid ? state.first.lo : state.high;
+    cap = (cfg.ahead_cap > 16'(AHEAD_SHARE)) ? 7'(AHEAD_SHARE) : 7'(cfg.ahead_cap);
+    ahead_pages = '0;
+    u_lo = s;
+    u_hi = e;
+    covered = 1'b0;
 
     line_ok = cfg.enable && ((cfg.arb_mode == ARB_FIRST) ||
                              (cfg.arb_mode == ARB_A_ONLY && !op.line) ||
                              (cfg.arb_mode == ARB_B_ONLY && op.line));
-    new_session = !state.started ||
-        (!cmp.current && !(state.prev_valid && cmp.previous));
+    new_session = !state.started || (!cmp.current && !(state.prev_valid && cmp.previous));
 
-    evt         = '0;
+    evt = '0;
     evt.channel = c;
     evt.session = state.session;
 
     decision.template_id = cfg.template_id;
-    decision.first_seq   = s;
-    decision.ticket      = issue;
+    decision.first_seq = s;
+    decision.ticket = issue;
 
     unique case (op.op)
 
       // HEADER DECISION
       OP_DECIDE: begin
         if (op.runt) begin
-          stat_ids[stats_used] = chan_stat(c, STAT_CHAN_MALFORMED);
+          stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_MALFORMED);
           stat_valid[stats_used] = 1'b1;
           stats_used++;
         end else if (!line_ok) begin
-          stat_ids[stats_used] = chan_stat(c, STAT_CHAN_DISABLED);
+          stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_DISABLED);
           stat_valid[stats_used] = 1'b1;
           stats_used++;
-          stat_ids[stats_used] = port_stat(op.port, STAT_PORT_DISABLED);
+          stat_ids[stats_used]   = port_stat(op.port, STAT_PORT_DISABLED);
           stat_valid[stats_used] = 1'b1;
           stats_used++;
         end else if (new_session) begin
@@ -185,7 +183,7 @@ module hfh_arb_rules (
             decision.end_kind = END_OLD_TAIL;
           end
           if (op.count != '0) begin
-            stat_ids[stats_used] = chan_stat(c, STAT_CHAN_DUPLICATE);
+            stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_DUPLICATE);
             stat_valid[stats_used] = 1'b1;
             stats_used++;
           end
@@ -195,7 +193,7 @@ module hfh_arb_rules (
             decision.end_kind = END_HEARTBEAT;
           end
         end else if (cmp.lt[OPERAND_B][CMP_NEXT] || cmp.eq[OPERAND_B][CMP_NEXT]) begin
-          stat_ids[stats_used] = chan_stat(c, STAT_CHAN_DUPLICATE);
+          stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_DUPLICATE);
           stat_valid[stats_used] = 1'b1;
           stats_used++;
         end else if (cmp.lt[OPERAND_A][CMP_NEXT] || cmp.eq[OPERAND_A][CMP_NEXT]) begin
@@ -208,7 +206,7 @@ module hfh_arb_rules (
             if (!(cmp.lt[OPERAND_B][CMP_HIGH] || cmp.eq[OPERAND_B][CMP_HIGH])) begin
               st.high = e;
             end
-            stat_ids[stats_used] = chan_stat(c, STAT_CHAN_DUPLICATE);
+            stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_DUPLICATE);
             stat_valid[stats_used] = 1'b1;
             stats_used++;
           end else begin
@@ -218,10 +216,10 @@ module hfh_arb_rules (
             decision.first_seq  = state.next;
             decision.ticket     = issue;
             decision.keep_first = msg_num_t'(span(s, state.next)) + 1'b1;
-            issue = issue + 1'b1;
+            issue               = issue + 1'b1;
             if (state.first.valid && !cmp.lt[OPERAND_B][CMP_FIRST_LO]) begin
               decision.keep_count = count_t'(span(state.next, state.first.lo));
-              decision.trimmed    = 1'b1;
+              decision.trimmed = 1'b1;
               do_fill = 1'b1;
               above = cmp.high_above_first || !(cmp.lt[OPERAND_B][CMP_FIRST_HI] ||
                                                 cmp.eq[OPERAND_B][CMP_FIRST_HI]);
@@ -233,19 +231,19 @@ module hfh_arb_rules (
                 st.high = e;
                 if (hole && !state.first.valid) begin
                   evt.kind = HOLE_FILLED;
-                  evt.lo   = state.next;
-                  evt.hi   = state.high;
+                  evt.lo = state.next;
+                  evt.hi = state.high;
                   events[events_used] = evt;
                   event_valid[events_used] = 1'b1;
                   events_used++;
                 end
               end
             end
-            stat_ids[stats_used] = chan_stat(c, STAT_CHAN_PACKETS);
+            stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_PACKETS);
             stat_valid[stats_used] = 1'b1;
             stats_used++;
             if (decision.trimmed) begin
-              stat_ids[stats_used] = chan_stat(c, STAT_CHAN_TRIMMED);
+              stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_TRIMMED);
               stat_valid[stats_used] = 1'b1;
               stats_used++;
             end
@@ -273,7 +271,7 @@ module hfh_arb_rules (
             end
           end
           if (covered) begin
-            stat_ids[stats_used] = chan_stat(c, STAT_CHAN_DUPLICATE);
+            stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_DUPLICATE);
             stat_valid[stats_used] = 1'b1;
             stats_used++;
           end else begin
@@ -296,22 +294,23 @@ module hfh_arb_rules (
             // Nothing of it was delivered: a late abort below
             discard = 1'b1;
             if (op.full) begin
-              stat_ids[stats_used] = chan_stat(c, STAT_CHAN_BUFFER_FULL);
+              stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_BUFFER_FULL);
               stat_valid[stats_used] = 1'b1;
               stats_used++;
             end
           end else begin
-            pk         = '0;
-            pk.kind    = PARK_LIST;
-            pk.channel = c;
-            pk.ticket  = op.ticket;
-            pk.page    = op.chain.first;
-            pk.packets = 7'd1;
-            pk.seq     = op.a;
-            parks[parks_used] = pk;
+            pk                     = '0;
+            pk.kind                = PARK_LIST;
+            pk.channel             = c;
+            pk.ticket              = op.ticket;
+            pk.page                = op.chain.first;
+            pk.packets             = 7'd1;
+            pk.pages               = op.chain.pages;
+            pk.seq                 = op.a;
+            parks[parks_used]      = pk;
             park_valid[parks_used] = 1'b1;
             parks_used++;
-            relabels[relabels_used] = '{from: writer_owner(op.chain.tag), to: QUEUED};
+            relabels[relabels_used] = '{from : writer_owner(op.chain.tag), to: QUEUED};
             relabel_valid[relabels_used] = 1'b1;
             relabels_used++;
           end
@@ -332,12 +331,12 @@ module hfh_arb_rules (
           discard = (op.kind != END_OLD_TAIL);
           if (!op.aborted && state.prev_valid && cmp.previous &&
               !(cmp.lt[OPERAND_C][CMP_PREV_END] || cmp.eq[OPERAND_C][CMP_PREV_END])) begin
-            evt.kind        = HOLE_SESSION;
-            evt.lo          = state.prev_end;
-            evt.hi          = op.c;
-            evt.session     = state.prev_session;
-            evt.new_session = state.session;
-            events[events_used] = evt;
+            evt.kind                 = HOLE_SESSION;
+            evt.lo                   = state.prev_end;
+            evt.hi                   = op.c;
+            evt.session              = state.prev_session;
+            evt.new_session          = state.session;
+            events[events_used]      = evt;
             event_valid[events_used] = 1'b1;
             events_used++;
             st.prev_end = op.c;
@@ -346,32 +345,32 @@ module hfh_arb_rules (
           discard = 1'b1;
         end else if (op.kind == END_SESSION && new_session) begin
           // SESSION CHANGE
-          evt.kind        = HOLE_SESSION;
-          evt.lo          = state.started ? state.next : s;
-          evt.hi          = state.started ? state.high : s;
-          evt.session     = state.started ? state.session : '0;
-          evt.new_session = op.session;
-          evt.token_sent  = 1'b1;
-          events[events_used] = evt;
+          evt.kind                 = HOLE_SESSION;
+          evt.lo                   = state.started ? state.next : s;
+          evt.hi                   = state.started ? state.high : s;
+          evt.session              = state.started ? state.session : '0;
+          evt.new_session          = op.session;
+          evt.token_sent           = 1'b1;
+          events[events_used]      = evt;
           event_valid[events_used] = 1'b1;
           events_used++;
 
-          pk            = '0;
-          pk.kind       = PARK_TOKEN;
-          pk.channel    = c;
-          pk.ticket     = issue;
-          pk.token_kind = TOKEN_SESSION;
-          pk.seq        = state.next;
-          parks[parks_used] = pk;
+          pk                     = '0;
+          pk.kind                = PARK_TOKEN;
+          pk.channel             = c;
+          pk.ticket              = issue;
+          pk.token_kind          = TOKEN_SESSION;
+          pk.seq                 = state.next;
+          parks[parks_used]      = pk;
           park_valid[parks_used] = 1'b1;
           parks_used++;
           session_mark = 1'b1;
           issue = issue + 1'b1;
 
-          relabels[relabels_used] = '{from: ahead_owner(c, 1'b0), to: FREE};
+          relabels[relabels_used] = '{from : ahead_owner(c, 1'b0), to: FREE};
           relabel_valid[relabels_used] = state.first.valid;
           relabels_used++;
-          relabels[relabels_used] = '{from: ahead_owner(c, 1'b1), to: FREE};
+          relabels[relabels_used] = '{from : ahead_owner(c, 1'b1), to: FREE};
           relabel_valid[relabels_used] = state.second.valid;
           relabels_used++;
 
@@ -390,18 +389,19 @@ module hfh_arb_rules (
             hole_hi    = op.c;
             discard    = 1'b1;
           end else if (op.chain.pages != '0) begin
-            pk         = '0;
-            pk.kind    = PARK_LIST;
-            pk.channel = c;
-            pk.ticket  = issue;
-            pk.page    = op.chain.first;
-            pk.packets = 7'd1;
-            pk.seq     = op.a;
-            parks[parks_used] = pk;
+            pk                     = '0;
+            pk.kind                = PARK_LIST;
+            pk.channel             = c;
+            pk.ticket              = issue;
+            pk.page                = op.chain.first;
+            pk.packets             = 7'd1;
+            pk.pages               = op.chain.pages;
+            pk.seq                 = op.a;
+            parks[parks_used]      = pk;
             park_valid[parks_used] = 1'b1;
             parks_used++;
             issue = issue + 1'b1;
-            relabels[relabels_used] = '{from: writer_owner(op.chain.tag), to: QUEUED};
+            relabels[relabels_used] = '{from : writer_owner(op.chain.tag), to: QUEUED};
             relabel_valid[relabels_used] = 1'b1;
             relabels_used++;
             st.next = op.b;
@@ -410,7 +410,7 @@ module hfh_arb_rules (
             stat_valid[stats_used] = 1'b1;
             stats_used++;
           end
-          stat_ids[stats_used] = chan_stat(c, STAT_CHAN_SESSIONS);
+          stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_SESSIONS);
           stat_valid[stats_used] = 1'b1;
           stats_used++;
         end else if (op.full) begin
@@ -423,7 +423,7 @@ module hfh_arb_rules (
               hole_hi    = op.c;
             end
           end
-          stat_ids[stats_used] = chan_stat(c, STAT_CHAN_BUFFER_FULL);
+          stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_BUFFER_FULL);
           stat_valid[stats_used] = 1'b1;
           stats_used++;
         end else begin
@@ -433,11 +433,17 @@ module hfh_arb_rules (
           end
           if (cmp.lt[OPERAND_B][CMP_NEXT] || cmp.eq[OPERAND_B][CMP_NEXT] ||
               cmp.lt[OPERAND_A][CMP_NEXT]) begin
+            // A packet that next has moved into cannot be released from its middle, so its
+            // new part becomes a hole for the other line to fill
             discard = 1'b1;
+            if (!hole && !(cmp.lt[OPERAND_C][CMP_NEXT] || cmp.eq[OPERAND_C][CMP_NEXT])) begin
+              opened_now = 1'b1;
+              hole_hi    = op.c;
+            end
           end else if (cmp.eq[OPERAND_A][CMP_NEXT]) begin
             if (hole && cmp.late) begin
               do_declare = 1'b1;
-              discard    = 1'b1;
+              discard = 1'b1;
               above = cmp.high_above_first || !(cmp.lt[OPERAND_C][CMP_FIRST_HI] ||
                                                 cmp.eq[OPERAND_C][CMP_FIRST_HI]);
             end else if (state.first.valid && !cmp.lt[OPERAND_B][CMP_FIRST_LO] &&
@@ -445,14 +451,15 @@ module hfh_arb_rules (
               discard = 1'b1;
             end else begin
               // In sequence now: released in turn, ahead of a run it reaches
-              pk         = '0;
-              pk.kind    = PARK_LIST;
-              pk.channel = c;
-              pk.ticket  = issue;
-              pk.page    = op.chain.first;
-              pk.packets = 7'd1;
-              pk.seq     = op.a;
-              relabels[relabels_used] = '{from: writer_owner(op.chain.tag), to: QUEUED};
+              pk                           = '0;
+              pk.kind                      = PARK_LIST;
+              pk.channel                   = c;
+              pk.ticket                    = issue;
+              pk.page                      = op.chain.first;
+              pk.packets                   = 7'd1;
+              pk.pages                     = op.chain.pages;
+              pk.seq                       = op.a;
+              relabels[relabels_used]      = '{from : writer_owner(op.chain.tag), to: QUEUED};
               relabel_valid[relabels_used] = 1'b1;
               relabels_used++;
               st.next = op.b;
@@ -461,14 +468,15 @@ module hfh_arb_rules (
                 link_valid[links_used] = 1'b1;
                 links_used++;
                 pk.packets = state.first.packets + 1'b1;
+                pk.pages = op.chain.pages + state.first.pages;
                 do_fill = 1'b1;
                 above = cmp.high_above_first || !(cmp.lt[OPERAND_C][CMP_FIRST_HI] ||
                                                   cmp.eq[OPERAND_C][CMP_FIRST_HI]);
               end else if (!state.first.valid && hole &&
                            !cmp.lt[OPERAND_B][CMP_HIGH] && !cmp.c_above_b) begin
                 evt.kind = HOLE_FILLED;
-                evt.lo   = state.next;
-                evt.hi   = state.high;
+                evt.lo = state.next;
+                evt.hi = state.high;
                 events[events_used] = evt;
                 event_valid[events_used] = 1'b1;
                 events_used++;
@@ -487,10 +495,19 @@ module hfh_arb_rules (
             // Still ahead: becomes or joins a buffered run
             added = 1'b1;
             if (!state.first.valid) begin
-              st.first = '{valid: 1'b1, lo: op.a, hi: op.b, head: op.chain.first,
-                           tail: op.chain.last, packets: 7'd1, pages: op.chain.pages};
-              relabels[relabels_used] = '{from: writer_owner(op.chain.tag),
-                                          to: ahead_owner(c, 1'b0)};
+              st.first = '{
+                  valid: 1'b1,
+                  lo: op.a,
+                  hi: op.b,
+                  head: op.chain.first,
+                  tail: op.chain.last,
+                  packets: 7'd1,
+                  pages: op.chain.pages
+              };
+              relabels[relabels_used] = '{
+                  from : writer_owner(op.chain.tag),
+                  to: ahead_owner(c, 1'b0)
+              };
               relabel_valid[relabels_used] = 1'b1;
               relabels_used++;
               above = cmp.lt[OPERAND_B][CMP_HIGH] || cmp.c_above_b;
@@ -502,14 +519,16 @@ module hfh_arb_rules (
               links[links_used] = '{page: op.chain.last, target: state.first.head};
               link_valid[links_used] = 1'b1;
               links_used++;
-              st.first.lo      = op.a;
-              st.first.head    = op.chain.first;
+              st.first.lo = op.a;
+              st.first.head = op.chain.first;
               st.first.packets = state.first.packets + 1'b1;
-              st.first.pages   = state.first.pages + op.chain.pages;
+              st.first.pages = state.first.pages + op.chain.pages;
               above = cmp.high_above_first || !(cmp.lt[OPERAND_C][CMP_FIRST_HI] ||
                                                 cmp.eq[OPERAND_C][CMP_FIRST_HI]);
-              relabels[relabels_used] = '{from: writer_owner(op.chain.tag),
-                                          to: ahead_owner(c, 1'b0)};
+              relabels[relabels_used] = '{
+                  from : writer_owner(op.chain.tag),
+                  to: ahead_owner(c, 1'b0)
+              };
               relabel_valid[relabels_used] = 1'b1;
               relabels_used++;
             end else if (cmp.eq[OPERAND_A][CMP_FIRST_HI] &&
@@ -518,13 +537,15 @@ module hfh_arb_rules (
               links[links_used] = '{page: state.first.tail, target: op.chain.first};
               link_valid[links_used] = 1'b1;
               links_used++;
-              st.first.hi      = op.b;
-              st.first.tail    = op.chain.last;
+              st.first.hi = op.b;
+              st.first.tail = op.chain.last;
               st.first.packets = state.first.packets + 1'b1;
-              st.first.pages   = state.first.pages + op.chain.pages;
+              st.first.pages = state.first.pages + op.chain.pages;
               above = cmp.lt[OPERAND_B][CMP_HIGH] || cmp.c_above_b;
-              relabels[relabels_used] = '{from: writer_owner(op.chain.tag),
-                                          to: ahead_owner(c, 1'b0)};
+              relabels[relabels_used] = '{
+                  from : writer_owner(op.chain.tag),
+                  to: ahead_owner(c, 1'b0)
+              };
               relabel_valid[relabels_used] = 1'b1;
               relabels_used++;
               if (state.second.valid && cmp.eq[OPERAND_B][CMP_SECOND_LO]) begin
@@ -532,22 +553,31 @@ module hfh_arb_rules (
                 links[links_used] = '{page: op.chain.last, target: state.second.head};
                 link_valid[links_used] = 1'b1;
                 links_used++;
-                st.first.hi      = state.second.hi;
-                st.first.tail    = state.second.tail;
+                st.first.hi = state.second.hi;
+                st.first.tail = state.second.tail;
                 st.first.packets = state.first.packets + state.second.packets + 1'b1;
-                st.first.pages   = state.first.pages + state.second.pages + op.chain.pages;
-                st.second        = '0;
+                st.first.pages = state.first.pages + state.second.pages + op.chain.pages;
+                st.second = '0;
                 above = cmp.high_above_second || !(cmp.lt[OPERAND_C][CMP_SECOND_HI] ||
                                                    cmp.eq[OPERAND_C][CMP_SECOND_HI]);
-                relabels[relabels_used] = '{from: ahead_owner(c, 1'b1), to: ahead_owner(c, 1'b0)};
+                relabels[relabels_used] = '{from : ahead_owner(c, 1'b1), to: ahead_owner(c, 1'b0)};
                 relabel_valid[relabels_used] = 1'b1;
                 relabels_used++;
               end
             end else if (!state.second.valid && !cmp.lt[OPERAND_A][CMP_FIRST_HI]) begin
-              st.second = '{valid: 1'b1, lo: op.a, hi: op.b, head: op.chain.first,
-                            tail: op.chain.last, packets: 7'd1, pages: op.chain.pages};
-              relabels[relabels_used] = '{from: writer_owner(op.chain.tag),
-                                          to: ahead_owner(c, 1'b1)};
+              st.second = '{
+                  valid: 1'b1,
+                  lo: op.a,
+                  hi: op.b,
+                  head: op.chain.first,
+                  tail: op.chain.last,
+                  packets: 7'd1,
+                  pages: op.chain.pages
+              };
+              relabels[relabels_used] = '{
+                  from : writer_owner(op.chain.tag),
+                  to: ahead_owner(c, 1'b1)
+              };
               relabel_valid[relabels_used] = 1'b1;
               relabels_used++;
             end else if (state.second.valid && cmp.eq[OPERAND_B][CMP_SECOND_LO] &&
@@ -555,24 +585,28 @@ module hfh_arb_rules (
               links[links_used] = '{page: op.chain.last, target: state.second.head};
               link_valid[links_used] = 1'b1;
               links_used++;
-              st.second.lo      = op.a;
-              st.second.head    = op.chain.first;
+              st.second.lo = op.a;
+              st.second.head = op.chain.first;
               st.second.packets = state.second.packets + 1'b1;
-              st.second.pages   = state.second.pages + op.chain.pages;
-              relabels[relabels_used] = '{from: writer_owner(op.chain.tag),
-                                          to: ahead_owner(c, 1'b1)};
+              st.second.pages = state.second.pages + op.chain.pages;
+              relabels[relabels_used] = '{
+                  from : writer_owner(op.chain.tag),
+                  to: ahead_owner(c, 1'b1)
+              };
               relabel_valid[relabels_used] = 1'b1;
               relabels_used++;
             end else if (state.second.valid && cmp.eq[OPERAND_A][CMP_SECOND_HI]) begin
               links[links_used] = '{page: state.second.tail, target: op.chain.first};
               link_valid[links_used] = 1'b1;
               links_used++;
-              st.second.hi      = op.b;
-              st.second.tail    = op.chain.last;
+              st.second.hi = op.b;
+              st.second.tail = op.chain.last;
               st.second.packets = state.second.packets + 1'b1;
-              st.second.pages   = state.second.pages + op.chain.pages;
-              relabels[relabels_used] = '{from: writer_owner(op.chain.tag),
-                                          to: ahead_owner(c, 1'b1)};
+              st.second.pages = state.second.pages + op.chain.pages;
+              relabels[relabels_used] = '{
+                  from : writer_owner(op.chain.tag),
+                  to: ahead_owner(c, 1'b1)
+              };
               relabel_valid[relabels_used] = 1'b1;
               relabels_used++;
             end else if (state.second.valid && !cmp.lt[OPERAND_A][CMP_SECOND_HI]) begin
@@ -586,17 +620,17 @@ module hfh_arb_rules (
           end
 
           if (added) begin
-            stat_ids[stats_used] = chan_stat(c, STAT_CHAN_PACKETS);
+            stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_PACKETS);
             stat_valid[stats_used] = 1'b1;
             stats_used++;
             if (op.trimmed) begin
-              stat_ids[stats_used] = chan_stat(c, STAT_CHAN_TRIMMED);
+              stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_TRIMMED);
               stat_valid[stats_used] = 1'b1;
               stats_used++;
             end
           end
           if (discard) begin
-            stat_ids[stats_used] = chan_stat(c, STAT_CHAN_DUPLICATE);
+            stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_DUPLICATE);
             stat_valid[stats_used] = 1'b1;
             stats_used++;
           end
@@ -621,8 +655,8 @@ module hfh_arb_rules (
           above      = cmp.high_above_first;
         end else begin
           evt.kind = HOLE_NONE;
-          evt.lo   = state.next;
-          evt.hi   = state.next;
+          evt.lo = state.next;
+          evt.hi = state.next;
           events[events_used] = evt;
           event_valid[events_used] = 1'b1;
           events_used++;
@@ -636,16 +670,16 @@ module hfh_arb_rules (
     // LATE ABORT
     if (op.op == OP_ABORT || (op.op == OP_END && (op.kind == END_ABORT ||
         (op.kind == END_QUEUED && (op.aborted || op.full))))) begin
-      logic        expected;
-      logic        delivered;
-      logic        old;
-      logic        token;
-      ticket_t     abort_ticket;
-      ticket_t     since;
-      expected  = (op.op == OP_END) || op.expected;
-      delivered = (op.op == OP_ABORT) && op.delivered;
-      since     = session_ticket - op.ticket;
-      old       = expected && session_pending && (since != '0) && !since[TICKET_W-1];
+      logic    expected;
+      logic    delivered;
+      logic    old;
+      logic    token;
+      ticket_t abort_ticket;
+      ticket_t since;
+      expected     = (op.op == OP_END) || op.expected;
+      delivered    = (op.op == OP_ABORT) && op.delivered;
+      since        = session_ticket - op.ticket;
+      old          = expected && session_pending && (since != '0) && !since[TICKET_W-1];
       abort_ticket = expected ? op.ticket : issue;
       token        = 1'b0;
       if (!(op.op == OP_ABORT && op.replay)) begin
@@ -683,25 +717,25 @@ module hfh_arb_rules (
         event_valid[events_used] = 1'b1;
         events_used++;
 
-        pk            = '0;
-        pk.kind       = token ? PARK_TOKEN : PARK_NULL;
-        pk.channel    = c;
-        pk.ticket     = abort_ticket;
-        pk.token_kind = delivered ? TOKEN_ABORT : TOKEN_GAP;
-        pk.seq        = op.a;
-        parks[parks_used] = pk;
+        pk                     = '0;
+        pk.kind                = token ? PARK_TOKEN : PARK_NULL;
+        pk.channel             = c;
+        pk.ticket              = abort_ticket;
+        pk.token_kind          = delivered ? TOKEN_ABORT : TOKEN_GAP;
+        pk.seq                 = op.a;
+        parks[parks_used]      = pk;
         park_valid[parks_used] = token || expected;
         parks_used++;
         if (!expected && token) begin
           issue = issue + 1'b1;
         end
         if (delivered) begin
-          stat_ids[stats_used] = chan_stat(c, STAT_CHAN_ABORTS);
+          stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_ABORTS);
           stat_valid[stats_used] = 1'b1;
           stats_used++;
         end
         if (op.malformed) begin
-          stat_ids[stats_used] = chan_stat(c, STAT_CHAN_MALFORMED);
+          stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_MALFORMED);
           stat_valid[stats_used] = 1'b1;
           stats_used++;
         end
@@ -717,36 +751,36 @@ module hfh_arb_rules (
         if (!declare_cap) begin
           hole_hi = state.first.valid ? state.first.lo : state.high;
         end
-        pk            = '0;
-        pk.kind       = PARK_TOKEN;
-        pk.channel    = c;
-        pk.ticket     = issue;
-        pk.token_kind = TOKEN_GAP;
-        pk.seq        = hole_lo;
-        parks[parks_used] = pk;
+        pk                     = '0;
+        pk.kind                = PARK_TOKEN;
+        pk.channel             = c;
+        pk.ticket              = issue;
+        pk.token_kind          = TOKEN_GAP;
+        pk.seq                 = hole_lo;
+        parks[parks_used]      = pk;
         park_valid[parks_used] = 1'b1;
         parks_used++;
-        issue = issue + 1'b1;
-        evt.kind       = HOLE_DECLARED;
-        evt.lo         = hole_lo;
-        evt.hi         = hole_hi;
-        evt.at_cap     = declare_cap;
-        evt.token_sent = 1'b1;
-        events[events_used] = evt;
+        issue                    = issue + 1'b1;
+        evt.kind                 = HOLE_DECLARED;
+        evt.lo                   = hole_lo;
+        evt.hi                   = hole_hi;
+        evt.at_cap               = declare_cap;
+        evt.token_sent           = 1'b1;
+        events[events_used]      = evt;
         event_valid[events_used] = 1'b1;
         events_used++;
-        stat_ids[stats_used] = chan_stat(c, STAT_CHAN_GAPS);
+        stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_GAPS);
         stat_valid[stats_used] = 1'b1;
         stats_used++;
         if (declare_cap) begin
-          stat_ids[stats_used] = chan_stat(c, STAT_CHAN_CAP);
+          stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_CAP);
           stat_valid[stats_used] = 1'b1;
           stats_used++;
         end
       end else begin
         evt.kind = HOLE_FILLED;
-        evt.lo   = state.next;
-        evt.hi   = state.first.lo;
+        evt.lo = state.next;
+        evt.hi = state.first.lo;
         events[events_used] = evt;
         event_valid[events_used] = 1'b1;
         events_used++;
@@ -756,25 +790,26 @@ module hfh_arb_rules (
       if (st.first.valid) begin
         // The first run is released next, as one item, unless it rides behind its filler
         if (!(do_fill && op.op == OP_END)) begin
-          pk         = '0;
-          pk.kind    = PARK_LIST;
-          pk.channel = c;
-          pk.ticket  = issue;
-          pk.page    = st.first.head;
-          pk.packets = st.first.packets;
-          pk.seq     = st.first.lo;
-          parks[parks_used] = pk;
+          pk                     = '0;
+          pk.kind                = PARK_LIST;
+          pk.channel             = c;
+          pk.ticket              = issue;
+          pk.page                = st.first.head;
+          pk.packets             = st.first.packets;
+          pk.pages               = st.first.pages;
+          pk.seq                 = st.first.lo;
+          parks[parks_used]      = pk;
           park_valid[parks_used] = 1'b1;
           parks_used++;
           issue = issue + 1'b1;
         end
-        relabels[relabels_used] = '{from: ahead_owner(c, 1'b0), to: QUEUED};
+        relabels[relabels_used] = '{from : ahead_owner(c, 1'b0), to: QUEUED};
         relabel_valid[relabels_used] = 1'b1;
         relabels_used++;
         st.next = st.first.hi;
         hole_lo = st.first.hi;
         if (st.second.valid) begin
-          relabels[relabels_used] = '{from: ahead_owner(c, 1'b1), to: ahead_owner(c, 1'b0)};
+          relabels[relabels_used] = '{from : ahead_owner(c, 1'b1), to: ahead_owner(c, 1'b0)};
           relabel_valid[relabels_used] = 1'b1;
           relabels_used++;
           hole_hi    = st.second.lo;
@@ -788,9 +823,9 @@ module hfh_arb_rules (
         end
       end else begin
         // Nothing buffered: next moves to the highest end seen before this operation
-        st.next    = state.high;
-        hole_lo    = state.high;
-        hole_hi    = st.high;
+        st.next = state.high;
+        hole_lo = state.high;
+        hole_hi = st.high;
         if (op.op == OP_DECIDE) begin
           opened_now = !(cmp.lt[OPERAND_B][CMP_HIGH] || cmp.eq[OPERAND_B][CMP_HIGH]);
         end else if (op.op == OP_END) begin
@@ -798,41 +833,38 @@ module hfh_arb_rules (
         end
       end
       if (third_break) begin
-        st.second = '{valid: 1'b1, lo: op.a, hi: op.b, head: op.chain.first,
-                      tail: op.chain.last, packets: 7'd1, pages: op.chain.pages};
-        relabels[relabels_used] = '{from: writer_owner(op.chain.tag), to: ahead_owner(c, 1'b1)};
+        st.second = '{
+            valid: 1'b1,
+            lo: op.a,
+            hi: op.b,
+            head: op.chain.first,
+            tail: op.chain.last,
+            packets: 7'd1,
+            pages: op.chain.pages
+        };
+        relabels[relabels_used] = '{from : writer_owner(op.chain.tag), to: ahead_owner(c, 1'b1)};
         relabel_valid[relabels_used] = 1'b1;
         relabels_used++;
       end
     end
 
     if (drop_chain) begin
-      relabels[relabels_used] = '{from: writer_owner(op.chain.tag), to: FREE};
+      relabels[relabels_used] = '{from : writer_owner(op.chain.tag), to: FREE};
       relabel_valid[relabels_used] = 1'b1;
       relabels_used++;
     end
 
     // NEW HOLE
     if (opened_now) begin
-      evt.kind       = HOLE_OPEN;
-      evt.lo         = (do_fill || do_declare) ? hole_lo : st.next;
-      evt.hi         = hole_hi;
-      evt.at_cap     = 1'b0;
-      evt.token_sent = 1'b0;
-      events[events_used] = evt;
+      evt.kind                 = HOLE_OPEN;
+      evt.lo                   = (do_fill || do_declare) ? hole_lo : st.next;
+      evt.hi                   = hole_hi;
+      evt.at_cap               = 1'b0;
+      evt.token_sent           = 1'b0;
+      events[events_used]      = evt;
       event_valid[events_used] = 1'b1;
       events_used++;
       st.opened = now;
-    end
-
-    // The channel stays behind until the stream has passed its last buffered item
-    behind_mark   = (decision.end_kind == END_QUEUED);
-    behind_ticket = decision.ticket;
-    for (int i = 0; i < 2; i++) begin
-      if (i < int'(parks_used) && park_valid[i] && parks[i].kind == PARK_LIST) begin
-        behind_mark   = 1'b1;
-        behind_ticket = parks[i].ticket;
-      end
     end
 
     st.issue   = issue;

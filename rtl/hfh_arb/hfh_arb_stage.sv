@@ -17,15 +17,15 @@ module hfh_arb_stage #(
     output hfh_arb_pkg::item_t next_item,
 
     // Overflow rows of two items in the buffer
-    output logic                                     spill_valid,
-    input  logic                                     spill_ready,
-    output logic [hfh_arb_pkg::ROW_DATA_W-1:0]       spill_row,
-    output logic                                     fetch_valid,
-    input  logic                                     fetch_ready,
-    input  logic                                     fetch_done,   // row data, a cycle after the grant
+    output logic                               spill_valid,
+    input  logic                               spill_ready,
+    output logic [hfh_arb_pkg::ROW_DATA_W-1:0] spill_row,
+    output logic                               fetch_valid,
+    input  logic                               fetch_ready,
+    input  logic                               fetch_done,   // row data, a cycle after the grant
     // Two items fill less than a row, the top bits are spare
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [hfh_arb_pkg::ROW_DATA_W-1:0]       fetch_row
+    input  logic [hfh_arb_pkg::ROW_DATA_W-1:0] fetch_row
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -37,30 +37,30 @@ module hfh_arb_stage #(
   localparam int unsigned FILL_W = $clog2(DEPTH + 1);
   localparam int unsigned ROWS_W = 10;
 
-  item_t                cells        [DEPTH];
-  logic   [PTR_W-1:0]   read_ptr;
-  logic   [PTR_W-1:0]   write_ptr;
-  logic   [FILL_W-1:0] count;
-  logic                 pair_valid;     // an item waiting for its partner in an overflow row
-  item_t                pair_item;
-  logic   [ROWS_W-1:0]  rows;           // rows in the buffer, fetches in flight included
-  logic   [1:0]         fetches;        // row fetches in flight, answered in order
-  logic                 overflow;       // newer items must follow the ones in the buffer
-  logic   [1:0]         pushes;
-  item_t                push_item      [2];
-  logic                 to_pair;
-  logic                 pair_to_queue;
-  logic                 row_out;
-  logic                 pop;
-  logic                 pop_next;
+  item_t              cells                                                             [DEPTH];
+  logic  [ PTR_W-1:0] read_ptr;
+  logic  [ PTR_W-1:0] write_ptr;
+  logic  [FILL_W-1:0] count;
+  logic               pair_valid;  // an item waiting for its partner in an overflow row
+  item_t              pair_item;
+  logic  [ROWS_W-1:0] rows;  // rows in the buffer, fetches in flight included
+  logic  [       1:0] fetches;  // row fetches in flight, answered in order
+  logic               overflow;  // newer items must follow the ones in the buffer
+  logic  [       1:0] pushes;
+  item_t              push_item                                                         [    2];
+  logic               to_pair;
+  logic               pair_to_queue;
+  logic               row_out;
+  logic               pop;
+  logic               pop_next;
 
   assign pop        = out_valid && out_ready;
   assign pop_next   = pop && next_valid && next_ready;
   assign out_valid  = (count != '0);
   assign out_item   = cells[read_ptr];
   assign next_valid = (count > FILL_W'(1));
-  assign next_item  = cells[PTR_W'((32'(read_ptr) + 1) % DEPTH)];
-  assign overflow  = (rows != '0) || (fetches != '0);
+  assign next_item  = cells[PTR_W'((32'(read_ptr)+1)%DEPTH)];
+  assign overflow   = (rows != '0) || (fetches != '0);
 
   // ENQUEUE
   // Order is kept as queue, then rows in the buffer, then the pair register, then the input. The
@@ -101,7 +101,7 @@ module hfh_arb_stage #(
   end
 
   assign spill_valid = pair_valid && in_valid && (overflow || count == FILL_W'(DEPTH));
-  assign spill_row   = ROW_DATA_W'({in_item, pair_item});
+  assign spill_row = ROW_DATA_W'({in_item, pair_item});
 
   // FETCH
   // Two rows may be in flight, each fetched once the queue has room for its two items.
@@ -110,12 +110,12 @@ module hfh_arb_stage #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_ptr      <= '0;
-      write_ptr     <= '0;
-      count         <= '0;
-      pair_valid    <= 1'b0;
-      rows          <= '0;
-      fetches       <= '0;
+      read_ptr   <= '0;
+      write_ptr  <= '0;
+      count      <= '0;
+      pair_valid <= 1'b0;
+      rows       <= '0;
+      fetches    <= '0;
     end else begin
       read_ptr  <= PTR_W'((32'(read_ptr) + 32'(pop) + 32'(pop_next)) % DEPTH);
       write_ptr <= PTR_W'((32'(write_ptr) + 32'(pushes)) % DEPTH);
@@ -138,7 +138,7 @@ module hfh_arb_stage #(
     end
     for (int i = 0; i < 2; i++) begin
       if (pushes > 2'(i)) begin
-        cells[PTR_W'((32'(write_ptr) + i) % DEPTH)] <= push_item[i];
+        cells[PTR_W'((32'(write_ptr)+i)%DEPTH)] <= push_item[i];
       end
     end
   end
@@ -148,12 +148,19 @@ module hfh_arb_stage #(
   assert property (@(posedge clk) disable iff (!rst_n) count <= FILL_W'(DEPTH))
   else $error("hfh_arb_stage: queue past its depth");
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid &&
-                   $stable(out_item))
+                   $stable(
+      out_item
+  ))
   else $error("hfh_arb_stage: head changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) fetch_done |-> fetches != '0)
   else $error("hfh_arb_stage: row data without a fetch");
   assert property (@(posedge clk) disable iff (!rst_n) rows != '1)
   else $error("hfh_arb_stage: overflow row count wrapped");
+  // A page freed under a pending write shows up here as a malformed item
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_done |->
+                   {1'b0, push_item[0].from} < push_item[0].to &&
+                   {1'b0, push_item[1].from} < push_item[1].to)
+  else $error("hfh_arb_stage: overflow row read back malformed");
 `endif
 
 endmodule

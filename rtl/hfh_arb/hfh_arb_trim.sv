@@ -55,63 +55,63 @@ module hfh_arb_trim #(
   } state_e;
 
   // PACKET STATE
-  state_e                  state;
-  packet_t                 packet_q;
-  sink_e                   sink_q;
-  logic                    kept_q;    // a kept byte has been seen
-  logic                    sent_q;    // the first beat has left
-  logic  [PACK_W-1:0]      part_q;
-  logic  [4:0]             fill_q;
-  logic                    hold_q;    // a full beat that may be the last one
-  logic  [MRG_DATA_W-1:0]  hold_data_q;
-  logic                    flush_aborted_q;
-  logic                    flush_expect_q;
+  state_e                     state;
+  packet_t                    packet_q;
+  sink_e                      sink_q;
+  logic                       kept_q;  // a kept byte has been seen
+  logic                       sent_q;  // the first beat has left
+  logic      [    PACK_W-1:0] part_q;
+  logic      [           4:0] fill_q;
+  logic                       hold_q;  // a full beat that may be the last one
+  logic      [MRG_DATA_W-1:0] hold_data_q;
+  logic                       flush_aborted_q;
+  logic                       flush_expect_q;
 
   // Values in use this cycle, reset on a packet's first piece
-  logic                    opening;
-  packet_t                 cur;
-  sink_e                   sink;
-  logic                    kept;
-  logic                    sent;
-  logic  [PACK_W-1:0]      part;
-  logic  [4:0]             fill;
-  logic                    hold;
+  logic                       opening;
+  packet_t                    cur;
+  sink_e                      sink;
+  logic                       kept;
+  logic                       sent;
+  logic      [    PACK_W-1:0] part;
+  logic      [           4:0] fill;
+  logic                       hold;
 
   // OUTPUT REGISTER
-  logic                    out_valid;
-  logic                    out_to_buffer;
-  src_beat_t               out_q;
-  logic                    out_free;
+  logic                       out_valid;
+  logic                       out_to_buffer;
+  src_beat_t                  out_q;
+  logic                       out_free;
 
   // ITEM STEP
-  msg_num_t                keep_lo;
-  msg_num_t                keep_hi;
-  logic       [3:0]        keep_from;
-  logic       [3:0]        keep_to;
-  logic       [3:0]        keep_bytes;
-  logic                    keep_end;
-  logic                    any_kept;
-  logic                    expect_report;
-  logic                    turn;
-  logic                    need_sink;
-  sink_e                   sink_next;
-  logic                    take;
-  logic                    stall_wait;
-  logic                    emit;
-  src_beat_t               emit_beat;
-  logic                    end_load;
-  end_req_t                end_next;
-  logic  [PACK_W-1:0]      combined;
-  logic  [5:0]             total;
-  state_e                  state_next;
+  msg_num_t                   keep_lo;
+  msg_num_t                   keep_hi;
+  logic      [           3:0] keep_from;
+  logic      [           3:0] keep_to;
+  logic      [           3:0] keep_bytes;
+  logic                       keep_end;
+  logic                       any_kept;
+  logic                       expect_report;
+  logic                       turn;
+  logic                       need_sink;
+  sink_e                      sink_next;
+  logic                       take;
+  logic                       stall_wait;
+  logic                       emit;
+  src_beat_t                  emit_beat;
+  logic                       end_load;
+  end_req_t                   end_next;
+  logic      [    PACK_W-1:0] combined;
+  logic      [           5:0] total;
+  state_e                     state_next;
 
   // SKIP
   // A piece with no kept byte that does not end its packet is passed over together with the one
   // behind it, so the bytes a trim drops cost half a cycle each.
-  logic     item_valid;
-  item_t    item;
-  logic     skip;
-  logic     take_any;
+  logic                       item_valid;
+  item_t                      item;
+  logic                       skip;
+  logic                       take_any;
 
   always_comb begin
     msg_num_t lo;
@@ -121,9 +121,9 @@ module hfh_arb_trim #(
     /* verilator lint_on UNUSEDSIGNAL */
     logic     low_kept;
     logic     high_kept;
-    rec       = head_item.first ? packet : packet_q;
-    lo        = rec.decision.keep_first;
-    hi        = rec.decision.keep_first + msg_num_t'(rec.decision.keep_count);
+    rec = head_item.first ? packet : packet_q;
+    lo = rec.decision.keep_first;
+    hi = rec.decision.keep_first + msg_num_t'(rec.decision.keep_count);
     low_kept  = (head_item.msg >= lo) && (head_item.msg < hi) && (head_item.bound != 4'(head_item.from));
     high_kept = (head_item.msg + 1'b1 >= lo) && (head_item.msg + 1'b1 < hi) &&
         (head_item.bound != head_item.to);
@@ -135,14 +135,14 @@ module hfh_arb_trim #(
   assign item_valid = skip ? next_valid : head_valid;
   assign item       = skip ? next_item : head_item;
 
-  assign opening = (state == STATE_BODY) && head_item.first;
-  assign cur     = opening ? packet : packet_q;
-  assign sink    = opening ? SINK_NONE : sink_q;
-  assign kept    = opening ? 1'b0 : kept_q;
-  assign sent    = opening ? 1'b0 : sent_q;
-  assign part    = opening ? '0 : part_q;
-  assign fill    = opening ? '0 : fill_q;
-  assign hold    = opening ? 1'b0 : hold_q;
+  assign opening    = (state == STATE_BODY) && head_item.first;
+  assign cur        = opening ? packet : packet_q;
+  assign sink       = opening ? SINK_NONE : sink_q;
+  assign kept       = opening ? 1'b0 : kept_q;
+  assign sent       = opening ? 1'b0 : sent_q;
+  assign part       = opening ? '0 : part_q;
+  assign fill       = opening ? '0 : fill_q;
+  assign hold       = opening ? 1'b0 : hold_q;
 
   // KEPT BYTES OF THE ITEM
   always_comb begin
@@ -170,14 +170,14 @@ module hfh_arb_trim #(
       keep_to   = item.to;
     end
     keep_bytes = (keep_to > keep_from) ? keep_to - keep_from : 4'd0;
-    any_kept   = kept || (keep_bytes != 0);
+    any_kept = kept || (keep_bytes != 0);
 
-    last_kept  = (keep_to > item.bound) ? item.msg + 1'b1 : item.msg;
+    last_kept = (keep_to > item.bound) ? item.msg + 1'b1 : item.msg;
     keep_end   = (keep_bytes != 0) && ((keep_to < item.to) || item.last ||
                                        (item.ends && last_kept + 1'b1 == keep_hi));
 
-    last_byte  = (item.bound < item.to) ? item.msg + 1'b1 : item.msg;
-    bad        = last_byte + msg_num_t'(item.bad_next);
+    last_byte = (item.bound < item.to) ? item.msg + 1'b1 : item.msg;
+    bad = last_byte + msg_num_t'(item.bad_next);
     expect_report = item.last && (cur.decision.plan == PLAN_LIVE) &&
         (item.aborted || (item.malformed && bad >= keep_lo && bad < keep_hi));
   end
@@ -203,50 +203,50 @@ module hfh_arb_trim #(
   // Kept bytes are appended at the fill point. A full beat leaves at once unless it holds the
   // end of the kept run, which waits for the packet's last beat and its abort mark.
   always_comb begin
-    logic [RX_DATA_W-1:0] shifted;
-    logic [RX_DATA_W-1:0] mask;
-    logic                 full_beat;
-    logic                 full_final;
-    desc_t                desc;
+    logic  [RX_DATA_W-1:0] shifted;
+    logic  [RX_DATA_W-1:0] mask;
+    logic                  full_beat;
+    logic                  full_final;
+    desc_t                 desc;
 
-    shifted    = item.data >> (8 * keep_from);
-    mask       = (keep_bytes >= 4'd8) ? '1 : ((RX_DATA_W'(1) << (8 * keep_bytes)) - 1'b1);
-    combined   = part | (PACK_W'(shifted & mask) << (8 * fill));
-    total      = 6'(fill) + 6'(keep_bytes);
-    full_beat  = (total >= 6'd16);
+    shifted = item.data >> (8 * keep_from);
+    mask = (keep_bytes >= 4'd8) ? '1 : ((RX_DATA_W'(1) << (8 * keep_bytes)) - 1'b1);
+    combined = part | (PACK_W'(shifted & mask) << (8 * fill));
+    total = 6'(fill) + 6'(keep_bytes);
+    full_beat = (total >= 6'd16);
     full_final = full_beat && keep_end && (total == 6'd16);
 
-    desc             = '0;
-    desc.channel     = cur.channel;
+    desc = '0;
+    desc.channel = cur.channel;
     desc.template_id = cur.decision.template_id;
-    desc.origin      = REPLAY ? ORIGIN_REPLAY : (cur.line ? ORIGIN_B : ORIGIN_A);
-    desc.epoch       = REPLAY ? cur.line : 1'b0;
-    desc.first_seq   = cur.decision.first_seq;
-    desc.count       = cur.decision.keep_count;
-    desc.stamp       = cur.stamp;
+    desc.origin = REPLAY ? ORIGIN_REPLAY : (cur.line ? ORIGIN_B : ORIGIN_A);
+    desc.epoch = REPLAY ? cur.line : 1'b0;
+    desc.first_seq = cur.decision.first_seq;
+    desc.count = cur.decision.keep_count;
+    desc.stamp = cur.stamp;
 
-    emit_beat             = '0;
-    emit_beat.channel     = cur.channel;
-    emit_beat.ticket      = cur.decision.ticket;
+    emit_beat = '0;
+    emit_beat.channel = cur.channel;
+    emit_beat.ticket = cur.decision.ticket;
     emit_beat.beat.source = 3'(PORT);
-    emit_beat.beat.first  = !sent;
-    emit_beat.beat.desc   = desc;
-    emit_beat.beat.data   = combined[MRG_DATA_W-1:0];
-    emit_beat.beat.bytes  = 5'd16;
-    emit_beat.queued      = (cur.decision.end_kind == END_QUEUED);
+    emit_beat.beat.first = !sent;
+    emit_beat.beat.desc = desc;
+    emit_beat.beat.data = combined[MRG_DATA_W-1:0];
+    emit_beat.beat.bytes = 5'd16;
+    emit_beat.queued = (cur.decision.end_kind == END_QUEUED);
 
-    end_next           = '0;
-    end_next.kind      = cur.decision.end_kind;
-    end_next.channel   = cur.channel;
-    end_next.lo        = cur.decision.first_seq;
-    end_next.hi        = cur.decision.first_seq + seq_t'(cur.decision.keep_count);
-    end_next.seq_end   = owing.seq + seq_t'(owing.count);
-    end_next.session   = owing.session;
-    end_next.ticket    = cur.decision.ticket;
+    end_next = '0;
+    end_next.kind = cur.decision.end_kind;
+    end_next.channel = cur.channel;
+    end_next.lo = cur.decision.first_seq;
+    end_next.hi = cur.decision.first_seq + seq_t'(cur.decision.keep_count);
+    end_next.seq_end = owing.seq + seq_t'(owing.count);
+    end_next.session = owing.session;
+    end_next.ticket = cur.decision.ticket;
     end_next.aborted   = item.aborted || item.malformed ||
         (cur.decision.plan == PLAN_STORE && !any_kept);
     end_next.malformed = item.malformed;
-    end_next.trimmed   = cur.decision.trimmed;
+    end_next.trimmed = cur.decision.trimmed;
     if (cur.decision.end_kind == END_HEARTBEAT) begin
       end_next.lo = owing.seq;
       end_next.hi = owing.seq;
@@ -266,17 +266,17 @@ module hfh_arb_trim #(
         end
         if (take) begin
           if (item.last && (total != 0 || hold || any_kept)) begin
-            emit = 1'b1;
+            emit                   = 1'b1;
             emit_beat.beat.last    = 1'b1;
             emit_beat.beat.aborted = item.aborted;
             emit_beat.advance      = !REPLAY;
-            emit_beat.reported       = expect_report;
+            emit_beat.reported     = expect_report;
             if (total > 6'd16) begin
               // The remainder follows in the next cycle
               emit_beat.beat.last    = 1'b0;
               emit_beat.beat.aborted = 1'b0;
               emit_beat.advance      = 1'b0;
-              emit_beat.reported       = 1'b0;
+              emit_beat.reported     = 1'b0;
             end else if (total != 0) begin
               emit_beat.beat.bytes = 5'(total);
             end else if (hold) begin
@@ -318,8 +318,8 @@ module hfh_arb_trim #(
           emit_beat.beat.last    = 1'b1;
           emit_beat.beat.aborted = flush_aborted_q;
           emit_beat.advance      = !REPLAY;
-          emit_beat.reported       = flush_expect_q;
-          state_next = (packet_q.decision.plan == PLAN_STORE) ? STATE_DONE : STATE_BODY;
+          emit_beat.reported     = flush_expect_q;
+          state_next             = (packet_q.decision.plan == PLAN_STORE) ? STATE_DONE : STATE_BODY;
         end
       end
 
@@ -405,7 +405,7 @@ module hfh_arb_trim #(
       out_valid     <= 1'b0;
       out_to_buffer <= 1'b0;
     end else if (out_free) begin
-      out_valid     <= emit;
+      out_valid <= emit;
       out_to_buffer <= (state == STATE_FLUSH) ? (sink_q == SINK_BUFFER) :
           (sink_next == SINK_BUFFER);
     end
@@ -443,10 +443,14 @@ module hfh_arb_trim #(
   // ASSERTIONS
 `ifdef HFH_ASSERT
   assert property (@(posedge clk) disable iff (!rst_n)
-                   live_valid && !live_ready |=> live_valid && $stable(live))
+                   live_valid && !live_ready |=> live_valid && $stable(
+      live
+  ))
   else $error("hfh_arb_trim: live beat changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n)
-                   write_valid && !write_ready |=> write_valid && $stable(write))
+                   write_valid && !write_ready |=> write_valid && $stable(
+      write
+  ))
   else $error("hfh_arb_trim: buffer beat changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) end_valid && !end_ready |=> end_valid)
   else $error("hfh_arb_trim: end request dropped");

@@ -12,7 +12,7 @@ module hfh_arb_walker #(
     input  info_t info,        // with the first beat
     input  logic  info_limit,  // use the UDP length in info as the payload end
 
-    input hfh_pkg::chan_cfg_t chan_cfg [hfh_pkg::MAX_CHANNELS],
+    input hfh_pkg::chan_cfg_t chan_cfg [ hfh_pkg::MAX_CHANNELS],
     input hfh_pkg::template_t templates[hfh_pkg::MAX_TEMPLATES],
 
     output logic               item_valid,
@@ -30,80 +30,80 @@ module hfh_arb_walker #(
   typedef logic [8:0] field_pos_t;
 
   typedef struct packed {
-    chan_t                 channel;
-    logic                  line;
-    time_t                 stamp;
-    pos_t                  limit;
-    pos_t                  header_end;
-    pos_t                  len_offset;
-    logic [3:0]            len_bytes;
-    pos_t                  len_adjust;
-    pos_t                  min_len;
-    logic                  little;
-    field_pos_t [7:0]      seq_pos;
-    logic       [7:0]      seq_use;
-    field_pos_t [1:0]      count_pos;
-    logic       [1:0]      count_use;
-    field_pos_t [7:0]      session_pos;
-    logic       [7:0]      session_use;
-    pos_t                  need_end;
+    chan_t            channel;
+    logic             line;
+    time_t            stamp;
+    pos_t             limit;
+    pos_t             header_end;
+    pos_t             len_offset;
+    logic [3:0]       len_bytes;
+    pos_t             len_adjust;
+    pos_t             min_len;
+    logic             little;
+    field_pos_t [7:0] seq_pos;
+    logic [7:0]       seq_use;
+    field_pos_t [1:0] count_pos;
+    logic [1:0]       count_use;
+    field_pos_t [7:0] session_pos;
+    logic [7:0]       session_use;
+    pos_t             need_end;
   } context_t;
 
   // INPUT REGISTER
-  logic            beat_held;
-  beat_t           current;
-  context_t        context_q;
-  context_t        context_in;
-  logic            consume;
+  logic                beat_held;
+  beat_t               current;
+  context_t            context_q;
+  context_t            context_in;
+  logic                consume;
 
   // WALK STATE
-  pos_t            base_q;
-  logic     [2:0]  from_q;
-  msg_num_t        msg_q;
-  pos_t            start_q;
-  logic            end_known_q;
-  pos_t            end_q;
-  logic     [7:0]  len_byte_q;
-  logic            tail_q;
-  logic            stuck_q;
-  logic            header_done_q;
+  pos_t                base_q;
+  logic     [2:0]      from_q;
+  msg_num_t            msg_q;
+  pos_t                start_q;
+  logic                end_known_q;
+  pos_t                end_q;
+  logic     [7:0]      len_byte_q;
+  logic                tail_q;
+  logic                stuck_q;
+  logic                header_done_q;
   logic     [7:0][7:0] seq_q;
   logic     [1:0][7:0] count_q;
   logic     [7:0][7:0] session_q;
 
   // Values used this cycle, with the packet's initial state on its first beat
-  logic            opening;
-  pos_t            base;
-  logic     [2:0]  from;
-  msg_num_t        msg;
-  pos_t            start;
-  logic            end_known;
-  pos_t            end_pos;
-  logic     [7:0]  len_byte;
-  logic            tail;
-  logic            stuck;
-  logic            header_done;
+  logic                opening;
+  pos_t                base;
+  logic     [2:0]      from;
+  msg_num_t            msg;
+  pos_t                start;
+  logic                end_known;
+  pos_t                end_pos;
+  logic     [7:0]      len_byte;
+  logic                tail;
+  logic                stuck;
+  logic                header_done;
 
-  logic     [3:0]  valid_bytes;
-  pos_t            beat_end;
-  logic            padding;
+  logic     [3:0]      valid_bytes;
+  pos_t                beat_end;
+  logic                padding;
   logic     [7:0][7:0] seq_next;
   logic     [1:0][7:0] count_next;
   logic     [7:0][7:0] session_next;
-  logic            header_now;
-  count_t          count_now;
-  logic            run;
-  logic            head_load;
+  logic                header_now;
+  count_t              count_now;
+  logic                run;
+  logic                head_load;
 
   // Step results
-  item_t           step;
-  msg_num_t        msg_after;
-  pos_t            start_after;
-  logic            end_known_after;
-  pos_t            end_after;
-  logic     [7:0]  len_byte_after;
-  logic            tail_after;
-  logic            stuck_after;
+  item_t               step;
+  msg_num_t            msg_after;
+  pos_t                start_after;
+  logic                end_known_after;
+  pos_t                end_after;
+  logic     [7:0]      len_byte_after;
+  logic                tail_after;
+  logic                stuck_after;
 
   function automatic logic [7:0] byte_at(input logic [RX_DATA_W-1:0] data, input logic [2:0] lane);
     return data[8*lane+:8];
@@ -120,7 +120,7 @@ module hfh_arb_walker #(
   // TEMPLATE LOOKUP
   always_comb begin
     /* verilator lint_off UNUSEDSIGNAL */
-    template_t  tmpl;
+    template_t tmpl;
     /* verilator lint_on UNUSEDSIGNAL */
     field_pos_t last_seq;
     field_pos_t last_count;
@@ -128,22 +128,22 @@ module hfh_arb_walker #(
     logic [3:0] seq_bytes;
     logic [3:0] count_bytes;
     logic [3:0] session_bytes;
-    tmpl          = templates[chan_cfg[info.channel].template_id];
-    seq_bytes     = (tmpl.seq.bytes > 4'd8) ? 4'd8 : tmpl.seq.bytes;
-    count_bytes   = (tmpl.count.bytes > 4'd8) ? 4'd8 : tmpl.count.bytes;
-    session_bytes = (tmpl.session.bytes > 4'd8) ? 4'd8 : tmpl.session.bytes;
+    tmpl                  = templates[chan_cfg[info.channel].template_id];
+    seq_bytes             = (tmpl.seq.bytes > 4'd8) ? 4'd8 : tmpl.seq.bytes;
+    count_bytes           = (tmpl.count.bytes > 4'd8) ? 4'd8 : tmpl.count.bytes;
+    session_bytes         = (tmpl.session.bytes > 4'd8) ? 4'd8 : tmpl.session.bytes;
 
-    context_in             = '0;
-    context_in.channel     = info.channel;
-    context_in.line        = info.line;
-    context_in.stamp       = info.stamp;
-    context_in.limit       = info_limit ? pos_t'(info.udp_bytes) : '1;
-    context_in.header_end  = pos_t'(tmpl.header_bytes);
-    context_in.len_offset  = pos_t'(tmpl.msg_len.offset);
-    context_in.len_bytes   = tmpl.msg_len.bytes;
-    context_in.len_adjust  = pos_t'(tmpl.msg_len_adjust);
-    context_in.min_len     = pos_t'(tmpl.msg_len.offset) + pos_t'(tmpl.msg_len.bytes);
-    context_in.little      = tmpl.little_endian;
+    context_in            = '0;
+    context_in.channel    = info.channel;
+    context_in.line       = info.line;
+    context_in.stamp      = info.stamp;
+    context_in.limit      = info_limit ? pos_t'(info.udp_bytes) : '1;
+    context_in.header_end = pos_t'(tmpl.header_bytes);
+    context_in.len_offset = pos_t'(tmpl.msg_len.offset);
+    context_in.len_bytes  = tmpl.msg_len.bytes;
+    context_in.len_adjust = pos_t'(tmpl.msg_len_adjust);
+    context_in.min_len    = pos_t'(tmpl.msg_len.offset) + pos_t'(tmpl.msg_len.bytes);
+    context_in.little     = tmpl.little_endian;
 
     // Value byte j, least significant first, sits at its own payload position
     for (int j = 0; j < 8; j++) begin
@@ -162,8 +162,8 @@ module hfh_arb_walker #(
           field_pos_t'(tmpl.count.offset) + field_pos_t'(count_bytes) - field_pos_t'(j + 1);
     end
 
-    last_seq     = field_pos_t'(tmpl.seq.offset) + field_pos_t'(seq_bytes);
-    last_count   = field_pos_t'(tmpl.count.offset) + field_pos_t'(count_bytes);
+    last_seq = field_pos_t'(tmpl.seq.offset) + field_pos_t'(seq_bytes);
+    last_count = field_pos_t'(tmpl.count.offset) + field_pos_t'(count_bytes);
     last_session = (session_bytes == 0) ? '0 :
         field_pos_t'(tmpl.session.offset) + field_pos_t'(session_bytes);
     context_in.need_end = pos_t'(last_seq);
@@ -253,30 +253,30 @@ module hfh_arb_walker #(
   // second boundary in the same beat is followed only from an end known at the cycle start,
   // so one adder chain at most follows the field bytes.
   always_comb begin
-    logic     region_known;
-    pos_t     region_end;
-    logic     region_chained;
-    logic     region_bad;
-    pos_t     field_first;
-    pos_t     field_last;
-    pos_t     length;
-    logic     field_here;
-    logic     bounded;
-    logic     next_tail;
-    logic     next2_tail;
-    pos_t     next_field;
-    pos_t     next_field_last;
-    pos_t     next_length;
-    pos_t     next_end;
-    pos_t     next_base;
-    pos_t     next_value;
-    pos_t     value;
-    pos_t     start_adjusted;
-    logic     next_known;
-    logic     next_bad;
-    logic     deferred;
-    logic [3:0] bound;
-    msg_num_t last_msg;
+    logic           region_known;
+    pos_t           region_end;
+    logic           region_chained;
+    logic           region_bad;
+    pos_t           field_first;
+    pos_t           field_last;
+    pos_t           length;
+    logic           field_here;
+    logic           bounded;
+    logic           next_tail;
+    logic           next2_tail;
+    pos_t           next_field;
+    pos_t           next_field_last;
+    pos_t           next_length;
+    pos_t           next_end;
+    pos_t           next_base;
+    pos_t           next_value;
+    pos_t           value;
+    pos_t           start_adjusted;
+    logic           next_known;
+    logic           next_bad;
+    logic           deferred;
+    logic     [3:0] bound;
+    msg_num_t       last_msg;
 
     step            = '0;
     step.data       = current.data;
@@ -325,14 +325,20 @@ module hfh_arb_walker #(
       end
       if (field_here) begin
         value = field_value(
-            ((field_first >> 3) == (base >> 3)) ? byte_at(current.data, field_first[2:0]) :
-                                                  len_byte,
-            byte_at(current.data, field_last[2:0]), context_q.len_bytes, context_q.little);
-        length         = value + context_q.len_adjust;
-        region_end     = start_adjusted + value;
+          ((field_first >> 3) == (base >> 3)) ? byte_at(
+            current.data, field_first[2:0]
+          ) : len_byte,
+          byte_at(
+            current.data, field_last[2:0]
+          ),
+          context_q.len_bytes,
+          context_q.little
+        );
+        length = value + context_q.len_adjust;
+        region_end = start_adjusted + value;
         region_chained = 1'b1;
-        region_bad     = (length == '0) || (length < context_q.min_len);
-        region_known   = !region_bad;
+        region_bad = (length == '0) || (length < context_q.min_len);
+        region_known = !region_bad;
       end
     end
 
@@ -347,10 +353,10 @@ module hfh_arb_walker #(
       end_after       = region_end;
     end
 
-    bounded     = region_known && (region_end < beat_end);
-    bound      = 4'(region_end - base);
-    next_tail  = !(header_done || header_now) || (msg + 1'b1 > msg_num_t'(count_now));
-    next2_tail = !(header_done || header_now) || (msg + msg_num_t'(2) > msg_num_t'(count_now));
+    bounded         = region_known && (region_end < beat_end);
+    bound           = 4'(region_end - base);
+    next_tail       = !(header_done || header_now) || (msg + 1'b1 > msg_num_t'(count_now));
+    next2_tail      = !(header_done || header_now) || (msg + msg_num_t'(2) > msg_num_t'(count_now));
 
     // Next message, started at the boundary
     next_field      = region_end + context_q.len_offset;
@@ -372,12 +378,19 @@ module hfh_arb_walker #(
       if (region_chained) begin
         deferred = 1'b1;
       end else begin
-        next_value  = field_value(byte_at(current.data, next_field[2:0]),
-                                  byte_at(current.data, next_field_last[2:0]),
-                                  context_q.len_bytes, context_q.little);
+        next_value = field_value(
+          byte_at(
+            current.data, next_field[2:0]
+          ),
+          byte_at(
+            current.data, next_field_last[2:0]
+          ),
+          context_q.len_bytes,
+          context_q.little
+        );
         next_length = next_value + context_q.len_adjust;
-        next_bad    = (next_length == '0) || (next_length < context_q.min_len);
-        next_known  = !next_bad;
+        next_bad = (next_length == '0) || (next_length < context_q.min_len);
+        next_known = !next_bad;
       end
     end
     next_end = next_base + next_value;

@@ -12,10 +12,10 @@ module arb_gap_model (
     output hfh_pkg::declare_cmd_t declare,
 
     // Cycle in which each event entered the block's event FIFO, in order
-    input logic [1:0] event_push,
-    input longint     now,
+    input logic   [1:0] event_push,
+    input longint       now,
 
-    input hfh_pkg::chan_cfg_t chan_cfg   [64],
+    input hfh_pkg::chan_cfg_t chan_cfg     [64],
     input int                 template_kind[64]
 );
 
@@ -32,14 +32,14 @@ module arb_gap_model (
   } record_t;
 
   longint      cycle;
-  longint      stamps[$];
-  bit          armed[64];
-  longint      deadline[64];
-  int          pending[$];
+  longint      stamps        [          $];
+  bit          armed         [         64];
+  longint      deadline      [         64];
+  int          pending       [          $];
   int          ready_percent;
   int unsigned seed;
-  record_t     history[$];
-  int          events_seen[hole_kind_e];
+  record_t     history       [          $];
+  int          events_seen   [hole_kind_e];
   int          declared_now;
   bit          keep_history;
 
@@ -67,7 +67,14 @@ module arb_gap_model (
     c    = int'(e.channel);
     kind = template_kind[c];
     events_seen[e.kind]++;
-    r = '{kind: e.kind, channel: c, lo: longint'(e.lo), hi: longint'(e.hi), t0: t0, seen: cycle};
+    r = '{
+        kind: e.kind,
+        channel: c,
+        lo: longint'(e.lo),
+        hi: longint'(e.hi),
+        t0: t0,
+        seen: cycle
+    };
     if (keep_history) begin
       history.push_back(r);
     end

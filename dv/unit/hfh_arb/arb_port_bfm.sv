@@ -6,10 +6,10 @@ module arb_port_bfm #(
     input logic clk,
     input logic rst_n,
 
-    output logic                 beat_valid,
-    input  logic                 beat_ready,
-    output hfh_pkg::pay_beat_t   beat,
-    output hfh_pkg::pkt_info_t   info,
+    output logic                  beat_valid,
+    input  logic                  beat_ready,
+    output hfh_pkg::pay_beat_t    beat,
+    output hfh_pkg::pkt_info_t    info,
     output hfh_pkg::replay_desc_t replay
 );
 
@@ -22,22 +22,22 @@ module arb_port_bfm #(
     replay_desc_t replay;
   } queued_beat_t;
 
-  Frame          frames[$];
-  replay_desc_t  descs[$];
-  queued_beat_t  fifo[$];
-  int            line_rate;      // 1: beats arrive at 390.625 MHz and wait in a bounded FIFO
-  int            idle_percent;   // free mode: chance of an idle cycle on the port
-  int            overflows;
-  int            beats_sent;
-  int            frames_sent;
-  longint        cycle;
-  int            phase;
-  int            pos;
-  bit            in_frame;
-  int            pre_slots;
-  Frame          current;
-  replay_desc_t  current_desc;
-  int unsigned   seed;
+  Frame         frames                                                                  [$];
+  replay_desc_t descs                                                                   [$];
+  queued_beat_t fifo                                                                    [$];
+  int           line_rate;  // 1: beats arrive at 390.625 MHz and wait in a bounded FIFO
+  int           idle_percent;  // free mode: chance of an idle cycle on the port
+  int           overflows;
+  int           beats_sent;
+  int           frames_sent;
+  longint       cycle;
+  int           phase;
+  int           pos;
+  bit           in_frame;
+  int           pre_slots;
+  Frame         current;
+  replay_desc_t current_desc;
+  int unsigned  seed;
 
   initial begin
     line_rate    = 0;
@@ -76,7 +76,7 @@ module arb_port_bfm #(
     int           total;
     int           stop;
     total = current.payload.size();
-    stop  = (current.cut_bytes > 0 && current.cut_bytes < total) ? current.cut_bytes : total;
+    stop = (current.cut_bytes > 0 && current.cut_bytes < total) ? current.cut_bytes : total;
     q = '{default: '0};
     q.beat.first = (pos == 0);
     for (int lane = 0; lane < 8; lane++) begin
@@ -89,8 +89,8 @@ module arb_port_bfm #(
       q.beat.keep[0] = 1'b1;
     end
     pos += 8;
-    q.beat.last    = (pos >= stop);
-    q.beat.aborted = q.beat.last && current.aborted;
+    q.beat.last      = (pos >= stop);
+    q.beat.aborted   = q.beat.last && current.aborted;
     q.info.channel   = chan_t'(current.channel);
     q.info.line      = current.line;
     q.info.udp_bytes = 16'(total);
@@ -99,7 +99,6 @@ module arb_port_bfm #(
     if (line_rate != 0 && fifo.size() >= RX_DEPTH) begin
       // The receive FIFO is full: the beat is lost and the frame closes with an abort mark
       overflows++;
-      $display("BFM %0d overflow at cycle %0d", PORT, cycle);
       if (fifo.size() > 0) begin
         fifo[$].beat.last    = 1'b1;
         fifo[$].beat.aborted = 1'b1;

@@ -32,32 +32,32 @@ module arb_split_model (
     byte unsigned bytes[$];
   } context_t;
 
-  context_t     contexts[5];
-  abort_rpt_t   reports[$];
-  int           credit_delay[$];
-  int           ready_percent;
-  int unsigned  seed;
-  int           session_of[64];   // session number of the messages now arriving, per channel
-  bit           started[64];
-  int           tokens[64][token_e];
-  int           messages;
-  int           replayed;
-  int           deferred_beats;
-  int           credits_back;
-  int           errors;
-  int           replay_seen[64][longint];
+  context_t contexts[5];
+  abort_rpt_t reports[$];
+  int credit_delay[$];
+  int ready_percent;
+  int unsigned seed;
+  int session_of[64];  // session number of the messages now arriving, per channel
+  bit started[64];
+  int tokens[64][token_e];
+  int messages;
+  int replayed;
+  int deferred_beats;
+  int credits_back;
+  int errors;
+  int replay_seen[64][longint];
   // Token order check: each declared range's token sits between the messages around it
-  longint       last_live[64];
-  longint       token_lo[64][$];
+  longint last_live[64];
+  longint token_lo[64][$];
 
   initial begin
-    ready_percent = 100;
-    seed          = 32'h5EED_0001;
-    errors        = 0;
-    messages      = 0;
-    replayed      = 0;
+    ready_percent  = 100;
+    seed           = 32'h5EED_0001;
+    errors         = 0;
+    messages       = 0;
+    replayed       = 0;
     deferred_beats = 0;
-    credits_back  = 0;
+    credits_back   = 0;
     for (int c = 0; c < 64; c++) begin
       session_of[c] = 0;
       started[c]    = 0;
@@ -119,7 +119,7 @@ module arb_split_model (
 
   function automatic void deliver(input int source, input int length);
     context_t     x;
-    byte unsigned msg[$];
+    byte unsigned msg         [$];
     byte unsigned expect_bytes[$];
     longint       seq;
     int           session;
@@ -197,13 +197,13 @@ module arb_split_model (
         if (started[beat.desc.channel]) begin
           session_of[beat.desc.channel]++;
         end
-        started[beat.desc.channel] = 1;
+        started[beat.desc.channel]   = 1;
         last_live[beat.desc.channel] = -1;
       end
       if (beat.desc.token_kind == TOKEN_GAP || beat.desc.token_kind == TOKEN_ABORT) begin
         if (last_live[beat.desc.channel] >= longint'(beat.desc.first_seq)) begin
-          $display("SPLIT ERROR: channel %0d token at %0d follows message %0d",
-                   beat.desc.channel, beat.desc.first_seq, last_live[beat.desc.channel]);
+          $display("SPLIT ERROR: channel %0d token at %0d follows message %0d", beat.desc.channel,
+                   beat.desc.first_seq, last_live[beat.desc.channel]);
           errors++;
         end
         token_lo[beat.desc.channel].push_back(longint'(beat.desc.first_seq));
@@ -240,7 +240,7 @@ module arb_split_model (
     if (beat.last) begin
       if (beat.aborted || contexts[source].left != 0 || contexts[source].bad) begin
         abort_rpt_t r;
-        r = '0;
+        r               = '0;
         r.channel       = chan_t'(contexts[source].channel);
         r.first_missing = seq_t'(contexts[source].seq);
         r.packet_end    = seq_t'(contexts[source].first) + seq_t'(beat.desc.count);

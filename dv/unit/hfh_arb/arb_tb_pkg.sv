@@ -121,47 +121,59 @@ package arb_tb_pkg;
   endfunction
 
   // UDP payload of a packet [s, s + count)
-  function automatic bytes_t packet_bytes(input int kind, input int channel, input int session,
-                                          input longint s, input int count,
-                                          input longint unsigned session_field,
-                                          input int length_lo, input int length_hi);
+  function automatic bytes_t packet_bytes(
+      input int kind, input int channel, input int session, input longint s, input int count,
+      input longint unsigned session_field, input int length_lo, input int length_hi);
     bytes_t b;
     case (kind)
-      0: b = {be_bytes(session_field, 8), be_bytes(s, 8), be_bytes(longint'(count), 2),
-              be_bytes(0, 2)};
-      1: b = {le_bytes(s, 8), le_bytes(longint'(count), 2), le_bytes(session_field, 4),
-              le_bytes(0, 2)};
+      0:
+      b = {
+        be_bytes(session_field, 8), be_bytes(s, 8), be_bytes(longint'(count), 2), be_bytes(0, 2)
+      };
+      1:
+      b = {
+        le_bytes(s, 8), le_bytes(longint'(count), 2), le_bytes(session_field, 4), le_bytes(0, 2)
+      };
       default: b = {be_bytes(s, 8), be_bytes(longint'(count), 2), be_bytes(0, 2)};
     endcase
     for (int i = 0; i < count; i++) begin
-      b = {b, message_bytes(kind, channel, session, s + i,
-                            message_length(kind, channel, session, s + i, length_lo, length_hi))};
+      b = {
+        b,
+        message_bytes(
+            kind,
+            channel,
+            session,
+            s + i,
+            message_length(
+                kind, channel, session, s + i, length_lo, length_hi)
+        )
+      };
     end
     return b;
   endfunction
 
   // FRAMES
   class Frame;
-    int              channel;
-    bit              line;
-    int              session;   // session number, or -1 for a corrupt field
-    longint          s;
-    int              count;
-    bit              aborted;   // FCS error on the last beat
-    int              cut_bytes; // bytes that reach the block before the abort, 0 for all
-    int              gap;       // idle core cycles before the frame
-    byte unsigned    payload[$];
+    int           channel;
+    bit           line;
+    int           session;  // session number, or -1 for a corrupt field
+    longint       s;
+    int           count;
+    bit           aborted;  // FCS error on the last beat
+    int           cut_bytes;  // bytes that reach the block before the abort, 0 for all
+    int           gap;  // idle core cycles before the frame
+    byte unsigned payload                                                              [$];
   endclass
 
   // LEDGER
   // Every sequence of every session is delivered at most once, in order, and every one that is
   // not delivered lies in exactly one declared range.
   class Ledger;
-    int unsigned delivered[CHANNELS][longint];
-    int unsigned declared [CHANNELS][longint];
-    longint      last_key [CHANNELS];
-    longint      sent_lo  [CHANNELS][int];   // session number: lowest sequence sent
-    longint      sent_hi  [CHANNELS][int];   // session number: end of what was sent
+    int unsigned delivered       [CHANNELS][longint];
+    int unsigned declared        [CHANNELS][longint];
+    longint      last_key        [CHANNELS];
+    longint      sent_lo         [CHANNELS][int];  // session number: lowest sequence sent
+    longint      sent_hi         [CHANNELS][int];  // session number: end of what was sent
     int          errors;
     int          delivered_total;
     int          declared_total;
@@ -187,7 +199,8 @@ package arb_tb_pkg;
       return (longint'(session) << 40) + seq;
     endfunction
 
-    function void note_sent(input int channel, input int session, input longint lo, input longint hi);
+    function void note_sent(input int channel, input int session, input longint lo,
+                            input longint hi);
       if (!sent_lo[channel].exists(session) || lo < sent_lo[channel][session]) begin
         sent_lo[channel][session] = lo;
       end
@@ -200,8 +213,9 @@ package arb_tb_pkg;
       longint k;
       k = key(session, seq);
       if (k <= last_key[channel]) begin
-        $display("LEDGER ERROR: channel %0d session %0d seq %0d delivered out of order (after key %0h)",
-                 channel, session, seq, last_key[channel]);
+        $display(
+            "LEDGER ERROR: channel %0d session %0d seq %0d delivered out of order (after key %0h)",
+            channel, session, seq, last_key[channel]);
         errors++;
       end
       last_key[channel] = k;
@@ -278,10 +292,12 @@ package arb_tb_pkg;
       foreach (delivered[channel][k]) begin
         int session;
         session = int'(k >> 40);
-        if (!sent_hi[channel].exists(session) || (k & 40'hFF_FFFF_FFFF) >= sent_hi[channel][session])
-        begin
+        if (!sent_hi[channel].exists(
+                session
+            ) || (k & 40'hFF_FFFF_FFFF) >= sent_hi[channel][session]) begin
           if (!quiet) begin
-            $display("LEDGER ERROR: channel %0d delivered a sequence never sent (key %0h)", channel, k);
+            $display("LEDGER ERROR: channel %0d delivered a sequence never sent (key %0h)",
+                     channel, k);
           end
           failures++;
         end

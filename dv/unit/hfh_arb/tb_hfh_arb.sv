@@ -9,8 +9,8 @@ module tb_hfh_arb;
   localparam longint WATCHDOG = 3_000_000;
 
   // CLOCK AND RESET
-  logic clk;
-  logic rst_n;
+  logic   clk;
+  logic   rst_n;
   longint cycle;
 
   initial begin
@@ -27,34 +27,34 @@ module tb_hfh_arb;
   end
 
   // DUT SIGNALS
-  logic      [PORTS-1:0] pay_beat_valid;
-  logic      [PORTS-1:0] pay_beat_ready;
-  pay_beat_t             pay_beat      [PORTS];
-  pkt_info_t             pkt_info      [PORTS];
-  replay_desc_t          unused_replay [PORTS];
-  chan_cfg_t             chan_cfg      [MAX_CHANNELS];
-  template_t             templates     [MAX_TEMPLATES];
-  int                    template_kind [64];
-  logic                  replay_beat_valid;
-  logic                  replay_beat_ready;
-  pay_beat_t             replay_beat;
-  replay_desc_t          replay_desc;
-  pkt_info_t             replay_info;
-  logic                  hole_evt_valid;
-  logic                  hole_evt_ready;
-  hole_evt_t             hole_evt;
-  logic                  declare_cmd_valid;
-  logic                  declare_cmd_ready;
-  declare_cmd_t          declare_cmd;
-  logic                  mrg_beat_valid;
-  logic                  mrg_beat_ready;
-  mrg_beat_t             mrg_beat;
-  logic                  abort_rpt_valid;
-  logic                  abort_rpt_ready;
-  abort_rpt_t            abort_rpt;
-  logic                  deferred_credit;
-  stat_inc_t             stat_inc      [hfh_arb_pkg::ENGINE_STATS];
-  logic      [1:0]       event_push;
+  logic         [PORTS-1:0] pay_beat_valid;
+  logic         [PORTS-1:0] pay_beat_ready;
+  pay_beat_t                pay_beat          [                    PORTS];
+  pkt_info_t                pkt_info          [                    PORTS];
+  replay_desc_t             unused_replay     [                    PORTS];
+  chan_cfg_t                chan_cfg          [             MAX_CHANNELS];
+  template_t                templates         [            MAX_TEMPLATES];
+  int                       template_kind     [                       64];
+  logic                     replay_beat_valid;
+  logic                     replay_beat_ready;
+  pay_beat_t                replay_beat;
+  replay_desc_t             replay_desc;
+  pkt_info_t                replay_info;
+  logic                     hole_evt_valid;
+  logic                     hole_evt_ready;
+  hole_evt_t                hole_evt;
+  logic                     declare_cmd_valid;
+  logic                     declare_cmd_ready;
+  declare_cmd_t             declare_cmd;
+  logic                     mrg_beat_valid;
+  logic                     mrg_beat_ready;
+  mrg_beat_t                mrg_beat;
+  logic                     abort_rpt_valid;
+  logic                     abort_rpt_ready;
+  abort_rpt_t               abort_rpt;
+  logic                     deferred_credit;
+  stat_inc_t                stat_inc          [hfh_arb_pkg::ENGINE_STATS];
+  logic         [      1:0] event_push;
 
   hfh_arb #(
       .CFG(CFG)
@@ -146,27 +146,41 @@ module tb_hfh_arb;
   );
 
   // TRACE
-  bit trace;
-  initial trace = $test$plusargs("trace");
+  bit     trace;
+  longint trace_from;
+  initial begin
+    trace = $test$plusargs("trace");
+    if ($value$plusargs("trace_from=%d", trace_from)) begin
+      trace = 1'b0;
+    end else begin
+      trace_from = -1;
+    end
+  end
+  always @(posedge clk) begin
+    if (trace_from >= 0 && cycle == trace_from) begin
+      trace = 1'b1;
+    end
+  end
   always @(negedge clk) begin
     if (trace && rst_n && u_dut.u_engine.e3_valid) begin
-      $display("[%0d] op %s ch %0d a %0d b %0d c %0d kind %0d ab %0d full %0d | next %0d high %0d F %0d[%0d,%0d) S %0d[%0d,%0d) iss %0d -> next %0d high %0d F %0d[%0d,%0d) S %0d[%0d,%0d) plan %0d keep %0d+%0d t %0d ev %b/%0d,%0d parks %b",
-               cycle, u_dut.u_engine.e3_op.op.name(), u_dut.u_engine.e3_op.channel,
-               u_dut.u_engine.e3_op.a, u_dut.u_engine.e3_op.b, u_dut.u_engine.e3_op.c,
-               u_dut.u_engine.e3_op.kind, u_dut.u_engine.e3_op.aborted, u_dut.u_engine.e3_op.full,
-               u_dut.u_engine.e3_state.next, u_dut.u_engine.e3_state.high,
-               u_dut.u_engine.e3_state.first.valid, u_dut.u_engine.e3_state.first.lo,
-               u_dut.u_engine.e3_state.first.hi, u_dut.u_engine.e3_state.second.valid,
-               u_dut.u_engine.e3_state.second.lo, u_dut.u_engine.e3_state.second.hi,
-               u_dut.u_engine.e3_state.issue,
-               u_dut.u_engine.rule_state.next, u_dut.u_engine.rule_state.high,
-               u_dut.u_engine.rule_state.first.valid, u_dut.u_engine.rule_state.first.lo,
-               u_dut.u_engine.rule_state.first.hi, u_dut.u_engine.rule_state.second.valid,
-               u_dut.u_engine.rule_state.second.lo, u_dut.u_engine.rule_state.second.hi,
-               u_dut.u_engine.rule_decision.plan, u_dut.u_engine.rule_decision.keep_first,
-               u_dut.u_engine.rule_decision.keep_count, u_dut.u_engine.rule_decision.ticket,
-               u_dut.u_engine.rule_event_valid, u_dut.u_engine.rule_events[0].kind,
-               u_dut.u_engine.rule_events[1].kind, u_dut.u_engine.rule_park_valid);
+      $display(
+          "[%0d] op %s ch %0d a %0d b %0d c %0d kind %0d ab %0d full %0d | next %0d high %0d F %0d[%0d,%0d) S %0d[%0d,%0d) iss %0d -> next %0d high %0d F %0d[%0d,%0d) S %0d[%0d,%0d) plan %0d keep %0d+%0d t %0d ev %b/%0d,%0d parks %b",
+          cycle, u_dut.u_engine.e3_op.op.name(), u_dut.u_engine.e3_op.channel,
+          u_dut.u_engine.e3_op.a, u_dut.u_engine.e3_op.b, u_dut.u_engine.e3_op.c,
+          u_dut.u_engine.e3_op.kind, u_dut.u_engine.e3_op.aborted, u_dut.u_engine.e3_op.full,
+          u_dut.u_engine.e3_state.next, u_dut.u_engine.e3_state.high,
+          u_dut.u_engine.e3_state.first.valid, u_dut.u_engine.e3_state.first.lo,
+          u_dut.u_engine.e3_state.first.hi, u_dut.u_engine.e3_state.second.valid,
+          u_dut.u_engine.e3_state.second.lo, u_dut.u_engine.e3_state.second.hi,
+          u_dut.u_engine.e3_state.issue, u_dut.u_engine.rule_state.next,
+          u_dut.u_engine.rule_state.high, u_dut.u_engine.rule_state.first.valid,
+          u_dut.u_engine.rule_state.first.lo, u_dut.u_engine.rule_state.first.hi,
+          u_dut.u_engine.rule_state.second.valid, u_dut.u_engine.rule_state.second.lo,
+          u_dut.u_engine.rule_state.second.hi, u_dut.u_engine.rule_decision.plan,
+          u_dut.u_engine.rule_decision.keep_first, u_dut.u_engine.rule_decision.keep_count,
+          u_dut.u_engine.rule_decision.ticket, u_dut.u_engine.rule_event_valid,
+          u_dut.u_engine.rule_events[0].kind, u_dut.u_engine.rule_events[1].kind,
+          u_dut.u_engine.rule_park_valid);
     end
     if (trace && rst_n && u_dut.u_buffer.take_item) begin
       $display("[%0d]   release slot %0d kind %0d ch %0d ticket %0d page %0d packets %0d seq %0d",
@@ -183,12 +197,72 @@ module tb_hfh_arb;
       end
     end
     if (trace && rst_n && mrg_beat_valid && mrg_beat_ready && mrg_beat.first) begin
-      $display("[%0d]   merge src %0d ch %0d token %0d/%0d first %0d count %0d origin %0d last %0d ab %0d",
-               cycle, mrg_beat.source, mrg_beat.desc.channel, mrg_beat.desc.token,
-               mrg_beat.desc.token_kind, mrg_beat.desc.first_seq, mrg_beat.desc.count,
-               mrg_beat.desc.origin, mrg_beat.last, mrg_beat.aborted);
+      $display(
+          "[%0d]   merge src %0d ch %0d token %0d/%0d first %0d count %0d origin %0d last %0d ab %0d",
+          cycle, mrg_beat.source, mrg_beat.desc.channel, mrg_beat.desc.token,
+          mrg_beat.desc.token_kind, mrg_beat.desc.first_seq, mrg_beat.desc.count,
+          mrg_beat.desc.origin, mrg_beat.last, mrg_beat.aborted);
     end
   end
+
+  // LATENCY PROBE
+  // Cycles from a live packet's first payload beat at its port to its first merged beat.
+  int latencies[$];
+  always @(posedge clk) begin
+    if (rst_n && mrg_beat_valid && mrg_beat_ready && mrg_beat.first && !mrg_beat.desc.token &&
+        mrg_beat.source < 3'(4)) begin
+      latencies.push_back(int'(g_port[0].u_bfm.cycle - longint'(mrg_beat.desc.stamp)));
+    end
+  end
+
+  // HEADER WAIT PROBE
+  // Cycles a header offered to the engine waits for it
+  int head_waits[$];
+  int head_wait_now[4];
+  always @(posedge clk) begin
+    for (int p = 0; p < 4; p++) begin
+      if (!rst_n) begin
+        head_wait_now[p] = 0;
+      end else if (u_dut.head_valid[p]) begin
+        if (u_dut.head_ready[p]) begin
+          head_waits.push_back(head_wait_now[p]);
+          head_wait_now[p] = 0;
+        end else begin
+          head_wait_now[p]++;
+        end
+      end
+    end
+  end
+
+  function automatic int max_head_wait();
+    int worst;
+    worst = 0;
+    foreach (head_waits[i]) begin
+      if (head_waits[i] > worst) worst = head_waits[i];
+    end
+    return worst;
+  endfunction
+
+  function automatic void print_latency(input string name);
+    int waits [8];
+    int sorted[$];
+    int n;
+    foreach (waits[i]) waits[i] = 0;
+    foreach (head_waits[i]) begin
+      waits[(head_waits[i]>7)?7 : head_waits[i]]++;
+    end
+    $display("%s: header waits for the engine, 0 to 7+ cycles: %0d %0d %0d %0d %0d %0d %0d %0d",
+             name, waits[0], waits[1], waits[2], waits[3], waits[4], waits[5], waits[6], waits[7]);
+    sorted = latencies;
+    sorted.sort();
+    n = sorted.size();
+    if (n == 0) begin
+      return;
+    end
+    $display(
+        "%s: packet latency in cycles over %0d packets: min %0d median %0d p90 %0d p99 %0d max %0d",
+        name, n, sorted[0], sorted[n/2], sorted[(n*9)/10], sorted[(n*99)/100], sorted[n-1]);
+  endfunction
 
   // INGRESS PROBE
   int overflow_seen[4];
@@ -245,7 +319,7 @@ module tb_hfh_arb;
   int unsigned seed;
   int          failures;
   int          test_errors;
-  string       results[$];
+  string       results     [$];
 
   function automatic int rand_range(input int lo, input int hi);
     int v;
@@ -269,22 +343,31 @@ module tb_hfh_arb;
                                       input longint s, input int count);
     Frame f;
     int   kind;
-    f         = new();
-    kind      = template_kind[channel];
+    f = new();
+    kind = template_kind[channel];
     f.channel = channel;
-    f.line    = line;
+    f.line = line;
     f.session = session;
-    f.s       = s;
-    f.count   = count;
-    f.payload = packet_bytes(kind, channel, session, s, count,
-                             (session < 0) ? 64'hDEAD_BEEF_0BAD_0BAD : session_value(kind, session),
-                             length_min, length_max);
+    f.s = s;
+    f.count = count;
+    f.payload = packet_bytes(
+        kind,
+        channel,
+        session,
+        s,
+        count,
+        (session < 0) ? 64'hDEAD_BEEF_0BAD_0BAD : session_value(
+            kind, session
+        ),
+        length_min,
+        length_max
+    );
     return f;
   endfunction
 
   task automatic send(input int port, input int channel, input bit line, input int session,
-                      input longint s, input int count, input int gap = 0,
-                      input bit aborted = 0, input int cut = 0);
+                      input longint s, input int count, input int gap = 0, input bit aborted = 0,
+                      input int cut = 0);
     Frame f;
     f           = make_frame(channel, line, session, s, count);
     f.gap       = gap;
@@ -298,10 +381,10 @@ module tb_hfh_arb;
 
   // A line sends [lo, hi) in packets of min_count to max_count messages. Lost packets never
   // reach the port; an aborted one is cut at a random byte.
-  task automatic send_stream(input int port, input int channel, input bit line,
-                             input int session, input longint lo, input longint hi,
-                             input int min_count, input int max_count, input int loss = 0,
-                             input int abort = 0, input int gap_max = 0);
+  task automatic send_stream(input int port, input int channel, input bit line, input int session,
+                             input longint lo, input longint hi, input int min_count,
+                             input int max_count, input int loss = 0, input int abort = 0,
+                             input int gap_max = 0);
     longint s;
     int     count;
     s = lo;
@@ -313,8 +396,8 @@ module tb_hfh_arb;
       if (rand_range(0, 99) < loss) begin
         // lost on the wire
       end else if (rand_range(0, 99) < abort) begin
-        send(port, channel, line, session, s, count, rand_range(0, gap_max), 1'b1,
-             rand_range(1, 20 + 24 * count));
+        send(port, channel, line, session, s, count, rand_range(0, gap_max), 1'b1, rand_range(
+             1, 20 + 24 * count));
       end else begin
         send(port, channel, line, session, s, count, rand_range(0, gap_max));
       end
@@ -342,7 +425,11 @@ module tb_hfh_arb;
         quiet = 0;
       end
       if (cycle - start > limit) begin
-        $display("drain: still busy after %0d cycles", limit);
+        $display(
+            "drain: still busy after %0d cycles (ports idle %0b, split idle %0b, gap idle %0b, owed %0d %0d %0d %0d)",
+            limit, ports_idle(), u_split.idle(), u_gap.idle(), u_dut.g_port[0].u_port.owed,
+            u_dut.g_port[1].u_port.owed, u_dut.g_port[2].u_port.owed, u_dut.g_port[3].u_port.owed);
+        ledger.errors++;
         break;
       end
     end
@@ -356,6 +443,8 @@ module tb_hfh_arb;
       stat_count[i] = 0;
     end
     spills = 0;
+    latencies.delete();
+    head_waits.delete();
     g_port[0].u_bfm.flush();
     g_port[1].u_bfm.flush();
     g_port[2].u_bfm.flush();
@@ -380,7 +469,7 @@ module tb_hfh_arb;
     length_min = 24;
     length_max = 24;
     u_split.ready_percent = 100;
-    u_gap.ready_percent   = 100;
+    u_gap.ready_percent = 100;
     for (int p = 0; p < 4; p++) begin
       set_port_mode(p, 0, 0);
     end
@@ -388,13 +477,17 @@ module tb_hfh_arb;
 
   function automatic void set_port_mode(input int port, input int line_rate, input int idle);
     if (port == 0) begin
-      g_port[0].u_bfm.line_rate = line_rate; g_port[0].u_bfm.idle_percent = idle;
+      g_port[0].u_bfm.line_rate = line_rate;
+      g_port[0].u_bfm.idle_percent = idle;
     end else if (port == 1) begin
-      g_port[1].u_bfm.line_rate = line_rate; g_port[1].u_bfm.idle_percent = idle;
+      g_port[1].u_bfm.line_rate = line_rate;
+      g_port[1].u_bfm.idle_percent = idle;
     end else if (port == 2) begin
-      g_port[2].u_bfm.line_rate = line_rate; g_port[2].u_bfm.idle_percent = idle;
+      g_port[2].u_bfm.line_rate = line_rate;
+      g_port[2].u_bfm.idle_percent = idle;
     end else begin
-      g_port[3].u_bfm.line_rate = line_rate; g_port[3].u_bfm.idle_percent = idle;
+      g_port[3].u_bfm.line_rate = line_rate;
+      g_port[3].u_bfm.idle_percent = idle;
     end
   endfunction
 
@@ -417,7 +510,6 @@ module tb_hfh_arb;
   // Ends a test: every channel's ledger is checked and the result recorded
   task automatic finish_test(input string name, input int channels[$], input int extra_errors = 0);
     int errors;
-    probe_report();
     errors = extra_errors + u_split.errors;
     u_split.errors = 0;
     foreach (channels[i]) begin
@@ -426,8 +518,12 @@ module tb_hfh_arb;
     errors += ledger.errors;
     ledger.errors = 0;
     if (errors == 0) begin
-      results.push_back($sformatf("  %-28s PASS  delivered %0d declared %0d", name,
-                                  ledger.delivered_total, ledger.declared_total));
+      results.push_back($sformatf(
+                        "  %-28s PASS  delivered %0d declared %0d",
+                        name,
+                        ledger.delivered_total,
+                        ledger.declared_total
+                        ));
     end else if (is_known_failure(name)) begin
       results.push_back($sformatf("  %-28s FAIL  %0d errors, a known issue", name, errors));
     end else begin
@@ -435,74 +531,10 @@ module tb_hfh_arb;
       failures++;
     end
     $display("%s: %s (%0d errors, delivered %0d, declared %0d, cycle %0d)", name,
-             errors == 0 ? "pass" : "FAIL", errors, ledger.delivered_total,
-             ledger.declared_total, cycle);
+             errors == 0 ? "pass" : "FAIL", errors, ledger.delivered_total, ledger.declared_total,
+             cycle);
   endtask
 
-  // TEMP PROBE
-  int probe_stall[4][8];
-  int probe_maxcount[4];
-  int probe_maxrows[4];
-  int probe_ramuse[4];
-  for (genvar p = 0; p < 4; p++) begin : g_probe
-    always @(posedge clk) begin
-      if (rst_n) begin
-        if (u_dut.g_port[p].u_port.beat_valid && !u_dut.g_port[p].u_port.beat_ready) begin
-          if (!u_dut.g_port[p].u_port.u_staging.in_ready) probe_stall[p][0]++;
-          else if (u_dut.g_port[p].u_port.walk_head_valid && !u_dut.g_port[p].u_port.walk_head_ready) begin
-            if (!u_dut.g_port[p].u_port.room) probe_stall[p][1]++;
-            else if (u_dut.g_port[p].u_port.owed != 0) probe_stall[p][2]++;
-            else if (u_dut.g_port[p].u_port.pending_count != 0) probe_stall[p][3]++;
-            else probe_stall[p][4]++;
-          end else probe_stall[p][5]++;
-        end
-        if (u_dut.g_port[p].u_port.u_staging.rows > probe_maxrows[p]) probe_maxrows[p] = u_dut.g_port[p].u_port.u_staging.rows;
-        if (u_dut.g_port[p].u_port.spill_valid && !u_dut.g_port[p].u_port.spill_ready) probe_stall[p][6]++;
-        if (u_dut.g_port[p].u_port.fetch_valid && !u_dut.g_port[p].u_port.fetch_ready) probe_stall[p][7]++;
-      end
-    end
-  end
-  int probe_ram[6];
-  always @(posedge clk) if (rst_n) begin
-    if (u_dut.u_buffer.fetch_take != 0) probe_ram[0]++;
-    if (u_dut.u_buffer.spill_take != 0) probe_ram[1]++;
-    if (u_dut.u_buffer.read_grant) probe_ram[2]++;
-    if (u_dut.u_buffer.row_take != 0) probe_ram[3]++;
-    if (!u_dut.u_buffer.ram_enable) probe_ram[4]++;
-    probe_ram[5]++;
-  end
-  int probe_once = 0;
-  always @(posedge clk) if (rst_n && probe_once < 3) begin
-    for (int p = 0; p < 4; p++) if (u_dut.u_buffer.spill_valid[p] && !u_dut.u_buffer.spill_take[p] && u_dut.u_buffer.alloc_want[4+p] && !u_dut.u_buffer.alloc_grant[4+p]) begin
-      int k[4]; int ids[128];
-      k = '{0,0,0,0};
-      for (int i = 0; i < 128; i++) ids[i] = 0;
-      for (int g = 0; g < 64; g++) begin k[u_dut.u_buffer.owners[g].kind]++; ids[u_dut.u_buffer.owners[g].id]++; end
-      $display("PROBE cycle %0d port %0d alloc refused: free %0d writer %0d ahead %0d queued %0d ok %b want %b", cycle, p, u_dut.u_buffer.free_count, k[1], k[2], k[3], u_dut.u_buffer.alloc_ok, u_dut.u_buffer.alloc_want);
-      for (int i = 0; i < 128; i++) if (ids[i] != 0) $display("   id %0d: %0d pages", i, ids[i]);
-      probe_once++;
-    end
-  end
-  int probe_two = 0;
-  always @(posedge clk) if (rst_n && probe_two < 6) begin
-    if (u_dut.g_port[2].u_port.spill_valid && !u_dut.g_port[2].u_port.spill_ready) begin
-      $display("PROBE2 cycle %0d buf spill_valid %b has_page %b tail_full %b take %b fetch_take %b row_take %b read %b port_last %b", cycle, u_dut.u_buffer.spill_valid, u_dut.u_buffer.flags[2].has_page, u_dut.u_buffer.flags[2].tail_full, u_dut.u_buffer.spill_take, u_dut.u_buffer.fetch_take, u_dut.u_buffer.row_take, u_dut.u_buffer.read_grant, u_dut.u_buffer.port_last);
-      probe_two++;
-    end
-  end
-  always @(posedge clk) if (rst_n && cycle >= 120 && cycle < 215) begin
-      $display("P3 %0d: v%b r%b cnt %0d rows %0d fetches %0d pair %b spv %b spr %b fv %b fr %b | out_v %b out_r %b rec_v %b live_v %b live_r %b wr_v %b wr_r %b", cycle,
-        u_dut.g_port[2].u_port.beat_valid, u_dut.g_port[2].u_port.beat_ready,
-        u_dut.g_port[2].u_port.u_staging.count, u_dut.g_port[2].u_port.u_staging.rows, u_dut.g_port[2].u_port.u_staging.fetches, u_dut.g_port[2].u_port.u_staging.pair_valid,
-        u_dut.g_port[2].u_port.spill_valid, u_dut.g_port[2].u_port.spill_ready, u_dut.g_port[2].u_port.fetch_valid, u_dut.g_port[2].u_port.fetch_ready,
-        u_dut.g_port[2].u_port.item_out_valid, u_dut.g_port[2].u_port.item_out_ready, u_dut.g_port[2].u_port.record_out_valid,
-        u_dut.g_port[2].u_port.live_valid, u_dut.g_port[2].u_port.live_ready, u_dut.g_port[2].u_port.write_valid, u_dut.g_port[2].u_port.write_ready);
-  end
-  function automatic void probe_report();
-    $display("PROBE ram fetch %0d spill %0d read %0d store %0d idle %0d cycles %0d", probe_ram[0], probe_ram[1], probe_ram[2], probe_ram[3], probe_ram[4], probe_ram[5]);
-    for (int p = 0; p < 4; p++) $display("PROBE port %0d: stage_full %0d room %0d owed %0d pending %0d head %0d other %0d spillwait %0d fetchwait %0d maxrows %0d",
-      p, probe_stall[p][0], probe_stall[p][1], probe_stall[p][2], probe_stall[p][3], probe_stall[p][4], probe_stall[p][5], probe_stall[p][6], probe_stall[p][7], probe_maxrows[p]);
-  endfunction
 
   `include "arb_tests.svh"
 

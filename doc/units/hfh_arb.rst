@@ -1,0 +1,370 @@
+=======
+hfh_arb
+=======
+
+``hfh_arb`` merges the A and B lines of every channel into one stream of messages in sequence order. Each of the four payload ports has a message walker that reads the template's header fields and follows the message length field at eight bytes a cycle. The header goes to a decision engine, which keeps each channel's sequence state in a single-port RAM and decides the packet as a duplicate, a cut-through packet with a head and tail trim, or a packet to store in the ahead buffer. A trim stage per port then keeps exactly the decided messages and packs them into 128-bit beats. The merge interleaves the four live ports and one deferred source (buffer releases and admitted replay) towards ``hfh_split``, one packet of a channel at a time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Contents
+   * - ``hfh_arb``
+     - top, port and replay instances, input gating after reset
+   * - ``hfh_arb_port``
+     - one payload port: walker, staging, pending header, packet records, trim
+   * - ``hfh_arb_walker``
+     - header fields and message boundaries of one port
+   * - ``hfh_arb_stage``
+     - 16-item staging queue that continues in buffer pages when full
+   * - ``hfh_arb_trim``
+     - kept bytes, 128-bit packing, wait for the channel's turn, stores, end requests
+   * - ``hfh_arb_engine``
+     - operation issue, state RAM, pipeline E0 to E4, event FIFO, per-channel flags
+   * - ``hfh_arb_rules``
+     - the sequencing rules of one operation, combinational
+   * - ``hfh_arb_buffer``
+     - 16 KiB page RAM, page owners and links, store writers, overflow queues, parking, release reader
+   * - ``hfh_arb_merge``
+     - five sources into one stream, deferred credits, channel turns, expected split reports
+   * - ``hfh_arb_pkg``
+     - internal types and sizes
+
+Pipeline and latency
+====================
+
+A payload beat passes four registers on its way to ``hfh_split``. The decision runs beside it, started by the word that carries the last header field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Stage
+     - Cycles
+     - Work
+   * - walker input
+     - 1
+     - beat and packet context registered
+   * - walker step
+     - 1
+     - header field bytes captured, one or two message boundaries found, pieces written to staging
+   * - header register
+     - (1)
+     - header fields raised the cycle after the word carrying the last of them
+   * - engine E0 to E3
+     - (4)
+     - state read, forwarding, 64-bit compares, rules and state write
+   * - engine E4
+     - (1)
+     - decision, events, parks, relabels and statistics registered
+   * - trim
+     - 1
+     - kept bytes appended, 128-bit beat into the trim output register
+   * - merge
+     - 1
+     - source chosen, beat into the output register
+
+With the engine idle, a decision is ready 6 cycles after the count word is accepted at the port. Two pieces of eight bytes make a merged beat, so a packet's first beat leaves one cycle after its second kept piece. The engine takes one operation every two cycles, so four headers offered in the same cycle wait 0, 2, 4 and 6 cycles. Packet ends, split reports and declarations wait behind headers until one of them has waited 15 cycles.
+
+Measured from the cycle a packet's first payload beat enters the port model to its first merged beat, with a 20-byte header and 24-byte messages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Min
+     - Median
+     - p90
+     - p99
+     - Max
+   * - one channel per port, headers in the same cycle (``arb_header_collision``)
+     - 15
+     - 20
+     - 21
+     - 22
+     - 22
+   * - A and B packetized differently at line rate (``arb_trim_line_rate``, seed 1)
+     - 12
+     - 15
+     - 98
+     - 198
+     - 220
+
+The tail of the second case is the wait of a packet for the other line's packet of the same channel, which holds the channel until its last beat.
+
+Decision engine
+===============
+
+Four kinds of operation share the engine: a header decision, a packet end (a stored packet takes effect, a heartbeat reveals a hole, an admitted packet reports its own abort), a split report, and a declare command. Each reads the channel's state word in E0, gets it forwarded from E3 when the previous operation was on the same channel, compares ``s``, ``e`` and the packet end against ``next``, the highest end seen, the two buffered runs and the previous session's reported end in E2, and applies the rules and writes the word in E3. An operation may start two cycles after the previous one, or four or more, but never three, when its read would meet the write. An operation starts only when the event FIFO has room for two events and the park table for two entries for every operation in flight.
+
+The wait window is exact. A hole's opening cycle is stored in the state word, and an operation that would fill it compares its own effect cycle with ``t0 + W``. A fill that takes effect in ``t0 + W`` or later declares the hole itself before it is decided, so a declare command that arrives afterwards finds no hole.
+
+Channel state
+-------------
+
+The state RAM holds 64 words of 664 bits (``hfh_ram_sp``). The channel's first packet initializes the word, and a flop per channel marks the words written since reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Use
+   * - ``started``, ``prev_valid``
+     - 2
+     - a current and a previous session exist
+   * - ``session``, ``prev_session``
+     - 128
+     - current and previous session
+   * - ``prev_end``
+     - 64
+     - highest end reported for the previous session
+   * - ``next``
+     - 64
+     - first sequence not yet admitted, the lower end of the hole when one is open
+   * - ``high``
+     - 64
+     - highest end seen in the session
+   * - ``opened``
+     - 24
+     - cycle the open hole took effect
+   * - ``first``, ``second``
+     - 310
+     - buffered runs above the hole and past a second break: valid, ``[lo, hi)``, head and tail page, packets, pages
+   * - ``issue``
+     - 8
+     - next ticket of the channel
+
+A hole is open when ``high`` is above ``next``. With two runs buffered, a packet past a third break declares the current hole at once, the second run becomes the first and the packet starts the second.
+
+Flops beside the RAM hold per channel: the ticket now served (8 bits), a pending session token and its ticket (9 bits), the number of admitted packets still being stored (4 bits) and the pages waiting for release (7 bits).
+
+Ordering
+========
+
+Every item of a channel's stream (cut-through packet, released run, token) takes a ticket when it is decided. The merge serves each channel's tickets in order. A cut-through packet waits in the trim with its first kept byte until its ticket is served, and passes the turn on at its last beat. A packet that ``hfh_split`` will report (its last beat is aborted or it may be malformed) keeps the turn until the engine has handled the report, so no later item of the channel overtakes the abort token. Tokens and released runs wait in the park table of the buffer until their ticket is served.
+
+While a channel has more than two pages waiting for release, or an admitted packet still being stored, its next admitted packets are stored behind them instead of waiting in staging. They are released in turn like any other run. A live packet therefore waits at most for the release of two pages, or for the other line's packet of its channel, and the port goes on taking beats while it waits.
+
+A waiting port keeps taking beats. Its staging holds 16 pieces in flops, and further pieces go in pairs into overflow rows in a page chain of the port's own. The queue reads them back in order once it has room, two rows in flight.
+
+Ahead buffer
+============
+
+The buffer is a single-port RAM of 512 rows of 256 bits (``hfh_ram_sp``), in 64 pages of 8 rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Row
+     - Contents
+   * - stored packet, row 0 of its first page
+     - descriptor: ``desc_t`` as it will leave, kept bytes, abort mark, report flag (177 bits)
+   * - stored packet, following rows
+     - the kept message bytes, 32 a row, continued on linked pages
+   * - overflow row
+     - two staging pieces (196 bits)
+
+Each page has an owner in flops (a store writer, an ahead run of a channel, waiting for release, an overflow queue, or free) and a link to the next page. A store writer allocates pages as the packet arrives and writes the descriptor last, once the length and abort mark are known. A packet is done only when its last row is in the RAM, because the engine may free its pages right after. The engine moves a whole chain from one owner to another in one cycle by relabeling, and links chains by rewriting one link.
+
+Eight pages are kept for in-sequence data. An ahead store gets a page only while more than eight are free. Overflow queues and packets stored behind buffered data may use the reserve. A channel's ahead pages are checked against its cap after every store, and a cap above 56 acts as 56.
+
+Releases are read one packet at a time. Released items of different channels take turns at packet boundaries, so a long run does not hold back other channels. Each row leaves as two beats through the deferred source.
+
+RAM cycles go to two classes in turn when both have work: staging rows of the ports (spills and fetches) and the other users (the release reader and the store writers). Within a class the users take turns.
+
+Merge
+=====
+
+The merge takes a beat from a live port whenever one is offered, in turn among the ports, and a deferred beat only when no live beat is offered and a credit is held. It starts with ``DEFERRED_CREDITS`` (2) credits and spends one per deferred beat, tokens included. The deferred source switches between releases and replay at packet boundaries. A token is one beat with ``first``, ``last`` and ``desc.token`` set, ``desc.first_seq`` at the range's lower end and no bytes.
+
+Reports from ``hfh_split`` are paired in order with the packets the merge saw leave with a report expected, through a 4-entry FIFO. A report for a replayed packet releases nothing and changes no state.
+
+Gap interface
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Event
+     - Sent when
+   * - ``HOLE_OPEN``
+     - a decision opens a hole ``[lo, hi)``, stamped with the cycle it took effect
+   * - ``HOLE_FILLED``
+     - a packet reaches the buffered run or ``high`` before the window ends
+   * - ``HOLE_DECLARED``
+     - a declare command finds the hole open, the cap is reached (``at_cap``), a third break forces it, or a fill comes at or after ``t0 + W``. The declared range is ``[next, b)``. A ``TOKEN_GAP`` enters the stream in its place.
+   * - ``HOLE_ABORT``
+     - a report of ``hfh_split`` or an admitted packet that ended before its first kept byte. ``declared_now`` and ``token_sent`` follow the late-abort rules below.
+   * - ``HOLE_SESSION``
+     - a session change (``token_sent`` set, old range ``[next, high)``), or a previous-session packet past the reported end (``token_sent`` clear, range from the reported end to its ``e``)
+   * - ``HOLE_NONE``
+     - a declare command found no hole
+
+Late aborts and sessions
+========================
+
+A report is judged in the session it names. When the aborted packet came before a session token that has not yet entered the stream, the range ``[k, e)`` belongs to the old session and is reported at once with ``declared_now`` and the old session. If old-session packets were admitted after it, a ``TOKEN_ABORT`` (or ``TOKEN_GAP`` when nothing was delivered) enters the stream in the packet's place, ahead of them. Otherwise no token is sent and the session token follows. In the current session, ``next == e`` makes ``[k, e)`` the hole again with a fresh window, and ``next > e`` declares it at once.
+
+A packet stored behind buffered data that ends with an abort mark, a malformed message or no pages is dropped whole. It was admitted at its header, so it is handled as an aborted packet that delivered nothing.
+
+A stored ahead packet that ``next`` has moved into by the time it ends is dropped, and its part above ``next`` becomes a hole for the other line to fill.
+
+Storage
+=======
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Size
+   * - State RAM
+     - 64 × 664 bits
+   * - Buffer RAM
+     - 512 × 256 bits
+   * - Staging, per port
+     - 16 × 98 bits
+   * - Packet records, per port
+     - 12 × 185 bits
+   * - Park table
+     - 16 × 105 bits
+   * - Page owners and links
+     - 64 × 15 bits
+   * - Per-channel flops (turn, session token, stored and release counts)
+     - 64 × 28 bits
+   * - Event FIFO
+     - 8 × 269 bits
+
+No flop array exceeds 4,096 bits.
+
+Ports
+=====
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 20 38
+
+   * - Port
+     - Dir
+     - Type
+     - Use
+   * - ``clk``, ``rst_n``
+     - in
+     - logic
+     - core clock, active-low asynchronous reset
+   * - ``pay_beat_valid[4]``, ``pay_beat_ready[4]``, ``pay_beat[4]``, ``pkt_info[4]``
+     - in
+     - ``pay_beat_t``, ``pkt_info_t``
+     - UDP payloads from ``hfh_hdr``, ``pkt_info`` with the first beat
+   * - ``chan_cfg[64]``, ``templates[8]``
+     - in
+     - ``chan_cfg_t``, ``template_t``
+     - channel configuration and templates
+   * - ``replay_beat_valid``, ``replay_beat_ready``, ``replay_beat``, ``replay_desc``
+     - in
+     - ``pay_beat_t``, ``replay_desc_t``
+     - admitted replay from ``hfh_gap``, descriptor with the first beat
+   * - ``hole_evt_valid``, ``hole_evt_ready``, ``hole_evt``
+     - out
+     - ``hole_evt_t``
+     - hole events to ``hfh_gap``
+   * - ``declare_cmd_valid``, ``declare_cmd_ready``, ``declare_cmd``
+     - in
+     - ``declare_cmd_t``
+     - expired windows from ``hfh_gap``
+   * - ``mrg_beat_valid``, ``mrg_beat_ready``, ``mrg_beat``
+     - out
+     - ``mrg_beat_t``
+     - merged stream to ``hfh_split``
+   * - ``abort_rpt_valid``, ``abort_rpt_ready``, ``abort_rpt``
+     - in
+     - ``abort_rpt_t``
+     - aborted and malformed packets from ``hfh_split``
+   * - ``deferred_credit``
+     - in
+     - logic
+     - one deferred beat credit back from ``hfh_split``
+   * - ``stat_inc[4]``
+     - out
+     - ``stat_inc_t``
+     - statistics increments, four a cycle
+
+No input is taken during reset or in the first cycle after it.
+
+Verification
+============
+
+The testbench ``tb_hfh_arb`` drives the four ports with models that send frames at 390.625 MHz beat rate into a 24-beat receive FIFO, so a stall longer than the FIFO shows up as an ingress drop, or as fast as the unit takes them. A split model frames the merged stream, checks every message's bytes against the session the token order says is current, reports aborts and returns credits after a random delay. A gap model arms a timer on ``HOLE_OPEN`` and issues ``declare_cmd`` in cycle ``t0 + W``. A ledger written from the rules checks that every sequence is delivered at most once, in order per channel, and that every sequence not delivered lies in exactly one declared or abandoned range.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Case
+   * - ``arb_in_order``, ``arb_duplicates``
+     - one line in order, then B a copy of A
+   * - ``arb_trim_overlap``, ``arb_short_messages``
+     - overlapping packetization, and messages of 9 to 13 bytes with several ends in a beat
+   * - ``arb_fill_ahead_of_buffer``
+     - finding 1: B fills the hole while A's later packets are buffered behind it
+   * - ``arb_loss_both_lines``, ``arb_heartbeat``
+     - losses on one and both lines, holes revealed by heartbeats
+   * - ``arb_session_skew``
+     - finding 5: A changes session while B lags far behind
+   * - ``arb_late_abort_rehole``, ``arb_late_abort_expiry``, ``arb_late_abort_overtaken``
+     - both branches of the late abort rule
+   * - ``arb_corrupt_session``
+     - corrupt session and sequence fields in aborted frames change nothing
+   * - ``arb_ce_abort_old_session``, ``arb_ce_prev_session_tail``, ``arb_ce_fcs_after_last_message``
+     - the counterexamples and decisions of the protocol model
+   * - ``arb_modes``, ``arb_header_collision``
+     - A-only and B-only modes, finding 10 with four headers at once
+   * - ``arb_window_edge``
+     - a fill in ``t0 + W - 1`` fills, one in ``t0 + W`` finds the hole declared
+   * - ``arb_replay``
+     - admitted replay trimmed to its range on the deferred source
+   * - ``arb_cap_starvation``
+     - finding 13: one channel held in a hole at line rate reaches its cap while two others wait and spill
+   * - ``arb_trim_line_rate``
+     - finding 2: A and B packetized differently at line rate on all ports
+   * - ``arb_session_start_line_rate``
+     - as above, with the sessions starting at line rate
+   * - ``arb_random``
+     - random packetization, losses, aborts, heartbeats and a session change on six channels, with backpressure from ``hfh_split`` and ``hfh_gap`` and a reset in mid-traffic
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Result
+   * - ``make unit-hfh_arb`` (seeds 1, 2, 3)
+     - PASS, 23 tests. ``arb_session_start_line_rate`` fails on seed 1 and is listed as a known failure.
+   * - seeds 4 to 12
+     - every test passes but ``arb_session_start_line_rate``, which passes only on seeds 5 and 11
+
+Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the unit with no latch, loop or multiple driver. Timing has not been run. The paths we expect to be longest are the rules in E3 (64-bit compares are registered in E2, but the rules select among about 20 outcomes) and the page allocation, which finds the lowest of 64 free pages.
+
+Known issues
+============
+
+* When the sessions of two channels start at line rate on all four ports, each first packet is stored until its end and released through the deferred source. Two credits let the deferred source drain at about the rate of one line, so the backlog of both channels outgrows the buffer and ports overflow. With the sessions started ahead of the traffic, as at the start of a day, no beat is lost.
+* A stored packet starts on a page of its own rather than directly behind the previous one of its channel.
+* A packet stored behind buffered data that aborts is dropped whole, including messages before the fault.
+* The replay stamp of ``mrg_beat`` is zero.
+
+For the specification
+=====================
+
+* Four headers offered together wait up to 6 cycles for the engine, not 2, because the engine takes one operation every two cycles.
+* The deferred credit count of 2 limits releases to about one line's rate. A channel behind a long release cannot catch up at line rate, and we propose 4 credits or more.
+* The rule that stores admitted packets behind more than two pages of buffered data, in place of a wait in staging.
+* Stored packets are page aligned, so a channel may hold several partly filled pages.
+* A fill at or after ``t0 + W`` declares the hole itself with ``HOLE_DECLARED``, and the later declare command gets ``HOLE_NONE``.
+* A late abort in an old session is reported with ``HOLE_ABORT``, ``declared_now`` and the old session. It carries a token only when old-session packets were admitted after it. This follows the protocol model, which found the rule without a token unsafe.
+* A token beat has ``desc.first_seq`` at its range's lower end and ``bytes`` of zero.
+* ``hfh_split`` must report exactly the packets whose last beat is aborted, or that it finds malformed, in stream order, because reports are paired with packets by order.
+* ``HOLE_SESSION`` does not carry the first sequence of the new session, which ``EVENT_SESSION`` reports.
