@@ -412,6 +412,7 @@ module hfh_top #(
       .dirty_push_instrument(dirty_push_instrument),
       .rec_epoch            (rec_epoch),
       .stat_inc             (stat_inc[STAT_UNIT_BASE+4]),
+      .stat_message         (stat_inc[STAT_UNIT_BASE+7]),
       .init_done            (book_init_done)
   );
 
@@ -462,7 +463,6 @@ module hfh_top #(
   );
 
   // REGISTERS
-  assign stat_inc[STAT_UNIT_BASE+7] = '0;
   assign stat_is_drop[STAT_SOURCES-1:STAT_ARB_BASE] = '0;
 
   hfh_csr #(

@@ -51,7 +51,8 @@ module hfh_book #(
     output logic           dirty_push_valid,
     output hfh_pkg::inst_t dirty_push_instrument,
 
-    output hfh_pkg::stat_inc_t stat_inc,
+    output hfh_pkg::stat_inc_t stat_inc,      // replayed message dropped by the epoch check
+    output hfh_pkg::stat_inc_t stat_message,  // message applied, skipped and refused ones included
     output logic               init_done
 );
 
@@ -454,6 +455,7 @@ module hfh_book #(
       dirty_push_valid <= 1'b0;
       book_read_done   <= 1'b0;
       stat_inc         <= '0;
+      stat_message     <= '0;
     end else begin
       rec_valid <= read_cycle && late_valid && (late_op.kind == OP_TOKEN || send);
       dirty_push_valid <= read_cycle && late_valid && push;
@@ -461,6 +463,9 @@ module hfh_book #(
       stat_inc.valid <= read_cycle && early_valid && dropped;
       stat_inc.id <= STAT_ID_W'(CHAN_STAT_BASE + 16 * early_op.update.channel +
                                 STAT_CHAN_REPLAY_STALE);
+      stat_message.valid <= message_valid;
+      stat_message.id <= STAT_ID_W'(CHAN_STAT_BASE + 16 * early_op.update.channel +
+                                    STAT_CHAN_MESSAGES);
     end
   end
 

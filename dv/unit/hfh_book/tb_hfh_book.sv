@@ -59,6 +59,7 @@ module tb_hfh_book;
   logic                              dirty_push_valid;
   inst_t                             dirty_push_instrument;
   stat_inc_t                         stat_inc;
+  stat_inc_t                         stat_message;
   logic                              init_done;
 
   hfh_book #(
@@ -94,6 +95,7 @@ module tb_hfh_book;
       .dirty_push_valid     (dirty_push_valid),
       .dirty_push_instrument(dirty_push_instrument),
       .stat_inc             (stat_inc),
+      .stat_message         (stat_message),
       .init_done            (init_done)
   );
 
@@ -125,6 +127,8 @@ module tb_hfh_book;
   int          reissues_sent = 0;
   int          replay_drops = 0;
   int          model_drops = 0;
+  int          applied_counts[CHANNELS];
+  int          model_applied[CHANNELS];
   int          refused_sides = 0;
   int          merges = 0;
   int          reuses = 0;
@@ -318,6 +322,7 @@ module tb_hfh_book;
       return;
     end
     m_fresh[int'(channel)] = 1'b0;
+    model_applied[int'(channel)]++;
     if (update.action == ACT_IGNORE) return;
 
     want_bid = update.action inside {ACT_QUOTE2, ACT_HALT} ||
@@ -704,6 +709,15 @@ module tb_hfh_book;
           fail($sformatf("unexpected statistics id %0d", stat_inc.id));
         end
       end
+      if (stat_message.valid) begin
+        int offset;
+        offset = int'(stat_message.id) - CHAN_STAT_BASE;
+        if (offset < 0 || offset / 16 >= CHANNELS || offset % 16 != STAT_CHAN_MESSAGES) begin
+          fail($sformatf("unexpected message counter id %0d", stat_message.id));
+        end else begin
+          applied_counts[offset/16]++;
+        end
+      end
 
       // Initialization
       if (init_done != (m_init_seen && cycle >= m_init_due)) begin
@@ -894,6 +908,8 @@ module tb_hfh_book;
     // Drops counted before the reset may belong to operations the reset cut off
     replay_drops = 0;
     model_drops  = 0;
+    applied_counts = '{default: 0};
+    model_applied = '{default: 0};
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
     // Offer an update and a host read in the first cycle after the reset; both wait for init_done
@@ -1292,6 +1308,11 @@ module tb_hfh_book;
     $display("forwarded venue rows %0d consolidated entries %0d", venue_forwards, cons_forwards);
     if (replay_drops != model_drops)
       fail($sformatf("replay drops %0d, model %0d", replay_drops, model_drops));
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      if (applied_counts[channel] != model_applied[channel])
+        fail($sformatf("channel %0d counted %0d applied messages, model %0d", channel,
+                       applied_counts[channel], model_applied[channel]));
+    end
     if (errors != 0) $fatal(1, "FAIL: %0d errors, seed %0d", errors, seed);
     $display("PASS tb_hfh_book seed %0d", seed);
     $finish;
