@@ -93,6 +93,8 @@ module hfh_out #(
   logic              marker_out;
   logic              reissue_issue;
   logic              reissue_answer;
+  logic              reissue_waits;
+  logic              reissue_held;  // offer made and not yet taken
   logic [  SLOT_W:0] slots_used_next;
   logic [  MARK_W:0] markers_next;
 
@@ -102,10 +104,13 @@ module hfh_out #(
   assign marker_out = head_valid && head_ready && head.marker;
   assign reissue_issue = reissue_valid && reissue_ready;
   assign reissue_answer = record_in && (rec.reason == REASON_CONFLATED);
+  assign reissue_waits = reissue_valid && !reissue_ready;
 
+  // A waiting offer counts as issued, so no new record credit can take its slot.
   assign slots_used_next = (SLOT_W + 1)'(records_held) + (SLOT_W + 1)'(reissues_open)
       + (SLOT_W + 1)'(record_in) - (SLOT_W + 1)'(record_out)
-      + (SLOT_W + 1)'(reissue_issue) - (SLOT_W + 1)'(reissue_answer);
+      + (SLOT_W + 1)'(reissue_issue) - (SLOT_W + 1)'(reissue_answer)
+      + (SLOT_W + 1)'(reissue_waits);
   assign markers_next = (MARK_W + 1)'(markers_held) + (MARK_W + 1)'(marker_in)
       - (MARK_W + 1)'(marker_out);
 
@@ -116,7 +121,9 @@ module hfh_out #(
       markers_held  <= '0;
       rec_credit    <= 1'b0;
       marker_credit <= 1'b0;
+      reissue_held  <= 1'b0;
     end else begin
+      reissue_held  <= reissue_waits;
       records_held  <= records_held + SLOT_W'(record_in) - SLOT_W'(record_out);
       reissues_open <= reissues_open + SLOT_W'(reissue_issue) - SLOT_W'(reissue_answer);
       markers_held  <= markers_held + MARK_W'(marker_in) - MARK_W'(marker_out);
@@ -126,13 +133,16 @@ module hfh_out #(
   end
 
   // DIRTY FIFO AND REISSUE
-  // A reissue is asked for only with a free slot reserved for its answer, so it never goes dirty again.
+  // A reissue is asked for only with a free slot reserved for its answer, so it never goes dirty
+  // again. The offer then stays up until the book takes it, even if records fill the other slots.
   logic                                 dirty_valid;
   logic [$clog2(CFG.instruments+1)-1:0] dirty_fifo_count;
   logic                                 reissue_room;
+  logic                                 reissue_offer;
 
   assign reissue_room = (SLOT_W + 1)'(records_held) + (SLOT_W + 1)'(reissues_open) + 2
       <= (SLOT_W + 1)'(RECORD_SLOTS);
+  assign reissue_offer = reissue_held || reissue_room;
 
   hfh_out_dirty #(
       .CFG(CFG)
@@ -142,12 +152,12 @@ module hfh_out #(
       .push_valid     (dirty_push_valid),
       .push_instrument(dirty_push_instrument),
       .pop_valid      (dirty_valid),
-      .pop_ready      (reissue_ready && reissue_room),
+      .pop_ready      (reissue_ready && reissue_offer),
       .pop_instrument (reissue_instrument),
       .count          (dirty_fifo_count)
   );
 
-  assign reissue_valid = dirty_valid && reissue_room;
+  assign reissue_valid = dirty_valid && reissue_offer;
   assign dirty_count   = dirty_fifo_count;
 
   // RECORD FORMAT
@@ -232,6 +242,11 @@ module hfh_out #(
   else $error("hfh_out: outcome changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) reissue_answer |-> reissues_open != '0)
   else $error("hfh_out: conflated record without an open reissue");
+  assert property (@(posedge clk) disable iff (!rst_n) reissue_valid && !reissue_ready |=> reissue_valid
+                   && $stable(
+      reissue_instrument
+  ))
+  else $error("hfh_out: reissue withdrawn before it was taken");
 `endif
 
 endmodule

@@ -163,6 +163,23 @@ module tb_hfh_out;
     end
   end
 
+  // A reissue offer keeps its instrument until the book takes it
+  bit    reissue_waiting = 1'b0;
+  inst_t reissue_offered;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reissue_waiting <= 1'b0;
+    end else begin
+      if (reissue_waiting && !(reissue_valid && reissue_instrument == reissue_offered)) begin
+        $error("reissue of %0d withdrawn before it was taken", reissue_offered);
+        errors++;
+      end
+      reissue_waiting <= reissue_valid && !reissue_ready;
+      reissue_offered <= reissue_instrument;
+    end
+  end
+
   always @(negedge clk) begin
     m_rec_tready  <= ($urandom_range(99) >= sink_hold_percent);
     outcome_ready <= ($urandom_range(99) >= 20);
