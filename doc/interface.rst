@@ -847,7 +847,7 @@ Global registers
      - 0x0C
      - RO
      - 0
-     - bit 0 ``INIT_DONE``, bit 1 ``TABLE_BUSY``, bit 2 ``STATS_CLEARING``, bits 31:16 ``STAT_OVERRUNS``
+     - bit 0 ``INIT_DONE``, bit 1 ``TABLE_BUSY``, bit 2 ``STATS_CLEARING``
    * - ``REG_IRQ_STATUS``
      - 0x10
      - W1C
@@ -899,7 +899,7 @@ Global registers
      - 0
      - bit 0 ``BUSY``, bits 2:1 ``RESULT`` (``host_status_e``)
 
-``STATS_CLEARING`` is set while the counters are zeroed after a core reset. ``STAT_OVERRUNS`` counts increments lost because a unit's accumulator was full, and it saturates at 0xFFFF. It must stay zero under the traffic of the throughput target. Clearing ``ACCEPT`` stops the receive ports as described under `Reset of one domain`_, and a frame in progress when it is cleared is stalled until it is set again.
+``STATS_CLEARING`` is set while the counters are zeroed after a core reset. Clearing ``ACCEPT`` stops the receive ports as described under `Reset of one domain`_, and a frame in progress when it is cleared is stalled until it is set again.
 
 Interrupt
 ---------
@@ -1303,7 +1303,17 @@ Template ``t`` occupies ``TMPL_BASE + 64 × t`` (``TMPL_BASE`` is 0x02000). The 
 Statistics
 ----------
 
-Counters are 64 bits at ``STAT_BASE + 8 × id`` (``STAT_BASE`` is 0x10000), and they do not wrap in practice. Global counters have ids 0 to 63, port ``p`` counters ``64 + 16p + index`` and channel ``c`` counters ``128 + 16c + index``. Ids without a counter read zero. No increment is lost. A read may miss increments of the last 2,048 core cycles, so counters are exact once the block has been idle that long. A read and an increment of the same counter in one cycle are served in either order.
+Counters are 64 bits at ``STAT_BASE + 8 × id`` (``STAT_BASE`` is 0x10000), and they do not wrap in practice. Global counters have ids 0 to 63, port ``p`` counters ``64 + 16p + index`` and channel ``c`` counters ``128 + 16c + index``. Ids without a counter read zero.
+
+Each unit output that counts is a source, and a source pulses at most one increment a cycle. We keep the counters in a single-port SRAM and hold recent increments close to their sources:
+
+* Every source has a queue of four entries, each a counter id and a count. A pulse adds to the entry of its counter, or takes a free entry when the counter has none.
+* The sources and host reads take turns in round robin. A turn lasts two cycles and folds the oldest entry of one source into the SRAM by read-modify-write. With ``S`` sources, a source that holds an entry gets a turn at least every ``T = 2(S + 2)`` cycles. ``hfh_top`` has 40 sources, so ``T`` is 84 cycles.
+* An entry lives at most four turns, and its count is wide enough for one pulse in every cycle of that time, so a count never saturates.
+
+An increment is lost only when its source holds four other counters. This cannot happen while every source names at most four different counters in any ``4T`` cycles, whatever its rate. The sources of ``hfh_rx``, ``hfh_hdr``, ``hfh_chan`` and ``hfh_out`` and the event count each name one fixed counter, so they always meet this rule. The sources of ``hfh_arb``, ``hfh_gap``, ``hfh_fld``, ``hfh_sym`` and ``hfh_book`` do not, because they can name another channel's counter every two cycles. Under traffic spread over many channels the channel counters, ``STAT_PORT_DISABLED`` and ``STAT_REPLAY_NO_CHAN`` can therefore lose increments, and an assertion in ``hfh_csr_stats`` reports each loss.
+
+A counter read takes a host turn. It returns the SRAM value plus every count queued for that counter in the cycle the SRAM is read, so the value includes every increment pulsed up to the cycle in which the read address was accepted. Counters are therefore exact as soon as traffic stops. An increment pulsed later may or may not be included. The zeroing walk after a core reset takes 1,152 cycles. A pulse during the walk waits in its queue until the walk ends, and no unit of ``hfh_top`` counts that early, because the walk ends long before ``INIT_DONE``.
 
 .. list-table::
    :header-rows: 1
@@ -1518,7 +1528,7 @@ Requests that meet
    * - Table command while ``BUSY``
      - SLVERR, ignored.
    * - Counter read and increment
-     - Either order.
+     - An increment pulsed by the cycle in which the read address is accepted is included. A later one is served in either order.
    * - Token outcome and a held record sink
      - The token's events wait for the earlier records.
    * - Declaration and a full event FIFO

@@ -22,7 +22,6 @@
 #define HFH_STATUS_INIT_DONE    (1u << 0)
 #define HFH_STATUS_TABLE_BUSY   (1u << 1)
 #define HFH_STATUS_STATS_CLEARING (1u << 2)
-#define HFH_STATUS_STAT_OVERRUNS(status) (((status) >> 16) & 0xFFFFu)
 
 /* INTERRUPT CAUSES */
 

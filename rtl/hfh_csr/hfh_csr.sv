@@ -398,7 +398,6 @@ module hfh_csr #(
   logic                 stat_read_done;
   logic [         63:0] stat_read_data;
   logic                 stat_clearing;
-  logic [         15:0] stat_overruns;
 
   hfh_csr_stats #(
       .SOURCES(STAT_SOURCES)
@@ -411,8 +410,7 @@ module hfh_csr #(
       .read_id   (stat_read_id),
       .read_done (stat_read_done),
       .read_data (stat_read_data),
-      .clearing  (stat_clearing),
-      .overruns  (stat_overruns)
+      .clearing  (stat_clearing)
   );
 
   // READ CHANNEL
@@ -448,7 +446,7 @@ module hfh_csr #(
           REG_ID:         read_value = HFH_ID;
           REG_VERSION:    read_value = HFH_VERSION;
           REG_CTRL:       read_value = 32'(ctrl_accept);
-          REG_STATUS:     read_value = {stat_overruns, 13'd0, stat_clearing, table_busy, init_done};
+          REG_STATUS:     read_value = {29'd0, stat_clearing, table_busy, init_done};
           REG_IRQ_STATUS: read_value = 32'(irq_status);
           REG_IRQ_ENABLE: read_value = 32'(irq_enable);
           REG_TIME_LO:    read_value = ptp_time[31:0];

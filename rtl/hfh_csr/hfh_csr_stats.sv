@@ -1,4 +1,4 @@
-// Statistics engine: per-source accumulators folded into a counter SRAM by read-modify-write.
+// Statistics counters in SRAM, fed from short per-source queues of pending counts.
 module hfh_csr_stats #(
     parameter int unsigned SOURCES = 32,
     localparam int unsigned COUNTERS = hfh_pkg::STAT_COUNTERS,
@@ -15,149 +15,186 @@ module hfh_csr_stats #(
     output logic            read_done,
     output logic [    63:0] read_data,
 
-    output logic        clearing,  // counters being zeroed after reset
-    output logic [15:0] overruns   // increments lost to full accumulators
+    output logic clearing  // counters being zeroed after reset
 );
 
   import hfh_pkg::*;
 
-  localparam int unsigned ADD_W = 8;
-  localparam int unsigned SOURCE_W = (SOURCES > 1) ? $clog2(SOURCES) : 1;
+  // Every source and the host get a two-cycle turn at least once in TURN cycles. An entry waits at
+  // most ENTRIES turns and takes at most one increment a cycle, which sizes AMOUNT_W.
+  localparam int unsigned ENTRIES = 4;
+  localparam int unsigned PARTIES = SOURCES + 1;
+  localparam int unsigned HOST = SOURCES;
+  localparam int unsigned TURN = 2 * PARTIES;
+  localparam int unsigned AMOUNT_W = $clog2(ENTRIES * (TURN + 4) + 1);
+  localparam int unsigned PARTY_W = $clog2(PARTIES);
+  localparam int unsigned GROUP = 8;
+  localparam int unsigned GROUPS = (SOURCES + GROUP - 1) / GROUP;
+  localparam int unsigned HELD_W = AMOUNT_W + $clog2(ENTRIES);
+  localparam int unsigned GROUP_W = HELD_W + $clog2(GROUP);
+  localparam int unsigned PENDING_W = GROUP_W + $clog2(GROUPS + 1);
 
   typedef struct packed {
-    logic [ID_W-1:0]  id;
-    logic [ADD_W-1:0] amount;
+    logic [ID_W-1:0]     id;
+    logic [AMOUNT_W-1:0] amount;
   } pending_t;
 
-  // SOURCE ACCUMULATORS
-  // Each source keeps a short queue of pending counters and merges a repeat of any queued id, so a
-  // burst on one counter costs one read-modify-write.
-  localparam int unsigned SLOTS = 4;
+  // INPUT STAGE
+  stat_inc_t incoming[SOURCES];
 
-  pending_t               slot         [SOURCES] [SLOTS];
-  logic     [  SLOTS-1:0] slot_used    [SOURCES];
-  logic                   take         [SOURCES];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int source = 0; source < int'(SOURCES); source++) begin
+        incoming[source] <= '0;
+      end
+    end else begin
+      incoming <= increments;
+    end
+  end
+
+  // SOURCE QUEUES
+  // A repeat of a held id adds to its entry, a new id takes the first free entry, and each turn
+  // folds the head entry into the SRAM.
+  pending_t               slot      [SOURCES] [ENTRIES];
+  logic     [ENTRIES-1:0] slot_used [SOURCES];
+  logic                   take      [SOURCES];
   logic     [SOURCES-1:0] lost;
-  logic     [SOURCES-1:0] ready_vector;
-  logic     [SOURCES-1:0] full_vector;
-  logic     [SOURCES-1:0] pick_vector;
+  logic     [SOURCES-1:0] saturated;
+  logic     [SOURCES-1:0] waiting;
 
   for (genvar source = 0; source < SOURCES; source++) begin : g_source
-    pending_t             shifted      [SLOTS];
-    logic     [SLOTS-1:0] shifted_used;
-    pending_t             next_slot    [SLOTS];
-    logic     [SLOTS-1:0] next_used;
-    logic                 next_lost;
+    pending_t               shifted      [ENTRIES];
+    logic     [ENTRIES-1:0] shifted_used;
+    pending_t               next_slot    [ENTRIES];
+    logic     [ENTRIES-1:0] next_used;
 
-    assign ready_vector[source] = slot_used[source][0];
-    assign full_vector[source]  = slot_used[source][SLOTS-1];
+    assign waiting[source] = slot_used[source][0];
 
     always_comb begin
       logic placed;
 
-      // Head leaves when the engine takes it
-      for (int index = 0; index < int'(SLOTS); index++) begin
+      // Head leaves on its turn
+      for (int entry = 0; entry < int'(ENTRIES); entry++) begin
         if (take[source]) begin
-          shifted[index] = (index == int'(SLOTS) - 1) ? '0 : slot[source][index+1];
-          shifted_used[index] = (index == int'(SLOTS) - 1) ? 1'b0 : slot_used[source][index+1];
+          shifted[entry] = (entry == int'(ENTRIES) - 1) ? '0 : slot[source][entry+1];
+          shifted_used[entry] = (entry == int'(ENTRIES) - 1) ? 1'b0 : slot_used[source][entry+1];
         end else begin
-          shifted[index] = slot[source][index];
-          shifted_used[index] = slot_used[source][index];
+          shifted[entry] = slot[source][entry];
+          shifted_used[entry] = slot_used[source][entry];
         end
       end
 
-      // Merge into a queued id, else append
+      // Merge or append
       next_slot = shifted;
       next_used = shifted_used;
-      next_lost = 1'b0;
       placed    = 1'b0;
-      if (increments[source].valid) begin
-        for (int index = 0; index < int'(SLOTS); index++) begin
-          if (!placed && shifted_used[index] && shifted[index].id == increments[source].id
-              && shifted[index].amount != '1) begin
-            next_slot[index].amount = shifted[index].amount + 1'b1;
+      if (incoming[source].valid) begin
+        for (int entry = 0; entry < int'(ENTRIES); entry++) begin
+          if (!placed && shifted_used[entry] && shifted[entry].id == incoming[source].id
+              && shifted[entry].amount != '1) begin
+            next_slot[entry].amount = shifted[entry].amount + 1'b1;
             placed = 1'b1;
           end
         end
-        for (int index = 0; index < int'(SLOTS); index++) begin
-          if (!placed && !shifted_used[index]) begin
-            next_slot[index] = '{id: increments[source].id, amount: ADD_W'(1)};
-            next_used[index] = 1'b1;
+        for (int entry = 0; entry < int'(ENTRIES); entry++) begin
+          if (!placed && !shifted_used[entry]) begin
+            next_slot[entry] = '{id: incoming[source].id, amount: AMOUNT_W'(1)};
+            next_used[entry] = 1'b1;
             placed = 1'b1;
           end
         end
-        next_lost = !placed;
+      end
+      lost[source] = incoming[source].valid && !placed;
+    end
+
+    always_comb begin
+      saturated[source] = 1'b0;
+      for (int entry = 0; entry < int'(ENTRIES); entry++) begin
+        if (slot_used[source][entry] && slot[source][entry].amount == '1) begin
+          saturated[source] = 1'b1;
+        end
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         slot_used[source] <= '0;
-        lost[source]      <= 1'b0;
-        for (int index = 0; index < int'(SLOTS); index++) begin
-          slot[source][index] <= '0;
+        for (int entry = 0; entry < int'(ENTRIES); entry++) begin
+          slot[source][entry] <= '0;
         end
       end else begin
         slot_used[source] <= next_used;
-        lost[source]      <= next_lost;
-        for (int index = 0; index < int'(SLOTS); index++) begin
-          slot[source][index] <= next_slot[index];
+        for (int entry = 0; entry < int'(ENTRIES); entry++) begin
+          slot[source][entry] <= next_slot[entry];
         end
       end
     end
   end
 
-  // ROUND-ROBIN PICK
-  // A source with a full queue goes first, because its next new id would be lost.
-  assign pick_vector = (|full_vector) ? full_vector : ready_vector;
-
-  logic [SOURCE_W-1:0] last_pick;
-  logic [SOURCE_W-1:0] pick;
-  logic                pick_valid;
-
-  always_comb begin
-    pick       = '0;
-    pick_valid = 1'b0;
-    for (int offset = 1; offset <= int'(SOURCES); offset++) begin
-      int unsigned candidate;
-      candidate = int'(last_pick) + offset;
-      if (candidate >= SOURCES) begin
-        candidate = candidate - SOURCES;
-      end
-      if (!pick_valid && pick_vector[candidate]) begin
-        pick       = SOURCE_W'(candidate);
-        pick_valid = 1'b1;
-      end
-    end
-  end
-
-  // READ-MODIFY-WRITE
-  // Even phase reads a counter, odd phase writes it back. A host read takes a read phase when no
-  // increment is waiting on the write.
+  // TURN ORDER
+  // Round robin over the sources and the host. The choice is registered every cycle and used in
+  // the read phase, so it always reflects the previous turn's take.
   typedef enum logic [1:0] {
     PHASE_CLEAR,
     PHASE_READ,
     PHASE_WRITE
   } phase_e;
 
-  phase_e              phase;
+  phase_e               phase;
+  logic   [PARTIES-1:0] requests;
+  logic   [PARTY_W-1:0] last_turn;
+  logic   [PARTY_W-1:0] pick;
+  logic                 pick_valid;
+  logic   [PARTY_W-1:0] turn;
+  logic                 turn_valid;
+  logic                 host_turn;
+  logic                 fold_turn;
+
+  assign requests = {read_valid, waiting};
+
+  always_comb begin
+    pick       = '0;
+    pick_valid = 1'b0;
+    for (int offset = 1; offset <= int'(PARTIES); offset++) begin
+      int unsigned candidate;
+      candidate = int'(last_turn) + offset;
+      if (candidate >= PARTIES) begin
+        candidate = candidate - PARTIES;
+      end
+      if (!pick_valid && requests[candidate]) begin
+        pick       = PARTY_W'(candidate);
+        pick_valid = 1'b1;
+      end
+    end
+  end
+
+  assign host_turn  = (phase == PHASE_READ) && turn_valid && (turn == PARTY_W'(HOST));
+  assign fold_turn  = (phase == PHASE_READ) && turn_valid && (turn != PARTY_W'(HOST));
+  assign read_ready = host_turn;
+
+  always_comb begin
+    for (int source = 0; source < int'(SOURCES); source++) begin
+      take[source] = fold_turn && (turn == PARTY_W'(source));
+    end
+  end
+
+  // READ-MODIFY-WRITE
   logic     [ID_W-1:0] clear_id;
+  pending_t            head;
   pending_t            update;
   logic                update_valid;
-  logic                host_read;
-  logic                host_pending;
   logic     [ID_W-1:0] ram_addr;
   logic                ram_enable;
   logic                ram_write;
   logic     [    63:0] ram_wdata;
   logic     [    63:0] ram_rdata;
 
-  assign host_read  = (phase == PHASE_READ) && read_valid;
-  assign read_ready = host_read;
-
   always_comb begin
+    head = '0;
     for (int source = 0; source < int'(SOURCES); source++) begin
-      take[source] = (phase == PHASE_READ) && !read_valid && pick_valid && (SOURCE_W'(source) == pick);
+      if (turn == PARTY_W'(source)) begin
+        head = slot[source][0];
+      end
     end
   end
 
@@ -173,8 +210,8 @@ module hfh_csr_stats #(
         ram_addr   = clear_id;
       end
       PHASE_READ: begin
-        ram_enable = read_valid || pick_valid;
-        ram_addr   = read_valid ? read_id : slot[pick][0].id;
+        ram_enable = host_turn || fold_turn;
+        ram_addr   = host_turn ? read_id : head.id;
       end
       PHASE_WRITE: begin
         ram_enable = update_valid;
@@ -202,18 +239,14 @@ module hfh_csr_stats #(
     if (!rst_n) begin
       phase        <= PHASE_CLEAR;
       clear_id     <= '0;
-      last_pick    <= '0;
+      last_turn    <= PARTY_W'(PARTIES - 1);
+      turn         <= '0;
+      turn_valid   <= 1'b0;
       update       <= '0;
       update_valid <= 1'b0;
-      host_pending <= 1'b0;
-      read_done    <= 1'b0;
-      read_data    <= '0;
-      overruns     <= '0;
     end else begin
-      read_done <= 1'b0;
-      if (|lost && overruns != '1) begin
-        overruns <= overruns + 1'b1;
-      end
+      turn       <= pick;
+      turn_valid <= pick_valid;
       unique case (phase)
         PHASE_CLEAR: begin
           clear_id <= clear_id + 1'b1;
@@ -223,20 +256,15 @@ module hfh_csr_stats #(
         end
         PHASE_READ: begin
           phase        <= PHASE_WRITE;
-          host_pending <= host_read;
-          update_valid <= take[pick];
-          update       <= slot[pick][0];
-          if (take[pick]) begin
-            last_pick <= pick;
+          update_valid <= fold_turn;
+          update       <= head;
+          if (turn_valid) begin
+            last_turn <= turn;
           end
         end
         PHASE_WRITE: begin
-          phase <= PHASE_READ;
-          if (host_pending) begin
-            read_done <= 1'b1;
-            read_data <= ram_rdata;
-          end
-          host_pending <= 1'b0;
+          phase        <= PHASE_READ;
+          update_valid <= 1'b0;
         end
         default: phase <= PHASE_READ;
       endcase
@@ -245,12 +273,94 @@ module hfh_csr_stats #(
 
   assign clearing = (phase == PHASE_CLEAR);
 
+  // HOST READ
+  // The host's turn reads the SRAM and, in the same cycle, every queued count of the counter, so
+  // the sum is exact for the increments queued by then.
+  logic [   HELD_W-1:0] held       [SOURCES];
+  logic [  GROUP_W-1:0] group_sum  [ GROUPS];
+  logic [PENDING_W-1:0] pending;
+  logic [         63:0] stored;
+  logic [          2:0] host_stage;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_stage <= '0;
+      read_done  <= 1'b0;
+      read_data  <= '0;
+      stored     <= '0;
+      pending    <= '0;
+      for (int source = 0; source < int'(SOURCES); source++) begin
+        held[source] <= '0;
+      end
+      for (int group = 0; group < int'(GROUPS); group++) begin
+        group_sum[group] <= '0;
+      end
+    end else begin
+      host_stage <= {host_stage[1:0], host_turn};
+      read_done  <= host_stage[2];
+
+      // Queued counts of the counter
+      if (host_turn) begin
+        for (int source = 0; source < int'(SOURCES); source++) begin
+          logic [HELD_W-1:0] sum;
+          sum = '0;
+          for (int entry = 0; entry < int'(ENTRIES); entry++) begin
+            if (slot_used[source][entry] && slot[source][entry].id == read_id) begin
+              sum = sum + HELD_W'(slot[source][entry].amount);
+            end
+          end
+          held[source] <= sum;
+        end
+      end
+
+      // Sum by groups
+      if (host_stage[0]) begin
+        stored <= ram_rdata;
+        for (int group = 0; group < int'(GROUPS); group++) begin
+          logic [GROUP_W-1:0] sum;
+          sum = '0;
+          for (int member = 0; member < int'(GROUP); member++) begin
+            if (group * GROUP + member < int'(SOURCES)) begin
+              sum = sum + GROUP_W'(held[group*GROUP+member]);
+            end
+          end
+          group_sum[group] <= sum;
+        end
+      end
+
+      if (host_stage[1]) begin
+        logic [PENDING_W-1:0] sum;
+        sum = '0;
+        for (int group = 0; group < int'(GROUPS); group++) begin
+          sum = sum + PENDING_W'(group_sum[group]);
+        end
+        pending <= sum;
+      end
+
+      if (host_stage[2]) begin
+        read_data <= stored + 64'(pending);
+      end
+    end
+  end
+
   // ASSERTIONS
 `ifdef HFH_ASSERT
+  for (genvar source = 0; source < SOURCES; source++) begin : g_source_assert
+    assert property (@(posedge clk) disable iff (!rst_n) !lost[source])
+    else $error("hfh_csr_stats: source %0d lost an increment with all entries taken", source);
+    assert property (@(posedge clk) disable iff (!rst_n) !saturated[source])
+    else $error("hfh_csr_stats: source %0d saturated a queued count", source);
+  end
   assert property (@(posedge clk) disable iff (!rst_n) read_valid && read_ready |-> read_id < ID_W'(COUNTERS))
   else $error("hfh_csr_stats: counter id out of range");
-  assert property (@(posedge clk) disable iff (!rst_n) host_pending |-> !update_valid)
-  else $error("hfh_csr_stats: host read and update in one phase");
+  assert property (@(posedge clk) disable iff (!rst_n) host_turn |-> !update_valid && host_stage == '0)
+  else $error("hfh_csr_stats: host read overlaps a fold or an earlier read");
+  assert property (@(posedge clk) disable iff (!rst_n) read_valid && !read_ready |=> read_valid && $stable(
+      read_id
+  ))
+  else $error("hfh_csr_stats: host read withdrawn");
+  assert property (@(posedge clk) disable iff (!rst_n) phase == PHASE_WRITE |-> !host_turn && !fold_turn)
+  else $error("hfh_csr_stats: turn taken in a write phase");
 `endif
 
 endmodule

@@ -5,7 +5,7 @@ module tb_hfh_csr;
 
   localparam hfh_cfg_t CFG = HFH_CFG;
   localparam int unsigned SOURCES = 8;
-  localparam int unsigned WATCHDOG = 2000000;
+  localparam int unsigned WATCHDOG = 4000000;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -275,6 +275,100 @@ module tb_hfh_csr;
     for (int source = 0; source < int'(SOURCES); source++) stat_inc[source].valid = 1'b0;
   endtask
 
+  // Every source pulses every cycle. In the held mode a source names four counters of its own and
+  // shared ones, in the moving mode it moves to a fresh counter every two service intervals.
+  localparam int unsigned SERVICE = 2 * (SOURCES + 2);
+  localparam int unsigned SHARED = 1000;
+
+  longint unsigned cycle_count = 0;
+  int unsigned     watched;
+  longint unsigned history[longint unsigned];
+  logic            streaming = 1'b0;
+  longint unsigned accepted_cycle;
+  longint unsigned answered_cycle;
+
+  always @(posedge clk) begin
+    cycle_count <= cycle_count + 1;
+    if (arvalid && arready) accepted_cycle = cycle_count;
+    if (rvalid && rready) answered_cycle = cycle_count;
+  end
+
+  task automatic stream_stats(input int cycles, input bit moving);
+    int unsigned current[SOURCES];
+    for (int source = 0; source < int'(SOURCES); source++) begin
+      current[source] = 200 + $urandom_range(SHARED - 201);
+    end
+    streaming = 1'b1;
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      @(negedge clk);
+      for (int source = 0; source < int'(SOURCES); source++) begin
+        int unsigned id;
+        if (moving) begin
+          if (cycle % int'(2 * SERVICE) == source) begin
+            current[source] = 200 + $urandom_range(SHARED - 201);
+          end
+          id = current[source];
+        end else begin
+          unique case ($urandom_range(3))
+            0: id = 16 * source;
+            1: id = 16 * source + 1;
+            2: id = SHARED;
+            default: id = SHARED + 1 + source % 2;
+          endcase
+        end
+        stat_inc[source].valid = 1'b1;
+        stat_inc[source].id    = STAT_ID_W'(id);
+        counts[id]++;
+      end
+      history[cycle_count] = counts[watched];
+    end
+    @(negedge clk);
+    for (int source = 0; source < int'(SOURCES); source++) stat_inc[source].valid = 1'b0;
+    streaming = 1'b0;
+  endtask
+
+  // A live read must hold every increment pulsed before its address was accepted and none pulsed
+  // after its data was returned.
+  task automatic read_live(input bit moving);
+    while (streaming) begin
+      logic [31:0] low;
+      logic [31:0] high;
+      logic [ 1:0] response;
+      longint unsigned floor_count;
+      longint unsigned ceiling_count;
+      watched = moving ? 200 + $urandom_range(SHARED - 201) : (($urandom_range(1) == 0) ?
+          SHARED : 16 * $urandom_range(SOURCES - 1));
+      repeat (2) @(negedge clk);
+      read32(STAT_BASE + 20'(8 * watched), low, response);
+      if (!streaming) break;
+      floor_count   = history.exists(accepted_cycle - 1) ? history[accepted_cycle - 1] : 0;
+      ceiling_count = history.exists(answered_cycle) ? history[answered_cycle] : counts[watched];
+      read32(STAT_BASE + 20'(8 * watched) + 4, high, response);
+      if ({high, low} < floor_count || {high, low} > ceiling_count) begin
+        $error("live read of counter %0d: %0d outside %0d to %0d", watched, {high, low},
+               floor_count, ceiling_count);
+        errors++;
+      end
+      history.delete();
+    end
+  endtask
+
+  task automatic check_counters();
+    for (int id = 0; id < int'(STAT_COUNTERS); id++) begin
+      logic [31:0] low;
+      logic [31:0] high;
+      logic [ 1:0] response;
+      longint unsigned want;
+      want = counts.exists(id) ? counts[id] : 0;
+      read32(STAT_BASE + 20'(8 * id), low, response);
+      read32(STAT_BASE + 20'(8 * id) + 4, high, response);
+      if ({high, low} != want) begin
+        $error("counter %0d: got %0d want %0d", id, {high, low}, want);
+        errors++;
+      end
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     logic [31:0] value;
@@ -408,11 +502,6 @@ module tb_hfh_csr;
     repeat (3000) @(negedge clk);
     pulse_stats(400);
     repeat (200) @(negedge clk);
-    read32(REG_STATUS, value, response);
-    if (value[31:16] != 16'd0) begin
-      $error("increments lost at a sustainable rate: %0d", value[31:16]);
-      errors++;
-    end
     foreach (counts[id]) begin
       logic [31:0] high;
       read32(STAT_BASE + 20'(8 * id), value, response);
@@ -424,14 +513,17 @@ module tb_hfh_csr;
     end
     expect_read(REG_STATUS, 32'h0);
 
-    // Overload past the fold rate must show in the overrun count
-    pulse_stats(400, 60, 7);
-    repeat (600) @(negedge clk);
-    read32(REG_STATUS, value, response);
-    if (value[31:16] == 16'd0) begin
-      $error("overload left no overrun count");
-      errors++;
-    end
+    // Peak rate on every source, read live and then exactly without waiting
+    fork
+      stream_stats(20000, 1'b0);
+      read_live(1'b0);
+    join
+    check_counters();
+    fork
+      stream_stats(20000, 1'b1);
+      read_live(1'b1);
+    join
+    check_counters();
 
     // Remaining global and table registers
     expect_read(REG_IRQ_STATUS, 32'hA);
