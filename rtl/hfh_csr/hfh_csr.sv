@@ -160,6 +160,19 @@ module hfh_csr #(
     return result;
   endfunction
 
+  // WAKE-UP
+  // Both AXI4-Lite channels open in the third cycle after reset, so a transfer offered as reset
+  // ends waits until the units behind the registers have left it.
+  logic [1:0] awake;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awake <= '0;
+    end else begin
+      awake <= {awake[0], 1'b1};
+    end
+  end
+
   // WRITE CHANNEL
   // Address and data are taken together, and the response is held until accepted.
   logic                       write_fire;
@@ -174,7 +187,7 @@ module hfh_csr #(
   logic                       command_start;
   host_op_e                   command_op;
 
-  assign write_fire = s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid;
+  assign write_fire = awake[1] && s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid;
   assign s_axil_awready = write_fire;
   assign s_axil_wready = write_fire;
   assign write_addr = s_axil_awaddr;
@@ -430,7 +443,7 @@ module hfh_csr #(
   logic        [     TMPL_W-1:0] read_template;
   logic        [            3:0] read_word;
 
-  assign s_axil_arready = (read_state == READ_IDLE) && !s_axil_rvalid;
+  assign s_axil_arready = awake[1] && (read_state == READ_IDLE) && !s_axil_rvalid;
   assign read_addr      = s_axil_araddr;
   assign read_space     = decode(read_addr);
   assign read_channel   = CHAN_W'((read_addr - CHAN_BASE) >> 5);

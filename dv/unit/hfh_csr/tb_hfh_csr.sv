@@ -170,6 +170,22 @@ module tb_hfh_csr;
     end
   endtask
 
+  // Both channels must stay closed for two cycles after reset and take a waiting read in the third
+  task automatic check_wake();
+    repeat (2) begin
+      @(posedge clk);
+      if (arready || awready || wready) begin
+        $error("AXI4-Lite ready within two cycles of reset");
+        errors++;
+      end
+    end
+    @(posedge clk);
+    if (!arready) begin
+      $error("AXI4-Lite read not taken in the third cycle after reset");
+      errors++;
+    end
+  endtask
+
   logic chan_busy_hold = 1'b0;
 
   // TABLE UNITS
@@ -401,7 +417,10 @@ module tb_hfh_csr;
     rst_n = 1'b1;
 
     // First access in the cycle after reset
-    expect_read(REG_ID, HFH_ID, 2'b00, 1'b1);
+    fork
+      expect_read(REG_ID, HFH_ID, 2'b00, 1'b1);
+      check_wake();
+    join
     expect_read(REG_VERSION, HFH_VERSION);
     expect_read(REG_CTRL, 32'h1);
 
@@ -608,9 +627,12 @@ module tb_hfh_csr;
         rst_n = 1'b0;
         @(negedge clk);
         rst_n = 1'b1;
+        fork
+          expect_read(REG_CTRL, 32'h1, 2'b00, 1'b1);
+          check_wake();
+        join
       end
     join
-    expect_read(REG_CTRL, 32'h1);
     expect_read(CHAN_BASE + CHAN_CFG, 32'h0);
 
     if (errors == 0) $display("PASS tb_hfh_csr seed %0d", seed);
