@@ -84,7 +84,7 @@ Reset of one domain
    * - ``rx_rst_n[p]`` alone
      - Port p stops accepting beats and both sides of its receive FIFO are flushed. If the core side had a frame open, it closes it with an abort mark, which is handled as described under `Provisional packets`_ and `Late aborts`_ and counted in ``STAT_PORT_RESET_ABORT``. Channel state, tables, templates, counters and the other ports are unaffected. After release, the first beat the port accepts starts a frame, because the MAC shares the receive reset.
    * - ``rst_n`` (core)
-     - Every register, table, template, counter, channel state, gap record and book entry returns to its reset value and initialization runs again. Every receive port stops accepting, flushes its FIFO, and when it resumes it drops the rest of any frame that was in progress at its MAC through that frame's ``tlast``. Records and events not yet transferred are lost, and AXI4-Lite transactions in flight receive no response.
+     - Every register, table, template, counter, channel state, gap record and book entry returns to its reset value and initialization runs again. Every receive port stops accepting, flushes its FIFO, and when it resumes it drops the rest of any frame that was in progress at its MAC through that frame's ``tlast`` and counts that frame in ``STAT_INIT_DROP``. Records and events not yet transferred are lost, and AXI4-Lite transactions in flight receive no response.
 
 No port accepts a transfer while the logic behind it is in reset or initializing. In detail:
 
@@ -1324,7 +1324,7 @@ A counter read takes a host turn. It returns the SRAM value plus every count que
      - Counts
    * - 0
      - ``STAT_INIT_DROP``
-     - not incremented, because the receive ports refuse frames before ``INIT_DONE``
+     - frames in progress at a port's MAC when a core reset began, whose rest the port drops after initialization
    * - 1
      - ``STAT_MATCH_FULL``
      - match inserts refused with FULL
@@ -1481,6 +1481,9 @@ Errors
    * - Book initializing or ``ACCEPT`` clear
      - ``rx_tready`` low
      - none
+   * - Frame in progress at a core reset
+     - rest of the frame dropped after initialization
+     - ``STAT_INIT_DROP``
    * - No free gap record
      - range abandoned with cause ``NO_RECORD``
      - none

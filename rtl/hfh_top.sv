@@ -57,7 +57,8 @@ module hfh_top #(
 
   import hfh_pkg::*;
 
-  localparam int unsigned RX_STATS = 4;
+  localparam int unsigned RX_STATS = 5;
+  localparam int unsigned RX_INIT_DROP_LANE = 4;
   localparam int unsigned HDR_STATS = 2;
   localparam int unsigned ARB_STATS = hfh_arb_pkg::ENGINE_STATS;
   localparam int unsigned STAT_RX_BASE = 0;
@@ -143,7 +144,7 @@ module hfh_top #(
 
     for (genvar lane = 0; lane < RX_STATS; lane++) begin : g_rx_stat
       assign stat_inc[STAT_RX_BASE+port*RX_STATS+lane] = rx_stats[lane];
-      assign stat_is_drop[STAT_RX_BASE+port*RX_STATS+lane] = (lane != 0);
+      assign stat_is_drop[STAT_RX_BASE+port*RX_STATS+lane] = (lane != 0) && (lane != RX_INIT_DROP_LANE);
     end
     for (genvar lane = 0; lane < HDR_STATS; lane++) begin : g_hdr_stat
       assign stat_inc[STAT_HDR_BASE+port*HDR_STATS+lane] = hdr_stats[lane];

@@ -4,7 +4,7 @@ module hfh_rx #(
     parameter type beat_t = hfh_pkg::rx_beat_t,
     parameter int unsigned PORT = 0,
     parameter int unsigned DEPTH = 16,
-    localparam int unsigned STAT_LANES = 4
+    localparam int unsigned STAT_LANES = 5
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
@@ -123,6 +123,10 @@ module hfh_rx #(
   logic [TALLY_W-1:0] frames_waiting;
   logic [TALLY_W-1:0] drops_written;
   logic [TALLY_W-1:0] drops_gray;
+  logic               fresh;  // no beat taken since the FIFO logic left reset
+  logic               orphan;
+  logic [TALLY_W-1:0] orphan_tally;
+  logic [TALLY_W-1:0] orphan_gray;
   logic               transfer;
   logic               frame_start;
   logic               room_beat;
@@ -173,6 +177,9 @@ module hfh_rx #(
   assign refuse = transfer && frame_start && !room_frame;
   assign write_enable = write_data || write_close;
 
+  // The rest of a frame that was in progress at a core reset is dropped and counted once
+  assign orphan = transfer && fresh && !frame_start;
+
   always_comb begin
     write_entry = '0;
     write_entry.last = 1'b1;
@@ -204,8 +211,18 @@ module hfh_rx #(
       starts_gray    <= '0;
       drops_written  <= '0;
       drops_gray     <= '0;
+      fresh          <= 1'b1;
+      orphan_tally   <= '0;
+      orphan_gray    <= '0;
     end else begin
       rx_live <= 1'b1;
+      if (transfer) begin
+        fresh <= 1'b0;
+      end
+      if (orphan) begin
+        orphan_tally <= orphan_tally + 1'b1;
+        orphan_gray  <= count_to_gray(orphan_tally + 1'b1);
+      end
       if (transfer) begin
         keeping <= write_data && !s_axis_tlast;
       end
@@ -230,6 +247,7 @@ module hfh_rx #(
   logic [  PTR_W-1:0] write_gray_core;
   logic [TALLY_W-1:0] starts_gray_core;
   logic [TALLY_W-1:0] drops_gray_core;
+  logic [TALLY_W-1:0] orphan_gray_core;
 
   hfh_sync #(
       .WIDTH(1)
@@ -265,6 +283,15 @@ module hfh_rx #(
       .rst_n(rst_n),
       .d    (drops_gray),
       .q    (drops_gray_core)
+  );
+
+  hfh_sync #(
+      .WIDTH(TALLY_W)
+  ) u_orphan_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (orphan_gray),
+      .q    (orphan_gray_core)
   );
 
   // The core side flushes synchronously while the receive side is held, so a receive reset never
@@ -389,16 +416,26 @@ module hfh_rx #(
 
   // STATISTICS
   logic [TALLY_W-1:0] drops_seen;
+  logic [TALLY_W-1:0] orphan_tally_seen;
+  logic               orphan_seen;
 
-  assign drop_seen = !flushing && (drops_seen != count_from_gray(drops_gray_core));
+  assign drop_seen   = !flushing && (drops_seen != count_from_gray(drops_gray_core));
+  assign orphan_seen = !flushing && (orphan_tally_seen != count_from_gray(orphan_gray_core));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drops_seen <= '0;
+      orphan_tally_seen <= '0;
     end else if (flushing) begin
       drops_seen <= '0;
-    end else if (drop_seen) begin
-      drops_seen <= drops_seen + 1'b1;
+      orphan_tally_seen <= '0;
+    end else begin
+      if (drop_seen) begin
+        drops_seen <= drops_seen + 1'b1;
+      end
+      if (orphan_seen) begin
+        orphan_tally_seen <= orphan_tally_seen + 1'b1;
+      end
     end
   end
 
@@ -414,6 +451,8 @@ module hfh_rx #(
       stat_inc[2].id    <= STAT_ID_W'(STAT_PORT + STAT_PORT_OVERFLOW);
       stat_inc[3].valid <= load_close;
       stat_inc[3].id    <= STAT_ID_W'(STAT_PORT + STAT_PORT_RESET_ABORT);
+      stat_inc[4].valid <= orphan_seen;
+      stat_inc[4].id    <= STAT_ID_W'(GLOBAL_STAT_BASE + STAT_INIT_DROP);
     end
   end
 

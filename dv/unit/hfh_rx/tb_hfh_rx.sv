@@ -54,7 +54,7 @@ module tb_hfh_rx;
   logic beat_valid;
   logic beat_ready = 1'b0;
   rx_beat_t beat;
-  stat_inc_t [3:0] stat_inc;
+  stat_inc_t [4:0] stat_inc;
 
   hfh_rx #(
       .PORT(PORT)
@@ -277,17 +277,19 @@ module tb_hfh_rx;
   end
 
   // STATISTICS
-  int unsigned stat_count[4];
-  int unsigned stat_id[4] = '{
+  int unsigned stat_count[5];
+  int unsigned stat_id[5] = '{
       STAT_PORT + STAT_PORT_FRAMES,
       STAT_PORT + STAT_PORT_FCS,
       STAT_PORT + STAT_PORT_OVERFLOW,
-      STAT_PORT + STAT_PORT_RESET_ABORT
+      STAT_PORT + STAT_PORT_RESET_ABORT,
+      GLOBAL_STAT_BASE + STAT_INIT_DROP
   };
+  int unsigned orphans = 0;  // frames in progress at a core reset
 
   always @(posedge clk) begin
     if (rst_n) begin
-      for (int lane = 0; lane < 4; lane++) begin
+      for (int lane = 0; lane < 5; lane++) begin
         if (stat_inc[lane].valid) begin
           stat_count[lane]++;
           if (stat_inc[lane].id != STAT_ID_W'(stat_id[lane])) begin
@@ -312,7 +314,7 @@ module tb_hfh_rx;
   endtask
 
   task automatic clear_stats();
-    for (int lane = 0; lane < 4; lane++) stat_count[lane] = 0;
+    for (int lane = 0; lane < 5; lane++) stat_count[lane] = 0;
   endtask
 
   // Every frame sent in [first, mac_id) must have arrived whole, and nothing was dropped
@@ -423,6 +425,7 @@ module tb_hfh_rx;
       $display("%0d core reset, mac frame %0d beat %0d", core_cycle, mac_id, mac_beat);
     repeat (hold) @(posedge clk);
     #($urandom_range(CORE_HALF, 1));
+    if (mac_active && mac_beat != 0) orphans++;
     rst_n = 1'b1;
     @(posedge clk);
     accept_enable <= 1'b1;
@@ -435,7 +438,7 @@ module tb_hfh_rx;
   initial begin
     for (int i = 0; i < STAMP_MAX + 2; i++) stamp_histogram[i] = 0;
     for (int i = 0; i < 8; i++) crossing_histogram[i] = 0;
-    for (int lane = 0; lane < 4; lane++) stat_count[lane] = 0;
+    for (int lane = 0; lane < 5; lane++) stat_count[lane] = 0;
 
     fork
       begin
@@ -517,6 +520,10 @@ module tb_hfh_rx;
              closes_out, stat_count[3], stat_count[2]);
       errors++;
     end
+    if (stat_count[4] != 0) begin
+      $error("receive resets: %0d frames counted as dropped after a core reset", stat_count[4]);
+      errors++;
+    end
     $display("receive resets: %0d open frames closed by the core side", closes_out);
 
     // Core resets alone in mid-traffic
@@ -527,6 +534,11 @@ module tb_hfh_rx;
     end
     repeat (600) @(posedge clk);
     check_settled("core resets");
+    if (stat_count[4] != orphans) begin
+      $error("core resets: %0d frames in progress, %0d counted as dropped", orphans, stat_count[4]);
+      errors++;
+    end
+    $display("core resets: %0d frames in progress dropped", orphans);
 
     // Core reset at a frame boundary, with the next frame waiting at tready
     for (int round = 0; round < 6; round++) begin
