@@ -463,7 +463,8 @@ module hfh_top #(
   );
 
   // REGISTERS
-  assign stat_inc[STAT_UNIT_BASE+7] = '0;
+  assign stat_inc[STAT_UNIT_BASE+7].valid = m_evt_tvalid && m_evt_tready;
+  assign stat_inc[STAT_UNIT_BASE+7].id = STAT_ID_W'(GLOBAL_STAT_BASE + STAT_EVENTS);
   assign stat_is_drop[STAT_SOURCES-1:STAT_ARB_BASE] = '0;
 
   hfh_csr #(
