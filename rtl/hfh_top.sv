@@ -57,14 +57,15 @@ module hfh_top #(
 
   import hfh_pkg::*;
 
-  localparam int unsigned RX_STATS = 4;
+  localparam int unsigned RX_STATS = 5;
+  localparam int unsigned RX_INIT_DROP_LANE = 4;
   localparam int unsigned HDR_STATS = 2;
   localparam int unsigned ARB_STATS = hfh_arb_pkg::ENGINE_STATS;
   localparam int unsigned STAT_RX_BASE = 0;
   localparam int unsigned STAT_HDR_BASE = STAT_RX_BASE + PORTS * RX_STATS;
   localparam int unsigned STAT_ARB_BASE = STAT_HDR_BASE + PORTS * HDR_STATS;
   localparam int unsigned STAT_UNIT_BASE = STAT_ARB_BASE + ARB_STATS;
-  localparam int unsigned STAT_SOURCES = STAT_UNIT_BASE + 8;
+  localparam int unsigned STAT_SOURCES = STAT_UNIT_BASE + 9;
 
   // CONFIGURATION
   chan_cfg_t chan_cfg [MAX_CHANNELS];
@@ -143,7 +144,7 @@ module hfh_top #(
 
     for (genvar lane = 0; lane < RX_STATS; lane++) begin : g_rx_stat
       assign stat_inc[STAT_RX_BASE+port*RX_STATS+lane] = rx_stats[lane];
-      assign stat_is_drop[STAT_RX_BASE+port*RX_STATS+lane] = (lane != 0);
+      assign stat_is_drop[STAT_RX_BASE+port*RX_STATS+lane] = (lane != 0) && (lane != RX_INIT_DROP_LANE);
     end
     for (genvar lane = 0; lane < HDR_STATS; lane++) begin : g_hdr_stat
       assign stat_inc[STAT_HDR_BASE+port*HDR_STATS+lane] = hdr_stats[lane];
@@ -463,6 +464,8 @@ module hfh_top #(
   );
 
   // REGISTERS
+  assign stat_inc[STAT_UNIT_BASE+8].valid = m_evt_tvalid && m_evt_tready;
+  assign stat_inc[STAT_UNIT_BASE+8].id = STAT_ID_W'(GLOBAL_STAT_BASE + STAT_EVENTS);
   assign stat_is_drop[STAT_SOURCES-1:STAT_ARB_BASE] = '0;
 
   hfh_csr #(

@@ -160,6 +160,19 @@ module hfh_csr #(
     return result;
   endfunction
 
+  // WAKE-UP
+  // Both AXI4-Lite channels open in the third cycle after reset, so a transfer offered as reset
+  // ends waits until the units behind the registers have left it.
+  logic [1:0] awake;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      awake <= '0;
+    end else begin
+      awake <= {awake[0], 1'b1};
+    end
+  end
+
   // WRITE CHANNEL
   // Address and data are taken together, and the response is held until accepted.
   logic                       write_fire;
@@ -174,7 +187,7 @@ module hfh_csr #(
   logic                       command_start;
   host_op_e                   command_op;
 
-  assign write_fire = s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid;
+  assign write_fire = awake[1] && s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid;
   assign s_axil_awready = write_fire;
   assign s_axil_wready = write_fire;
   assign write_addr = s_axil_awaddr;
@@ -398,7 +411,6 @@ module hfh_csr #(
   logic                 stat_read_done;
   logic [         63:0] stat_read_data;
   logic                 stat_clearing;
-  logic [         15:0] stat_overruns;
 
   hfh_csr_stats #(
       .SOURCES(STAT_SOURCES)
@@ -411,8 +423,7 @@ module hfh_csr #(
       .read_id   (stat_read_id),
       .read_done (stat_read_done),
       .read_data (stat_read_data),
-      .clearing  (stat_clearing),
-      .overruns  (stat_overruns)
+      .clearing  (stat_clearing)
   );
 
   // READ CHANNEL
@@ -432,7 +443,7 @@ module hfh_csr #(
   logic        [     TMPL_W-1:0] read_template;
   logic        [            3:0] read_word;
 
-  assign s_axil_arready = (read_state == READ_IDLE) && !s_axil_rvalid;
+  assign s_axil_arready = awake[1] && (read_state == READ_IDLE) && !s_axil_rvalid;
   assign read_addr      = s_axil_araddr;
   assign read_space     = decode(read_addr);
   assign read_channel   = CHAN_W'((read_addr - CHAN_BASE) >> 5);
@@ -448,7 +459,7 @@ module hfh_csr #(
           REG_ID:         read_value = HFH_ID;
           REG_VERSION:    read_value = HFH_VERSION;
           REG_CTRL:       read_value = 32'(ctrl_accept);
-          REG_STATUS:     read_value = {stat_overruns, 13'd0, stat_clearing, table_busy, init_done};
+          REG_STATUS:     read_value = {29'd0, stat_clearing, table_busy, init_done};
           REG_IRQ_STATUS: read_value = 32'(irq_status);
           REG_IRQ_ENABLE: read_value = 32'(irq_enable);
           REG_TIME_LO:    read_value = ptp_time[31:0];
