@@ -85,6 +85,8 @@ module hfh_arb_walker #(
   logic                header_done;
 
   logic     [3:0]      valid_bytes;
+  logic     [3:0]      piece_end;
+  logic                empty;
   pos_t                beat_end;
   logic                padding;
   logic     [7:0][7:0] seq_next;
@@ -217,13 +219,17 @@ module hfh_arb_walker #(
         valid_bytes = 4'(lane);
       end
     end
-    // A beat wholly past the UDP length still carries its flags, in a piece no message owns
+    // A beat wholly past the UDP length still carries its flags, in a piece no message owns.
+    // The empty beat that closes an aborted frame is handled the same way, as one dummy byte,
+    // because a piece is never empty.
+    empty       = !current.keep[0];
     limit_bytes = context_q.limit - base;
-    padding     = (context_q.limit <= base);
+    padding     = (context_q.limit <= base) || empty;
     if (!padding && limit_bytes < pos_t'(valid_bytes)) begin
       valid_bytes = limit_bytes[3:0];
     end
-    beat_end = base + pos_t'(valid_bytes);
+    beat_end  = base + pos_t'(valid_bytes);
+    piece_end = empty ? 4'd1 : valid_bytes;
   end
 
   // HEADER FIELDS
@@ -281,8 +287,8 @@ module hfh_arb_walker #(
     step            = '0;
     step.data       = current.data;
     step.from       = from;
-    step.to         = valid_bytes;
-    step.bound      = valid_bytes;
+    step.to         = piece_end;
+    step.bound      = piece_end;
     step.msg        = msg;
     step.first      = opening;
 
@@ -438,7 +444,7 @@ module hfh_arb_walker #(
     end
 
     // Packet end: every message up to count must have ended bounded the payload
-    step.last    = current.last && (step.to == valid_bytes);
+    step.last    = current.last && (step.to == piece_end);
     step.aborted = step.last && current.aborted;
     last_msg     = (step.bound < step.to) ? msg + 1'b1 : msg;
     if (step.last && (header_done || header_now) && count_now != '0 && !tail_after) begin
@@ -451,7 +457,7 @@ module hfh_arb_walker #(
   assign head_load  = (header_now || (step.last && !header_done && !header_now));
   assign item_valid = beat_held && (!head_load || !head_valid || head_ready);
   assign run        = item_valid && item_ready;
-  assign consume    = run && (step.to == valid_bytes);
+  assign consume    = run && (step.to == piece_end);
   assign item       = step;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -516,6 +522,8 @@ module hfh_arb_walker #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    item_valid |-> item.bound >= {1'b0, item.from} && item.bound <= item.to)
   else $error("hfh_arb_walker: bound outside its item");
+  assert property (@(posedge clk) disable iff (!rst_n) beat_held && empty |-> current.last)
+  else $error("hfh_arb_walker: empty beat that does not end its frame");
   assert property (@(posedge clk) disable iff (!rst_n) head_valid && !head_ready |=> head_valid)
   else $error("hfh_arb_walker: header request dropped");
   assert property (@(posedge clk) disable iff (!rst_n) beat_held && !run |=> beat_held)

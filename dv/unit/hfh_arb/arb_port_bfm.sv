@@ -22,26 +22,28 @@ module arb_port_bfm #(
     replay_desc_t replay;
   } queued_beat_t;
 
-  Frame         frames                                                                  [$];
-  replay_desc_t descs                                                                   [$];
-  queued_beat_t fifo                                                                    [$];
-  int           line_rate;  // 1: beats arrive at 390.625 MHz and wait in a bounded FIFO
-  int           idle_percent;  // free mode: chance of an idle cycle on the port
-  int           overflows;
-  int           beats_sent;
-  int           frames_sent;
-  longint       cycle;
-  int           phase;
-  int           pos;
-  bit           in_frame;
-  int           pre_slots;
-  Frame         current;
+  Frame frames[$];
+  replay_desc_t descs[$];
+  queued_beat_t fifo[$];
+  int line_rate;  // 1: beats arrive at 390.625 MHz and wait in a bounded FIFO
+  int idle_percent;  // free mode: chance of an idle cycle on the port
+  int empty_close;  // 1: an aborted frame ends with an empty beat, as hfh_hdr sends it
+  int overflows;
+  int beats_sent;
+  int frames_sent;
+  longint cycle;
+  int phase;
+  int pos;
+  bit in_frame;
+  int pre_slots;
+  Frame current;
   replay_desc_t current_desc;
-  int unsigned  seed;
+  int unsigned seed;
 
   initial begin
     line_rate    = 0;
     idle_percent = 0;
+    empty_close  = 0;
     overflows    = 0;
     beats_sent   = 0;
     frames_sent  = 0;
@@ -97,20 +99,41 @@ module arb_port_bfm #(
     q.info.stamp     = time_t'(cycle);
     q.replay         = current_desc;
     if (line_rate != 0 && fifo.size() >= RX_DEPTH) begin
-      // The receive FIFO is full: the beat is lost and the frame closes with an abort mark
+      // The receive FIFO is full: the beat is lost and a frame already begun closes with an
+      // abort mark. A frame refused at its first beat leaves nothing.
       overflows++;
-      if (fifo.size() > 0) begin
+      if (!q.beat.first && empty_close != 0) begin
+        fifo.push_back(close_beat(q));
+      end else if (!q.beat.first && fifo.size() > 0) begin
         fifo[$].beat.last    = 1'b1;
         fifo[$].beat.aborted = 1'b1;
       end
       in_frame = 0;
       return;
     end
+    if (empty_close != 0 && q.beat.aborted) begin
+      q.beat.last    = 1'b0;
+      q.beat.aborted = 1'b0;
+      fifo.push_back(q);
+      q = close_beat(q);
+    end
     fifo.push_back(q);
     if (q.beat.last) begin
       in_frame = 0;
       frames_sent++;
     end
+  endfunction
+
+  // Empty last beat with the abort mark. The receive FIFO keeps a slot back for it.
+  function automatic queued_beat_t close_beat(input queued_beat_t from);
+    queued_beat_t q;
+    q              = from;
+    q.beat.data    = '0;
+    q.beat.keep    = '0;
+    q.beat.first   = 1'b0;
+    q.beat.last    = 1'b1;
+    q.beat.aborted = 1'b1;
+    return q;
   endfunction
 
   // PRODUCER AND CONSUMER

@@ -730,6 +730,68 @@ task automatic arb_header_collision();
   finish_test("arb_header_collision", channels, errors);
 endtask
 
+// FCS errors in mid-packet, each frame closed by an empty beat with the abort mark as hfh_hdr
+// sends it. One abort is placed by hand and filled by B, then both lines of two channels run at
+// line rate on all four ports with random aborts.
+task automatic arb_abort_line_rate();
+  int channels[$] = '{54, 55};
+  int errors;
+  errors = 0;
+  reset_dut();
+  set_empty_close(1);
+  configure(54, 0, ARB_FIRST, 4000, 56);
+  configure(55, 2, ARB_FIRST, 4000, 56);
+  ledger.note_sent(54, 0, 1, 4001);
+  ledger.note_sent(55, 0, 1, 4001);
+
+  // Abort after four messages, nothing admitted behind it
+  send(0, 54, 1'b0, 0, 1, 10);
+  send(0, 54, 1'b0, 0, 11, 10, 4, 1'b1, 20 + 24 * 4 + 5);
+  send(2, 54, 1'b1, 0, 1, 10, 600);
+  send(2, 54, 1'b1, 0, 11, 10, 1);
+  send(1, 55, 1'b0, 0, 1, 20);
+  drain();
+  if (u_gap.events_seen[HOLE_ABORT] != 1 || u_split.tokens[54][TOKEN_ABORT] != 1 ||
+      chan_stat(54, STAT_CHAN_GAPS) != 0) begin
+    $display("arb_abort_line_rate: aborts %0d tokens %0d gaps %0d", u_gap.events_seen[HOLE_ABORT],
+             u_split.tokens[54][TOKEN_ABORT], chan_stat(54, STAT_CHAN_GAPS));
+    errors++;
+  end
+
+  // Line rate with aborts on both lines
+  latencies.delete();
+  for (int p = 0; p < 4; p++) begin
+    set_port_mode(p, 1, 0);
+  end
+  fork
+    send_stream(0, 54, 1'b0, 0, 21, 4001, 5, 40, 0, 3);
+    send_stream(2, 54, 1'b1, 0, 21, 4001, 3, 50, 0, 3);
+    send_stream(1, 55, 1'b0, 0, 21, 4001, 8, 30, 0, 3);
+    send_stream(3, 55, 1'b1, 0, 21, 4001, 2, 60, 0, 3);
+  join
+  drain(400, 2_000_000);
+  if (overflows() != 0) begin
+    $display("arb_abort_line_rate: %0d ingress drops", overflows());
+    errors++;
+  end
+  $display("arb_abort_line_rate: %0d abort events, %0d abort tokens, %0d gaps, cycles %0d",
+           u_gap.events_seen[HOLE_ABORT],
+           u_split.tokens[54][TOKEN_ABORT] + u_split.tokens[55][TOKEN_ABORT],
+           chan_stat(54, STAT_CHAN_GAPS) + chan_stat(55, STAT_CHAN_GAPS), cycle);
+  for (int p = 0; p < 4; p++) begin
+    set_port_mode(p, 0, 0);
+  end
+  set_empty_close(0);
+  finish_test("arb_abort_line_rate", channels, errors);
+endtask
+
+function automatic void set_empty_close(input int on);
+  g_port[0].u_bfm.empty_close = on;
+  g_port[1].u_bfm.empty_close = on;
+  g_port[2].u_bfm.empty_close = on;
+  g_port[3].u_bfm.empty_close = on;
+endfunction
+
 task automatic run_tests(input string only);
   if (only == "" || only == "arb_in_order") arb_in_order();
   if (only == "" || only == "arb_duplicates") arb_duplicates();
@@ -753,5 +815,6 @@ task automatic run_tests(input string only);
   if (only == "" || only == "arb_cap_starvation") arb_cap_starvation();
   if (only == "" || only == "arb_trim_line_rate") arb_trim_line_rate();
   if (only == "" || only == "arb_session_start_line_rate") arb_session_start_line_rate();
+  if (only == "" || only == "arb_abort_line_rate") arb_abort_line_rate();
   if (only == "" || only == "arb_random") arb_random();
 endtask
