@@ -25,7 +25,9 @@ hfh_arb
    * - ``hfh_arb_rules``
      - the sequencing rules of one operation, combinational
    * - ``hfh_arb_buffer``
-     - 16 KiB page RAM, page owners and links, store writers, overflow queues, parking, release reader
+     - 16 KiB page RAM, page owners and links, store writers, overflow queues
+   * - ``hfh_arb_release``
+     - park table and the release reader, inside ``hfh_arb_buffer``
    * - ``hfh_arb_merge``
      - five sources into one stream, deferred credits, channel turns, expected split reports
    * - ``hfh_arb_pkg``

@@ -182,11 +182,12 @@ module tb_hfh_arb;
           u_dut.u_engine.rule_events[0].kind, u_dut.u_engine.rule_events[1].kind,
           u_dut.u_engine.rule_park_valid);
     end
-    if (trace && rst_n && u_dut.u_buffer.take_item) begin
+    if (trace && rst_n && u_dut.u_buffer.u_release.take_item) begin
       $display("[%0d]   release slot %0d kind %0d ch %0d ticket %0d page %0d packets %0d seq %0d",
-               cycle, u_dut.u_buffer.pick, u_dut.u_buffer.item.kind, u_dut.u_buffer.item.channel,
-               u_dut.u_buffer.item.ticket, u_dut.u_buffer.item.page, u_dut.u_buffer.item.packets,
-               u_dut.u_buffer.item.seq);
+               cycle, u_dut.u_buffer.u_release.pick, u_dut.u_buffer.u_release.item.kind,
+               u_dut.u_buffer.u_release.item.channel, u_dut.u_buffer.u_release.item.ticket,
+               u_dut.u_buffer.u_release.item.page, u_dut.u_buffer.u_release.item.packets,
+               u_dut.u_buffer.u_release.item.seq);
     end
     for (int i = 0; i < 2; i++) begin
       if (trace && rst_n && u_dut.u_buffer.park_valid[i]) begin
