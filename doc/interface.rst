@@ -439,6 +439,8 @@ The declared range is ``[next, b)``, where ``b`` is the first buffered sequence,
 
 A channel whose ahead pages reach its cap declares its hole at once instead of waiting (``STAT_CHAN_CAP``, and the event carries ``AT_CAP``). Declaration also waits for a free slot in the event FIFO, so with the event sink held off a hole can be declared later than ``t0 + W`` but never earlier.
 
+A hole is declared only by its own expiry. Every hole is named by its ``t0``, and the expiry of a hole that has since filled, been declared or been reopened by a late abort declares nothing. A hole that opens in the cycle an older one fills, or in the cycles after, therefore always waits its own full window. The outcome of a fill depends only on the cycle of its decision against ``t0 + W`` of the hole it meets. This holds when many channels expire in the same cycle and their declarations are carried out one after another, because a fill decided in ``t0 + W`` or later declares its hole itself before it is decided.
+
 The decision cycles are inside ``hfh_arb``. The arb testbench checks the exact expiry. At the top level a test moves a fill across the expiry one cycle at a time and checks that the outcome changes exactly once, from a silent fill to a declared gap.
 
 Per-channel ordering
@@ -1501,6 +1503,10 @@ Requests that meet
      - Decided in either order, with the same sequences applied.
    * - Hole declaration and fill in one cycle
      - The exact expiry rule decides (`Wait window`_).
+   * - Expiry of many channels in one cycle
+     - Each channel's fills are judged against its own ``t0 + W`` (`Wait window`_).
+   * - Expiry of a hole and a new hole on the same channel
+     - The expiry declares nothing, and the new hole waits its own window.
    * - Token and admitted replay of one channel
      - Replay admitted before the token reaches the book before or after it. After a FLIP or MERGE the epoch check drops it. New replay waits until the outcome is reported.
    * - Two channels' passes on one instrument

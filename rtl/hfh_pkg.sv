@@ -482,10 +482,15 @@ package hfh_pkg;
     HOLE_NONE     = 3'd5   // a declare command found no open hole
   } hole_kind_e;
 
+  // Core cycle in which a hole opened in hfh_arb, which names the hole to a declaration
+  localparam int unsigned HOLE_ID_W = 24;
+  typedef logic [HOLE_ID_W-1:0] hole_id_t;
+
   // hfh_arb to hfh_gap
   typedef struct packed {
     hole_kind_e kind;
     chan_t      channel;
+    hole_id_t   hole_id;      // HOLE_OPEN, and HOLE_ABORT that reopens the range
     seq_t       lo;
     seq_t       hi;
     session_t   session;      // current session; the old one for HOLE_SESSION
@@ -498,7 +503,8 @@ package hfh_pkg;
 
   // hfh_gap to hfh_arb: the wait window of a channel expired
   typedef struct packed {
-    chan_t channel;
+    chan_t    channel;
+    hole_id_t hole_id;  // the hole whose window expired
   } declare_cmd_t;
 
   // Admitted replay packet header, hfh_gap to hfh_arb deferred source
@@ -507,6 +513,7 @@ package hfh_pkg;
     logic   epoch;
     seq_t   first_seq;
     count_t count;
+    time_t  stamp;      // ptp_time when the packet's first beat was accepted
   } replay_desc_t;
 
   // HOST TABLE ACCESS

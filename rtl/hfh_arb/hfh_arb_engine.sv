@@ -246,6 +246,7 @@ module hfh_arb_engine #(
     end else if (take_declare) begin
       op_in.op      = OP_DECLARE;
       op_in.channel = declare_cmd.channel;
+      op_in.a       = seq_t'(declare_cmd.hole_id);
     end else begin
       op_in.op        = OP_END;
       op_in.port      = 2'(end_pick);
@@ -356,6 +357,7 @@ module hfh_arb_engine #(
       e3_cmp.current           <= e2_state.started && (e2_op.session == e2_state.session);
       e3_cmp.previous          <= e2_state.prev_valid && (e2_op.session == e2_state.prev_session);
       e3_cmp.late              <= (age >= opened_t'(e2_cfg.wait_window));
+      e3_cmp.same_hole         <= (e2_op.a[OPENED_W-1:0] == e2_state.opened);
       e3_op                    <= e2_op;
       e3_state                 <= e2_state;
       e3_cfg                   <= e2_cfg;

@@ -17,7 +17,7 @@ package hfh_arb_pkg;
   localparam int unsigned POS_W = 16;  // byte position in a packet
   localparam int unsigned MSG_W = 17;  // message number, 0 is the packet header
   localparam int unsigned STAGE_DEPTH = 16;  // walker items per port
-  localparam int unsigned OPENED_W = 24;  // cycle stamp of a hole opening
+  localparam int unsigned OPENED_W = HOLE_ID_W;  // cycle stamp of a hole opening
   localparam int unsigned EVENT_DEPTH = 8;
   localparam int unsigned EXPECT_DEPTH = 4;
   localparam int unsigned PARK_ENTRIES = 16;  // buffered runs and tokens waiting for their turn
@@ -289,6 +289,7 @@ package hfh_arb_pkg;
     logic                        current;            // session is the current one
     logic                        previous;           // session is the previous one
     logic                        late;               // the hole's window has run out
+    logic                        same_hole;          // a declaration names the open hole
   } compare_t;
 
   typedef struct packed {

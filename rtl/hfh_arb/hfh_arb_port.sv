@@ -106,6 +106,7 @@ module hfh_arb_port #(
       walk_info         = '0;
       walk_info.channel = replay_desc.channel;
       walk_info.line    = replay_desc.epoch;
+      walk_info.stamp   = replay_desc.stamp;
     end
   end
 

@@ -650,7 +650,8 @@ module hfh_arb_rules (
 
       // GAP DECLARATION
       OP_DECLARE: begin
-        if (hole) begin
+        // A command armed for a hole that has since closed must not declare a newer one
+        if (hole && cmp.same_hole) begin
           do_declare = 1'b1;
           above      = cmp.high_above_first;
         end else begin
@@ -701,8 +702,9 @@ module hfh_arb_rules (
         end else if (cmp.eq[OPERAND_B][CMP_NEXT] || cmp.a_eq_b) begin
           // Nothing after the packet was admitted: its rest is a hole again
           if (!cmp.eq[OPERAND_A][CMP_NEXT] && cmp.eq[OPERAND_B][CMP_NEXT]) begin
-            st.next   = op.a;
-            st.opened = now;
+            st.next     = op.a;
+            st.opened   = now;
+            evt.hole_id = now;
           end
           token = delivered;
         end else begin
@@ -861,6 +863,7 @@ module hfh_arb_rules (
       evt.hi                   = hole_hi;
       evt.at_cap               = 1'b0;
       evt.token_sent           = 1'b0;
+      evt.hole_id              = now;
       events[events_used]      = evt;
       event_valid[events_used] = 1'b1;
       events_used++;

@@ -11,10 +11,12 @@ module hfh_gap_engine #(
     input logic               [hfh_pkg::MAX_CHANNELS-1:0] chan_epoch,
     input hfh_pkg::time_t                                 now_time,
 
-    // Hole events that carry a token or an immediate range
+    // Hole events that carry a token or an immediate range; the timer takes the hole's name
     input  logic               hole_valid,
     output logic               hole_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hfh_pkg::hole_evt_t hole,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic               declare_room,
 
     input  logic     outcome_valid,

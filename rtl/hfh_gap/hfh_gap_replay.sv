@@ -12,6 +12,7 @@ module hfh_gap_replay #(
     input hfh_pkg::template_t templates[CFG.templates],
     /* verilator lint_on UNUSEDSIGNAL */
     input logic accept,  // out of reset and initialized
+    input hfh_pkg::time_t now_time,
     input logic [hfh_pkg::MAX_CHANNELS-1:0] token_pending,
 
     input  logic                                    replay_tvalid,
@@ -91,6 +92,7 @@ module hfh_gap_replay #(
   count_t count_value;
   session_t session;
   replay_desc_t desc;
+  time_t first_stamp;  // ptp_time when the first beat was taken
   logic drop_no_channel;
   logic drop_channel;
 
@@ -338,7 +340,11 @@ module hfh_gap_replay #(
       stop <= first_seq + seq_t'(count_value);
     end
     if (rsp_valid && rsp.admit) begin
-      desc <= rsp.desc;
+      desc       <= rsp.desc;
+      desc.stamp <= first_stamp;
+    end
+    if (state == PORT_IDLE && take_in) begin
+      first_stamp <= now_time;
     end
   end
 

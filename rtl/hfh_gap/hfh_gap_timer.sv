@@ -10,6 +10,7 @@ module hfh_gap_timer #(
     input logic hole_stops,  // a hole event ends the channel's hole
     input logic [hfh_pkg::clog2_min1(CFG.channels)-1:0] hole_channel_id,
     input logic [15:0] hole_window,  // wait window of that channel
+    input hfh_pkg::hole_id_t hole_id,  // the hole an arming event opens
 
     input  logic         declare_room,
     output logic         declare_cmd_valid,
@@ -26,6 +27,7 @@ module hfh_gap_timer #(
 
   tick_t                  tick_next;  // current cycle plus one
   tick_t                  deadline                                      [CHANNELS];
+  hole_id_t               armed_hole                                    [CHANNELS];
   logic  [  CHANNELS-1:0] armed;
   logic  [  CHANNELS-1:0] due;
   logic  [  CHANNELS-1:0] hit;
@@ -93,10 +95,11 @@ module hfh_gap_timer #(
     end
   end
 
-  // Deadlines are reloaded on every arm, so they need no reset
+  // Deadlines and hole names are reloaded on every arm, so they need no reset
   always_ff @(posedge clk) begin
     if (hole_arms) begin
-      deadline[hole_channel] <= tick_next - 1'b1 + hole_window;
+      deadline[hole_channel]   <= tick_next - 1'b1 + hole_window;
+      armed_hole[hole_channel] <= hole_id;
     end
   end
 
@@ -120,6 +123,7 @@ module hfh_gap_timer #(
   end
 
   assign declare_cmd.channel = chan_t'(offer_channel);
+  assign declare_cmd.hole_id = armed_hole[offer_channel];
 
   // ASSERTIONS
 `ifdef HFH_ASSERT

@@ -36,6 +36,8 @@ module arb_gap_model (
   bit          armed         [         64];
   longint      deadline      [         64];
   int          pending       [          $];
+  hole_id_t    armed_hole    [         64];  // names of the armed holes and the pending ones
+  hole_id_t    pending_hole  [          $];
   int          ready_percent;
   int unsigned seed;
   record_t     history       [          $];
@@ -55,6 +57,7 @@ module arb_gap_model (
   function automatic void reset_model();
     stamps.delete();
     pending.delete();
+    pending_hole.delete();
     for (int c = 0; c < 64; c++) begin
       armed[c] = 0;
     end
@@ -80,8 +83,9 @@ module arb_gap_model (
     end
     case (e.kind)
       HOLE_OPEN: begin
-        armed[c]    = 1;
-        deadline[c] = t0 + longint'(chan_cfg[c].wait_window);
+        armed[c]      = 1;
+        armed_hole[c] = e.hole_id;
+        deadline[c]   = t0 + longint'(chan_cfg[c].wait_window);
       end
       HOLE_FILLED: armed[c] = 0;
       HOLE_DECLARED: begin
@@ -92,8 +96,9 @@ module arb_gap_model (
         if (e.declared_now) begin
           ledger.declare_range(c, session_number(kind, e.session), longint'(e.lo), longint'(e.hi));
         end else if (e.lo != e.hi) begin
-          armed[c]    = 1;
-          deadline[c] = t0 + longint'(chan_cfg[c].wait_window);
+          armed[c]      = 1;
+          armed_hole[c] = e.hole_id;
+          deadline[c]   = t0 + longint'(chan_cfg[c].wait_window);
         end
       end
       HOLE_SESSION: begin
@@ -139,14 +144,17 @@ module arb_gap_model (
         if (armed[c] && now + 1 >= deadline[c]) begin
           armed[c] = 0;
           pending.push_back(c);
+          pending_hole.push_back(armed_hole[c]);
         end
       end
       if (declare_valid && declare_ready) begin
         void'(pending.pop_front());
+        void'(pending_hole.pop_front());
       end
       if (pending.size() > 0) begin
         declare_valid   <= 1'b1;
         declare.channel <= chan_t'(pending[0]);
+        declare.hole_id <= pending_hole[0];
       end else begin
         declare_valid <= 1'b0;
       end

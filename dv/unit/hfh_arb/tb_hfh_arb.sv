@@ -537,6 +537,7 @@ module tb_hfh_arb;
 
 
   `include "arb_tests.svh"
+  `include "arb_tests_seq.svh"
 
   // MAIN
   initial begin
@@ -554,6 +555,7 @@ module tb_hfh_arb;
       only = "";
     end
     run_tests(only);
+    run_seq_tests(only);
     $display("hfh_arb unit results:");
     foreach (results[i]) begin
       $display("%s", results[i]);

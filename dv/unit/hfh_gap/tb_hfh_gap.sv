@@ -132,6 +132,7 @@ module tb_hfh_gap;
   outcome_t    outcome_q   [       $];
   replay_in_t  replay_q    [       $];
   longint      armed_at    [CHANNELS];  // accepted open, -1 when idle
+  hole_id_t    armed_hole  [CHANNELS];  // name of the hole the timer runs for
   bit          timer_armed [CHANNELS];
   int          declares    [CHANNELS];  // declare commands taken
   longint      declare_seen[CHANNELS];  // first cycle the command was offered
@@ -463,6 +464,8 @@ module tb_hfh_gap;
   bit hole_busy;
   bit outcome_busy;
   bit replay_busy;
+  bit replay_in_packet;  // a replay packet's first beat was taken and its last was not
+  time_t replay_stamp;  // ptp_time when the current replay packet's first beat was taken
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -472,6 +475,7 @@ module tb_hfh_gap;
       declare_cmd_ready <= 1'b0;
       evt_tready <= 1'b0;
       replay_beat_ready <= 1'b0;
+      replay_in_packet = 1'b0;
       if (cycle > 1 && (evt_tvalid || declare_cmd_valid || replay_beat_valid || hole_evt_ready ||
                         outcome_ready || replay_tready)) begin
         $display("ERROR cycle %0d: port active in reset", cycle);
@@ -489,6 +493,11 @@ module tb_hfh_gap;
         channel = declare_cmd.channel;
         window  = (chan_cfg[channel].wait_window <= 1) ? 1 : chan_cfg[channel].wait_window;
         if (declare_seen[channel] < 0) declare_seen[channel] = cycle;
+        if (timer_armed[channel] && declare_cmd.hole_id != armed_hole[channel]) begin
+          $display("ERROR cycle %0d: declare for channel %0d names hole %0h, armed for %0h", cycle,
+                   channel, declare_cmd.hole_id, armed_hole[channel]);
+          errors++;
+        end
         if (!timer_armed[channel] || cycle < armed_at[channel] + window) begin
           $display("ERROR cycle %0d: declare for channel %0d not due (armed %0d at %0d, W %0d)",
                    cycle, channel, timer_armed[channel], armed_at[channel], window);
@@ -510,6 +519,7 @@ module tb_hfh_gap;
             (hole_evt.kind == HOLE_ABORT && !hole_evt.declared_now && hole_evt.lo != hole_evt.hi)) begin
           timer_armed[hole_evt.channel] = 1;
           armed_at[hole_evt.channel] = cycle;
+          armed_hole[hole_evt.channel] = hole_evt.hole_id;
         end else if (hole_evt.kind == HOLE_FILLED || hole_evt.kind == HOLE_DECLARED ||
                      (hole_evt.kind == HOLE_SESSION && hole_evt.token_sent)) begin
           timer_armed[hole_evt.channel] = 0;
@@ -547,6 +557,8 @@ module tb_hfh_gap;
       // Replay input
       if (replay_tvalid && replay_tready) begin
         void'(replay_q.pop_front());
+        if (!replay_in_packet) replay_stamp = ptp_time;
+        replay_in_packet = !replay_tlast;
       end
       if (!replay_tvalid || replay_tready) begin
         if (replay_q.size() != 0 && chance(90)) begin
@@ -568,6 +580,7 @@ module tb_hfh_gap;
         end else begin
           forward_t expected;
           expected = model.forward_q.pop_front();
+          expected.desc.stamp = replay_stamp;
           if (replay_beat !== expected.beat ||
               (replay_beat.first && replay_desc !== expected.desc)) begin
             $display(
@@ -658,6 +671,7 @@ module tb_hfh_gap;
     hole.lo = seq_t'(lo);
     hole.hi = seq_t'(hi);
     hole.session = session;
+    hole.hole_id = hole_id_t'($urandom);
     return hole;
   endfunction
 

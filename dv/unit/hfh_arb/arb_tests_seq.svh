@@ -1,0 +1,229 @@
+// Sequencing tests of declarations, expiry and replay reports, included in tb_hfh_arb.
+
+// CYCLE PROBES
+
+// Cycle in which the gap model saw a hole event of a channel take effect, -1 if none
+function automatic longint hole_seen(input hole_kind_e kind, input int channel, input longint lo);
+  foreach (u_gap.history[i]) begin
+    if (u_gap.history[i].kind == kind && u_gap.history[i].channel == channel &&
+        u_gap.history[i].lo == lo) begin
+      return u_gap.history[i].t0;
+    end
+  end
+  return -1;
+endfunction
+
+// Waits for a hole to open and returns the cycle it took effect
+task automatic wait_hole_open(input int channel, input longint lo, output longint t0);
+  t0 = -1;
+  while (t0 < 0) begin
+    @(posedge clk);
+    t0 = hole_seen(HOLE_OPEN, channel, lo);
+  end
+endtask
+
+// STALE DECLARATIONS
+// The hole [110,120) is filled in the cycles around its deadline, and the fill reaches the
+// buffered run, so the break [130,140) behind it opens a new hole in the same operation. The
+// gap model offers its command for the old hole at the old deadline whatever the fill did, as
+// hfh_gap does when the fill's event reaches it late. That command must not declare the new
+// hole, which waits its own full window.
+task automatic arb_declare_stale();
+  int     channels[$] = '{28};
+  int     window;
+  int     errors;
+  int     latency;
+  longint t0;
+  longint t1;
+  longint target;
+  longint landed;
+  longint declared;
+  window  = 301;
+  errors  = 0;
+  latency = -1;
+  for (int trial = 0; trial < 6; trial++) begin
+    int offset;
+    offset = window - 4 + trial;
+    reset_dut();
+    configure(28, 0, ARB_FIRST, window, 56);
+    ledger.note_sent(28, 0, 100, 150);
+    send(0, 28, 1'b0, 0, 100, 10);
+    send(0, 28, 1'b0, 0, 120, 10, 3);
+    send(0, 28, 1'b0, 0, 140, 10, 3);
+    wait_hole_open(28, 110, t0);
+
+    // The first trial measures the decision latency of an idle engine and aims with it
+    target = (latency < 0) ? t0 + 20 : t0 + offset - latency;
+    while (cycle < target) @(posedge clk);
+    decide_seq = 110;
+    decide_at  = -1;
+    send(2, 28, 1'b1, 0, 110, 10);
+    target = cycle;
+    while (decide_at < 0) @(posedge clk);
+    landed = decide_at;
+    if (latency < 0) begin
+      latency = int'(landed - target);
+      drain();
+      void'(ledger.check(28, 1));
+      ledger.errors = 0;
+      continue;
+    end
+    drain();
+    if (landed != t0 + offset) begin
+      $display("arb_declare_stale: fill took effect at t0 + %0d, aimed at t0 + %0d", landed - t0,
+               offset);
+      errors++;
+    end
+
+    // The new hole opens in the operation that fills or declares the old one
+    t1 = hole_seen(HOLE_OPEN, 28, 130);
+    declared = hole_seen(HOLE_DECLARED, 28, 130);
+    if (t1 < 0 || declared < 0) begin
+      $display("arb_declare_stale: offset %0d, hole [130,140) opened at %0d, declared at %0d",
+               offset, t1, declared);
+      errors++;
+    end else if (declared < t1 + window) begin
+      $display("arb_declare_stale: offset %0d, hole [130,140) opened at %0d declared after %0d cycles",
+               offset, t1, declared - t1);
+      errors++;
+    end
+    if ((offset < window) != (hole_seen(HOLE_FILLED, 28, 110) >= 0) ||
+        (offset >= window) != (hole_seen(HOLE_DECLARED, 28, 110) >= 0)) begin
+      $display("arb_declare_stale: fill at t0 + %0d with a window of %0d gave the wrong outcome",
+               offset, window);
+      errors++;
+    end
+    errors += ledger.check(28, 0) + ledger.errors;
+    ledger.errors = 0;
+  end
+  finish_test("arb_declare_stale", channels, errors);
+endtask
+
+// EXPIRY OF EVERY CHANNEL IN ONE CYCLE
+// Every channel of the build opens the hole [101,102), with windows chosen so that all of them
+// expire in cycle T. The gap model offers the declarations one at a time, so most arrive well
+// after T. In round r, channel r is filled in T - 1 and channel r + 32 in T + 1. Each outcome
+// must follow the fill's own decision cycle against T, whatever the declarations are doing.
+longint fill_at[64];
+
+always @(posedge clk) begin
+  if (rst_n && u_dut.u_engine.e3_valid && u_dut.u_engine.e3_op.op == hfh_arb_pkg::OP_DECIDE &&
+      u_dut.u_engine.e3_op.line) begin
+    fill_at[u_dut.u_engine.e3_op.channel] <= cycle;
+  end
+end
+
+task automatic open_every_hole(input int windows[64], output longint opened[64],
+                               output longint start);
+  reset_dut();
+  start = cycle;
+  for (int c = 0; c < 64; c++) begin
+    configure(c, 0, ARB_FIRST, windows[c], 56);
+    ledger.note_sent(c, 0, 100, 103);
+    fill_at[c] = -1;
+  end
+  for (int c = 0; c < 64; c++) send(c % 4, c, 1'b0, 0, 100, 1);
+  for (int c = 0; c < 64; c++) send(c % 4, c, 1'b0, 0, 102, 1);
+  for (int c = 0; c < 64; c++) begin
+    wait_hole_open(c, 101, opened[c]);
+  end
+endtask
+
+task automatic aim_fill(input int port, input int channel, input longint target,
+                        input int latency);
+  while (cycle < target - latency) @(posedge clk);
+  send(port, channel, 1'b1, 0, 101, 1);
+endtask
+
+task automatic arb_expiry_all_channels();
+  int     channels    [$];
+  int     windows     [64];
+  longint opened      [64];
+  longint offset      [64];
+  longint start;
+  longint deadline;
+  longint last_declared;
+  int     latency     [2];
+  int     errors;
+  int     late_declarations;
+  errors = 0;
+  late_declarations = 0;
+  for (int c = 0; c < 64; c++) begin
+    channels.push_back(c);
+    windows[c] = 5000;
+  end
+
+  // Calibration: hole openings after reset, and the fill latency of ports 1 and 3
+  open_every_hole(windows, opened, start);
+  for (int c = 0; c < 64; c++) offset[c] = opened[c] - start;
+  for (int k = 0; k < 2; k++) begin
+    longint sent;
+    sent = cycle;
+    send(1 + 2 * k, 32 * k, 1'b1, 0, 101, 1);
+    while (fill_at[32*k] < 0) @(posedge clk);
+    latency[k] = int'(fill_at[32*k] - sent);
+    repeat (20) @(posedge clk);
+  end
+  deadline = 0;
+  for (int c = 0; c < 64; c++) begin
+    if (offset[c] > deadline) deadline = offset[c];
+  end
+  deadline += 200;
+  for (int c = 0; c < 64; c++) windows[c] = int'(deadline - offset[c]);
+
+  for (int round = 0; round < 64; round++) begin
+    int     before;
+    int     after;
+    longint expiry;
+    before = round;
+    after  = (round + 32) % 64;
+    open_every_hole(windows, opened, start);
+    expiry = start + deadline;
+    for (int c = 0; c < 64; c++) begin
+      if (opened[c] + windows[c] != expiry) begin
+        $display("arb_expiry_all_channels: round %0d channel %0d expires at %0d, not %0d", round,
+                 c, opened[c] + windows[c], expiry);
+        errors++;
+      end
+    end
+    fork
+      aim_fill(1, before, expiry - 1, latency[0]);
+      aim_fill(3, after, expiry + 1, latency[1]);
+    join
+    drain();
+    if (fill_at[before] != expiry - 1 || fill_at[after] != expiry + 1) begin
+      $display("arb_expiry_all_channels: round %0d fills took effect at T %0d and T %0d", round,
+               fill_at[before] - expiry, fill_at[after] - expiry);
+      errors++;
+    end
+    last_declared = 0;
+    for (int c = 0; c < 64; c++) begin
+      longint filled;
+      longint declared;
+      bit     fill_wins;
+      filled   = hole_seen(HOLE_FILLED, c, 101);
+      declared = hole_seen(HOLE_DECLARED, c, 101);
+      fill_wins = (fill_at[c] >= 0) && (fill_at[c] < expiry);
+      if ((filled >= 0) != fill_wins || (declared >= 0) == fill_wins) begin
+        $display("arb_expiry_all_channels: round %0d channel %0d fill at %0d, T %0d: filled %0d declared %0d",
+                 round, c, fill_at[c], expiry, filled, declared);
+        errors++;
+      end
+      if (declared > last_declared) last_declared = declared;
+      errors += ledger.check(c, 0);
+    end
+    if (last_declared > expiry + 1) late_declarations++;
+    errors += ledger.errors;
+    ledger.errors = 0;
+  end
+  if (late_declarations == 0) begin
+    $display("arb_expiry_all_channels: no declaration came after T + 1, so the race was not made");
+    errors++;
+  end
+  finish_test("arb_expiry_all_channels", channels, errors);
+endtask
+
+task automatic run_seq_tests(input string only);
+  if (only == "" || only == "arb_declare_stale") arb_declare_stale();
+  if (only == "" || only == "arb_expiry_all_channels") arb_expiry_all_channels();
+endtask
