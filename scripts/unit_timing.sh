@@ -22,7 +22,7 @@ std_libs="$libdir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz
   $libdir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz
   $libdir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
   $libdir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-macro_libs=$(ls "$libdir"/fakeram*.lib)
+macro_libs=$(ls "$libdir"/fake*.lib)
 dont_use="-dont_use *x1p*_ASAP7* -dont_use *xp*_ASAP7* -dont_use SDF* -dont_use ICG*"
 liberty_args=$(for lib in $std_libs; do printf -- '-liberty %s ' "$lib"; done)
 files=$(sed "s|^|$root/|" "$root/rtl/hfh_lib.f" "$list" | tr '\n' ' ')
@@ -81,7 +81,7 @@ lefdir=$FLOW_HOME/platforms/asap7/lef
 cat > "$out/sta.tcl" <<EOF
 source $FLOW_HOME/platforms/asap7/liberty_suppressions.tcl
 source $root/syn/timing_report.tcl
-foreach lef {$(echo $lefdir/asap7_tech_1x_201209.lef $lefdir/asap7sc7p5t_28_R_1x_220121a.lef $lefdir/fakeram*.lef)} {
+foreach lef {$(echo $lefdir/asap7_tech_1x_201209.lef $lefdir/asap7sc7p5t_28_R_1x_220121a.lef $lefdir/fake*.lef)} {
   read_lef \$lef
 }
 foreach lib {$(echo $std_libs $macro_libs)} {
@@ -111,6 +111,6 @@ fi
 
 # SUMMARY
 cells=$(awk '/^ *[0-9]+ +[0-9.E+-]* *cells$/ {print $1; exit}' "$out/stat.txt")
-macros=$(awk '$3 ~ /^fakeram/ {n += $1} END {print n + 0}' "$out/stat.txt")
+macros=$(awk '$3 ~ /^fake/ {n += $1} END {print n + 0}' "$out/stat.txt")
 worst=$(awk '/startpoint -> endpoint/ {getline; print; exit}' "$out/timing.txt")
 printf '%-10s %7d %4d %s%s\n' "$unit" "$((cells - macros))" "$macros" "$worst" "$memory_note"

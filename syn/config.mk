@@ -28,7 +28,8 @@ export ABC_CLOCK_PERIOD_IN_PS = 1667
 # MACROS
 HFH_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
   fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram_256x128 fakeram_256x64 \
-  fakeram_32x46 fakeram_512x8 fakeram_64x20 fakeram_64x22
+  fakeram_32x46 fakeram_512x8 fakeram_64x20 fakeram_64x22 \
+  fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(HFH_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(HFH_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*

@@ -27,6 +27,15 @@ package hfh_ram_pkg;
       '{depth: 64, width: 22}
   };
 
+  // Two-port register files, one write and one read port, in the order of the branches of hfh_ram_rf
+  localparam int unsigned RF_KINDS = 3;
+
+  localparam macro_t RF_MACROS[RF_KINDS] = '{
+      '{depth: 32, width: 46},
+      '{depth: 64, width: 64},
+      '{depth: 128, width: 64}
+  };
+
   // Arrays at or under this size are kept in flops
   localparam longint unsigned FLOP_LIMIT_BITS = 4096;
 
@@ -34,9 +43,9 @@ package hfh_ram_pkg;
   localparam longint unsigned MACRO_OVERHEAD_BITS = 2048;
 
   typedef struct packed {
-    int unsigned primary;       // macro kind of the main columns
+    int unsigned primary;         // macro kind of the main columns
     int unsigned primary_cols;
-    int unsigned secondary;     // macro kind of the remainder columns
+    int unsigned secondary;       // macro kind of the remainder columns
     int unsigned secondary_cols;
   } plan_t;
 
@@ -51,7 +60,8 @@ package hfh_ram_pkg;
   function automatic longint unsigned grid_cost(input int unsigned kind, input int unsigned depth,
                                                 input int unsigned width);
     longint unsigned count;
-    count = longint'(div_up(depth, MACROS[kind].depth)) * longint'(div_up(width, MACROS[kind].width));
+    count = longint'(div_up(depth, MACROS[kind].depth)) *
+        longint'(div_up(width, MACROS[kind].width));
     return count * (longint'(MACROS[kind].depth) * longint'(MACROS[kind].width) + MACRO_OVERHEAD_BITS);
   endfunction
 
@@ -62,14 +72,23 @@ package hfh_ram_pkg;
     longint unsigned cost;
     int unsigned     cols;
     int unsigned     rest;
-    best      = '{primary: 0, primary_cols: div_up(width, MACROS[0].width), secondary: 0, secondary_cols: 0};
+    best = '{
+        primary: 0,
+        primary_cols: div_up(width, MACROS[0].width),
+        secondary: 0,
+        secondary_cols: 0
+    };
     best_cost = grid_cost(0, depth, width);
     for (int unsigned kind = 0; kind < MACRO_KINDS; kind++) begin
       cost = grid_cost(kind, depth, width);
       if (cost < best_cost) begin
         best_cost = cost;
-        best = '{primary: kind, primary_cols: div_up(width, MACROS[kind].width), secondary: 0,
-                 secondary_cols: 0};
+        best = '{
+            primary: kind,
+            primary_cols: div_up(width, MACROS[kind].width),
+            secondary: 0,
+            secondary_cols: 0
+        };
       end
       cols = width / MACROS[kind].width;
       rest = width - cols * MACROS[kind].width;
@@ -78,10 +97,32 @@ package hfh_ram_pkg;
           cost = grid_cost(kind, depth, cols * MACROS[kind].width) + grid_cost(other, depth, rest);
           if (cost < best_cost) begin
             best_cost = cost;
-            best = '{primary: kind, primary_cols: cols, secondary: other,
-                     secondary_cols: div_up(rest, MACROS[other].width)};
+            best = '{
+                primary: kind,
+                primary_cols: cols,
+                secondary: other,
+                secondary_cols: div_up(rest, MACROS[other].width)
+            };
           end
         end
+      end
+    end
+    return best;
+  endfunction
+
+  // Cheapest register file deep enough for the array, in columns of one kind
+  function automatic int unsigned rf_kind(input int unsigned depth, input int unsigned width);
+    int unsigned     best;
+    longint unsigned best_cost;
+    longint unsigned cost;
+    best      = RF_KINDS - 1;
+    best_cost = '1;
+    for (int unsigned kind = 0; kind < RF_KINDS; kind++) begin
+      cost = longint'(div_up(width, RF_MACROS[kind].width)) *
+          (longint'(RF_MACROS[kind].depth) * longint'(RF_MACROS[kind].width) + MACRO_OVERHEAD_BITS);
+      if (depth <= RF_MACROS[kind].depth && cost < best_cost) begin
+        best_cost = cost;
+        best = kind;
       end
     end
     return best;

@@ -13,4 +13,8 @@ rtl/macros/sim/fakeram_32x46.sv
 rtl/macros/sim/fakeram_512x8.sv
 rtl/macros/sim/fakeram_64x20.sv
 rtl/macros/sim/fakeram_64x22.sv
+rtl/macros/sim/fakeregfile_128x64.sv
+rtl/macros/sim/fakeregfile_32x46.sv
+rtl/macros/sim/fakeregfile_64x64.sv
 rtl/macros/sim/hfh_fakeram_model.sv
+rtl/macros/sim/hfh_fakeregfile_model.sv

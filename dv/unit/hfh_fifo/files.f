@@ -1,0 +1,1 @@
+dv/unit/hfh_fifo/tb_hfh_fifo.sv
