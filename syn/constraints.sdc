@@ -4,15 +4,26 @@ set rx_ports 4
 
 # CLOCKS
 create_clock -name core_clk -period $core_period [get_ports clk]
-set clock_groups [list -group [get_clocks core_clk]]
+set rx_groups {}
 for {set port 0} {$port < $rx_ports} {incr port} {
   create_clock -name rx_clk$port -period $rx_period [get_ports "rx_clk\[$port\]"]
-  lappend clock_groups -group [get_clocks rx_clk$port]
+  lappend rx_groups -group [get_clocks rx_clk$port]
 }
 
-# Each receive clock reaches the core only through the FIFO's Gray pointers and the two-flop
-# synchronizers, so no path between the five clocks is timed.
-set_clock_groups -asynchronous {*}$clock_groups
+# CLOCK CROSSINGS
+# A receive clock meets the core clock only in its receive FIFO, through Gray-coded pointers and
+# counts into two-flop synchronizers, level signals, and FIFO words read after their pointer has
+# crossed. These paths are bounded to one core period of data path rather than dropped by a clock
+# group, because Gray bits that arrive more than a period apart can be captured as a value that
+# was never written. Hold is not checked across a crossing, and the receive clocks never meet.
+set_clock_groups -asynchronous {*}$rx_groups
+for {set port 0} {$port < $rx_ports} {incr port} {
+  foreach {launch capture} [list rx_clk$port core_clk core_clk rx_clk$port] {
+    set_max_delay $core_period -ignore_clock_latency -from [get_clocks $launch] \
+      -to [get_clocks $capture]
+    set_false_path -hold -from [get_clocks $launch] -to [get_clocks $capture]
+  }
+}
 
 # CORE PORTS
 # Inputs arrive at most 30% and at least 5% into the period, and outputs are budgeted alike.

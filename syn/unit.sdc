@@ -20,8 +20,14 @@ if {[llength [get_ports -quiet rx_clk]]} {
   set clock_ports [get_ports {clk rx_clk}]
   set rx_side [get_ports -quiet {s_axis_* rx_rst_n}]
 
-  # The receive side reaches the core only through Gray pointers and two-flop synchronizers.
-  set_clock_groups -asynchronous -group [get_clocks core_clk] -group [get_clocks rx_clk]
+  # The receive side reaches the core only through Gray pointers, synchronized levels and FIFO
+  # words. The crossing is bounded to one core period of data path, as in the top constraints,
+  # so that the Gray bits cannot arrive a period apart.
+  foreach {launch capture} {rx_clk core_clk core_clk rx_clk} {
+    set_max_delay $core_period -ignore_clock_latency -from [get_clocks $launch] \
+      -to [get_clocks $capture]
+    set_false_path -hold -from [get_clocks $launch] -to [get_clocks $capture]
+  }
 }
 
 # PORTS
