@@ -2,7 +2,7 @@
 hfh_rx
 ======
 
-Each receive port has its own ``hfh_rx``. The receive side takes the MAC's AXI4-Stream on ``rx_clk`` and writes every beat it keeps into a 16-entry FIFO of flops. The core side reads the FIFO on ``clk``, stamps each frame with ``time_now`` and hands the beats to ``hfh_hdr``. The MAC is never held off by the core side. ``s_axis_tready`` is low only while either domain is in reset and while ``accept_enable`` is low.
+Each receive port has its own ``hfh_rx``. The receive side takes the MAC's AXI4-Stream on ``rx_clk`` and writes every beat it keeps into a 16-entry FIFO. The core side reads the FIFO on ``clk``, stamps each frame with ``time_now`` and hands the beats to ``hfh_hdr``. The MAC is never held off by the core side. ``s_axis_tready`` is low only while either domain is in reset and while ``accept_enable`` is low.
 
 Ports
 =====
@@ -65,7 +65,7 @@ Parameters are ``CFG``, ``beat_t``, ``PORT`` (0 to 3) and ``DEPTH`` (16, a power
 Crossing
 ========
 
-An entry is 75 bits: data, keep, last, an FCS error bit and an overflow bit. The write and read pointers are 5-bit Gray counters that cross through ``hfh_sync``. The storage is written on ``rx_clk`` and read on ``clk`` at the read pointer. An entry is read only after its write pointer has crossed, so it is stable when read.
+An entry is 75 bits: data, keep, last, an FCS error bit and an overflow bit. The write and read pointers are 5-bit Gray counters that cross through ``hfh_sync``. The storage is a two-clock register file (two ``fakeregfile_32x46`` macros), written on ``rx_clk`` and read on ``clk`` at the read pointer. An entry is read only after its write pointer has crossed, so it is stable when read. The read takes a cycle, so the core side fetches entries ahead into a head and a spare register and moves the read pointer on the fetch. A beat is handed over one core cycle later than a read of flops would allow, and a beat every cycle is still possible.
 
 Three 4-bit Gray counters cross beside the pointers:
 
@@ -93,7 +93,7 @@ Each dropped or cut frame counts once as an overflow. The core side reads about 
 Resets
 ======
 
-Either reset holds the FIFO logic of both sides until both resets are released. The receive side is held through ``hfh_reset_sync`` on ``rst_n & rx_rst_n``, so a pulse of any length asserts it at once and it stays held for at least two receive edges after release. The core side does not take the receive reset as an asynchronous reset. It sees the receive side held through ``hfh_sync`` and flushes its pointers, counters and stamp FIFO synchronously, to avoid resetting flops whose outputs the core side is sampling.
+Either reset holds the FIFO logic of both sides until both resets are released. The receive side is held through ``hfh_reset_sync`` on ``rst_n & rx_rst_n``, so a pulse of any length asserts it at once and it stays held for at least two receive edges after release. The core side does not take the receive reset as an asynchronous reset. It sees the receive side held through ``hfh_sync`` and flushes its pointers, counters, head registers and stamp FIFO synchronously, to avoid resetting flops whose outputs the core side is sampling.
 
 .. list-table::
    :header-rows: 1

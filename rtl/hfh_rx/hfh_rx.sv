@@ -92,22 +92,30 @@ module hfh_rx #(
   );
 
   // STORAGE
-  entry_t             cells        [DEPTH];
+  // The FIFO words sit in a two-clock register file, written on rx_clk and read on clk. A word is
+  // read only after its write pointer has crossed, so the read never meets the write.
   entry_t             write_entry;
   logic               write_enable;
   logic   [PTR_W-1:0] write_ptr;
   logic   [PTR_W-1:0] write_gray;
   logic   [PTR_W-1:0] read_ptr;
   logic   [PTR_W-1:0] read_gray;
-  entry_t             head;
+  logic               fetch;
+  entry_t             fetched;
 
-  always_ff @(posedge rx_clk) begin
-    if (write_enable) begin
-      cells[write_ptr[INDEX_W-1:0]] <= write_entry;
-    end
-  end
-
-  assign head = cells[read_ptr[INDEX_W-1:0]];
+  hfh_ram_rf #(
+      .DEPTH(DEPTH),
+      .WIDTH($bits(entry_t))
+  ) u_cells (
+      .write_clk (rx_clk),
+      .write     (write_enable),
+      .write_addr(write_ptr[INDEX_W-1:0]),
+      .wdata     (write_entry),
+      .read_clk  (clk),
+      .read      (fetch),
+      .read_addr (read_ptr[INDEX_W-1:0]),
+      .rdata     (fetched)
+  );
 
   // RECEIVE SIDE
   logic               rx_live;  // FIFO logic out of reset, seen by the core side
@@ -304,20 +312,60 @@ module hfh_rx #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // READ SIDE
-  logic out_open;  // a frame has begun at the output and not yet ended
-  logic close_pending;
-  logic can_load;
-  logic fifo_empty;
-  logic load_data;
-  logic load_close;
-  logic drop_seen;
+  // Words are fetched from the register file into a head and a spare register, and the read
+  // pointer moves on the fetch, so a pop every cycle never waits on the read.
+  logic         out_open;  // a frame has begun at the output and not yet ended
+  logic         close_pending;
+  logic         can_load;
+  logic         fifo_empty;
+  logic         load_data;
+  logic         load_close;
+  logic         drop_seen;
+  logic         fetching;  // a fetched word arrives this cycle
+  logic         head_valid;
+  logic         spare_valid;
+  entry_t       head;
+  entry_t       spare;
+  logic   [1:0] kept;  // head and spare words left after a load
+  logic   [1:0] buffered;
 
   assign fifo_empty = (read_gray == write_gray_core);
   assign can_load = !beat_valid || beat_ready;
   assign load_close = can_load && close_pending;
-  assign load_data = can_load && !close_pending && !flushing && !fifo_empty &&
+  assign load_data = can_load && !close_pending && !flushing && head_valid &&
       (out_open || stamp_valid);
   assign stamp_pop = load_data && !out_open;
+
+  assign kept = 2'(head_valid) + 2'(spare_valid) - 2'(load_data);
+  assign fetch = !flushing && !fifo_empty && (kept + 2'(fetching) < 2'd2);
+  assign buffered = kept + 2'(fetching);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetching    <= 1'b0;
+      head_valid  <= 1'b0;
+      spare_valid <= 1'b0;
+    end else if (flushing) begin
+      fetching    <= 1'b0;
+      head_valid  <= 1'b0;
+      spare_valid <= 1'b0;
+    end else begin
+      fetching    <= fetch;
+      head_valid  <= (buffered != '0);
+      spare_valid <= (buffered == 2'd2);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (kept == '0) begin
+      head <= fetched;
+    end else if (load_data) begin
+      head <= spare;
+    end
+    if (kept == 2'd1) begin
+      spare <= fetched;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -333,7 +381,7 @@ module hfh_rx #(
       starts_read      <= '0;
       starts_read_gray <= '0;
     end else begin
-      if (load_data) begin
+      if (fetch) begin
         read_ptr  <= read_ptr + 1'b1;
         read_gray <= to_gray(read_ptr + 1'b1);
       end
@@ -433,6 +481,13 @@ module hfh_rx #(
 
   assert property (@(posedge clk) disable iff (!rst_n) stamp_due |-> stamp_push_ready)
   else $error("hfh_rx: stamp FIFO overflow");
+
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> head_valid)
+  else $error("hfh_rx: spare word held without a head word");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      2'(head_valid) + 2'(spare_valid) + 2'(fetching) <= 2'd2)
+  else $error("hfh_rx: more words fetched than the head registers hold");
 
   assert property (@(posedge clk) disable iff (!rst_n) !(load_data && load_close))
   else $error("hfh_rx: data and close loaded together");

@@ -18,7 +18,9 @@ module hfh_fifo #(
 
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned ITEM_W = $bits(item_t);
-  localparam bit IN_FLOPS = longint'(DEPTH) * longint'(ITEM_W) <= hfh_ram_pkg::FLOP_LIMIT_BITS;
+  localparam longint unsigned BITS = longint'(DEPTH) * longint'(ITEM_W);
+  localparam bit IN_FLOPS = BITS <= hfh_ram_pkg::FLOP_LIMIT_BITS &&
+      (DEPTH < hfh_ram_pkg::FIFO_RAM_MIN_DEPTH || BITS <= hfh_ram_pkg::FIFO_RAM_MIN_BITS);
 
   logic push;
   logic pop;

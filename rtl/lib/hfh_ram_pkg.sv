@@ -39,6 +39,11 @@ package hfh_ram_pkg;
   // Arrays at or under this size are kept in flops
   localparam longint unsigned FLOP_LIMIT_BITS = 4096;
 
+  // A FIFO of at least 8 words past 2,048 bits also goes on a register file, because its two
+  // head registers then replace most of its flops
+  localparam int unsigned FIFO_RAM_MIN_DEPTH = 8;
+  localparam longint unsigned FIFO_RAM_MIN_BITS = 2048;
+
   // Area of one macro counted as this many extra bits, so fewer macros win a near tie
   localparam longint unsigned MACRO_OVERHEAD_BITS = 2048;
 
