@@ -55,7 +55,7 @@ The table follows the interface specification from the ports inward. A unit test
    * - Arbitration modes
      - Channel state
      - ``arb_modes``
-     - \-
+     - ``top_arb_modes``
    * - Holes, fill ahead of the buffered run, heartbeats
      - Packet decision, Wait window
      - ``arb_fill_ahead_of_buffer``, ``arb_loss_both_lines``, ``arb_heartbeat``
@@ -128,6 +128,20 @@ The table follows the interface specification from the ports inward. A unit test
      - Performance targets
      - hfh_hdr latency histogram, hfh_split ``test_latency``
      - ``top_throughput``, ``top_latency``, ``top_recovery``
+
+Run-time modes and tables
+-------------------------
+
+These top-level tests run several modes, templates and table commands at once under traffic, with random backpressure on both output streams.
+
+* ``top_arb_modes`` runs first-arrival, A-only and B-only channels together and changes the mode of four running channels, and checks each gap and the disabled-line counters.
+* ``top_templates`` runs four templates with different header, length and field layouts, price scales 0, 2, 4 and 7, every action, prices at and past 36 bits and a field cut by the field window.
+* ``top_ticker_keys`` runs locate and ticker channels while the ticker table fills to FULL, and inserts and deletes two tickers in use at held frames.
+* ``top_output_modes`` runs every-change and consolidated channels under long record-sink stalls and checks each last view, the suppression of unchanged views and ``STAT_CONFLATED``.
+* ``top_header_errors`` sends frames failing each header check, non-UDP frames, fragments, a double tag and an unknown group, and reads back every port counter.
+* ``top_truncated_frame`` adds a frame that ends inside its first message, which must count as a malformed packet and be filled by the other line.
+* ``top_match_live`` deletes and inserts match keys of running lines at held frames and fills the match table to FULL with predicted slots.
+* ``top_book_window`` reads venue entries and consolidated views through the book read window during updates and places each read between two records.
 
 Cover points
 ============

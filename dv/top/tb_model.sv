@@ -68,6 +68,16 @@ package tb_model_pkg;
     int ticker_target[$];
     int type_template[$];
     int type_code[$];
+    longint unsigned span_key[$];  // tickers present for a range of one channel's sequences
+    int span_instrument[$];
+    int span_channel[$];
+    longint unsigned span_first[$];
+    longint unsigned span_end[$];
+
+    // Enable and arbitration mode written at run time, per channel in cycle order
+    longint mode_cycle[MAX_CASE_CHANNELS][$];
+    bit mode_enable[MAX_CASE_CHANNELS][$];
+    int mode_value[MAX_CASE_CHANNELS][$];
 
     // FEED
 
@@ -143,6 +153,16 @@ package tb_model_pkg;
       ticker_target.delete();
       type_template.delete();
       type_code.delete();
+      span_key.delete();
+      span_instrument.delete();
+      span_channel.delete();
+      span_first.delete();
+      span_end.delete();
+      foreach (mode_cycle[c]) begin
+        mode_cycle[c].delete();
+        mode_enable[c].delete();
+        mode_value[c].delete();
+      end
       foreach (port_frames[port]) port_frames[port].delete();
       descriptor = $fopen({directory, "/", name, ".cfg"}, "r");
       if (descriptor == 0) begin
@@ -244,6 +264,18 @@ package tb_model_pkg;
             ticker_key.push_back(key);
             ticker_target.push_back(instrument);
           end
+          "ticker_span": begin
+            string text;
+            int instrument, channel;
+            longint unsigned first, last, key = 0;
+            void'($sscanf(line, "ticker_span %s %d %d %d %d", text, instrument, channel, first, last));
+            for (int i = 0; i < 8; i++) key = (key << 8) | text.substr(2 * i, 2 * i + 1).atohex();
+            span_key.push_back(key);
+            span_instrument.push_back(instrument);
+            span_channel.push_back(channel);
+            span_first.push_back(first);
+            span_end.push_back(last);
+          end
           "port": begin
             int port;
             string file;
@@ -300,37 +332,49 @@ package tb_model_pkg;
       return value;
     endfunction
 
+    // Message bytes as field extraction sees them: the field window, then zeros
+    function void field_window(const ref byte unsigned raw[], ref byte unsigned fields[]);
+      fields = new[256 + 8];
+      foreach (fields[i]) fields[i] = i < WINDOW_BYTES && i < raw.size() ? raw[i] : 8'h00;
+    endfunction
+
     function void decode_message(tb_message message, layout_t layout, int venue, bit ticker);
       longint unsigned encoded;
-      message.code = int'(message.raw[layout.type_offset]);
+      byte unsigned fields[];
+      field_window(message.raw, fields);
+      message.code = int'(fields[layout.type_offset]);
       message.action = type_action[layout.number][message.code];
-      message.key = field_value(message.raw, 0, layout.key_offset, layout.key_bytes, layout.little);
+      message.key = field_value(fields, 0, layout.key_offset, layout.key_bytes, layout.little);
       message.venue = venue;
       message.instrument = -1;
       if (ticker) begin
-        longint unsigned text = field_value(message.raw, 0, layout.key_offset, 8, 0);
+        longint unsigned text = field_value(fields, 0, layout.key_offset, 8, 0);
         if (ticker_instrument.exists($sformatf("%016h", text)))
           message.instrument = ticker_instrument[$sformatf("%016h", text)];
+        foreach (span_key[s])
+        if (span_key[s] == text && span_channel[s] == message.channel &&
+            message.seq >= span_first[s] && message.seq < span_end[s])
+          message.instrument = span_instrument[s];
       end else if (message.key < longint'(INSTRUMENTS) && map_instrument.exists(
               longint'(venue) << 32 | longint'(message.key)
           )) begin
         message.instrument = map_instrument[longint'(venue)<<32|longint'(message.key)];
       end
-      message.ask_side = int'(message.raw[layout.side_offset]) != layout.bid_code;
+      message.ask_side = int'(fields[layout.side_offset]) != layout.bid_code;
       message.halted =
-          field_value(message.raw, 0, layout.halt_offset, layout.halt_bytes, layout.little) != 0;
+          field_value(fields, 0, layout.halt_offset, layout.halt_bytes, layout.little) != 0;
       message.overflow = 0;
-      encoded = field_value(message.raw, 0, layout.bid_price_offset, layout.bid_price_bytes,
+      encoded = field_value(fields, 0, layout.bid_price_offset, layout.bid_price_bytes,
                             layout.little);
       message.bid_price = scaled_price(encoded, layout.scale, message.overflow);
       encoded =
-          field_value(message.raw, 0, layout.bid_size_offset, layout.bid_size_bytes, layout.little);
+          field_value(fields, 0, layout.bid_size_offset, layout.bid_size_bytes, layout.little);
       message.bid_size = encoded > SIZE_MAX ? SIZE_MAX : encoded;
       if (message.action == int'(ACT_QUOTE2)) begin
-        encoded = field_value(message.raw, 0, layout.ask_price_offset, layout.ask_price_bytes,
+        encoded = field_value(fields, 0, layout.ask_price_offset, layout.ask_price_bytes,
                               layout.little);
         message.ask_price = scaled_price(encoded, layout.scale, message.overflow);
-        encoded = field_value(message.raw, 0, layout.ask_size_offset, layout.ask_size_bytes,
+        encoded = field_value(fields, 0, layout.ask_size_offset, layout.ask_size_bytes,
                               layout.little);
         message.ask_size = encoded > SIZE_MAX ? SIZE_MAX : encoded;
       end
@@ -1066,6 +1110,26 @@ package tb_model_pkg;
       endcase
     endfunction
 
+    function void set_mode(int channel, longint cycle, bit enable, int mode);
+      mode_cycle[channel].push_back(cycle);
+      mode_enable[channel].push_back(enable);
+      mode_value[channel].push_back(mode);
+    endfunction
+
+    // Admission under the mode in force when the frame started
+    function bit line_admitted_at(int channel, int line, longint cycle);
+      int latest = -1;
+      foreach (mode_cycle[channel][k]) if (mode_cycle[channel][k] <= cycle) latest = k;
+      if (latest < 0) return line_admitted(channel, line);
+      if (!mode_enable[channel][latest]) return 0;
+      case (mode_value[channel][latest])
+        int'(ARB_A_ONLY): return line == 0;
+        int'(ARB_B_ONLY): return line == 1;
+        int'(ARB_FIRST): return 1;
+        default: return 0;
+      endcase
+    endfunction
+
     longint unsigned session_base[string];
     longint unsigned session_first_end[string];  // end of the packet that started the session
     longint unsigned session_end[string];
@@ -1095,7 +1159,7 @@ package tb_model_pkg;
           if (!frame.started || frame.beats_sent == 0) continue;
           if (frame.beat_cycle[0] < era_start || frame.beat_cycle[0] >= era_end) continue;
           if (frame.channel < 0) continue;
-          if (!line_admitted(frame.channel, frame.line)) continue;
+          if (!line_admitted_at(frame.channel, frame.line, frame.beat_cycle[0])) continue;
           complete = frame.finished && !frame.reset_cut && frame.cut_beat < 0 && !frame.malformed &&
               frame.beat_cycle[frame.beats()-1] < era_end;
           cut = frame.beats();

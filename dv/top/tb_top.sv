@@ -737,11 +737,13 @@ module tb_top;
   endtask
 
   `include "tb_top_tests.svh"
+  `include "tb_top_tests_modes.svh"
 
   // TEST SELECTION
 
   initial begin
     longint limit;
+    bit handled;
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_one_port";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cases=%s", case_directory)) case_directory = "dv/tests/cases";
@@ -749,7 +751,8 @@ module tb_top;
     if ($value$plusargs("max_cycles=%d", limit)) watchdog_limit = limit;
     model.debug = $test$plusargs("model_debug");
     void'($urandom(seed));
-    run_test(test_name);
+    run_modes_test(test_name, handled);
+    if (!handled) run_test(test_name);
     finish();
   end
 

@@ -19,6 +19,8 @@ TOP_TESTS := top_one_port top_four_ports_ab top_ab_overlap top_fill_before_expir
   top_gap_replay_off top_venue_clear top_sink_held top_gap_sink_held top_fcs_early top_fcs_mid \
   top_fcs_last top_rx_reset top_core_reset top_session_skew top_replay_epoch top_throughput \
   top_latency top_recovery
+TOP_TESTS += top_arb_modes top_templates top_ticker_keys top_output_modes top_header_errors \
+  top_truncated_frame top_match_live top_book_window
 MEASURE_TESTS := top_throughput top_latency top_recovery
 
 CASES_DIR := dv/tests/cases
@@ -84,10 +86,15 @@ top-cases:
 	  done; \
 	done
 
-# tshark must find no malformed packet and no bad IPv4 checksum in any feed
+# Feeds that are malformed on purpose, with the reason
+# header_errors_p2: bad IPv4 checksum, version, IHL, lengths and a runt, for the header drop counts
+PCAP_MALFORMED := $(CASES_DIR)/header_errors_p2.pcap
+
+# tshark must find no malformed packet and no bad IPv4 checksum in any other feed
 top-pcap-check: top-cases
 	@command -v $(TSHARK) >/dev/null || { echo "top-pcap-check: tshark is not installed"; exit 1; }
-	@for file in $(CASES_DIR)/*.pcap $(foreach s,$(TOP_SEEDS),$(call LOAD_DIR,$(s))/*.pcap); do \
+	@for file in $(filter-out $(PCAP_MALFORMED),$(wildcard $(CASES_DIR)/*.pcap)) \
+	    $(foreach s,$(TOP_SEEDS),$(call LOAD_DIR,$(s))/*.pcap); do \
 	  report=$$($(TSHARK) -r $$file -o ip.check_checksum:TRUE \
 	    -Y '_ws.malformed || _ws.expert.severity == error' 2>&1) \
 	    || { echo "tshark could not read $$file"; exit 1; }; \

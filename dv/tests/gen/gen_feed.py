@@ -58,6 +58,9 @@ class Template:
         self.scale = scale
         self.msg_bytes = msg_bytes
 
+    def ticker(self):
+        return self.key[1] == 8
+
     def put(self, buffer, field, value):
         offset, width = field
         order = "little" if self.little else "big"
@@ -198,7 +201,7 @@ class Channel:
         self.next_seq[self.session] = start_seq
 
     def key_bytes(self, instrument):
-        return ticker_of(instrument) if self.template is COMPACT else instrument
+        return ticker_of(instrument) if self.template.ticker() else instrument
 
     def random_message(self, mix="mixed"):
         rng = self.rng
@@ -250,7 +253,7 @@ class Channel:
     def cfg_line(self):
         a_addr, b_addr = group_address(self.number, 0), group_address(self.number, 1)
         fields = [self.number, self.enable, self.mode, self.template.number, self.venue,
-                  int(self.template is COMPACT), self.replay, self.every, self.window, self.cap,
+                  int(self.template.ticker()), self.replay, self.every, self.window, self.cap,
                   self.timeout]
         return ("channel " + " ".join(str(value) for value in fields) +
                 f" {a_addr:08x} {group_port(self.number, 0)} {b_addr:08x} {group_port(self.number, 1)}")
@@ -350,12 +353,12 @@ class Case:
         used = sorted({channel.template.number for channel in self.channels.values()})
         for number in used:
             lines.append(TEMPLATES[number].cfg_line())
-            for code, action in sorted(TYPE_TABLE.items()):
+            for code, action in sorted(TEMPLATE_TYPES.get(number, TYPE_TABLE).items()):
                 lines.append(f"type {number} {code} {action}")
         for channel in sorted(self.channels.values(), key=lambda item: item.number):
             lines.append(channel.cfg_line())
             for instrument in channel.keys:
-                if channel.template is COMPACT:
+                if channel.template.ticker():
                     lines.append(f"ticker {channel.venue} {ticker_of(instrument).hex()} {instrument}")
                 else:
                     lines.append(f"map {channel.venue} {instrument} {instrument}")
@@ -656,6 +659,387 @@ def case_replay_epoch(out, seed):
     case.write()
 
 
+# RUN-TIME MODES, TEMPLATES, KEYS AND TABLES
+
+ARB_B_ONLY = 2
+
+# Big-endian without a session, a 6-byte sequence, a 1-byte count and 5-byte prices at scale 0
+WIDE = Template(number=2, little=False, header=16, seq=(4, 6), count=(12, 1), session=(0, 0),
+                length=(2, 1), adjust=3, msg_type=(0, 1), key=(4, 3), side=(1, 1),
+                bid_code=ord("b"), bid_price=(8, 5), bid_size=(13, 3), ask_price=(16, 5),
+                ask_size=(21, 4), halt=(25, 1), scale=0, msg_bytes=28)
+
+# Little-endian fixed 20-byte messages without a length field, 2-byte prices at scale 7
+SCALED = Template(number=3, little=True, header=12, seq=(0, 8), count=(8, 2), session=(10, 2),
+                  length=(0, 0), adjust=20, msg_type=(19, 1), key=(0, 2), side=(2, 1), bid_code=1,
+                  bid_price=(3, 2), bid_size=(5, 2), ask_price=(7, 2), ask_size=(9, 2),
+                  halt=(11, 2), scale=7, msg_bytes=20)
+
+# Ticker-keyed 72-byte messages; the ask size straddles the end of the 64-byte field window
+LONG = Template(number=4, little=False, header=24, seq=(8, 8), count=(16, 2), session=(0, 8),
+                length=(4, 2), adjust=0, msg_type=(6, 1), key=(8, 8), side=(16, 1),
+                bid_code=ord("B"), bid_price=(20, 4), bid_size=(24, 4), ask_price=(28, 4),
+                ask_size=(62, 4), halt=(36, 1), scale=4, msg_bytes=72)
+
+TEMPLATES.update({2: WIDE, 3: SCALED, 4: LONG})
+
+# WIDE numbers its types, so "Q" has no entry there and stays ignored
+TEMPLATE_TYPES = {2: {1: ACTION_QUOTE2, 2: ACTION_QUOTE1, 3: ACTION_CLEAR, 4: ACTION_HALT,
+                      9: ACTION_IGNORE}}
+TYPE_CODES = {2: {"quote2": 1, "quote1": 2, "clear": 3, "halt": 4, "ignore": 9}}
+LETTER_CODES = {"quote2": CODE_QUOTE2, "quote1": CODE_QUOTE1, "clear": CODE_CLEAR,
+                "halt": CODE_HALT, "ignore": CODE_IGNORE}
+
+
+def grid_message(channel, kind, key, grid, level=0, size=0, ask_level=0, ask_size=0, side="B",
+                 halt=0):
+    # A level is the price level * 10**grid in the block's units, whatever the template's scale
+    template = channel.template
+    unit = 10 ** (grid - template.scale)
+    code = TYPE_CODES.get(template.number, LETTER_CODES)[kind]
+    message = {"code": code, "key": key if isinstance(key, bytes) else channel.key_bytes(key)}
+    if kind == "quote2":
+        message.update(bid_price=level * unit, bid_size=size, ask_price=ask_level * unit,
+                       ask_size=ask_size)
+    elif kind == "quote1":
+        message.update(side=side, bid_price=level * unit, bid_size=size)
+    elif kind == "clear":
+        message["side"] = side
+    elif kind == "halt":
+        message["halt"] = halt
+    return message
+
+
+def ask_size_of(channel, rng):
+    if channel.template is LONG:
+        # only the two bytes inside the field window count
+        return (rng.randint(1, 200) << 16) | rng.randint(1, 0xFFFF)
+    return rng.randint(1, 900)
+
+
+def grid_messages(channel, rng, count, grid, repeat=0.0, keys=None):
+    keys = channel.keys if keys is None else keys
+    messages = []
+    last = {}
+    for _ in range(count):
+        key = rng.choice(keys)
+        mid = channel.mid.setdefault(key, rng.randint(3000, 3400))
+        if key in last and rng.random() < repeat:
+            messages.append(dict(last[key]))
+            continue
+        roll = rng.random()
+        if key not in last or roll < 0.45:
+            message = grid_message(channel, "quote2", key, grid, mid - rng.randint(0, 2),
+                                   rng.randint(1, 900), mid + rng.randint(0, 2),
+                                   ask_size_of(channel, rng))
+        elif roll < 0.7:
+            side = rng.choice("BS")
+            level = mid - rng.randint(0, 2) if side == "B" else mid + rng.randint(0, 2)
+            message = grid_message(channel, "quote1", key, grid, level, rng.randint(1, 900),
+                                   side=side)
+        elif roll < 0.8:
+            message = grid_message(channel, "clear", key, grid, side=rng.choice("BS"))
+        elif roll < 0.9:
+            message = grid_message(channel, "halt", key, grid, halt=rng.randint(0, 1))
+        else:
+            message = grid_message(channel, "ignore", key, grid)
+        if rng.random() < 0.1:
+            channel.mid[key] = mid + rng.choice((-1, 1))
+        last[key] = message
+        messages.append(message)
+    return messages
+
+
+def heartbeats(case, channel, lines, seq, at_ns):
+    for line, port in lines:
+        case.send(port, channel, line, seq, seq, at_ns + 10 * line)
+
+
+def admitted(mode, line):
+    return mode == ARB_FIRST or (mode == ARB_A_ONLY and line == 0) or (mode == ARB_B_ONLY and
+                                                                         line == 1)
+
+
+def case_arb_modes(out, seed):
+    case = Case("arb_modes", out)
+    rng = random.Random(seed)
+    # Channels 0 to 11 keep their mode on ports 0 and 1, channels 12 to 15 change it on ports 2
+    # and 3 between two phases of traffic
+    modes = {number: (mode, mode) for number, mode in
+             enumerate([ARB_FIRST] * 4 + [ARB_A_ONLY] * 4 + [ARB_B_ONLY] * 4)}
+    modes.update({12: (ARB_FIRST, ARB_A_ONLY), 13: (ARB_FIRST, ARB_B_ONLY),
+                  14: (ARB_A_ONLY, ARB_FIRST), 15: (ARB_B_ONLY, ARB_FIRST)})
+    for number in range(16):
+        first, second = modes[number]
+        ports = (0, 1) if number < 12 else (2, 3)
+        channel = case.channel(number, mode=first, keys=range(12) if number < 8 else range(12, 24),
+                               window=1500, seed=seed)
+        heartbeats(case, channel, [(line, ports[line]) for line in range(2)
+                                   if admitted(first, line)], 1, 50 + 20 * number)
+        start = WARMUP_NS + 4000 + 97 * number
+        phases = [(first, start)] if number < 12 else [(first, start), (second, start + 30000)]
+        for phase, (mode, at) in enumerate(phases):
+            lo = channel.next_seq[1]
+            end = channel.add(grid_messages(channel, rng, 60 if number < 12 else 40, 2))
+            ranges = split_range(lo, end, rng, 3, 6)
+            # One line loses a packet. In first-arrival mode the other line fills it, otherwise
+            # it becomes a declared gap because the other line is not admitted.
+            lost_line = 1 if mode == ARB_B_ONLY or (mode == ARB_FIRST and number % 2) else 0
+            lost = ranges[len(ranges) // 2]
+            lead = 1 if mode == ARB_A_ONLY else 0
+            for line in range(2):
+                kept = [item for item in ranges if line != lost_line or item != lost]
+                skew = 0 if line == lead else 300
+                if number >= 12 and phase == 0:
+                    stream(case, ports[line], channel, line, kept[:-1], at + skew, 500)
+                    case.mark(ports[line], "before_change", number)
+                    stream(case, ports[line], channel, line, kept[-1:],
+                           at + skew + 500 * (len(kept) - 1), 500)
+                else:
+                    stream(case, ports[line], channel, line, kept, at + skew, 500)
+        end = channel.next_seq[1]
+        heartbeats(case, channel, [(line, ports[line]) for line in range(2)
+                                   if admitted(modes[number][1], line)], end, start + 60000)
+    case.write()
+
+
+def template_specials(channel, grid):
+    # Scale extremes, a price one past the 36-bit range, saturating sizes and a halt with its end
+    limit = 1 << 36
+    messages = [grid_message(channel, "halt", 3, grid, halt=1),
+                grid_message(channel, "clear", 4, grid, side="S"),
+                grid_message(channel, "halt", 3, grid, halt=0),
+                grid_message(channel, "clear", 5, grid, side="B")]
+    if channel.template is WIDE:
+        top = grid_message(channel, "quote2", 14, grid, size=5, ask_size=0x7FFFFFFF)
+        top.update(bid_price=limit - 1, ask_price=limit - 1)
+        over = grid_message(channel, "quote1", 15, grid, size=6, side="S")
+        over["bid_price"] = limit
+        wrong_code = grid_message(channel, "quote2", 6, grid, 3100, 7, 3101, 7)
+        wrong_code["code"] = CODE_QUOTE2
+        far = grid_message(channel, "quote2", 6, grid, 3100, 7, 3101, 7)
+        far["key"] = 9000
+        messages += [top, over, wrong_code, far]
+    elif channel.template is SCALED:
+        fits = grid_message(channel, "quote1", 13, grid, size=9, side="B")
+        fits["bid_price"] = limit // 10 ** 7
+        over = grid_message(channel, "quote2", 12, grid, 3000, 9, 0, 9)
+        over["ask_price"] = limit // 10 ** 7 + 1
+        messages += [fits, over]
+    elif channel.template is LONG:
+        unknown = grid_message(channel, "quote2", 6, grid, 3100, 7, 3101, 7 << 16)
+        unknown["key"] = b"ZZZZ0000"
+        messages.append(unknown)
+    return messages
+
+
+def case_templates(out, seed):
+    case = Case("templates", out)
+    rng = random.Random(seed)
+    plan = [WIDE, WIDE, SCALED, SCALED, LONG, LONG, MOLD]
+    for number, template in enumerate(plan):
+        channel = case.channel(number, template=template, keys=range(16), window=3000, seed=seed)
+        channel.add(grid_messages(channel, rng, 20, 7))
+        channel.add(template_specials(channel, 7))
+        end = channel.add(grid_messages(channel, rng, 50, 7))
+        ranges = split_range(1, end, rng, 2, 6) + [(end, end)]
+        a_port, b_port = number // 4, 2 + number // 4
+        warmup(case, channel, a_port, b_port)
+        start = WARMUP_NS + 4000 + 131 * number
+        stream(case, a_port, channel, 0, ranges, start, 600, vlan_every=4)
+        stream(case, b_port, channel, 1, ranges, start + 250, 600, options_every=3)
+    case.write()
+
+
+def case_ticker_keys(out, seed):
+    case = Case("ticker_keys", out)
+    rng = random.Random(seed)
+    # Locate channels 0 to 3 and ticker channels 4 to 7 quote the same instruments. Channel 7
+    # alone is on port 3 and also quotes two tickers that the test inserts and deletes.
+    late, gone = b"LATE0001", b"GONE0001"
+    for number in range(8):
+        template = MOLD if number < 4 else COMPACT
+        channel = case.channel(number, template=template, mode=ARB_A_ONLY if number == 7 else
+                               ARB_FIRST, keys=range(32), window=3000, seed=seed)
+        a_port, b_port = (0, 1) if number < 4 else (2, 1) if number < 7 else (3, 3)
+        lines = [(0, a_port)] if number == 7 else [(0, a_port), (1, b_port)]
+        # Small little-endian sequences look like CIGI to the tshark heuristics, so start higher
+        channel.next_seq[1] = 1001
+        heartbeats(case, channel, lines, 1001, 50 + 20 * number)
+        packets = 120
+        start = WARMUP_NS + 4000 + 211 * number
+        bounds = []
+        for index in range(packets):
+            messages = grid_messages(channel, rng, rng.randint(2, 4), 2)
+            if number == 7:
+                for key, instrument in ((late, 40), (gone, 41)):
+                    level = 3000 + instrument + index % 3
+                    messages.append(grid_message(channel, "quote2", key, 2, level, 5 + index,
+                                                 level + 1, 6 + index))
+            lo = channel.next_seq[1]
+            bounds.append((lo, channel.add(messages)))
+        insert_at, delete_at = packets // 4, packets // 2
+        for line, port in lines:
+            for index, (lo, hi) in enumerate(bounds):
+                hold = number == 7 and index in (insert_at, delete_at)
+                if hold:
+                    case.mark(port, "insert" if index == insert_at else "delete", number)
+                case.send(port, channel, line, lo, hi, start + 5000 * index + 200 * line,
+                          hold=hold)
+        heartbeats(case, channel, lines, channel.next_seq[1], start + 5000 * packets)
+        if number == 7:
+            case.lines.append(f"ticker_span {late.hex()} 40 7 {bounds[insert_at][0]} {1 << 62}")
+            case.lines.append(f"ticker_span {gone.hex()} 41 7 1 {bounds[delete_at][0]}")
+    case.write()
+
+
+def case_output_modes(out, seed):
+    case = Case("output_modes", out)
+    rng = random.Random(seed)
+    # Every change on channels 0 to 3, consolidated changes only on 4 to 7. Each channel quotes
+    # instruments of its own, and a third of the messages repeat the last quote of their key.
+    for number in range(8):
+        channel = case.channel(number, every=int(number < 4), keys=range(16 * number,
+                               16 * number + 16), window=3000, seed=seed)
+        a_port, b_port = (0, 1) if number < 4 else (2, 3)
+        warmup(case, channel, a_port, b_port)
+        end = channel.add(grid_messages(channel, rng, 600, 2, repeat=0.33))
+        ranges = split_range(1, end, rng, 4, 8) + [(end, end)]
+        # the test reads STAT_CONFLATED between the warm-up pass and the first quote
+        start = WARMUP_NS + 24000 + 89 * number
+        stream(case, a_port, channel, 0, ranges, start, 800)
+        stream(case, b_port, channel, 1, ranges, start + 200, 800)
+    case.write()
+
+
+def ipv4_patch(frame, changes, offset=14):
+    # Rewrites IPv4 header bytes and recomputes the header checksum
+    data = bytearray(frame)
+    for position, value in changes:
+        data[offset + position] = value
+    words = 4 * (data[offset] & 15) if data[offset] & 15 >= 5 else 20
+    data[offset + 10:offset + 12] = b"\0\0"
+    total = sum(int.from_bytes(data[offset + i:offset + i + 2], "big") for i in range(0, words, 2))
+    while total > 0xFFFF:
+        total = (total & 0xFFFF) + (total >> 16)
+    data[offset + 10:offset + 12] = (~total & 0xFFFF).to_bytes(2, "big")
+    return bytes(data)
+
+
+def header_error_frame(kind, channel, line, payload):
+    from scapy.layers.inet import TCP
+    from scapy.layers.inet6 import IPv6
+    frame = udp_frame(channel, line, payload)
+    address = group_address(channel, line)
+    dotted = ".".join(str((address >> shift) & 255) for shift in (24, 16, 8, 0))
+    ether = Ether(dst="01:00:5e:00:00:%02x" % channel, src="02:00:00:00:%02x:%02x" % (line, channel))
+    ip = IP(src="10.%d.0.%d" % (line, channel + 1), dst=dotted, ttl=8)
+    udp = UDP(sport=40000 + channel, dport=group_port(channel, line))
+    total = len(payload) + 28
+    if kind == "checksum":
+        data = bytearray(frame)
+        data[24] ^= 0xFF
+        return bytes(data)
+    if kind == "version":
+        return ipv4_patch(frame, [(0, 0x65)])
+    if kind == "ihl":
+        return ipv4_patch(frame, [(0, 0x44)])
+    if kind == "total_long":
+        return ipv4_patch(frame, [(2, 1600 >> 8), (3, 1600 & 255)])
+    if kind == "total_short":
+        return ipv4_patch(frame, [(2, 0), (3, 24)])
+    if kind == "udp_short":
+        return ipv4_patch(frame, [(24, 0), (25, 7)])
+    if kind == "udp_long":
+        return ipv4_patch(frame, [(24, (total - 12) >> 8), (25, (total - 12) & 255)])
+    if kind == "runt":
+        return frame[:38]
+    if kind == "tcp":
+        return bytes(ether / ip / TCP(sport=40000, dport=group_port(channel, line)) / Raw(payload))
+    if kind == "fragment":
+        return bytes(ether / IP(src=ip.src, dst=dotted, ttl=8, flags="MF") / udp / Raw(payload))
+    if kind == "offset":
+        return bytes(ether / IP(src=ip.src, dst=dotted, ttl=8, frag=64, proto=17) / Raw(payload))
+    if kind == "qinq":
+        return bytes(ether / Dot1Q(vlan=5) / Dot1Q(vlan=6) / ip / udp / Raw(payload))
+    if kind == "ipv6":
+        return bytes(ether / IPv6(dst="ff0e::%x" % channel) / udp / Raw(payload))
+    raise ValueError(kind)
+
+
+def case_header_errors(out, seed):
+    case = Case("header_errors", out)
+    rng = random.Random(seed)
+    # Ports 0 and 1 carry lines A and B with VLAN tags and IPv4 options. Port 2 carries frames
+    # that tshark reports as malformed, port 3 well-formed frames that the block must still drop.
+    malformed = ["checksum", "version", "ihl", "total_long", "total_short", "udp_short",
+                 "udp_long", "runt"]
+    dropped = ["tcp", "fragment", "offset", "qinq", "ipv6"]
+    channels = []
+    for number in range(4):
+        channel = case.channel(number, keys=range(16), window=3000, seed=seed)
+        end = channel.add(grid_messages(channel, rng, 100, 2))
+        ranges = split_range(1, end, rng, 3, 6) + [(end, end)]
+        warmup(case, channel, 0, 1)
+        start = WARMUP_NS + 4000 + 113 * number
+        stream(case, 0, channel, 0, ranges, start, 700, vlan_every=3, options_every=4)
+        stream(case, 1, channel, 1, ranges, start + 300, 700, vlan_every=2, options_every=5)
+        channels.append((channel, ranges, start))
+    # Each bad frame names a live channel and a range far ahead, so one taken would open a hole
+    at = WARMUP_NS + 5000
+    for index, kind in enumerate(malformed + dropped + ["miss"]):
+        number = index % 4
+        scratch = Channel(number, keys=range(16), seed=seed + 100 + index)
+        scratch.next_seq[1] = 900000 + 10 * index
+        hi = scratch.add(grid_messages(scratch, rng, 3, 2))
+        payload = scratch.payload(900000 + 10 * index, hi)
+        if kind == "miss":
+            port, data = 3, udp_frame(50, 0, payload)
+        else:
+            port = 2 if kind in malformed else 3
+            data = header_error_frame(kind, number, index % 2, payload)
+        case.mark(port, "miss" if kind == "miss" else "drop", index)
+        case.raw(port, at, data, kind)
+        at += 1000
+    # A copy of a packet of channel 1 that ends inside its first message, ahead of lines A and B
+    # and after the last header error on its port
+    channel, ranges, start = channels[1]
+    lo, hi = ranges[18]
+    frame = udp_frame(1, 0, channel.payload(lo, hi))
+    case.mark(2, "truncated", 1)
+    case.raw(2, start + 700 * 18 - 400, frame[:14 + 20 + 8 + MOLD.header + 10], "truncated")
+    case.write()
+
+
+def case_match_book(out, seed):
+    case = Case("match_book", out)
+    rng = random.Random(seed)
+    # Line A of channel 2 loses its match key and line B of channel 3 gains its key at the held
+    # frames. After its key is deleted, line B of channel 2 runs 2 us behind line A, and after
+    # line B of channel 3 is admitted, line A of channel 3 loses a packet that B fills.
+    for number in range(6):
+        channel = case.channel(number, keys=range(8), window=3000, seed=seed)
+        a_port, b_port = (2, 3) if number in (2, 3) else (0, 1)
+        warmup(case, channel, a_port, b_port)
+        end = channel.add(grid_messages(channel, rng, 240, 2))
+        ranges = split_range(1, end, rng, 2, 5) + [(end, end)]
+        change = len(ranges) // 3
+        start = WARMUP_NS + 4000 + 151 * number
+        for line, port in ((0, a_port), (1, b_port)):
+            at = Decimal(start + 300 * line)
+            for index, (lo, hi) in enumerate(ranges):
+                if number == 3 and line == 0 and index == change + 3:
+                    at += 1000
+                    continue
+                hold = index == change and ((number, line) in ((2, 0), (3, 1)))
+                if hold:
+                    case.mark(port, "delete" if number == 2 else "insert", number)
+                lag = 2000 if number == 2 and line == 1 and index >= change else 0
+                case.send(port, channel, line, lo, hi, at + lag, hold=hold)
+                at += 1000
+    case.write()
+
+
 # LOAD CASES, GENERATED AT TEST TIME
 
 def case_load(out, seed, name, messages, gap_ratio=0, gap_channel=-1, lag_channel=-1,
@@ -706,6 +1090,12 @@ CASES = {
     "resets": case_resets,
     "session_skew": case_session_skew,
     "replay_epoch": case_replay_epoch,
+    "arb_modes": case_arb_modes,
+    "templates": case_templates,
+    "ticker_keys": case_ticker_keys,
+    "output_modes": case_output_modes,
+    "header_errors": case_header_errors,
+    "match_book": case_match_book,
 }
 
 LOADS = {

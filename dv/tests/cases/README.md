@@ -8,7 +8,7 @@ A case is a set of pcap files, one per receive port that carries traffic, and a 
 
 Frames are Ethernet II, with an 802.1Q tag on some, IPv4 (with a router-alert option on some) and UDP to a multicast group. The A line of channel `c` goes to 239.1.0.c and the B line to 239.2.0.c. The UDP ports start at the first base from 30000 at which all 128 keys of 64 channels fit the match table's two hash rows and stash, so no insert is refused. Short frames are padded to 60 bytes. The pcap time stamps (nanoseconds) give the earliest start of each frame relative to the start of traffic, and a port sends its frames back to back once they are due.
 
-Two layouts are used. Template 0 is MoldUDP64-like: a 10-byte session (its last 8 bytes are the session field), an 8-byte sequence and a 2-byte count, then 24-byte messages with a 2-byte length, a type, a 2-byte locate, a side byte, four 4-byte price and size fields and a halt byte. Template 1 is little-endian with a 4-byte sequence, a 2-byte count and a 2-byte session, then 32-byte messages keyed by an 8-byte ticker, and some 80-byte ignored messages that run past the 64-byte field window. Type codes Q, O, C and H are the two-sided quote, one-sided quote, side clear and halt, and X and Z are ignored.
+Two layouts are used by the earlier cases. Template 0 is MoldUDP64-like: a 10-byte session (its last 8 bytes are the session field), an 8-byte sequence and a 2-byte count, then 24-byte messages with a 2-byte length, a type, a 2-byte locate, a side byte, four 4-byte price and size fields and a halt byte. Template 1 is little-endian with a 4-byte sequence, a 2-byte count and a 2-byte session, then 32-byte messages keyed by an 8-byte ticker, and some 80-byte ignored messages that run past the 64-byte field window. Type codes Q, O, C and H are the two-sided quote, one-sided quote, side clear and halt, and X and Z are ignored.
 
 ## Case file
 
@@ -19,6 +19,7 @@ Two layouts are used. Template 0 is MoldUDP64-like: a 10-byte session (its last 
 | `channel` | number, enable, arbitration mode, template, venue, key kind, replay, every change, wait window, ahead cap, recovery timeout, then address and UDP port of line A and of line B |
 | `map` | venue, locate, instrument |
 | `ticker` | venue, ticker bytes in hex, instrument |
+| `ticker_span` | ticker bytes in hex, instrument, channel, first and end sequence; the test inserts and deletes the ticker so that it maps exactly the sequences of that channel in the range |
 | `port` | receive port, pcap file |
 | `archive` | pcap of packets that no line sends, used to build replays |
 | `hold` | port, frame index; the frame waits until the test releases it |
@@ -38,3 +39,9 @@ Two layouts are used. Template 0 is MoldUDP64-like: a 10-byte session (its last 
 | `resets` | sixteen channels at moderate load for the receive and core reset tests |
 | `session_skew` | three sessions, with B 20 µs behind A |
 | `replay_epoch` | a first gap whose replay is held until a second gap is about to be declared |
+| `arb_modes` | first-arrival, A-only and B-only channels, four of which change mode between two phases, each admitted line losing one packet |
+| `templates` | three further templates (no session and 5-byte prices at scale 0, fixed 20-byte messages at scale 7, 72-byte ticker messages with a field cut by the field window) beside template 0 |
+| `ticker_keys` | locate and ticker channels on the same instruments, and two tickers of channel 7 that the test inserts and deletes at held frames |
+| `output_modes` | every-change and consolidated channels on instruments of their own, with a third of the quotes repeated |
+| `header_errors` | VLAN and options on both lines, frames failing each header check on port 2 (excluded from the tshark check), dropped well-formed frames and an unknown group on port 3, and a truncated copy of a packet |
+| `match_book` | six channels on eight instruments, with held frames where line A of channel 2 loses and line B of channel 3 regains its match key |
