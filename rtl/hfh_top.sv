@@ -519,4 +519,94 @@ module hfh_top #(
       .irq            (irq)
   );
 
+  // ASSERTIONS
+`ifdef HFH_ASSERT
+  localparam int unsigned AXIL_WAIT_LIMIT = 2048;  // a counter read can wait for the zeroing walk
+
+  // Closed ports in reset and initialization
+  // A reset is checked from the edge after the first one that sees it, because flops held in
+  // reset from time zero take their reset value only at a clock edge in simulation.
+  for (genvar port = 0; port < PORTS; port++) begin : g_port_assert
+    assert property (@(posedge rx_clk[port]) !(rst_n && rx_rst_n[port]) |=> !rx_tready[port])
+    else $error("hfh_top: port %0d ready in reset", port);
+
+    assert property (@(posedge rx_clk[port]) rst_n && rx_rst_n[port] && !init_done |->
+                     !rx_tready[port])
+    else $error("hfh_top: port %0d ready before initialization finished", port);
+  end
+
+  assert property (@(posedge clk) !rst_n |=> !replay_tready)
+  else $error("hfh_top: replay ready in reset");
+
+  assert property (@(posedge clk) rst_n && !init_done |-> !replay_tready)
+  else $error("hfh_top: replay ready before initialization finished");
+
+  assert property (@(posedge clk) !rst_n |=> !s_axil_awready && !s_axil_wready && !s_axil_arready
+                   ##1 !s_axil_awready && !s_axil_wready && !s_axil_arready)
+  else $error("hfh_top: AXI4-Lite ready within two cycles of reset");
+
+  assert property (@(posedge clk) !rst_n |=> !m_rec_tvalid && !m_evt_tvalid && !irq)
+  else $error("hfh_top: output valid in reset or the cycle after it");
+
+  // Streams held while stalled
+  assert property (@(posedge clk) disable iff (!rst_n) m_rec_tvalid && !m_rec_tready |=> m_rec_tvalid
+                   && $stable(
+      m_rec_tdata
+  ))
+  else $error("hfh_top: record changed while stalled");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_evt_tvalid && !m_evt_tready |=> m_evt_tvalid
+                   && $stable(
+      m_evt_tdata
+  ))
+  else $error("hfh_top: event changed while stalled");
+
+  // One AXI4-Lite response per request
+  logic        write_open;
+  logic        read_open;
+  logic [11:0] write_wait;
+  logic [11:0] read_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_open <= 1'b0;
+      read_open  <= 1'b0;
+      write_wait <= '0;
+      read_wait  <= '0;
+    end else begin
+      if (s_axil_awvalid && s_axil_awready) begin
+        write_open <= 1'b1;
+      end else if (s_axil_bvalid && s_axil_bready) begin
+        write_open <= 1'b0;
+      end
+      if (s_axil_arvalid && s_axil_arready) begin
+        read_open <= 1'b1;
+      end else if (s_axil_rvalid && s_axil_rready) begin
+        read_open <= 1'b0;
+      end
+      write_wait <= (write_open && !s_axil_bvalid) ? write_wait + 1'b1 : '0;
+      read_wait  <= (read_open && !s_axil_rvalid) ? read_wait + 1'b1 : '0;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready == s_axil_wready)
+  else $error("hfh_top: write address and data taken apart");
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awvalid && s_axil_awready |-> !write_open)
+  else $error("hfh_top: write taken before the last one was answered");
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arvalid && s_axil_arready |-> !read_open)
+  else $error("hfh_top: read taken before the last one was answered");
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> write_open)
+  else $error("hfh_top: write response without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> read_open)
+  else $error("hfh_top: read response without a request");
+
+  assert property (@(posedge clk) disable iff (!rst_n) write_wait < 12'(AXIL_WAIT_LIMIT) && read_wait
+                   < 12'(AXIL_WAIT_LIMIT))
+  else $error("hfh_top: AXI4-Lite request left without a response");
+`endif
+
 endmodule
