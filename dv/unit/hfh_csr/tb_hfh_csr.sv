@@ -385,6 +385,104 @@ module tb_hfh_csr;
     end
   endtask
 
+  // ENGINE AT THE TOP'S SIZE
+  // A second engine with as many sources as hfh_top runs beside the registers under its own reset.
+  localparam int unsigned WIDE = 40;
+
+  logic                 wide_rst_n;
+  stat_inc_t            wide_inc         [WIDE];
+  logic                 wide_read_valid;
+  logic                 wide_read_ready;
+  logic [STAT_ID_W-1:0] wide_read_id;
+  logic                 wide_read_done;
+  logic [         63:0] wide_read_data;
+  logic                 wide_clearing;
+  longint unsigned      wide_counts      [int unsigned];
+  bit                   wide_finished = 1'b0;
+
+  hfh_csr_stats #(
+      .SOURCES(WIDE)
+  ) u_wide (
+      .clk       (clk),
+      .rst_n     (wide_rst_n),
+      .increments(wide_inc),
+      .read_valid(wide_read_valid),
+      .read_ready(wide_read_ready),
+      .read_id   (wide_read_id),
+      .read_done (wide_read_done),
+      .read_data (wide_read_data),
+      .clearing  (wide_clearing)
+  );
+
+  task automatic wide_read(input int unsigned id, output longint unsigned value);
+    @(negedge clk);
+    wide_read_valid = 1'b1;
+    wide_read_id    = STAT_ID_W'(id);
+    do @(posedge clk); while (!wide_read_ready);
+    @(negedge clk);
+    wide_read_valid = 1'b0;
+    do @(posedge clk); while (!wide_read_done);
+    value = wide_read_data;
+  endtask
+
+  task automatic wide_stream(input int cycles, input bit moving);
+    int unsigned current[WIDE];
+    for (int source = 0; source < int'(WIDE); source++) current[source] = 200 + source;
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      @(negedge clk);
+      for (int source = 0; source < int'(WIDE); source++) begin
+        int unsigned id;
+        if (moving) begin
+          if (cycle % int'(4 * (WIDE + 2)) == source) begin
+            current[source] = 200 + $urandom_range(SHARED - 201);
+          end
+          id = current[source];
+        end else begin
+          unique case ($urandom_range(3))
+            0: id = 16 * (source % 64) + 128;
+            1: id = source;
+            2: id = SHARED;
+            default: id = SHARED + 1 + source % 3;
+          endcase
+        end
+        wide_inc[source].valid = 1'b1;
+        wide_inc[source].id    = STAT_ID_W'(id);
+        wide_counts[id]++;
+      end
+    end
+    @(negedge clk);
+    for (int source = 0; source < int'(WIDE); source++) wide_inc[source].valid = 1'b0;
+  endtask
+
+  task automatic wide_check(string name);
+    for (int id = 0; id < int'(STAT_COUNTERS); id++) begin
+      longint unsigned value;
+      longint unsigned want;
+      want = wide_counts.exists(id) ? wide_counts[id] : 0;
+      wide_read(id, value);
+      if (value != want) begin
+        $error("%s: counter %0d got %0d want %0d", name, id, value, want);
+        errors++;
+      end
+    end
+  endtask
+
+  initial begin
+    wide_rst_n = 1'b0;
+    wide_read_valid = 1'b0;
+    wide_read_id = '0;
+    for (int source = 0; source < int'(WIDE); source++) wide_inc[source] = '0;
+    repeat (3) @(negedge clk);
+    wide_rst_n = 1'b1;
+    @(negedge clk);
+    while (wide_clearing) @(negedge clk);
+    wide_stream(30000, 1'b0);
+    wide_check("forty sources, held counters");
+    wide_stream(30000, 1'b1);
+    wide_check("forty sources, moving counters");
+    wide_finished = 1'b1;
+  end
+
   // SEQUENCE
   initial begin
     logic [31:0] value;
@@ -635,6 +733,7 @@ module tb_hfh_csr;
     join
     expect_read(CHAN_BASE + CHAN_CFG, 32'h0);
 
+    wait (wide_finished);
     if (errors == 0) $display("PASS tb_hfh_csr seed %0d", seed);
     else $fatal(1, "FAIL tb_hfh_csr seed %0d errors %0d", seed, errors);
     $finish;
