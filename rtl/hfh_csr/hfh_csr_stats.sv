@@ -142,6 +142,8 @@ module hfh_csr_stats #(
 
   phase_e               phase;
   logic   [PARTIES-1:0] requests;
+  logic   [PARTIES-1:0] after_last;
+  logic   [PARTIES-1:0] eligible;
   logic   [PARTY_W-1:0] last_turn;
   logic   [PARTY_W-1:0] pick;
   logic                 pick_valid;
@@ -153,20 +155,19 @@ module hfh_csr_stats #(
   assign requests = {read_valid, waiting};
 
   always_comb begin
-    pick       = '0;
-    pick_valid = 1'b0;
-    for (int offset = 1; offset <= int'(PARTIES); offset++) begin
-      int unsigned candidate;
-      candidate = int'(last_turn) + offset;
-      if (candidate >= PARTIES) begin
-        candidate = candidate - PARTIES;
-      end
-      if (!pick_valid && requests[candidate]) begin
-        pick       = PARTY_W'(candidate);
-        pick_valid = 1'b1;
+    for (int party = 0; party < int'(PARTIES); party++) begin
+      after_last[party] = PARTY_W'(party) > last_turn;
+    end
+    eligible = (|(requests & after_last)) ? (requests & after_last) : requests;
+    pick = '0;
+    for (int party = int'(PARTIES) - 1; party >= 0; party--) begin
+      if (eligible[party]) begin
+        pick = PARTY_W'(party);
       end
     end
   end
+
+  assign pick_valid = |requests;
 
   assign host_turn  = (phase == PHASE_READ) && turn_valid && (turn == PARTY_W'(HOST));
   assign fold_turn  = (phase == PHASE_READ) && turn_valid && (turn != PARTY_W'(HOST));
