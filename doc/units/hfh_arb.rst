@@ -173,14 +173,16 @@ Each page has an owner in flops (a store writer, an ahead run of a channel, wait
 
 Eight pages are kept for in-sequence data. An ahead store gets a page only while more than eight are free. Overflow queues and packets stored behind buffered data may use the reserve. A channel's ahead pages are checked against its cap after every store, and a cap above 56 acts as 56.
 
-Releases are read one packet at a time. Released items of different channels take turns at packet boundaries, so a long run does not hold back other channels. Each row leaves as two beats through the deferred source.
+Releases are read one packet at a time. Released items of different channels take turns at packet boundaries, so a long run does not hold back other channels. Each row leaves as two beats through the deferred source. The first beat of a row leaves straight from the RAM output, so back-to-back rows take two cycles each.
 
 RAM cycles go to two classes in turn when both have work: staging rows of the ports (spills and fetches) and the other users (the release reader and the store writers). Within a class the users take turns.
 
 Merge
 =====
 
-The merge takes a beat from a live port whenever one is offered, in turn among the ports, and a deferred beat only when no live beat is offered and a credit is held. It starts with ``DEFERRED_CREDITS`` (2) credits and spends one per deferred beat, tokens included. The deferred source switches between releases and replay at packet boundaries. A token is one beat with ``first``, ``last`` and ``desc.token`` set, ``desc.first_seq`` at the range's lower end and no bytes.
+The merge takes a beat from a live port whenever one is offered, in turn among the ports, and a deferred beat only when no live beat is offered and a credit is held. It starts with ``DEFERRED_CREDITS`` (6) credits and spends one per deferred beat, tokens included. A credit that ``hfh_split`` returns in a cycle can be spent in that cycle. The deferred source switches between releases and replay at packet boundaries.
+
+While a live packet is due, the deferred source keeps at most ``DEFERRED_LIVE_CREDITS`` (2) beats outstanding, the bound that ``hfh_split`` gives for a live message. A port holds this limit from the cycle its header is offered to the engine until the trim takes the last piece of the admitted packet, so the limit is in force at least six cycles before the packet's first beat can reach the merge (E0 to E4, the trim and the merge register). Beats sent beyond two before that have left the framer by then unless the message pipeline is stalled. The other credits are spent only while no port has a packet due, which is when the buffer carries whole channels, as after sessions start at line rate. A token is one beat with ``first``, ``last`` and ``desc.token`` set, ``desc.first_seq`` at the range's lower end and no bytes.
 
 Reports from ``hfh_split`` are paired in order with the packets the merge saw leave with a report expected, through a 4-entry FIFO. A report for a replayed packet releases nothing and changes no state.
 
@@ -335,6 +337,8 @@ The testbench ``tb_hfh_arb`` drives the four ports with models that send frames 
      - finding 2: A and B packetized differently at line rate on all ports
    * - ``arb_session_start_line_rate``
      - as above, with the sessions starting at line rate
+   * - ``arb_abort_line_rate``
+     - an FCS abort in mid-packet closed by an empty beat with the abort mark, as ``hfh_hdr`` sends it, then random aborts on both lines at line rate on all four ports
    * - ``arb_random``
      - random packetization, losses, aborts, heartbeats and a session change on six channels, with backpressure from ``hfh_split`` and ``hfh_gap`` and a reset in mid-traffic
 
@@ -344,16 +348,16 @@ The testbench ``tb_hfh_arb`` drives the four ports with models that send frames 
    * - Command
      - Result
    * - ``make unit-hfh_arb`` (seeds 1, 2, 3)
-     - PASS, 23 tests. ``arb_session_start_line_rate`` fails on seed 1 and is listed as a known failure.
+     - PASS, 24 tests. ``arb_session_start_line_rate`` fails on seed 1 (66 beats lost at ingress) and ``arb_abort_line_rate`` on seeds 1 and 2 (124 and 15 beats). Both are listed as known failures.
    * - seeds 4 to 12
-     - every test passes but ``arb_session_start_line_rate``, which passes only on seeds 5 and 11
+     - not run since the release path changed
 
 Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the unit with no latch, loop or multiple driver. Timing has not been run. The paths we expect to be longest are the rules in E3 (64-bit compares are registered in E2, but the rules select among about 20 outcomes) and the page allocation, which finds the lowest of 64 free pages.
 
 Known issues
 ============
 
-* When the sessions of two channels start at line rate on all four ports, each first packet is stored until its end and released through the deferred source. Two credits let the deferred source drain at about the rate of one line, so the backlog of both channels outgrows the buffer and ports overflow. With the sessions started ahead of the traffic, as at the start of a day, no beat is lost.
+* When the sessions of two channels start at line rate on all four ports, each first packet is stored until its end, and while a channel has an admitted packet being stored its next packets are stored behind it, so both channels can run through the buffer for thousands of cycles. The release path now drains about one beat a cycle while no live packet is due, but on seed 1 ports still overflow in the first thousand cycles, when the overflow rows of all four ports, the store writers and the reader compete for the one RAM port. The same holds for aborts at line rate on all four ports (``arb_abort_line_rate``), which fails on seeds 1 and 2. With the sessions started ahead of the traffic, as at the start of a day, no beat is lost.
 * A stored packet starts on a page of its own rather than directly behind the previous one of its channel.
 * A packet stored behind buffered data that aborts is dropped whole, including messages before the fault.
 * The replay stamp of ``mrg_beat`` is zero.
@@ -362,7 +366,7 @@ For the specification
 =====================
 
 * Four headers offered together wait up to 6 cycles for the engine, not 2, because the engine takes one operation every two cycles.
-* The deferred credit count of 2 limits releases to about one line's rate. A channel behind a long release cannot catch up at line rate, and we propose 4 credits or more.
+* The deferred source holds 6 beat credits but keeps at most 2 outstanding while a live packet is due, counted from the header. A live message therefore waits behind at most two deferred beats once the credits spent before its header have returned, which takes the credit loop of ``hfh_split`` (about five cycles) against the six cycles from header to first merged beat. The specification's rule of one deferred message should be read with this lead time.
 * The rule that stores admitted packets behind more than two pages of buffered data, in place of a wait in staging.
 * Stored packets are page aligned, so a channel may hold several partly filled pages.
 * A fill at or after ``t0 + W`` declares the hole itself with ``HOLE_DECLARED``, and the later declare command gets ``HOLE_NONE``.

@@ -88,6 +88,7 @@ module hfh_arb #(
   write_beat_t                  write              [   PORTS];
   logic        [     PORTS-1:0] write_done_valid;
   write_done_t                  write_done         [   PORTS];
+  logic        [     PORTS-1:0] live_due;
   logic        [     PORTS-1:0] end_valid;
   logic        [     PORTS-1:0] end_ready;
   end_req_t                     end_req            [   PORTS];
@@ -168,6 +169,7 @@ module hfh_arb #(
         .end_valid       (end_valid[port]),
         .end_ready       (end_ready[port]),
         .end_req         (end_req[port]),
+        .live_due        (live_due[port]),
         .spill_valid     (spill_valid[port]),
         .spill_ready     (spill_ready[port]),
         .spill_row       (spill_row[port]),
@@ -216,6 +218,7 @@ module hfh_arb #(
       .end_valid       (),
       .end_ready       (1'b1),
       .end_req         (),
+      .live_due        (),
       .spill_valid     (),
       .spill_ready     (1'b0),
       .spill_row       (),
@@ -319,6 +322,7 @@ module hfh_arb #(
       .live_valid     (live_valid),
       .live_ready     (live_ready),
       .live           (live),
+      .live_due       (live_due),
       .release_valid  (release_valid),
       .release_ready  (release_ready),
       .release_beat   (release_beat),

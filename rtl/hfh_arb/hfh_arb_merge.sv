@@ -11,6 +11,7 @@ module hfh_arb_merge #(
     input  logic                   [PORTS-1:0] live_valid,
     output logic                   [PORTS-1:0] live_ready,
     input  hfh_arb_pkg::src_beat_t             live      [PORTS],
+    input  logic                   [PORTS-1:0] live_due,
 
     // Deferred source: buffer releases and admitted replay, switched at packet boundaries
     input  logic                   release_valid,
@@ -63,6 +64,8 @@ module hfh_arb_merge #(
   logic                       defer_ok;
   src_beat_t                  defer_beat;
   logic      [  CREDIT_W-1:0] credits;
+  logic      [  CREDIT_W-1:0] credits_now;  // a credit returned this cycle is spent at once
+  logic      [  CREDIT_W-1:0] credit_floor;
   logic                       take_live;
   logic                       take_defer;
   // The reserve flag matters only to the buffer
@@ -93,6 +96,12 @@ module hfh_arb_merge #(
   end
 
   // DEFERRED SOURCE
+  // While a live packet is due the deferred source keeps at most DEFERRED_LIVE_CREDITS beats
+  // outstanding. The rest of the credits are spent only while no port has a packet that may go
+  // live, which is known from its header on, several cycles before its first beat can arrive.
+  assign credits_now = credits + CREDIT_W'(deferred_credit);
+  assign credit_floor = (live_due != '0) ? CREDIT_W'(DEFERRED_CREDITS - DEFERRED_LIVE_CREDITS) : '0;
+
   always_comb begin
     defer_pick = defer_owner;
     if (defer_owner == DEFER_NONE) begin
@@ -103,7 +112,7 @@ module hfh_arb_merge #(
       end
     end
     defer_beat = (defer_pick == DEFER_REPLAY) ? replay_beat : release_beat;
-    defer_ok = (credits != '0) &&
+    defer_ok = (credits_now > credit_floor) &&
         ((defer_pick == DEFER_REPLAY && replay_valid) ||
          (defer_pick == DEFER_RELEASE && release_valid)) &&
         (!(defer_beat.beat.last && defer_beat.reported) || expect_room);

@@ -26,8 +26,10 @@ package hfh_arb_pkg;
   localparam int unsigned DEFERRED_SOURCE = 4;
   localparam int unsigned BEHIND_PAGES = 2;  // release backlog a live packet may wait behind
 
-  // Beat credits held for the deferred source after reset, matching hfh_split
-  localparam int unsigned DEFERRED_CREDITS = 2;
+  // Beat credits held for the deferred source after reset, and the part of them it may have
+  // outstanding while a live packet is due
+  localparam int unsigned DEFERRED_CREDITS = 6;
+  localparam int unsigned DEFERRED_LIVE_CREDITS = 2;
 
   typedef logic [TICKET_W-1:0] ticket_t;
   typedef logic [PAGE_W-1:0] page_t;

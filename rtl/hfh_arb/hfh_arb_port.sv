@@ -44,6 +44,8 @@ module hfh_arb_port #(
     input  logic                  end_ready,
     output hfh_arb_pkg::end_req_t end_req,
 
+    output logic live_due,  // a header waits for its decision or an admitted packet is unfinished
+
     // Staging overflow rows in the buffer
     output logic                               spill_valid,
     input  logic                               spill_ready,
@@ -96,6 +98,8 @@ module hfh_arb_port #(
   owing_t                       owing;
   logic                         replay_out_valid;
   replay_t                      replay_out;
+  logic    [RECORD_COUNT_W-1:0] live_records;
+  logic                         live_end;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // WALKER INPUT
@@ -290,6 +294,21 @@ module hfh_arb_port #(
       .count    (record_count)
   );
 
+  // LIVE PACKETS DUE
+  // From the cycle its header is offered to the engine until its last piece, a packet that may
+  // go live holds the merge's deferred source to its low credit limit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_records <= '0;
+    end else begin
+      live_records <= live_records +
+          RECORD_COUNT_W'(record_in_valid && record_in.decision.plan == PLAN_LIVE) -
+          RECORD_COUNT_W'(live_end);
+    end
+  end
+
+  assign live_due = !REPLAY && (head_valid || (pending_count != '0) || (live_records != '0));
+
   // TRIM AND PACK
   hfh_arb_trim #(
       .CHANNELS(CHANNELS),
@@ -319,7 +338,8 @@ module hfh_arb_port #(
       .write_done      (write_done),
       .end_valid       (end_valid),
       .end_ready       (end_ready),
-      .end_req         (end_req)
+      .end_req         (end_req),
+      .live_end        (live_end)
   );
 
   // ASSERTIONS
@@ -332,6 +352,8 @@ module hfh_arb_port #(
   else $error("hfh_arb_port: pending headers overflow");
   assert property (@(posedge clk) disable iff (!rst_n) owed != 3'h7)
   else $error("hfh_arb_port: owed end operations overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) live_end |-> live_records != '0 || REPLAY)
+  else $error("hfh_arb_port: admitted packet ended without its record");
 `endif
 
 endmodule

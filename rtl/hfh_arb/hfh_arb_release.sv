@@ -81,7 +81,9 @@ module hfh_arb_release #(
   pos_t read_left;
   logic read_first;
   logic [ROW_DATA_W-1:0] row_data;
+  logic row_fresh;  // a data row arrives from the RAM this cycle
   logic [1:0] row_beats;
+  logic [1:0] row_avail;
   logic row_index;
   logic token_valid;
   src_beat_t token_beat;
@@ -196,7 +198,8 @@ module hfh_arb_release #(
 
   // READER
   // One packet at a time. A row is read when the row register empties, and leaves as two beats.
-  // A descriptor row still on its way to the RAM is waited for (desc_waits).
+  // The first beat of a row leaves straight from the RAM output, so back-to-back rows take two
+  // cycles each. A descriptor row still on its way to the RAM is waited for (desc_waits).
   assign item = park_table[pick].item;
   assign take_item = (read_state == READ_IDLE) && pick_any && !token_valid && (row_beats == '0);
 
@@ -214,7 +217,9 @@ module hfh_arb_release #(
     end
   end
 
-  assign beat_go    = (row_beats != '0) && release_ready && !token_valid;
+  assign row_fresh  = (read_state == READ_DATA) && read_pending;
+  assign row_avail  = row_fresh ? ((read_left > pos_t'(16)) ? 2'd2 : 2'd1) : row_beats;
+  assign beat_go    = (row_avail != '0) && release_ready && !token_valid;
   assign packet_end = beat_go && (read_left <= pos_t'(16));
   assign read_yield = (read_state == READ_DATA) && packet_end && (read_packets != 7'd1);
   assign read_done  = (read_state == READ_DATA) && packet_end && (read_packets == 7'd1);
@@ -225,20 +230,21 @@ module hfh_arb_release #(
 
   always_comb begin
     src_beat_t beat;
-    beat              = '0;
-    beat.channel      = read_channel;
-    beat.ticket       = read_ticket;
-    beat.beat.source  = 3'(DEFERRED_SOURCE);
-    beat.beat.first   = read_first;
-    beat.beat.desc    = read_desc.desc;
-    beat.beat.data    = row_index ? row_data[ROW_DATA_W-1:MRG_DATA_W] : row_data[MRG_DATA_W-1:0];
-    beat.beat.bytes   = (read_left >= pos_t'(16)) ? 5'd16 : 5'(read_left);
-    beat.beat.last    = (read_left <= pos_t'(16));
+    beat = '0;
+    beat.channel = read_channel;
+    beat.ticket = read_ticket;
+    beat.beat.source = 3'(DEFERRED_SOURCE);
+    beat.beat.first = read_first;
+    beat.beat.desc = read_desc.desc;
+    beat.beat.data    = row_fresh ? read_data[MRG_DATA_W-1:0] :
+        row_index ? row_data[ROW_DATA_W-1:MRG_DATA_W] : row_data[MRG_DATA_W-1:0];
+    beat.beat.bytes = (read_left >= pos_t'(16)) ? 5'd16 : 5'(read_left);
+    beat.beat.last = (read_left <= pos_t'(16));
     beat.beat.aborted = beat.beat.last && read_desc.aborted;
-    beat.reported     = beat.beat.last && read_desc.reported;
-    beat.advance      = beat.beat.last && (read_packets == 7'd1);
-    release_valid     = token_valid || (row_beats != '0);
-    release_beat      = token_valid ? token_beat : beat;
+    beat.reported = beat.beat.last && read_desc.reported;
+    beat.advance = beat.beat.last && (read_packets == 7'd1);
+    release_valid = token_valid || (row_avail != '0);
+    release_beat = token_valid ? token_beat : beat;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -287,17 +293,17 @@ module hfh_arb_release #(
         end
 
         READ_DATA: begin
-          if (read_pending) begin
-            row_beats <= (read_left > pos_t'(16)) ? 2'd2 : 2'd1;
-            row_index <= 1'b0;
-          end else if (beat_go) begin
-            row_beats <= row_beats - 1'b1;
+          if (beat_go) begin
+            row_beats <= row_avail - 1'b1;
             row_index <= 1'b1;
             if (packet_end) begin
               row_beats   <= '0;
               read_follow <= 1'b0;
               read_state  <= READ_IDLE;
             end
+          end else if (read_pending) begin
+            row_beats <= row_avail;
+            row_index <= 1'b0;
           end
         end
 

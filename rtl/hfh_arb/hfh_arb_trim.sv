@@ -33,7 +33,9 @@ module hfh_arb_trim #(
 
     output logic                  end_valid,
     input  logic                  end_ready,
-    output hfh_arb_pkg::end_req_t end_req
+    output hfh_arb_pkg::end_req_t end_req,
+
+    output logic live_end  // the last piece of an admitted packet is taken
 );
 
   import hfh_pkg::*;
@@ -338,6 +340,7 @@ module hfh_arb_trim #(
   end
 
   assign take_any     = take || skip;
+  assign live_end     = take && item.last && (cur.decision.plan == PLAN_LIVE);
   assign head_ready   = take_any;
   assign next_ready   = skip && take;
   assign packet_ready = take_any && head_item.first;

@@ -769,6 +769,12 @@ task automatic arb_abort_line_rate();
     send_stream(1, 55, 1'b0, 0, 21, 4001, 8, 30, 0, 3);
     send_stream(3, 55, 1'b1, 0, 21, 4001, 2, 60, 0, 3);
   join
+
+  // A heartbeat on every line reveals a tail that both lines lost
+  send(0, 54, 1'b0, 0, 4001, 0, 1);
+  send(2, 54, 1'b1, 0, 4001, 0, 1);
+  send(1, 55, 1'b0, 0, 4001, 0, 1);
+  send(3, 55, 1'b1, 0, 4001, 0, 1);
   drain(400, 2_000_000);
   if (overflows() != 0) begin
     $display("arb_abort_line_rate: %0d ingress drops", overflows());
