@@ -278,7 +278,7 @@ Ports
      - ``clk``
      - level, active high
 
-The receive signals are unpacked arrays indexed by port (``logic [63:0] rx_tdata [4]``). The record and event streams carry no ``tlast`` or ``tkeep``, because every beat is one whole record or event. AXI4-Lite protection signals are not present.
+The receive signals are unpacked arrays indexed by port (``logic [63:0] rx_tdata [4]``). The record and event streams carry no ``tlast`` or ``tkeep``, because every beat is one whole record or event, and the second beat of a session change has a kind of its own. AXI4-Lite protection signals are not present.
 
 Receive ports
 -------------
@@ -473,7 +473,7 @@ A packet of a session that is neither current nor previous is provisional. When 
 1. The old session's sequences that were neither applied nor declared, ``[next, h)`` with ``h`` the highest end seen in the old session, are reported in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` that names the old session. It leaves with the events of the session token, and nothing is reported if the range is empty.
 2. Buffered ahead data of the old session is flushed. Packets of the old session already admitted, and its in-sequence buffered packets, still go to decode ahead of the session token.
 3. A ``TOKEN_SESSION`` goes into the stream, the current session becomes the previous one with end ``h``, and ``next`` becomes the new packet's ``s``. A channel's first session has no old session to report or keep.
-4. ``STAT_CHAN_SESSIONS`` counts the reset, and an ``EVENT_SESSION`` names the new session once the token's outcome is known.
+4. ``STAT_CHAN_SESSIONS`` counts the reset, and an ``EVENT_SESSION`` names the new session and its first sequence once the token's outcome is known. Its second beat, ``EVENT_SESSION_END``, names the old session and ``h``.
 
 A packet of the previous session is a duplicate, so a lagging line cannot toggle the session back. If such a packet arrives without an abort mark and ends beyond the end reported for the previous session, the sequences from that end to the packet's ``e`` are reported in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION``, and the reported end moves to ``e``.
 
@@ -573,7 +573,7 @@ The events of one token leave in this order:
 
 1. ``EVENT_ABANDONED`` for each record the token closes,
 2. ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` (session tokens),
-3. ``EVENT_LATE_ABORT``, ``EVENT_SESSION`` or ``EVENT_DECLARED``, and ``EVENT_DECLARED`` after ``EVENT_LATE_ABORT`` when a late abort was declared at once,
+3. ``EVENT_LATE_ABORT``, ``EVENT_SESSION`` or ``EVENT_DECLARED``, then ``EVENT_DECLARED`` after ``EVENT_LATE_ABORT`` when a late abort was declared at once, or ``EVENT_SESSION_END`` after ``EVENT_SESSION`` when an old session ended,
 4. ``EVENT_REQUEST`` for the new record, or ``EVENT_ABANDONED`` with cause ``REPLAY_OFF``, ``MERGED`` or ``NO_RECORD`` for the new range.
 
 Events of one channel leave in the order of their causes. Events of different channels have no order. No event is ever dropped. A unit reserves an event FIFO slot before it enters a state that owes an event, so a held event sink stalls declarations and record closures instead.
@@ -742,6 +742,8 @@ Event format
 
 Bits 23:17 are the ``flags`` field of ``hfh_pkg::event_t``. Flags not listed for a kind are zero.
 
+A session change is reported in two beats. The ``EVENT_SESSION`` beat names the new session and its first sequence, which is the ``s`` of the packet that started it. The ``EVENT_SESSION_END`` beat follows it directly on the stream and names the old session and its end ``h``, the highest end seen in that session when the change took effect. Sequences of the old session from ``h`` on that arrive later are reported by ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` (`Sessions`_). A channel's first session has no old session, so its ``EVENT_SESSION`` has no second beat.
+
 .. list-table::
    :header-rows: 1
 
@@ -766,6 +768,9 @@ Bits 23:17 are the ``flags`` field of ``hfh_pkg::event_t``. Flags not listed for
    * - ``EVENT_SESSION``
      - 6
      - new session, with ``lo == hi`` equal to its first sequence
+   * - ``EVENT_SESSION_END``
+     - 7
+     - second beat of ``EVENT_SESSION``, the old session with ``lo == hi`` equal to its end
 
 .. list-table::
    :header-rows: 1

@@ -152,7 +152,8 @@ package hfh_pkg;
     EVENT_RECOVERED  = 4'd3,
     EVENT_ABANDONED  = 4'd4,
     EVENT_LATE_ABORT = 4'd5,
-    EVENT_SESSION    = 4'd6
+    EVENT_SESSION    = 4'd6,
+    EVENT_SESSION_END = 4'd7  // second beat of EVENT_SESSION: the old session and its end
   } event_e;
 
   typedef enum logic {
@@ -495,6 +496,8 @@ package hfh_pkg;
     seq_t       hi;
     session_t   session;      // current session; the old one for HOLE_SESSION
     session_t   new_session;  // HOLE_SESSION only
+    seq_t       new_first;    // HOLE_SESSION with a token: first sequence of the new session
+    logic       prev_valid;   // HOLE_SESSION with a token: the channel had a session before
     logic       at_cap;       // HOLE_DECLARED because the ahead cap was reached
     logic       token_sent;   // a token for this channel entered the merged stream
     logic       delivered_any;  // HOLE_ABORT: part of the packet was applied

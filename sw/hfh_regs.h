@@ -358,7 +358,8 @@ enum hfh_event_kind {
     HFH_EVENT_RECOVERED  = 3,
     HFH_EVENT_ABANDONED  = 4,
     HFH_EVENT_LATE_ABORT = 5,
-    HFH_EVENT_SESSION    = 6
+    HFH_EVENT_SESSION    = 6,
+    HFH_EVENT_SESSION_END = 7   /* second beat of HFH_EVENT_SESSION */
 };
 
 enum hfh_outcome {

@@ -1455,10 +1455,32 @@ package tb_model_pkg;
           end
           EVENT_SESSION: begin
             // Earlier sessions precede the token and the new one follows it
+            string name = $sformatf("%0d/%0d", channel, index_of_session);
             events_session++;
             if (event_beat.lo != event_beat.hi)
               fail({"session event with a range: ", event_text(event_beat)});
+            else if (session_base.exists(name) && event_beat.lo != session_base[name])
+              fail($sformatf(
+                   "session event does not give the first sequence %0d: %s",
+                   session_base[name],
+                   event_text(
+                       event_beat
+                   )
+                   ));
             add_token(channel, i, event_beat, index_of_session, -1, 0);
+          end
+          EVENT_SESSION_END: begin
+            // Second beat of a session change: the old session and its end
+            string name = $sformatf("%0d/%0d", channel, index_of_session);
+            event_t first_beat = i > 0 ? event_t'(events[i-1].data) : '0;
+            if (i == 0 || first_beat.kind != EVENT_SESSION || int'(first_beat.channel) != channel ||
+                first_beat.session == event_beat.session)
+              fail({"session end not right after its session event: ", event_text(event_beat)});
+            if (event_beat.lo != event_beat.hi)
+              fail({"session end with a range: ", event_text(event_beat)});
+            else if (session_end.exists(name) &&
+                     (event_beat.lo > session_end[name] || event_beat.lo < session_base[name]))
+              fail({"session end outside the old session's sequences: ", event_text(event_beat)});
           end
           default: fail({"unknown event kind: ", event_text(event_beat)});
         endcase

@@ -445,6 +445,7 @@ task automatic test_session_skew();
   check_model(era_start, core_cycle + 1);
   expect_events(EVENT_DECLARED, 0, "declared");
   expect_events(EVENT_SESSION, 12, "session");
+  expect_events(EVENT_SESSION_END, 8, "session end");
   for (int channel = 0; channel < 4; channel++) begin
     longint unsigned sessions;
     channel_counter(channel, STAT_CHAN_SESSIONS, sessions);

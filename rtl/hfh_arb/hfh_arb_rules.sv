@@ -350,6 +350,8 @@ module hfh_arb_rules (
           evt.hi                   = state.started ? state.high : s;
           evt.session              = state.started ? state.session : '0;
           evt.new_session          = op.session;
+          evt.new_first            = s;
+          evt.prev_valid           = state.started;
           evt.token_sent           = 1'b1;
           events[events_used]      = evt;
           event_valid[events_used] = 1'b1;

@@ -189,6 +189,8 @@ module hfh_gap_engine #(
     token_in.hi = hole.hi;
     token_in.session = hole.session;
     token_in.new_session = hole.new_session;
+    token_in.new_first = hole.new_first;
+    token_in.prev_valid = hole.prev_valid;
   end
 
   hfh_gap_tokens #(
@@ -352,7 +354,8 @@ module hfh_gap_engine #(
             unique case (op_token.kind)
               TOKEN_SESSION: begin
                 event_kind = EVENT_SESSION;
-                event_lo = op_token.hi;
+                event_lo = op_token.new_first;
+                event_hi = op_token.new_first;
                 event_session = op_token.new_session;
               end
               TOKEN_ABORT: begin
@@ -366,11 +369,16 @@ module hfh_gap_engine #(
             endcase
           end
           2'd2: begin
-            // A late abort declared at once is declared after its announcement
+            // A late abort declared at once is declared after its announcement, and a session
+            // change that ends an old session gives its end in a second beat
             if (op_token.kind == TOKEN_ABORT && op_token.ranged) begin
               push = 1'b1;
               event_kind = EVENT_DECLARED;
               event_late = 1'b1;
+            end else if (op_token.kind == TOKEN_SESSION && op_token.prev_valid) begin
+              push = 1'b1;
+              event_kind = EVENT_SESSION_END;
+              event_lo = op_token.hi;
             end
           end
           default: begin

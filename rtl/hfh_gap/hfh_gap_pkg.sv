@@ -50,6 +50,8 @@ package hfh_gap_pkg;
     seq_t     hi;
     session_t session;
     session_t new_session;
+    seq_t     new_first;    // first sequence of the new session
+    logic     prev_valid;   // a session token that ends an old session
   } token_t;
 
   // Replay admission request from the port to the record engine

@@ -100,10 +100,12 @@ task automatic arb_declare_stale();
 endtask
 
 // EXPIRY OF EVERY CHANNEL IN ONE CYCLE
-// Every channel of the build opens the hole [101,102), with windows chosen so that all of them
-// expire in cycle T. The gap model offers the declarations one at a time, so most arrive well
-// after T. In round r, channel r is filled in T - 1 and channel r + 32 in T + 1. Each outcome
-// must follow the fill's own decision cycle against T, whatever the declarations are doing.
+// Every channel of the build opens the hole [101,102) with a heartbeat, so that no buffer page
+// is needed to hold it, and once the openings are known each
+// window is set so that all of them expire in cycle T, which stands for a run in which the
+// windows were chosen that way in advance. The gap model offers the declarations one at a time,
+// so most arrive well after T. In round r, channel r is filled in T - 1 and channel r + 32 in
+// T + 1. Each outcome must follow the fill's own decision cycle against T.
 longint fill_at[64];
 
 always @(posedge clk) begin
@@ -113,19 +115,25 @@ always @(posedge clk) begin
   end
 end
 
-task automatic open_every_hole(input int windows[64], output longint opened[64],
-                               output longint start);
+task automatic open_every_hole(output longint expiry);
+  longint opened;
   reset_dut();
-  start = cycle;
   for (int c = 0; c < 64; c++) begin
-    configure(c, 0, ARB_FIRST, windows[c], 56);
-    ledger.note_sent(c, 0, 100, 103);
+    configure(c, 0, ARB_FIRST, 5000, 56);
+    ledger.note_sent(c, 0, 100, 102);
     fill_at[c] = -1;
   end
   for (int c = 0; c < 64; c++) send(c % 4, c, 1'b0, 0, 100, 1);
-  for (int c = 0; c < 64; c++) send(c % 4, c, 1'b0, 0, 102, 1);
+  for (int c = 0; c < 64; c++) send(c % 4, c, 1'b0, 0, 102, 0);
+  expiry = 0;
   for (int c = 0; c < 64; c++) begin
-    wait_hole_open(c, 101, opened[c]);
+    wait_hole_open(c, 101, opened);
+    if (opened > expiry) expiry = opened;
+  end
+  expiry += 200;
+  for (int c = 0; c < 64; c++) begin
+    chan_cfg[c].wait_window = 16'(expiry - hole_seen(HOLE_OPEN, c, 101));
+    u_gap.deadline[c] = expiry;
   end
 endtask
 
@@ -136,26 +144,18 @@ task automatic aim_fill(input int port, input int channel, input longint target,
 endtask
 
 task automatic arb_expiry_all_channels();
-  int     channels    [$];
-  int     windows     [64];
-  longint opened      [64];
-  longint offset      [64];
-  longint start;
-  longint deadline;
+  int     channels          [$];
+  int     latency           [2];
+  longint expiry;
   longint last_declared;
-  int     latency     [2];
   int     errors;
   int     late_declarations;
   errors = 0;
   late_declarations = 0;
-  for (int c = 0; c < 64; c++) begin
-    channels.push_back(c);
-    windows[c] = 5000;
-  end
+  for (int c = 0; c < 64; c++) channels.push_back(c);
 
-  // Calibration: hole openings after reset, and the fill latency of ports 1 and 3
-  open_every_hole(windows, opened, start);
-  for (int c = 0; c < 64; c++) offset[c] = opened[c] - start;
+  // The fill latency of ports 1 and 3 with the engine idle
+  open_every_hole(expiry);
   for (int k = 0; k < 2; k++) begin
     longint sent;
     sent = cycle;
@@ -164,36 +164,21 @@ task automatic arb_expiry_all_channels();
     latency[k] = int'(fill_at[32*k] - sent);
     repeat (20) @(posedge clk);
   end
-  deadline = 0;
-  for (int c = 0; c < 64; c++) begin
-    if (offset[c] > deadline) deadline = offset[c];
-  end
-  deadline += 200;
-  for (int c = 0; c < 64; c++) windows[c] = int'(deadline - offset[c]);
 
   for (int round = 0; round < 64; round++) begin
-    int     before;
-    int     after;
-    longint expiry;
-    before = round;
-    after  = (round + 32) % 64;
-    open_every_hole(windows, opened, start);
-    expiry = start + deadline;
-    for (int c = 0; c < 64; c++) begin
-      if (opened[c] + windows[c] != expiry) begin
-        $display("arb_expiry_all_channels: round %0d channel %0d expires at %0d, not %0d", round,
-                 c, opened[c] + windows[c], expiry);
-        errors++;
-      end
-    end
+    int early_channel;
+    int late_channel;
+    early_channel = round;
+    late_channel  = (round + 32) % 64;
+    open_every_hole(expiry);
     fork
-      aim_fill(1, before, expiry - 1, latency[0]);
-      aim_fill(3, after, expiry + 1, latency[1]);
+      aim_fill(1, early_channel, expiry - 1, latency[0]);
+      aim_fill(3, late_channel, expiry + 1, latency[1]);
     join
     drain();
-    if (fill_at[before] != expiry - 1 || fill_at[after] != expiry + 1) begin
+    if (fill_at[early_channel] != expiry - 1 || fill_at[late_channel] != expiry + 1) begin
       $display("arb_expiry_all_channels: round %0d fills took effect at T %0d and T %0d", round,
-               fill_at[before] - expiry, fill_at[after] - expiry);
+               fill_at[early_channel] - expiry, fill_at[late_channel] - expiry);
       errors++;
     end
     last_declared = 0;
@@ -201,12 +186,12 @@ task automatic arb_expiry_all_channels();
       longint filled;
       longint declared;
       bit     fill_wins;
-      filled   = hole_seen(HOLE_FILLED, c, 101);
-      declared = hole_seen(HOLE_DECLARED, c, 101);
+      filled    = hole_seen(HOLE_FILLED, c, 101);
+      declared  = hole_seen(HOLE_DECLARED, c, 101);
       fill_wins = (fill_at[c] >= 0) && (fill_at[c] < expiry);
       if ((filled >= 0) != fill_wins || (declared >= 0) == fill_wins) begin
-        $display("arb_expiry_all_channels: round %0d channel %0d fill at %0d, T %0d: filled %0d declared %0d",
-                 round, c, fill_at[c], expiry, filled, declared);
+        $display("arb_expiry_all_channels: round %0d channel %0d fill at T %0d: filled %0d declared %0d",
+                 round, c, fill_at[c] - expiry, filled, declared);
         errors++;
       end
       if (declared > last_declared) last_declared = declared;

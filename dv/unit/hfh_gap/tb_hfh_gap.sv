@@ -255,10 +255,25 @@ module tb_hfh_gap;
             ));
       end
       unique case (kind)
-        TOKEN_SESSION:
-        expect_ordered(
-            make_event(
-            EVENT_SESSION, channel, hole.hi, hole.hi, hole.new_session, epoch, 0, result, 0, 0));
+        TOKEN_SESSION: begin
+          expect_ordered(make_event(
+                         EVENT_SESSION,
+                         channel,
+                         hole.new_first,
+                         hole.new_first,
+                         hole.new_session,
+                         epoch,
+                         0,
+                         result,
+                         0,
+                         0
+                         ));
+          if (hole.prev_valid) begin
+            expect_ordered(make_event(
+                           EVENT_SESSION_END, channel, hole.hi, hole.hi, hole.session, epoch, 0,
+                           OUTCOME_FLIP, 0, 0));
+          end
+        end
         TOKEN_ABORT:
         expect_ordered(
             make_event(
@@ -987,6 +1002,8 @@ module tb_hfh_gap;
     hole = new_hole(HOLE_SESSION, 7, 80, 90, channel_session(7));
     hole.token_sent = 1'b1;
     hole.new_session = 64'd999;
+    hole.new_first = 64'd5;
+    hole.prev_valid = 1'b1;
     send_hole(hole);
     send_outcome(hole, OUTCOME_REUSE);
     wait_quiet(7, "session");
@@ -1123,6 +1140,8 @@ module tb_hfh_gap;
       hole = new_hole(HOLE_SESSION, channel, base, base + pick(0, 5), channel_session(channel));
       hole.token_sent = 1'b1;
       hole.new_session = {$urandom, $urandom};
+      hole.new_first = seq_t'(pick(1, 1000));
+      hole.prev_valid = chance(70);
       send_hole(hole);
       send_outcome(hole, chance(50) ? OUTCOME_FLIP : OUTCOME_MERGE);
       wait_quiet(channel, "random session");
