@@ -549,7 +549,7 @@ Gap records
 
 A record closes as follows.
 
-* Recovered, when its frontier has reached ``hi`` and the book has taken every admitted replay message of it without an epoch-check drop. ``EVENT_RECOVERED`` reports it.
+* Recovered, when its frontier has reached ``hi`` and the packet that took it there has reached ``hfh_split`` whole. ``EVENT_RECOVERED`` reports it. A token can still flip or merge the channel while those messages are on their way to the book, which then drops them by the epoch check although the record was reported recovered. Their sequences stay reported by the record's ``EVENT_DECLARED``, and the token leaves the sides they would have written stale.
 * Abandoned after ``CHAN_RECOVERY`` core cycles from its opening, unless it closed before (cause ``TIMEOUT``). A timeout of 0 disables this.
 * Abandoned by a later token of the channel with outcome FLIP (cause ``NEW_EPOCH``) or MERGE (cause ``MERGED``), or by a session token (cause ``SESSION_RESET``). A REUSE outcome leaves open records as they are.
 
@@ -560,7 +560,9 @@ Replay
 
 A replay packet is checked against the open records of the channel in ``tdest``, using the channel's template. It is admitted when its session matches a record's session and ``s <= f < e`` for that record's frontier ``f``. Its admitted part is ``[f, min(e, hi))`` and the frontier moves to the end of it. Other messages of the packet are dropped. A packet that matches no record, starts beyond the frontier or arrives while ``REPLAY_ON`` is clear is dropped whole (``STAT_CHAN_REPLAY_DROP``). A packet for a disabled channel or a channel beyond the build is dropped (``STAT_REPLAY_NO_CHAN``). Dropped packets are consumed at one beat a cycle.
 
-Each admitted replay descriptor carries its record's epoch. From the cycle the channel's token is placed until its outcome is reported, a replay packet of that channel waits at the port with ``replay_tready`` low. A replay packet that turns out malformed or ends early moves its record's frontier back to the first message not delivered.
+Each admitted replay packet carries its record's epoch to the book. We stop admitting replay for a channel once its token is sent. From the cycle ``hfh_gap`` takes the hole event of a channel's token until it has processed the token's outcome, a replay packet of that channel waits at the port with ``replay_tready`` low, and the outcome closes or keeps the channel's records before replay is admitted again. A replay packet admitted before that, which can reach the book after the token, keeps the epoch of its record. If the token flipped or merged the channel, the book drops its messages by the epoch check below.
+
+A channel has at most one admitted replay packet in flight. The next replay packet of the channel waits at the port until the previous one has reached ``hfh_split`` whole or has been reported cut short. A replay packet is cut short when it turns out malformed or ends before its admitted part does, which includes a packet that ends inside its first admitted message. Its messages before the first one not delivered (``k``) count as applied, and ``STAT_CHAN_MALFORMED`` counts the packet. The record's frontier moves back to ``k``, and an ``EVENT_REQUEST`` asks for ``[k, hi)``. The record then stays open under the usual rules, so the rest is admitted when the host sends it again, or the record is abandoned by its timeout or a later token. A record is recovered only when its last admitted packet has reached ``hfh_split`` whole, so a record whose last packet is cut short is never reported as recovered.
 
 The book drops a replayed message whose epoch stamp differs from ``E[c]`` or whose channel is merge-stale (``STAT_CHAN_REPLAY_STALE``). Otherwise the replay rule applies. A replayed message is applied only if every side it writes passes it, and it is refused whole otherwise. A side passes unless it is live and was written live in this epoch, which is ``stale == 0 && tag == E[c] && replayed == 0``. A replayed write sets ``tag = E[c]``, ``replayed = 1`` and ``stale = 0``. A refused message still counts as applied.
 
@@ -755,7 +757,7 @@ A session change is reported in two beats. The ``EVENT_SESSION`` beat names the 
      - the declared range, current session
    * - ``EVENT_REQUEST``
      - 2
-     - the record to retransmit
+     - the record to retransmit, or ``[k, hi)`` of it after a replay packet was cut short
    * - ``EVENT_RECOVERED``
      - 3
      - the recovered record
@@ -1513,7 +1515,9 @@ Requests that meet
    * - Expiry of a hole and a new hole on the same channel
      - The expiry declares nothing, and the new hole waits its own window.
    * - Token and admitted replay of one channel
-     - Replay admitted before the token reaches the book before or after it. After a FLIP or MERGE the epoch check drops it. New replay waits until the outcome is reported.
+     - Replay admitted before ``hfh_gap`` takes the token's hole event reaches the book before or after the token. After a FLIP or MERGE the epoch check drops it. New replay waits until the outcome is processed.
+   * - Two replay packets of one channel
+     - The second waits at the port until the first has reached ``hfh_split`` whole or has been reported cut short.
    * - Two channels' passes on one instrument
      - One sweep step serves both.
    * - Session change during a sweep pass

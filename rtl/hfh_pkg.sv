@@ -480,7 +480,8 @@ package hfh_pkg;
     HOLE_DECLARED = 3'd2,  // [lo, hi) declared: window expiry, ahead cap or a late abort past e
     HOLE_ABORT    = 3'd3,  // late abort: [lo, hi) = [k, e), token sent if anything was delivered
     HOLE_SESSION  = 3'd4,  // session reset: [lo, hi) of the old session abandoned
-    HOLE_NONE     = 3'd5   // a declare command found no open hole
+    HOLE_NONE     = 3'd5,  // a declare command found no open hole
+    HOLE_REPLAY   = 3'd6   // replay packet cut short: [lo, hi) = [k, e) of its admitted part
   } hole_kind_e;
 
   // Core cycle in which a hole opened in hfh_arb, which names the hole to a declaration

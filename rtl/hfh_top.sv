@@ -195,6 +195,8 @@ module hfh_top #(
   logic         abort_rpt_ready;
   abort_rpt_t   abort_rpt;
   logic         deferred_credit;
+  logic         replay_done_valid;
+  chan_t        replay_done_channel;
   stat_inc_t    arb_stats         [ARB_STATS];
 
   hfh_arb #(
@@ -225,6 +227,8 @@ module hfh_top #(
       .abort_rpt_ready  (abort_rpt_ready),
       .abort_rpt        (abort_rpt),
       .deferred_credit  (deferred_credit),
+      .replay_done_valid  (replay_done_valid),
+      .replay_done_channel(replay_done_channel),
       .stat_inc         (arb_stats)
   );
 
@@ -266,6 +270,8 @@ module hfh_top #(
       .replay_beat_ready(replay_beat_ready),
       .replay_beat      (replay_beat),
       .replay_desc      (replay_desc),
+      .replay_done_valid  (replay_done_valid),
+      .replay_done_channel(replay_done_channel),
       .evt_tvalid       (m_evt_tvalid),
       .evt_tready       (m_evt_tready),
       .evt_tdata        (m_evt_tdata),

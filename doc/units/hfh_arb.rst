@@ -96,9 +96,9 @@ The tail of the second case is the wait of a packet for the other line's packet 
 Decision engine
 ===============
 
-Four kinds of operation share the engine: a header decision, a packet end (a stored packet takes effect, a heartbeat reveals a hole, an admitted packet reports its own abort), a split report, and a declare command. Each reads the channel's state word in E0, gets it forwarded from E3 when the previous operation was on the same channel, compares ``s``, ``e`` and the packet end against ``next``, the highest end seen, the two buffered runs and the previous session's reported end in E2, and applies the rules and writes the word in E3. An operation may start two cycles after the previous one, or four or more, but never three, when its read would meet the write. An operation starts only when the event FIFO has room for two events and the park table for two entries for every operation in flight.
+Five kinds of operation share the engine: a header decision, a packet end (a stored packet takes effect, a heartbeat reveals a hole, an admitted packet reports its own abort), a split report, a replay packet that ended before its first kept byte, and a declare command. Each reads the channel's state word in E0, gets it forwarded from E3 when the previous operation was on the same channel, compares ``s``, ``e`` and the packet end against ``next``, the highest end seen, the two buffered runs and the previous session's reported end in E2, and applies the rules and writes the word in E3. An operation may start two cycles after the previous one, or four or more, but never three, when its read would meet the write. An operation starts only when the event FIFO has room for two events and the park table for two entries for every operation in flight.
 
-The wait window is exact. A hole's opening cycle is stored in the state word, and an operation that would fill it compares its own effect cycle with ``t0 + W``. A fill that takes effect in ``t0 + W`` or later declares the hole itself before it is decided, so a declare command that arrives afterwards finds no hole.
+The wait window is exact. A hole's opening cycle is stored in the state word, and an operation that would fill it compares its own effect cycle with ``t0 + W``. A fill that takes effect in ``t0 + W`` or later declares the hole itself before it is decided, so a declare command that arrives afterwards finds no hole. The opening cycle also names the hole. ``HOLE_OPEN`` and a ``HOLE_ABORT`` that reopens a range carry it, and a declare command declares only when it names the open hole, so a command that arrives after a fill never declares a hole that opened behind it.
 
 Channel state
 -------------
@@ -180,7 +180,7 @@ Merge
 
 The merge takes a beat from a live port whenever one is offered, in turn among the ports, and a deferred beat only when no live beat is offered and a credit is held. It starts with ``DEFERRED_CREDITS`` (2) credits and spends one per deferred beat, tokens included. The deferred source switches between releases and replay at packet boundaries. A token is one beat with ``first``, ``last`` and ``desc.token`` set, ``desc.first_seq`` at the range's lower end and no bytes.
 
-Reports from ``hfh_split`` are paired in order with the packets the merge saw leave with a report expected, through a 4-entry FIFO. A report for a replayed packet releases nothing and changes no state.
+Reports from ``hfh_split`` are paired in order with the packets the merge saw leave with a report expected, through a 4-entry FIFO. A report for a replayed packet releases nothing and changes no channel state. It goes to ``hfh_gap`` as ``HOLE_REPLAY``, and so does a replay packet that ended before its first kept byte, which the replay port's trim sends to the engine as a packet end. A replayed packet that leaves the merge with no report expected is announced on ``replay_done_valid``.
 
 Gap interface
 =============
@@ -202,7 +202,9 @@ Gap interface
    * - ``HOLE_SESSION``
      - a session change (``token_sent`` set, old range ``[next, high)``), or a previous-session packet past the reported end (``token_sent`` clear, range from the reported end to its ``e``)
    * - ``HOLE_NONE``
-     - a declare command found no hole
+     - a declare command found no hole, or not the hole it names
+   * - ``HOLE_REPLAY``
+     - a replay packet was cut short, ``[k, e)`` of its admitted part
 
 Late aborts and sessions
 ========================
@@ -283,6 +285,10 @@ Ports
      - in
      - ``abort_rpt_t``
      - aborted and malformed packets from ``hfh_split``
+   * - ``replay_done_valid``, ``replay_done_channel``
+     - out
+     - logic, ``chan_t``
+     - a replay packet reached ``hfh_split`` whole
    * - ``deferred_credit``
      - in
      - logic
@@ -333,6 +339,12 @@ The testbench ``tb_hfh_arb`` drives the four ports with models that send frames 
      - finding 2: A and B packetized differently at line rate on all ports
    * - ``arb_session_start_line_rate``
      - as above, with the sessions starting at line rate
+   * - ``arb_declare_stale``
+     - a hole filled in the cycles around its deadline, with a new hole opened behind the fill and the old command arriving after it
+   * - ``arb_expiry_all_channels``
+     - every channel expiring in one cycle, with fills in ``T - 1`` and ``T + 1`` on each channel in turn
+   * - ``arb_replay_cut``
+     - replay packets truncated, malformed and cut inside their first message, each reported as ``HOLE_REPLAY``, and a whole one on ``replay_done_valid``
    * - ``arb_random``
      - random packetization, losses, aborts, heartbeats and a session change on six channels, with backpressure from ``hfh_split`` and ``hfh_gap`` and a reset in mid-traffic
 
@@ -342,7 +354,7 @@ The testbench ``tb_hfh_arb`` drives the four ports with models that send frames 
    * - Command
      - Result
    * - ``make unit-hfh_arb`` (seeds 1, 2, 3)
-     - PASS, 23 tests. ``arb_session_start_line_rate`` fails on seed 1 and is listed as a known failure.
+     - PASS, 26 tests. ``arb_session_start_line_rate`` fails on seed 1 and is listed as a known failure.
    * - seeds 4 to 12
      - every test passes but ``arb_session_start_line_rate``, which passes only on seeds 5 and 11
 
@@ -354,7 +366,6 @@ Known issues
 * When the sessions of two channels start at line rate on all four ports, each first packet is stored until its end and released through the deferred source. Two credits let the deferred source drain at about the rate of one line, so the backlog of both channels outgrows the buffer and ports overflow. With the sessions started ahead of the traffic, as at the start of a day, no beat is lost.
 * A stored packet starts on a page of its own rather than directly behind the previous one of its channel.
 * A packet stored behind buffered data that aborts is dropped whole, including messages before the fault.
-* The replay stamp of ``mrg_beat`` is zero.
 
 For the specification
 =====================
@@ -367,4 +378,3 @@ For the specification
 * A late abort in an old session is reported with ``HOLE_ABORT``, ``declared_now`` and the old session. It carries a token only when old-session packets were admitted after it. This follows the protocol model, which found the rule without a token unsafe.
 * A token beat has ``desc.first_seq`` at its range's lower end and ``bytes`` of zero.
 * ``hfh_split`` must report exactly the packets whose last beat is aborted, or that it finds malformed, in stream order, because reports are paired with packets by order.
-* ``HOLE_SESSION`` does not carry the first sequence of the new session, which ``EVENT_SESSION`` reports.

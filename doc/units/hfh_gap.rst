@@ -15,6 +15,7 @@ Wait timers
 A hole's window starts in the cycle ``t0`` in which ``hfh_gap`` accepts the ``HOLE_OPEN`` event, or a ``HOLE_ABORT`` that is not declared at once and has a non-empty range. The unit stores ``t0 + W`` (16 bits) for the channel and compares it with a count that runs one cycle ahead, so the channel is found due at the end of cycle ``t0 + W - 1``.
 
 * The declare command for the channel is offered from cycle ``t0 + W``. A window of 0 or 1 offers it in cycle ``t0 + 1``.
+* The timer keeps the name of the hole it runs for (``hole_id``, the cycle the hole opened in ``hfh_arb``) and sends it with the command. ``hfh_arb`` declares only the hole a command names, so a command taken after the hole filled declares nothing, even if a new hole opened behind the fill.
 * A ``HOLE_FILLED``, ``HOLE_DECLARED`` or token-carrying ``HOLE_SESSION`` of the channel accepted in a cycle before ``t0 + W`` stops the timer, and no command is offered. Accepted in cycle ``t0 + W`` or later, it withdraws the offer if ``hfh_arb`` has not taken it yet. A new ``HOLE_OPEN`` of the channel also withdraws a pending offer and restarts the window.
 * Hole events without a token (``HOLE_OPEN``, ``HOLE_FILLED``, ``HOLE_NONE``) are accepted in the cycle they are offered, so ``t0`` is the cycle in which ``hfh_arb`` presents the event whenever no token event is waiting ahead of it.
 * One command is offered at a time. When several channels are due, they are offered in channel order starting after the last channel offered, so a channel can be offered later than ``t0 + W`` but never earlier.
@@ -33,14 +34,14 @@ An outcome starts only when the event FIFO has a free slot for every event it ca
 
 1. ``EVENT_ABANDONED`` for each open record of the channel, in record-slot order, when the outcome is FLIP (cause ``NEW_EPOCH``) or MERGE (cause ``MERGED``), or the token is a session token (cause ``SESSION_RESET``),
 2. ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` for a session token with a non-empty old range,
-3. ``EVENT_LATE_ABORT``, ``EVENT_SESSION`` or ``EVENT_DECLARED``, then ``EVENT_DECLARED`` with ``late`` set when a late abort was declared at once,
+3. ``EVENT_LATE_ABORT``, ``EVENT_SESSION`` or ``EVENT_DECLARED``, then ``EVENT_DECLARED`` with ``late`` set when a late abort was declared at once, or ``EVENT_SESSION_END`` when a session token ended an old session,
 4. for a declared range: ``EVENT_ABANDONED`` with cause ``MERGED`` when the outcome is MERGE, else with cause ``REPLAY_OFF`` when ``REPLAY_ON`` is clear, else ``EVENT_REQUEST``, else ``EVENT_ABANDONED`` with cause ``NO_RECORD`` when the channel has four open records.
 
 A REUSE range that starts at the ``hi`` of an open record of the same session and epoch extends that record to the new ``hi`` instead of taking a slot, and its ``EVENT_REQUEST`` names the added range. The first such record in slot order is extended.
 
 ``HOLE_ABORT`` declared at once and ``HOLE_SESSION`` without a token carry a range of a session that is no longer current. Each is reported at once, in the cycle it is accepted, as ``EVENT_ABANDONED`` with cause ``OLD_SESSION``.
 
-The event flags follow the event format of the specification. ``EVENT_SESSION`` carries the new session and ``lo == hi``. The ``epoch`` of an event about a token, and the epoch a new record takes, is the book's ``E[c]`` (the ``chan_epoch`` input) in the cycle the outcome is processed.
+The event flags follow the event format of the specification. ``EVENT_SESSION`` carries the new session with ``lo == hi`` at its first sequence, and ``EVENT_SESSION_END`` carries the old session with ``lo == hi`` at its end. Both come from the ``HOLE_SESSION`` event, which carries the new session's first sequence and whether the channel had a session before. The ``epoch`` of an event about a token, and the epoch a new record takes, is the book's ``E[c]`` (the ``chan_epoch`` input) in the cycle the outcome is processed.
 
 A ``DECLARED`` or ``LATE_ABORT`` event leaves 5 cycles after its outcome is taken when the channel has no open record. Each open record adds 2 cycles.
 
@@ -51,7 +52,8 @@ Each channel has four record slots. A record holds ``lo``, ``hi``, the replay fr
 
 A record closes in one of these ways:
 
-* Recovered, after the replay packet that moves its frontier to ``hi`` has been handed on to ``hfh_arb`` completely. ``EVENT_RECOVERED`` reports the record.
+* Recovered, after ``hfh_arb`` reports that the replay packet that moved its frontier to ``hi`` reached ``hfh_split`` whole. ``EVENT_RECOVERED`` reports the record.
+* Rewound, not closed, when ``hfh_arb`` sends ``HOLE_REPLAY`` for a packet cut short at ``k``. The engine reads the packet's record, sets its frontier to ``k``, clears its finished bit and sends ``EVENT_REQUEST`` for ``[k, hi)``. A record that a token or the timeout closed while the packet was in flight is left alone.
 * Abandoned by timeout. A background walk visits one record slot in each engine cycle with nothing else to do, and reads the open records of channels with a nonzero ``recovery_timeout``. A record is abandoned when ``recovery_timeout`` cycles or more have passed since its opening, at a visit. A free slot costs one cycle of the walk and an open record four, so with no other work and room in the event FIFO a record is abandoned between ``recovery_timeout`` and ``recovery_timeout + 1,030`` cycles after its opening in the full build.
 * Abandoned by a token outcome, as listed above.
 
@@ -60,9 +62,9 @@ Every closure needs one free event slot, which it reserves before it reads the r
 Replay admission
 ================
 
-The port takes a packet's first beat only after initialization and only when the channel in ``tdest`` has no token waiting. A channel beyond the build or with ``enable`` clear drops the packet (``STAT_REPLAY_NO_CHAN``), and one with ``REPLAY_ON`` clear drops it (``STAT_CHAN_REPLAY_DROP``). Otherwise the first beats go into an 8-beat hold buffer until the ``seq``, ``count`` and ``session`` fields of the channel's template are in. The three fields are read one a cycle, with widths above 8 taken as 8 and a missing session read as zero, and ``e = s + count`` follows.
+The port takes a packet's first beat only after initialization and only when the channel in ``tdest`` has no token waiting and no admitted packet in flight. A packet is in flight from its admission until ``hfh_arb`` reports it whole (``replay_done_valid``) or cut short (``HOLE_REPLAY``). A channel beyond the build or with ``enable`` clear drops the packet (``STAT_REPLAY_NO_CHAN``), and one with ``REPLAY_ON`` clear drops it (``STAT_CHAN_REPLAY_DROP``). Otherwise the first beats go into an 8-beat hold buffer until the ``seq``, ``count`` and ``session`` fields of the channel's template are in. The three fields are read one a cycle, with widths above 8 taken as 8 and a missing session read as zero, and ``e = s + count`` follows.
 
-The engine then reads each candidate record (open, not finished, with the book's current epoch), one every four cycles, and admits the packet to the first one in slot order whose session matches and whose frontier ``f`` satisfies ``s <= f < e``. The admitted part is ``[f, min(e, hi))``, and the frontier moves to its end. The packet is forwarded unchanged, each beat as a ``pay_beat_t``, with ``replay_desc`` (channel, record epoch, ``first_seq = f``, ``count = min(e, hi) - f``) valid with its first beat. The walker in ``hfh_arb`` trims the messages to that range. A packet that matches no record, or whose header does not fit in its payload or in the first 64 bytes, is dropped (``STAT_CHAN_REPLAY_DROP``). A dropped packet is consumed at one beat a cycle.
+The engine then reads each candidate record (open, not finished, with the book's current epoch), one every four cycles, and admits the packet to the first one in slot order whose session matches and whose frontier ``f`` satisfies ``s <= f < e``. The admitted part is ``[f, min(e, hi))``, and the frontier moves to its end. The packet is forwarded unchanged, each beat as a ``pay_beat_t``, with ``replay_desc`` (channel, record epoch, ``first_seq = f``, ``count = min(e, hi) - f``, and the ``ptp_time`` of the cycle its first beat was taken) valid with its first beat. The walker in ``hfh_arb`` trims the messages to that range. A packet that matches no record, or whose header does not fit in its payload or in the first 64 bytes, is dropped (``STAT_CHAN_REPLAY_DROP``). A dropped packet is consumed at one beat a cycle.
 
 With one candidate record and no stall, the first beat leaves 11 cycles after the last header beat is taken. Each further candidate adds four cycles.
 
@@ -84,8 +86,10 @@ Storage
 
    * - Storage
      - Size
-   * - Timers (deadline, armed, due)
-     - 64 × 18 bits
+   * - Timers (deadline, hole name, armed, due)
+     - 64 × 42 bits
+   * - Replay in flight (busy, record open, record slot)
+     - 64 × 4 bits
    * - Token table
      - 8 × 267 bits
    * - Outcome queue
@@ -154,6 +158,10 @@ Ports
      - out
      - ``pay_beat_t``, ``replay_desc_t``
      - admitted replay packets to the deferred source of ``hfh_arb``
+   * - ``replay_done_valid``, ``replay_done_channel``
+     - in
+     - logic, ``chan_t``
+     - an admitted packet reached ``hfh_split`` whole
    * - ``evt_tvalid``, ``evt_tready``, ``evt_tdata``
      - out
      - 320 bits
@@ -172,6 +180,7 @@ Directed cases:
 
 * a fill accepted in cycle ``t0 + W - 1`` stays silent, a window of 20 is offered in cycle ``t0 + W``, a fill accepted in cycle ``t0 + W`` meets the offer and withdraws it, windows of 0 and 1, and ten channels due together are each offered once,
 * FLIP, REUSE and MERGE outcomes, a REUSE that extends a record and its replay, replay off, a fifth record on a channel with four, late aborts reopened and declared at once, old-session ranges, and a session token closing a record under REUSE,
+* replay packets cut short inside a record, at its last packet and before any message, each moving the frontier back and asking for the rest, and a second packet of a channel held at the port while the first is in flight,
 * replay recovered in pieces with strays, copies, wrong sessions and overlaps dropped, a little-endian template without a session, a packet held at the port while its channel's token is out, and drops for a disabled channel, replay off and a header past 64 bytes,
 * two records abandoned by timeout, checked against their opening and the walk bound,
 * the event sink held off for 3,000 cycles across outcomes on 20 channels.
@@ -197,15 +206,12 @@ Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the
 Open points
 ===========
 
-* A replay packet that turns out malformed or ends early should move its record's frontier back. ``hfh_arb`` does not pass ``hfh_split``'s report for replay packets on, and there is no port for it, so this is not built. The record then waits for its timeout.
-* ``hole_evt_t`` does not carry the new session's first sequence, so ``EVENT_SESSION`` carries the old session's end in ``lo`` and ``hi`` (the first sequence only for a channel's first session).
-* ``replay_desc_t`` has no stamp field, so the ``ptp_time`` of the replay packet's first beat cannot reach the descriptor.
+* Replay is admitted one packet at a time per channel, which costs replay throughput on a channel by the time a packet takes from the port to ``hfh_split``.
 
 For the specification
 =====================
 
 * The wait-window rule in this unit's terms: ``t0`` is the cycle ``hfh_gap`` accepts the event, offers start in ``t0 + W`` (``t0 + 1`` for a window of 0), one offer at a time in rotating channel order, an offer is withdrawn by a later hole event of its channel, and offers wait for a token slot and seven event slots.
-* ``hfh_arb`` should declare on a command only when the channel's hole is at least ``W`` cycles old, and answer ``HOLE_NONE`` otherwise. A command taken just before ``hfh_gap`` sees a fill and a new hole could otherwise declare the new hole early.
 * The token outcome should carry ``E[c]`` as the token left it, as the protocol models assume. Until it does, an event about a token can show a later epoch when a further token of the channel reaches the book before the outcome is processed. The record then takes that epoch, and the further token's outcome closes it before any replay is admitted.
 * ``EVENT_RECOVERED`` is sent once the last admitted packet has been forwarded. This is correct only with the token rule of the protocol models (a token waits until none of its channel's admitted replay is ahead of the book).
 * At most 8 tokens may wait for their outcomes and 4 outcomes for their tokens. With more outstanding in an adverse order, hole events and outcomes stall each other.

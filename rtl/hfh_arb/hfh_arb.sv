@@ -45,6 +45,10 @@ module hfh_arb #(
     input  abort_rpt_t abort_rpt,
     input  logic       deferred_credit,
 
+    // Admitted replay packets that reached hfh_split whole
+    output logic           replay_done_valid,
+    output hfh_pkg::chan_t replay_done_channel,
+
     output hfh_pkg::stat_inc_t stat_inc[hfh_arb_pkg::ENGINE_STATS]
 );
 
@@ -96,6 +100,9 @@ module hfh_arb #(
   logic                         replay_live_valid;
   logic                         replay_live_ready;
   src_beat_t                    replay_live;
+  logic                         replay_end_valid;
+  logic                         replay_end_ready;
+  end_req_t                     replay_end;
 
   // STAGING OVERFLOW
   logic        [     PORTS-1:0] spill_valid;
@@ -213,9 +220,9 @@ module hfh_arb #(
       .write           (),
       .write_done_valid(1'b0),
       .write_done      ('0),
-      .end_valid       (),
-      .end_ready       (1'b1),
-      .end_req         (),
+      .end_valid       (replay_end_valid),
+      .end_ready       (replay_end_ready),
+      .end_req         (replay_end),
       .spill_valid     (),
       .spill_ready     (1'b0),
       .spill_row       (),
@@ -253,6 +260,9 @@ module hfh_arb #(
       .abort_rpt_valid   (abort_rpt_valid && alive),
       .abort_rpt_ready   (abort_ready),
       .abort_rpt         (abort_rpt),
+      .replay_end_valid  (replay_end_valid),
+      .replay_end_ready  (replay_end_ready),
+      .replay_end        (replay_end),
       .expect_valid      (expect_valid),
       .expect_head       (expect_head),
       .expect_pop        (expect_pop),
@@ -338,6 +348,13 @@ module hfh_arb #(
       .expect_head    (expect_head),
       .expect_pop     (expect_pop)
   );
+
+  // REPLAY COMPLETION
+  // A replay packet that hfh_split will not report has reached it whole once its last beat is
+  // merged. A reported one comes back through the engine as a hole event instead.
+  assign replay_done_valid = replay_live_valid && replay_live_ready && replay_live.beat.last &&
+      !replay_live.reported;
+  assign replay_done_channel = replay_live.channel;
 
   // ASSERTIONS
 `ifdef HFH_ASSERT

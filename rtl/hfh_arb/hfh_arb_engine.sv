@@ -38,6 +38,13 @@ module hfh_arb_engine #(
     input  hfh_arb_pkg::expect_t expect_head,
     output logic                 expect_pop,
 
+    // A replay packet that ended before its first kept message
+    input  logic                  replay_end_valid,
+    output logic                  replay_end_ready,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hfh_arb_pkg::end_req_t replay_end,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Buffer commands, one cycle after the operation takes effect
     input  logic                  [4:0] park_free,
     output logic                  [1:0] park_valid,
@@ -107,6 +114,7 @@ module hfh_arb_engine #(
   logic [AGE_W-1:0] other_age;
   logic take_head;
   logic take_abort;
+  logic take_replay_end;
   logic take_declare;
   logic take_end;
   logic [2:0] in_flight;
@@ -175,13 +183,15 @@ module hfh_arb_engine #(
   always_comb begin
     logic others;
     logic urgent;
-    others       = abort_rpt_valid || declare_cmd_valid || any_end;
-    urgent       = others && (other_age == '1);
-    take_head    = can_issue && any_head && !urgent;
-    take_abort   = can_issue && !take_head && abort_rpt_valid;
-    take_declare = can_issue && !take_head && !take_abort && declare_cmd_valid;
-    take_end     = can_issue && !take_head && !take_abort && !take_declare && any_end;
-    issue        = take_head || take_abort || take_declare || take_end;
+    others = abort_rpt_valid || replay_end_valid || declare_cmd_valid || any_end;
+    urgent = others && (other_age == '1);
+    take_head = can_issue && any_head && !urgent;
+    take_abort = can_issue && !take_head && abort_rpt_valid;
+    take_replay_end = can_issue && !take_head && !take_abort && replay_end_valid;
+    take_declare = can_issue && !take_head && !take_abort && !take_replay_end && declare_cmd_valid;
+    take_end = can_issue && !take_head && !take_abort && !take_replay_end && !take_declare &&
+        any_end;
+    issue = take_head || take_abort || take_replay_end || take_declare || take_end;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -196,9 +206,10 @@ module hfh_arb_engine #(
       if (take_end) begin
         end_rr <= end_pick + 1'b1;
       end
-      if (take_abort || take_declare || take_end) begin
+      if (take_abort || take_replay_end || take_declare || take_end) begin
         other_age <= '0;
-      end else if ((abort_rpt_valid || declare_cmd_valid || any_end) && other_age != '1) begin
+      end else if ((abort_rpt_valid || replay_end_valid || declare_cmd_valid || any_end) &&
+                   other_age != '1) begin
         other_age <= other_age + 1'b1;
       end
     end
@@ -211,6 +222,7 @@ module hfh_arb_engine #(
     end_ready[end_pick] = take_end;
   end
   assign abort_rpt_ready   = take_abort;
+  assign replay_end_ready  = take_replay_end;
   assign declare_cmd_ready = take_declare;
   assign expect_pop        = take_abort && expect_valid;
 
@@ -243,6 +255,14 @@ module hfh_arb_engine #(
       op_in.expected  = expect_valid;
       op_in.ticket    = expect_head.ticket;
       op_in.replay    = expect_valid && expect_head.replay;
+    end else if (take_replay_end) begin
+      op_in.op        = OP_ABORT;
+      op_in.channel   = replay_end.channel;
+      op_in.a         = replay_end.lo;
+      op_in.b         = replay_end.hi;
+      op_in.c         = replay_end.hi;
+      op_in.malformed = replay_end.malformed;
+      op_in.replay    = 1'b1;
     end else if (take_declare) begin
       op_in.op      = OP_DECLARE;
       op_in.channel = declare_cmd.channel;

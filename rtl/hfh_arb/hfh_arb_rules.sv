@@ -685,7 +685,21 @@ module hfh_arb_rules (
       old          = expected && session_pending && (since != '0) && !since[TICKET_W-1];
       abort_ticket = expected ? op.ticket : issue;
       token        = 1'b0;
-      if (!(op.op == OP_ABORT && op.replay)) begin
+      if (op.op == OP_ABORT && op.replay) begin
+        // A replay packet cut short changes nothing here. hfh_gap moves its record back to k.
+        evt.kind                 = HOLE_REPLAY;
+        evt.lo                   = op.a;
+        evt.hi                   = op.b;
+        evt.delivered_any        = delivered;
+        events[events_used]      = evt;
+        event_valid[events_used] = 1'b1;
+        events_used++;
+        if (op.malformed) begin
+          stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_MALFORMED);
+          stat_valid[stats_used] = 1'b1;
+          stats_used++;
+        end
+      end else begin
         evt.kind          = HOLE_ABORT;
         evt.lo            = op.a;
         evt.hi            = op.b;

@@ -291,7 +291,7 @@ module hfh_arb_trim #(
           end
 
           if (item.last) begin
-            if (!any_kept && cur.decision.plan == PLAN_LIVE && !REPLAY) begin
+            if (!any_kept && cur.decision.plan == PLAN_LIVE) begin
               // An admitted packet that delivered nothing reports its own abort
               end_load      = 1'b1;
               end_next.kind = END_ABORT;

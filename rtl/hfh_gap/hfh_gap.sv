@@ -42,6 +42,8 @@ module hfh_gap #(
     input  logic               replay_beat_ready,
     output hfh_pkg::pay_beat_t replay_beat,
     output replay_desc_t       replay_desc,        // with the first beat
+    input  logic               replay_done_valid,  // hfh_arb passed an admitted packet on whole
+    input  hfh_pkg::chan_t     replay_done_channel,
 
     // Event stream
     output logic                        evt_tvalid,
@@ -69,8 +71,8 @@ module hfh_gap #(
   replay_req_t                             req;
   logic                                    rsp_valid;
   replay_rsp_t                             rsp;
-  logic                                    forward_done;
   logic        [hfh_pkg::MAX_CHANNELS-1:0] token_pending;
+  logic        [hfh_pkg::MAX_CHANNELS-1:0] replay_busy;
   event_t                                  event_beat;
 
   // No port takes a transfer in reset or in the first cycle after it
@@ -134,8 +136,10 @@ module hfh_gap #(
       .req          (req),
       .rsp_valid    (rsp_valid),
       .rsp          (rsp),
-      .forward_done (forward_done),
       .token_pending(token_pending),
+      .replay_busy  (replay_busy),
+      .replay_done_valid  (replay_done_valid && alive),
+      .replay_done_channel(replay_done_channel),
       .event_valid  (evt_tvalid),
       .event_ready  (evt_tready),
       .event_beat   (event_beat)
@@ -154,7 +158,7 @@ module hfh_gap #(
       .templates        (templates),
       .accept           (alive && init_done),
       .now_time         (ptp_time),
-      .token_pending    (token_pending),
+      .channel_held     (token_pending | replay_busy),
       .replay_tvalid    (replay_tvalid),
       .replay_tready    (replay_tready),
       .replay_tdata     (replay_tdata),
@@ -166,7 +170,6 @@ module hfh_gap #(
       .req              (req),
       .rsp_valid        (rsp_valid),
       .rsp              (rsp),
-      .forward_done     (forward_done),
       .replay_beat_valid(replay_beat_valid),
       .replay_beat_ready(replay_beat_ready),
       .replay_beat      (replay_beat),

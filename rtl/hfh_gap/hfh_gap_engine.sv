@@ -29,8 +29,15 @@ module hfh_gap_engine #(
     input hfh_gap_pkg::replay_req_t req,
     output logic rsp_valid,
     output hfh_gap_pkg::replay_rsp_t rsp,
-    input logic forward_done,  // last beat of an admitted packet handed on
     output logic [hfh_pkg::MAX_CHANNELS-1:0] token_pending,
+    output logic [hfh_pkg::MAX_CHANNELS-1:0] replay_busy,  // an admitted packet is in flight
+
+    // hfh_arb passed an admitted replay packet to hfh_split whole
+    input logic           replay_done_valid,
+    // The reduced build indexes fewer channels than the field can name
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hfh_pkg::chan_t replay_done_channel,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic   event_valid,
     input  logic   event_ready,
@@ -59,7 +66,8 @@ module hfh_gap_engine #(
     STATE_MATCH_COMPARE,
     STATE_MATCH_DECIDE,
     STATE_END_READ,     // recovered or timed-out record
-    STATE_END_CHECK
+    STATE_END_CHECK,
+    STATE_REWIND        // replay packet cut short: frontier back to k
   } state_e;
 
   // TOKENS AND OUTCOMES
@@ -73,8 +81,12 @@ module hfh_gap_engine #(
   logic [RECORDS-1:0] rec_open;
   logic [RECORDS-1:0] rec_done;  // frontier reached hi
   logic [RECORDS-1:0] rec_epoch;
-  logic forwarding;
-  record_idx_t forward_idx;
+  logic [RECORD_SLOT_W-1:0] replay_slot[CHANNELS];  // record of the packet in flight
+  logic [CHANNELS-1:0] replay_keep;  // that record is still open
+  logic [CHANNELS-1:0] busy_flags;
+  record_idx_t rewind_idx;
+  seq_t rewind_seq;
+  logic rewind_in_range;
   logic ram_enable;
   logic ram_write;
   record_idx_t ram_addr;
@@ -135,6 +147,9 @@ module hfh_gap_engine #(
   // DECISIONS IN IDLE
   logic hole_token;
   logic hole_note;
+  logic hole_rewind;
+  logic rewind_start;
+  logic rewind_open;
   logic token_free;
   logic alloc;
   logic note_push;
@@ -171,7 +186,15 @@ module hfh_gap_engine #(
 
   assign room = EVENT_COUNT_W'(EVENT_DEPTH) - event_count - reserved;
   assign note_push = hole_valid && hole_note && (state == STATE_IDLE) && (room != '0);
-  assign hole_ready = hole_token ? token_free : (hole_note ? note_push : 1'b1);
+
+  // A replay packet cut short reads its record, which may have closed since it was admitted
+  assign hole_rewind = (hole.kind == HOLE_REPLAY);
+  assign rewind_start = hole_valid && hole_rewind && (state == STATE_IDLE) && !note_push &&
+      (room != '0);
+  assign rewind_open = replay_keep[hole.channel[CHAN_IDX_W-1:0]];
+
+  assign hole_ready = hole_token ? token_free :
+      (hole_note ? note_push : (hole_rewind ? rewind_start : 1'b1));
   assign alloc = hole_valid && hole_token && token_free;
   assign declare_room = token_free && (32'(room) >= OUTCOME_EVENTS);
 
@@ -223,7 +246,7 @@ module hfh_gap_engine #(
     done_idx = '0;
     for (int index = 0; index < RECORDS; index++) begin
       if (!found && rec_done[index] && rec_open[index] &&
-          !(forwarding && forward_idx == record_idx_t'(index))) begin
+          !busy_flags[index/RECORDS_PER_CHANNEL]) begin
         found    = 1'b1;
         done_idx = record_idx_t'(index);
       end
@@ -235,8 +258,8 @@ module hfh_gap_engine #(
     logic idle;
     logic quiet;
     logic [2:0] closures;
-    idle = (state == STATE_IDLE) && !note_push;
-    quiet = !(hole_valid && hole_note);
+    idle = (state == STATE_IDLE) && !note_push && !rewind_start;
+    quiet = !(hole_valid && (hole_note || hole_rewind));
     closures = count_ones(channel_slots(rec_open, pair_token.channel));
     need_now = 4'(closures) + 4'(pair_token.kind == TOKEN_SESSION) +
         4'(pair_token.kind == TOKEN_ABORT) + 4'd2;
@@ -311,6 +334,9 @@ module hfh_gap_engine #(
           event_session = hole.session;
           event_epoch = chan_epoch[hole.channel];
           event_cause = CAUSE_OLD_SESSION;
+        end else if (rewind_start && rewind_open) begin
+          ram_enable = 1'b1;
+          ram_addr   = record_index(hole.channel, replay_slot[hole.channel[CHAN_IDX_W-1:0]]);
         end else if (start_recovered) begin
           ram_enable = 1'b1;
           ram_addr   = done_idx;
@@ -462,6 +488,24 @@ module hfh_gap_engine #(
         end
       end
 
+      // The rest of the record is asked for again
+      STATE_REWIND: begin
+        if (rewind_in_range) begin
+          ram_enable         = 1'b1;
+          ram_write          = 1'b1;
+          ram_addr           = rewind_idx;
+          ram_wdata          = ram_rdata;
+          ram_wdata.frontier = rewind_seq;
+          push               = 1'b1;
+          event_kind         = EVENT_REQUEST;
+          event_channel      = chan_t'(rewind_idx[RECORD_IDX_W-1:RECORD_SLOT_W]);
+          event_lo           = rewind_seq;
+          event_hi           = ram_rdata.hi;
+          event_session      = ram_rdata.session;
+          event_epoch        = rec_epoch[rewind_idx];
+        end
+      end
+
       STATE_END_CHECK: begin
         if (chan_cfg[end_idx[RECORD_IDX_W-1:RECORD_SLOT_W]].recovery_timeout != '0 &&
             elapsed >= chan_cfg[end_idx[RECORD_IDX_W-1:RECORD_SLOT_W]].recovery_timeout) begin
@@ -501,8 +545,13 @@ module hfh_gap_engine #(
       rec_open      <= '0;
       rec_done      <= '0;
       rec_epoch     <= '0;
-      forwarding    <= 1'b0;
-      forward_idx   <= '0;
+      busy_flags    <= '0;
+      replay_keep   <= '0;
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        replay_slot[channel] <= '0;
+      end
+      rewind_idx    <= '0;
+      rewind_seq    <= '0;
       now_cycle     <= '0;
       scan_idx      <= '0;
       op_step       <= '0;
@@ -520,8 +569,9 @@ module hfh_gap_engine #(
       end_recovered <= 1'b0;
     end else begin
       now_cycle <= now_cycle + 1'b1;
-      if (forward_done) begin
-        forwarding <= 1'b0;
+      if (replay_done_valid) begin
+        busy_flags[replay_done_channel[CHAN_IDX_W-1:0]]  <= 1'b0;
+        replay_keep[replay_done_channel[CHAN_IDX_W-1:0]] <= 1'b0;
       end
       if (push && push_reserved) begin
         op_sent <= op_sent + 1'b1;
@@ -531,6 +581,15 @@ module hfh_gap_engine #(
         STATE_IDLE: begin
           op_sent <= '0;
           op_step <= '0;
+          if (rewind_start) begin
+            busy_flags[hole.channel[CHAN_IDX_W-1:0]]  <= 1'b0;
+            replay_keep[hole.channel[CHAN_IDX_W-1:0]] <= 1'b0;
+            rewind_idx <= record_index(hole.channel, replay_slot[hole.channel[CHAN_IDX_W-1:0]]);
+            rewind_seq <= hole.lo;
+            if (rewind_open) begin
+              state <= STATE_REWIND;
+            end
+          end
           if (start_outcome) begin
             op_slot <= pair_slot;
             op_outcome <= pair_outcome;
@@ -579,6 +638,9 @@ module hfh_gap_engine #(
           if (op_close) begin
             rec_open[record_index(op_token.channel, op_record)] <= 1'b0;
             rec_done[record_index(op_token.channel, op_record)] <= 1'b0;
+            if (replay_slot[op_token.channel[CHAN_IDX_W-1:0]] == op_record) begin
+              replay_keep[op_token.channel[CHAN_IDX_W-1:0]] <= 1'b0;
+            end
           end else if (extend_match && !op_extend) begin
             op_extend   <= 1'b1;
             extend_slot <= op_record;
@@ -626,9 +688,10 @@ module hfh_gap_engine #(
           if (rsp_valid) begin
             if (!match_stop_below_hi) begin
               rec_done[record_index(op_req.channel, op_record)] <= 1'b1;
-              forwarding <= 1'b1;
-              forward_idx <= record_index(op_req.channel, op_record);
             end
+            busy_flags[op_req.channel[CHAN_IDX_W-1:0]]  <= 1'b1;
+            replay_keep[op_req.channel[CHAN_IDX_W-1:0]] <= 1'b1;
+            replay_slot[op_req.channel[CHAN_IDX_W-1:0]] <= op_record;
             state <= STATE_IDLE;
           end else begin
             state <= STATE_MATCH_READ;
@@ -649,6 +712,17 @@ module hfh_gap_engine #(
           if (push) begin
             rec_open[end_idx] <= 1'b0;
             rec_done[end_idx] <= 1'b0;
+            if (replay_slot[end_idx[RECORD_IDX_W-1:RECORD_SLOT_W]] ==
+                end_idx[RECORD_SLOT_W-1:0]) begin
+              replay_keep[end_idx[RECORD_IDX_W-1:RECORD_SLOT_W]] <= 1'b0;
+            end
+          end
+          state <= STATE_IDLE;
+        end
+
+        STATE_REWIND: begin
+          if (rewind_in_range) begin
+            rec_done[rewind_idx] <= 1'b0;
           end
           state <= STATE_IDLE;
         end
@@ -686,6 +760,9 @@ module hfh_gap_engine #(
     end
   end
 
+  assign rewind_in_range = !(rewind_seq < ram_rdata.lo) && (rewind_seq < ram_rdata.frontier);
+  assign replay_busy = hfh_pkg::MAX_CHANNELS'(busy_flags);
+
   // EVENT FIFO
   // Outcome and closure events use the slots reserved when their operation started.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -695,7 +772,9 @@ module hfh_gap_engine #(
       reserved <= reserved + (start_outcome ? EVENT_COUNT_W'(need_now) : '0) +
           EVENT_COUNT_W'(start_recovered || start_scan) - EVENT_COUNT_W'(push && push_reserved) -
           EVENT_COUNT_W'(release_left) -
-          EVENT_COUNT_W'(state == STATE_END_CHECK && !push);
+          EVENT_COUNT_W'(state == STATE_END_CHECK && !push) +
+          EVENT_COUNT_W'(rewind_start && rewind_open) -
+          EVENT_COUNT_W'(state == STATE_REWIND && !rewind_in_range);
     end
   end
 

@@ -13,7 +13,8 @@ module hfh_gap_replay #(
     /* verilator lint_on UNUSEDSIGNAL */
     input logic accept,  // out of reset and initialized
     input hfh_pkg::time_t now_time,
-    input logic [hfh_pkg::MAX_CHANNELS-1:0] token_pending,
+    // A token or an admitted packet of the channel is out
+    input logic [hfh_pkg::MAX_CHANNELS-1:0] channel_held,
 
     input  logic                                    replay_tvalid,
     output logic                                    replay_tready,
@@ -27,7 +28,6 @@ module hfh_gap_replay #(
     output hfh_gap_pkg::replay_req_t req,
     input  logic                     rsp_valid,
     input  hfh_gap_pkg::replay_rsp_t rsp,
-    output logic                     forward_done,
 
     output logic               replay_beat_valid,
     input  logic               replay_beat_ready,
@@ -148,7 +148,7 @@ module hfh_gap_replay #(
     replay_tready = 1'b0;
     unique case (state)
       PORT_IDLE: begin
-        replay_tready = accept && !(channel_known && token_pending[replay_tdest]);
+        replay_tready = accept && !(channel_known && channel_held[replay_tdest]);
       end
       PORT_COLLECT, PORT_SEND: begin
         replay_tready = !last_in && (held != HOLD_COUNT_W'(HOLD_BEATS)) &&
@@ -348,7 +348,7 @@ module hfh_gap_replay #(
     end
   end
 
-  assign req_valid           = (state == PORT_ASK) && !token_pending[channel];
+  assign req_valid           = (state == PORT_ASK) && !channel_held[channel];
   assign req.channel         = channel;
   assign req.first           = first_seq;
   assign req.session         = session;
@@ -362,7 +362,6 @@ module hfh_gap_replay #(
   assign replay_beat.first   = !sent_first;
   assign replay_beat.aborted = 1'b0;
   assign replay_desc         = desc;
-  assign forward_done        = take_out && replay_beat.last;
 
   // ASSERTIONS
 `ifdef HFH_ASSERT

@@ -38,9 +38,11 @@ task automatic arb_declare_stale();
   longint target;
   longint landed;
   longint declared;
-  window  = 301;
-  errors  = 0;
-  latency = -1;
+  window     = 301;
+  errors     = 0;
+  latency    = -1;
+  length_min = 24;
+  length_max = 24;
   for (int trial = 0; trial < 6; trial++) begin
     int offset;
     offset = window - 4 + trial;
@@ -152,6 +154,8 @@ task automatic arb_expiry_all_channels();
   int     late_declarations;
   errors = 0;
   late_declarations = 0;
+  length_min = 24;
+  length_max = 24;
   for (int c = 0; c < 64; c++) channels.push_back(c);
 
   // The fill latency of ports 1 and 3 with the engine idle
@@ -208,7 +212,98 @@ task automatic arb_expiry_all_channels();
   finish_test("arb_expiry_all_channels", channels, errors);
 endtask
 
+// REPLAY PACKETS CUT SHORT
+// [50,80) is lost on both lines and replayed in four packets: one truncated after four
+// messages, one with a bad length in its third message, one whole, and one truncated inside its
+// first message. Each packet cut short reports [k, e) of its admitted part to hfh_gap, and only
+// the whole one reports that it reached hfh_split complete.
+int replay_done_seen[64];
+
+always @(posedge clk) begin
+  if (rst_n && u_dut.replay_done_valid) begin
+    replay_done_seen[u_dut.replay_done_channel]++;
+  end
+end
+
+task automatic push_cut_replay(input longint first, input int cut, input int bad_message);
+  Frame         f;
+  replay_desc_t d;
+  f = make_frame(29, 1'b0, 0, first, 10);
+  f.cut_bytes = cut;
+  if (bad_message >= 0) begin
+    // A length field of 0xFFFF gives a length of 1, short of the field itself
+    f.payload[20+24*bad_message]   = 8'hFF;
+    f.payload[20+24*bad_message+1] = 8'hFF;
+  end
+  d = '{channel: chan_t'(29), epoch: 1'b1, first_seq: seq_t'(first), count: 16'd10,
+        stamp: time_t'(cycle)};
+  u_replay_bfm.push_replay(f, d);
+endtask
+
+task automatic arb_replay_cut();
+  int     channels[$] = '{29};
+  int     errors;
+  int     cuts;
+  longint expected[3][2];
+  errors = 0;
+  length_min = 24;
+  length_max = 24;
+  reset_dut();
+  for (int c = 0; c < 64; c++) replay_done_seen[c] = 0;
+  configure(29, 0, ARB_FIRST, 300, 56);
+  ledger.note_sent(29, 0, 0, 100);
+  for (longint s = 0; s < 100; s += 10) begin
+    if (s < 50 || s >= 80) begin
+      send(0, 29, 1'b0, 0, s, 10, 2);
+      send(2, 29, 1'b1, 0, s, 10, 5);
+    end
+  end
+  drain();
+  push_cut_replay(50, 20 + 24 * 4 + 10, -1);
+  push_cut_replay(60, 0, 2);
+  push_cut_replay(70, 0, -1);
+  drain();
+  push_cut_replay(54, 20 + 10, -1);
+  drain();
+  expected = '{'{54, 60}, '{62, 70}, '{54, 64}};
+  cuts = 0;
+  foreach (u_gap.history[i]) begin
+    if (u_gap.history[i].kind == HOLE_REPLAY && u_gap.history[i].channel == 29) begin
+      if (cuts > 2 || u_gap.history[i].lo != expected[cuts][0] ||
+          u_gap.history[i].hi != expected[cuts][1]) begin
+        $display("arb_replay_cut: cut %0d reported [%0d, %0d)", cuts, u_gap.history[i].lo,
+                 u_gap.history[i].hi);
+        errors++;
+      end
+      cuts++;
+    end
+  end
+  if (cuts != 3) begin
+    $display("arb_replay_cut: %0d cut packets reported, expected 3", cuts);
+    errors++;
+  end
+  if (replay_done_seen[29] != 1) begin
+    $display("arb_replay_cut: %0d packets reported whole, expected 1", replay_done_seen[29]);
+    errors++;
+  end
+  for (longint s = 50; s < 80; s++) begin
+    bit should;
+    should = (s >= 50 && s < 54) || (s >= 60 && s < 62) || (s >= 70);
+    if (u_split.replay_seen[29].exists(s) != should) begin
+      $display("arb_replay_cut: sequence %0d replayed %0d", s, u_split.replay_seen[29].exists(s));
+      errors++;
+    end
+  end
+  if (chan_stat(29, STAT_CHAN_MALFORMED) != 3) begin
+    $display("arb_replay_cut: %0d malformed packets counted, expected 3",
+             chan_stat(29, STAT_CHAN_MALFORMED));
+    errors++;
+  end
+  finish_test("arb_replay_cut", channels, errors);
+endtask
+
 task automatic run_seq_tests(input string only);
   if (only == "" || only == "arb_declare_stale") arb_declare_stale();
   if (only == "" || only == "arb_expiry_all_channels") arb_expiry_all_channels();
+  if (only == "" || only == "arb_replay_cut") arb_replay_cut();
 endtask

@@ -43,6 +43,8 @@ module tb_hfh_gap;
   logic                            replay_beat_ready;
   pay_beat_t                       replay_beat;
   replay_desc_t                    replay_desc;
+  logic                            replay_done_valid;
+  chan_t                           replay_done_channel;
   logic                            evt_tvalid;
   logic                            evt_tready;
   logic         [     EVENT_W-1:0] evt_tdata;
@@ -77,6 +79,8 @@ module tb_hfh_gap;
       .replay_beat_ready(replay_beat_ready),
       .replay_beat      (replay_beat),
       .replay_desc      (replay_desc),
+      .replay_done_valid  (replay_done_valid),
+      .replay_done_channel(replay_done_channel),
       .evt_tvalid       (evt_tvalid),
       .evt_tready       (evt_tready),
       .evt_tdata        (evt_tdata),
@@ -415,6 +419,27 @@ module tb_hfh_gap;
       end
     endfunction
 
+    // A replay packet cut short at k moves its record's frontier back and asks for the rest again
+    function void rewind(int channel, longint k);
+      for (int slot = 0; slot < RECORDS; slot++) begin
+        record_model_t r;
+        r = records[channel][slot];
+        if ((r.open || r.done) && r.lo <= k && k < (r.done ? r.hi : r.frontier)) begin
+          for (int item = loose[channel].size() - 1; item >= 0; item--) begin
+            if (loose[channel][item].beat.kind == EVENT_RECOVERED &&
+                loose[channel][item].beat.lo == seq_t'(r.lo)) begin
+              loose[channel].delete(item);
+            end
+          end
+          records[channel][slot].open = 1;
+          records[channel][slot].done = 0;
+          records[channel][slot].frontier = k;
+          expect_ordered(make_event(EVENT_REQUEST, channel, k, r.hi, r.session, r.epoch, 0,
+                                    OUTCOME_FLIP, 0, 0));
+        end
+      end
+    endfunction
+
     // A timeout closes the record no earlier than its timeout and within one walk of the records
     function void check_timeout(int channel, event_t got, longint limit);
       for (int slot = 0; slot < RECORDS; slot++) begin
@@ -480,6 +505,11 @@ module tb_hfh_gap;
   bit outcome_busy;
   bit replay_busy;
   bit replay_in_packet;  // a replay packet's first beat was taken and its last was not
+  longint done_due[$];  // forwarded packets that hfh_arb passes on whole, and when
+  chan_t done_channel[$];
+  longint cut_at[CHANNELS];  // the channel's next forwarded packet is cut short here, or -1
+  replay_desc_t forward_desc;
+  bit done_hold;  // hfh_arb holds its completions back
   time_t replay_stamp;  // ptp_time when the current replay packet's first beat was taken
 
   always @(posedge clk) begin
@@ -491,6 +521,10 @@ module tb_hfh_gap;
       evt_tready <= 1'b0;
       replay_beat_ready <= 1'b0;
       replay_in_packet = 1'b0;
+      replay_done_valid <= 1'b0;
+      done_due.delete();
+      done_channel.delete();
+      foreach (cut_at[channel]) cut_at[channel] = -1;
       if (cycle > 1 && (evt_tvalid || declare_cmd_valid || replay_beat_valid || hole_evt_ready ||
                         outcome_ready || replay_tready)) begin
         $display("ERROR cycle %0d: port active in reset", cycle);
@@ -585,6 +619,28 @@ module tb_hfh_gap;
         end else begin
           replay_tvalid <= 1'b0;
         end
+      end
+
+      // Completion of each forwarded packet as hfh_arb reports it: whole, or cut short at k
+      if (replay_beat_valid && replay_beat_ready) begin
+        if (replay_beat.first) forward_desc = replay_desc;
+        if (replay_beat.last && cut_at[forward_desc.channel] >= 0) begin
+          hole_evt_t cut;
+          cut = new_hole(HOLE_REPLAY, forward_desc.channel, cut_at[forward_desc.channel],
+                         forward_desc.first_seq + seq_t'(forward_desc.count), '0);
+          queue_hole(cut);
+          model.rewind(forward_desc.channel, cut_at[forward_desc.channel]);
+          cut_at[forward_desc.channel] = -1;
+        end else if (replay_beat.last) begin
+          done_due.push_back(cycle + pick(1, 30));
+          done_channel.push_back(forward_desc.channel);
+        end
+      end
+      replay_done_valid <= 1'b0;
+      if (!done_hold && done_due.size() != 0 && done_due[0] <= cycle) begin
+        replay_done_valid   <= 1'b1;
+        replay_done_channel <= done_channel.pop_front();
+        void'(done_due.pop_front());
       end
 
       // Forwarded replay
@@ -1062,6 +1118,54 @@ module tb_hfh_gap;
     $display("replay: admitted at the frontier, strays dropped, stall while a token is out");
   endtask
 
+  // A replay packet cut short moves its record's frontier back to the first message it did not
+  // deliver and asks for the rest again. The next packet of its channel waits for the verdict.
+  task automatic test_replay_cut();
+    session_t session;
+    int       waiting_beats;
+    session = channel_session(16);
+    declared_gap(16, 5100, 5120, OUTCOME_FLIP);
+    wait_quiet(16, "request before cuts");
+
+    // Cut inside the record, then the last packet cut after it reached hi
+    cut_at[16] = 5104;
+    send_replay(16, 5100, 10, session, 8, 1);
+    wait_replay_drained();
+    wait_quiet(16, "rest after a cut");
+    cut_at[16] = 5117;
+    send_replay(16, 5104, 16, session, 8, 1);
+    wait_replay_drained();
+    wait_quiet(16, "rest after a cut last packet");
+
+    // A cut that delivered nothing, then the rest arrives whole
+    cut_at[16] = 5117;
+    send_replay(16, 5117, 3, session, 8, 1);
+    wait_replay_drained();
+    wait_quiet(16, "rest after an empty cut");
+    send_replay(16, 5117, 3, session, 8, 1);
+    wait_replay_drained();
+    wait_quiet(16, "recovered after cuts");
+
+    // A second packet of a channel waits at the port while the first is in flight
+    declared_gap(17, 700, 720, OUTCOME_FLIP);
+    wait_quiet(17, "request before a held packet");
+    done_hold = 1'b1;
+    send_replay(17, 700, 10, channel_session(17), 8, 1);
+    send_replay(17, 710, 10, channel_session(17), 8, 1);
+    while (model.forward_q.size() > 4) @(posedge clk);
+    repeat (20) @(posedge clk);
+    waiting_beats = replay_q.size();
+    repeat (100) @(posedge clk);
+    if (waiting_beats == 0 || replay_q.size() != waiting_beats) begin
+      $display("ERROR: second replay packet taken while the first was in flight");
+      errors++;
+    end
+    done_hold = 1'b0;
+    wait_replay_drained();
+    wait_quiet(17, "recovered after a held packet");
+    $display("replay cut short: frontier moved back and the rest requested, one packet in flight");
+  endtask
+
   task automatic test_timeout();
     chan_cfg[14].recovery_timeout = 32'd3000;
     declared_gap(14, 10, 20, OUTCOME_FLIP);
@@ -1239,6 +1343,7 @@ module tb_hfh_gap;
       model.loose[channel].delete();
       timer_armed[channel] = 0;
       armed_at[channel] = -1;
+      cut_at[channel] = -1;
       declares[channel] = 0;
       declare_seen[channel] = -1;
       for (int slot = 0; slot < RECORDS; slot++) model.records[channel][slot] = '{default: 0};
@@ -1282,6 +1387,7 @@ module tb_hfh_gap;
     init_done = 1'b1;
     event_hold = 1'b0;
     unchecked = 1'b0;
+    done_hold = 1'b0;
     stories_done = 0;
     declare_ready_percent = 100;
     outcome_hold_percent = 0;
@@ -1303,6 +1409,7 @@ module tb_hfh_gap;
     test_expiry();
     test_outcomes();
     test_replay();
+    test_replay_cut();
     test_timeout();
     test_event_hold();
     check_stats();
