@@ -23,7 +23,9 @@ hfh_arb
    * - ``hfh_arb_engine``
      - operation issue, state RAM, pipeline E0 to E4, event FIFO, per-channel flags
    * - ``hfh_arb_rules``
-     - the sequencing rules of one operation, combinational
+     - the sequencing rules of one operation, combinational: declare commands, late aborts, fills and declarations, new holes
+   * - ``hfh_arb_rules_decide``, ``hfh_arb_rules_end``
+     - the rules proper to a header decision and to a packet end, handed on to ``hfh_arb_rules``
    * - ``hfh_arb_buffer``
      - 16 KiB page RAM, page owners and links, store writers, overflow queues, parking, release reader
    * - ``hfh_arb_merge``

@@ -297,4 +297,66 @@ package hfh_arb_pkg;
     ticket_t ticket;
   } session_mark_t;
 
+  // RULE HELPERS
+
+  localparam owner_t QUEUED = '{kind: OWN_QUEUED, id: '0};
+  localparam owner_t FREE = '{kind: OWN_FREE, id: '0};
+
+  function automatic owner_t ahead_owner(input chan_t channel, input logic second);
+    return '{kind: OWN_AHEAD, id: {second, channel}};
+  endfunction
+
+  function automatic owner_t writer_owner(input logic [3:0] tag);
+    return '{kind: OWN_WRITER, id: 7'(tag)};
+  endfunction
+
+  function automatic logic [STAT_ID_W-1:0] chan_stat(input chan_t channel,
+                                                     input int unsigned index);
+    return STAT_ID_W'(CHAN_STAT_BASE + 16 * int'(channel) + index);
+  endfunction
+
+  function automatic logic [STAT_ID_W-1:0] port_stat(input logic [1:0] port,
+                                                     input int unsigned index);
+    return STAT_ID_W'(PORT_STAT_BASE + 16 * int'(port) + index);
+  endfunction
+
+  // Distance within one packet, which never exceeds a 16-bit count
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [16:0] span(input seq_t from, input seq_t to);
+    return 17'(to[16:0] - from[16:0]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // What the rules of a header decision or a packet end hand on to the common rules
+  typedef struct packed {
+    chan_state_t                    st;
+    ticket_t                        issue;
+    decision_t                      decision;
+    hole_evt_t                      evt;
+    logic [1:0]                     event_valid;
+    hole_evt_t [1:0]                events;
+    logic [1:0]                     events_used;
+    logic [1:0]                     park_valid;
+    park_t [1:0]                    parks;
+    logic [1:0]                     parks_used;
+    logic [2:0]                     relabel_valid;
+    relabel_t [2:0]                 relabels;
+    logic [1:0]                     relabels_used;
+    logic [1:0]                     link_valid;
+    link_t [1:0]                    links;
+    logic [3:0]                     stat_valid;
+    logic [3:0][STAT_ID_W-1:0]      stat_ids;
+    logic [2:0]                     stats_used;
+    logic                           session_mark;
+    logic                           do_declare;
+    logic                           declare_cap;
+    logic                           do_fill;
+    logic                           above;
+    logic                           opened_now;
+    logic                           third_break;
+    logic                           drop_chain;
+    seq_t                           hole_lo;
+    seq_t                           hole_hi;
+  } rule_step_t;
+
 endpackage
