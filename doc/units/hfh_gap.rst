@@ -6,7 +6,7 @@ The gap unit runs one wait timer per channel, turns token outcomes into events, 
 
 * the timers, 64 deadlines in flops compared against a free-running count,
 * a token table and an outcome queue, which pair each outcome with the hole event that announced its token,
-* a record engine, one operation at a time over the record RAM, which also pushes every event,
+* a record engine, one operation at a time over the record RAM, which also pushes every event (``hfh_gap_engine`` chooses the operation and steps through it, ``hfh_gap_step`` gives the RAM access, event and replay answer of each state),
 * the replay port, which holds a packet's header, asks the engine for a decision and forwards or drops the packet.
 
 Wait timers

@@ -55,20 +55,6 @@ module hfh_gap_engine #(
 
   typedef logic [RECORD_IDX_W-1:0] record_idx_t;
 
-  typedef enum logic [3:0] {
-    STATE_IDLE,
-    STATE_CLOSE_READ,   // outcome: next open record, to close or to extend
-    STATE_CLOSE_SEND,
-    STATE_ANNOUNCE,     // outcome: events after the closures
-    STATE_DONE,
-    STATE_MATCH_READ,   // replay: next candidate record
-    STATE_MATCH_LATCH,
-    STATE_MATCH_COMPARE,
-    STATE_MATCH_DECIDE,
-    STATE_END_READ,     // recovered or timed-out record
-    STATE_END_CHECK,
-    STATE_REWIND        // replay packet cut short: frontier back to k
-  } state_e;
 
   // TOKENS AND OUTCOMES
   token_t token_in;
@@ -96,7 +82,7 @@ module hfh_gap_engine #(
   record_idx_t scan_idx;
 
   // ENGINE REGISTERS
-  state_e state;
+  engine_state_e state;
   logic [TOKEN_SLOT_W-1:0] op_slot;
   token_t op_token;
   outcome_e op_outcome;
@@ -126,16 +112,6 @@ module hfh_gap_engine #(
   // EVENT FIFO
   logic push;
   held_event_t push_event;
-  event_e event_kind;  // fields of the event pushed this cycle
-  chan_t event_channel;
-  seq_t event_lo;
-  seq_t event_hi;
-  session_t event_session;
-  logic event_epoch;
-  cause_e event_cause;
-  outcome_e event_result;
-  logic event_late;
-  logic event_at_cap;
   logic push_reserved;
   logic [EVENT_COUNT_W-1:0] event_count;
   logic [EVENT_COUNT_W-1:0] reserved;
@@ -293,251 +269,64 @@ module hfh_gap_engine #(
       .rdata (ram_rdata)
   );
 
-  // ENGINE
-  always_comb begin
-    logic       [RECORD_SLOT_W-1:0] free_record;
-    slot_mask_t                     open_slots;
-    seq_t                           stop;
-    event_kind    = EVENT_ABANDONED;
-    event_channel = op_token.channel;
-    event_lo      = op_token.lo;
-    event_hi      = op_token.hi;
-    event_session = op_token.session;
-    event_epoch   = chan_epoch[op_token.channel];
-    event_cause   = CAUSE_REPLAY_OFF;
-    event_result  = op_outcome;
-    event_late    = 1'b0;
-    event_at_cap  = 1'b0;
-    ram_enable    = 1'b0;
-    ram_write     = 1'b0;
-    ram_addr      = '0;
-    ram_wdata     = op_rec;
-    push          = 1'b0;
-    push_reserved = 1'b1;
-    release_slot  = 1'b0;
-    release_left  = '0;
-    rsp_valid     = 1'b0;
-    rsp           = '0;
-    open_slots    = channel_slots(rec_open, op_token.channel);
-    free_record   = lowest(~open_slots);
-    stop          = op_req.stop;
-
-    unique case (state)
-      STATE_IDLE: begin
-        if (note_push) begin
-          push = 1'b1;
-          push_reserved = 1'b0;
-          event_kind = EVENT_ABANDONED;
-          event_channel = hole.channel;
-          event_lo = hole.lo;
-          event_hi = hole.hi;
-          event_session = hole.session;
-          event_epoch = chan_epoch[hole.channel];
-          event_cause = CAUSE_OLD_SESSION;
-        end else if (rewind_start && rewind_open) begin
-          ram_enable = 1'b1;
-          ram_addr   = record_index(hole.channel, replay_slot[hole.channel[CHAN_IDX_W-1:0]]);
-        end else if (start_recovered) begin
-          ram_enable = 1'b1;
-          ram_addr   = done_idx;
-        end else if (start_scan) begin
-          ram_enable = 1'b1;
-          ram_addr   = scan_idx;
-        end
-      end
-
-      STATE_CLOSE_READ: begin
-        if (op_mask != '0) begin
-          ram_enable = 1'b1;
-          ram_addr   = record_index(op_token.channel, lowest(op_mask));
-        end
-      end
-
-      STATE_CLOSE_SEND: begin
-        if (op_close) begin
-          push = 1'b1;
-          event_kind = EVENT_ABANDONED;
-          event_lo = ram_rdata.lo;
-          event_hi = ram_rdata.hi;
-          event_session = ram_rdata.session;
-          event_epoch = rec_epoch[record_index(op_token.channel, op_record)];
-          event_cause = op_cause;
-        end
-      end
-
-      STATE_ANNOUNCE: begin
-        unique case (op_step)
-          2'd0: begin
-            // Range of the old session
-            if (op_token.kind == TOKEN_SESSION && op_token.lo != op_token.hi) begin
-              push = 1'b1;
-              event_kind = EVENT_ABANDONED;
-              event_cause = CAUSE_OLD_SESSION;
-            end
-          end
-          2'd1: begin
-            push = 1'b1;
-            unique case (op_token.kind)
-              TOKEN_SESSION: begin
-                event_kind = EVENT_SESSION;
-                event_lo = op_token.new_first;
-                event_hi = op_token.new_first;
-                event_session = op_token.new_session;
-              end
-              TOKEN_ABORT: begin
-                event_kind = EVENT_LATE_ABORT;
-              end
-              default: begin
-                event_kind   = EVENT_DECLARED;
-                event_late   = op_token.late;
-                event_at_cap = op_token.at_cap;
-              end
-            endcase
-          end
-          2'd2: begin
-            // A late abort declared at once is declared after its announcement, and a session
-            // change that ends an old session gives its end in a second beat
-            if (op_token.kind == TOKEN_ABORT && op_token.ranged) begin
-              push = 1'b1;
-              event_kind = EVENT_DECLARED;
-              event_late = 1'b1;
-            end else if (op_token.kind == TOKEN_SESSION && op_token.prev_valid) begin
-              push = 1'b1;
-              event_kind = EVENT_SESSION_END;
-              event_lo = op_token.hi;
-            end
-          end
-          default: begin
-            // NEW RANGE
-            if (op_token.ranged && op_token.lo != op_token.hi) begin
-              push = 1'b1;
-              if (op_outcome == OUTCOME_MERGE) begin
-                event_kind  = EVENT_ABANDONED;
-                event_cause = CAUSE_MERGED;
-              end else if (!chan_cfg[op_token.channel[CHAN_IDX_W-1:0]].replay_on) begin
-                event_kind = EVENT_ABANDONED;
-              end else if (op_extend) begin
-                ram_enable = 1'b1;
-                ram_write = 1'b1;
-                ram_addr = record_index(op_token.channel, extend_slot);
-                ram_wdata = extend_rec;
-                ram_wdata.hi = op_token.hi;
-                event_kind = EVENT_REQUEST;
-                event_epoch = rec_epoch[record_index(op_token.channel, extend_slot)];
-              end else if (open_slots == '1) begin
-                event_kind  = EVENT_ABANDONED;
-                event_cause = CAUSE_NO_RECORD;
-              end else begin
-                ram_enable = 1'b1;
-                ram_write = 1'b1;
-                ram_addr = record_index(op_token.channel, free_record);
-                ram_wdata = '{
-                    lo: op_token.lo,
-                    hi: op_token.hi,
-                    frontier: op_token.lo,
-                    session: op_token.session,
-                    opened: now_cycle
-                };
-                event_kind = EVENT_REQUEST;
-              end
-            end
-          end
-        endcase
-      end
-
-      STATE_DONE: begin
-        release_slot = 1'b1;
-        release_left = op_need - op_sent;
-      end
-
-      STATE_MATCH_READ: begin
-        if (op_mask != '0) begin
-          ram_enable = 1'b1;
-          ram_addr   = record_index(op_req.channel, lowest(op_mask));
-        end else begin
-          rsp_valid = 1'b1;
-        end
-      end
-
-      STATE_MATCH_DECIDE: begin
-        if (match_ge_first && match_lt_stop && match_lt_hi && match_session) begin
-          seq_t upper;
-          upper              = match_stop_below_hi ? stop : op_rec.hi;
-          ram_enable         = 1'b1;
-          ram_write          = 1'b1;
-          ram_addr           = record_index(op_req.channel, op_record);
-          ram_wdata.frontier = upper;
-          rsp_valid          = 1'b1;
-          rsp.admit          = 1'b1;
-          rsp.desc.channel   = op_req.channel;
-          rsp.desc.epoch     = rec_epoch[record_index(op_req.channel, op_record)];
-          rsp.desc.first_seq = op_rec.frontier;
-          rsp.desc.count     = count_t'(upper[COUNT_W-1:0] - op_rec.frontier[COUNT_W-1:0]);
-        end
-      end
-
-      STATE_END_READ: begin
-        if (end_recovered) begin
-          push = 1'b1;
-          event_kind = EVENT_RECOVERED;
-          event_channel = chan_t'(end_idx[RECORD_IDX_W-1:RECORD_SLOT_W]);
-          event_lo = ram_rdata.lo;
-          event_hi = ram_rdata.hi;
-          event_session = ram_rdata.session;
-          event_epoch = rec_epoch[end_idx];
-        end
-      end
-
-      // The rest of the record is asked for again
-      STATE_REWIND: begin
-        if (rewind_in_range) begin
-          ram_enable         = 1'b1;
-          ram_write          = 1'b1;
-          ram_addr           = rewind_idx;
-          ram_wdata          = ram_rdata;
-          ram_wdata.frontier = rewind_seq;
-          push               = 1'b1;
-          event_kind         = EVENT_REQUEST;
-          event_channel      = chan_t'(rewind_idx[RECORD_IDX_W-1:RECORD_SLOT_W]);
-          event_lo           = rewind_seq;
-          event_hi           = ram_rdata.hi;
-          event_session      = ram_rdata.session;
-          event_epoch        = rec_epoch[rewind_idx];
-        end
-      end
-
-      STATE_END_CHECK: begin
-        if (chan_cfg[end_idx[RECORD_IDX_W-1:RECORD_SLOT_W]].recovery_timeout != '0 &&
-            elapsed >= chan_cfg[end_idx[RECORD_IDX_W-1:RECORD_SLOT_W]].recovery_timeout) begin
-          push = 1'b1;
-          event_kind = EVENT_ABANDONED;
-          event_channel = chan_t'(end_idx[RECORD_IDX_W-1:RECORD_SLOT_W]);
-          event_lo = op_rec.lo;
-          event_hi = op_rec.hi;
-          event_session = op_rec.session;
-          event_epoch = rec_epoch[end_idx];
-          event_cause = CAUSE_TIMEOUT;
-        end
-      end
-
-      default: begin
-      end
-    endcase
-
-    push_event = make_event(
-      event_kind,
-      event_channel,
-      event_lo,
-      event_hi,
-      event_session,
-      event_epoch,
-      event_cause,
-      event_result,
-      event_late,
-      event_at_cap,
-      now_time
-    );
-  end
+  // ENGINE STATE OUTPUTS
+  hfh_gap_step #(
+      .CFG(CFG)
+  ) u_step (
+      .state(state),
+      .chan_cfg(chan_cfg),
+      .chan_epoch(chan_epoch),
+      .done_idx(done_idx),
+      .elapsed(elapsed),
+      .end_idx(end_idx),
+      .end_recovered(end_recovered),
+      .extend_rec(extend_rec),
+      .extend_slot(extend_slot),
+      .hole(hole),
+      .match_ge_first(match_ge_first),
+      .match_lt_hi(match_lt_hi),
+      .match_lt_stop(match_lt_stop),
+      .match_session(match_session),
+      .match_stop_below_hi(match_stop_below_hi),
+      .note_push(note_push),
+      .now_cycle(now_cycle),
+      .now_time(now_time),
+      .op_cause(op_cause),
+      .op_close(op_close),
+      .op_extend(op_extend),
+      .op_mask(op_mask),
+      .op_need(op_need),
+      .op_outcome(op_outcome),
+      .op_rec(op_rec),
+      .op_record(op_record),
+      .op_req(op_req),
+      .op_sent(op_sent),
+      .op_step(op_step),
+      .op_token(op_token),
+      .ram_rdata(ram_rdata),
+      .rec_epoch(rec_epoch),
+      .rec_open(rec_open),
+      .replay_slot(replay_slot),
+      .rewind_idx(rewind_idx),
+      .rewind_in_range(rewind_in_range),
+      .rewind_open(rewind_open),
+      .rewind_seq(rewind_seq),
+      .rewind_start(rewind_start),
+      .scan_idx(scan_idx),
+      .start_recovered(start_recovered),
+      .start_scan(start_scan),
+      .push(push),
+      .push_event(push_event),
+      .push_reserved(push_reserved),
+      .ram_addr(ram_addr),
+      .ram_enable(ram_enable),
+      .ram_wdata(ram_wdata),
+      .ram_write(ram_write),
+      .release_left(release_left),
+      .release_slot(release_slot),
+      .rsp_valid(rsp_valid),
+      .rsp(rsp)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

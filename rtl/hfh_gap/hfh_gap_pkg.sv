@@ -30,6 +30,22 @@ package hfh_gap_pkg;
     CAUSE_NO_RECORD     = 3'd6
   } cause_e;
 
+  // States of the record engine
+  typedef enum logic [3:0] {
+    STATE_IDLE,
+    STATE_CLOSE_READ,   // outcome: next open record, to close or to extend
+    STATE_CLOSE_SEND,
+    STATE_ANNOUNCE,     // outcome: events after the closures
+    STATE_DONE,
+    STATE_MATCH_READ,   // replay: next candidate record
+    STATE_MATCH_LATCH,
+    STATE_MATCH_COMPARE,
+    STATE_MATCH_DECIDE,
+    STATE_END_READ,     // recovered or timed-out record
+    STATE_END_CHECK,
+    STATE_REWIND        // replay packet cut short: frontier back to k
+  } engine_state_e;
+
   // Gap record in the record RAM
   typedef struct packed {
     seq_t                lo;
