@@ -560,7 +560,7 @@ Replay
 
 A replay packet is checked against the open records of the channel in ``tdest``, using the channel's template. It is admitted when its session matches a record's session and ``s <= f < e`` for that record's frontier ``f``. Its admitted part is ``[f, min(e, hi))`` and the frontier moves to the end of it. Other messages of the packet are dropped. A packet that matches no record, starts beyond the frontier or arrives while ``REPLAY_ON`` is clear is dropped whole (``STAT_CHAN_REPLAY_DROP``). A packet for a disabled channel or a channel beyond the build is dropped (``STAT_REPLAY_NO_CHAN``). Dropped packets are consumed at one beat a cycle.
 
-Each admitted replay packet carries its record's epoch to the book. We stop admitting replay for a channel once its token is sent. From the cycle ``hfh_gap`` takes the hole event of a channel's token until it has processed the token's outcome, a replay packet of that channel waits at the port with ``replay_tready`` low, and the outcome closes or keeps the channel's records before replay is admitted again. A replay packet admitted before that, which can reach the book after the token, keeps the epoch of its record. If the token flipped or merged the channel, the book drops its messages by the epoch check below.
+Each admitted replay packet carries its record's epoch to the book. ``hfh_gap`` stops admitting replay for a channel in the cycle it takes the hole event of the channel's token, and admits it again only after it has processed the token's outcome, which closes or keeps the channel's records. In between, a replay packet of that channel waits at the port with ``replay_tready`` low. A replay packet admitted earlier can reach the book after the token. It keeps the epoch of its record, and if the token flipped or merged the channel the book drops its messages by the epoch check below.
 
 A channel has at most one admitted replay packet in flight. The next replay packet of the channel waits at the port until the previous one has reached ``hfh_split`` whole or has been reported cut short. A replay packet is cut short when it turns out malformed or ends before its admitted part does, which includes a packet that ends inside its first admitted message. Its messages before the first one not delivered (``k``) count as applied, and ``STAT_CHAN_MALFORMED`` counts the packet. The record's frontier moves back to ``k``, and an ``EVENT_REQUEST`` asks for ``[k, hi)``. The record then stays open under the usual rules, so the rest is admitted when the host sends it again, or the record is abandoned by its timeout or a later token. A record is recovered only when its last admitted packet has reached ``hfh_split`` whole, so a record whose last packet is cut short is never reported as recovered.
 
