@@ -278,7 +278,7 @@ Ports
      - ``clk``
      - level, active high
 
-The receive signals are unpacked arrays indexed by port (``logic [63:0] rx_tdata [4]``). The record and event streams carry no ``tlast`` or ``tkeep``, because every beat is one whole record or event. AXI4-Lite protection signals are not present.
+The receive signals are unpacked arrays indexed by port (``logic [63:0] rx_tdata [4]``). The record and event streams carry no ``tlast`` or ``tkeep``, because every beat is one whole record or event, and the second beat of a session change has a kind of its own. AXI4-Lite protection signals are not present.
 
 Receive ports
 -------------
@@ -473,7 +473,7 @@ A packet of a session that is neither current nor previous is provisional. When 
 1. The old session's sequences that were neither applied nor declared, ``[next, h)`` with ``h`` the highest end seen in the old session, are reported in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` that names the old session. It leaves with the events of the session token, and nothing is reported if the range is empty.
 2. Buffered ahead data of the old session is flushed. Packets of the old session already admitted, and its in-sequence buffered packets, still go to decode ahead of the session token.
 3. A ``TOKEN_SESSION`` goes into the stream, the current session becomes the previous one with end ``h``, and ``next`` becomes the new packet's ``s``. A channel's first session has no old session to report or keep.
-4. ``STAT_CHAN_SESSIONS`` counts the reset, and an ``EVENT_SESSION`` names the new session once the token's outcome is known.
+4. ``STAT_CHAN_SESSIONS`` counts the reset, and an ``EVENT_SESSION`` names the new session and its first sequence once the token's outcome is known. Its second beat, ``EVENT_SESSION_END``, names the old session and ``h``.
 
 A packet of the previous session is a duplicate, so a lagging line cannot toggle the session back. If such a packet arrives without an abort mark and ends beyond the end reported for the previous session, the sequences from that end to the packet's ``e`` are reported in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION``, and the reported end moves to ``e``.
 
@@ -549,7 +549,7 @@ Gap records
 
 A record closes as follows.
 
-* Recovered, when its frontier has reached ``hi`` and the book has taken every admitted replay message of it without an epoch-check drop. ``EVENT_RECOVERED`` reports it.
+* Recovered, when its frontier has reached ``hi`` and the packet that took it there has reached ``hfh_split`` whole. ``EVENT_RECOVERED`` reports it. A token can still flip or merge the channel while those messages are on their way to the book, which then drops them by the epoch check although the record was reported recovered. Their sequences stay reported by the record's ``EVENT_DECLARED``, and the token leaves the sides they would have written stale.
 * Abandoned after ``CHAN_RECOVERY`` core cycles from its opening, unless it closed before (cause ``TIMEOUT``). A timeout of 0 disables this.
 * Abandoned by a later token of the channel with outcome FLIP (cause ``NEW_EPOCH``) or MERGE (cause ``MERGED``), or by a session token (cause ``SESSION_RESET``). A REUSE outcome leaves open records as they are.
 
@@ -560,7 +560,9 @@ Replay
 
 A replay packet is checked against the open records of the channel in ``tdest``, using the channel's template. It is admitted when its session matches a record's session and ``s <= f < e`` for that record's frontier ``f``. Its admitted part is ``[f, min(e, hi))`` and the frontier moves to the end of it. Other messages of the packet are dropped. A packet that matches no record, starts beyond the frontier or arrives while ``REPLAY_ON`` is clear is dropped whole (``STAT_CHAN_REPLAY_DROP``). A packet for a disabled channel or a channel beyond the build is dropped (``STAT_REPLAY_NO_CHAN``). Dropped packets are consumed at one beat a cycle.
 
-Each admitted replay descriptor carries its record's epoch. From the cycle the channel's token is placed until its outcome is reported, a replay packet of that channel waits at the port with ``replay_tready`` low. A replay packet that turns out malformed or ends early moves its record's frontier back to the first message not delivered.
+Each admitted replay packet carries its record's epoch to the book. ``hfh_gap`` stops admitting replay for a channel in the cycle it takes the hole event of the channel's token, and admits it again only after it has processed the token's outcome, which closes or keeps the channel's records. In between, a replay packet of that channel waits at the port with ``replay_tready`` low. A replay packet admitted earlier can reach the book after the token. It keeps the epoch of its record, and if the token flipped or merged the channel the book drops its messages by the epoch check below.
+
+A channel has at most one admitted replay packet in flight. The next replay packet of the channel waits at the port until the previous one has reached ``hfh_split`` whole or has been reported cut short. A replay packet is cut short when it turns out malformed or ends before its admitted part does, which includes a packet that ends inside its first admitted message. Its messages before the first one not delivered (``k``) count as applied, and ``STAT_CHAN_MALFORMED`` counts the packet. The record's frontier moves back to ``k``, and an ``EVENT_REQUEST`` asks for ``[k, hi)``. The record then stays open under the usual rules, so the rest is admitted when the host sends it again, or the record is abandoned by its timeout or a later token. A record is recovered only when its last admitted packet has reached ``hfh_split`` whole, so a record whose last packet is cut short is never reported as recovered.
 
 The book drops a replayed message whose epoch stamp differs from ``E[c]`` or whose channel is merge-stale (``STAT_CHAN_REPLAY_STALE``). Otherwise the replay rule applies. A replayed message is applied only if every side it writes passes it, and it is refused whole otherwise. A side passes unless it is live and was written live in this epoch, which is ``stale == 0 && tag == E[c] && replayed == 0``. A replayed write sets ``tag = E[c]``, ``replayed = 1`` and ``stale = 0``. A refused message still counts as applied.
 
@@ -573,7 +575,7 @@ The events of one token leave in this order:
 
 1. ``EVENT_ABANDONED`` for each record the token closes,
 2. ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` (session tokens),
-3. ``EVENT_LATE_ABORT``, ``EVENT_SESSION`` or ``EVENT_DECLARED``, and ``EVENT_DECLARED`` after ``EVENT_LATE_ABORT`` when a late abort was declared at once,
+3. ``EVENT_LATE_ABORT``, ``EVENT_SESSION`` or ``EVENT_DECLARED``, then ``EVENT_DECLARED`` after ``EVENT_LATE_ABORT`` when a late abort was declared at once, or ``EVENT_SESSION_END`` after ``EVENT_SESSION`` when an old session ended,
 4. ``EVENT_REQUEST`` for the new record, or ``EVENT_ABANDONED`` with cause ``REPLAY_OFF``, ``MERGED`` or ``NO_RECORD`` for the new range.
 
 Events of one channel leave in the order of their causes. Events of different channels have no order. No event is ever dropped. A unit reserves an event FIFO slot before it enters a state that owes an event, so a held event sink stalls declarations and record closures instead.
@@ -742,6 +744,8 @@ Event format
 
 Bits 23:17 are the ``flags`` field of ``hfh_pkg::event_t``. Flags not listed for a kind are zero.
 
+A session change is reported in two beats. The ``EVENT_SESSION`` beat names the new session and its first sequence, which is the ``s`` of the packet that started it. The ``EVENT_SESSION_END`` beat follows it directly on the stream and names the old session and its end ``h``, the highest end seen in that session when the change took effect. Sequences of the old session from ``h`` on that arrive later are reported by ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` (`Sessions`_). A channel's first session has no old session, so its ``EVENT_SESSION`` has no second beat.
+
 .. list-table::
    :header-rows: 1
 
@@ -753,7 +757,7 @@ Bits 23:17 are the ``flags`` field of ``hfh_pkg::event_t``. Flags not listed for
      - the declared range, current session
    * - ``EVENT_REQUEST``
      - 2
-     - the record to retransmit
+     - the record to retransmit, or ``[k, hi)`` of it after a replay packet was cut short
    * - ``EVENT_RECOVERED``
      - 3
      - the recovered record
@@ -766,6 +770,9 @@ Bits 23:17 are the ``flags`` field of ``hfh_pkg::event_t``. Flags not listed for
    * - ``EVENT_SESSION``
      - 6
      - new session, with ``lo == hi`` equal to its first sequence
+   * - ``EVENT_SESSION_END``
+     - 7
+     - second beat of ``EVENT_SESSION``, the old session with ``lo == hi`` equal to its end
 
 .. list-table::
    :header-rows: 1
@@ -1521,7 +1528,9 @@ Requests that meet
    * - Expiry of a hole and a new hole on the same channel
      - The expiry declares nothing, and the new hole waits its own window.
    * - Token and admitted replay of one channel
-     - Replay admitted before the token reaches the book before or after it. After a FLIP or MERGE the epoch check drops it. New replay waits until the outcome is reported.
+     - Replay admitted before ``hfh_gap`` takes the token's hole event reaches the book before or after the token. After a FLIP or MERGE the epoch check drops it. New replay waits until the outcome is processed.
+   * - Two replay packets of one channel
+     - The second waits at the port until the first has reached ``hfh_split`` whole or has been reported cut short.
    * - Two channels' passes on one instrument
      - One sweep step serves both.
    * - Session change during a sweep pass

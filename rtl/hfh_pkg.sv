@@ -152,7 +152,8 @@ package hfh_pkg;
     EVENT_RECOVERED  = 4'd3,
     EVENT_ABANDONED  = 4'd4,
     EVENT_LATE_ABORT = 4'd5,
-    EVENT_SESSION    = 4'd6
+    EVENT_SESSION    = 4'd6,
+    EVENT_SESSION_END = 4'd7  // second beat of EVENT_SESSION: the old session and its end
   } event_e;
 
   typedef enum logic {
@@ -479,7 +480,8 @@ package hfh_pkg;
     HOLE_DECLARED = 3'd2,  // [lo, hi) declared: window expiry, ahead cap or a late abort past e
     HOLE_ABORT    = 3'd3,  // late abort: [lo, hi) = [k, e), token sent if anything was delivered
     HOLE_SESSION  = 3'd4,  // session reset: [lo, hi) of the old session abandoned
-    HOLE_NONE     = 3'd5   // a declare command found no open hole
+    HOLE_NONE     = 3'd5,  // a declare command found no open hole
+    HOLE_REPLAY   = 3'd6   // replay packet cut short: [lo, hi) = [k, e) of its admitted part
   } hole_kind_e;
 
   // Core cycle in which a hole opened in hfh_arb, which names the hole to a declaration
@@ -495,6 +497,8 @@ package hfh_pkg;
     seq_t       hi;
     session_t   session;      // current session; the old one for HOLE_SESSION
     session_t   new_session;  // HOLE_SESSION only
+    seq_t       new_first;    // HOLE_SESSION with a token: first sequence of the new session
+    logic       prev_valid;   // HOLE_SESSION with a token: the channel had a session before
     logic       at_cap;       // HOLE_DECLARED because the ahead cap was reached
     logic       token_sent;   // a token for this channel entered the merged stream
     logic       delivered_any;  // HOLE_ABORT: part of the packet was applied
