@@ -4,7 +4,7 @@ hfh_split
 
 The framer cuts the merged 128-bit stream from ``hfh_arb`` into messages and hands ``hfh_fld`` one framed message or token a cycle. Beats of up to five sources (four live ports and the deferred source) arrive interleaved, so the unit keeps one context per source with its packet descriptor, the position inside the current message, the messages still to come and the partial 64-byte field window.
 
-A message is taken three cycles after the beat that completes it: a beat accepted in cycle 0 sets ``msg_valid`` in cycle 3 when the output queue is empty.
+A message is taken four cycles after the beat that completes it: a beat accepted in cycle 0 sets ``msg_valid`` in cycle 4 when the output queue is empty.
 
 Pipeline
 ========
@@ -16,17 +16,17 @@ Pipeline
    * - Cycle
      - Work
    * - 0
-     - beat accepted, or parked in a one-beat skid buffer when the scan register is busy
-   * - 0 to 1
+     - beat accepted into a two-beat input queue
+   * - 1 to 2
      - length scan: for each of the 16 lanes, the message that would start there gets its length, whether its length field lies in the beat, whether it ends in the beat, where, and how many bytes follow the beat
-   * - 1
-     - framer: one step of the source's context, which ends at most one message and may open the next one in the same beat
    * - 2
-     - window stage: the beat is rotated twice and merged into the source's window by lane masks, and an ending message enters the output queue
+     - framer: one step of the source's context, which ends at most one message and may open the next one in the same beat
    * - 3
+     - window stage: the beat is rotated twice and merged into the source's window by lane masks, and an ending message enters the output queue
+   * - 4
      - ``msg_valid``
 
-The length scan looks only at the beat and the template, so it sits ahead of the framer and is registered. The framer then needs a 16:1 pick of the scan result at the current lane, a short compare and a decrement of the bytes still to come, which is the only loop that must close in one cycle. The window stage places the bytes of the message in progress at window offset ``w`` with a 16-lane rotation by ``w - lane`` and a mask, and the head of a new message at offset 0 with a second rotation, so no 64-byte shifter is needed.
+The length scan looks only at the beat and the template, so it sits ahead of the framer and is registered. It takes most of a cycle at the slow corner, so it starts from the input queue rather than from the merged stream. The framer then needs a 16:1 pick of the scan result at the current lane, a short compare and a decrement of the bytes still to come, which is the only loop that must close in one cycle. The window stage places the bytes of the message in progress at window offset ``w`` with a 16-lane rotation by ``w - lane`` and a mask, and the head of a new message at offset 0 with a second rotation, so no 64-byte shifter is needed.
 
 Contexts and windows live in flops.
 
@@ -41,8 +41,8 @@ Contexts and windows live in flops.
      - 5 × 512 bits
    * - Scan register (beat and 16 lane results)
      - 810 bits
-   * - Skid buffer
-     - 298 bits
+   * - Input queue
+     - 2 × 298 bits
    * - Output queue (``msg_t`` and a deferred bit)
      - 4 × 663 bits
    * - Report queue

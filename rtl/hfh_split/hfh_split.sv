@@ -44,10 +44,9 @@ module hfh_split #(
     logic deferred;
   } out_item_t;
 
-  // INPUT SKID
+  // INPUT QUEUE
   logic                                    alive;
-  logic                                    skid_valid;
-  hfh_pkg::mrg_beat_t                      skid_beat;
+  logic                                    input_ready;
   logic                                    scan_load;
   logic                                    scan_in_valid;
   hfh_pkg::mrg_beat_t                      scan_in_beat;
@@ -96,26 +95,29 @@ module hfh_split #(
     end
   end
 
-  assign mrg_beat_ready = alive && !skid_valid;
+  // Beats are registered before the length scan, because the scan is about a full cycle of logic
+  // and the merged stream arrives late in the cycle.
+  assign mrg_beat_ready = alive && input_ready;
   assign scan_load      = !scan_valid || scan_done;
-  assign scan_in_valid  = skid_valid || (mrg_beat_valid && mrg_beat_ready);
-  assign scan_in_beat   = skid_valid ? skid_beat : hfh_pkg::mrg_beat_t'(mrg_beat);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skid_valid <= 1'b0;
-    end else if (skid_valid) begin
-      skid_valid <= !scan_load;
-    end else begin
-      skid_valid <= mrg_beat_valid && mrg_beat_ready && !scan_load;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!skid_valid && mrg_beat_valid && mrg_beat_ready && !scan_load) begin
-      skid_beat <= mrg_beat;
-    end
-  end
+  // The occupancy output is not needed because the ready output covers it
+  /* verilator lint_off PINCONNECTEMPTY */
+  hfh_fifo #(
+      .item_t(hfh_pkg::mrg_beat_t),
+      .DEPTH (2)
+  ) u_input (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (mrg_beat_valid && alive),
+      .in_ready (input_ready),
+      .in_item  (hfh_pkg::mrg_beat_t'(mrg_beat)),
+      .out_valid(scan_in_valid),
+      .out_ready(scan_load),
+      .out_item (scan_in_beat),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // LENGTH SCAN
   always_ff @(posedge clk or negedge rst_n) begin
