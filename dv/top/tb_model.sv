@@ -1106,6 +1106,7 @@ package tb_model_pkg;
       case (channels[channel].mode)
         int'(ARB_A_ONLY): return line == 0;
         int'(ARB_B_ONLY): return line == 1;
+        3: return 0;
         default: return 1;
       endcase
     endfunction

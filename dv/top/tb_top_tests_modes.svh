@@ -74,6 +74,7 @@ endtask
 // channels 0 to 11 keep running
 task automatic test_arb_modes();
   localparam int FIRST_CHANGED = 12;
+  localparam int IDLE_CHANNEL = 16;  // mode 3, neither line
   int new_mode[4] = '{int'(ARB_A_ONLY), int'(ARB_B_ONLY), int'(ARB_FIRST), int'(ARB_FIRST)};
   int disabled_channel[MAX_CASE_CHANNELS];
   int disabled_port[PORTS];
@@ -121,8 +122,8 @@ task automatic test_arb_modes();
   expect_events(EVENT_DECLARED, 12, "declared");
   expect_events(EVENT_ABANDONED, 12, "abandoned");
   expect_events(EVENT_REQUEST, 0, "request");
-  for (int channel = 0; channel < 16; channel++) begin
-    int expected = channel >= 4;
+  for (int channel = 0; channel <= IDLE_CHANNEL; channel++) begin
+    int expected = channel >= 4 && channel != IDLE_CHANNEL;
     if (model.event_count(EVENT_DECLARED, channel) != expected)
       error($sformatf("channel %0d declared %0d gaps, expected %0d", channel,
                       model.event_count(EVENT_DECLARED, channel), expected));
@@ -141,9 +142,31 @@ task automatic test_arb_modes();
       end
     end
   end
-  for (int channel = 0; channel < 16; channel++)
+  for (int channel = 0; channel <= IDLE_CHANNEL; channel++)
   expect_channel_counter(channel, STAT_CHAN_DISABLED, disabled_channel[channel],
                          "STAT_CHAN_DISABLED");
+
+  // next ends at the last sequence an admitted line carried, and channel 16 never started
+  for (int channel = 0; channel <= IDLE_CHANNEL; channel++) begin
+    longint unsigned expected = 0;
+    logic [31:0] low, high, state;
+    for (int port = 0; port < PORTS; port++)
+    foreach (port_frames[port][index]) begin
+      tb_frame frame = port_frames[port][index];
+      if (frame.channel == channel && frame.finished &&
+          model.line_admitted_at(channel, frame.line, frame.beat_cycle[0]) &&
+          frame.seq + longint'(frame.count) > expected)
+        expected = frame.seq + longint'(frame.count);
+    end
+    reg_read(channel_register(channel, CHAN_NEXT_LO), low);
+    reg_read(channel_register(channel, CHAN_NEXT_HI), high);
+    reg_read(channel_register(channel, CHAN_STATE), state);
+    if ({high, low} != expected)
+      error($sformatf("channel %0d CHAN_NEXT reads %0d, expected %0d", channel, {high, low},
+                      expected));
+    if (state[4] != (channel != IDLE_CHANNEL))
+      error($sformatf("channel %0d CHAN_STATE.STARTED is %0d", channel, state[4]));
+  end
   for (int port = 0; port < PORTS; port++)
   expect_port_counter(port, STAT_PORT_DISABLED, disabled_port[port], "STAT_PORT_DISABLED");
   figure = $sformatf("%0d records, %0d frames of lines not admitted", record_sink.beats.size(),
@@ -356,9 +379,9 @@ task automatic test_output_modes();
   event_sink.set_ready(80);
   start_macs();
 
-  // Conflation is counted from a quiet point after the warm-up pass
-  wait_passes_done();
-  wait_cycles(2100);
+  // Conflation is counted from a quiet point after the warm-up pass, which takes 8,192 book
+  // slots of two cycles. The wait is timed so that the count does not rely on CHAN_STATE.
+  wait_cycles(30000);
   read_counter(STAT_CONFLATED, conflated_start);
   base_cycle = core_cycle;
   for (int port = 0; port < PORTS; port++)

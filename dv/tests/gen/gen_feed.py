@@ -800,6 +800,12 @@ def case_arb_modes(out, seed):
         end = channel.next_seq[1]
         heartbeats(case, channel, [(line, ports[line]) for line in range(2)
                                    if admitted(modes[number][1], line)], end, start + 60000)
+    # Mode 3 admits neither line, so channel 16 never starts
+    idle = case.channel(16, mode=3, keys=range(24, 28), window=1500, seed=seed)
+    end = idle.add(grid_messages(idle, rng, 12, 2))
+    ranges = split_range(1, end, rng, 3, 4)
+    for line in range(2):
+        stream(case, line, idle, line, ranges, WARMUP_NS + 5000 + 150 * line, 900)
     case.write()
 
 
