@@ -175,6 +175,16 @@ endtask
 
 // TEMPLATES
 
+task automatic type_read(int template_id, int code, int expected);
+  host_status_e result;
+  logic [31:0] data0;
+  timed_command(HOST_TYPE_READ, {13'd0, 3'(template_id), 8'(code)}, 0, 0, 0, result);
+  reg_read(REG_TABLE_DATA0, data0);
+  if (result != HOST_OK || int'(data0[2:0]) != expected)
+    error($sformatf("type read of %0d/%0d answered %s with action %0d, expected %0d",
+                    template_id, code, result.name(), data0[2:0], expected));
+endtask
+
 task automatic test_templates();
   int overflows = 0;
   int saturated = 0;
@@ -204,6 +214,21 @@ task automatic test_templates();
         error($sformatf("template %0d word %0d reads %08h, written %08h", t, w, value,
                         words[32*w+:32]));
     end
+  end
+
+  // Type table read-back, a code without an entry, and an action code past 4 refused
+  foreach (model.type_template[i]) begin
+    int template_id = model.type_template[i];
+    int code = model.type_code[i];
+    type_read(template_id, code, model.type_action[template_id][code]);
+  end
+  type_read(2, int'("Q"), int'(ACT_IGNORE));
+  begin
+    host_status_e result;
+    timed_command(HOST_TYPE_WRITE, {13'd0, 3'd2, 8'd1}, 32'd5, 0, 0, result);
+    if (result != HOST_ERROR)
+      error($sformatf("type write of action 5 answered %s, not ERROR", result.name()));
+    type_read(2, 1, int'(ACT_QUOTE2));
   end
 
   // Skipped messages: ignored types, unmapped keys and prices past 36 bits
@@ -566,6 +591,7 @@ endtask
 // and the table is filled to FULL and emptied again while traffic runs
 task automatic test_match_live();
   int delete_frame, insert_frame;
+  int deleted_slot;
   int misses[PORTS];
   longint delete_cycle, insert_cycle;
   logic [47:0] extra[$];
@@ -582,6 +608,7 @@ task automatic test_match_live();
   start_macs();
 
   wait_before_hold(2, delete_frame);
+  deleted_slot = find_key(line_key(2, 0));
   match_command(HOST_MATCH_DELETE, line_key(2, 0), 2, 0);
   delete_cycle = core_cycle;
   release_held(2, delete_frame);
@@ -600,6 +627,7 @@ task automatic test_match_live();
   end
   expect_slot(find_key(line_key(3, 1)), line_key(3, 1), 3, 1, 1);
   foreach (extra[k]) match_command(HOST_MATCH_DELETE, extra[k], 40, k % 2);
+  if (!slot_used[deleted_slot]) expect_slot(deleted_slot, 0, 0, 0, 0);
   match_command(HOST_MATCH_DELETE, line_key(2, 0), 2, 0);
 
   wait_traffic_done(400_000);
