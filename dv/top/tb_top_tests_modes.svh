@@ -74,6 +74,7 @@ endtask
 // channels 0 to 11 keep running
 task automatic test_arb_modes();
   localparam int FIRST_CHANGED = 12;
+  localparam int IDLE_CHANNEL = 16;  // mode 3, neither line
   int new_mode[4] = '{int'(ARB_A_ONLY), int'(ARB_B_ONLY), int'(ARB_FIRST), int'(ARB_FIRST)};
   int disabled_channel[MAX_CASE_CHANNELS];
   int disabled_port[PORTS];
@@ -121,8 +122,8 @@ task automatic test_arb_modes();
   expect_events(EVENT_DECLARED, 12, "declared");
   expect_events(EVENT_ABANDONED, 12, "abandoned");
   expect_events(EVENT_REQUEST, 0, "request");
-  for (int channel = 0; channel < 16; channel++) begin
-    int expected = channel >= 4;
+  for (int channel = 0; channel <= IDLE_CHANNEL; channel++) begin
+    int expected = channel >= 4 && channel != IDLE_CHANNEL;
     if (model.event_count(EVENT_DECLARED, channel) != expected)
       error($sformatf("channel %0d declared %0d gaps, expected %0d", channel,
                       model.event_count(EVENT_DECLARED, channel), expected));
@@ -141,9 +142,31 @@ task automatic test_arb_modes();
       end
     end
   end
-  for (int channel = 0; channel < 16; channel++)
+  for (int channel = 0; channel <= IDLE_CHANNEL; channel++)
   expect_channel_counter(channel, STAT_CHAN_DISABLED, disabled_channel[channel],
                          "STAT_CHAN_DISABLED");
+
+  // next ends at the last sequence an admitted line carried, and channel 16 never started
+  for (int channel = 0; channel <= IDLE_CHANNEL; channel++) begin
+    longint unsigned expected = 0;
+    logic [31:0] low, high, state;
+    for (int port = 0; port < PORTS; port++)
+    foreach (port_frames[port][index]) begin
+      tb_frame frame = port_frames[port][index];
+      if (frame.channel == channel && frame.finished &&
+          model.line_admitted_at(channel, frame.line, frame.beat_cycle[0]) &&
+          frame.seq + longint'(frame.count) > expected)
+        expected = frame.seq + longint'(frame.count);
+    end
+    reg_read(channel_register(channel, CHAN_NEXT_LO), low);
+    reg_read(channel_register(channel, CHAN_NEXT_HI), high);
+    reg_read(channel_register(channel, CHAN_STATE), state);
+    if ({high, low} != expected)
+      error($sformatf("channel %0d CHAN_NEXT reads %0d, expected %0d", channel, {high, low},
+                      expected));
+    if (state[4] != (channel != IDLE_CHANNEL))
+      error($sformatf("channel %0d CHAN_STATE.STARTED is %0d", channel, state[4]));
+  end
   for (int port = 0; port < PORTS; port++)
   expect_port_counter(port, STAT_PORT_DISABLED, disabled_port[port], "STAT_PORT_DISABLED");
   figure = $sformatf("%0d records, %0d frames of lines not admitted", record_sink.beats.size(),
@@ -151,6 +174,16 @@ task automatic test_arb_modes();
 endtask
 
 // TEMPLATES
+
+task automatic type_read(int template_id, int code, int expected);
+  host_status_e result;
+  logic [31:0] data0;
+  timed_command(HOST_TYPE_READ, {13'd0, 3'(template_id), 8'(code)}, 0, 0, 0, result);
+  reg_read(REG_TABLE_DATA0, data0);
+  if (result != HOST_OK || int'(data0[2:0]) != expected)
+    error($sformatf("type read of %0d/%0d answered %s with action %0d, expected %0d",
+                    template_id, code, result.name(), data0[2:0], expected));
+endtask
 
 task automatic test_templates();
   int overflows = 0;
@@ -181,6 +214,21 @@ task automatic test_templates();
         error($sformatf("template %0d word %0d reads %08h, written %08h", t, w, value,
                         words[32*w+:32]));
     end
+  end
+
+  // Type table read-back, a code without an entry, and an action code past 4 refused
+  foreach (model.type_template[i]) begin
+    int template_id = model.type_template[i];
+    int code = model.type_code[i];
+    type_read(template_id, code, model.type_action[template_id][code]);
+  end
+  type_read(2, int'("Q"), int'(ACT_IGNORE));
+  begin
+    host_status_e result;
+    timed_command(HOST_TYPE_WRITE, {13'd0, 3'd2, 8'd1}, 32'd5, 0, 0, result);
+    if (result != HOST_ERROR)
+      error($sformatf("type write of action 5 answered %s, not ERROR", result.name()));
+    type_read(2, 1, int'(ACT_QUOTE2));
   end
 
   // Skipped messages: ignored types, unmapped keys and prices past 36 bits
@@ -356,9 +404,9 @@ task automatic test_output_modes();
   event_sink.set_ready(80);
   start_macs();
 
-  // Conflation is counted from a quiet point after the warm-up pass
-  wait_passes_done();
-  wait_cycles(2100);
+  // Conflation is counted from a quiet point after the warm-up pass, which takes 8,192 book
+  // slots of two cycles. The wait is timed so that the count does not rely on CHAN_STATE.
+  wait_cycles(30000);
   read_counter(STAT_CONFLATED, conflated_start);
   base_cycle = core_cycle;
   for (int port = 0; port < PORTS; port++)
@@ -543,6 +591,7 @@ endtask
 // and the table is filled to FULL and emptied again while traffic runs
 task automatic test_match_live();
   int delete_frame, insert_frame;
+  int deleted_slot;
   int misses[PORTS];
   longint delete_cycle, insert_cycle;
   logic [47:0] extra[$];
@@ -559,6 +608,7 @@ task automatic test_match_live();
   start_macs();
 
   wait_before_hold(2, delete_frame);
+  deleted_slot = find_key(line_key(2, 0));
   match_command(HOST_MATCH_DELETE, line_key(2, 0), 2, 0);
   delete_cycle = core_cycle;
   release_held(2, delete_frame);
@@ -577,6 +627,7 @@ task automatic test_match_live();
   end
   expect_slot(find_key(line_key(3, 1)), line_key(3, 1), 3, 1, 1);
   foreach (extra[k]) match_command(HOST_MATCH_DELETE, extra[k], 40, k % 2);
+  if (!slot_used[deleted_slot]) expect_slot(deleted_slot, 0, 0, 0, 0);
   match_command(HOST_MATCH_DELETE, line_key(2, 0), 2, 0);
 
   wait_traffic_done(400_000);
