@@ -1085,6 +1085,8 @@ package tb_model_pkg;
         message_list[i].replay_records = 0;
         message_list[i].live_record    = -1;
         message_list[i].replay_cycle   = -1;
+        message_list[i].replay_cycles.delete();
+        message_list[i].replay_stamps.delete();
       end
       for (int port = 0; port < 4; port++) begin
         foreach (port_frames[port][index]) begin
@@ -1138,23 +1140,29 @@ package tb_model_pkg;
         int offsets[$];
         int lengths[$];
         if (replays[r].last_cycle < era_start || replays[r].last_cycle >= era_end) continue;
-        if (!parse_payload(
-                channel,
-                replays[r].payload,
-                0,
-                replays[r].payload.size(),
-                session,
-                seq,
-                count,
-                offsets,
-                lengths
-            ))
-          continue;
-        for (int k = 0; k < count; k++) begin
+        // A truncated or malformed replay still delivers the messages ahead of the fault
+        void'(parse_payload(
+            channel,
+            replays[r].payload,
+            0,
+            replays[r].payload.size(),
+            session,
+            seq,
+            count,
+            offsets,
+            lengths
+        ));
+        foreach (offsets[k]) begin
           string name = message_name(channel, session, seq + k);
           if (messages.exists(name)) begin
-            messages[name].replay_cycle = replays[r].last_cycle;
-            messages[name].replay_stamp = ptp_at(replays[r].first_cycle);
+            tb_message message = messages[name];
+            // Replay is cut-through, so a record can leave before the packet's last beat
+            if (message.replay_cycle < 0 || replays[r].first_cycle < message.replay_cycle) begin
+              message.replay_cycle = replays[r].first_cycle;
+              message.replay_stamp = ptp_at(replays[r].first_cycle);
+            end
+            message.replay_cycles.push_back(replays[r].first_cycle);
+            message.replay_stamps.push_back(ptp_at(replays[r].first_cycle));
           end
         end
       end
@@ -1576,19 +1584,18 @@ package tb_model_pkg;
         int offsets[$];
         int lengths[$];
         if (replays[r].last_cycle < era_start || replays[r].last_cycle >= era_end) continue;
-        if (!parse_payload(
-                channel,
-                replays[r].payload,
-                0,
-                replays[r].payload.size(),
-                session,
-                seq,
-                count,
-                offsets,
-                lengths
-            ))
-          continue;
-        for (int k = 0; k < count; k++) begin
+        void'(parse_payload(
+            channel,
+            replays[r].payload,
+            0,
+            replays[r].payload.size(),
+            session,
+            seq,
+            count,
+            offsets,
+            lengths
+        ));
+        foreach (offsets[k]) begin
           string name = message_name(channel, session, seq + k);
           tb_message message;
           tb_op op;
@@ -1607,7 +1614,7 @@ package tb_model_pkg;
           op.message = message;
           op.session_index = message.session_index;
           op.generation = generation;
-          op.position_min = first_record_after(replays[r].last_cycle);
+          op.position_min = first_record_after(replays[r].first_cycle);
           op.position_max = records.size() + 1;
           replay_ops[channel][message.instrument].push_back(op);
         end
@@ -1907,7 +1914,8 @@ package tb_model_pkg;
       end
       if (trigger == null) return;
       if (record.reason == REASON_REPLAY || trigger.replay_records > 0) begin
-        if (record.reason == REASON_REPLAY && record.stamp != trigger.replay_stamp)
+        if (record.reason == REASON_REPLAY &&
+            !replay_stamp_seen(trigger, record.stamp, records[index].valid_cycle))
           fail($sformatf(
                "record %0d stamp %0d is not the replay packet's (%0d): %s",
                index,
@@ -1942,6 +1950,13 @@ package tb_model_pkg;
                )
                ));
       end
+    endfunction
+
+    // A replayed message carries the stamp of a packet that delivered it before its record
+    function bit replay_stamp_seen(tb_message message, longint unsigned stamp, longint valid_cycle);
+      foreach (message.replay_stamps[k])
+      if (message.replay_stamps[k] == stamp && message.replay_cycles[k] <= valid_cycle) return 1;
+      return 0;
     endfunction
 
     // Last record of every touched instrument against the view with everything applied

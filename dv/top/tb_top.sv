@@ -737,6 +737,7 @@ module tb_top;
   endtask
 
   `include "tb_top_tests.svh"
+  `include "tb_top_tests_recovery.svh"
 
   // TEST SELECTION
 
@@ -749,7 +750,8 @@ module tb_top;
     if ($value$plusargs("max_cycles=%d", limit)) watchdog_limit = limit;
     model.debug = $test$plusargs("model_debug");
     void'($urandom(seed));
-    run_test(test_name);
+    if (recovery_test_exists(test_name)) run_recovery_test(test_name);
+    else run_test(test_name);
     finish();
   end
 

@@ -167,8 +167,10 @@ package tb_top_pkg;
     int live_records;
     int replay_records;
     int live_record = -1;  // index of the record that applied it live
-    longint replay_cycle = -1;  // last word presented on the replay port
+    longint replay_cycle = -1;  // first beat of the earliest replay packet that carried it
     longint unsigned replay_stamp;
+    longint replay_cycles[$];  // every replay packet that delivered it
+    longint unsigned replay_stamps[$];
     longint latest_before = -1;  // latest ingress of an earlier sequence of its session
   endclass
 

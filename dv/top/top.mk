@@ -20,6 +20,8 @@ TOP_TESTS := top_one_port top_four_ports_ab top_ab_overlap top_fill_before_expir
   top_fcs_last top_rx_reset top_core_reset top_session_skew top_replay_epoch top_throughput \
   top_latency top_recovery
 MEASURE_TESTS := top_throughput top_latency top_recovery
+TOP_TESTS += top_replay_on top_replay_timeout top_replay_refresh top_replay_truncated \
+  top_session_sweep top_gap_merge top_abort_replay top_host_regs top_random_recovery
 
 CASES_DIR := dv/tests/cases
 LOAD_DIR = $(TOP_BUILD)/cases/seed$(1)

@@ -656,6 +656,339 @@ def case_replay_epoch(out, seed):
     case.write()
 
 
+# RECOVERY CASES
+
+def quote2(key, bid, ask, size=10):
+    return {"code": CODE_QUOTE2, "key": key, "bid_price": bid, "bid_size": size,
+            "ask_price": ask, "ask_size": size + 5}
+
+
+def quote1(key, side, price, size=7):
+    return {"code": CODE_QUOTE1, "key": key, "side": side, "bid_price": price, "bid_size": size}
+
+
+def halt(key, value=1):
+    return {"code": CODE_HALT, "key": key, "halt": value}
+
+
+def snapshot(channel, keys, base=3000):
+    return channel.add([quote2(channel.key_bytes(key), base + key, base + 9 + key,
+                               10 + channel.number) for key in keys])
+
+
+def line_ports(number):
+    a_port = 2 * ((number // 2) % 2)
+    return a_port, a_port + 1
+
+
+def send_lines(case, channel, ranges, start_ns, step_ns, skew_ns=200, lost=(), a_only=(),
+               marks=None, session=None):
+    # A and B carry the same packets except the lost ones (neither line) and a_only (A alone)
+    a_port, b_port = line_ports(channel.number)
+    at = Decimal(start_ns)
+    for index, (lo, hi) in enumerate(ranges):
+        if index in lost:
+            case.archive(channel, lo, hi, session)
+        else:
+            for label, value in (marks or {}).get(index, ()):
+                case.mark(a_port, label, value)
+            case.send(a_port, channel, 0, lo, hi, at, session)
+            if index not in a_only:
+                case.send(b_port, channel, 1, lo, hi, at + skew_ns, session)
+        at += step_ns
+    return at
+
+
+def case_replay_on(out, seed):
+    case = Case("replay_on", out)
+    rng = random.Random(seed)
+    for number in range(4):
+        channel = case.channel(number, keys=range(12), replay=1, window=600, every=int(number != 3),
+                               seed=seed)
+        snapshot(channel, range(14))
+        lost_lo = channel.add_random(24, "quotes")
+        channel.add_random(3, "quotes")
+        channel.add([quote2(13, 3400 + number, 3420, 33)])
+        lost_hi = channel.add_random(3, "quotes")
+        end = channel.add_random(30, "quotes")
+        ranges = (split_range(1, lost_lo, rng, 4, 8) + [(lost_lo, lost_hi)] +
+                  split_range(lost_hi, end, rng, 4, 8) + [(end, end)])
+        channel.keys += [12, 13]
+        warmup(case, channel, *line_ports(number))
+        send_lines(case, channel, ranges, WARMUP_NS + 150 * number, 450,
+                   lost={ranges.index((lost_lo, lost_hi))})
+    case.write()
+
+
+def case_replay_timeout(out, seed):
+    case = Case("replay_timeout", out)
+    rng = random.Random(seed)
+    settings = ((1, 3000), (1, 6000), (0, 0), (1, 0))
+    for number, (replay, timeout) in enumerate(settings):
+        channel = case.channel(number, keys=range(12), replay=replay, timeout=timeout, window=600,
+                               seed=seed)
+        snapshot(channel, range(12))
+        first_lo = channel.add_random(20, "quotes")
+        first_hi = channel.add_random(6, "quotes")
+        middle = channel.add_random(24, "quotes")
+        second_hi = channel.add_random(6, "quotes")
+        end = channel.add_random(16, "quotes")
+        before = split_range(1, first_lo, rng, 4, 8) + [(first_lo, first_hi)]
+        after = split_range(first_hi, middle, rng, 4, 8)
+        later = [(middle, second_hi)] + split_range(second_hi, end, rng, 4, 8) + [(end, end)]
+        warmup(case, channel, *line_ports(number))
+        start = WARMUP_NS + 150 * number
+        send_lines(case, channel, before + after, start, 450, lost={len(before) - 1})
+        # the second loss of channel 3 comes after the pass of its first gap has ended
+        send_lines(case, channel, later, start + 50000, 450, lost={0} if number == 3 else ())
+    case.write()
+
+
+def case_replay_refresh(out, seed):
+    case = Case("replay_refresh", out)
+    rng = random.Random(seed)
+    for number in range(4):
+        template = COMPACT if number == 3 else MOLD
+        channel = case.channel(number, template=template, keys=range(8), replay=1, window=600,
+                               every=int(number != 2), seed=seed)
+        key = channel.key_bytes
+        snapshot(channel, range(14))
+        lost_lo = channel.add_random(16, "quotes")
+        channel.add([quote1(key(8), "B", 3100, 21), quote2(key(9), 3105, 3112, 22), halt(key(10)),
+                     halt(key(11)), quote1(key(12), "S", 3130, 23), quote2(key(13), 3101, 3111, 24)])
+        lost_hi = channel.add_random(2, "quotes")
+        after_hi = channel.add_random(6, "quotes")
+        refresh_hi = channel.add([quote1(key(8), "B", 3200, 31), quote2(key(10), 3202, 3208, 32),
+                                  quote1(key(11), "B", 3203, 33), quote1(key(12), "B", 3204, 34)])
+        end = channel.add_random(20, "quotes")
+        ranges = (split_range(1, lost_lo, rng, 4, 8) + [(lost_lo, lost_hi), (lost_hi, after_hi)])
+        refresh_index = len(ranges)
+        ranges += [(after_hi, refresh_hi)] + split_range(refresh_hi, end, rng, 4, 8) + [(end, end)]
+        channel.keys += [8, 9, 10, 11, 12, 13]
+        warmup(case, channel, *line_ports(number))
+        start = WARMUP_NS + 150 * number
+        lost_index = refresh_index - 2
+        head = ranges[:refresh_index]
+        send_lines(case, channel, head, start, 450, lost={lost_index})
+        # the refresh leaves well after the gap is declared
+        send_lines(case, channel, ranges[refresh_index:], start + 450 * len(head) + 3000, 450,
+                   marks={0: [("refresh", number)]})
+    case.write()
+
+
+def case_replay_truncated(out, seed):
+    case = Case("replay_truncated", out)
+    rng = random.Random(seed)
+    for number in range(4):
+        channel = case.channel(number, keys=range(12), replay=1, window=600,
+                               timeout=5000 if number == 2 else 0, seed=seed)
+        snapshot(channel, range(12))
+        lost_lo = channel.add_random(20, "quotes")
+        lost_hi = channel.add_random(8, "quotes")
+        end = channel.add_random(24, "quotes")
+        ranges = (split_range(1, lost_lo, rng, 4, 8) + [(lost_lo, lost_hi)] +
+                  split_range(lost_hi, end, rng, 4, 8) + [(end, end)])
+        warmup(case, channel, *line_ports(number))
+        send_lines(case, channel, ranges, WARMUP_NS + 150 * number, 450,
+                   lost={ranges.index((lost_lo, lost_hi))})
+    case.write()
+
+
+def case_session_sweep(out, seed):
+    case = Case("session_sweep", out)
+    rng = random.Random(seed)
+    for number in range(4):
+        channel = case.channel(number, keys=range(12), replay=1, window=600, seed=seed)
+        snapshot(channel, range(12))
+        lost_lo = channel.add_random(16, "quotes")
+        lost_hi = channel.add_random(5, "quotes")
+        hole_lo = channel.add_random(12, "quotes")
+        hole_hi = channel.add_random(4, "quotes")
+        old_end = channel.add_random(4, "quotes")
+        channel.new_session(1)
+        new_end = channel.add_random(30, "quotes")
+        ranges = (split_range(1, lost_lo, rng, 4, 8) + [(lost_lo, lost_hi)] +
+                  split_range(lost_hi, hole_lo, rng, 4, 8))
+        lost = {ranges.index((lost_lo, lost_hi))}
+        tail = [(hole_lo, hole_hi), (hole_hi, old_end)]
+        warmup(case, channel, *line_ports(number))
+        start = WARMUP_NS + 150 * number
+        at = send_lines(case, channel, ranges, start, 450, lost=lost, session=1)
+        # channel 1 loses a packet just before the session changes, so its hole is still open
+        at = send_lines(case, channel, tail, at + 1500, 300, lost={0} if number == 1 else (),
+                        session=1)
+        case.mark(line_ports(number)[0], "new_session", number)
+        fresh = split_range(1, new_end, rng, 4, 8) + [(new_end, new_end)]
+        send_lines(case, channel, fresh, at - 50, 450, session=2)
+    case.write()
+
+
+def case_gap_merge(out, seed):
+    case = Case("gap_merge", out)
+    rng = random.Random(seed)
+    for number in range(4):
+        channel = case.channel(number, keys=range(12), replay=1, window=600, seed=seed)
+        snapshot(channel, range(12))
+        first_lo = channel.add_random(16, "quotes")
+        first_hi = channel.add_random(5, "quotes")
+        if number == 3:
+            # a heartbeat opens the first hole, so no message clears fresh before the second gap
+            second_lo = first_hi
+            second_hi = channel.add_random(5, "quotes")
+            middle_hi = second_hi
+        else:
+            second_lo = channel.add_random(10, "quotes")
+            second_hi = channel.add_random(5, "quotes")
+            middle_hi = second_lo
+        third_lo = channel.add_random(16, "quotes")
+        third_hi = channel.add_random(5, "quotes")
+        end = channel.add_random(16, "quotes")
+        warmup(case, channel, *line_ports(number))
+        start = WARMUP_NS + 150 * number
+        head = split_range(1, first_lo, rng, 4, 8) + [(first_lo, first_hi)]
+        if number == 3:
+            at = send_lines(case, channel, head + [(first_hi, first_hi)], start, 450,
+                            lost={len(head) - 1})
+            at = send_lines(case, channel, [(second_lo, second_hi)] +
+                            split_range(second_hi, third_lo, rng, 4, 8), at + 3000, 450, lost={0})
+        else:
+            middle = split_range(first_hi, middle_hi, rng, 4, 8)
+            at = send_lines(case, channel, head + middle, start, 450, lost={len(head) - 1})
+            at = send_lines(case, channel, [(second_lo, second_hi)] +
+                            split_range(second_hi, third_lo, rng, 4, 8), at + 2000, 450, lost={0})
+        # the third loss comes after the follow-up pass of the merge has ended
+        tail = [(third_lo, third_hi)] + split_range(third_hi, end, rng, 4, 8) + [(end, end)]
+        send_lines(case, channel, tail, start + 75000, 450, lost={0} if number == 2 else ())
+    case.write()
+
+
+def case_abort_replay(out, seed):
+    case = Case("abort_replay", out)
+    rng = random.Random(seed)
+    for number in range(4):
+        a_only = number < 2
+        channel = case.channel(number, keys=range(12), replay=1, window=600,
+                               mode=ARB_A_ONLY if a_only else ARB_FIRST, seed=seed)
+        snapshot(channel, range(12))
+        long_lo = channel.add_random(16, "quotes")
+        long_hi = channel.add_random(30, "quotes")
+        overtake_hi = channel.add_random(5, "quotes")
+        end = channel.add_random(20, "quotes")
+        a_port, b_port = line_ports(number)
+        warmup(case, channel, a_port, b_port)
+        at = Decimal(WARMUP_NS + 150 * number)
+        for lo, hi in split_range(1, long_lo, rng, 4, 8):
+            case.send(a_port, channel, 0, lo, hi, at)
+            if not a_only:
+                case.send(b_port, channel, 1, lo, hi, at + 200)
+            at += 450
+        case.mark(a_port, "long", number)
+        case.send(a_port, channel, 0, long_lo, long_hi, at)
+        # B alone carries the next packet, and its header arrives while A's long packet runs
+        case.send(a_port, channel, 0, long_hi, overtake_hi, at + 600)
+        if not a_only:
+            case.send(b_port, channel, 1, long_hi, overtake_hi, at + 40)
+        at += 1200
+        for lo, hi in split_range(overtake_hi, end, rng, 4, 8) + [(end, end)]:
+            case.send(a_port, channel, 0, lo, hi, at)
+            if not a_only:
+                case.send(b_port, channel, 1, lo, hi, at + 200)
+            at += 450
+    case.write()
+
+
+def case_host_regs(out, seed):
+    case = Case("host_regs", out)
+    rng = random.Random(seed)
+    for number in range(4):
+        channel = case.channel(number, keys=range(12), replay=int(number == 3),
+                               every=int(number != 3), window=30000 if number == 1 else 600,
+                               cap=56, seed=seed)
+        if number == 2:
+            # the sequence crosses 2**32, so both halves of CHAN_NEXT change
+            channel.next_seq[1] = (1 << 32) - 40
+        first = channel.next_seq[1]
+        snapshot(channel, range(12))
+        end = channel.add_random(80, "quotes")
+        ranges = split_range(first, end, rng, 4, 8) + [(end, end)]
+        a_port, b_port = line_ports(number)
+        case.send(a_port, channel, 0, first, first, 50 + 20 * number)
+        case.send(b_port, channel, 1, first, first, 60 + 20 * number)
+        start = WARMUP_NS + 150 * number
+        if number == 1:
+            # A loses a packet and the copy on B is held, so the hole stays open until released
+            hole = len(ranges) // 2
+            at = send_lines(case, channel, ranges[:hole], start, 450, skew_ns=300)
+            case.mark(b_port, "held", number)
+            case.send(b_port, channel, 1, *ranges[hole], at + 300, hold=1)
+            at += 450
+            send_lines(case, channel, ranges[hole + 1:], at, 450, skew_ns=300)
+        elif number == 3:
+            send_lines(case, channel, ranges, start, 450, skew_ns=300, lost={len(ranges) // 3})
+        else:
+            send_lines(case, channel, ranges, start, 450, skew_ns=300)
+    unknown = Channel(40, keys=range(2))
+    unknown.add_random(3)
+    case.send(2, unknown, 0, 1, 4, WARMUP_NS + 5000)
+    case.write()
+
+
+def case_mixed(out, seed, name):
+    # Eight channels with random settings, losses on one line or both, and session changes
+    case = Case(name, out)
+    rng = random.Random(seed * 1009 + 17)
+    for number in range(8):
+        template = COMPACT if number in (3, 6) else MOLD
+        replay = rng.random() < 0.75
+        timeout = rng.choice((0, 8000, 16000)) if replay else 0
+        channel = case.channel(number, template=template, keys=range(16), replay=int(replay),
+                               every=int(rng.random() < 0.7), window=rng.choice((400, 800, 1500)),
+                               cap=6, timeout=timeout, seed=seed * 31 + number)
+        a_port, b_port = number % 4, (number + 1) % 4
+        warmup(case, channel, a_port, b_port)
+        at = Decimal(WARMUP_NS + 97 * number)
+        for session_number in range(rng.choice((1, 2, 2))):
+            if session_number:
+                channel.new_session(rng.choice((1, 500)))
+            lo = channel.next_seq[channel.session]
+            if session_number == 0:
+                snapshot(channel, range(16), 2000 + 40 * number)
+            end = channel.add_random(rng.randint(60, 110), "quotes")
+            skew = rng.randint(-150, 600)
+            for index, (first, last) in enumerate(split_range(lo, end, rng, 2, 9)):
+                fate = rng.random()
+                session = channel.session
+                if fate < 0.07:
+                    case.archive(channel, first, last)
+                else:
+                    if fate >= 0.15:
+                        case.send(a_port, channel, 0, first, last, at, session)
+                    if fate < 0.15 or fate >= 0.23:
+                        case.send(b_port, channel, 1, first, last, at + skew, session)
+                at += rng.randint(250, 700)
+            at += rng.randint(0, 3000)
+        case.send(a_port, channel, 0, channel.next_seq[channel.session],
+                  channel.next_seq[channel.session], at + 2000)
+        case.send(b_port, channel, 1, channel.next_seq[channel.session],
+                  channel.next_seq[channel.session], at + 2100)
+    case.write()
+
+
+RECOVERY_CASES = {
+    "replay_on": case_replay_on,
+    "replay_timeout": case_replay_timeout,
+    "replay_refresh": case_replay_refresh,
+    "replay_truncated": case_replay_truncated,
+    "session_sweep": case_session_sweep,
+    "gap_merge": case_gap_merge,
+    "abort_replay": case_abort_replay,
+    "host_regs": case_host_regs,
+    "mixed_1": lambda out, seed: case_mixed(out, seed, "mixed_1"),
+    "mixed_2": lambda out, seed: case_mixed(out, seed + 1, "mixed_2"),
+    "mixed_3": lambda out, seed: case_mixed(out, seed + 2, "mixed_3"),
+}
+
+
 # LOAD CASES, GENERATED AT TEST TIME
 
 def case_load(out, seed, name, messages, gap_ratio=0, gap_channel=-1, lag_channel=-1,
@@ -707,6 +1040,7 @@ CASES = {
     "session_skew": case_session_skew,
     "replay_epoch": case_replay_epoch,
 }
+CASES.update(RECOVERY_CASES)
 
 LOADS = {
     "load_full": dict(mixed_split=True),

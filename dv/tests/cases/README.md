@@ -38,3 +38,12 @@ Two layouts are used. Template 0 is MoldUDP64-like: a 10-byte session (its last 
 | `resets` | sixteen channels at moderate load for the receive and core reset tests |
 | `session_skew` | three sessions, with B 20 µs behind A |
 | `replay_epoch` | a first gap whose replay is held until a second gap is about to be declared |
+| `replay_on` | one packet lost on both lines of four channels with replay on, instrument 13 written only in the lost packet |
+| `replay_timeout` | lost packets on channels with a recovery timeout, with replay off, and with no timeout and a second loss after the first pass |
+| `replay_refresh` | a lost packet that quotes and halts instruments 8 to 13, followed by a live refresh of some of their sides |
+| `replay_truncated` | one lost packet of eight messages a channel, for replays that the tests cut or corrupt |
+| `session_sweep` | a gap, then a new session while its pass runs, with channel 1 holding an open hole at the change |
+| `gap_merge` | a second gap during the first pass, a third after the passes, and on channel 3 a first hole opened by a heartbeat |
+| `abort_replay` | a long packet on A for an FCS error, with A only on two channels and the next packet on B alone on the other two |
+| `host_regs` | a held copy on B keeping a hole open, a sequence that crosses 2**32, a lost packet with replay on, and a match miss |
+| `mixed_1` to `mixed_3` | eight channels with random settings, random losses on one line or both, and session changes |
