@@ -773,8 +773,9 @@ endtask
 
 // SECOND GAP DURING A PASS
 // Channels 0 to 2 merge their second gap into the first one's pass. Channel 1's first record is
-// recovered before the merge. Channel 2 has a third gap after the passes, which opens a record
-// again. Channel 3's first hole is opened by a heartbeat, so fresh is still set at the second gap.
+// recovered before the merge. Channel 2 has a third gap after the follow-up flip, which set fresh,
+// so it reuses the epoch and opens a record again. Channel 3's first hole is opened by a
+// heartbeat and its first answer waits, so fresh is still set at the second gap.
 
 task automatic test_gap_merge();
   watchdog_limit = 700_000;
@@ -782,7 +783,7 @@ task automatic test_gap_merge();
   answer_delay[0] = 6000;
   answer_delay[1] = 100;
   answer_delay[2] = 6000;
-  answer_delay[3] = 100;
+  answer_delay[3] = 6000;
   start_recovery_traffic();
   finish_recovery(400_000);
 
@@ -859,8 +860,8 @@ task automatic test_gap_merge();
       if (cause_of(closing) != CAUSE_MERGED || closing.lo != second.lo || closing.hi != second.hi)
         error({"merged range not abandoned as merged: ", event_line(found[5])});
     end
-    if (channel == 2 && outcome_of(event_at(found[6])) != int'(OUTCOME_FLIP))
-      error({"gap after the follow-up pass did not flip: ", event_line(found[6])});
+    if (channel == 2 && outcome_of(event_at(found[6])) != int'(OUTCOME_REUSE))
+      error({"gap after the follow-up flip did not reuse the epoch: ", event_line(found[6])});
   end
   expect_counter(0, STAT_CHAN_REPLAY_DROP, 1, "STAT_CHAN_REPLAY_DROP");
   expect_counter(2, STAT_CHAN_REPLAY_DROP, 1, "STAT_CHAN_REPLAY_DROP");

@@ -805,8 +805,6 @@ def case_session_sweep(out, seed):
         hole_lo = channel.add_random(12, "quotes")
         hole_hi = channel.add_random(4, "quotes")
         old_end = channel.add_random(4, "quotes")
-        channel.new_session(1)
-        new_end = channel.add_random(30, "quotes")
         ranges = (split_range(1, lost_lo, rng, 4, 8) + [(lost_lo, lost_hi)] +
                   split_range(lost_hi, hole_lo, rng, 4, 8))
         lost = {ranges.index((lost_lo, lost_hi))}
@@ -818,6 +816,8 @@ def case_session_sweep(out, seed):
         at = send_lines(case, channel, tail, at + 1500, 300, lost={0} if number == 1 else (),
                         session=1)
         case.mark(line_ports(number)[0], "new_session", number)
+        channel.new_session(1)
+        new_end = channel.add_random(30, "quotes")
         fresh = split_range(1, new_end, rng, 4, 8) + [(new_end, new_end)]
         send_lines(case, channel, fresh, at - 50, 450, session=2)
     case.write()
