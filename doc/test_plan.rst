@@ -129,6 +129,25 @@ The table follows the interface specification from the ports inward. A unit test
      - hfh_hdr latency histogram, hfh_split ``test_latency``
      - ``top_throughput``, ``top_latency``, ``top_recovery``
 
+Recovery tests
+--------------
+
+The recovery tests play the host software on the replay port. A responder reads each ``EVENT_REQUEST`` from the event stream and answers it with a retransmitted packet built from the feed: in full, cut inside a message, with a zero-length message, twice, or never. Both output streams have random backpressure, and the reference model checks every record and event as in the other tests.
+
+========================  =================================================================================================================================================
+Test                      Stimulus and checks
+========================  =================================================================================================================================================
+``top_replay_on``         one packet lost on both lines of four channels, each request answered in full; one request and one recovery each, replayed sides live with ``replayed`` set, unrefreshed sides stale
+``top_replay_timeout``    no answer, a late answer, replay off and no timeout; ``TIMEOUT`` no earlier than window plus timeout, ``REPLAY_OFF`` with its declaration, ``NEW_EPOCH`` at the next flip, dropped replays counted
+``top_replay_refresh``    live refreshes of quoted and halted instruments before their replay; refused writes leave the live sides, a replayed halt after a live quote is refused whole, untouched sides take the replay
+``top_replay_truncated``  replays cut inside a message or with a zero-length message, then repeated in full or never; every sequence replayed once, recovery only after the repeat, timeout otherwise
+``top_session_sweep``     a session change during each channel's pass with the record sink held; the token merges, open records close before the old-session range, and the session event names the new session and its first sequence
+``top_gap_merge``         a second gap during the pass and a third after the follow-up flip; ``MERGED`` closures of both ranges, reuse of the epoch while ``fresh`` is set, replays of closed records dropped
+``top_abort_replay``      an FCS error in the middle of a long packet, on A alone and with B already past it; the late abort covers the undelivered rest, which is requested and recovered
+``top_host_regs``         templates and type table read back, reserved template bits, the interrupt causes raised and cleared, ``CHAN_NEXT`` and ``CHAN_STATE`` read while the channels run, statistics against the ledger
+``top_random_recovery``   three fixed random cases of eight channels with losses, replay answers of every kind, FCS errors, sink stalls and session changes; every range closed at the end
+========================  =================================================================================================================================================
+
 Cover points
 ============
 

@@ -1049,10 +1049,23 @@ package tb_model_pkg;
         // A record comes only from a message that reaches the book with this instrument
         if (!message.effect || message.instrument != int'(record.instrument)) eligible = 0;
         if (!eligible) continue;
-        if (message.live_records + message.replay_records == 0) return message;
-        best = message;
+        if (message.live_records + message.replay_records == 0 &&
+            stamp_fits(message, record.stamp, replayed, valid_cycle))
+          return message;
+        if (best == null || best.live_records + best.replay_records > 0) best = message;
       end
       return best;
+    endfunction
+
+    // Sessions can repeat a sequence number, so the record's stamp picks among the copies
+    function bit stamp_fits(tb_message message, longint unsigned stamp, bit replayed,
+                            longint valid_cycle);
+      if (replayed) return replay_stamp_seen(message, stamp, valid_cycle);
+      foreach (message.frame_starts[k])
+      if (stamp >= ptp_at(message.frame_starts[k]) &&
+          stamp <= ptp_at(message.frame_starts[k] + STAMP_LAST_CYCLE))
+        return 1;
+      return 0;
     endfunction
 
     // DELIVERIES IN AN ERA
