@@ -738,6 +738,7 @@ module tb_top;
 
   `include "tb_top_tests.svh"
   `include "tb_top_tests_modes.svh"
+  `include "tb_top_tests_recovery.svh"
 
   // TEST SELECTION
 
@@ -752,7 +753,9 @@ module tb_top;
     model.debug = $test$plusargs("model_debug");
     void'($urandom(seed));
     run_modes_test(test_name, handled);
-    if (!handled) run_test(test_name);
+    if (handled);
+    else if (recovery_test_exists(test_name)) run_recovery_test(test_name);
+    else run_test(test_name);
     finish();
   end
 
