@@ -42,55 +42,117 @@ module hfh_out #(
   import hfh_pkg::*;
 
   localparam int unsigned RECORD_SLOTS = CFG.skid_records + 1;
-  localparam int unsigned MARKER_SLOTS = 4;
-  localparam int unsigned QUEUE_DEPTH = RECORD_SLOTS + MARKER_SLOTS;
-  localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned MARKER_SLOTS = 16;  // above the eight tokens hfh_gap can have placed
   localparam int unsigned SLOT_W = $clog2(RECORD_SLOTS + 1);
   localparam int unsigned MARK_W = $clog2(MARKER_SLOTS + 1);
 
-  // ORDERED QUEUE
-  // Records and markers share one queue so a marker leaves only after every earlier record.
+  // RECORD AND MARKER QUEUES
+  // Markers wait in a queue of their own, so records held at the sink never use up marker room
+  // and the book keeps taking tokens. Each marker notes how many records had entered before it
+  // and is offered once that many have left. Records behind an offered marker wait for it, which
+  // keeps the single order of the book.
   typedef struct packed {
-    rec_t rec;
-    logic epoch;
-  } queued_t;
+    inst_t    instrument;
+    view_t    view;
+    trigger_t trigger;
+    reason_e  reason;
+  } record_entry_t;
 
-  queued_t                     queue_in;
-  queued_t                     queue_head;
-  rec_t                        head;
-  logic                        head_valid;
-  logic                        head_ready;
-  logic    [QUEUE_COUNT_W-1:0] queue_count;
-  logic                        queue_in_ready;
+  typedef struct packed {
+    outcome_t          outcome;
+    logic              epoch;
+    logic [SLOT_W-1:0] mark;
+  } marker_t;
+
+  logic                       record_in;
+  logic                       record_out;
+  logic                       marker_in;
+  logic                       marker_out;
+  record_entry_t              record_entry;
+  record_entry_t              head;
+  logic                       head_valid;
+  logic          [SLOT_W-1:0] record_count;
+  logic                       record_room;
+  marker_t                    marker_entry;
+  marker_t                    marker_head;
+  logic                       marker_valid;
+  logic          [MARK_W-1:0] marker_count;
+  logic                       marker_room;
+  logic                       marker_due;
+  logic          [SLOT_W-1:0] records_entered;  // wraps, at most RECORD_SLOTS ahead of records_left
+  logic          [SLOT_W-1:0] records_left;
+
+  assign record_in = rec_valid && !rec.marker;
+  assign marker_in = rec_valid && rec.marker;
+  assign record_out = m_rec_tvalid && m_rec_tready;
+  assign marker_out = outcome_valid && outcome_ready;
+
+  assign record_entry = '{
+          instrument: rec.instrument,
+          view: rec.view,
+          trigger: rec.trigger,
+          reason: rec.reason
+      };
 
   hfh_fifo #(
-      .item_t(queued_t),
-      .DEPTH (QUEUE_DEPTH)
-  ) u_queue (
+      .item_t(record_entry_t),
+      .DEPTH (RECORD_SLOTS)
+  ) u_records (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (rec_valid),
-      .in_ready (queue_in_ready),
-      .in_item  (queue_in),
+      .in_valid (record_in),
+      .in_ready (record_room),
+      .in_item  (record_entry),
       .out_valid(head_valid),
-      .out_ready(head_ready),
-      .out_item (queue_head),
-      .count    (queue_count)
+      .out_ready(record_out),
+      .out_item (head),
+      .count    (record_count)
   );
 
-  assign queue_in = '{rec: rec, epoch: rec_epoch};
-  assign head     = queue_head.rec;
+  assign marker_entry = '{
+          outcome: '{
+              channel: rec.marker_channel,
+              token_kind: rec.token_kind,
+              outcome: rec.outcome
+          },
+          epoch: rec_epoch,
+          mark: records_entered
+      };
+
+  hfh_fifo #(
+      .item_t(marker_t),
+      .DEPTH (MARKER_SLOTS)
+  ) u_markers (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (marker_in),
+      .in_ready (marker_room),
+      .in_item  (marker_entry),
+      .out_valid(marker_valid),
+      .out_ready(marker_out),
+      .out_item (marker_head),
+      .count    (marker_count)
+  );
+
+  assign marker_due = marker_valid && (marker_head.mark == records_left);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      records_entered <= '0;
+      records_left    <= '0;
+    end else begin
+      records_entered <= records_entered + SLOT_W'(record_in);
+      records_left    <= records_left + SLOT_W'(record_out);
+    end
+  end
 
   // CREDITS
   // Credits are registered and ask for two free slots, because the book may use one in this cycle or the next.
   logic [SLOT_W-1:0] records_held;
   logic [SLOT_W-1:0] reissues_open;
   logic [MARK_W-1:0] markers_held;
-  logic              record_in;
-  logic              marker_in;
-  logic              record_out;
-  logic              marker_out;
   logic              reissue_issue;
   logic              reissue_answer;
   logic              reissue_waits;
@@ -98,10 +160,8 @@ module hfh_out #(
   logic [  SLOT_W:0] slots_used_next;
   logic [  MARK_W:0] markers_next;
 
-  assign record_in = rec_valid && !rec.marker;
-  assign marker_in = rec_valid && rec.marker;
-  assign record_out = head_valid && head_ready && !head.marker;
-  assign marker_out = head_valid && head_ready && head.marker;
+  assign records_held = record_count;
+  assign markers_held = marker_count;
   assign reissue_issue = reissue_valid && reissue_ready;
   assign reissue_answer = record_in && (rec.reason == REASON_CONFLATED);
   assign reissue_waits = reissue_valid && !reissue_ready;
@@ -116,17 +176,13 @@ module hfh_out #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      records_held  <= '0;
       reissues_open <= '0;
-      markers_held  <= '0;
       rec_credit    <= 1'b0;
       marker_credit <= 1'b0;
       reissue_held  <= 1'b0;
     end else begin
       reissue_held  <= reissue_waits;
-      records_held  <= records_held + SLOT_W'(record_in) - SLOT_W'(record_out);
       reissues_open <= reissues_open + SLOT_W'(reissue_issue) - SLOT_W'(reissue_answer);
-      markers_held  <= markers_held + MARK_W'(marker_in) - MARK_W'(marker_out);
       rec_credit    <= slots_used_next + 2 <= (SLOT_W + 1)'(RECORD_SLOTS);
       marker_credit <= markers_next + 2 <= (MARK_W + 1)'(MARKER_SLOTS);
     end
@@ -184,14 +240,12 @@ module hfh_out #(
   end
 
   // OUTPUT STAGE
-  // The head drives the stream directly, so a record leaves the cycle after it is queued.
-  assign m_rec_tvalid       = head_valid && !head.marker;
-  assign m_rec_tdata        = record;
+  // The heads drive the streams directly, so a record leaves the cycle after it is queued.
+  assign m_rec_tvalid  = head_valid && !marker_due;
+  assign m_rec_tdata   = record;
 
-  assign outcome_valid      = head_valid && head.marker;
-  assign outcome.channel    = head.marker_channel;
-  assign outcome.token_kind = head.token_kind;
-  assign outcome.outcome    = head.outcome;
+  assign outcome_valid = marker_due;
+  assign outcome       = marker_head.outcome;
 
   // CHANNEL EPOCHS
   // The epoch of a channel follows its markers in record order. The marker on offer shows its own
@@ -201,19 +255,17 @@ module hfh_out #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       epoch_held <= '0;
-    end else if (outcome_valid && outcome_ready) begin
-      epoch_held[head.marker_channel] <= queue_head.epoch;
+    end else if (marker_out) begin
+      epoch_held[marker_head.outcome.channel] <= marker_head.epoch;
     end
   end
 
   always_comb begin
     chan_epoch = epoch_held;
     if (outcome_valid) begin
-      chan_epoch[head.marker_channel] = queue_head.epoch;
+      chan_epoch[marker_head.outcome.channel] = marker_head.epoch;
     end
   end
-
-  assign head_ready           = head.marker ? outcome_ready : m_rec_tready;
 
   // STATISTICS
   assign stat_record.valid    = record_out;
@@ -223,9 +275,13 @@ module hfh_out #(
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
-  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> queue_in_ready
-                   && queue_count < QUEUE_COUNT_W'(QUEUE_DEPTH))
-  else $error("hfh_out: record or marker arrived with the queue full");
+  assert property (@(posedge clk) disable iff (!rst_n) record_in |-> record_room)
+  else $error("hfh_out: record arrived with the record queue full");
+  assert property (@(posedge clk) disable iff (!rst_n) marker_in |-> marker_room)
+  else $error("hfh_out: marker arrived with the marker queue full");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   marker_valid |-> SLOT_W'(marker_head.mark - records_left) <= record_count)
+  else $error("hfh_out: marker waits for more records than are queued");
   assert property (@(posedge clk) disable iff (!rst_n) records_held <= SLOT_W'(RECORD_SLOTS))
   else $error("hfh_out: record slots overrun");
   assert property (@(posedge clk) disable iff (!rst_n) markers_held <= MARK_W'(MARKER_SLOTS))

@@ -237,6 +237,30 @@ module tb_hfh_out;
     end
   endtask
 
+  // Eight markers, as many tokens as hfh_gap can have placed, behind records held at the sink.
+  // The book must never find marker credit withheld here, because it would stop taking messages.
+  task automatic held_markers(input int unsigned count);
+    for (int unsigned index = 0; index < count; index++) begin
+      book_rec_t item = '0;
+      bit epoch = 1'($urandom);
+      @(negedge clk);
+      if (!marker_credit) begin
+        $error("marker credit withheld for marker %0d behind a held sink", index);
+        errors++;
+      end
+      item.marker         = 1'b1;
+      item.marker_channel = 6'(index);
+      item.outcome        = outcome_e'($urandom_range(2));
+      rec       <= item;
+      rec_valid <= 1'b1;
+      rec_epoch <= epoch;
+      epoch_expected.push_back(epoch);
+      expected.push_back(item);
+      @(negedge clk);
+      rec_valid <= 1'b0;
+    end
+  endtask
+
   task automatic drain();
     int guard = 0;
     while ((expected.size() != 0 || dirty_expected.size() != 0 || reissue_pending.size() != 0)
@@ -275,6 +299,13 @@ module tb_hfh_out;
     sink_hold_percent = 100;
     book_slot(1000);
     sink_hold_percent = 0;
+    drain();
+
+    // Markers queued behind a stopped sink
+    sink_hold_percent = 100;
+    book_slot(40);
+    held_markers(8);
+    sink_hold_percent = 10;
     drain();
 
     // Wide spread with the sink stopped, so the dirty FIFO pointers wrap
