@@ -2,7 +2,6 @@
 
 localparam int CAUSE_NEW_EPOCH = 3;
 localparam int CAUSE_SESSION_RESET = 4;
-localparam int CAUSE_NO_RECORD = 6;
 
 // HOST REPLAY RESPONDER
 // Plays the host software that answers EVENT_REQUEST with retransmitted packets.
@@ -69,7 +68,6 @@ endfunction
 // Message offsets of a replay payload, by the channel's template
 function automatic void payload_messages(int channel, const ref byte unsigned packet[],
                                          output int offsets[$], output int lengths[$]);
-  layout_t layout = model.layouts[model.channels[channel].template_id];
   longint unsigned session, seq;
   int count;
   void'(model.parse_payload(channel, packet, 0, packet.size(), session, seq, count, offsets,
@@ -230,7 +228,7 @@ function automatic int replay_record_count(int channel, longint unsigned lo, lon
   return count;
 endfunction
 
-// Last core cycle at which the packet starting at seq was still on its way in on either line
+// Last beat of the earlier copy of the packet that starts at seq
 function automatic longint packet_done_cycle(int channel, longint unsigned seq);
   longint earliest = -1;
   for (int port = 0; port < PORTS; port++) begin
