@@ -296,7 +296,16 @@ task automatic test_ticker_keys();
       release_held(3, delete_frame);
       deleted_gone = 1;
     end
-    if (!full) begin
+    if (!full && attempts % 8 == 7) begin
+      // An insert of a key in use updates it in place while its messages are looked up
+      int pick = (attempts / 8) % model.ticker_key.size();
+      longint unsigned key = model.ticker_key[pick];
+      timed_command(HOST_TICKER_INSERT, 0, key[31:0], key[63:32], 32'(model.ticker_target[pick]),
+                    result);
+      attempts++;
+      if (result != HOST_OK)
+        error($sformatf("update of ticker %016h in use answered %s", key, result.name()));
+    end else if (!full) begin
       longint unsigned key = {8'h52, 24'($urandom), 32'($urandom)};
       timed_command(HOST_TICKER_INSERT, 0, key[31:0], key[63:32], 32'($urandom_range(8191)),
                     result);
@@ -741,7 +750,7 @@ task automatic test_book_window();
     host_status_e result;
     logic [31:0] words[16];
     read.instrument = $urandom_range(7);
-    read.venue = $urandom_range(5);
+    read.venue = $urandom_range(VENUES - 1);
     timed_command(HOST_BOOK_READ, {7'd0, 1'($urandom), 3'(read.venue), 13'(read.instrument)}, 0,
                   0, 0, result);
     read.issued = command_issued;
