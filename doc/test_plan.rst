@@ -134,8 +134,8 @@ Run-time modes and tables
 
 These top-level tests run several modes, templates and table commands at once under traffic, with random backpressure on both output streams.
 
-* ``top_arb_modes`` runs first-arrival, A-only and B-only channels together and changes the mode of four running channels, and checks each gap and the disabled-line counters.
-* ``top_templates`` runs four templates with different header, length and field layouts, price scales 0, 2, 4 and 7, every action, prices at and past 36 bits and a field cut by the field window.
+* ``top_arb_modes`` runs first-arrival, A-only and B-only channels together, changes the mode of four running channels, and checks each gap, the disabled-line counters and ``CHAN_NEXT``.
+* ``top_templates`` runs four templates with different header, length and field layouts, price scales 0, 2, 4 and 7, every action, prices at and past 36 bits, a field cut by the field window and a map entry without its valid bit.
 * ``top_ticker_keys`` runs locate and ticker channels while the ticker table fills to FULL, and inserts and deletes two tickers in use at held frames.
 * ``top_output_modes`` runs every-change and consolidated channels under long record-sink stalls and checks each last view, the suppression of unchanged views and ``STAT_CONFLATED``.
 * ``top_header_errors`` sends frames failing each header check, non-UDP frames, fragments, a double tag and an unknown group, and reads back every port counter.

@@ -75,6 +75,7 @@ endtask
 task automatic test_arb_modes();
   localparam int FIRST_CHANGED = 12;
   localparam int IDLE_CHANNEL = 16;  // mode 3, neither line
+  localparam int LAST_CHANNEL = 17;  // disabled
   int new_mode[4] = '{int'(ARB_A_ONLY), int'(ARB_B_ONLY), int'(ARB_FIRST), int'(ARB_FIRST)};
   int disabled_channel[MAX_CASE_CHANNELS];
   int disabled_port[PORTS];
@@ -122,8 +123,8 @@ task automatic test_arb_modes();
   expect_events(EVENT_DECLARED, 12, "declared");
   expect_events(EVENT_ABANDONED, 12, "abandoned");
   expect_events(EVENT_REQUEST, 0, "request");
-  for (int channel = 0; channel <= IDLE_CHANNEL; channel++) begin
-    int expected = channel >= 4 && channel != IDLE_CHANNEL;
+  for (int channel = 0; channel <= LAST_CHANNEL; channel++) begin
+    int expected = channel >= 4 && channel < IDLE_CHANNEL;
     if (model.event_count(EVENT_DECLARED, channel) != expected)
       error($sformatf("channel %0d declared %0d gaps, expected %0d", channel,
                       model.event_count(EVENT_DECLARED, channel), expected));
@@ -142,12 +143,12 @@ task automatic test_arb_modes();
       end
     end
   end
-  for (int channel = 0; channel <= IDLE_CHANNEL; channel++)
+  for (int channel = 0; channel <= LAST_CHANNEL; channel++)
   expect_channel_counter(channel, STAT_CHAN_DISABLED, disabled_channel[channel],
                          "STAT_CHAN_DISABLED");
 
-  // next ends at the last sequence an admitted line carried, and channel 16 never started
-  for (int channel = 0; channel <= IDLE_CHANNEL; channel++) begin
+  // next ends at the last sequence an admitted line carried, and channels 16 and 17 never start
+  for (int channel = 0; channel <= LAST_CHANNEL; channel++) begin
     longint unsigned expected = 0;
     logic [31:0] low, high, state;
     for (int port = 0; port < PORTS; port++)
@@ -164,7 +165,7 @@ task automatic test_arb_modes();
     if ({high, low} != expected)
       error($sformatf("channel %0d CHAN_NEXT reads %0d, expected %0d", channel, {high, low},
                       expected));
-    if (state[4] != (channel != IDLE_CHANNEL))
+    if (state[4] != (channel < IDLE_CHANNEL))
       error($sformatf("channel %0d CHAN_STATE.STARTED is %0d", channel, state[4]));
   end
   for (int port = 0; port < PORTS; port++)
@@ -191,6 +192,19 @@ task automatic test_templates();
   int halts = 0;
   watchdog_limit = 500_000;
   bring_up(case_directory, "templates");
+
+  // Locate 7 of venue 6 loses its valid bit, so its messages are skipped
+  begin
+    host_status_e result;
+    logic [31:0] data0;
+    timed_command(HOST_MAP_WRITE, {8'd0, 3'd6, 13'd7}, 32'd7, 0, 0, result);
+    timed_command(HOST_MAP_READ, {8'd0, 3'd6, 13'd7}, 0, 0, 0, result);
+    reg_read(REG_TABLE_DATA0, data0);
+    if (result != HOST_OK || data0[13:0] != 14'd7)
+      error($sformatf("map read answered %s with %08h", result.name(), data0));
+    model.map_instrument.delete(longint'(6) << 32 | 7);
+    model.build_feed();
+  end
   record_sink.set_ready(85);
   event_sink.set_ready(80);
   start_macs();

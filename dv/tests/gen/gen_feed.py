@@ -800,12 +800,14 @@ def case_arb_modes(out, seed):
         end = channel.next_seq[1]
         heartbeats(case, channel, [(line, ports[line]) for line in range(2)
                                    if admitted(modes[number][1], line)], end, start + 60000)
-    # Mode 3 admits neither line, so channel 16 never starts
-    idle = case.channel(16, mode=3, keys=range(24, 28), window=1500, seed=seed)
-    end = idle.add(grid_messages(idle, rng, 12, 2))
-    ranges = split_range(1, end, rng, 3, 4)
-    for line in range(2):
-        stream(case, line, idle, line, ranges, WARMUP_NS + 5000 + 150 * line, 900)
+    # Channel 16 is in mode 3, which admits neither line, and channel 17 is disabled
+    for number, mode, enable in ((16, 3, 1), (17, ARB_FIRST, 0)):
+        idle = case.channel(number, mode=mode, enable=enable, keys=range(24, 28), window=1500,
+                            seed=seed)
+        end = idle.add(grid_messages(idle, rng, 12, 2))
+        ranges = split_range(1, end, rng, 3, 4)
+        for line in range(2):
+            stream(case, line, idle, line, ranges, WARMUP_NS + 5000 + 150 * line, 900)
     case.write()
 
 

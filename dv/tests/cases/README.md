@@ -39,7 +39,7 @@ Two layouts are used by the earlier cases. Template 0 is MoldUDP64-like: a 10-by
 | `resets` | sixteen channels at moderate load for the receive and core reset tests |
 | `session_skew` | three sessions, with B 20 µs behind A |
 | `replay_epoch` | a first gap whose replay is held until a second gap is about to be declared |
-| `arb_modes` | first-arrival, A-only and B-only channels, four of which change mode between two phases, each admitted line losing one packet |
+| `arb_modes` | first-arrival, A-only and B-only channels, four of which change mode between two phases, each admitted line losing one packet, and a channel in mode 3 and a disabled one sending on both lines |
 | `templates` | three further templates (no session and 5-byte prices at scale 0, fixed 20-byte messages at scale 7, 72-byte ticker messages with a field cut by the field window) beside template 0 |
 | `ticker_keys` | locate and ticker channels on the same instruments, and two tickers of channel 7 that the test inserts and deletes at held frames |
 | `output_modes` | every-change and consolidated channels on instruments of their own, with a third of the quotes repeated |
