@@ -39,10 +39,6 @@ task automatic wait_before_hold(int port, int index);
   wait_cycles(300);
 endtask
 
-function automatic longint last_beat_cycle(tb_frame frame);
-  return frame.beat_cycle[frame.last_beat()];
-endfunction
-
 // Messages delivered on a channel that the book must skip, as the model decodes them
 function automatic int skipped_messages(int channel);
   int count = 0;
@@ -130,7 +126,7 @@ task automatic test_arb_modes();
                       model.event_count(EVENT_DECLARED, channel), expected));
   end
 
-  // Frames of a line the mode does not admit
+  // Frames of a disabled channel or of a line its mode does not admit
   foreach (disabled_channel[c]) disabled_channel[c] = 0;
   foreach (disabled_port[p]) disabled_port[p] = 0;
   for (int port = 0; port < PORTS; port++) begin
@@ -639,6 +635,9 @@ task automatic test_match_live();
   match_command(HOST_MATCH_INSERT, line_key(3, 1), 3, 1);
   insert_cycle = core_cycle;
   release_held(3, insert_frame);
+
+  // An insert of a present key updates it in its slot
+  match_command(HOST_MATCH_INSERT, line_key(0, 0), 0, 0);
 
   // Keys of no channel until the placement rule runs out of slots, then one refused
   for (int n = 0; n < MATCH_SLOTS; n++) begin
