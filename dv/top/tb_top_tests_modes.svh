@@ -273,6 +273,7 @@ endtask
 // uses, and two tickers of channel 7 are inserted and deleted at held frames.
 task automatic test_ticker_keys();
   localparam int GUARANTEED = 9216;
+  localparam longint unsigned FIRST_SEQ = 1001;  // first sequence of every channel of the case
   longint unsigned inserted[$];
   longint unsigned refused;
   host_status_e result;
@@ -287,7 +288,8 @@ task automatic test_ticker_keys();
   bring_up(case_directory, "ticker_keys");
   insert_frame = marked_frame(3, "insert", 7);
   delete_frame = marked_frame(3, "delete", 7);
-  foreach (model.span_key[s]) if (model.span_first[s] <= 1001) span_command(s, HOST_TICKER_INSERT);
+  foreach (model.span_key[s])
+  if (model.span_first[s] <= FIRST_SEQ) span_command(s, HOST_TICKER_INSERT);
   record_sink.set_ready(85);
   event_sink.set_ready(80);
   start_macs();
@@ -296,13 +298,15 @@ task automatic test_ticker_keys();
   while (!full || !inserted_late || !deleted_gone) begin
     if (!inserted_late && port_frames[3][insert_frame-1].finished) begin
       wait_before_hold(3, insert_frame);
-      foreach (model.span_key[s]) if (model.span_first[s] > 1001) span_command(s, HOST_TICKER_INSERT);
+      foreach (model.span_key[s])
+      if (model.span_first[s] > FIRST_SEQ) span_command(s, HOST_TICKER_INSERT);
       release_held(3, insert_frame);
       inserted_late = 1;
     end
     if (!deleted_gone && port_frames[3][delete_frame-1].finished) begin
       wait_before_hold(3, delete_frame);
-      foreach (model.span_key[s]) if (model.span_first[s] <= 1001) span_command(s, HOST_TICKER_DELETE);
+      foreach (model.span_key[s])
+      if (model.span_first[s] <= FIRST_SEQ) span_command(s, HOST_TICKER_DELETE);
       release_held(3, delete_frame);
       deleted_gone = 1;
     end
