@@ -39,10 +39,6 @@ task automatic wait_before_hold(int port, int index);
   wait_cycles(300);
 endtask
 
-function automatic longint last_beat_cycle(tb_frame frame);
-  return frame.beat_cycle[frame.last_beat()];
-endfunction
-
 // Messages delivered on a channel that the book must skip, as the model decodes them
 function automatic int skipped_messages(int channel);
   int count = 0;
@@ -75,6 +71,7 @@ endtask
 task automatic test_arb_modes();
   localparam int FIRST_CHANGED = 12;
   localparam int IDLE_CHANNEL = 16;  // mode 3, neither line
+  localparam int LAST_CHANNEL = 17;  // disabled
   int new_mode[4] = '{int'(ARB_A_ONLY), int'(ARB_B_ONLY), int'(ARB_FIRST), int'(ARB_FIRST)};
   int disabled_channel[MAX_CASE_CHANNELS];
   int disabled_port[PORTS];
@@ -122,14 +119,14 @@ task automatic test_arb_modes();
   expect_events(EVENT_DECLARED, 12, "declared");
   expect_events(EVENT_ABANDONED, 12, "abandoned");
   expect_events(EVENT_REQUEST, 0, "request");
-  for (int channel = 0; channel <= IDLE_CHANNEL; channel++) begin
-    int expected = channel >= 4 && channel != IDLE_CHANNEL;
+  for (int channel = 0; channel <= LAST_CHANNEL; channel++) begin
+    int expected = channel >= 4 && channel < IDLE_CHANNEL;
     if (model.event_count(EVENT_DECLARED, channel) != expected)
       error($sformatf("channel %0d declared %0d gaps, expected %0d", channel,
                       model.event_count(EVENT_DECLARED, channel), expected));
   end
 
-  // Frames of a line the mode does not admit
+  // Frames of a disabled channel or of a line its mode does not admit
   foreach (disabled_channel[c]) disabled_channel[c] = 0;
   foreach (disabled_port[p]) disabled_port[p] = 0;
   for (int port = 0; port < PORTS; port++) begin
@@ -142,12 +139,12 @@ task automatic test_arb_modes();
       end
     end
   end
-  for (int channel = 0; channel <= IDLE_CHANNEL; channel++)
+  for (int channel = 0; channel <= LAST_CHANNEL; channel++)
   expect_channel_counter(channel, STAT_CHAN_DISABLED, disabled_channel[channel],
                          "STAT_CHAN_DISABLED");
 
-  // next ends at the last sequence an admitted line carried, and channel 16 never started
-  for (int channel = 0; channel <= IDLE_CHANNEL; channel++) begin
+  // next ends at the last sequence an admitted line carried, and channels 16 and 17 never start
+  for (int channel = 0; channel <= LAST_CHANNEL; channel++) begin
     longint unsigned expected = 0;
     logic [31:0] low, high, state;
     for (int port = 0; port < PORTS; port++)
@@ -164,7 +161,7 @@ task automatic test_arb_modes();
     if ({high, low} != expected)
       error($sformatf("channel %0d CHAN_NEXT reads %0d, expected %0d", channel, {high, low},
                       expected));
-    if (state[4] != (channel != IDLE_CHANNEL))
+    if (state[4] != (channel < IDLE_CHANNEL))
       error($sformatf("channel %0d CHAN_STATE.STARTED is %0d", channel, state[4]));
   end
   for (int port = 0; port < PORTS; port++)
@@ -191,6 +188,19 @@ task automatic test_templates();
   int halts = 0;
   watchdog_limit = 500_000;
   bring_up(case_directory, "templates");
+
+  // Locate 7 of venue 6 loses its valid bit, so its messages are skipped
+  begin
+    host_status_e result;
+    logic [31:0] data0;
+    timed_command(HOST_MAP_WRITE, {8'd0, 3'd6, 13'd7}, 32'd7, 0, 0, result);
+    timed_command(HOST_MAP_READ, {8'd0, 3'd6, 13'd7}, 0, 0, 0, result);
+    reg_read(REG_TABLE_DATA0, data0);
+    if (result != HOST_OK || data0[13:0] != 14'd7)
+      error($sformatf("map read answered %s with %08h", result.name(), data0));
+    model.map_instrument.delete(longint'(6) << 32 | 7);
+    model.build_feed();
+  end
   record_sink.set_ready(85);
   event_sink.set_ready(80);
   start_macs();
@@ -263,6 +273,7 @@ endtask
 // uses, and two tickers of channel 7 are inserted and deleted at held frames.
 task automatic test_ticker_keys();
   localparam int GUARANTEED = 9216;
+  localparam longint unsigned FIRST_SEQ = 1001;  // first sequence of every channel of the case
   longint unsigned inserted[$];
   longint unsigned refused;
   host_status_e result;
@@ -277,7 +288,8 @@ task automatic test_ticker_keys();
   bring_up(case_directory, "ticker_keys");
   insert_frame = marked_frame(3, "insert", 7);
   delete_frame = marked_frame(3, "delete", 7);
-  foreach (model.span_key[s]) if (model.span_first[s] <= 1001) span_command(s, HOST_TICKER_INSERT);
+  foreach (model.span_key[s])
+  if (model.span_first[s] <= FIRST_SEQ) span_command(s, HOST_TICKER_INSERT);
   record_sink.set_ready(85);
   event_sink.set_ready(80);
   start_macs();
@@ -286,17 +298,28 @@ task automatic test_ticker_keys();
   while (!full || !inserted_late || !deleted_gone) begin
     if (!inserted_late && port_frames[3][insert_frame-1].finished) begin
       wait_before_hold(3, insert_frame);
-      foreach (model.span_key[s]) if (model.span_first[s] > 1001) span_command(s, HOST_TICKER_INSERT);
+      foreach (model.span_key[s])
+      if (model.span_first[s] > FIRST_SEQ) span_command(s, HOST_TICKER_INSERT);
       release_held(3, insert_frame);
       inserted_late = 1;
     end
     if (!deleted_gone && port_frames[3][delete_frame-1].finished) begin
       wait_before_hold(3, delete_frame);
-      foreach (model.span_key[s]) if (model.span_first[s] <= 1001) span_command(s, HOST_TICKER_DELETE);
+      foreach (model.span_key[s])
+      if (model.span_first[s] <= FIRST_SEQ) span_command(s, HOST_TICKER_DELETE);
       release_held(3, delete_frame);
       deleted_gone = 1;
     end
-    if (!full) begin
+    if (!full && attempts % 8 == 7) begin
+      // An insert of a key in use updates it in place while its messages are looked up
+      int pick = (attempts / 8) % model.ticker_key.size();
+      longint unsigned key = model.ticker_key[pick];
+      timed_command(HOST_TICKER_INSERT, 0, key[31:0], key[63:32], 32'(model.ticker_target[pick]),
+                    result);
+      attempts++;
+      if (result != HOST_OK)
+        error($sformatf("update of ticker %016h in use answered %s", key, result.name()));
+    end else if (!full) begin
       longint unsigned key = {8'h52, 24'($urandom), 32'($urandom)};
       timed_command(HOST_TICKER_INSERT, 0, key[31:0], key[63:32], 32'($urandom_range(8191)),
                     result);
@@ -617,6 +640,9 @@ task automatic test_match_live();
   insert_cycle = core_cycle;
   release_held(3, insert_frame);
 
+  // An insert of a present key updates it in its slot
+  match_command(HOST_MATCH_INSERT, line_key(0, 0), 0, 0);
+
   // Keys of no channel until the placement rule runs out of slots, then one refused
   for (int n = 0; n < MATCH_SLOTS; n++) begin
     logic [47:0] key = {8'd239, 8'd9, 16'(n), 16'(50000 + n)};
@@ -741,7 +767,7 @@ task automatic test_book_window();
     host_status_e result;
     logic [31:0] words[16];
     read.instrument = $urandom_range(7);
-    read.venue = $urandom_range(5);
+    read.venue = $urandom_range(VENUES - 1);
     timed_command(HOST_BOOK_READ, {7'd0, 1'($urandom), 3'(read.venue), 13'(read.instrument)}, 0,
                   0, 0, result);
     read.issued = command_issued;
