@@ -505,6 +505,15 @@ package hfh_pkg;
     logic       declared_now;   // HOLE_ABORT: [k, e) declared at once
   } hole_evt_t;
 
+  // hfh_arb to hfh_csr: a channel's sequence state, read between two operations of the channel
+  typedef struct packed {
+    seq_t       next;
+    logic       started;
+    logic       hole;
+    logic [7:0] ahead_pages;
+    logic [7:0] buffer_pages;  // ahead pages and pages waiting for release
+  } chan_read_rsp_t;
+
   // hfh_gap to hfh_arb: the wait window of a channel expired
   typedef struct packed {
     chan_t    channel;

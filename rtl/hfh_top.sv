@@ -197,6 +197,12 @@ module hfh_top #(
   logic         deferred_credit;
   logic         replay_done_valid;
   chan_t        replay_done_channel;
+  logic         chan_read_valid;
+  logic         chan_read_ready;
+  chan_t        chan_read_channel;
+  logic         chan_read_done;
+  chan_read_rsp_t chan_read_rsp;
+  logic [MAX_CHANNELS-1:0] chan_flags[6];  // CHAN_STATE bits 0 to 3, 6 and 7
   stat_inc_t    arb_stats         [ARB_STATS];
 
   hfh_arb #(
@@ -229,6 +235,11 @@ module hfh_top #(
       .deferred_credit  (deferred_credit),
       .replay_done_valid  (replay_done_valid),
       .replay_done_channel(replay_done_channel),
+      .chan_read_valid  (chan_read_valid),
+      .chan_read_ready  (chan_read_ready),
+      .chan_read_channel(chan_read_channel),
+      .chan_read_done   (chan_read_done),
+      .chan_read_rsp    (chan_read_rsp),
       .stat_inc         (arb_stats)
   );
 
@@ -275,6 +286,8 @@ module hfh_top #(
       .evt_tvalid       (m_evt_tvalid),
       .evt_tready       (m_evt_tready),
       .evt_tdata        (m_evt_tdata),
+      .chan_record_open (chan_flags[4]),
+      .chan_token_wait  (chan_flags[5]),
       .stat_inc         (stat_inc[STAT_UNIT_BASE+1])
   );
 
@@ -417,6 +430,10 @@ module hfh_top #(
       .dirty_push_valid     (dirty_push_valid),
       .dirty_push_instrument(dirty_push_instrument),
       .rec_epoch            (rec_epoch),
+      .chan_epoch           (chan_flags[0]),
+      .chan_merge_stale     (chan_flags[1]),
+      .chan_fresh           (chan_flags[3]),
+      .chan_sweeping        (chan_flags[2]),
       .stat_inc             (stat_inc[STAT_UNIT_BASE+4]),
       .init_done            (book_init_done)
   );
@@ -516,6 +533,12 @@ module hfh_top #(
       .book_read_req  (book_read_req),
       .book_read_done (book_read_done),
       .book_read_rsp  (book_read_rsp),
+      .chan_read_valid  (chan_read_valid),
+      .chan_read_ready  (chan_read_ready),
+      .chan_read_channel(chan_read_channel),
+      .chan_read_done   (chan_read_done),
+      .chan_read_rsp    (chan_read_rsp),
+      .chan_flags       (chan_flags),
       .init_done      (init_done),
       .event_pending  (m_evt_tvalid),
       .stat_inc       (stat_inc),

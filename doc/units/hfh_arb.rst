@@ -98,7 +98,7 @@ The tail of the second case is the wait of a packet for the other line's packet 
 Decision engine
 ===============
 
-Five kinds of operation share the engine: a header decision, a packet end (a stored packet takes effect, a heartbeat reveals a hole, an admitted packet reports its own abort), a split report, a replay packet that ended before its first kept byte, and a declare command. Each reads the channel's state word in E0, gets it forwarded from E3 when the previous operation was on the same channel, compares ``s``, ``e`` and the packet end against ``next``, the highest end seen, the two buffered runs and the previous session's reported end in E2, and applies the rules and writes the word in E3. An operation may start two cycles after the previous one, or four or more, but never three, when its read would meet the write. An operation starts only when the event FIFO has room for two events and the park table for two entries for every operation in flight.
+Six kinds of operation share the engine: a header decision, a packet end (a stored packet takes effect, a heartbeat reveals a hole, an admitted packet reports its own abort), a split report, a replay packet that ended before its first kept byte, a declare command, and a host read of the channel state for ``CHAN_NEXT`` and ``CHAN_STATE``. A read changes nothing and answers in E4 with ``next``, whether a session started, whether a hole is open, the ahead pages and the ahead pages plus the pages waiting for release. Each reads the channel's state word in E0, gets it forwarded from E3 when the previous operation was on the same channel, compares ``s``, ``e`` and the packet end against ``next``, the highest end seen, the two buffered runs and the previous session's reported end in E2, and applies the rules and writes the word in E3. An operation may start two cycles after the previous one, or four or more, but never three, when its read would meet the write. An operation starts only when the event FIFO has room for two events and the park table for two entries for every operation in flight.
 
 The wait window is exact. A hole's opening cycle is stored in the state word, and an operation that would fill it compares its own effect cycle with ``t0 + W``. A fill that takes effect in ``t0 + W`` or later declares the hole itself before it is decided, so a declare command that arrives afterwards finds no hole. The opening cycle also names the hole. ``HOLE_OPEN`` and a ``HOLE_ABORT`` that reopens a range carry it, and a declare command declares only when it names the open hole, so a command that arrives after a fill never declares a hole that opened behind it.
 
@@ -291,6 +291,10 @@ Ports
      - out
      - logic, ``chan_t``
      - a replay packet reached ``hfh_split`` whole
+   * - ``chan_read_valid``, ``chan_read_ready``, ``chan_read_channel``, ``chan_read_done``, ``chan_read_rsp``
+     - in, out
+     - ``chan_t``, ``chan_read_rsp_t``
+     - host reads of a channel's state from ``hfh_csr``
    * - ``deferred_credit``
      - in
      - logic

@@ -162,6 +162,10 @@ Ports
      - in
      - logic, ``chan_t``
      - an admitted packet reached ``hfh_split`` whole
+   * - ``chan_record_open``, ``chan_token_wait``
+     - out
+     - ``logic [64]``
+     - per channel, an open record and a token waiting for its outcome, for ``CHAN_STATE``
    * - ``evt_tvalid``, ``evt_tready``, ``evt_tdata``
      - out
      - 320 bits

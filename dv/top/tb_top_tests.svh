@@ -24,6 +24,59 @@ task automatic test_one_port();
   figure = $sformatf("%0d records", record_sink.beats.size());
 endtask
 
+// CHAN_NEXT and CHAN_STATE read while the channels run and once they are quiet
+task automatic read_channel_state(int channel, output longint unsigned next,
+                                  output logic [31:0] state);
+  logic [31:0] low, high;
+  reg_read(channel_register(channel, CHAN_NEXT_LO), low);
+  reg_read(channel_register(channel, CHAN_NEXT_HI), high);
+  reg_read(channel_register(channel, CHAN_STATE), state);
+  next = {high, low};
+endtask
+
+task automatic test_chan_state();
+  longint unsigned seen[$];
+  int reads = 0;
+  watchdog_limit = 400_000;
+  bring_up(case_directory, "one_port");
+  start_macs();
+  while (!macs_done()) begin
+    longint unsigned next;
+    logic [31:0] state;
+    wait_cycles(300);
+    read_channel_state(0, next, state);
+    reads++;
+    if (seen.size() != 0 && next < seen[$])
+      error($sformatf("CHAN_NEXT went back from %0d to %0d", seen[$], next));
+    if (state[31:24] != 0 || state[23:16] < state[15:8] || state[23:16] > 64)
+      error($sformatf("CHAN_STATE %08h out of range", state));
+    if (next != 0 && !state[4]) error($sformatf("CHAN_NEXT %0d without STARTED", next));
+    if (seen.size() == 0 || next != seen[$]) seen.push_back(next);
+  end
+  wait_traffic_done(200_000);
+  wait_passes_done();
+  wait_quiet(3000);
+  check_model(era_start, core_cycle + 1);
+  if (seen.size() < 3)
+    error($sformatf("CHAN_NEXT took %0d values while the channel ran", seen.size()));
+  for (int channel = 0; channel < MAX_CASE_CHANNELS; channel++) begin
+    longint unsigned next;
+    logic [31:0] state;
+    logic [31:0] expected;
+    string name = $sformatf("%0d/0", channel);
+    if (!model.channels[channel].used || !model.session_end.exists(name)) continue;
+    read_channel_state(channel, next, state);
+    // Quiet: started, no hole, record, token, pass or buffered page, and a message since the flip
+    expected = 32'h10 | 32'(model.token_generation[channel] % 2);
+    if (next != model.session_end[name])
+      error($sformatf("channel %0d CHAN_NEXT %0d, expected %0d", channel, next,
+                      model.session_end[name]));
+    if (state != expected)
+      error($sformatf("channel %0d CHAN_STATE %08h, expected %08h", channel, state, expected));
+  end
+  figure = $sformatf("%0d reads while running, %0d values of CHAN_NEXT", reads, seen.size());
+endtask
+
 task automatic test_four_ports_ab();
   watchdog_limit = 600_000;
   bring_up(case_directory, "four_ports_ab");
@@ -659,6 +712,7 @@ endfunction
 task automatic run_test(string name);
   case (name)
     "top_one_port": test_one_port();
+    "top_chan_state": test_chan_state();
     "top_four_ports_ab": test_four_ports_ab();
     "top_ab_overlap": test_ab_overlap();
     "top_fill_before_expiry": test_fill_before_expiry();

@@ -49,6 +49,13 @@ module hfh_arb #(
     output logic           replay_done_valid,
     output hfh_pkg::chan_t replay_done_channel,
 
+    // Host reads of a channel's state from hfh_csr
+    input  logic                    chan_read_valid,
+    output logic                    chan_read_ready,
+    input  hfh_pkg::chan_t          chan_read_channel,
+    output logic                    chan_read_done,
+    output hfh_pkg::chan_read_rsp_t chan_read_rsp,
+
     output hfh_pkg::stat_inc_t stat_inc[hfh_arb_pkg::ENGINE_STATS]
 );
 
@@ -263,6 +270,11 @@ module hfh_arb #(
       .replay_end_valid  (replay_end_valid),
       .replay_end_ready  (replay_end_ready),
       .replay_end        (replay_end),
+      .chan_read_valid   (chan_read_valid && alive),
+      .chan_read_ready   (chan_read_ready),
+      .chan_read_channel (chan_read_channel),
+      .chan_read_done    (chan_read_done),
+      .chan_read_rsp     (chan_read_rsp),
       .expect_valid      (expect_valid),
       .expect_head       (expect_head),
       .expect_pop        (expect_pop),

@@ -61,6 +61,13 @@ module hfh_arb_engine #(
     input  hfh_pkg::chan_t              page_freed_channel,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Host reads of a channel's state
+    input  logic                    chan_read_valid,
+    output logic                    chan_read_ready,
+    input  hfh_pkg::chan_t          chan_read_channel,
+    output logic                    chan_read_done,
+    output hfh_pkg::chan_read_rsp_t chan_read_rsp,
+
     output hfh_pkg::stat_inc_t stat_inc[hfh_arb_pkg::ENGINE_STATS]
 );
 
@@ -117,6 +124,7 @@ module hfh_arb_engine #(
   logic take_replay_end;
   logic take_declare;
   logic take_end;
+  logic take_read;
   logic [2:0] in_flight;
 
   // RULES
@@ -183,7 +191,8 @@ module hfh_arb_engine #(
   always_comb begin
     logic others;
     logic urgent;
-    others = abort_rpt_valid || replay_end_valid || declare_cmd_valid || any_end;
+    others = abort_rpt_valid || replay_end_valid || declare_cmd_valid || any_end ||
+        chan_read_valid;
     urgent = others && (other_age == '1);
     take_head = can_issue && any_head && !urgent;
     take_abort = can_issue && !take_head && abort_rpt_valid;
@@ -191,7 +200,9 @@ module hfh_arb_engine #(
     take_declare = can_issue && !take_head && !take_abort && !take_replay_end && declare_cmd_valid;
     take_end = can_issue && !take_head && !take_abort && !take_replay_end && !take_declare &&
         any_end;
-    issue = take_head || take_abort || take_replay_end || take_declare || take_end;
+    take_read = can_issue && !take_head && !take_abort && !take_replay_end && !take_declare &&
+        !take_end && chan_read_valid;
+    issue = take_head || take_abort || take_replay_end || take_declare || take_end || take_read;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -206,10 +217,10 @@ module hfh_arb_engine #(
       if (take_end) begin
         end_rr <= end_pick + 1'b1;
       end
-      if (take_abort || take_replay_end || take_declare || take_end) begin
+      if (take_abort || take_replay_end || take_declare || take_end || take_read) begin
         other_age <= '0;
-      end else if ((abort_rpt_valid || replay_end_valid || declare_cmd_valid || any_end) &&
-                   other_age != '1) begin
+      end else if ((abort_rpt_valid || replay_end_valid || declare_cmd_valid || any_end ||
+                    chan_read_valid) && other_age != '1) begin
         other_age <= other_age + 1'b1;
       end
     end
@@ -223,6 +234,7 @@ module hfh_arb_engine #(
   end
   assign abort_rpt_ready   = take_abort;
   assign replay_end_ready  = take_replay_end;
+  assign chan_read_ready   = take_read;
   assign declare_cmd_ready = take_declare;
   assign expect_pop        = take_abort && expect_valid;
 
@@ -263,6 +275,9 @@ module hfh_arb_engine #(
       op_in.c         = replay_end.hi;
       op_in.malformed = replay_end.malformed;
       op_in.replay    = 1'b1;
+    end else if (take_read) begin
+      op_in.op      = OP_READ;
+      op_in.channel = chan_read_channel;
     end else if (take_declare) begin
       op_in.op      = OP_DECLARE;
       op_in.channel = declare_cmd.channel;
@@ -504,6 +519,30 @@ module hfh_arb_engine #(
       parks    <= rule_parks;
       relabels <= rule_relabels;
       links    <= rule_links;
+    end
+  end
+
+  // HOST READS
+  // A read is an engine operation, so it sees the channel between two of its decisions.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_read_done <= 1'b0;
+    end else begin
+      chan_read_done <= e3_valid && (e3_op.op == OP_READ);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [7:0] ahead;
+    if (e3_valid && e3_op.op == OP_READ) begin
+      ahead = 8'(e3_state.first.pages) + 8'(e3_state.second.pages);
+      chan_read_rsp <= '{
+          next: e3_state.next,
+          started: e3_state.started,
+          hole: e3_cmp.high_above_next,
+          ahead_pages: ahead,
+          buffer_pages: ahead + 8'(release_pages[e3_op.channel[CHAN_IDX_W-1:0]])
+      };
     end
   end
 

@@ -185,11 +185,12 @@ package hfh_arb_pkg;
 
   // ENGINE
 
-  typedef enum logic [1:0] {
-    OP_DECIDE  = 2'd0,
-    OP_END     = 2'd1,
-    OP_DECLARE = 2'd2,
-    OP_ABORT   = 2'd3
+  typedef enum logic [2:0] {
+    OP_DECIDE  = 3'd0,
+    OP_END     = 3'd1,
+    OP_DECLARE = 3'd2,
+    OP_ABORT   = 3'd3,
+    OP_READ    = 3'd4   // host read of the channel state, changes nothing
   } op_e;
 
   typedef struct packed {

@@ -51,6 +51,12 @@ module hfh_book #(
     output logic           dirty_push_valid,
     output hfh_pkg::inst_t dirty_push_instrument,
 
+    // Per-channel flags for host reads of CHAN_STATE
+    output logic [hfh_pkg::MAX_CHANNELS-1:0] chan_epoch,
+    output logic [hfh_pkg::MAX_CHANNELS-1:0] chan_merge_stale,
+    output logic [hfh_pkg::MAX_CHANNELS-1:0] chan_fresh,
+    output logic [hfh_pkg::MAX_CHANNELS-1:0] chan_sweeping,
+
     output hfh_pkg::stat_inc_t stat_inc,
     output logic               init_done
 );
@@ -263,6 +269,8 @@ module hfh_book #(
   );
 
   // EPOCHS
+  assign chan_epoch       = epoch;
+  assign chan_merge_stale = merge_stale;
   assign token_valid   = read_cycle && merge_token;
   assign message_valid = read_cycle && early_valid && taken;
 
@@ -281,6 +289,8 @@ module hfh_book #(
       .pass_end_channel(pass_end),
       .epoch           (epoch),
       .merge_stale     (merge_stale),
+      .fresh           (chan_fresh),
+      .pass_running    (chan_sweeping),
       .pass_start_valid(pass_start_valid),
       .pass_start      (pass_start)
   );

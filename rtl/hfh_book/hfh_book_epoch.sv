@@ -22,13 +22,13 @@ module hfh_book_epoch #(
 
     output logic [CHANNELS-1:0] epoch,
     output logic [CHANNELS-1:0] merge_stale,
+    output logic [CHANNELS-1:0] fresh,
+    output logic [CHANNELS-1:0] pass_running,
 
     output logic        pass_start_valid,
     output pass_start_t pass_start
 );
 
-  logic [CHANNELS-1:0] fresh;
-  logic [CHANNELS-1:0] pass_running;
   // Channels past CFG.channels keep no flags
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CHANNELS-1:0] epoch_next;

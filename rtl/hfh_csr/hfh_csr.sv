@@ -58,6 +58,14 @@ module hfh_csr #(
     input  logic           book_read_done,
     input  book_read_rsp_t book_read_rsp,
 
+    // Channel state for CHAN_NEXT and CHAN_STATE
+    output logic                                   chan_read_valid,
+    input  logic                                   chan_read_ready,
+    output hfh_pkg::chan_t                         chan_read_channel,
+    input  logic                                   chan_read_done,
+    input  hfh_pkg::chan_read_rsp_t                chan_read_rsp,
+    input  logic                   [hfh_pkg::MAX_CHANNELS-1:0] chan_flags [6],  // epoch to token wait
+
     // Status and statistics
     input  logic                                  init_done,
     input  logic                                  event_pending,
@@ -417,11 +425,18 @@ module hfh_csr #(
 
   // READ CHANNEL
   // A read of a counter waits for the statistics engine; every other read answers the next cycle.
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     READ_IDLE,
     READ_STAT,
-    READ_RESPOND
+    READ_RESPOND,
+    READ_CHAN,         // channel state asked of hfh_arb
+    READ_CHAN_RESPOND
   } read_state_e;
+
+  logic        chan_read_live;  // the read is of CHAN_NEXT_LO or CHAN_STATE
+  logic        chan_read_state;  // CHAN_STATE rather than CHAN_NEXT_LO
+  logic [31:0] chan_next_latch;
+  logic [31:0] chan_state_word;
 
   read_state_e                   read_state;
   logic        [AXIL_ADDR_W-1:0] read_addr;
@@ -469,7 +484,8 @@ module hfh_csr #(
       end
       SPACE_WINDOW: read_value = 32'(book_window >> (32 * read_addr[5:2]));
       SPACE_CHAN: begin
-        read_value = chan_word(chan_regs[read_channel], read_addr[4:2]);
+        read_value = (read_addr[4:2] == 3'd5) ? chan_next_latch :
+            chan_word(chan_regs[read_channel], read_addr[4:2]);
       end
       SPACE_TMPL: read_value = tmpl_regs[read_template][read_word*32+:32];
       default: read_error = 1'b1;
@@ -477,6 +493,23 @@ module hfh_csr #(
   end
 
   assign stat_read_valid = (read_state == READ_STAT);
+
+  // CHANNEL STATE
+  // CHAN_NEXT_LO and CHAN_STATE wait for an operation of the decision engine on the channel.
+  assign chan_read_live  = (read_space == SPACE_CHAN) &&
+      (read_addr[4:2] == 3'd4 || read_addr[4:2] == 3'd6);
+  assign chan_read_valid = (read_state == READ_CHAN);
+
+  always_comb begin
+    chan_state_word        = '0;
+    chan_state_word[5:0]   = {chan_read_rsp.hole, chan_read_rsp.started,
+                              chan_flags[3][chan_read_channel], chan_flags[2][chan_read_channel],
+                              chan_flags[1][chan_read_channel], chan_flags[0][chan_read_channel]};
+    chan_state_word[6]     = chan_flags[4][chan_read_channel];
+    chan_state_word[7]     = chan_flags[5][chan_read_channel];
+    chan_state_word[15:8]  = chan_read_rsp.ahead_pages;
+    chan_state_word[23:16] = chan_read_rsp.buffer_pages;
+  end
   assign stat_read_id    = STAT_ID_W'((read_addr - STAT_BASE) >> 3);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -487,6 +520,9 @@ module hfh_csr #(
       s_axil_rresp    <= RESP_OKAY;
       time_high_latch <= '0;
       stat_high_latch <= '0;
+      chan_next_latch <= '0;
+      chan_read_channel <= '0;
+      chan_read_state <= 1'b0;
     end else begin
       if (s_axil_rvalid && s_axil_rready) begin
         s_axil_rvalid <= 1'b0;
@@ -502,6 +538,10 @@ module hfh_csr #(
               end else begin
                 read_state <= READ_STAT;
               end
+            end else if (chan_read_live) begin
+              read_state        <= READ_CHAN;
+              chan_read_channel <= chan_t'(read_channel);
+              chan_read_state   <= read_addr[3];
             end else begin
               s_axil_rvalid <= 1'b1;
               s_axil_rdata  <= read_value;
@@ -515,6 +555,22 @@ module hfh_csr #(
         READ_STAT: begin
           if (stat_read_ready) begin
             read_state <= READ_RESPOND;
+          end
+        end
+        READ_CHAN: begin
+          if (chan_read_ready) begin
+            read_state <= READ_CHAN_RESPOND;
+          end
+        end
+        READ_CHAN_RESPOND: begin
+          if (chan_read_done) begin
+            read_state    <= READ_IDLE;
+            s_axil_rvalid <= 1'b1;
+            s_axil_rdata  <= chan_read_state ? chan_state_word : chan_read_rsp.next[31:0];
+            s_axil_rresp  <= RESP_OKAY;
+            if (!chan_read_state) begin
+              chan_next_latch <= chan_read_rsp.next[63:32];
+            end
           end
         end
         READ_RESPOND: begin

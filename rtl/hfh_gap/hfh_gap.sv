@@ -50,6 +50,10 @@ module hfh_gap #(
     input  logic                        evt_tready,
     output logic [hfh_pkg::EVENT_W-1:0] evt_tdata,
 
+    // Channel state for host reads
+    output logic [hfh_pkg::MAX_CHANNELS-1:0] chan_record_open,
+    output logic [hfh_pkg::MAX_CHANNELS-1:0] chan_token_wait,
+
     output hfh_pkg::stat_inc_t stat_inc
 );
 
@@ -138,6 +142,7 @@ module hfh_gap #(
       .rsp          (rsp),
       .token_pending(token_pending),
       .replay_busy  (replay_busy),
+      .record_open  (chan_record_open),
       .replay_done_valid  (replay_done_valid && alive),
       .replay_done_channel(replay_done_channel),
       .event_valid  (evt_tvalid),
@@ -146,6 +151,7 @@ module hfh_gap #(
   );
 
   assign evt_tdata = EVENT_W'(event_beat);
+  assign chan_token_wait = token_pending;
 
   // REPLAY PORT
   hfh_gap_replay #(

@@ -31,6 +31,7 @@ module hfh_gap_engine #(
     output hfh_gap_pkg::replay_rsp_t rsp,
     output logic [hfh_pkg::MAX_CHANNELS-1:0] token_pending,
     output logic [hfh_pkg::MAX_CHANNELS-1:0] replay_busy,  // an admitted packet is in flight
+    output logic [hfh_pkg::MAX_CHANNELS-1:0] record_open,  // the channel has an open record
 
     // hfh_arb passed an admitted replay packet to hfh_split whole
     input logic           replay_done_valid,
@@ -551,6 +552,13 @@ module hfh_gap_engine #(
 
   assign rewind_in_range = !(rewind_seq < ram_rdata.lo) && (rewind_seq < ram_rdata.frontier);
   assign replay_busy = hfh_pkg::MAX_CHANNELS'(busy_flags);
+
+  always_comb begin
+    record_open = '0;
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      record_open[channel] = |rec_open[RECORDS_PER_CHANNEL*channel+:RECORDS_PER_CHANNEL];
+    end
+  end
 
   // EVENT FIFO
   // Outcome and closure events use the slots reserved when their operation started.

@@ -84,6 +84,11 @@ module tb_hfh_arb;
       .abort_rpt_ready  (abort_rpt_ready),
       .abort_rpt        (abort_rpt),
       .deferred_credit  (deferred_credit),
+      .chan_read_valid  (1'b0),
+      .chan_read_ready  (),
+      .chan_read_channel('0),
+      .chan_read_done   (),
+      .chan_read_rsp    (),
       .stat_inc         (stat_inc)
   );
 
