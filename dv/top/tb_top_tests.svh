@@ -184,6 +184,62 @@ task automatic test_fill_before_expiry();
   figure = $sformatf("fill at offset %0d silent, at %0d declared", last_silent, first_declared);
 endtask
 
+// A fill around the expiry of the hole [5, 9) reaches the buffered run [9, 13), and the break
+// [13, 17) behind it opens a new hole in that decision. Whatever the fill's outcome, the new hole
+// must wait its own full window, so a declaration offered for the old hole never declares it.
+task automatic test_fill_rehole();
+  localparam int TRIALS = 16;
+  localparam int FIRST_OFFSET = -4;
+  int filled = 0;
+  int declared_old = 0;
+  longint fill_at[TRIALS];
+  int channel_of[TRIALS];
+  watchdog_limit = 600_000;
+  bring_up(case_directory, "fill_rehole");
+  start_macs();
+  for (int trial = 0; trial < TRIALS; trial++) begin
+    int hole = marked_frame(0, "hole", trial);
+    int fill = marked_frame(1, "fill", trial);
+    tb_frame hole_frame = port_frames[0][hole];
+    tb_frame fill_frame = port_frames[1][fill];
+    int window = model.channels[fill_frame.channel].window;
+    layout_t layout = model.layouts[model.channels[fill_frame.channel].template_id];
+    int count_beat = (fill_frame.payload_offset + layout.count_offset + layout.count_bytes - 1) / 8;
+    while (!hole_frame.finished) wait_cycles(1);
+    release_aligned(1, fill, count_beat,
+                    hole_frame.beat_cycle[hole_frame.last_beat()] + window + FIRST_OFFSET + trial);
+    while (!fill_frame.finished) wait_cycles(1);
+    fill_at[trial] = fill_frame.beat_cycle[count_beat];
+    channel_of[trial] = fill_frame.channel;
+  end
+  wait_traffic_done(300_000);
+  check_model(era_start, core_cycle + 1);
+  for (int trial = 0; trial < TRIALS; trial++) begin
+    int window = model.channels[channel_of[trial]].window;
+    longint declared_new = -1;
+    bit old_declared = 0;
+    foreach (event_sink.beats[e]) begin
+      event_t event_beat = event_t'(event_sink.beats[e].data);
+      if (event_beat.kind != EVENT_DECLARED || int'(event_beat.channel) != channel_of[trial])
+        continue;
+      if (event_beat.lo == 5) old_declared = 1;
+      if (event_beat.lo == 13 && declared_new < 0) declared_new = event_sink.beats[e].valid_cycle;
+    end
+    if (old_declared) declared_old++;
+    else filled++;
+    if (declared_new < 0)
+      error($sformatf("trial %0d: the new hole [13, 17) was never declared", trial));
+    else if (declared_new < fill_at[trial] + window)
+      error($sformatf("trial %0d: the new hole was declared %0d cycles after the fill, window %0d",
+                      trial, declared_new - fill_at[trial], window));
+  end
+  if (filled == 0 || declared_old == 0)
+    error($sformatf("fills did not straddle the expiry: %0d filled, %0d declared", filled,
+                    declared_old));
+  figure = $sformatf("%0d old holes filled and %0d declared, each new hole waited its window",
+                     filled, declared_old);
+endtask
+
 // Releases a held frame so that the given beat is written in the receive edge just before core
 // edge target. One stretched low phase moves the receive clock onto the needed edge.
 task automatic release_aligned(int port, int index, int beat, longint target);
@@ -713,6 +769,7 @@ task automatic run_test(string name);
   case (name)
     "top_one_port": test_one_port();
     "top_chan_state": test_chan_state();
+    "top_fill_rehole": test_fill_rehole();
     "top_four_ports_ab": test_four_ports_ab();
     "top_ab_overlap": test_ab_overlap();
     "top_fill_before_expiry": test_fill_before_expiry();

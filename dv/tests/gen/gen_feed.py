@@ -506,6 +506,26 @@ def case_fill_expiry(out, seed):
     case.write()
 
 
+def case_fill_rehole(out, seed):
+    case = Case("fill_rehole", out)
+    channels = [case.channel(number, keys=range(8), window=1000, seed=seed) for number in range(16)]
+    for channel in channels:
+        channel.add_random(24, "quotes")
+    for trial in range(16):
+        channel = channels[trial]
+        start = 300 + 4000 * trial
+        case.send(0, channel, 0, 1, 5, start)
+        case.mark(0, "hole", trial)
+        case.send(0, channel, 0, 9, 13, start + 300)
+        # a second break behind the hole opens a new hole when the fill reaches the buffered run
+        case.send(0, channel, 0, 17, 21, start + 300)
+        case.mark(1, "fill", trial)
+        case.send(1, channel, 1, 5, 9, start + 300, hold=1)
+    for channel in channels:
+        case.send(0, channel, 0, 21, 25, 300 + 4000 * 16 + 30 * channel.number)
+    case.write()
+
+
 def case_gap_replay_off(out, seed):
     case = Case("gap_replay_off", out)
     rng = random.Random(seed)
@@ -700,6 +720,7 @@ CASES = {
     "four_ports_ab": case_four_ports_ab,
     "ab_overlap": case_ab_overlap,
     "fill_expiry": case_fill_expiry,
+    "fill_rehole": case_fill_rehole,
     "gap_replay_off": case_gap_replay_off,
     "venue_clear": case_venue_clear,
     "fcs": case_fcs,

@@ -32,6 +32,7 @@ Two layouts are used. Template 0 is MoldUDP64-like: a 10-byte session (its last 
 | `four_ports_ab` | 64 channels, A and B on all four ports with the same packetization, eight channels keyed by ticker |
 | `ab_overlap` | A and B packetized differently with overlapping ranges, and a hole on A filled by a lagging B |
 | `fill_expiry` | 32 holes whose fill on B is held and released by the test one core cycle later each time |
+| `fill_rehole` | 16 holes filled around their expiry, each with a second break behind the buffered run that opens a new hole when the fill arrives |
 | `gap_replay_off` | packets lost on both lines, one channel losing a second packet during the first pass |
 | `venue_clear` | eight venues updating two instruments at once while the best venue clears its bid and another halts |
 | `fcs` | long packets on A with B lagging, for FCS errors placed by the tests |
