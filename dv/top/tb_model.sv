@@ -1378,6 +1378,17 @@ package tb_model_pkg;
                 break;
               end
             end
+            // After a replay packet was cut short, the rest [k, hi) of a requested record
+            foreach (ranges[r]) begin
+              if (!found && ranges[r].channel == channel && !ranges[r].closed &&
+                  ranges[r].requested && !ranges[r].session_range &&
+                  event_beat.hi == ranges[r].hi && event_beat.lo > ranges[r].lo &&
+                  event_beat.lo < ranges[r].hi) begin
+                found = 1;
+                if (ranges[r].generation % 2 != int'(event_beat.epoch))
+                  fail({"request epoch differs from its token's: ", event_text(event_beat)});
+              end
+            end
             if (!found) fail({"request without a declared range: ", event_text(event_beat)});
           end
           EVENT_RECOVERED: begin

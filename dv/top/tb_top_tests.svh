@@ -603,6 +603,75 @@ task automatic test_replay_epoch();
                      stale, dropped);
 endtask
 
+// Replay packets cut short: channel 0's replay of [40, 50) ends inside its fifth message, and
+// channel 1's has a length field of all ones, short of the field itself, in its third. Each must
+// ask for the rest of its record again, and the record is recovered only once the rest arrives
+// whole.
+task automatic wait_event(int kind, int channel, longint unsigned lo, longint limit,
+                          output longint at);
+  longint start = core_cycle;
+  at = -1;
+  while (at < 0 && core_cycle - start < limit) begin
+    wait_cycles(20);
+    foreach (event_sink.beats[e]) begin
+      event_t event_beat = event_t'(event_sink.beats[e].data);
+      if (int'(event_beat.kind) == kind && int'(event_beat.channel) == channel &&
+          event_beat.lo == lo && at < 0)
+        at = event_sink.beats[e].valid_cycle;
+    end
+  end
+endtask
+
+task automatic test_replay_cut();
+  longint at;
+  watchdog_limit = 900_000;
+  bring_up(case_directory, "replay_epoch");
+  start_macs();
+  for (int channel = 0; channel < 2; channel++) begin
+    byte unsigned payload[$];
+    byte unsigned packet[];
+    layout_t layout = model.layouts[model.channels[channel].template_id];
+    wait_event(EVENT_REQUEST, channel, 40, 200_000, at);
+    if (at < 0) begin
+      error($sformatf("channel %0d: no request for [40, 50)", channel));
+      continue;
+    end
+    model.replay_payload(channel, 0, 40, 50, payload);
+    packet = payload;
+    if (channel == 0) begin
+      int keep = layout.header;
+      for (int k = 0; k < 4; k++) keep += message_length(packet, keep, layout);
+      packet = new[keep + 5] (packet);
+    end else begin
+      int at_message = layout.header;
+      for (int k = 0; k < 2; k++) at_message += message_length(packet, at_message, layout);
+      for (int i = 0; i < layout.length_bytes; i++)
+        packet[at_message+layout.length_offset+i] = 8'hFF;
+    end
+    replay.enqueue(channel, packet);
+    wait_event(EVENT_REQUEST, channel, channel == 0 ? 44 : 42, 20_000, at);
+    if (at < 0) error($sformatf("channel %0d: the rest of [40, 50) was not asked for", channel));
+    wait_event(EVENT_RECOVERED, channel, 40, 2_000, at);
+    if (at >= 0) error($sformatf("channel %0d: recovered although a packet was cut", channel));
+    model.replay_payload(channel, 0, channel == 0 ? 44 : 42, 50, payload);
+    packet = payload;
+    replay.enqueue(channel, packet);
+    wait_event(EVENT_RECOVERED, channel, 40, 20_000, at);
+    if (at < 0) error($sformatf("channel %0d: not recovered after the rest arrived", channel));
+  end
+  wait_traffic_done(400_000);
+  wait_passes_done();
+  wait_quiet(3000);
+  check_model(era_start, core_cycle + 1);
+  for (int channel = 0; channel < 2; channel++) begin
+    longint unsigned value;
+    channel_counter(channel, STAT_CHAN_MALFORMED, value);
+    if (value != 1) error($sformatf("channel %0d counted %0d malformed packets", channel, value));
+  end
+  figure = $sformatf("%0d requests, %0d recovered", model.event_count(EVENT_REQUEST),
+                     model.event_count(EVENT_RECOVERED));
+endtask
+
 // MEASUREMENTS
 
 task automatic test_throughput();
@@ -770,6 +839,7 @@ task automatic run_test(string name);
     "top_one_port": test_one_port();
     "top_chan_state": test_chan_state();
     "top_fill_rehole": test_fill_rehole();
+    "top_replay_cut": test_replay_cut();
     "top_four_ports_ab": test_four_ports_ab();
     "top_ab_overlap": test_ab_overlap();
     "top_fill_before_expiry": test_fill_before_expiry();

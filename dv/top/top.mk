@@ -18,7 +18,7 @@ MEASURE_SEEDS ?= 1 2 3
 TOP_TESTS := top_one_port top_four_ports_ab top_ab_overlap top_fill_before_expiry \
   top_gap_replay_off top_venue_clear top_sink_held top_gap_sink_held top_fcs_early top_fcs_mid \
   top_fcs_last top_rx_reset top_core_reset top_session_skew top_replay_epoch top_throughput \
-  top_latency top_recovery top_chan_state top_fill_rehole
+  top_latency top_recovery top_chan_state top_fill_rehole top_replay_cut
 MEASURE_TESTS := top_throughput top_latency top_recovery
 
 CASES_DIR := dv/tests/cases
