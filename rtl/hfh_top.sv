@@ -66,6 +66,10 @@ module hfh_top #(
   localparam int unsigned STAT_ARB_BASE = STAT_HDR_BASE + PORTS * HDR_STATS;
   localparam int unsigned STAT_UNIT_BASE = STAT_ARB_BASE + ARB_STATS;
   localparam int unsigned STAT_SOURCES = STAT_UNIT_BASE + 9;
+  localparam hfh_stats_pkg::bank_map_t STAT_BANK_MAP = hfh_stats_pkg::channel_banks(
+      STAT_ARB_BASE, ARB_STATS, STAT_UNIT_BASE + 1, STAT_UNIT_BASE + 2, STAT_UNIT_BASE + 3,
+      STAT_UNIT_BASE + 4, STAT_UNIT_BASE + 7
+  );
 
   // CONFIGURATION
   chan_cfg_t chan_cfg [MAX_CHANNELS];
@@ -469,8 +473,9 @@ module hfh_top #(
   assign stat_is_drop[STAT_SOURCES-1:STAT_ARB_BASE] = '0;
 
   hfh_csr #(
-      .CFG         (CFG),
-      .STAT_SOURCES(STAT_SOURCES)
+      .CFG          (CFG),
+      .STAT_SOURCES (STAT_SOURCES),
+      .STAT_BANK_MAP(STAT_BANK_MAP)
   ) u_csr (
       .clk            (clk),
       .rst_n          (rst_n),

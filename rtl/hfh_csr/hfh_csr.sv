@@ -2,6 +2,7 @@
 module hfh_csr #(
     parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
     parameter int unsigned STAT_SOURCES = 32,
+    parameter hfh_stats_pkg::bank_map_t STAT_BANK_MAP = hfh_stats_pkg::NO_BANKS,
     parameter type host_req_t = hfh_pkg::host_req_t,
     parameter type host_rsp_t = hfh_pkg::host_rsp_t,
     parameter type book_read_req_t = hfh_pkg::book_read_req_t,
@@ -413,7 +414,9 @@ module hfh_csr #(
   logic                 stat_clearing;
 
   hfh_csr_stats #(
-      .SOURCES(STAT_SOURCES)
+      .SOURCES (STAT_SOURCES),
+      .CHANNELS(CFG.channels),
+      .BANK_MAP(STAT_BANK_MAP)
   ) u_stats (
       .clk       (clk),
       .rst_n     (rst_n),

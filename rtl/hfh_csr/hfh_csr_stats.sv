@@ -1,6 +1,8 @@
-// Statistics counters in SRAM, fed from short per-source queues of pending counts.
+// Statistics counters in SRAM fed from short per-source queues, with channel counters in banks.
 module hfh_csr_stats #(
     parameter int unsigned SOURCES = 32,
+    parameter int unsigned CHANNELS = hfh_pkg::MAX_CHANNELS,
+    parameter hfh_stats_pkg::bank_map_t BANK_MAP = hfh_stats_pkg::NO_BANKS,
     localparam int unsigned COUNTERS = hfh_pkg::STAT_COUNTERS,
     localparam int unsigned ID_W = hfh_pkg::STAT_ID_W
 ) (
@@ -19,6 +21,8 @@ module hfh_csr_stats #(
 );
 
   import hfh_pkg::*;
+  import hfh_stats_pkg::BANKS;
+  import hfh_stats_pkg::INDEX_W;
 
   // Every source and the host get a two-cycle turn at least once in TURN cycles. An entry waits at
   // most ENTRIES turns and takes at most one increment a cycle, which sizes AMOUNT_W.
@@ -49,6 +53,124 @@ module hfh_csr_stats #(
       end
     end else begin
       incoming <= increments;
+    end
+  end
+
+  // CHANNEL BANKS
+  // A pulse of a channel counter on a bank's lane goes to that bank, and every other pulse to the
+  // source's queue. The lanes of one bank pulse together only for one counter, so a bank takes
+  // every one of them in the cycle they arrive.
+  localparam int unsigned ROW_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
+  localparam int unsigned BANK_AMOUNT_W = 3;
+  localparam int unsigned LATE_W = 7;
+  localparam int unsigned BANK_WAIT_LIMIT = 16;
+
+  if (SOURCES > hfh_stats_pkg::MAX_SOURCES) begin : g_too_many_sources
+    $error("hfh_csr_stats: %0d sources do not fit the bank lane masks", SOURCES);
+  end
+
+  function automatic logic banked_id(input logic [ID_W-1:0] id);
+    return id >= ID_W'(CHAN_STAT_BASE) && id < ID_W'(CHAN_STAT_BASE + 16 * CHANNELS);
+  endfunction
+
+  function automatic logic [ROW_W-1:0] channel_of(input logic [ID_W-1:0] id);
+    return ROW_W'((id - ID_W'(CHAN_STAT_BASE)) >> 4);
+  endfunction
+
+  // Position of a bank among the built banks of its index; a read adds at most two banks
+  function automatic int unsigned slot_of(input int unsigned bank);
+    int unsigned count;
+    count = 0;
+    for (int unsigned other = 0; other < bank; other++) begin
+      if (BANK_MAP[other].lanes != '0 && BANK_MAP[other].index == BANK_MAP[bank].index) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  logic [SOURCES-1:0] banked;
+  logic [SOURCES-1:0] queued;
+  logic [SOURCES-1:0] bank_take      [BANKS];
+  logic [  BANKS-1:0] bank_clearing;
+  logic [  BANKS-1:0] sample_request;
+  logic [  BANKS-1:0] sample_done;
+  logic [       63:0] sample_value   [BANKS];
+  logic [ LATE_W-1:0] sample_late    [BANKS];
+  logic [  ROW_W-1:0] sample_row;
+
+  always_comb begin
+    banked = '0;
+    for (int bank = 0; bank < int'(BANKS); bank++) begin
+      for (int source = 0; source < int'(SOURCES); source++) begin
+        bank_take[bank][source] = BANK_MAP[bank].lanes[source] && incoming[source].valid
+            && banked_id(incoming[source].id) &&
+            incoming[source].id[INDEX_W-1:0] == BANK_MAP[bank].index;
+      end
+      banked = banked | bank_take[bank];
+    end
+    for (int source = 0; source < int'(SOURCES); source++) begin
+      queued[source] = incoming[source].valid && !banked[source];
+    end
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    if (BANK_MAP[bank].lanes != '0) begin : g_built
+      logic                     hit;
+      logic [        ROW_W-1:0] hit_row;
+      logic [BANK_AMOUNT_W-1:0] hit_amount;
+
+      if ($countones(BANK_MAP[bank].lanes) >= (1 << BANK_AMOUNT_W)) begin : g_too_many_lanes
+        $error("hfh_csr_stats: bank %0d has too many lanes", bank);
+      end
+      if (slot_of(bank) > 1) begin : g_too_many_banks
+        $error("hfh_csr_stats: index %0d has more than two banks", BANK_MAP[bank].index);
+      end
+
+      always_comb begin
+        hit        = |bank_take[bank];
+        hit_row    = '0;
+        hit_amount = '0;
+        for (int source = 0; source < int'(SOURCES); source++) begin
+          if (bank_take[bank][source]) begin
+            hit_row    = hit_row | channel_of(incoming[source].id);
+            hit_amount = hit_amount + 1'b1;
+          end
+        end
+      end
+
+      hfh_csr_bank #(
+          .ROWS      (CHANNELS),
+          .AMOUNT_W  (BANK_AMOUNT_W),
+          .LATE_W    (LATE_W),
+          .WAIT_LIMIT(BANK_WAIT_LIMIT)
+      ) u_bank (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .hit           (hit),
+          .hit_row       (hit_row),
+          .hit_amount    (hit_amount),
+          .sample_request(sample_request[bank]),
+          .sample_row    (sample_row),
+          .sample_done   (sample_done[bank]),
+          .sample_value  (sample_value[bank]),
+          .sample_late   (sample_late[bank]),
+          .clearing      (bank_clearing[bank])
+      );
+
+`ifdef HFH_ASSERT
+      for (genvar source = 0; source < SOURCES; source++) begin : g_lane_assert
+        assert property (@(posedge clk) disable iff (!rst_n) bank_take[bank][source] |-> channel_of(
+            incoming[source].id
+        ) == hit_row)
+        else $error("hfh_csr_stats: bank %0d took two counters in one cycle", bank);
+      end
+`endif
+    end else begin : g_absent
+      assign bank_clearing[bank] = 1'b0;
+      assign sample_done[bank]   = 1'b0;
+      assign sample_value[bank]  = '0;
+      assign sample_late[bank]   = '0;
     end
   end
 
@@ -88,7 +210,7 @@ module hfh_csr_stats #(
       next_slot = shifted;
       next_used = shifted_used;
       placed    = 1'b0;
-      if (incoming[source].valid) begin
+      if (queued[source]) begin
         for (int entry = 0; entry < int'(ENTRIES); entry++) begin
           if (!placed && shifted_used[entry] && shifted[entry].id == incoming[source].id
               && shifted[entry].amount != '1) begin
@@ -104,7 +226,7 @@ module hfh_csr_stats #(
           end
         end
       end
-      lost[source] = incoming[source].valid && !placed;
+      lost[source] = queued[source] && !placed;
     end
 
     always_comb begin
@@ -272,24 +394,88 @@ module hfh_csr_stats #(
     end
   end
 
-  assign clearing = (phase == PHASE_CLEAR);
+  assign clearing = (phase == PHASE_CLEAR) || (|bank_clearing);
 
   // HOST READ
   // The host's turn reads the SRAM and, in the same cycle, every queued count of the counter, so
-  // the sum is exact for the increments queued by then.
-  logic [   HELD_W-1:0] held       [SOURCES];
-  logic [  GROUP_W-1:0] group_sum  [ GROUPS];
+  // the sum is exact for the increments queued by then. The banks of a channel counter are
+  // sampled later and take off what they counted since the turn.
+  logic [   HELD_W-1:0] held         [SOURCES];
+  logic [  GROUP_W-1:0] group_sum    [ GROUPS];
   logic [PENDING_W-1:0] pending;
   logic [         63:0] stored;
   logic [          2:0] host_stage;
+  logic [    BANKS-1:0] outstanding;
+  logic [         63:0] slot_value   [      2];
+  logic [   LATE_W-1:0] slot_late    [      2];
+  logic [         63:0] queued_part;
+  logic                 queued_ready;
+  logic [         63:0] bank_part;
+  logic [         63:0] net_part;
+  logic                 finishing;
+  logic                 finish;
+  logic                 read_banked;
+  logic                 read_busy;
+
+  assign read_banked = banked_id(read_id);
+  assign sample_row  = channel_of(read_id);
+  assign finish      = queued_ready && (outstanding == '0);
+  assign read_busy   = (host_stage != '0) || queued_ready || finishing || (outstanding != '0);
+
+  always_comb begin
+    for (int bank = 0; bank < int'(BANKS); bank++) begin
+      sample_request[bank] = host_turn && read_banked && BANK_MAP[bank].lanes != '0
+          && read_id[INDEX_W-1:0] == BANK_MAP[bank].index;
+    end
+  end
+
+  // Bank samples by slot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+      for (int part = 0; part < 2; part++) begin
+        slot_value[part] <= '0;
+        slot_late[part]  <= '0;
+      end
+    end else begin
+      outstanding <= (outstanding | sample_request) & ~sample_done;
+      for (int part = 0; part < 2; part++) begin
+        logic [      63:0] value;
+        logic [LATE_W-1:0] late;
+        logic              seen;
+        value = '0;
+        late  = '0;
+        seen  = 1'b0;
+        for (int bank = 0; bank < int'(BANKS); bank++) begin
+          if (sample_done[bank] && slot_of(bank) == part) begin
+            value = value | sample_value[bank];
+            late  = late | sample_late[bank];
+            seen  = 1'b1;
+          end
+        end
+        if (host_turn) begin
+          slot_value[part] <= '0;
+          slot_late[part]  <= '0;
+        end else if (seen) begin
+          slot_value[part] <= value;
+          slot_late[part]  <= late;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_stage <= '0;
-      read_done  <= 1'b0;
-      read_data  <= '0;
-      stored     <= '0;
-      pending    <= '0;
+      host_stage   <= '0;
+      read_done    <= 1'b0;
+      read_data    <= '0;
+      stored       <= '0;
+      pending      <= '0;
+      queued_part  <= '0;
+      queued_ready <= 1'b0;
+      bank_part    <= '0;
+      net_part     <= '0;
+      finishing    <= 1'b0;
       for (int source = 0; source < int'(SOURCES); source++) begin
         held[source] <= '0;
       end
@@ -298,7 +484,8 @@ module hfh_csr_stats #(
       end
     end else begin
       host_stage <= {host_stage[1:0], host_turn};
-      read_done  <= host_stage[2];
+      finishing  <= finish;
+      read_done  <= finishing;
 
       // Queued counts of the counter
       if (host_turn) begin
@@ -339,7 +526,19 @@ module hfh_csr_stats #(
       end
 
       if (host_stage[2]) begin
-        read_data <= stored + 64'(pending);
+        queued_part  <= stored + 64'(pending);
+        queued_ready <= 1'b1;
+      end else if (finish) begin
+        queued_ready <= 1'b0;
+      end
+
+      // Sum of the parts
+      if (finish) begin
+        bank_part <= slot_value[0] + slot_value[1];
+        net_part  <= queued_part - 64'({1'b0, slot_late[0]} + {1'b0, slot_late[1]});
+      end
+      if (finishing) begin
+        read_data <= bank_part + net_part;
       end
     end
   end
@@ -354,8 +553,10 @@ module hfh_csr_stats #(
   end
   assert property (@(posedge clk) disable iff (!rst_n) read_valid && read_ready |-> read_id < ID_W'(COUNTERS))
   else $error("hfh_csr_stats: counter id out of range");
-  assert property (@(posedge clk) disable iff (!rst_n) host_turn |-> !update_valid && host_stage == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) host_turn |-> !update_valid && !read_busy)
   else $error("hfh_csr_stats: host read overlaps a fold or an earlier read");
+  assert property (@(posedge clk) disable iff (!rst_n) (sample_done & ~outstanding) == '0)
+  else $error("hfh_csr_stats: bank sample nobody asked for");
   assert property (@(posedge clk) disable iff (!rst_n) read_valid && !read_ready |=> read_valid && $stable(
       read_id
   ))

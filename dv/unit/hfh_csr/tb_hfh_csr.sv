@@ -483,6 +483,248 @@ module tb_hfh_csr;
     wide_finished = 1'b1;
   end
 
+  // ENGINE WITH CHANNEL BANKS AT PEAK RATE
+  // A third engine has the top's sources and banks. Every source pulses at the highest rate the
+  // specification allows, and every read is compared exactly with the count at the engine's turn.
+  localparam int unsigned PEAK_SOURCES = 41;
+  localparam int unsigned PEAK_ARB = 28;
+  localparam int unsigned PEAK_ARB_LANES = 4;
+  localparam int unsigned PEAK_CHAN = 32;
+  localparam int unsigned PEAK_GAP = 33;
+  localparam int unsigned PEAK_FLD = 34;
+  localparam int unsigned PEAK_SYM = 35;
+  localparam int unsigned PEAK_STALE = 36;
+  localparam int unsigned PEAK_RECORD = 37;
+  localparam int unsigned PEAK_CONFLATED = 38;
+  localparam int unsigned PEAK_MESSAGE = 39;
+  localparam int unsigned PEAK_EVENT = 40;
+  localparam int unsigned FLD_RUN = 8;
+  localparam hfh_stats_pkg::bank_map_t PEAK_BANKS = hfh_stats_pkg::channel_banks(
+      PEAK_ARB, PEAK_ARB_LANES, PEAK_GAP, PEAK_FLD, PEAK_SYM, PEAK_STALE, PEAK_MESSAGE
+  );
+
+  logic                 peak_rst_n;
+  stat_inc_t            peak_inc          [PEAK_SOURCES];
+  logic                 peak_read_valid;
+  logic                 peak_read_ready;
+  logic [STAT_ID_W-1:0] peak_read_id;
+  logic                 peak_read_done;
+  logic [         63:0] peak_read_data;
+  logic                 peak_clearing;
+  longint unsigned      peak_counts       [int unsigned];
+  longint unsigned      peak_history      [longint unsigned];
+  int unsigned          peak_watched;
+  longint unsigned      peak_cycle = 0;
+  longint unsigned      peak_turn;
+  bit                   peak_streaming = 1'b0;
+  bit                   peak_finished = 1'b0;
+  int unsigned          peak_reads;
+
+  hfh_csr_stats #(
+      .SOURCES (PEAK_SOURCES),
+      .CHANNELS(CFG.channels),
+      .BANK_MAP(PEAK_BANKS)
+  ) u_peak (
+      .clk       (clk),
+      .rst_n     (peak_rst_n),
+      .increments(peak_inc),
+      .read_valid(peak_read_valid),
+      .read_ready(peak_read_ready),
+      .read_id   (peak_read_id),
+      .read_done (peak_read_done),
+      .read_data (peak_read_data),
+      .clearing  (peak_clearing)
+  );
+
+  always @(posedge clk) begin
+    if (peak_read_valid && peak_read_ready) peak_turn = peak_cycle;
+    peak_cycle <= peak_cycle + 1;
+  end
+
+  function automatic int unsigned chan_id(input int unsigned channel, input int unsigned index);
+    return CHAN_STAT_BASE + 16 * channel + index;
+  endfunction
+
+  function automatic int unsigned port_id(input int unsigned port, input int unsigned index);
+    return PORT_STAT_BASE + 16 * port + index;
+  endfunction
+
+  // A channel other than the last one the source named
+  function automatic int unsigned next_channel(input int unsigned last);
+    int unsigned channel;
+    channel = (last + 1 + $urandom_range(CFG.channels - 2)) % CFG.channels;
+    return channel;
+  endfunction
+
+  task automatic peak_pulse(input int unsigned source, input int unsigned id);
+    peak_inc[source].valid = 1'b1;
+    peak_inc[source].id    = STAT_ID_W'(id);
+    peak_counts[id]++;
+  endtask
+
+  task automatic peak_stream(input int cycles);
+    int unsigned last[PEAK_SOURCES];
+    int unsigned fld_run = 0;
+    int unsigned phase = 0;
+    for (int source = 0; source < int'(PEAK_SOURCES); source++) last[source] = 0;
+    peak_streaming = 1'b1;
+    for (int cycle = 0; cycle < cycles; cycle++) begin
+      @(negedge clk);
+      for (int source = 0; source < int'(PEAK_SOURCES); source++) peak_inc[source] = '0;
+
+      // Fixed counters in every cycle
+      for (int port = 0; port < int'(PORTS); port++) begin
+        for (int lane = 0; lane < 4; lane++) peak_pulse(5 * port + lane, port_id(port, lane));
+        peak_pulse(5 * port + 4, GLOBAL_STAT_BASE + STAT_INIT_DROP);
+        peak_pulse(20 + 2 * port, port_id(port, STAT_PORT_HDR_DROP));
+        peak_pulse(20 + 2 * port + 1, port_id(port, STAT_PORT_MISS));
+      end
+      peak_pulse(PEAK_CHAN, GLOBAL_STAT_BASE + STAT_MATCH_FULL);
+      peak_pulse(PEAK_RECORD, GLOBAL_STAT_BASE + STAT_RECORDS);
+      peak_pulse(PEAK_CONFLATED, GLOBAL_STAT_BASE + STAT_CONFLATED);
+      peak_pulse(PEAK_EVENT, GLOBAL_STAT_BASE + STAT_EVENTS);
+
+      // Channel sources every other cycle, a rare skip shifting their phase
+      if (phase == 1 && $urandom_range(63) == 0) phase = 1;
+      else phase = (phase + 1) % 2;
+      if (phase == 0) begin
+        int unsigned channel;
+        int unsigned lanes;
+        channel = next_channel(last[PEAK_ARB]);
+        last[PEAK_ARB] = channel;
+        lanes = 1 + $urandom_range(PEAK_ARB_LANES - 1);
+        for (int lane = 0; lane < int'(lanes); lane++) begin
+          if ($urandom_range(15) == 0) begin
+            peak_pulse(PEAK_ARB + lane, port_id($urandom_range(PORTS - 1), STAT_PORT_DISABLED));
+          end else begin
+            peak_pulse(PEAK_ARB + lane, chan_id(channel,
+                                                hfh_stats_pkg::ARB_INDEX[$urandom_range(
+                                                    hfh_stats_pkg::ARB_INDICES - 1
+                                                )]));
+          end
+        end
+        last[PEAK_GAP] = next_channel(last[PEAK_GAP]);
+        if ($urandom_range(15) == 0) begin
+          peak_pulse(PEAK_GAP, GLOBAL_STAT_BASE + STAT_REPLAY_NO_CHAN);
+        end else begin
+          peak_pulse(PEAK_GAP, chan_id(last[PEAK_GAP], STAT_CHAN_REPLAY_DROP));
+        end
+        last[PEAK_SYM] = next_channel(last[PEAK_SYM]);
+        peak_pulse(PEAK_SYM, chan_id(last[PEAK_SYM], STAT_CHAN_SKIPPED));
+        last[PEAK_STALE] = next_channel(last[PEAK_STALE]);
+        peak_pulse(PEAK_STALE, chan_id(last[PEAK_STALE], STAT_CHAN_REPLAY_STALE));
+        last[PEAK_MESSAGE] = next_channel(last[PEAK_MESSAGE]);
+        peak_pulse(PEAK_MESSAGE, chan_id(last[PEAK_MESSAGE], STAT_CHAN_MESSAGES));
+      end
+
+      // Skips of hfh_fld in runs of eight cycles with one idle cycle between
+      if (fld_run < FLD_RUN) begin
+        last[PEAK_FLD] = next_channel(last[PEAK_FLD]);
+        peak_pulse(PEAK_FLD, chan_id(last[PEAK_FLD], STAT_CHAN_SKIPPED));
+        fld_run++;
+      end else begin
+        fld_run = 0;
+      end
+
+      peak_history[peak_cycle] = peak_counts.exists(peak_watched) ? peak_counts[peak_watched] : 0;
+    end
+    @(negedge clk);
+    for (int source = 0; source < int'(PEAK_SOURCES); source++) peak_inc[source] = '0;
+    peak_streaming = 1'b0;
+  endtask
+
+  task automatic peak_read(input int unsigned id, output longint unsigned value);
+    @(negedge clk);
+    peak_read_valid = 1'b1;
+    peak_read_id    = STAT_ID_W'(id);
+    do @(posedge clk); while (!peak_read_ready);
+    @(negedge clk);
+    peak_read_valid = 1'b0;
+    do @(posedge clk); while (!peak_read_done);
+    value = peak_read_data;
+  endtask
+
+  // Reads back to back while the sources run. The value must hold exactly the pulses presented
+  // two or more cycles before the engine's turn.
+  task automatic peak_read_live();
+    while (peak_streaming) begin
+      longint unsigned value;
+      longint unsigned want;
+      unique case ($urandom_range(3))
+        0: peak_watched = chan_id($urandom_range(CFG.channels - 1), STAT_CHAN_SKIPPED);
+        1: peak_watched = chan_id($urandom_range(CFG.channels - 1), STAT_CHAN_MESSAGES);
+        2: peak_watched = chan_id($urandom_range(CFG.channels - 1), $urandom_range(15));
+        default: peak_watched = $urandom_range(CHAN_STAT_BASE - 1);
+      endcase
+      peak_history.delete();
+      repeat (3) @(negedge clk);
+      peak_read(peak_watched, value);
+      if (!peak_history.exists(peak_turn - 2)) break;
+      want = peak_history[peak_turn-2];
+      peak_reads++;
+      if (value != want) begin
+        $error("peak: live read of counter %0d got %0d want %0d", peak_watched, value, want);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic peak_check(string name, bit zero);
+    for (int id = 0; id < int'(STAT_COUNTERS); id++) begin
+      longint unsigned value;
+      longint unsigned want;
+      want = (!zero && peak_counts.exists(id)) ? peak_counts[id] : 0;
+      peak_read(id, value);
+      if (value != want) begin
+        $error("%s: counter %0d got %0d want %0d", name, id, value, want);
+        errors++;
+      end
+    end
+  endtask
+
+  initial begin
+    peak_rst_n = 1'b0;
+    peak_read_valid = 1'b0;
+    peak_read_id = '0;
+    peak_reads = 0;
+    for (int source = 0; source < int'(PEAK_SOURCES); source++) peak_inc[source] = '0;
+    repeat (3) @(negedge clk);
+    peak_rst_n = 1'b1;
+    @(negedge clk);
+    while (peak_clearing) @(negedge clk);
+    fork
+      peak_stream(60000);
+      peak_read_live();
+    join
+    peak_check("peak rate with banks", 1'b0);
+
+    // Core reset under traffic, then the banks must read zero
+    fork
+      peak_stream(200);
+      begin
+        repeat (100) @(negedge clk);
+        peak_rst_n = 1'b0;
+      end
+    join
+    peak_counts.delete();
+    @(negedge clk);
+    peak_rst_n = 1'b1;
+    @(negedge clk);
+    while (peak_clearing) @(negedge clk);
+    peak_check("zero after reset", 1'b1);
+    fork
+      peak_stream(40000);
+      peak_read_live();
+    join
+    peak_check("peak rate after reset", 1'b0);
+    $display("peak: %0d live reads compared", peak_reads);
+    if (peak_reads < 1000) begin
+      $error("peak: only %0d live reads", peak_reads);
+      errors++;
+    end
+    peak_finished = 1'b1;
+  end
+
   // SEQUENCE
   initial begin
     logic [31:0] value;
@@ -734,6 +976,7 @@ module tb_hfh_csr;
     expect_read(CHAN_BASE + CHAN_CFG, 32'h0);
 
     wait (wide_finished);
+    wait (peak_finished);
     if (errors == 0) $display("PASS tb_hfh_csr seed %0d", seed);
     else $fatal(1, "FAIL tb_hfh_csr seed %0d errors %0d", seed, errors);
     $finish;
