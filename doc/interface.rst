@@ -1307,15 +1307,80 @@ Statistics
 
 Counters are 64 bits at ``STAT_BASE + 8 × id`` (``STAT_BASE`` is 0x10000), and they do not wrap in practice. Global counters have ids 0 to 63, port ``p`` counters ``64 + 16p + index`` and channel ``c`` counters ``128 + 16c + index``. Ids without a counter read zero.
 
-Each unit output that counts is a source, and a source pulses at most one increment a cycle. We keep the counters in a single-port SRAM and hold recent increments close to their sources:
+Each unit output that counts is a source, and a source pulses at most one increment a cycle. Global and port counters are kept in a single-port SRAM, fed from short queues beside their sources. Channel counters are kept in banks, one per counter index, that add an increment every cycle:
 
 * Every source has a queue of four entries, each a counter id and a count. A pulse adds to the entry of its counter, or takes a free entry when the counter has none.
-* The sources and host reads take turns in round robin. A turn lasts two cycles and folds the oldest entry of one source into the SRAM by read-modify-write. With ``S`` sources, a source that holds an entry gets a turn at least every ``T = 2(S + 2)`` cycles. ``hfh_top`` has 40 sources, so ``T`` is 84 cycles.
-* An entry lives at most four turns, and its count is wide enough for one pulse in every cycle of that time, so a count never saturates.
+* The sources and host reads take turns in round robin. A turn lasts two cycles and folds the oldest entry of one source into the SRAM by read-modify-write. With ``S`` sources, a source that holds an entry gets a turn at least every ``T = 2(S + 2)`` cycles. ``hfh_top`` has 41 sources, so ``T`` is 86 cycles.
+* A bank is a two-port register file (ASAP7 ``fakeregfile_64x64``) with one row per channel. It takes the pulses of its lanes that name its index, reads the row in the cycle after the pulse and writes the sum in the next. A write still in flight is forwarded to a read of the same row.
+* A pulse of a channel counter on a bank lane goes to the bank, and every other pulse goes to its source's queue.
 
-An increment is lost only when its source holds four other counters. This cannot happen while every source names at most four different counters in any ``4T`` cycles, whatever its rate. The sources of ``hfh_rx``, ``hfh_hdr``, ``hfh_chan`` and ``hfh_out`` and the event count each name one fixed counter, so they always meet this rule. The sources of ``hfh_arb``, ``hfh_gap``, ``hfh_fld``, ``hfh_sym`` and ``hfh_book`` do not, because they can name another channel's counter every two cycles. Under traffic spread over many channels the channel counters, ``STAT_PORT_DISABLED`` and ``STAT_REPLAY_NO_CHAN`` can therefore lose increments, and an assertion in ``hfh_csr_stats`` reports each loss.
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
 
-A counter read takes a host turn. It returns the SRAM value plus every count queued for that counter in the cycle the SRAM is read, so the value includes every increment pulsed up to the cycle in which the read address was accepted. Counters are therefore exact as soon as traffic stops. An increment pulsed later may or may not be included. The zeroing walk after a core reset takes 1,152 cycles. A pulse during the walk waits in its queue until the walk ends, and no unit of ``hfh_top`` counts that early, because the walk ends long before ``INIT_DONE``.
+   * - Bank
+     - Index
+     - Lanes
+   * - Ten banks, one per index
+     - 0 to 5, 9, 11, 12, 13
+     - the four statistics lanes of ``hfh_arb``
+   * - ``STAT_CHAN_SKIPPED``, two banks
+     - 6
+     - ``hfh_fld`` in one, ``hfh_sym`` in the other
+   * - ``STAT_CHAN_REPLAY_DROP``
+     - 7
+     - ``hfh_gap``
+   * - ``STAT_CHAN_REPLAY_STALE``
+     - 8
+     - the epoch-check lane of ``hfh_book``
+   * - ``STAT_CHAN_MESSAGES``
+     - 10
+     - the message lane of ``hfh_book``
+
+No increment is lost while two rules hold:
+
+* A source names at most four different counters outside the banks. Its queue then always has an entry for a new pulse. An entry lives at most four turns, and its count is wide enough for one pulse in every cycle of that time, so a count never saturates.
+* The lanes of one bank that pulse in the same cycle all name the same counter. The bank then adds their number to that row in one read-modify-write, whatever the rate.
+
+The sources of ``hfh_top`` keep both rules at the following rates.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 40 34
+
+   * - Source
+     - Counters
+     - Rate
+   * - ``hfh_rx``, 5 lanes a port
+     - one fixed counter a lane
+     - one a cycle
+   * - ``hfh_hdr``, 2 lanes a port
+     - one fixed counter a lane
+     - one a cycle
+   * - ``hfh_chan``, ``hfh_out`` (2 lanes), event count
+     - one fixed counter a lane
+     - one a cycle
+   * - ``hfh_arb``, 4 lanes
+     - channel counters of the one channel an operation names, and ``STAT_PORT_DISABLED`` of the four ports
+     - one operation in two cycles
+   * - ``hfh_gap``
+     - ``STAT_CHAN_REPLAY_DROP`` of any channel, and ``STAT_REPLAY_NO_CHAN``
+     - one per replay packet, never in two cycles in a row
+   * - ``hfh_fld``
+     - ``STAT_CHAN_SKIPPED`` of any channel
+     - one per message passed to ``hfh_sym``, at most eight cycles in a row
+   * - ``hfh_sym``
+     - ``STAT_CHAN_SKIPPED`` of any channel
+     - one in two cycles
+   * - ``hfh_book``, 2 lanes
+     - ``STAT_CHAN_REPLAY_STALE`` and ``STAT_CHAN_MESSAGES`` of any channel
+     - one in two cycles a lane
+
+The runs of ``hfh_fld`` are bounded because ``hfh_sym`` holds three messages and passes one to the book every other cycle. Assertions in ``hfh_csr_stats`` fire when a pulse finds its queue full, a queued count saturates, or one bank takes two counters in a cycle.
+
+A counter read takes a host turn. In that cycle the SRAM is read and every count queued for the counter is summed. For a channel counter, each bank of its index is sampled in the first cycle from the turn on in which the bank reads no increment, and the increments of that row that the bank took after the turn are subtracted again. Increments therefore never wait for a host read. A bank's lanes must not pulse in more than 15 cycles in a row, which bounds the wait of a sample (an assertion checks this). The value of a read holds exactly the increments presented to the engine two or more cycles before its host turn. The turn falls between the address handshake and the read data, so a read includes every increment pulsed before its address was accepted and none pulsed after its data was returned. Counters are therefore exact as soon as traffic stops.
+
+The zeroing walk after a core reset takes 1,152 cycles in the SRAM and, in parallel, one cycle per channel in the banks. A pulse to a queue during the walk waits there until the walk ends. A bank must not be pulsed during its own walk. No unit of ``hfh_top`` counts that early, because both walks end long before ``INIT_DONE``.
 
 .. list-table::
    :header-rows: 1
