@@ -2,8 +2,8 @@
 module hfh_csr_bank #(
     parameter  int unsigned ROWS       = 64,
     parameter  int unsigned AMOUNT_W   = 3,
-    parameter  int unsigned LATE_W     = 6,
-    parameter  int unsigned WAIT_LIMIT = 8,
+    parameter  int unsigned LATE_W     = 7,
+    parameter  int unsigned WAIT_LIMIT = 16,
     localparam int unsigned ROW_W      = (ROWS > 1) ? $clog2(ROWS) : 1
 ) (
     input logic clk,

@@ -77,8 +77,8 @@ module hfh_csr_stats #(
     return ROW_W'((id - ID_W'(CHAN_STAT_BASE)) >> 4);
   endfunction
 
-  // Position of a bank among the built banks of its index; a read adds at most two banks
-  function automatic int unsigned slot_of(input int unsigned bank);
+  // Position of a bank among the built banks of its index. A read adds at most two banks.
+  function automatic int unsigned part_of(input int unsigned bank);
     int unsigned count;
     count = 0;
     for (int unsigned other = 0; other < bank; other++) begin
@@ -123,7 +123,7 @@ module hfh_csr_stats #(
       if ($countones(BANK_MAP[bank].lanes) >= (1 << BANK_AMOUNT_W)) begin : g_too_many_lanes
         $error("hfh_csr_stats: bank %0d has too many lanes", bank);
       end
-      if (slot_of(bank) > 1) begin : g_too_many_banks
+      if (part_of(bank) > 1) begin : g_too_many_banks
         $error("hfh_csr_stats: index %0d has more than two banks", BANK_MAP[bank].index);
       end
 
@@ -406,8 +406,8 @@ module hfh_csr_stats #(
   logic [         63:0] stored;
   logic [          2:0] host_stage;
   logic [    BANKS-1:0] outstanding;
-  logic [         63:0] slot_value   [      2];
-  logic [   LATE_W-1:0] slot_late    [      2];
+  logic [         63:0] part_value   [      2];
+  logic [   LATE_W-1:0] part_late    [      2];
   logic [         63:0] queued_part;
   logic                 queued_ready;
   logic [         63:0] bank_part;
@@ -429,13 +429,13 @@ module hfh_csr_stats #(
     end
   end
 
-  // Bank samples by slot
+  // Bank samples by part
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= '0;
       for (int part = 0; part < 2; part++) begin
-        slot_value[part] <= '0;
-        slot_late[part]  <= '0;
+        part_value[part] <= '0;
+        part_late[part]  <= '0;
       end
     end else begin
       outstanding <= (outstanding | sample_request) & ~sample_done;
@@ -447,18 +447,18 @@ module hfh_csr_stats #(
         late  = '0;
         seen  = 1'b0;
         for (int bank = 0; bank < int'(BANKS); bank++) begin
-          if (sample_done[bank] && slot_of(bank) == part) begin
+          if (sample_done[bank] && part_of(bank) == part) begin
             value = value | sample_value[bank];
             late  = late | sample_late[bank];
             seen  = 1'b1;
           end
         end
         if (host_turn) begin
-          slot_value[part] <= '0;
-          slot_late[part]  <= '0;
+          part_value[part] <= '0;
+          part_late[part]  <= '0;
         end else if (seen) begin
-          slot_value[part] <= value;
-          slot_late[part]  <= late;
+          part_value[part] <= value;
+          part_late[part]  <= late;
         end
       end
     end
@@ -534,8 +534,8 @@ module hfh_csr_stats #(
 
       // Sum of the parts
       if (finish) begin
-        bank_part <= slot_value[0] + slot_value[1];
-        net_part  <= queued_part - 64'({1'b0, slot_late[0]} + {1'b0, slot_late[1]});
+        bank_part <= part_value[0] + part_value[1];
+        net_part  <= queued_part - 64'({1'b0, part_late[0]} + {1'b0, part_late[1]});
       end
       if (finishing) begin
         read_data <= bank_part + net_part;
