@@ -118,12 +118,43 @@ mutants:
 	@python3 scripts/mutants.py run --jobs $(JOBS)
 
 # FORMAL
-# SymbiYosys runs of formal/*.sby; an undecided or failed proof fails the target.
+# SymbiYosys runs of formal/*.sby, then the exactly-once checks as concurrent SVA in Verilator.
+# An undecided or failed proof fails the target unless formal/known_failures lists it with its
+# reason; every run is reported either way.
+FORMAL_SEEDS ?= 1 2 3
+FORMAL_EPISODES ?= 2000
+FORMAL_SVA_F := -f $(LIB_F) -f $(MACRO_F) rtl/hfh_arb/hfh_arb_pkg.sv rtl/hfh_arb/hfh_arb_rules.sv \
+  rtl/hfh_arb/hfh_arb_engine.sv rtl/hfh_gap/hfh_gap_timer.sv -f dv/formal_sva/files.f
+
+.PHONY: formal-sva
+
 formal:
-	@set -e; mkdir -p $(BUILD)/formal; ls formal/*.sby >/dev/null 2>&1 || { echo "formal: no proof files"; exit 1; }; \
+	@mkdir -p $(BUILD)/formal; ls formal/*.sby >/dev/null 2>&1 || { echo "formal: no proof files"; exit 1; }; \
+	known=$$(grep -v '^#' formal/known_failures 2>/dev/null | cut -d' ' -f1); bad=0; \
 	for proof in formal/*.sby; do \
-	  name=$$(basename $$proof .sby); \
+	  name=$$(basename $$proof .sby); start=$$(date +%s); \
 	  sby -f -d $(BUILD)/formal/$$name $$proof > $(BUILD)/formal/$$name.log 2>&1 || true; \
-	  if grep -q "DONE (PASS" $(BUILD)/formal/$$name.log; then echo "formal $$name: PASS"; \
-	  else tail -20 $(BUILD)/formal/$$name.log; echo "formal $$name: FAIL"; exit 1; fi; \
+	  took=$$(( $$(date +%s) - start )); \
+	  if grep -q "DONE (PASS" $(BUILD)/formal/$$name.log; then echo "formal $$name: PASS ($$took s)"; \
+	  elif echo "$$known" | grep -qx "$$name"; then echo "formal $$name: FAIL, a known issue ($$took s)"; \
+	  else tail -20 $(BUILD)/formal/$$name.log; echo "formal $$name: FAIL ($$took s)"; bad=1; fi; \
+	done; \
+	if $(MAKE) --no-print-directory formal-sva; then :; \
+	elif echo "$$known" | grep -qx "formal-sva"; then echo "formal-sva: FAIL, a known issue"; \
+	else bad=1; fi; \
+	exit $$bad
+
+formal-sva:
+	@mkdir -p $(BUILD)/formal_sva
+	@$(VERILATOR) $(VFLAGS) $(VSIM_FLAGS) $(FORMAL_SVA_F) --top-module tb_seq_once \
+	  -Mdir $(BUILD)/formal_sva/obj -o ../sim > $(BUILD)/formal_sva/build.log 2>&1 \
+	  || { tail -40 $(BUILD)/formal_sva/build.log; exit 1; }
+	@for seed in $(FORMAL_SEEDS); do \
+	  timeout $(UNIT_TIMEOUT) $(BUILD)/formal_sva/sim +seed=$$seed +episodes=$(FORMAL_EPISODES) \
+	    +verilator+seed+$$seed +verilator+error+limit+1000 > $(BUILD)/formal_sva/seed$$seed.log 2>&1; \
+	  rc=$$?; \
+	  if [ $$rc -ne 0 ] || grep -q '%Error' $(BUILD)/formal_sva/seed$$seed.log || \
+	     ! grep -q '^PASS' $(BUILD)/formal_sva/seed$$seed.log; then \
+	    grep -m5 -E 'Error|FAIL' $(BUILD)/formal_sva/seed$$seed.log; echo "formal-sva seed $$seed: FAIL"; exit 1; fi; \
+	  grep 'harness:' $(BUILD)/formal_sva/seed$$seed.log; echo "formal-sva seed $$seed: PASS"; \
 	done

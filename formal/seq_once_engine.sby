@@ -1,0 +1,25 @@
+[options]
+mode bmc
+depth 16
+timeout 900
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL hfh_ram_pkg.sv hfh_pkg.sv hfh_ram_macro.sv hfh_ram_grid.sv hfh_ram_sp.sv hfh_arb_pkg.sv hfh_arb_rules.sv hfh_arb_engine.sv hfh_gap_timer.sv seq_once_engine.sv --top seq_once_engine
+prep -top seq_once_engine
+memory_map
+opt -fast
+
+[files]
+rtl/lib/hfh_ram_pkg.sv
+rtl/hfh_pkg.sv
+rtl/lib/hfh_ram_macro.sv
+rtl/lib/hfh_ram_grid.sv
+rtl/lib/hfh_ram_sp.sv
+rtl/hfh_arb/hfh_arb_pkg.sv
+rtl/hfh_arb/hfh_arb_rules.sv
+rtl/hfh_arb/hfh_arb_engine.sv
+rtl/hfh_gap/hfh_gap_timer.sv
+formal/seq_once_engine.sv
