@@ -6,36 +6,36 @@ module seq_once_engine #(
     input logic rst_n,
 
     // Tracked sequence and channel settings, taken while in reset
-    input logic                 pick_channel,
-    input logic                 pick_session,
-    input logic [        7:0]   pick_seq,
-    input logic [1:0][1:0]      pick_mode,
-    input logic [1:0]           pick_enable,
-    input logic [1:0][1:0]      pick_window,
-    input logic [1:0][2:0]      pick_cap,
+    input logic            pick_channel,
+    input logic            pick_session,
+    input logic [7:0]      pick_seq,
+    input logic [1:0][1:0] pick_mode,
+    input logic [1:0]      pick_enable,
+    input logic [1:0][1:0] pick_window,
+    input logic [1:0][2:0] pick_cap,
 
     // Packets on the two ports
-    input logic                 stop,
-    input logic [1:0]           offer,
-    input logic [1:0]           offer_channel,
-    input logic [1:0]           offer_line,
-    input logic [1:0]           offer_session_up,
-    input logic [1:0][7:0]      offer_seq,
-    input logic [1:0][1:0]      offer_count,
-    input logic [1:0]           offer_runt,
-    input logic [1:0]           finish,
-    input logic [1:0]           aborted,
-    input logic [1:0][1:0]      abort_at,
-    input logic [1:0]           report_empty,
-    input logic [1:0]           full,
-    input logic [1:0][1:0]      pages,
+    input logic            stop,
+    input logic [1:0]      offer,
+    input logic [1:0]      offer_channel,
+    input logic [1:0]      offer_line,
+    input logic [1:0]      offer_session_up,
+    input logic [1:0][7:0] offer_seq,
+    input logic [1:0][1:0] offer_count,
+    input logic [1:0]      offer_runt,
+    input logic [1:0]      finish,
+    input logic [1:0]      aborted,
+    input logic [1:0][1:0] abort_at,
+    input logic [1:0]      report_empty,
+    input logic [1:0]      full,
+    input logic [1:0][1:0] pages,
 
     // Backpressure and buffer feedback
-    input logic                 hole_ready,
-    input logic                 room,
-    input logic [4:0]           park_room,
-    input logic                 page_freed,
-    input logic                 page_freed_chan
+    input logic       hole_ready,
+    input logic       room,
+    input logic [4:0] park_room,
+    input logic       page_freed,
+    input logic       page_freed_chan
 );
 
   import hfh_pkg::*;
@@ -57,7 +57,9 @@ module seq_once_engine #(
       skid_records: 4
   };
   localparam int unsigned SLOTS = 4;
-  localparam int unsigned QUIET_W = $clog2(QUIET_BOUND + 1);  // writer tags, and ahead runs of the two channels
+  localparam int unsigned QUIET_W = $clog2(
+      QUIET_BOUND + 1
+  );  // writer tags, and ahead runs of the two channels
 
   typedef enum logic [2:0] {
     PORT_IDLE   = 3'd0,
@@ -68,12 +70,12 @@ module seq_once_engine #(
   } port_state_e;
 
   // CONFIGURATION AND TRACKED SEQUENCE
-  logic                      track_channel;
-  logic                      track_session;
-  logic      [          7:0] track_seq;
-  chan_cfg_t                 chan_cfg                [MAX_CHANNELS];
-  arb_mode_e [MODEL_CHANNELS-1:0]  mode;
-  logic      [MODEL_CHANNELS-1:0]  enable;
+  logic                                track_channel;
+  logic                                track_session;
+  logic      [               7:0]      track_seq;
+  chan_cfg_t                           chan_cfg      [MAX_CHANNELS];
+  arb_mode_e [MODEL_CHANNELS-1:0]      mode;
+  logic      [MODEL_CHANNELS-1:0]      enable;
   logic      [MODEL_CHANNELS-1:0][1:0] window;
   logic      [MODEL_CHANNELS-1:0][2:0] cap;
 
@@ -83,10 +85,10 @@ module seq_once_engine #(
       track_session <= pick_session;
       track_seq     <= pick_seq;
       for (int channel = 0; channel < MODEL_CHANNELS; channel++) begin
-        mode[channel]   <= (pick_mode[channel] == 2'd3) ? ARB_FIRST : arb_mode_e'(pick_mode[channel]);
+        mode[channel] <= (pick_mode[channel] == 2'd3) ? ARB_FIRST : arb_mode_e'(pick_mode[channel]);
         enable[channel] <= pick_enable[channel];
         window[channel] <= pick_window[channel];
-        cap[channel]    <= pick_cap[channel];
+        cap[channel] <= pick_cap[channel];
       end
     end
   end
@@ -110,66 +112,66 @@ module seq_once_engine #(
   endfunction
 
   // ENVIRONMENT STATE
-  logic                                stopped;
-  logic                                quiet;
-  logic        [QUIET_W-1:0]           quiet_cycles;
-  port_state_e                         port_state      [MODEL_PORTS];
-  logic        [MODEL_PORTS-1:0]             pkt_channel;
-  logic        [MODEL_PORTS-1:0]             pkt_line;
-  logic        [MODEL_PORTS-1:0]             pkt_session;
-  logic        [MODEL_PORTS-1:0]             pkt_runt;
-  logic        [MODEL_PORTS-1:0][7:0]        pkt_seq;
-  logic        [MODEL_PORTS-1:0][1:0]        pkt_count;
-  decision_t                           pkt_decision    [MODEL_PORTS];
-  end_kind_e                           pkt_end_kind    [MODEL_PORTS];
-  logic        [MODEL_PORTS-1:0]             pkt_aborted;
-  logic        [MODEL_PORTS-1:0]             pkt_full;
-  logic        [MODEL_PORTS-1:0][1:0]        pkt_pages;
-  seq_t                                pkt_missing     [MODEL_PORTS];  // k of a late abort
-  logic        [MODEL_PORTS-1:0]             generation;
-  logic        [MODEL_PORTS-1:0]             end_held;
-  logic        [MODEL_CHANNELS-1:0][1:0]     line_session;
-  logic        [MODEL_PORTS-1:0]             report_ready;
-  logic                                report_pick;
-  logic                                report_held;
-  logic                                report_port;
-  logic                                active_port;
+  logic                                   stopped;
+  logic                                   quiet;
+  logic         [       QUIET_W-1:0]      quiet_cycles;
+  port_state_e                            port_state        [ MODEL_PORTS];
+  logic         [   MODEL_PORTS-1:0]      pkt_channel;
+  logic         [   MODEL_PORTS-1:0]      pkt_line;
+  logic         [   MODEL_PORTS-1:0]      pkt_session;
+  logic         [   MODEL_PORTS-1:0]      pkt_runt;
+  logic         [   MODEL_PORTS-1:0][7:0] pkt_seq;
+  logic         [   MODEL_PORTS-1:0][1:0] pkt_count;
+  decision_t                              pkt_decision      [ MODEL_PORTS];
+  end_kind_e                              pkt_end_kind      [ MODEL_PORTS];
+  logic         [   MODEL_PORTS-1:0]      pkt_aborted;
+  logic         [   MODEL_PORTS-1:0]      pkt_full;
+  logic         [   MODEL_PORTS-1:0][1:0] pkt_pages;
+  seq_t                                   pkt_missing       [ MODEL_PORTS];  // k of a late abort
+  logic         [   MODEL_PORTS-1:0]      generation;
+  logic         [   MODEL_PORTS-1:0]      end_held;
+  logic         [MODEL_CHANNELS-1:0][1:0] line_session;
+  logic         [   MODEL_PORTS-1:0]      report_ready;
+  logic                                   report_pick;
+  logic                                   report_held;
+  logic                                   report_port;
+  logic                                   active_port;
 
   // DESIGN
-  logic               [MODEL_PORTS-1:0] head_valid;
-  logic               [MODEL_PORTS-1:0] head_ready;
-  head_t                          head                [MODEL_PORTS];
-  logic               [MODEL_PORTS-1:0] decision_valid;
-  decision_t                      decision;
-  logic               [MODEL_PORTS-1:0] end_valid;
-  logic               [MODEL_PORTS-1:0] end_ready;
-  end_req_t                       end_req             [MODEL_PORTS];
-  logic                           declare_cmd_valid;
-  logic                           declare_cmd_ready;
-  declare_cmd_t                   declare_cmd;
-  logic                           hole_evt_valid;
-  logic                           hole_evt_ready;
+  logic         [   MODEL_PORTS-1:0]      head_valid;
+  logic         [   MODEL_PORTS-1:0]      head_ready;
+  head_t                                  head              [ MODEL_PORTS];
+  logic         [   MODEL_PORTS-1:0]      decision_valid;
+  decision_t                              decision;
+  logic         [   MODEL_PORTS-1:0]      end_valid;
+  logic         [   MODEL_PORTS-1:0]      end_ready;
+  end_req_t                               end_req           [ MODEL_PORTS];
+  logic                                   declare_cmd_valid;
+  logic                                   declare_cmd_ready;
+  declare_cmd_t                           declare_cmd;
+  logic                                   hole_evt_valid;
+  logic                                   hole_evt_ready;
   /* verilator lint_off UNUSEDSIGNAL */
-  hole_evt_t                      hole_evt;
+  hole_evt_t                              hole_evt;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                           abort_rpt_valid;
-  logic                           abort_rpt_ready;
-  abort_rpt_t                     abort_rpt;
-  expect_t                        expect_head;
+  logic                                   abort_rpt_valid;
+  logic                                   abort_rpt_ready;
+  abort_rpt_t                             abort_rpt;
+  expect_t                                expect_head;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                           expect_pop;
-  logic               [      1:0] park_valid;
-  park_t                          parks               [2];
-  logic               [      1:0] link_valid;
-  link_t                          links               [2];
-  stat_inc_t                      stat_inc            [ENGINE_STATS];
+  logic                                   expect_pop;
+  logic         [               1:0]      park_valid;
+  park_t                                  parks             [           2];
+  logic         [               1:0]      link_valid;
+  link_t                                  links             [           2];
+  stat_inc_t                              stat_inc          [ENGINE_STATS];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic               [      2:0] relabel_valid;
-  relabel_t                       relabels            [3];
-  logic               [      4:0] park_free;
-  logic                           hole_take;
-  logic                           hole_arms;
-  logic                           hole_stops;
+  logic         [               2:0]      relabel_valid;
+  relabel_t                               relabels          [           3];
+  logic         [               4:0]      park_free;
+  logic                                   hole_take;
+  logic                                   hole_arms;
+  logic                                   hole_stops;
 
   hfh_arb_engine #(
       .CFG(CFG)
@@ -271,17 +273,15 @@ module seq_once_engine #(
   // Packet ends, as the trim builds them
   always_comb begin
     for (int port = 0; port < MODEL_PORTS; port++) begin
-      end_valid[port]       = (port_state[port] == PORT_END) &&
-          (end_held[port] || finish[port] || quiet);
-      end_req[port]         = '0;
-      end_req[port].kind    = pkt_end_kind[port];
+      end_valid[port] = (port_state[port] == PORT_END) && (end_held[port] || finish[port] || quiet);
+      end_req[port] = '0;
+      end_req[port].kind = pkt_end_kind[port];
       end_req[port].channel = chan_t'(pkt_channel[port]);
-      end_req[port].lo      = pkt_decision[port].first_seq;
-      end_req[port].hi      = pkt_decision[port].first_seq +
-          seq_t'(pkt_decision[port].keep_count);
+      end_req[port].lo = pkt_decision[port].first_seq;
+      end_req[port].hi = pkt_decision[port].first_seq + seq_t'(pkt_decision[port].keep_count);
       end_req[port].seq_end = seq_t'(pkt_seq[port]) + seq_t'(pkt_count[port]);
       end_req[port].session = session_t'(pkt_session[port]);
-      end_req[port].ticket  = pkt_decision[port].ticket;
+      end_req[port].ticket = pkt_decision[port].ticket;
       end_req[port].aborted = pkt_aborted[port];
       end_req[port].trimmed = pkt_decision[port].trimmed;
       if (pkt_end_kind[port] == END_HEARTBEAT) begin
@@ -313,15 +313,15 @@ module seq_once_engine #(
 
   assign abort_rpt_valid = report_held || (report_ready != '0);
   always_comb begin
-    abort_rpt               = '0;
-    abort_rpt.channel       = chan_t'(pkt_channel[active_port]);
+    abort_rpt = '0;
+    abort_rpt.channel = chan_t'(pkt_channel[active_port]);
     abort_rpt.first_missing = pkt_missing[active_port];
     abort_rpt.packet_end    = pkt_decision[active_port].first_seq +
         seq_t'(pkt_decision[active_port].keep_count);
     abort_rpt.delivered_any = (pkt_missing[active_port] != pkt_decision[active_port].first_seq);
-    expect_head             = '0;
-    expect_head.channel     = chan_t'(pkt_channel[active_port]);
-    expect_head.ticket      = pkt_decision[active_port].ticket;
+    expect_head = '0;
+    expect_head.channel = chan_t'(pkt_channel[active_port]);
+    expect_head.ticket = pkt_decision[active_port].ticket;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -362,7 +362,8 @@ module seq_once_engine #(
           PORT_IDLE: begin
             if (offer[port] && !stopped && !stop) begin
               line_session[offer_channel[port]][offer_line[port]] <= offer_session(
-                  line_session, offer_channel[port], offer_line[port], offer_session_up[port]);
+                  line_session, offer_channel[port], offer_line[port], offer_session_up[port]
+              );
               port_state[port] <= PORT_HEAD;
             end
           end
@@ -377,7 +378,9 @@ module seq_once_engine #(
             if (decision_valid[port]) begin
               if (decision.plan == PLAN_LIVE && decision.end_kind == END_NONE) begin
                 if (decision.keep_count == '0 || (aborted[port] && report_empty[port] &&
-                    kept_before_abort(decision, abort_at[port]) == '0)) begin
+                    kept_before_abort(
+                        decision, abort_at[port]
+                    ) == '0)) begin
                   port_state[port] <= PORT_END;
                 end else if (aborted[port]) begin
                   port_state[port] <= PORT_REPORT;
@@ -419,24 +422,28 @@ module seq_once_engine #(
     for (int port = 0; port < MODEL_PORTS; port++) begin
       if (port_state[port] == PORT_IDLE) begin
         pkt_channel[port] <= offer_channel[port];
-        pkt_line[port]    <= offer_line[port];
-        pkt_session[port] <= offer_session(line_session, offer_channel[port], offer_line[port],
-                                           offer_session_up[port]);
-        pkt_seq[port]     <= offer_seq[port];
-        pkt_count[port]   <= offer_count[port];
-        pkt_runt[port]    <= offer_runt[port];
+        pkt_line[port] <= offer_line[port];
+        pkt_session[port] <= offer_session(
+            line_session, offer_channel[port], offer_line[port], offer_session_up[port]
+        );
+        pkt_seq[port] <= offer_seq[port];
+        pkt_count[port] <= offer_count[port];
+        pkt_runt[port] <= offer_runt[port];
       end
       if (port_state[port] == PORT_DECIDE && decision_valid[port]) begin
         pkt_decision[port] <= decision;
-        pkt_aborted[port]  <= aborted[port];
-        pkt_full[port]     <= full[port];
-        pkt_pages[port]    <= (pages[port] == 2'd0 && !full[port]) ? 2'd1 : pages[port];
-        pkt_missing[port]  <= decision.first_seq +
-            seq_t'(kept_before_abort(decision, abort_at[port]));
+        pkt_aborted[port] <= aborted[port];
+        pkt_full[port] <= full[port];
+        pkt_pages[port] <= (pages[port] == 2'd0 && !full[port]) ? 2'd1 : pages[port];
+        pkt_missing[port] <= decision.first_seq + seq_t'(kept_before_abort(
+            decision, abort_at[port]
+        ));
         pkt_end_kind[port] <= decision.end_kind;
         if (decision.plan == PLAN_LIVE && decision.end_kind == END_NONE &&
             (decision.keep_count == '0 || (aborted[port] && report_empty[port] &&
-             kept_before_abort(decision, abort_at[port]) == '0))) begin
+             kept_before_abort(
+                decision, abort_at[port]
+            ) == '0))) begin
           // Nothing kept: the trim ends the packet itself
           pkt_aborted[port]  <= 1'b1;
           pkt_end_kind[port] <= END_ABORT;
@@ -451,15 +458,15 @@ module seq_once_engine #(
   // is a delivery, a move to the free list drops the copy.
   logic [SLOTS-1:0][1:0] writer_copies;
   logic [SLOTS-1:0][1:0] ahead_copies;
-  logic [1:0] delivered;
-  logic [1:0] declared;
-  logic [2:0] delivered_add;
-  logic [2:0] live_add;      // cut-through packets
-  logic [2:0] release_add;   // chains moved to the release queue
-  logic [2:0] declared_add;
-  logic       revealed;
-  logic       session_begun;
-  logic [7:0] session_first;
+  logic [      1:0]      delivered;
+  logic [      1:0]      declared;
+  logic [      2:0]      delivered_add;
+  logic [      2:0]      live_add;  // cut-through packets
+  logic [      2:0]      release_add;  // chains moved to the release queue
+  logic [      2:0]      declared_add;
+  logic                  revealed;
+  logic                  session_begun;
+  logic [      7:0]      session_first;
   logic [SLOTS-1:0][1:0] writer_next;
   logic [SLOTS-1:0][1:0] ahead_next;
 
@@ -474,19 +481,19 @@ module seq_once_engine #(
   assign delivered_add = live_add + release_add;
 
   always_comb begin
-    seq_t       stop_at;
-    logic [1:0] moved;
-    owner_t     from;
-    owner_t     to;
-    live_add      = '0;
-    release_add   = '0;
-    declared_add  = '0;
-    stop_at       = '0;
-    moved         = '0;
-    from          = '0;
-    to            = '0;
-    writer_next   = writer_copies;
-    ahead_next    = ahead_copies;
+    seq_t         stop_at;
+    logic   [1:0] moved;
+    owner_t       from;
+    owner_t       to;
+    live_add     = '0;
+    release_add  = '0;
+    declared_add = '0;
+    stop_at      = '0;
+    moved        = '0;
+    from         = '0;
+    to           = '0;
+    writer_next  = writer_copies;
+    ahead_next   = ahead_copies;
 
     // Live packets deliver up to their abort point
     for (int port = 0; port < MODEL_PORTS; port++) begin
@@ -531,7 +538,9 @@ module seq_once_engine #(
       if (end_valid[port] && end_ready[port] && pkt_decision[port].plan == PLAN_STORE &&
           !pkt_full[port] && pkt_channel[port] == track_channel &&
           pkt_session[port] == track_session &&
-          covers(end_req[port].lo, end_req[port].hi, track_seq)) begin
+          covers(
+              end_req[port].lo, end_req[port].hi, track_seq
+          )) begin
         writer_next[{generation[port], 1'(port)}] =
             saturate(4'(writer_next[{generation[port], 1'(port)}]) + 4'd1);
       end
@@ -540,9 +549,10 @@ module seq_once_engine #(
     // Declared and abandoned ranges
     if (hole_take && hole_evt.channel == chan_t'(track_channel) &&
         hole_evt.session == session_t'(track_session) &&
-        covers(hole_evt.lo, hole_evt.hi, track_seq) &&
-        (hole_evt.kind == HOLE_DECLARED || hole_evt.kind == HOLE_SESSION ||
-         (hole_evt.kind == HOLE_ABORT && hole_evt.declared_now))) begin
+        covers(
+            hole_evt.lo, hole_evt.hi, track_seq
+        ) && (hole_evt.kind == HOLE_DECLARED || hole_evt.kind == HOLE_SESSION ||
+              (hole_evt.kind == HOLE_ABORT && hole_evt.declared_now))) begin
       declared_add = 3'd1;
     end
   end
@@ -585,8 +595,9 @@ module seq_once_engine #(
       clean_drop = port_state[port] == PORT_DECIDE && decision_valid[port] &&
           decision.plan != PLAN_LIVE && decision.end_kind == END_NONE && !aborted[port];
       clean_end = end_valid[port] && end_ready[port] && !pkt_aborted[port];
-      if (mine && past && line_enabled(pkt_channel[port], pkt_line[port]) && !pkt_runt[port] &&
-          (admitted || clean_drop || clean_end)) begin
+      if (mine && past && line_enabled(
+              pkt_channel[port], pkt_line[port]
+          ) && !pkt_runt[port] && (admitted || clean_drop || clean_end)) begin
         reveal_now = 1'b1;
       end
       if (mine && clean_end && pkt_end_kind[port] == END_SESSION && !begin_now) begin
@@ -629,8 +640,11 @@ module seq_once_engine #(
   logic started = 1'b0;
   always_ff @(posedge clk) started <= 1'b1;
   always_comb begin
-    if (!started) assume (!rst_n);
-    else assume (rst_n);
+    if (!started) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+    end
   end
 
   // Each way of settling the tracked sequence is reached

@@ -75,7 +75,8 @@ module seq_once_rules #(
   } short_state_t;
 
   function automatic segment_t widen_segment(input short_segment_t short_segment);
-    return '{
+    return
+    '{
         valid: short_segment.valid,
         lo: seq_t'(short_segment.lo),
         hi: seq_t'(short_segment.hi),
@@ -83,11 +84,13 @@ module seq_once_rules #(
         tail: short_segment.tail,
         packets: short_segment.packets,
         pages: short_segment.pages
-    };
+    }
+    ;
   endfunction
 
   function automatic short_segment_t narrow_segment(input segment_t segment);
-    return '{
+    return
+    '{
         valid: segment.valid,
         lo: short_seq_t'(segment.lo),
         hi: short_seq_t'(segment.hi),
@@ -95,7 +98,8 @@ module seq_once_rules #(
         tail: segment.tail,
         packets: segment.packets,
         pages: segment.pages
-    };
+    }
+    ;
   endfunction
 
   function automatic chan_state_t widen(input short_state_t short_state);
@@ -149,10 +153,10 @@ module seq_once_rules #(
   } pick_e;
 
   // CONFIGURATION AND TRACKED SEQUENCE
-  logic                                  track_channel;
-  logic                                  track_session;
-  logic      [                    7:0]   track_seq;
-  chan_cfg_t [MODEL_CHANNELS-1:0]        chan_cfg;
+  logic                           track_channel;
+  logic                           track_session;
+  logic      [               7:0] track_seq;
+  chan_cfg_t [MODEL_CHANNELS-1:0] chan_cfg;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -160,12 +164,12 @@ module seq_once_rules #(
       track_session <= pick_session;
       track_seq     <= pick_seq;
       for (int channel = 0; channel < MODEL_CHANNELS; channel++) begin
-        chan_cfg[channel]             <= '0;
-        chan_cfg[channel].enable      <= pick_enable[channel];
+        chan_cfg[channel] <= '0;
+        chan_cfg[channel].enable <= pick_enable[channel];
         chan_cfg[channel].arb_mode    <= (pick_mode[channel] == 2'd3) ? ARB_FIRST :
             arb_mode_e'(pick_mode[channel]);
         chan_cfg[channel].wait_window <= 16'(pick_window[channel]);
-        chan_cfg[channel].ahead_cap   <= 16'(pick_cap[channel]);
+        chan_cfg[channel].ahead_cap <= 16'(pick_cap[channel]);
       end
     end
   end
@@ -178,47 +182,47 @@ module seq_once_rules #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ENVIRONMENT STATE
-  logic                                  stopped;
-  logic        [QUIET_W-1:0]             quiet_cycles;
-  logic                                  declare_turn;
-  slot_state_e                           slot_state     [MODEL_SLOTS];
-  logic        [MODEL_SLOTS-1:0]         pkt_channel;
-  logic        [MODEL_SLOTS-1:0]         pkt_line;
-  logic        [MODEL_SLOTS-1:0]         pkt_session;
-  logic        [MODEL_SLOTS-1:0]         pkt_runt;
-  logic        [MODEL_SLOTS-1:0][7:0]    pkt_seq;
-  logic        [MODEL_SLOTS-1:0][1:0]    pkt_count;
-  plan_e                                 pkt_plan       [MODEL_SLOTS];
-  short_seq_t                            pkt_first      [MODEL_SLOTS];
-  logic        [MODEL_SLOTS-1:0][3:0]    pkt_keep;
-  ticket_t                               pkt_ticket     [MODEL_SLOTS];
-  logic        [MODEL_SLOTS-1:0]         pkt_trimmed;
-  end_kind_e                             pkt_end_kind   [MODEL_SLOTS];
-  logic        [MODEL_SLOTS-1:0]         pkt_aborted;
-  logic        [MODEL_SLOTS-1:0]         pkt_full;
-  logic        [MODEL_SLOTS-1:0][1:0]    pkt_pages;
-  short_seq_t                            pkt_missing    [MODEL_SLOTS];  // k of a late abort
-  logic        [MODEL_CHANNELS-1:0][1:0] line_session;
+  logic                                   stopped;
+  logic         [       QUIET_W-1:0]      quiet_cycles;
+  logic                                   declare_turn;
+  slot_state_e                            slot_state      [   MODEL_SLOTS];
+  logic         [   MODEL_SLOTS-1:0]      pkt_channel;
+  logic         [   MODEL_SLOTS-1:0]      pkt_line;
+  logic         [   MODEL_SLOTS-1:0]      pkt_session;
+  logic         [   MODEL_SLOTS-1:0]      pkt_runt;
+  logic         [   MODEL_SLOTS-1:0][7:0] pkt_seq;
+  logic         [   MODEL_SLOTS-1:0][1:0] pkt_count;
+  plan_e                                  pkt_plan        [   MODEL_SLOTS];
+  short_seq_t                             pkt_first       [   MODEL_SLOTS];
+  logic         [   MODEL_SLOTS-1:0][3:0] pkt_keep;
+  ticket_t                                pkt_ticket      [   MODEL_SLOTS];
+  logic         [   MODEL_SLOTS-1:0]      pkt_trimmed;
+  end_kind_e                              pkt_end_kind    [   MODEL_SLOTS];
+  logic         [   MODEL_SLOTS-1:0]      pkt_aborted;
+  logic         [   MODEL_SLOTS-1:0]      pkt_full;
+  logic         [   MODEL_SLOTS-1:0][1:0] pkt_pages;
+  short_seq_t                             pkt_missing     [   MODEL_SLOTS];  // k of a late abort
+  logic         [MODEL_CHANNELS-1:0][1:0] line_session;
 
   // RULE STATE
-  short_state_t                          chan_state     [MODEL_CHANNELS];
-  logic        [MODEL_CHANNELS-1:0]      session_pending;
-  ticket_t                               session_ticket [MODEL_CHANNELS];
-  logic        [7:0]                     now;
+  short_state_t                           chan_state      [MODEL_CHANNELS];
+  logic         [MODEL_CHANNELS-1:0]      session_pending;
+  ticket_t                                session_ticket  [MODEL_CHANNELS];
+  logic         [               7:0]      now;
 
   // OPERATION
   // After stop no header is taken, owed ends and reports go first, and the two channels are
   // declared in turn, which stands in for the expiry of every wait window.
-  pick_e        pick;
-  logic         slot;
-  logic         op_valid;
-  op_t          op;
-  logic         offer_session;
-  chan_state_t  state;
-  chan_cfg_t    cfg;
-  compare_t     cmp;
-  logic         urgent;
-  logic         urgent_slot;
+  pick_e                                  pick;
+  logic                                   slot;
+  logic                                   op_valid;
+  op_t                                    op;
+  logic                                   offer_session;
+  chan_state_t                            state;
+  chan_cfg_t                              cfg;
+  compare_t                               cmp;
+  logic                                   urgent;
+  logic                                   urgent_slot;
 
   always_comb begin
     urgent      = 1'b0;
@@ -265,18 +269,18 @@ module seq_once_rules #(
         op.runt    = offer_runt;
       end
       PICK_END: begin
-        op_valid     = slot_state[slot] == SLOT_END;
-        op.op        = OP_END;
-        op.port      = 2'(slot);
-        op.channel   = chan_t'(pkt_channel[slot]);
-        op.kind      = pkt_end_kind[slot];
-        op.a         = seq_t'(pkt_first[slot]);
-        op.b         = seq_t'(pkt_first[slot]) + seq_t'(pkt_keep[slot]);
-        op.c         = seq_t'(pkt_seq[slot]) + seq_t'(pkt_count[slot]);
-        op.session   = session_t'(pkt_session[slot]);
-        op.ticket    = pkt_ticket[slot];
-        op.aborted   = pkt_aborted[slot];
-        op.trimmed   = pkt_trimmed[slot];
+        op_valid   = slot_state[slot] == SLOT_END;
+        op.op      = OP_END;
+        op.port    = 2'(slot);
+        op.channel = chan_t'(pkt_channel[slot]);
+        op.kind    = pkt_end_kind[slot];
+        op.a       = seq_t'(pkt_first[slot]);
+        op.b       = seq_t'(pkt_first[slot]) + seq_t'(pkt_keep[slot]);
+        op.c       = seq_t'(pkt_seq[slot]) + seq_t'(pkt_count[slot]);
+        op.session = session_t'(pkt_session[slot]);
+        op.ticket  = pkt_ticket[slot];
+        op.aborted = pkt_aborted[slot];
+        op.trimmed = pkt_trimmed[slot];
         if (pkt_end_kind[slot] == END_HEARTBEAT) begin
           op.a = seq_t'(pkt_seq[slot]);
           op.b = seq_t'(pkt_seq[slot]);
@@ -345,21 +349,23 @@ module seq_once_rules #(
   end
 
   // DESIGN
-  chan_state_t                              rule_state;
-  decision_t                                decision;
-  logic        [1:0]                        event_valid;
-  hole_evt_t                                events        [2];
+  chan_state_t                 rule_state;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        [1:0]                        park_valid;
-  park_t                                    parks         [2];
-  logic        [1:0]                        link_valid;
-  link_t                                    links         [2];
-  logic        [3:0]                        stat_valid;
-  logic        [STAT_ID_W-1:0]              stat_ids      [4];
+  decision_t                   decision;  // keep_first and template_id go to the trim
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [2:0]                        relabel_valid;
-  relabel_t                                 relabels      [3];
-  logic                                     session_mark;
+  logic        [          1:0] event_valid;
+  hole_evt_t                   events                                                 [2];
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [          1:0] park_valid;
+  park_t                       parks                                                  [2];
+  logic        [          1:0] link_valid;
+  link_t                       links                                                  [2];
+  logic        [          3:0] stat_valid;
+  logic        [STAT_ID_W-1:0] stat_ids                                               [4];
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [          2:0] relabel_valid;
+  relabel_t                    relabels                                               [3];
+  logic                        session_mark;
 
   hfh_arb_rules u_rules (
       .op             (op),
@@ -417,8 +423,9 @@ module seq_once_rules #(
   endfunction
 
   logic nothing_kept;
-  assign nothing_kept = decision.keep_count == '0 ||
-      (aborted && report_empty && kept_before_abort(decision.keep_count, abort_at) == '0);
+  assign nothing_kept = decision.keep_count == '0 || (aborted && report_empty && kept_before_abort(
+      decision.keep_count, abort_at
+  ) == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -463,22 +470,23 @@ module seq_once_rules #(
 
   always_ff @(posedge clk) begin
     if (op_valid && pick == PICK_HEAD) begin
-      pkt_channel[slot]  <= offer_channel;
-      pkt_line[slot]     <= offer_line;
-      pkt_session[slot]  <= offer_session;
-      pkt_seq[slot]      <= offer_seq;
-      pkt_count[slot]    <= offer_count;
-      pkt_runt[slot]     <= offer_runt;
-      pkt_plan[slot]     <= decision.plan;
-      pkt_first[slot]    <= short_seq_t'(decision.first_seq);
-      pkt_keep[slot]     <= 4'(decision.keep_count);
-      pkt_ticket[slot]   <= decision.ticket;
-      pkt_trimmed[slot]  <= decision.trimmed;
-      pkt_aborted[slot]  <= aborted;
-      pkt_full[slot]     <= full;
-      pkt_pages[slot]    <= (pages == 2'd0 && !full) ? 2'd1 : pages;
-      pkt_missing[slot]  <= short_seq_t'(decision.first_seq) +
-          short_seq_t'(kept_before_abort(decision.keep_count, abort_at));
+      pkt_channel[slot] <= offer_channel;
+      pkt_line[slot] <= offer_line;
+      pkt_session[slot] <= offer_session;
+      pkt_seq[slot] <= offer_seq;
+      pkt_count[slot] <= offer_count;
+      pkt_runt[slot] <= offer_runt;
+      pkt_plan[slot] <= decision.plan;
+      pkt_first[slot] <= short_seq_t'(decision.first_seq);
+      pkt_keep[slot] <= 4'(decision.keep_count);
+      pkt_ticket[slot] <= decision.ticket;
+      pkt_trimmed[slot] <= decision.trimmed;
+      pkt_aborted[slot] <= aborted;
+      pkt_full[slot] <= full;
+      pkt_pages[slot] <= (pages == 2'd0 && !full) ? 2'd1 : pages;
+      pkt_missing[slot] <= short_seq_t'(decision.first_seq) + short_seq_t'(kept_before_abort(
+          decision.keep_count, abort_at
+      ));
       pkt_end_kind[slot] <= decision.end_kind;
       if (decision.plan == PLAN_LIVE && decision.end_kind == END_NONE && nothing_kept) begin
         // Nothing kept: the trim ends the packet itself
@@ -498,7 +506,7 @@ module seq_once_rules #(
   logic [3:0][1:0] ahead_next;
   logic [1:0]      delivered;
   logic [1:0]      declared;
-  logic [2:0]      live_add;     // cut-through packets
+  logic [2:0]      live_add;  // cut-through packets
   logic [2:0]      release_add;  // chains moved to the release queue
   logic [2:0]      delivered_add;
   logic [2:0]      declared_add;
@@ -521,10 +529,10 @@ module seq_once_rules #(
   assign delivered_add = live_add + release_add;
 
   always_comb begin
-    seq_t       stop_at;
-    logic [1:0] moved;
-    owner_t     from;
-    owner_t     to;
+    seq_t         stop_at;
+    logic   [1:0] moved;
+    owner_t       from;
+    owner_t       to;
     live_add     = '0;
     release_add  = '0;
     declared_add = '0;
@@ -536,14 +544,17 @@ module seq_once_rules #(
     end
 
     // Live packets deliver up to their abort point
-    if (op_valid && pick == PICK_HEAD && mine && decision.plan == PLAN_LIVE &&
-        covers(decision.first_seq, stop_at, track_seq)) begin
+    if (op_valid && pick == PICK_HEAD && mine && decision.plan == PLAN_LIVE && covers(
+            decision.first_seq, stop_at, track_seq
+        )) begin
       live_add = 3'd1;
     end
 
     // Stored packets
     if (op_valid && pick == PICK_END && mine && pkt_plan[slot] == PLAN_STORE &&
-        !pkt_full[slot] && covers(op.a, op.b, track_seq)) begin
+        !pkt_full[slot] && covers(
+            op.a, op.b, track_seq
+        )) begin
       writer_next[slot] = saturate(4'(writer_next[slot]) + 4'd1);
     end
 
@@ -575,9 +586,10 @@ module seq_once_rules #(
     for (int i = 0; i < 2; i++) begin
       if (op_valid && event_valid[i] && events[i].channel == chan_t'(track_channel) &&
           events[i].session == session_t'(track_session) &&
-          covers(events[i].lo, events[i].hi, track_seq) &&
-          (events[i].kind == HOLE_DECLARED || events[i].kind == HOLE_SESSION ||
-           (events[i].kind == HOLE_ABORT && events[i].declared_now))) begin
+          covers(
+              events[i].lo, events[i].hi, track_seq
+          ) && (events[i].kind == HOLE_DECLARED || events[i].kind == HOLE_SESSION ||
+                (events[i].kind == HOLE_ABORT && events[i].declared_now))) begin
         declared_add = declared_add + 1'b1;
       end
     end
@@ -606,17 +618,18 @@ module seq_once_rules #(
   always_comb begin
     logic past_head;
     logic past_slot;
-    past_head = {1'b0, track_seq} < {1'b0, offer_seq} + 9'(offer_count);
-    past_slot = {1'b0, track_seq} < {1'b0, pkt_seq[slot]} + 9'(pkt_count[slot]);
+    past_head  = {1'b0, track_seq} < {1'b0, offer_seq} + 9'(offer_count);
+    past_slot  = {1'b0, track_seq} < {1'b0, pkt_seq[slot]} + 9'(pkt_count[slot]);
     reveal_now = 1'b0;
-    if (op_valid && pick == PICK_HEAD && mine && past_head &&
-        line_enabled(cfg, offer_line) && !offer_runt &&
-        (decision.plan == PLAN_LIVE || decision.end_kind == END_QUEUED ||
-         (decision.end_kind == END_NONE && !aborted))) begin
+    if (op_valid && pick == PICK_HEAD && mine && past_head && line_enabled(
+            cfg, offer_line
+        ) && !offer_runt && (decision.plan == PLAN_LIVE || decision.end_kind == END_QUEUED ||
+                             (decision.end_kind == END_NONE && !aborted))) begin
       reveal_now = 1'b1;
     end
-    if (op_valid && pick == PICK_END && mine && past_slot &&
-        line_enabled(cfg, pkt_line[slot]) && !pkt_runt[slot] && !pkt_aborted[slot]) begin
+    if (op_valid && pick == PICK_END && mine && past_slot && line_enabled(
+            cfg, pkt_line[slot]
+        ) && !pkt_runt[slot] && !pkt_aborted[slot]) begin
       reveal_now = 1'b1;
     end
     begin_now = op_valid && pick == PICK_END && mine && pkt_end_kind[slot] == END_SESSION &&
@@ -661,19 +674,20 @@ module seq_once_rules #(
   logic started = 1'b0;
   always_ff @(posedge clk) started <= 1'b1;
   always_comb begin
-    if (!started) assume (!rst_n);
-    else assume (rst_n);
+    if (!started) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+    end
   end
 
   // Each way of settling the tracked sequence is reached
   cover property (@(posedge clk) disable iff (!rst_n) live_add != '0);
   cover property (@(posedge clk) disable iff (!rst_n) release_add != '0);
-  cover property (@(posedge clk) disable iff (!rst_n)
-      declared_add != '0 && op.op == OP_DECLARE);
+  cover property (@(posedge clk) disable iff (!rst_n) declared_add != '0 && op.op == OP_DECLARE);
   cover property (@(posedge clk) disable iff (!rst_n)
       declared_add != '0 && op.op == OP_END && op.kind == END_SESSION);
-  cover property (@(posedge clk) disable iff (!rst_n)
-      declared_add != '0 && op.op == OP_ABORT);
+  cover property (@(posedge clk) disable iff (!rst_n) declared_add != '0 && op.op == OP_ABORT);
   cover property (@(posedge clk) disable iff (!rst_n)
       quiet_cycles == QUIET_W'(QUIET_BOUND) && owed && delivered != '0);
   cover property (@(posedge clk) disable iff (!rst_n)

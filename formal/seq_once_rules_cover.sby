@@ -1,6 +1,6 @@
 [options]
 mode cover
-depth 10
+depth 14
 timeout 900
 
 [engines]

@@ -13,33 +13,29 @@ module seq_once_sva #(
 );
 
   // Never delivered twice
-  assert property (@(posedge clk) disable iff (!rst_n)
-      delivered != '0 |-> delivered_add == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) delivered != '0 |-> delivered_add == '0)
   else $error("seq_once: tracked sequence delivered again");
   assert property (@(posedge clk) disable iff (!rst_n) delivered_add <= 3'd1)
   else $error("seq_once: tracked sequence delivered twice in one cycle");
 
   // Never declared twice
-  assert property (@(posedge clk) disable iff (!rst_n)
-      declared != '0 |-> declared_add == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) declared != '0 |-> declared_add == '0)
   else $error("seq_once: tracked sequence declared again");
   assert property (@(posedge clk) disable iff (!rst_n) declared_add <= 3'd1)
   else $error("seq_once: tracked sequence in two ranges of one operation");
 
   // Never both
-  assert property (@(posedge clk) disable iff (!rst_n)
-      delivered != '0 |-> declared_add == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) delivered != '0 |-> declared_add == '0)
   else $error("seq_once: delivered sequence declared");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      declared != '0 |-> delivered_add == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) declared != '0 |-> delivered_add == '0)
   else $error("seq_once: declared sequence delivered");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(delivered_add != '0 && declared_add != '0))
+  assert property (@(posedge clk) disable iff (!rst_n) !(delivered_add != '0 && declared_add != '0))
   else $error("seq_once: sequence delivered and declared together");
 
   // Settled within the bound once the input stops
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(stopped) |-> ##QUIET_BOUND (!owed || delivered != '0 || declared != '0))
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      stopped
+  ) |-> ##QUIET_BOUND(!owed || delivered != '0 || declared != '0))
   else $error("seq_once: tracked sequence neither delivered nor declared after the input stopped");
 
 endmodule

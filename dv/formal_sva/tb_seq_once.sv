@@ -4,13 +4,16 @@ module tb_seq_once;
   localparam int unsigned RULES_QUIET = 6;
   localparam int unsigned ENGINE_QUIET = 40;
 
-  logic        clk = 1'b0;
+  logic        clk;
   logic        rst_n;
   int unsigned seed;
   int unsigned episodes;
   int unsigned base;
 
-  always #1 clk = !clk;
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
 
   // SHARED CHOICES
   logic            pick_channel;
@@ -23,21 +26,21 @@ module tb_seq_once;
   logic            stop;
 
   // RULES HARNESS
-  logic       rules_op_slot;
-  logic [1:0] rules_op_kind;
-  logic       rules_op_channel;
-  logic       rules_behind;
-  logic       rules_channel;
-  logic       rules_line;
-  logic       rules_session_up;
-  logic [7:0] rules_seq;
-  logic [1:0] rules_count;
-  logic       rules_runt;
-  logic       rules_aborted;
-  logic [1:0] rules_abort_at;
-  logic       rules_report_empty;
-  logic       rules_full;
-  logic [1:0] rules_pages;
+  logic            rules_op_slot;
+  logic [1:0]      rules_op_kind;
+  logic            rules_op_channel;
+  logic            rules_behind;
+  logic            rules_channel;
+  logic            rules_line;
+  logic            rules_session_up;
+  logic [7:0]      rules_seq;
+  logic [1:0]      rules_count;
+  logic            rules_runt;
+  logic            rules_aborted;
+  logic [1:0]      rules_abort_at;
+  logic            rules_report_empty;
+  logic            rules_full;
+  logic [1:0]      rules_pages;
 
   seq_once_rules #(
       .QUIET_BOUND(RULES_QUIET)
@@ -223,7 +226,7 @@ module tb_seq_once;
     {rules_owed, rules_delivered, rules_declared} = '0;
     {engine_owed, engine_delivered, engine_declared} = '0;
     rst_n = 1'b0;
-    stop  = 1'b0;
+    stop = 1'b0;
     draw_episode();
     draw_cycle();
 
@@ -233,7 +236,7 @@ module tb_seq_once;
       stop  = 1'b0;
       draw_episode();
       repeat (3) @(negedge clk);
-      rst_n = 1'b1;
+      rst_n   = 1'b1;
 
       // Traffic, then the quiet tail
       traffic = 20 + $urandom % 180;
@@ -250,12 +253,12 @@ module tb_seq_once;
       if (u_rules_check.owed) begin
         rules_owed++;
         rules_delivered += int'(u_rules_check.delivered != '0);
-        rules_declared  += int'(u_rules_check.declared != '0);
+        rules_declared += int'(u_rules_check.declared != '0);
       end
       if (u_engine_check.owed) begin
         engine_owed++;
         engine_delivered += int'(u_engine_check.delivered != '0);
-        engine_declared  += int'(u_engine_check.declared != '0);
+        engine_declared += int'(u_engine_check.declared != '0);
       end
     end
 
