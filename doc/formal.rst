@@ -1,0 +1,138 @@
+===================
+Formal verification
+===================
+
+We prove two properties with SymbiYosys at small sizes: exactly-once sequencing through ``hfh_arb`` and the wait timers of ``hfh_gap``, and equivalence of the ``hfh_book`` hazard forwarding to an unpipelined update. Every exactly-once property is also written as concurrent SVA and run in Verilator on random traffic. All proofs are bounded. ``make formal`` runs them and is not part of CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Command
+     - Runs
+   * - ``make formal``
+     - every ``formal/*.sby``, then ``formal-sva``. A proof that fails, times out or ends undecided fails the target unless ``formal/known_failures`` lists it.
+   * - ``make formal-sva``
+     - ``tb_seq_once`` in Verilator on ``FORMAL_SEEDS`` (1, 2 and 3), ``FORMAL_EPISODES`` (2,000) episodes a seed
+
+Exactly-once sequencing
+=======================
+
+The requirement is that every sequence of every channel is applied exactly once or reported in exactly one gap range. We check it for one tracked sequence at a time. The harness draws a channel, a session and an 8-bit sequence number while in reset and holds them. It keeps a count of deliveries of the tracked sequence and a count of the declared or abandoned ranges that contain it. Because the tracked values are free, a bounded proof covers every sequence of both channels and both sessions at once.
+
+A delivery is counted in two places:
+
+* a decision with ``PLAN_LIVE`` whose kept range contains the sequence, up to the first message a late abort did not deliver,
+* a relabel that moves a buffer chain holding the sequence to the release queue.
+
+The harness follows the copies of the tracked sequence through the buffer owners. A stored packet that holds it joins its writer tag at its end operation, and each relabel moves whole chains in list order. A move to the free list drops the copy. A range is counted when a ``HOLE_DECLARED``, a ``HOLE_SESSION`` or a ``HOLE_ABORT`` with ``declared_now`` of the tracked channel and session contains the sequence.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - once delivered
+     - the tracked sequence is delivered at most once
+   * - once declared
+     - it lies in at most one declared or abandoned range
+   * - not both
+     - it is never both delivered and declared
+   * - settled
+     - a bound after the input stops, it is delivered or declared if it is owed
+
+The sequence is owed when a packet of its channel and session on an enabled line, not a runt, has covered it or passed it, either admitted at its header or ended without an abort mark, and the session began at or below it. A session begins with the first end operation of kind ``END_SESSION`` of that session that does not abort, at the packet's ``s``. Sequences below that are outside the accounting, as the specification says.
+
+Harnesses
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Harness
+     - RTL
+     - Environment
+   * - ``seq_once_rules``
+     - ``hfh_arb_rules``, one operation a cycle on a state word per channel kept by the harness
+     - two packet slots, free choice each cycle of a header, an owed end operation, an owed late abort report or a declare command
+   * - ``seq_once_engine``
+     - ``hfh_arb_engine`` with its state RAM, pipeline, forwarding and event FIFO, and ``hfh_gap_timer``
+     - two ports with one packet each in flight, split reports, park room, page releases and the gap backpressure all free
+
+Both use two channels, two sessions, arbitration modes, enables, wait windows of 0 to 3 cycles and ahead caps of 0 to 7 pages drawn in reset, and packets of 0 to 3 messages starting at any 8-bit sequence. The environment follows the specification:
+
+* A line never goes back to an earlier session. Sessions take the values 0 and 1.
+* Every decision owes what the trim would send: an end operation for an end kind other than ``END_NONE``, with the stored range, the packet end, the abort mark and, for a stored packet, the page count or a refused page, and a late abort report for an admitted packet that aborts after its first kept byte. A live packet that kept nothing ends with ``END_ABORT``.
+* Reports of one channel arrive in ticket order.
+* A session token is never reported sent. A packet ticketed before a session token holds its channel until its abort is handled, so the token cannot have left when that report is judged.
+
+After stop the environment takes no headers and sends owed ends and reports at once. In the rules harness it then declares the two channels in turn, which stands in for the expiry of every wait window. In the engine harness the timers declare, and the event and declare paths never stall.
+
+The rules harness stores ten bits of each sequence field and one bit of each session, and asserts that the rules never write a bit above. The solver then works on ten-bit compares. It recomputes the engine's second-stage compares from their definitions in ``compare_t``.
+
+What is left out
+----------------
+
+* The ports, trim, buffer RAM, release reader and merge. The proof takes a relabel to the release queue as delivery and trusts the park's page and packet count.
+* Replay and gap records. A replayed message applies a sequence again by design and is not counted.
+* The gap engine that turns hole events into ``EVENT_*`` records. Ranges are counted at the ``hfh_arb`` to ``hfh_gap`` interface.
+* Pipelined headers within a port, session tokens leaving the stream, more than two sessions, and resets after the first cycle.
+* In the rules harness, the engine pipeline and the wait timers. Declare commands come at any time, which is a superset of the timer.
+
+Results
+-------
+
+Measured on the shared 8-core machine under load, one core a proof.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 12 42
+
+   * - Run
+     - Kind
+     - Time
+     - Result
+   * - ``seq_once_rules``
+     - BMC, depth 10, bitwuzla
+     - 623 s
+     - PASS
+   * - ``seq_once_rules_cover``
+     - cover, depth 14
+     - 71 s
+     - PASS, each settling path by step 6 and the settled state first at step 10
+   * - ``seq_once_engine``
+     - BMC, depth 16, yices
+     - 23 s
+     - FAIL at step 9, signed round-robin index (below)
+   * - ``formal-sva``, seeds 1 to 5
+     - Verilator, 2,000 to 5,000 episodes a seed
+     - under 10 s a seed
+     - FAIL, the settled check on both harnesses, a few episodes a seed (below). No episode breaks the three safety properties.
+
+A depth of 10 is nine operations after reset. That is enough for a session start, an ahead store and its fill, a late abort behind a later admission and a declaration, which the cover run reaches by step 6. It is not enough for the settled check, which the cover run first reaches at step 10, so in the proof that check is vacuous and only ``formal-sva`` exercises it. The search time grows about threefold with each step beyond eight on yices, bitwuzla and abc ``bmc3`` alike, and abc ``pdr`` did not converge in 15 minutes. The engine harness reaches depth 16 in about a minute once the index below is fixed, and depth 17 takes three.
+
+To check that the rules harness can fail, we changed a scratch copy of ``hfh_arb_rules`` so that an admitted packet leaves ``next`` where it was. The proof failed the "not both" property at step 6 in 6 s. With the heartbeat change suggested below on a scratch copy, ``formal-sva`` passes seeds 1 to 5 at 5,000 episodes and seeds 6 and 7 at 20,000 with no assertion failure.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Finding
+     - Case (stimulus, expected, seen)
+     - Found by
+   * - Signed round-robin index
+     - ``hfh_arb_engine`` picks a port with ``head_valid[PORT_IDX_W'(int'(head_rr)+offset)]``. The size cast keeps the sign of ``int``, so Yosys reads any index with its top bit set as negative and out of range. With two ports and ``end_rr`` at 0, the second offset reads an undefined bit and the engine takes an end operation no port offered. Expected: the rotated port. Seen: a free value. The same cast is in ``hfh_gap_timer``, ``hfh_arb_merge`` and ``hfh_arb_buffer``. Verilator reads the index unsigned, so simulation hides it. Casting to ``unsigned`` before the size cast fixes it.
+     - ``seq_once_engine``
+   * - Previous-session heartbeat tail lost
+     - S0 has ``next`` 101. A heartbeat of S0 at 112 is decided ``END_HEARTBEAT``. An S1 packet then starts S1 and reports S0 up to 108, and the heartbeat's end operation follows. Expected: [108, 112) of S0 reported as abandoned, as for any clean previous-session packet past the reported end. Seen: the end operation does nothing, and sequences 109 to 111 of S0 are neither applied nor reported. Sending a heartbeat end of a session that is no longer current to the previous-session branch of the rules fixes it.
+     - ``formal-sva``, both harnesses
+
+Book hazard forwarding
+======================
+
+``book_hazard_check`` runs ``hfh_book`` at four instruments, two venues and two channels against an unpipelined copy of the banks. The venue and the consolidated bank are proved in separate runs, each cutting the other's merge free, and a cover run reaches both forwarding paths. The proofs are bounded at depth 12 for the venue banks and 16 for the consolidated bank, about 12 minutes each.
