@@ -2,7 +2,7 @@
 Formal verification
 ===================
 
-We prove two properties with SymbiYosys at small sizes: exactly-once sequencing through ``hfh_arb`` and the wait timers of ``hfh_gap``, and equivalence of the ``hfh_book`` hazard forwarding to an unpipelined update. Every exactly-once property is also written as concurrent SVA and run in Verilator on random traffic. All proofs are bounded. ``make formal`` runs them and is not part of CI.
+We check two properties with SymbiYosys at small sizes: exactly-once sequencing through the ``hfh_arb`` rules and engine and the ``hfh_gap`` wait timers, and equivalence of the ``hfh_book`` hazard forwarding to an unpipelined update. Every exactly-once property is also written as concurrent SVA and run in Verilator on random traffic. All proofs are bounded. ``make formal`` runs them and is not part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -61,7 +61,9 @@ Harnesses
      - ``hfh_arb_engine`` with its state RAM, pipeline, forwarding and event FIFO, and ``hfh_gap_timer``
      - two ports with one packet each in flight, split reports, park room, page releases and the gap backpressure all free
 
-Both use two channels, two sessions, arbitration modes, enables, wait windows of 0 to 3 cycles and ahead caps of 0 to 7 pages drawn in reset, and packets of 0 to 3 messages starting at any 8-bit sequence. The environment follows the specification:
+The proof that passes today covers ``hfh_arb_rules`` alone, every rule of one operation. The issue logic, RAM forwarding and event FIFO of ``hfh_arb_engine`` and the timers of ``hfh_gap_timer`` are in the engine harness, whose proof fails today on the first finding below, and in ``formal-sva``.
+
+The sequence width is the package constant ``SEQ_W`` (64) and not a parameter, so both harnesses keep the 64-bit datapath and draw 8-bit values. Both use two channels, two sessions, arbitration modes, enables, wait windows of 0 to 3 cycles and ahead caps of 0 to 7 pages drawn in reset, and packets of 0 to 3 messages starting at any 8-bit sequence. The environment follows the specification:
 
 * A line never goes back to an earlier session. Sessions take the values 0 and 1.
 * Every decision owes what the trim would send: an end operation for an end kind other than ``END_NONE``, with the stored range, the packet end, the abort mark and, for a stored packet, the page count or a refused page, and a late abort report for an admitted packet that aborts after its first kept byte. A live packet that kept nothing ends with ``END_ABORT``.
@@ -129,7 +131,7 @@ Findings
      - ``hfh_arb_engine`` picks a port with ``head_valid[PORT_IDX_W'(int'(head_rr)+offset)]``. The size cast keeps the sign of ``int``, so Yosys reads any index with its top bit set as negative and out of range. With two ports and ``end_rr`` at 0, the second offset reads an undefined bit and the engine takes an end operation no port offered. Expected: the rotated port. Seen: a free value. The same cast is in ``hfh_gap_timer``, ``hfh_arb_merge`` and ``hfh_arb_buffer``. Verilator reads the index unsigned, so simulation hides it. Casting to ``unsigned`` before the size cast fixes it.
      - ``seq_once_engine``
    * - Previous-session heartbeat tail lost
-     - S0 has ``next`` 101. A heartbeat of S0 at 112 is decided ``END_HEARTBEAT``. An S1 packet then starts S1 and reports S0 up to 108, and the heartbeat's end operation follows. Expected: [108, 112) of S0 reported as abandoned, as for any clean previous-session packet past the reported end. Seen: the end operation does nothing, and sequences 109 to 111 of S0 are neither applied nor reported. Sending a heartbeat end of a session that is no longer current to the previous-session branch of the rules fixes it.
+     - S0 has ``next`` and ``high`` at 190. A heartbeat of S0 at 196 is decided ``END_HEARTBEAT``. An S1 packet then takes effect, reports the empty S0 range [190, 190) and leaves the reported end at 190, and the heartbeat's end operation follows. Expected: [190, 196) of S0 reported as abandoned, as for any clean previous-session packet past the reported end. Seen: the end operation does nothing, and sequences 190 to 195 of S0 are neither applied nor reported. Sending the end operation of a heartbeat whose session is no longer current to the previous-session branch of the rules fixes it.
      - ``formal-sva``, both harnesses
 
 Book hazard forwarding
