@@ -113,7 +113,7 @@ Measured on the shared 8-core machine under load, one core a proof.
      - under 10 s a seed
      - FAIL, the settled check on both harnesses, a few episodes a seed (below). No episode breaks the three safety properties.
 
-A depth of 10 is nine operations after reset. That is enough for a session start, an ahead store and its fill, a late abort behind a later admission and a declaration, which the cover run reaches by step 6. It is not enough for the settled check, which the cover run first reaches at step 10, so in the proof that check is vacuous and only ``formal-sva`` exercises it. The search time grows about threefold with each step beyond eight on yices, bitwuzla and abc ``bmc3`` alike, and abc ``pdr`` did not converge in 15 minutes. With the index below fixed on a scratch copy, the engine harness passes depth 16 in 37 s. Depth 18 takes about five minutes there, and each further step about triples it.
+A depth of 10 is nine operations after reset. That is enough for a session start, an ahead store and its fill, a late abort behind a later admission and a declaration, which the cover run reaches by step 6. It is not enough for the settled check, which the cover run first reaches at step 10, so in the proof that check is vacuous and only ``formal-sva`` exercises it. The search time grows about threefold with each step beyond eight on yices, bitwuzla and abc ``bmc3`` alike, and abc ``pdr`` had not converged when we stopped it after 12 minutes. With the index below fixed on a scratch copy, the engine harness passes depth 16 in 37 s. Depth 18 takes about five minutes there, and each further step about triples it.
 
 To check that the rules harness can fail, we changed a scratch copy of ``hfh_arb_rules`` so that an admitted packet leaves ``next`` where it was. The proof failed the "not both" property at step 6 in 6 s. With the heartbeat change suggested below on a scratch copy, ``formal-sva`` passes seeds 1 to 5 at 5,000 episodes and seeds 6 and 7 at 20,000 with no assertion failure.
 
