@@ -173,6 +173,8 @@ module seq_once_engine #(
   logic                                   hole_arms;
   logic                                   hole_stops;
 
+  // Session tokens are never reported sent. A packet ticketed before a session token holds its
+  // channel until its abort is handled, so the token cannot have left when that report is judged.
   hfh_arb_engine #(
       .CFG(CFG)
   ) u_engine (
