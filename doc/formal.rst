@@ -98,20 +98,22 @@ Measured on the shared 8-core machine under load, one core a proof.
      - Result
    * - ``seq_once_rules``
      - BMC, depth 10, bitwuzla
-     - 623 s
+     - 420 to 623 s
      - PASS
    * - ``seq_once_rules_cover``
      - cover, depth 14
-     - 71 s
+     - 65 to 71 s
      - PASS, each settling path by step 6 and the settled state first at step 10
    * - ``seq_once_engine``
      - BMC, depth 16, yices
-     - 23 s
+     - 18 to 23 s
      - FAIL at step 9, signed round-robin index (below)
    * - ``formal-sva``, seeds 1 to 5
      - Verilator, 2,000 to 5,000 episodes a seed
      - under 10 s a seed
      - FAIL, the settled check on both harnesses, a few episodes a seed (below). No episode breaks the three safety properties.
+
+The whole of ``make formal``, with the hazard proofs, took 956 s. Both failures are listed in ``formal/known_failures``, so the target passed.
 
 A depth of 10 is nine operations after reset. That is enough for a session start, an ahead store and its fill, a late abort behind a later admission and a declaration, which the cover run reaches by step 6. It is not enough for the settled check, which the cover run first reaches at step 10, so in the proof that check is vacuous and only ``formal-sva`` exercises it. The search time grows about threefold with each step beyond eight on yices, bitwuzla and abc ``bmc3`` alike, and abc ``pdr`` had not converged when we stopped it after 12 minutes. With the index below fixed on a scratch copy, the engine harness passes depth 16 in 37 s. Depth 18 takes about five minutes there, and each further step about triples it.
 
@@ -137,4 +139,4 @@ Findings
 Book hazard forwarding
 ======================
 
-``book_hazard_check`` runs ``hfh_book`` at four instruments, two venues and two channels against an unpipelined copy of the banks. The venue and the consolidated bank are proved in separate runs, each cutting the other's merge free, and a cover run reaches both forwarding paths. The proofs are bounded at depth 12 for the venue banks and 16 for the consolidated bank, about 12 minutes each.
+``book_hazard_check`` runs ``hfh_book`` at four instruments, two venues and two channels against an unpipelined copy of the banks. The venue and the consolidated bank are proved in separate runs, each cutting the other's merge free, and a cover run reaches both forwarding paths. The proofs are bounded at depth 12 for the venue banks and 16 for the consolidated bank. They took 204 s and 215 s in the run above.
