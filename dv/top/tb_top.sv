@@ -741,21 +741,58 @@ module tb_top;
   `include "tb_top_tests_recovery.svh"
 
   // TEST SELECTION
+  // Every group of tests runs from an initial block of its own. Verilator then emits each group
+  // as a separate function, which the C++ compiler takes in parallel and far faster than one.
+
+  int test_group = -1;
 
   initial begin
     longint limit;
-    bit handled;
     if (!$value$plusargs("test=%s", test_name)) test_name = "top_one_port";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cases=%s", case_directory)) case_directory = "dv/tests/cases";
     if (!$value$plusargs("load_cases=%s", load_directory)) load_directory = "build/top/cases";
     if ($value$plusargs("max_cycles=%d", limit)) watchdog_limit = limit;
     model.debug = $test$plusargs("model_debug");
+    if (modes_test_exists(test_name)) test_group = 1;
+    else if (recovery_test_exists(test_name)) test_group = 2;
+    else if (recovery_late_test_exists(test_name)) test_group = 3;
+    else if (late_test_exists(test_name)) test_group = 4;
+    else test_group = 0;
+  end
+
+  initial begin
+    wait (test_group == 0);
     void'($urandom(seed));
-    run_modes_test(test_name, handled);
-    if (handled);
-    else if (recovery_test_exists(test_name)) run_recovery_test(test_name);
-    else run_test(test_name);
+    run_test(test_name);
+    finish();
+  end
+
+  initial begin
+    wait (test_group == 1);
+    void'($urandom(seed));
+    run_modes_test(test_name);
+    finish();
+  end
+
+  initial begin
+    wait (test_group == 2);
+    void'($urandom(seed));
+    run_recovery_test(test_name);
+    finish();
+  end
+
+  initial begin
+    wait (test_group == 3);
+    void'($urandom(seed));
+    run_recovery_late_test(test_name);
+    finish();
+  end
+
+  initial begin
+    wait (test_group == 4);
+    void'($urandom(seed));
+    run_late_test(test_name);
     finish();
   end
 

@@ -834,6 +834,12 @@ endfunction
 
 // TEST SELECTION
 
+function automatic bit late_test_exists(string name);
+  return name inside {"top_fcs_early", "top_fcs_mid", "top_fcs_last", "top_rx_reset",
+                      "top_core_reset", "top_session_skew", "top_replay_epoch", "top_throughput",
+                      "top_latency", "top_recovery"};
+endfunction
+
 task automatic run_test(string name);
   case (name)
     "top_one_port": test_one_port();
@@ -847,6 +853,15 @@ task automatic run_test(string name);
     "top_venue_clear": test_venue_clear();
     "top_sink_held": test_sink_held();
     "top_gap_sink_held": test_gap_sink_held();
+    default: begin
+      $display("FAIL %s: unknown test", name);
+      $fatal(1, "unknown test");
+    end
+  endcase
+endtask
+
+task automatic run_late_test(string name);
+  case (name)
     "top_fcs_early": test_fcs("early");
     "top_fcs_mid": test_fcs("mid");
     "top_fcs_last": test_fcs("last");

@@ -812,8 +812,13 @@ endtask
 
 // TEST SELECTION
 
-task automatic run_modes_test(string name, output bit handled);
-  handled = 1;
+function automatic bit modes_test_exists(string name);
+  return name inside {"top_arb_modes", "top_templates", "top_ticker_keys", "top_output_modes",
+                      "top_header_errors", "top_truncated_frame", "top_match_live",
+                      "top_book_window"};
+endfunction
+
+task automatic run_modes_test(string name);
   case (name)
     "top_arb_modes": test_arb_modes();
     "top_templates": test_templates();
@@ -823,6 +828,6 @@ task automatic run_modes_test(string name, output bit handled);
     "top_truncated_frame": test_header_errors(1);
     "top_match_live": test_match_live();
     "top_book_window": test_book_window();
-    default: handled = 0;
+    default: ;
   endcase
 endtask

@@ -1238,8 +1238,12 @@ endtask
 
 function automatic bit recovery_test_exists(string name);
   return name inside {"top_replay_on", "top_replay_timeout", "top_replay_refresh",
-                      "top_replay_truncated", "top_session_sweep", "top_gap_merge",
-                      "top_abort_replay", "top_host_regs", "top_random_recovery"};
+                      "top_replay_truncated", "top_session_sweep"};
+endfunction
+
+function automatic bit recovery_late_test_exists(string name);
+  return name inside {"top_gap_merge", "top_abort_replay", "top_host_regs",
+                      "top_random_recovery"};
 endfunction
 
 task automatic run_recovery_test(string name);
@@ -1248,7 +1252,12 @@ task automatic run_recovery_test(string name);
     "top_replay_timeout": test_replay_timeout();
     "top_replay_refresh": test_replay_refresh();
     "top_replay_truncated": test_replay_truncated();
-    "top_session_sweep": test_session_sweep();
+    default: test_session_sweep();
+  endcase
+endtask
+
+task automatic run_recovery_late_test(string name);
+  case (name)
     "top_gap_merge": test_gap_merge();
     "top_abort_replay": test_abort_replay();
     "top_host_regs": test_host_regs();
