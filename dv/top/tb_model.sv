@@ -1374,6 +1374,7 @@ package tb_model_pkg;
     endfunction
 
     function void process_events();
+      longint unsigned session_named[int];  // last session each channel's session event named
       ranges.delete();
       event_notes.delete();
       foreach (floating_ops[c]) begin
@@ -1565,6 +1566,21 @@ package tb_model_pkg;
                    )
                    ));
             add_token(channel, i, event_beat, index_of_session, -1, 0);
+
+            // A change from an older session is a two-beat event
+            begin
+              bit second_beat = 0;
+              if (i + 1 < events.size()) begin
+                event_t next_beat = event_t'(events[i+1].data);
+                second_beat = next_beat.kind == EVENT_SESSION_END && next_beat.channel == event_beat.channel;
+                if (second_beat && session_named.exists(channel) &&
+                    next_beat.session != session_named[channel])
+                  fail({"session end does not name the old session: ", event_text(next_beat)});
+              end
+              if (session_named.exists(channel) && !second_beat)
+                fail({"session change without its session end beat: ", event_text(event_beat)});
+              session_named[channel] = event_beat.session;
+            end
           end
           EVENT_SESSION_END: begin
             // Second beat of a session change: the old session and its end

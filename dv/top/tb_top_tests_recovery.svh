@@ -174,6 +174,7 @@ function automatic void channel_events(int channel, int kind, longint from_cycle
     if (event_sink.beats[i].accept_cycle < from_cycle) continue;
     if (int'(beat.channel) != channel) continue;
     if (kind >= 0 && int'(beat.kind) != kind) continue;
+    if (kind < 0 && beat.kind == EVENT_SESSION_END) continue;  // second beat of its session event
     found.push_back(i);
   end
 endfunction
