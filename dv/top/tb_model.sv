@@ -32,6 +32,7 @@ package tb_model_pkg;
     bit     requested;
     bit     closed;
     bit     session_range;  // old-session range abandoned at a session reset
+    longint close_cycle;    // acceptance of the event that closed it, -1 while open
   } range_t;
 
   typedef struct {
@@ -117,6 +118,8 @@ package tb_model_pkg;
     int events_session;
     int sequences_applied;
     int sequences_missing;
+    longint era_first;
+    longint era_last;
     bit debug;
 
     // Replay presentations (filled by the tests from the replay source)
@@ -1447,34 +1450,28 @@ package tb_model_pkg;
             range.requested = 0;
             range.closed = 0;
             range.session_range = 0;
+            range.close_cycle = -1;
             ranges.push_back(range);
           end
           EVENT_REQUEST: begin
+            // The first request names the whole record. After a replay packet was cut short at k
+            // the record asks again for [k, hi), with k anywhere in the record.
             bit found = 0;
             events_request++;
             if (!channels[channel].replay)
               fail({"request with replay off: ", event_text(event_beat)});
             foreach (ranges[r]) begin
-              if (ranges[r].channel == channel && !ranges[r].closed && !ranges[r].requested &&
-                  !ranges[r].session_range && event_beat.lo == ranges[r].lo &&
-                  event_beat.hi == ranges[r].hi) begin
-                ranges[r].requested = 1;
-                found = 1;
-                if (ranges[r].generation % 2 != int'(event_beat.epoch))
-                  fail({"request epoch differs from its token's: ", event_text(event_beat)});
-                break;
-              end
-            end
-            // After a replay packet was cut short, the rest [k, hi) of a requested record
-            foreach (ranges[r]) begin
-              if (!found && ranges[r].channel == channel && !ranges[r].closed &&
-                  ranges[r].requested && !ranges[r].session_range &&
-                  event_beat.hi == ranges[r].hi && event_beat.lo > ranges[r].lo &&
-                  event_beat.lo < ranges[r].hi) begin
-                found = 1;
-                if (ranges[r].generation % 2 != int'(event_beat.epoch))
-                  fail({"request epoch differs from its token's: ", event_text(event_beat)});
-              end
+              if (ranges[r].channel != channel || ranges[r].closed || ranges[r].session_range ||
+                  ranges[r].session_index != index_of_session || event_beat.hi != ranges[r].hi)
+                continue;
+              if (ranges[r].requested ? event_beat.lo < ranges[r].lo || event_beat.lo >= ranges[r].hi :
+                  event_beat.lo != ranges[r].lo)
+                continue;
+              ranges[r].requested = 1;
+              found = 1;
+              if (ranges[r].generation % 2 != int'(event_beat.epoch))
+                fail({"request epoch differs from its token's: ", event_text(event_beat)});
+              break;
             end
             if (!found) fail({"request without a declared range: ", event_text(event_beat)});
           end
@@ -1485,6 +1482,7 @@ package tb_model_pkg;
               if (ranges[r].channel == channel && !ranges[r].closed && ranges[r].requested &&
                   event_beat.lo == ranges[r].lo && event_beat.hi == ranges[r].hi) begin
                 ranges[r].closed = 1;
+                ranges[r].close_cycle = events[i].accept_cycle;
                 found = 1;
                 break;
               end
@@ -1513,12 +1511,14 @@ package tb_model_pkg;
               range.requested = 0;
               range.closed = 1;
               range.session_range = 1;
+              range.close_cycle = events[i].accept_cycle;
               ranges.push_back(range);
             end else begin
               foreach (ranges[r]) begin
                 if (ranges[r].channel == channel && !ranges[r].closed && !ranges[r].session_range &&
                     event_beat.lo == ranges[r].lo && event_beat.hi == ranges[r].hi) begin
                   ranges[r].closed = 1;
+                  ranges[r].close_cycle = events[i].accept_cycle;
                   found = 1;
                   if (channels[channel].replay ? cause == CAUSE_REPLAY_OFF :
                       !(cause == CAUSE_REPLAY_OFF || cause == CAUSE_MERGED))
@@ -1804,6 +1804,8 @@ package tb_model_pkg;
         if (all_events[i].accept_cycle >= era_start && all_events[i].accept_cycle < era_end)
           events.push_back(all_events[i]);
       end
+      era_first = era_start;
+      era_last  = era_end;
       gather_deliveries(era_start, era_end);
 
       // Records to the messages they name
@@ -2124,20 +2126,77 @@ package tb_model_pkg;
       return mismatched;
     endfunction
 
-    // Sequences the channel's STAT_CHAN_MESSAGES must show, skipped ones included
-    function longint expected_applied(int channel);
-      longint count = 0;
+    // Sequences the channel's STAT_CHAN_MESSAGES must show, skipped ones included. Replayed
+    // messages in flight when a flip or merge reaches the book may be dropped by the epoch check,
+    // so the count is a range that is exact when no such token meets a replay.
+    function void expected_applied(int channel, output longint lowest, output longint highest);
+      longint certain, possible;
+      lowest = 0;
       foreach (session_base[name]) begin
         int name_channel, index_of_session;
         void'($sscanf(name, "%d/%d", name_channel, index_of_session));
         if (name_channel != channel) continue;
         for (longint unsigned seq = session_base[name]; seq < session_end[name]; seq++)
-        if (!in_declared(channel, index_of_session, seq)) count++;
+        if (!in_declared(channel, index_of_session, seq)) lowest++;
       end
-      foreach (message_list[m]) begin
-        if (message_list[m].channel == channel && message_list[m].replay_records > 0) count++;
+      replay_taken(channel, certain, possible);
+      highest = lowest + possible;
+      lowest += certain;
+    endfunction
+
+    // Replayed messages the book takes, by the admission rule: a packet of the record's session
+    // with s <= f < e delivers [f, min(e, hi)) up to its first undelivered message, and the
+    // frontier moves to the end of what it delivered
+    function void replay_taken(int channel, output longint certain, output longint possible);
+      localparam longint BOOK_SLACK = 6000;  // replay packet end to its last message in the book
+      longint unsigned frontier[int];
+      certain  = 0;
+      possible = 0;
+      foreach (ranges[g]) frontier[g] = ranges[g].lo;
+      foreach (replays[r]) begin
+        longint unsigned session, seq;
+        int count, index_of_session, record = -1;
+        int offsets[$];
+        int lengths[$];
+        bit whole;
+        longint unsigned stop, delivered_end;
+        longint taken;
+        bit exposed = 0;
+        if (replays[r].channel != channel || replays[r].first_cycle < 0) continue;
+        if (replays[r].last_cycle < era_first || replays[r].last_cycle >= era_last) continue;
+        whole = parse_payload(channel, replays[r].payload, 0, replays[r].payload.size(), session,
+                              seq, count, offsets, lengths);
+        if (replays[r].payload.size() < layouts[channels[channel].template_id].header) continue;
+        index_of_session = session_index(channel, session);
+        foreach (ranges[g]) begin
+          if (ranges[g].channel != channel || ranges[g].session_range || !ranges[g].requested ||
+              ranges[g].session_index != index_of_session)
+            continue;
+          if (ranges[g].close_cycle >= 0 && replays[r].first_cycle >= ranges[g].close_cycle)
+            continue;
+          if (seq <= frontier[g] && frontier[g] < seq + longint'(count)) record = g;
+        end
+        if (record < 0) continue;
+        stop = seq + count < ranges[record].hi ? seq + count : ranges[record].hi;
+        delivered_end = seq + offsets.size();
+        if (whole || delivered_end >= stop) delivered_end = stop;
+        if (delivered_end < frontier[record]) delivered_end = frontier[record];
+        taken = longint'(delivered_end - frontier[record]);
+        frontier[record] = delivered_end;
+
+        // A flip or merge of the channel while the packet's messages are on their way
+        foreach (events[e]) begin
+          event_t beat = event_t'(events[e].data);
+          if (int'(beat.channel) != channel) continue;
+          if (!(beat.kind inside {EVENT_DECLARED, EVENT_LATE_ABORT, EVENT_SESSION})) continue;
+          if (!(event_outcome(beat) inside {int'(OUTCOME_FLIP), int'(OUTCOME_MERGE)})) continue;
+          if (events[e].accept_cycle > replays[r].first_cycle &&
+              events[e].accept_cycle <= replays[r].last_cycle + BOOK_SLACK)
+            exposed = 1;
+        end
+        possible += taken;
+        if (!exposed) certain += taken;
       end
-      return count;
     endfunction
 
     function int declared_count(int channel);

@@ -639,15 +639,17 @@ module tb_top;
     string first_gaps;
     wait_cycles(2100);
     for (int channel = 0; channel < MAX_CASE_CHANNELS; channel++) begin
-      longint unsigned applied, gaps, expected;
+      longint unsigned applied, gaps;
+      longint lowest, highest;
       if (!model.channels[channel].used) continue;
       channel_counter(channel, STAT_CHAN_MESSAGES, applied);
       channel_counter(channel, STAT_CHAN_GAPS, gaps);
-      expected = model.expected_applied(channel);
-      if (applied != expected && wrong_applied++ == 0)
-        first_applied = $sformatf(
-            "channel %0d counts %0d, the ledger %0d", channel, applied, expected
-        );
+      model.expected_applied(channel, lowest, highest);
+      if ((longint'(applied) < lowest || longint'(applied) > highest) && wrong_applied++ == 0)
+        first_applied = lowest == highest ?
+            $sformatf("channel %0d counts %0d, the ledger %0d", channel, applied, lowest) :
+            $sformatf("channel %0d counts %0d, the ledger %0d to %0d", channel, applied, lowest,
+                      highest);
       if (gaps != model.declared_count(channel) && wrong_gaps++ == 0)
         first_gaps = $sformatf(
             "channel %0d counts %0d, events %0d", channel, gaps, model.declared_count(channel)
