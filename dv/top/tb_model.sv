@@ -2066,6 +2066,8 @@ package tb_model_pkg;
               ))
             stamp_ok = 1;
         end
+        if (!stamp_ok && record.reason inside {REASON_SWEEP, REASON_CONFLATED})
+          stamp_ok = stored_stamp_possible(record, records[index].valid_cycle);
         if (!stamp_ok)
           fail($sformatf(
                "record %0d stamp %0d is not the ingress time of its frame (%0d): %s",
@@ -2079,6 +2081,27 @@ package tb_model_pkg;
                )
                ));
       end
+    endfunction
+
+    // A SWEEP or CONFLATED record carries the stored trigger. A record names no session, so any
+    // message of the channel with its sequence and instrument may be the trigger, and a replayed
+    // message taken without a record of its own still leaves its replay stamp there.
+    function bit stored_stamp_possible(record_t record, longint valid_cycle);
+      int channel = int'(record.channel);
+      if (channel >= MAX_CASE_CHANNELS || !channels[channel].used) return 0;
+      foreach (sessions[channel][s]) begin
+        string name = message_name(channel, sessions[channel][s], record.seq);
+        tb_message message;
+        if (!messages.exists(name)) continue;
+        message = messages[name];
+        if (message.instrument != int'(record.instrument)) continue;
+        if (replay_stamp_seen(message, record.stamp, valid_cycle)) return 1;
+        foreach (message.frame_starts[k])
+        if (record.stamp >= ptp_at(message.frame_starts[k]) &&
+            record.stamp <= ptp_at(message.frame_starts[k] + STAMP_LAST_CYCLE))
+          return 1;
+      end
+      return 0;
     endfunction
 
     // A replayed message carries the stamp of a packet that delivered it before its record
