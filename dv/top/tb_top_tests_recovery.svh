@@ -9,9 +9,9 @@ localparam int CAUSE_SESSION_RESET = 4;
 typedef enum int {
   ANSWER_FULL,       // the whole record once
   ANSWER_NONE,
-  ANSWER_TRUNCATED,  // ends inside a message, then the whole record again
-  ANSWER_MALFORMED,  // a zero-length message, then the whole record again
-  ANSWER_CUT_ONLY,   // ends inside a message and is never completed
+  ANSWER_TRUNCATED,  // ends inside a message, and the request for the rest gets the whole record
+  ANSWER_MALFORMED,  // a zero-length message, then the same as a truncated answer
+  ANSWER_CUT_ONLY,   // ends inside a message, and the request for the rest is not answered
   ANSWER_TWICE,      // the whole record, then again once it has closed
   ANSWER_RANDOM
 } answer_e;
@@ -29,6 +29,9 @@ typedef struct {
 } answer_t;
 
 answer_e answer_policy[int];
+answer_e answer_kinds[string];  // first answer of each record, by channel, session and end
+longint unsigned answer_lo[string];
+longint unsigned answer_cut[string];  // first sequence the faulty answer did not deliver
 int answer_delay[int];
 answer_t answers_pending[$];
 int answer_scan;
@@ -47,15 +50,31 @@ function automatic answer_e pick_answer(int channel);
   return roll < 92 ? ANSWER_NONE : ANSWER_CUT_ONLY;
 endfunction
 
+function automatic string answer_key(int channel, int session_index, longint unsigned hi);
+  return $sformatf("%0d/%0d/%0d", channel, session_index, hi);
+endfunction
+
 function automatic void plan_answer(event_t beat);
   answer_t item;
   int channel = int'(beat.channel);
+  string key;
   item.channel = channel;
   item.session_index = model.session_index(channel, beat.session);
   item.lo = beat.lo;
   item.hi = beat.hi;
-  item.kind = answer_policy.exists(channel) ? answer_policy[channel] : ANSWER_FULL;
-  if (item.kind == ANSWER_RANDOM) item.kind = pick_answer(channel);
+  key = answer_key(channel, item.session_index, item.hi);
+
+  // A second request for a record follows a cut answer and asks for the rest
+  if (answer_kinds.exists(key)) begin
+    if (answer_kinds[key] == ANSWER_CUT_ONLY) return;
+    item.kind = ANSWER_FULL;
+    item.lo = answer_lo[key];
+  end else begin
+    item.kind = answer_policy.exists(channel) ? answer_policy[channel] : ANSWER_FULL;
+    if (item.kind == ANSWER_RANDOM) item.kind = pick_answer(channel);
+    answer_kinds[key] = item.kind;
+    answer_lo[key] = item.lo;
+  end
   if (item.kind == ANSWER_NONE) return;
   item.fault_at = $urandom_range(int'(beat.hi - beat.lo) - 1);
   item.due = core_cycle + (answer_delay.exists(channel) ? answer_delay[channel] :
@@ -111,12 +130,14 @@ task automatic send_due_answers();
     answer_packet(item, packet);
     replay.enqueue(item.channel, packet);
     answers_sent++;
-    if (item.kind != ANSWER_CUT_ONLY && item.kind != ANSWER_FULL) begin
-      // The repeat waits for the first packet, so its frontier has moved back before admission
+    if (item.kind inside {ANSWER_TRUNCATED, ANSWER_MALFORMED, ANSWER_CUT_ONLY})
+      answer_cut[answer_key(item.channel, item.session_index, item.hi)] = item.lo + item.fault_at;
+    if (item.kind == ANSWER_TWICE) begin
+      // The copy waits for the first packet, so it meets a closed record
       answer_t repeat_item = item;
       repeat_item.kind = ANSWER_FULL;
       repeat_item.after_packet = replay.packets.size() - 1;
-      repeat_item.after_gap = item.kind == ANSWER_TWICE ? 4000 : 1000;
+      repeat_item.after_gap = 4000;
       repeat_item.due = 0;
       answers_pending.push_back(repeat_item);
     end
@@ -620,8 +641,9 @@ function automatic int line_port(int channel);
 endfunction
 
 // TRUNCATED AND MALFORMED REPLAY
-// The frontier returns to the first message not delivered, and a repeat of the whole record then
-// delivers only the rest. Channel 2 is cut and never completed, so its timeout closes it.
+// The frontier returns to the first message not delivered and the record asks for the rest. The
+// answer repeats the whole record, of which only the rest is admitted. Channel 2's second request
+// is not answered, so its timeout closes the record.
 
 task automatic test_replay_truncated();
   watchdog_limit = 500_000;
@@ -651,13 +673,19 @@ task automatic test_replay_truncated();
                     EVENT_SESSION,
                     EVENT_DECLARED,
                     EVENT_REQUEST,
+                    EVENT_REQUEST,
                     channel == 2 ? EVENT_ABANDONED : EVENT_RECOVERED
                     });
     channel_events(channel, EVENT_REQUEST, 0, requests);
-    if (requests.size() != 1) continue;
+    if (requests.size() != 2) continue;
     begin
       longint unsigned lo = event_at(requests[0]).lo;
       longint unsigned hi = event_at(requests[0]).hi;
+      string key = answer_key(channel, 0, hi);
+      event_t again = event_at(requests[1]);
+      if (again.hi != hi || !answer_cut.exists(key) || again.lo != answer_cut[key])
+        error($sformatf("channel %0d asks again for %0d to %0d, expected %0d to %0d", channel,
+                        again.lo, again.hi, answer_cut.exists(key) ? answer_cut[key] : lo, hi));
       for (longint unsigned seq = lo; seq < hi; seq++) begin
         tb_message message = model.messages[model.message_name(channel, model.sessions[channel][0],
                                                                seq)];
@@ -1207,6 +1235,9 @@ task automatic test_random_recovery();
     answer_policy.delete();
     answer_delay.delete();
     answers_pending.delete();
+    answer_kinds.delete();
+    answer_lo.delete();
+    answer_cut.delete();
     for (int channel = 0; channel < 8; channel++) answer_policy[channel] = ANSWER_RANDOM;
     for (int port = 0; port < PORTS; port++) begin
       foreach (port_frames[port][i]) begin
