@@ -702,8 +702,15 @@ task automatic test_throughput();
     buffer_full += value;
   end
   reg_read(REG_STATUS, status);
-  if (status[31:16] != 0)
-    error($sformatf("%0d statistics increments were lost to full accumulators", status[31:16]));
+  if (status[31:3] != 0) error($sformatf("REG_STATUS %08h has reserved bits set", status));
+  begin
+    longint unsigned events_counted;
+    wait_cycles(2100);
+    read_counter(STAT_EVENTS, events_counted);
+    if (events_counted != longint'(event_sink.beats.size()))
+      error($sformatf("STAT_EVENTS %0d, the sink took %0d", events_counted,
+                      event_sink.beats.size()));
+  end
   drops = longint'(overflow + buffer_full) + mac_stalls() + model.events_declared +
       model.sequences_missing;
   if (drops != 0)

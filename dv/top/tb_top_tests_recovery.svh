@@ -1196,7 +1196,7 @@ task automatic check_ledger_counters();
     end
   end
   reg_read(REG_STATUS, status);
-  if (status[31:16] != 0) error($sformatf("STAT_OVERRUNS %0d", status[31:16]));
+  if (status[31:3] != 0) error($sformatf("REG_STATUS %08h has reserved bits set", status));
 endtask
 
 // Applied sequences that the book skipped, by the ledger
