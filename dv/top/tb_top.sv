@@ -760,6 +760,7 @@ module tb_top;
     else if (recovery_test_exists(test_name)) test_group = 2;
     else if (recovery_late_test_exists(test_name)) test_group = 3;
     else if (late_test_exists(test_name)) test_group = 4;
+    else if (modes_late_test_exists(test_name)) test_group = 5;
     else test_group = 0;
   end
 
@@ -795,6 +796,13 @@ module tb_top;
     wait (test_group == 4);
     void'($urandom(seed));
     run_late_test(test_name);
+    finish();
+  end
+
+  initial begin
+    wait (test_group == 5);
+    void'($urandom(seed));
+    run_modes_late_test(test_name);
     finish();
   end
 

@@ -813,8 +813,11 @@ endtask
 // TEST SELECTION
 
 function automatic bit modes_test_exists(string name);
-  return name inside {"top_arb_modes", "top_templates", "top_ticker_keys", "top_output_modes",
-                      "top_header_errors", "top_truncated_frame", "top_match_live",
+  return name inside {"top_arb_modes", "top_templates", "top_ticker_keys", "top_output_modes"};
+endfunction
+
+function automatic bit modes_late_test_exists(string name);
+  return name inside {"top_header_errors", "top_truncated_frame", "top_match_live",
                       "top_book_window"};
 endfunction
 
@@ -823,7 +826,12 @@ task automatic run_modes_test(string name);
     "top_arb_modes": test_arb_modes();
     "top_templates": test_templates();
     "top_ticker_keys": test_ticker_keys();
-    "top_output_modes": test_output_modes();
+    default: test_output_modes();
+  endcase
+endtask
+
+task automatic run_modes_late_test(string name);
+  case (name)
     "top_header_errors": test_header_errors(0);
     "top_truncated_frame": test_header_errors(1);
     "top_match_live": test_match_live();
