@@ -702,8 +702,15 @@ task automatic test_throughput();
     buffer_full += value;
   end
   reg_read(REG_STATUS, status);
-  if (status[31:16] != 0)
-    error($sformatf("%0d statistics increments were lost to full accumulators", status[31:16]));
+  if (status[31:3] != 0) error($sformatf("REG_STATUS %08h has reserved bits set", status));
+  begin
+    longint unsigned events_counted;
+    wait_cycles(2100);
+    read_counter(STAT_EVENTS, events_counted);
+    if (events_counted != longint'(event_sink.beats.size()))
+      error($sformatf("STAT_EVENTS %0d, the sink took %0d", events_counted,
+                      event_sink.beats.size()));
+  end
   drops = longint'(overflow + buffer_full) + mac_stalls() + model.events_declared +
       model.sequences_missing;
   if (drops != 0)
@@ -834,6 +841,12 @@ endfunction
 
 // TEST SELECTION
 
+function automatic bit late_test_exists(string name);
+  return name inside {"top_fcs_early", "top_fcs_mid", "top_fcs_last", "top_rx_reset",
+                      "top_core_reset", "top_session_skew", "top_replay_epoch", "top_throughput",
+                      "top_latency", "top_recovery"};
+endfunction
+
 task automatic run_test(string name);
   case (name)
     "top_one_port": test_one_port();
@@ -847,6 +860,15 @@ task automatic run_test(string name);
     "top_venue_clear": test_venue_clear();
     "top_sink_held": test_sink_held();
     "top_gap_sink_held": test_gap_sink_held();
+    default: begin
+      $display("FAIL %s: unknown test", name);
+      $fatal(1, "unknown test");
+    end
+  endcase
+endtask
+
+task automatic run_late_test(string name);
+  case (name)
     "top_fcs_early": test_fcs("early");
     "top_fcs_mid": test_fcs("mid");
     "top_fcs_last": test_fcs("last");
