@@ -547,11 +547,13 @@ Gap records
 
 ``hfh_gap`` opens a gap record ``[lo, hi)`` for a declared range when the token's outcome is FLIP or REUSE and ``CHAN_CFG.REPLAY_ON`` is set. The record carries the session, the epoch ``E[c]`` after the token and a replay frontier that starts at ``lo``. An ``EVENT_REQUEST`` asks the host to retransmit the range. A channel has at most the specification's four open records. A range that finds no free record is abandoned at once with cause ``NO_RECORD``.
 
+A REUSE range that starts where an open record of the channel ends, in the same session and epoch, extends that record to the range's end instead of opening a new one. Its ``EVENT_REQUEST`` names the new range only and carries the record's epoch. The record then closes once, and its closing event reports the whole extended range. Because no message of the channel was applied between the two tokens, each REUSE range of an epoch starts where the previous one ended, so one record per channel and epoch is enough under repeated REUSE.
+
 A record closes as follows.
 
 * Recovered, when its frontier has reached ``hi`` and the packet that took it there has reached ``hfh_split`` whole. ``EVENT_RECOVERED`` reports it. A token can still flip or merge the channel while those messages are on their way to the book, which then drops them by the epoch check although the record was reported recovered. Their sequences stay reported by the record's ``EVENT_DECLARED``, and the token leaves the sides they would have written stale.
 * Abandoned after ``CHAN_RECOVERY`` core cycles from its opening, unless it closed before (cause ``TIMEOUT``). A timeout of 0 disables this.
-* Abandoned by a later token of the channel with outcome FLIP (cause ``NEW_EPOCH``) or MERGE (cause ``MERGED``), or by a session token (cause ``SESSION_RESET``). A REUSE outcome leaves open records as they are.
+* Abandoned by a later token of the channel with outcome FLIP (cause ``NEW_EPOCH``) or MERGE (cause ``MERGED``), or by a session token (cause ``SESSION_RESET``). A REUSE outcome leaves open records as they are, apart from the extension above.
 
 An ``EVENT_ABANDONED`` for a record reports the record's whole range, although part of it may have been applied.
 

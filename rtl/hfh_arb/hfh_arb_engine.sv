@@ -172,17 +172,17 @@ module hfh_arb_engine #(
     any_head  = 1'b0;
     head_pick = head_rr;
     for (int offset = PORTS - 1; offset >= 0; offset--) begin
-      if (head_valid[PORT_IDX_W'(int'(head_rr)+offset)]) begin
+      if (head_valid[PORT_IDX_W'(unsigned'(int'(head_rr) + offset))]) begin
         any_head  = 1'b1;
-        head_pick = PORT_IDX_W'(int'(head_rr) + offset);
+        head_pick = PORT_IDX_W'(unsigned'(int'(head_rr) + offset));
       end
     end
     any_end  = 1'b0;
     end_pick = end_rr;
     for (int offset = PORTS - 1; offset >= 0; offset--) begin
-      if (end_valid[PORT_IDX_W'(int'(end_rr)+offset)]) begin
+      if (end_valid[PORT_IDX_W'(unsigned'(int'(end_rr) + offset))]) begin
         any_end  = 1'b1;
-        end_pick = PORT_IDX_W'(int'(end_rr) + offset);
+        end_pick = PORT_IDX_W'(unsigned'(int'(end_rr) + offset));
       end
     end
   end

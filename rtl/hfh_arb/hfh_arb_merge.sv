@@ -88,9 +88,9 @@ module hfh_arb_merge #(
     live_any  = 1'b0;
     live_pick = live_rr;
     for (int offset = PORTS - 1; offset >= 0; offset--) begin
-      if (live_ok[PORT_IDX_W'(int'(live_rr)+offset)]) begin
+      if (live_ok[PORT_IDX_W'(unsigned'(int'(live_rr) + offset))]) begin
         live_any  = 1'b1;
-        live_pick = PORT_IDX_W'(int'(live_rr) + offset);
+        live_pick = PORT_IDX_W'(unsigned'(int'(live_rr) + offset));
       end
     end
   end

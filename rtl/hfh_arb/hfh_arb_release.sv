@@ -123,9 +123,9 @@ module hfh_arb_release #(
     pick_any = 1'b0;
     pick     = pick_rr;
     for (int offset = PARK_ENTRIES - 1; offset >= 0; offset--) begin
-      if (park_ready_mask[PARK_W'(int'(pick_rr)+offset)]) begin
+      if (park_ready_mask[PARK_W'(unsigned'(int'(pick_rr) + offset))]) begin
         pick_any = 1'b1;
-        pick     = PARK_W'(int'(pick_rr) + offset);
+        pick     = PARK_W'(unsigned'(int'(pick_rr) + offset));
       end
     end
   end

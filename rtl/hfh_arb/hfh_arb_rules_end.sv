@@ -136,7 +136,7 @@ module hfh_arb_rules_end (
         relabel_valid[relabels_used] = 1'b1;
         relabels_used++;
       end
-    end else if (op.kind == END_HEARTBEAT) begin
+    end else if (op.kind == END_HEARTBEAT && !(state.started && !cmp.current)) begin
       if (!op.aborted && state.started && cmp.current &&
           !(cmp.lt[OPERAND_A][CMP_HIGH] || cmp.eq[OPERAND_A][CMP_HIGH])) begin
         st.high = s;

@@ -64,9 +64,9 @@ module hfh_gap_timer #(
     found = 1'b0;
     pick  = rotate;
     for (int offset = 0; offset < CHANNELS; offset++) begin
-      if (!found && ready_now[CHAN_IDX_W'(int'(rotate)+offset)]) begin
+      if (!found && ready_now[CHAN_IDX_W'(unsigned'(int'(rotate) + offset))]) begin
         found = 1'b1;
-        pick  = CHAN_IDX_W'(int'(rotate) + offset);
+        pick  = CHAN_IDX_W'(unsigned'(int'(rotate) + offset));
       end
     end
     any_ready = found;
