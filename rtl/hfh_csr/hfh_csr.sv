@@ -79,6 +79,7 @@ module hfh_csr #(
 
   localparam int unsigned TEMPLATE_W = $bits(template_t);
   localparam int unsigned TEMPLATE_WORDS = (TEMPLATE_W + 31) / 32;
+  localparam logic [TEMPLATE_WORDS*32-1:0] TEMPLATE_MASK = (TEMPLATE_WORDS * 32)'({TEMPLATE_W{1'b1}});
   localparam int unsigned BOOK_WINDOW_W = $bits(book_read_rsp_t);
   localparam int unsigned IRQ_CAUSES = 4;
 
@@ -315,8 +316,10 @@ module hfh_csr #(
             end
           end
           SPACE_TMPL: begin
+            // Reserved bits above the template vector are never stored, so they read zero
             tmpl_regs[write_template][write_word*32+:32] <= merge_bytes(
-                tmpl_regs[write_template][write_word*32+:32], s_axil_wdata, s_axil_wstrb);
+                tmpl_regs[write_template][write_word*32+:32], s_axil_wdata, s_axil_wstrb) &
+                TEMPLATE_MASK[write_word*32+:32];
           end
           default: s_axil_bresp <= RESP_SLVERR;
         endcase

@@ -811,6 +811,16 @@ module tb_hfh_csr;
       errors++;
     end
 
+    // Reserved template bits read zero
+    for (int word = 0; word < 6; word++) begin
+      write_ok(TMPL_BASE + 20'(TMPL_STRIDE * 5 + 4 * word), 32'hFFFF_FFFF);
+    end
+    for (int word = 0; word < 6; word++) begin
+      expect_read(TMPL_BASE + 20'(TMPL_STRIDE * 5 + 4 * word),
+                  (word == 5) ? 32'h0000_0FFF : 32'hFFFF_FFFF);
+      write_ok(TMPL_BASE + 20'(TMPL_STRIDE * 5 + 4 * word), 32'h0);
+    end
+
     // Unmapped addresses answer SLVERR
     expect_read(20'h0_0020, 32'h0, 2'b10);
     expect_read(20'h0_0002, 32'h0, 2'b10);
