@@ -377,9 +377,9 @@ module hfh_hdr #(
             send       = SEND_FULL;
             tail_after = 1'b1;
           end else begin
-            send       = SEND_ABORT;
-            count_drop = 1'b1;
-            frame_end  = 1'b1;
+            // Frame ends inside the UDP payload: a malformed packet downstream, not a header drop
+            send      = SEND_ABORT;
+            frame_end = 1'b1;
           end
         end
 

@@ -350,9 +350,10 @@ module tb_hfh_hdr;
       if (formed > beats) formed = beats;
       sent = (formed == beats) ? beats - 1 : formed;
     end else if (frame.length < start + payload) begin
-      frame.drops = 1;
+      // A frame cut inside its payload goes on as an aborted packet and is no header drop
       sent = (last_beat >= first_beat + 1) ? last_beat - first_beat - 1 : 0;
       if (sent > beats - 1) sent = beats - 1;
+      if (sent == 0) frame.drops = 1;
     end else begin
       sent = beats;
     end
