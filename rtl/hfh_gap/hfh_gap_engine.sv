@@ -63,6 +63,7 @@ module hfh_gap_engine #(
   logic [TOKEN_SLOT_W-1:0] pair_slot;
   token_t pair_token;
   outcome_e pair_outcome;
+  logic pair_epoch;
 
   // RECORD STATE
   logic [RECORDS-1:0] rec_open;
@@ -87,6 +88,7 @@ module hfh_gap_engine #(
   logic [TOKEN_SLOT_W-1:0] op_slot;
   token_t op_token;
   outcome_e op_outcome;
+  logic op_epoch;  // E[c] after the token, taken with its outcome
   slot_mask_t op_mask;
   logic [RECORD_SLOT_W-1:0] op_record;
   logic [1:0] op_step;
@@ -204,10 +206,12 @@ module hfh_gap_engine #(
       .outcome_valid(outcome_valid),
       .outcome_ready(outcome_ready),
       .outcome      (outcome),
+      .outcome_epoch(chan_epoch[outcome.channel]),
       .pair_valid   (pair_valid),
       .pair_slot    (pair_slot),
       .pair_token   (pair_token),
       .pair_outcome (pair_outcome),
+      .pair_epoch   (pair_epoch),
       .pair_take    (start_outcome),
       .release_slot (release_slot),
       .release_index(op_slot),
@@ -255,7 +259,7 @@ module hfh_gap_engine #(
       (ram_rdata.session == op_token.session) &&
       (rec_epoch[record_index(
       op_token.channel, op_record
-  )] == chan_epoch[op_token.channel]);
+  )] == op_epoch);
 
   // RECORD RAM
   hfh_ram_sp #(
@@ -293,6 +297,7 @@ module hfh_gap_engine #(
       .now_cycle(now_cycle),
       .now_time(now_time),
       .op_cause(op_cause),
+      .op_epoch(op_epoch),
       .op_close(op_close),
       .op_extend(op_extend),
       .op_mask(op_mask),
@@ -351,6 +356,7 @@ module hfh_gap_engine #(
       op_record     <= '0;
       op_slot       <= '0;
       op_outcome    <= OUTCOME_FLIP;
+      op_epoch      <= 1'b0;
       op_cause      <= CAUSE_REPLAY_OFF;
       op_close      <= 1'b0;
       op_extend     <= 1'b0;
@@ -383,6 +389,7 @@ module hfh_gap_engine #(
           if (start_outcome) begin
             op_slot <= pair_slot;
             op_outcome <= pair_outcome;
+            op_epoch <= pair_epoch;
             op_need <= need_now;
             op_close <= (pair_token.kind == TOKEN_SESSION || pair_outcome != OUTCOME_REUSE);
             op_extend <= 1'b0;
@@ -446,7 +453,7 @@ module hfh_gap_engine #(
             end else if (ram_write) begin
               rec_open[ram_addr]  <= 1'b1;
               rec_done[ram_addr]  <= 1'b0;
-              rec_epoch[ram_addr] <= chan_epoch[op_token.channel];
+              rec_epoch[ram_addr] <= op_epoch;
             end
             state <= STATE_DONE;
           end

@@ -28,6 +28,7 @@ module hfh_gap_step #(
     input logic [hfh_gap_pkg::OPENED_W-1:0] now_cycle,
     input hfh_pkg::time_t now_time,
     input hfh_gap_pkg::cause_e op_cause,
+    input logic op_epoch,
     input logic op_close,
     input logic op_extend,
     input hfh_gap_pkg::slot_mask_t op_mask,
@@ -106,7 +107,7 @@ module hfh_gap_step #(
     event_lo      = op_token.lo;
     event_hi      = op_token.hi;
     event_session = op_token.session;
-    event_epoch   = chan_epoch[op_token.channel];
+    event_epoch   = op_epoch;
     event_cause   = CAUSE_REPLAY_OFF;
     event_result  = op_outcome;
     event_late    = 1'b0;

@@ -12,12 +12,14 @@ module hfh_gap_tokens #(
     input  logic     outcome_valid,
     output logic     outcome_ready,
     input  outcome_t outcome,
+    input  logic     outcome_epoch,  // E[c] after the outcome's token
 
     // Oldest outcome whose channel has a token, with that channel's oldest token
     output logic                                                pair_valid,
     output logic                [hfh_gap_pkg::TOKEN_SLOT_W-1:0] pair_slot,
     output hfh_gap_pkg::token_t                                 pair_token,
     output hfh_pkg::outcome_e                                   pair_outcome,
+    output logic                                                pair_epoch,
     input  logic                                                pair_take,
 
     input logic                                 release_slot,
@@ -36,6 +38,7 @@ module hfh_gap_tokens #(
   logic     [        RANK_W-1:0] token_rank    [  TOKEN_SLOTS];
   logic     [  TOKEN_SLOT_W-1:0] free_slot;
   outcome_t                      outcomes      [OUTCOME_SLOTS];
+  logic     [ OUTCOME_SLOTS-1:0] outcome_epochs;
   logic     [ OUTCOME_SLOTS-1:0] outcome_held;
   logic     [OUTCOME_SLOT_W-1:0] outcome_rank  [OUTCOME_SLOTS];
   logic     [OUTCOME_SLOT_W-1:0] outcome_count;
@@ -161,11 +164,13 @@ module hfh_gap_tokens #(
   always_ff @(posedge clk) begin
     if (outcome_push) begin
       outcomes[outcome_free] <= outcome;
+      outcome_epochs[outcome_free] <= outcome_epoch;
     end
   end
 
   assign pair_token   = tokens[pair_slot];
   assign pair_outcome = outcomes[outcome_pick].outcome;
+  assign pair_epoch   = outcome_epochs[outcome_pick];
 
   // ASSERTIONS
 `ifdef HFH_ASSERT

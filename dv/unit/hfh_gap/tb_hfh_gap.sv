@@ -1066,6 +1066,44 @@ module tb_hfh_gap;
     $display("outcomes: FLIP, REUSE, MERGE, replay off, no record, aborts and sessions");
   endtask
 
+  // Outcome taken ahead of its token, as the book reports it, without waiting for its events
+  task automatic queue_outcome(hole_evt_t hole, outcome_e result);
+    outcome_t item;
+    if (result == OUTCOME_FLIP) chan_epoch[hole.channel] = !chan_epoch[hole.channel];
+    item.channel = hole.channel;
+    item.token_kind = TOKEN_GAP;
+    item.outcome = result;
+    model.model_outcome(hole, result, chan_epoch[hole.channel], chan_cfg[hole.channel].replay_on);
+    outcome_q.push_back(item);
+    while (outcome_q.size() != 0) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic test_queued_outcomes();
+    hole_evt_t tokens[4];
+    for (int index = 0; index < 4; index++) begin
+      tokens[index] = new_hole(HOLE_DECLARED, 9, 2000 + 20 * index, 2010 + 20 * index,
+                               channel_session(9));
+      tokens[index].token_sent = 1'b1;
+    end
+    // Each token's events carry the epoch its own outcome left, although a later FLIP of the
+    // channel is already taken when they are sent
+    tokens[2].lo = 2030;
+    queue_outcome(tokens[0], OUTCOME_REUSE);
+    queue_outcome(tokens[1], OUTCOME_FLIP);
+    send_hole(tokens[0]);
+    send_hole(tokens[1]);
+    wait_quiet(9, "queued reuse");
+
+    // Same with a REUSE that extends the open record
+    queue_outcome(tokens[2], OUTCOME_REUSE);
+    queue_outcome(tokens[3], OUTCOME_FLIP);
+    send_hole(tokens[2]);
+    send_hole(tokens[3]);
+    wait_quiet(9, "queued extension");
+    $display("queued outcomes: events carry the epoch of their own token");
+  endtask
+
   task automatic test_replay();
     // A record recovered in pieces, with drops for strays, copies and wrong sessions
     declared_gap(8, 5000, 5040, OUTCOME_FLIP);
@@ -1408,6 +1446,7 @@ module tb_hfh_gap;
 
     test_expiry();
     test_outcomes();
+    test_queued_outcomes();
     test_replay();
     test_replay_cut();
     test_timeout();
