@@ -397,6 +397,7 @@ module hfh_top #(
   logic              rec_epoch;
   logic              dirty_push_valid;
   inst_t             dirty_push_instrument;
+  logic              conflate_valid;
   logic [MAX_CHANNELS-1:0] every_change;
 
   for (genvar channel = 0; channel < MAX_CHANNELS; channel++) begin : g_every
@@ -434,6 +435,7 @@ module hfh_top #(
       .rec                  (rec),
       .dirty_push_valid     (dirty_push_valid),
       .dirty_push_instrument(dirty_push_instrument),
+      .conflate_valid       (conflate_valid),
       .rec_epoch            (rec_epoch),
       .chan_epoch           (chan_flags[0]),
       .chan_merge_stale     (chan_flags[1]),
@@ -472,6 +474,7 @@ module hfh_top #(
       .marker_credit        (marker_credit),
       .dirty_push_valid     (dirty_push_valid),
       .dirty_push_instrument(dirty_push_instrument),
+      .conflate_valid       (conflate_valid),
       .reissue_valid        (reissue_valid),
       .reissue_ready        (reissue_ready),
       .reissue_instrument   (reissue_instrument),

@@ -50,6 +50,7 @@ module hfh_book #(
     output logic           rec_epoch,             // with a marker, E[c] as its token left it
     output logic           dirty_push_valid,
     output hfh_pkg::inst_t dirty_push_instrument,
+    output logic           conflate_valid,        // a record was due and is held back
 
     // Per-channel flags for host reads of CHAN_STATE
     output logic [hfh_pkg::MAX_CHANNELS-1:0] chan_epoch,
@@ -463,12 +464,14 @@ module hfh_book #(
     if (!rst_n) begin
       rec_valid        <= 1'b0;
       dirty_push_valid <= 1'b0;
+      conflate_valid   <= 1'b0;
       book_read_done   <= 1'b0;
       stat_inc         <= '0;
       stat_message     <= '0;
     end else begin
       rec_valid <= read_cycle && late_valid && (late_op.kind == OP_TOKEN || send);
       dirty_push_valid <= read_cycle && late_valid && push;
+      conflate_valid <= read_cycle && late_valid && conflate;
       book_read_done <= read_cycle && late_valid && (late_op.kind == OP_READ);
       stat_inc.valid <= read_cycle && early_valid && dropped;
       stat_inc.id <= STAT_ID_W'(CHAN_STAT_BASE + 16 * early_op.update.channel +

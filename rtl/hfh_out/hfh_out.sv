@@ -17,6 +17,7 @@ module hfh_out #(
     // Dirty-instrument pushes from the book
     input logic           dirty_push_valid,
     input hfh_pkg::inst_t dirty_push_instrument,
+    input logic           conflate_valid,         // every record held back, dirty or not
 
     // Reissue requests to the book
     output logic           reissue_valid,
@@ -270,7 +271,7 @@ module hfh_out #(
   // STATISTICS
   assign stat_record.valid    = record_out;
   assign stat_record.id       = STAT_ID_W'(GLOBAL_STAT_BASE + STAT_RECORDS);
-  assign stat_conflated.valid = dirty_push_valid;
+  assign stat_conflated.valid = conflate_valid;
   assign stat_conflated.id    = STAT_ID_W'(GLOBAL_STAT_BASE + STAT_CONFLATED);
 
   // ASSERTIONS

@@ -57,6 +57,7 @@ module tb_hfh_book;
   book_rec_t                         rec;
   logic                              rec_epoch;
   logic                              dirty_push_valid;
+  logic                              conflate_valid;
   inst_t                             dirty_push_instrument;
   stat_inc_t                         stat_inc;
   stat_inc_t                         stat_message;
@@ -94,6 +95,7 @@ module tb_hfh_book;
       .rec_epoch            (rec_epoch),
       .dirty_push_valid     (dirty_push_valid),
       .dirty_push_instrument(dirty_push_instrument),
+      .conflate_valid       (conflate_valid),
       .stat_inc             (stat_inc),
       .stat_message         (stat_message),
       .init_done            (init_done)
@@ -124,6 +126,8 @@ module tb_hfh_book;
   int          records_seen = 0;
   int          markers_seen = 0;
   int          pushes_seen = 0;
+  int          conflations_seen = 0;
+  int          conflations_expected = 0;
   int          reissues_sent = 0;
   int          replay_drops = 0;
   int          model_drops = 0;
@@ -287,6 +291,7 @@ module tb_hfh_book;
       expected_recs.push_back('{due: due, rec: record, epoch: 1'b0});
       if (reissue_op) m_dirty[instrument] = 1'b0;
     end else if (needed) begin
+      conflations_expected++;
       if (!m_dirty[instrument]) begin
         expected_pushes.push_back('{due: due, instrument: inst_t'(instrument)});
       end
@@ -631,6 +636,7 @@ module tb_hfh_book;
         fail("dirty push missing");
         void'(expected_pushes.pop_front());
       end
+      if (conflate_valid) conflations_seen++;
       if (dirty_push_valid) begin
         pushes_seen++;
         if (expected_pushes.size() == 0 || expected_pushes[0].due != cycle ||
@@ -1011,11 +1017,15 @@ module tb_hfh_book;
     int pushes;
     int records;
     int instrument;
+    int conflations;
+    int conflations_model;
     start_test("book_dirty_push_once");
     instrument = 9;
     credit_mode = 2;
     reissue_enable = 1'b0;
     pushes = pushes_seen;
+    conflations = conflations_seen;
+    conflations_model = conflations_expected;
     for (int index = 0; index < 12; index++) begin
       send(make_message(3, instrument, 3, ACT_QUOTE2, SIDE_BID, 200 + index, 1 + index, 300, 5));
       send(make_message(4, instrument, 4, ACT_QUOTE1, SIDE_ASK, 0, 0, 290 - index, 2));
@@ -1023,6 +1033,13 @@ module tb_hfh_book;
     settle();
     if (pushes_seen != pushes + 1) begin
       fail($sformatf("%0d pushes for one dirty instrument", pushes_seen - pushes));
+    end
+
+    // Every record held back counts, not only the first one that lists the instrument
+    if (conflations_seen - conflations != conflations_expected - conflations_model ||
+        conflations_expected - conflations_model < 2) begin
+      fail($sformatf("%0d conflations counted, model %0d", conflations_seen - conflations,
+                     conflations_expected - conflations_model));
     end
 
     // With room again, a dirty instrument still waits for its reissue

@@ -20,6 +20,7 @@ module tb_hfh_out;
   logic                                      marker_credit;
   logic                                      dirty_push_valid;
   inst_t                                     dirty_push_instrument;
+  logic                                      conflate_valid;
   logic                                      reissue_valid;
   logic                                      reissue_ready;
   inst_t                                     reissue_instrument;
@@ -45,6 +46,7 @@ module tb_hfh_out;
       .marker_credit        (marker_credit),
       .dirty_push_valid     (dirty_push_valid),
       .dirty_push_instrument(dirty_push_instrument),
+      .conflate_valid       (conflate_valid),
       .reissue_valid        (reissue_valid),
       .reissue_ready        (reissue_ready),
       .reissue_instrument   (reissue_instrument),
@@ -70,6 +72,8 @@ module tb_hfh_out;
   int          records_seen = 0;
   int          markers_seen = 0;
   int          reissues_seen = 0;
+  int          conflations_sent = 0;
+  int          conflations_counted = 0;
   int unsigned seed;
   int unsigned sink_hold_percent;
 
@@ -151,6 +155,13 @@ module tb_hfh_out;
         markers_seen++;
       end
     end
+    if (rst_n && stat_conflated.valid) begin
+      if (stat_conflated.id != STAT_ID_W'(GLOBAL_STAT_BASE + STAT_CONFLATED)) begin
+        $error("conflation counted under id %0d", stat_conflated.id);
+        errors++;
+      end
+      conflations_counted++;
+    end
     if (rst_n && reissue_valid && reissue_ready) begin
       if (dirty_expected.size() == 0 || dirty_expected[0] != reissue_instrument) begin
         $error("reissue order: got %0d", reissue_instrument);
@@ -195,6 +206,7 @@ module tb_hfh_out;
       @(negedge clk);
       rec_valid        <= 1'b0;
       dirty_push_valid <= 1'b0;
+      conflate_valid   <= 1'b0;
       if (reissue_pending.size() != 0 && $urandom_range(3) == 0) begin
         book_rec_t item = random_record(reissue_pending.pop_front(), REASON_CONFLATED);
         dirty_set.delete(item.instrument);
@@ -226,14 +238,21 @@ module tb_hfh_out;
           dirty_set[instrument] = 1'b1;
           dirty_push_valid      <= 1'b1;
           dirty_push_instrument <= instrument;
+          conflate_valid        <= 1'b1;
+          conflations_sent++;
           dirty_expected.push_back(instrument);
           pushes++;
+        end else begin
+          // Held back again while the instrument is on the dirty list
+          conflate_valid <= 1'b1;
+          conflations_sent++;
         end
         sent++;
       end
       @(negedge clk);
       rec_valid        <= 1'b0;
       dirty_push_valid <= 1'b0;
+      conflate_valid   <= 1'b0;
     end
   endtask
 
@@ -279,6 +298,7 @@ module tb_hfh_out;
     rec_valid             = 1'b0;
     rec                   = '0;
     dirty_push_valid      = 1'b0;
+    conflate_valid        = 1'b0;
     dirty_push_instrument = '0;
     sink_hold_percent     = 10;
     repeat (5) @(negedge clk);
@@ -318,6 +338,12 @@ module tb_hfh_out;
     sink_hold_percent = 5;
     drain();
 
+    if (conflations_counted != conflations_sent || conflations_sent <= reissues_seen) begin
+      $error("%0d conflations counted, %0d held back, %0d reissues", conflations_counted,
+             conflations_sent, reissues_seen);
+      errors++;
+    end
+
     // Reset in mid-traffic, then a record in the first cycle after it
     sink_hold_percent = 50;
     fork
@@ -332,6 +358,7 @@ module tb_hfh_out;
     rec_valid        = 1'b0;
     rec_epoch        = 1'b0;
     dirty_push_valid = 1'b0;
+    conflate_valid   = 1'b0;
     expected.delete();
     epoch_expected.delete();
     dirty_expected.delete();
