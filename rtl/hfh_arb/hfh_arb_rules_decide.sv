@@ -178,7 +178,7 @@ module hfh_arb_rules_decide (
         issue               = issue + 1'b1;
         if (state.first.valid && !cmp.lt[OPERAND_B][CMP_FIRST_LO]) begin
           decision.keep_count = count_t'(span(state.next, state.first.lo));
-          decision.trimmed = 1'b1;
+          decision.trimmed = cmp.lt[OPERAND_A][CMP_NEXT] || !cmp.eq[OPERAND_B][CMP_FIRST_LO];
           do_fill = 1'b1;
           above = cmp.high_above_first || !(cmp.lt[OPERAND_B][CMP_FIRST_HI] ||
                                             cmp.eq[OPERAND_B][CMP_FIRST_HI]);

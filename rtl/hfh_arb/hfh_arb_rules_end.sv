@@ -435,7 +435,7 @@ module hfh_arb_rules_end (
           stats_used++;
         end
       end
-      if (discard) begin
+      if (discard && !cmp.a_eq_b) begin
         stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_DUPLICATE);
         stat_valid[stats_used] = 1'b1;
         stats_used++;

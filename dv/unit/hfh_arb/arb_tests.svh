@@ -798,6 +798,35 @@ function automatic void set_empty_close(input int on);
   g_port[3].u_bfm.empty_close = on;
 endfunction
 
+// Heartbeats on both lines at start and end, identical packets, and a B packet that fills the
+// hole exactly up to the buffered run: three duplicates and no trim
+task automatic arb_stat_counts();
+  int channels[$] = '{14};
+  reset_dut();
+  configure(14, 0, ARB_FIRST, 3000, 56);
+  ledger.note_sent(14, 0, 100, 140);
+  send(0, 14, 1'b0, 0, 100, 0);
+  send(2, 14, 1'b1, 0, 100, 0);
+  send(0, 14, 1'b0, 0, 100, 10, 50);
+  send(0, 14, 1'b0, 0, 120, 10);
+  send(0, 14, 1'b0, 0, 130, 10);
+  send(0, 14, 1'b0, 0, 140, 0);
+  send(2, 14, 1'b1, 0, 100, 10, 600);
+  send(2, 14, 1'b1, 0, 110, 10);
+  send(2, 14, 1'b1, 0, 120, 10);
+  send(2, 14, 1'b1, 0, 130, 10);
+  send(2, 14, 1'b1, 0, 140, 0);
+  drain();
+  if (chan_stat(14, STAT_CHAN_DUPLICATE) != 3 || chan_stat(14, STAT_CHAN_TRIMMED) != 0 ||
+      chan_stat(14, STAT_CHAN_GAPS) != 0) begin
+    $display("arb_stat_counts: duplicates %0d trims %0d gaps %0d, expected 3, 0 and 0",
+             chan_stat(14, STAT_CHAN_DUPLICATE), chan_stat(14, STAT_CHAN_TRIMMED),
+             chan_stat(14, STAT_CHAN_GAPS));
+    ledger.errors++;
+  end
+  finish_test("arb_stat_counts", channels);
+endtask
+
 task automatic run_tests(input string only);
   if (only == "" || only == "arb_in_order") arb_in_order();
   if (only == "" || only == "arb_duplicates") arb_duplicates();
@@ -806,6 +835,7 @@ task automatic run_tests(input string only);
   if (only == "" || only == "arb_fill_ahead_of_buffer") arb_fill_ahead_of_buffer();
   if (only == "" || only == "arb_loss_both_lines") arb_loss_both_lines();
   if (only == "" || only == "arb_heartbeat") arb_heartbeat();
+  if (only == "" || only == "arb_stat_counts") arb_stat_counts();
   if (only == "" || only == "arb_session_skew") arb_session_skew();
   if (only == "" || only == "arb_late_abort_rehole") arb_late_abort_rehole();
   if (only == "" || only == "arb_late_abort_expiry") arb_late_abort_expiry();
