@@ -212,6 +212,10 @@ Ports
      - out
      - ``inst_t``
      - instrument whose dirty bit went from 0 to 1
+   * - ``conflate_valid``
+     - out
+     - logic
+     - a record was due and is held back, counted by ``hfh_out`` as ``STAT_CONFLATED``
    * - ``stat_inc``
      - out
      - ``stat_inc_t``

@@ -41,7 +41,7 @@ A REUSE range that starts at the ``hi`` of an open record of the same session an
 
 ``HOLE_ABORT`` declared at once and ``HOLE_SESSION`` without a token carry a range of a session that is no longer current. Each is reported at once, in the cycle it is accepted, as ``EVENT_ABANDONED`` with cause ``OLD_SESSION``.
 
-The event flags follow the event format of the specification. ``EVENT_SESSION`` carries the new session with ``lo == hi`` at its first sequence, and ``EVENT_SESSION_END`` carries the old session with ``lo == hi`` at its end. Both come from the ``HOLE_SESSION`` event, which carries the new session's first sequence and whether the channel had a session before. The ``epoch`` of an event about a token, and the epoch a new record takes, is the book's ``E[c]`` (the ``chan_epoch`` input) in the cycle the outcome is processed.
+The event flags follow the event format of the specification. ``EVENT_SESSION`` carries the new session with ``lo == hi`` at its first sequence, and ``EVENT_SESSION_END`` carries the old session with ``lo == hi`` at its end. Both come from the ``HOLE_SESSION`` event, which carries the new session's first sequence and whether the channel had a session before. The ``epoch`` of an event about a token, and the epoch a new record takes, is the book's ``E[c]`` (the ``chan_epoch`` input) in the cycle the outcome is taken. It is kept with the outcome in the outcome queue, because a later outcome of the same channel can be taken, and move ``chan_epoch`` on, before this one is processed.
 
 A ``DECLARED`` or ``LATE_ABORT`` event leaves 5 cycles after its outcome is taken when the channel has no open record. Each open record adds 2 cycles.
 
@@ -216,7 +216,6 @@ For the specification
 =====================
 
 * The wait-window rule in this unit's terms: ``t0`` is the cycle ``hfh_gap`` accepts the event, offers start in ``t0 + W`` (``t0 + 1`` for a window of 0), one offer at a time in rotating channel order, an offer is withdrawn by a later hole event of its channel, and offers wait for a token slot and seven event slots.
-* The token outcome should carry ``E[c]`` as the token left it, as the protocol models assume. Until it does, an event about a token can show a later epoch when a further token of the channel reaches the book before the outcome is processed. The record then takes that epoch, and the further token's outcome closes it before any replay is admitted.
 * ``EVENT_RECOVERED`` is sent once the last admitted packet has been forwarded. This is correct only with the token rule of the protocol models (a token waits until none of its channel's admitted replay is ahead of the book).
 * At most 8 tokens may wait for their outcomes and 4 outcomes for their tokens. With more outstanding in an adverse order, hole events and outcomes stall each other.
 * Replay is admitted to the first matching record in slot order, and a REUSE range that continues a record extends it, with ``EVENT_REQUEST`` for the added range only.

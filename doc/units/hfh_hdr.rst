@@ -94,7 +94,8 @@ The payload's last beat leaves only with or after the frame's last input beat, s
 
 * A good frame gives ⌈L / 8⌉ beats, the last one with ``last`` and keep for the remaining bytes.
 * When the frame's last beat carries the abort mark, every beat formed on an earlier input beat leaves except the payload's final one, and then an empty beat with ``last``, ``aborted`` and keep 0. If no beat would leave, nothing leaves and nothing is counted here, because ``hfh_rx`` counted the abort.
-* A frame that ends inside its payload without an abort mark is handled the same way and counted as ``STAT_PORT_HDR_DROP``.
+* A frame that ends inside its payload without an abort mark, after at least one beat was formed, is handled the same way. It is not counted here, because downstream it is a malformed packet (``STAT_CHAN_MALFORMED``).
+* A frame that ends inside its payload before any beat is formed is dropped and counted as ``STAT_PORT_HDR_DROP``. The specification treats it as a malformed packet, so this case still differs from it.
 * A frame whose abort mark comes on beat ⌊P / 8⌋ + 1 or earlier is dropped without a decision. A check that failed on an earlier beat is still counted.
 
 Bytes of a beat outside its keep are not defined. ``info`` gives the channel and line from the table, L as ``udp_bytes`` and the frame's stamp.
