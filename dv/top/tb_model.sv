@@ -1451,11 +1451,24 @@ package tb_model_pkg;
             range.closed = 0;
             range.session_range = 0;
             range.close_cycle = -1;
-            ranges.push_back(range);
+
+            // A reused epoch extends the open record that ends where the range starts
+            if (event_notes[i].outcome == int'(OUTCOME_REUSE) && channels[channel].replay) begin
+              foreach (ranges[r]) begin
+                if (ranges[r].channel == channel && !ranges[r].closed && !ranges[r].session_range &&
+                    ranges[r].requested && ranges[r].session_index == index_of_session &&
+                    ranges[r].generation == range.generation && ranges[r].hi == range.lo) begin
+                  ranges[r].hi = range.hi;
+                  range.closed = 1;
+                  break;
+                end
+              end
+            end
+            if (!range.closed) ranges.push_back(range);
           end
           EVENT_REQUEST: begin
-            // The first request names the whole record. After a replay packet was cut short at k
-            // the record asks again for [k, hi), with k anywhere in the record.
+            // The first request names the whole record. After a replay packet was cut short at k,
+            // or a reused epoch extended the record from k, it asks for [k, hi) of the record.
             bit found = 0;
             events_request++;
             if (!channels[channel].replay)

@@ -802,7 +802,8 @@ endtask
 // Channels 0 to 2 merge their second gap into the first one's pass. Channel 1's first record is
 // recovered before the merge. Channel 2 has a third gap after the follow-up flip, which set fresh,
 // so it reuses the epoch and opens a record again. Channel 3's first hole is opened by a
-// heartbeat and its first answer waits, so fresh is still set at the second gap.
+// heartbeat and its first answer waits, so fresh is still set at the second gap, whose range
+// extends the open record. That record then recovers once over both ranges.
 
 task automatic test_gap_merge();
   watchdog_limit = 700_000;
@@ -855,19 +856,25 @@ task automatic test_gap_merge();
           EVENT_REQUEST,
           EVENT_DECLARED,
           EVENT_REQUEST,
-          EVENT_RECOVERED,
           EVENT_RECOVERED
       };
     endcase
     if (channel == 3) begin
-      // The two recoveries may leave before or after the second declaration
-      int declared[$];
-      channel_events(3, EVENT_DECLARED, 0, declared);
-      if (count_channel_events(3, EVENT_RECOVERED) != 2 || declared.size() != 2 ||
-          count_channel_events(3, EVENT_REQUEST) != 2 || count_channel_events(3, EVENT_ABANDONED) != 0)
-        expect_sequence(channel, kinds);
-      else if (outcome_of(event_at(declared[1])) != int'(OUTCOME_REUSE))
-        error({"second gap with fresh set did not reuse the epoch: ", event_line(declared[1])});
+      expect_sequence(channel, kinds);
+      channel_events(channel, -1, 0, found);
+      if (found.size() != kinds.size()) continue;
+      begin
+        event_t first = event_at(found[1]);
+        event_t second = event_at(found[3]);
+        event_t request = event_at(found[4]);
+        event_t closing = event_at(found[5]);
+        if (outcome_of(second) != int'(OUTCOME_REUSE) || second.lo != first.hi)
+          error({"second gap with fresh set did not reuse the epoch: ", event_line(found[3])});
+        if (request.lo != second.lo || request.hi != second.hi || request.epoch != first.epoch)
+          error({"extension not requested alone in the record's epoch: ", event_line(found[4])});
+        if (closing.lo != first.lo || closing.hi != second.hi)
+          error({"extended record not recovered whole: ", event_line(found[5])});
+      end
       continue;
     end
     expect_sequence(channel, kinds);
