@@ -162,6 +162,19 @@ Test                      Stimulus and checks
 ``top_random_recovery``   three fixed random cases of eight channels with losses, replay answers of every kind, FCS errors, sink stalls and session changes; every range closed at the end
 ========================  =================================================================================================================================================
 
+Protocol-model counterexamples
+------------------------------
+
+Each counterexample that the protocol models found at the top level has a directed test of its own. The channels run A only, so a lost or cut packet can be recovered only by replay, and the reference model checks every record and event as in the recovery tests.
+
+===============================  ==========================================================================================================================================
+Test                             Stimulus and checks
+===============================  ==========================================================================================================================================
+``top_ce_reuse_extends_record``  a packet cut inside its first message flips the epoch, then five heartbeats each open a one-message hole before any message is applied; every hole reuses the epoch and extends the open record, each extension is requested alone with the record's epoch, and one ``EVENT_RECOVERED`` reports the whole range
+``top_ce_recovered_then_merge``  the first record's replay is sent only when the second loss is near, and the packet that opens the second hole is released 20 to 70 cycles after the replay's first beat on four channels; the second gap merges, at least one first record is recovered before the merge, and replayed messages that reach the book after the merge token are dropped
+``top_ce_replay_two_flips``      as above with the second gap after the first pass, so it flips while the replay is on its way, then a live bid of instrument 12 and a third gap that merges; the follow-up flip restores the replay's epoch, and the book read window shows the live bid, never the replayed one
+===============================  ==========================================================================================================================================
+
 Cover points
 ============
 

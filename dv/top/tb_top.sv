@@ -741,6 +741,7 @@ module tb_top;
   `include "tb_top_tests.svh"
   `include "tb_top_tests_modes.svh"
   `include "tb_top_tests_recovery.svh"
+  `include "tb_top_tests_ce.svh"
 
   // TEST SELECTION
   // Every group of tests runs from an initial block of its own. Verilator then emits each group
@@ -761,6 +762,7 @@ module tb_top;
     else if (recovery_late_test_exists(test_name)) test_group = 3;
     else if (late_test_exists(test_name)) test_group = 4;
     else if (modes_late_test_exists(test_name)) test_group = 5;
+    else if (ce_test_exists(test_name)) test_group = 6;
     else test_group = 0;
   end
 
@@ -803,6 +805,13 @@ module tb_top;
     wait (test_group == 5);
     void'($urandom(seed));
     run_modes_late_test(test_name);
+    finish();
+  end
+
+  initial begin
+    wait (test_group == 6);
+    void'($urandom(seed));
+    run_ce_test(test_name);
     finish();
   end
 

@@ -1387,6 +1387,91 @@ def case_mixed(out, seed, name):
     case.write()
 
 
+# PROTOCOL-MODEL COUNTEREXAMPLES
+# Channel 0 runs A only, so a lost or cut packet can only be recovered by replay.
+
+def case_ce_reuse_extends_record(out, seed):
+    case = Case("ce_reuse_extends_record", out)
+    rng = random.Random(seed)
+    channel = case.channel(0, keys=range(12), replay=1, window=600, mode=ARB_A_ONLY, seed=seed)
+    snapshot(channel, range(12))
+    abort_lo = channel.add_random(8, "quotes")
+    abort_hi = channel.add_random(2, "quotes")
+    holes_hi = channel.add_random(5, "quotes")
+    end = channel.add_random(24, "quotes")
+    a_port = line_ports(0)[0]
+    case.send(a_port, channel, 0, 1, 1, 50)
+    at = stream(case, a_port, channel, 0, split_range(1, abort_lo, rng, 4, 8), WARMUP_NS, 450)
+
+    # The test cuts this packet inside its first message, so nothing of it is delivered
+    case.mark(a_port, "abort", 0)
+    case.send(a_port, channel, 0, abort_lo, abort_hi, at)
+
+    # Each heartbeat opens a hole of one message once the previous hole has been declared
+    for seq in range(abort_hi, holes_hi):
+        case.archive(channel, seq, seq + 1)
+        at += 3000
+        case.send(a_port, channel, 0, seq + 1, seq + 1, at)
+
+    tail = split_range(holes_hi, end, rng, 4, 8) + [(end, end)]
+    stream(case, a_port, channel, 0, tail, at + 40000, 450)
+    case.write()
+
+
+def replay_race(out, seed, name, second_gap_ns, third_loss):
+    # Four A-only channels, one a port, each losing a packet that ends with a quote of
+    # instrument 12, so its replay reaches the book last. The packet after the second loss is held
+    # by the test and quotes the bid of 12 live. The channels start 15 us apart, so that their
+    # replays do not overlap.
+    case = Case(name, out)
+    rng = random.Random(seed)
+    for number in range(4):
+        channel = case.channel(number, keys=range(12), replay=1, window=16, mode=ARB_A_ONLY,
+                               seed=seed)
+        snapshot(channel, range(12))
+        first_lo = channel.add_random(8, "quotes")
+        channel.add_random(23, "quotes")
+        first_hi = channel.add([quote2(12, 3500, 3520, 41)])
+        second_lo = channel.add_random(3 * int(second_gap_ns / 900), "quotes")
+        second_hi = channel.add_random(3, "quotes")
+        held_hi = channel.add([quote1(12, "B", 3600 + number, 43)] +
+                              [channel.random_message("quotes") for _ in range(3)])
+        third_lo = channel.add_random(8, "quotes")
+        third_hi = channel.add_random(3, "quotes")
+        end = channel.add_random(16, "quotes")
+        channel.keys.append(12)
+        port = number
+        case.send(port, channel, 0, 1, 1, 50 + 20 * number)
+        at = stream(case, port, channel, 0, split_range(1, first_lo, rng, 4, 8),
+                    WARMUP_NS + 15000 * number, 450)
+        case.archive(channel, first_lo, first_hi)
+        at = stream(case, port, channel, 0, split_range(first_hi, second_lo, rng, 3, 3), at + 450,
+                    900)
+        case.archive(channel, second_lo, second_hi)
+        case.mark(port, "held", number)
+        case.send(port, channel, 0, second_hi, held_hi, at + 450, hold=1)
+        at = stream(case, port, channel, 0, split_range(held_hi, third_lo, rng, 4, 4), at + 900,
+                    450)
+        if third_loss:
+            case.archive(channel, third_lo, third_hi)
+        else:
+            case.send(port, channel, 0, third_lo, third_hi, at)
+        tail = split_range(third_hi, end, rng, 4, 8) + [(end, end)]
+        stream(case, port, channel, 0, tail, at + 450, 450)
+    case.write()
+
+
+def case_ce_recovered_then_merge(out, seed):
+    # The second loss comes while the pass of the first runs
+    replay_race(out, seed, "ce_recovered_then_merge", 3000, third_loss=False)
+
+
+def case_ce_replay_two_flips(out, seed):
+    # The second loss comes after the pass of the first has ended, and the third during the
+    # pass of the second
+    replay_race(out, seed, "ce_replay_two_flips", 80000, third_loss=True)
+
+
 RECOVERY_CASES = {
     "replay_on": case_replay_on,
     "replay_timeout": case_replay_timeout,
@@ -1399,6 +1484,9 @@ RECOVERY_CASES = {
     "mixed_1": lambda out, seed: case_mixed(out, seed, "mixed_1"),
     "mixed_2": lambda out, seed: case_mixed(out, seed + 1, "mixed_2"),
     "mixed_3": lambda out, seed: case_mixed(out, seed + 2, "mixed_3"),
+    "ce_reuse_extends_record": case_ce_reuse_extends_record,
+    "ce_recovered_then_merge": case_ce_recovered_then_merge,
+    "ce_replay_two_flips": case_ce_replay_two_flips,
 }
 
 

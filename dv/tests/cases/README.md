@@ -55,3 +55,6 @@ Two layouts are used by the earlier cases. Template 0 is MoldUDP64-like: a 10-by
 | `abort_replay` | a long packet on A for an FCS error, with A only on two channels and the next packet on B alone on the other two |
 | `host_regs` | a held copy on B keeping a hole open, a sequence that crosses 2**32, a lost packet with replay on, and a match miss |
 | `mixed_1` to `mixed_3` | eight channels with random settings, random losses on one line or both, and session changes |
+| `ce_reuse_extends_record` | an A-only channel whose packet the test cuts before its first message ends, followed by five heartbeats that each open a hole of one message |
+| `ce_recovered_then_merge` | an A-only channel that loses a packet ending with a quote of instrument 12, then a second packet during the pass, with the packet after it held by the test |
+| `ce_replay_two_flips` | as `ce_recovered_then_merge`, with the second loss after the first pass and a third loss during the second pass, and a live bid of instrument 12 in the held packet |
