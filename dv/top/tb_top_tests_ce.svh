@@ -190,13 +190,13 @@ task automatic test_ce_replay_two_flips();
     else if (event_at(flips[0]).epoch == event_at(flips[1]).epoch)
       error({"second flip left the epoch unchanged: ", event_line(flips[1])});
 
-    // The live bid stays in the entry, stale after the follow-up flip, and never replayed
+    // The live bid stays in the entry and is stale after the follow-up flip. The sweep of that
+    // flip sets the replayed bit, so only the price tells the live write from the replayed one.
     book_read(12, channel, entry);
     if (live == null) error($sformatf("channel %0d: live quote of 12 not in the ledger", channel));
-    else if (entry.entry.bid.price != price_t'(live.bid_price) || entry.entry.bid.state.replayed)
-      error($sformatf("channel %0d: bid of 12 holds %0d replayed %0d, expected the live %0d",
-                      channel, entry.entry.bid.price, entry.entry.bid.state.replayed,
-                      live.bid_price));
+    else if (entry.entry.bid.price != price_t'(live.bid_price) || entry.live_bid)
+      error($sformatf("channel %0d: bid of 12 holds %0d live %0d, expected the stale live %0d",
+                      channel, entry.entry.bid.price, entry.live_bid, live.bid_price));
   end
   if (model.open_ranges() != 0) error($sformatf("%0d ranges never closed", model.open_ranges()));
   figure = $sformatf("%0d replayed messages dropped by the epoch check", stale_total);

@@ -1388,7 +1388,7 @@ def case_mixed(out, seed, name):
 
 
 # PROTOCOL-MODEL COUNTEREXAMPLES
-# Channel 0 runs A only, so a lost or cut packet can only be recovered by replay.
+# The channels run A only, so a lost or cut packet can be recovered only by replay.
 
 def case_ce_reuse_extends_record(out, seed):
     case = Case("ce_reuse_extends_record", out)
