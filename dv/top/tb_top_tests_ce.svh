@@ -24,6 +24,8 @@ task automatic test_ce_reuse_extends_record();
   answer_delay[0] = 15_000;
   start_recovery_traffic();
   finish_recovery(300_000);
+  note($sformatf("packet [%0d, %0d) cut at cycle %0d", frame.seq, frame.seq + frame.count,
+                 frame.beat_cycle[frame.last_beat()]));
 
   kinds = '{EVENT_SESSION, EVENT_DECLARED, EVENT_REQUEST};
   repeat (EXTENSIONS) begin
