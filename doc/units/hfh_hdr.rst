@@ -49,7 +49,7 @@ Parameters are ``CFG``, the five types and ``PORT``. ``beat_ready`` stays low un
 Pipeline
 ========
 
-The unit has two registers on the data path. The item register holds one input beat, and bytes 2 to 7 of the beat before it are kept beside it. From these two the unit forms two views, one shifted by 2 bytes and one by 6. The IPv4 header starts at frame byte 14, or 18 behind a tag, so one view gives the IPv4 header 8 bytes at a time with its byte 0 in byte 0. The payload starts at frame byte 42, plus 4 for a tag and 4 for each option word, so it always begins at byte 2 or 6 of a beat, and the other view gives the realigned payload. The output register holds the beat offered to ``hfh_arb``.
+The unit has two registers on the data path. The item register holds one input beat, and bytes 2 to 7 of the beat before it are kept beside it. From these two the unit forms two views, one shifted by 2 bytes and one by 6. The IPv4 header starts at frame byte 14, or 18 behind a tag, so one view gives the IPv4 header 8 bytes at a time with its byte 0 in byte 0. The payload starts at frame byte 42, plus 4 for a tag and 4 for each option word, so it always begins at byte 2 or 6 of a beat, and the other view gives the realigned payload. The output register holds the beat offered to ``hfh_arb``. A beat that ``hfh_arb`` does not take at once moves into a skid register with its ``info``, so ``pay_ready`` drives only the skid and never reaches ``beat_ready``. The skid adds no latency.
 
 The UDP ports and length are read from the raw beat that holds frame byte P − 4, where P is the payload's first byte. The realigned IPv4 view can complete one beat too late for them with a tag or an odd IHL.
 

@@ -264,6 +264,13 @@ module hfh_hdr #(
   logic        issue_now;
   logic        out_free;
   logic        parked;
+  logic        stage_valid;  // payload beat ready to leave, or parked
+  logic        stage_ready;
+  pay_t        stage;
+  info_t       stage_info;
+  logic        skid_valid;
+  pay_t        skid;
+  info_t       skid_info;
   logic  [3:0] shift_bytes;
   logic  [3:0] low_bytes;
   logic  [3:0] high_bytes;
@@ -285,7 +292,7 @@ module hfh_hdr #(
   assign started = (state == PAYLOAD);
   assign first_payload = (state == HEADER) && ip_known && (beat_index == start_beat + 1'b1);
   assign parse_item = (state == HEADER) && !first_payload;
-  assign out_free = !parked && (!pay_valid || pay_ready);
+  assign out_free = !parked && (!stage_valid || stage_ready);
 
   assign fail_now = parse_item && !(item_last && item_aborted) &&
       (((beat_index == 4'd1) && (outer_type != ETHERTYPE_IPV4) && (outer_type != ETHERTYPE_VLAN)) ||
@@ -387,7 +394,7 @@ module hfh_hdr #(
           consume = 1'b1;
           if (item_last) begin
             frame_end      = 1'b1;
-            cancel_parked  = item_aborted && pay.first;
+            cancel_parked  = item_aborted && stage.first;
             release_parked = !cancel_parked;
           end
         end
@@ -531,45 +538,71 @@ module hfh_hdr #(
   // OUTPUT
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pay_valid <= 1'b0;
+      stage_valid <= 1'b0;
       parked    <= 1'b0;
     end else begin
       if (send != SEND_NONE) begin
-        pay_valid <= (send != SEND_PARK);
+        stage_valid <= (send != SEND_PARK);
         parked    <= (send == SEND_PARK);
       end else if (release_parked) begin
-        pay_valid <= 1'b1;
+        stage_valid <= 1'b1;
         parked    <= 1'b0;
       end else if (cancel_parked) begin
         parked <= 1'b0;
-      end else if (pay_ready) begin
-        pay_valid <= 1'b0;
+      end else if (stage_ready) begin
+        stage_valid <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (send != SEND_NONE) begin
-      pay.data    <= pay_view;
-      pay.keep    <= (send == SEND_FULL) ? 8'hff : 8'((9'd1 << left[3:0]) - 1'b1);
-      pay.first   <= !started;
-      pay.last    <= (send != SEND_FULL);
-      pay.aborted <= 1'b0;
+      stage.data    <= pay_view;
+      stage.keep    <= (send == SEND_FULL) ? 8'hff : 8'((9'd1 << left[3:0]) - 1'b1);
+      stage.first   <= !started;
+      stage.last    <= (send != SEND_FULL);
+      stage.aborted <= 1'b0;
       if (send == SEND_ABORT) begin
-        pay.data    <= '0;
-        pay.keep    <= '0;
-        pay.aborted <= 1'b1;
+        stage.data    <= '0;
+        stage.keep    <= '0;
+        stage.aborted <= 1'b1;
       end
       if (!started) begin
-        info.channel   <= channel;
-        info.line      <= line;
-        info.udp_bytes <= payload_bytes;
-        info.stamp     <= frame_stamp;
+        stage_info.channel   <= channel;
+        stage_info.line      <= line;
+        stage_info.udp_bytes <= payload_bytes;
+        stage_info.stamp     <= frame_stamp;
       end
     end else if (release_parked && item_aborted) begin
-      pay.data    <= '0;
-      pay.keep    <= '0;
-      pay.aborted <= 1'b1;
+      stage.data    <= '0;
+      stage.keep    <= '0;
+      stage.aborted <= 1'b1;
+    end
+  end
+
+  // OUTPUT SKID
+  // A beat the consumer does not take at once waits in the skid register, so that pay_ready
+  // reaches no further than the skid. Without it the consumer's ready would run through the
+  // parser into beat_ready and on into hfh_rx.
+  assign stage_ready = !skid_valid;
+  assign pay_valid   = stage_valid || skid_valid;
+  assign pay         = skid_valid ? skid : stage;
+  assign info        = skid_valid ? skid_info : stage_info;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid <= 1'b0;
+    end else if (skid_valid) begin
+      skid_valid <= !pay_ready;
+    end else begin
+      skid_valid <= stage_valid && !pay_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!skid_valid && stage_valid && !pay_ready) begin
+      skid      <= stage;
+      skid_info <= stage_info;
     end
   end
 
@@ -604,7 +637,15 @@ module hfh_hdr #(
   assert property (@(posedge clk) disable iff (!rst_n) chan_rsp_valid |-> waiting)
   else $error("hfh_hdr: lookup response without a request");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(pay_valid && parked))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_valid && !stage_ready |=> stage_valid && $stable(
+      stage
+  ) && $stable(
+      stage_info
+  ))
+  else $error("hfh_hdr: staged beat changed while the skid was full");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(stage_valid && parked))
   else $error("hfh_hdr: parked beat also valid");
 
   assert property (@(posedge clk) disable iff (!rst_n) pay_valid && pay.aborted |-> pay.last)
