@@ -8,16 +8,6 @@ set venue_entries $::env(HFH_VENUE_ENTRIES)
 set corner WC
 set missing {}
 
-# Flattened names keep the hierarchy, and the first u_ level names the unit.
-proc unit_of {name} {
-  foreach level [split $name .] {
-    if {[string match u_* $level]} {
-      return $level
-    }
-  }
-  return top
-}
-
 proc macro_bits {master} {
   if {![regexp {_([0-9]+)x([0-9]+)$} $master -> depth width]} {
     error "macro $master has no size in its name"
@@ -88,6 +78,11 @@ puts $report ""
 puts $report "Worst paths, bus bits merged (ps)"
 if {[report_worst_paths $report 10 $corner] == 0} {
   lappend missing paths
+}
+puts $report ""
+puts $report "Worst path ending in each unit (ps)"
+if {[report_unit_paths $report 100000 $corner] == 0} {
+  lappend missing unit_paths
 }
 close $report
 

@@ -27,6 +27,16 @@ proc path_depth {path_end} {
   return $depth
 }
 
+# Flattened names keep the hierarchy, and the first u_ level names the unit.
+proc unit_of {name} {
+  foreach level [split $name .] {
+    if {[string match u_* $level]} {
+      return $level
+    }
+  }
+  return top
+}
+
 proc point_name {pin} {
   return [string map {\\ {}} [get_full_name $pin]]
 }
@@ -77,4 +87,25 @@ proc report_worst_paths {channel count {corner {}}} {
       [path_depth $path_end] $start $end]
   }
   return $listed
+}
+
+# WORST PATH PER UNIT
+# Each unit is named by the first u_ level of the endpoint, as in the synthesis report.
+proc report_unit_paths {channel count {corner {}}} {
+  set ends [find_timing_paths -path_delay max -group_path_count $count -endpoint_path_count 1 \
+    -sort_by_slack {*}[scene_args $corner]]
+  set seen {}
+  puts $channel [format "%-8s %10s %5s  %s" unit slack depth "startpoint -> endpoint"]
+  foreach path_end $ends {
+    set start [point_name [get_property $path_end startpoint]]
+    set end [point_name [get_property $path_end endpoint]]
+    set unit [unit_of $end]
+    if {[dict exists $seen $unit]} {
+      continue
+    }
+    dict set seen $unit 1
+    puts $channel [format "%-8s %10.1f %5d  %s -> %s" $unit [get_property $path_end slack] \
+      [path_depth $path_end] $start $end]
+  }
+  return [dict size $seen]
 }
