@@ -58,6 +58,7 @@ module hfh_split #(
   length_layout_t                          scan_layout;
   lane_scan_t         [         LANES-1:0] scan_lanes;
   logic                                    scan_valid;
+  scanned_t                                scan_next;
   scanned_t                                scan;
   logic                                    scan_done;
 
@@ -98,7 +99,6 @@ module hfh_split #(
   // Beats are registered before the length scan, because the scan is about a full cycle of logic
   // and the merged stream arrives late in the cycle.
   assign mrg_beat_ready = alive && input_ready;
-  assign scan_load      = !scan_valid || scan_done;
 
   // The occupancy output is not needed because the ready output covers it
   /* verilator lint_off PINCONNECTEMPTY */
@@ -156,20 +156,33 @@ module hfh_split #(
       .lanes (scan_lanes)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_valid <= 1'b0;
-    end else if (scan_load) begin
-      scan_valid <= scan_in_valid;
-    end
+  // SCAN QUEUE
+  // Scan results wait in a two-entry queue rather than one register, so that the framer's
+  // scan_done only moves the queue pointers and does not fan out to every scan flop as a load
+  // enable. The queue has the latency of the register it replaces.
+  always_comb begin
+    scan_next.beat  = scan_in_beat;
+    scan_next.lanes = scan_lanes;
   end
 
-  always_ff @(posedge clk) begin
-    if (scan_load && scan_in_valid) begin
-      scan.beat  <= scan_in_beat;
-      scan.lanes <= scan_lanes;
-    end
-  end
+  // The occupancy output is not needed because the ready output covers it
+  /* verilator lint_off PINCONNECTEMPTY */
+  hfh_fifo #(
+      .item_t(scanned_t),
+      .DEPTH (2)
+  ) u_scan_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (scan_in_valid),
+      .in_ready (scan_load),
+      .in_item  (scan_next),
+      .out_valid(scan_valid),
+      .out_ready(scan_done),
+      .out_item (scan),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // FRAMER
   assign emit_room   = (32'(out_count) + 32'(step_valid && step.emit)) < OUT_DEPTH;
