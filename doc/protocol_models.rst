@@ -167,8 +167,7 @@ Counterexamples
 ---------------
 
 Each row gives the shortest case the checker returned, the rule change that
-removes it, and the directed test to be written for it. None of these tests
-exist yet.
+removes it, and the directed top-level test written for it.
 
 .. list-table::
    :header-rows: 1

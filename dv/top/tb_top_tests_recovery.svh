@@ -1059,8 +1059,9 @@ task automatic test_host_regs();
   check_templates();
   check_table_interrupt();
 
-  // Events wait on a held sink, so IRQ_EVENT stays set through a clear
-  answer_delay[3] = 4000;
+  // Events wait on a held sink, so IRQ_EVENT stays set through a clear. Channel 3's answer comes
+  // late enough that its record is still open when CHAN_STATE is read after the channel 1 phase.
+  answer_delay[3] = 12000;
   start_recovery_traffic(80, 0);
   reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_EVENT));
   while (!evt_tvalid && core_cycle < era_start + 40_000) wait_cycles(10);
