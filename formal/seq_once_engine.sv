@@ -165,6 +165,10 @@ module seq_once_engine #(
   logic         [               1:0]      link_valid;
   link_t                                  links             [           2];
   stat_inc_t                              stat_inc          [ENGINE_STATS];
+  logic                                   replay_end_ready;
+  logic                                   chan_read_ready;
+  logic                                   chan_read_done;
+  chan_read_rsp_t                         chan_read_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         [               2:0]      relabel_valid;
   relabel_t                               relabels          [           3];
@@ -201,6 +205,9 @@ module seq_once_engine #(
       .expect_valid      (abort_rpt_valid),
       .expect_head       (expect_head),
       .expect_pop        (expect_pop),
+      .replay_end_valid  (1'b0),
+      .replay_end_ready  (replay_end_ready),
+      .replay_end        ('0),
       .park_free         (park_free),
       .park_valid        (park_valid),
       .parks             (parks),
@@ -212,6 +219,11 @@ module seq_once_engine #(
       .session_sent      ('0),
       .page_freed_valid  (page_freed),
       .page_freed_channel(chan_t'(page_freed_chan)),
+      .chan_read_valid   (1'b0),
+      .chan_read_ready   (chan_read_ready),
+      .chan_read_channel ('0),
+      .chan_read_done    (chan_read_done),
+      .chan_read_rsp     (chan_read_rsp),
       .stat_inc          (stat_inc)
   );
 
@@ -231,6 +243,7 @@ module seq_once_engine #(
       .hole_stops       (hole_stops),
       .hole_channel_id  (hole_evt.channel[0]),
       .hole_window      (chan_cfg[hole_evt.channel].wait_window),
+      .hole_id          (hole_evt.hole_id),
       .declare_room     (room || quiet),
       .declare_cmd_valid(declare_cmd_valid),
       .declare_cmd_ready(declare_cmd_ready),

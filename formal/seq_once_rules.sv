@@ -19,6 +19,7 @@ module seq_once_rules #(
     input logic [1:0] op_kind,     // header, end, report or declare
     input logic       op_slot,     // packet slot for the first three
     input logic       op_channel,  // declare
+    input logic       op_stale,    // declare: names a hole other than the open one
     input logic       behind,      // the channel has buffered data ahead in the stream
 
     // New packet
@@ -309,6 +310,7 @@ module seq_once_rules #(
         op_valid   = 1'b1;
         op.op      = OP_DECLARE;
         op.channel = stopped ? chan_t'(declare_turn) : chan_t'(op_channel);
+        op.a       = seq_t'(8'(chan_state[op.channel[0]].opened + 8'(!stopped && op_stale)));
       end
     endcase
   end
@@ -346,6 +348,7 @@ module seq_once_rules #(
     cmp.current           = state.started && (op.session == state.session);
     cmp.previous          = state.prev_valid && (op.session == state.prev_session);
     cmp.late              = age >= opened_t'(cfg.wait_window);
+    cmp.same_hole         = op.a[OPENED_W-1:0] == state.opened;
   end
 
   // DESIGN

@@ -29,6 +29,7 @@ module tb_seq_once;
   logic            rules_op_slot;
   logic [1:0]      rules_op_kind;
   logic            rules_op_channel;
+  logic            rules_op_stale;
   logic            rules_behind;
   logic            rules_channel;
   logic            rules_line;
@@ -58,6 +59,7 @@ module tb_seq_once;
       .op_kind         (rules_op_kind),
       .op_slot         (rules_op_slot),
       .op_channel      (rules_op_channel),
+      .op_stale        (rules_op_stale),
       .behind          (rules_behind),
       .offer_channel   (rules_channel),
       .offer_line      (rules_line),
@@ -176,6 +178,7 @@ module tb_seq_once;
     rules_op_kind      = chance(7) ? 2'd0 : (chance(12) ? 2'($urandom % 3) : 2'd3);
     rules_op_slot      = 1'($urandom);
     rules_op_channel   = 1'($urandom);
+    rules_op_stale     = chance(4);
     rules_behind       = chance(2);
     rules_channel      = chance(11) ? pick_channel : !pick_channel;
     rules_line         = 1'($urandom);
