@@ -26,7 +26,7 @@ Pipeline
    * - 4
      - ``msg_valid``
 
-The length scan looks only at the beat and the template, so it sits ahead of the framer and is registered. It takes most of a cycle at the slow corner, so it starts from the input queue rather than from the merged stream. Its results wait in a two-entry queue instead of a single register, so the framer's ``scan_done`` moves only the queue pointers and is not a load enable for every scan flop. The framer then needs a 16:1 pick of the scan result at the current lane, a short compare and a decrement of the bytes still to come, which is the only loop that must close in one cycle. The window stage places the bytes of the message in progress at window offset ``w`` with a 16-lane rotation by ``w - lane`` and a mask, and the head of a new message at offset 0 with a second rotation, so no 64-byte shifter is needed.
+The length scan looks only at the beat and the template, so it sits ahead of the framer and is registered. It reads a registered copy of the template length layouts, so a template write takes effect one cycle later. It takes most of a cycle at the slow corner, so it starts from the input queue rather than from the merged stream. Its results wait in a two-entry queue instead of a single register, so the framer's ``scan_done`` moves only the queue pointers and is not a load enable for every scan flop. The framer then needs a 16:1 pick of the scan result at the current lane, a short compare and a decrement of the bytes still to come, which is the only loop that must close in one cycle. The window stage places the bytes of the message in progress at window offset ``w`` with a 16-lane rotation by ``w - lane`` and a mask, and the head of a new message at offset 0 with a second rotation, so no 64-byte shifter is needed.
 
 Contexts and windows live in flops.
 

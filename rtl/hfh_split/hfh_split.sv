@@ -134,18 +134,26 @@ module hfh_split #(
       source_template[scan_in_beat.source];
   assign scan_layout = layouts[scan_template[TMPL_IDX_W-1:0]];
 
-  always_comb begin
-    for (int index = 0; index < CFG.templates; index++) begin
-      logic [3:0] width;
-      width = (templates[index].msg_len.bytes > 4'd8) ? 4'd8 : templates[index].msg_len.bytes;
-      layouts[index].little_endian = templates[index].little_endian;
-      layouts[index].offset = templates[index].msg_len.offset;
-      layouts[index].width = width;
-      layouts[index].value_skip    = (width >= 4'd2 && !templates[index].little_endian) ?
-          3'(width - 4'd2) : 3'd0;
-      layouts[index].shortest      = (width == 4'd0) ? 9'd0 :
-          9'(templates[index].msg_len.offset) + 9'(width);
-      layouts[index].adjust = templates[index].msg_len_adjust;
+  // Layouts are registered copies of the template registers, so that a template write takes
+  // effect one cycle later and the template decode stays off the length scan path.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < CFG.templates; index++) begin
+        layouts[index] <= '0;
+      end
+    end else begin
+      for (int index = 0; index < CFG.templates; index++) begin
+        logic [3:0] width;
+        width = (templates[index].msg_len.bytes > 4'd8) ? 4'd8 : templates[index].msg_len.bytes;
+        layouts[index].little_endian <= templates[index].little_endian;
+        layouts[index].offset <= templates[index].msg_len.offset;
+        layouts[index].width <= width;
+        layouts[index].value_skip <= (width >= 4'd2 && !templates[index].little_endian) ?
+            3'(width - 4'd2) : 3'd0;
+        layouts[index].shortest <= (width == 4'd0) ? 9'd0 :
+            9'(templates[index].msg_len.offset) + 9'(width);
+        layouts[index].adjust <= templates[index].msg_len_adjust;
+      end
     end
   end
 
