@@ -18,47 +18,47 @@ First review
    * - Hole fill queued behind the data it precedes. With ``next`` at 100 and A's [110,120) and [120,130) buffered, B's [100,110) went into the buffer behind them, so 110 to 129 were applied before 100 to 109 and an older bid overwrote a newer one.
      - high
      - A packet that fills the hole goes to decode ahead of the channel's buffered run, and releases start after its last beat.
-     - arb test ``arb_fill_ahead_of_buffer``, top test ``top_fill_before_expiry`` (top tests fail in this landing and are known issues).
+     - arb test ``arb_fill_ahead_of_buffer``, top test ``top_fill_before_expiry``.
    * - Trimmed bytes used merge and buffer bandwidth. With A packetized [100,160), [160,220) and B [130,190), [190,250) on all ports at line rate, whole packets were admitted and the merge carried about 96 Gb/s against 76.8.
      - medium
      - Per-port message walkers remove trimmed messages before the merge and the buffer. The order check is made when a packet's first delivered message reaches the merge, with a short wait in staging before any spill.
-     - arb test ``arb_trim_line_rate`` (fails, a known issue), top tests ``top_ab_overlap`` and ``top_throughput`` (top tests fail in this landing and are known issues).
+     - arb test ``arb_trim_line_rate`` (fails, a known issue), top tests ``top_ab_overlap`` and ``top_throughput`` (``top_throughput`` still drops a few beats, a known issue).
    * - Replay admitted in one epoch and applied in the next. After a first gap and its pass, live 150 refreshed X.bid, replay 103 was queued, a second gap flipped the epoch back, and replay 103 overwrote the live refresh and showed the side live.
      - high
      - Each replay descriptor carries its record's epoch, the book drops replay of another epoch or of a merge-stale channel, and admission stops once the channel's token is placed.
-     - book test ``book_replay_epoch_stamp``, top test ``top_replay_epoch`` (top tests fail in this landing and are known issues), the message model (``make model``). The exactly-once proof is not written.
+     - book test ``book_replay_epoch_stamp``, top test ``top_replay_epoch``, the message model (``make model``), and the bounded exactly-once proof of ``hfh_arb_rules`` (``make formal``).
    * - Conflated reissue showed a gapped channel as live. X was dirty behind a held sink, a gap flipped the channel holding X's best bid, and the reissue copied the stored view with a clear stale mask long before the sweep reached X.
      - high
      - Every book operation, a reissue included, reads all nine banks, applies the liveness check and runs the compare tree.
-     - book test ``book_reissue_after_flip``, top test ``top_gap_sink_held`` (top tests fail in this landing and are known issues).
+     - book test ``book_reissue_after_flip``, top test ``top_gap_sink_held``.
    * - A lagging line toggled the session. A moved to session S2 while B, 20 µs behind, still sent S1, and each packet reset the channel to its own session.
      - high
      - Each channel keeps its current and previous session. A packet of the previous session is a duplicate and only a third session resets.
-     - arb test ``arb_session_skew``, top test ``top_session_skew`` (top tests fail in this landing and are known issues).
+     - arb test ``arb_session_skew``, top test ``top_session_skew``.
    * - FCS error after messages were published. A 1,000-byte frame carries [100,140), a bit error hits message 101, and its record leaves about 150 cycles before the last beat brings the error.
      - high, resolved by definition
      - Cut-through stays, because the latency target needs it. Delivered messages stand, a token makes the channel's sides stale at once, and the rest becomes a hole. The specification states that published records cannot be recalled.
-     - hdr unit test (FCS aborts early, mid-frame and on the last beat), top tests ``top_fcs_early``, ``top_fcs_mid`` and ``top_fcs_last`` (top tests fail in this landing and are known issues).
+     - hdr unit test (FCS aborts early, mid-frame and on the last beat), top tests ``top_fcs_early``, ``top_fcs_mid`` and ``top_fcs_last``.
    * - A reset of one domain desynchronized the receive FIFO. Port 1 was mid-frame with write pointer 9 and read pointer 7 when its reset asserted, and the core read stale entries as the rest of the frame. A core reset alone is the mirror case.
      - high
      - Each side's reset crosses to the other. Either reset flushes both sides and holds them until both are released, the core closes an open frame with an abort mark, and the receive side restarts at the next frame.
-     - rx unit test (each reset alone in mid-traffic), top tests ``top_rx_reset`` and ``top_core_reset`` (top tests fail in this landing and are known issues).
+     - rx unit test (each reset alone in mid-traffic), top tests ``top_rx_reset`` and ``top_core_reset``.
    * - The match table could not hold 64 channels with A and B. 128 keys hashed once into 64 rows of two ways leave about 21 rows with three or more keys.
      - medium
      - 128 rows of two slots under two hash functions and a small stash, filled by a hardware insert that refuses only when every candidate slot is taken.
-     - chan unit test (128 random keys inserted and looked up on fixed seeds), top test ``top_four_ports_ab`` (top tests fail in this landing and are known issues).
+     - chan unit test (128 random keys inserted and looked up on fixed seeds), top test ``top_four_ports_ab``.
    * - Deferred traffic pushed live messages past 40 cycles. At full load the deferred source added 0.25 messages a cycle to 0.41 live against a drain of 0.5, and a live message arrived after about 47 cycles.
      - medium
      - Deferred beats enter the merge only on credit from the message pipeline, so a live message waits behind at most one deferred message.
-     - top test ``top_latency`` (top tests fail in this landing and are known issues). A run during a buffer release and during replay is not written.
+     - top test ``top_latency`` (misses the target, a known issue). A run during a buffer release and during replay is not written.
    * - Beat packing and the first message's decision were missing from the latency budget. Packing adds up to 3 cycles and the decision chain took 5 to 11 cycles after the count field, for about 44 in the worst case.
      - medium
      - The budget counts packing, the decision starts from the raw word that carries the count field, and a header waits at most two cycles for the decision engine.
-     - top test ``top_latency``, which prints first messages separately (top tests fail in this landing and are known issues).
+     - top test ``top_latency``, which prints first messages separately (misses the target, a known issue).
    * - The dirty bitmap had no spare port cycles. Without a write mask every mark and clear is a read and a write, about 1.18 accesses a cycle at full load.
      - high if a mark is lost
      - The dirty bit lives in the consolidated entry, which every operation writes anyway, and the instrument is pushed into a FIFO only when the bit goes from 0 to 1.
-     - book test ``book_dirty_push_once``, out unit test, top test ``top_sink_held`` (top tests fail in this landing and are known issues).
+     - book test ``book_dirty_push_once``, out unit test, top test ``top_sink_held``.
    * - The 133-bit venue entry took 156 bits of macro width, because the only 2,048-deep macro is 39 bits wide.
      - medium
      - The RAM wrapper composes the width from three 39-bit and two 8-bit macros, 133 bits in all.
@@ -86,20 +86,20 @@ Second review
    * - An abort rewound ``next`` behind admitted packets. A's [100,110) was cut-through, B's [110,120) was admitted after it, and A then aborted at 105. Returning ``next`` to 105 would admit [110,120) twice.
      - high
      - ``next`` returns to ``k`` only if nothing after the packet was admitted. Otherwise ``[k, e)`` is declared at once. A token follows whenever a message was delivered.
-     - arb tests ``arb_late_abort_overtaken`` and ``arb_late_abort_rehole``. The top test is not written.
+     - arb tests ``arb_late_abort_overtaken`` and ``arb_late_abort_rehole``, top test ``top_abort_replay`` (an FCS error in a long packet with B already past it).
    * - A replayed halt overrode newer live status. Live 150 resumed a venue with a one-sided bid while the ask was still stale, and replayed halt 105 passed the replay rule on the ask and halted the venue again.
      - high
      - A halt writes both sides empty and counts as a refresh of both. A replayed halt is applied only if both sides pass the replay rule, and any applied quote or clear clears ``halted``.
-     - book test ``book_replayed_halt``. The top test is not written.
+     - book test ``book_replayed_halt``, top test ``top_replay_refresh`` (a replayed halt after a live quote).
    * - An FCS error always caused a double gap. A frame [100,140) aborted at 120, its token flipped the epoch, and the hole [120,140) then expired while the pass ran, so its token merged and the range was never replayed.
      - medium
      - The book keeps ``fresh`` per channel, set at a flip and cleared by any message taken. A token that finds it set reuses the epoch and its record opens with replay allowed.
-     - book test ``book_fresh_reuse``, the message model (``make model``). The top test is not written.
+     - book test ``book_fresh_reuse``, the message model (``make model``), top tests ``top_gap_merge`` and ``top_ce_reuse_extends_record`` (the second fails, a known issue).
    * - A session reset discarded sequences unreported. With ``next`` at 100 and [110,130) buffered, a new session flushed the buffer and [100,130) was neither applied nor reported.
      - high
      - Before the restart, the old session's unapplied and undeclared range up to the highest end seen is reported as abandoned, followed by the session event.
-     - arb test ``arb_ce_prev_session_tail``. The top test is not written.
+     - arb test ``arb_ce_prev_session_tail``, top test ``top_session_sweep``, and the exactly-once harnesses (``make formal``), which found and now cover the previous session's heartbeat tail.
    * - The gap event was sent before the channel's sides stopped being live. Records computed before the token, still showing the channel live, sat behind a held sink while the gap event left.
      - high
      - Token events leave only after the book has applied the token and every record computed before it has been sent. The outcome travels as a marker through ``hfh_out``.
-     - top test ``top_gap_sink_held`` (top tests fail in this landing and are known issues).
+     - top test ``top_gap_sink_held``.

@@ -1646,6 +1646,8 @@ Latency budget
 
 Latency is measured in every-change mode from the receive clock edge that writes the beat holding a message's last byte to the first core edge with ``rec_tvalid`` high for that message's record, rounded up to whole core cycles. Messages held in the ahead buffer during a hole, and replayed messages, are outside the target. The test compares its distribution against this budget and prints first messages of a packet separately.
 
+The receive crossing takes one cycle more than a flop FIFO would, because the FIFO words sit in a two-clock register file whose read is registered, and framing takes four cycles because merged beats are registered ahead of the length scan to meet the core clock.
+
 .. list-table::
    :header-rows: 1
    :widths: 50 25 25
@@ -1655,7 +1657,7 @@ Latency is measured in every-change mode from the receive clock edge that writes
      - Core cycles
    * - Crossing and timestamp
      - ``hfh_rx``
-     - 4
+     - 5
    * - Header parse and realignment
      - ``hfh_hdr``
      - 2
@@ -1667,7 +1669,7 @@ Latency is measured in every-change mode from the receive clock edge that writes
      - 1
    * - Framing
      - ``hfh_split``
-     - 3
+     - 4
    * - Type lookup, extraction and normalization
      - ``hfh_fld``
      - 5
@@ -1685,7 +1687,7 @@ Latency is measured in every-change mode from the receive clock edge that writes
      - up to 3
    * - Total
      -
-     - 36
+     - 38
 
 The header decision must be ready before the first message's last word arrives, which leaves about four core cycles after the count field. The decision therefore starts from the raw word that carries the count field, and a header waits at most two cycles for the decision engine. A deferred message (buffer release or replay) enters the merge only on credit from the message pipeline, so a live message waits behind at most one of them.
 
