@@ -21,7 +21,7 @@ Every unit is built in RTL with its own unit testbench, and `hfh_top` connects t
 - `hfh_book`, `hfh_sweep` and `hfh_out`: the nine-bank book with the hazard table, epochs, merge and reuse, sweep passes, conflation and the record stream.
 - `hfh_csr`: registers, table commands, the book read window, statistics in SRAM and the interrupt.
 
-The unit testbenches of every unit but `hfh_arb` pass in full. The top-level suite builds and runs against `hfh_top`, but no top-level test passes yet (see the known issues).
+Every unit testbench passes on seeds 1 to 3, with two listed known failures in the `hfh_arb` testbench. The top-level suite runs 41 tests against a behavioral reference model, and all but the few listed in `dv/known_failures.txt` pass.
 
 ## Build and test
 
@@ -32,6 +32,8 @@ The unit testbenches of every unit but `hfh_arb` pass in full. The top-level sui
 | `make test` | unit testbenches on seeds 1 to 3, then the top-level suite |
 | `make ci` | what CI runs |
 | `make model` | protocol models with rumur, outside CI |
+| `make formal` | SymbiYosys proofs and the Verilator run of the same properties, outside CI (`doc/formal.rst`) |
+| `make coverage` | line, branch and cover-point coverage of the unit and top-level tests, outside CI |
 | `make synth` | synthesis at full size |
 | `make pnr` | OpenROAD flow on the reduced build (1,024 instruments, 4 venues, 16 channels) |
 
@@ -43,25 +45,31 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | not measured: `top_throughput` fails against the current `hfh_arb` | `make -f dv/top/top.mk measure` |
-| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not measured: `top_latency` fails against the current `hfh_arb` | `make -f dv/top/top.mk measure` |
-| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | not measured: `top_recovery` fails against the current `hfh_arb` | `make -f dv/top/top.mk measure` |
-| Area per venue entry | at most 136 bits | 133 bits of entry, stored in 133 bits of macro width (3 x 39 + 2 x 8, from the RAM wrapper's plan) | `make synth` (not run to its end) |
-| Standard cells | under 120,000 outside the macros at full size | not measured | `make synth` |
-| Coverage | 90% of RTL lines and branches | not met: 60.9% of lines and 63.1% of branches, with `hfh_arb` at 0% because its testbench failed; the other units reach 99.2% and 97.8% | `make coverage` |
-| Mutants | 30 drawn, at most 2 survivors waived | 25 rows in the table (`hfh_arb` not yet drawn), every one killed | `make mutants` |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not run | `make pnr` |
+| Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | not met: 5 to 7 drops over 10,000 messages on seed 1 in `top_throughput` | `make test` (`top_throughput`), `make -f dv/top/top.mk measure` for 100,000 |
+| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: median 39, maximum 1,576 over 6,758 messages on seed 1, 1,516 for first messages of a packet | `make test` (`top_latency`) |
+| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met: 27,505 cycles on seed 1 | `make test` (`top_recovery`) |
+| Area per venue entry | at most 136 bits | met: 133 bits, stored in 133 bits of macro width (3 x 39 + 2 x 8) | `make synth` |
+| Standard cells | under 120,000 outside the macros at full size | not met: 611,779 | `make synth` |
+| Core clock | 600 MHz at the slow corner | not met: worst setup slack -2,247 ps before placement | `make synth` |
+| Receive clocks | 390.625 MHz at the slow corner | met: worst setup slack +1,400 ps before placement | `make synth` |
+| Coverage | 90% of RTL lines and branches | COVERAGE_FIGURE | `make coverage` |
+| Mutants | 30 drawn, at most 2 survivors waived | MUTANT_FIGURE | `make mutants` |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not run to its end | `make pnr` |
+
+The synthesis figures come from a run on an earlier commit of this landing. Per unit, synthesized alone at full size with `make unit-timing`, the cells are `hfh_arb` 295,848, `hfh_csr` 79,881, `hfh_split` 59,943, `hfh_gap` 58,201, `hfh_book` 52,007, `hfh_fld` 25,248, `hfh_sym` 22,855, `hfh_chan` 8,302, `hfh_out` 5,661, `hfh_sweep` 5,035, and per port `hfh_hdr` 4,302 and `hfh_rx` 2,814. The full build uses 514 macros: 288 `fakeram_512x8` (book 256, out 32), 140 `fakeram7_2048x39` (book 128, sym 12), 47 `fakeregfile_32x46`, 13 `fakeram7_256x256`, 11 `fakeram7_128x64`, 10 `fakeram_256x64`, 3 `fakeram7_64x256` and 2 `fakeram7_256x32`. The statistics engine adds 15 `fakeregfile_64x64` for the channel counters.
 
 ## Known issues
 
-- No top-level test passes yet. With the `hfh_arb` of this landing they stop at `hfh_arb` assertions or mismatch the reference model, so no end-to-end figure is measured. The tests stay in the suite and are listed in `dv/known_failures.txt`.
-- The `hfh_arb` unit testbench stops at the `hfh_arb_port` assertion "owed end operations overflow" in a line-rate test, and `arb_cap_starvation` (one channel in a long hole starves another channel's in-sequence packets) and `arb_trim_line_rate` (A and B packetized differently at line rate stall an ingress port) fail. The whole testbench is listed in `dv/unit/hfh_arb/known_failures`, and the `hfh_arb` share of the mutants is not drawn until its tests pass.
-- `hfh_arb` drops split's abort reports for replay packets, so a record's replay frontier does not move back when a replayed packet is malformed or ends early.
-- `hfh_arb` declares on a stale declare command without checking that the hole is at least one wait window old.
-- `EVENT_SESSION` carries the old session's end in `lo` and `hi`, because the hole event has no field for the new session's first sequence.
-- When several channels' wait windows expire in one cycle, the later declarations come after their exact expiry cycle.
-- The statistics engine folds one increment every two cycles. Bursts of distinct counters beyond what the per-source queues hold are lost and counted in `REG_STATUS[31:16]`.
-- `CHAN_NEXT` and `CHAN_STATE` read as zero, and `STAT_INIT_DROP` never counts, because the receive ports refuse frames while the book initializes.
-- The direct instrument map is stored in 256 `fakeram_512x8` macros at full size, which is area-efficient but hard to place.
-- The hazard-forwarding proofs are bounded (depth 12 for the venue banks, 16 for the consolidated bank) and take about 12 minutes each, so `make formal` is outside CI. The exactly-once proof at two channels with 8-bit sequences is not written.
-- `make coverage` misses its 90% target, `make synth` and `make pnr` have not been run to their end, and the latency, throughput and recovery figures are not measured.
+- Throughput and latency miss their targets. A packet that starts a session is stored whole in the ahead buffer, and later packets of the channel follow it through the one-port buffer RAM, so at line rate on all four ports a few beats overflow the receive FIFOs and the latency tail reaches about 1,600 cycles (`top_throughput`, `top_latency`). A header can still wait up to six cycles for the decision engine when four headers arrive together, against two in the plan.
+- The `hfh_arb` unit tests `arb_session_start_line_rate` and `arb_abort_line_rate` lose beats at ingress on some seeds for the same reason.
+- `top_ce_reuse_extends_record`: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole.
+- `top_host_regs`: `CHAN_STATE.RECORD_OPEN` reads clear while a record of the channel waits for a delayed replay answer.
+- The design is about five times the cell budget, mainly in `hfh_arb` (staging, buffer writers and the release path in flops), `hfh_csr` (statistics queues) and `hfh_split` (framing windows), and the core clock misses by about 2.2 ns on the ready chain from the message walkers back through `hfh_hdr` into `hfh_rx`, in the `hfh_gap` token table and in the `hfh_fld` scale stage.
+- The book uses 256 `fakeram_512x8` macros for the 16 bits of each venue entry that do not fit the 39-bit macros, which the 136-bit budget forces and which is hard to place.
+- `make pnr` has not been run to its end. An earlier run stopped in synthesis on a 4,368-bit flop array, which is now behind the RAM wrapper.
+- The deferred source may hold up to six beats in the message pipeline while no live packet is due, and two while one is due. That a live message then waits behind at most one deferred message is argued in the `hfh_arb` unit notes, not proved.
+- A frame that ends inside its UDP payload before any beat leaves `hfh_hdr` is counted as a header drop rather than a malformed packet.
+- Replay runs one packet at a time per channel, which lowers replay throughput.
+- The core reset is passed to the units without the two-stage reset synchronizer the specification names. `hfh_csr` holds the AXI4-Lite readies low for two cycles instead.
+- FORMAL_ISSUES
+- `make coverage` and `make formal` are not part of CI.
