@@ -121,7 +121,7 @@ A depth of 10 is nine operations after reset. That is enough for a session start
 
 The search time grows about threefold with each step beyond eight on yices, bitwuzla and abc ``bmc3`` alike. On the engine harness at depth 22 with yices, steps 16 and 17 took 2.5 and 9 minutes, and step 18 had not finished after 31 minutes when the run timed out, so the engine proof stands at depth 18. Abc ``pdr`` on the engine harness was still undecided after 30 minutes, at frame 10, when we stopped it.
 
-To check that the rules harness can fail, we changed a scratch copy of ``hfh_arb_rules`` so that an admitted packet leaves ``next`` where it was. The proof failed the "not both" property at step 6 in 6 s.
+To check that the rules harness can fail, we changed a scratch copy of ``hfh_arb_rules`` so that an admitted packet leaves ``next`` where it was. The proof failed the "not both" property at step 6 in 6 s. Outside ``make formal``, ``formal-sva`` also passes seeds 4 to 7 at 5,000 episodes a seed.
 
 Findings
 --------
