@@ -117,7 +117,7 @@ Measured on the shared 8-core machine under load, one core a proof, with ``make 
 
 The whole of ``make formal``, with the hazard proofs, took 2,143 s. It failed on the rules proof timeout, which ``formal/known_failures`` now lists.
 
-A depth of 10 is nine operations after reset. That is enough for a session start, an ahead store and its fill, a late abort behind a later admission and a declaration, which the cover run reaches by step 6. It is not enough for the settled check, which the cover run first reaches at step 10, so in the proof that check is vacuous and only ``formal-sva`` exercises it. The same holds for the engine harness, whose settled check waits 40 cycles after stop. Steps 0 to 8 of the rules proof take about 3 minutes, and in the run above step 9 did not finish within the 900 s timeout while two other proofs shared the machine. Run again after ``make formal`` had ended, the same proof passed in 758 s. It took 420 to 623 s in earlier runs, before declare commands named their hole, so the free choice of hole adds time and leaves little margin under the timeout.
+A depth of 10 is nine operations after reset. That is enough for a session start, an ahead store and its fill, a late abort behind a later admission and a declaration, which the cover run reaches by step 6. It is not enough for the settled check, which the cover run first reaches at step 10, so in the proof that check is vacuous and only ``formal-sva`` exercises it. The same holds for the engine harness, whose settled check waits 40 cycles after stop. Steps 0 to 8 of the rules proof take about 3 minutes, and in the run above step 9 did not finish within the 900 s timeout while two other proofs shared the machine. Run again after ``make formal`` had ended, the same proof passed in 758 s. It took 420 to 623 s in earlier runs, before declare commands named their hole. Naming the hole appears to add time, and the proof has little margin under the timeout.
 
 The search time grows about threefold with each step beyond eight on yices, bitwuzla and abc ``bmc3`` alike. On the engine harness at depth 22 with yices, steps 16 and 17 took 2.5 and 9 minutes, and step 18 had not finished after 31 minutes when the run timed out, so the engine proof stands at depth 18. Abc ``pdr`` on the engine harness was still undecided after 30 minutes, at frame 10, when we stopped it.
 
