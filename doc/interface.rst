@@ -448,6 +448,8 @@ Per-channel ordering
 
 At most one packet of a channel is in flight into decode at any time. Live messages of a channel therefore reach the book in increasing sequence order, with the token of a hole between the last message before it and the first message after it. A packet whose channel is busy waits in its port's staging and spills to the ahead buffer only if the staging would overflow. Replayed packets keep their order within a channel and have no order against live packets.
 
+A packet admitted in sequence is normally cut-through. It is stored in the ahead buffer behind its channel's earlier items instead when, at its decision, the channel has an admitted packet that is still being stored, or more than two pages (512 bytes) of buffered data waiting for release. A stored packet is released in its turn like any buffered run. The first packet decided after the channel's stored packets have all ended and its release backlog has fallen to two pages is cut-through again, and so are the channel's later packets while the condition stays false.
+
 Two packets of one channel that arrive on different ports are decided in either order. Either order applies each sequence once and in order.
 
 Ahead buffer

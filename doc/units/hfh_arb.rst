@@ -102,6 +102,8 @@ Decision engine
 
 Six kinds of operation share the engine: a header decision, a packet end (a stored packet takes effect, a heartbeat reveals a hole, an admitted packet reports its own abort), a split report, a replay packet that ended before its first kept byte, a declare command, and a host read of the channel state for ``CHAN_NEXT`` and ``CHAN_STATE``. A read changes nothing and answers in E4 with ``next``, whether a session started, whether a hole is open, the ahead pages and the ahead pages plus the pages waiting for release. Each reads the channel's state word in E0, gets it forwarded from E3 when the previous operation was on the same channel, compares ``s``, ``e`` and the packet end against ``next``, the highest end seen, the two buffered runs and the previous session's reported end in E2, and applies the rules and writes the word in E3. An operation may start two cycles after the previous one, or four or more, but never three, when its read would meet the write. An operation starts only when the event FIFO has room for two events and the park table for two entries for every operation in flight.
 
+The engine has four statistics lanes. The first increment of an operation goes to the lane given by the two low bits of its channel, and the others follow in turn. The statistics block queues four distinct counters per lane, and a lane that carried the main count of every channel lost increments in ``top_four_ports_ab``.
+
 The wait window is exact. A hole's opening cycle is stored in the state word, and an operation that would fill it compares its own effect cycle with ``t0 + W``. A fill that takes effect in ``t0 + W`` or later declares the hole itself before it is decided, so a declare command that arrives afterwards finds no hole. The opening cycle also names the hole. ``HOLE_OPEN`` and a ``HOLE_ABORT`` that reopens a range carry it, and a declare command declares only when it names the open hole, so a command that arrives after a fill never declares a hole that opened behind it.
 
 Channel state
@@ -149,7 +151,9 @@ Ordering
 
 Every item of a channel's stream (cut-through packet, released run, token) takes a ticket when it is decided. The merge serves each channel's tickets in order. A cut-through packet waits in the trim with its first kept byte until its ticket is served, and passes the turn on at its last beat. A packet that ``hfh_split`` will report (its last beat is aborted or it may be malformed) keeps the turn until the engine has handled the report, so no later item of the channel overtakes the abort token. Tokens and released runs wait in the park table of the buffer until their ticket is served.
 
-While a channel has more than two pages waiting for release, or an admitted packet still being stored, its next admitted packets are stored behind them instead of waiting in staging. They are released in turn like any other run. A live packet therefore waits at most for the release of two pages, or for the other line's packet of its channel, and the port goes on taking beats while it waits.
+While a channel has more than two pages waiting for release (``BEHIND_PAGES``), or an admitted packet still being stored, its next admitted packets are stored behind them instead of waiting in staging. They are released in turn like any other run. A live packet therefore waits at most for the release of two pages, or for the other line's packet of its channel, and the port goes on taking beats while it waits. The engine reads both conditions in E3 of each decision, so the first packet decided after the backlog has drained goes cut-through.
+
+We tried a looser rule, storing behind only while more than six pages wait and ignoring packets still being stored. It made the ports wait in staging far more often, and overflow rows carry the whole UDP payload at 16 bytes a row against 32 for a stored packet. In ``top_latency`` ports overflowed, and after the aborts that followed the reference model found sequences of one channel neither applied nor declared, so the rule above stays.
 
 A waiting port keeps taking beats. Its staging holds 16 pieces in flops, and further pieces go in pairs into overflow rows in a page chain of the port's own. The queue reads them back in order once it has room, two rows in flight.
 
@@ -184,7 +188,7 @@ Merge
 
 The merge takes a beat from a live port whenever one is offered, in turn among the ports, and a deferred beat only when no live beat is offered and a credit is held. It starts with ``DEFERRED_CREDITS`` (6) credits and spends one per deferred beat, tokens included. A credit that ``hfh_split`` returns in a cycle can be spent in that cycle. The deferred source switches between releases and replay at packet boundaries.
 
-While a live packet is due, the deferred source keeps at most ``DEFERRED_LIVE_CREDITS`` (2) beats outstanding, the bound that ``hfh_split`` gives for a live message. A port holds this limit from the cycle its header is offered to the engine until the trim takes the last piece of the admitted packet, so the limit is in force at least six cycles before the packet's first beat can reach the merge (E0 to E4, the trim and the merge register). Beats sent beyond two before that have left the framer by then unless the message pipeline is stalled. The other credits are spent only while no port has a packet due, which is when the buffer carries whole channels, as after sessions start at line rate. A token is one beat with ``first``, ``last`` and ``desc.token`` set, ``desc.first_seq`` at the range's lower end and no bytes.
+While a live packet is due, the deferred source keeps at most ``DEFERRED_LIVE_CREDITS`` (2) beats outstanding, the bound that ``hfh_split`` gives for a live message. A port holds this limit from the cycle its header is offered to the engine until the trim takes the last piece of the admitted packet, so the limit is in force at least six cycles before the packet's first beat can reach the merge (E0 to E4, the trim and the merge register). Beats sent beyond two before that have left the framer by then unless the message pipeline is stalled. The other credits are spent only while no port has a packet due, which is when the buffer carries whole channels, as after sessions start at line rate. A port whose live packet holds its first kept byte in the trim, waiting for its channel's turn, is not counted as due. Everything behind it on the port waits too, and its turn comes from another source, usually the release of its own channel, which would otherwise be held to two beats in flight. The flag is registered, so the full limit stays open one cycle after the turn is served, and a packet that has waited for its turn can find up to six deferred beats ahead of it. A token is one beat with ``first``, ``last`` and ``desc.token`` set, ``desc.first_seq`` at the range's lower end and no bytes.
 
 Reports from ``hfh_split`` are paired in order with the packets the merge saw leave with a report expected, through a 4-entry FIFO. A report for a replayed packet releases nothing and changes no channel state. It goes to ``hfh_gap`` as ``HOLE_REPLAY``, and so does a replay packet that ended before its first kept byte, which the replay port's trim sends to the engine as a packet end. A replayed packet that leaves the merge with no report expected is announced on ``replay_done_valid``.
 
@@ -366,7 +370,7 @@ The testbench ``tb_hfh_arb`` drives the four ports with models that send frames 
    * - Command
      - Result
    * - ``make unit-hfh_arb`` (seeds 1, 2, 3)
-     - PASS, 24 tests. ``arb_session_start_line_rate`` fails on seed 1 (66 beats lost at ingress) and ``arb_abort_line_rate`` on seeds 1 and 2 (124 and 15 beats). Both are listed as known failures.
+     - PASS, 27 tests. ``arb_session_start_line_rate`` fails on seed 1 (12 beats lost at ingress) and ``arb_abort_line_rate`` on seeds 1 and 2 (15 and 1 beats). Both are listed as known failures.
    * - seeds 4 to 12
      - not run since the release path changed
 
@@ -375,14 +379,16 @@ Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the
 Known issues
 ============
 
-* When the sessions of two channels start at line rate on all four ports, each first packet is stored until its end, and while a channel has an admitted packet being stored its next packets are stored behind it, so both channels can run through the buffer for thousands of cycles. The release path now drains about one beat a cycle while no live packet is due, but on seed 1 ports still overflow in the first thousand cycles, when the overflow rows of all four ports, the store writers and the reader compete for the one RAM port. The same holds for aborts at line rate on all four ports (``arb_abort_line_rate``), which fails on seeds 1 and 2. With the sessions started ahead of the traffic, as at the start of a day, no beat is lost.
+* When the sessions of two channels start at line rate on all four ports, each first packet is stored until its end, and while a channel has an admitted packet being stored its next packets are stored behind it, so both channels can run through the buffer for thousands of cycles. The release path now drains about one beat a cycle while no live packet is due, but on seed 1 ports still overflow in the first thousand cycles, when the overflow rows of all four ports, the store writers and the reader compete for the one RAM port. The same holds for aborts at line rate on all four ports (``arb_abort_line_rate``), which fails on seeds 1 and 2. With the sessions started ahead of the traffic, as at the start of a day, no beat is lost. Since a port waiting for its channel's turn no longer holds the deferred source back, the drops are 12, 0 and 0 on seeds 1 to 3 for session starts and 15, 1 and 0 for aborts.
+* The top-level latency tail (``top_latency``, maximum 1,500 to 4,400 cycles) comes from the session starts. Every channel's first packet is provisional and stored whole, so the first packets of all 16 channels (about 512 messages) reach ``hfh_split`` together from the buffer. The message pipeline takes one message every two cycles (0.5 a cycle) against 0.39 a cycle offered, so this backlog takes at least 1,000 cycles to pass in any order and drains at only 0.11 messages a cycle, about 4,600 cycles. Packets decided meanwhile are stored behind it and leave through the deferred source, which yields to live beats, so their wait approaches the whole drain time.
+* While traffic is queued, ``hfh_split`` takes about three merged beats in four in ``top_throughput``. The limit is the message rate of ``hfh_sym`` and ``hfh_book``, not the deferred credits or the 128-bit path. A 24-byte message takes 1.5 beats of 16 bytes, so 0.5 messages a cycle is 0.75 beats a cycle. In the first 10,588 busy cycles of seed 1, 5,333 messages left ``hfh_split`` (0.50 a cycle) in 8,037 merged beats (0.76 a cycle), and ``hfh_book`` refused an update from ``hfh_sym`` in 4,093 of those cycles. The feed offers two unique streams of packets of 24 to 40 messages with 86 bytes of preamble, gap, headers and FCS each, which is 117 million messages a second per stream, 0.39 messages or 0.59 beats a cycle in all. The headroom left for a backlog is 0.11 messages a cycle (22 percent).
 * A stored packet starts on a page of its own rather than directly behind the previous one of its channel.
 * A packet stored behind buffered data that aborts is dropped whole, including messages before the fault.
 
 For the specification
 =====================
 
-* Four headers offered together wait up to 6 cycles for the engine, not 2, because the engine takes one operation every two cycles.
+* Four headers offered together wait 0, 2, 4 and 6 cycles for the engine, not at most 2. Each operation reads and writes the channel's state word, so the single-port state RAM allows one operation every two cycles, and two headers together meet the rule. A 1R1W state array would allow one operation a cycle and still give 0, 1, 2 and 3 cycles. Four headers within 2 cycles need two operations a cycle, which takes two reads and two writes a cycle (a second engine pipeline on a two-port state RAM, with a check that the two operations are on different channels).
 * The deferred source holds 6 beat credits but keeps at most 2 outstanding while a live packet is due, counted from the header. A live message therefore waits behind at most two deferred beats once the credits spent before its header have returned, which takes the credit loop of ``hfh_split`` (about five cycles) against the six cycles from header to first merged beat. The specification's rule of one deferred message should be read with this lead time.
 * The rule that stores admitted packets behind more than two pages of buffered data, in place of a wait in staging.
 * Stored packets are page aligned, so a channel may hold several partly filled pages.

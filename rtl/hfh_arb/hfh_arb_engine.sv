@@ -488,6 +488,18 @@ module hfh_arb_engine #(
     end
   end
 
+  // STATISTICS LANES
+  // The first increment of an operation goes to the lane of its channel's low bits. Each lane of
+  // the statistics block queues only four distinct counters, so one lane must not carry the main
+  // count of every channel.
+  logic [1:0] stat_pick[ENGINE_STATS];
+
+  always_comb begin
+    for (int i = 0; i < int'(ENGINE_STATS); i++) begin
+      stat_pick[i] = 2'(i) - e3_op.channel[1:0];
+    end
+  end
+
   // E4: OUTPUTS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -507,8 +519,8 @@ module hfh_arb_engine #(
       relabel_valid <= e3_valid ? rule_relabel_valid : '0;
       link_valid    <= e3_valid ? rule_link_valid : '0;
       for (int i = 0; i < int'(ENGINE_STATS); i++) begin
-        stat_inc[i].valid <= e3_valid && rule_stat_valid[i];
-        stat_inc[i].id    <= rule_stat_ids[i];
+        stat_inc[i].valid <= e3_valid && rule_stat_valid[stat_pick[i]];
+        stat_inc[i].id    <= rule_stat_ids[stat_pick[i]];
       end
     end
   end

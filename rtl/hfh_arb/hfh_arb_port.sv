@@ -100,6 +100,7 @@ module hfh_arb_port #(
   replay_t                      replay_out;
   logic    [RECORD_COUNT_W-1:0] live_records;
   logic                         live_end;
+  logic                         turn_wait;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // WALKER INPUT
@@ -308,7 +309,10 @@ module hfh_arb_port #(
     end
   end
 
-  assign live_due = !REPLAY && (head_valid || (pending_count != '0) || (live_records != '0));
+  // A packet waiting for its channel's turn holds back everything behind it on the port, and its
+  // turn comes from another source, so the port is not counted meanwhile.
+  assign live_due = !REPLAY && !turn_wait &&
+      (head_valid || (pending_count != '0) || (live_records != '0));
 
   // TRIM AND PACK
   hfh_arb_trim #(
@@ -340,7 +344,8 @@ module hfh_arb_port #(
       .end_valid       (end_valid),
       .end_ready       (end_ready),
       .end_req         (end_req),
-      .live_end        (live_end)
+      .live_end        (live_end),
+      .turn_wait       (turn_wait)
   );
 
   // ASSERTIONS

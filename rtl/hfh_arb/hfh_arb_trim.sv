@@ -35,7 +35,8 @@ module hfh_arb_trim #(
     input  logic                  end_ready,
     output hfh_arb_pkg::end_req_t end_req,
 
-    output logic live_end  // the last piece of an admitted packet is taken
+    output logic live_end,  // the last piece of an admitted packet is taken
+    output logic turn_wait  // a live packet holds its first kept byte until its channel's turn
 );
 
   import hfh_pkg::*;
@@ -337,6 +338,17 @@ module hfh_arb_trim #(
 
       default: state_next = STATE_BODY;
     endcase
+  end
+
+  // A packet waiting for its turn waits for an item of its own channel, so it does not hold the
+  // deferred source back. The flag is registered and lags a served turn by one cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_wait <= 1'b0;
+    end else begin
+      turn_wait <= !REPLAY && item_valid && (state == STATE_BODY) && (!opening || packet_valid) &&
+          need_sink && (cur.decision.plan == PLAN_LIVE) && !turn;
+    end
   end
 
   assign take_any     = take || skip;
