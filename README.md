@@ -21,7 +21,7 @@ Every unit is built in RTL with its own unit testbench, and `hfh_top` connects t
 - `hfh_book`, `hfh_sweep` and `hfh_out`: the nine-bank book with the hazard table, epochs, merge and reuse, sweep passes, conflation and the record stream.
 - `hfh_csr`: registers, table commands, the book read window, statistics in SRAM and the interrupt.
 
-Every unit testbench passes on seeds 1 to 3, with two listed known failures in the `hfh_arb` testbench. The top-level suite runs 41 tests against a behavioral reference model, and all but the few listed in `dv/known_failures.txt` pass.
+Every unit testbench passes on seeds 1 to 3, with two listed known failures in the `hfh_arb` testbench. The top-level suite runs 41 tests against a behavioral reference model, and all but the three listed in `dv/known_failures.txt` pass.
 
 ## Build and test
 
@@ -45,9 +45,9 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | not met: 5 to 7 drops over 10,000 messages on seed 1 in `top_throughput` | `make test` (`top_throughput`), `make -f dv/top/top.mk measure` for 100,000 |
-| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: median 39, maximum 1,576 over 6,758 messages on seed 1, 1,516 for first messages of a packet | `make test` (`top_latency`) |
-| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met: 27,505 cycles on seed 1 | `make test` (`top_recovery`) |
+| Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | not met: 7 drops over 10,000 messages on seed 1 in `top_throughput` | `make test` (`top_throughput`), `make -f dv/top/top.mk measure` for 100,000 |
+| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: median 39, maximum 1,576 over 6,758 messages on seed 1, 1,516 for first messages of a packet; seeds 2 and 3 give medians 41 and 40 and maxima 3,038 and 1,645 | `make test` (`top_latency`), `make -f dv/top/top.mk measure` for seeds 2 and 3 |
+| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met: 27,505, 27,655 and 27,567 cycles on seeds 1 to 3 | `make test` (`top_recovery`), `make -f dv/top/top.mk measure` |
 | Area per venue entry | at most 136 bits | met: 133 bits, stored in 133 bits of macro width (3 x 39 + 2 x 8) | `make synth` |
 | Standard cells | under 120,000 outside the macros at full size | not met: 611,779 | `make synth` |
 | Core clock | 600 MHz at the slow corner | not met: worst setup slack -2,247 ps before placement | `make synth` |
@@ -60,10 +60,9 @@ The synthesis figures come from a run on an earlier commit of this landing. Per 
 
 ## Known issues
 
-- Throughput and latency miss their targets. A packet that starts a session is stored whole in the ahead buffer, and later packets of the channel follow it through the one-port buffer RAM, so at line rate on all four ports a few beats overflow the receive FIFOs and the latency tail reaches about 1,600 cycles (`top_throughput`, `top_latency`). A header can still wait up to six cycles for the decision engine when four headers arrive together, against two in the plan.
+- Throughput and latency miss their targets. Every channel's first packet starts a session, so it is stored whole in the ahead buffer, and in the load tests all of them reach `hfh_split` together. The backlog of about 500 messages drains only at the 0.11 messages a cycle that the book's one message every two cycles leaves over the offered load, so the latency tail reaches about 1,600 cycles and a few beats overflow the receive FIFOs (`top_throughput`, `top_latency`). A header can also wait up to six cycles for the decision engine when four headers arrive together, against two in the plan, because every decision reads and writes the channel's state word in one single-port RAM.
 - The `hfh_arb` unit tests `arb_session_start_line_rate` and `arb_abort_line_rate` lose beats at ingress on some seeds for the same reason.
 - `top_ce_reuse_extends_record`: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole.
-- `top_host_regs`: `CHAN_STATE.RECORD_OPEN` reads clear while a record of the channel waits for a delayed replay answer.
 - The design is about five times the cell budget, mainly in `hfh_arb` (staging, buffer writers and the release path in flops), `hfh_csr` (statistics queues) and `hfh_split` (framing windows), and the core clock misses by about 2.2 ns on the ready chain from the message walkers back through `hfh_hdr` into `hfh_rx`, in the `hfh_gap` token table and in the `hfh_fld` scale stage.
 - The book uses 256 `fakeram_512x8` macros for the 16 bits of each venue entry that do not fit the 39-bit macros, which the 136-bit budget forces and which is hard to place.
 - `make pnr` has not been run to its end. An earlier run stopped in synthesis on a 4,368-bit flop array, which is now behind the RAM wrapper.
