@@ -52,8 +52,8 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Standard cells | under 120,000 outside the macros at full size | not met: 611,779 | `make synth` |
 | Core clock | 600 MHz at the slow corner | not met: worst setup slack -2,247 ps before placement | `make synth` |
 | Receive clocks | 390.625 MHz at the slow corner | met: worst setup slack +1,400 ps before placement | `make synth` |
-| Coverage | 90% of RTL lines and branches | COVERAGE_FIGURE | `make coverage` |
-| Mutants | 30 drawn, at most 2 survivors waived | MUTANT_FIGURE | `make mutants` |
+| Coverage | 90% of RTL lines and branches | lines 98.8% and branches 97.9%, measured on an earlier commit of this landing. The target still reports FAIL, because 4 of the 139 cover points were never hit and some runs failed under coverage (the two listed `hfh_arb` unit tests, and five top-level tests, `top_sink_held`, `top_gap_sink_held`, `top_throughput`, `top_latency` and `top_recovery`, of which the first two and the last pass in `make test`, so their failure under coverage is not yet looked into). The coverage target still selects the top-level tests by an older list | `make coverage` |
+| Mutants | 30 drawn, at most 2 survivors waived | met: 30 rows, every one killed, none waived | `make mutants` |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not run to its end | `make pnr` |
 
 The synthesis figures come from a run on an earlier commit of this landing. Per unit, synthesized alone at full size with `make unit-timing`, the cells are `hfh_arb` 295,848, `hfh_csr` 79,881, `hfh_split` 59,943, `hfh_gap` 58,201, `hfh_book` 52,007, `hfh_fld` 25,248, `hfh_sym` 22,855, `hfh_chan` 8,302, `hfh_out` 5,661, `hfh_sweep` 5,035, and per port `hfh_hdr` 4,302 and `hfh_rx` 2,814. The full build uses 514 macros: 288 `fakeram_512x8` (book 256, out 32), 140 `fakeram7_2048x39` (book 128, sym 12), 47 `fakeregfile_32x46`, 13 `fakeram7_256x256`, 11 `fakeram7_128x64`, 10 `fakeram_256x64`, 3 `fakeram7_64x256` and 2 `fakeram7_256x32`. The statistics engine adds 15 `fakeregfile_64x64` for the channel counters.
