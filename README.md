@@ -71,4 +71,5 @@ The synthesis figures come from a run on an earlier commit of this landing. Per 
 - Replay runs one packet at a time per channel, which lowers replay throughput.
 - The core reset is passed to the units without the two-stage reset synchronizer the specification names. `hfh_csr` holds the AXI4-Lite readies low for two cycles instead.
 - The exactly-once proofs are bounded: `hfh_arb_rules` at depth 10 and the `hfh_arb` engine with the `hfh_gap` wait timers at depth 16, and abc pdr did not converge, so neither is unbounded. The rules proof passed alone in 758 s but hits its 900 s limit when other proofs share the machine, and `formal/known_failures` lists it. The check that a sequence is settled after the input stops is reached only in the Verilator run of the same properties, which passes.
+- The statistics engine is about 65,000 generic gates before mapping, most of it in per-source queues of four entries, although the sources that name one fixed counter need only one.
 - `make coverage` and `make formal` are not part of CI.
