@@ -103,3 +103,33 @@ Second review
      - high
      - Token events leave only after the book has applied the token and every record computed before it has been sent. The outcome travels as a marker through ``hfh_out``.
      - top test ``top_gap_sink_held``.
+
+Review of the area and timing plan
+==================================
+
+The first full-size synthesis led to per-unit cell budgets and a reworked data path. One review of that plan raised the cases below. A fifth case, a late abort that rewound ``next`` behind an admitted packet, repeats the second-review row above, and the specification already follows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - Switching merge sources only at message boundaries could not carry the unique rate. With 24-byte messages at payload offsets 4 or 12 modulo 16 on A and B of all four ports, every switch sent again the beat that two messages share, about 614 million beats a second against 600 million.
+     - high
+     - The merge interleaves by 128-bit beat, and ``hfh_split`` keeps each source's partial message in a register file.
+     - top test ``top_throughput_offsets`` (``make -f dv/top/top.mk measure`` runs it at 100,000 messages).
+   * - ``hfh_fld`` could not fit 7,000 cells, with seven fields shifted out of a 64-byte window, two three-stage normalizers and five stages of message state.
+     - medium
+     - Only type filtering runs at one message a cycle. Extraction and normalization of book-bound messages run at one every two cycles with one normalizer, and the budget moves 3,000 cells from ``hfh_arb`` to ``hfh_fld``.
+     - ``make unit-timing`` figures against the budget table.
+   * - A later-decided packet could enter decode ahead of an earlier one. With B leading A and packetized differently, B's [100,120) reached an idle channel before A's admitted [90,100) had delivered, and ``hfh_split`` saw 100 before 90.
+     - high
+     - A channel's items enter decode in decision order by ticket, idle or not. The wait this causes for skewed lines packetized differently is measured.
+     - top test ``top_skew_packetized``.
+   * - Undoing a first session start after delivery applied messages twice. A channel's first packet started session X cut-through, delivered [100,160) and failed its FCS. Forgetting X let B's [130,190) restart it at 130 and apply 130 to 159 again.
+     - high
+     - A start is undone only when nothing was delivered. Otherwise X stays current but unconfirmed until a clean packet of X arrives, and a packet of another session meanwhile is taken as a first start.
+     - top tests ``top_first_abort_before`` and ``top_first_abort_after``, and ``top_session_start_all`` for session starts at line rate.

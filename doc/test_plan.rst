@@ -71,7 +71,7 @@ The table follows the interface specification from the ports inward. A unit test
    * - Sessions, lagging line, provisional packets
      - Sessions, Provisional packets
      - ``arb_session_skew``, ``arb_corrupt_session``
-     - ``top_session_skew``
+     - ``top_session_skew``, ``top_first_abort_before``, ``top_first_abort_after``, ``top_session_start_all``
    * - Late aborts, both branches
      - Late aborts
      - ``arb_late_abort_rehole``, ``arb_late_abort_expiry``, ``arb_late_abort_overtaken``, hfh_split ``test_directed``
@@ -127,7 +127,7 @@ The table follows the interface specification from the ports inward. A unit test
    * - Throughput, latency and recovery targets
      - Performance targets
      - hfh_hdr latency histogram, hfh_split ``test_latency``
-     - ``top_throughput``, ``top_latency``, ``top_recovery``
+     - ``top_throughput``, ``top_throughput_offsets``, ``top_latency``, ``top_latency_release``, ``top_latency_replay``, ``top_recovery``
 
 Run-time modes and tables
 -------------------------
@@ -142,6 +142,26 @@ These top-level tests run several modes, templates and table commands at once un
 * ``top_truncated_frame`` adds a frame that ends inside its first message, which must count as a malformed packet and be filled by the other line.
 * ``top_match_live`` deletes and inserts match keys of running lines at held frames and fills the match table to FULL with predicted slots.
 * ``top_book_window`` reads venue entries and consolidated views through the book read window during updates and places each read between two records.
+
+Session starts, skew, settings and latency under load
+----------------------------------------------------
+
+These tests load every port and measure what the targets leave open: session starts at line rate, lines skewed and packetized differently, message starts that are not 16-byte aligned, settings written while traffic runs, and latency while the deferred source is busy. The latency tests print the distribution of all messages and of first messages separately, and check the 40-cycle target on every message inside it, which excludes messages held in the ahead buffer during a hole and replayed messages.
+
+============================  ==============================================================================================================================================
+Test                          Stimulus and checks
+============================  ==============================================================================================================================================
+``top_session_start_all``     all 64 channels start their first session on both lines at once, A and B on all four ports at line rate; no ingress drop, latency of the first packets' messages printed
+``top_first_abort_before``    each channel's first packet (on A for two channels, on B for two) cut by an FCS error before its first message ends, then the other line's overlapping packet and a second session; the cut packet changes nothing, the session starts at the other line's packet
+``top_first_abort_after``     as above, cut in the packet's last beat after all but its last message; the outcome follows the first-start rule, and the test checks the session events, late aborts, records taken from the cut packet and the session counters
+``top_skew_packetized``       eight channels with A and B packetized differently, A leading in the first half and B in the second by 30 ns to 1.2 µs; order per channel and instrument and exactly-once in the model, the wait of later-decided packets printed
+``top_throughput_offsets``    as ``top_throughput`` with a 12-byte template header, so the 24-byte messages start at payload offsets 12 and 4 modulo 16, after a heartbeat warm-up; no ingress drop
+``top_cfg_change``            arbitration mode, template and key kind, wait window, replay and output mode of five channels written between phases of their traffic, with 2,000 quiet cycles around each write and eight channels loading every port; the gaps each new setting causes, replay requested only with replay on, one record per message in every-change phases and fewer in consolidated ones
+``top_latency_release``       full load after a warm-up with holes on six channels filled by a lagging B, so their buffered runs are released while the other channels run
+``top_latency_replay``        full load after a warm-up with a packet lost on both lines of four channels with replay on, each request answered at once, so replay and buffer releases share the merge with live traffic
+============================  ==============================================================================================================================================
+
+The first-start rule of ``top_first_abort_after`` is a switch of the reference model (``first_start_cut_through``). Cleared, the first packet of a channel is a provisional session change as the interface specification states, so a cut first packet delivers nothing. Set, the first packet starts its session cut-through, and a cut after delivery keeps the session with ``[k, e)`` reported by a late abort.
 
 Recovery tests
 --------------

@@ -33,6 +33,7 @@ package tb_model_pkg;
     bit     closed;
     bit     session_range;  // old-session range abandoned at a session reset
     longint close_cycle;    // acceptance of the event that closed it, -1 while open
+    longint open_cycle;     // first cycle its EVENT_DECLARED was offered
   } range_t;
 
   typedef struct {
@@ -74,6 +75,15 @@ package tb_model_pkg;
     int span_channel[$];
     longint unsigned span_first[$];
     longint unsigned span_end[$];
+
+    // Settings written at run time: frames from a pcap time on follow them, and the test gives
+    // the cycle of each write
+    longint phase_ns[MAX_CASE_CHANNELS][$];
+    channel_info_t phase_info[MAX_CASE_CHANNELS][$];
+    longint phase_cycle[MAX_CASE_CHANNELS][$];
+
+    // First session started cut-through from a first packet that aborts after delivering
+    bit first_start_cut_through;
 
     // Enable and arbitration mode written at run time, per channel in cycle order
     longint mode_cycle[MAX_CASE_CHANNELS][$];
@@ -165,6 +175,9 @@ package tb_model_pkg;
         mode_cycle[c].delete();
         mode_enable[c].delete();
         mode_value[c].delete();
+        phase_ns[c].delete();
+        phase_info[c].delete();
+        phase_cycle[c].delete();
       end
       foreach (port_frames[port]) port_frames[port].delete();
       descriptor = $fopen({directory, "/", name, ".cfg"}, "r");
@@ -249,6 +262,34 @@ package tb_model_pkg;
             info.used = 1;
             channels[number] = info;
           end
+          "phase": begin
+            channel_info_t info;
+            int number;
+            longint from_ns;
+            count = $sscanf(
+                line,
+                "phase %d %d %d %d %d %d %d %d %d %d %d %d",
+                number,
+                from_ns,
+                info.enable,
+                info.mode,
+                info.template_id,
+                info.venue,
+                info.ticker,
+                info.replay,
+                info.every,
+                info.window,
+                info.cap,
+                info.timeout
+            );
+            if (count != 12 || !channels[number].used) fail({"bad phase line: ", line});
+            info.used = 1;
+            info.address = channels[number].address;
+            info.udp_port = channels[number].udp_port;
+            phase_ns[number].push_back(from_ns);
+            phase_info[number].push_back(info);
+            phase_cycle[number].push_back(-1);
+          end
           "map": begin
             int venue, locate, instrument;
             void'($sscanf(line, "map %d %d %d", venue, locate, instrument));
@@ -311,6 +352,22 @@ package tb_model_pkg;
       $fclose(descriptor);
       build_feed();
       return 0;
+    endfunction
+
+    // SETTINGS IN FORCE
+
+    function channel_info_t info_at_ns(int channel, longint time_ns);
+      channel_info_t info = channels[channel];
+      foreach (phase_ns[channel][k]) if (phase_ns[channel][k] <= time_ns) info = phase_info[channel][k];
+      return info;
+    endfunction
+
+    function channel_info_t info_at_cycle(int channel, longint cycle);
+      channel_info_t info = channels[channel];
+      foreach (phase_cycle[channel][k])
+      if (phase_cycle[channel][k] >= 0 && phase_cycle[channel][k] <= cycle)
+        info = phase_info[channel][k];
+      return info;
     endfunction
 
     // FEED DECODE
@@ -391,8 +448,8 @@ package tb_model_pkg;
     function bit parse_payload(int channel, input byte unsigned data[], input int base,
                                input int bytes, output longint unsigned session,
                                output longint unsigned seq, output int count, output int offsets[$],
-                               output int lengths[$]);
-      layout_t layout = layouts[channels[channel].template_id];
+                               output int lengths[$], input int template_id = -1);
+      layout_t layout = layouts[template_id < 0 ? channels[channel].template_id : template_id];
       int position;
       offsets.delete();
       lengths.delete();
@@ -417,7 +474,8 @@ package tb_model_pkg;
     endfunction
 
     function tb_message find_or_add(int channel, longint unsigned session, longint unsigned seq,
-                                    input byte unsigned data[], input int offset, input int length);
+                                    input byte unsigned data[], input int offset, input int length,
+                                    input channel_info_t info);
       string name = message_name(channel, session, seq);
       tb_message message;
       if (messages.exists(name)) begin
@@ -432,8 +490,8 @@ package tb_model_pkg;
       message.seq = seq;
       message.raw = new[length];
       foreach (message.raw[i]) message.raw[i] = data[offset+i];
-      decode_message(message, layouts[channels[channel].template_id], channels[channel].venue,
-                     channels[channel].ticker);
+      decode_message(message, layouts[info.template_id], info.venue, info.ticker);
+      message.every = info.every;
       messages[name] = message;
       message_list.push_back(message);
       if (message.instrument >= 0) by_instrument[message.instrument].push_back(message);
@@ -450,6 +508,7 @@ package tb_model_pkg;
       for (int port = 0; port <= ARCHIVE; port++) begin
         foreach (port_frames[port][index]) begin
           tb_frame frame = port_frames[port][index];
+          channel_info_t info;
           parse_headers(frame);
           frame.channel = -1;
           if (!frame.udp_ok) continue;
@@ -464,6 +523,7 @@ package tb_model_pkg;
             end
           end
           if (frame.channel < 0) continue;
+          info = info_at_ns(frame.channel, frame.time_ns);
           frame.malformed = !parse_payload(
               frame.channel,
               frame.data,
@@ -473,7 +533,8 @@ package tb_model_pkg;
               frame.seq,
               frame.count,
               frame.message_offset,
-              frame.message_bytes
+              frame.message_bytes,
+              info.template_id
           );
           // A malformed packet still delivers the messages before the first bad one
           if (frame.malformed && frame.message_offset.size() == 0) continue;
@@ -493,7 +554,8 @@ package tb_model_pkg;
                 frame.seq + k,
                 frame.data,
                 frame.message_offset[k],
-                frame.message_bytes[k]
+                frame.message_bytes[k],
+                info
             ));
           end
         end
@@ -1214,6 +1276,7 @@ package tb_model_pkg;
           end
         end
       end
+      if (first_start_cut_through) first_packets_start(era_start, era_end);
       foreach (replays[r]) begin
         int channel = replays[r].channel;
         longint unsigned session, seq;
@@ -1246,6 +1309,34 @@ package tb_model_pkg;
             message.replay_stamps.push_back(ptp_at(replays[r].first_cycle));
           end
         end
+      end
+    endfunction
+
+    // A channel's first packet starts its session cut-through. When it aborts after its first
+    // message was delivered, the session stays and starts at the packet's first sequence.
+    function void first_packets_start(longint era_start, longint era_end);
+      tb_frame first[int];
+      for (int port = 0; port < 4; port++) begin
+        foreach (port_frames[port][index]) begin
+          tb_frame frame = port_frames[port][index];
+          if (!frame.started || frame.beats_sent == 0 || frame.channel < 0) continue;
+          if (frame.beat_cycle[0] < era_start || frame.beat_cycle[0] >= era_end) continue;
+          if (!line_admitted_at(frame.channel, frame.line, frame.beat_cycle[0])) continue;
+          if (!first.exists(frame.channel) || frame.beat_cycle[0] < first[frame.channel].beat_cycle[0])
+            first[frame.channel] = frame;
+        end
+      end
+      foreach (first[channel]) begin
+        tb_frame frame = first[channel];
+        string name = $sformatf("%0d/%0d", channel, session_index(channel, frame.session));
+        tb_message message;
+        if (frame.count == 0 || frame.message_offset.size() == 0) continue;
+        message = messages[message_name(channel, frame.session, frame.seq)];
+        if (message.frame_starts.size() == 0 || message.ingress < 0) continue;
+        session_base[name] = frame.seq;
+        session_first_end[name] = frame.seq + frame.count;
+        if (!session_end.exists(name) || session_end[name] < frame.seq + frame.count)
+          session_end[name] = frame.seq + frame.count;
       end
     endfunction
 
@@ -1451,9 +1542,11 @@ package tb_model_pkg;
             range.closed = 0;
             range.session_range = 0;
             range.close_cycle = -1;
+            range.open_cycle = events[i].valid_cycle;
 
             // A reused epoch extends the open record that ends where the range starts
-            if (event_notes[i].outcome == int'(OUTCOME_REUSE) && channels[channel].replay) begin
+            if (event_notes[i].outcome == int'(OUTCOME_REUSE) &&
+                info_at_cycle(channel, events[i].accept_cycle).replay) begin
               foreach (ranges[r]) begin
                 if (ranges[r].channel == channel && !ranges[r].closed && !ranges[r].session_range &&
                     ranges[r].requested && ranges[r].session_index == index_of_session &&
@@ -1471,7 +1564,7 @@ package tb_model_pkg;
             // or a reused epoch extended the record from k, it asks for [k, hi) of the record.
             bit found = 0;
             events_request++;
-            if (!channels[channel].replay)
+            if (!info_at_cycle(channel, events[i].accept_cycle).replay)
               fail({"request with replay off: ", event_text(event_beat)});
             foreach (ranges[r]) begin
               if (ranges[r].channel != channel || ranges[r].closed || ranges[r].session_range ||
@@ -1525,6 +1618,7 @@ package tb_model_pkg;
               range.closed = 1;
               range.session_range = 1;
               range.close_cycle = events[i].accept_cycle;
+              range.open_cycle = events[i].valid_cycle;
               ranges.push_back(range);
             end else begin
               foreach (ranges[r]) begin
@@ -1533,7 +1627,8 @@ package tb_model_pkg;
                   ranges[r].closed = 1;
                   ranges[r].close_cycle = events[i].accept_cycle;
                   found = 1;
-                  if (channels[channel].replay ? cause == CAUSE_REPLAY_OFF :
+                  if (info_at_cycle(channel, events[i].accept_cycle).replay ?
+                      cause == CAUSE_REPLAY_OFF :
                       !(cause == CAUSE_REPLAY_OFF || cause == CAUSE_MERGED))
                     fail({
                          "abandon cause does not match the replay setting: ", event_text(event_beat)
@@ -1871,6 +1966,22 @@ package tb_model_pkg;
 
       process_events();
 
+      // Live records of one channel and instrument leave in sequence order
+      begin
+        longint unsigned last_seq[string];
+        foreach (records[i]) begin
+          tb_op op = record_op[i];
+          string key;
+          if (op == null || op.kind != OP_LIVE) continue;
+          key = $sformatf("%0d/%0d/%0d", op.channel, op.session_index, op.message.instrument);
+          if (last_seq.exists(key) && op.message.seq <= last_seq[key])
+            fail($sformatf(
+                 "record %0d applies sequence %0d of channel %0d after %0d", i, op.message.seq,
+                 op.channel, last_seq[key]));
+          last_seq[key] = op.message.seq;
+        end
+      end
+
       // Live sequences never inside a declared range
       foreach (message_list[m]) begin
         tb_message message = message_list[m];
@@ -1943,7 +2054,7 @@ package tb_model_pkg;
             continue;
           end
           if (!message.effect || message.live_records > 0 || message.replay_records > 0) continue;
-          if (!channels[channel].every || conflated_after(message)) continue;
+          if (!message.every || conflated_after(message)) continue;
           sequences_missing++;
           fail($sformatf("channel %0d sequence %0d neither applied nor declared", channel, seq));
         end
@@ -2200,6 +2311,8 @@ package tb_model_pkg;
         bit exposed = 0;
         if (replays[r].channel != channel || replays[r].first_cycle < 0) continue;
         if (replays[r].last_cycle < era_first || replays[r].last_cycle >= era_last) continue;
+        // A packet that arrives while replay is off is dropped whole
+        if (!info_at_cycle(channel, replays[r].first_cycle).replay) continue;
         whole = parse_payload(channel, replays[r].payload, 0, replays[r].payload.size(), session,
                               seq, count, offsets, lengths);
         if (replays[r].payload.size() < layouts[channels[channel].template_id].header) continue;
@@ -2252,12 +2365,30 @@ package tb_model_pkg;
 
     // LATENCY
     // From the edge writing a message's last word to the first edge with its record valid, rounded
-    // up. Messages that waited for an earlier sequence, and a session's first packet, are excluded.
+    // up. Messages held in the ahead buffer during a hole are outside the target: those that
+    // waited for an earlier sequence delivered after them, and those that arrived beyond a range
+    // before its declaration. Replayed messages have no live record here.
+
+    function bit held_by_hole(tb_message message);
+      foreach (ranges[r]) begin
+        if (ranges[r].session_range || ranges[r].channel != message.channel ||
+            ranges[r].session_index != message.session_index)
+          continue;
+        if (ranges[r].hi <= longint'(message.seq) && message.ingress < ranges[r].open_cycle)
+          return 1;
+      end
+      return 0;
+    endfunction
+
+    tb_message over_target[$];  // measured messages above 40 cycles, for the report
+    int over_latency[$];
 
     function void latencies(ref int all[$], ref int first[$]);
       tb_message ordered[string][$];
       all.delete();
       first.delete();
+      over_target.delete();
+      over_latency.delete();
       foreach (message_list[m]) begin
         string name = $sformatf("%0d/%0d", message_list[m].channel, message_list[m].session_index);
         ordered[name].push_back(message_list[m]);
@@ -2277,9 +2408,31 @@ package tb_model_pkg;
         if (op == null || op.kind != OP_LIVE) continue;
         message = op.message;
         name = $sformatf("%0d/%0d", message.channel, message.session_index);
-        if (!channels[message.channel].every || message.ingress < 0) continue;
-        if (!session_first_end.exists(name) || message.seq < session_first_end[name]) continue;
-        if (message.latest_before > message.ingress) continue;
+        if (!message.every || message.ingress < 0) continue;
+        if (message.latest_before > message.ingress || held_by_hole(message)) continue;
+        all.push_back(int'(records[i].valid_cycle - message.ingress + 1));
+        if (records[i].valid_cycle - message.ingress + 1 > 40) begin
+          over_target.push_back(message);
+          over_latency.push_back(int'(records[i].valid_cycle - message.ingress + 1));
+        end
+        if (message.first_in_packet)
+          first.push_back(int'(records[i].valid_cycle - message.ingress + 1));
+      end
+    endfunction
+
+    // Messages of the packet that started each session
+    function void start_latencies(ref int all[$], ref int first[$]);
+      all.delete();
+      first.delete();
+      foreach (records[i]) begin
+        tb_op op = record_op[i];
+        tb_message message;
+        string name;
+        if (op == null || op.kind != OP_LIVE) continue;
+        message = op.message;
+        name = $sformatf("%0d/%0d", message.channel, message.session_index);
+        if (!message.every || message.ingress < 0 || !session_first_end.exists(name)) continue;
+        if (message.seq < session_base[name] || message.seq >= session_first_end[name]) continue;
         all.push_back(int'(records[i].valid_cycle - message.ingress + 1));
         if (message.first_in_packet)
           first.push_back(int'(records[i].valid_cycle - message.ingress + 1));

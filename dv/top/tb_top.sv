@@ -742,6 +742,7 @@ module tb_top;
   `include "tb_top_tests_modes.svh"
   `include "tb_top_tests_recovery.svh"
   `include "tb_top_tests_ce.svh"
+  `include "tb_top_tests_load.svh"
 
   // TEST SELECTION
   // Every group of tests runs from an initial block of its own. Verilator then emits each group
@@ -757,12 +758,14 @@ module tb_top;
     if (!$value$plusargs("load_cases=%s", load_directory)) load_directory = "build/top/cases";
     if ($value$plusargs("max_cycles=%d", limit)) watchdog_limit = limit;
     model.debug = $test$plusargs("model_debug");
+    model.first_start_cut_through = $test$plusargs("first_start_cut_through");
     if (modes_test_exists(test_name)) test_group = 1;
     else if (recovery_test_exists(test_name)) test_group = 2;
     else if (recovery_late_test_exists(test_name)) test_group = 3;
     else if (late_test_exists(test_name)) test_group = 4;
     else if (modes_late_test_exists(test_name)) test_group = 5;
     else if (ce_test_exists(test_name)) test_group = 6;
+    else if (load_test_exists(test_name)) test_group = 7;
     else test_group = 0;
   end
 
@@ -812,6 +815,13 @@ module tb_top;
     wait (test_group == 6);
     void'($urandom(seed));
     run_ce_test(test_name);
+    finish();
+  end
+
+  initial begin
+    wait (test_group == 7);
+    void'($urandom(seed));
+    run_load_test(test_name);
     finish();
   end
 

@@ -158,6 +158,7 @@ package tb_top_pkg;
     longint unsigned ask_size;
     bit overflow;
     bit effect;
+    bit every = 1;  // output mode of its channel when its frame was sent
 
     // Deliveries in the era being checked
     bit offered;  // in a frame of an admitted line that reached the block

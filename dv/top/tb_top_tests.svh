@@ -766,7 +766,7 @@ task automatic print_distribution(string title, int samples[$]);
   if (samples.size() == 0) return;
   sorted.sort();
   foreach (samples[i]) histogram[samples[i]]++;
-  $display("%s latency, %s: %0d samples, min %0d, median %0d, 99th %0d, max %0d (budget 36)",
+  $display("%s latency, %s: %0d samples, min %0d, median %0d, 99th %0d, max %0d (target 40)",
            test_name, title, sorted.size(), sorted[0], sorted[sorted.size()/2],
            sorted[(sorted.size()*99)/100], sorted[$]);
   foreach (histogram[value]) $display("  %3d cycles: %0d", value, histogram[value]);

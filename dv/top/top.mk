@@ -21,10 +21,11 @@ TOP_TESTS := top_one_port top_four_ports_ab top_ab_overlap top_fill_before_expir
   top_latency top_recovery top_chan_state top_fill_rehole top_replay_cut
 TOP_TESTS += top_arb_modes top_templates top_ticker_keys top_output_modes top_header_errors \
   top_truncated_frame top_match_live top_book_window
-MEASURE_TESTS := top_throughput top_latency top_recovery
+MEASURE_TESTS := top_throughput top_latency top_recovery top_throughput_offsets
 TOP_TESTS += top_replay_on top_replay_timeout top_replay_refresh top_replay_truncated \
   top_session_sweep top_gap_merge top_abort_replay top_host_regs top_random_recovery
 TOP_TESTS += top_ce_reuse_extends_record top_ce_recovered_then_merge top_ce_replay_two_flips
+TOP_TESTS += top_first_abort_before top_first_abort_after top_skew_packetized
 
 CASES_DIR := dv/tests/cases
 LOAD_DIR = $(TOP_BUILD)/cases/seed$(1)
@@ -79,7 +80,9 @@ top-cases:
 	  dir=$(TOP_BUILD)/cases/seed$$seed; mkdir -p $$dir; \
 	  for item in load_full:$(THROUGHPUT_MESSAGES) load_latency:$(LOAD_MESSAGES) \
 	      load_held:$(LOAD_MESSAGES) load_gap_held:$(LOAD_MESSAGES) \
-	      load_half:$(RECOVERY_MESSAGES); do \
+	      load_half:$(RECOVERY_MESSAGES) load_offsets:$(THROUGHPUT_MESSAGES) \
+	      load_start_all:$(LOAD_MESSAGES) load_release:$(LOAD_MESSAGES) \
+	      load_replay:$(LOAD_MESSAGES); do \
 	    name=$${item%%:*}; count=$${item##*:}; stamp=$$dir/$$name.$$count.stamp; \
 	    if [ ! -f $$stamp ] || [ dv/tests/gen/gen_feed.py -nt $$stamp ]; then \
 	      $(PYTHON) dv/tests/gen/gen_feed.py --out $$dir --seed $$seed --messages $$count $$name \

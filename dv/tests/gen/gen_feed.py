@@ -168,7 +168,7 @@ def ticker_of(instrument):
 
 
 def session_of(template, number):
-    if template is MOLD:
+    if template.session == MOLD.session and template.header == MOLD.header:
         return b"HFHSESS%03d" % number
     return number
 
@@ -244,11 +244,12 @@ class Channel:
     def add_random(self, count, mix="mixed"):
         return self.add([self.random_message(mix) for _ in range(count)])
 
-    def payload(self, lo, hi, session=None):
+    def payload(self, lo, hi, session=None, template=None):
         session = self.session if session is None else session
+        template = self.template if template is None else template
         messages = self.sessions[session]
-        body = b"".join(self.template.message_bytes(messages[seq]) for seq in range(lo, hi))
-        return self.template.header_bytes(session_of(self.template, session), lo, hi - lo) + body
+        body = b"".join(template.message_bytes(messages[seq]) for seq in range(lo, hi))
+        return template.header_bytes(session_of(template, session), lo, hi - lo) + body
 
     def cfg_line(self):
         a_addr, b_addr = group_address(self.number, 0), group_address(self.number, 1)
@@ -306,6 +307,7 @@ class Case:
         self.ident = 0
         self.pending_marks = []
         self.archived = []
+        self.extra_templates = set()
 
     def channel(self, number, **kwargs):
         channel = Channel(number, **kwargs)
@@ -313,9 +315,9 @@ class Case:
         return channel
 
     def send(self, port, channel, line, lo, hi, at_ns, session=None, vlan=None, options=False,
-             hold=0):
+             hold=0, template=None):
         self.ident += 1
-        payload = channel.payload(lo, hi, session)
+        payload = channel.payload(lo, hi, session, template)
         data = udp_frame(channel.number, line, payload, vlan, options, self.ident)
         note = f"{channel.number} {line} {lo} {hi}"
         self.frames[port].append(Frame(port, at_ns, data, hold, note))
@@ -350,7 +352,8 @@ class Case:
         for port, index, label, value in self.pending_marks:
             self.frames[port][index].marks.append((label, value))
         lines = [f"# case {self.name}"]
-        used = sorted({channel.template.number for channel in self.channels.values()})
+        used = sorted({channel.template.number for channel in self.channels.values()} |
+                      self.extra_templates)
         for number in used:
             lines.append(TEMPLATES[number].cfg_line())
             for code, action in sorted(TEMPLATE_TYPES.get(number, TYPE_TABLE).items()):
@@ -702,6 +705,21 @@ LONG = Template(number=4, little=False, header=24, seq=(8, 8), count=(16, 2), se
                 ask_size=(62, 4), halt=(36, 1), scale=4, msg_bytes=72)
 
 TEMPLATES.update({2: WIDE, 3: SCALED, 4: LONG})
+
+# Template 0's messages behind a 12-byte header, so that they start at payload offsets 12 and 4
+# modulo 16
+OFFSET = Template(number=5, little=False, header=12, seq=(0, 8), count=(8, 2), session=(10, 2),
+                  length=(0, 2), adjust=2, msg_type=(2, 1), key=(3, 2), side=(5, 1),
+                  bid_code=ord("B"), bid_price=(6, 4), bid_size=(10, 4), ask_price=(14, 4),
+                  ask_size=(18, 4), halt=(22, 1), scale=2, msg_bytes=24)
+
+# Template 0's header with 32-byte messages keyed by an 8-byte ticker
+MOLD_TICKER = Template(number=6, little=False, header=20, seq=(10, 8), count=(18, 2),
+                       session=(2, 8), length=(0, 2), adjust=2, msg_type=(2, 1), key=(3, 8),
+                       side=(11, 1), bid_code=ord("B"), bid_price=(12, 4), bid_size=(16, 4),
+                       ask_price=(20, 4), ask_size=(24, 4), halt=(28, 1), scale=2, msg_bytes=32)
+
+TEMPLATES.update({5: OFFSET, 6: MOLD_TICKER})
 
 # WIDE numbers its types, so "Q" has no entry there and stays ignored
 TEMPLATE_TYPES = {2: {1: ACTION_QUOTE2, 2: ACTION_QUOTE1, 3: ACTION_CLEAR, 4: ACTION_HALT,
@@ -1493,15 +1511,16 @@ RECOVERY_CASES = {
 # LOAD CASES, GENERATED AT TEST TIME
 
 def case_load(out, seed, name, messages, gap_ratio=0, gap_channel=-1, lag_channel=-1,
-              mixed_split=False, warm=False):
+              mixed_split=False, warm=False, template=MOLD):
     case = Case(name, out)
     rng = random.Random(seed)
     per_channel = messages // 16
     origin = WARMUP_NS if warm else 0
     for number in range(16):
         group = number // 8
-        channel = case.channel(number, keys=range(128 * group, 128 * group + 128), window=4000,
-                               cap=56, seed=seed)
+        channel = case.channel(number, template=template,
+                               keys=range(128 * group, 128 * group + 128), window=4000, cap=56,
+                               seed=seed)
         end = channel.add_random(per_channel, "quotes")
         a_ranges = split_range(1, end, rng, 24, 40) + [(end, end)]
         b_ranges = list(a_ranges)
@@ -1529,6 +1548,210 @@ def case_load(out, seed, name, messages, gap_ratio=0, gap_channel=-1, lag_channe
     case.write(Decimal(gap_ratio))
 
 
+def case_load_holes(out, seed, name, messages, lag_channels=(), gap_channels=(), window=4000):
+    # Full load after the warm-up, with one hole on each listed channel, spread over the run. A
+    # lagging B fills what A loses on the lag channels, and the gap channels lose a packet on both
+    # lines and have replay on.
+    case = Case(name, out)
+    rng = random.Random(seed)
+    per_channel = messages // 16
+    holes = list(lag_channels) + list(gap_channels)
+    for number in range(16):
+        group = number // 8
+        channel = case.channel(number, keys=range(128 * group, 128 * group + 128), window=window,
+                               cap=56, replay=int(number in gap_channels), seed=seed)
+        end = channel.add_random(per_channel, "quotes")
+        ranges = split_range(1, end, rng, 24, 40) + [(end, end)]
+        lost = None
+        if number in holes:
+            lost = ranges[(holes.index(number) + 1) * (len(ranges) - 1) // (len(holes) + 1)]
+            if number in gap_channels:
+                case.archive(channel, *lost)
+        a_port, b_port = 2 * group, 2 * group + 1
+        warmup(case, channel, a_port, b_port)
+        # A port sends back to back in due order, and a due time 24 ns later puts B's copy about
+        # one and a half rounds of the port's eight channels behind A, about 3 us
+        for line, port in ((0, a_port), (1, b_port)):
+            lag = 24 if number in lag_channels and line == 1 else 0
+            for index, (lo, hi) in enumerate(ranges):
+                if (lo, hi) == lost and (line == 0 or number in gap_channels):
+                    continue
+                case.send(port, channel, line, lo, hi, WARMUP_NS + index * 16 + number % 8 + lag)
+    case.write()
+
+
+def case_start_all(out, seed, name, messages):
+    # Every channel's first packet on both lines at once, A and B on all four ports, then the
+    # rest back to back at line rate
+    case = Case(name, out)
+    rng = random.Random(seed)
+    per_channel = max(24, messages // 64)
+    for number in range(64):
+        channel = case.channel(number, keys=range(64 * (number // 4), 64 * (number // 4) + 64),
+                               window=4000, cap=16, seed=seed)
+        end = channel.add_random(per_channel, "quotes")
+        ranges = split_range(1, end, rng, 10, 20) + [(end, end)]
+        pair = 2 * (number // 32)
+        a_port = pair + number % 2
+        b_port = pair + 1 - number % 2
+        for line, port in ((0, a_port), (1, b_port)):
+            for index, (lo, hi) in enumerate(ranges):
+                case.send(port, channel, line, lo, hi, index * 40 + number % 32)
+    case.write()
+
+
+def case_first_abort(out, seed):
+    # The first packet of each channel is cut by the tests, and the other line's copy overlaps it
+    # and comes after it has ended. Channels 0 and 1 lose A's first packet, channels 2 and 3 B's.
+    # A second session follows on both lines.
+    case = Case("first_abort", out)
+    for number in range(4):
+        channel = case.channel(number, keys=range(8 * number, 8 * number + 8), window=3000,
+                               seed=seed)
+        first_end = channel.add_random(60, "quotes")
+        channel.new_session(1)
+        second_end = channel.add_random(30, "quotes")
+        ports = line_ports(number)
+        cut_line = 0 if number < 2 else 1
+        other = 1 - cut_line
+        start = 200 + 400 * number
+        case.mark(ports[cut_line], "first", number)
+        case.send(ports[cut_line], channel, cut_line, 1, 25, start, session=1)
+        case.send(ports[other], channel, other, 10, 40, start + 2000, session=1)
+        at = Decimal(start + 2600)
+        for lo, hi in ((40, 50), (50, first_end)):
+            case.send(ports[cut_line], channel, cut_line, lo, hi, at, session=1)
+            case.send(ports[other], channel, other, lo, hi, at + 150, session=1)
+            at += 600
+        at += 1000
+        case.mark(ports[other], "session", number)
+        for lo, hi in ((1, 12), (12, second_end), (second_end, second_end)):
+            case.send(ports[other], channel, other, lo, hi, at, session=2)
+            case.send(ports[cut_line], channel, cut_line, lo, hi, at + 200, session=2)
+            at += 600
+    case.write()
+
+
+def case_skew_packetized(out, seed):
+    # A and B packetized differently with overlapping ranges. A leads in the first half and B in
+    # the second, by a skew that differs per channel.
+    case = Case("skew_packetized", out)
+    rng = random.Random(seed)
+    skews = (30, 60, 100, 150, 250, 400, 700, 1200)
+    step = 50
+    for number in range(8):
+        channel = case.channel(number, keys=range(16 * number, 16 * number + 16), window=6000,
+                               seed=seed)
+        end = channel.add_random(200, "quotes")
+        half = end // 2
+        a_ranges = split_range(1, end, rng, 3, 9) + [(end, end)]
+        b_ranges = split_range(1, end, rng, 5, 14) + [(end, end)]
+        a_port, b_port = line_ports(number)
+        warmup(case, channel, a_port, b_port)
+        skew = skews[number]
+        base = WARMUP_NS + 37 * number
+        for line, port, ranges in ((0, a_port, a_ranges), (1, b_port, b_ranges)):
+            for lo, hi in ranges:
+                at = base + step * lo
+                if lo < half:
+                    at += skew if line == 1 else 0
+                else:
+                    at += 2 * skew + (skew if line == 0 else 0)
+                case.send(port, channel, line, lo, hi, at)
+    case.write()
+
+
+def phase_line(channel, from_ns, **changes):
+    settings = dict(enable=channel.enable, mode=channel.mode, template=channel.template,
+                    venue=channel.venue, replay=channel.replay, every=channel.every,
+                    window=channel.window, cap=channel.cap, timeout=channel.timeout)
+    settings.update(changes)
+    template = settings["template"]
+    fields = [channel.number, from_ns, settings["enable"], settings["mode"], template.number,
+              settings["venue"], int(template.ticker()), settings["replay"], settings["every"],
+              settings["window"], settings["cap"], settings["timeout"]]
+    return "phase " + " ".join(str(value) for value in fields)
+
+
+def case_cfg_change(out, seed):
+    # Channels 0 to 4 change their settings twice while channels 5 to 12 keep all four ports
+    # loaded. Each changed channel is quiet for 10 us around a change, and the phases start at
+    # PHASE_NS. Channel 0 changes the arbitration mode, 1 the template and key kind, 2 the wait
+    # window, 3 and 4 replay and the output mode.
+    case = Case("cfg_change", out)
+    rng = random.Random(seed)
+    phase_ns = (WARMUP_NS, WARMUP_NS + 16000, WARMUP_NS + 32000)
+    packet_ns = 500
+    packets = 12
+    for number in range(5, 13):
+        channel = case.channel(number, keys=range(16 * number, 16 * number + 16), seed=seed)
+        end = channel.add_random(12 * 5 * packets, "quotes")
+        a_port, b_port = line_ports(number)
+        warmup(case, channel, a_port, b_port)
+        ranges = split_range(1, end, rng, 4, 8) + [(end, end)]
+        stream(case, a_port, channel, 0, ranges, WARMUP_NS - 2000 + 31 * number, 48000 // len(ranges),
+               vlan_every=5)
+        stream(case, b_port, channel, 1, ranges, WARMUP_NS - 1800 + 31 * number,
+               48000 // len(ranges), options_every=4)
+
+    settings = {
+        0: [dict(), dict(mode=ARB_A_ONLY), dict(mode=2)],
+        1: [dict(), dict(template=MOLD_TICKER), dict(template=MOLD)],
+        2: [dict(), dict(window=300), dict(window=4000)],
+        3: [dict(), dict(replay=1, every=0), dict(replay=0, every=1)],
+        4: [dict(replay=1, every=0), dict(replay=0, every=1), dict(replay=1, every=0)],
+    }
+    for number, phases in settings.items():
+        # Channels 3 and 4 declare soon, so that the replay answer comes before the next change
+        channel = case.channel(number, keys=range(16 * number, 16 * number + 16),
+                               window=1000 if number in (3, 4) else 4000, seed=seed,
+                               **phases[0])
+        a_port, b_port = line_ports(number)
+        warmup(case, channel, a_port, b_port)
+        for index, changes in enumerate(phases):
+            template = changes.get("template", MOLD if index else channel.template)
+            if index > 0:
+                case.lines.append(phase_line(channel, phase_ns[index], **changes))
+            if template is not MOLD:
+                case.extra_templates.add(template.number)
+                for instrument in channel.keys:
+                    case.lines.append(
+                        f"ticker {channel.venue} {ticker_of(instrument).hex()} {instrument}")
+            saved = channel.template
+            channel.template = template
+            lo = channel.next_seq[channel.session]
+            messages = [channel.random_message("quotes") for _ in range(5 * packets)]
+            # Repeated quotes change no view, so consolidated phases send fewer records
+            for position in range(0, len(messages), 6):
+                messages.insert(position + 1, dict(messages[position]))
+            end = channel.add(messages)
+            channel.template = saved
+            ranges = split_range(lo, end, rng, 5, 7)
+            lost = len(ranges) // 2
+            lost_a = lost_b = False
+            if number == 0:
+                lost_a, lost_b = index == 1, index == 2
+            elif number == 2:
+                lost_a = True
+            elif number in (3, 4):
+                lost_a = lost_b = index == 1
+            skew = 1500 if number == 2 else 150
+            at = Decimal(phase_ns[index] + 23 * number)
+            for position, (first, last) in enumerate(ranges):
+                if position == lost and lost_a and lost_b:
+                    case.archive(channel, first, last)
+                if not (position == lost and lost_a):
+                    case.send(a_port, channel, 0, first, last, at, template=template)
+                if not (position == lost and lost_b):
+                    case.send(b_port, channel, 1, first, last, at + skew, template=template)
+                at += packet_ns
+        # The last sequence is shown by a heartbeat on both lines
+        end = channel.next_seq[channel.session]
+        case.send(a_port, channel, 0, end, end, phase_ns[2] + 9000)
+        case.send(b_port, channel, 1, end, end, phase_ns[2] + 9200)
+    case.write()
+
+
 CASES = {
     "one_port": case_one_port,
     "four_ports_ab": case_four_ports_ab,
@@ -1547,6 +1770,9 @@ CASES = {
     "output_modes": case_output_modes,
     "header_errors": case_header_errors,
     "match_book": case_match_book,
+    "first_abort": case_first_abort,
+    "skew_packetized": case_skew_packetized,
+    "cfg_change": case_cfg_change,
 }
 CASES.update(RECOVERY_CASES)
 
@@ -1556,6 +1782,11 @@ LOADS = {
     "load_held": dict(),
     "load_gap_held": dict(gap_channel=0, warm=True),
     "load_half": dict(gap_ratio=1, gap_channel=0, warm=True),
+    "load_offsets": dict(mixed_split=True, warm=True, template=OFFSET),
+}
+HOLE_LOADS = {
+    "load_release": dict(lag_channels=(1, 4, 6, 9, 11, 14)),
+    "load_replay": dict(gap_channels=(2, 5, 10, 13), window=1500),
 }
 
 
@@ -1572,6 +1803,10 @@ def main():
             CASES[name](args.out, args.seed)
         elif name in LOADS:
             case_load(args.out, args.seed, name, args.messages, **LOADS[name])
+        elif name in HOLE_LOADS:
+            case_load_holes(args.out, args.seed, name, args.messages, **HOLE_LOADS[name])
+        elif name == "load_start_all":
+            case_start_all(args.out, args.seed, name, args.messages)
         else:
             sys.exit(f"unknown case {name}")
 

@@ -10,6 +10,8 @@ Frames are Ethernet II, with an 802.1Q tag on some, IPv4 (with a router-alert op
 
 Two layouts are used by the earlier cases. Template 0 is MoldUDP64-like: a 10-byte session (its last 8 bytes are the session field), an 8-byte sequence and a 2-byte count, then 24-byte messages with a 2-byte length, a type, a 2-byte locate, a side byte, four 4-byte price and size fields and a halt byte. Template 1 is little-endian with a 4-byte sequence, a 2-byte count and a 2-byte session, then 32-byte messages keyed by an 8-byte ticker, and some 80-byte ignored messages that run past the 64-byte field window. Type codes Q, O, C and H are the two-sided quote, one-sided quote, side clear and halt, and X and Z are ignored.
 
+Template 5 puts template 0's messages behind a 12-byte header, so that they start at payload offsets 12 and 4 modulo 16 (the `load_offsets` feed). Template 6 keeps template 0's header and carries 32-byte messages keyed by an 8-byte ticker, so a channel can change template and key kind without a session change.
+
 ## Case file
 
 | Line | Fields |
@@ -58,3 +60,6 @@ Two layouts are used by the earlier cases. Template 0 is MoldUDP64-like: a 10-by
 | `ce_reuse_extends_record` | an A-only channel whose packet the test cuts before its first message ends, followed by five heartbeats that each open a hole of one message |
 | `ce_recovered_then_merge` | an A-only channel that loses a packet ending with a quote of instrument 12, then a second packet during the pass, with the packet after it held by the test |
 | `ce_replay_two_flips` | as `ce_recovered_then_merge`, with the second loss after the first pass and a third loss during the second pass, and a live bid of instrument 12 in the held packet |
+| `first_abort` | four channels whose first packet the tests cut (on A for channels 0 and 1, on B for 2 and 3), the other line's packet [10, 40) overlapping it after it ended, then a second session on both lines |
+| `skew_packetized` | eight channels with A and B packetized differently, A leading in the first half and B in the second, by 30 ns to 1.2 us per channel |
+| `cfg_change` | channels 0 to 4 in three phases 16 us apart with new settings in each (arbitration mode, template and key kind through template 6, wait window, replay and output mode), while channels 5 to 12 keep every port loaded |
