@@ -1229,7 +1229,11 @@ Channel ``c`` has its registers at ``CHAN_BASE + 32 × c`` (``CHAN_BASE`` is 0x0
 
 A read of ``CHAN_NEXT_LO`` or ``CHAN_STATE`` is carried out as an operation of the decision engine in ``hfh_arb``, in decision order with the channel's own operations. ``CHAN_NEXT_LO`` returns ``next`` as it stands after every packet decision, packet end, abort and declaration of the channel that the engine took before the read, and before any that it took after. It latches the upper half for ``CHAN_NEXT_HI``. A read that meets traffic of the channel therefore returns ``next`` from before or after each of its packets, never a value from inside one. ``STARTED``, ``HOLE``, ``AHEAD_PAGES`` and ``BUFFER_PAGES`` come from the same operation. ``EPOCH``, ``MERGE_STALE``, ``SWEEPING`` and ``FRESH`` are the book's flags, and ``RECORD_OPEN`` and ``TOKEN_WAIT`` those of ``hfh_gap``, in the cycle the engine answers, so the bits of one read are not all sampled in one cycle. Headers go ahead of a waiting read until it has waited 15 cycles.
 
-``ENABLE`` gates the admission of new packets only. A disabled channel keeps its sequence state, its holes keep their windows, and its buffered packets and records go on as before. The other ``CHAN_CFG`` fields and ``CHAN_WINDOW`` may be changed only while the channel is disabled, and a template only while no enabled channel uses it. Other channels are never affected by such a change.
+``ENABLE`` gates the admission of new packets only. A disabled channel keeps its sequence state, its holes keep their windows, and its buffered packets and records go on as before.
+
+Every field of ``CHAN_CFG``, ``CHAN_WINDOW`` and ``CHAN_RECOVERY`` may be written while the channel runs. The new value applies to every packet of the channel whose first beat reaches ``hfh_arb`` after the write response, and a packet already in flight at the write may be handled with the old or the new value. Each packet takes its template, venue, key kind and output mode from its decision and carries them through decode, so every message of one packet is decoded and recorded under one configuration. A new ``WAIT_WINDOW`` applies to holes that open after the write response. ``REPLAY_ON``, the recovery timeout and ``AHEAD_CAP`` apply to the tokens, record checks and page counts that follow the write response. A replayed packet takes its template, venue, key kind and output mode when its header is admitted. A template may be changed only while no enabled channel uses it. Other channels are never affected by a write.
+
+The configuration is held where it is read. ``hfh_csr`` keeps the host-visible copy, and each unit that reads a channel's configuration keeps its own copy in the RAM that already holds its per-channel state. A register write is passed to those units as one word per channel, and after a core reset ``hfh_csr`` writes every channel's reset value to them before ``INIT_DONE`` rises.
 
 Template registers
 ------------------

@@ -168,7 +168,7 @@ package hfh_pkg;
 
   // HOST CONFIGURATION
 
-  // Per-channel configuration held in hfh_csr
+  // Per-channel configuration, one word per channel as the host writes it
   typedef struct packed {
     logic        enable;
     arb_mode_e   arb_mode;
@@ -181,6 +181,12 @@ package hfh_pkg;
     logic [15:0] ahead_cap;      // ahead-buffer pages
     logic [31:0] recovery_timeout;  // core cycles, 0 disables
   } chan_cfg_t;
+
+  // hfh_csr to every unit that keeps a copy of a channel's configuration
+  typedef struct packed {
+    chan_t     channel;
+    chan_cfg_t cfg;
+  } chan_cfg_wr_t;
 
   // Byte offset and width of a field in a packet header or message
   typedef struct packed {
@@ -259,7 +265,11 @@ package hfh_pkg;
     origin_e  origin;
     logic     epoch;       // replay record epoch
     seq_t     first_seq;   // first delivered sequence
+    count_t    skip;          // messages before first_seq that are framed and dropped
     count_t   count;       // delivered messages
+    venue_t    venue;
+    key_kind_e key_kind;
+    logic      every_change;
     time_t    stamp;
   } desc_t;
 
@@ -269,7 +279,8 @@ package hfh_pkg;
     logic                  first;   // desc valid
     logic                  last;
     logic                  aborted;  // with last
-    logic [4:0]            bytes;   // valid bytes from byte 0, 1 to 16
+    logic [3:0]            lead;     // first valid byte, 0 to 15
+    logic [4:0]            bytes;    // end of the valid bytes, lead + 1 to 16
     logic [MRG_DATA_W-1:0] data;
     desc_t                 desc;
   } mrg_beat_t;
@@ -283,6 +294,9 @@ package hfh_pkg;
     origin_e             origin;
     logic                epoch;
     seq_t                seq;
+    venue_t              venue;
+    key_kind_e           key_kind;
+    logic                every_change;
     time_t               stamp;
     logic [6:0]          window_bytes;  // valid bytes of the window, 1 to 64
     logic [WINDOW_W-1:0] window;        // message bytes, byte 0 in [7:0]
@@ -314,6 +328,7 @@ package hfh_pkg;
     chan_t     channel;
     origin_e   origin;
     logic      epoch;
+    logic      every_change;
     seq_t      seq;
     time_t     stamp;
   } dec_t;
@@ -386,6 +401,7 @@ package hfh_pkg;
     chan_t   channel;
     origin_e origin;
     logic    epoch;
+    logic    every_change;
     seq_t    seq;
     time_t   stamp;
   } book_upd_t;
@@ -398,9 +414,7 @@ package hfh_pkg;
   } sweep_req_t;
 
   // hfh_book to hfh_sweep: a flip starts a pass for the channel
-  typedef struct packed {
-    chan_t channel;
-  } pass_start_t;
+  typedef struct packed {chan_t channel;} pass_start_t;
 
   // hfh_csr to hfh_book, book read window
   typedef struct packed {
@@ -524,8 +538,13 @@ package hfh_pkg;
   typedef struct packed {
     chan_t  channel;
     logic   epoch;
-    seq_t   first_seq;
-    count_t count;
+    tmpl_t     template_id;
+    venue_t    venue;
+    key_kind_e key_kind;
+    logic      every_change;
+    seq_t      first_seq;     // first admitted sequence
+    count_t    skip;          // messages of the packet before first_seq
+    count_t    count;         // admitted messages
     time_t  stamp;      // ptp_time when the packet's first beat was accepted
   } replay_desc_t;
 

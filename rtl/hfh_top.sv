@@ -76,10 +76,13 @@ module hfh_top #(
   template_t templates[MAX_TEMPLATES];
   logic      accept;
   logic      init_done;
+  logic         chan_cfg_wr_valid;
+  chan_cfg_wr_t chan_cfg_wr;
+  logic         chan_cfg_done;
   logic      book_init_done;
   logic      chan_init_done;
 
-  assign init_done = book_init_done && chan_init_done;
+  assign init_done = book_init_done && chan_init_done && chan_cfg_done;
 
   // STATISTICS
   stat_inc_t               stat_inc    [STAT_SOURCES];
@@ -345,7 +348,6 @@ module hfh_top #(
       .dec_ready     (dec_ready),
       .dec           (dec),
       .templates     (templates),
-      .chan_cfg      (chan_cfg),
       .host_req_valid(fld_host_valid),
       .host_req_ready(fld_host_ready),
       .host_req      (host_req),
@@ -398,11 +400,6 @@ module hfh_top #(
   logic              dirty_push_valid;
   inst_t             dirty_push_instrument;
   logic              conflate_valid;
-  logic [MAX_CHANNELS-1:0] every_change;
-
-  for (genvar channel = 0; channel < MAX_CHANNELS; channel++) begin : g_every
-    assign every_change[channel] = chan_cfg[channel].every_change;
-  end
 
   hfh_book #(
       .CFG(CFG)
@@ -428,7 +425,6 @@ module hfh_top #(
       .pass_end_valid       (pass_end_valid),
       .pass_end_ready       (pass_end_ready),
       .pass_end             (pass_end),
-      .every_change         (every_change),
       .rec_credit           (rec_credit),
       .marker_credit        (marker_credit),
       .rec_valid            (rec_valid),
@@ -524,6 +520,9 @@ module hfh_top #(
       .s_axil_rready  (s_axil_rready),
       .ptp_time       (ptp_time),
       .chan_cfg       (chan_cfg),
+      .chan_cfg_wr_valid(chan_cfg_wr_valid),
+      .chan_cfg_wr    (chan_cfg_wr),
+      .chan_cfg_done  (chan_cfg_done),
       .templates      (templates),
       .accept         (accept),
       .chan_host_valid(chan_host_valid),

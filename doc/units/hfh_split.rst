@@ -55,8 +55,10 @@ Merged stream
 
 The unit relies on these properties of the stream from ``hfh_arb``:
 
-* A packet holds exactly its delivered messages, from byte 0 of its first beat, with the header removed. Its descriptor gives the first sequence and the message count.
-* Every beat of a packet except its last carries 16 bytes.
+* A beat carries the payload bytes from ``lead`` up to ``bytes - 1``. Beats are cut from the UDP payload on 16-byte boundaries and never repacked, so a packet's first beat may start at any ``lead`` and its last may end at any ``bytes``. Every other beat carries all 16 bytes.
+* The first byte of a packet is the first byte of a message. The header and whole beats before that message have been dropped by ``hfh_arb``.
+* The descriptor gives ``skip``, ``count`` and ``first_seq``. The first ``skip`` messages are framed and dropped, the next ``count`` are delivered with sequences from ``first_seq``, and anything after them up to ``last`` is dropped without a report. Live packets come with ``skip`` zero and end at their last delivered message. A replayed packet comes whole after its header, with ``skip`` and ``count`` from the admission in ``hfh_gap``.
+* Each packet's descriptor carries the template, venue, key kind and output mode of its decision, and every message of the packet is passed on with them.
 * A token is a single beat with ``first``, ``last`` and ``desc.token`` set. Its data is ignored.
 * A first beat arrives only for a source with no packet open, and other beats only for a source with one open. Assertions check both.
 

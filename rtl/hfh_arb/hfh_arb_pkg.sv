@@ -94,6 +94,9 @@ package hfh_arb_pkg;
     ticket_t   ticket;
     seq_t      first_seq;    // sequence of the first kept message
     tmpl_t     template_id;
+    venue_t    venue;
+    key_kind_e key_kind;
+    logic      every_change;
     logic      trimmed;
   } decision_t;
 

@@ -227,6 +227,9 @@ module hfh_arb_port #(
       hi = (admit_end < packet_end) ? admit_end : packet_end;
       local_decision = '0;
       local_decision.template_id = chan_cfg[walk_head.channel].template_id;
+      local_decision.venue = chan_cfg[walk_head.channel].venue;
+      local_decision.key_kind = chan_cfg[walk_head.channel].key_kind;
+      local_decision.every_change = chan_cfg[walk_head.channel].every_change;
       if (!walk_head.runt && hi > lo) begin
         local_decision.plan       = PLAN_LIVE;
         local_decision.keep_first = msg_num_t'(lo - walk_head.seq) + 1'b1;

@@ -135,6 +135,9 @@ module hfh_arb_rules (
     evt.session = state.session;
 
     decision.template_id = cfg.template_id;
+    decision.venue = cfg.venue;
+    decision.key_kind = cfg.key_kind;
+    decision.every_change = cfg.every_change;
     decision.first_seq = s;
     decision.ticket = issue;
 

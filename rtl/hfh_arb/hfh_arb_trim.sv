@@ -222,6 +222,9 @@ module hfh_arb_trim #(
     desc = '0;
     desc.channel = cur.channel;
     desc.template_id = cur.decision.template_id;
+    desc.venue = cur.decision.venue;
+    desc.key_kind = cur.decision.key_kind;
+    desc.every_change = cur.decision.every_change;
     desc.origin = REPLAY ? ORIGIN_REPLAY : (cur.line ? ORIGIN_B : ORIGIN_A);
     desc.epoch = REPLAY ? cur.line : 1'b0;
     desc.first_seq = cur.decision.first_seq;

@@ -40,8 +40,6 @@ module hfh_book #(
     output logic           pass_end_ready,
     input  hfh_pkg::chan_t pass_end,
 
-    input logic [CHANNELS-1:0] every_change,  // per channel, from hfh_csr
-
     // Records, markers and dirty instruments to hfh_out
     input  logic           rec_credit,
     input  logic           marker_credit,
@@ -188,7 +186,7 @@ module hfh_book #(
       granted.kind         = upd.token ? OP_TOKEN : OP_UPDATE;
       granted.instrument   = upd.instrument;
       granted.update       = upd;
-      granted.every_change = every_change[upd.channel];
+      granted.every_change = upd.every_change;
     end else if (take_read) begin
       granted.kind       = OP_READ;
       granted.instrument = book_read_req.instrument;

@@ -33,9 +33,12 @@ module hfh_csr #(
     input hfh_pkg::time_t ptp_time,
 
     // Configuration out
-    output hfh_pkg::chan_cfg_t chan_cfg [ hfh_pkg::MAX_CHANNELS],
-    output hfh_pkg::template_t templates[hfh_pkg::MAX_TEMPLATES],
-    output logic               accept,
+    output hfh_pkg::chan_cfg_t    chan_cfg         [hfh_pkg::MAX_CHANNELS],
+    output logic                  chan_cfg_wr_valid,
+    output hfh_pkg::chan_cfg_wr_t chan_cfg_wr,
+    output logic                  chan_cfg_done,      // every channel sent once since reset
+    output hfh_pkg::template_t    templates        [hfh_pkg::MAX_TEMPLATES],
+    output logic                  accept,
 
     // Table commands, one target at a time
     output logic      chan_host_valid,
@@ -318,8 +321,8 @@ module hfh_csr #(
           SPACE_TMPL: begin
             // Reserved bits above the template vector are never stored, so they read zero
             tmpl_regs[write_template][write_word*32+:32] <= merge_bytes(
-                tmpl_regs[write_template][write_word*32+:32], s_axil_wdata, s_axil_wstrb) &
-                TEMPLATE_MASK[write_word*32+:32];
+                tmpl_regs[write_template][write_word*32+:32], s_axil_wdata, s_axil_wstrb
+            ) & TEMPLATE_MASK[write_word*32+:32];
           end
           default: s_axil_bresp <= RESP_SLVERR;
         endcase
@@ -519,9 +522,14 @@ module hfh_csr #(
 
   always_comb begin
     chan_state_word        = '0;
-    chan_state_word[5:0]   = {chan_read_rsp.hole, chan_read_rsp.started,
-                              chan_flags[3][chan_read_channel], chan_flags[2][chan_read_channel],
-                              chan_flags[1][chan_read_channel], chan_flags[0][chan_read_channel]};
+    chan_state_word[5:0] = {
+      chan_read_rsp.hole,
+      chan_read_rsp.started,
+      chan_flags[3][chan_read_channel],
+      chan_flags[2][chan_read_channel],
+      chan_flags[1][chan_read_channel],
+      chan_flags[0][chan_read_channel]
+    };
     chan_state_word[6]     = chan_flags[4][chan_read_channel];
     chan_state_word[7]     = chan_flags[5][chan_read_channel];
     chan_state_word[15:8]  = chan_read_rsp.ahead_pages;
@@ -601,6 +609,38 @@ module hfh_csr #(
         end
         default: read_state <= READ_IDLE;
       endcase
+    end
+  end
+
+  // CONFIGURATION BROADCAST
+  // Every channel is sent once after reset, so a unit can keep its copy in a RAM that has no
+  // reset. A host write goes first and the walk sends the register as it then stands.
+  localparam int unsigned CHAN_IDX_W = clog2_min1(CFG.channels);
+
+  logic                  cfg_host_write;
+  logic                  cfg_walk_active;
+  logic [CHAN_IDX_W-1:0] cfg_walk_channel;
+
+  assign cfg_host_write = write_fire && write_space == SPACE_CHAN && write_chan_word < 3'd3;
+  assign chan_cfg_done  = !cfg_walk_active;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_cfg_wr_valid <= 1'b0;
+      chan_cfg_wr       <= '0;
+      cfg_walk_active   <= 1'b1;
+      cfg_walk_channel  <= '0;
+    end else begin
+      chan_cfg_wr_valid <= cfg_host_write || cfg_walk_active;
+      if (cfg_host_write) begin
+        chan_cfg_wr.channel <= write_channel;
+        chan_cfg_wr.cfg <= chan_update(chan_regs[write_channel], write_chan_word, chan_word_new);
+      end else if (cfg_walk_active) begin
+        chan_cfg_wr.channel <= chan_t'(cfg_walk_channel);
+        chan_cfg_wr.cfg     <= chan_regs[CHAN_W'(cfg_walk_channel)];
+        cfg_walk_channel    <= cfg_walk_channel + 1'b1;
+        cfg_walk_active     <= cfg_walk_channel != CHAN_IDX_W'(CFG.channels - 1);
+      end
     end
   end
 

@@ -18,7 +18,6 @@ module hfh_fld #(
     output dec_t dec,
 
     input hfh_pkg::template_t templates[hfh_pkg::MAX_TEMPLATES],
-    input hfh_pkg::chan_cfg_t chan_cfg [ hfh_pkg::MAX_CHANNELS],
 
     input  logic      host_req_valid,
     output logic      host_req_ready,
@@ -97,13 +96,11 @@ module hfh_fld #(
   // Framing fields of the layout and most of the channel configuration belong to other units
   /* verilator lint_off UNUSEDSIGNAL */
   template_t                 in_template;
-  chan_cfg_t                 in_chan;
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [WINDOW_W-1:0] in_window;
   type_code_t                in_type_code;
 
   assign in_template = templates[msg.template_id];
-  assign in_chan     = chan_cfg[msg.channel];
 
   always_comb begin
     for (int unsigned byte_index = 0; byte_index < WINDOW_BYTES; byte_index++) begin
@@ -352,8 +349,9 @@ module hfh_fld #(
       a_meta.epoch      <= msg.epoch;
       a_meta.seq        <= msg.seq;
       a_meta.stamp      <= msg.stamp;
-      a_meta.venue      <= msg.token ? venue_t'(0) : in_chan.venue;
-      a_meta.key_kind   <= msg.token ? KEY_LOCATE : in_chan.key_kind;
+      a_meta.every_change <= msg.every_change;
+      a_meta.venue        <= msg.token ? venue_t'(0) : msg.venue;
+      a_meta.key_kind     <= msg.token ? KEY_LOCATE : msg.key_kind;
       a_action_held     <= ACT_IGNORE;
       a_slot            <= in_type_code[SLOT_W-1:0];
       a_little_endian   <= in_template.little_endian;

@@ -342,6 +342,11 @@ module hfh_gap_replay #(
     if (rsp_valid && rsp.admit) begin
       desc       <= rsp.desc;
       desc.stamp <= first_stamp;
+      desc.skip         <= rsp.desc.first_seq[COUNT_W-1:0] - first_seq[COUNT_W-1:0];
+      desc.template_id  <= chan_cfg[channel[CHAN_IDX_W-1:0]].template_id;
+      desc.venue        <= chan_cfg[channel[CHAN_IDX_W-1:0]].venue;
+      desc.key_kind     <= chan_cfg[channel[CHAN_IDX_W-1:0]].key_kind;
+      desc.every_change <= chan_cfg[channel[CHAN_IDX_W-1:0]].every_change;
     end
     if (state == PORT_IDLE && take_in) begin
       first_stamp <= now_time;

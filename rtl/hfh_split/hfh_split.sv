@@ -233,6 +233,9 @@ module hfh_split #(
     out_in.message.template_id  = step.meta.template_id;
     out_in.message.origin       = step.meta.origin;
     out_in.message.epoch        = step.meta.epoch;
+    out_in.message.venue        = step.meta.venue;
+    out_in.message.key_kind     = step.meta.key_kind;
+    out_in.message.every_change = step.meta.every_change;
     out_in.message.seq          = step.meta.seq;
     out_in.message.stamp        = step.meta.stamp;
     out_in.message.window_bytes = step.meta.window_bytes;

@@ -43,6 +43,9 @@ module hfh_split_frame #(
     tmpl_t       template_id;
     origin_e     origin;
     logic        epoch;
+    venue_t      venue;
+    key_kind_e   key_kind;
+    logic        every_change;
     time_t       stamp;
     seq_t        seq;
     count_t      left;
@@ -127,6 +130,9 @@ module hfh_split_frame #(
       current.template_id = scan.beat.desc.template_id;
       current.origin      = scan.beat.desc.origin;
       current.epoch       = scan.beat.desc.epoch;
+      current.venue        = scan.beat.desc.venue;
+      current.key_kind     = scan.beat.desc.key_kind;
+      current.every_change = scan.beat.desc.every_change;
       current.stamp       = scan.beat.desc.stamp;
       current.seq         = scan.beat.desc.first_seq;
       current.left        = scan.beat.desc.count;
@@ -160,6 +166,9 @@ module hfh_split_frame #(
     step_next.meta.template_id = current.template_id;
     step_next.meta.origin      = current.origin;
     step_next.meta.epoch       = current.epoch;
+    step_next.meta.venue        = current.venue;
+    step_next.meta.key_kind     = current.key_kind;
+    step_next.meta.every_change = current.every_change;
     step_next.meta.stamp       = current.stamp;
     step_next.meta.seq         = current.seq;
 

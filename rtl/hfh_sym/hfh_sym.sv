@@ -407,6 +407,7 @@ module hfh_sym #(
       s2_upd.channel     <= s1_dec.channel;
       s2_upd.origin      <= s1_dec.origin;
       s2_upd.epoch       <= s1_dec.epoch;
+      s2_upd.every_change <= s1_dec.every_change;
       s2_upd.seq         <= s1_dec.seq;
       s2_upd.stamp       <= s1_dec.stamp;
       s2_kind            <= s1_kind;

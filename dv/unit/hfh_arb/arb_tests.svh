@@ -498,7 +498,8 @@ task automatic arb_replay();
   end
   drain();
   f = make_frame(26, 1'b0, 0, 45, 20);
-  d = '{channel: chan_t'(26), epoch: 1'b1, first_seq: 64'd50, count: 16'd10, stamp: 64'd0};
+  d = '{channel: chan_t'(26), epoch: 1'b1, first_seq: 64'd50, skip: 16'd5, count: 16'd10,
+        stamp: 64'd0, key_kind: KEY_LOCATE, default: '0};
   u_replay_bfm.push_replay(f, d);
   drain();
   for (longint s = 45; s < 65; s++) begin

@@ -236,7 +236,7 @@ task automatic push_cut_replay(input longint first, input int cut, input int bad
     f.payload[20+24*bad_message+1] = 8'hFF;
   end
   d = '{channel: chan_t'(29), epoch: 1'b1, first_seq: seq_t'(first), count: 16'd10,
-        stamp: time_t'(cycle)};
+        stamp: time_t'(cycle), key_kind: KEY_LOCATE, default: '0};
   u_replay_bfm.push_replay(f, d);
 endtask
 

@@ -87,7 +87,6 @@ module tb_hfh_book;
       .pass_end_valid       (pass_end_valid),
       .pass_end_ready       (pass_end_ready),
       .pass_end             (pass_end),
-      .every_change         (every_change),
       .rec_credit           (rec_credit),
       .marker_credit        (marker_credit),
       .rec_valid            (rec_valid),
@@ -299,6 +298,11 @@ module tb_hfh_book;
     end
     m_view[instrument]    = view;
     m_trigger[instrument] = trigger;
+  endfunction
+
+  function automatic book_upd_t with_output_mode(book_upd_t update);
+    update.every_change = every_change[update.channel];
+    return update;
   endfunction
 
   function automatic void model_update(event_s operation, bit credit, longint due);
@@ -749,7 +753,7 @@ module tb_hfh_book;
     end else begin
       if (upd_valid && upd_ready) upd_valid <= 1'b0;
       if ((!upd_valid || upd_ready) && update_queue.size() != 0) begin
-        upd       <= update_queue.pop_front();
+        upd       <= with_output_mode(update_queue.pop_front());
         upd_valid <= 1'b1;
       end
 

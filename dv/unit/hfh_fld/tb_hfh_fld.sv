@@ -49,7 +49,6 @@ module tb_hfh_fld;
       .dec_ready     (dec_ready),
       .dec           (dec),
       .templates     (templates),
-      .chan_cfg      (chan_cfg),
       .host_req_valid(host_req_valid),
       .host_req_ready(host_req_ready),
       .host_req      (host_req),
@@ -151,6 +150,7 @@ module tb_hfh_fld;
     d.channel = m.channel;
     d.origin = m.origin;
     d.epoch = m.epoch;
+    d.every_change = m.every_change;
     d.seq = m.seq;
     d.stamp = m.stamp;
     d.action = ACT_IGNORE;
@@ -301,6 +301,9 @@ module tb_hfh_fld;
     m = '0;
     for (int unsigned word = 0; word < WINDOW_W / 32; word++) m.window[32*word+:32] = $urandom;
     m.channel = chan_t'(rand_range(0, CHANNELS - 1));
+    m.venue = chan_cfg[m.channel].venue;
+    m.key_kind = chan_cfg[m.channel].key_kind;
+    m.every_change = 1'($urandom);
     m.template_id = tmpl_t'(rand_range(0, TEMPLATES - 1));
     m.origin = origin_e'(rand_range(0, 2));
     m.epoch = 1'($urandom);

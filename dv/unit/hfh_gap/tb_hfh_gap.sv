@@ -391,6 +391,11 @@ module tb_hfh_gap;
         item.desc.epoch = records[channel][matched].epoch;
         item.desc.first_seq = seq_t'(records[channel][matched].frontier);
         item.desc.count = count_t'(upper - records[channel][matched].frontier);
+        item.desc.skip = count_t'(records[channel][matched].frontier - first);
+        item.desc.template_id = chan_cfg[channel].template_id;
+        item.desc.venue = chan_cfg[channel].venue;
+        item.desc.key_kind = chan_cfg[channel].key_kind;
+        item.desc.every_change = chan_cfg[channel].every_change;
         foreach (beats[index]) begin
           item.beat.data = beats[index].data;
           item.beat.keep = beats[index].keep;
