@@ -24,11 +24,18 @@ if ! "${flow[@]}" synth > "$work/flow.log" 2>&1; then
 fi
 
 # REPORT
-# Every venue bank of the full build holds 8,192 instruments for each of 8 venues.
-if ! HFH_REPORT="$work/report.txt" HFH_VENUE_ENTRIES=$((8192 * 8)) \
+# Every venue bank of the full build holds 8,192 instruments for each of 8 venues. A missed
+# target fails the run after the report is shown.
+rm -f "$work/report.txt"
+if HFH_REPORT="$work/report.txt" HFH_VENUE_ENTRIES=$((8192 * 8)) \
   "${flow[@]}" run RUN_SCRIPT="$root/syn/synth_report.tcl" > "$work/report.log" 2>&1; then
+  cat "$work/report.txt"
+elif grep -q "targets missed" "$work/report.log" && [ -s "$work/report.txt" ]; then
+  cat "$work/report.txt"
+  echo "synth: $(grep -m1 'targets missed' "$work/report.log")" >&2
+  exit 1
+else
   tail -30 "$work/report.log" >&2
   echo "synth: report incomplete, see $work/report.log" >&2
   exit 1
 fi
-cat "$work/report.txt"

@@ -7,6 +7,7 @@ set entry_bit_limit 136
 set venue_entries $::env(HFH_VENUE_ENTRIES)
 set corner WC
 set missing {}
+set missed {}
 
 proc macro_bits {master} {
   if {![regexp {_([0-9]+)x([0-9]+)$} $master -> depth width]} {
@@ -39,6 +40,9 @@ puts $report ""
 puts $report "Standard cells outside the macros"
 puts $report [format "  %d (target under %d: %s)" $standard_cells $cell_limit \
   [expr {$standard_cells < $cell_limit ? "met" : "missed"}]]
+if {$standard_cells >= $cell_limit} {
+  lappend missed cells
+}
 puts $report ""
 
 # MACROS PER UNIT
@@ -62,6 +66,9 @@ if {$venue_bits == 0} {
   set per_entry [expr {double($venue_bits) / $venue_entries}]
   puts $report [format "  %.1f over %d entries (target at most %d: %s)" $per_entry $venue_entries \
     $entry_bit_limit [expr {$per_entry <= $entry_bit_limit ? "met" : "missed"}]]
+  if {$per_entry > $entry_bit_limit} {
+    lappend missed venue_bits
+  }
 }
 puts $report ""
 
@@ -71,8 +78,14 @@ puts $report ""
 sta::set_recovery_removal_checks_enabled 0
 repair_design -pre_placement
 puts $report "Worst setup slack per clock (ps)"
-if {[report_clock_slacks $report $corner] ne "ok"} {
-  lappend missing clock_slack
+switch [report_clock_slacks $report $corner] {
+  ok {}
+  negative {
+    lappend missed clock_slack
+  }
+  default {
+    lappend missing clock_slack
+  }
 }
 puts $report ""
 puts $report "Worst paths, bus bits merged (ps)"
@@ -89,4 +102,8 @@ close $report
 if {[llength $missing]} {
   puts "synth report: missing sections: $missing"
   exit 1
+}
+if {[llength $missed]} {
+  puts "synth report: targets missed: $missed"
+  exit 2
 }

@@ -58,7 +58,11 @@ proc report_clock_slacks {channel {corner {}}} {
       puts $channel [format "%-10s %10s" $name "no paths"]
       set status missing
     } else {
-      puts $channel [format "%-10s %10.1f" $name [get_property [lindex $ends 0] slack]]
+      set slack [get_property [lindex $ends 0] slack]
+      puts $channel [format "%-10s %10.1f" $name $slack]
+      if {$slack < 0 && $status eq "ok"} {
+        set status negative
+      }
     }
   }
   return $status
