@@ -157,8 +157,8 @@ Test                          Stimulus and checks
 ``top_skew_packetized``       eight channels with A and B packetized differently, A leading in the first half and B in the second by 30 ns to 1.2 µs; order per channel and instrument and exactly-once in the model, the wait of later-decided packets printed
 ``top_throughput_offsets``    as ``top_throughput`` with a 12-byte template header, so the 24-byte messages start at payload offsets 12 and 4 modulo 16, after a heartbeat warm-up; no ingress drop
 ``top_cfg_change``            arbitration mode, template and key kind, wait window, replay and output mode of five channels written between phases of their traffic, with 2,000 quiet cycles around each write and eight channels loading every port; the gaps each new setting causes, replay requested only with replay on, one record per message in every-change phases and fewer in consolidated ones
-``top_latency_release``       full load after a warm-up with holes on six channels filled by a lagging B, so their buffered runs are released while the other channels run
-``top_latency_replay``        full load after a warm-up with a packet lost on both lines of four channels with replay on, each request answered at once, so replay and buffer releases share the merge with live traffic
+``top_latency_release``       load at about 70% of the book's rate (15% idle beats after each frame) after a warm-up, with holes on six channels filled by a B copy about 3 µs late, so their buffered runs are released while the other channels run
+``top_latency_replay``        the same load with a packet lost on both lines of four channels with replay on, each request answered within 800 cycles, so replay and buffer releases share the merge with live traffic
 ============================  ==============================================================================================================================================
 
 The first-start rule of ``top_first_abort_after`` is a switch of the reference model (``first_start_cut_through``). Cleared, the first packet of a channel is a provisional session change as the interface specification states, so a cut first packet delivers nothing. Set, the first packet starts its session cut-through, and a cut after delivery keeps the session with ``[k, e)`` reported by a late abort.

@@ -20,6 +20,17 @@ task automatic count_ingress_drops(int channels, output longint drops, output st
   text = $sformatf("%0d overflows, %0d buffer-full, %0d stalled cycles, %0d gaps, %0d missing",
                    overflow, buffer_full, mac_stalls(), model.events_declared,
                    model.sequences_missing);
+
+  // The first aborts and gaps tell where the drops began
+  if (drops != 0) begin
+    int shown = 0;
+    foreach (event_sink.beats[i]) begin
+      event_t beat = event_at(i);
+      if (!(beat.kind inside {EVENT_LATE_ABORT, EVENT_DECLARED}) || shown == 8) continue;
+      $display("%s: %s", test_name, event_line(i));
+      shown++;
+    end
+  end
 endtask
 
 function automatic int percentile(int samples[$], int percent);

@@ -25,7 +25,7 @@ MEASURE_TESTS := top_throughput top_latency top_recovery top_throughput_offsets
 TOP_TESTS += top_replay_on top_replay_timeout top_replay_refresh top_replay_truncated \
   top_session_sweep top_gap_merge top_abort_replay top_host_regs top_random_recovery
 TOP_TESTS += top_ce_reuse_extends_record top_ce_recovered_then_merge top_ce_replay_two_flips
-TOP_TESTS += top_first_abort_before top_first_abort_after top_skew_packetized
+TOP_TESTS += top_first_abort_before top_first_abort_after top_skew_packetized top_cfg_change
 
 CASES_DIR := dv/tests/cases
 LOAD_DIR = $(TOP_BUILD)/cases/seed$(1)

@@ -1548,10 +1548,12 @@ def case_load(out, seed, name, messages, gap_ratio=0, gap_channel=-1, lag_channe
     case.write(Decimal(gap_ratio))
 
 
-def case_load_holes(out, seed, name, messages, lag_channels=(), gap_channels=(), window=4000):
-    # Full load after the warm-up, with one hole on each listed channel, spread over the run. A
-    # lagging B fills what A loses on the lag channels, and the gap channels lose a packet on both
-    # lines and have replay on.
+def case_load_holes(out, seed, name, messages, lag_channels=(), gap_channels=(), window=4000,
+                    gap_ratio="0.15"):
+    # Load after the warm-up, with one hole on each listed channel, spread over the run. A lagging
+    # B fills what A loses on the lag channels, and the gap channels lose a packet on both lines
+    # and have replay on. Idle beats after each frame, 15% of its length, bring the book to about
+    # 70% of its rate.
     case = Case(name, out)
     rng = random.Random(seed)
     per_channel = messages // 16
@@ -1577,7 +1579,7 @@ def case_load_holes(out, seed, name, messages, lag_channels=(), gap_channels=(),
                 if (lo, hi) == lost and (line == 0 or number in gap_channels):
                     continue
                 case.send(port, channel, line, lo, hi, WARMUP_NS + index * 16 + number % 8 + lag)
-    case.write()
+    case.write(Decimal(gap_ratio))
 
 
 def case_start_all(out, seed, name, messages):
