@@ -2377,6 +2377,19 @@ package tb_model_pkg;
         if (ranges[r].hi <= longint'(message.seq) && message.ingress < ranges[r].open_cycle)
           return 1;
       end
+
+      // A late abort reopens [k, e) as a hole until the other line fills it. The cut copy, whose
+      // last word the ingress may name, never delivered those messages, and later ones waited.
+      foreach (event_notes[e]) begin
+        longint filled = event_notes[e].accept_cycle;
+        string name = message_name(message.channel, message.session, event_notes[e].lo);
+        if (event_notes[e].kind != int'(EVENT_LATE_ABORT) || event_notes[e].channel != message.channel)
+          continue;
+        if (messages.exists(name) && messages[name].live_record >= 0 &&
+            records[messages[name].live_record].valid_cycle > filled)
+          filled = records[messages[name].live_record].valid_cycle;
+        if (longint'(message.seq) >= event_notes[e].lo && message.ingress < filled) return 1;
+      end
       return 0;
     endfunction
 

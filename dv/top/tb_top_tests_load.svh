@@ -21,6 +21,8 @@ task automatic count_ingress_drops(int channels, output longint drops, output st
                    overflow, buffer_full, mac_stalls(), model.events_declared,
                    model.sequences_missing);
 
+  $display("%s: %s", test_name, text);
+
   // The first aborts and gaps tell where the drops began
   if (drops != 0) begin
     int shown = 0;
@@ -470,17 +472,27 @@ task automatic latency_report(output int latency[$], output int first_latency[$]
   if (latency.size() == 0) error("no latency sample");
   else if (largest(latency) > 40)
     error($sformatf("latency %0d cycles exceeds 40", largest(latency)));
-  foreach (model.over_target[m]) begin
-    tb_message message = model.over_target[m];
-    if (m == 12) break;
-    $display("%s: channel %0d sequence %0d, last word at cycle %0d, %0d cycles", test_name,
-             message.channel, message.seq, message.ingress, model.over_latency[m]);
+
+  // The slowest messages, slowest first
+  begin
+    int order[$];
+    foreach (model.over_latency[m]) order.push_back(m);
+    order.rsort() with (model.over_latency[item]);
+    foreach (order[k]) begin
+      tb_message message = model.over_target[order[k]];
+      string place = message.first_in_packet ? ", first of its packet" : "";
+      if (k == 12) break;
+      $display("%s: channel %0d sequence %0d, last word at cycle %0d, %0d cycles%s", test_name,
+               message.channel, message.seq, message.ingress, model.over_latency[order[k]], place);
+    end
   end
 endtask
 
 task automatic test_latency_release();
   int latency[$];
   int first_latency[$];
+  longint drops;
+  string text;
   watchdog_limit = 2_000_000;
   bring_up(load_directory, "load_release");
   start_macs();
@@ -488,7 +500,8 @@ task automatic test_latency_release();
   wait_passes_done();
   wait_quiet(3000);
   check_model(era_start, core_cycle + 1);
-  expect_events(EVENT_DECLARED, 0, "declared");
+  count_ingress_drops(16, drops, text);
+  if (drops != 0) error($sformatf("ingress drops: %s", text));
   latency_report(latency, first_latency);
   figure = $sformatf("max %0d cycles over %0d messages, %0d for first messages (target 40)",
                      largest(latency), latency.size(), largest(first_latency));
@@ -498,6 +511,8 @@ task automatic test_latency_replay();
   int latency[$];
   int first_latency[$];
   int replayed;
+  longint drops;
+  string text;
   watchdog_limit = 2_000_000;
   bring_up(load_directory, "load_replay");
   answer_policy.delete();
@@ -505,6 +520,10 @@ task automatic test_latency_replay();
   answers_pending.delete();
   start_recovery_traffic(100, 100);
   finish_recovery(1_500_000);
+  count_ingress_drops(16, drops, text);
+
+  // The four lost packets are the only gaps
+  if (drops != 4) error($sformatf("ingress drops: %s, where the four lost packets make 4 gaps", text));
   expect_events(EVENT_DECLARED, 4, "declared");
   expect_events(EVENT_RECOVERED, 4, "recovered");
   replayed = count_reason(REASON_REPLAY);

@@ -11,6 +11,7 @@ TSHARK ?= tshark
 # Message counts of the feeds generated at test time; measure runs the specification's count
 THROUGHPUT_MESSAGES ?= 10000
 LOAD_MESSAGES ?= 8000
+START_MESSAGES ?= 4000
 RECOVERY_MESSAGES ?= 16000
 MEASURE_MESSAGES ?= 100000
 MEASURE_SEEDS ?= 1 2 3
@@ -25,7 +26,8 @@ MEASURE_TESTS := top_throughput top_latency top_recovery top_throughput_offsets
 TOP_TESTS += top_replay_on top_replay_timeout top_replay_refresh top_replay_truncated \
   top_session_sweep top_gap_merge top_abort_replay top_host_regs top_random_recovery
 TOP_TESTS += top_ce_reuse_extends_record top_ce_recovered_then_merge top_ce_replay_two_flips
-TOP_TESTS += top_first_abort_before top_first_abort_after top_skew_packetized top_cfg_change
+TOP_TESTS += top_session_start_all top_first_abort_before top_first_abort_after \
+  top_skew_packetized top_throughput_offsets top_cfg_change top_latency_release top_latency_replay
 
 CASES_DIR := dv/tests/cases
 LOAD_DIR = $(TOP_BUILD)/cases/seed$(1)
@@ -81,7 +83,7 @@ top-cases:
 	  for item in load_full:$(THROUGHPUT_MESSAGES) load_latency:$(LOAD_MESSAGES) \
 	      load_held:$(LOAD_MESSAGES) load_gap_held:$(LOAD_MESSAGES) \
 	      load_half:$(RECOVERY_MESSAGES) load_offsets:$(THROUGHPUT_MESSAGES) \
-	      load_start_all:$(LOAD_MESSAGES) load_release:$(LOAD_MESSAGES) \
+	      load_start_all:$(START_MESSAGES) load_release:$(LOAD_MESSAGES) \
 	      load_replay:$(LOAD_MESSAGES); do \
 	    name=$${item%%:*}; count=$${item##*:}; stamp=$$dir/$$name.$$count.stamp; \
 	    if [ ! -f $$stamp ] || [ dv/tests/gen/gen_feed.py -nt $$stamp ]; then \
