@@ -107,7 +107,7 @@ Second review
 Review of the area and timing plan
 ==================================
 
-The first full-size synthesis led to per-unit cell budgets and a reworked data path. One review of that plan raised the cases below. A fifth case, a late abort that rewound ``next`` behind an admitted packet, repeats the second-review row above, and the specification already follows it.
+The first full-size synthesis led to per-unit cell budgets and a reworked data path. One review of that plan raised the cases below. A fifth case, a late abort that rewound ``next`` behind an admitted packet, repeats the second-review row above, and the specification already follows it. The interface specification does not yet state the first-start rule of the last row, so the reference model follows the provisional first packet that the specification gives until it does, and the rule of the row is selected with ``+first_start_cut_through``.
 
 .. list-table::
    :header-rows: 1
