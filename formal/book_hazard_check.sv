@@ -13,7 +13,6 @@ module book_hazard_check (
     input hfh_pkg::sweep_req_t                                 sweep,
     input logic                                                pass_end_valid,
     input hfh_pkg::chan_t                                      pass_end,
-    input logic                    [hfh_pkg::MAX_CHANNELS-1:0] every_change,
     input logic                                                rec_credit,
     input logic                                                marker_credit
 );
@@ -76,7 +75,6 @@ module book_hazard_check (
       .pass_end_valid       (pass_end_valid),
       .pass_end_ready       (pass_end_ready),
       .pass_end             (pass_end),
-      .every_change         (every_change),
       .rec_credit           (rec_credit),
       .marker_credit        (marker_credit),
       .rec_valid            (rec_valid),

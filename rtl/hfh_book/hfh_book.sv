@@ -45,10 +45,10 @@ module hfh_book #(
     input  logic           marker_credit,
     output logic           rec_valid,
     output rec_t           rec,
-    output logic           rec_epoch,             // with a marker, E[c] as its token left it
+    output logic           rec_epoch,              // with a marker, E[c] as its token left it
     output logic           dirty_push_valid,
     output hfh_pkg::inst_t dirty_push_instrument,
-    output logic           conflate_valid,        // a record was due and is held back
+    output logic           conflate_valid,         // a record was due and is held back
 
     // Per-channel flags for host reads of CHAN_STATE
     output logic [hfh_pkg::MAX_CHANNELS-1:0] chan_epoch,
@@ -67,6 +67,11 @@ module hfh_book #(
   localparam int unsigned ADDR_W = (CFG.instruments > 1) ? $clog2(CFG.instruments) : 1;
   localparam inst_t LAST_INSTRUMENT = inst_t'(CFG.instruments - 1);
   localparam int unsigned CONS_W = $bits(cons_entry_t);
+  localparam int unsigned COLUMN_W = hfh_ram_pkg::MACROS[0].width;
+  localparam int unsigned MAIN_W = (VENUE_ENTRY_W / COLUMN_W) * COLUMN_W;
+  localparam int unsigned SPILL_W = VENUE_ENTRY_W - MAIN_W;  // per venue, in the shared bank
+  localparam int unsigned SHARED_W = CFG.venues * SPILL_W;
+  localparam int unsigned MUX_BITS = 64;  // keeps deep narrow macros and their wide row muxes out
 
   logic                        read_cycle;  // banks are read in this cycle and written in the next
   logic                        read_busy;
@@ -94,8 +99,8 @@ module hfh_book #(
   logic         [  VENUES-1:0] write_mask;
   logic         [  VENUES-1:0] live_bid;
   logic         [  VENUES-1:0] live_ask;
-  node_t        [  VENUES-1:0] bid_leaves;
-  node_t        [  VENUES-1:0] ask_leaves;
+  logic         [  VENUES-1:0] bid_quoted;
+  logic         [  VENUES-1:0] ask_quoted;
   logic         [  VENUES-1:0] stale_venues;
   logic                        taken;
   logic                        dropped;
@@ -206,24 +211,53 @@ module hfh_book #(
   );
 
   // VENUE BANKS
+  // Each venue bank holds the whole macro columns of its entries. The bits left over of every
+  // venue sit side by side in one shared bank, which is read with the venue banks and written
+  // whole whenever any venue of the instrument changes. Unwritten venues write back the row the
+  // merge saw, which forwarding keeps current.
+  logic                venue_read;
+  logic                shared_write;
+  logic [SHARED_W-1:0] shared_wdata;
+  logic [SHARED_W-1:0] shared_rdata;
+
+  assign venue_read   = read_cycle && granted_has_instrument;
+  assign shared_write = !read_cycle && (venue_write_mask != '0);
+
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_bank
     if (venue < CFG.venues) begin : g_used
       hfh_ram_sp #(
-          .DEPTH(CFG.instruments),
-          .WIDTH(VENUE_ENTRY_W)
+          .DEPTH   (CFG.instruments),
+          .WIDTH   (MAIN_W),
+          .MUX_BITS(MUX_BITS)
       ) u_ram (
           .clk   (clk),
           .enable(read_cycle ? granted_has_instrument : venue_write_mask[venue]),
           .write (!read_cycle),
           .addr  (read_cycle ? granted.instrument[ADDR_W-1:0] :
                                venue_write_instrument[ADDR_W-1:0]),
-          .wdata (venue_write_entries[venue]),
-          .rdata (bank_entries[venue])
+          .wdata (venue_write_entries[venue][VENUE_ENTRY_W-1:SPILL_W]),
+          .rdata (bank_entries[venue][VENUE_ENTRY_W-1:SPILL_W])
       );
+
+      assign shared_wdata[venue*SPILL_W+:SPILL_W] = venue_write_entries[venue][SPILL_W-1:0];
+      assign bank_entries[venue][SPILL_W-1:0] = shared_rdata[venue*SPILL_W+:SPILL_W];
     end else begin : g_absent
       assign bank_entries[venue] = reset_entry();
     end
   end
+
+  hfh_ram_sp #(
+      .DEPTH   (CFG.instruments),
+      .WIDTH   (SHARED_W),
+      .MUX_BITS(MUX_BITS)
+  ) u_shared_ram (
+      .clk   (clk),
+      .enable(venue_read || shared_write),
+      .write (!read_cycle),
+      .addr  (read_cycle ? granted.instrument[ADDR_W-1:0] : venue_write_instrument[ADDR_W-1:0]),
+      .wdata (shared_wdata),
+      .rdata (shared_rdata)
+  );
 
   // READ AND MERGE SLOT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -260,8 +294,8 @@ module hfh_book #(
       .write_mask    (write_mask),
       .live_bid      (live_bid),
       .live_ask      (live_ask),
-      .bid_leaves    (bid_leaves),
-      .ask_leaves    (ask_leaves),
+      .bid_quoted    (bid_quoted),
+      .ask_quoted    (ask_quoted),
       .stale_venues  (stale_venues),
       .taken         (taken),
       .dropped       (dropped),
@@ -271,8 +305,8 @@ module hfh_book #(
   // EPOCHS
   assign chan_epoch       = epoch;
   assign chan_merge_stale = merge_stale;
-  assign token_valid   = read_cycle && merge_token;
-  assign message_valid = read_cycle && early_valid && taken;
+  assign token_valid      = read_cycle && merge_token;
+  assign message_valid    = read_cycle && early_valid && taken;
 
   hfh_book_epoch #(
       .CFG         (CFG),
@@ -329,17 +363,19 @@ module hfh_book #(
   hfh_book_tree #(
       .ASK(1'b0)
   ) u_bid_tree (
-      .clk   (clk),
-      .leaves(bid_leaves),
-      .best  (bid_best)
+      .clk    (clk),
+      .quoted (bid_quoted),
+      .entries(venue_write_entries),
+      .best   (bid_best)
   );
 
   hfh_book_tree #(
       .ASK(1'b1)
   ) u_ask_tree (
-      .clk   (clk),
-      .leaves(ask_leaves),
-      .best  (ask_best)
+      .clk    (clk),
+      .quoted (ask_quoted),
+      .entries(venue_write_entries),
+      .best   (ask_best)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -379,8 +415,9 @@ module hfh_book #(
   end
 
   hfh_ram_sp #(
-      .DEPTH(CFG.instruments),
-      .WIDTH(CONS_W)
+      .DEPTH   (CFG.instruments),
+      .WIDTH   (CONS_W),
+      .MUX_BITS(MUX_BITS)
   ) u_cons_ram (
       .clk   (clk),
       .enable(read_cycle ? (middle_valid && middle_op.has_instrument) : cons_write),
@@ -501,14 +538,17 @@ module hfh_book #(
       rec <= rec_next;
       rec_epoch <= late_op.epoch;
       dirty_push_instrument <= late_op.instrument;
-      book_read_rsp <= '{
+    end
+  end
+
+  // The response is read in the cycle of book_read_done, while stored still holds the read's
+  // consolidated entry, so it needs no register of its own.
+  assign book_read_rsp = '{
           entry: read_entry,
           live_bid: read_live_bid,
           live_ask: read_live_ask,
           cons: stored
       };
-    end
-  end
 
   // HOST READ
   always_ff @(posedge clk) begin

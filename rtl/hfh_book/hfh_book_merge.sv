@@ -18,8 +18,8 @@ module hfh_book_merge #(
     output logic                     [VENUES-1:0] write_mask,
     output logic                     [VENUES-1:0] live_bid,
     output logic                     [VENUES-1:0] live_ask,
-    output hfh_book_pkg::node_t      [VENUES-1:0] bid_leaves,
-    output hfh_book_pkg::node_t      [VENUES-1:0] ask_leaves,
+    output logic                     [VENUES-1:0] bid_quoted,
+    output logic                     [VENUES-1:0] ask_quoted,
     output logic                     [VENUES-1:0] stale_venues,
     output logic                                  taken,         // message not dropped
     output logic                                  dropped,       // replay failed the epoch check
@@ -179,18 +179,8 @@ module hfh_book_merge #(
     end
 
     // Tree leaves
-    assign bid_leaves[venue] = '{
-            valid: live_bid[venue] && !next.halted && next.bid.size != '0,
-            price: next.bid.price,
-            size: sum_t'(next.bid.size),
-            venues: VENUES'(1) << venue
-        };
-    assign ask_leaves[venue] = '{
-            valid: live_ask[venue] && !next.halted && next.ask.size != '0,
-            price: next.ask.price,
-            size: sum_t'(next.ask.size),
-            venues: VENUES'(1) << venue
-        };
+    assign bid_quoted[venue] = live_bid[venue] && !next.halted && next.bid.size != '0;
+    assign ask_quoted[venue] = live_ask[venue] && !next.halted && next.ask.size != '0;
   end
 
   always_comb begin

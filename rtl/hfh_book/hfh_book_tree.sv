@@ -3,9 +3,10 @@ module hfh_book_tree #(
     parameter bit ASK = 1'b0,  // 0: highest bid wins, 1: lowest ask wins
     localparam int unsigned VENUES = hfh_book_pkg::VENUES
 ) (
-    input  logic                             clk,
-    input  hfh_book_pkg::node_t [VENUES-1:0] leaves,
-    output hfh_book_pkg::node_t              best
+    input  logic                                  clk,
+    input  logic                     [VENUES-1:0] quoted,   // in the merge cycle
+    input  hfh_book_pkg::venue_row_t              entries,  // merged row, one cycle later
+    output hfh_book_pkg::node_t                   best
 );
 
   import hfh_book_pkg::node_t;
@@ -29,16 +30,35 @@ module hfh_book_tree #(
     return left_better ? left : right;
   endfunction
 
-  node_t [VENUES-1:0] leaf_q;
+  logic  [VENUES-1:0] quoted_q;
+  node_t [VENUES-1:0] leaves;
   node_t [       3:0] level1_q;
   node_t [       1:0] level2_q;
   node_t              level3_q;
 
-  // The levels run every cycle; an operation's result is taken three cycles after its leaves.
+  // LEAVES
+  // Prices and sizes come from the merged row the hazard table already holds for the bank
+  // write, so only the quoted bits need a register of their own.
+  for (genvar venue = 0; venue < VENUES; venue++) begin : g_leaf
+    hfh_pkg::price_t price;
+    hfh_pkg::size_t  size;
+
+    assign price = ASK ? entries[venue].ask.price : entries[venue].bid.price;
+    assign size = ASK ? entries[venue].ask.size : entries[venue].bid.size;
+    assign leaves[venue] = '{
+            valid: quoted_q[venue],
+            price: price,
+            size: hfh_pkg::sum_t'(size),
+            venues: VENUES'(1) << venue
+        };
+  end
+
+  // LEVELS
+  // The levels run every cycle; an operation's result is taken four cycles after its merge.
   always_ff @(posedge clk) begin
-    leaf_q <= leaves;
+    quoted_q <= quoted;
     for (int node = 0; node < 4; node++) begin
-      level1_q[node] <= combine(leaf_q[2*node], leaf_q[2*node+1]);
+      level1_q[node] <= combine(leaves[2*node], leaves[2*node+1]);
     end
     for (int node = 0; node < 2; node++) begin
       level2_q[node] <= combine(level1_q[2*node], level1_q[2*node+1]);

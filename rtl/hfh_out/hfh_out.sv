@@ -97,7 +97,8 @@ module hfh_out #(
 
   hfh_fifo #(
       .item_t(record_entry_t),
-      .DEPTH (RECORD_SLOTS)
+      .DEPTH (RECORD_SLOTS),
+      .IN_RAM(1'b1)
   ) u_records (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -123,7 +124,8 @@ module hfh_out #(
 
   hfh_fifo #(
       .item_t(marker_t),
-      .DEPTH (MARKER_SLOTS)
+      .DEPTH (MARKER_SLOTS),
+      .IN_RAM(1'b1)
   ) u_markers (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -24,23 +24,38 @@ module hfh_sweep #(
   import hfh_pkg::*;
 
   localparam inst_t LAST_INSTRUMENT = inst_t'(CFG.instruments - 1);
+  localparam int unsigned USED = CFG.channels;
+  localparam int unsigned GROUP_COUNT_W = $clog2(USED + 1);
 
-  logic                 initializing;
-  inst_t                pointer;
-  inst_t                pointer_next;
-  logic                 step;
-  logic  [CHANNELS-1:0] sweeping;
-  logic  [CHANNELS-1:0] ending;
+  typedef struct packed {
+    inst_t           start;
+    logic [USED-1:0] channels;
+  } group_t;
+
+  logic                       initializing;
+  inst_t                      pointer;
+  inst_t                      pointer_next;
+  logic                       step;
+  logic   [     CHANNELS-1:0] sweeping;
+  logic   [     CHANNELS-1:0] ending;
   // Channels past CFG.channels keep no pass state
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [CHANNELS-1:0] starting;
-  logic  [CHANNELS-1:0] finishing;
-  logic  [CHANNELS-1:0] end_taken;
+  logic   [     CHANNELS-1:0] starting;
+  logic   [     CHANNELS-1:0] end_taken;
   /* verilator lint_on UNUSEDSIGNAL */
-  inst_t                start         [CHANNELS];
-  chan_t                lowest_ending;
-  logic                 end_held;
-  chan_t                end_channel;
+  logic   [     CHANNELS-1:0] finishing;
+  logic                       open_valid;
+  logic   [         USED-1:0] open_channels;
+  logic                       group_push;
+  logic                       group_room;
+  group_t                     group_in;
+  logic                       group_valid;
+  group_t                     group_head;
+  logic                       group_done;
+  logic   [GROUP_COUNT_W-1:0] group_count;
+  chan_t                      lowest_ending;
+  logic                       end_held;
+  chan_t                      end_channel;
 
   // STEP
   assign sweep_valid = initializing || (sweeping != '0);
@@ -60,36 +75,56 @@ module hfh_sweep #(
     end
   end
 
-  // PASSES
+  // PASS GROUPS
   // A pass starts at the next step to be issued and ends when the pointer comes back to it,
-  // after exactly one step per instrument carrying the channel.
-  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
-    if (channel < CFG.channels) begin : g_used
-      assign starting[channel] = pass_start_valid && (pass_start.channel == chan_t'(channel));
-      assign finishing[channel] = step && sweeping[channel] && (start[channel] == pointer_next);
-      assign end_taken[channel] = pass_end_valid && pass_end_ready &&
-          (pass_end == chan_t'(channel));
+  // after exactly one step per instrument carrying the channel. Every step carries every running
+  // pass, so passes end in the order they start. Passes that start before the same step share
+  // their start and form one open group, which is queued at that step with the pointer as its
+  // start. The oldest group ends at the step that brings the pointer back to its start.
+  assign starting   = pass_start_valid ? CHANNELS'(1) << pass_start.channel : '0;
+  assign group_push = step && open_valid;
+  assign group_in   = '{start: pointer, channels: open_channels};
+  assign group_done = step && group_valid && (group_head.start == pointer_next);
+  assign finishing  = group_done ? CHANNELS'(group_head.channels) : '0;
+  assign end_taken  = (pass_end_valid && pass_end_ready) ? CHANNELS'(1) << pass_end : '0;
 
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          sweeping[channel] <= 1'b0;
-          ending[channel]   <= 1'b0;
-          start[channel]    <= '0;
-        end else begin
-          sweeping[channel] <= (sweeping[channel] && !finishing[channel]) || starting[channel];
-          ending[channel]   <= (ending[channel] && !end_taken[channel]) || finishing[channel];
-          if (starting[channel]) begin
-            start[channel] <= step ? pointer_next : pointer;
-          end
-        end
-      end
-    end else begin : g_unused
-      assign starting[channel]  = 1'b0;
-      assign finishing[channel] = 1'b0;
-      assign end_taken[channel] = 1'b0;
-      assign sweeping[channel]  = 1'b0;
-      assign ending[channel]    = 1'b0;
-      assign start[channel]     = '0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid    <= 1'b0;
+      open_channels <= '0;
+    end else if (step) begin
+      open_valid    <= pass_start_valid;
+      open_channels <= starting[USED-1:0];
+    end else if (pass_start_valid) begin
+      open_valid    <= 1'b1;
+      open_channels <= open_channels | starting[USED-1:0];
+    end
+  end
+
+  hfh_fifo #(
+      .item_t(group_t),
+      .DEPTH (USED)
+  ) u_groups (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (group_push),
+      .in_ready (group_room),
+      .in_item  (group_in),
+      .out_valid(group_valid),
+      .out_ready(group_done),
+      .out_item (group_head),
+      .count    (group_count)
+  );
+
+  // CHANNEL FLAGS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweeping <= '0;
+      ending   <= '0;
+    end else begin
+      sweeping <= (sweeping & ~finishing) | starting;
+      ending   <= (ending & ~end_taken) | finishing;
     end
   end
 
@@ -130,6 +165,15 @@ module hfh_sweep #(
   else $error("hfh_sweep: pass start for a channel still in a pass");
   assert property (@(posedge clk) disable iff (!rst_n) (sweeping & ending) == '0)
   else $error("hfh_sweep: channel both sweeping and ending");
+  assert property (@(posedge clk) disable iff (!rst_n) group_push |-> group_room)
+  else $error("hfh_sweep: pass group queue overrun");
+  assert property (@(posedge clk) disable iff (!rst_n) (finishing & ~sweeping) == '0)
+  else $error("hfh_sweep: pass group ends a channel that is not sweeping");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(group_count) + 32'(open_valid) <= 32'($countones(
+      sweeping
+  )))
+  else $error("hfh_sweep: more pass groups than sweeping channels");
   assert property (@(posedge clk) disable iff (!rst_n)
       sweep_valid && !sweep_ready |=> sweep_valid && $stable(
       sweep.instrument

@@ -2,6 +2,7 @@
 module hfh_fifo #(
     parameter type item_t = logic [7:0],
     parameter int unsigned DEPTH = 4,
+    parameter bit IN_RAM = 1'b0,  // register file whatever the size, for wide items that wait rarely
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic                clk,
@@ -19,7 +20,7 @@ module hfh_fifo #(
   localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned ITEM_W = $bits(item_t);
   localparam longint unsigned BITS = longint'(DEPTH) * longint'(ITEM_W);
-  localparam bit IN_FLOPS = BITS <= hfh_ram_pkg::FLOP_LIMIT_BITS &&
+  localparam bit IN_FLOPS = !IN_RAM && BITS <= hfh_ram_pkg::FLOP_LIMIT_BITS &&
       (DEPTH < hfh_ram_pkg::FIFO_RAM_MIN_DEPTH || BITS <= hfh_ram_pkg::FIFO_RAM_MIN_BITS);
 
   logic push;

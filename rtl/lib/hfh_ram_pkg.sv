@@ -62,16 +62,21 @@ package hfh_ram_pkg;
     return (value + unit - 1) / unit;
   endfunction
 
+  // A read-mux cell per row past the first and per bit is counted as mux_bits bits of storage
   function automatic longint unsigned grid_cost(input int unsigned kind, input int unsigned depth,
-                                                input int unsigned width);
+                                                input int unsigned width,
+                                                input int unsigned mux_bits = 0);
     longint unsigned count;
-    count = longint'(div_up(depth, MACROS[kind].depth)) *
-        longint'(div_up(width, MACROS[kind].width));
-    return count * (longint'(MACROS[kind].depth) * longint'(MACROS[kind].width) + MACRO_OVERHEAD_BITS);
+    longint unsigned rows;
+    rows  = longint'(div_up(depth, MACROS[kind].depth));
+    count = rows * longint'(div_up(width, MACROS[kind].width));
+    return count * (longint'(MACROS[kind].depth) * longint'(MACROS[kind].width) + MACRO_OVERHEAD_BITS)
+        + (rows - 1) * longint'(width) * longint'(mux_bits);
   endfunction
 
   // Cheapest single kind for a width, or a cheaper pair: whole columns of one kind plus the rest in another
-  function automatic plan_t plan(input int unsigned depth, input int unsigned width);
+  function automatic plan_t plan(input int unsigned depth, input int unsigned width,
+                                 input int unsigned mux_bits = 0);
     plan_t           best;
     longint unsigned best_cost;
     longint unsigned cost;
@@ -83,9 +88,9 @@ package hfh_ram_pkg;
         secondary: 0,
         secondary_cols: 0
     };
-    best_cost = grid_cost(0, depth, width);
+    best_cost = grid_cost(0, depth, width, mux_bits);
     for (int unsigned kind = 0; kind < MACRO_KINDS; kind++) begin
-      cost = grid_cost(kind, depth, width);
+      cost = grid_cost(kind, depth, width, mux_bits);
       if (cost < best_cost) begin
         best_cost = cost;
         best = '{
@@ -99,7 +104,8 @@ package hfh_ram_pkg;
       rest = width - cols * MACROS[kind].width;
       if (cols > 0 && rest > 0) begin
         for (int unsigned other = 0; other < MACRO_KINDS; other++) begin
-          cost = grid_cost(kind, depth, cols * MACROS[kind].width) + grid_cost(other, depth, rest);
+          cost = grid_cost(kind, depth, cols * MACROS[kind].width, mux_bits) +
+              grid_cost(other, depth, rest, mux_bits);
           if (cost < best_cost) begin
             best_cost = cost;
             best = '{

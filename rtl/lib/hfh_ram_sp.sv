@@ -2,6 +2,7 @@
 module hfh_ram_sp #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
+    parameter int unsigned MUX_BITS = 0,  // weight of a read-mux cell in the macro choice, in bits
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -13,7 +14,7 @@ module hfh_ram_sp #(
 );
 
   localparam longint unsigned BITS = longint'(DEPTH) * longint'(WIDTH);
-  localparam hfh_ram_pkg::plan_t PLAN = hfh_ram_pkg::plan(DEPTH, WIDTH);
+  localparam hfh_ram_pkg::plan_t PLAN = hfh_ram_pkg::plan(DEPTH, WIDTH, MUX_BITS);
   localparam int unsigned PRIMARY_W = (PLAN.secondary_cols == 0) ? WIDTH :
       PLAN.primary_cols * hfh_ram_pkg::MACROS[PLAN.primary].width;
   localparam int unsigned SECONDARY_W = WIDTH - PRIMARY_W;

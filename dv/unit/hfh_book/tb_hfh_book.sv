@@ -1195,6 +1195,87 @@ module tb_hfh_book;
     end
   endtask
 
+  // Back-to-back updates of one instrument across venues while the best venue clears its sides.
+  // Every venue is written by its own channel, so the channel field, which the shared bank
+  // holds, tells the venues apart. Clears and halts write price 0 and size 0.
+  task automatic book_shared_bank_burst();
+    book_read_rsp_t rsp;
+    int             instrument;
+    int             forwards;
+    int             best;
+    int             bid_price   [VENUES];
+    int             bid_size    [VENUES];
+    int             ask_price   [VENUES];
+    int             ask_size    [VENUES];
+    bit             halted      [VENUES];
+    start_test("book_shared_bank_burst");
+    credit_mode = 1;
+    instrument = 11;
+    best = 3;
+
+    // Quotes on every venue, the best one on both sides
+    for (int venue = 0; venue < VENUES; venue++) begin
+      bid_price[venue] = (venue == best) ? 300 : 200 + venue;
+      ask_price[venue] = (venue == best) ? 350 : 400 - venue;
+      bid_size[venue]  = venue + 1;
+      ask_size[venue]  = venue + 11;
+      halted[venue]    = 1'b0;
+      update_queue.push_back(make_message(chan_t'(venue % CHANNELS), instrument, venue, ACT_QUOTE2,
+                                          SIDE_BID, bid_price[venue], bid_size[venue],
+                                          ask_price[venue], ask_size[venue]));
+    end
+    while (update_queue.size() != 0 || upd_valid) @(posedge clk);
+    settle();
+
+    // Burst, one update a slot
+    forwards = venue_forwards;
+    update_queue.push_back(make_message(chan_t'(5 % CHANNELS), instrument, 5, ACT_QUOTE1,
+                                        SIDE_BID, 299, 9, 0, 0));
+    bid_price[5] = 299;
+    bid_size[5]  = 9;
+    update_queue.push_back(make_message(chan_t'(best % CHANNELS), instrument, best, ACT_CLEAR,
+                                        SIDE_BID, 0, 0, 0, 0));
+    bid_price[best] = 0;
+    bid_size[best]  = 0;
+    update_queue.push_back(make_message(chan_t'(6 % CHANNELS), instrument, 6, ACT_QUOTE1,
+                                        SIDE_ASK, 0, 0, 351, 4));
+    ask_price[6] = 351;
+    ask_size[6]  = 4;
+    update_queue.push_back(make_message(chan_t'(best % CHANNELS), instrument, best, ACT_CLEAR,
+                                        SIDE_ASK, 0, 0, 0, 0));
+    ask_price[best] = 0;
+    ask_size[best]  = 0;
+    update_queue.push_back(make_message(chan_t'(7 % CHANNELS), instrument, 7, ACT_HALT,
+                                        SIDE_BID, 0, 0, 0, 0, 1'b0, 1'b0, 1'b1));
+    halted[7]    = 1'b1;
+    bid_price[7] = 0;
+    bid_size[7]  = 0;
+    ask_price[7] = 0;
+    ask_size[7]  = 0;
+    update_queue.push_back(make_message(chan_t'(0), instrument, 0, ACT_QUOTE1, SIDE_ASK, 0, 0,
+                                        352, 6));
+    ask_price[0] = 352;
+    ask_size[0]  = 6;
+    while (update_queue.size() != 0 || upd_valid) @(posedge clk);
+    settle();
+    if (venue_forwards < forwards + 5) fail("burst updates were not forwarded back to back");
+
+    for (int venue = 0; venue < VENUES; venue++) begin
+      host_read(instrument, venue, rsp);
+      if (rsp.entry.channel != chan_t'(venue % CHANNELS) || rsp.entry.halted != halted[venue] ||
+          rsp.entry.bid.price != price_t'(bid_price[venue]) ||
+          rsp.entry.bid.size != size_t'(bid_size[venue]) ||
+          rsp.entry.ask.price != price_t'(ask_price[venue]) ||
+          rsp.entry.ask.size != size_t'(ask_size[venue])) begin
+        fail($sformatf("venue %0d entry %h after the burst", venue, rsp.entry));
+      end
+    end
+    if (rsp.cons.view.bid_price != price_t'(299) || rsp.cons.view.bid_venues != 8'b0010_0000 ||
+        rsp.cons.view.ask_price != price_t'(351) || rsp.cons.view.ask_venues != 8'b0100_0000) begin
+      fail($sformatf("consolidated view %h after the best venue cleared", rsp.cons.view));
+    end
+  endtask
+
   // RANDOM TRAFFIC
   function automatic book_upd_t random_update();
     chan_t   channel;
@@ -1312,6 +1393,7 @@ module tb_hfh_book;
     book_fresh_reuse();
     book_ce_forward_after_write();
     book_ce_pass_wrap_in_flight();
+    book_shared_bank_burst();
 
     start_test("random");
     credit_mode = 0;
