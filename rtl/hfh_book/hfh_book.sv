@@ -271,10 +271,11 @@ module hfh_book #(
   always_ff @(posedge clk) begin
     if (read_cycle) begin
       early_op <= granted;
-    end else begin
-      merge_entries <= read_entries;
     end
   end
+
+  // The merge reads the bank outputs directly, two cycles after the read
+  assign merge_entries = read_entries;
 
   assign early_has_instrument = early_valid && has_instrument(
       early_op.kind, early_op.update.action
@@ -333,6 +334,7 @@ module hfh_book #(
   hfh_book_hazard u_hazard (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .read_cycle            (read_cycle),
       .read_valid            (read_cycle && granted_has_instrument),
       .read_instrument       (granted.instrument),
       .merge_valid           (merge_valid),
@@ -340,7 +342,6 @@ module hfh_book #(
       .merge_write_mask      (write_mask),
       .merge_entries         (entries_next),
       .bank_entries          (bank_entries),
-      .entries_instrument    (early_op.instrument),
       .entries               (read_entries),
       .venue_write_mask      (venue_write_mask),
       .venue_write_instrument(venue_write_instrument),
@@ -352,7 +353,6 @@ module hfh_book #(
       .result_instrument     (late_op.instrument),
       .result_entry          (cons_next),
       .bank_cons             (bank_cons),
-      .cons_instrument       (late_op.instrument),
       .cons                  (read_cons),
       .cons_write            (cons_write),
       .cons_write_instrument (cons_write_instrument),
@@ -409,10 +409,12 @@ module hfh_book #(
           stale_venues: stale_venues
       };
       late_op <= middle_op;
-    end else begin
-      stored <= read_cons;
     end
   end
+
+  // Like the venue entries, the consolidated entry is taken from the bank output in the result
+  // cycle, two cycles after its read
+  assign stored = read_cons;
 
   hfh_ram_sp #(
       .DEPTH   (CFG.instruments),
@@ -541,13 +543,13 @@ module hfh_book #(
     end
   end
 
-  // The response is read in the cycle of book_read_done, while stored still holds the read's
-  // consolidated entry, so it needs no register of its own.
+  // The response is read in the cycle of book_read_done. A read writes nothing, so the entry
+  // its result left for the consolidated write is the stored one.
   assign book_read_rsp = '{
           entry: read_entry,
           live_bid: read_live_bid,
           live_ask: read_live_ask,
-          cons: stored
+          cons: cons_write_entry
       };
 
   // HOST READ

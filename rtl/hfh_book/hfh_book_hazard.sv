@@ -4,6 +4,7 @@ module hfh_book_hazard #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic read_cycle,
 
     // Venue entries: an operation is looked up in its read cycle against the one in its merge cycle
     input  logic                                  read_valid,
@@ -13,7 +14,6 @@ module hfh_book_hazard #(
     input  logic                     [VENUES-1:0] merge_write_mask,
     input  hfh_book_pkg::venue_row_t              merge_entries,
     input  hfh_book_pkg::venue_row_t              bank_entries,
-    input  hfh_pkg::inst_t                        entries_instrument,      // for checks only
     output hfh_book_pkg::venue_row_t              entries,
     output logic                     [VENUES-1:0] venue_write_mask,
     output hfh_pkg::inst_t                        venue_write_instrument,
@@ -27,7 +27,6 @@ module hfh_book_hazard #(
     input  hfh_pkg::inst_t       result_instrument,
     input  hfh_pkg::cons_entry_t result_entry,
     input  hfh_pkg::cons_entry_t bank_cons,
-    input  hfh_pkg::inst_t       cons_instrument,        // for checks only
     output hfh_pkg::cons_entry_t cons,
     output logic                 cons_write,
     output hfh_pkg::inst_t       cons_write_instrument,
@@ -41,7 +40,9 @@ module hfh_book_hazard #(
 
   // VENUE ENTRIES
   // Banks are written in the cycle after the merge, so only the operation one slot ahead can
-  // be missing from a read. Its whole row is forwarded, written venues or not.
+  // be missing from a read. Its whole row is forwarded, written venues or not. The merge takes
+  // the bank outputs two cycles after their read, because the write cycle between leaves a
+  // macro's output alone, so the forward flag is held over that cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       venue_held       <= 1'b0;
@@ -49,8 +50,10 @@ module hfh_book_hazard #(
       venue_write_mask <= '0;
     end else begin
       venue_held       <= merge_valid;
-      venue_forward    <= read_valid && merge_valid && (read_instrument == merge_instrument);
       venue_write_mask <= merge_valid ? merge_write_mask : '0;
+      if (read_cycle) begin
+        venue_forward <= read_valid && merge_valid && (read_instrument == merge_instrument);
+      end
     end
   end
 
@@ -70,9 +73,12 @@ module hfh_book_hazard #(
       cons_forward <= 1'b0;
       cons_write   <= 1'b0;
     end else begin
-      cons_held <= result_valid;
-      cons_forward <= cons_read_valid && result_valid && (cons_read_instrument == result_instrument);
+      cons_held  <= result_valid;
       cons_write <= result_valid && result_write;
+      if (read_cycle) begin
+        cons_forward <= cons_read_valid && result_valid &&
+            (cons_read_instrument == result_instrument);
+      end
     end
   end
 
@@ -88,10 +94,10 @@ module hfh_book_hazard #(
   // ASSERTIONS
 `ifdef HFH_ASSERT
   assert property (@(posedge clk) disable iff (!rst_n)
-      venue_forward |-> venue_held && venue_write_instrument == entries_instrument)
+      merge_valid && venue_forward |-> venue_write_instrument == merge_instrument)
   else $error("hfh_book_hazard: venue entries forwarded for another instrument");
   assert property (@(posedge clk) disable iff (!rst_n)
-      cons_forward |-> cons_held && cons_write_instrument == cons_instrument)
+      result_valid && cons_forward |-> cons_write_instrument == result_instrument)
   else $error("hfh_book_hazard: consolidated entry forwarded for another instrument");
   assert property (@(posedge clk) disable iff (!rst_n) !(merge_valid && venue_held))
   else $error("hfh_book_hazard: merges in consecutive cycles");

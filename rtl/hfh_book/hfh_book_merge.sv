@@ -40,17 +40,24 @@ module hfh_book_merge #(
   price_t      ask_price;
   size_t       ask_size;
   side_state_t written_state;
+  logic        init;
+  action_e     action;
 
   // MESSAGE DECODE
-  assign message       = (kind == hfh_book_pkg::OP_UPDATE);
-  assign replay        = (update.origin == ORIGIN_REPLAY);
-  assign writer_epoch  = epoch[update.channel];
-  assign writer_merge  = merge_stale[update.channel];
-  assign dropped       = message && replay && (update.epoch != writer_epoch || writer_merge);
-  assign taken         = message && !dropped;
-  assign halt          = (update.action == ACT_HALT);
+  assign message = (kind == hfh_book_pkg::OP_UPDATE);
+  assign replay = (update.origin == ORIGIN_REPLAY);
+  assign writer_epoch = epoch[update.channel];
+  assign writer_merge = merge_stale[update.channel];
+  assign dropped = message && replay && (update.epoch != writer_epoch || writer_merge);
+  assign taken = message && !dropped;
+  assign init = (kind == hfh_book_pkg::OP_INIT);
+  assign action = message ? update.action : ACT_IGNORE;
+  assign halt = (action == ACT_HALT);
 
-  assign written_state = '{stale: 1'b0, tag: writer_epoch, replayed: replay};
+  // Initialization writes both sides through the message path, empty and stale
+  assign written_state = init ?
+      '{stale: 1'b1, tag: 1'b0, replayed: 1'b0} :
+      '{stale: 1'b0, tag: writer_epoch, replayed: replay};
 
   always_comb begin
     want_bid  = 1'b0;
@@ -59,7 +66,7 @@ module hfh_book_merge #(
     bid_size  = '0;
     ask_price = '0;
     ask_size  = '0;
-    unique case (update.action)
+    unique case (action)
       ACT_QUOTE2: begin
         want_bid  = 1'b1;
         want_ask  = 1'b1;
@@ -121,8 +128,8 @@ module hfh_book_merge #(
     always_comb begin
       target    = taken && (venue < CFG.venues) && (update.venue == venue_t'(venue));
       refused   = replay && ((want_bid && keep_bid) || (want_ask && keep_ask));
-      write_bid = target && want_bid && !refused;
-      write_ask = target && want_ask && !refused;
+      write_bid = (target && want_bid && !refused) || (init && venue < CFG.venues);
+      write_ask = (target && want_ask && !refused) || (init && venue < CFG.venues);
       written   = write_bid || write_ask;
     end
 
@@ -143,7 +150,7 @@ module hfh_book_merge #(
       end
       if (written) begin
         next.halted  = halt && update.halted;
-        next.channel = update.channel;
+        next.channel = init ? '0 : update.channel;
         if (entry.channel != update.channel) begin
           if (!write_bid) next.bid.state.stale = 1'b1;
           if (!write_ask) next.ask.state.stale = 1'b1;
@@ -156,15 +163,10 @@ module hfh_book_merge #(
       if (mark_ask) begin
         next.ask.state = '{stale: 1'b1, tag: owner_epoch, replayed: 1'b1};
       end
-
-      if (kind == hfh_book_pkg::OP_INIT) begin
-        next = hfh_book_pkg::reset_entry();
-      end
     end
 
     assign entries_next[venue] = next;
-    assign write_mask[venue] = (venue < CFG.venues) &&
-        (written || mark_bid || mark_ask || kind == hfh_book_pkg::OP_INIT);
+    assign write_mask[venue] = (venue < CFG.venues) && (written || mark_bid || mark_ask);
 
     // Liveness after the operation
     assign next_epoch = written ? writer_epoch : owner_epoch;

@@ -11,23 +11,25 @@ module hfh_book_tree #(
 
   import hfh_book_pkg::node_t;
 
-  // Equal prices merge; otherwise the better price passes with its own size and mask
+  // Equal prices merge; otherwise the better price passes with its own size and mask. A side
+  // that does not pass adds nothing, so the sum and the mask need no select of their own.
   function automatic node_t combine(input node_t left, input node_t right);
     logic left_better;
-    if (!left.valid) return right;
-    if (!right.valid) return left;
-    if (left.price == right.price) begin
-      return
-      '{
-          valid: 1'b1,
-          price: left.price,
-          size: left.size + right.size,
-          venues: left.venues | right.venues
-      }
-      ;
-    end
+    logic same;
+    logic take_left;
+    logic take_right;
     left_better = ASK ? (left.price < right.price) : (left.price > right.price);
-    return left_better ? left : right;
+    same = (left.price == right.price);
+    take_left = left.valid && (!right.valid || left_better || same);
+    take_right = right.valid && (!left.valid || !left_better);
+    return
+    '{
+        valid: left.valid || right.valid,
+        price: take_left ? left.price : right.price,
+        size: (take_left ? left.size : '0) + (take_right ? right.size : '0),
+        venues: (take_left ? left.venues : '0) | (take_right ? right.venues : '0)
+    }
+    ;
   endfunction
 
   logic  [VENUES-1:0] quoted_q;

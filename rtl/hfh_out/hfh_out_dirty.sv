@@ -84,8 +84,9 @@ module hfh_out_dirty #(
       (unpack_count == '0 || (unpack_count == SLOT_W'(1) && from_unpack));
 
   hfh_ram_sp #(
-      .DEPTH(WORDS),
-      .WIDTH(WORD_W)
+      .DEPTH   (WORDS),
+      .WIDTH   (WORD_W),
+      .MUX_BITS(64)
   ) u_ram (
       .clk   (clk),
       .enable(ram_write || fetch),

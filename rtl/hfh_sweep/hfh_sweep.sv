@@ -25,6 +25,7 @@ module hfh_sweep #(
 
   localparam inst_t LAST_INSTRUMENT = inst_t'(CFG.instruments - 1);
   localparam int unsigned USED = CFG.channels;
+  localparam int unsigned GROUP_PTR_W = $clog2(USED);
   localparam int unsigned GROUP_COUNT_W = $clog2(USED + 1);
 
   typedef struct packed {
@@ -47,12 +48,14 @@ module hfh_sweep #(
   logic                       open_valid;
   logic   [         USED-1:0] open_channels;
   logic                       group_push;
-  logic                       group_room;
   group_t                     group_in;
   logic                       group_valid;
   group_t                     group_head;
   logic                       group_done;
-  logic   [GROUP_COUNT_W-1:0] group_count;
+  logic                       group_fetch;
+  logic   [  GROUP_PTR_W-1:0] group_write_ptr;
+  logic   [  GROUP_PTR_W-1:0] group_read_ptr;
+  logic   [GROUP_COUNT_W-1:0] group_count;  // queued behind the head
   chan_t                      lowest_ending;
   logic                       end_held;
   chan_t                      end_channel;
@@ -101,21 +104,42 @@ module hfh_sweep #(
     end
   end
 
-  hfh_fifo #(
-      .item_t(group_t),
-      .DEPTH (USED)
+  // GROUP QUEUE
+  // The register file output is the head. A group is queued at least two steps before it can
+  // end, so the head is always fetched in time.
+  assign group_fetch = (group_count != '0) && (!group_valid || group_done);
+
+  hfh_ram_rf #(
+      .DEPTH(USED),
+      .WIDTH($bits(group_t))
   ) u_groups (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (group_push),
-      .in_ready (group_room),
-      .in_item  (group_in),
-      .out_valid(group_valid),
-      .out_ready(group_done),
-      .out_item (group_head),
-      .count    (group_count)
+      .write_clk (clk),
+      .write     (group_push),
+      .write_addr(group_write_ptr),
+      .wdata     (group_in),
+      .read_clk  (clk),
+      .read      (group_fetch),
+      .read_addr (group_read_ptr),
+      .rdata     (group_head)
   );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_write_ptr <= '0;
+      group_read_ptr  <= '0;
+      group_count     <= '0;
+      group_valid     <= 1'b0;
+    end else begin
+      if (group_push) begin
+        group_write_ptr <= (group_write_ptr == GROUP_PTR_W'(USED - 1)) ? '0 : group_write_ptr + 1'b1;
+      end
+      if (group_fetch) begin
+        group_read_ptr <= (group_read_ptr == GROUP_PTR_W'(USED - 1)) ? '0 : group_read_ptr + 1'b1;
+      end
+      group_count <= group_count + GROUP_COUNT_W'(group_push) - GROUP_COUNT_W'(group_fetch);
+      group_valid <= group_fetch || (group_valid && !group_done);
+    end
+  end
 
   // CHANNEL FLAGS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -165,7 +189,8 @@ module hfh_sweep #(
   else $error("hfh_sweep: pass start for a channel still in a pass");
   assert property (@(posedge clk) disable iff (!rst_n) (sweeping & ending) == '0)
   else $error("hfh_sweep: channel both sweeping and ending");
-  assert property (@(posedge clk) disable iff (!rst_n) group_push |-> group_room)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_push |-> 32'(group_count) + 32'(group_valid) < USED)
   else $error("hfh_sweep: pass group queue overrun");
   assert property (@(posedge clk) disable iff (!rst_n) (finishing & ~sweeping) == '0)
   else $error("hfh_sweep: pass group ends a channel that is not sweeping");
