@@ -363,19 +363,21 @@ module hfh_book #(
   hfh_book_tree #(
       .ASK(1'b0)
   ) u_bid_tree (
-      .clk    (clk),
-      .quoted (bid_quoted),
-      .entries(venue_write_entries),
-      .best   (bid_best)
+      .clk       (clk),
+      .read_cycle(read_cycle),
+      .quoted    (bid_quoted),
+      .entries   (venue_write_entries),
+      .best      (bid_best)
   );
 
   hfh_book_tree #(
       .ASK(1'b1)
   ) u_ask_tree (
-      .clk    (clk),
-      .quoted (ask_quoted),
-      .entries(venue_write_entries),
-      .best   (ask_best)
+      .clk       (clk),
+      .read_cycle(read_cycle),
+      .quoted    (ask_quoted),
+      .entries   (venue_write_entries),
+      .best      (ask_best)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

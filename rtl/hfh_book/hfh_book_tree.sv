@@ -4,8 +4,9 @@ module hfh_book_tree #(
     localparam int unsigned VENUES = hfh_book_pkg::VENUES
 ) (
     input  logic                                  clk,
-    input  logic                     [VENUES-1:0] quoted,   // in the merge cycle
-    input  hfh_book_pkg::venue_row_t              entries,  // merged row, one cycle later
+    input  logic                                  read_cycle,
+    input  logic                     [VENUES-1:0] quoted,      // in the merge cycle
+    input  hfh_book_pkg::venue_row_t              entries,     // merged row, one cycle later
     output hfh_book_pkg::node_t                   best
 );
 
@@ -35,8 +36,9 @@ module hfh_book_tree #(
   logic  [VENUES-1:0] quoted_q;
   node_t [VENUES-1:0] leaves;
   node_t [       3:0] level1_q;
-  node_t [       1:0] level2_q;
   node_t              level3_q;
+  node_t [       1:0] left_in;
+  node_t [       1:0] right_in;
 
   // LEAVES
   // Prices and sizes come from the merged row the hazard table already holds for the bank
@@ -56,16 +58,26 @@ module hfh_book_tree #(
   end
 
   // LEVELS
-  // The levels run every cycle; an operation's result is taken four cycles after its merge.
+  // An operation reaches the tree every other cycle. The first level runs in the write cycle
+  // after the merge, the second in the read cycle after that on two of the first-level
+  // combiners, whose registers then hold it, and the third in the next write cycle. The
+  // registers change every cycle, and the result is taken in the read cycle that follows.
+  always_comb begin
+    for (int node = 0; node < 2; node++) begin
+      left_in[node]  = read_cycle ? level1_q[2*node] : leaves[2*node];
+      right_in[node] = read_cycle ? level1_q[2*node+1] : leaves[2*node+1];
+    end
+  end
+
   always_ff @(posedge clk) begin
     quoted_q <= quoted;
-    for (int node = 0; node < 4; node++) begin
+    for (int node = 0; node < 2; node++) begin
+      level1_q[node] <= combine(left_in[node], right_in[node]);
+    end
+    for (int node = 2; node < 4; node++) begin
       level1_q[node] <= combine(leaves[2*node], leaves[2*node+1]);
     end
-    for (int node = 0; node < 2; node++) begin
-      level2_q[node] <= combine(level1_q[2*node], level1_q[2*node+1]);
-    end
-    level3_q <= combine(level2_q[0], level2_q[1]);
+    level3_q <= combine(level1_q[0], level1_q[1]);
   end
 
   assign best = level3_q;

@@ -1,2 +1,3 @@
 rtl/hfh_out/hfh_out_dirty.sv
+rtl/hfh_out/hfh_out_records.sv
 rtl/hfh_out/hfh_out.sv

@@ -95,14 +95,12 @@ module hfh_out #(
           reason: rec.reason
       };
 
-  hfh_fifo #(
+  hfh_out_records #(
       .item_t(record_entry_t),
-      .DEPTH (RECORD_SLOTS),
-      .IN_RAM(1'b1)
+      .DEPTH (RECORD_SLOTS)
   ) u_records (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (1'b0),
       .in_valid (record_in),
       .in_ready (record_room),
       .in_item  (record_entry),
