@@ -115,7 +115,7 @@ Gap control
 RAMs
 ====
 
-Every array goes through ``hfh_ram_sp``. Arrays of 4,096 bits or less are flops. Larger ones are built by the wrapper from the ASAP7 fakeram macros, choosing the cheapest kind for the width, or whole columns of one kind plus the remainder in another. The 133-bit venue entry comes out as three ``fakeram7_2048x39`` columns and two ``fakeram_512x8`` columns, which is exactly 133 bits of macro width. The table gives the wrapper's choice for the full build. Widths marked planned depend on the unit's own layout.
+Every array goes through ``hfh_ram_sp``. Arrays of 4,096 bits or less are flops. Larger ones are built by the wrapper from the ASAP7 fakeram macros, choosing the cheapest kind for the width, or whole columns of one kind plus the remainder in another. The 133-bit venue entry keeps 117 bits in three ``fakeram7_2048x39`` columns of its venue bank, and the other 16 bits of all eight venues share one bank of 128 bits, which comes to 133.6 bits of macro width per entry. The table gives the wrapper's choice for the full build. Widths marked planned depend on the unit's own layout.
 
 .. list-table::
    :header-rows: 1
@@ -155,16 +155,20 @@ Every array goes through ``hfh_ram_sp``. Arrays of 4,096 bits or less are flops.
      - 5 ``fakeram7_256x256`` and 10 ``fakeram7_256x34`` each
    * - ``hfh_book``
      - venue bank, eight of them
-     - 8,192 × 133
-     - 12 ``fakeram7_2048x39`` and 32 ``fakeram_512x8`` each
+     - 8,192 × 117
+     - 12 ``fakeram7_2048x39`` each
+   * - ``hfh_book``
+     - shared bank
+     - 8,192 × 128
+     - 12 ``fakeram7_2048x39`` and 32 ``fakeram_512x8``
    * - ``hfh_book``
      - consolidated bank
      - 8,192 × 299
      - 32 ``fakeram7_2048x39``
    * - ``hfh_out``
-     - dirty FIFO
-     - 8,192 × 13
-     - 32 ``fakeram_512x8``
+     - dirty FIFO, three instruments a word
+     - 2,731 × 39
+     - 2 ``fakeram7_2048x39``
    * - ``hfh_csr``
      - statistics
      - 1,152 × 64

@@ -2,7 +2,7 @@
 hfh_book
 ========
 
-The book keeps one 133-bit entry per instrument and venue in eight venue banks, and the last consolidated view of each instrument in a ninth bank. Every bank is a single-port RAM behind ``hfh_ram_sp``. The core clock is split into two-cycle slots. A slot starts in an even cycle, in which one operation is granted and all venue banks are read for its instrument. Odd cycles are write cycles. One operation therefore enters every two cycles, which is 300 million a second at 600 MHz.
+The book keeps one 133-bit entry per instrument and venue, and the last consolidated view of each instrument in a bank of its own. A venue entry is split at the last whole 39-bit macro column. The first 117 bits sit in the venue's own bank, and the remaining 16 bits of all eight venues sit side by side in one shared bank. Every bank is a single-port RAM behind ``hfh_ram_sp``. The core clock is split into two-cycle slots. A slot starts in an even cycle, in which one operation is granted and all venue banks are read for its instrument. Odd cycles are write cycles. One operation therefore enters every two cycles, which is 300 million a second at 600 MHz.
 
 Every operation with an instrument reads all venue entries of it, applies the read-time liveness check to each side, runs the compare tree and produces a fresh view. An update, a reissue, a host read and a sweep step differ only in what they change and in what they send.
 
@@ -20,40 +20,42 @@ Cycle numbers count from the grant, which is always in an even cycle.
      - Work
    * - 0
      - read
-     - grant by priority, read of the eight venue banks, hazard lookup against the operation in its merge cycle
+     - grant by priority, read of the eight venue banks and the shared bank, hazard lookup against the operation in its merge cycle
    * - 1
-     - forward
-     - bank data or the forwarded row, registered
+     - wait
+     - bank data on the macro outputs
    * - 2
      - merge
-     - liveness from ``E[c]`` and ``merge_stale[c]``, the operation applied to its venue entry, sweep marking, tree leaves, token outcome and epoch update
+     - bank outputs or the forwarded row, liveness from ``E[c]`` and ``merge_stale[c]``, the operation applied to its venue entry, sweep marking, quoted bit of each tree leaf, token outcome and epoch update
    * - 3
      - write, tree 1
-     - venue banks written where the row changed, four comparators per side
+     - venue banks written where the row changed, the shared bank written if any venue changed, four comparators per side
    * - 4
      - tree 2
-     - two comparators per side, consolidated bank read, hazard lookup against the operation in its result cycle
+     - two of the four comparators per side, consolidated bank read, hazard lookup against the operation in its result cycle
    * - 5
      - tree 3
-     - one comparator per side, consolidated data or the forwarded entry, registered
+     - one comparator per side
    * - 6
      - result
-     - locked and crossed, change check against the stored view, record and dirty decision, ``rec_credit`` sampled
+     - consolidated bank output or the forwarded entry, locked and crossed, change check against the stored view, record and dirty decision, ``rec_credit`` sampled
    * - 7
      - write, out
      - consolidated bank written, record, marker, dirty push or read response leaves
 
-Reset leaves the book in a write cycle, so no port is ready during reset and the first read cycle is the second cycle after it. The venue banks are written in cycle 3 and the consolidated bank in cycle 7, both odd. The consolidated bank is read in cycle 4 instead of cycle 0, so that its read and its write are only three cycles apart, as for the venue banks. A record leaves seven cycles after its grant. With one cycle of slot wait and the handshake from ``hfh_sym``, this is within the nine cycles the latency budget gives the book.
+Reset leaves the book in a write cycle, so no port is ready during reset and the first read cycle is the second cycle after it. The venue banks are written in cycle 3 and the consolidated bank in cycle 7, both odd. The merge and the result take their data straight from the macro outputs, two cycles after the read. The write cycle in between leaves a macro's output as it was, as the macro models do, so no register holds the 1,064 bits of a venue row or the 299 bits of a consolidated entry. A macro that drove its output on a write would need those registers back. The consolidated bank is read in cycle 4 instead of cycle 0, so that its read and its write are only three cycles apart, as for the venue banks. A record leaves seven cycles after its grant. With one cycle of slot wait and the handshake from ``hfh_sym``, this is within the nine cycles the latency budget gives the book.
 
-Each comparator node carries a valid bit, a 36-bit price, a 32-bit summed size and an eight-bit venue mask. Equal prices merge by adding sizes and or-ing masks. The add and the compare run side by side, so a tree level is one 36-bit compare followed by a select.
+Each comparator node carries a valid bit, a 36-bit price, a 32-bit summed size and an eight-bit venue mask. Equal prices merge by adding sizes and or-ing masks. A child that does not pass adds a zero size and an empty mask, so the sum and the mask need no select, and a tree level is one 36-bit compare followed by a select and an add. The leaves take their price and size from the merged row that the hazard table holds for the bank write, so only the quoted bit of each leaf has a register of its own. Because operations come every other cycle, two of the four first-level comparators of each side compute the second level in the read cycle between and keep it in their own registers, so each side has five comparators in all.
 
 Hazard forwarding
 =================
 
 Because a row is written in the cycle after its merge, only the operation one slot ahead can be missing from a bank read. The hazard table therefore has two entries, one in front of each write port. Each holds the instrument, the whole row after its operation and, for the venue banks, the mask of banks to write. The row is held whether or not any bank changed, so a forwarded row is always the current one.
 
-* In cycle 0 the instrument being granted is compared with the instrument in its merge cycle. On a match the whole row from the table is used in cycle 1 in place of the bank data.
-* In cycle 4 the instrument is compared with the one in its result cycle. On a match the table's consolidated entry is used in cycle 5.
+* In cycle 0 the instrument being granted is compared with the instrument in its merge cycle. On a match the whole row from the table is used in cycle 2 in place of the bank outputs.
+* In cycle 4 the instrument is compared with the one in its result cycle. On a match the table's consolidated entry is used in cycle 6.
+
+The match is held over the write cycle between. The shared bank is written with every venue's leftover bits whenever any venue of the instrument changes. The venues that did not change write back what the merge read, which forwarding keeps current.
 
 Tokens and ``ACT_IGNORE`` messages name no instrument. They skip the banks and never forward.
 
@@ -175,7 +177,7 @@ Ports
    * - ``book_read_done``, ``book_read_rsp``
      - out
      - ``book_read_rsp_t``
-     - venue entry of the requested venue with read-time liveness, and the consolidated entry, seven cycles after the grant
+     - venue entry of the requested venue with read-time liveness, and the consolidated entry, seven cycles after the grant, valid in the cycle of ``book_read_done``
    * - ``sweep_valid``, ``sweep_ready``, ``sweep``
      - in
      - ``sweep_req_t``
@@ -188,10 +190,6 @@ Ports
      - in
      - ``chan_t``
      - end of a channel's pass from ``hfh_sweep``
-   * - ``every_change``
-     - in
-     - 64 bits
-     - ``CHAN_CFG.EVERY_CHANGE`` of each channel, sampled at the grant
    * - ``rec_credit``
      - in
      - logic
@@ -235,13 +233,16 @@ RAMs
      - Full build
      - Reduced build
    * - venue, one per built venue
-     - 8,192 × 133
-     - 1,024 × 133
+     - 8,192 × 117, 12 ``fakeram7_2048x39``
+     - 1,024 × 117, 4 ``fakeram_256x128``
+   * - shared, 16 bits per built venue
+     - 8,192 × 128, 12 ``fakeram7_2048x39`` and 32 ``fakeram_512x8``
+     - 1,024 × 64, 4 ``fakeram_256x64``
    * - consolidated
-     - 8,192 × 299
-     - 1,024 × 299
+     - 8,192 × 299, 32 ``fakeram7_2048x39``
+     - 1,024 × 299, 4 ``fakeram7_256x256`` and 4 ``fakeram_256x64``
 
-``hfh_ram_sp`` chooses the macros. The venue entry keeps the 133-bit layout of ``venue_entry_t``, and the wrapper stores it in 117 bits of ``fakeram7_2048x39`` and 16 bits of ``fakeram_512x8``.
+``hfh_ram_sp`` chooses the macros, and the venue entry keeps the 133-bit layout of ``venue_entry_t``. In the full build the venue banks and the shared bank take 1,069 bits of macro width for eight 133-bit entries, or 133.6 bits per venue entry against the budget of 136. The shared bank is built with a read-mux weight (``MUX_BITS``), because the cheapest macros by storage alone would be 32 rows of ``fakeram_256x128`` behind a 32-way read mux of 128 bits. The full build has 172 macros in the book, against 384 when each venue bank held its own 16 bits in 32 ``fakeram_512x8``.
 
 Verification
 ============
@@ -270,6 +271,8 @@ The directed tests run first:
      - a halt and a quote of one instrument one to four slots apart, where the quote must merge onto the halted entry
    * - ``book_ce_pass_wrap_in_flight``
      - an instrument written while its channel is merge-stale must be swept by the follow-up pass, which takes one step per instrument
+   * - ``book_shared_bank_burst``
+     - every venue of one instrument quoted by its own channel, then six updates of it in back-to-back slots across venues while the best venue clears both its sides, with each venue entry and the view read back
 
 Then come 60,000 random operations in every-change mode with a reset in each half, and 20,000 in consolidated-changes mode. Half of the instruments are drawn from three, and traffic alternates between bursts that fill every slot and quiet stretches for the sweep. After a reset an update and a host read are offered in the first cycle, and the test checks that neither is taken before ``init_done``. Every pass seen at the sweep ports must take exactly one step per instrument. The test ends by draining the dirty list and checking that every instrument's last record is its stored view.
 

@@ -13,6 +13,7 @@ A flip in the book arrives as ``pass_start``. From then on every step carries th
 * A pass ends after exactly one step for every instrument, when the pointer comes back to its start. The channel leaves the mask at once and its end is offered on ``pass_end``.
 * Several channels share the pointer. A channel whose pass starts later simply ends later.
 
+Because every step carries every running pass, passes end in the order they start. The sweep therefore keeps no start per channel. Passes that start before the same step share their start and gather in an open group, a channel mask. At the next step the group is queued with the pointer as its start. The oldest queued group ends at the step that brings the pointer back to its start, and all its channels leave the mask together. The queue sits in a register file whose read port holds the oldest group. A group is queued at least two steps before it can end, so the next one is always read in time.
 The mask is fixed when a step is granted, so a step already in the book's pipeline when a flip lands does not count for the new pass. Those instruments come round again at the end of the pass. This is why the book can apply steps with the epoch of their merge cycle and still see every side of the channel once.
 
 Pass ends wait in a flag per channel. The lowest waiting channel is offered, and the offer is held until the book takes it, because a lower channel can finish while a higher one waits. The book takes a pass end in a read cycle and may answer it at once with a new ``pass_start`` for the same channel, which is the follow-up flip of a merged pass.
@@ -37,14 +38,17 @@ State
    * - sweeping channels
      - 64 bits
      - 0
-   * - pass start of each channel
-     - 64 × 13 bits
+   * - open group
+     - 64-bit mask and a valid bit
      - 0
+   * - queued groups
+     - 64 × 77 bits in two ``fakeregfile_64x64``, with pointers and a count
+     - pointers and count 0
    * - pass ends waiting
      - 64 bits
      - 0
 
-Channels past ``CFG.channels`` have no state.
+The queue holds one group for each channel at most, because a channel is in one pass at a time. Channels past ``CFG.channels`` have no state.
 
 Ports
 =====

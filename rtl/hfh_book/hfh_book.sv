@@ -71,7 +71,7 @@ module hfh_book #(
   localparam int unsigned MAIN_W = (VENUE_ENTRY_W / COLUMN_W) * COLUMN_W;
   localparam int unsigned SPILL_W = VENUE_ENTRY_W - MAIN_W;  // per venue, in the shared bank
   localparam int unsigned SHARED_W = CFG.venues * SPILL_W;
-  localparam int unsigned MUX_BITS = 64;  // keeps deep narrow macros and their wide row muxes out
+  localparam int unsigned SHARED_MUX_BITS = 64;  // keeps a 32-row macro stack off the shared bank
 
   logic                        read_cycle;  // banks are read in this cycle and written in the next
   logic                        read_busy;
@@ -226,9 +226,8 @@ module hfh_book #(
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_bank
     if (venue < CFG.venues) begin : g_used
       hfh_ram_sp #(
-          .DEPTH   (CFG.instruments),
-          .WIDTH   (MAIN_W),
-          .MUX_BITS(MUX_BITS)
+          .DEPTH(CFG.instruments),
+          .WIDTH(MAIN_W)
       ) u_ram (
           .clk   (clk),
           .enable(read_cycle ? granted_has_instrument : venue_write_mask[venue]),
@@ -249,7 +248,7 @@ module hfh_book #(
   hfh_ram_sp #(
       .DEPTH   (CFG.instruments),
       .WIDTH   (SHARED_W),
-      .MUX_BITS(MUX_BITS)
+      .MUX_BITS(SHARED_MUX_BITS)
   ) u_shared_ram (
       .clk   (clk),
       .enable(venue_read || shared_write),
@@ -419,9 +418,8 @@ module hfh_book #(
   assign stored = read_cons;
 
   hfh_ram_sp #(
-      .DEPTH   (CFG.instruments),
-      .WIDTH   (CONS_W),
-      .MUX_BITS(MUX_BITS)
+      .DEPTH(CFG.instruments),
+      .WIDTH(CONS_W)
   ) u_cons_ram (
       .clk   (clk),
       .enable(read_cycle ? (middle_valid && middle_op.has_instrument) : cons_write),
