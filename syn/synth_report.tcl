@@ -28,7 +28,8 @@ foreach inst [[ord::get_db_block] getInsts] {
   }
   set name [string map {\\ {}} [$inst getName]]
   dict incr macro_counts "[unit_of $name] $master"
-  if {[string match {*g_bank\[*} $name]} {
+  # The book's shared bank holds the part of every venue entry past the whole macro columns
+  if {[string match {*g_bank\[*} $name] || [string match {*u_shared_ram.*} $name]} {
     incr venue_bits [macro_bits $master]
   }
 }
