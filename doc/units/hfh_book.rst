@@ -244,6 +244,29 @@ RAMs
 
 ``hfh_ram_sp`` chooses the macros, and the venue entry keeps the 133-bit layout of ``venue_entry_t``. In the full build the venue banks and the shared bank take 1,069 bits of macro width for eight 133-bit entries, or 133.6 bits per venue entry against the budget of 136. The shared bank is built with a read-mux weight (``MUX_BITS``), because the cheapest macros by storage alone would be 32 rows of ``fakeram_256x128`` behind a 32-way read mux of 128 bits. The full build has 172 macros in the book, against 384 when each venue bank held its own 16 bits in 32 ``fakeram_512x8``.
 
+Size and timing
+===============
+
+``make timing-hfh_book`` synthesizes the unit alone at full size and times it before placement at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Measured
+     - Plan
+   * - cells outside the macros
+     - 39,259
+     - 20,000
+   * - worst setup slack at 600 MHz
+     - 156.6 ps, ``read_cycle`` to ``pass_end_ready`` through its fanout buffers
+     - 0 or more
+   * - macros
+     - 140 ``fakeram7_2048x39`` and 32 ``fakeram_512x8``
+     -
+
+The unit is still about twice its line. Most of the rest is the per-venue epoch lookups of the merge (two 64-way selects for each venue), the read muxes of the 2,048-deep macros, the forwarded row and its select, the ten comparators and the pipeline registers that carry each operation's trigger to its record.
+
 Verification
 ============
 
