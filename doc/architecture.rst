@@ -266,7 +266,7 @@ Locates go through the direct map. Tickers go through two bucketed cuckoo tables
 hfh_book
 --------
 
-Nine banks on alternate read and write cycles, the liveness check, the compare tree, the hazard table and the per-channel epoch bits. This unit has its own testbench and a formal proof of the hazard forwarding.
+Ten banks on alternate read and write cycles (eight venue banks, the shared bank and the consolidated bank), the liveness check, the compare tree, the hazard table and the per-channel epoch bits. This unit has its own testbench and a formal proof of the hazard forwarding.
 
 hfh_sweep
 ---------

@@ -43,9 +43,9 @@ Cycle numbers count from the grant, which is always in an even cycle.
      - write, out
      - consolidated bank written, record, marker, dirty push or read response leaves
 
-Reset leaves the book in a write cycle, so no port is ready during reset and the first read cycle is the second cycle after it. The venue banks are written in cycle 3 and the consolidated bank in cycle 7, both odd. The merge and the result take their data straight from the macro outputs, two cycles after the read. The write cycle in between leaves a macro's output as it was, as the macro models do, so no register holds the 1,064 bits of a venue row or the 299 bits of a consolidated entry. A macro that drove its output on a write would need those registers back. The consolidated bank is read in cycle 4 instead of cycle 0, so that its read and its write are only three cycles apart, as for the venue banks. A record leaves seven cycles after its grant. With one cycle of slot wait and the handshake from ``hfh_sym``, this is within the nine cycles the latency budget gives the book.
+Reset leaves the book in a write cycle, so no port is ready during reset and the first read cycle is the second cycle after it. The venue banks are written in cycle 3 and the consolidated bank in cycle 7, both odd. The merge and the result take their data straight from the macro outputs, two cycles after the read. The write cycle in between leaves a macro's output as it was, as the macro models do, and no register holds the 1,064 bits of a venue row or the 299 bits of a consolidated entry. A macro that drove its output on a write would need those registers back. The consolidated bank is read in cycle 4 instead of cycle 0, so that its read and its write are only three cycles apart, as for the venue banks. A record leaves seven cycles after its grant. With one cycle of slot wait and the handshake from ``hfh_sym``, this is within the nine cycles the latency budget gives the book.
 
-Each comparator node carries a valid bit, a 36-bit price, a 32-bit summed size and an eight-bit venue mask. Equal prices merge by adding sizes and or-ing masks. A child that does not pass adds a zero size and an empty mask, so the sum and the mask need no select, and a tree level is one 36-bit compare followed by a select and an add. The leaves take their price and size from the merged row that the hazard table holds for the bank write, so only the quoted bit of each leaf has a register of its own. Because operations come every other cycle, two of the four first-level comparators of each side compute the second level in the read cycle between and keep it in their own registers, so each side has five comparators in all.
+Each comparator node carries a valid bit, a 36-bit price, a 32-bit summed size and an eight-bit venue mask. Equal prices merge by adding sizes and or-ing masks. A child that does not pass adds a zero size and an empty mask. The sum and the mask then need no select, and a tree level is one 36-bit compare followed by a select and an add. The leaves take their price and size from the merged row that the hazard table holds for the bank write, and only the quoted bit of each leaf has a register of its own. Because operations come every other cycle, two of the four first-level comparators of each side compute the second level in the read cycle between and keep it in their own registers. Each side has five comparators in all.
 
 Hazard forwarding
 =================
