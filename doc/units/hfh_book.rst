@@ -319,9 +319,9 @@ The proofs in ``formal/`` check the forwarding at four instruments, two venues a
    * - Run
      - Result
    * - ``formal/book_hazard_venue.sby``, BMC to depth 12 with yices
-     - pass, about 5 minutes of CPU
+     - pass, 215 s of CPU
    * - ``formal/book_hazard_cons.sby``, BMC to depth 16 with yices
-     - pass, about 5 minutes of CPU
+     - pass, 231 s of CPU
    * - ``formal/book_hazard_cover.sby``
      - both forwarding paths reached, at steps 6 and 10
    * - either forwarding path turned off
