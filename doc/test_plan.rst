@@ -106,7 +106,7 @@ The table follows the interface specification from the ports inward. A unit test
      - ``top_replay_epoch``
    * - Hazard forwarding
      - Requests that meet
-     - ``book_ce_forward_after_write``, hfh_book *random*
+     - ``book_ce_forward_after_write``, ``book_shared_bank_burst``, hfh_book *random*
      - ``top_venue_clear``
    * - Conflation and the dirty FIFO
      - Records
