@@ -2,7 +2,7 @@
 hfh_chan
 ========
 
-The match table maps a 48-bit key, the IPv4 destination address above the UDP destination port, to a channel and a line. It holds the 128 keys of 64 channels with A and B lines in 256 slots: 128 rows of 2 slots in one single-port RAM, and an 8-entry stash in flops. Rows 0 to 63 are indexed by hash h0 of the key and rows 64 to 127 by hash h1, so a key has 4 candidate slots. The four ``hfh_hdr`` instances share the table through a round-robin arbiter. Host commands use the RAM cycles that lookups leave.
+The match table maps a 48-bit key, the IPv4 destination address above the UDP destination port, to a channel and a line. It holds the 128 keys of 64 channels with A and B lines in 256 slots: 128 rows of 2 slots, each slot column in a single-port RAM of its own, and an 8-entry stash in flops. Rows 0 to 63 are indexed by hash h0 of the key and rows 64 to 127 by hash h1, so a key has 4 candidate slots. The four ``hfh_hdr`` instances share the table through a round-robin arbiter. Host commands use the RAM cycles that lookups leave.
 
 Ports
 =====
@@ -22,7 +22,7 @@ Ports
    * - ``lookup_req_valid``, ``lookup_req_ready``
      - in, out
      - ``logic [3:0]``
-     - one per port, a request is held until taken
+     - one per port, a request is held until taken, ``lookup_req_ready`` is a register
    * - ``lookup_req``
      - in
      - ``chan_req_t [3:0]`` (``lookup_req_t``)
@@ -34,7 +34,7 @@ Ports
    * - ``host_req_valid``, ``host_req_ready``, ``host_req``
      - in, out, in
      - ``host_req_t`` (``table_req_t``)
-     - one command at a time
+     - one command at a time, held until ``host_req_ready``, which comes with the answer
    * - ``host_rsp_valid``, ``host_rsp``
      - out
      - ``host_rsp_t`` (``table_rsp_t``)
@@ -48,7 +48,7 @@ Ports
      - ``stat_inc_t``
      - ``STAT_MATCH_FULL`` on each refused insert
 
-The table size is ``CFG.match_entries`` rows, 128 in the full build and 32 in the reduced build. The RAM is 128 × 112 bits, stored by the wrapper in two fakeram7_128x64 macros. The reduced build's 32 rows fit in flops.
+The table size is ``CFG.match_entries`` rows, 128 in the full build and 32 in the reduced build. Each slot column is a RAM of 132 × 56 bits, the 128 rows and then four rows holding a copy of the stash, two entries a row, so a host write replaces one slot without reading its row first. The wrapper stores each column in one ``fakeram_256x64`` macro. The reduced build's 36 rows fit in flops.
 
 Hash functions
 ==============
@@ -85,7 +85,7 @@ Each hash has full rank on each 16-bit field of the key, and so do the twelve ma
 Lookups
 =======
 
-A lookup takes the RAM for two cycles.
+A lookup takes the RAM for two cycles. The request stays at its port until the lookup's last compare, so the key is read from the port instead of a copy, and ``lookup_req_ready`` is a register.
 
 .. list-table::
    :header-rows: 1
@@ -94,17 +94,19 @@ A lookup takes the RAM for two cycles.
    * - Cycle
      - Work
    * - 0
-     - arbitration, ``lookup_req_ready`` to the granted port, key registered
+     - arbitration among the ports with no lookup in flight
    * - 1
      - row h0 read
    * - 2
-     - row 64 + h1 read, first row compared
+     - row 64 + h1 read, first row compared, the high 24 key bits compared with the stash
    * - 3
-     - second row and the stash compared, answer registered
+     - second row and the low 24 key bits of the stash compared, answer registered, ``lookup_req_ready`` to the port
    * - 4
      - ``lookup_rsp_valid`` for the requesting port
 
-A new lookup can start every second cycle, which is 300 million a second. Each port is served at most three lookups after it asks, and answers come in request order. ``lookup_req_ready`` stays low until ``init_done``.
+A new lookup can start every second cycle, which is 300 million a second. Each port is served at most three lookups after it asks, and answers come in request order. No lookup starts before ``init_done``.
+
+One set of comparators serves every reader, because the row on the RAM output belongs to exactly one of them: a lookup in its second or third stage, or a host command in the cycle after one of its reads. The stash is compared half a key at a time, and a host write to the stash waits while a lookup has compared only the high halves.
 
 Host commands
 =============
@@ -131,7 +133,7 @@ Host commands
 
 Slot index 2r + s is slot s of row r, and index 256 + e is stash entry e (2 × rows + e in a reduced build).
 
-An insert or a delete reads both candidate rows, decides, and writes one row or one stash entry. An insert places the key as follows:
+An insert or a delete reads both candidate rows, decides, and writes one slot, or one stash entry and its copy. An insert places the key as follows:
 
 * If the key is present in a row or the stash, its slot is updated in place.
 * Otherwise it goes to the candidate row with more free slots, the h0 row on a tie, in its lower free slot.
@@ -140,11 +142,16 @@ An insert or a delete reads both candidate rows, decides, and writes one row or 
 
 Keys never move once placed. A stash key stays in the stash until it is deleted, and software can delete and insert it again to bring it back into a row that has room.
 
-A host read or write takes a cycle when neither lookup read needs the RAM. If the host has waited a cycle, no new lookup starts until it is served, so every host access is served within 4 cycles. With no lookups running, ``host_rsp_valid`` rises 6 clock edges after the edge that takes an insert or delete that writes a row, 5 for one that only touches the stash or finds nothing to do, and 3 for a read.
+A command is read from ``host_req`` while it runs, and ``host_req_ready`` is high in the cycle before ``host_rsp_valid``. A host read or write takes a cycle when neither lookup read needs the RAM. If the host has waited a cycle, no new lookup starts until it is served, so every host access is served within 4 cycles. With no lookups running, ``host_rsp_valid`` rises 6 clock edges after the first edge that sees ``host_req_valid`` for an insert or delete that writes a slot or a stash entry, 5 for one that finds nothing to do, and 3 for a read. A read of a stash entry reads its copy in the RAM, with the valid bit from the stash itself.
 
 Because keys never move, a lookup that overlaps an insert or a delete of its own key finds either the old or the new state, and lookups of other keys are never affected.
 
 After reset the rows are written to zero one a cycle, and ``init_done`` rises after 128 cycles. Neither interface takes a request before that.
+
+Size and timing
+===============
+
+``make timing-hfh_chan`` synthesizes the table alone at full size. It gives 4,971 ASAP7 cells outside the two macros, against a budget of 4,000, and a worst setup slack of +634 ps at the slow corner, on the path from ``lookup_req`` through the comparators to the answer register. The budget is not met. The eight stash entries cost about 290 cells each in flops, comparators and the answer select. With a four-entry stash the same design measures 3,817 cells, but the specification fixes the stash at eight entries.
 
 Verification
 ============
@@ -172,6 +179,6 @@ Verification
    * - 4 resets in mid-traffic with a command in flight
      - table empty after each reset and served from ``init_done``
    * - all tests
-     - a port waits at most 11 cycles to be taken, the unit's assertions
+     - a port waits at most 13 cycles for its ready, the unit's assertions
 
-All three seeds pass, and seeds 4 to 80 were also run and pass.
+All three seeds pass, and seeds 4 to 20 were also run and pass.

@@ -49,7 +49,11 @@ Parameters are ``CFG``, the five types and ``PORT``. ``beat_ready`` stays low un
 Pipeline
 ========
 
-The unit has two registers on the data path. The item register holds one input beat, and bytes 2 to 7 of the beat before it are kept beside it. From these two the unit forms two views, one shifted by 2 bytes and one by 6. The IPv4 header starts at frame byte 14, or 18 behind a tag, so one view gives the IPv4 header 8 bytes at a time with its byte 0 in byte 0. The payload starts at frame byte 42, plus 4 for a tag and 4 for each option word, so it always begins at byte 2 or 6 of a beat, and the other view gives the realigned payload. The output register holds the beat offered to ``hfh_arb``. A beat that ``hfh_arb`` does not take at once moves into a skid register with its ``info``, so ``pay_ready`` drives only the skid and never reaches ``beat_ready``. The skid adds no latency.
+The unit has two registers on the data path. The item register holds one input beat, and bytes 2 to 7 of the beat before it are kept beside it. From these two the unit forms two views, one shifted by 2 bytes and one by 6. The IPv4 header starts at frame byte 14, or 18 behind a tag, so one view gives the IPv4 header 8 bytes at a time with its byte 0 in byte 0. The payload starts at frame byte 42, plus 4 for a tag and 4 for each option word, so it always begins at byte 2 or 6 of a beat, and the other view gives the realigned payload. The output register holds the beat offered to ``hfh_arb``. A beat that ``hfh_arb`` does not take at once moves into a skid register, so ``pay_ready`` drives only the skid and the input ready register. The skid adds no latency.
+
+``beat_ready`` is a register. An item can wait for only three things: for its lookup to be sent while an earlier one is outstanding, for the decision at the first payload beat, and for room at the output. The unit works out from the next state of its registers whether the item register will hold a waiting item in the next cycle, and raises ``beat_ready`` only when it will not, so every beat taken goes straight into the item register. No path runs from ``pay_ready`` or from the parser to ``hfh_rx``.
+
+After a frame's last beat is taken, ``beat_ready`` stays low until nothing of the frame is left in the unit and no lookup request is waiting. The next frame's first beat therefore meets an empty unit. Its stamp goes straight into ``info``, and the lookup address, the answer and the UDP length of the next frame are written into ``info`` and the request as they arrive, with no copies per frame. The gap costs two cycles a frame when ``hfh_arb`` takes the last payload beat at once.
 
 The UDP ports and length are read from the raw beat that holds frame byte P − 4, where P is the payload's first byte. The realigned IPv4 view can complete one beat too late for them with a tag or an odd IHL.
 
@@ -68,7 +72,7 @@ Every check is made on the beat that carries its field. The first failing check 
      - Input beat
    * - EtherType at bytes 12 and 13 is 0x0800, or 0x8100 with 0x0800 at bytes 16 and 17
      - 1, and 2 with a tag
-   * - version 4, IHL at least 5, MF clear, fragment offset 0, total length at least 4 × IHL + 9
+   * - version 4, IHL at least 5, MF clear, fragment offset 0, total length from 4 × IHL + 9 to 1,500
      - 2, or 3 with a tag
    * - protocol 17
      - 3, or 4 with a tag
@@ -118,7 +122,12 @@ Latency
    * - padded frame's final beat
      - held until the frame's last beat
 
-Within a frame the unit takes and sends one beat a cycle. Between frames it loses only the cycles spent waiting for the lookup answer.
+Within a frame the unit takes and sends one beat a cycle. Between frames it loses the cycles spent waiting for the lookup answer and the two cycles in which the frame leaves the unit.
+
+Size and timing
+===============
+
+``make timing-hfh_hdr`` synthesizes one port alone at full size. It gives 3,381 ASAP7 cells against a budget of 3,000, and a worst setup slack of +672 ps at the slow corner. Most of the cells are the registered stages of the data path (item, previous beat, output, skid and ``info``), because every flop that holds its value maps to a flop and a multiplexer. The budget is not met.
 
 Verification
 ============
@@ -139,5 +148,7 @@ Verification
      - as the first phase. Over a whole run 60 to 90 packets end in an abort mark and about 300 carry padding.
    * - 20 resets in mid-traffic
      - the next frame waits from the first cycle after reset, is taken at the second edge and passes whole
+   * - all phases
+     - ``beat_ready`` is never high while the item register is kept, no lookup answer arrives while a packet is in the output, the unit's assertions
 
-All three seeds pass, and seeds 4 to 80 were also run and pass.
+All three seeds pass, and seeds 4 to 20 were also run and pass.

@@ -2,7 +2,9 @@
 hfh_rx
 ======
 
-Each receive port has its own ``hfh_rx``. The receive side takes the MAC's AXI4-Stream on ``rx_clk`` and writes every beat it keeps into a 16-entry FIFO. The core side reads the FIFO on ``clk``, stamps each frame with ``time_now`` and hands the beats to ``hfh_hdr``. The MAC is never held off by the core side. ``s_axis_tready`` is low only while either domain is in reset and while ``accept_enable`` is low.
+Each receive port has its own ``hfh_rx``. The receive side takes the MAC's AXI4-Stream on ``rx_clk`` and writes every beat it keeps into a 256-entry FIFO. The core side reads the FIFO on ``clk``, stamps each frame with ``time_now`` and hands the beats to ``hfh_hdr``. The MAC is never held off by the core side. ``s_axis_tready`` is low only while either domain is in reset and while ``accept_enable`` is low.
+
+The FIFO is the only place a port waits, for its header decision or for its channel's turn in ``hfh_arb``, so it must hold a whole maximum frame and then some. IPv4 limits the total length to 1,500 bytes, so a frame with a VLAN tag is at most 1,518 bytes without its FCS, or 190 beats. At 25 Gb/s a beat arrives every receive cycle, so the frame takes 486 ns, or 292 core cycles. With one slot kept for a close entry, 256 entries hold that frame and 65 beats (166 ns, about 100 core cycles) of the next one, which covers the header decision of the next frame.
 
 Ports
 =====
@@ -57,43 +59,45 @@ Ports
      - to ``hfh_hdr``
    * - ``stat_inc``
      - out
-     - ``stat_inc_t [3:0]``
+     - ``stat_inc_t [4:0]``
      - one lane per counter, see below
 
-Parameters are ``CFG``, ``beat_t``, ``PORT`` (0 to 3) and ``DEPTH`` (16, a power of two from 8).
+Parameters are ``CFG``, ``beat_t``, ``PORT`` (0 to 3) and ``DEPTH`` (256, a power of two from 8).
 
 Crossing
 ========
 
-An entry is 75 bits: data, keep, last, an FCS error bit and an overflow bit. The write and read pointers are 5-bit Gray counters that cross through ``hfh_sync``. The storage is a two-clock register file (two ``fakeregfile_32x46`` macros), written on ``rx_clk`` and read on ``clk`` at the read pointer. An entry is read only after its write pointer has crossed, so it is stable when read. The read takes a cycle, so the core side fetches entries ahead into a head and a spare register and moves the read pointer on the fetch. A beat is handed over one core cycle later than a read of flops would allow, and a beat every cycle is still possible.
+An entry is 75 bits: data, keep, last, an FCS error bit and an overflow bit. The write and read pointers are 9-bit Gray counters that cross through ``hfh_sync``. The storage is two banks of 128 words in two-clock register files (four ``fakeregfile_128x64`` macros), written on ``rx_clk`` and read on ``clk`` at the read pointer. An entry is read only after its write pointer has crossed, so it is stable when read.
 
-Three 4-bit Gray counters cross beside the pointers:
+The register file output is the output beat. A word is read when the FIFO holds one and the beat shown has been taken or none is shown, and the output holds until the next read. There are no head or output registers on the core side, and ``beat_ready`` reaches only the read enable and the read pointer.
 
-* frame starts written, from which the core side takes stamps,
-* frame starts read, returned to the receive side,
-* frames dropped or cut by overflow, counted on the core side.
+Three Gray counters cross beside the pointers:
 
-When the crossed frame-start count moves, the core side pushes ``time_now`` into a 4-entry stamp FIFO, one step a cycle. The first beat of a frame leaves only together with its stamp, and every beat of the frame carries it. The count and the write pointer change on the same receive edge, so the stamp is taken at a fixed synchronizer delay after the first beat is written, whatever ``beat_ready`` does. In simulation the stamp is the core time two cycles after the write. The core clock must be at least as fast as the receive clock, because the counters are followed one step a cycle.
+* frame starts written (6 bits), from which the core side takes stamps,
+* frame starts read (6 bits), returned to the receive side,
+* frames dropped or cut by overflow (4 bits), counted on the core side.
 
-With an empty FIFO and ``beat_ready`` high, ``beat_valid`` rises at the third core clock edge after the receive edge that writes the beat.
+When the crossed frame-start count moves, the core side writes ``time_now`` into a 32-entry stamp register file (one ``fakeregfile_64x64``), one stamp a cycle. The stamp is read together with the frame's first word, and its register file output then holds, so every beat of the frame carries the stamp, a close beat included. The count and the write pointer change on the same receive edge, so the stamp is taken at a fixed synchronizer delay after the first beat is written, whatever ``beat_ready`` does. In simulation the stamp is the core time two cycles after the write. The core clock must be at least as fast as the receive clock, because the counters are followed one step a cycle.
+
+With an empty FIFO and ``beat_ready`` high, ``beat_valid`` rises at the third core clock edge after the receive edge that writes a beat, and at the fourth for the first beat of a frame, which waits one cycle for its stamp to be written.
 
 Overflow and FCS errors
 =======================
 
 The receive side works from a fill level that can only overstate the truth, and it keeps one slot spare for a close entry:
 
-* A first beat is written only when fewer than 15 entries are in use and fewer than 4 frames have an unread first beat. Otherwise the whole frame is dropped.
-* A later beat is written when fewer than 15 entries are in use, or when it is the frame's last beat. Otherwise the spare slot takes a close entry and the rest of the frame is dropped.
+* A first beat is written only when fewer than 255 entries are in use and fewer than 32 frames have an unread first beat. Otherwise the whole frame is dropped.
+* A later beat is written when fewer than 255 entries are in use, or when it is the frame's last beat. Otherwise the spare slot takes a close entry and the rest of the frame is dropped.
 * A close entry has keep 0, last and the abort mark, so ``hfh_hdr`` always sees the frame end.
 
-Each dropped or cut frame counts once as an overflow. The core side reads about 1.5 beats for every beat written, so with the sink ready no frame of 8 beats or more is lost. Frames of fewer than 4 beats sent back to back can meet the limit of 4 waiting frames and are then dropped and counted.
+Each dropped or cut frame counts once as an overflow. The core side reads about 1.5 beats for every beat written, so with the sink ready nothing is lost. The limit of 32 waiting frames is reached before the FIFO fills only by frames shorter than 8 beats, which are runts that ``hfh_hdr`` drops anyway.
 
 ``s_axis_tuser`` on the last beat sets ``aborted`` on that beat. Its data and keep pass unchanged, because the frame has already started to flow.
 
 Resets
 ======
 
-Either reset holds the FIFO logic of both sides until both resets are released. The receive side is held through ``hfh_reset_sync`` on ``rst_n & rx_rst_n``, so a pulse of any length asserts it at once and it stays held for at least two receive edges after release. The core side does not take the receive reset as an asynchronous reset. It sees the receive side held through ``hfh_sync`` and flushes its pointers, counters, head registers and stamp FIFO synchronously, to avoid resetting flops whose outputs the core side is sampling.
+Either reset holds the FIFO logic of both sides until both resets are released. The receive side is held through ``hfh_reset_sync`` on ``rst_n & rx_rst_n``, so a pulse of any length asserts it at once and it stays held for at least two receive edges after release. The core side does not take the receive reset as an asynchronous reset. It sees the receive side held through ``hfh_sync`` and flushes its pointers and counters synchronously, to avoid resetting flops whose outputs the core side is sampling.
 
 .. list-table::
    :header-rows: 1
@@ -104,7 +108,7 @@ Either reset holds the FIFO logic of both sides until both resets are released. 
      - Core side
    * - ``rx_rst_n`` low
      - FIFO logic and frame tracker reset, ``s_axis_tready`` low. The MAC must share this reset, because the first beat after it is taken as a start of frame.
-     - flushes two to three cycles later and while the receive side is held. A frame already begun at the output is closed with an empty aborted beat before any new data, and counted as a reset abort. Beats read before the flush are genuine beats of that frame.
+     - flushes two to three cycles later and while the receive side is held. A frame already begun at the output is closed with an empty aborted beat before any new data, and counted as a reset abort. Beats read before the flush are genuine beats of that frame. The close beat shows the data of the word before it with keep 0.
    * - ``rst_n`` low
      - FIFO logic reset and ``s_axis_tready`` low. The frame tracker keeps running, so the rest of a frame the MAC was sending is dropped and the next start of frame is taken.
      - everything reset. No close beat is sent, because ``hfh_hdr`` is reset with it.
@@ -126,13 +130,21 @@ Statistics
      - a first beat is handed to ``hfh_hdr``
    * - 1
      - ``STAT_PORT_FCS``
-     - a last beat with an FCS error is handed over
+     - a last beat with an FCS error is read for ``hfh_hdr``
    * - 2
      - ``STAT_PORT_OVERFLOW``
      - a frame was dropped or cut by overflow
    * - 3
      - ``STAT_PORT_RESET_ABORT``
      - the core side closes a frame after a receive reset
+   * - 4
+     - ``STAT_INIT_DROP``
+     - the rest of a frame in progress at a core reset was dropped
+
+Size and timing
+===============
+
+``make timing-hfh_rx`` synthesizes one port alone at full size. It gives 1,169 ASAP7 cells outside the macros, against a budget of 2,000, with five register file macros (four for the FIFO and one for the stamps) and a worst setup slack of +927 ps at the slow corner. The worst path runs from ``beat_ready`` through the read enable logic to the frame-start counter returned to the receive side.
 
 Verification
 ============
@@ -148,7 +160,7 @@ Verification
    * - clean traffic, line rate with 75% ready
      - every frame whole and in order, abort mark equal to the FCS error, no overflow counted
    * - bursts of 0 to 40% ready
-     - every frame whole, cut by a close beat, or absent, and overflows counted equal cut plus absent (about 140 cut and 80 dropped a seed)
+     - every frame whole, cut by a close beat, or absent, and overflows counted equal cut plus absent (65 to 90 cut and 45 to 70 dropped a seed)
    * - 24 receive resets and 24 core resets in mid-traffic, 8 receive reset pulses shorter than a receive cycle
      - no stale beat, every frame begun after a reset arrives whole, reset aborts counted equal the close beats seen, the waiting beat moves in the first cycle ``s_axis_tready`` is high
    * - core resets at a frame boundary with the next beat waiting
@@ -158,4 +170,4 @@ Verification
    * - all phases
      - stamp 1 to 5 core cycles after the first beat's write (2 in every case seen), ``s_axis_tready`` low in reset, the unit's assertions
 
-All three seeds pass, and seeds 4 to 80 were also run and pass.
+A frame must have arrived 480 core cycles after it was sent, which covers draining a full FIFO. All three seeds pass, and seeds 4 to 20 were also run and pass.

@@ -29,6 +29,8 @@ module hfh_chan #(
   localparam int unsigned HASH_W = $clog2(ROWS / 2);
   localparam int unsigned ROW_W = HASH_W + 1;
   localparam int unsigned STASH = 8;
+  localparam int unsigned RAM_ROWS = ROWS + STASH / 2;  // rows, then a copy of the stash
+  localparam int unsigned ADDR_W = $clog2(RAM_ROWS);
   localparam int unsigned STASH_W = $clog2(STASH);
   localparam int unsigned INDEX_W = 9;  // slot index in host requests and responses
   localparam int unsigned MATCH_KEY_W = 48;
@@ -65,9 +67,10 @@ module hfh_chan #(
   } slot_t;
 
   typedef struct packed {
-    slot_t high;  // slot 1
-    slot_t low;   // slot 0
-  } row_t;
+    logic       line;
+    chan_t      channel;
+    match_key_t key;
+  } stored_t;
 
   typedef enum logic [3:0] {
     HOST_IDLE,
@@ -94,28 +97,29 @@ module hfh_chan #(
     return value;
   endfunction
 
-  function automatic logic [1:0] slot_match(input row_t row, input match_key_t key);
-    return {row.high.valid && (row.high.key == key), row.low.valid && (row.low.key == key)};
-  endfunction
+  // SLOT RAMS
+  // Each slot of a row has a RAM of its own, so a host write replaces one slot without reading
+  // the row back first. Rows past the table keep a copy of the stash, two entries a row, which
+  // only host reads use.
+  logic               ram_enable;
+  logic  [       1:0] ram_write;
+  logic  [ADDR_W-1:0] ram_addr;
+  slot_t              ram_wdata;
+  slot_t              ram_rdata  [2];
 
-  // RAM PORT
-  logic             ram_enable;
-  logic             ram_write;
-  logic [ROW_W-1:0] ram_addr;
-  row_t             ram_wdata;
-  row_t             ram_rdata;
-
-  hfh_ram_sp #(
-      .DEPTH(ROWS),
-      .WIDTH($bits(row_t))
-  ) u_rows (
-      .clk   (clk),
-      .enable(ram_enable),
-      .write (ram_write),
-      .addr  (ram_addr),
-      .wdata (ram_wdata),
-      .rdata (ram_rdata)
-  );
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+    hfh_ram_sp #(
+        .DEPTH(RAM_ROWS),
+        .WIDTH($bits(slot_t))
+    ) u_slots (
+        .clk   (clk),
+        .enable(ram_enable && (ram_write == '0 || ram_write[slot])),
+        .write (ram_write[slot]),
+        .addr  (ram_addr),
+        .wdata (ram_wdata),
+        .rdata (ram_rdata[slot])
+    );
+  end
 
   // INITIALIZATION
   // Row contents have no reset, so every row is cleared once before the table serves anything.
@@ -131,35 +135,39 @@ module hfh_chan #(
     end
   end
 
-  // STASH
-  slot_t                         stash         [STASH];
-
   // LOOKUP PIPELINE
-  // A lookup holds the RAM for two cycles: the first half's row, then the second half's row.
-  logic                          host_wants;
-  logic                          host_waited;
-  logic                          host_grant;
-  logic                          start_ok;
-  logic       [PORT_INDEX_W-1:0] rr_next;
-  logic       [       PORTS-1:0] grant;
-  logic       [PORT_INDEX_W-1:0] grant_port;
-  logic                          accepted;
-  match_key_t                    grant_key;
+  // A lookup holds the RAM for two cycles: the first half's row, then the second half's row. The
+  // request is left waiting at its port until the lookup's last compare, so the key is read from
+  // the port instead of a copy, and lookup_req_ready is a register.
+  logic                     host_wants;
+  logic                     host_waited;
+  logic                     host_grant;
+  logic                     start_ok;
+  logic  [PORT_INDEX_W-1:0] rr_next;
+  logic  [       PORTS-1:0] busy;
+  logic  [       PORTS-1:0] candidate;
+  logic  [       PORTS-1:0] grant;
+  logic  [PORT_INDEX_W-1:0] grant_port;
+  logic                     accepted;
 
-  logic                          first_valid;
-  match_key_t                    first_key;
-  logic       [PORT_INDEX_W-1:0] first_port;
-  logic                          second_valid;
-  match_key_t                    second_key;
-  logic       [PORT_INDEX_W-1:0] second_port;
-  logic                          third_valid;
-  match_key_t                    third_key;
-  logic       [PORT_INDEX_W-1:0] third_port;
-  logic                          third_hit;
-  logic                          third_line;
-  chan_t                         third_channel;
+  logic                     first_valid;
+  logic  [PORT_INDEX_W-1:0] first_port;
+  logic                     second_valid;
+  logic                     third_valid;
+  logic  [PORT_INDEX_W-1:0] third_port;
+  logic                     third_hit;
+  logic                     third_line;
+  chan_t                    third_channel;
 
   assign start_ok = init_done && !first_valid && !(host_wants && host_waited);
+
+  always_comb begin
+    busy = '0;
+    if (first_valid || second_valid) busy[first_port] = 1'b1;
+    if (third_valid) busy[third_port] = 1'b1;
+  end
+
+  assign candidate = lookup_req_valid & ~busy;
 
   always_comb begin
     grant      = '0;
@@ -167,7 +175,7 @@ module hfh_chan #(
     for (int offset = PORTS - 1; offset >= 0; offset--) begin
       logic [PORT_INDEX_W-1:0] port;
       port = rr_next + PORT_INDEX_W'(offset);
-      if (lookup_req_valid[port]) begin
+      if (candidate[port]) begin
         grant       = '0;
         grant[port] = 1'b1;
         grant_port  = port;
@@ -175,78 +183,127 @@ module hfh_chan #(
     end
   end
 
-  assign lookup_req_ready = start_ok ? grant : '0;
   assign accepted = start_ok && (grant != '0);
-  assign grant_key = {lookup_req[grant_port].address, lookup_req[grant_port].udp_port};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rr_next      <= '0;
-      first_valid  <= 1'b0;
-      second_valid <= 1'b0;
-      third_valid  <= 1'b0;
+      rr_next          <= '0;
+      first_valid      <= 1'b0;
+      second_valid     <= 1'b0;
+      third_valid      <= 1'b0;
+      lookup_req_ready <= '0;
     end else begin
       if (accepted) begin
         rr_next <= grant_port + 1'b1;
       end
-      first_valid  <= accepted;
-      second_valid <= first_valid;
-      third_valid  <= second_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accepted) begin
-      first_key  <= grant_key;
-      first_port <= grant_port;
-    end
-    second_key  <= first_key;
-    second_port <= first_port;
-    third_key   <= second_key;
-    third_port  <= second_port;
-  end
-
-  // First half's row arrives while the lookup is in its second stage
-  logic [1:0] early_match;
-
-  assign early_match = slot_match(ram_rdata, second_key);
-
-  always_ff @(posedge clk) begin
-    third_hit     <= early_match != '0;
-    third_line    <= early_match[0] ? ram_rdata.low.line : ram_rdata.high.line;
-    third_channel <= early_match[0] ? ram_rdata.low.channel : ram_rdata.high.channel;
-  end
-
-  // Second half's row and the stash, then the answer
-  logic        [      1:0] final_match;
-  logic        [STASH-1:0] stash_match;
-  lookup_rsp_t             answer;
-
-  always_comb begin
-    final_match = slot_match(ram_rdata, third_key);
-    for (int entry = 0; entry < STASH; entry++) begin
-      stash_match[entry] = stash[entry].valid && (stash[entry].key == third_key);
-    end
-    answer         = '0;
-    answer.hit     = third_hit || (final_match != '0) || (stash_match != '0);
-    answer.line    = third_line;
-    answer.channel = third_channel;
-    if (final_match[0]) begin
-      answer.line    = ram_rdata.low.line;
-      answer.channel = ram_rdata.low.channel;
-    end else if (final_match[1]) begin
-      answer.line    = ram_rdata.high.line;
-      answer.channel = ram_rdata.high.channel;
-    end
-    for (int entry = 0; entry < STASH; entry++) begin
-      if (stash_match[entry] && !third_hit && (final_match == '0)) begin
-        answer.line    = stash[entry].line;
-        answer.channel = stash[entry].channel;
+      first_valid      <= accepted;
+      second_valid     <= first_valid;
+      third_valid      <= second_valid;
+      lookup_req_ready <= '0;
+      if (second_valid) begin
+        lookup_req_ready[first_port] <= 1'b1;
       end
     end
-    if (!answer.hit) begin
-      answer.line    = 1'b0;
-      answer.channel = '0;
+  end
+
+  // first_port is replaced at the earliest at the end of the second stage
+  always_ff @(posedge clk) begin
+    if (accepted) begin
+      first_port <= grant_port;
+    end
+    third_port <= first_port;
+  end
+
+  // COMPARE
+  // The row on the RAM output belongs to exactly one reader, a lookup in its second or third
+  // stage or a host catch, so one set of comparators serves all of them. The stash is compared
+  // half a key at a time: the high half in a lookup's second stage or at the host's first catch,
+  // the low half in the third stage or at the second catch.
+  localparam int unsigned HALF_W = MATCH_KEY_W / 2;
+
+  host_state_e                    host_state;
+  logic                           host_catch_first;
+  logic                           host_catch_second;
+  match_key_t                     host_key;
+  host_op_e                       host_op;
+  chan_t                          host_channel;
+  logic                           host_line;
+  logic        [     INDEX_W-1:0] host_index;
+  logic        [PORT_INDEX_W-1:0] compare_port;
+  match_key_t                     compare_key;
+  logic        [             1:0] row_match;
+  logic        [       STASH-1:0] stash_valid;
+  stored_t     [       STASH-1:0] stash_entry;
+  logic        [       STASH-1:0] high_match;
+  logic        [       STASH-1:0] low_match;
+  logic        [       STASH-1:0] lookup_high;  // high halves matched in the second stage
+  logic        [       STASH-1:0] host_high;  // high halves matched at the first catch
+  logic        [       STASH-1:0] stash_match;
+
+  // A command stays on host_req until it is answered, so its fields are read from the port
+  assign host_op      = host_req.op;
+  assign host_key     = host_req.data[MATCH_KEY_W-1:0];
+  assign host_channel = host_req.data[MATCH_KEY_W+:CHAN_W];
+  assign host_line    = host_req.data[MATCH_KEY_W+CHAN_W];
+  assign host_index   = host_req.addr[INDEX_W-1:0];
+
+  assign compare_port = third_valid ? third_port : first_port;
+
+  always_comb begin
+    compare_key = {lookup_req[compare_port].address, lookup_req[compare_port].udp_port};
+    if (host_catch_first || host_catch_second) begin
+      compare_key = host_key;
+    end
+    for (int slot = 0; slot < 2; slot++) begin
+      row_match[slot] = ram_rdata[slot].valid && (ram_rdata[slot].key == compare_key);
+    end
+    for (int entry = 0; entry < STASH; entry++) begin
+      high_match[entry] = stash_valid[entry] &&
+          (stash_entry[entry].key[MATCH_KEY_W-1:HALF_W] == compare_key[MATCH_KEY_W-1:HALF_W]);
+      low_match[entry] = stash_entry[entry].key[HALF_W-1:0] == compare_key[HALF_W-1:0];
+    end
+    stash_match = (host_catch_second ? host_high : lookup_high) & low_match & stash_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    lookup_high <= high_match;
+    if (host_catch_first) begin
+      host_high <= high_match;
+    end
+  end
+
+  // ANSWER
+  lookup_rsp_t answer;
+  lookup_rsp_t answer_reg;
+
+  always_ff @(posedge clk) begin
+    third_hit     <= row_match != '0;
+    third_line    <= row_match[0] ? ram_rdata[0].line : ram_rdata[1].line;
+    third_channel <= row_match[0] ? ram_rdata[0].channel : ram_rdata[1].channel;
+  end
+
+  always_comb begin
+    answer         = '0;
+    answer.hit     = third_hit || (row_match != '0) || (stash_match != '0);
+    answer.line    = third_line;
+    answer.channel = third_channel;
+    if (!third_hit) begin
+      if (row_match[0]) begin
+        answer.line    = ram_rdata[0].line;
+        answer.channel = ram_rdata[0].channel;
+      end else if (row_match[1]) begin
+        answer.line    = ram_rdata[1].line;
+        answer.channel = ram_rdata[1].channel;
+      end else begin
+        answer.line    = 1'b0;
+        answer.channel = '0;
+        for (int entry = 0; entry < STASH; entry++) begin
+          if (stash_match[entry]) begin
+            answer.line    = stash_entry[entry].line;
+            answer.channel = stash_entry[entry].channel;
+          end
+        end
+      end
     end
   end
 
@@ -260,39 +317,38 @@ module hfh_chan #(
     end
   end
 
+  // Every port sees the same answer register, and only its own valid
   always_ff @(posedge clk) begin
-    if (third_valid) begin
-      for (int port = 0; port < PORTS; port++) begin
-        lookup_rsp[port] <= answer;
-      end
-    end
+    answer_reg <= answer;
+  end
+
+  for (genvar port = 0; port < PORTS; port++) begin : g_answer
+    assign lookup_rsp[port] = answer_reg;
   end
 
   // HOST COMMANDS
-  host_state_e                host_state;
-  host_op_e                   host_op;
-  match_key_t                 host_key;
-  chan_t                      host_channel;
-  logic                       host_line;
-  logic         [INDEX_W-1:0] host_index;
   slot_t                      host_slot;
-  row_t                       host_first_row;
-  row_t                       host_second_row;
-  logic                       host_catch_first;
-  logic                       host_catch_second;
+  logic         [        1:0] found_first;
+  logic         [        1:0] found_second;
+  logic         [        1:0] free_first;
+  logic         [        1:0] free_second;
+  logic         [  STASH-1:0] found_stash;
   logic         [  ROW_W-1:0] first_addr;
   logic         [  ROW_W-1:0] second_addr;
-  logic         [  ROW_W-1:0] write_row_addr;
-  row_t                       write_row;
+  logic         [ ADDR_W-1:0] write_row_addr;
+  logic         [        1:0] write_slot;
   host_status_e               decided_status;
   logic         [INDEX_W-1:0] decided_index;
   logic                       count_full;
 
-  assign host_slot = '{valid: 1'b1, line: host_line, channel: host_channel, key: host_key};
-  assign first_addr = {1'b0, row_hash(host_key, 1'b0)};
-  assign second_addr = {1'b1, row_hash(host_key, 1'b1)};
+  assign host_slot = '{
+          valid: (host_op == HOST_MATCH_INSERT),
+          line: host_line,
+          channel: host_channel,
+          key: host_key
+      };
 
-  assign host_req_ready = init_done && (host_state == HOST_IDLE);
+  assign host_req_ready = (host_state == HOST_ANSWER);
   assign host_wants = (host_state == HOST_READ_FIRST) || (host_state == HOST_READ_SECOND) ||
       (host_state == HOST_WRITE) || (host_state == HOST_READ_SLOT);
   assign host_grant = host_wants && init_done && !first_valid && !second_valid;
@@ -306,31 +362,41 @@ module hfh_chan #(
   end
 
   // RAM ACCESS SELECT
+  // Lookups and the host share one pair of hash trees.
+  match_key_t              hash_key;
+  logic       [HASH_W-1:0] hash_first;
+  logic       [HASH_W-1:0] hash_second;
+
+  assign hash_key = (first_valid || second_valid) ?
+      {lookup_req[first_port].address, lookup_req[first_port].udp_port} : host_key;
+  assign hash_first = row_hash(hash_key, 1'b0);
+  assign hash_second = row_hash(hash_key, 1'b1);
+
   always_comb begin
     ram_enable = 1'b0;
-    ram_write  = 1'b0;
+    ram_write  = '0;
     ram_addr   = '0;
-    ram_wdata  = '0;
+    ram_wdata  = host_slot;
     if (!init_done) begin
       ram_enable = 1'b1;
-      ram_write  = 1'b1;
-      ram_addr   = init_row;
+      ram_write  = '1;
+      ram_addr   = ADDR_W'(init_row);
+      ram_wdata  = '0;
     end else if (first_valid) begin
       ram_enable = 1'b1;
-      ram_addr   = {1'b0, row_hash(first_key, 1'b0)};
+      ram_addr   = ADDR_W'({1'b0, hash_first});
     end else if (second_valid) begin
       ram_enable = 1'b1;
-      ram_addr   = {1'b1, row_hash(second_key, 1'b1)};
+      ram_addr   = ADDR_W'({1'b1, hash_second});
     end else if (host_grant) begin
       ram_enable = 1'b1;
       unique case (host_state)
-        HOST_READ_FIRST:  ram_addr = first_addr;
-        HOST_READ_SECOND: ram_addr = second_addr;
-        HOST_READ_SLOT:   ram_addr = host_index[ROW_W:1];
+        HOST_READ_FIRST:  ram_addr = ADDR_W'({1'b0, hash_first});
+        HOST_READ_SECOND: ram_addr = ADDR_W'({1'b1, hash_second});
+        HOST_READ_SLOT:   ram_addr = host_index[ADDR_W:1];
         default: begin
-          ram_write = 1'b1;
+          ram_write = write_slot;
           ram_addr  = write_row_addr;
-          ram_wdata = write_row;
         end
       endcase
     end
@@ -339,11 +405,6 @@ module hfh_chan #(
   // PLACEMENT
   // The key's own slot if it is present, else the emptier row (the first half on a tie) and its
   // lower free slot, else the lowest free stash entry. Keys never move once placed.
-  logic         [        1:0] found_first;
-  logic         [        1:0] found_second;
-  logic         [        1:0] free_first;
-  logic         [        1:0] free_second;
-  logic         [  STASH-1:0] found_stash;
   logic         [  STASH-1:0] free_stash;
   logic         [STASH_W-1:0] found_entry;
   logic         [STASH_W-1:0] free_entry;
@@ -354,20 +415,14 @@ module hfh_chan #(
   logic                       plan_stash;
   logic         [STASH_W-1:0] plan_entry;
   host_status_e               plan_status;
-  row_t                       plan_data;
 
-  assign found_first  = slot_match(host_first_row, host_key);
-  assign found_second = slot_match(host_second_row, host_key);
-  assign free_first   = {!host_first_row.high.valid, !host_first_row.low.valid};
-  assign free_second  = {!host_second_row.high.valid, !host_second_row.low.valid};
-  assign found_row    = (found_first != '0) || (found_second != '0);
+  assign found_row = (found_first != '0) || (found_second != '0);
 
   always_comb begin
     found_entry = '0;
     free_entry  = '0;
     for (int entry = STASH - 1; entry >= 0; entry--) begin
-      found_stash[entry] = stash[entry].valid && (stash[entry].key == host_key);
-      free_stash[entry]  = !stash[entry].valid;
+      free_stash[entry] = !stash_valid[entry];
       if (found_stash[entry]) found_entry = STASH_W'(entry);
       if (free_stash[entry]) free_entry = STASH_W'(entry);
     end
@@ -390,23 +445,13 @@ module hfh_chan #(
       plan_status = HOST_NOT_FOUND;
     end else if ((free_first != '0) || (free_second != '0)) begin
       plan_row    = 1'b1;
-      plan_second = (free_first == '0) ||
-          ($countones(free_second) > $countones(free_first));
+      plan_second = (free_first == '0) || ($countones(free_second) > $countones(free_first));
       plan_high   = plan_second ? !free_second[0] : !free_first[0];
     end else if (free_stash != '0) begin
       plan_stash = 1'b1;
       plan_entry = free_entry;
     end else begin
       plan_status = HOST_FULL;
-    end
-
-    plan_data = plan_second ? host_second_row : host_first_row;
-    if (host_op == HOST_MATCH_INSERT) begin
-      if (plan_high) plan_data.high = host_slot;
-      else plan_data.low = host_slot;
-    end else begin
-      if (plan_high) plan_data.high.valid = 1'b0;
-      else plan_data.low.valid = 1'b0;
     end
   end
 
@@ -418,23 +463,20 @@ module hfh_chan #(
       host_catch_second <= 1'b0;
       host_rsp_valid    <= 1'b0;
       count_full        <= 1'b0;
-      for (int entry = 0; entry < STASH; entry++) begin
-        stash[entry] <= '0;
-      end
+      stash_valid       <= '0;
     end else begin
-      host_catch_first  <= host_grant &&
-          ((host_state == HOST_READ_FIRST) || (host_state == HOST_READ_SLOT));
+      host_catch_first  <= host_grant && (host_state == HOST_READ_FIRST);
       host_catch_second <= host_grant && (host_state == HOST_READ_SECOND);
-      host_rsp_valid <= 1'b0;
-      count_full <= 1'b0;
+      host_rsp_valid    <= 1'b0;
+      count_full        <= 1'b0;
 
       unique case (host_state)
         HOST_IDLE: begin
-          if (host_req_valid && host_req_ready) begin
+          if (host_req_valid && init_done) begin
             if (host_req.op == HOST_MATCH_INSERT || host_req.op == HOST_MATCH_DELETE) begin
               host_state <= HOST_READ_FIRST;
             end else if (host_req.op == HOST_MATCH_READ &&
-                         host_req.addr[INDEX_W-1:0] < INDEX_W'(2 * ROWS)) begin
+                         host_req.addr[INDEX_W-1:0] < INDEX_W'(2 * ROWS + STASH)) begin
               host_state <= HOST_READ_SLOT;
             end else begin
               host_state <= HOST_ANSWER;
@@ -452,14 +494,13 @@ module hfh_chan #(
 
         HOST_CATCH: host_state <= HOST_DECIDE;
 
+        // A stash write waits while a lookup has compared only the high halves
         HOST_DECIDE: begin
-          host_state <= plan_row ? HOST_WRITE : HOST_ANSWER;
-          count_full <= (plan_status == HOST_FULL);
-          if (plan_stash) begin
-            if (host_op == HOST_MATCH_INSERT) begin
-              stash[plan_entry] <= host_slot;
-            end else begin
-              stash[plan_entry].valid <= 1'b0;
+          if (!second_valid) begin
+            host_state <= (plan_row || plan_stash) ? HOST_WRITE : HOST_ANSWER;
+            count_full <= (plan_status == HOST_FULL);
+            if (plan_stash) begin
+              stash_valid[plan_entry] <= host_slot.valid;
             end
           end
         end
@@ -484,44 +525,66 @@ module hfh_chan #(
     end
   end
 
-  // Command fields, captured rows and the planned write
+  // Command fields, compare results and the planned write
   always_ff @(posedge clk) begin
-    if (host_req_valid && host_req_ready) begin
-      host_op      <= host_req.op;
-      host_key     <= host_req.data[MATCH_KEY_W-1:0];
-      host_channel <= host_req.data[MATCH_KEY_W+:CHAN_W];
-      host_line    <= host_req.data[MATCH_KEY_W+CHAN_W];
-      host_index   <= host_req.addr[INDEX_W-1:0];
+    if (host_catch_first) begin
+      found_first <= row_match;
+      free_first  <= {!ram_rdata[1].valid, !ram_rdata[0].valid};
     end
-    if (host_catch_first) host_first_row <= ram_rdata;
-    if (host_catch_second) host_second_row <= ram_rdata;
+    if (host_catch_second) begin
+      found_second <= row_match;
+      free_second  <= {!ram_rdata[1].valid, !ram_rdata[0].valid};
+      found_stash  <= stash_match;
+    end
+    if (host_grant && (host_state == HOST_READ_FIRST)) begin
+      first_addr <= ram_addr[ROW_W-1:0];
+    end
+    if (host_grant && (host_state == HOST_READ_SECOND)) begin
+      second_addr <= ram_addr[ROW_W-1:0];
+    end
     if (host_state == HOST_DECIDE) begin
-      write_row <= plan_data;
-      write_row_addr <= plan_second ? second_addr : first_addr;
+      write_row_addr <= ADDR_W'(plan_second ? second_addr : first_addr);
+      write_slot     <= {plan_high, !plan_high};
+      if (plan_stash) begin
+        write_row_addr <= ADDR_W'(ROWS) + ADDR_W'(plan_entry[STASH_W-1:1]);
+        write_slot     <= {plan_entry[0], !plan_entry[0]};
+      end
       decided_status <= plan_status;
       decided_index  <= plan_stash ? INDEX_W'(2 * ROWS) + INDEX_W'(plan_entry) :
           INDEX_W'({plan_second ? second_addr : first_addr, plan_high});
     end
   end
 
-  // ANSWER
+  // Stash contents have no reset, because only the valid bits say whether an entry is used
   always_ff @(posedge clk) begin
-    if (host_state == HOST_ANSWER) begin
+    for (int entry = 0; entry < STASH; entry++) begin
+      if (host_state == HOST_DECIDE && !second_valid && plan_stash &&
+          plan_entry == STASH_W'(entry)) begin
+        stash_entry[entry] <= '{line: host_line, channel: host_channel, key: host_key};
+      end
+    end
+  end
+
+  // RESPONSE
+  // A slot read is answered from the RAM output in the cycle it arrives. The stash copy has no
+  // reset, so the valid bit of a stash entry comes from the flops.
+  logic slot_read;
+
+  assign slot_read = (host_op == HOST_MATCH_READ) && (host_index < INDEX_W'(2 * ROWS + STASH));
+
+  always_ff @(posedge clk) begin
+    if (host_state == HOST_SLOT_CATCH) begin
+      host_rsp <= '0;
+      host_rsp.data[$bits(slot_t)-1:0] <= ram_rdata[host_index[0]];
+      if (host_index >= INDEX_W'(2 * ROWS)) begin
+        host_rsp.data[$bits(slot_t)-1] <= stash_valid[host_index[STASH_W-1:0]];
+      end
+    end else if (host_state == HOST_ANSWER && !slot_read) begin
       host_rsp <= '0;
       unique case (host_op)
         HOST_MATCH_INSERT, HOST_MATCH_DELETE: begin
           host_rsp.status <= decided_status;
           host_rsp.data[INDEX_W-1:0] <= decided_index;
-        end
-        HOST_MATCH_READ: begin
-          if (host_index < INDEX_W'(2 * ROWS)) begin
-            host_rsp.data[$bits(slot_t)-1:0] <= host_index[0] ? host_first_row.high :
-                host_first_row.low;
-          end else if (host_index < INDEX_W'(2 * ROWS + STASH)) begin
-            host_rsp.data[$bits(slot_t)-1:0] <= stash[host_index[STASH_W-1:0]];
-          end else begin
-            host_rsp.status <= HOST_ERROR;
-          end
         end
         default: host_rsp.status <= HOST_ERROR;
       endcase
@@ -549,8 +612,22 @@ module hfh_chan #(
   assert property (@(posedge clk) disable iff (!rst_n) !(host_grant && (first_valid || second_valid)))
   else $error("hfh_chan: host access collides with a lookup");
 
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {second_valid, third_valid, host_catch_first || host_catch_second}
+  ))
+  else $error("hfh_chan: two readers share the comparators");
+
   assert property (@(posedge clk) disable iff (!rst_n) host_wants |-> ##[0:4] host_grant)
   else $error("hfh_chan: host access starved");
+
+  assert property (@(posedge clk) disable iff (!rst_n) (lookup_req_ready & ~lookup_req_valid) == '0)
+  else $error("hfh_chan: lookup finished for a port that withdrew its request");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      host_state != HOST_IDLE |-> host_req_valid && $stable(
+      host_req
+  ))
+  else $error("hfh_chan: host command withdrawn or changed before its answer");
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port_checks
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -33,6 +33,8 @@ module hfh_hdr #(
   localparam logic [7:0] PROTOCOL_UDP = 8'd17;
   localparam int unsigned INDEX_W = 4;
   localparam int unsigned CHECKSUM_W = 21;  // sum of up to 30 header words
+  localparam int unsigned MAX_TOTAL = 1500;  // IPv4 total length
+  localparam int unsigned LENGTH_W = 11;  // IPv4 and UDP payload bytes, at most 1,480
   localparam int unsigned STAT_PORT = PORT_STAT_BASE + 16 * PORT;
 
   typedef enum logic [1:0] {
@@ -50,9 +52,21 @@ module hfh_hdr #(
     return {data[8*at+:8], data[8*(at+1)+:8]};
   endfunction
 
+  // INPUT STAGE
+  // beat_ready is a register, raised only for a cycle in which the item register is sure to take
+  // a beat. After a frame's last beat nothing more is taken until the frame has left the unit, so
+  // a first beat always meets an empty unit and its stamp can go straight into info.
+  logic                 beat_take;
+  logic                 item_free;  // item register takes a new beat this cycle
+  logic                 closing;  // last beat taken, frame not yet out of the unit
+  logic                 closing_next;
+  logic                 unit_empty_next;
+  logic                 item_stall_next;
+
   // ITEM STAGE
   // One input beat, or a tail item that sends payload bytes left in the frame's last beat.
   logic                 item_valid;
+  logic                 item_valid_next;
   logic [RX_DATA_W-1:0] item_data;
   logic [          3:0] item_bytes;
   logic                 item_last;
@@ -64,31 +78,26 @@ module hfh_hdr #(
   logic                 load_tail;
   logic                 item_end;
 
-  logic                 running;  // first clock edge after reset has passed
-
-  assign beat_ready = running && (!item_valid || (consume && !load_tail));
-  assign item_end   = item_last || item_tail;
+  assign beat_take = beat_valid && beat_ready;
+  assign item_free = !item_valid || (consume && !load_tail);
+  assign item_end = item_last || item_tail;
+  assign item_valid_next = load_tail || beat_take || (item_valid && !item_free);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running <= 1'b0;
+      beat_ready <= 1'b0;
+      closing    <= 1'b0;
+      item_valid <= 1'b0;
+      item_tail  <= 1'b0;
     end else begin
-      running <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      item_valid <= 1'b0;
-      item_tail  <= 1'b0;
-    end else if (load_tail) begin
-      item_valid <= 1'b1;
-      item_tail  <= 1'b1;
-    end else if (beat_valid && beat_ready) begin
-      item_valid <= 1'b1;
-      item_tail  <= 1'b0;
-    end else if (consume) begin
-      item_valid <= 1'b0;
+      beat_ready <= !closing_next && !item_stall_next;
+      closing    <= closing_next;
+      item_valid <= item_valid_next;
+      if (load_tail) begin
+        item_tail <= 1'b1;
+      end else if (item_free) begin
+        item_tail <= 1'b0;
+      end
     end
   end
 
@@ -101,7 +110,7 @@ module hfh_hdr #(
       item_bytes   <= '0;
       item_last    <= 1'b0;
       item_aborted <= 1'b0;
-    end else if (beat_valid && beat_ready) begin
+    end else if (beat_take) begin
       item_data    <= beat.data;
       item_bytes   <= 4'($countones(beat.keep));
       item_last    <= beat.last;
@@ -115,21 +124,16 @@ module hfh_hdr #(
   logic                   vlan;
   logic                   ip_known;
   logic   [          3:0] ihl;
-  logic   [         15:0] ip_payload;
+  logic   [ LENGTH_W-1:0] ip_payload;
   logic   [  INDEX_W-1:0] start_beat;  // beat holding the first payload byte
   logic                   shift6;  // payload starts at byte 6 of that beat, else byte 2
-  logic   [         15:0] left;  // payload bytes not yet sent
-  logic   [         15:0] payload_bytes;
-  logic   [         31:0] address;
+  logic   [ LENGTH_W-1:0] left;  // payload bytes not yet sent
   logic                   issued;
   logic                   waiting;
   logic                   answered;
   logic                   hit;
-  chan_t                  channel;
-  logic                   line;
   logic                   checksum_done;
   logic                   checksum_ok;
-  time_t                  frame_stamp;
 
   // VIEWS
   logic   [RX_DATA_W-1:0] align2;
@@ -191,7 +195,8 @@ module hfh_hdr #(
 
   // A fragment has MF set or a nonzero offset. DF is ignored.
   assign bad_ip = (version != 4'd4) || (ihl_new < 4'd5) || more_fragments ||
-      (fragment_offset != '0) || ip_payload_new[16] || (ip_payload_new[15:0] < 16'd9);
+      (fragment_offset != '0) || (total_length > 16'(MAX_TOTAL)) || ip_payload_new[16] ||
+      (ip_payload_new[15:0] < 16'd9);
 
   // CHECKSUM PIPELINE
   // Header words are summed as integers and folded once at the end, which is equivalent to the
@@ -237,10 +242,8 @@ module hfh_hdr #(
   end
 
   always_ff @(posedge clk) begin
-    if (checksum_feed) begin
-      pair_low  <= {1'b0, header_word[0]} + {1'b0, header_word[1]};
-      pair_high <= {1'b0, header_word[2]} + {1'b0, header_word[3]};
-    end
+    pair_low  <= {1'b0, header_word[0]} + {1'b0, header_word[1]};
+    pair_high <= {1'b0, header_word[2]} + {1'b0, header_word[3]};
     if (pair_valid) begin
       sum <= (pair_first ? '0 : sum) + CHECKSUM_W'(pair_low) + CHECKSUM_W'(pair_high);
     end
@@ -267,10 +270,8 @@ module hfh_hdr #(
   logic        stage_valid;  // payload beat ready to leave, or parked
   logic        stage_ready;
   pay_t        stage;
-  info_t       stage_info;
   logic        skid_valid;
   pay_t        skid;
-  info_t       skid_info;
   logic  [3:0] shift_bytes;
   logic  [3:0] low_bytes;
   logic  [3:0] high_bytes;
@@ -299,7 +300,7 @@ module hfh_hdr #(
        ((beat_index == 4'd2) && vlan && (inner_type != ETHERTYPE_IPV4)) ||
        (ip_active && (ip_index == 4'd0) && bad_ip) ||
        (ip_active && (ip_index == 4'd1) && (ip_view[15:8] != PROTOCOL_UDP)) ||
-       (udp_item && (udp_length != ip_payload)));
+       (udp_item && (udp_length != 16'(ip_payload))));
   assign issue_now = parse_item && udp_item && !fail_now && !(item_last && item_aborted);
   assign checksum_feed = consume && parse_item && ip_active && !fail_now &&
       ((ip_index == '0) || (ip_index <= header_last_index));
@@ -310,8 +311,8 @@ module hfh_hdr #(
   assign high_bytes = (item_bytes < shift_bytes) ? item_bytes : shift_bytes;
   assign view_bytes = low_bytes + high_bytes;
   assign rest_bytes = (item_bytes > shift_bytes) ? item_bytes - shift_bytes : 4'd0;
-  assign fits_view = left <= 16'(view_bytes);
-  assign fits_tail = left <= 16'(view_bytes) + 16'(rest_bytes);
+  assign fits_view = left <= LENGTH_W'(view_bytes);
+  assign fits_tail = left <= LENGTH_W'(view_bytes) + LENGTH_W'(rest_bytes);
 
   always_comb begin
     consume        = 1'b0;
@@ -423,158 +424,196 @@ module hfh_hdr #(
   end
 
   // FRAME REGISTERS
+  // Next values are formed apart from the registers, because the input ready looks one cycle
+  // ahead at them.
+  state_e               state_next;
+  logic   [INDEX_W-1:0] beat_index_next;
+  logic                 vlan_next;
+  logic                 ip_known_next;
+  logic   [INDEX_W-1:0] start_beat_next;
+  logic                 shift6_next;
+  logic                 issued_next;
+  logic                 answered_next;
+  logic                 checksum_done_next;
+  logic                 chan_req_valid_next;
+
+  always_comb begin
+    state_next         = state;
+    beat_index_next    = beat_index;
+    vlan_next          = vlan;
+    ip_known_next      = ip_known;
+    start_beat_next    = start_beat;
+    shift6_next        = shift6;
+    issued_next        = issued;
+    checksum_done_next = checksum_done;
+
+    if (sum_end) begin
+      checksum_done_next = 1'b1;
+    end
+    if (checksum_feed && (ip_index == '0)) begin
+      checksum_done_next = 1'b0;
+    end
+
+    if (consume) begin
+      if (!item_tail && (beat_index != '1)) begin
+        beat_index_next = beat_index + 1'b1;
+      end
+      if (parse_item && (beat_index == 4'd1)) begin
+        vlan_next = (outer_type == ETHERTYPE_VLAN);
+      end
+      if (parse_item && ip_active && (ip_index == 4'd0)) begin
+        ip_known_next   = 1'b1;
+        start_beat_next = payload_word[4:1];
+        shift6_next     = payload_word[0];
+      end
+      if (issue_now) begin
+        issued_next = 1'b1;
+      end
+
+      if (send == SEND_FULL) begin
+        state_next = PAYLOAD;
+      end else if (send == SEND_PARK) begin
+        state_next = PADDING;
+      end else if (to_discard) begin
+        state_next = DISCARD;
+      end
+
+      if (frame_end) begin
+        state_next      = HEADER;
+        beat_index_next = '0;
+        vlan_next       = 1'b0;
+        ip_known_next   = 1'b0;
+        issued_next     = 1'b0;
+      end
+    end
+
+    answered_next = answered;
+    if (issue_now && consume) begin
+      answered_next = 1'b0;
+    end
+    if (chan_rsp_valid) begin
+      answered_next = 1'b1;
+    end
+    chan_req_valid_next = (issue_now && consume) || (chan_req_valid && !chan_req_ready);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state         <= HEADER;
-      beat_index    <= '0;
-      vlan          <= 1'b0;
-      ip_known      <= 1'b0;
-      ihl           <= 4'd5;
-      ip_payload    <= '0;
-      start_beat    <= '0;
-      shift6        <= 1'b0;
-      left          <= '0;
-      payload_bytes <= '0;
-      issued        <= 1'b0;
-      checksum_done <= 1'b0;
-      checksum_ok   <= 1'b0;
+      state          <= HEADER;
+      beat_index     <= '0;
+      vlan           <= 1'b0;
+      ip_known       <= 1'b0;
+      issued         <= 1'b0;
+      checksum_done  <= 1'b0;
+      answered       <= 1'b0;
+      chan_req_valid <= 1'b0;
+      waiting        <= 1'b0;
     end else begin
-      if (sum_end) begin
-        checksum_done <= 1'b1;
-        checksum_ok   <= (folded == 17'h0ffff);
+      state          <= state_next;
+      beat_index     <= beat_index_next;
+      vlan           <= vlan_next;
+      ip_known       <= ip_known_next;
+      issued         <= issued_next;
+      checksum_done  <= checksum_done_next;
+      answered       <= answered_next;
+      chan_req_valid <= chan_req_valid_next;
+      if (chan_req_valid && chan_req_ready) begin
+        waiting <= 1'b1;
       end
-      if (checksum_feed && (ip_index == '0)) begin
-        checksum_done <= 1'b0;
-      end
-
-      if (consume) begin
-        if (!item_tail && (beat_index != '1)) begin
-          beat_index <= beat_index + 1'b1;
-        end
-
-        if (parse_item && (beat_index == 4'd1)) begin
-          vlan <= (outer_type == ETHERTYPE_VLAN);
-        end
-        if (parse_item && ip_active && (ip_index == 4'd0)) begin
-          ip_known   <= 1'b1;
-          ihl        <= ihl_new;
-          ip_payload <= ip_payload_new[15:0];
-          start_beat <= payload_word[4:1];
-          shift6     <= payload_word[0];
-        end
-        if (parse_item && udp_item) begin
-          left          <= udp_length - 16'd8;
-          payload_bytes <= udp_length - 16'd8;
-        end
-        if (issue_now) begin
-          issued <= 1'b1;
-        end
-        if (send == SEND_FULL) begin
-          left <= left - 16'd8;
-        end
-
-        if (send == SEND_FULL) begin
-          state <= PAYLOAD;
-        end else if (send == SEND_PARK) begin
-          state <= PADDING;
-        end else if (to_discard) begin
-          state <= DISCARD;
-        end
-
-        if (frame_end) begin
-          state      <= HEADER;
-          beat_index <= '0;
-          vlan       <= 1'b0;
-          ip_known   <= 1'b0;
-          issued     <= 1'b0;
-        end
+      if (chan_rsp_valid) begin
+        waiting <= 1'b0;
       end
     end
   end
 
+  // Header fields are read only once ip_known or the state says they were written
   always_ff @(posedge clk) begin
-    if (beat_valid && beat_ready && beat.first) begin
-      frame_stamp <= beat.stamp;
+    start_beat <= start_beat_next;
+    shift6     <= shift6_next;
+    if (sum_end) begin
+      checksum_ok <= (folded == 17'h0ffff);
+    end
+    if (consume && parse_item && ip_active && (ip_index == 4'd0)) begin
+      ihl        <= ihl_new;
+      ip_payload <= ip_payload_new[LENGTH_W-1:0];
+    end
+    if (consume && parse_item && udp_item) begin
+      left <= LENGTH_W'(udp_length) - LENGTH_W'(8);
+    end else if (consume && (send == SEND_FULL)) begin
+      left <= left - LENGTH_W'(8);
     end
   end
 
   // LOOKUP
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chan_req_valid <= 1'b0;
-      waiting        <= 1'b0;
-      answered       <= 1'b0;
-      hit            <= 1'b0;
-      channel        <= '0;
-      line           <= 1'b0;
-    end else begin
-      if (issue_now && consume) begin
-        chan_req_valid <= 1'b1;
-        answered       <= 1'b0;
-      end else if (chan_req_valid && chan_req_ready) begin
-        chan_req_valid <= 1'b0;
-        waiting        <= 1'b1;
-      end
-      if (chan_rsp_valid) begin
-        waiting  <= 1'b0;
-        answered <= 1'b1;
-        hit      <= chan_rsp.hit;
-        channel  <= chan_rsp.channel;
-        line     <= chan_rsp.line;
-      end
-    end
-  end
-
+  // The address goes straight into the request, because no request is left waiting when a frame
+  // begins. Header fields go straight into info, because the unit holds nothing of the previous
+  // packet by then, and the answer of a dropped frame comes before the next frame's request.
   always_ff @(posedge clk) begin
     if (parse_item && ip_active && (ip_index == 4'd2) && consume) begin
-      address <= address_new;
+      chan_req.address <= address_new;
     end
     if (issue_now && consume) begin
-      chan_req.address  <= (ip_index == 4'd2) ? address_new : address;
       chan_req.udp_port <= udp_port;
+    end
+    if (chan_rsp_valid) begin
+      hit          <= chan_rsp.hit;
+      info.channel <= chan_rsp.channel;
+      info.line    <= chan_rsp.line;
+    end
+    if (parse_item && udp_item && consume) begin
+      info.udp_bytes <= udp_length - 16'd8;
+    end
+    if (beat_take && beat.first) begin
+      info.stamp <= beat.stamp;
     end
   end
 
   // OUTPUT
+  logic stage_valid_next;
+  logic parked_next;
+  logic skid_valid_next;
+
+  always_comb begin
+    stage_valid_next = stage_valid;
+    parked_next      = parked;
+    if (send != SEND_NONE) begin
+      stage_valid_next = (send != SEND_PARK);
+      parked_next      = (send == SEND_PARK);
+    end else if (release_parked) begin
+      stage_valid_next = 1'b1;
+      parked_next      = 1'b0;
+    end else if (cancel_parked) begin
+      parked_next = 1'b0;
+    end else if (stage_ready) begin
+      stage_valid_next = 1'b0;
+    end
+    skid_valid_next = skid_valid ? !pay_ready : (stage_valid && !pay_ready);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_valid <= 1'b0;
-      parked    <= 1'b0;
+      parked      <= 1'b0;
+      skid_valid  <= 1'b0;
     end else begin
-      if (send != SEND_NONE) begin
-        stage_valid <= (send != SEND_PARK);
-        parked    <= (send == SEND_PARK);
-      end else if (release_parked) begin
-        stage_valid <= 1'b1;
-        parked    <= 1'b0;
-      end else if (cancel_parked) begin
-        parked <= 1'b0;
-      end else if (stage_ready) begin
-        stage_valid <= 1'b0;
-      end
+      stage_valid <= stage_valid_next;
+      parked      <= parked_next;
+      skid_valid  <= skid_valid_next;
     end
   end
 
+  // Bytes outside keep are left as they are, an abort beat's data included
   always_ff @(posedge clk) begin
     if (send != SEND_NONE) begin
       stage.data    <= pay_view;
       stage.keep    <= (send == SEND_FULL) ? 8'hff : 8'((9'd1 << left[3:0]) - 1'b1);
       stage.first   <= !started;
       stage.last    <= (send != SEND_FULL);
-      stage.aborted <= 1'b0;
+      stage.aborted <= (send == SEND_ABORT);
       if (send == SEND_ABORT) begin
-        stage.data    <= '0;
-        stage.keep    <= '0;
-        stage.aborted <= 1'b1;
-      end
-      if (!started) begin
-        stage_info.channel   <= channel;
-        stage_info.line      <= line;
-        stage_info.udp_bytes <= payload_bytes;
-        stage_info.stamp     <= frame_stamp;
+        stage.keep <= '0;
       end
     end else if (release_parked && item_aborted) begin
-      stage.data    <= '0;
       stage.keep    <= '0;
       stage.aborted <= 1'b1;
     end
@@ -582,29 +621,44 @@ module hfh_hdr #(
 
   // OUTPUT SKID
   // A beat the consumer does not take at once waits in the skid register, so that pay_ready
-  // reaches no further than the skid. Without it the consumer's ready would run through the
-  // parser into beat_ready and on into hfh_rx.
+  // reaches no further than the skid and the ready register of the input.
   assign stage_ready = !skid_valid;
   assign pay_valid   = stage_valid || skid_valid;
   assign pay         = skid_valid ? skid : stage;
-  assign info        = skid_valid ? skid_info : stage_info;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skid_valid <= 1'b0;
-    end else if (skid_valid) begin
-      skid_valid <= !pay_ready;
-    end else begin
-      skid_valid <= stage_valid && !pay_ready;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!skid_valid && stage_valid && !pay_ready) begin
-      skid      <= stage;
-      skid_info <= stage_info;
+      skid <= stage;
     end
   end
+
+  // FRAME CLOSE
+  assign unit_empty_next = !item_valid_next && !stage_valid_next &&
+      !parked_next && !skid_valid_next && !chan_req_valid_next;
+  assign closing_next = (beat_take && beat.last) || (closing && !unit_empty_next);
+
+  // INPUT READY
+  // An item can wait only for its lookup to be sent, for its decision, or for room at the output,
+  // and each of these is known one cycle ahead. A last beat or a tail item never meets the ready,
+  // because closing is set from the cycle after the last beat is taken.
+  logic [INDEX_W-1:0] udp_beat_next;
+  logic               lookup_busy_next;
+  logic               waiting_next;
+  logic               udp_wait_next;
+  logic               decision_wait_next;
+  logic               out_free_next;
+
+  assign waiting_next = (waiting || (chan_req_valid && chan_req_ready)) && !chan_rsp_valid;
+  assign lookup_busy_next = chan_req_valid_next || waiting_next;
+  assign udp_beat_next = shift6_next ? start_beat_next : start_beat_next - 1'b1;
+  assign udp_wait_next = (state_next == HEADER) && ip_known_next &&
+      (beat_index_next == udp_beat_next) && lookup_busy_next;
+  assign decision_wait_next = (state_next == HEADER) && ip_known_next &&
+      (beat_index_next == start_beat_next + 1'b1) &&
+      !(issued_next && answered_next && checksum_done_next);
+  assign out_free_next = !parked_next && (!stage_valid_next || !skid_valid_next);
+  assign item_stall_next = item_valid_next && (udp_wait_next || decision_wait_next ||
+      !out_free_next);
 
   // STATISTICS
   always_ff @(posedge clk or negedge rst_n) begin
@@ -640,8 +694,6 @@ module hfh_hdr #(
   assert property (@(posedge clk) disable iff (!rst_n)
       stage_valid && !stage_ready |=> stage_valid && $stable(
       stage
-  ) && $stable(
-      stage_info
   ))
   else $error("hfh_hdr: staged beat changed while the skid was full");
 
@@ -656,9 +708,15 @@ module hfh_hdr #(
   else $error("hfh_hdr: payload decision without a lookup");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_valid && beat_ready |-> beat.first == (!item_valid && state == HEADER && beat_index == '0
-      || item_valid && consume && frame_end && !load_tail))
+      beat_take |-> beat.first == (!item_valid && state == HEADER && beat_index == '0))
   else $error("hfh_hdr: input frame start disagrees with the parser");
+
+  assert property (@(posedge clk) disable iff (!rst_n) beat_ready |-> item_free && !closing)
+  else $error("hfh_hdr: input ready while the item register is kept");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chan_rsp_valid |-> !pay_valid && !parked && state != PAYLOAD)
+  else $error("hfh_hdr: lookup answer while a packet is in the output");
 `endif
 
 endmodule

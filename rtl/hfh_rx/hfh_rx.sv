@@ -3,7 +3,7 @@ module hfh_rx #(
     parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
     parameter type beat_t = hfh_pkg::rx_beat_t,
     parameter int unsigned PORT = 0,
-    parameter int unsigned DEPTH = 16,
+    parameter int unsigned DEPTH = 256,
     localparam int unsigned STAT_LANES = 5
 ) (
     input  logic                                        clk,
@@ -28,8 +28,14 @@ module hfh_rx #(
 
   localparam int unsigned INDEX_W = $clog2(DEPTH);
   localparam int unsigned PTR_W = INDEX_W + 1;
-  localparam int unsigned STAMPS = 4;  // frames whose first beat may wait in the FIFO
-  localparam int unsigned TALLY_W = 4;
+  localparam int unsigned BANK_WORDS = (DEPTH > 128) ? 128 : DEPTH;  // deepest register file
+  localparam int unsigned BANKS = DEPTH / BANK_WORDS;
+  localparam int unsigned BANK_W = $clog2(BANK_WORDS);
+  localparam int unsigned BANK_SELECT_W = (BANKS > 1) ? $clog2(BANKS) : 1;
+  localparam int unsigned STAMPS = 32;  // frames whose first beat may wait in the FIFO
+  localparam int unsigned STAMP_INDEX_W = $clog2(STAMPS);
+  localparam int unsigned TALLY_W = STAMP_INDEX_W + 1;
+  localparam int unsigned DROP_W = 4;
   localparam int unsigned STAT_PORT = PORT_STAT_BASE + 16 * PORT;
 
   typedef struct packed {
@@ -39,6 +45,13 @@ module hfh_rx #(
     logic                 fcs_error;
     logic                 overflow;   // entry closes a frame cut by overflow
   } entry_t;
+
+  // What the output shows: nothing since reset, a FIFO word, or a close beat
+  typedef enum logic [1:0] {
+    SHOWN_NONE,
+    SHOWN_DATA,
+    SHOWN_CLOSE
+  } shown_e;
 
   function automatic logic [PTR_W-1:0] to_gray(input logic [PTR_W-1:0] value);
     return value ^ (value >> 1);
@@ -53,14 +66,27 @@ module hfh_rx #(
     return value;
   endfunction
 
-  function automatic logic [TALLY_W-1:0] count_to_gray(input logic [TALLY_W-1:0] value);
+  function automatic logic [TALLY_W-1:0] tally_to_gray(input logic [TALLY_W-1:0] value);
     return value ^ (value >> 1);
   endfunction
 
-  function automatic logic [TALLY_W-1:0] count_from_gray(input logic [TALLY_W-1:0] gray);
+  function automatic logic [TALLY_W-1:0] tally_from_gray(input logic [TALLY_W-1:0] gray);
     logic [TALLY_W-1:0] value;
     value[TALLY_W-1] = gray[TALLY_W-1];
     for (int i = TALLY_W - 2; i >= 0; i--) begin
+      value[i] = value[i+1] ^ gray[i];
+    end
+    return value;
+  endfunction
+
+  function automatic logic [DROP_W-1:0] drop_to_gray(input logic [DROP_W-1:0] value);
+    return value ^ (value >> 1);
+  endfunction
+
+  function automatic logic [DROP_W-1:0] drop_from_gray(input logic [DROP_W-1:0] gray);
+    logic [DROP_W-1:0] value;
+    value[DROP_W-1] = gray[DROP_W-1];
+    for (int i = DROP_W - 2; i >= 0; i--) begin
       value[i] = value[i+1] ^ gray[i];
     end
     return value;
@@ -92,30 +118,48 @@ module hfh_rx #(
   );
 
   // STORAGE
-  // The FIFO words sit in a two-clock register file, written on rx_clk and read on clk. A word is
-  // read only after its write pointer has crossed, so the read never meets the write.
-  entry_t             write_entry;
-  logic               write_enable;
-  logic   [PTR_W-1:0] write_ptr;
-  logic   [PTR_W-1:0] write_gray;
-  logic   [PTR_W-1:0] read_ptr;
-  logic   [PTR_W-1:0] read_gray;
-  logic               fetch;
-  entry_t             fetched;
+  // The FIFO words sit in two-clock register files, written on rx_clk and read on clk, in banks
+  // of 128 words. A word is read only after its write pointer has crossed, so the read never
+  // meets the write. The register file output is the output beat itself: it changes only on a
+  // read, and a read is made only when the beat shown has been taken.
+  entry_t                     write_entry;
+  logic                       write_enable;
+  logic   [        PTR_W-1:0] write_ptr;
+  logic   [        PTR_W-1:0] write_gray;
+  logic   [        PTR_W-1:0] read_ptr;
+  logic   [        PTR_W-1:0] read_gray;
+  logic                       fetch;
+  logic   [BANK_SELECT_W-1:0] write_bank;
+  logic   [BANK_SELECT_W-1:0] read_bank;
+  logic   [BANK_SELECT_W-1:0] shown_bank;
+  entry_t                     bank_word    [BANKS];
+  entry_t                     fetched;
 
-  hfh_ram_rf #(
-      .DEPTH(DEPTH),
-      .WIDTH($bits(entry_t))
-  ) u_cells (
-      .write_clk (rx_clk),
-      .write     (write_enable),
-      .write_addr(write_ptr[INDEX_W-1:0]),
-      .wdata     (write_entry),
-      .read_clk  (clk),
-      .read      (fetch),
-      .read_addr (read_ptr[INDEX_W-1:0]),
-      .rdata     (fetched)
-  );
+  if (BANKS > 1) begin : g_banked
+    assign write_bank = write_ptr[INDEX_W-1:BANK_W];
+    assign read_bank  = read_ptr[INDEX_W-1:BANK_W];
+  end else begin : g_single
+    assign write_bank = '0;
+    assign read_bank  = '0;
+  end
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    hfh_ram_rf #(
+        .DEPTH(BANK_WORDS),
+        .WIDTH($bits(entry_t))
+    ) u_cells (
+        .write_clk (rx_clk),
+        .write     (write_enable && (write_bank == BANK_SELECT_W'(bank))),
+        .write_addr(write_ptr[BANK_W-1:0]),
+        .wdata     (write_entry),
+        .read_clk  (clk),
+        .read      (fetch && (read_bank == BANK_SELECT_W'(bank))),
+        .read_addr (read_ptr[BANK_W-1:0]),
+        .rdata     (bank_word[bank])
+    );
+  end
+
+  assign fetched = bank_word[shown_bank];
 
   // RECEIVE SIDE
   logic               rx_live;  // FIFO logic out of reset, seen by the core side
@@ -129,12 +173,12 @@ module hfh_rx #(
   logic [TALLY_W-1:0] starts_read_gray;
   logic [TALLY_W-1:0] starts_read_gray_rx;
   logic [TALLY_W-1:0] frames_waiting;
-  logic [TALLY_W-1:0] drops_written;
-  logic [TALLY_W-1:0] drops_gray;
+  logic [ DROP_W-1:0] drops_written;
+  logic [ DROP_W-1:0] drops_gray;
   logic               fresh;  // no beat taken since the FIFO logic left reset
   logic               orphan;
-  logic [TALLY_W-1:0] orphan_tally;
-  logic [TALLY_W-1:0] orphan_gray;
+  logic [ DROP_W-1:0] orphan_tally;
+  logic [ DROP_W-1:0] orphan_gray;
   logic               transfer;
   logic               frame_start;
   logic               room_beat;
@@ -174,7 +218,7 @@ module hfh_rx #(
   assign transfer = s_axis_tvalid && s_axis_tready;
   assign frame_start = !mid_frame;
   assign used_rx = write_ptr - from_gray(read_gray_rx);
-  assign frames_waiting = starts_written - count_from_gray(starts_read_gray_rx);
+  assign frames_waiting = starts_written - tally_from_gray(starts_read_gray_rx);
 
   // One slot is kept back so that a frame cut by overflow can always be closed at once.
   assign room_beat = used_rx < PTR_W'(DEPTH - 1);
@@ -229,7 +273,7 @@ module hfh_rx #(
       end
       if (orphan) begin
         orphan_tally <= orphan_tally + 1'b1;
-        orphan_gray  <= count_to_gray(orphan_tally + 1'b1);
+        orphan_gray  <= drop_to_gray(orphan_tally + 1'b1);
       end
       if (transfer) begin
         keeping <= write_data && !s_axis_tlast;
@@ -240,11 +284,11 @@ module hfh_rx #(
       end
       if (write_data && frame_start) begin
         starts_written <= starts_written + 1'b1;
-        starts_gray    <= count_to_gray(starts_written + 1'b1);
+        starts_gray    <= tally_to_gray(starts_written + 1'b1);
       end
       if (write_close || refuse) begin
         drops_written <= drops_written + 1'b1;
-        drops_gray    <= count_to_gray(drops_written + 1'b1);
+        drops_gray    <= drop_to_gray(drops_written + 1'b1);
       end
     end
   end
@@ -254,8 +298,8 @@ module hfh_rx #(
   logic               flushing;
   logic [  PTR_W-1:0] write_gray_core;
   logic [TALLY_W-1:0] starts_gray_core;
-  logic [TALLY_W-1:0] drops_gray_core;
-  logic [TALLY_W-1:0] orphan_gray_core;
+  logic [ DROP_W-1:0] drops_gray_core;
+  logic [ DROP_W-1:0] orphan_gray_core;
 
   hfh_sync #(
       .WIDTH(1)
@@ -285,7 +329,7 @@ module hfh_rx #(
   );
 
   hfh_sync #(
-      .WIDTH(TALLY_W)
+      .WIDTH(DROP_W)
   ) u_drops_sync (
       .clk  (clk),
       .rst_n(rst_n),
@@ -294,7 +338,7 @@ module hfh_rx #(
   );
 
   hfh_sync #(
-      .WIDTH(TALLY_W)
+      .WIDTH(DROP_W)
   ) u_orphan_sync (
       .clk  (clk),
       .rst_n(rst_n),
@@ -307,92 +351,52 @@ module hfh_rx #(
   assign flushing = !rx_live_core;
 
   // FRAME STAMPS
-  logic  [TALLY_W-1:0] starts_seen;
-  logic  [TALLY_W-1:0] starts_read;
+  // Stamps wait in a register file of their own. Its output is read when a frame's first word is
+  // read and then holds, so it carries the stamp for every beat of the frame.
+  logic  [TALLY_W-1:0] starts_seen;  // stamps written
+  logic  [TALLY_W-1:0] starts_read;  // stamps read with a first word
   logic                stamp_due;
-  logic                stamp_push;
-  logic                stamp_push_ready;
-  logic                stamp_valid;
-  logic                stamp_pop;
-  time_t               stamp_head;
+  logic                stamp_read;
+  logic                stamp_ready;
+  time_t               stamp_word;
 
-  assign stamp_due  = !flushing && (starts_seen != count_from_gray(starts_gray_core));
-  assign stamp_push = stamp_due && stamp_push_ready;
+  assign stamp_due   = !flushing && (starts_seen != tally_from_gray(starts_gray_core));
+  assign stamp_ready = (starts_seen != starts_read);
 
-  // The occupancy output is not needed because the receive side limits the frames in flight
-  /* verilator lint_off PINCONNECTEMPTY */
-  hfh_fifo #(
-      .item_t(time_t),
-      .DEPTH (STAMPS)
+  hfh_ram_rf #(
+      .DEPTH(STAMPS),
+      .WIDTH($bits(time_t))
   ) u_stamps (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flushing),
-      .in_valid (stamp_push),
-      .in_ready (stamp_push_ready),
-      .in_item  (time_now),
-      .out_valid(stamp_valid),
-      .out_ready(stamp_pop),
-      .out_item (stamp_head),
-      .count    ()
+      .write_clk (clk),
+      .write     (stamp_due),
+      .write_addr(starts_seen[STAMP_INDEX_W-1:0]),
+      .wdata     (time_now),
+      .read_clk  (clk),
+      .read      (stamp_read),
+      .read_addr (starts_read[STAMP_INDEX_W-1:0]),
+      .rdata     (stamp_word)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // READ SIDE
-  // Words are fetched from the register file into a head and a spare register, and the read
-  // pointer moves on the fetch, so a pop every cycle never waits on the read.
-  logic         out_open;  // a frame has begun at the output and not yet ended
-  logic         close_pending;
-  logic         can_load;
-  logic         fifo_empty;
-  logic         load_data;
-  logic         load_close;
-  logic         drop_seen;
-  logic         fetching;  // a fetched word arrives this cycle
-  logic         head_valid;
-  logic         spare_valid;
-  entry_t       head;
-  entry_t       spare;
-  logic   [1:0] kept;  // head and spare words left after a load
-  logic   [1:0] buffered;
+  shown_e shown;
+  logic   shown_first;
+  logic   out_open;  // a frame has begun at the output and not yet ended
+  logic   next_first;
+  logic   close_pending;
+  logic   can_show;
+  logic   fifo_empty;
+  logic   load_close;
+  logic   drop_seen;
+  logic   fetched_now;  // the word shown was read at the last edge
 
   assign fifo_empty = (read_gray == write_gray_core);
-  assign can_load = !beat_valid || beat_ready;
-  assign load_close = can_load && close_pending;
-  assign load_data = can_load && !close_pending && !flushing && head_valid &&
-      (out_open || stamp_valid);
-  assign stamp_pop = load_data && !out_open;
-
-  assign kept = 2'(head_valid) + 2'(spare_valid) - 2'(load_data);
-  assign fetch = !flushing && !fifo_empty && (kept + 2'(fetching) < 2'd2);
-  assign buffered = kept + 2'(fetching);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetching    <= 1'b0;
-      head_valid  <= 1'b0;
-      spare_valid <= 1'b0;
-    end else if (flushing) begin
-      fetching    <= 1'b0;
-      head_valid  <= 1'b0;
-      spare_valid <= 1'b0;
-    end else begin
-      fetching    <= fetch;
-      head_valid  <= (buffered != '0);
-      spare_valid <= (buffered == 2'd2);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (kept == '0) begin
-      head <= fetched;
-    end else if (load_data) begin
-      head <= spare;
-    end
-    if (kept == 2'd1) begin
-      spare <= fetched;
-    end
-  end
+  assign out_open = (shown == SHOWN_DATA) && !fetched.last;
+  assign next_first = !out_open;
+  assign can_show = !beat_valid || beat_ready;
+  assign load_close = can_show && close_pending;
+  assign fetch = can_show && !close_pending && !flushing && !fifo_empty &&
+      (!next_first || stamp_ready);
+  assign stamp_read = fetch && next_first;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -412,29 +416,36 @@ module hfh_rx #(
         read_ptr  <= read_ptr + 1'b1;
         read_gray <= to_gray(read_ptr + 1'b1);
       end
-      if (stamp_push) begin
+      if (stamp_due) begin
         starts_seen <= starts_seen + 1'b1;
       end
-      if (stamp_pop) begin
+      if (stamp_read) begin
         starts_read      <= starts_read + 1'b1;
-        starts_read_gray <= count_to_gray(starts_read + 1'b1);
+        starts_read_gray <= tally_to_gray(starts_read + 1'b1);
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_open      <= 1'b0;
+      shown         <= SHOWN_NONE;
+      shown_first   <= 1'b0;
+      shown_bank    <= '0;
       close_pending <= 1'b0;
       beat_valid    <= 1'b0;
+      fetched_now   <= 1'b0;
     end else begin
       close_pending <= (close_pending || (flushing && out_open)) && !load_close;
-      if (load_data) begin
-        out_open <= !head.last;
+      fetched_now   <= fetch;
+      if (fetch) begin
+        shown       <= SHOWN_DATA;
+        shown_first <= next_first;
+        shown_bank  <= read_bank;
       end else if (load_close) begin
-        out_open <= 1'b0;
+        shown       <= SHOWN_CLOSE;
+        shown_first <= 1'b0;
       end
-      if (load_data || load_close) begin
+      if (fetch || load_close) begin
         beat_valid <= 1'b1;
       end else if (beat_ready) begin
         beat_valid <= 1'b0;
@@ -443,39 +454,36 @@ module hfh_rx #(
   end
 
   // OUTPUT BEAT
-  always_ff @(posedge clk) begin
-    if (load_data) begin
-      beat.data    <= head.data;
-      beat.keep    <= head.keep;
-      beat.first   <= !out_open;
-      beat.last    <= head.last;
-      beat.aborted <= head.last && (head.fcs_error || head.overflow);
-      if (!out_open) begin
-        beat.stamp <= stamp_head;
-      end
-    end else if (load_close) begin
-      beat.data    <= '0;
-      beat.keep    <= '0;
-      beat.first   <= 1'b0;
-      beat.last    <= 1'b1;
-      beat.aborted <= 1'b1;
+  // A close beat shows the data of the word before it, with keep 0
+  always_comb begin
+    beat         = '0;
+    beat.data    = fetched.data;
+    beat.keep    = fetched.keep;
+    beat.first   = shown_first;
+    beat.last    = fetched.last;
+    beat.aborted = fetched.last && (fetched.fcs_error || fetched.overflow);
+    beat.stamp   = stamp_word;
+    if (shown == SHOWN_CLOSE) begin
+      beat.keep    = '0;
+      beat.last    = 1'b1;
+      beat.aborted = 1'b1;
     end
   end
 
   // STATISTICS
-  logic [TALLY_W-1:0] drops_seen;
-  logic [TALLY_W-1:0] orphan_tally_seen;
-  logic               orphan_seen;
+  logic [DROP_W-1:0] drops_seen;
+  logic [DROP_W-1:0] orphan_tally_seen;
+  logic              orphan_seen;
 
-  assign drop_seen   = !flushing && (drops_seen != count_from_gray(drops_gray_core));
-  assign orphan_seen = !flushing && (orphan_tally_seen != count_from_gray(orphan_gray_core));
+  assign drop_seen   = !flushing && (drops_seen != drop_from_gray(drops_gray_core));
+  assign orphan_seen = !flushing && (orphan_tally_seen != drop_from_gray(orphan_gray_core));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drops_seen <= '0;
+      drops_seen        <= '0;
       orphan_tally_seen <= '0;
     end else if (flushing) begin
-      drops_seen <= '0;
+      drops_seen        <= '0;
       orphan_tally_seen <= '0;
     end else begin
       if (drop_seen) begin
@@ -491,44 +499,44 @@ module hfh_rx #(
     if (!rst_n) begin
       stat_inc <= '0;
     end else begin
-      stat_inc[0].valid <= load_data && !out_open;
-      stat_inc[0].id    <= STAT_ID_W'(STAT_PORT + STAT_PORT_FRAMES);
-      stat_inc[1].valid <= load_data && head.last && head.fcs_error;
-      stat_inc[1].id    <= STAT_ID_W'(STAT_PORT + STAT_PORT_FCS);
+      stat_inc[0].valid <= stamp_read;
+      stat_inc[0].id <= STAT_ID_W'(STAT_PORT + STAT_PORT_FRAMES);
+      stat_inc[1].valid <= fetched_now && (shown == SHOWN_DATA) && fetched.last &&
+          fetched.fcs_error;
+      stat_inc[1].id <= STAT_ID_W'(STAT_PORT + STAT_PORT_FCS);
       stat_inc[2].valid <= drop_seen;
-      stat_inc[2].id    <= STAT_ID_W'(STAT_PORT + STAT_PORT_OVERFLOW);
+      stat_inc[2].id <= STAT_ID_W'(STAT_PORT + STAT_PORT_OVERFLOW);
       stat_inc[3].valid <= load_close;
-      stat_inc[3].id    <= STAT_ID_W'(STAT_PORT + STAT_PORT_RESET_ABORT);
+      stat_inc[3].id <= STAT_ID_W'(STAT_PORT + STAT_PORT_RESET_ABORT);
       stat_inc[4].valid <= orphan_seen;
-      stat_inc[4].id    <= STAT_ID_W'(GLOBAL_STAT_BASE + STAT_INIT_DROP);
+      stat_inc[4].id <= STAT_ID_W'(GLOBAL_STAT_BASE + STAT_INIT_DROP);
     end
   end
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
+  // The receive side checks also wait for both reset inputs, because a reset held from time zero
+  // reaches the synchronizer only at its first clock edge.
+  logic rx_checks_off;
 
-  assert property (@(posedge rx_clk) disable iff (!rx_fifo_rst_n) used_rx <= PTR_W'(DEPTH))
+  assign rx_checks_off = !rx_fifo_rst_n || !rx_rst_n || !rst_n;
+
+  assert property (@(posedge rx_clk) disable iff (rx_checks_off) used_rx <= PTR_W'(DEPTH))
   else $error("hfh_rx: receive side sees more entries than the FIFO holds");
 
-  assert property (@(posedge rx_clk) disable iff (!rx_fifo_rst_n)
+  assert property (@(posedge rx_clk) disable iff (rx_checks_off)
       write_enable |-> used_rx < PTR_W'(DEPTH))
   else $error("hfh_rx: write into a full FIFO");
 
-  assert property (@(posedge rx_clk) disable iff (!rx_fifo_rst_n)
+  assert property (@(posedge rx_clk) disable iff (rx_checks_off)
       keeping |-> used_rx < PTR_W'(DEPTH))
   else $error("hfh_rx: open frame without room for its close");
 
-  assert property (@(posedge clk) disable iff (!rst_n) stamp_due |-> stamp_push_ready)
-  else $error("hfh_rx: stamp FIFO overflow");
-
-  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> head_valid)
-  else $error("hfh_rx: spare word held without a head word");
-
   assert property (@(posedge clk) disable iff (!rst_n)
-      2'(head_valid) + 2'(spare_valid) + 2'(fetching) <= 2'd2)
-  else $error("hfh_rx: more words fetched than the head registers hold");
+      stamp_due |-> TALLY_W'(starts_seen - starts_read) < TALLY_W'(STAMPS))
+  else $error("hfh_rx: stamp register file overflow");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(load_data && load_close))
+  assert property (@(posedge clk) disable iff (!rst_n) !(fetch && load_close))
   else $error("hfh_rx: data and close loaded together");
 
   assert property (@(posedge clk) disable iff (!rst_n) close_pending |-> out_open)

@@ -23,6 +23,7 @@ module tb_hfh_hdr;
     ERR_CHECKSUM,
     ERR_UDP_LENGTH,
     ERR_TOTAL_LENGTH,
+    ERR_LONG_TOTAL,
     ERR_EMPTY_PAYLOAD,
     ERR_MISS,
     ERR_TRUNCATE,
@@ -203,6 +204,10 @@ module tb_hfh_hdr;
       ERR_OFFSET: frame.bytes[ip_start+7] = 8'($urandom_range(255, 1));
       ERR_PROTOCOL: frame.bytes[ip_start+9] = 8'd6;
       ERR_TOTAL_LENGTH: put16(frame.bytes, ip_start + 2, 16'(total + $urandom_range(8, 1)));
+      ERR_LONG_TOTAL: begin
+        total = $urandom_range(1600, 1501);
+        put16(frame.bytes, ip_start + 2, 16'(total));
+      end
       default: ;
     endcase
     put16(frame.bytes, ip_start + 10, 16'd0);
@@ -214,6 +219,8 @@ module tb_hfh_hdr;
     udp_start  = frame.bytes.size();
     udp_length = 8 + payload;
     if (error == ERR_UDP_LENGTH) udp_length += ($urandom_range(1)) ? 2 : -1;
+    // A long total length comes with a UDP length that agrees with it
+    if (error == ERR_LONG_TOTAL) udp_length = total - 4 * ihl;
     for (int i = 0; i < 8; i++) frame.bytes.push_back(8'($urandom));
     put16(frame.bytes, udp_start + 2, key[15:0]);
     put16(frame.bytes, udp_start + 4, 16'(udp_length));
@@ -300,7 +307,7 @@ module tb_hfh_hdr;
             frame, ip_start + 6
         ) & 8'h20) != 0 || word16(
             frame, ip_start + 6
-        ) [12:0] != 0 || total < 4 * ihl + 9) begin
+        ) [12:0] != 0 || total < 4 * ihl + 9 || total > 1500) begin
       fail_beat = vlan ? 3 : 2;
     end else if (byte_at(frame, ip_start + 9) != 17) fail_beat = vlan ? 4 : 3;
     else if (word16(frame, start - 4) != total - 4 * ihl) fail_beat = udp_beat;

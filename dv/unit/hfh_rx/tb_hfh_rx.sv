@@ -10,7 +10,7 @@ module tb_hfh_rx;
   localparam int unsigned MAX_FRAMES = 1 << 14;
   localparam int unsigned STAMP_MIN = 1;  // core cycles from the first write to the stamp
   localparam int unsigned STAMP_MAX = 5;
-  localparam int unsigned SETTLE = 120;  // core cycles after which a sent frame must have arrived
+  localparam int unsigned SETTLE = 480;  // core cycles after which a sent frame must have arrived
   localparam int unsigned WATCHDOG = 400_000;
   localparam int unsigned STAT_PORT = PORT_STAT_BASE + 16 * PORT;
 
