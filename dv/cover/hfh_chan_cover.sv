@@ -40,6 +40,6 @@ bind hfh_chan hfh_chan_cover #(
     .host_rsp(host_rsp),
     .stash_insert    (host_state == HOST_DECIDE && host_op == HOST_MATCH_INSERT && plan_stash &&
                       plan_status == HOST_OK),
-    .stash_hit(third_valid && stash_match != '0 && !third_hit && final_match == '0),
+    .stash_hit(third_valid && stash_match != '0 && !third_hit && row_match == '0),
     .host_waited(host_waited)
 );
