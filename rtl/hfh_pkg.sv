@@ -182,6 +182,11 @@ package hfh_pkg;
     logic [31:0] recovery_timeout;  // core cycles, 0 disables
   } chan_cfg_t;
 
+  typedef struct packed {
+    chan_t     channel;
+    chan_cfg_t cfg;
+  } chan_cfg_wr_t;
+
   // Byte offset and width of a field in a packet header or message
   typedef struct packed {
     logic [7:0] offset;

@@ -57,29 +57,44 @@ module hfh_top #(
 
   import hfh_pkg::*;
 
-  localparam int unsigned RX_STATS = 5;
-  localparam int unsigned RX_INIT_DROP_LANE = 4;
-  localparam int unsigned HDR_STATS = 2;
-  localparam int unsigned ARB_STATS = hfh_arb_pkg::ENGINE_STATS;
-  localparam int unsigned STAT_RX_BASE = 0;
-  localparam int unsigned STAT_HDR_BASE = STAT_RX_BASE + PORTS * RX_STATS;
-  localparam int unsigned STAT_ARB_BASE = STAT_HDR_BASE + PORTS * HDR_STATS;
-  localparam int unsigned STAT_UNIT_BASE = STAT_ARB_BASE + ARB_STATS;
-  localparam int unsigned STAT_SOURCES = STAT_UNIT_BASE + 9;
-  localparam hfh_stats_pkg::bank_map_t STAT_BANK_MAP = hfh_stats_pkg::channel_banks(
-      STAT_ARB_BASE, ARB_STATS, STAT_UNIT_BASE + 1, STAT_UNIT_BASE + 2, STAT_UNIT_BASE + 3,
-      STAT_UNIT_BASE + 4, STAT_UNIT_BASE + 7
+  localparam int unsigned RX_STATS = hfh_stats_pkg::RX_LANES;
+  localparam int unsigned RX_INIT_DROP_LANE = hfh_stats_pkg::RX_INIT_DROP_LANE;
+  localparam int unsigned HDR_STATS = hfh_stats_pkg::HDR_LANES;
+  localparam int unsigned ARB_STATS = hfh_stats_pkg::ARB_LANES;
+  localparam int unsigned STAT_RX_BASE = hfh_stats_pkg::RX_BASE;
+  localparam int unsigned STAT_HDR_BASE = hfh_stats_pkg::HDR_BASE;
+  localparam int unsigned STAT_ARB_BASE = hfh_stats_pkg::ARB_BASE;
+  localparam int unsigned STAT_SOURCES = hfh_stats_pkg::TOP_SOURCES;
+
+  if (hfh_arb_pkg::ENGINE_STATS != ARB_STATS) begin : g_arb_lanes
+    $error("hfh_top: hfh_arb has %0d statistics lanes, the statistics map %0d",
+           hfh_arb_pkg::ENGINE_STATS, ARB_STATS);
+  end
+
+  // CORE RESET
+  logic core_rst_n;
+
+  hfh_reset_sync u_core_reset (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(core_rst_n)
   );
 
   // CONFIGURATION
-  chan_cfg_t chan_cfg [MAX_CHANNELS];
-  template_t templates[MAX_TEMPLATES];
-  logic      accept;
-  logic      init_done;
-  logic      book_init_done;
-  logic      chan_init_done;
+  chan_cfg_t    chan_cfg         [MAX_CHANNELS];
+  template_t    templates        [MAX_TEMPLATES];
+  logic         accept;
+  logic         init_done;
+  logic         book_init_done;
+  logic         chan_init_done;
+  logic         cfg_init_done;
+  // Channel configuration broadcast, for the units that keep their own copy
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         chan_cfg_wr_valid;
+  chan_cfg_wr_t chan_cfg_wr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign init_done = book_init_done && chan_init_done;
+  assign init_done = book_init_done && chan_init_done && cfg_init_done;
 
   // STATISTICS
   stat_inc_t               stat_inc    [STAT_SOURCES];
@@ -108,7 +123,7 @@ module hfh_top #(
         .PORT(port)
     ) u_rx (
         .clk          (clk),
-        .rst_n        (rst_n),
+        .rst_n        (core_rst_n),
         .rx_clk       (rx_clk[port]),
         .rx_rst_n     (rx_rst_n[port]),
         .s_axis_tdata (rx_tdata[port]),
@@ -130,7 +145,7 @@ module hfh_top #(
         .PORT(port)
     ) u_hdr (
         .clk           (clk),
-        .rst_n         (rst_n),
+        .rst_n         (core_rst_n),
         .beat_valid    (rx_beat_valid[port]),
         .beat_ready    (rx_beat_ready[port]),
         .beat          (rx_beat[port]),
@@ -167,7 +182,7 @@ module hfh_top #(
       .CFG(CFG)
   ) u_chan (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (core_rst_n),
       .lookup_req_valid(lookup_req_valid),
       .lookup_req_ready(lookup_req_ready),
       .lookup_req      (lookup_req),
@@ -179,7 +194,7 @@ module hfh_top #(
       .host_rsp_valid  (chan_host_done),
       .host_rsp        (chan_host_rsp),
       .init_done       (chan_init_done),
-      .stat_inc        (stat_inc[STAT_UNIT_BASE+0])
+      .stat_inc        (stat_inc[hfh_stats_pkg::CHAN_LANE])
   );
 
   // ARBITRATION AND GAPS
@@ -214,7 +229,7 @@ module hfh_top #(
       .CFG(CFG)
   ) u_arb (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (core_rst_n),
       .pay_beat_valid   (pay_beat_valid),
       .pay_beat_ready   (pay_beat_ready),
       .pay_beat         (pay_beat),
@@ -261,7 +276,7 @@ module hfh_top #(
       .CFG(CFG)
   ) u_gap (
       .clk              (clk),
-      .rst_n            (rst_n),
+      .rst_n            (core_rst_n),
       .chan_cfg         (chan_cfg[0:CFG.channels-1]),
       .templates        (templates[0:CFG.templates-1]),
       .chan_epoch       (chan_epoch),
@@ -293,7 +308,7 @@ module hfh_top #(
       .evt_tdata        (m_evt_tdata),
       .chan_record_open (chan_flags[4]),
       .chan_token_wait  (chan_flags[5]),
-      .stat_inc         (stat_inc[STAT_UNIT_BASE+1])
+      .stat_inc         (stat_inc[hfh_stats_pkg::GAP_LANE])
   );
 
   // MESSAGE DECODE
@@ -319,7 +334,7 @@ module hfh_top #(
       .CFG(CFG)
   ) u_split (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (core_rst_n),
       .mrg_beat_valid (mrg_beat_valid),
       .mrg_beat_ready (mrg_beat_ready),
       .mrg_beat       (mrg_beat),
@@ -337,7 +352,7 @@ module hfh_top #(
       .CFG(CFG)
   ) u_fld (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (core_rst_n),
       .msg_valid     (msg_valid),
       .msg_ready     (msg_ready),
       .msg           (msg),
@@ -351,14 +366,14 @@ module hfh_top #(
       .host_req      (host_req),
       .host_rsp_valid(fld_host_done),
       .host_rsp      (fld_host_rsp),
-      .stat_inc      (stat_inc[STAT_UNIT_BASE+2])
+      .stat_inc      (stat_inc[hfh_stats_pkg::FLD_LANE])
   );
 
   hfh_sym #(
       .CFG(CFG)
   ) u_sym (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (core_rst_n),
       .dec_valid     (dec_valid),
       .dec_ready     (dec_ready),
       .dec           (dec),
@@ -370,7 +385,7 @@ module hfh_top #(
       .host_req      (host_req),
       .host_rsp_valid(sym_host_done),
       .host_rsp      (sym_host_rsp),
-      .stat_inc      (stat_inc[STAT_UNIT_BASE+3])
+      .stat_inc      (stat_inc[hfh_stats_pkg::SYM_LANE])
   );
 
   // BOOK AND SWEEP
@@ -408,7 +423,7 @@ module hfh_top #(
       .CFG(CFG)
   ) u_book (
       .clk                  (clk),
-      .rst_n                (rst_n),
+      .rst_n                (core_rst_n),
       .upd_valid            (upd_valid),
       .upd_ready            (upd_ready),
       .upd                  (upd),
@@ -441,8 +456,8 @@ module hfh_top #(
       .chan_merge_stale     (chan_flags[1]),
       .chan_fresh           (chan_flags[3]),
       .chan_sweeping        (chan_flags[2]),
-      .stat_inc             (stat_inc[STAT_UNIT_BASE+4]),
-      .stat_message         (stat_inc[STAT_UNIT_BASE+7]),
+      .stat_inc             (stat_inc[hfh_stats_pkg::STALE_LANE]),
+      .stat_message         (stat_inc[hfh_stats_pkg::MESSAGE_LANE]),
       .init_done            (book_init_done)
   );
 
@@ -450,7 +465,7 @@ module hfh_top #(
       .CFG(CFG)
   ) u_sweep (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (core_rst_n),
       .sweep_valid     (sweep_valid),
       .sweep_ready     (sweep_ready),
       .sweep           (sweep),
@@ -466,7 +481,7 @@ module hfh_top #(
       .CFG(CFG)
   ) u_out (
       .clk                  (clk),
-      .rst_n                (rst_n),
+      .rst_n                (core_rst_n),
       .rec_valid            (rec_valid),
       .rec                  (rec),
       .rec_epoch            (rec_epoch),
@@ -485,8 +500,8 @@ module hfh_top #(
       .outcome_ready        (outcome_ready),
       .outcome              (outcome),
       .chan_epoch           (chan_epoch),
-      .stat_record          (stat_inc[STAT_UNIT_BASE+5]),
-      .stat_conflated       (stat_inc[STAT_UNIT_BASE+6]),
+      .stat_record          (stat_inc[hfh_stats_pkg::RECORD_LANE]),
+      .stat_conflated       (stat_inc[hfh_stats_pkg::CONFLATED_LANE]),
       // The dirty FIFO level is for tests only
       /* verilator lint_off PINCONNECTEMPTY */
       .dirty_count          ()
@@ -494,17 +509,19 @@ module hfh_top #(
   );
 
   // REGISTERS
-  assign stat_inc[STAT_UNIT_BASE+8].valid = m_evt_tvalid && m_evt_tready;
-  assign stat_inc[STAT_UNIT_BASE+8].id = STAT_ID_W'(GLOBAL_STAT_BASE + STAT_EVENTS);
+  assign stat_inc[hfh_stats_pkg::EVENT_LANE].valid = m_evt_tvalid && m_evt_tready;
+  assign stat_inc[hfh_stats_pkg::EVENT_LANE].id = STAT_ID_W'(GLOBAL_STAT_BASE + STAT_EVENTS);
   assign stat_is_drop[STAT_SOURCES-1:STAT_ARB_BASE] = '0;
 
   hfh_csr #(
-      .CFG          (CFG),
-      .STAT_SOURCES (STAT_SOURCES),
-      .STAT_BANK_MAP(STAT_BANK_MAP)
+      .CFG           (CFG),
+      .STAT_SOURCES  (STAT_SOURCES),
+      .STAT_BANK_MAP (hfh_stats_pkg::TOP_BANKS),
+      .STAT_DEEP     (hfh_stats_pkg::TOP_DEEP),
+      .STAT_BANK_ONLY(hfh_stats_pkg::TOP_BANK_ONLY)
   ) u_csr (
       .clk            (clk),
-      .rst_n          (rst_n),
+      .rst_n          (core_rst_n),
       .s_axil_awaddr  (s_axil_awaddr),
       .s_axil_awvalid (s_axil_awvalid),
       .s_axil_awready (s_axil_awready),
@@ -523,9 +540,12 @@ module hfh_top #(
       .s_axil_rvalid  (s_axil_rvalid),
       .s_axil_rready  (s_axil_rready),
       .ptp_time       (ptp_time),
+      .chan_cfg_wr_valid(chan_cfg_wr_valid),
+      .chan_cfg_wr      (chan_cfg_wr),
       .chan_cfg       (chan_cfg),
       .templates      (templates),
       .accept         (accept),
+      .cfg_init_done  (cfg_init_done),
       .chan_host_valid(chan_host_valid),
       .fld_host_valid (fld_host_valid),
       .sym_host_valid (sym_host_valid),

@@ -1,8 +1,10 @@
 // AXI4-Lite registers, table commands, book read window, statistics and interrupt.
 module hfh_csr #(
     parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
-    parameter int unsigned STAT_SOURCES = 32,
-    parameter hfh_stats_pkg::bank_map_t STAT_BANK_MAP = hfh_stats_pkg::NO_BANKS,
+    parameter int unsigned STAT_SOURCES = hfh_stats_pkg::TOP_SOURCES,
+    parameter hfh_stats_pkg::bank_map_t STAT_BANK_MAP = hfh_stats_pkg::TOP_BANKS,
+    parameter hfh_stats_pkg::lane_mask_t STAT_DEEP = hfh_stats_pkg::TOP_DEEP,
+    parameter hfh_stats_pkg::lane_mask_t STAT_BANK_ONLY = hfh_stats_pkg::TOP_BANK_ONLY,
     parameter type host_req_t = hfh_pkg::host_req_t,
     parameter type host_rsp_t = hfh_pkg::host_rsp_t,
     parameter type book_read_req_t = hfh_pkg::book_read_req_t,
@@ -33,9 +35,12 @@ module hfh_csr #(
     input hfh_pkg::time_t ptp_time,
 
     // Configuration out
-    output hfh_pkg::chan_cfg_t chan_cfg [ hfh_pkg::MAX_CHANNELS],
-    output hfh_pkg::template_t templates[hfh_pkg::MAX_TEMPLATES],
-    output logic               accept,
+    output logic                  chan_cfg_wr_valid,
+    output hfh_pkg::chan_cfg_wr_t chan_cfg_wr,
+    output hfh_pkg::chan_cfg_t    chan_cfg         [ hfh_pkg::MAX_CHANNELS],
+    output hfh_pkg::template_t    templates        [hfh_pkg::MAX_TEMPLATES],
+    output logic                  accept,
+    output logic                  cfg_init_done,
 
     // Table commands, one target at a time
     output logic      chan_host_valid,
@@ -82,6 +87,8 @@ module hfh_csr #(
   localparam logic [TEMPLATE_WORDS*32-1:0] TEMPLATE_MASK = (TEMPLATE_WORDS * 32)'({TEMPLATE_W{1'b1}});
   localparam int unsigned BOOK_WINDOW_W = $bits(book_read_rsp_t);
   localparam int unsigned IRQ_CAUSES = 4;
+  localparam int unsigned CHANNELS = CFG.channels;
+  localparam int unsigned CFG_ADDR_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
 
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -98,18 +105,10 @@ module hfh_csr #(
   logic         [                 31:0] time_high_latch;
   logic         [                 31:0] stat_high_latch;
   logic                                 init_done_q;
-  chan_cfg_t                            chan_regs       [ MAX_CHANNELS];
   logic         [TEMPLATE_WORDS*32-1:0] tmpl_regs       [MAX_TEMPLATES];
+  logic                                 cfg_write_busy;
 
   assign accept = ctrl_accept && init_done;
-
-  for (genvar channel = 0; channel < MAX_CHANNELS; channel++) begin : g_chan_out
-    if (channel < CFG.channels) begin : g_used
-      assign chan_cfg[channel] = chan_regs[channel];
-    end else begin : g_unused
-      assign chan_cfg[channel] = '0;
-    end
-  end
 
   for (genvar index = 0; index < MAX_TEMPLATES; index++) begin : g_tmpl_out
     assign templates[index] = template_t'(tmpl_regs[index][TEMPLATE_W-1:0]);
@@ -170,16 +169,16 @@ module hfh_csr #(
     return result;
   endfunction
 
-  // WAKE-UP
-  // Both AXI4-Lite channels open in the third cycle after reset, so a transfer offered as reset
-  // ends waits until the units behind the registers have left it.
-  logic [1:0] awake;
+  // PORT OPENING
+  // Both AXI4-Lite channels open at the first edge after reset, so with the two-stage reset
+  // synchronizer ahead of the block a transfer is taken from the third cycle after rst_n rises.
+  logic axil_open;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      awake <= '0;
+      axil_open <= 1'b0;
     end else begin
-      awake <= {awake[0], 1'b1};
+      axil_open <= 1'b1;
     end
   end
 
@@ -188,7 +187,7 @@ module hfh_csr #(
   logic                       write_fire;
   logic     [AXIL_ADDR_W-1:0] write_addr;
   space_e                     write_space;
-  logic     [     CHAN_W-1:0] write_channel;
+  logic     [ CFG_ADDR_W-1:0] write_channel;
   logic     [     TMPL_W-1:0] write_template;
   logic     [            3:0] write_word;
   logic     [            2:0] write_chan_word;
@@ -197,12 +196,12 @@ module hfh_csr #(
   logic                       command_start;
   host_op_e                   command_op;
 
-  assign write_fire = awake[1] && s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid;
+  assign write_fire = axil_open && s_axil_awvalid && s_axil_wvalid && !s_axil_bvalid && !cfg_write_busy;
   assign s_axil_awready = write_fire;
   assign s_axil_wready = write_fire;
   assign write_addr = s_axil_awaddr;
   assign write_space = decode(write_addr);
-  assign write_channel = CHAN_W'((write_addr - CHAN_BASE) >> 5);
+  assign write_channel = CFG_ADDR_W'((write_addr - CHAN_BASE) >> 5);
   assign write_template = TMPL_W'((write_addr - TMPL_BASE) >> 6);
   assign write_word = write_addr[5:2];
   assign write_chan_word = write_addr[4:2];
@@ -254,8 +253,143 @@ module hfh_csr #(
     return result;
   endfunction
 
-  assign chan_word_old = chan_word(chan_regs[write_channel], write_chan_word);
-  assign chan_word_new = merge_bytes(chan_word_old, s_axil_wdata, s_axil_wstrb);
+  // CHANNEL CONFIGURATION
+  // The host copy of every channel word sits in one RAM. A write of a channel word reads the
+  // channel, merges the word and writes it back, and the whole new word is broadcast to the
+  // units. After reset every channel is written and broadcast with its reset value.
+  typedef enum logic [1:0] {
+    CFG_WRITE_IDLE,
+    CFG_WRITE_READ,
+    CFG_WRITE_MERGE
+  } cfg_write_e;
+
+  cfg_write_e                  cfg_write_state;
+  logic       [CFG_ADDR_W-1:0] cfg_write_channel;
+  logic       [           2:0] cfg_write_word;
+  logic       [          31:0] cfg_write_data;
+  logic       [           3:0] cfg_write_strobe;
+  chan_cfg_t                   cfg_merged;
+  logic                        cfg_walking;
+  logic       [CFG_ADDR_W-1:0] cfg_walk_channel;
+  logic                        cfg_read_issue;
+  logic       [CFG_ADDR_W-1:0] cfg_read_channel;
+  logic                        cfg_ram_enable;
+  logic                        cfg_ram_write;
+  logic       [CFG_ADDR_W-1:0] cfg_ram_addr;
+  chan_cfg_t                   cfg_ram_wdata;
+  chan_cfg_t                   cfg_ram_rdata;
+
+  assign cfg_write_busy = cfg_write_state != CFG_WRITE_IDLE;
+  assign chan_word_old  = chan_word(cfg_ram_rdata, cfg_write_word);
+  assign chan_word_new  = merge_bytes(chan_word_old, cfg_write_data, cfg_write_strobe);
+  assign cfg_merged     = chan_update(cfg_ram_rdata, cfg_write_word, chan_word_new);
+
+  // The walk, then the write, then a read own the RAM port in that order
+  always_comb begin
+    cfg_ram_enable = 1'b0;
+    cfg_ram_write  = 1'b0;
+    cfg_ram_addr   = '0;
+    cfg_ram_wdata  = '0;
+    if (cfg_walking) begin
+      cfg_ram_enable = 1'b1;
+      cfg_ram_write  = 1'b1;
+      cfg_ram_addr   = cfg_walk_channel;
+    end else if (cfg_write_state == CFG_WRITE_READ) begin
+      cfg_ram_enable = 1'b1;
+      cfg_ram_addr   = cfg_write_channel;
+    end else if (cfg_write_state == CFG_WRITE_MERGE) begin
+      cfg_ram_enable = 1'b1;
+      cfg_ram_write  = 1'b1;
+      cfg_ram_addr   = cfg_write_channel;
+      cfg_ram_wdata  = cfg_merged;
+    end else if (cfg_read_issue) begin
+      cfg_ram_enable = 1'b1;
+      cfg_ram_addr   = cfg_read_channel;
+    end
+  end
+
+  hfh_ram_sp #(
+      .DEPTH(CHANNELS),
+      .WIDTH($bits(chan_cfg_t))
+  ) u_chan_cfg (
+      .clk   (clk),
+      .enable(cfg_ram_enable),
+      .write (cfg_ram_write),
+      .addr  (cfg_ram_addr),
+      .wdata (cfg_ram_wdata),
+      .rdata (cfg_ram_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_walking       <= 1'b1;
+      cfg_walk_channel  <= '0;
+      cfg_init_done     <= 1'b0;
+      cfg_write_state   <= CFG_WRITE_IDLE;
+      cfg_write_channel <= '0;
+      cfg_write_word    <= '0;
+      cfg_write_data    <= '0;
+      cfg_write_strobe  <= '0;
+      chan_cfg_wr_valid <= 1'b0;
+      chan_cfg_wr       <= '0;
+    end else begin
+      chan_cfg_wr_valid <= 1'b0;
+      cfg_init_done     <= !cfg_walking;
+      if (cfg_walking) begin
+        chan_cfg_wr_valid <= 1'b1;
+        chan_cfg_wr       <= '{channel: chan_t'(cfg_walk_channel), cfg: '0};
+        cfg_walk_channel  <= cfg_walk_channel + 1'b1;
+        if (cfg_walk_channel == CFG_ADDR_W'(CHANNELS - 1)) begin
+          cfg_walking <= 1'b0;
+        end
+      end
+      unique case (cfg_write_state)
+        CFG_WRITE_IDLE: begin
+          if (write_fire && write_space == SPACE_CHAN && write_chan_word < 3'd3) begin
+            cfg_write_state   <= CFG_WRITE_READ;
+            cfg_write_channel <= write_channel;
+            cfg_write_word    <= write_chan_word;
+            cfg_write_data    <= s_axil_wdata;
+            cfg_write_strobe  <= s_axil_wstrb;
+          end
+        end
+        CFG_WRITE_READ: begin
+          if (!cfg_walking) begin
+            cfg_write_state <= CFG_WRITE_MERGE;
+          end
+        end
+        CFG_WRITE_MERGE: begin
+          cfg_write_state   <= CFG_WRITE_IDLE;
+          chan_cfg_wr_valid <= 1'b1;
+          chan_cfg_wr       <= '{channel: chan_t'(cfg_write_channel), cfg: cfg_merged};
+        end
+        default: cfg_write_state <= CFG_WRITE_IDLE;
+      endcase
+    end
+  end
+
+  // CONFIGURATION ARRAY
+  // A flop copy of every channel for the units that still take the whole array. It follows the
+  // broadcast and nothing else reads it.
+  chan_cfg_t chan_copy[MAX_CHANNELS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int channel = 0; channel < int'(MAX_CHANNELS); channel++) begin
+        chan_copy[channel] <= '0;
+      end
+    end else if (chan_cfg_wr_valid) begin
+      chan_copy[chan_cfg_wr.channel] <= chan_cfg_wr.cfg;
+    end
+  end
+
+  for (genvar channel = 0; channel < MAX_CHANNELS; channel++) begin : g_chan_out
+    if (channel < CFG.channels) begin : g_used
+      assign chan_cfg[channel] = chan_copy[channel];
+    end else begin : g_unused
+      assign chan_cfg[channel] = '0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,9 +399,6 @@ module hfh_csr #(
       irq_enable    <= '0;
       table_addr    <= '0;
       table_data    <= '0;
-      for (int channel = 0; channel < int'(MAX_CHANNELS); channel++) begin
-        chan_regs[channel] <= '0;
-      end
       for (int index = 0; index < int'(MAX_TEMPLATES); index++) begin
         tmpl_regs[index] <= '0;
       end
@@ -275,8 +406,13 @@ module hfh_csr #(
       if (s_axil_bvalid && s_axil_bready) begin
         s_axil_bvalid <= 1'b0;
       end
-      if (write_fire) begin
+      if (cfg_write_state == CFG_WRITE_MERGE) begin
         s_axil_bvalid <= 1'b1;
+        s_axil_bresp  <= RESP_OKAY;
+      end
+      if (write_fire) begin
+        // A channel word answers once it has been merged
+        s_axil_bvalid <= !(write_space == SPACE_CHAN && write_chan_word < 3'd3);
         s_axil_bresp  <= RESP_OKAY;
         unique case (write_space)
           SPACE_GLOBAL: begin
@@ -308,10 +444,7 @@ module hfh_csr #(
             end
           end
           SPACE_CHAN: begin
-            if (write_chan_word < 3'd3) begin
-              chan_regs[write_channel] <=
-                  chan_update(chan_regs[write_channel], write_chan_word, chan_word_new);
-            end else begin
+            if (write_chan_word >= 3'd3) begin
               s_axil_bresp <= RESP_SLVERR;
             end
           end
@@ -425,9 +558,11 @@ module hfh_csr #(
   logic                 stat_clearing;
 
   hfh_csr_stats #(
-      .SOURCES (STAT_SOURCES),
-      .CHANNELS(CFG.channels),
-      .BANK_MAP(STAT_BANK_MAP)
+      .SOURCES  (STAT_SOURCES),
+      .CHANNELS (CFG.channels),
+      .BANK_MAP (STAT_BANK_MAP),
+      .DEEP     (STAT_DEEP),
+      .BANK_ONLY(STAT_BANK_ONLY)
   ) u_stats (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -447,10 +582,14 @@ module hfh_csr #(
     READ_STAT,
     READ_RESPOND,
     READ_CHAN,         // channel state asked of hfh_arb
-    READ_CHAN_RESPOND
+    READ_CHAN_RESPOND,
+    READ_CFG,          // channel word from the configuration RAM
+    READ_CFG_RESPOND
   } read_state_e;
 
   logic        chan_read_live;  // the read is of CHAN_NEXT_LO or CHAN_STATE
+  logic        chan_read_cfg;  // the read is of CHAN_CFG, CHAN_WINDOW or CHAN_RECOVERY
+  logic [ 2:0] cfg_read_word;
   logic        chan_read_state;  // CHAN_STATE rather than CHAN_NEXT_LO
   logic [31:0] chan_next_latch;
   logic [31:0] chan_state_word;
@@ -464,7 +603,7 @@ module hfh_csr #(
   logic        [     TMPL_W-1:0] read_template;
   logic        [            3:0] read_word;
 
-  assign s_axil_arready = awake[1] && (read_state == READ_IDLE) && !s_axil_rvalid;
+  assign s_axil_arready = axil_open && (read_state == READ_IDLE) && !s_axil_rvalid;
   assign read_addr      = s_axil_araddr;
   assign read_space     = decode(read_addr);
   assign read_channel   = CHAN_W'((read_addr - CHAN_BASE) >> 5);
@@ -500,10 +639,7 @@ module hfh_csr #(
         endcase
       end
       SPACE_WINDOW: read_value = 32'(book_window >> (32 * read_addr[5:2]));
-      SPACE_CHAN: begin
-        read_value = (read_addr[4:2] == 3'd5) ? chan_next_latch :
-            chan_word(chan_regs[read_channel], read_addr[4:2]);
-      end
+      SPACE_CHAN: read_value = (read_addr[4:2] == 3'd5) ? chan_next_latch : '0;
       SPACE_TMPL: read_value = tmpl_regs[read_template][read_word*32+:32];
       default: read_error = 1'b1;
     endcase
@@ -516,6 +652,9 @@ module hfh_csr #(
   assign chan_read_live  = (read_space == SPACE_CHAN) &&
       (read_addr[4:2] == 3'd4 || read_addr[4:2] == 3'd6);
   assign chan_read_valid = (read_state == READ_CHAN);
+  assign chan_read_cfg   = (read_space == SPACE_CHAN) && (read_addr[4:2] < 3'd3);
+  assign cfg_read_issue  = (read_state == READ_CFG) && !cfg_walking &&
+      (cfg_write_state == CFG_WRITE_IDLE);
 
   always_comb begin
     chan_state_word        = '0;
@@ -540,6 +679,8 @@ module hfh_csr #(
       chan_next_latch <= '0;
       chan_read_channel <= '0;
       chan_read_state <= 1'b0;
+      cfg_read_channel <= '0;
+      cfg_read_word <= '0;
     end else begin
       if (s_axil_rvalid && s_axil_rready) begin
         s_axil_rvalid <= 1'b0;
@@ -559,6 +700,10 @@ module hfh_csr #(
               read_state        <= READ_CHAN;
               chan_read_channel <= chan_t'(read_channel);
               chan_read_state   <= read_addr[3];
+            end else if (chan_read_cfg) begin
+              read_state       <= READ_CFG;
+              cfg_read_channel <= CFG_ADDR_W'(read_channel);
+              cfg_read_word    <= read_addr[4:2];
             end else begin
               s_axil_rvalid <= 1'b1;
               s_axil_rdata  <= read_value;
@@ -578,6 +723,17 @@ module hfh_csr #(
           if (chan_read_ready) begin
             read_state <= READ_CHAN_RESPOND;
           end
+        end
+        READ_CFG: begin
+          if (cfg_read_issue) begin
+            read_state <= READ_CFG_RESPOND;
+          end
+        end
+        READ_CFG_RESPOND: begin
+          read_state    <= READ_IDLE;
+          s_axil_rvalid <= 1'b1;
+          s_axil_rdata  <= chan_word(cfg_ram_rdata, cfg_read_word);
+          s_axil_rresp  <= RESP_OKAY;
         end
         READ_CHAN_RESPOND: begin
           if (chan_read_done) begin

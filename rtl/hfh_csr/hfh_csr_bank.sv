@@ -2,7 +2,6 @@
 module hfh_csr_bank #(
     parameter  int unsigned ROWS       = 64,
     parameter  int unsigned AMOUNT_W   = 3,
-    parameter  int unsigned LATE_W     = 7,
     parameter  int unsigned WAIT_LIMIT = 16,
     localparam int unsigned ROW_W      = (ROWS > 1) ? $clog2(ROWS) : 1
 ) (
@@ -19,7 +18,6 @@ module hfh_csr_bank #(
     input  logic [ ROW_W-1:0] sample_row,
     output logic              sample_done,
     output logic [      63:0] sample_value,
-    output logic [LATE_W-1:0] sample_late,     // increments taken after the request
 
     output logic clearing
 );
@@ -42,40 +40,28 @@ module hfh_csr_bank #(
   end
 
   // READ PORT
-  // Increments own the read port. A host sample takes it in the first cycle without one and
-  // counts the increments of its row that went ahead, so the host can take them off again.
-  logic              pending;
-  logic [ ROW_W-1:0] pending_row;
-  logic              want;
-  logic [ ROW_W-1:0] want_row;
-  logic              sample_read;
-  logic              read_enable;
-  logic [ ROW_W-1:0] read_addr;
-  logic [LATE_W-1:0] late;
-  logic [  LATE_W:0] late_next;
-  logic              late_hit;
+  // Increments own the read port, and a host sample takes it in the first cycle without one.
+  logic             pending;
+  logic [ROW_W-1:0] pending_row;
+  logic             want;
+  logic [ROW_W-1:0] want_row;
+  logic             sample_read;
+  logic             read_enable;
+  logic [ROW_W-1:0] read_addr;
 
-  assign want = sample_request || pending;
-  assign want_row = sample_request ? sample_row : pending_row;
+  assign want        = sample_request || pending;
+  assign want_row    = sample_request ? sample_row : pending_row;
   assign sample_read = want && !hit;
   assign read_enable = hit || sample_read;
-  assign read_addr = hit ? hit_row : want_row;
-  assign late_hit = want && hit && (hit_row == want_row);
-  assign late_next   = (LATE_W + 1)'(sample_request ? '0 : late) +
-      (LATE_W + 1)'(late_hit ? hit_amount : '0);
-  assign sample_late = late;
+  assign read_addr   = hit ? hit_row : want_row;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending     <= 1'b0;
       pending_row <= '0;
-      late        <= '0;
     end else begin
       pending     <= want && hit;
       pending_row <= want_row;
-      if (sample_request || pending) begin
-        late <= late_next[LATE_W-1:0];
-      end
     end
   end
 
@@ -161,8 +147,6 @@ module hfh_csr_bank #(
   else $error("hfh_csr_bank: increment of zero");
   assert property (@(posedge clk) disable iff (!rst_n) sample_request |-> !pending && !m_sample)
   else $error("hfh_csr_bank: sample requested while one is open");
-  assert property (@(posedge clk) disable iff (!rst_n) want |-> !late_next[LATE_W])
-  else $error("hfh_csr_bank: late count overflowed");
   assert property (@(posedge clk) disable iff (!rst_n) m_sample |-> !m_increment)
   else $error("hfh_csr_bank: sample and increment in one read");
 `endif

@@ -1,8 +1,10 @@
-// Statistics counters in SRAM fed from short per-source queues, with channel counters in banks.
+// Statistics counters in SRAM fed from short queues beside each lane, with channel counters in banks.
 module hfh_csr_stats #(
-    parameter int unsigned SOURCES = 32,
+    parameter int unsigned SOURCES = hfh_stats_pkg::TOP_SOURCES,
     parameter int unsigned CHANNELS = hfh_pkg::MAX_CHANNELS,
-    parameter hfh_stats_pkg::bank_map_t BANK_MAP = hfh_stats_pkg::NO_BANKS,
+    parameter hfh_stats_pkg::bank_map_t BANK_MAP = hfh_stats_pkg::TOP_BANKS,
+    parameter hfh_stats_pkg::lane_mask_t DEEP = hfh_stats_pkg::TOP_DEEP,  // four entries, else one
+    parameter hfh_stats_pkg::lane_mask_t BANK_ONLY = hfh_stats_pkg::TOP_BANK_ONLY,  // no entry
     localparam int unsigned COUNTERS = hfh_pkg::STAT_COUNTERS,
     localparam int unsigned ID_W = hfh_pkg::STAT_ID_W
 ) (
@@ -24,45 +26,30 @@ module hfh_csr_stats #(
   import hfh_stats_pkg::BANKS;
   import hfh_stats_pkg::INDEX_W;
 
-  // Every source and the host get a two-cycle turn at least once in TURN cycles. An entry waits at
-  // most ENTRIES turns and takes at most one increment a cycle, which sizes AMOUNT_W.
+  // Every lane with an entry and the host get a two-cycle turn at least once in TURN cycles. An
+  // entry waits at most ENTRIES turns and takes at most one increment a cycle, which sizes AMOUNT_W.
   localparam int unsigned ENTRIES = 4;
   localparam int unsigned PARTIES = SOURCES + 1;
   localparam int unsigned HOST = SOURCES;
   localparam int unsigned TURN = 2 * PARTIES;
   localparam int unsigned AMOUNT_W = $clog2(ENTRIES * (TURN + 4) + 1);
   localparam int unsigned PARTY_W = $clog2(PARTIES);
-  localparam int unsigned GROUP = 8;
-  localparam int unsigned GROUPS = (SOURCES + GROUP - 1) / GROUP;
-  localparam int unsigned HELD_W = AMOUNT_W + $clog2(ENTRIES);
-  localparam int unsigned GROUP_W = HELD_W + $clog2(GROUP);
-  localparam int unsigned PENDING_W = GROUP_W + $clog2(GROUPS + 1);
 
   typedef struct packed {
     logic [ID_W-1:0]     id;
     logic [AMOUNT_W-1:0] amount;
   } pending_t;
 
-  // INPUT STAGE
-  stat_inc_t incoming[SOURCES];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int source = 0; source < int'(SOURCES); source++) begin
-        incoming[source] <= '0;
-      end
-    end else begin
-      incoming <= increments;
-    end
-  end
+  function automatic int unsigned depth_of(input logic [5:0] source);
+    return BANK_ONLY[source] ? 0 : DEEP[source] ? ENTRIES : 1;
+  endfunction
 
   // CHANNEL BANKS
   // A pulse of a channel counter on a bank's lane goes to that bank, and every other pulse to the
-  // source's queue. The lanes of one bank pulse together only for one counter, so a bank takes
+  // lane's queue. The lanes of one bank pulse together only for one counter, so a bank takes
   // every one of them in the cycle they arrive.
   localparam int unsigned ROW_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
   localparam int unsigned BANK_AMOUNT_W = 3;
-  localparam int unsigned LATE_W = 7;
   localparam int unsigned BANK_WAIT_LIMIT = 16;
 
   if (SOURCES > hfh_stats_pkg::MAX_SOURCES) begin : g_too_many_sources
@@ -96,21 +83,20 @@ module hfh_csr_stats #(
   logic [  BANKS-1:0] sample_request;
   logic [  BANKS-1:0] sample_done;
   logic [       63:0] sample_value   [BANKS];
-  logic [ LATE_W-1:0] sample_late    [BANKS];
   logic [  ROW_W-1:0] sample_row;
 
   always_comb begin
     banked = '0;
     for (int bank = 0; bank < int'(BANKS); bank++) begin
       for (int source = 0; source < int'(SOURCES); source++) begin
-        bank_take[bank][source] = BANK_MAP[bank].lanes[source] && incoming[source].valid
-            && banked_id(incoming[source].id) &&
-            incoming[source].id[INDEX_W-1:0] == BANK_MAP[bank].index;
+        bank_take[bank][source] = BANK_MAP[bank].lanes[source] && increments[source].valid
+            && banked_id(increments[source].id) &&
+            increments[source].id[INDEX_W-1:0] == BANK_MAP[bank].index;
       end
       banked = banked | bank_take[bank];
     end
     for (int source = 0; source < int'(SOURCES); source++) begin
-      queued[source] = incoming[source].valid && !banked[source];
+      queued[source] = increments[source].valid && !banked[source];
     end
   end
 
@@ -133,7 +119,7 @@ module hfh_csr_stats #(
         hit_amount = '0;
         for (int source = 0; source < int'(SOURCES); source++) begin
           if (bank_take[bank][source]) begin
-            hit_row    = hit_row | channel_of(incoming[source].id);
+            hit_row    = hit_row | channel_of(increments[source].id);
             hit_amount = hit_amount + 1'b1;
           end
         end
@@ -142,7 +128,6 @@ module hfh_csr_stats #(
       hfh_csr_bank #(
           .ROWS      (CHANNELS),
           .AMOUNT_W  (BANK_AMOUNT_W),
-          .LATE_W    (LATE_W),
           .WAIT_LIMIT(BANK_WAIT_LIMIT)
       ) u_bank (
           .clk           (clk),
@@ -154,14 +139,13 @@ module hfh_csr_stats #(
           .sample_row    (sample_row),
           .sample_done   (sample_done[bank]),
           .sample_value  (sample_value[bank]),
-          .sample_late   (sample_late[bank]),
           .clearing      (bank_clearing[bank])
       );
 
 `ifdef HFH_ASSERT
       for (genvar source = 0; source < SOURCES; source++) begin : g_lane_assert
         assert property (@(posedge clk) disable iff (!rst_n) bank_take[bank][source] |-> channel_of(
-            incoming[source].id
+            increments[source].id
         ) == hit_row)
         else $error("hfh_csr_stats: bank %0d took two counters in one cycle", bank);
       end
@@ -170,91 +154,110 @@ module hfh_csr_stats #(
       assign bank_clearing[bank] = 1'b0;
       assign sample_done[bank]   = 1'b0;
       assign sample_value[bank]  = '0;
-      assign sample_late[bank]   = '0;
     end
   end
 
-  // SOURCE QUEUES
+  // LANE QUEUES
   // A repeat of a held id adds to its entry, a new id takes the first free entry, and each turn
-  // folds the head entry into the SRAM.
-  pending_t               slot      [SOURCES] [ENTRIES];
-  logic     [ENTRIES-1:0] slot_used [SOURCES];
-  logic                   take      [SOURCES];
+  // folds the head entry into the SRAM. An entry present when a host read arrives is marked, and
+  // the read waits until every marked entry has been folded.
+  pending_t               head_of  [SOURCES];
+  logic                   take     [SOURCES];
   logic     [SOURCES-1:0] lost;
   logic     [SOURCES-1:0] saturated;
   logic     [SOURCES-1:0] waiting;
+  logic     [SOURCES-1:0] marked;
+  logic                   mark_now;
 
   for (genvar source = 0; source < SOURCES; source++) begin : g_source
-    pending_t               shifted      [ENTRIES];
-    logic     [ENTRIES-1:0] shifted_used;
-    pending_t               next_slot    [ENTRIES];
-    logic     [ENTRIES-1:0] next_used;
+    localparam int unsigned DEPTH = depth_of(6'(source));
 
-    assign waiting[source] = slot_used[source][0];
+    if (DEPTH == 0) begin : g_none
+      assign head_of[source]   = '0;
+      assign waiting[source]   = 1'b0;
+      assign marked[source]    = 1'b0;
+      assign lost[source]      = queued[source];
+      assign saturated[source] = 1'b0;
+    end else begin : g_queue
+      pending_t             slot        [DEPTH];
+      logic     [DEPTH-1:0] slot_used;
+      logic     [DEPTH-1:0] slot_mark;
+      pending_t             shifted     [DEPTH];
+      logic     [DEPTH-1:0] shifted_used;
+      logic     [DEPTH-1:0] shifted_mark;
+      pending_t             next_slot   [DEPTH];
+      logic     [DEPTH-1:0] next_used;
 
-    always_comb begin
-      logic placed;
+      assign head_of[source] = slot[0];
+      assign waiting[source] = slot_used[0];
+      assign marked[source]  = |slot_mark;
 
-      // Head leaves on its turn
-      for (int entry = 0; entry < int'(ENTRIES); entry++) begin
-        if (take[source]) begin
-          shifted[entry] = (entry == int'(ENTRIES) - 1) ? '0 : slot[source][entry+1];
-          shifted_used[entry] = (entry == int'(ENTRIES) - 1) ? 1'b0 : slot_used[source][entry+1];
+      always_comb begin
+        logic placed;
+
+        // Head leaves on its turn
+        for (int entry = 0; entry < int'(DEPTH); entry++) begin
+          if (take[source]) begin
+            shifted[entry]      = (entry == int'(DEPTH) - 1) ? '0 : slot[entry+1];
+            shifted_used[entry] = (entry == int'(DEPTH) - 1) ? 1'b0 : slot_used[entry+1];
+            shifted_mark[entry] = (entry == int'(DEPTH) - 1) ? 1'b0 : slot_mark[entry+1];
+          end else begin
+            shifted[entry]      = slot[entry];
+            shifted_used[entry] = slot_used[entry];
+            shifted_mark[entry] = slot_mark[entry];
+          end
+        end
+
+        // Merge or append
+        next_slot = shifted;
+        next_used = shifted_used;
+        placed    = 1'b0;
+        if (queued[source]) begin
+          for (int entry = 0; entry < int'(DEPTH); entry++) begin
+            if (!placed && shifted_used[entry] && shifted[entry].id == increments[source].id
+                && shifted[entry].amount != '1) begin
+              next_slot[entry].amount = shifted[entry].amount + 1'b1;
+              placed = 1'b1;
+            end
+          end
+          for (int entry = 0; entry < int'(DEPTH); entry++) begin
+            if (!placed && !shifted_used[entry]) begin
+              next_slot[entry] = '{id: increments[source].id, amount: AMOUNT_W'(1)};
+              next_used[entry] = 1'b1;
+              placed = 1'b1;
+            end
+          end
+        end
+        lost[source] = queued[source] && !placed;
+      end
+
+      always_comb begin
+        saturated[source] = 1'b0;
+        for (int entry = 0; entry < int'(DEPTH); entry++) begin
+          if (slot_used[entry] && slot[entry].amount == '1) begin
+            saturated[source] = 1'b1;
+          end
+        end
+      end
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_used <= '0;
+          slot_mark <= '0;
+          for (int entry = 0; entry < int'(DEPTH); entry++) begin
+            slot[entry] <= '0;
+          end
         end else begin
-          shifted[entry] = slot[source][entry];
-          shifted_used[entry] = slot_used[source][entry];
-        end
-      end
-
-      // Merge or append
-      next_slot = shifted;
-      next_used = shifted_used;
-      placed    = 1'b0;
-      if (queued[source]) begin
-        for (int entry = 0; entry < int'(ENTRIES); entry++) begin
-          if (!placed && shifted_used[entry] && shifted[entry].id == incoming[source].id
-              && shifted[entry].amount != '1) begin
-            next_slot[entry].amount = shifted[entry].amount + 1'b1;
-            placed = 1'b1;
-          end
-        end
-        for (int entry = 0; entry < int'(ENTRIES); entry++) begin
-          if (!placed && !shifted_used[entry]) begin
-            next_slot[entry] = '{id: incoming[source].id, amount: AMOUNT_W'(1)};
-            next_used[entry] = 1'b1;
-            placed = 1'b1;
-          end
-        end
-      end
-      lost[source] = queued[source] && !placed;
-    end
-
-    always_comb begin
-      saturated[source] = 1'b0;
-      for (int entry = 0; entry < int'(ENTRIES); entry++) begin
-        if (slot_used[source][entry] && slot[source][entry].amount == '1) begin
-          saturated[source] = 1'b1;
-        end
-      end
-    end
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        slot_used[source] <= '0;
-        for (int entry = 0; entry < int'(ENTRIES); entry++) begin
-          slot[source][entry] <= '0;
-        end
-      end else begin
-        slot_used[source] <= next_used;
-        for (int entry = 0; entry < int'(ENTRIES); entry++) begin
-          slot[source][entry] <= next_slot[entry];
+          slot_used <= next_used;
+          slot_mark <= mark_now ? next_used : shifted_mark;
+          slot      <= next_slot;
         end
       end
     end
   end
 
   // TURN ORDER
-  // Round robin over the sources and the host. The choice is registered every cycle and used in
+  // Round robin over the lanes and the host. The choice is registered every cycle and used in
   // the read phase, so it always reflects the previous turn's take.
   typedef enum logic [1:0] {
     PHASE_CLEAR,
@@ -273,8 +276,14 @@ module hfh_csr_stats #(
   logic                 turn_valid;
   logic                 host_turn;
   logic                 fold_turn;
+  logic                 host_open;
+  logic                 host_ready;
+  logic                 read_busy;
 
-  assign requests = {read_valid, waiting};
+  // A read is open from its first cycle to its turn, and its turn waits for the marked entries
+  assign mark_now   = read_valid && !host_open && !read_busy;
+  assign host_ready = read_valid && host_open && !(|marked);
+  assign requests   = {host_ready, waiting};
 
   always_comb begin
     for (int party = 0; party < int'(PARTIES); party++) begin
@@ -291,13 +300,23 @@ module hfh_csr_stats #(
 
   assign pick_valid = |requests;
 
-  assign host_turn  = (phase == PHASE_READ) && turn_valid && (turn == PARTY_W'(HOST));
+  assign host_turn  = (phase == PHASE_READ) && turn_valid && (turn == PARTY_W'(HOST)) && host_ready;
   assign fold_turn  = (phase == PHASE_READ) && turn_valid && (turn != PARTY_W'(HOST));
   assign read_ready = host_turn;
 
   always_comb begin
     for (int source = 0; source < int'(SOURCES); source++) begin
       take[source] = fold_turn && (turn == PARTY_W'(source));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_open <= 1'b0;
+    end else if (host_turn) begin
+      host_open <= 1'b0;
+    end else if (mark_now) begin
+      host_open <= 1'b1;
     end
   end
 
@@ -316,7 +335,7 @@ module hfh_csr_stats #(
     head = '0;
     for (int source = 0; source < int'(SOURCES); source++) begin
       if (turn == PARTY_W'(source)) begin
-        head = slot[source][0];
+        head = head_of[source];
       end
     end
   end
@@ -397,30 +416,22 @@ module hfh_csr_stats #(
   assign clearing = (phase == PHASE_CLEAR) || (|bank_clearing);
 
   // HOST READ
-  // The host's turn reads the SRAM and, in the same cycle, every queued count of the counter, so
-  // the sum is exact for the increments queued by then. The banks of a channel counter are
-  // sampled later and take off what they counted since the turn.
-  logic [   HELD_W-1:0] held         [SOURCES];
-  logic [  GROUP_W-1:0] group_sum    [ GROUPS];
-  logic [PENDING_W-1:0] pending;
-  logic [         63:0] stored;
-  logic [          2:0] host_stage;
+  // The SRAM word of the host turn already holds every entry marked at the request. The banks of
+  // a channel counter are sampled from the turn on, when each first has a cycle without an
+  // increment, and the two parts are added.
+  logic             stored_valid;
+  logic [     63:0] stored;
   logic [    BANKS-1:0] outstanding;
-  logic [         63:0] part_value   [      2];
-  logic [   LATE_W-1:0] part_late    [      2];
-  logic [         63:0] queued_part;
-  logic                 queued_ready;
-  logic [         63:0] bank_part;
-  logic [         63:0] net_part;
-  logic                 finishing;
-  logic                 finish;
-  logic                 read_banked;
-  logic                 read_busy;
+  logic [     63:0] part_value  [2];
+  logic [     63:0] bank_part;
+  logic             finish;
+  logic             finishing;
+  logic             read_banked;
 
   assign read_banked = banked_id(read_id);
   assign sample_row  = channel_of(read_id);
-  assign finish      = queued_ready && (outstanding == '0);
-  assign read_busy   = (host_stage != '0) || queued_ready || finishing || (outstanding != '0);
+  assign finish      = stored_valid && (outstanding == '0) && !finishing;
+  assign read_busy   = host_open || stored_valid || finishing || read_done || (outstanding != '0);
 
   always_comb begin
     for (int bank = 0; bank < int'(BANKS); bank++) begin
@@ -435,110 +446,55 @@ module hfh_csr_stats #(
       outstanding <= '0;
       for (int part = 0; part < 2; part++) begin
         part_value[part] <= '0;
-        part_late[part]  <= '0;
       end
     end else begin
       outstanding <= (outstanding | sample_request) & ~sample_done;
       for (int part = 0; part < 2; part++) begin
-        logic [      63:0] value;
-        logic [LATE_W-1:0] late;
-        logic              seen;
+        logic [63:0] value;
+        logic        seen;
         value = '0;
-        late  = '0;
         seen  = 1'b0;
         for (int bank = 0; bank < int'(BANKS); bank++) begin
           if (sample_done[bank] && part_of(bank) == part) begin
             value = value | sample_value[bank];
-            late  = late | sample_late[bank];
             seen  = 1'b1;
           end
         end
         if (host_turn) begin
           part_value[part] <= '0;
-          part_late[part]  <= '0;
         end else if (seen) begin
           part_value[part] <= value;
-          part_late[part]  <= late;
         end
       end
     end
   end
 
+  logic host_read_cycle;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_stage   <= '0;
-      read_done    <= 1'b0;
-      read_data    <= '0;
-      stored       <= '0;
-      pending      <= '0;
-      queued_part  <= '0;
-      queued_ready <= 1'b0;
-      bank_part    <= '0;
-      net_part     <= '0;
-      finishing    <= 1'b0;
-      for (int source = 0; source < int'(SOURCES); source++) begin
-        held[source] <= '0;
-      end
-      for (int group = 0; group < int'(GROUPS); group++) begin
-        group_sum[group] <= '0;
-      end
+      host_read_cycle <= 1'b0;
+      stored_valid    <= 1'b0;
+      stored          <= '0;
+      bank_part       <= '0;
+      finishing       <= 1'b0;
+      read_done       <= 1'b0;
+      read_data       <= '0;
     end else begin
-      host_stage <= {host_stage[1:0], host_turn};
-      finishing  <= finish;
-      read_done  <= finishing;
-
-      // Queued counts of the counter
-      if (host_turn) begin
-        for (int source = 0; source < int'(SOURCES); source++) begin
-          logic [HELD_W-1:0] sum;
-          sum = '0;
-          for (int entry = 0; entry < int'(ENTRIES); entry++) begin
-            if (slot_used[source][entry] && slot[source][entry].id == read_id) begin
-              sum = sum + HELD_W'(slot[source][entry].amount);
-            end
-          end
-          held[source] <= sum;
-        end
-      end
-
-      // Sum by groups
-      if (host_stage[0]) begin
-        stored <= ram_rdata;
-        for (int group = 0; group < int'(GROUPS); group++) begin
-          logic [GROUP_W-1:0] sum;
-          sum = '0;
-          for (int member = 0; member < int'(GROUP); member++) begin
-            if (group * GROUP + member < int'(SOURCES)) begin
-              sum = sum + GROUP_W'(held[group*GROUP+member]);
-            end
-          end
-          group_sum[group] <= sum;
-        end
-      end
-
-      if (host_stage[1]) begin
-        logic [PENDING_W-1:0] sum;
-        sum = '0;
-        for (int group = 0; group < int'(GROUPS); group++) begin
-          sum = sum + PENDING_W'(group_sum[group]);
-        end
-        pending <= sum;
-      end
-
-      if (host_stage[2]) begin
-        queued_part  <= stored + 64'(pending);
-        queued_ready <= 1'b1;
+      host_read_cycle <= host_turn;
+      finishing       <= finish;
+      read_done       <= finishing;
+      if (host_read_cycle) begin
+        stored       <= ram_rdata;
+        stored_valid <= 1'b1;
       end else if (finish) begin
-        queued_ready <= 1'b0;
+        stored_valid <= 1'b0;
       end
-
-      // Sum of the parts
       if (finish) begin
         bank_part <= part_value[0] + part_value[1];
-        net_part  <= queued_part - 64'({1'b0, part_late[0]} + {1'b0, part_late[1]});
       end
       if (finishing) begin
-        read_data <= bank_part + net_part;
+        read_data <= stored + bank_part;
       end
     end
   end
@@ -553,8 +509,8 @@ module hfh_csr_stats #(
   end
   assert property (@(posedge clk) disable iff (!rst_n) read_valid && read_ready |-> read_id < ID_W'(COUNTERS))
   else $error("hfh_csr_stats: counter id out of range");
-  assert property (@(posedge clk) disable iff (!rst_n) host_turn |-> !update_valid && !read_busy)
-  else $error("hfh_csr_stats: host read overlaps a fold or an earlier read");
+  assert property (@(posedge clk) disable iff (!rst_n) host_turn |-> !update_valid)
+  else $error("hfh_csr_stats: host read overlaps a fold");
   assert property (@(posedge clk) disable iff (!rst_n) (sample_done & ~outstanding) == '0)
   else $error("hfh_csr_stats: bank sample nobody asked for");
   assert property (@(posedge clk) disable iff (!rst_n) read_valid && !read_ready |=> read_valid && $stable(

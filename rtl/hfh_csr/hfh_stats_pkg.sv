@@ -1,4 +1,4 @@
-// Layout of the channel counter banks in the statistics engine.
+// Statistics lanes of the top and the layout of the channel counter banks.
 package hfh_stats_pkg;
 
   import hfh_pkg::*;
@@ -61,5 +61,34 @@ package hfh_stats_pkg;
     map[14] = '{index: INDEX_W'(STAT_CHAN_MESSAGES), lanes: lane(book_message)};
     return map;
   endfunction
+
+  // LANES OF HFH_TOP
+  localparam int unsigned RX_LANES = 5;
+  localparam int unsigned RX_INIT_DROP_LANE = 4;
+  localparam int unsigned HDR_LANES = 2;
+  localparam int unsigned ARB_LANES = 4;
+  localparam int unsigned RX_BASE = 0;
+  localparam int unsigned HDR_BASE = RX_BASE + PORTS * RX_LANES;
+  localparam int unsigned ARB_BASE = HDR_BASE + PORTS * HDR_LANES;
+  localparam int unsigned CHAN_LANE = ARB_BASE + ARB_LANES;
+  localparam int unsigned GAP_LANE = CHAN_LANE + 1;
+  localparam int unsigned FLD_LANE = CHAN_LANE + 2;
+  localparam int unsigned SYM_LANE = CHAN_LANE + 3;
+  localparam int unsigned STALE_LANE = CHAN_LANE + 4;
+  localparam int unsigned RECORD_LANE = CHAN_LANE + 5;
+  localparam int unsigned CONFLATED_LANE = CHAN_LANE + 6;
+  localparam int unsigned MESSAGE_LANE = CHAN_LANE + 7;
+  localparam int unsigned EVENT_LANE = CHAN_LANE + 8;
+  localparam int unsigned TOP_SOURCES = EVENT_LANE + 1;
+
+  localparam bank_map_t TOP_BANKS = channel_banks(
+      ARB_BASE, ARB_LANES, GAP_LANE, FLD_LANE, SYM_LANE, STALE_LANE, MESSAGE_LANE
+  );
+
+  // The lanes of hfh_arb name STAT_PORT_DISABLED of any port outside the banks
+  localparam lane_mask_t TOP_DEEP = lane_mask_t'({ARB_LANES{1'b1}}) << ARB_BASE;
+
+  localparam lane_mask_t TOP_BANK_ONLY = lane(FLD_LANE) | lane(SYM_LANE) | lane(STALE_LANE) |
+      lane(MESSAGE_LANE);
 
 endpackage

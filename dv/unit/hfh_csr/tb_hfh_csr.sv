@@ -30,6 +30,9 @@ module tb_hfh_csr;
   logic                             rvalid;
   logic                             rready;
   time_t                            ptp_time;
+  logic                             chan_cfg_wr_valid;
+  chan_cfg_wr_t                     chan_cfg_wr;
+  logic                             cfg_init_done;
   chan_cfg_t                        chan_cfg        [ MAX_CHANNELS];
   template_t                        templates       [MAX_TEMPLATES];
   logic                             accept;
@@ -58,8 +61,11 @@ module tb_hfh_csr;
   logic                             irq;
 
   hfh_csr #(
-      .CFG         (CFG),
-      .STAT_SOURCES(SOURCES)
+      .CFG           (CFG),
+      .STAT_SOURCES  (SOURCES),
+      .STAT_BANK_MAP (hfh_stats_pkg::NO_BANKS),
+      .STAT_DEEP     ('1),
+      .STAT_BANK_ONLY('0)
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -81,9 +87,12 @@ module tb_hfh_csr;
       .s_axil_rvalid  (rvalid),
       .s_axil_rready  (rready),
       .ptp_time       (ptp_time),
+      .chan_cfg_wr_valid(chan_cfg_wr_valid),
+      .chan_cfg_wr      (chan_cfg_wr),
       .chan_cfg       (chan_cfg),
       .templates      (templates),
       .accept         (accept),
+      .cfg_init_done  (cfg_init_done),
       .chan_host_valid(chan_host_valid),
       .fld_host_valid (fld_host_valid),
       .sym_host_valid (sym_host_valid),
@@ -170,18 +179,106 @@ module tb_hfh_csr;
     end
   endtask
 
-  // Both channels must stay closed for two cycles after reset and take a waiting read in the third
+  // The unit takes its reset already synchronized. Both channels stay closed in the cycle its
+  // reset ends and take a waiting read at the second edge after it.
   task automatic check_wake();
-    repeat (2) begin
-      @(posedge clk);
-      if (arready || awready || wready) begin
-        $error("AXI4-Lite ready within two cycles of reset");
-        errors++;
-      end
+    @(posedge clk);
+    if (arready || awready || wready) begin
+      $error("AXI4-Lite ready in the cycle reset ends");
+      errors++;
     end
     @(posedge clk);
     if (!arready) begin
-      $error("AXI4-Lite read not taken in the third cycle after reset");
+      $error("AXI4-Lite read not taken at the second edge after reset");
+      errors++;
+    end
+  endtask
+
+  // CONFIGURATION BROADCAST MODEL
+  // Every channel is broadcast once with its reset value after reset, in channel order and before
+  // cfg_init_done, then once for every write of a channel word with the channel's whole new word.
+  localparam logic [31:0] CFG_WORD_MASK[3] = '{32'h0000_7777, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
+
+  typedef struct {
+    int unsigned channel;
+    logic [31:0] words[3];
+  } cfg_expect_t;
+
+  logic        [31:0] cfg_model    [MAX_CHANNELS][3];
+  cfg_expect_t        cfg_expected [$];
+  int unsigned        walk_next;
+  int unsigned        cfg_broadcasts;
+
+  function automatic logic [31:0] cfg_word_of(input chan_cfg_t value, input int word);
+    logic [31:0] result;
+    result = '0;
+    unique case (word)
+      0: begin
+        result[0]     = value.enable;
+        result[2:1]   = value.arb_mode;
+        result[6:4]   = value.template_id;
+        result[10:8]  = value.venue;
+        result[12]    = value.key_kind;
+        result[13]    = value.replay_on;
+        result[14]    = value.every_change;
+      end
+      1: result = {value.ahead_cap, value.wait_window};
+      default: result = value.recovery_timeout;
+    endcase
+    return result;
+  endfunction
+
+  always @(negedge rst_n) begin
+    walk_next = 0;
+    cfg_expected.delete();
+    for (int channel = 0; channel < int'(MAX_CHANNELS); channel++) begin
+      for (int word = 0; word < 3; word++) cfg_model[channel][word] = '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && chan_cfg_wr_valid) begin
+      cfg_broadcasts++;
+      if (walk_next < CFG.channels) begin
+        if (chan_cfg_wr.channel != chan_t'(walk_next) || chan_cfg_wr.cfg != '0 || cfg_init_done) begin
+          $error("reset broadcast %0d: channel %0d, word %h, init done %0d", walk_next,
+                 chan_cfg_wr.channel, chan_cfg_wr.cfg, cfg_init_done);
+          errors++;
+        end
+        walk_next++;
+      end else if (cfg_expected.size() == 0) begin
+        $error("broadcast of channel %0d without a write", chan_cfg_wr.channel);
+        errors++;
+      end else begin
+        cfg_expect_t want;
+        want = cfg_expected.pop_front();
+        if (chan_cfg_wr.channel != chan_t'(want.channel)
+            || cfg_word_of(chan_cfg_wr.cfg, 0) != want.words[0]
+            || cfg_word_of(chan_cfg_wr.cfg, 1) != want.words[1]
+            || cfg_word_of(chan_cfg_wr.cfg, 2) != want.words[2]) begin
+          $error("broadcast of channel %0d: got %h for channel %0d", want.channel, chan_cfg_wr.cfg,
+                 chan_cfg_wr.channel);
+          errors++;
+        end
+      end
+    end
+  end
+
+  // A write of a channel word, with the broadcast it must cause
+  task automatic write_chan(input int unsigned channel, input int word, input logic [31:0] value,
+                            input logic [3:0] strobe = 4'hF);
+    logic        [ 1:0] response;
+    logic        [31:0] bytes;
+    cfg_expect_t        want;
+    for (int lane = 0; lane < 4; lane++) bytes[lane*8+:8] = {8{strobe[lane]}};
+    cfg_model[channel][word] = ((cfg_model[channel][word] & ~bytes) | (value & bytes)) &
+        CFG_WORD_MASK[word];
+    want.channel = channel;
+    for (int index = 0; index < 3; index++) want.words[index] = cfg_model[channel][index];
+    cfg_expected.push_back(want);
+    write32(CHAN_BASE + 20'(CHAN_STRIDE * channel + 4 * word), value, strobe, response);
+    if (response !== 2'b00) begin
+      $error("channel %0d word %0d write refused", channel, word);
       errors++;
     end
   endtask
@@ -401,7 +498,10 @@ module tb_hfh_csr;
   bit                   wide_finished = 1'b0;
 
   hfh_csr_stats #(
-      .SOURCES(WIDE)
+      .SOURCES  (WIDE),
+      .BANK_MAP (hfh_stats_pkg::NO_BANKS),
+      .DEEP     ('1),
+      .BANK_ONLY('0)
   ) u_wide (
       .clk       (clk),
       .rst_n     (wide_rst_n),
@@ -486,22 +586,19 @@ module tb_hfh_csr;
   // ENGINE WITH CHANNEL BANKS AT PEAK RATE
   // A third engine has the top's sources and banks. Every source pulses at the highest rate the
   // specification allows, and every read is compared exactly with the count at the engine's turn.
-  localparam int unsigned PEAK_SOURCES = 41;
-  localparam int unsigned PEAK_ARB = 28;
-  localparam int unsigned PEAK_ARB_LANES = 4;
-  localparam int unsigned PEAK_CHAN = 32;
-  localparam int unsigned PEAK_GAP = 33;
-  localparam int unsigned PEAK_FLD = 34;
-  localparam int unsigned PEAK_SYM = 35;
-  localparam int unsigned PEAK_STALE = 36;
-  localparam int unsigned PEAK_RECORD = 37;
-  localparam int unsigned PEAK_CONFLATED = 38;
-  localparam int unsigned PEAK_MESSAGE = 39;
-  localparam int unsigned PEAK_EVENT = 40;
+  localparam int unsigned PEAK_SOURCES = hfh_stats_pkg::TOP_SOURCES;
+  localparam int unsigned PEAK_ARB = hfh_stats_pkg::ARB_BASE;
+  localparam int unsigned PEAK_ARB_LANES = hfh_stats_pkg::ARB_LANES;
+  localparam int unsigned PEAK_CHAN = hfh_stats_pkg::CHAN_LANE;
+  localparam int unsigned PEAK_GAP = hfh_stats_pkg::GAP_LANE;
+  localparam int unsigned PEAK_FLD = hfh_stats_pkg::FLD_LANE;
+  localparam int unsigned PEAK_SYM = hfh_stats_pkg::SYM_LANE;
+  localparam int unsigned PEAK_STALE = hfh_stats_pkg::STALE_LANE;
+  localparam int unsigned PEAK_RECORD = hfh_stats_pkg::RECORD_LANE;
+  localparam int unsigned PEAK_CONFLATED = hfh_stats_pkg::CONFLATED_LANE;
+  localparam int unsigned PEAK_MESSAGE = hfh_stats_pkg::MESSAGE_LANE;
+  localparam int unsigned PEAK_EVENT = hfh_stats_pkg::EVENT_LANE;
   localparam int unsigned FLD_RUN = 8;
-  localparam hfh_stats_pkg::bank_map_t PEAK_BANKS = hfh_stats_pkg::channel_banks(
-      PEAK_ARB, PEAK_ARB_LANES, PEAK_GAP, PEAK_FLD, PEAK_SYM, PEAK_STALE, PEAK_MESSAGE
-  );
 
   logic                 peak_rst_n;
   stat_inc_t            peak_inc          [PEAK_SOURCES];
@@ -515,15 +612,18 @@ module tb_hfh_csr;
   longint unsigned      peak_history      [longint unsigned];
   int unsigned          peak_watched;
   longint unsigned      peak_cycle = 0;
-  longint unsigned      peak_turn;
+  longint unsigned      peak_request;
+  longint unsigned      peak_answer;
   bit                   peak_streaming = 1'b0;
   bit                   peak_finished = 1'b0;
   int unsigned          peak_reads;
 
   hfh_csr_stats #(
-      .SOURCES (PEAK_SOURCES),
-      .CHANNELS(CFG.channels),
-      .BANK_MAP(PEAK_BANKS)
+      .SOURCES  (PEAK_SOURCES),
+      .CHANNELS (CFG.channels),
+      .BANK_MAP (hfh_stats_pkg::TOP_BANKS),
+      .DEEP     (hfh_stats_pkg::TOP_DEEP),
+      .BANK_ONLY(hfh_stats_pkg::TOP_BANK_ONLY)
   ) u_peak (
       .clk       (clk),
       .rst_n     (peak_rst_n),
@@ -536,10 +636,7 @@ module tb_hfh_csr;
       .clearing  (peak_clearing)
   );
 
-  always @(posedge clk) begin
-    if (peak_read_valid && peak_read_ready) peak_turn = peak_cycle;
-    peak_cycle <= peak_cycle + 1;
-  end
+  always @(posedge clk) peak_cycle <= peak_cycle + 1;
 
   function automatic int unsigned chan_id(input int unsigned channel, input int unsigned index);
     return CHAN_STAT_BASE + 16 * channel + index;
@@ -637,19 +734,22 @@ module tb_hfh_csr;
     @(negedge clk);
     peak_read_valid = 1'b1;
     peak_read_id    = STAT_ID_W'(id);
+    peak_request    = peak_cycle;
     do @(posedge clk); while (!peak_read_ready);
     @(negedge clk);
     peak_read_valid = 1'b0;
     do @(posedge clk); while (!peak_read_done);
+    peak_answer = peak_cycle;
     value = peak_read_data;
   endtask
 
-  // Reads back to back while the sources run. The value must hold exactly the pulses presented
-  // two or more cycles before the engine's turn.
+  // Reads back to back while the sources run. The value must hold every pulse presented up to
+  // the cycle that raised the request and none presented after the cycle of the answer.
   task automatic peak_read_live();
     while (peak_streaming) begin
       longint unsigned value;
-      longint unsigned want;
+      longint unsigned floor_count;
+      longint unsigned ceiling_count;
       unique case ($urandom_range(3))
         0: peak_watched = chan_id($urandom_range(CFG.channels - 1), STAT_CHAN_SKIPPED);
         1: peak_watched = chan_id($urandom_range(CFG.channels - 1), STAT_CHAN_MESSAGES);
@@ -659,11 +759,13 @@ module tb_hfh_csr;
       peak_history.delete();
       repeat (3) @(negedge clk);
       peak_read(peak_watched, value);
-      if (!peak_history.exists(peak_turn - 2)) break;
-      want = peak_history[peak_turn-2];
+      if (!peak_history.exists(peak_request) || !peak_history.exists(peak_answer)) break;
+      floor_count   = peak_history[peak_request];
+      ceiling_count = peak_history[peak_answer];
       peak_reads++;
-      if (value != want) begin
-        $error("peak: live read of counter %0d got %0d want %0d", peak_watched, value, want);
+      if (value < floor_count || value > ceiling_count) begin
+        $error("peak: live read of counter %0d got %0d outside %0d to %0d", peak_watched, value,
+               floor_count, ceiling_count);
         errors++;
       end
     end
@@ -693,7 +795,7 @@ module tb_hfh_csr;
     @(negedge clk);
     while (peak_clearing) @(negedge clk);
     fork
-      peak_stream(60000);
+      peak_stream(120000);
       peak_read_live();
     join
     peak_check("peak rate with banks", 1'b0);
@@ -713,7 +815,7 @@ module tb_hfh_csr;
     while (peak_clearing) @(negedge clk);
     peak_check("zero after reset", 1'b1);
     fork
-      peak_stream(40000);
+      peak_stream(80000);
       peak_read_live();
     join
     peak_check("peak rate after reset", 1'b0);
@@ -781,9 +883,9 @@ module tb_hfh_csr;
       config_word = $urandom & 32'h7FFF;
       window_word = $urandom;
       recovery_word = $urandom;
-      write_ok(CHAN_BASE + 20'(CHAN_STRIDE * channel) + CHAN_CFG, config_word);
-      write_ok(CHAN_BASE + 20'(CHAN_STRIDE * channel) + CHAN_WINDOW, window_word);
-      write_ok(CHAN_BASE + 20'(CHAN_STRIDE * channel) + CHAN_RECOVERY, recovery_word);
+      write_chan(channel, 0, config_word);
+      write_chan(channel, 1, window_word);
+      write_chan(channel, 2, recovery_word);
       @(negedge clk);
       if (chan_cfg[channel].enable != config_word[CHAN_CFG_ENABLE]
           || chan_cfg[channel].arb_mode != config_word[CHAN_CFG_MODE+:2]
@@ -800,6 +902,22 @@ module tb_hfh_csr;
       end
       expect_read(CHAN_BASE + 20'(CHAN_STRIDE * channel) + CHAN_CFG, config_word & 32'h7777);
       expect_read(CHAN_BASE + 20'(CHAN_STRIDE * channel) + CHAN_WINDOW, window_word);
+    end
+
+    // Byte strobes on channel words, read back from the configuration RAM
+    for (int round = 0; round < 60; round++) begin
+      int unsigned channel;
+      int          word;
+      channel = $urandom_range(CFG.channels - 1);
+      word = $urandom_range(2);
+      write_chan(channel, word, $urandom, 4'($urandom_range(15)));
+      channel = $urandom_range(CFG.channels - 1);
+      word = $urandom_range(2);
+      expect_read(CHAN_BASE + 20'(CHAN_STRIDE * channel + 4 * word), cfg_model[channel][word]);
+    end
+    if (cfg_expected.size() != 0 || walk_next != CFG.channels) begin
+      $error("%0d broadcasts missing, reset walk at %0d", cfg_expected.size(), walk_next);
+      errors++;
     end
 
     // Byte strobes on a template word
@@ -984,6 +1102,10 @@ module tb_hfh_csr;
       end
     join
     expect_read(CHAN_BASE + CHAN_CFG, 32'h0);
+    if (walk_next != CFG.channels || !cfg_init_done) begin
+      $error("reset walk not finished after the first channel read: %0d", walk_next);
+      errors++;
+    end
 
     wait (wide_finished);
     wait (peak_finished);
