@@ -90,7 +90,7 @@ No port accepts a transfer while the logic behind it is in reset or initializing
 
 * ``rx_tready[p]`` is low while either reset of port p is asserted, and until both are released and the flush is complete. It also stays low until ``INIT_DONE`` and while ``REG_CTRL.ACCEPT`` is clear. It rises within 20 cycles of the slower of the two clocks after the last of these conditions ends, and from then on it stays high, because a MAC cannot be stalled. A MAC that cannot hold its frames while ``rx_tready`` is low drops them itself.
 * ``replay_tready`` is low from reset until ``INIT_DONE``.
-* ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low during reset and for the two cycles after ``rst_n`` rises. From the third cycle every register can be read and written. Table commands issued before ``INIT_DONE`` stay busy until it.
+* ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low during reset and rise at the third clock edge after ``rst_n`` rises. The core reset leaves its two-stage synchronizer at the second edge, and the readies are registered behind it. A transfer offered as ``rst_n`` rises is therefore taken at the fourth edge, and from then on every register can be read and written. Channel and template registers answer once their reset walk has finished, 64 cycles after reset. Table commands issued before ``INIT_DONE`` stay busy until it.
 * ``rec_tvalid``, ``evt_tvalid`` and ``irq`` are low during reset and in the first cycle after it.
 
 A transfer offered in the first cycle after a reset therefore waits on its ready signal, as the AXI handshake requires, and completes once ready rises. A test offers a transfer in that cycle on every port and checks that it is neither lost nor taken early.
@@ -1229,7 +1229,13 @@ Channel ``c`` has its registers at ``CHAN_BASE + 32 × c`` (``CHAN_BASE`` is 0x0
 
 A read of ``CHAN_NEXT_LO`` or ``CHAN_STATE`` is carried out as an operation of the decision engine in ``hfh_arb``, in decision order with the channel's own operations. ``CHAN_NEXT_LO`` returns ``next`` as it stands after every packet decision, packet end, abort and declaration of the channel that the engine took before the read, and before any that it took after. It latches the upper half for ``CHAN_NEXT_HI``. A read that meets traffic of the channel therefore returns ``next`` from before or after each of its packets, never a value from inside one. ``STARTED``, ``HOLE``, ``AHEAD_PAGES`` and ``BUFFER_PAGES`` come from the same operation. ``EPOCH``, ``MERGE_STALE``, ``SWEEPING`` and ``FRESH`` are the book's flags, and ``RECORD_OPEN`` and ``TOKEN_WAIT`` those of ``hfh_gap``, in the cycle the engine answers, so the bits of one read are not all sampled in one cycle. Headers go ahead of a waiting read until it has waited 15 cycles.
 
-``ENABLE`` gates the admission of new packets only. A disabled channel keeps its sequence state, its holes keep their windows, and its buffered packets and records go on as before. The other ``CHAN_CFG`` fields and ``CHAN_WINDOW`` may be changed only while the channel is disabled, and a template only while no enabled channel uses it. Other channels are never affected by such a change.
+``ENABLE`` gates the admission of new packets only. A disabled channel keeps its sequence state, its holes keep their windows, and its buffered packets and records go on as before.
+
+Every field of ``CHAN_CFG``, ``CHAN_WINDOW`` and ``CHAN_RECOVERY`` may be written while the channel runs. The new value applies to every packet of the channel whose first beat reaches ``hfh_arb`` after the write response, and a packet already in flight at the write may be handled with the old or the new value. Each packet takes its template, venue, key kind and output mode from its decision and carries them through decode, so every message of one packet is decoded and recorded under one configuration. A new ``WAIT_WINDOW`` applies to holes that open after the write response. ``REPLAY_ON``, the recovery timeout and ``AHEAD_CAP`` apply to the tokens, record checks and page counts that follow the write response. A replayed packet takes its template, venue, key kind and output mode when its header is admitted. A template may be changed only while no enabled channel uses it. Other channels are never affected by a write.
+
+The configuration is held where it is read. ``hfh_csr`` keeps the host-visible copy, and each unit that reads a channel's configuration keeps its own copy in the RAM that already holds its per-channel state. A register write is passed to those units as one word per channel, and after a core reset ``hfh_csr`` writes every channel's reset value to them before ``INIT_DONE`` rises.
+
+The host copy is a RAM. A write of ``CHAN_CFG``, ``CHAN_WINDOW`` or ``CHAN_RECOVERY`` is merged into the channel's word under its byte strobes and stored, and ``bvalid`` rises in the third cycle after the write is taken when nothing waits. The whole new word is passed on once for every such write, in the cycle ``bvalid`` rises. After a core reset the channels are written and passed on in channel order, and a channel or template write taken during that walk waits until it has ended. Template words are written and read back the same way, through a register file in ``hfh_csr``, and the templates the units read change in the cycle ``bvalid`` rises.
 
 Template registers
 ------------------
@@ -1318,12 +1324,12 @@ Statistics
 
 Counters are 64 bits at ``STAT_BASE + 8 × id`` (``STAT_BASE`` is 0x10000), and they do not wrap in practice. Global counters have ids 0 to 63, port ``p`` counters ``64 + 16p + index`` and channel ``c`` counters ``128 + 16c + index``. Ids without a counter read zero.
 
-Each unit output that counts is a source, and a source pulses at most one increment a cycle. Global and port counters are kept in a single-port SRAM, fed from short queues beside their sources. Channel counters are kept in banks, one per counter index, that add an increment every cycle:
+Each unit output that counts is a lane, and a lane pulses at most one increment a cycle. Every counter has a 64-bit word in a single-port SRAM, and the engine folds increments into it one read-modify-write at a time. Channel counters of the indices that can be pulsed in every cycle also have banks that keep their low bits:
 
-* Every source has a queue of four entries, each a counter id and a count. A pulse adds to the entry of its counter, or takes a free entry when the counter has none.
-* The sources and host reads take turns in round robin. A turn lasts two cycles and folds the oldest entry of one source into the SRAM by read-modify-write. With ``S`` sources, a source that holds an entry gets a turn at least every ``T = 2(S + 2)`` cycles. ``hfh_top`` has 41 sources, so ``T`` is 86 cycles.
-* A bank is a two-port register file (ASAP7 ``fakeregfile_64x64``) with one row per channel. It takes the pulses of its lanes that name its index, reads the row in the cycle after the pulse and writes the sum in the next. A write still in flight is forwarded to a read of the same row.
-* A pulse of a channel counter on a bank lane goes to the bank, and every other pulse goes to its source's queue.
+* A lane has a queue of one entry, or of four for the lanes of ``hfh_arb``. An entry is a counter id and a count. A pulse adds to the entry of its counter, or takes a free entry when the counter has none. The lanes of ``hfh_fld``, ``hfh_sym`` and ``hfh_book`` name banked counters only and have no queue.
+* A bank is a two-port register file (ASAP7 ``fakeregfile_64x64``) with one row per channel. The row holds the low 16 bits of the counter and a 4-bit count of the carries out of them. The bank takes the pulses of its lanes that name its index, reads the row in the cycle after the pulse and writes the sum in the next. A write still in flight is forwarded to a read of the same row.
+* In a cycle in which a bank reads nothing else, it drains the next row in turn. The row's carry count is handed to the engine and written back as zero. A bank holds at most one count that the engine has not yet taken, and it starts no drain while it holds one.
+* The lanes with entries, the banks with a count and host reads take turns in round robin. A turn lasts two cycles and folds one entry, the oldest of its lane, or one carry count, worth ``2**16`` for each carry. With ``L`` lanes and ``B`` banks, a party gets a turn at least every ``T = 2(L + B + 2)`` cycles. ``hfh_top`` has 41 lanes and 15 banks, so ``T`` is 116 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -1348,12 +1354,13 @@ Each unit output that counts is a source, and a source pulses at most one increm
      - 10
      - the message lane of ``hfh_book``
 
-No increment is lost while two rules hold:
+No increment is lost while three rules hold:
 
-* A source names at most four different counters outside the banks. Its queue then always has an entry for a new pulse. An entry lives at most four turns, and its count is wide enough for one pulse in every cycle of that time, so a count never saturates.
+* A lane names no more different counters outside the banks than it has entries. Its queue then always has an entry for a new pulse. An entry lives at most four turns, and its 9-bit count is wide enough for one pulse in every cycle of that time, so a count never saturates.
 * The lanes of one bank that pulse in the same cycle all name the same counter. The bank then adds their number to that row in one read-modify-write, whatever the rate.
+* A row is drained before it carries 16 times. A bank drains all 64 rows within 64 turns of the engine, about 7,400 cycles, or within 64 reads when the host reads counters of its index back to back. Sixteen carries take at least 2**20 increments, over 250,000 cycles at the four pulses a cycle of the busiest bank.
 
-The sources of ``hfh_top`` keep both rules at the following rates.
+The sources of ``hfh_top`` keep these rules at the following rates.
 
 .. list-table::
    :header-rows: 1
@@ -1387,9 +1394,9 @@ The sources of ``hfh_top`` keep both rules at the following rates.
      - ``STAT_CHAN_REPLAY_STALE`` and ``STAT_CHAN_MESSAGES`` of any channel
      - one in two cycles a lane
 
-The runs of ``hfh_fld`` are bounded because ``hfh_sym`` holds three messages and passes one to the book every other cycle. Assertions in ``hfh_csr_stats`` fire when a pulse finds its queue full, a queued count saturates, or one bank takes two counters in a cycle.
+The runs of ``hfh_fld`` are bounded because ``hfh_sym`` holds three messages and passes one to the book every other cycle. A bank's lanes must not pulse in more than 15 cycles in a row, which bounds the wait of a host sample. Assertions in ``hfh_csr_stats`` and ``hfh_csr_bank`` fire when a pulse finds its queue full, a queued count saturates, one bank takes two counters in a cycle, a carry count overflows or a run of pulses is too long.
 
-A counter read takes a host turn. In that cycle the SRAM is read and every count queued for the counter is summed. For a channel counter, each bank of its index is sampled in the first cycle from the turn on in which the bank reads no increment, and the increments of that row that the bank took after the turn are subtracted again. Increments therefore never wait for a host read. A bank's lanes must not pulse in more than 15 cycles in a row, which bounds the wait of a sample (an assertion checks this). The value of a read holds exactly the increments presented to the engine two or more cycles before its host turn. The turn falls between the address handshake and the read data, so a read includes every increment pulsed before its address was accepted and none pulsed after its data was returned. Counters are therefore exact as soon as traffic stops.
+A counter read marks every queue entry held when the request reaches the engine, and the banks of the counter's index start no drain until the read is answered. The host's turn comes once every marked entry and every carry count of those banks has been folded. In that turn the SRAM word is read. Each bank of the index is then sampled in the first cycle from the turn on in which it reads no increment, and the answer is the sum of the word and the rows. It holds every increment presented up to the cycle the request reaches the engine and none presented after the answer, so a read includes every increment pulsed before its address was accepted and none pulsed after its data was returned. Counters are therefore exact as soon as traffic stops. A read waits up to about two rounds of turns, some 250 cycles at full load.
 
 The zeroing walk after a core reset takes 1,152 cycles in the SRAM and, in parallel, one cycle per channel in the banks. A pulse to a queue during the walk waits there until the walk ends. A bank must not be pulsed during its own walk. No unit of ``hfh_top`` counts that early, because both walks end long before ``INIT_DONE``.
 

@@ -81,20 +81,17 @@ module hfh_top #(
   );
 
   // CONFIGURATION
-  chan_cfg_t    chan_cfg         [MAX_CHANNELS];
-  template_t    templates        [MAX_TEMPLATES];
-  logic         accept;
-  logic         init_done;
-  logic         book_init_done;
-  logic         chan_init_done;
-  logic         cfg_init_done;
-  // Channel configuration broadcast, for the units that keep their own copy
-  /* verilator lint_off UNUSEDSIGNAL */
+  chan_cfg_t chan_cfg [MAX_CHANNELS];
+  template_t templates[MAX_TEMPLATES];
+  logic      accept;
+  logic      init_done;
   logic         chan_cfg_wr_valid;
   chan_cfg_wr_t chan_cfg_wr;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic         chan_cfg_done;
+  logic      book_init_done;
+  logic      chan_init_done;
 
-  assign init_done = book_init_done && chan_init_done && cfg_init_done;
+  assign init_done = book_init_done && chan_init_done && chan_cfg_done;
 
   // STATISTICS
   stat_inc_t               stat_inc    [STAT_SOURCES];
@@ -360,7 +357,6 @@ module hfh_top #(
       .dec_ready     (dec_ready),
       .dec           (dec),
       .templates     (templates),
-      .chan_cfg      (chan_cfg),
       .host_req_valid(fld_host_valid),
       .host_req_ready(fld_host_ready),
       .host_req      (host_req),
@@ -413,11 +409,6 @@ module hfh_top #(
   logic              dirty_push_valid;
   inst_t             dirty_push_instrument;
   logic              conflate_valid;
-  logic [MAX_CHANNELS-1:0] every_change;
-
-  for (genvar channel = 0; channel < MAX_CHANNELS; channel++) begin : g_every
-    assign every_change[channel] = chan_cfg[channel].every_change;
-  end
 
   hfh_book #(
       .CFG(CFG)
@@ -443,7 +434,6 @@ module hfh_top #(
       .pass_end_valid       (pass_end_valid),
       .pass_end_ready       (pass_end_ready),
       .pass_end             (pass_end),
-      .every_change         (every_change),
       .rec_credit           (rec_credit),
       .marker_credit        (marker_credit),
       .rec_valid            (rec_valid),
@@ -540,12 +530,12 @@ module hfh_top #(
       .s_axil_rvalid  (s_axil_rvalid),
       .s_axil_rready  (s_axil_rready),
       .ptp_time       (ptp_time),
-      .chan_cfg_wr_valid(chan_cfg_wr_valid),
-      .chan_cfg_wr      (chan_cfg_wr),
       .chan_cfg       (chan_cfg),
+      .chan_cfg_wr_valid(chan_cfg_wr_valid),
+      .chan_cfg_wr    (chan_cfg_wr),
+      .chan_cfg_done  (chan_cfg_done),
       .templates      (templates),
       .accept         (accept),
-      .cfg_init_done  (cfg_init_done),
       .chan_host_valid(chan_host_valid),
       .fld_host_valid (fld_host_valid),
       .sym_host_valid (sym_host_valid),
@@ -600,8 +590,9 @@ module hfh_top #(
   else $error("hfh_top: replay ready before initialization finished");
 
   assert property (@(posedge clk) !rst_n |=> !s_axil_awready && !s_axil_wready && !s_axil_arready
+                   ##1 !s_axil_awready && !s_axil_wready && !s_axil_arready
                    ##1 !s_axil_awready && !s_axil_wready && !s_axil_arready)
-  else $error("hfh_top: AXI4-Lite ready within two cycles of reset");
+  else $error("hfh_top: AXI4-Lite ready before the third edge after reset");
 
   assert property (@(posedge clk) !rst_n |=> !m_rec_tvalid && !m_evt_tvalid && !irq)
   else $error("hfh_top: output valid in reset or the cycle after it");

@@ -35,12 +35,12 @@ module hfh_csr #(
     input hfh_pkg::time_t ptp_time,
 
     // Configuration out
-    output logic                  chan_cfg_wr_valid,
+    output hfh_pkg::chan_cfg_t chan_cfg[hfh_pkg::MAX_CHANNELS],
+    output logic chan_cfg_wr_valid,
     output hfh_pkg::chan_cfg_wr_t chan_cfg_wr,
-    output hfh_pkg::chan_cfg_t    chan_cfg         [ hfh_pkg::MAX_CHANNELS],
-    output hfh_pkg::template_t    templates        [hfh_pkg::MAX_TEMPLATES],
-    output logic                  accept,
-    output logic                  cfg_init_done,
+    output logic chan_cfg_done,  // every channel sent once since reset
+    output hfh_pkg::template_t templates[hfh_pkg::MAX_TEMPLATES],
+    output logic accept,
 
     // Table commands, one target at a time
     output logic      chan_host_valid,
@@ -65,12 +65,12 @@ module hfh_csr #(
     input  book_read_rsp_t book_read_rsp,
 
     // Channel state for CHAN_NEXT and CHAN_STATE
-    output logic                                   chan_read_valid,
-    input  logic                                   chan_read_ready,
-    output hfh_pkg::chan_t                         chan_read_channel,
-    input  logic                                   chan_read_done,
-    input  hfh_pkg::chan_read_rsp_t                chan_read_rsp,
-    input  logic                   [hfh_pkg::MAX_CHANNELS-1:0] chan_flags [6],  // epoch to token wait
+    output logic chan_read_valid,
+    input logic chan_read_ready,
+    output hfh_pkg::chan_t chan_read_channel,
+    input logic chan_read_done,
+    input hfh_pkg::chan_read_rsp_t chan_read_rsp,
+    input logic [hfh_pkg::MAX_CHANNELS-1:0] chan_flags[6],  // epoch to token wait
 
     // Status and statistics
     input  logic                                  init_done,
@@ -94,24 +94,24 @@ module hfh_csr #(
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   // REGISTER STATE
-  logic                                 ctrl_accept;
-  logic         [       IRQ_CAUSES-1:0] irq_status;
-  logic         [       IRQ_CAUSES-1:0] irq_enable;
-  logic         [      HOST_ADDR_W-1:0] table_addr;
-  logic         [      HOST_DATA_W-1:0] table_data;
-  logic                                 table_busy;
-  host_status_e                         table_status;
-  logic         [    BOOK_WINDOW_W-1:0] book_window;
-  logic         [                 31:0] time_high_latch;
-  logic         [                 31:0] stat_high_latch;
-  logic                                 init_done_q;
-  logic         [TEMPLATE_WORDS*32-1:0] tmpl_regs       [MAX_TEMPLATES];
-  logic                                 cfg_write_busy;
+  logic                             ctrl_accept;
+  logic         [   IRQ_CAUSES-1:0] irq_status;
+  logic         [   IRQ_CAUSES-1:0] irq_enable;
+  logic         [  HOST_ADDR_W-1:0] table_addr;
+  logic         [  HOST_DATA_W-1:0] table_data;
+  logic                             table_busy;
+  host_status_e                     table_status;
+  logic         [BOOK_WINDOW_W-1:0] book_window;
+  logic         [             31:0] time_high_latch;
+  logic         [             31:0] stat_high_latch;
+  logic                             init_done_q;
+  logic         [   TEMPLATE_W-1:0] tmpl_bits       [MAX_TEMPLATES];
+  logic                             cfg_write_busy;
 
   assign accept = ctrl_accept && init_done;
 
   for (genvar index = 0; index < MAX_TEMPLATES; index++) begin : g_tmpl_out
-    assign templates[index] = template_t'(tmpl_regs[index][TEMPLATE_W-1:0]);
+    assign templates[index] = template_t'(tmpl_bits[index]);
   end
 
   // TABLE COMMAND STATE
@@ -189,7 +189,7 @@ module hfh_csr #(
   space_e                     write_space;
   logic     [ CFG_ADDR_W-1:0] write_channel;
   logic     [     TMPL_W-1:0] write_template;
-  logic     [            3:0] write_word;
+  logic     [            2:0] write_word;
   logic     [            2:0] write_chan_word;
   logic     [           31:0] chan_word_old;
   logic     [           31:0] chan_word_new;
@@ -203,7 +203,7 @@ module hfh_csr #(
   assign write_space = decode(write_addr);
   assign write_channel = CFG_ADDR_W'((write_addr - CHAN_BASE) >> 5);
   assign write_template = TMPL_W'((write_addr - TMPL_BASE) >> 6);
-  assign write_word = write_addr[5:2];
+  assign write_word = write_addr[4:2];
   assign write_chan_word = write_addr[4:2];
   assign command_op = host_op_e'(s_axil_wdata[3:0]);
   assign command_start  = write_fire && write_space == SPACE_TABLE && write_addr == REG_TABLE_CMD
@@ -253,10 +253,15 @@ module hfh_csr #(
     return result;
   endfunction
 
-  // CHANNEL CONFIGURATION
+  // CHANNEL CONFIGURATION AND TEMPLATES
   // The host copy of every channel word sits in one RAM. A write of a channel word reads the
   // channel, merges the word and writes it back, and the whole new word is broadcast to the
-  // units. After reset every channel is written and broadcast with its reset value.
+  // units. After reset every channel is written and broadcast with its reset value. Template
+  // words are written the same way through a register file that also answers their reads, so
+  // the template flops only drive the template outputs.
+  localparam int unsigned TMPL_ROW_W = TMPL_W + 3;
+  localparam int unsigned TMPL_ROWS = 1 << TMPL_ROW_W;
+
   typedef enum logic [1:0] {
     CFG_WRITE_IDLE,
     CFG_WRITE_READ,
@@ -268,6 +273,20 @@ module hfh_csr #(
   logic       [           2:0] cfg_write_word;
   logic       [          31:0] cfg_write_data;
   logic       [           3:0] cfg_write_strobe;
+  logic                        cfg_write_tmpl;  // a template word rather than a channel word
+  logic       [    TMPL_W-1:0] cfg_write_template;
+  logic                        tmpl_walking;
+  logic       [TMPL_ROW_W-1:0] tmpl_walk_row;
+  logic                        walking;
+  logic                        tmpl_read_issue;
+  logic       [TMPL_ROW_W-1:0] tmpl_read_row;
+  logic                        tmpl_ram_write;
+  logic       [TMPL_ROW_W-1:0] tmpl_ram_write_row;
+  logic       [          31:0] tmpl_ram_wdata;
+  logic                        tmpl_ram_read;
+  logic       [TMPL_ROW_W-1:0] tmpl_ram_read_row;
+  logic       [          31:0] tmpl_ram_rdata;
+  logic       [          31:0] tmpl_merged;
   chan_cfg_t                   cfg_merged;
   logic                        cfg_walking;
   logic       [CFG_ADDR_W-1:0] cfg_walk_channel;
@@ -280,9 +299,15 @@ module hfh_csr #(
   chan_cfg_t                   cfg_ram_rdata;
 
   assign cfg_write_busy = cfg_write_state != CFG_WRITE_IDLE;
-  assign chan_word_old  = chan_word(cfg_ram_rdata, cfg_write_word);
-  assign chan_word_new  = merge_bytes(chan_word_old, cfg_write_data, cfg_write_strobe);
-  assign cfg_merged     = chan_update(cfg_ram_rdata, cfg_write_word, chan_word_new);
+  assign chan_word_old = chan_word(cfg_ram_rdata, cfg_write_word);
+  assign chan_word_new = merge_bytes(chan_word_old, cfg_write_data, cfg_write_strobe);
+  assign cfg_merged = chan_update(cfg_ram_rdata, cfg_write_word, chan_word_new);
+  assign walking = cfg_walking || tmpl_walking;
+
+  // Reserved bits above the template vector are never stored, so they read zero
+  assign tmpl_merged = merge_bytes(
+      tmpl_ram_rdata, cfg_write_data, cfg_write_strobe
+  ) & TEMPLATE_MASK[cfg_write_word*32+:32];
 
   // The walk, then the write, then a read own the RAM port in that order
   always_comb begin
@@ -294,10 +319,10 @@ module hfh_csr #(
       cfg_ram_enable = 1'b1;
       cfg_ram_write  = 1'b1;
       cfg_ram_addr   = cfg_walk_channel;
-    end else if (cfg_write_state == CFG_WRITE_READ) begin
-      cfg_ram_enable = 1'b1;
+    end else if (cfg_write_state == CFG_WRITE_READ && !cfg_write_tmpl) begin
+      cfg_ram_enable = !walking;
       cfg_ram_addr   = cfg_write_channel;
-    end else if (cfg_write_state == CFG_WRITE_MERGE) begin
+    end else if (cfg_write_state == CFG_WRITE_MERGE && !cfg_write_tmpl) begin
       cfg_ram_enable = 1'b1;
       cfg_ram_write  = 1'b1;
       cfg_ram_addr   = cfg_write_channel;
@@ -320,21 +345,52 @@ module hfh_csr #(
       .rdata (cfg_ram_rdata)
   );
 
+  assign tmpl_ram_write = tmpl_walking || (cfg_write_state == CFG_WRITE_MERGE && cfg_write_tmpl);
+  assign tmpl_ram_write_row = tmpl_walking ? tmpl_walk_row : {cfg_write_template, cfg_write_word};
+  assign tmpl_ram_wdata = tmpl_walking ? '0 : tmpl_merged;
+  assign tmpl_ram_read = (cfg_write_state == CFG_WRITE_READ && cfg_write_tmpl && !walking) ||
+      tmpl_read_issue;
+  assign tmpl_ram_read_row = tmpl_read_issue ? tmpl_read_row : {cfg_write_template, cfg_write_word};
+
+  hfh_ram_rf #(
+      .DEPTH(TMPL_ROWS),
+      .WIDTH(32)
+  ) u_templates (
+      .write_clk (clk),
+      .write     (tmpl_ram_write),
+      .write_addr(tmpl_ram_write_row),
+      .wdata     (tmpl_ram_wdata),
+      .read_clk  (clk),
+      .read      (tmpl_ram_read),
+      .read_addr (tmpl_ram_read_row),
+      .rdata     (tmpl_ram_rdata)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_walking       <= 1'b1;
-      cfg_walk_channel  <= '0;
-      cfg_init_done     <= 1'b0;
-      cfg_write_state   <= CFG_WRITE_IDLE;
-      cfg_write_channel <= '0;
-      cfg_write_word    <= '0;
-      cfg_write_data    <= '0;
-      cfg_write_strobe  <= '0;
-      chan_cfg_wr_valid <= 1'b0;
-      chan_cfg_wr       <= '0;
+      cfg_walking        <= 1'b1;
+      cfg_walk_channel   <= '0;
+      chan_cfg_done      <= 1'b0;
+      cfg_write_state    <= CFG_WRITE_IDLE;
+      cfg_write_channel  <= '0;
+      cfg_write_word     <= '0;
+      cfg_write_data     <= '0;
+      cfg_write_strobe   <= '0;
+      cfg_write_tmpl     <= 1'b0;
+      cfg_write_template <= '0;
+      tmpl_walking       <= 1'b1;
+      tmpl_walk_row      <= '0;
+      chan_cfg_wr_valid  <= 1'b0;
+      chan_cfg_wr        <= '0;
     end else begin
       chan_cfg_wr_valid <= 1'b0;
-      cfg_init_done     <= !cfg_walking;
+      chan_cfg_done     <= !walking;
+      if (tmpl_walking) begin
+        tmpl_walk_row <= tmpl_walk_row + 1'b1;
+        if (tmpl_walk_row == TMPL_ROW_W'(TMPL_ROWS - 1)) begin
+          tmpl_walking <= 1'b0;
+        end
+      end
       if (cfg_walking) begin
         chan_cfg_wr_valid <= 1'b1;
         chan_cfg_wr       <= '{channel: chan_t'(cfg_walk_channel), cfg: '0};
@@ -347,24 +403,49 @@ module hfh_csr #(
         CFG_WRITE_IDLE: begin
           if (write_fire && write_space == SPACE_CHAN && write_chan_word < 3'd3) begin
             cfg_write_state   <= CFG_WRITE_READ;
+            cfg_write_tmpl    <= 1'b0;
             cfg_write_channel <= write_channel;
             cfg_write_word    <= write_chan_word;
             cfg_write_data    <= s_axil_wdata;
             cfg_write_strobe  <= s_axil_wstrb;
+          end else if (write_fire && write_space == SPACE_TMPL) begin
+            cfg_write_state    <= CFG_WRITE_READ;
+            cfg_write_tmpl     <= 1'b1;
+            cfg_write_template <= write_template;
+            cfg_write_word     <= write_word;
+            cfg_write_data     <= s_axil_wdata;
+            cfg_write_strobe   <= s_axil_wstrb;
           end
         end
         CFG_WRITE_READ: begin
-          if (!cfg_walking) begin
+          if (!walking) begin
             cfg_write_state <= CFG_WRITE_MERGE;
           end
         end
         CFG_WRITE_MERGE: begin
-          cfg_write_state   <= CFG_WRITE_IDLE;
-          chan_cfg_wr_valid <= 1'b1;
-          chan_cfg_wr       <= '{channel: chan_t'(cfg_write_channel), cfg: cfg_merged};
+          cfg_write_state <= CFG_WRITE_IDLE;
+          if (!cfg_write_tmpl) begin
+            chan_cfg_wr_valid <= 1'b1;
+            chan_cfg_wr       <= '{channel: chan_t'(cfg_write_channel), cfg: cfg_merged};
+          end
         end
         default: cfg_write_state <= CFG_WRITE_IDLE;
       endcase
+    end
+  end
+
+  // TEMPLATE OUTPUTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < int'(MAX_TEMPLATES); index++) begin
+        tmpl_bits[index] <= '0;
+      end
+    end else if (cfg_write_state == CFG_WRITE_MERGE && cfg_write_tmpl) begin
+      for (int bit_index = 0; bit_index < int'(TEMPLATE_W); bit_index++) begin
+        if (bit_index / 32 == int'(cfg_write_word)) begin
+          tmpl_bits[cfg_write_template][bit_index] <= tmpl_merged[bit_index%32];
+        end
+      end
     end
   end
 
@@ -399,9 +480,6 @@ module hfh_csr #(
       irq_enable    <= '0;
       table_addr    <= '0;
       table_data    <= '0;
-      for (int index = 0; index < int'(MAX_TEMPLATES); index++) begin
-        tmpl_regs[index] <= '0;
-      end
     end else begin
       if (s_axil_bvalid && s_axil_bready) begin
         s_axil_bvalid <= 1'b0;
@@ -411,9 +489,10 @@ module hfh_csr #(
         s_axil_bresp  <= RESP_OKAY;
       end
       if (write_fire) begin
-        // A channel word answers once it has been merged
-        s_axil_bvalid <= !(write_space == SPACE_CHAN && write_chan_word < 3'd3);
-        s_axil_bresp  <= RESP_OKAY;
+        // Channel and template words answer once they have been merged
+        s_axil_bvalid <= !((write_space == SPACE_CHAN && write_chan_word < 3'd3) ||
+                           write_space == SPACE_TMPL);
+        s_axil_bresp <= RESP_OKAY;
         unique case (write_space)
           SPACE_GLOBAL: begin
             if (write_addr == REG_CTRL) begin
@@ -448,12 +527,7 @@ module hfh_csr #(
               s_axil_bresp <= RESP_SLVERR;
             end
           end
-          SPACE_TMPL: begin
-            // Reserved bits above the template vector are never stored, so they read zero
-            tmpl_regs[write_template][write_word*32+:32] <= merge_bytes(
-                tmpl_regs[write_template][write_word*32+:32], s_axil_wdata, s_axil_wstrb) &
-                TEMPLATE_MASK[write_word*32+:32];
-          end
+          SPACE_TMPL: ;
           default: s_axil_bresp <= RESP_SLVERR;
         endcase
       end
@@ -577,38 +651,40 @@ module hfh_csr #(
 
   // READ CHANNEL
   // A read of a counter waits for the statistics engine; every other read answers the next cycle.
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     READ_IDLE,
     READ_STAT,
     READ_RESPOND,
-    READ_CHAN,         // channel state asked of hfh_arb
+    READ_CHAN,          // channel state asked of hfh_arb
     READ_CHAN_RESPOND,
-    READ_CFG,          // channel word from the configuration RAM
-    READ_CFG_RESPOND
+    READ_CFG,           // channel word from the configuration RAM
+    READ_CFG_RESPOND,
+    READ_TMPL,          // template word from its register file
+    READ_TMPL_RESPOND
   } read_state_e;
 
-  logic        chan_read_live;  // the read is of CHAN_NEXT_LO or CHAN_STATE
-  logic        chan_read_cfg;  // the read is of CHAN_CFG, CHAN_WINDOW or CHAN_RECOVERY
-  logic [ 2:0] cfg_read_word;
-  logic        chan_read_state;  // CHAN_STATE rather than CHAN_NEXT_LO
+  logic chan_read_live;  // the read is of CHAN_NEXT_LO or CHAN_STATE
+  logic chan_read_cfg;  // the read is of CHAN_CFG, CHAN_WINDOW or CHAN_RECOVERY
+  logic [2:0] cfg_read_word;
+  logic chan_read_state;  // CHAN_STATE rather than CHAN_NEXT_LO
   logic [31:0] chan_next_latch;
   logic [31:0] chan_state_word;
 
-  read_state_e                   read_state;
-  logic        [AXIL_ADDR_W-1:0] read_addr;
-  space_e                        read_space;
-  logic        [           31:0] read_value;
-  logic                          read_error;
-  logic        [     CHAN_W-1:0] read_channel;
-  logic        [     TMPL_W-1:0] read_template;
-  logic        [            3:0] read_word;
+  read_state_e read_state;
+  logic [AXIL_ADDR_W-1:0] read_addr;
+  space_e read_space;
+  logic [31:0] read_value;
+  logic read_error;
+  logic [CHAN_W-1:0] read_channel;
+  logic [TMPL_W-1:0] read_template;
+  logic [2:0] read_word;
 
   assign s_axil_arready = axil_open && (read_state == READ_IDLE) && !s_axil_rvalid;
   assign read_addr      = s_axil_araddr;
   assign read_space     = decode(read_addr);
   assign read_channel   = CHAN_W'((read_addr - CHAN_BASE) >> 5);
   assign read_template  = TMPL_W'((read_addr - TMPL_BASE) >> 6);
-  assign read_word      = read_addr[5:2];
+  assign read_word      = read_addr[4:2];
 
   always_comb begin
     read_value = '0;
@@ -640,7 +716,6 @@ module hfh_csr #(
       end
       SPACE_WINDOW: read_value = 32'(book_window >> (32 * read_addr[5:2]));
       SPACE_CHAN: read_value = (read_addr[4:2] == 3'd5) ? chan_next_latch : '0;
-      SPACE_TMPL: read_value = tmpl_regs[read_template][read_word*32+:32];
       default: read_error = 1'b1;
     endcase
   end
@@ -652,35 +727,43 @@ module hfh_csr #(
   assign chan_read_live  = (read_space == SPACE_CHAN) &&
       (read_addr[4:2] == 3'd4 || read_addr[4:2] == 3'd6);
   assign chan_read_valid = (read_state == READ_CHAN);
-  assign chan_read_cfg   = (read_space == SPACE_CHAN) && (read_addr[4:2] < 3'd3);
-  assign cfg_read_issue  = (read_state == READ_CFG) && !cfg_walking &&
+  assign chan_read_cfg = (read_space == SPACE_CHAN) && (read_addr[4:2] < 3'd3);
+  assign cfg_read_issue  = (read_state == READ_CFG) && !walking &&
+      (cfg_write_state == CFG_WRITE_IDLE);
+  assign tmpl_read_issue = (read_state == READ_TMPL) && !walking &&
       (cfg_write_state == CFG_WRITE_IDLE);
 
   always_comb begin
-    chan_state_word        = '0;
-    chan_state_word[5:0]   = {chan_read_rsp.hole, chan_read_rsp.started,
-                              chan_flags[3][chan_read_channel], chan_flags[2][chan_read_channel],
-                              chan_flags[1][chan_read_channel], chan_flags[0][chan_read_channel]};
-    chan_state_word[6]     = chan_flags[4][chan_read_channel];
-    chan_state_word[7]     = chan_flags[5][chan_read_channel];
-    chan_state_word[15:8]  = chan_read_rsp.ahead_pages;
+    chan_state_word = '0;
+    chan_state_word[5:0] = {
+      chan_read_rsp.hole,
+      chan_read_rsp.started,
+      chan_flags[3][chan_read_channel],
+      chan_flags[2][chan_read_channel],
+      chan_flags[1][chan_read_channel],
+      chan_flags[0][chan_read_channel]
+    };
+    chan_state_word[6] = chan_flags[4][chan_read_channel];
+    chan_state_word[7] = chan_flags[5][chan_read_channel];
+    chan_state_word[15:8] = chan_read_rsp.ahead_pages;
     chan_state_word[23:16] = chan_read_rsp.buffer_pages;
   end
-  assign stat_read_id    = STAT_ID_W'((read_addr - STAT_BASE) >> 3);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_state      <= READ_IDLE;
-      s_axil_rvalid   <= 1'b0;
-      s_axil_rdata    <= '0;
-      s_axil_rresp    <= RESP_OKAY;
-      time_high_latch <= '0;
-      stat_high_latch <= '0;
-      chan_next_latch <= '0;
+      read_state        <= READ_IDLE;
+      s_axil_rvalid     <= 1'b0;
+      s_axil_rdata      <= '0;
+      s_axil_rresp      <= RESP_OKAY;
+      time_high_latch   <= '0;
+      stat_high_latch   <= '0;
+      chan_next_latch   <= '0;
       chan_read_channel <= '0;
-      chan_read_state <= 1'b0;
-      cfg_read_channel <= '0;
-      cfg_read_word <= '0;
+      chan_read_state   <= 1'b0;
+      cfg_read_channel  <= '0;
+      cfg_read_word     <= '0;
+      stat_read_id      <= '0;
+      tmpl_read_row     <= '0;
     end else begin
       if (s_axil_rvalid && s_axil_rready) begin
         s_axil_rvalid <= 1'b0;
@@ -694,7 +777,8 @@ module hfh_csr #(
                 s_axil_rdata  <= stat_high_latch;
                 s_axil_rresp  <= RESP_OKAY;
               end else begin
-                read_state <= READ_STAT;
+                read_state   <= READ_STAT;
+                stat_read_id <= STAT_ID_W'((read_addr - STAT_BASE) >> 3);
               end
             end else if (chan_read_live) begin
               read_state        <= READ_CHAN;
@@ -704,6 +788,9 @@ module hfh_csr #(
               read_state       <= READ_CFG;
               cfg_read_channel <= CFG_ADDR_W'(read_channel);
               cfg_read_word    <= read_addr[4:2];
+            end else if (read_space == SPACE_TMPL) begin
+              read_state    <= READ_TMPL;
+              tmpl_read_row <= {read_template, read_word};
             end else begin
               s_axil_rvalid <= 1'b1;
               s_axil_rdata  <= read_value;
@@ -728,6 +815,17 @@ module hfh_csr #(
           if (cfg_read_issue) begin
             read_state <= READ_CFG_RESPOND;
           end
+        end
+        READ_TMPL: begin
+          if (tmpl_read_issue) begin
+            read_state <= READ_TMPL_RESPOND;
+          end
+        end
+        READ_TMPL_RESPOND: begin
+          read_state    <= READ_IDLE;
+          s_axil_rvalid <= 1'b1;
+          s_axil_rdata  <= tmpl_ram_rdata;
+          s_axil_rresp  <= RESP_OKAY;
         end
         READ_CFG_RESPOND: begin
           read_state    <= READ_IDLE;

@@ -1,10 +1,11 @@
-// Statistics counters in SRAM fed from short queues beside each lane, with channel counters in banks.
+// Statistics counters in SRAM fed from short queues beside each lane and from channel counter banks.
 module hfh_csr_stats #(
     parameter int unsigned SOURCES = hfh_stats_pkg::TOP_SOURCES,
     parameter int unsigned CHANNELS = hfh_pkg::MAX_CHANNELS,
     parameter hfh_stats_pkg::bank_map_t BANK_MAP = hfh_stats_pkg::TOP_BANKS,
     parameter hfh_stats_pkg::lane_mask_t DEEP = hfh_stats_pkg::TOP_DEEP,  // four entries, else one
     parameter hfh_stats_pkg::lane_mask_t BANK_ONLY = hfh_stats_pkg::TOP_BANK_ONLY,  // no entry
+    parameter int unsigned BANK_LOW_W = 16,  // low bits of a channel counter kept in its bank
     localparam int unsigned COUNTERS = hfh_pkg::STAT_COUNTERS,
     localparam int unsigned ID_W = hfh_pkg::STAT_ID_W
 ) (
@@ -26,11 +27,12 @@ module hfh_csr_stats #(
   import hfh_stats_pkg::BANKS;
   import hfh_stats_pkg::INDEX_W;
 
-  // Every lane with an entry and the host get a two-cycle turn at least once in TURN cycles. An
-  // entry waits at most ENTRIES turns and takes at most one increment a cycle, which sizes AMOUNT_W.
+  // Every lane with an entry, every bank and the host get a two-cycle turn at least once in TURN
+  // cycles. An entry waits at most ENTRIES turns and takes at most one increment a cycle, which
+  // sizes AMOUNT_W.
   localparam int unsigned ENTRIES = 4;
-  localparam int unsigned PARTIES = SOURCES + 1;
-  localparam int unsigned HOST = SOURCES;
+  localparam int unsigned PARTIES = SOURCES + BANKS + 1;
+  localparam int unsigned HOST = SOURCES + BANKS;
   localparam int unsigned TURN = 2 * PARTIES;
   localparam int unsigned AMOUNT_W = $clog2(ENTRIES * (TURN + 4) + 1);
   localparam int unsigned PARTY_W = $clog2(PARTIES);
@@ -50,6 +52,8 @@ module hfh_csr_stats #(
   // every one of them in the cycle they arrive.
   localparam int unsigned ROW_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
   localparam int unsigned BANK_AMOUNT_W = 3;
+  localparam int unsigned BANK_CARRY_W = 4;
+  localparam int unsigned BANK_COUNT_W = BANK_LOW_W + BANK_CARRY_W;
   localparam int unsigned BANK_WAIT_LIMIT = 16;
 
   if (SOURCES > hfh_stats_pkg::MAX_SOURCES) begin : g_too_many_sources
@@ -76,14 +80,20 @@ module hfh_csr_stats #(
     return count;
   endfunction
 
-  logic [SOURCES-1:0] banked;
-  logic [SOURCES-1:0] queued;
-  logic [SOURCES-1:0] bank_take      [BANKS];
-  logic [  BANKS-1:0] bank_clearing;
-  logic [  BANKS-1:0] sample_request;
-  logic [  BANKS-1:0] sample_done;
-  logic [       63:0] sample_value   [BANKS];
-  logic [  ROW_W-1:0] sample_row;
+  logic [     SOURCES-1:0] banked;
+  logic [     SOURCES-1:0] queued;
+  logic [     SOURCES-1:0] bank_take      [BANKS];
+  logic [       BANKS-1:0] bank_clearing;
+  logic [       BANKS-1:0] sample_request;
+  logic [       BANKS-1:0] sample_done;
+  logic [BANK_COUNT_W-1:0] sample_value   [BANKS];
+  logic [       ROW_W-1:0] sample_row;
+  logic [       BANKS-1:0] drain_enable;
+  logic [       BANKS-1:0] carry_valid;
+  logic [       ROW_W-1:0] carry_row      [BANKS];
+  logic [BANK_CARRY_W-1:0] carry_count    [BANKS];
+  logic [       BANKS-1:0] carry_take;
+  logic [       BANKS-1:0] carry_busy;
 
   always_comb begin
     banked = '0;
@@ -128,6 +138,8 @@ module hfh_csr_stats #(
       hfh_csr_bank #(
           .ROWS      (CHANNELS),
           .AMOUNT_W  (BANK_AMOUNT_W),
+          .LOW_W     (BANK_LOW_W),
+          .CARRY_W   (BANK_CARRY_W),
           .WAIT_LIMIT(BANK_WAIT_LIMIT)
       ) u_bank (
           .clk           (clk),
@@ -139,6 +151,12 @@ module hfh_csr_stats #(
           .sample_row    (sample_row),
           .sample_done   (sample_done[bank]),
           .sample_value  (sample_value[bank]),
+          .drain_enable  (drain_enable[bank]),
+          .carry_valid   (carry_valid[bank]),
+          .carry_row     (carry_row[bank]),
+          .carry_count   (carry_count[bank]),
+          .carry_take    (carry_take[bank]),
+          .carry_busy    (carry_busy[bank]),
           .clearing      (bank_clearing[bank])
       );
 
@@ -154,6 +172,10 @@ module hfh_csr_stats #(
       assign bank_clearing[bank] = 1'b0;
       assign sample_done[bank]   = 1'b0;
       assign sample_value[bank]  = '0;
+      assign carry_valid[bank]   = 1'b0;
+      assign carry_row[bank]     = '0;
+      assign carry_count[bank]   = '0;
+      assign carry_busy[bank]    = 1'b0;
     end
   end
 
@@ -161,8 +183,8 @@ module hfh_csr_stats #(
   // A repeat of a held id adds to its entry, a new id takes the first free entry, and each turn
   // folds the head entry into the SRAM. An entry present when a host read arrives is marked, and
   // the read waits until every marked entry has been folded.
-  pending_t               head_of  [SOURCES];
-  logic                   take     [SOURCES];
+  pending_t               head_of   [SOURCES];
+  logic                   take      [SOURCES];
   logic     [SOURCES-1:0] lost;
   logic     [SOURCES-1:0] saturated;
   logic     [SOURCES-1:0] waiting;
@@ -179,13 +201,13 @@ module hfh_csr_stats #(
       assign lost[source]      = queued[source];
       assign saturated[source] = 1'b0;
     end else begin : g_queue
-      pending_t             slot        [DEPTH];
+      pending_t             slot         [DEPTH];
       logic     [DEPTH-1:0] slot_used;
       logic     [DEPTH-1:0] slot_mark;
-      pending_t             shifted     [DEPTH];
+      pending_t             shifted      [DEPTH];
       logic     [DEPTH-1:0] shifted_used;
       logic     [DEPTH-1:0] shifted_mark;
-      pending_t             next_slot   [DEPTH];
+      pending_t             next_slot    [DEPTH];
       logic     [DEPTH-1:0] next_used;
 
       assign head_of[source] = slot[0];
@@ -278,12 +300,13 @@ module hfh_csr_stats #(
   logic                 fold_turn;
   logic                 host_open;
   logic                 host_ready;
+  logic   [  BANKS-1:0] read_banks;
   logic                 read_busy;
 
   // A read is open from its first cycle to its turn, and its turn waits for the marked entries
   assign mark_now   = read_valid && !host_open && !read_busy;
-  assign host_ready = read_valid && host_open && !(|marked);
-  assign requests   = {host_ready, waiting};
+  assign host_ready = read_valid && host_open && !(|marked) && !(|(carry_busy & read_banks));
+  assign requests   = {host_ready, carry_valid, waiting};
 
   always_comb begin
     for (int party = 0; party < int'(PARTIES); party++) begin
@@ -308,6 +331,9 @@ module hfh_csr_stats #(
     for (int source = 0; source < int'(SOURCES); source++) begin
       take[source] = fold_turn && (turn == PARTY_W'(source));
     end
+    for (int bank = 0; bank < int'(BANKS); bank++) begin
+      carry_take[bank] = fold_turn && (turn == PARTY_W'(SOURCES + bank));
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -323,7 +349,9 @@ module hfh_csr_stats #(
   // READ-MODIFY-WRITE
   logic     [ID_W-1:0] clear_id;
   pending_t            head;
+  logic                head_carry;
   pending_t            update;
+  logic                update_carry;
   logic                update_valid;
   logic     [ID_W-1:0] ram_addr;
   logic                ram_enable;
@@ -331,11 +359,20 @@ module hfh_csr_stats #(
   logic     [    63:0] ram_wdata;
   logic     [    63:0] ram_rdata;
 
+  // A carry is worth 2**BANK_LOW_W
   always_comb begin
-    head = '0;
+    head       = '0;
+    head_carry = 1'b0;
     for (int source = 0; source < int'(SOURCES); source++) begin
       if (turn == PARTY_W'(source)) begin
         head = head_of[source];
+      end
+    end
+    for (int bank = 0; bank < int'(BANKS); bank++) begin
+      if (turn == PARTY_W'(SOURCES + bank)) begin
+        head.id = ID_W'(CHAN_STAT_BASE + 16 * carry_row[bank] + BANK_MAP[bank].index);
+        head.amount = AMOUNT_W'(carry_count[bank]);
+        head_carry = 1'b1;
       end
     end
   end
@@ -357,9 +394,10 @@ module hfh_csr_stats #(
       end
       PHASE_WRITE: begin
         ram_enable = update_valid;
-        ram_write  = update_valid;
-        ram_addr   = update.id;
-        ram_wdata  = ram_rdata + 64'(update.amount);
+        ram_write = update_valid;
+        ram_addr = update.id;
+        ram_wdata  = ram_rdata + (update_carry ? 64'(update.amount) << BANK_LOW_W :
+            64'(update.amount));
       end
       default: ;
     endcase
@@ -385,6 +423,7 @@ module hfh_csr_stats #(
       turn         <= '0;
       turn_valid   <= 1'b0;
       update       <= '0;
+      update_carry <= 1'b0;
       update_valid <= 1'b0;
     end else begin
       turn       <= pick;
@@ -400,6 +439,7 @@ module hfh_csr_stats #(
           phase        <= PHASE_WRITE;
           update_valid <= fold_turn;
           update       <= head;
+          update_carry <= head_carry;
           if (turn_valid) begin
             last_turn <= turn;
           end
@@ -416,17 +456,20 @@ module hfh_csr_stats #(
   assign clearing = (phase == PHASE_CLEAR) || (|bank_clearing);
 
   // HOST READ
-  // The SRAM word of the host turn already holds every entry marked at the request. The banks of
-  // a channel counter are sampled from the turn on, when each first has a cycle without an
-  // increment, and the two parts are added.
+  // The SRAM word of the host turn already holds every entry marked at the request and every
+  // carry of the counter's banks, whose drains stop from the request to the answer. The banks
+  // are sampled from the turn on, when each first has a cycle without an increment, and the
+  // parts are added.
   logic             stored_valid;
   logic [     63:0] stored;
-  logic [    BANKS-1:0] outstanding;
-  logic [     63:0] part_value  [2];
+  logic [BANKS-1:0] outstanding;
+  logic [     63:0] part_value   [2];
   logic [     63:0] bank_part;
   logic             finish;
   logic             finishing;
   logic             read_banked;
+  logic [BANKS-1:0] held_banks;
+  logic             read_active;
 
   assign read_banked = banked_id(read_id);
   assign sample_row  = channel_of(read_id);
@@ -435,8 +478,23 @@ module hfh_csr_stats #(
 
   always_comb begin
     for (int bank = 0; bank < int'(BANKS); bank++) begin
-      sample_request[bank] = host_turn && read_banked && BANK_MAP[bank].lanes != '0
+      read_banks[bank] = read_banked && BANK_MAP[bank].lanes != '0
           && read_id[INDEX_W-1:0] == BANK_MAP[bank].index;
+    end
+  end
+
+  assign sample_request = host_turn ? read_banks : '0;
+  assign drain_enable   = read_active ? ~held_banks : '1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_active <= 1'b0;
+      held_banks  <= '0;
+    end else if (mark_now) begin
+      read_active <= 1'b1;
+      held_banks  <= read_banks;
+    end else if (read_done) begin
+      read_active <= 1'b0;
     end
   end
 
@@ -450,8 +508,8 @@ module hfh_csr_stats #(
     end else begin
       outstanding <= (outstanding | sample_request) & ~sample_done;
       for (int part = 0; part < 2; part++) begin
-        logic [63:0] value;
-        logic        seen;
+        logic [BANK_COUNT_W-1:0] value;
+        logic                    seen;
         value = '0;
         seen  = 1'b0;
         for (int bank = 0; bank < int'(BANKS); bank++) begin
@@ -463,7 +521,7 @@ module hfh_csr_stats #(
         if (host_turn) begin
           part_value[part] <= '0;
         end else if (seen) begin
-          part_value[part] <= value;
+          part_value[part] <= 64'(value);
         end
       end
     end

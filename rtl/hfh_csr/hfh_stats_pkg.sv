@@ -88,7 +88,14 @@ package hfh_stats_pkg;
   // The lanes of hfh_arb name STAT_PORT_DISABLED of any port outside the banks
   localparam lane_mask_t TOP_DEEP = lane_mask_t'({ARB_LANES{1'b1}}) << ARB_BASE;
 
-  localparam lane_mask_t TOP_BANK_ONLY = lane(FLD_LANE) | lane(SYM_LANE) | lane(STALE_LANE) |
-      lane(MESSAGE_LANE);
+  localparam lane_mask_t TOP_BANK_ONLY = lane(
+      FLD_LANE
+  ) | lane(
+      SYM_LANE
+  ) | lane(
+      STALE_LANE
+  ) | lane(
+      MESSAGE_LANE
+  );
 
 endpackage

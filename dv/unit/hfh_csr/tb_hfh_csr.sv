@@ -32,7 +32,7 @@ module tb_hfh_csr;
   time_t                            ptp_time;
   logic                             chan_cfg_wr_valid;
   chan_cfg_wr_t                     chan_cfg_wr;
-  logic                             cfg_init_done;
+  logic                             chan_cfg_done;
   chan_cfg_t                        chan_cfg        [ MAX_CHANNELS];
   template_t                        templates       [MAX_TEMPLATES];
   logic                             accept;
@@ -92,7 +92,7 @@ module tb_hfh_csr;
       .chan_cfg       (chan_cfg),
       .templates      (templates),
       .accept         (accept),
-      .cfg_init_done  (cfg_init_done),
+      .chan_cfg_done  (chan_cfg_done),
       .chan_host_valid(chan_host_valid),
       .fld_host_valid (fld_host_valid),
       .sym_host_valid (sym_host_valid),
@@ -117,6 +117,8 @@ module tb_hfh_csr;
       .stat_is_drop   (stat_is_drop),
       .irq            (irq)
   );
+
+  localparam int unsigned TEMPLATE_WORDS_TB = ($bits(template_t) + 31) / 32;
 
   int errors = 0;
   int unsigned seed;
@@ -196,7 +198,7 @@ module tb_hfh_csr;
 
   // CONFIGURATION BROADCAST MODEL
   // Every channel is broadcast once with its reset value after reset, in channel order and before
-  // cfg_init_done, then once for every write of a channel word with the channel's whole new word.
+  // chan_cfg_done, then once for every write of a channel word with the channel's whole new word.
   localparam logic [31:0] CFG_WORD_MASK[3] = '{32'h0000_7777, 32'hFFFF_FFFF, 32'hFFFF_FFFF};
 
   typedef struct {
@@ -240,9 +242,9 @@ module tb_hfh_csr;
     if (rst_n && chan_cfg_wr_valid) begin
       cfg_broadcasts++;
       if (walk_next < CFG.channels) begin
-        if (chan_cfg_wr.channel != chan_t'(walk_next) || chan_cfg_wr.cfg != '0 || cfg_init_done) begin
+        if (chan_cfg_wr.channel != chan_t'(walk_next) || chan_cfg_wr.cfg != '0 || chan_cfg_done) begin
           $error("reset broadcast %0d: channel %0d, word %h, init done %0d", walk_next,
-                 chan_cfg_wr.channel, chan_cfg_wr.cfg, cfg_init_done);
+                 chan_cfg_wr.channel, chan_cfg_wr.cfg, chan_cfg_done);
           errors++;
         end
         walk_next++;
@@ -599,6 +601,8 @@ module tb_hfh_csr;
   localparam int unsigned PEAK_MESSAGE = hfh_stats_pkg::MESSAGE_LANE;
   localparam int unsigned PEAK_EVENT = hfh_stats_pkg::EVENT_LANE;
   localparam int unsigned FLD_RUN = 8;
+  // Narrow bank rows, so that their carries into the SRAM are exercised
+  localparam int unsigned PEAK_LOW_W = 6;
 
   logic                 peak_rst_n;
   stat_inc_t            peak_inc          [PEAK_SOURCES];
@@ -623,7 +627,8 @@ module tb_hfh_csr;
       .CHANNELS (CFG.channels),
       .BANK_MAP (hfh_stats_pkg::TOP_BANKS),
       .DEEP     (hfh_stats_pkg::TOP_DEEP),
-      .BANK_ONLY(hfh_stats_pkg::TOP_BANK_ONLY)
+      .BANK_ONLY (hfh_stats_pkg::TOP_BANK_ONLY),
+      .BANK_LOW_W(PEAK_LOW_W)
   ) u_peak (
       .clk       (clk),
       .rst_n     (peak_rst_n),
@@ -795,7 +800,7 @@ module tb_hfh_csr;
     @(negedge clk);
     while (peak_clearing) @(negedge clk);
     fork
-      peak_stream(120000);
+      peak_stream(180000);
       peak_read_live();
     join
     peak_check("peak rate with banks", 1'b0);
@@ -815,7 +820,7 @@ module tb_hfh_csr;
     while (peak_clearing) @(negedge clk);
     peak_check("zero after reset", 1'b1);
     fork
-      peak_stream(80000);
+      peak_stream(120000);
       peak_read_live();
     join
     peak_check("peak rate after reset", 1'b0);
@@ -937,6 +942,44 @@ module tb_hfh_csr;
       expect_read(TMPL_BASE + 20'(TMPL_STRIDE * 5 + 4 * word),
                   (word == 5) ? 32'h0000_0FFF : 32'hFFFF_FFFF);
       write_ok(TMPL_BASE + 20'(TMPL_STRIDE * 5 + 4 * word), 32'h0);
+    end
+
+    // Random template words with byte strobes, read back and seen at the template outputs
+    begin
+      logic [TEMPLATE_WORDS_TB*32-1:0] tmpl_model[MAX_TEMPLATES];
+      for (int index = 0; index < int'(MAX_TEMPLATES); index++) begin
+        tmpl_model[index] = '0;
+        for (int word = 0; word < int'(TEMPLATE_WORDS_TB); word++) begin
+          logic [31:0] current;
+          read32(TMPL_BASE + 20'(TMPL_STRIDE * index + 4 * word), current, response);
+          tmpl_model[index][word*32+:32] = current;
+        end
+      end
+      for (int round = 0; round < 80; round++) begin
+        int unsigned index;
+        int unsigned word;
+        logic [31:0] value;
+        logic [ 3:0] strobe;
+        index  = $urandom_range(MAX_TEMPLATES - 1);
+        word   = $urandom_range(TEMPLATE_WORDS_TB - 1);
+        value  = $urandom;
+        strobe = 4'($urandom_range(15));
+        write32(TMPL_BASE + 20'(TMPL_STRIDE * index + 4 * word), value, strobe, response);
+        for (int lane = 0; lane < 4; lane++) begin
+          if (strobe[lane]) tmpl_model[index][word*32+lane*8+:8] = value[lane*8+:8];
+        end
+        tmpl_model[index][TEMPLATE_WORDS_TB*32-1:$bits(template_t)] = '0;
+        index = $urandom_range(MAX_TEMPLATES - 1);
+        word  = $urandom_range(TEMPLATE_WORDS_TB - 1);
+        expect_read(TMPL_BASE + 20'(TMPL_STRIDE * index + 4 * word), tmpl_model[index][word*32+:32]);
+      end
+      for (int index = 0; index < int'(MAX_TEMPLATES); index++) begin
+        if (templates[index] !== tmpl_model[index][$bits(template_t)-1:0]) begin
+          $error("template %0d output %h, want %h", index, templates[index],
+                 tmpl_model[index][$bits(template_t)-1:0]);
+          errors++;
+        end
+      end
     end
 
     // Unmapped addresses answer SLVERR
@@ -1102,7 +1145,7 @@ module tb_hfh_csr;
       end
     join
     expect_read(CHAN_BASE + CHAN_CFG, 32'h0);
-    if (walk_next != CFG.channels || !cfg_init_done) begin
+    if (walk_next != CFG.channels || !chan_cfg_done) begin
       $error("reset walk not finished after the first channel read: %0d", walk_next);
       errors++;
     end

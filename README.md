@@ -69,7 +69,7 @@ The synthesis figures come from a run on an earlier commit of this landing. Per 
 - The deferred source may hold up to six beats in the message pipeline while no live packet is due, and two while one is due. That a live message then waits behind at most one deferred message is argued in the `hfh_arb` unit notes, not proved.
 - A frame that ends inside its UDP payload before any beat leaves `hfh_hdr` is counted as a header drop rather than a malformed packet.
 - Replay runs one packet at a time per channel, which lowers replay throughput.
-- The core reset is passed to the units without the two-stage reset synchronizer the specification names. `hfh_csr` holds the AXI4-Lite readies low for two cycles instead.
 - The exactly-once proofs are bounded: `hfh_arb_rules` at depth 10 and the `hfh_arb` engine with the `hfh_gap` wait timers at depth 16, and abc pdr did not converge, so neither is unbounded. The rules proof passed alone in 758 s but hits its 900 s limit when other proofs share the machine, and `formal/known_failures` lists it. The check that a sequence is settled after the input stops is reached only in the Verilator run of the same properties, which passes.
-- The statistics engine is about 65,000 generic gates before mapping, most of it in per-source queues of four entries, although the sources that name one fixed counter need only one.
+- `hfh_csr` is over its 6,000-cell budget. Most of what remains is the channel counter banks (a 20-bit add, forwarding and drain per bank, 15 banks), the lane queues, the template flops and the book read window.
+- `hfh_csr` still drives the `chan_cfg` array from 4,864 flops that follow the configuration broadcast, until `hfh_arb`, `hfh_gap`, `hfh_fld` and `hfh_book` keep their own copies.
 - `make coverage` and `make formal` are not part of CI.
