@@ -63,13 +63,12 @@ The synthesis figures come from a run on an earlier commit of this landing. Per 
 - Throughput and latency miss their targets. Every channel's first packet starts a session, so it is stored whole in the ahead buffer, and in the load tests all of them reach `hfh_split` together. The backlog of about 500 messages drains only at the 0.11 messages a cycle that the book's one message every two cycles leaves over the offered load, so the latency tail reaches about 1,600 cycles and a few beats overflow the receive FIFOs (`top_throughput`, `top_latency`). A header can also wait up to six cycles for the decision engine when four headers arrive together, against two in the plan, because every decision reads and writes the channel's state word in one single-port RAM.
 - The `hfh_arb` unit tests `arb_session_start_line_rate` and `arb_abort_line_rate` lose beats at ingress on some seeds for the same reason.
 - `top_ce_reuse_extends_record`: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole.
-- The design is about five times the cell budget, mainly in `hfh_arb` (staging, buffer writers and the release path in flops), `hfh_csr` (statistics queues) and `hfh_split` (framing windows), and the core clock misses by about 2.2 ns on the ready chain from the message walkers back through `hfh_hdr` into `hfh_rx`, in the `hfh_gap` token table and in the `hfh_fld` scale stage.
+- The design is about five times the cell budget, mainly in `hfh_arb` (staging, buffer writers and the release path in flops), `hfh_csr` (statistics engine and the `chan_cfg` array) and `hfh_split` (framing windows), and the core clock misses by about 2.2 ns on the ready chain from the message walkers back through `hfh_hdr` into `hfh_rx`, in the `hfh_gap` token table and in the `hfh_fld` scale stage.
 - The book uses 256 `fakeram_512x8` macros for the 16 bits of each venue entry that do not fit the 39-bit macros, which the 136-bit budget forces and which is hard to place.
 - `make pnr` has not been run to its end. An earlier run stopped in synthesis on a 4,368-bit flop array, which is now behind the RAM wrapper.
 - The deferred source may hold up to six beats in the message pipeline while no live packet is due, and two while one is due. That a live message then waits behind at most one deferred message is argued in the `hfh_arb` unit notes, not proved.
 - A frame that ends inside its UDP payload before any beat leaves `hfh_hdr` is counted as a header drop rather than a malformed packet.
 - Replay runs one packet at a time per channel, which lowers replay throughput.
 - The exactly-once proofs are bounded: `hfh_arb_rules` at depth 10 and the `hfh_arb` engine with the `hfh_gap` wait timers at depth 16, and abc pdr did not converge, so neither is unbounded. The rules proof passed alone in 758 s but hits its 900 s limit when other proofs share the machine, and `formal/known_failures` lists it. The check that a sequence is settled after the input stops is reached only in the Verilator run of the same properties, which passes.
-- `hfh_csr` is over its 6,000-cell budget. Most of what remains is the channel counter banks (a 20-bit add, forwarding and drain per bank, 15 banks), the lane queues, the template flops and the book read window.
-- `hfh_csr` still drives the `chan_cfg` array from 4,864 flops that follow the configuration broadcast, until `hfh_arb`, `hfh_gap`, `hfh_fld` and `hfh_book` keep their own copies.
+- `hfh_csr` is 52,443 cells in `make timing-hfh_csr` (worst setup slack +516 ps), against its 6,000-cell budget. The `chan_cfg` array, 4,864 flops that follow the configuration broadcast until `hfh_arb` and `hfh_gap` keep their own copies, takes about 22,000 of them (30,636 cells without it). Most of the rest is the statistics engine (lane queues, turn order, host read and the 15 channel counter banks), the template flops and the book read window.
 - `make coverage` and `make formal` are not part of CI.
