@@ -70,5 +70,5 @@ The synthesis figures come from a run on an earlier commit of this landing. Per 
 - A frame that ends inside its UDP payload before any beat leaves `hfh_hdr` is counted as a header drop rather than a malformed packet.
 - Replay runs one packet at a time per channel, which lowers replay throughput.
 - The exactly-once proofs are bounded: `hfh_arb_rules` at depth 10 and the `hfh_arb` engine with the `hfh_gap` wait timers at depth 16, and abc pdr did not converge, so neither is unbounded. The rules proof passed alone in 758 s but hits its 900 s limit when other proofs share the machine, and `formal/known_failures` lists it. The check that a sequence is settled after the input stops is reached only in the Verilator run of the same properties, which passes.
-- `hfh_csr` is 52,443 cells in `make timing-hfh_csr` (worst setup slack +516 ps), against its 6,000-cell budget. The `chan_cfg` array, 4,864 flops that follow the configuration broadcast until `hfh_arb` and `hfh_gap` keep their own copies, takes about 22,000 of them (30,636 cells without it). Most of the rest is the statistics engine (lane queues, turn order, host read and the 15 channel counter banks), the template flops and the book read window.
+- `hfh_csr` is 52,443 cells in `make timing-hfh_csr` (worst setup slack +516 ps), against its 6,000-cell budget. The `chan_cfg` array, 4,864 flops that follow the configuration broadcast until `hfh_arb` and `hfh_gap` keep their own copies, is a large share of them. Most of the rest is the statistics engine (lane queues, turn order, host read and the 15 channel counter banks), the template flops and the book read window.
 - `make coverage` and `make formal` are not part of CI.
