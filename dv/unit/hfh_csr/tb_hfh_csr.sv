@@ -587,7 +587,8 @@ module tb_hfh_csr;
 
   // ENGINE WITH CHANNEL BANKS AT PEAK RATE
   // A third engine has the top's sources and banks. Every source pulses at the highest rate the
-  // specification allows, and every read is compared exactly with the count at the engine's turn.
+  // specification allows, live reads are checked against the counts at their request and answer,
+  // and every counter is compared exactly once the sources stop.
   localparam int unsigned PEAK_SOURCES = hfh_stats_pkg::TOP_SOURCES;
   localparam int unsigned PEAK_ARB = hfh_stats_pkg::ARB_BASE;
   localparam int unsigned PEAK_ARB_LANES = hfh_stats_pkg::ARB_LANES;
