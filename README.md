@@ -65,13 +65,12 @@ The synthesis figures come from a run on an earlier commit of this landing. Per 
 - The backlog is not the only cause of the drops. With the sessions started ahead by heartbeats, the `top_throughput` feed still overflows 7 frames on seed 1, and `top_throughput_offsets` 10. Starting all 64 channels at once at line rate (`top_session_start_all`) overflows 57 frames and drops 5 packets for lack of pages.
 - At about 70% load, holes filled by a lagging B line overflow 6 frames (`top_latency_release`). While a released run and its replay pass through the deferred source, live messages of other channels take up to 53 cycles (`top_latency_replay`).
 - `top_ce_reuse_extends_record`: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole.
-- The design is about five times the cell budget, mainly in `hfh_arb` (staging, buffer writers and the release path in flops), `hfh_csr` (statistics queues) and `hfh_split` (framing windows), and the core clock misses by about 2.2 ns on the ready chain from the message walkers back through `hfh_hdr` into `hfh_rx`, in the `hfh_gap` token table and in the `hfh_fld` scale stage.
+- The design is about five times the cell budget, mainly in `hfh_arb` (staging, buffer writers and the release path in flops), `hfh_csr` (statistics engine and the `chan_cfg` array) and `hfh_split` (framing windows), and the core clock misses by about 2.2 ns on the ready chain from the message walkers back through `hfh_hdr` into `hfh_rx`, in the `hfh_gap` token table and in the `hfh_fld` scale stage.
 - The book uses 256 `fakeram_512x8` macros for the 16 bits of each venue entry that do not fit the 39-bit macros, which the 136-bit budget forces and which is hard to place.
 - `make pnr` has not been run to its end. An earlier run stopped in synthesis on a 4,368-bit flop array, which is now behind the RAM wrapper.
 - The deferred source may hold up to six beats in the message pipeline while no live packet is due, and two while one is due. That a live message then waits behind at most one deferred message is argued in the `hfh_arb` unit notes, not proved.
 - A frame that ends inside its UDP payload before any beat leaves `hfh_hdr` is counted as a header drop rather than a malformed packet.
 - Replay runs one packet at a time per channel, which lowers replay throughput.
-- The core reset is passed to the units without the two-stage reset synchronizer the specification names. `hfh_csr` holds the AXI4-Lite readies low for two cycles instead.
 - The exactly-once proofs are bounded: `hfh_arb_rules` at depth 10 and the `hfh_arb` engine with the `hfh_gap` wait timers at depth 16, and abc pdr did not converge, so neither is unbounded. The rules proof passed alone in 758 s but hits its 900 s limit when other proofs share the machine, and `formal/known_failures` lists it. The check that a sequence is settled after the input stops is reached only in the Verilator run of the same properties, which passes.
-- The statistics engine is about 65,000 generic gates before mapping, most of it in per-source queues of four entries, although the sources that name one fixed counter need only one.
+- `hfh_csr` is 52,443 cells in `make timing-hfh_csr` (worst setup slack +516 ps), against its 6,000-cell budget. The `chan_cfg` array, 4,864 flops that follow the configuration broadcast until `hfh_arb` and `hfh_gap` keep their own copies, is a large share of them. Most of the rest is the statistics engine (lane queues, turn order, host read and the 15 channel counter banks), the template flops and the book read window.
 - `make coverage` and `make formal` are not part of CI.
