@@ -21,7 +21,7 @@ Every unit is built in RTL with its own unit testbench, and `hfh_top` connects t
 - `hfh_book`, `hfh_sweep` and `hfh_out`: the nine-bank book with the hazard table, epochs, merge and reuse, sweep passes, conflation and the record stream.
 - `hfh_csr`: registers, table commands, the book read window, statistics in SRAM and the interrupt.
 
-Every unit testbench passes on seeds 1 to 3, with two listed known failures in the `hfh_arb` testbench. The top-level suite runs 49 tests against a behavioral reference model, and all but the seven listed in `dv/known_failures.txt` pass.
+Every unit testbench passes on seeds 1 to 3, with two listed known failures in the `hfh_arb` testbench. The top-level suite runs 49 tests against a behavioral reference model, and all but the five listed in `dv/known_failures.txt` pass.
 
 ## Build and test
 
@@ -45,7 +45,7 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | not met: 7 drops over 10,000 messages on seed 1 in `top_throughput` | `make test` (`top_throughput`), `make -f dv/top/top.mk measure` for 100,000 |
+| Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | not met: no drop over 10,000 messages on seed 1 in `top_throughput` and `top_throughput_offsets`, but 28 over 100,000 in `top_throughput_offsets` on seed 1 | `make test` (`top_throughput`), `make -f dv/top/top.mk measure` for 100,000 |
 | Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: median 39, maximum 1,576 over 6,758 messages on seed 1, 1,516 for first messages of a packet; seeds 2 and 3 give medians 41 and 40 and maxima 3,038 and 1,645 | `make test` (`top_latency`), `make -f dv/top/top.mk measure` for seeds 2 and 3 |
 | Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met: 27,505, 27,655 and 27,567 cycles on seeds 1 to 3 | `make test` (`top_recovery`), `make -f dv/top/top.mk measure` |
 | Area per venue entry | at most 136 bits | met: 133 bits, stored in 133 bits of macro width (3 x 39 + 2 x 8) | `make synth` |
@@ -60,10 +60,10 @@ The synthesis figures come from a run on an earlier commit of this landing. Per 
 
 ## Known issues
 
-- Throughput and latency miss their targets. Every channel's first packet starts a session, so it is stored whole in the ahead buffer, and in the load tests all of them reach `hfh_split` together. The backlog of about 500 messages drains only at the 0.11 messages a cycle that the book's one message every two cycles leaves over the offered load, so the latency tail reaches about 1,600 cycles and a few beats overflow the receive FIFOs (`top_throughput`, `top_latency`). A header can also wait up to six cycles for the decision engine when four headers arrive together, against two in the plan, because every decision reads and writes the channel's state word in one single-port RAM.
+- Throughput and latency miss their targets. Every channel's first packet starts a session, so it is stored whole in the ahead buffer, and in the load tests all of them reach `hfh_split` together. The backlog of about 500 messages drains only at the 0.11 messages a cycle that the book's one message every two cycles leaves over the offered load, so the latency tail reaches about 2,200 cycles (`top_latency`). A header can also wait up to six cycles for the decision engine when four headers arrive together, against two in the plan, because every decision reads and writes the channel's state word in one single-port RAM.
 - The `hfh_arb` unit tests `arb_session_start_line_rate` and `arb_abort_line_rate` lose beats at ingress on some seeds for the same reason.
-- The backlog is not the only cause of the drops. With the sessions started ahead by heartbeats, the `top_throughput` feed still overflows 7 frames on seed 1, and `top_throughput_offsets` 10. Starting all 64 channels at once at line rate (`top_session_start_all`) overflows 57 frames and drops 5 packets for lack of pages.
-- At about 70% load, holes filled by a lagging B line overflow 6 frames (`top_latency_release`). While a released run and its replay pass through the deferred source, live messages of other channels take up to 53 cycles (`top_latency_replay`).
+- Starting all 64 channels at once at line rate (`top_session_start_all`) overflows 53 frames and drops 5 packets for lack of pages, and the first packets' messages wait up to about 2,000 cycles.
+- Buffer releases and replay hold up live messages of other channels beyond the 40-cycle target: up to 165 cycles while holes filled by a lagging B line are released at about 70% load (`top_latency_release`), and up to 54 cycles while a released run and its replay pass (`top_latency_replay`).
 - `top_ce_reuse_extends_record`: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole.
 - The design is about five times the cell budget, mainly in `hfh_arb` (staging, buffer writers and the release path in flops), `hfh_csr` (statistics engine and the `chan_cfg` array) and `hfh_split` (framing windows), and the core clock misses by about 2.2 ns on the ready chain from the message walkers back through `hfh_hdr` into `hfh_rx`, in the `hfh_gap` token table and in the `hfh_fld` scale stage.
 - The book uses 256 `fakeram_512x8` macros for the 16 bits of each venue entry that do not fit the 39-bit macros, which the 136-bit budget forces and which is hard to place.
