@@ -1383,7 +1383,7 @@ The sources of ``hfh_top`` keep both rules at the following rates.
      - one per replay packet, never in two cycles in a row
    * - ``hfh_fld``
      - ``STAT_CHAN_SKIPPED`` of any channel
-     - one per message passed to ``hfh_sym``, at most eight cycles in a row
+     - one per message passed to ``hfh_sym``, at most two cycles in a row
    * - ``hfh_sym``
      - ``STAT_CHAN_SKIPPED`` of any channel
      - one in two cycles
@@ -1391,7 +1391,7 @@ The sources of ``hfh_top`` keep both rules at the following rates.
      - ``STAT_CHAN_REPLAY_STALE`` and ``STAT_CHAN_MESSAGES`` of any channel
      - one in two cycles a lane
 
-The runs of ``hfh_fld`` are bounded because ``hfh_sym`` holds three messages and passes one to the book every other cycle. Assertions in ``hfh_csr_stats`` fire when a pulse finds its queue full, a queued count saturates, or one bank takes two counters in a cycle.
+The runs of ``hfh_fld`` are bounded because ``hfh_sym`` holds one set of prices and passes one update to the book every other cycle. Assertions in ``hfh_csr_stats`` fire when a pulse finds its queue full, a queued count saturates, or one bank takes two counters in a cycle.
 
 A counter read takes a host turn. In that cycle the SRAM is read and every count queued for the counter is summed. For a channel counter, each bank of its index is sampled in the first cycle from the turn on in which the bank reads no increment, and the increments of that row that the bank took after the turn are subtracted again. Increments therefore never wait for a host read. A bank's lanes must not pulse in more than 15 cycles in a row, which bounds the wait of a sample (an assertion checks this). The value of a read holds exactly the increments presented to the engine two or more cycles before its host turn. The turn falls between the address handshake and the read data, so a read includes every increment pulsed before its address was accepted and none pulsed after its data was returned. Counters are therefore exact as soon as traffic stops.
 
@@ -1678,10 +1678,10 @@ The receive crossing takes one cycle more than a flop FIFO would, because the FI
      - 4
    * - Type lookup, extraction and normalization
      - ``hfh_fld``
-     - 5
-   * - Instrument map
+     - 6
+   * - Instrument map, beside the normalization
      - ``hfh_sym``
-     - 4
+     - 2
    * - Book, slot wait included
      - ``hfh_book``
      - 9
@@ -1693,7 +1693,7 @@ The receive crossing takes one cycle more than a flop FIFO would, because the FI
      - up to 3
    * - Total
      -
-     - 38
+     - 37
 
 The header decision must be ready before the first message's last word arrives, which leaves about four core cycles after the count field. The decision therefore starts from the raw word that carries the count field, and a header waits at most two cycles for the decision engine. A deferred message (buffer release or replay) enters the merge only on credit from the message pipeline, so a live message waits behind at most one of them.
 

@@ -311,6 +311,14 @@ package hfh_pkg;
     logic  malformed;      // 0 = abort mark, 1 = bad length or count
   } abort_rpt_t;
 
+  // hfh_fld to hfh_sym, the key of a message or token, sent ahead of its prices
+  typedef struct packed {
+    logic      lookup;    // book-bound message, needs an instrument
+    key_kind_e key_kind;
+    key_t      key;
+    venue_t    venue;
+  } lookup_t;
+
   // hfh_fld to hfh_sym, a decoded message or token
   typedef struct packed {
     logic      token;
@@ -318,8 +326,6 @@ package hfh_pkg;
     action_e   action;
     side_e     side;     // one-sided quote and side clear
     logic      halted;   // halt-status value
-    key_kind_e key_kind;
-    key_t      key;
     venue_t    venue;
     price_t    bid_price;  // one-sided quotes use the side's fields
     size_t     bid_size;

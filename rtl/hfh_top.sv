@@ -303,6 +303,9 @@ module hfh_top #(
   logic msg_valid;
   logic msg_ready;
   msg_t msg;
+  logic lookup_valid;
+  logic lookup_ready;
+  lookup_t lookup;
   logic dec_valid;
   logic dec_ready;
   dec_t dec;
@@ -344,6 +347,9 @@ module hfh_top #(
       .msg_valid     (msg_valid),
       .msg_ready     (msg_ready),
       .msg           (msg),
+      .lookup_valid  (lookup_valid),
+      .lookup_ready  (lookup_ready),
+      .lookup        (lookup),
       .dec_valid     (dec_valid),
       .dec_ready     (dec_ready),
       .dec           (dec),
@@ -361,6 +367,9 @@ module hfh_top #(
   ) u_sym (
       .clk           (clk),
       .rst_n         (rst_n),
+      .lookup_valid  (lookup_valid),
+      .lookup_ready  (lookup_ready),
+      .lookup        (lookup),
       .dec_valid     (dec_valid),
       .dec_ready     (dec_ready),
       .dec           (dec),

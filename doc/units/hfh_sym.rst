@@ -2,38 +2,40 @@
 hfh_sym
 =======
 
-The instrument map turns the key of each decoded message into a book instrument. A locate key goes through a direct map indexed by ``{venue, locate}``. A ticker key goes through two cuckoo tables of four-slot buckets and an eight-entry stash, which the host fills with hitless inserts. Tokens and ``ACT_IGNORE`` messages pass through without a lookup. Every input leaves as one ``book_upd_t``, in order.
-
-The unit is a stalling pipeline of three registers. A message taken in cycle 0 reads its table in cycle 1 at the earliest and is offered to the book in cycle 3. The book takes at most one update every two cycles, so the pipeline stalls under load and the host gets the cycles in between. There is no skid buffer, and ``dec_ready`` follows ``upd_ready`` through the stage enables in the same cycle.
+The instrument map turns the key of each message into a book instrument. A locate key goes through a direct map indexed by ``{venue, locate}``. A ticker key goes through two cuckoo tables of four-slot buckets and an eight-entry stash, which the host fills with hitless inserts. The key of every message and token arrives on the lookup port from ``hfh_fld`` before its prices, so the lookup runs while ``hfh_fld`` normalizes the prices. Each set of prices on ``dec`` is then joined with the oldest lookup result and leaves as one ``book_upd_t``, in order.
 
 Pipeline
 ========
 
+Keys and prices take separate paths that meet at the output register.
+
 .. list-table::
    :header-rows: 1
-   :widths: 10 90
+   :widths: 14 86
 
    * - Cycle
      - Work
    * - 0
-     - message classified as map lookup, ticker lookup or none, and both ticker bucket indexes hashed
+     - key taken, classified as map lookup, ticker lookup or none, and both ticker bucket indexes hashed
    * - 1
      - map row or both ticker buckets read, ticker key compared with the stash and the key in motion
    * - 2
-     - map entry selected, or the key compared with the eight slots read, and the hit decided
-   * - 3
-     - ``upd_valid``
+     - map entry selected, or the key compared with the eight slots read, and the result written to the result queue
+   * - 3 or later
+     - prices taken together with the oldest result, ``upd_valid`` in the next cycle
 
-Table data is valid only in the cycle after the read. When stage 2 cannot advance in that cycle it keeps the hit and the instrument in its own register, so host accesses can use the port while it waits.
+A key is taken only while the result queue has room for it and for every key already in stages 1 and 2. The queue holds eight results, so stages 1 and 2 never wait for prices, and a lookup holds its place in stage 1 only for a forced host access (below). A key without ``lookup`` set, a token's for example, passes the stages without a table read.
 
-A message that needs an instrument and does not get one leaves as ``ACT_IGNORE`` with instrument 0, and ``stat_inc`` pulses ``STAT_CHAN_SKIPPED`` of its channel in the cycle after it leaves. This covers an entry whose valid bit is clear, a locate at or above the instrument count, a venue outside the build and a ticker that is not in the map. The other fields are passed on unchanged. The book counts such an update as applied, clears ``fresh[c]`` and sends no record for it. Tokens and messages that were already ``ACT_IGNORE`` also leave with instrument 0 and are not counted here.
+``dec_ready`` is high when a result is waiting and the output register is free, so a set of prices is taken in the cycle it arrives if its lookup is done. From ``hfh_fld`` taking a message to ``upd_valid`` there are 7 cycles for a book-bound message and 6 for any other, against 8 for both when the lookup started after the prices. The key reaches this unit 2 cycles after ``hfh_fld`` takes the message, and its result is ready 3 cycles later, one cycle before the prices of a book-bound message.
+
+A message needs an instrument when its prices are not a token and not ``ACT_IGNORE``. If it does not get one, it leaves as ``ACT_IGNORE`` with instrument 0, and ``stat_inc`` pulses ``STAT_CHAN_SKIPPED`` of its channel in the cycle after it leaves. This covers an entry whose valid bit is clear, a locate at or above the instrument count, a venue outside the build and a ticker that is not in the map. The other fields are passed on unchanged. The book counts such an update as applied, clears ``fresh[c]`` and sends no record for it. Tokens and ``ACT_IGNORE`` messages also leave with instrument 0 and are not counted here, even when their key was looked up (a price overflow found by ``hfh_fld`` after the key was sent).
 
 Direct map
 ==========
 
 Each entry is 14 bits, a valid bit above the 13-bit instrument. Sixteen entries share a 224-bit row, so the map is 4,096 rows in the full build and 256 in the reduced build. The entry index is ``{venue, locate}``, its row is the index without the low four bits, and the low four bits select the entry.
 
-After reset both the map and the ticker tables are written empty. The map walk is the longer one, 4,096 cycles in the full build and 256 in the reduced build. ``dec_ready`` and ``host_req_ready`` stay low until both walks end.
+After reset both the map and the ticker tables are written empty. The map walk is the longer one, 4,096 cycles in the full build and 256 in the reduced build. ``lookup_ready``, ``dec_ready`` and ``host_req_ready`` stay low until both walks end.
 
 Ticker map
 ==========
@@ -74,14 +76,14 @@ Host access
 
 A map read answers with the entry in ``data[13:0]``. An address bit above 15, a venue or locate outside the build, an instrument outside the build, or any other operation is answered with ``HOST_ERROR`` and changes nothing.
 
-The map macro has no write mask, so a map write reads its row, replaces one entry and writes the row back. Host accesses use cycles in which the table has no lookup. A map access or an engine access that has waited 8 cycles takes its table and holds the lookup in stage 1 for that cycle. In the test a map write took at most 13 cycles from acceptance to answer, and an insert at full lookup rate with a long move chain up to 964 cycles.
+The map macro has no write mask, so a map write reads its row, replaces one entry and writes the row back. Host accesses use cycles in which the table has no lookup. A map access or an engine access that has waited 8 cycles takes its table and holds the lookup in stage 1 for that cycle. In the test a map write took at most 15 cycles from acceptance to answer, and an insert at full lookup rate with a long move chain up to 958 cycles.
 
-A command is accepted only when stage 1 is empty or moving on, so every message taken before the command has read its table before the command changes anything. The outcome of a command and a lookup of the same entry is then:
+A command is accepted only when stage 1 is empty or moving on, so every key taken before the command has read its table before the command changes anything. The outcome of a command and a lookup of the same entry is decided by the cycle the key was taken, not the prices:
 
-* a message taken before the command is accepted sees the old entry,
-* a message taken in or after the cycle of ``host_rsp_valid`` sees the new entry,
-* a message taken in between sees either,
-* during an insert no lookup misses a key that is present, including the keys it moves.
+* a key taken before the command is accepted sees the old entry,
+* a key taken in or after the cycle of ``host_rsp_valid`` sees the new entry,
+* a key taken in between sees either,
+* during an insert or a delete no lookup misses a key that is present, including the keys it moves.
 
 Ports
 =====
@@ -98,10 +100,14 @@ Ports
      - in
      - logic
      - core clock, active-low asynchronous reset
+   * - ``lookup_valid``, ``lookup_ready``, ``lookup``
+     - in
+     - ``lookup_t``
+     - key, key kind and venue of every message and token from ``hfh_fld``, ahead of its prices
    * - ``dec_valid``, ``dec_ready``, ``dec``
      - in
      - ``dec_t``
-     - decoded messages and tokens from ``hfh_fld``
+     - prices and flags of the same messages and tokens, in the same order
    * - ``upd_valid``, ``upd_ready``, ``upd``
      - out
      - ``book_upd_t``
@@ -132,17 +138,39 @@ RAMs
      - 4,096 × 224
      - 256 × 224
    * - ticker table, two of them
-     - 1,280 × 312
-     - 160 × 312
+     - 2,048 × 312, of which 1,280 rows are used
+     - 256 × 312, of which 160 rows are used
 
-``hfh_ram_sp`` chooses the macros. In the full build the map takes twelve ``fakeram7_2048x39`` and each ticker table five ``fakeram7_256x256`` and five ``fakeram_256x64``. A generic Yosys synthesis of the full build, before technology mapping, gives about 16,500 cells outside the macros, 2,600 of them flops.
+``hfh_ram_sp`` chooses the macros. Each ticker table is declared with its bucket count rounded up to a power of two. In the full build it then sits in one row of eight ``fakeram7_2048x39``, which removes the read multiplexer across five rows of 256-deep macros (about 3,900 cells in a generic synthesis) at the cost of 768 unused rows. The map takes twelve ``fakeram7_2048x39``, so the full build uses 28 of them. In the reduced build each ticker table is one ``fakeram7_256x256`` and one ``fakeram_256x64``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make timing-hfh_sym``, full build
+     - Cells outside the macros
+     - Macros
+     - Worst setup slack at 600 MHz
+   * - before the lookup port and the deep ticker tables
+     - 22,260
+     - 32
+     - +382.6 ps
+   * - now
+     - 16,114
+     - 28
+     - +357.2 ps
+
+The budget in the architecture's area plan is 6,000 cells, which this unit still misses. About 2,100 of the cells are flops: the stash (8 × 78 bits), the engine's row and victim registers, and the map row kept for a host write.
 
 Verification
 ============
 
-``tb_hfh_sym`` keeps a model of the map and of the ticker table as an associative array, and predicts every update and skipped-counter pulse from the rules above. For a command in progress the model accepts either entry, but only for a message taken after the command was accepted. Lookups of every other key must match exactly, which is how the test checks that inserts are hitless.
+``tb_hfh_sym`` drives the two ports as ``hfh_fld`` does. Each message's key is offered first and its prices are queued behind it and offered on their own random schedule, sometimes before the key is taken. The testbench keeps a model of the map and of the ticker table as an associative array, and predicts every update and skipped-counter pulse from the rules above, with the tables as they were when the key was taken. For a command in progress the model accepts either entry, but only for a key taken after the command was accepted. Lookups of every other key must match exactly, which is how the test checks that inserts and deletes are hitless. One message in twenty has its key looked up and its prices turned to ``ACT_IGNORE``, as a price overflow in ``hfh_fld`` would do.
 
-The test first holds a message and a host command through the reset walk and checks that neither is taken early. It maps locate 0 and the last locate of every venue, so a range error would show as a hit, and runs map writes against lookups of three entries with the book ready 15% and 5% of cycles. It then fills the ticker map to the instrument count with lookups running, and on to the first ``HOST_FULL``. During that fill every message is a ticker lookup and the output is always ready, which starves the engine so that keys stay in motion. A quarter of the lookups then name the key in motion, read from inside the design. After two resets in mid-traffic it fills the map from empty with 9,216 random keys, which must insert without ``HOST_FULL``.
+The test first holds a key, a set of prices and a host command through the reset walk and checks that none is taken early. It maps locate 0 and the last locate of every venue, so a range error would show as a hit, and runs map writes against lookups of three entries with the book ready 15% and 5% of cycles. It then fills the ticker map to the instrument count with lookups running.
+
+Next, 20,000 ticker lookups run at one key a cycle with the output always ready, while the host inserts new tickers and deletes others with no gap between commands. The lookups name 32 present tickers, or the key in motion when there is one, read from inside the design. The engine only gets the tables when it forces them, so keys stay in motion for long stretches. A lookup of a ticker that was present and had no command in progress when its key was taken must hit, and the test fails if any misses or if the run saw no insert, no delete or no lookup of a key in motion.
+
+It then fills the map on to the first ``HOST_FULL`` in the same way. After two resets in mid-traffic it fills the map from empty with 9,216 random keys, which must insert without ``HOST_FULL``. The shortest time from a key to its update is 4 cycles, and from prices to their update 1 cycle.
 
 .. list-table::
    :header-rows: 1
@@ -150,6 +178,6 @@ The test first holds a message and a host command through the reset walk and che
    * - Command
      - Result
    * - ``make unit-hfh_sym`` (seeds 1, 2, 3)
-     - PASS, 83,000 to 99,000 table reads a seed that found their key in motion, 9,216 random keys inserted without ``HOST_FULL``
+     - PASS, 97,000 to 108,000 table reads a seed that found their key in motion, 9,216 random keys inserted without ``HOST_FULL``. In the lookup run beside inserts and deletes, 16,300 to 16,900 lookups of present tickers, none missed, beside 525 to 561 inserts and 393 to 421 deletes
    * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
      - PASS, 1,152 random keys inserted without ``HOST_FULL``

@@ -2,6 +2,8 @@ module hfh_fld_cover (
     input logic               clk,
     input logic               rst_n,
     input logic               msg_valid,
+    input logic               key_taken,
+    input hfh_pkg::lookup_t   lookup,
     input logic               dec_valid,
     input logic               dec_ready,
     input hfh_pkg::dec_t      dec,
@@ -30,7 +32,7 @@ module hfh_fld_cover (
   fld_resume :
   cover property (@(posedge clk) decoded && dec.action == ACT_HALT && !dec.halted);
   fld_ticker_key :
-  cover property (@(posedge clk) decoded && dec.key_kind == KEY_TICKER);
+  cover property (@(posedge clk) key_taken && lookup.lookup && lookup.key_kind == KEY_TICKER);
   fld_little_endian :
   cover property (@(posedge clk) disable iff (!rst_n) little_endian);
   fld_price_overflow :
@@ -49,11 +51,13 @@ bind hfh_fld hfh_fld_cover u_cover (
     .clk           (clk),
     .rst_n         (rst_n),
     .msg_valid     (msg_valid),
+    .key_taken     (lookup_valid && lookup_ready),
+    .lookup        (lookup),
     .dec_valid     (dec_valid),
     .dec_ready     (dec_ready),
     .dec           (dec),
-    .price_overflow(d_advance && d_overflow && !d_dec.token),
-    .little_endian (a_advance && a_little_endian),
+    .price_overflow(u_norm.out_load && u_norm.out_overflow && !u_norm.n3_item.meta.token),
+    .little_endian (a_emit && a_little_endian),
     .host_req_valid(host_req_valid),
     .host_req_ready(host_req_ready),
     .stat_inc      (stat_inc)

@@ -50,7 +50,7 @@ bind hfh_sym hfh_sym_cover u_cover (
     .clk           (clk),
     .rst_n         (rst_n),
     .dec_valid     (dec_valid),
-    .ticker_hit    (s2_advance && s2_kind == LOOKUP_TICKER && s2_hit),
+    .ticker_hit    (s2_valid && s2_kind == LOOKUP_TICKER && s2_hit),
     .host_req_valid(host_req_valid),
     .host_req_ready(host_req_ready),
     .host_rsp_valid(host_rsp_valid),

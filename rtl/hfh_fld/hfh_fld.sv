@@ -2,6 +2,7 @@
 module hfh_fld #(
     parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
     parameter type msg_t = hfh_pkg::msg_t,
+    parameter type lookup_t = hfh_pkg::lookup_t,
     parameter type dec_t = hfh_pkg::dec_t,
     parameter type host_req_t = hfh_pkg::host_req_t,
     parameter type host_rsp_t = hfh_pkg::host_rsp_t
@@ -12,6 +13,10 @@ module hfh_fld #(
     input  logic msg_valid,
     output logic msg_ready,
     input  msg_t msg,
+
+    output logic    lookup_valid,
+    input  logic    lookup_ready,
+    output lookup_t lookup,
 
     output logic dec_valid,
     input  logic dec_ready,
@@ -29,6 +34,7 @@ module hfh_fld #(
 );
 
   import hfh_pkg::*;
+  import hfh_fld_pkg::*;
 
   localparam int unsigned ACTION_W = $bits(action_e);
   localparam int unsigned CODES_PER_ROW = 8;
@@ -44,31 +50,43 @@ module hfh_fld #(
   typedef logic [ROW_ADDR_W-1:0] row_addr_t;
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [TYPE_CODE_W-1:0] type_code_t;
-
-  // Wire bytes of one field, first byte in [7:0], and how many of them are used
-  typedef struct packed {
-    logic [63:0] bytes;
-    logic [3:0]  count;
-  } gathered_t;
+  typedef logic [3:0] count_t;
 
   function automatic action_e row_action(input row_t row, input logic [SLOT_W-1:0] slot);
     return action_e'(row[ACTION_W*slot+:ACTION_W]);
   endfunction
 
-  // Wire byte 0 is the most significant byte unless the layout is little-endian
-  function automatic logic [63:0] assemble(input gathered_t field, input logic little_endian);
-    logic [63:0] reversed;
-    for (int unsigned byte_index = 0; byte_index < 8; byte_index++) begin
-      reversed[8*byte_index+:8] = field.bytes[8*(7-byte_index)+:8];
-    end
-    if (little_endian) begin
-      return field.bytes;
-    end
-    return reversed >> {4'(8) - field.count, 3'b000};
+  function automatic count_t field_count(input logic [3:0] bytes);
+    return (bytes > 4'd8) ? 4'd8 : bytes;
   endfunction
 
-  function automatic logic [3:0] field_count(input logic [3:0] bytes);
-    return (bytes > 4'd8) ? 4'd8 : bytes;
+  // Bytes at or past the end of the window count as absent
+  function automatic field_t clip(input field_t field, input logic [6:0] window_bytes);
+    field_t       clipped;
+    logic   [7:0] room;
+    clipped = field;
+    room    = 8'(window_bytes) - field.offset;
+    if (field.offset >= 8'(window_bytes)) begin
+      clipped.bytes = '0;
+    end else if (room < 8'(field_count(field.bytes))) begin
+      clipped.bytes = room[3:0];
+    end else begin
+      clipped.bytes = field_count(field.bytes);
+    end
+    return clipped;
+  endfunction
+
+  // Wire byte 0 is the most significant byte unless the layout is little-endian
+  function automatic logic [63:0] assemble(input logic [63:0] bytes, input count_t count,
+                                           input logic little_endian);
+    logic [63:0] reversed;
+    for (int unsigned byte_index = 0; byte_index < 8; byte_index++) begin
+      reversed[8*byte_index+:8] = bytes[8*(7-byte_index)+:8];
+    end
+    if (little_endian) begin
+      return bytes;
+    end
+    return reversed >> {4'(8) - count, 3'b000};
   endfunction
 
   function automatic size_t saturate(input logic [63:0] value);
@@ -92,88 +110,23 @@ module hfh_fld #(
     end
   end
 
-  // INPUT SELECT
-  // Framing fields of the layout and most of the channel configuration belong to other units
+  // INPUT: TYPE BYTE
+  // Framing fields of the layout belong to hfh_split
   /* verilator lint_off UNUSEDSIGNAL */
-  template_t                 in_template;
+  template_t  in_template;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       [WINDOW_W-1:0] in_window;
-  type_code_t                in_type_code;
+  field_t     in_type_field;
+  type_code_t in_type_code;
 
-  assign in_template = templates[msg.template_id];
-
-  always_comb begin
-    for (int unsigned byte_index = 0; byte_index < WINDOW_BYTES; byte_index++) begin
-      in_window[8*byte_index+:8] =
-          (7'(byte_index) < msg.window_bytes) ? msg.window[8*byte_index+:8] : 8'h00;
-    end
-  end
+  assign in_template   = templates[msg.template_id];
+  assign in_type_field = clip(in_template.msg_type, msg.window_bytes);
 
   hfh_fld_gather #(
       .BYTES(1)
   ) u_gather_type (
-      .window(in_window),
-      .field (in_template.msg_type),
+      .window(msg.window),
+      .field (in_type_field),
       .bytes (in_type_code)
-  );
-
-  // FIELD GATHER
-  gathered_t in_bid_price;
-  gathered_t in_bid_size;
-  gathered_t in_ask_price;
-  gathered_t in_ask_size;
-  gathered_t in_key;
-  logic [63:0] in_halt;
-  logic [7:0] in_side;
-
-  assign in_bid_price.count = field_count(in_template.bid_price.bytes);
-  assign in_bid_size.count  = field_count(in_template.bid_size.bytes);
-  assign in_ask_price.count = field_count(in_template.ask_price.bytes);
-  assign in_ask_size.count  = field_count(in_template.ask_size.bytes);
-  assign in_key.count       = field_count(in_template.key.bytes);
-
-  hfh_fld_gather u_gather_bid_price (
-      .window(in_window),
-      .field (in_template.bid_price),
-      .bytes (in_bid_price.bytes)
-  );
-
-  hfh_fld_gather u_gather_bid_size (
-      .window(in_window),
-      .field (in_template.bid_size),
-      .bytes (in_bid_size.bytes)
-  );
-
-  hfh_fld_gather u_gather_ask_price (
-      .window(in_window),
-      .field (in_template.ask_price),
-      .bytes (in_ask_price.bytes)
-  );
-
-  hfh_fld_gather u_gather_ask_size (
-      .window(in_window),
-      .field (in_template.ask_size),
-      .bytes (in_ask_size.bytes)
-  );
-
-  hfh_fld_gather u_gather_key (
-      .window(in_window),
-      .field (in_template.key),
-      .bytes (in_key.bytes)
-  );
-
-  hfh_fld_gather #(
-      .BYTES(1)
-  ) u_gather_side (
-      .window(in_window),
-      .field (in_template.side),
-      .bytes (in_side)
-  );
-
-  hfh_fld_gather u_gather_halt (
-      .window(in_window),
-      .field (in_template.halt),
-      .bytes (in_halt)
   );
 
   // TYPE TABLE PORT
@@ -194,12 +147,12 @@ module hfh_fld #(
   logic                          host_want;
   logic                          host_force;
   logic                          host_access;
-  logic                          lookup_read;
+  logic                          type_read;
   logic                          ram_enable;
   logic                          ram_write;
   row_addr_t                     ram_addr;
   row_addr_t                     host_row_addr;
-  row_addr_t                     lookup_row_addr;
+  row_addr_t                     type_row_addr;
   row_t                          ram_wdata;
   row_t                          ram_rdata;
   logic                          a_free;
@@ -207,17 +160,16 @@ module hfh_fld #(
   // A waiting host access takes the port after HOST_WAIT_LIMIT cycles, holding off one message
   assign host_want = (host_state == HOST_READ) || (host_state == HOST_WRITE);
   assign host_force = host_want && (host_wait == HOST_WAIT_W'(HOST_WAIT_LIMIT));
-  assign msg_ready = a_free && !init_busy && !host_force;
-  assign lookup_read = msg_valid && msg_ready && !msg.token;
-  assign host_access = host_want && !lookup_read;
+  assign type_read = msg_valid && msg_ready && !msg.token;
+  assign host_access = host_want && !type_read;
 
   assign host_row_addr = {host_addr[TYPE_CODE_W+:TMPL_IDX_W], host_addr[TYPE_CODE_W-1:SLOT_W]};
-  assign lookup_row_addr = {msg.template_id[TMPL_IDX_W-1:0], in_type_code[TYPE_CODE_W-1:SLOT_W]};
+  assign type_row_addr = {msg.template_id[TMPL_IDX_W-1:0], in_type_code[TYPE_CODE_W-1:SLOT_W]};
 
-  assign ram_enable = init_busy || lookup_read || host_access;
+  assign ram_enable = init_busy || type_read || host_access;
   assign ram_write = init_busy || (host_access && (host_state == HOST_WRITE));
   assign ram_wdata = init_busy ? '0 : host_row;
-  assign ram_addr = init_busy ? init_row : (lookup_read ? lookup_row_addr : host_row_addr);
+  assign ram_addr = init_busy ? init_row : (type_read ? type_row_addr : host_row_addr);
 
   hfh_ram_sp #(
       .DEPTH(ROWS),
@@ -299,373 +251,308 @@ module hfh_fld #(
     end
   end
 
-  // STAGE A: GATHERED BYTES, ACTION FROM THE TABLE
-  logic                   a_valid;
-  logic                   a_fresh;  // table row arrives this cycle
-  action_e                a_action_held;
-  logic      [SLOT_W-1:0] a_slot;
-  dec_t                   a_meta;
-  logic                   a_little_endian;
-  logic      [       2:0] a_scale;
-  logic      [       7:0] a_side_bid_code;
-  gathered_t              a_bid_price;
-  gathered_t              a_bid_size;
-  gathered_t              a_ask_price;
-  gathered_t              a_ask_size;
-  gathered_t              a_key;
-  logic      [      63:0] a_halt;
-  logic      [       7:0] a_side;
-  action_e                a_action;
-  logic                   b_free;
-  logic                   a_load;
-  logic                   a_advance;
+  // MESSAGE AS TAKEN
+  typedef struct packed {
+    meta_t               meta;
+    key_kind_e           key_kind;
+    logic [WINDOW_W-1:0] window;
+    logic [6:0]          window_bytes;
+    logic [SLOT_W-1:0]   slot;
+    logic                little_endian;
+    logic [2:0]          scale;
+    logic [7:0]          side_bid_code;
+    field_t              bid_price;
+    field_t              bid_size;
+    field_t              ask_price;
+    field_t              ask_size;
+    field_t              side;
+    field_t              halt;
+    field_t              key;
+  } held_t;
 
-  assign a_load    = msg_valid && msg_ready;
-  assign a_advance = a_valid && b_free;
-  assign a_free    = !a_valid || b_free;
-  assign a_action  = a_fresh ? row_action(ram_rdata, a_slot) : a_action_held;
+  held_t in_held;
+
+  always_comb begin
+    in_held                   = '0;
+    in_held.meta.token        = msg.token;
+    in_held.meta.token_kind   = msg.token_kind;
+    in_held.meta.action       = ACT_IGNORE;
+    in_held.meta.venue        = msg.token ? venue_t'(0) : msg.venue;
+    in_held.meta.channel      = msg.channel;
+    in_held.meta.origin       = msg.origin;
+    in_held.meta.epoch        = msg.epoch;
+    in_held.meta.every_change = msg.every_change;
+    in_held.meta.seq          = msg.seq;
+    in_held.meta.stamp        = msg.stamp;
+    in_held.key_kind          = msg.token ? KEY_LOCATE : msg.key_kind;
+    in_held.window            = msg.window;
+    in_held.window_bytes      = msg.window_bytes;
+    in_held.slot              = in_type_code[SLOT_W-1:0];
+    in_held.little_endian     = in_template.little_endian;
+    in_held.scale             = in_template.price_scale;
+    in_held.side_bid_code     = in_template.side_bid_code;
+    in_held.bid_price         = in_template.bid_price;
+    in_held.bid_size          = in_template.bid_size;
+    in_held.ask_price         = in_template.ask_price;
+    in_held.ask_size          = in_template.ask_size;
+    in_held.side              = in_template.side;
+    in_held.halt              = in_template.halt;
+    in_held.key               = msg.token ? field_t'(0) : in_template.key;
+  end
+
+  // SKID REGISTER
+  // A message taken while stage A is busy waits here, so msg_ready comes from a flop and a
+  // message behind a book-bound one is still taken in the next cycle. Its table row is caught here
+  // when it arrives.
+  logic    skid_valid;
+  logic    skid_fresh;
+  action_e skid_action_held;
+  action_e skid_action;
+  held_t   skid;
+  logic    take;
+  logic    take_to_a;
+  logic    skid_to_a;
+
+  assign msg_ready   = !skid_valid && !init_busy && !host_force;
+  assign take        = msg_valid && msg_ready;
+  assign take_to_a   = take && a_free;
+  assign skid_to_a   = skid_valid && a_free;
+  assign skid_action = skid_fresh ? row_action(ram_rdata, skid.slot) : skid_action_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid <= 1'b0;
+      skid_fresh <= 1'b0;
+    end else begin
+      if (take && !a_free) begin
+        skid_valid <= 1'b1;
+      end else if (skid_to_a) begin
+        skid_valid <= 1'b0;
+      end
+      skid_fresh <= type_read && !a_free;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take && !a_free) begin
+      skid             <= in_held;
+      skid_action_held <= ACT_IGNORE;
+    end else if (skid_fresh) begin
+      skid_action_held <= skid_action;
+    end
+  end
+
+  // STAGE A: WINDOW HELD, ACTION FROM THE TABLE
+  // A message stays one cycle, or two when it is bound for the book. The first cycle issues the
+  // key to hfh_sym and gathers the bid fields, the second gathers the ask fields, the side or the
+  // halt field. The first cycle's gathers do not depend on the action, which comes late from the
+  // table.
+  logic                     a_valid;
+  logic                     a_phase;  // second cycle of a book-bound message
+  logic                     a_fresh;  // table row arrives this cycle
+  action_e                  a_action_held;
+  logic      [  SLOT_W-1:0] a_slot;
+  meta_t                    a_meta;
+  key_kind_e                a_key_kind;
+  logic      [WINDOW_W-1:0] a_window;
+  logic      [         6:0] a_window_bytes;
+  logic                     a_little_endian;
+  logic      [         2:0] a_scale;
+  logic      [         7:0] a_side_bid_code;
+  field_t                   a_bid_price;
+  field_t                   a_bid_size;
+  field_t                   a_ask_price;
+  field_t                   a_ask_size;
+  field_t                   a_side;
+  field_t                   a_halt;
+  field_t                   a_key;
+  action_e                  a_action;
+  logic                     a_book;
+  logic                     a_last;
+  logic                     a_load;
+  logic                     a_emit;
+  logic                     lookup_free;
+  logic                     n1_free;
+  held_t                    a_next;
+
+  assign a_action    = a_fresh ? row_action(ram_rdata, a_slot) : a_action_held;
+  assign a_book      = !a_meta.token && (a_action != ACT_IGNORE);
+  assign a_last      = !a_book || a_phase;
+  assign lookup_free = !lookup_valid || lookup_ready;
+  assign a_load      = skid_to_a || take_to_a;
+  assign a_next      = skid_valid ? skid : in_held;
+  assign a_emit      = a_valid && n1_free && (a_phase || lookup_free);
+  assign a_free      = !a_valid || (a_emit && a_last);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       a_valid <= 1'b0;
+      a_phase <= 1'b0;
       a_fresh <= 1'b0;
     end else begin
       if (a_load) begin
         a_valid <= 1'b1;
-      end else if (a_advance) begin
+      end else if (a_emit && a_last) begin
         a_valid <= 1'b0;
       end
-      a_fresh <= lookup_read;
+      if (a_load || (a_emit && a_last)) begin
+        a_phase <= 1'b0;
+      end else if (a_emit) begin
+        a_phase <= 1'b1;
+      end
+      a_fresh <= type_read && take_to_a;
     end
   end
 
   always_ff @(posedge clk) begin
     if (a_load) begin
-      a_meta            <= '0;
-      a_meta.token      <= msg.token;
-      a_meta.token_kind <= msg.token_kind;
-      a_meta.channel    <= msg.channel;
-      a_meta.origin     <= msg.origin;
-      a_meta.epoch      <= msg.epoch;
-      a_meta.seq        <= msg.seq;
-      a_meta.stamp      <= msg.stamp;
-      a_meta.every_change <= msg.every_change;
-      a_meta.venue        <= msg.token ? venue_t'(0) : msg.venue;
-      a_meta.key_kind     <= msg.token ? KEY_LOCATE : msg.key_kind;
-      a_action_held     <= ACT_IGNORE;
-      a_slot            <= in_type_code[SLOT_W-1:0];
-      a_little_endian   <= in_template.little_endian;
-      a_scale           <= in_template.price_scale;
-      a_side_bid_code   <= in_template.side_bid_code;
-      a_bid_price       <= in_bid_price;
-      a_bid_size        <= in_bid_size;
-      a_ask_price       <= in_ask_price;
-      a_ask_size        <= in_ask_size;
-      a_key             <= in_key;
-      a_halt            <= in_halt;
-      a_side            <= in_side;
+      a_meta          <= a_next.meta;
+      a_key_kind      <= a_next.key_kind;
+      a_window        <= a_next.window;
+      a_window_bytes  <= a_next.window_bytes;
+      a_action_held   <= skid_valid ? skid_action : ACT_IGNORE;
+      a_slot          <= a_next.slot;
+      a_little_endian <= a_next.little_endian;
+      a_scale         <= a_next.scale;
+      a_side_bid_code <= a_next.side_bid_code;
+      a_bid_price     <= a_next.bid_price;
+      a_bid_size      <= a_next.bid_size;
+      a_ask_price     <= a_next.ask_price;
+      a_ask_size      <= a_next.ask_size;
+      a_side          <= a_next.side;
+      a_halt          <= a_next.halt;
+      a_key           <= a_next.key;
     end else if (a_fresh) begin
       a_action_held <= a_action;
     end
   end
 
-  // STAGE B: ASSEMBLED VALUES ROUTED BY ACTION
-  logic   [63:0] a_bid_price_value;
-  logic   [63:0] a_ask_price_value;
-  logic   [63:0] a_bid_size_value;
-  logic   [63:0] a_ask_size_value;
-  side_e         a_side_decoded;
-  price_t        a_route_bid_price;
-  price_t        a_route_ask_price;
-  logic          a_route_bid_overflow;
-  logic          a_route_ask_overflow;
-  size_t         a_route_bid_size;
-  size_t         a_route_ask_size;
+  // FIELD PAIR OF THIS CYCLE
+  // The side and the halt field go through the price gather in the second cycle.
+  field_t        side_field;
+  field_t        price_field;
+  field_t        size_field;
+  field_t        price_clipped;
+  field_t        size_clipped;
+  logic   [63:0] price_bytes;
+  logic   [63:0] size_bytes;
+  logic   [63:0] price_value;
+  logic   [63:0] size_value;
+  item_t         a_item;
 
-  assign a_bid_price_value = assemble(a_bid_price, a_little_endian);
-  assign a_ask_price_value = assemble(a_ask_price, a_little_endian);
-  assign a_bid_size_value  = assemble(a_bid_size, a_little_endian);
-  assign a_ask_size_value  = assemble(a_ask_size, a_little_endian);
-  assign a_side_decoded    = (a_side == a_side_bid_code) ? SIDE_BID : SIDE_ASK;
+  assign side_field = '{offset: a_side.offset, bytes: (a_side.bytes != '0) ? 4'd1 : 4'd0};
 
-  // A one-sided quote reads the bid fields of the layout and lands on its own side
   always_comb begin
-    a_route_bid_price    = '0;
-    a_route_ask_price    = '0;
-    a_route_bid_overflow = 1'b0;
-    a_route_ask_overflow = 1'b0;
-    a_route_bid_size     = '0;
-    a_route_ask_size     = '0;
-    unique case (a_action)
-      ACT_QUOTE2: begin
-        a_route_bid_price    = a_bid_price_value[PRICE_W-1:0];
-        a_route_bid_overflow = (a_bid_price_value[63:PRICE_W] != '0);
-        a_route_bid_size     = saturate(a_bid_size_value);
-        a_route_ask_price    = a_ask_price_value[PRICE_W-1:0];
-        a_route_ask_overflow = (a_ask_price_value[63:PRICE_W] != '0);
-        a_route_ask_size     = saturate(a_ask_size_value);
-      end
-      ACT_QUOTE1: begin
-        if (a_side_decoded == SIDE_BID) begin
-          a_route_bid_price    = a_bid_price_value[PRICE_W-1:0];
-          a_route_bid_overflow = (a_bid_price_value[63:PRICE_W] != '0);
-          a_route_bid_size     = saturate(a_bid_size_value);
-        end else begin
-          a_route_ask_price    = a_bid_price_value[PRICE_W-1:0];
-          a_route_ask_overflow = (a_bid_price_value[63:PRICE_W] != '0);
-          a_route_ask_size     = saturate(a_bid_size_value);
-        end
-      end
-      default: ;
-    endcase
+    price_field = a_bid_price;
+    size_field  = a_bid_size;
+    if (a_phase) begin
+      size_field = a_ask_size;
+      unique case (a_action_held)
+        ACT_QUOTE2: price_field = a_ask_price;
+        ACT_HALT: price_field = a_halt;
+        default: price_field = side_field;
+      endcase
+    end
   end
 
-  logic       b_valid;
-  dec_t       b_dec;
-  logic [2:0] b_scale;
-  logic       b_bid_overflow;
-  logic       b_ask_overflow;
-  logic       c_free;
-  logic       b_advance;
+  assign price_clipped = clip(price_field, a_window_bytes);
+  assign size_clipped  = clip(size_field, a_window_bytes);
 
-  assign b_advance = b_valid && c_free;
-  assign b_free    = !b_valid || c_free;
+  hfh_fld_gather u_gather_price (
+      .window(a_window),
+      .field (price_clipped),
+      .bytes (price_bytes)
+  );
+
+  hfh_fld_gather u_gather_size (
+      .window(a_window),
+      .field (size_clipped),
+      .bytes (size_bytes)
+  );
+
+  assign price_value = assemble(price_bytes, field_count(price_field.bytes), a_little_endian);
+  assign size_value  = assemble(size_bytes, field_count(size_field.bytes), a_little_endian);
+
+  always_comb begin
+    a_item = '0;
+    a_item.first = !a_phase && a_book;
+    a_item.last = a_last;
+    a_item.meta = a_meta;
+    a_item.meta.action = a_action;
+    a_item.scale = a_scale;
+    a_item.price = price_value[PRICE_W-1:0];
+    a_item.overflow = (price_value[63:PRICE_W] != '0);
+    a_item.size = saturate(size_value);
+    a_item.flag        = (a_action_held == ACT_HALT) ? (price_value != '0) :
+        (price_value[7:0] == a_side_bid_code);
+  end
+
+  // KEY TO HFH_SYM
+  field_t        key_clipped;
+  logic   [63:0] key_bytes;
+
+  assign key_clipped = clip(a_key, a_window_bytes);
+
+  hfh_fld_gather u_gather_key (
+      .window(a_window),
+      .field (key_clipped),
+      .bytes (key_bytes)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      b_valid <= 1'b0;
-    end else if (a_advance) begin
-      b_valid <= 1'b1;
-    end else if (b_advance) begin
-      b_valid <= 1'b0;
+      lookup_valid <= 1'b0;
+    end else if (a_emit && !a_phase) begin
+      lookup_valid <= 1'b1;
+    end else if (lookup_ready) begin
+      lookup_valid <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (a_advance) begin
-      b_dec <= a_meta;
-      b_dec.action <= a_action;
-      b_dec.side <= a_meta.token ? SIDE_BID : a_side_decoded;
-      b_dec.halted <= !a_meta.token && (a_halt != '0);
-      b_dec.key <= a_meta.token ? '0 : assemble(
-          a_key, a_little_endian && (a_meta.key_kind == KEY_LOCATE)
+    if (a_emit && !a_phase) begin
+      lookup.lookup <= a_book;
+      lookup.key_kind <= a_key_kind;
+      lookup.key <= assemble(
+          key_bytes, field_count(a_key.bytes), a_little_endian && (a_key_kind == KEY_LOCATE)
       );
-      b_dec.bid_price <= a_route_bid_price;
-      b_dec.ask_price <= a_route_ask_price;
-      b_dec.bid_size <= a_route_bid_size;
-      b_dec.ask_size <= a_route_ask_size;
-      b_bid_overflow <= a_route_bid_overflow;
-      b_ask_overflow <= a_route_ask_overflow;
-      b_scale <= a_scale;
+      lookup.venue <= a_meta.venue;
     end
   end
 
-  // STAGES C, D, E: TIMES 10, 100 AND 10,000
-  price_t b_bid_scaled;
-  price_t b_ask_scaled;
-  logic   b_bid_scaled_overflow;
-  logic   b_ask_scaled_overflow;
-
-  hfh_fld_scale #(
-      .FACTOR(10)
-  ) u_scale_10_bid (
-      .enable      (b_scale[0]),
-      .price_in    (b_dec.bid_price),
-      .overflow_in (b_bid_overflow),
-      .price_out   (b_bid_scaled),
-      .overflow_out(b_bid_scaled_overflow)
+  // NORMALIZER AND OUTPUT
+  hfh_fld_norm #(
+      .item_t(item_t),
+      .dec_t (dec_t)
+  ) u_norm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .item_valid(a_emit),
+      .item_free (n1_free),
+      .item      (a_item),
+      .dec_valid (dec_valid),
+      .dec_ready (dec_ready),
+      .dec       (dec),
+      .stat_inc  (stat_inc)
   );
-
-  hfh_fld_scale #(
-      .FACTOR(10)
-  ) u_scale_10_ask (
-      .enable      (b_scale[0]),
-      .price_in    (b_dec.ask_price),
-      .overflow_in (b_ask_overflow),
-      .price_out   (b_ask_scaled),
-      .overflow_out(b_ask_scaled_overflow)
-  );
-
-  logic       c_valid;
-  dec_t       c_dec;
-  logic [2:1] c_scale;
-  logic       c_bid_overflow;
-  logic       c_ask_overflow;
-  logic       d_free;
-  logic       c_advance;
-
-  assign c_advance = c_valid && d_free;
-  assign c_free    = !c_valid || d_free;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      c_valid <= 1'b0;
-    end else if (b_advance) begin
-      c_valid <= 1'b1;
-    end else if (c_advance) begin
-      c_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (b_advance) begin
-      c_dec           <= b_dec;
-      c_dec.bid_price <= b_bid_scaled;
-      c_dec.ask_price <= b_ask_scaled;
-      c_bid_overflow  <= b_bid_scaled_overflow;
-      c_ask_overflow  <= b_ask_scaled_overflow;
-      c_scale         <= b_scale[2:1];
-    end
-  end
-
-  price_t c_bid_scaled;
-  price_t c_ask_scaled;
-  logic   c_bid_scaled_overflow;
-  logic   c_ask_scaled_overflow;
-
-  hfh_fld_scale #(
-      .FACTOR(100)
-  ) u_scale_100_bid (
-      .enable      (c_scale[1]),
-      .price_in    (c_dec.bid_price),
-      .overflow_in (c_bid_overflow),
-      .price_out   (c_bid_scaled),
-      .overflow_out(c_bid_scaled_overflow)
-  );
-
-  hfh_fld_scale #(
-      .FACTOR(100)
-  ) u_scale_100_ask (
-      .enable      (c_scale[1]),
-      .price_in    (c_dec.ask_price),
-      .overflow_in (c_ask_overflow),
-      .price_out   (c_ask_scaled),
-      .overflow_out(c_ask_scaled_overflow)
-  );
-
-  logic d_valid;
-  dec_t d_dec;
-  logic d_scale;
-  logic d_bid_overflow;
-  logic d_ask_overflow;
-  logic e_free;
-  logic d_advance;
-
-  assign d_advance = d_valid && e_free;
-  assign d_free    = !d_valid || e_free;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      d_valid <= 1'b0;
-    end else if (c_advance) begin
-      d_valid <= 1'b1;
-    end else if (d_advance) begin
-      d_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (c_advance) begin
-      d_dec           <= c_dec;
-      d_dec.bid_price <= c_bid_scaled;
-      d_dec.ask_price <= c_ask_scaled;
-      d_bid_overflow  <= c_bid_scaled_overflow;
-      d_ask_overflow  <= c_ask_scaled_overflow;
-      d_scale         <= c_scale[2];
-    end
-  end
-
-  price_t d_bid_scaled;
-  price_t d_ask_scaled;
-  logic   d_bid_scaled_overflow;
-  logic   d_ask_scaled_overflow;
-  logic   d_overflow;
-
-  hfh_fld_scale #(
-      .FACTOR(10000)
-  ) u_scale_10000_bid (
-      .enable      (d_scale),
-      .price_in    (d_dec.bid_price),
-      .overflow_in (d_bid_overflow),
-      .price_out   (d_bid_scaled),
-      .overflow_out(d_bid_scaled_overflow)
-  );
-
-  hfh_fld_scale #(
-      .FACTOR(10000)
-  ) u_scale_10000_ask (
-      .enable      (d_scale),
-      .price_in    (d_dec.ask_price),
-      .overflow_in (d_ask_overflow),
-      .price_out   (d_ask_scaled),
-      .overflow_out(d_ask_scaled_overflow)
-  );
-
-  assign d_overflow = d_bid_scaled_overflow || d_ask_scaled_overflow;
-
-  // OUTPUT REGISTER
-  // A price past 36 bits turns the message into an ignored one with empty sides.
-  logic e_skip;
-  logic e_advance;
-
-  assign e_advance = dec_valid && dec_ready;
-  assign e_free    = !dec_valid || dec_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dec_valid <= 1'b0;
-    end else if (d_advance) begin
-      dec_valid <= 1'b1;
-    end else if (e_advance) begin
-      dec_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (d_advance) begin
-      dec           <= d_dec;
-      dec.bid_price <= d_bid_scaled;
-      dec.ask_price <= d_ask_scaled;
-      e_skip        <= !d_dec.token && (d_overflow || (d_dec.action == ACT_IGNORE));
-      if (d_overflow) begin
-        dec.action    <= ACT_IGNORE;
-        dec.bid_price <= '0;
-        dec.ask_price <= '0;
-        dec.bid_size  <= '0;
-        dec.ask_size  <= '0;
-      end
-    end
-  end
-
-  // SKIPPED COUNTER
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stat_inc <= '0;
-    end else begin
-      stat_inc.valid <= e_advance && e_skip;
-      stat_inc.id    <= STAT_ID_W'(CHAN_STAT_BASE + 16 * dec.channel + STAT_CHAN_SKIPPED);
-    end
-  end
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
   assert property (@(posedge clk) disable iff (!rst_n)
-                   dec_valid && !dec_ready |=> dec_valid && $stable(
-      dec
+                   lookup_valid && !lookup_ready |=> lookup_valid && $stable(
+      lookup
   ))
-  else $error("hfh_fld: output changed while stalled");
+  else $error("hfh_fld: key changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) msg_valid && !msg_ready |=> msg_valid)
   else $error("hfh_fld: message withdrawn before it was taken");
   assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !msg_ready && !host_req_ready)
   else $error("hfh_fld: transfer accepted during initialization");
-  assert property (@(posedge clk) disable iff (!rst_n) !(lookup_read && host_access))
+  assert property (@(posedge clk) disable iff (!rst_n) !(type_read && host_access))
   else $error("hfh_fld: type table port granted twice");
   assert property (@(posedge clk) disable iff (!rst_n) host_rsp_valid |=> !host_rsp_valid)
   else $error("hfh_fld: host response longer than one cycle");
   assert property (@(posedge clk) disable iff (!rst_n) host_wait <= HOST_WAIT_W'(HOST_WAIT_LIMIT))
   else $error("hfh_fld: host wait past its limit");
-  assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> dec.action <= ACT_HALT)
-  else $error("hfh_fld: undefined action leaves the decoder");
 `endif
 
 endmodule

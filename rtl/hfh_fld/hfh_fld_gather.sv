@@ -15,9 +15,10 @@ module hfh_fld_gather #(
 
   // BYTE SHIFT
   // The largest step goes first, so each later step only carries the bytes still needed and
-  // synthesis keeps about a sixth of a full 512-bit shifter.
+  // synthesis keeps about a sixth of a full 512-bit shifter. Offset bits above the window are not
+  // looked at, because the caller clips the byte count of such a field to zero.
   always_comb begin
-    shifted = (field.offset >= 8'(WINDOW_BYTES)) ? '0 : window;
+    shifted = window;
     for (int level = LEVELS - 1; level >= 0; level--) begin
       if (field.offset[level]) begin
         shifted = shifted >> (8 << level);
@@ -25,7 +26,7 @@ module hfh_fld_gather #(
     end
   end
 
-  // Bytes past the field's count read as zero, and so do bytes past the window
+  // Bytes past the field's count read as zero
   always_comb begin
     for (int unsigned byte_index = 0; byte_index < BYTES; byte_index++) begin
       bytes[8*byte_index+:8] = (4'(byte_index) < field.bytes) ? shifted[8*byte_index+:8] : 8'h00;

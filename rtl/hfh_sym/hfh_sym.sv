@@ -1,6 +1,7 @@
 // Instrument map: turns a decoded message's locate or ticker key into a book instrument.
 module hfh_sym #(
     parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
+    parameter type lookup_t = hfh_pkg::lookup_t,
     parameter type dec_t = hfh_pkg::dec_t,
     parameter type upd_t = hfh_pkg::book_upd_t,
     parameter type host_req_t = hfh_pkg::host_req_t,
@@ -8,6 +9,10 @@ module hfh_sym #(
 ) (
     input logic clk,
     input logic rst_n,
+
+    input  logic    lookup_valid,
+    output logic    lookup_ready,
+    input  lookup_t lookup,
 
     input  logic dec_valid,
     output logic dec_ready,
@@ -39,6 +44,8 @@ module hfh_sym #(
   localparam int unsigned BUCKET_W = (BUCKETS > 1) ? $clog2(BUCKETS) : 1;
   localparam int unsigned HOST_WAIT_LIMIT = 8;
   localparam int unsigned HOST_WAIT_W = $clog2(HOST_WAIT_LIMIT + 1);
+  localparam int unsigned RESULTS = 8;
+  localparam int unsigned RESULT_COUNT_W = $clog2(RESULTS + 1);
 
   // Host address of a map entry: locate in [12:0], venue in [15:13]
   localparam int unsigned HOST_VENUE_LSB = INST_W;
@@ -59,6 +66,11 @@ module hfh_sym #(
     LOOKUP_MAP,
     LOOKUP_TICKER
   } lookup_kind_e;
+
+  typedef struct packed {
+    logic miss;  // book-bound and not mapped
+    inst_t instrument;
+  } result_t;
 
   // RESET INITIALIZATION
   // The map has no reset of its own, so every row is written empty before traffic.
@@ -88,13 +100,14 @@ module hfh_sym #(
   logic         [BUCKET_W-1:0] in_bucket0;
   logic         [BUCKET_W-1:0] in_bucket1;
 
-  assign in_lookup       = !dec.token && (dec.action != ACT_IGNORE);
-  assign in_locate_range = (dec.key < KEY_W'(CFG.instruments)) && (32'(dec.venue) < CFG.venues);
+  assign in_lookup = lookup.lookup;
+  assign in_locate_range = (lookup.key < KEY_W'(CFG.instruments)) &&
+      (32'(lookup.venue) < CFG.venues);
 
   always_comb begin
     if (!in_lookup) begin
       in_kind = LOOKUP_NONE;
-    end else if (dec.key_kind == KEY_TICKER) begin
+    end else if (lookup.key_kind == KEY_TICKER) begin
       in_kind = LOOKUP_TICKER;
     end else begin
       in_kind = in_locate_range ? LOOKUP_MAP : LOOKUP_NONE;
@@ -105,7 +118,7 @@ module hfh_sym #(
       .WHICH  (0),
       .BUCKETS(BUCKETS)
   ) u_lookup_hash0 (
-      .key   (dec.key),
+      .key   (lookup.key),
       .bucket(in_bucket0)
   );
 
@@ -113,40 +126,44 @@ module hfh_sym #(
       .WHICH  (1),
       .BUCKETS(BUCKETS)
   ) u_lookup_hash1 (
-      .key   (dec.key),
+      .key   (lookup.key),
       .bucket(in_bucket1)
   );
 
   // STAGE 1: TABLE READ
-  logic                           s1_valid;
-  // The key kind is used up by the input classification
-  /* verilator lint_off UNUSEDSIGNAL */
-  dec_t                           s1_dec;
-  /* verilator lint_on UNUSEDSIGNAL */
-  lookup_kind_e                   s1_kind;
-  logic                           s1_skip;  // needs an instrument and will not get one from a table
-  logic         [   BUCKET_W-1:0] s1_bucket0;
-  logic         [   BUCKET_W-1:0] s1_bucket1;
-  logic         [MAP_INDEX_W-1:0] s1_map_index;
-  logic                           s1_advance;
-  logic                           s1_free;
-  logic                           s2_free;
-  logic                           map_read;
-  logic                           ticker_read;
-  logic                           map_force;
-  logic                           ticker_force;
+  // A key is taken only while the result queue has room for it and for every key ahead of it, so
+  // stages 1 and 2 never wait for the prices.
+  logic s1_valid;
+  key_t s1_key;
+  lookup_kind_e s1_kind;
+  logic s1_skip;  // needs an instrument and will not get one from a table
+  logic [BUCKET_W-1:0] s1_bucket0;
+  logic [BUCKET_W-1:0] s1_bucket1;
+  logic [MAP_INDEX_W-1:0] s1_map_index;
+  logic s1_advance;
+  logic s1_free;
+  logic s2_valid;
+  logic lookup_take;
+  logic [RESULT_COUNT_W-1:0] result_count;
+  logic [RESULT_COUNT_W-1:0] in_flight;
+  logic map_read;
+  logic ticker_read;
+  logic map_force;
+  logic ticker_force;
 
-  assign s1_advance  = s1_valid && s2_free && !((s1_kind == LOOKUP_MAP) && map_force) &&
+  assign s1_advance = s1_valid && !((s1_kind == LOOKUP_MAP) && map_force) &&
       !((s1_kind == LOOKUP_TICKER) && ticker_force);
   assign s1_free = !s1_valid || s1_advance;
-  assign dec_ready = s1_free && !init_busy;
+  assign in_flight = RESULT_COUNT_W'(s1_valid) + RESULT_COUNT_W'(s2_valid) + result_count;
+  assign lookup_ready = s1_free && !init_busy && (in_flight < RESULT_COUNT_W'(RESULTS));
+  assign lookup_take = lookup_valid && lookup_ready;
   assign map_read = s1_advance && (s1_kind == LOOKUP_MAP);
   assign ticker_read = s1_advance && (s1_kind == LOOKUP_TICKER);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_valid <= 1'b0;
-    end else if (dec_valid && dec_ready) begin
+    end else if (lookup_take) begin
       s1_valid <= 1'b1;
     end else if (s1_advance) begin
       s1_valid <= 1'b0;
@@ -154,13 +171,13 @@ module hfh_sym #(
   end
 
   always_ff @(posedge clk) begin
-    if (dec_valid && dec_ready) begin
-      s1_dec       <= dec;
+    if (lookup_take) begin
+      s1_key       <= lookup.key;
       s1_kind      <= in_kind;
       s1_skip      <= in_lookup && (in_kind == LOOKUP_NONE);
       s1_bucket0   <= in_bucket0;
       s1_bucket1   <= in_bucket1;
-      s1_map_index <= {dec.venue[VENUE_IDX_W-1:0], dec.key[LOCATE_W-1:0]};
+      s1_map_index <= {lookup.venue[VENUE_IDX_W-1:0], lookup.key[LOCATE_W-1:0]};
     end
   end
 
@@ -234,7 +251,7 @@ module hfh_sym #(
       .rst_n            (rst_n),
       .init_busy        (ticker_init_busy),
       .lookup_read      (ticker_read),
-      .lookup_key       (s1_dec.key),
+      .lookup_key       (s1_key),
       .lookup_bucket0   (s1_bucket0),
       .lookup_bucket1   (s1_bucket1),
       .engine_force     (ticker_force),
@@ -254,8 +271,8 @@ module hfh_sym #(
   logic host_legal;
   logic host_is_ticker;
 
-  // A request waits while stage 1 holds an older message that has not read its table yet, so every
-  // message taken before the request sees the tables as they were.
+  // A request waits while stage 1 holds an older key that has not read its table yet, so every
+  // key taken before the request sees the tables as they were.
   assign host_req_ready = (host_state == HOST_IDLE) && !init_busy && ticker_op_ready && s1_free;
   assign host_accept = host_req_valid && host_req_ready;
   assign host_is_ticker = host_req.op inside {HOST_TICKER_INSERT, HOST_TICKER_DELETE};
@@ -345,97 +362,87 @@ module hfh_sym #(
   end
 
   // STAGE 2: RESULT
-  // Table data is valid only in the cycle after the read, so a stalled stage keeps its own copy.
-  logic         s2_valid;
-  logic         s2_fresh;
-  upd_t         s2_upd;
+  // Table data is valid only in the cycle after the read, and the result goes to the queue then.
   lookup_kind_e s2_kind;
   logic         s2_skip;
   entry_slot_t  s2_entry_slot;
-  logic         s2_hit_held;
-  inst_t        s2_instrument_held;
   logic         s2_hit;
   inst_t        s2_instrument;
   map_entry_t   s2_map_entry;
-  logic         s2_advance;
-  logic         s3_free;
+  result_t      s2_result;
 
-  assign s2_advance   = s2_valid && s3_free;
-  assign s2_free      = !s2_valid || s3_free;
   assign s2_map_entry = map_rdata[s2_entry_slot];
 
   always_comb begin
-    if (!s2_fresh) begin
-      s2_hit        = s2_hit_held;
-      s2_instrument = s2_instrument_held;
-    end else if (s2_kind == LOOKUP_TICKER) begin
+    if (s2_kind == LOOKUP_TICKER) begin
       s2_hit        = ticker_hit;
       s2_instrument = ticker_instrument;
     end else begin
       s2_hit        = s2_map_entry.valid;
       s2_instrument = s2_map_entry.instrument;
     end
+    s2_result.miss       = s2_skip || ((s2_kind != LOOKUP_NONE) && !s2_hit);
+    s2_result.instrument = (s2_kind == LOOKUP_NONE) ? '0 : s2_instrument;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid <= 1'b0;
-      s2_fresh <= 1'b0;
     end else begin
-      if (s1_advance) begin
-        s2_valid <= 1'b1;
-      end else if (s2_advance) begin
-        s2_valid <= 1'b0;
-      end
-      s2_fresh <= map_read || ticker_read;
+      s2_valid <= s1_advance;
     end
   end
 
   always_ff @(posedge clk) begin
     if (s1_advance) begin
-      s2_upd             <= '0;
-      s2_upd.token       <= s1_dec.token;
-      s2_upd.token_kind  <= s1_dec.token_kind;
-      s2_upd.action      <= s1_dec.action;
-      s2_upd.side        <= s1_dec.side;
-      s2_upd.halted      <= s1_dec.halted;
-      s2_upd.venue       <= s1_dec.venue;
-      s2_upd.bid_price   <= s1_dec.bid_price;
-      s2_upd.bid_size    <= s1_dec.bid_size;
-      s2_upd.ask_price   <= s1_dec.ask_price;
-      s2_upd.ask_size    <= s1_dec.ask_size;
-      s2_upd.channel     <= s1_dec.channel;
-      s2_upd.origin      <= s1_dec.origin;
-      s2_upd.epoch       <= s1_dec.epoch;
-      s2_upd.every_change <= s1_dec.every_change;
-      s2_upd.seq         <= s1_dec.seq;
-      s2_upd.stamp       <= s1_dec.stamp;
-      s2_kind            <= s1_kind;
-      s2_skip            <= s1_skip;
-      s2_entry_slot      <= s1_map_index[ENTRY_SLOT_W-1:0];
-      s2_hit_held        <= 1'b0;
-      s2_instrument_held <= '0;
-    end else if (s2_fresh) begin
-      s2_hit_held        <= s2_hit;
-      s2_instrument_held <= s2_instrument;
+      s2_kind       <= s1_kind;
+      s2_skip       <= s1_skip;
+      s2_entry_slot <= s1_map_index[ENTRY_SLOT_W-1:0];
     end
   end
 
-  // STAGE 3: OUTPUT REGISTER
+  // RESULT QUEUE
+  logic    result_ready;
+  logic    result_valid;
+  result_t result;
+  logic    joined;
+
+  hfh_fifo #(
+      .item_t(result_t),
+      .DEPTH (RESULTS)
+  ) u_results (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (s2_valid),
+      .in_ready (result_ready),
+      .in_item  (s2_result),
+      .out_valid(result_valid),
+      .out_ready(joined),
+      .out_item (result),
+      .count    (result_count)
+  );
+
+  // STAGE 3: PRICES JOIN THEIR INSTRUMENT
   // A message whose key is not mapped leaves as ACT_IGNORE for instrument 0, so the book still
   // counts it as applied but changes no entry.
   logic s3_skip;
   logic s3_advance;
-  logic s2_miss;
+  logic s3_free;
+  logic needs_instrument;
+  logic join_miss;
 
-  assign s2_miss    = s2_skip || ((s2_kind != LOOKUP_NONE) && !s2_hit);
-  assign s3_advance = upd_valid && upd_ready;
-  assign s3_free    = !upd_valid || upd_ready;
+  assign s3_advance       = upd_valid && upd_ready;
+  assign s3_free          = !upd_valid || upd_ready;
+  assign dec_ready        = result_valid && s3_free;
+  assign joined           = dec_valid && dec_ready;
+  assign needs_instrument = !dec.token && (dec.action != ACT_IGNORE);
+  assign join_miss        = needs_instrument && result.miss;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       upd_valid <= 1'b0;
-    end else if (s2_advance) begin
+    end else if (joined) begin
       upd_valid <= 1'b1;
     end else if (s3_advance) begin
       upd_valid <= 1'b0;
@@ -443,11 +450,26 @@ module hfh_sym #(
   end
 
   always_ff @(posedge clk) begin
-    if (s2_advance) begin
-      upd            <= s2_upd;
-      upd.action     <= s2_miss ? ACT_IGNORE : s2_upd.action;
-      upd.instrument <= (s2_miss || s2_kind == LOOKUP_NONE) ? '0 : s2_instrument;
-      s3_skip        <= s2_miss;
+    if (joined) begin
+      upd              <= '0;
+      upd.token        <= dec.token;
+      upd.token_kind   <= dec.token_kind;
+      upd.action       <= join_miss ? ACT_IGNORE : dec.action;
+      upd.side         <= dec.side;
+      upd.halted       <= dec.halted;
+      upd.instrument   <= (needs_instrument && !result.miss) ? result.instrument : '0;
+      upd.venue        <= dec.venue;
+      upd.bid_price    <= dec.bid_price;
+      upd.bid_size     <= dec.bid_size;
+      upd.ask_price    <= dec.ask_price;
+      upd.ask_size     <= dec.ask_size;
+      upd.channel      <= dec.channel;
+      upd.origin       <= dec.origin;
+      upd.epoch        <= dec.epoch;
+      upd.every_change <= dec.every_change;
+      upd.seq          <= dec.seq;
+      upd.stamp        <= dec.stamp;
+      s3_skip          <= join_miss;
     end
   end
 
@@ -470,7 +492,12 @@ module hfh_sym #(
   else $error("hfh_sym: output changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) dec_valid && !dec_ready |=> dec_valid)
   else $error("hfh_sym: message withdrawn before it was taken");
-  assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !dec_ready && !host_req_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid && !lookup_ready |=> lookup_valid)
+  else $error("hfh_sym: key withdrawn before it was taken");
+  assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> result_ready)
+  else $error("hfh_sym: result queue overrun");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   init_busy |-> !lookup_ready && !dec_ready && !host_req_ready)
   else $error("hfh_sym: transfer accepted during initialization");
   assert property (@(posedge clk) disable iff (!rst_n) !(map_read && host_access))
   else $error("hfh_sym: map port granted twice");

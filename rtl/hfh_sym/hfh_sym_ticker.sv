@@ -175,7 +175,7 @@ module hfh_sym_ticker #(
     end
 
     hfh_ram_sp #(
-        .DEPTH(BUCKETS),
+        .DEPTH(1 << BUCKET_W),  // one row of deep macros, so no read mux between rows
         .WIDTH(ROW_W)
     ) u_table (
         .clk   (clk),

@@ -10,7 +10,8 @@ module tb_hfh_fld;
   localparam int unsigned CHANNELS = CFG.channels;
   localparam int unsigned CODES = 256;
   localparam int unsigned INIT_CYCLES = TEMPLATES * CODES / 8;
-  localparam int unsigned LATENCY = 5;
+  localparam int unsigned LATENCY = 5;  // token or ignored message
+  localparam int unsigned BOOK_LATENCY = 6;  // message bound for the book
   localparam int unsigned HOST_TIMEOUT = 64;
   localparam longint unsigned WATCHDOG = 400_000;
   localparam logic [127:0] PRICE_LIMIT = 128'(1) << PRICE_W;
@@ -25,6 +26,9 @@ module tb_hfh_fld;
   logic      msg_valid;
   logic      msg_ready;
   msg_t      msg;
+  logic      lookup_valid;
+  logic      lookup_ready;
+  lookup_t   lookup;
   logic      dec_valid;
   logic      dec_ready;
   dec_t      dec;
@@ -45,6 +49,9 @@ module tb_hfh_fld;
       .msg_valid     (msg_valid),
       .msg_ready     (msg_ready),
       .msg           (msg),
+      .lookup_valid  (lookup_valid),
+      .lookup_ready  (lookup_ready),
+      .lookup        (lookup),
       .dec_valid     (dec_valid),
       .dec_ready     (dec_ready),
       .dec           (dec),
@@ -61,6 +68,7 @@ module tb_hfh_fld;
   int unsigned     seed;
   int unsigned     offer_percent;  // chance of a new message each cycle
   int unsigned     ready_percent;  // chance of dec_ready each cycle
+  int unsigned     lookup_percent;  // chance of lookup_ready each cycle
   int unsigned     host_percent;  // chance of a host request each idle cycle
   int unsigned     messages_left;
   int unsigned     errors;
@@ -76,12 +84,15 @@ module tb_hfh_fld;
   typedef struct {
     action_e         table_action;
     dec_t            primary;
-    dec_t            alternate;     // same message under a type-table write still in progress
+    dec_t            alternate;      // same message under a type-table write still in progress
+    lookup_t         key_primary;
+    lookup_t         key_alternate;
     logic            ambiguous;
     longint unsigned accepted;
   } expect_t;
 
   expect_t expected[$];
+  expect_t expected_keys[$];
 
   // Coverage of the rules that matter, checked at the end
   int unsigned seen_scale_plain[8];
@@ -94,6 +105,8 @@ module tb_hfh_fld;
   int unsigned seen_short_window;
   int unsigned min_latency;
   int unsigned max_latency;
+  int unsigned min_book_latency;
+  int unsigned refused_cycles;  // message offered and not taken
   int unsigned max_host_wait;
 
   function automatic int unsigned rand_range(int unsigned low, int unsigned high);
@@ -156,12 +169,10 @@ module tb_hfh_fld;
     d.action = ACT_IGNORE;
     if (m.token) return d;
 
-    d.venue = c.venue;
-    d.key_kind = c.key_kind;
-    d.key = field_value(m, t.key, (c.key_kind == KEY_LOCATE) ? t.little_endian : 1'b0);
+    d.venue  = c.venue;
     side_bid = ((t.side.bytes == 0) ? 8'h00 : wire_byte(m, t.side.offset)) == t.side_bid_code;
-    d.side = side_bid ? SIDE_BID : SIDE_ASK;
-    d.halted = (field_value(m, t.halt, 1'b0) != 0);
+    if (act inside {ACT_QUOTE1, ACT_CLEAR}) d.side = side_bid ? SIDE_BID : SIDE_ASK;
+    if (act == ACT_HALT) d.halted = (field_value(m, t.halt, 1'b0) != 0);
     d.action = act;
 
     bid_wire = 128'(field_value(m, t.bid_price, t.little_endian));
@@ -201,6 +212,19 @@ module tb_hfh_fld;
       d.ask_size = '0;
     end
     return d;
+  endfunction
+
+  // Key sent ahead of the prices, one for every message and token
+  function automatic lookup_t model_key(msg_t m, action_e act);
+    template_t t = templates[m.template_id];
+    chan_cfg_t c = chan_cfg[m.channel];
+    lookup_t   k = '0;
+    if (m.token) return k;
+    k.lookup = (act != ACT_IGNORE);
+    k.key_kind = c.key_kind;
+    k.key = field_value(m, t.key, (c.key_kind == KEY_LOCATE) ? t.little_endian : 1'b0);
+    k.venue = c.venue;
+    return k;
   endfunction
 
   // STIMULUS: TEMPLATES, CHANNELS AND MESSAGES
@@ -350,7 +374,7 @@ module tb_hfh_fld;
   function automatic string show(dec_t d);
     return $sformatf(
         {
-          "token %0d/%0d action %0d side %0d halted %0d key %0d:%h venue %0d ",
+          "token %0d/%0d action %0d side %0d halted %0d venue %0d ",
           "bid %h x %h ask %h x %h chan %0d origin %0d epoch %0d seq %h stamp %h"
         },
         d.token,
@@ -358,8 +382,6 @@ module tb_hfh_fld;
         d.action,
         d.side,
         d.halted,
-        d.key_kind,
-        d.key,
         d.venue,
         d.bid_price,
         d.bid_size,
@@ -434,6 +456,7 @@ module tb_hfh_fld;
       for (int unsigned c = 0; c < CODES; c++) table_model[t][c] = ACT_IGNORE;
     end
     expected.delete();
+    expected_keys.delete();
     pending_valid = 1'b0;
     host_busy = 1'b0;
     stat_expected = 1'b0;
@@ -449,7 +472,8 @@ module tb_hfh_fld;
       reset_model();
       msg_valid <= 1'b0;
       host_req_valid <= 1'b0;
-      if (msg_ready || host_req_ready || dec_valid || host_rsp_valid || stat_inc.valid) begin
+      if (msg_ready || host_req_ready || dec_valid || lookup_valid || host_rsp_valid ||
+          stat_inc.valid) begin
         fail("handshake signal active in reset");
       end
     end else begin
@@ -504,11 +528,38 @@ module tb_hfh_fld;
         e.ambiguous = !msg.token && pending_valid && pending_template == msg.template_id &&
             pending_code == code;
         e.alternate = model_decode(msg, pending_action);
+        e.key_primary = model_key(msg, e.table_action);
+        e.key_alternate = model_key(msg, pending_action);
         e.accepted = cycle;
         expected.push_back(e);
+        expected_keys.push_back(e);
         accepted_msg.push_back(msg);
         msg_valid <= 1'b0;
         if (messages_left != 0) messages_left--;
+      end
+
+      if (msg_valid && !msg_ready) refused_cycles++;
+
+      // Key check
+      if (lookup_valid && lookup_ready) begin
+        if (expected_keys.size() == 0) fail("key with nothing expected");
+        else begin
+          expect_t e;
+          e = expected_keys.pop_front();
+          if (lookup !== e.key_primary && !(e.ambiguous && lookup === e.key_alternate)) begin
+            fail($sformatf(
+                 "key mismatch: got %0d %0d:%h venue %0d, expected %0d %0d:%h venue %0d",
+                 lookup.lookup,
+                 lookup.key_kind,
+                 lookup.key,
+                 lookup.venue,
+                 e.key_primary.lookup,
+                 e.key_primary.key_kind,
+                 e.key_primary.key,
+                 e.key_primary.venue
+                 ));
+          end
+        end
       end
 
       // Output check
@@ -528,6 +579,10 @@ module tb_hfh_fld;
           if (e.ambiguous) seen_ambiguous++;
           if (latency < min_latency) min_latency = latency;
           if (latency > max_latency) max_latency = latency;
+          if (!m.token && e.table_action != ACT_IGNORE && !e.ambiguous &&
+              latency < min_book_latency) begin
+            min_book_latency = latency;
+          end
           note_coverage(dec, m);
           if (e.table_action inside {ACT_QUOTE1, ACT_QUOTE2} && !e.ambiguous) begin
             template_t t;
@@ -552,6 +607,7 @@ module tb_hfh_fld;
 
       // Next drive values
       dec_ready <= ($urandom % 100) < ready_percent;
+      lookup_ready <= ($urandom % 100) < lookup_percent;
       if (!(msg_valid && !msg_ready) && messages_left > 0 && ($urandom % 100) < offer_percent) begin
         msg <= random_message();
         msg_valid <= 1'b1;
@@ -568,7 +624,8 @@ module tb_hfh_fld;
 
   task automatic wait_drained();
     int unsigned guard = 0;
-    while (messages_left != 0 || msg_valid || expected.size() != 0 || host_busy || host_req_valid)
+    while (messages_left != 0 || msg_valid || expected.size() != 0 || expected_keys.size() != 0 ||
+           host_busy || host_req_valid)
     begin
       @(posedge clk);
       guard++;
@@ -633,11 +690,15 @@ module tb_hfh_fld;
     cycle = 0;
     errors = 0;
     min_latency = '1;
+    min_book_latency = '1;
     max_latency = 0;
+    refused_cycles = 0;
+    lookup_percent = 100;
     max_host_wait = 0;
     msg_valid = 1'b0;
     msg = '0;
     dec_ready = 1'b0;
+    lookup_ready = 1'b0;
     host_req_valid = 1'b0;
     host_req = '0;
     offer_percent = 0;
@@ -653,7 +714,11 @@ module tb_hfh_fld;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     check_init_window();
+    refused_cycles = 0;
     run_traffic(300, 100, 100, 0);
+    if (refused_cycles != 0) begin
+      fail($sformatf("type filtering refused %0d of 300 ignored messages", refused_cycles));
+    end
     if (seen_action[ACT_QUOTE1] + seen_action[ACT_QUOTE2] + seen_action[ACT_CLEAR] +
         seen_action[ACT_HALT] != 0) begin
       fail("a type code decoded before the table was loaded");
@@ -662,7 +727,9 @@ module tb_hfh_fld;
     // Table load, then traffic at full rate, under backpressure and with host traffic mixed in
     load_table(200);
     run_traffic(3000, 100, 100, 0);
+    lookup_percent = 60;
     run_traffic(6000, 80, 55, 5);
+    lookup_percent = 100;
     run_traffic(6000, 100, 100, 30);
     run_traffic(4000, 100, 30, 50);
 
@@ -671,7 +738,9 @@ module tb_hfh_fld;
       run_with_reset(5000);
       if (round == 1) randomize_config();
       load_table(150);
+      lookup_percent = 40 + 20 * round;
       run_traffic(3000, 90, 60, 10);
+      lookup_percent = 100;
     end
     force_code_focus = 1'b0;
     run_traffic(3000, 95, 70, 40);
@@ -679,8 +748,8 @@ module tb_hfh_fld;
     $display("messages checked %0d, host writes %0d, reads %0d, refused %0d, ambiguous %0d",
              seen_token + seen_endian[0] + seen_endian[1], host_writes_done, host_reads_done,
              host_errors_done, seen_ambiguous);
-    $display("latency min %0d max %0d cycles, longest table write %0d cycles", min_latency,
-             max_latency, max_host_wait);
+    $display("latency min %0d (book-bound %0d) max %0d cycles, longest table write %0d cycles",
+             min_latency, min_book_latency, max_latency, max_host_wait);
     for (int unsigned s = 0; s < 8; s++) begin
       $display("scale %0d: %0d in range, %0d overflowed", s, seen_scale_plain[s],
                seen_scale_overflow[s]);
@@ -696,6 +765,9 @@ module tb_hfh_fld;
     end
     if (min_latency != LATENCY)
       fail($sformatf("minimum latency %0d, expected %0d", min_latency, LATENCY));
+    if (min_book_latency != BOOK_LATENCY)
+      fail($sformatf("minimum book-bound latency %0d, expected %0d", min_book_latency, BOOK_LATENCY
+           ));
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_hfh_fld seed %0d", seed);
     $finish;

@@ -9,7 +9,8 @@ module tb_hfh_sym;
   localparam int unsigned VENUES = CFG.venues;
   localparam int unsigned INSTRUMENTS = CFG.instruments;
   localparam int unsigned INIT_CYCLES = VENUES * INSTRUMENTS / 16;
-  localparam int unsigned LATENCY = 3;
+  localparam int unsigned LATENCY = 4;  // key taken to update, prices already waiting
+  localparam int unsigned JOIN_LATENCY = 1;  // prices taken to update
   localparam int unsigned MAP_TIMEOUT = 64;
   localparam int unsigned TICKER_TIMEOUT = 2000;
   localparam longint unsigned WATCHDOG = 2_000_000;
@@ -21,6 +22,9 @@ module tb_hfh_sym;
   always #1 clk = ~clk;
 
   // DUT
+  logic      lookup_valid;
+  logic      lookup_ready;
+  lookup_t   lookup;
   logic      dec_valid;
   logic      dec_ready;
   dec_t      dec;
@@ -39,6 +43,9 @@ module tb_hfh_sym;
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
+      .lookup_valid  (lookup_valid),
+      .lookup_ready  (lookup_ready),
+      .lookup        (lookup),
       .dec_valid     (dec_valid),
       .dec_ready     (dec_ready),
       .dec           (dec),
@@ -55,14 +62,22 @@ module tb_hfh_sym;
 
   // TEST CONTROLS
   int unsigned     seed;
-  int unsigned     offer_percent;
+  int unsigned     offer_percent;  // chance of a new key each cycle
+  int unsigned     price_percent;  // chance of offering the next prices each cycle
   int unsigned     ready_percent;
   logic            book_pace;  // ready at most every other cycle, like the book
   int unsigned     host_percent;
   int unsigned     insert_percent;  // share of host requests that insert tickers
+  int unsigned     delete_percent;  // share of host requests that delete tickers
   int unsigned     messages_left;
   int unsigned     errors;
   longint unsigned cycle;
+
+  // A message as hfh_fld sends it: the key first, the prices later
+  typedef struct packed {
+    lookup_t key;
+    dec_t    dec;
+  } message_t;
 
   // REFERENCE MODEL STATE
   typedef struct packed {
@@ -73,6 +88,7 @@ module tb_hfh_sym;
   entry_t map_model[VENUES][INSTRUMENTS];
   inst_t ticker_model[key_t];
   key_t ticker_keys[$];  // every ticker ever offered to the host
+  key_t churn_keys[$];  // when set, the only tickers looked up apart from the key in motion
   int unsigned focus_locates[$];  // {venue, locate} indexes the host writes
   logic narrow;  // messages and map writes only on the first NARROW focus entries
   logic tickers_only;  // every message carries a ticker key
@@ -96,6 +112,7 @@ module tb_hfh_sym;
     logic            skip_primary;
     logic            skip_alternate;
     longint unsigned accepted;
+    logic            present;         // key mapped and no command on it in progress
   } expect_t;
 
   expect_t expected[$];
@@ -117,6 +134,9 @@ module tb_hfh_sym;
   int unsigned host_refused;
   int unsigned min_latency;
   int unsigned max_latency;
+  int unsigned min_join_latency;
+  int unsigned present_lookups;  // ticker lookups of a key present throughout
+  int unsigned present_misses;
   int unsigned max_ticker_wait;
   int unsigned max_map_wait;
 
@@ -142,17 +162,18 @@ module tb_hfh_sym;
 
   // MODEL: MAP ONE MESSAGE FROM THE RULES
 
-  function automatic book_upd_t model_map(dec_t d, logic ticker_hit, inst_t ticker_instrument,
+  function automatic book_upd_t model_map(message_t m, logic ticker_hit, inst_t ticker_instrument,
                                           entry_t map_entry, output logic skip);
     book_upd_t u = '0;
+    dec_t d = m.dec;
     logic needs_instrument = !d.token && d.action != ACT_IGNORE;
     logic hit = 1'b0;
     inst_t instrument = '0;
     if (needs_instrument) begin
-      if (d.key_kind == KEY_TICKER) begin
+      if (m.key.key_kind == KEY_TICKER) begin
         hit = ticker_hit;
         instrument = ticker_instrument;
-      end else if (d.key < INSTRUMENTS && d.venue < VENUES) begin
+      end else if (m.key.key < INSTRUMENTS && m.key.venue < VENUES) begin
         hit = map_entry.valid;
         instrument = map_entry.instrument;
       end
@@ -177,15 +198,17 @@ module tb_hfh_sym;
     return u;
   endfunction
 
-  function automatic entry_t map_entry_of(dec_t d);
-    if (d.key < INSTRUMENTS && d.venue < VENUES) return map_model[d.venue][d.key];
+  function automatic entry_t map_entry_of(lookup_t k);
+    if (k.key < INSTRUMENTS && k.venue < VENUES) return map_model[k.venue][k.key];
     return '0;
   endfunction
 
   // STIMULUS
 
-  function automatic dec_t random_dec();
+  function automatic message_t random_message();
+    message_t m;
     dec_t d = '0;
+    lookup_t k = '0;
     int unsigned kind = rand_range(0, 99);
     d.channel = chan_t'($urandom);
     d.origin = origin_e'(rand_range(0, 2));
@@ -205,44 +228,52 @@ module tb_hfh_sym;
       d.token_kind = token_e'(rand_range(0, 2));
       d.action = ACT_IGNORE;
       d.venue = '0;
-      return d;
+      m.key = k;
+      m.dec = d;
+      return m;
     end
     if (kind < 10) d.action = ACT_IGNORE;
     if (narrow) begin
       int unsigned index = focus_locates[rand_range(0, NARROW-1)];
-      d.key_kind = KEY_LOCATE;
+      k.key_kind = KEY_LOCATE;
       d.venue = venue_t'(index / INSTRUMENTS);
-      d.key = key_t'(index % INSTRUMENTS);
-      return d;
-    end
-    if (kind < 50 || tickers_only) begin
-      d.key_kind = KEY_TICKER;
+      k.key = key_t'(index % INSTRUMENTS);
+    end else if (kind < 50 || tickers_only) begin
+      k.key_kind = KEY_TICKER;
       // Keys being moved by the engine are picked from inside the design to aim at the hazard
       if (u_dut.u_ticker.motion_valid && rand_range(0, 3) != 0) begin
-        d.key = u_dut.u_ticker.motion_key;
+        k.key = u_dut.u_ticker.motion_key;
+      end else if (churn_keys.size() != 0) begin
+        k.key = churn_keys[rand_range(0, churn_keys.size()-1)];
       end else if (ticker_keys.size() != 0 && rand_range(0, 9) != 0) begin
-        d.key = ticker_keys[rand_range(0, ticker_keys.size()-1)];
+        k.key = ticker_keys[rand_range(0, ticker_keys.size()-1)];
       end else begin
-        d.key = random_ticker();
+        k.key = random_ticker();
       end
     end else begin
-      d.key_kind = KEY_LOCATE;
+      k.key_kind = KEY_LOCATE;
       case (rand_range(
           0, 9
       ))
-        0: d.key = rand64();
-        1: d.key = key_t'(INSTRUMENTS + rand_range(0, 2));
-        2, 3: d.key = key_t'(rand_range(0, INSTRUMENTS - 1));
+        0: k.key = rand64();
+        1: k.key = key_t'(INSTRUMENTS + rand_range(0, 2));
+        2, 3: k.key = key_t'(rand_range(0, INSTRUMENTS - 1));
         default: begin
           if (focus_locates.size() != 0) begin
             int unsigned index = focus_locates[rand_range(0, focus_locates.size()-1)];
             d.venue = venue_t'(index / INSTRUMENTS);
-            d.key   = key_t'(index % INSTRUMENTS);
+            k.key   = key_t'(index % INSTRUMENTS);
           end
         end
       endcase
     end
-    return d;
+    k.venue  = d.venue;
+    k.lookup = (d.action != ACT_IGNORE);
+    // A price overflow in the decoder turns a looked-up message into an ignored one
+    if (rand_range(0, 19) == 0) d.action = ACT_IGNORE;
+    m.key = k;
+    m.dec = d;
+    return m;
   endfunction
 
   // SCOREBOARD AND DRIVERS
@@ -259,6 +290,7 @@ module tb_hfh_sym;
   logic            book_took;
   longint unsigned host_limit;
   logic            stat_next;
+  longint unsigned prices_taken      [$];
 
   function automatic logic [STAT_ID_W-1:0] skipped_id(chan_t channel);
     return STAT_ID_W'(CHAN_STAT_BASE + 16 * channel + STAT_CHAN_SKIPPED);
@@ -311,7 +343,7 @@ module tb_hfh_sym;
       int unsigned index = focus_locates[rand_range(0, NARROW-1)];
       venue  = index / INSTRUMENTS;
       locate = index % INSTRUMENTS;
-      kind   = rand_range(insert_percent + 8, 93);
+      kind   = rand_range(insert_percent + delete_percent, 93);
     end
     r.addr = HOST_ADDR_W'((venue << INST_W) | locate);
     if (kind < insert_percent) begin
@@ -325,7 +357,7 @@ module tb_hfh_sym;
       r.op = HOST_TICKER_INSERT;
       r.data[KEY_W-1:0] = key;
       r.data[KEY_W+:INST_W] = inst_t'(rand_range(0, INSTRUMENTS - 1));
-    end else if (kind < insert_percent + 8) begin
+    end else if (kind < insert_percent + delete_percent) begin
       r.op = HOST_TICKER_DELETE;
       r.data[KEY_W-1:0] = (ticker_keys.size() != 0) ?
           ticker_keys[rand_range(0, ticker_keys.size()-1)] : random_ticker();
@@ -367,12 +399,17 @@ module tb_hfh_sym;
     end
     ticker_model.delete();
     expected.delete();
+    prices_queue.delete();
+    prices_taken.delete();
+    accepted_msg.delete();
     pending_valid = 1'b0;
     host_busy = 1'b0;
     stat_expected = 1'b0;
   endtask
 
-  dec_t accepted_dec[$];
+  message_t accepted_msg[$];
+  dec_t prices_queue[$];  // prices of keys already offered, not yet offered themselves
+  message_t key_msg;  // message whose key is on the port
 
   always @(posedge clk) begin
     cycle++;
@@ -381,8 +418,10 @@ module tb_hfh_sym;
     if (!rst_n) begin
       reset_model();
       dec_valid <= 1'b0;
+      lookup_valid <= 1'b0;
       host_req_valid <= 1'b0;
-      if (dec_ready || host_req_ready || upd_valid || host_rsp_valid || stat_inc.valid) begin
+      if (dec_ready || lookup_ready || host_req_ready || upd_valid || host_rsp_valid ||
+          stat_inc.valid) begin
         fail("handshake signal active in reset");
       end
     end else begin
@@ -465,40 +504,50 @@ module tb_hfh_sym;
         end
       end
 
-      // Message accepted
-      if (dec_valid && dec_ready) begin
-        expect_t e;
-        logic    ticker_hit;
-        inst_t   ticker_instrument;
-        entry_t  alternate_entry;
-        logic    alternate_hit;
-        inst_t   alternate_instrument;
-        ticker_hit = ticker_model.exists(dec.key);
-        ticker_instrument = ticker_hit ? ticker_model[dec.key] : '0;
+      // Key accepted: the tables are read now, so the model is consulted now
+      if (lookup_valid && lookup_ready) begin
+        expect_t  e;
+        logic     ticker_hit;
+        inst_t    ticker_instrument;
+        entry_t   alternate_entry;
+        logic     alternate_hit;
+        inst_t    alternate_instrument;
+        message_t m;
+        m = key_msg;
+        ticker_hit = ticker_model.exists(m.key.key);
+        ticker_instrument = ticker_hit ? ticker_model[m.key.key] : '0;
         e.primary =
-            model_map(dec, ticker_hit, ticker_instrument, map_entry_of(dec), e.skip_primary);
+            model_map(m, ticker_hit, ticker_instrument, map_entry_of(m.key), e.skip_primary);
         e.ambiguous = 1'b0;
-        alternate_entry = map_entry_of(dec);
+        alternate_entry = map_entry_of(m.key);
         alternate_hit = ticker_hit;
         alternate_instrument = ticker_instrument;
-        if (pending_valid && !pending_ticker && dec.key_kind == KEY_LOCATE &&
-            dec.venue == pending_venue && dec.key == pending_locate) begin
+        if (pending_valid && !pending_ticker && m.key.key_kind == KEY_LOCATE &&
+            m.key.venue == pending_venue && m.key.key == pending_locate) begin
           e.ambiguous = 1'b1;
           alternate_entry = pending_entry;
         end
-        if (pending_valid && pending_ticker && dec.key_kind == KEY_TICKER &&
-            dec.key == pending_key) begin
+        if (pending_valid && pending_ticker && m.key.key_kind == KEY_TICKER &&
+            m.key.key == pending_key) begin
           e.ambiguous = 1'b1;
           alternate_hit = !pending_delete;
           alternate_instrument = pending_instrument;
         end
+        e.present = m.key.lookup && m.key.key_kind == KEY_TICKER && ticker_hit && !e.ambiguous &&
+            m.dec.action != ACT_IGNORE;
         e.alternate =
-            model_map(dec, alternate_hit, alternate_instrument, alternate_entry, e.skip_alternate);
+            model_map(m, alternate_hit, alternate_instrument, alternate_entry, e.skip_alternate);
         e.accepted = cycle;
         expected.push_back(e);
-        accepted_dec.push_back(dec);
-        dec_valid <= 1'b0;
+        accepted_msg.push_back(m);
+        lookup_valid <= 1'b0;
         if (messages_left != 0) messages_left--;
+      end
+
+      // Prices accepted
+      if (dec_valid && dec_ready) begin
+        dec_valid <= 1'b0;
+        prices_taken.push_back(cycle);
       end
 
       // Output check
@@ -508,18 +557,20 @@ module tb_hfh_sym;
         if (expected.size() == 0) fail("output with nothing expected");
         else begin
           expect_t e;
+          message_t m;
           dec_t d;
           int unsigned latency;
           logic skipped;
           e = expected.pop_front();
-          d = accepted_dec.pop_front();
+          m = accepted_msg.pop_front();
+          d = m.dec;
           latency = int'(cycle - e.accepted);
           if (upd === e.primary) skipped = e.skip_primary;
           else if (e.ambiguous && upd === e.alternate) skipped = e.skip_alternate;
           else begin
             fail($sformatf(
                  "update mismatch for key %h\n  got      %s\n  expected %s",
-                 d.key,
+                 m.key.key,
                  show(
                      upd
                  ),
@@ -532,12 +583,21 @@ module tb_hfh_sym;
           if (e.ambiguous) seen_ambiguous++;
           if (latency < min_latency) min_latency = latency;
           if (latency > max_latency) max_latency = latency;
+          if (prices_taken.size() == 0) fail("update before its prices");
+          else if (int'(cycle - prices_taken[0]) < min_join_latency) begin
+            min_join_latency = int'(cycle - prices_taken[0]);
+          end
+          if (prices_taken.size() != 0) void'(prices_taken.pop_front());
+          if (e.present) begin
+            present_lookups++;
+            if (skipped) present_misses++;
+          end
           if (d.token) seen_token++;
           else if (d.action == ACT_IGNORE) seen_ignore++;
-          else if (d.key_kind == KEY_TICKER) begin
+          else if (m.key.key_kind == KEY_TICKER) begin
             if (skipped) seen_ticker_miss++;
             else seen_ticker_hit++;
-          end else if (d.key >= INSTRUMENTS) seen_range_miss++;
+          end else if (m.key.key >= INSTRUMENTS) seen_range_miss++;
           else if (skipped) seen_map_miss++;
           else seen_map_hit++;
           stat_next = skipped;
@@ -554,8 +614,16 @@ module tb_hfh_sym;
       // Next drive values
       if (book_pace) upd_ready <= !(upd_valid && upd_ready) && (($urandom % 100) < ready_percent);
       else upd_ready <= ($urandom % 100) < ready_percent;
-      if (!(dec_valid && !dec_ready) && messages_left > 0 && ($urandom % 100) < offer_percent) begin
-        dec <= random_dec();
+      if (!(lookup_valid && !lookup_ready) && messages_left > 0 &&
+          ($urandom % 100) < offer_percent) begin
+        key_msg = random_message();
+        lookup <= key_msg.key;
+        lookup_valid <= 1'b1;
+        prices_queue.push_back(key_msg.dec);
+      end
+      if (!(dec_valid && !dec_ready) && prices_queue.size() != 0 &&
+          ($urandom % 100) < price_percent) begin
+        dec <= prices_queue.pop_front();
         dec_valid <= 1'b1;
       end
       if (!host_busy && !host_req_valid && ($urandom % 100) < host_percent) begin
@@ -581,7 +649,7 @@ module tb_hfh_sym;
     if (stash_used > stash_peak) stash_peak = stash_used;
     if (u_dut.u_ticker.motion_valid && !motion_seen) evictions++;
     if (u_dut.ticker_read && u_dut.u_ticker.motion_valid &&
-        u_dut.u_ticker.motion_key == u_dut.s1_dec.key) begin
+        u_dut.u_ticker.motion_key == u_dut.s1_key) begin
       motion_reads++;
     end
     motion_seen <= u_dut.u_ticker.motion_valid;
@@ -591,7 +659,8 @@ module tb_hfh_sym;
 
   task automatic wait_drained();
     int unsigned guard = 0;
-    while (messages_left != 0 || dec_valid || expected.size() != 0 || host_busy || host_req_valid)
+    while (messages_left != 0 || lookup_valid || dec_valid || prices_queue.size() != 0 ||
+           expected.size() != 0 || host_busy || host_req_valid)
     begin
       @(posedge clk);
       guard++;
@@ -617,9 +686,10 @@ module tb_hfh_sym;
     messages_left = 1;
     offer_percent = 100;
     host_percent  = 100;
-    while (!(dec_valid && dec_ready)) begin
+    while (!(lookup_valid && lookup_ready)) begin
       @(posedge clk);
       waited++;
+      if (dec_valid && dec_ready) fail("prices taken during initialization");
       if (waited > INIT_CYCLES + 8) $fatal(1, "FAIL: map never left initialization");
     end
     host_percent = 0;
@@ -634,7 +704,7 @@ module tb_hfh_sym;
     host_percent   = host;
     insert_percent = inserts;
     messages_left  = count;
-    while (messages_left != 0 || dec_valid) @(posedge clk);
+    while (messages_left != 0 || lookup_valid) @(posedge clk);
     host_percent = 0;
     wait_drained();
   endtask
@@ -654,6 +724,36 @@ module tb_hfh_sym;
     wait_drained();
   endtask
 
+  // Lookups of present tickers in every cycle while the host inserts and deletes beside them. The
+  // engine only gets the tables when it forces them, so keys stay in motion for long stretches.
+  task automatic churn_tickers(int unsigned count);
+    int unsigned inserts_before = ticker_inserted;
+    int unsigned deletes_before = ticker_deleted;
+    int unsigned motion_before = motion_reads;
+    int unsigned present_before = present_lookups;
+    key_t keys[$];
+    foreach (ticker_model[key]) keys.push_back(key);
+    keys.shuffle();
+    for (int unsigned index = 0; index < 32 && index < keys.size(); index++) begin
+      churn_keys.push_back(keys[index]);
+    end
+    tickers_only   = 1'b1;
+    book_pace      = 1'b0;
+    delete_percent = 40;
+    run_traffic(count, 100, 100, 100, 50);
+    delete_percent = 8;
+    tickers_only   = 1'b0;
+    book_pace      = 1'b1;
+    churn_keys.delete();
+    $display("churn: %0d inserts, %0d deletes, %0d lookups of present keys, %0d of a key in motion",
+             ticker_inserted - inserts_before, ticker_deleted - deletes_before,
+             present_lookups - present_before, motion_reads - motion_before);
+    if (ticker_inserted == inserts_before || ticker_deleted == deletes_before ||
+        motion_reads == motion_before || present_lookups == present_before) begin
+      fail("churn phase did not insert, delete and look up keys in motion together");
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -665,6 +765,12 @@ module tb_hfh_sym;
     max_ticker_wait = 0;
     dec_valid = 1'b0;
     dec = '0;
+    lookup_valid = 1'b0;
+    lookup = '0;
+    price_percent = 100;
+    min_join_latency = '1;
+    present_lookups = 0;
+    present_misses = 0;
     upd_ready = 1'b0;
     book_pace = 1'b1;
     narrow = 1'b0;
@@ -679,6 +785,7 @@ module tb_hfh_sym;
     ready_percent = 100;
     host_percent = 0;
     insert_percent = 30;
+    delete_percent = 8;
     messages_left = 0;
     reset_model();
     #0.2 rst_n = 1'b0;
@@ -720,6 +827,7 @@ module tb_hfh_sym;
     $display("tickers held %0d, full answers %0d", ticker_model.size(), ticker_full);
     if (ticker_full != 0) fail($sformatf("ticker map full at %0d keys", ticker_model.size()));
     run_traffic(4000, 100, 100, 50, 10);
+    churn_tickers(20000);
 
     // Keep inserting to the first full answer, which needs long eviction chains and the stash. A
     // lookup every cycle starves the engine, so keys stay in motion long enough to be looked up.
@@ -784,6 +892,10 @@ module tb_hfh_sym;
     end
     if (min_latency != LATENCY)
       fail($sformatf("minimum latency %0d, expected %0d", min_latency, LATENCY));
+    if (min_join_latency != JOIN_LATENCY)
+      fail($sformatf("minimum latency from prices %0d, expected %0d", min_join_latency, JOIN_LATENCY
+           ));
+    if (present_misses != 0) fail($sformatf("%0d lookups missed a present key", present_misses));
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_hfh_sym seed %0d", seed);
     $finish;
