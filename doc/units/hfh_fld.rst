@@ -9,7 +9,7 @@ Type filtering runs at one message a cycle. A message bound for the book (any ac
 Pipeline
 ========
 
-The unit is a stalling pipeline. Stage A holds the message window while its fields are gathered. The normalizer stages N1 to N3 carry one slot a cycle, where a book-bound message fills two slots (bid, then ask, side or halt) and any other message one.
+The unit is a stalling pipeline. Stage A holds the message window while its fields are gathered. A message taken while stage A is busy waits in a skid register in front of it, and its type-table row is caught there when it arrives. ``msg_ready`` is therefore driven from flops, and the message behind a book-bound one is taken in the cycle it is offered. While the skid register is full, ``msg_ready`` is low. The normalizer stages N1 to N3 carry one slot a cycle, where a book-bound message fills two slots (bid, then ask, side or halt) and any other message one.
 
 .. list-table::
    :header-rows: 1
@@ -127,11 +127,14 @@ Area and timing
    * - seven gathers and two normalizers, every message in one cycle
      - 25,172
      - +400.0 ps
-   * - now
+   * - shared gathers and normalizer, no skid register
      - 16,992
      - +446.3 ps
+   * - now, with the skid register
+     - 21,354
+     - +321.5 ps
 
-The budget in the architecture's area plan is 10,000 cells, which this unit still misses. About 1,900 of the cells are flops, of which the registered window is 512 and the four stages that carry a message's sequence, stamp and channel behind it are most of the rest. The four byte gathers are the largest logic. The worst path now runs from the second-cycle flag through the field select, a byte gather and the byte-order shift into N1.
+The budget in the architecture's area plan is 10,000 cells, which this unit still misses. The skid register costs about 4,400 cells. We keep it because without it a message behind a book-bound one waited a cycle in ``hfh_split``, which slowed the credit loop of the deferred source. ``top_latency`` on seed 1 then gave a maximum of 3,817 cycles against 1,576 before this change, and 1,747 with the skid register. About 2,600 of the cells are flops. The window is held twice, in stage A and in the skid register, and the five stages that carry a message's sequence, stamp and channel behind it are most of the rest. The four byte gathers are the largest logic. The worst path now runs from the second-cycle flag through the field select, a byte gather and the byte-order shift into N1.
 
 Verification
 ============
