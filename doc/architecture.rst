@@ -105,7 +105,7 @@ Tokens are single beats in the merged stream with ``desc.token`` set. They pass 
 Message pipeline
 ================
 
-``hfh_split`` keeps a context per source and emits one framed message a cycle, with its first 64 bytes as the field window. ``hfh_fld`` reads the type table and extracts the fields in one pass, then scales prices by shift-and-add in three stages of 10, 100 and 10,000, which covers scales 0 to 7 with no multiplier. ``hfh_sym`` reads the direct map or both ticker tables and forwards one update every two cycles to the book.
+``hfh_split`` keeps a context per source and emits one framed message a cycle, with its first 64 bytes as the field window. ``hfh_fld`` reads the type table for one message a cycle and sends the key of each message to ``hfh_sym`` at once. It then extracts the fields of a book-bound message over two cycles and scales its prices in one shared normalizer, by shift-and-add in three stages of 10, 100 and 10,000, which covers scales 0 to 7 with no multiplier. ``hfh_sym`` reads the direct map or both ticker tables while the prices are scaled, joins each result with its prices and forwards one update every two cycles to the book.
 
 Gap control
 ===========
@@ -143,16 +143,16 @@ Every array goes through ``hfh_ram_sp``. Arrays of 4,096 bits or less are flops.
      - 1 ``fakeram7_256x256``
    * - ``hfh_fld``
      - type table
-     - 2,048 × 3
-     - 4 ``fakeram_512x8``
+     - 256 × 24
+     - 1 ``fakeram7_256x32``
    * - ``hfh_sym``
      - direct map
-     - 65,536 × 14
-     - 256 ``fakeram_512x8``
+     - 4,096 × 224
+     - 12 ``fakeram7_2048x39``
    * - ``hfh_sym``
-     - ticker table, two of them (planned)
-     - 1,280 × 324
-     - 5 ``fakeram7_256x256`` and 10 ``fakeram7_256x34`` each
+     - ticker table, two of them
+     - 2,048 × 312, 1,280 rows used
+     - 8 ``fakeram7_2048x39`` each
    * - ``hfh_book``
      - venue bank, eight of them
      - 8,192 × 133
@@ -252,12 +252,12 @@ It keeps a context per source with the partial field window and emits one framed
 hfh_fld
 -------
 
-The type-table read is folded into field extraction. Price scaling uses three shift-and-add stages and flags overflow past 36 bits. Sizes saturate at 24 bits.
+The type-table read is issued in the cycle a message is taken, so type filtering runs at one message a cycle. A book-bound message spends two cycles in the field gathers, bid first, and its key goes to ``hfh_sym`` in the first. Price scaling uses one normalizer of three carry-save stages for bid and ask, and flags overflow past 36 bits. Sizes saturate at 24 bits.
 
 hfh_sym
 -------
 
-Locates go through the direct map. Tickers go through two bucketed cuckoo tables and an eight-entry stash. During a host insert the key in motion is compared on every lookup, so no lookup misses a key that is present.
+Locates go through the direct map. Tickers go through two bucketed cuckoo tables and an eight-entry stash. The lookup starts when the key arrives, ahead of the prices, and up to eight results wait for their prices. During a host insert the key in motion is compared on every lookup, so no lookup misses a key that is present.
 
 hfh_book
 --------
