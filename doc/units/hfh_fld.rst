@@ -134,7 +134,7 @@ Area and timing
      - 21,354
      - +321.5 ps
 
-The budget in the architecture's area plan is 10,000 cells, which this unit still misses. The skid register costs about 4,400 cells. We keep it because without it a message behind a book-bound one waited a cycle in ``hfh_split``, which slowed the credit loop of the deferred source. ``top_latency`` on seed 1 then gave a maximum of 3,817 cycles against 1,576 before this change, and 1,747 with the skid register. About 2,600 of the cells are flops. The window is held twice, in stage A and in the skid register, and the five stages that carry a message's sequence, stamp and channel behind it are most of the rest. The four byte gathers are the largest logic. The worst path now runs from the second-cycle flag through the field select, a byte gather and the byte-order shift into N1.
+The budget in the architecture's area plan is 10,000 cells, which this unit still misses. The skid register costs about 4,400 cells. We keep it because without it a message behind a book-bound one waited a cycle in ``hfh_split``, which slowed the credit loop of the deferred source. On one base design, ``top_latency`` on seed 1 gave a maximum of 3,817 cycles without the skid register, 1,747 with it and 1,576 before the decoder was split into two ports. About 2,600 of the cells are flops. The window is held twice, in stage A and in the skid register, and the five stages that carry a message's sequence, stamp and channel behind it are most of the rest. The four byte gathers are the largest logic. The worst path now runs from the second-cycle flag through the field select, a byte gather and the byte-order shift into N1.
 
 Verification
 ============
