@@ -60,10 +60,10 @@ The synthesis figures come from a run on an earlier commit of this landing. Per 
 
 ## Known issues
 
-- Throughput and latency miss their targets. Every channel's first packet starts a session, so it is stored whole in the ahead buffer, and in the load tests all of them reach `hfh_split` together. The backlog of about 500 messages drains only at the 0.11 messages a cycle that the book's one message every two cycles leaves over the offered load, so the latency tail reaches about 2,200 cycles (`top_latency`). A header can also wait up to six cycles for the decision engine when four headers arrive together, against two in the plan, because every decision reads and writes the channel's state word in one single-port RAM.
+- Throughput and latency miss their targets. Every channel's first packet starts a session, so it is stored whole in the ahead buffer, and in the load tests all of them reach `hfh_split` together. The backlog of about 500 messages drains only at the 0.11 messages a cycle that the book's one message every two cycles leaves over the offered load, so the latency tail reaches about 2,500 cycles (`top_latency`). A header can also wait up to six cycles for the decision engine when four headers arrive together, against two in the plan, because every decision reads and writes the channel's state word in one single-port RAM.
 - The `hfh_arb` unit tests `arb_session_start_line_rate` and `arb_abort_line_rate` lose beats at ingress on some seeds for the same reason.
-- Starting all 64 channels at once at line rate (`top_session_start_all`) overflows 53 frames and drops 5 packets for lack of pages, and the first packets' messages wait up to about 2,000 cycles.
-- Buffer releases and replay hold up live messages of other channels beyond the 40-cycle target: up to 165 cycles while holes filled by a lagging B line are released at about 70% load (`top_latency_release`), and up to 54 cycles while a released run and its replay pass (`top_latency_replay`).
+- Starting all 64 channels at once at line rate (`top_session_start_all`) overflows 63 frames and drops a packet for lack of pages, and the first packets' messages wait up to about 1,400 cycles.
+- Buffer releases and replay hold up live messages of other channels beyond the 40-cycle target: up to 141 cycles while holes filled by a lagging B line are released at about 70% load (`top_latency_release`), and up to 49 cycles while a released run and its replay pass (`top_latency_replay`).
 - `top_ce_reuse_extends_record`: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole.
 - The design is about five times the cell budget, mainly in `hfh_arb` (staging, buffer writers and the release path in flops), `hfh_csr` (statistics engine and the `chan_cfg` array) and `hfh_split` (framing windows), and the core clock misses by about 2.2 ns on the ready chain from the message walkers back through `hfh_hdr` into `hfh_rx`, in the `hfh_gap` token table and in the `hfh_fld` scale stage.
 - The book uses 256 `fakeram_512x8` macros for the 16 bits of each venue entry that do not fit the 39-bit macros, which the 136-bit budget forces and which is hard to place.
