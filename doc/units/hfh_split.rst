@@ -69,7 +69,7 @@ A message's length is its ``msg_len`` value plus ``msg_len_adjust`` as a 16-bit 
 
 When the length field of a message lies wholly in the beat where the message starts, the message costs one framer step. When it crosses into a later beat, the framer keeps the upper half of each beat it passes, captures the field in the beat where it completes, and spends one more step on the addition, so such a message costs two extra cycles. With 2-byte length fields at offset 0 this happens only to messages starting in lane 15. A beat that ends two or more messages takes one cycle per message. Messages of 16 bytes or more frame at one beat a cycle unless a length field crosses a beat edge, and the test checks that 24-byte messages never stall the input.
 
-Bytes after the last counted message are ignored.
+The first step of a packet starts at lane ``lead`` of its first beat. A skipped message is framed and checked like a delivered one but does not leave the unit, and it does not advance the sequence, so ``first_missing`` stays at ``first_seq`` until a message is delivered. Bytes after the last counted message are ignored, and a packet with a count of zero is not framed at all.
 
 Aborts and malformed packets
 ============================
@@ -131,9 +131,9 @@ Ports
 Verification
 ============
 
-``tb_hfh_split`` writes packets of random message lengths under random templates (length field of 0 to 15 bytes, offsets up to 40, either byte order, fixed lengths) and interleaves the beats of five sources one beat at a time. A model in the testbench frames each packet byte by byte from the rules above and decides, per beat, which messages and which report that beat releases. It checks every field of every message, token and report, in order.
+``tb_hfh_split`` writes packets of random message lengths under random templates (length field of 0 to 15 bytes, offsets up to 40, either byte order, fixed lengths) and interleaves the beats of five sources one beat at a time. Half of the random packets start at a random ``lead``, and about a third carry skipped messages ahead of the delivered ones or undelivered messages behind them. A model in the testbench frames each packet byte by byte from the rules above and decides, per beat, which messages and which report that beat releases. It checks every field of every message, token and report, in order.
 
-Directed cases cover several message ends in one beat, length fields across a beat edge and deep in the message, messages past the window, aborts after two messages and on a first beat, a zero length, counts above and below the messages present, and tokens between packets of one source and on other sources. Random phases add aborts and corrupted packets (count changed, a byte changed, bytes removed or appended) with ``msg_ready`` and ``abort_rpt_ready`` at 30% to 100% and the deferred source on credit. The unit is reset twice in mid-traffic, and a beat is offered in the first cycle after a reset. The test also checks the 3-cycle latency, that 24-byte messages are taken with no input stall, and that every deferred credit comes back.
+Directed cases cover several message ends in one beat, length fields across a beat edge and deep in the message, messages past the window, aborts after two messages and on a first beat, a zero length, counts above and below the messages present, and tokens between packets of one source and on other sources. Every ``lead`` from 0 to 15 is run with 24-byte messages, with short messages whose length field crosses a beat edge, and with packets that fit in one beat, each with skipped and trailing messages. Aborts and malformed messages among the skipped ones are reported with nothing delivered. Random phases add aborts and corrupted packets (count changed, a byte changed, bytes removed or appended) with ``msg_ready`` and ``abort_rpt_ready`` at 30% to 100% and the deferred source on credit. The unit is reset twice in mid-traffic, and a beat is offered in the first cycle after a reset. The test also checks the 4-cycle latency, that 24-byte messages are taken with no input stall, and that every deferred credit comes back.
 
 .. list-table::
    :header-rows: 1

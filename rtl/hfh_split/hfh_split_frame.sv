@@ -48,6 +48,7 @@ module hfh_split_frame #(
     logic        every_change;
     time_t       stamp;
     seq_t        seq;
+    count_t      skip;           // messages still to frame and drop
     count_t      left;
     logic        delivered_any;
     total_t      rest;
@@ -60,6 +61,7 @@ module hfh_split_frame #(
 
   context_t contexts[SOURCES];
   lane_t lane;
+  lane_t start_lane;
   logic held;  // the beat in the scan register already took a step
 
   // STEP DECISION
@@ -76,6 +78,8 @@ module hfh_split_frame #(
   logic need_report;
   logic fault;
   logic done;
+  logic ends;
+  logic skipping;
   logic take;
   lane_t next_lane;
   step_t step_next;
@@ -124,67 +128,76 @@ module hfh_split_frame #(
     // A first beat opens the context in place
     current    = contexts[source];
     if (is_first && !is_token) begin
-      current             = '0;
-      current.phase       = PHASE_START;
-      current.channel     = scan.beat.desc.channel;
-      current.template_id = scan.beat.desc.template_id;
-      current.origin      = scan.beat.desc.origin;
-      current.epoch       = scan.beat.desc.epoch;
+      current              = '0;
+      current.phase        = PHASE_START;
+      current.channel      = scan.beat.desc.channel;
+      current.template_id  = scan.beat.desc.template_id;
+      current.origin       = scan.beat.desc.origin;
+      current.epoch        = scan.beat.desc.epoch;
       current.venue        = scan.beat.desc.venue;
       current.key_kind     = scan.beat.desc.key_kind;
       current.every_change = scan.beat.desc.every_change;
-      current.stamp       = scan.beat.desc.stamp;
-      current.seq         = scan.beat.desc.first_seq;
-      current.left        = scan.beat.desc.count;
+      current.stamp        = scan.beat.desc.stamp;
+      current.seq          = scan.beat.desc.first_seq;
+      current.skip         = scan.beat.desc.skip;
+      current.left         = scan.beat.desc.count;
     end
-    layout                     = layouts[current.template_id[TMPL_IDX_W-1:0]];
 
-    updated                    = current;
-    next_lane                  = lane;
-    need_emit                  = 1'b0;
-    need_report                = 1'b0;
-    fault                      = 1'b0;
-    done                       = 1'b0;
-    at_lane                    = scan.lanes[lane];
-    next_bad                   = 1'b0;
-    next_field_in              = 1'b0;
-    next_ends                  = 1'b0;
-    next_rest                  = '0;
-    next_window_bytes          = '0;
-    end_pos                    = '0;
-    length                     = '0;
-    first_byte                 = '0;
-    second_byte                = '0;
-    field_last                 = '0;
-    value_pos                  = '0;
+    // Only the first beat of a packet may start past lane 0
+    start_lane                  = is_first ? scan.beat.lead : lane;
+    layout                      = layouts[current.template_id[TMPL_IDX_W-1:0]];
 
-    step_next                  = '0;
-    step_next.place.source     = source;
-    step_next.place.data       = scan.beat.data;
-    step_next.deferred         = (source == SOURCE_W'(DEFERRED_SOURCE));
-    step_next.meta.channel     = current.channel;
-    step_next.meta.template_id = current.template_id;
-    step_next.meta.origin      = current.origin;
-    step_next.meta.epoch       = current.epoch;
+    updated                     = current;
+    next_lane                   = start_lane;
+    need_emit                   = 1'b0;
+    need_report                 = 1'b0;
+    fault                       = 1'b0;
+    done                        = 1'b0;
+    ends                        = 1'b0;
+    skipping                    = (current.skip != '0);
+    at_lane                     = scan.lanes[start_lane];
+    next_bad                    = 1'b0;
+    next_field_in               = 1'b0;
+    next_ends                   = 1'b0;
+    next_rest                   = '0;
+    next_window_bytes           = '0;
+    end_pos                     = '0;
+    length                      = '0;
+    first_byte                  = '0;
+    second_byte                 = '0;
+    field_last                  = '0;
+    value_pos                   = '0;
+
+    step_next                   = '0;
+    step_next.place.source      = source;
+    step_next.place.data        = scan.beat.data;
+    step_next.deferred          = (source == SOURCE_W'(DEFERRED_SOURCE));
+    step_next.meta.channel      = current.channel;
+    step_next.meta.template_id  = current.template_id;
+    step_next.meta.origin       = current.origin;
+    step_next.meta.epoch        = current.epoch;
     step_next.meta.venue        = current.venue;
     step_next.meta.key_kind     = current.key_kind;
     step_next.meta.every_change = current.every_change;
-    step_next.meta.stamp       = current.stamp;
-    step_next.meta.seq         = current.seq;
+    step_next.meta.stamp        = current.stamp;
+    step_next.meta.seq          = current.seq;
 
     if (is_token) begin
       // TOKEN
-      need_emit                  = 1'b1;
-      done                       = 1'b1;
-      step_next.emit             = 1'b1;
-      step_next.meta.token       = 1'b1;
-      step_next.meta.token_kind  = scan.beat.desc.token_kind;
-      step_next.meta.channel     = scan.beat.desc.channel;
-      step_next.meta.template_id = scan.beat.desc.template_id;
-      step_next.meta.origin      = scan.beat.desc.origin;
-      step_next.meta.epoch       = scan.beat.desc.epoch;
-      step_next.meta.stamp       = scan.beat.desc.stamp;
-      step_next.meta.seq         = scan.beat.desc.first_seq;
+      need_emit                   = 1'b1;
+      done                        = 1'b1;
+      step_next.emit              = 1'b1;
+      step_next.meta.token        = 1'b1;
+      step_next.meta.token_kind   = scan.beat.desc.token_kind;
+      step_next.meta.channel      = scan.beat.desc.channel;
+      step_next.meta.template_id  = scan.beat.desc.template_id;
+      step_next.meta.origin       = scan.beat.desc.origin;
+      step_next.meta.epoch        = scan.beat.desc.epoch;
+      step_next.meta.venue        = scan.beat.desc.venue;
+      step_next.meta.key_kind     = scan.beat.desc.key_kind;
+      step_next.meta.every_change = scan.beat.desc.every_change;
+      step_next.meta.stamp        = scan.beat.desc.stamp;
+      step_next.meta.seq          = scan.beat.desc.first_seq;
     end else if (is_abort) begin
       // ABORT MARK
       // The marked beat is never framed, so a message ending in it is not delivered.
@@ -203,22 +216,21 @@ module hfh_split_frame #(
             end else begin
               step_next.place.head_en = 1'b1;
               step_next.place.head_first = 1'b1;
-              step_next.place.head_lane = lane;
-              step_next.place.head_bytes = beat_pos_t'(LANES) - beat_pos_t'(lane);
+              step_next.place.head_lane = start_lane;
+              step_next.place.head_bytes = beat_pos_t'(LANES) - beat_pos_t'(start_lane);
               updated.phase = PHASE_FIELD;
-              updated.got = got_t'(LANES - 32'(lane));
-              updated.field_pos    = field_pos_t'(lane) + field_pos_t'(layout.offset) -
+              updated.got = got_t'(LANES - 32'(start_lane));
+              updated.field_pos    = field_pos_t'(start_lane) + field_pos_t'(layout.offset) -
                   field_pos_t'(LANES);
               updated.carry = scan.beat.data[MRG_DATA_W-1-:64];
               done = 1'b1;
             end
           end else if (at_lane.ends) begin
-            need_emit                   = 1'b1;
-            step_next.emit              = 1'b1;
+            ends                        = 1'b1;
             step_next.place.head_en     = 1'b1;
             step_next.place.head_first  = 1'b1;
-            step_next.place.head_lane   = lane;
-            step_next.place.head_bytes  = at_lane.end_pos - beat_pos_t'(lane);
+            step_next.place.head_lane   = start_lane;
+            step_next.place.head_bytes  = at_lane.end_pos - beat_pos_t'(start_lane);
             step_next.meta.window_bytes = at_lane.window_bytes;
             end_pos                     = at_lane.end_pos;
           end else if (is_last) begin
@@ -226,11 +238,11 @@ module hfh_split_frame #(
           end else begin
             step_next.place.head_en    = 1'b1;
             step_next.place.head_first = 1'b1;
-            step_next.place.head_lane  = lane;
-            step_next.place.head_bytes = beat_pos_t'(LANES) - beat_pos_t'(lane);
+            step_next.place.head_lane  = start_lane;
+            step_next.place.head_bytes = beat_pos_t'(LANES) - beat_pos_t'(start_lane);
             updated.phase              = PHASE_BODY;
             updated.rest               = at_lane.rest;
-            updated.got                = got_t'(LANES - 32'(lane));
+            updated.got                = got_t'(LANES - 32'(start_lane));
             updated.window_bytes       = at_lane.window_bytes;
             done                       = 1'b1;
           end
@@ -240,8 +252,7 @@ module hfh_split_frame #(
           step_next.place.head_en     = 1'b1;
           step_next.place.head_offset = window_offset(current.got);
           if (current.rest <= total_t'(beat_bytes)) begin
-            need_emit                   = 1'b1;
-            step_next.emit              = 1'b1;
+            ends                        = 1'b1;
             step_next.place.head_bytes  = current.rest[BEAT_POS_W-1:0];
             step_next.meta.window_bytes = current.window_bytes;
             end_pos                     = current.rest[BEAT_POS_W-1:0];
@@ -306,10 +317,17 @@ module hfh_split_frame #(
       endcase
 
       // MESSAGE END
-      if (step_next.emit) begin
+      // Skipped messages are framed like the others, so a malformed one still ends the packet.
+      if (ends && skipping) begin
+        updated.skip = current.skip - 1'b1;
+      end else if (ends) begin
+        need_emit             = 1'b1;
+        step_next.emit        = 1'b1;
         updated.seq           = current.seq + 1'b1;
         updated.left          = current.left - 1'b1;
         updated.delivered_any = 1'b1;
+      end
+      if (ends) begin
         if (end_pos == beat_bytes) begin
           done          = 1'b1;
           updated.phase = (updated.left == '0) ? PHASE_DRAIN : PHASE_START;

@@ -59,6 +59,8 @@ module tb_hfh_split;
   int unsigned     corrupt_percent;
   int unsigned     token_percent;
   int unsigned     long_percent;
+  int unsigned     skip_percent;
+  int unsigned     lead_percent;
   int unsigned     errors;
   longint unsigned cycle;
   longint unsigned messages_seen;
@@ -143,7 +145,9 @@ module tb_hfh_split;
 
   // PACKET MODEL
   // Frames the payload from the layout rules alone and queues the beats with what each releases.
-  task automatic add_packet(int unsigned source, desc_t desc, byte unsigned bytes[$], bit aborted);
+  // Payload byte p sits at lane (lead + p) mod 16 of beat (lead + p) / 16.
+  task automatic add_packet(int unsigned source, desc_t desc, byte unsigned bytes[$], bit aborted,
+                            int unsigned lead);
     template_t   layout;
     int unsigned size;
     int unsigned beats;
@@ -163,7 +167,7 @@ module tb_hfh_split;
 
     layout     = templates[desc.template_id];
     size       = bytes.size();
-    beats      = (size + 15) / 16;
+    beats      = (lead + size + 15) / 16;
     last_beat  = beats - 1;
     offset     = layout.msg_len.offset;
     width      = field_width(layout);
@@ -173,40 +177,45 @@ module tb_hfh_split;
 
     // Walk the messages
     forever begin
+      if (desc.count == 0) break;
       if (position == size) begin
-        if (index < desc.count) fault_beat = last_beat;
+        if (index < desc.skip + desc.count) fault_beat = last_beat;
         break;
       end
       // Bytes after the last counted message are ignored
-      if (index == desc.count) break;
+      if (index == desc.skip + desc.count) break;
       if (width > 0 && position + offset + width > size) begin
         fault_beat = last_beat;
         break;
       end
       total = (read_length(bytes, position + offset, layout) + layout.msg_len_adjust) % 65536;
       if (total == 0 || (width > 0 && total < offset + width)) begin
-        fault_beat = (width > 0) ? (position + offset + width - 1) / 16 : position / 16;
+        fault_beat = (width > 0) ? (lead + position + offset + width - 1) / 16 :
+            (lead + position) / 16;
         break;
       end
       if (position + total > size) begin
         fault_beat = last_beat;
         break;
       end
-      begin
+      if (index >= desc.skip) begin
         msg_t expected;
         expected = '0;
         expected.channel = desc.channel;
         expected.template_id = desc.template_id;
         expected.origin = desc.origin;
         expected.epoch = desc.epoch;
-        expected.seq = desc.first_seq + seq_t'(index);
+        expected.seq = desc.first_seq + seq_t'(index - desc.skip);
+        expected.venue = desc.venue;
+        expected.key_kind = desc.key_kind;
+        expected.every_change = desc.every_change;
         expected.stamp = desc.stamp;
         expected.window_bytes = 7'((total > 64) ? 64 : total);
         for (int unsigned byte_index = 0; byte_index < 64 && byte_index < total; byte_index++) begin
           expected.window[8*byte_index+:8] = bytes[position+byte_index];
         end
         framed.push_back(expected);
-        end_beat.push_back((position + total - 1) / 16);
+        end_beat.push_back((lead + position + total - 1) / 16);
       end
       position += total;
       index++;
@@ -244,17 +253,20 @@ module tb_hfh_split;
     end
     for (int unsigned beat_index = 0; beat_index < beats; beat_index++) begin
       mrg_beat_t   beat;
-      int unsigned valid_bytes;
+      int unsigned valid_end;
+      int unsigned valid_start;
       beat = '0;
       beat.source = 3'(source);
       beat.first = (beat_index == 0);
       beat.last = (beat_index == last_beat);
       beat.aborted = beat.last && aborted;
-      valid_bytes = (beat_index == last_beat) ? size - 16 * beat_index : 16;
-      beat.bytes = 5'(valid_bytes);
+      valid_start = (beat_index == 0) ? lead : 0;
+      valid_end = (beat_index == last_beat) ? lead + size - 16 * beat_index : 16;
+      beat.lead = 4'(valid_start);
+      beat.bytes = 5'(valid_end);
       for (int unsigned byte_index = 0; byte_index < 16; byte_index++) begin
-        beat.data[8*byte_index+:8] = (byte_index < valid_bytes) ?
-            bytes[16*beat_index+byte_index] : 8'($urandom);
+        beat.data[8*byte_index+:8] = (byte_index >= valid_start && byte_index < valid_end) ?
+            bytes[16*beat_index+byte_index-lead] : 8'($urandom);
       end
       if (beat.first) beat.desc = desc;
       beat_q[source].push_back(beat);
@@ -280,6 +292,9 @@ module tb_hfh_split;
     beat.desc.origin = origin_e'($urandom % 3);
     beat.desc.epoch = 1'($urandom);
     beat.desc.first_seq = {$urandom, $urandom};
+    beat.desc.venue = venue_t'($urandom);
+    beat.desc.key_kind = key_kind_e'($urandom % 2);
+    beat.desc.every_change = 1'($urandom);
     beat.desc.stamp = {$urandom, $urandom};
     expected = '0;
     expected.token = 1'b1;
@@ -289,6 +304,9 @@ module tb_hfh_split;
     expected.origin = beat.desc.origin;
     expected.epoch = beat.desc.epoch;
     expected.seq = beat.desc.first_seq;
+    expected.venue = beat.desc.venue;
+    expected.key_kind = beat.desc.key_kind;
+    expected.every_change = beat.desc.every_change;
     expected.stamp = beat.desc.stamp;
     beat_q[source].push_back(beat);
     beat_messages[source].push_back(1);
@@ -306,6 +324,9 @@ module tb_hfh_split;
     desc.first_seq = chance(10) ?
         64'hFFFF_FFFF_FFFF_FFF0 + 64'($urandom % 8) : {$urandom, $urandom};
     desc.count = count_t'(count);
+    desc.venue = venue_t'($urandom);
+    desc.key_kind = key_kind_e'($urandom % 2);
+    desc.every_change = 1'($urandom);
     desc.stamp = {$urandom, $urandom};
     return desc;
   endfunction
@@ -323,6 +344,9 @@ module tb_hfh_split;
     desc_t        desc;
     bit           aborted;
     int unsigned  fault_kind;
+    int unsigned  skip;
+    int unsigned  trailing;
+    int unsigned  lead;
 
     template_id = pick(0, TEMPLATES - 1);
     layout = templates[template_id];
@@ -361,6 +385,12 @@ module tb_hfh_split;
       end
     end
 
+    // Replay framing: skipped messages ahead, undelivered ones behind
+    skip = chance(skip_percent) ? pick(0, count - 1) : 0;
+    trailing = chance(skip_percent) ? pick(0, count - skip - 1) : 0;
+    count = count - skip - trailing;
+    lead = chance(lead_percent) ? pick(0, 15) : 0;
+
     // Faults
     if (chance(corrupt_percent)) begin
       fault_kind = $urandom % 5;
@@ -376,7 +406,8 @@ module tb_hfh_split;
     end
     aborted = chance(abort_percent);
     desc = random_desc(template_id, count);
-    add_packet(source, desc, bytes, aborted);
+    desc.skip = count_t'(skip);
+    add_packet(source, desc, bytes, aborted, lead);
   endtask
 
   // DRIVER AND CHECKER
@@ -563,7 +594,8 @@ module tb_hfh_split;
 
   // Builds a packet from message totals under one template
   task automatic fixed_packet(int unsigned source, int unsigned template_id, int unsigned totals[$],
-                              int unsigned count, bit aborted, seq_t first);
+                              int unsigned count, bit aborted, seq_t first, int unsigned skip = 0,
+                              int unsigned lead = 0);
     byte unsigned bytes  [$];
     template_t    layout;
     desc_t        desc;
@@ -594,7 +626,8 @@ module tb_hfh_split;
     end
     desc = random_desc(template_id, count);
     desc.first_seq = first;
-    add_packet(source, desc, bytes, aborted);
+    desc.skip = count_t'(skip);
+    add_packet(source, desc, bytes, aborted, lead);
   endtask
 
   task automatic test_latency();
@@ -682,6 +715,50 @@ module tb_hfh_split;
     wait_drained("tokens");
   endtask
 
+  task automatic test_offsets();
+    int unsigned totals[$];
+    set_rates(100, 100, 100);
+    templates[0] = plain_layout(0, 2, 2, 1'b0);
+    templates[2] = plain_layout(0, 2, 0, 1'b0);
+    templates[3] = plain_layout(20, 2, 0, 1'b0);
+    templates[4] = plain_layout(0, 0, 1, 1'b0);
+
+    // Every first-byte offset, with skipped and trailing messages
+    for (int unsigned lead = 0; lead < 16; lead++) begin
+      totals = '{24, 24, 24, 24, 24, 24, 24};
+      fixed_packet(lead % 5, 0, totals, 3, 1'b0, 64'(1000 + 10 * lead), lead % 4, lead);
+      totals = '{3, 15, 30, 2, 17, 70, 5};
+      fixed_packet((lead + 1) % 5, 2, totals, 7 - lead % 3, 1'b0, 64'(2000 + 10 * lead), lead % 3,
+                   lead);
+      totals = '{22, 40, 23};
+      fixed_packet((lead + 2) % 5, 3, totals, 2, 1'b0, 64'(3000 + 10 * lead), 1, lead);
+    end
+    wait_drained("offsets");
+
+    // Packets inside one beat
+    for (int unsigned lead = 0; lead < 16; lead++) begin
+      totals = '{1};
+      fixed_packet(lead % 5, 4, totals, 1, 1'b0, 64'(4000 + lead), 0, lead);
+      if (lead < 14) begin
+        totals = '{2};
+        fixed_packet((lead + 3) % 5, 0, totals, 1, 1'b0, 64'(4100 + lead), 0, lead);
+      end
+    end
+    wait_drained("single-beat offsets");
+
+    // Aborts and faults among skipped messages
+    totals = '{24, 24, 24, 24};
+    fixed_packet(0, 0, totals, 2, 1'b1, 64'd5000, 2, 9);
+    totals = '{24, 24, 24, 24, 24};
+    fixed_packet(1, 0, totals, 2, 1'b1, 64'd5100, 1, 7);
+    totals = '{10, 0, 10, 10};
+    fixed_packet(2, 2, totals, 2, 1'b0, 64'd5200, 2, 5);
+    totals = '{10, 10, 10};
+    fixed_packet(3, 0, totals, 2, 1'b0, 64'd5300, 2, 11);
+    fixed_packet(4, 0, totals, 0, 1'b0, 64'd5400, 2, 3);
+    wait_drained("skipped faults");
+  endtask
+
   task automatic test_random(int unsigned packets, bit with_reset);
     int unsigned reset_at;
     reset_at = with_reset ? pick(packets / 4, packets / 2) : packets + 1;
@@ -719,6 +796,8 @@ module tb_hfh_split;
     abort_percent = 0;
     token_percent = 0;
     long_percent = 10;
+    skip_percent = 0;
+    lead_percent = 0;
     set_rates(100, 100, 100);
 
     #0.5 apply_reset(3);
@@ -726,12 +805,15 @@ module tb_hfh_split;
     test_latency();
     test_full_rate();
     test_directed();
+    test_offsets();
 
     // Random layouts, interleaving and backpressure
     randomize_templates(1'b0);
     abort_percent   = 10;
     corrupt_percent = 10;
     token_percent   = 8;
+    skip_percent    = 30;
+    lead_percent    = 50;
     set_rates(70, 60, 50);
     test_random(1500, 1'b0);
 
