@@ -2,7 +2,7 @@
 hfh_split
 =========
 
-The framer cuts the merged 128-bit stream from ``hfh_arb`` into messages and hands ``hfh_fld`` one framed message or token a cycle. Beats of up to five sources (four live ports and the deferred source) arrive interleaved, so the unit keeps one context per source with its packet descriptor, the position inside the current message, the messages still to come and the partial 64-byte field window.
+The framer cuts the merged 128-bit stream from ``hfh_arb`` into messages and hands ``hfh_fld`` one framed message or token a cycle. Beats of up to five sources (four live ports and the deferred source) arrive interleaved, so the unit keeps one context per source with the position inside the current message and the messages still to come, and one partial 64-byte field window per source in a register file. A single framing datapath serves all five sources.
 
 A message is taken four cycles after the beat that completes it: a beat accepted in cycle 0 sets ``msg_valid`` in cycle 4 when the output queue is empty.
 
@@ -22,33 +22,58 @@ Pipeline
    * - 2
      - framer: one step of the source's context, which ends at most one message and may open the next one in the same beat
    * - 3
-     - window stage: the beat is rotated twice and merged into the source's window by lane masks, and an ending message enters the output queue
+     - window stage: the source's window and packet fields arrive from their register files, the beat is rotated twice and merged into the window by lane masks, and an ending message enters the output queue with its sequence added up
    * - 4
      - ``msg_valid``
 
-The length scan looks only at the beat and the template, so it sits ahead of the framer and is registered. It reads a registered copy of the template length layouts, so a template write takes effect one cycle later. It takes most of a cycle at the slow corner, so it starts from the input queue rather than from the merged stream. Its results wait in a two-entry queue instead of a single register, so the framer's ``scan_done`` moves only the queue pointers and is not a load enable for every scan flop. The framer then needs a 16:1 pick of the scan result at the current lane, a short compare and a decrement of the bytes still to come, which is the only loop that must close in one cycle. The window stage places the bytes of the message in progress at window offset ``w`` with a 16-lane rotation by ``w - lane`` and a mask, and the head of a new message at offset 0 with a second rotation, so no 64-byte shifter is needed.
+The length scan looks only at the beat and the template, so it sits ahead of the framer and is registered. It reads a registered copy of the template length layouts, so a template write takes effect one cycle later. The template of each beat and the lane of its length field are looked up as the beat enters the input queue, so the byte shift of the scan starts straight from a queue register. It takes most of a cycle at the slow corner, so it starts from the input queue rather than from the merged stream. Its results wait in a two-entry queue instead of a single register, so the framer's ``scan_done`` moves only the queue pointers and is not a load enable for every scan flop. The framer then needs a 16:1 pick of the scan result at the current lane, a short compare and a decrement of the bytes still to come, which is the only loop that must close in one cycle. The window stage places the bytes of the message in progress at window offset ``w`` with a 16-lane rotation by ``w - lane`` and a mask, and the head of a new message at offset 0 with a second rotation, so no 64-byte shifter is needed.
 
-Contexts and windows live in flops.
+Windows
+=======
+
+Each source's window is one 512-bit word of a register file. The framer fetches the word of the source it steps, and the window stage merges the beat into it and writes it back, so the register file takes one write and one read a cycle whichever way the sources interleave. The word a message ends in goes to the output queue straight from the merge, so the completing beat never waits for a write.
+
+Two steps of one source in consecutive cycles are the normal case at full rate, and the fetch of the second meets the write of the first on the same edge, which returns the old word. The window stage therefore keeps a copy of the last word it wrote and takes the copy when the source matches. Stored words are never cleared. A message overwrites its own bytes as they arrive, and the window is cut to ``window_bytes`` on its way out, so bytes past the message are zero.
+
+Packet fields
+=============
+
+The fields that every message of a packet repeats (first sequence, packet end, channel, origin, epoch, venue, key kind, output mode and timestamp) never enter the scan queue. The packet end is ``first_seq`` plus ``count``, added on the way in. They are written to a second register file as the first beat, or a token, enters the scan queue, and fetched beside the window. The write is a cycle ahead of the first step that reads it, so no copy is needed. Each source has two slots, used in turn, because the scan queue can hold the last beat of one packet and the first beat of the next. The slot travels with the beat.
+
+The context counts delivered messages instead of holding the sequence, and the window stage adds the count to ``first_seq`` for each message and for the report's ``first_missing``, so the framer loop holds no 64-bit add.
 
 .. list-table::
    :header-rows: 1
 
    * - Storage
      - Size
-   * - Contexts (phase, descriptor fields, sequence, messages left, bytes to come, pending length field, upper half of the last beat)
-     - 5 × 283 bits
+     - Kind
+   * - Contexts (phase, template, delivered, skipped and left counts, bytes to come, pending length field, upper half of the last beat)
+     - 5 × 177 bits
+     - flops
    * - Field windows
      - 5 × 512 bits
-   * - Scan queue (beat and 16 lane results)
-     - 2 × 810 bits
-   * - Input queue
-     - 2 × 298 bits
+     - register file
+   * - Copy of the last window written
+     - 512 bits
+     - flops
+   * - Packet fields
+     - 2 slots × 5 × 206 bits
+     - register file
+   * - Scan queue (beat, framing fields of the descriptor, slot and 16 lane results)
+     - 2 × 614 bits
+     - flops
+   * - Input queue (beat, template and length field lane)
+     - 2 × 330 bits
+     - flops
    * - Output queue (``msg_t`` and a deferred bit)
-     - 4 × 663 bits
+     - 4 × 668 bits
+     - flops
    * - Report queue
      - 2 × 136 bits
+     - flops
 
-The output queue is filled on credit. The framer takes an emitting step only while the queue, counting the step in the window stage, has a free slot, so ``msg_ready`` drives nothing but the queue. Four entries keep one message a cycle flowing with ``msg_ready`` high.
+The output queue is filled on credit. The framer takes an emitting step only while the queue, counting the step in the window stage, has a free slot, so ``msg_ready`` drives nothing but the queue. Four entries keep one message a cycle flowing with ``msg_ready`` high. The queue stays in flops, because a register file for four 668-bit entries would take 15 macros to save about 2,000 cells.
 
 Merged stream
 =============
@@ -90,7 +115,7 @@ Deferred credit
 Reset
 =====
 
-``mrg_beat_ready`` is low during reset and in the first cycle after it. Contexts, queues and credits are reset. Windows and data registers are not, because every message clears its window with its first bytes.
+``mrg_beat_ready`` is low during reset and in the first cycle after it. Contexts, queues and credits are reset. The register files and data registers are not, because a packet writes its fields before any step reads them and a window is cut to the message length.
 
 Ports
 =====
@@ -133,7 +158,7 @@ Verification
 
 ``tb_hfh_split`` writes packets of random message lengths under random templates (length field of 0 to 15 bytes, offsets up to 40, either byte order, fixed lengths) and interleaves the beats of five sources one beat at a time. Half of the random packets start at a random ``lead``, and about a third carry skipped messages ahead of the delivered ones or undelivered messages behind them. A model in the testbench frames each packet byte by byte from the rules above and decides, per beat, which messages and which report that beat releases. It checks every field of every message, token and report, in order.
 
-Directed cases cover several message ends in one beat, length fields across a beat edge and deep in the message, messages past the window, aborts after two messages and on a first beat, a zero length, counts above and below the messages present, and tokens between packets of one source and on other sources. Every ``lead`` from 0 to 15 is run with 24-byte messages, with short messages whose length field crosses a beat edge, and with packets that fit in one beat, each with skipped and trailing messages. Aborts and malformed messages among the skipped ones are reported with nothing delivered. Random phases add aborts and corrupted packets (count changed, a byte changed, bytes removed or appended) with ``msg_ready`` and ``abort_rpt_ready`` at 30% to 100% and the deferred source on credit. The unit is reset twice in mid-traffic, and a beat is offered in the first cycle after a reset. The test also checks the 4-cycle latency, that 24-byte messages are taken with no input stall, and that every deferred credit comes back.
+Directed cases cover several message ends in one beat, length fields across a beat edge and deep in the message, messages past the window, aborts after two messages and on a first beat, a zero length, counts above and below the messages present, and tokens between packets of one source and on other sources. Every ``lead`` from 0 to 15 is run with 24-byte messages, with short messages whose length field crosses a beat edge, and with packets that fit in one beat, each with skipped and trailing messages. Aborts and malformed messages among the skipped ones are reported with nothing delivered. Random phases add aborts and corrupted packets (count changed, a byte changed, bytes removed or appended) with ``msg_ready`` and ``abort_rpt_ready`` at 30% to 100% and the deferred source on credit. The unit is reset twice in mid-traffic, and a beat is offered in the first cycle after a reset. The test also checks the 4-cycle latency, that 24-byte messages are taken with no input stall from a ``lead`` of 0, 4 and 12, and that every deferred credit comes back.
 
 .. list-table::
    :header-rows: 1
@@ -141,13 +166,33 @@ Directed cases cover several message ends in one beat, length fields across a be
    * - Command
      - Result
    * - ``make unit-hfh_split`` (seeds 1, 2, 3)
-     - PASS, about 23,000 messages, 300 tokens and 500 reports a seed
+     - PASS, about 18,000 messages, 300 tokens and 480 reports a seed
    * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
      - PASS
-   * - seeds 4 to 15
+   * - seeds 4 to 12
      - PASS
 
-Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the unit with no latch, loop or multiple driver. Timing has not been run. The longest paths we expect are the framer step and the window merge, each a few levels of 16:1 and 5:1 multiplexing and one short add.
+Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the unit with no latch, loop or multiple driver.
+
+``make timing-hfh_split`` synthesizes the unit alone at full size and times it at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells outside macros
+     - Macros
+     - Worst setup slack at 600 MHz
+   * - Windows and contexts in flops
+     - 61,041
+     - 0
+     - -69.4 ps, input queue through the length scan
+   * - Windows and packet fields in register files
+     - 46,808
+     - 17 ``fakeregfile_32x46``
+     - +92.1 ps, framer step
+
+The unit is still about five times its budget of 9,000 cells. The rest sits in the length scan (16 lanes, each with its own length add and compares), the scan queue, the framer's contexts and lane picks, the 4-entry output queue and the window merge. The output queue alone is about 6,000 cells, and it would take 15 register-file macros to hold it.
 
 For the specification
 =====================

@@ -49,11 +49,16 @@ module hfh_split #(
   logic                                    input_ready;
   logic                                    scan_load;
   logic                                    scan_in_valid;
+  arrival_t                                arrival;
+  arrival_t                                scan_in;
   hfh_pkg::mrg_beat_t                      scan_in_beat;
+  tmpl_t                                   arrival_template[      SOURCES];
 
   // SCAN STAGE
-  tmpl_t                                   source_template [      SOURCES];
-  tmpl_t                                   scan_template;
+  logic               [       SOURCES-1:0] source_slot;
+  logic                                    scan_slot;
+  logic                                    packet_open;
+  packet_t                                 packet_opened;
   length_layout_t                          layouts         [CFG.templates];
   length_layout_t                          scan_layout;
   lane_scan_t         [         LANES-1:0] scan_lanes;
@@ -69,6 +74,7 @@ module hfh_split #(
   report_t                                 report;
   logic                                    deferred_take;
   logic                                    deferred_done;
+  packet_t                                 packet;
   logic                                    emit_room;
   logic                                    report_room;
   logic               [      WINDOW_W-1:0] window;
@@ -100,10 +106,30 @@ module hfh_split #(
   // and the merged stream arrives late in the cycle.
   assign mrg_beat_ready = alive && input_ready;
 
+  // The template and the lane of the length field are looked up as a beat arrives, so that the
+  // length scan starts its byte shift straight from the input queue.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < SOURCES; index++) begin
+        arrival_template[index] <= '0;
+      end
+    end else if (mrg_beat_valid && mrg_beat_ready && mrg_beat.first) begin
+      arrival_template[mrg_beat.source] <= mrg_beat.desc.template_id;
+    end
+  end
+
+  always_comb begin
+    arrival.beat = hfh_pkg::mrg_beat_t'(mrg_beat);
+    arrival.template_id = mrg_beat.first ? mrg_beat.desc.template_id :
+        arrival_template[mrg_beat.source];
+    arrival.value_lane = layouts[arrival.template_id[TMPL_IDX_W-1:0]].offset[LANE_W-1:0] +
+        lane_t'(layouts[arrival.template_id[TMPL_IDX_W-1:0]].value_skip);
+  end
+
   // The occupancy output is not needed because the ready output covers it
   /* verilator lint_off PINCONNECTEMPTY */
   hfh_fifo #(
-      .item_t(hfh_pkg::mrg_beat_t),
+      .item_t(arrival_t),
       .DEPTH (2)
   ) u_input (
       .clk      (clk),
@@ -111,28 +137,18 @@ module hfh_split #(
       .flush    (1'b0),
       .in_valid (mrg_beat_valid && alive),
       .in_ready (input_ready),
-      .in_item  (hfh_pkg::mrg_beat_t'(mrg_beat)),
+      .in_item  (arrival),
       .out_valid(scan_in_valid),
       .out_ready(scan_load),
-      .out_item (scan_in_beat),
+      .out_item (scan_in),
       .count    ()
   );
+
+  assign scan_in_beat = scan_in.beat;
   /* verilator lint_on PINCONNECTEMPTY */
 
   // LENGTH SCAN
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int index = 0; index < SOURCES; index++) begin
-        source_template[index] <= '0;
-      end
-    end else if (scan_load && scan_in_valid && scan_in_beat.first) begin
-      source_template[scan_in_beat.source] <= scan_in_beat.desc.template_id;
-    end
-  end
-
-  assign scan_template = scan_in_beat.first ? scan_in_beat.desc.template_id :
-      source_template[scan_in_beat.source];
-  assign scan_layout = layouts[scan_template[TMPL_IDX_W-1:0]];
+  assign scan_layout  = layouts[scan_in.template_id[TMPL_IDX_W-1:0]];
 
   // Layouts are registered copies of the template registers, so that a template write takes
   // effect one cycle later and the template decode stays off the length scan path.
@@ -158,10 +174,11 @@ module hfh_split #(
   end
 
   hfh_split_scan u_scan (
-      .data  (scan_in_beat.data),
-      .bytes (scan_in_beat.bytes),
-      .layout(scan_layout),
-      .lanes (scan_lanes)
+      .data      (scan_in_beat.data),
+      .bytes     (scan_in_beat.bytes),
+      .layout    (scan_layout),
+      .value_lane(scan_in.value_lane),
+      .lanes     (scan_lanes)
   );
 
   // SCAN QUEUE
@@ -169,9 +186,64 @@ module hfh_split #(
   // scan_done only moves the queue pointers and does not fan out to every scan flop as a load
   // enable. The queue has the latency of the register it replaces.
   always_comb begin
-    scan_next.beat  = scan_in_beat;
-    scan_next.lanes = scan_lanes;
+    scan_next.beat.source      = scan_in_beat.source;
+    scan_next.beat.first       = scan_in_beat.first;
+    scan_next.beat.last        = scan_in_beat.last;
+    scan_next.beat.aborted     = scan_in_beat.aborted;
+    scan_next.beat.lead        = scan_in_beat.lead;
+    scan_next.beat.bytes       = scan_in_beat.bytes;
+    scan_next.beat.data        = scan_in_beat.data;
+    scan_next.beat.token       = scan_in_beat.desc.token;
+    scan_next.beat.token_kind  = scan_in_beat.desc.token_kind;
+    scan_next.beat.template_id = scan_in_beat.desc.template_id;
+    scan_next.beat.skip        = scan_in_beat.desc.skip;
+    scan_next.beat.count       = scan_in_beat.desc.count;
+    scan_next.beat.slot        = scan_slot;
+    scan_next.lanes            = scan_lanes;
   end
+
+  // PACKET FIELDS
+  // The fields every message of a packet repeats stay out of the scan queue. They are written
+  // to a register file as the first beat enters the queue and fetched beside the window. Each
+  // source has two slots, used in turn, because the queue can hold the last beat of one packet
+  // and the first beat of the next.
+  assign packet_open = scan_load && scan_in_valid && scan_in_beat.first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      source_slot <= '0;
+    end else if (packet_open) begin
+      source_slot[scan_in_beat.source] <= scan_slot;
+    end
+  end
+  assign scan_slot = scan_in_beat.first ? !source_slot[scan_in_beat.source] :
+      source_slot[scan_in_beat.source];
+
+  always_comb begin
+    packet_opened.first_seq    = scan_in_beat.desc.first_seq;
+    packet_opened.packet_end   = scan_in_beat.desc.first_seq + seq_t'(scan_in_beat.desc.count);
+    packet_opened.channel      = scan_in_beat.desc.channel;
+    packet_opened.origin       = scan_in_beat.desc.origin;
+    packet_opened.epoch        = scan_in_beat.desc.epoch;
+    packet_opened.venue        = scan_in_beat.desc.venue;
+    packet_opened.key_kind     = scan_in_beat.desc.key_kind;
+    packet_opened.every_change = scan_in_beat.desc.every_change;
+    packet_opened.stamp        = scan_in_beat.desc.stamp;
+  end
+
+  hfh_ram_rf #(
+      .DEPTH(2 << SOURCE_W),
+      .WIDTH($bits(packet_t))
+  ) u_packets (
+      .write_clk (clk),
+      .write     (packet_open),
+      .write_addr({scan_slot, scan_in_beat.source}),
+      .wdata     (packet_opened),
+      .read_clk  (clk),
+      .read      (scan_valid),
+      .read_addr ({scan.beat.slot, scan.beat.source}),
+      .rdata     (packet)
+  );
 
   // The occupancy output is not needed because the ready output covers it
   /* verilator lint_off PINCONNECTEMPTY */
@@ -217,10 +289,14 @@ module hfh_split #(
 
   // WINDOW ASSEMBLY
   hfh_split_pack u_pack (
-      .clk       (clk),
-      .step_valid(step_valid),
-      .step      (step.place),
-      .window    (window)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fetch       (scan_valid),
+      .fetch_source(scan.beat.source),
+      .step_valid  (step_valid),
+      .step        (step.place),
+      .window_bytes(step.meta.window_bytes),
+      .window      (window)
   );
 
   // MESSAGE QUEUE
@@ -229,15 +305,15 @@ module hfh_split #(
     out_in.deferred             = step.deferred;
     out_in.message.token        = step.meta.token;
     out_in.message.token_kind   = step.meta.token_kind;
-    out_in.message.channel      = step.meta.channel;
+    out_in.message.channel      = packet.channel;
     out_in.message.template_id  = step.meta.template_id;
-    out_in.message.origin       = step.meta.origin;
-    out_in.message.epoch        = step.meta.epoch;
-    out_in.message.venue        = step.meta.venue;
-    out_in.message.key_kind     = step.meta.key_kind;
-    out_in.message.every_change = step.meta.every_change;
-    out_in.message.seq          = step.meta.seq;
-    out_in.message.stamp        = step.meta.stamp;
+    out_in.message.origin       = packet.origin;
+    out_in.message.epoch        = packet.epoch;
+    out_in.message.venue        = packet.venue;
+    out_in.message.key_kind     = packet.key_kind;
+    out_in.message.every_change = packet.every_change;
+    out_in.message.seq          = packet.first_seq + seq_t'(step.meta.index);
+    out_in.message.stamp        = packet.stamp;
     out_in.message.window_bytes = step.meta.window_bytes;
     out_in.message.window       = step.meta.token ? '0 : window;
   end
@@ -262,10 +338,10 @@ module hfh_split #(
 
   // ABORT REPORTS
   always_comb begin
-    report_in.channel       = report.channel;
-    report_in.first_missing = report.first_missing;
-    report_in.packet_end    = report.first_missing + seq_t'(report.left);
-    report_in.delivered_any = report.delivered_any;
+    report_in.channel       = packet.channel;
+    report_in.first_missing = packet.first_seq + seq_t'(report.delivered);
+    report_in.packet_end    = packet.packet_end;
+    report_in.delivered_any = (report.delivered != '0);
     report_in.malformed     = report.malformed;
   end
 
@@ -312,6 +388,9 @@ module hfh_split #(
   assert property (@(posedge clk) disable iff (!rst_n)
       mrg_beat_valid && !mrg_beat.last && !mrg_beat.first |-> mrg_beat.bytes == 5'd16)
   else $error("hfh_split: short beat inside a packet");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mrg_beat_valid && !mrg_beat.first |-> mrg_beat.lead == 4'd0)
+  else $error("hfh_split: lead on a beat other than the first");
   assert property (@(posedge clk) disable iff (!rst_n)
       mrg_beat_valid && mrg_beat.first && !mrg_beat.last |-> mrg_beat.bytes == 5'd16)
   else $error("hfh_split: short first beat of a longer packet");

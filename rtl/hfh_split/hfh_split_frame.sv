@@ -39,23 +39,15 @@ module hfh_split_frame #(
 
   typedef struct packed {
     phase_e      phase;
-    chan_t       channel;
     tmpl_t       template_id;
-    origin_e     origin;
-    logic        epoch;
-    venue_t      venue;
-    key_kind_e   key_kind;
-    logic        every_change;
-    time_t       stamp;
-    seq_t        seq;
-    count_t      skip;           // messages still to frame and drop
+    count_t      delivered;
+    count_t      skip;          // messages still to frame and drop
     count_t      left;
-    logic        delivered_any;
     total_t      rest;
     got_t        got;
     window_pos_t window_bytes;
     field_pos_t  field_pos;
-    logic [63:0] carry;          // upper half of the previous beat
+    logic [63:0] carry;         // upper half of the previous beat
     length_t     field_value;
   } context_t;
 
@@ -89,6 +81,11 @@ module hfh_split_frame #(
     return (got >= got_t'(WINDOW_BYTES)) ? window_pos_t'(WINDOW_BYTES) : got[WINDOW_POS_W-1:0];
   endfunction
 
+  // Lane after the last byte of a message that ends in the beat, from rest = end - 16
+  function automatic beat_pos_t end_lane(input logic [BEAT_POS_W-1:0] rest);
+    return {!rest[LANE_W], rest[LANE_W-1:0]};
+  endfunction
+
   function automatic got_t got_add(input got_t got, input beat_pos_t bytes);
     logic [GOT_W:0] sum;
     sum = {1'b0, got} + (GOT_W + 1)'(bytes);
@@ -120,7 +117,7 @@ module hfh_split_frame #(
 
     source     = scan.beat.source;
     is_first   = scan.beat.first && !held;
-    is_token   = is_first && scan.beat.desc.token;
+    is_token   = is_first && scan.beat.token;
     is_last    = scan.beat.last;
     is_abort   = scan.beat.last && scan.beat.aborted;
     beat_bytes = scan.beat.bytes;
@@ -128,76 +125,54 @@ module hfh_split_frame #(
     // A first beat opens the context in place
     current    = contexts[source];
     if (is_first && !is_token) begin
-      current              = '0;
-      current.phase        = PHASE_START;
-      current.channel      = scan.beat.desc.channel;
-      current.template_id  = scan.beat.desc.template_id;
-      current.origin       = scan.beat.desc.origin;
-      current.epoch        = scan.beat.desc.epoch;
-      current.venue        = scan.beat.desc.venue;
-      current.key_kind     = scan.beat.desc.key_kind;
-      current.every_change = scan.beat.desc.every_change;
-      current.stamp        = scan.beat.desc.stamp;
-      current.seq          = scan.beat.desc.first_seq;
-      current.skip         = scan.beat.desc.skip;
-      current.left         = scan.beat.desc.count;
+      current             = '0;
+      current.phase       = PHASE_START;
+      current.template_id = scan.beat.template_id;
+      current.skip        = scan.beat.skip;
+      current.left        = scan.beat.count;
     end
 
-    // Only the first beat of a packet may start past lane 0
-    start_lane                  = is_first ? scan.beat.lead : lane;
-    layout                      = layouts[current.template_id[TMPL_IDX_W-1:0]];
+    // Only a first beat has a lead, and the lane register is zero until a beat is held
+    start_lane                 = held ? lane : scan.beat.lead;
+    layout                     = layouts[current.template_id[TMPL_IDX_W-1:0]];
 
-    updated                     = current;
-    next_lane                   = start_lane;
-    need_emit                   = 1'b0;
-    need_report                 = 1'b0;
-    fault                       = 1'b0;
-    done                        = 1'b0;
-    ends                        = 1'b0;
-    skipping                    = (current.skip != '0);
-    at_lane                     = scan.lanes[start_lane];
-    next_bad                    = 1'b0;
-    next_field_in               = 1'b0;
-    next_ends                   = 1'b0;
-    next_rest                   = '0;
-    next_window_bytes           = '0;
-    end_pos                     = '0;
-    length                      = '0;
-    first_byte                  = '0;
-    second_byte                 = '0;
-    field_last                  = '0;
-    value_pos                   = '0;
+    updated                    = current;
+    next_lane                  = start_lane;
+    need_emit                  = 1'b0;
+    need_report                = 1'b0;
+    fault                      = 1'b0;
+    done                       = 1'b0;
+    ends                       = 1'b0;
+    skipping                   = (current.skip != '0);
+    at_lane                    = scan.lanes[start_lane];
+    next_bad                   = 1'b0;
+    next_field_in              = 1'b0;
+    next_ends                  = 1'b0;
+    next_rest                  = '0;
+    next_window_bytes          = '0;
+    end_pos                    = '0;
+    length                     = '0;
+    first_byte                 = '0;
+    second_byte                = '0;
+    field_last                 = '0;
+    value_pos                  = '0;
 
-    step_next                   = '0;
-    step_next.place.source      = source;
-    step_next.place.data        = scan.beat.data;
-    step_next.deferred          = (source == SOURCE_W'(DEFERRED_SOURCE));
-    step_next.meta.channel      = current.channel;
-    step_next.meta.template_id  = current.template_id;
-    step_next.meta.origin       = current.origin;
-    step_next.meta.epoch        = current.epoch;
-    step_next.meta.venue        = current.venue;
-    step_next.meta.key_kind     = current.key_kind;
-    step_next.meta.every_change = current.every_change;
-    step_next.meta.stamp        = current.stamp;
-    step_next.meta.seq          = current.seq;
+    step_next                  = '0;
+    step_next.place.source     = source;
+    step_next.place.data       = scan.beat.data;
+    step_next.deferred         = (source == SOURCE_W'(DEFERRED_SOURCE));
+    step_next.meta.template_id = current.template_id;
+    step_next.meta.index       = current.delivered;
 
     if (is_token) begin
       // TOKEN
-      need_emit                   = 1'b1;
-      done                        = 1'b1;
-      step_next.emit              = 1'b1;
-      step_next.meta.token        = 1'b1;
-      step_next.meta.token_kind   = scan.beat.desc.token_kind;
-      step_next.meta.channel      = scan.beat.desc.channel;
-      step_next.meta.template_id  = scan.beat.desc.template_id;
-      step_next.meta.origin       = scan.beat.desc.origin;
-      step_next.meta.epoch        = scan.beat.desc.epoch;
-      step_next.meta.venue        = scan.beat.desc.venue;
-      step_next.meta.key_kind     = scan.beat.desc.key_kind;
-      step_next.meta.every_change = scan.beat.desc.every_change;
-      step_next.meta.stamp        = scan.beat.desc.stamp;
-      step_next.meta.seq          = scan.beat.desc.first_seq;
+      need_emit                  = 1'b1;
+      done                       = 1'b1;
+      step_next.emit             = 1'b1;
+      step_next.meta.token       = 1'b1;
+      step_next.meta.token_kind  = scan.beat.token_kind;
+      step_next.meta.template_id = scan.beat.template_id;
+      step_next.meta.index       = '0;
     end else if (is_abort) begin
       // ABORT MARK
       // The marked beat is never framed, so a message ending in it is not delivered.
@@ -215,7 +190,6 @@ module hfh_split_frame #(
               fault = 1'b1;
             end else begin
               step_next.place.head_en = 1'b1;
-              step_next.place.head_first = 1'b1;
               step_next.place.head_lane = start_lane;
               step_next.place.head_bytes = beat_pos_t'(LANES) - beat_pos_t'(start_lane);
               updated.phase = PHASE_FIELD;
@@ -226,18 +200,17 @@ module hfh_split_frame #(
               done = 1'b1;
             end
           end else if (at_lane.ends) begin
-            ends                        = 1'b1;
-            step_next.place.head_en     = 1'b1;
-            step_next.place.head_first  = 1'b1;
-            step_next.place.head_lane   = start_lane;
-            step_next.place.head_bytes  = at_lane.end_pos - beat_pos_t'(start_lane);
+            ends = 1'b1;
+            step_next.place.head_en = 1'b1;
+            step_next.place.head_lane = start_lane;
+            step_next.place.head_bytes = end_lane(at_lane.rest[BEAT_POS_W-1:0]) -
+                beat_pos_t'(start_lane);
             step_next.meta.window_bytes = at_lane.window_bytes;
-            end_pos                     = at_lane.end_pos;
+            end_pos = end_lane(at_lane.rest[BEAT_POS_W-1:0]);
           end else if (is_last) begin
             fault = 1'b1;
           end else begin
             step_next.place.head_en    = 1'b1;
-            step_next.place.head_first = 1'b1;
             step_next.place.head_lane  = start_lane;
             step_next.place.head_bytes = beat_pos_t'(LANES) - beat_pos_t'(start_lane);
             updated.phase              = PHASE_BODY;
@@ -321,11 +294,10 @@ module hfh_split_frame #(
       if (ends && skipping) begin
         updated.skip = current.skip - 1'b1;
       end else if (ends) begin
-        need_emit             = 1'b1;
-        step_next.emit        = 1'b1;
-        updated.seq           = current.seq + 1'b1;
-        updated.left          = current.left - 1'b1;
-        updated.delivered_any = 1'b1;
+        need_emit         = 1'b1;
+        step_next.emit    = 1'b1;
+        updated.delivered = current.delivered + 1'b1;
+        updated.left      = current.left - 1'b1;
       end
       if (ends) begin
         if (end_pos == beat_bytes) begin
@@ -346,10 +318,9 @@ module hfh_split_frame #(
           next_rest         = scan.lanes[end_pos[LANE_W-1:0]].rest;
           next_window_bytes = scan.lanes[end_pos[LANE_W-1:0]].window_bytes;
           if (!is_last && !next_bad && !(next_field_in && next_ends)) begin
-            step_next.place.tail_en    = 1'b1;
-            step_next.place.tail_lane  = end_pos[LANE_W-1:0];
-            step_next.place.tail_bytes = beat_pos_t'(LANES) - end_pos;
-            updated.got                = got_t'(LANES) - got_t'(end_pos);
+            step_next.place.tail_en   = 1'b1;
+            step_next.place.tail_lane = end_pos[LANE_W-1:0];
+            updated.got               = got_t'(LANES) - got_t'(end_pos);
             if (next_field_in) begin
               updated.phase        = PHASE_BODY;
               updated.rest         = next_rest;
@@ -381,10 +352,7 @@ module hfh_split_frame #(
       need_report   = is_abort || fault || (current.phase == PHASE_SKIP);
       updated.phase = PHASE_IDLE;
     end
-    report_next.channel = current.channel;
-    report_next.first_missing = updated.seq;
-    report_next.left = updated.left;
-    report_next.delivered_any = updated.delivered_any;
+    report_next.delivered = updated.delivered;
     report_next.malformed = !is_abort || (current.phase == PHASE_SKIP);
 
     take = scan_valid && (!need_emit || emit_room) && (!need_report || report_room);

@@ -1,11 +1,17 @@
 // Message windows per source, filled from framer steps by byte rotation and lane masks.
 module hfh_split_pack (
     input logic clk,
+    input logic rst_n,
 
-    input logic                  step_valid,
-    input hfh_split_pkg::place_t step,
+    // Window fetch for the step the framer takes in this cycle
+    input logic                               fetch,
+    input logic [hfh_split_pkg::SOURCE_W-1:0] fetch_source,
 
-    output logic [hfh_pkg::WINDOW_W-1:0] window  // message ending with this step
+    input logic                       step_valid,
+    input hfh_split_pkg::place_t      step,
+    input hfh_split_pkg::window_pos_t window_bytes, // of the message ending here
+
+    output logic [hfh_pkg::WINDOW_W-1:0] window
 );
 
   import hfh_pkg::*;
@@ -13,13 +19,17 @@ module hfh_split_pack (
 
   localparam int unsigned MASK_POS_W = WINDOW_POS_W + 1;
 
-  logic  [    WINDOW_W-1:0] windows      [SOURCES];
+  logic  [    WINDOW_W-1:0] fetched;
+  logic  [    WINDOW_W-1:0] written;
+  logic  [    WINDOW_W-1:0] stored;
+  logic  [    WINDOW_W-1:0] previous;
+  logic  [    SOURCE_W-1:0] written_source;
+  logic                     written_valid;
+  logic                     store;
   logic  [  MRG_DATA_W-1:0] head_rotated;
   logic  [  MRG_DATA_W-1:0] tail_rotated;
   logic  [WINDOW_BYTES-1:0] head_mask;
-  logic  [WINDOW_BYTES-1:0] tail_mask;
   logic  [    WINDOW_W-1:0] merged;
-  logic  [    WINDOW_W-1:0] started;
   lane_t                    head_amount;
   lane_t                    tail_amount;
   logic  [  MASK_POS_W-1:0] head_end;
@@ -40,25 +50,57 @@ module hfh_split_pack (
   assign head_end     = MASK_POS_W'(step.head_offset) + MASK_POS_W'(step.head_bytes);
 
   // MASKS AND MERGE
+  // Stored windows are never cleared. Bytes a message has not written yet hold whatever the
+  // source's earlier messages left, and the window is cut to the message length on the way out.
   always_comb begin
     for (int index = 0; index < WINDOW_BYTES; index++) begin
       head_mask[index] = step.head_en && (MASK_POS_W'(index) >= MASK_POS_W'(step.head_offset)) &&
           (MASK_POS_W'(index) < head_end);
-      tail_mask[index] = step.tail_en && (MASK_POS_W'(index) < MASK_POS_W'(step.tail_bytes));
       merged[8*index+:8] = head_mask[index] ? head_rotated[8*(index%LANES)+:8] :
-          (step.head_first ? 8'h00 : windows[step.source][8*index+:8]);
-      started[8*index+:8] = tail_mask[index] ? tail_rotated[8*(index%LANES)+:8] : 8'h00;
+          previous[8*index+:8];
+      window[8*index+:8] = (WINDOW_POS_W'(index) < window_bytes) ? merged[8*index+:8] : 8'h00;
     end
   end
 
-  assign window = merged;
+  // WINDOW REGISTER FILE
+  // A new message that starts in the beat takes the low lanes, and the rest of the word stays.
+  assign store = step_valid && (step.head_en || step.tail_en);
+  assign stored = {
+    merged[WINDOW_W-1:MRG_DATA_W], step.tail_en ? tail_rotated : merged[MRG_DATA_W-1:0]
+  };
 
-  // WINDOW REGISTERS
-  // Contents are not reset because the first step of every message clears them.
+  hfh_ram_rf #(
+      .DEPTH(SOURCES),
+      .WIDTH(WINDOW_W)
+  ) u_windows (
+      .write_clk (clk),
+      .write     (store),
+      .write_addr(step.source),
+      .wdata     (stored),
+      .read_clk  (clk),
+      .read      (fetch),
+      .read_addr (fetch_source),
+      .rdata     (fetched)
+  );
+
+  // Back-to-back steps of one source: the fetch was made on the edge that wrote the word and
+  // returned the old one, so the window comes from the copy of the last write instead.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_valid  <= 1'b0;
+      written_source <= '0;
+    end else begin
+      written_valid  <= store;
+      written_source <= step.source;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (step_valid && (step.head_en || step.tail_en)) begin
-      windows[step.source] <= step.tail_en ? started : merged;
+    if (store) begin
+      written <= stored;
     end
   end
+
+  assign previous = (written_valid && written_source == step.source) ? written : fetched;
 
 endmodule

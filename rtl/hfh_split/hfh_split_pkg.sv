@@ -33,29 +33,58 @@ package hfh_split_pkg;
     logic        field_in;      // length field wholly inside this beat
     logic        bad;           // length zero or shorter than its own length field
     logic        ends;          // last byte inside this beat
-    beat_pos_t   end_pos;       // lane after the last byte
-    total_t      rest;          // bytes after this beat
+    total_t      rest;          // lane + length - 16, bytes after this beat
     window_pos_t window_bytes;
   } lane_scan_t;
 
+  // A merged beat with its template and length field lane, resolved on arrival
   typedef struct packed {
-    mrg_beat_t              beat;
+    mrg_beat_t beat;
+    tmpl_t     template_id;
+    lane_t     value_lane;   // lane of the field's low-order bytes from the message start
+  } arrival_t;
+
+  // A merged beat with the descriptor fields the framer reads
+  typedef struct packed {
+    logic [SOURCE_W-1:0]   source;
+    logic                  first;
+    logic                  last;
+    logic                  aborted;
+    lane_t                 lead;
+    beat_pos_t             bytes;
+    logic [MRG_DATA_W-1:0] data;
+    logic                  token;
+    token_e                token_kind;
+    tmpl_t                 template_id;
+    count_t                skip;
+    count_t                count;
+    logic                  slot;         // packet field slot of the source
+  } scan_beat_t;
+
+  typedef struct packed {
+    scan_beat_t             beat;
     lane_scan_t [LANES-1:0] lanes;
   } scanned_t;
+
+  // Descriptor fields that every message of a packet repeats
+  typedef struct packed {
+    seq_t      first_seq;
+    seq_t      packet_end;    // first_seq plus count
+    chan_t     channel;
+    origin_e   origin;
+    logic      epoch;
+    venue_t    venue;
+    key_kind_e key_kind;
+    logic      every_change;
+    time_t     stamp;
+  } packet_t;
 
   // Message metadata carried beside the window
   typedef struct packed {
     logic        token;
     token_e      token_kind;
-    chan_t       channel;
     tmpl_t       template_id;
-    origin_e     origin;
-    logic        epoch;
-    seq_t        seq;
-    venue_t      venue;
-    key_kind_e   key_kind;
-    logic        every_change;
-    time_t       stamp;
+    count_t      index;         // messages of the packet delivered before this one
     window_pos_t window_bytes;
   } meta_t;
 
@@ -74,13 +103,11 @@ package hfh_split_pkg;
     logic [SOURCE_W-1:0]   source;
     logic [MRG_DATA_W-1:0] data;
     logic                  head_en;      // bytes for the message in progress
-    logic                  head_first;   // that message starts with them
     lane_t                 head_lane;
     beat_pos_t             head_bytes;
     window_pos_t           head_offset;  // 64 once past the window
     logic                  tail_en;      // a new message takes the rest of the beat
     lane_t                 tail_lane;
-    beat_pos_t             tail_bytes;
   } place_t;
 
   // One framer step
@@ -92,10 +119,7 @@ package hfh_split_pkg;
   } step_t;
 
   typedef struct packed {
-    chan_t  channel;
-    seq_t   first_missing;
-    count_t left;
-    logic   delivered_any;
+    count_t delivered;
     logic   malformed;
   } report_t;
 

@@ -2,21 +2,21 @@
 module hfh_split_scan (
     input  logic                          [ hfh_pkg::MRG_DATA_W-1:0] data,
     input  hfh_split_pkg::beat_pos_t                                 bytes,
+    // The field offset comes resolved in value_lane
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hfh_split_pkg::length_layout_t                            layout,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  hfh_split_pkg::lane_t                                     value_lane,
     output hfh_split_pkg::lane_scan_t     [hfh_split_pkg::LANES-1:0] lanes
 );
 
   import hfh_pkg::*;
   import hfh_split_pkg::*;
 
-  localparam int unsigned FIELD_END_W = 10;
-
-  logic  [MRG_DATA_W-1:0] shifted;
-  lane_t                  value_lane;
+  logic [MRG_DATA_W-1:0] shifted;
 
   // Lane j then sees the two low-order bytes of its own length field at lanes j and j + 1
-  assign value_lane = layout.offset[LANE_W-1:0] + lane_t'(layout.value_skip);
-  assign shifted    = data >> {value_lane, 3'b000};
+  assign shifted = data >> {value_lane, 3'b000};
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -24,7 +24,6 @@ module hfh_split_scan (
       logic [7:0] second_byte;
       length_t value;
       length_t total;
-      logic [FIELD_END_W-1:0] field_end;
       beat_pos_t room;
 
       // FIELD VALUE
@@ -40,15 +39,14 @@ module hfh_split_scan (
         value = {first_byte, second_byte};
       end
       total = value + length_t'(layout.adjust);
-      field_end = FIELD_END_W'(lane) + FIELD_END_W'(layout.shortest);
 
       // END OF MESSAGE
       room = bytes - BEAT_POS_W'(lane);
-      lanes[lane].field_in = (layout.width == '0) || (field_end <= FIELD_END_W'(bytes));
+      lanes[lane].field_in = (layout.width == '0) ||
+          ((BEAT_POS_W'(lane) <= bytes) && (layout.shortest <= 9'(room)));
       lanes[lane].bad = lanes[lane].field_in &&
           ((total == '0) || (TOTAL_W'(total) < TOTAL_W'(layout.shortest)));
       lanes[lane].ends = (BEAT_POS_W'(lane) < bytes) && (TOTAL_W'(total) <= TOTAL_W'(room));
-      lanes[lane].end_pos = BEAT_POS_W'(lane) + total[BEAT_POS_W-1:0];
       lanes[lane].rest = TOTAL_W'(lane) + TOTAL_W'(total) - TOTAL_W'(LANES);
       lanes[lane].window_bytes = (total >= length_t'(WINDOW_BYTES)) ?
           WINDOW_POS_W'(WINDOW_BYTES) : total[WINDOW_POS_W-1:0];

@@ -664,6 +664,20 @@ module tb_hfh_split;
       $display("ERROR: 24-byte messages not framed at one beat a cycle");
       errors++;
     end
+
+    // The same from payload offsets 4 and 12, as a packet cut without repacking arrives
+    for (int unsigned lead = 4; lead <= 12; lead += 8) begin
+      fixed_packet(2, 0, totals, 60, 1'b0, 64'(2000 + lead), 0, lead);
+      start_beats  = beats_sent;
+      stall_cycles = 0;
+      wait_drained("full rate with a lead");
+      $display("full rate from lead %0d: %0d beats, %0d stalled cycles", lead,
+               beats_sent - start_beats, stall_cycles);
+      if (stall_cycles > 1) begin
+        $display("ERROR: 24-byte messages from lead %0d not framed at one beat a cycle", lead);
+        errors++;
+      end
+    end
   endtask
 
   task automatic test_directed();
