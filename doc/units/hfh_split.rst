@@ -73,7 +73,7 @@ The context counts delivered messages instead of holding the sequence, and the w
      - 2 × 136 bits
      - flops
 
-The output queue is filled on credit. The framer takes an emitting step only while the queue, counting the step in the window stage, has a free slot, so ``msg_ready`` drives nothing but the queue. Four entries keep one message a cycle flowing with ``msg_ready`` high. The queue stays in flops, because a register file for four 668-bit entries would take 15 macros to save about 2,000 cells.
+The output queue is filled on credit. The framer takes an emitting step only while the queue, counting the step in the window stage, has a free slot, so ``msg_ready`` drives nothing but the queue. Four entries keep one message a cycle flowing with ``msg_ready`` high. The queue is a short one and stays in flops.
 
 Merged stream
 =============
@@ -192,7 +192,7 @@ Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the
      - 17 ``fakeregfile_32x46``
      - +92.1 ps, framer step
 
-The unit is still about five times its budget of 9,000 cells. The rest sits in the length scan (16 lanes, each with its own length add and compares), the scan queue, the framer's contexts and lane picks, the 4-entry output queue and the window merge. The output queue alone is about 6,000 cells, and it would take 15 register-file macros to hold it.
+The unit is still about five times its budget of 9,000 cells. The rest sits in the length scan (16 lanes, each with its own length add and compares), the scan queue, the framer's contexts and lane picks, the 4-entry output queue and the window merge. Built with its entries behind the head and spare in a register file, the output queue measured about 6,600 cells fewer but took 15 more macros, so it stays in flops.
 
 For the specification
 =====================
