@@ -80,7 +80,7 @@ Units
      - dirty FIFO SRAM
    * - ``hfh_csr``
      - AXI4-Lite decode, channel and template registers, table commands, statistics engine, interrupt
-     - statistics SRAM, registers in flops
+     - statistics SRAM and channel counter banks, channel configuration RAM, template register file, templates in flops
 
 Clocks and resets
 =================
@@ -115,7 +115,7 @@ Gap control
 RAMs
 ====
 
-Every array goes through ``hfh_ram_sp``. Arrays of 4,096 bits or less are flops. Larger ones are built by the wrapper from the ASAP7 fakeram macros, choosing the cheapest kind for the width, or whole columns of one kind plus the remainder in another. The 133-bit venue entry comes out as three ``fakeram7_2048x39`` columns and two ``fakeram_512x8`` columns, which is exactly 133 bits of macro width. The table gives the wrapper's choice for the full build. Widths marked planned depend on the unit's own layout.
+Every array goes through ``hfh_ram_sp``. Arrays of 4,096 bits or less are flops. Larger ones are built by the wrapper from the ASAP7 fakeram macros, choosing the cheapest kind for the width, or whole columns of one kind plus the remainder in another. The 133-bit venue entry keeps 117 bits in three ``fakeram7_2048x39`` columns of its venue bank, and the other 16 bits of all eight venues share one bank of 128 bits, which comes to 133.6 bits of macro width per entry. The table gives the wrapper's choice for the full build. Widths marked planned depend on the unit's own layout.
 
 .. list-table::
    :header-rows: 1
@@ -155,22 +155,38 @@ Every array goes through ``hfh_ram_sp``. Arrays of 4,096 bits or less are flops.
      - 5 ``fakeram7_256x256`` and 10 ``fakeram7_256x34`` each
    * - ``hfh_book``
      - venue bank, eight of them
-     - 8,192 × 133
-     - 12 ``fakeram7_2048x39`` and 32 ``fakeram_512x8`` each
+     - 8,192 × 117
+     - 12 ``fakeram7_2048x39`` each
+   * - ``hfh_book``
+     - shared bank
+     - 8,192 × 128
+     - 12 ``fakeram7_2048x39`` and 32 ``fakeram_512x8``
    * - ``hfh_book``
      - consolidated bank
      - 8,192 × 299
      - 32 ``fakeram7_2048x39``
    * - ``hfh_out``
-     - dirty FIFO
-     - 8,192 × 13
-     - 32 ``fakeram_512x8``
+     - dirty FIFO, three instruments a word
+     - 2,731 × 39
+     - 2 ``fakeram7_2048x39``
    * - ``hfh_csr``
      - statistics
      - 1,152 × 64
      - 9 ``fakeram7_128x64``
+   * - ``hfh_csr``
+     - channel counter banks, 15
+     - 64 × 20 each
+     - 15 ``fakeregfile_64x64``
+   * - ``hfh_csr``
+     - channel configuration
+     - 64 × 76
+     - fakeram macros chosen by the RAM wrapper
+   * - ``hfh_csr``
+     - template words
+     - 64 × 32
+     - 1 ``fakeregfile_64x64``
 
-Channel configuration (64 × 76 bits) and templates (8 × 172 bits) stay in flops in ``hfh_csr``, because several units read them in parallel. The direct map is the largest array by macro count, and its initialization sets the length of the initialization walk. Packing several entries per word would shorten both, and that choice is left to ``hfh_sym``.
+The host copy of the channel configuration (64 × 76 bits) sits in a RAM in ``hfh_csr``, which broadcasts every written word, and every channel's reset value after a core reset, to the units that keep their own copy beside their per-channel state. Templates (8 × 172 bits) stay in flops in ``hfh_csr``, because several units read them in parallel, and their host copy sits in a register file so that the flops need no read-back select. The direct map is the largest array by macro count, and its initialization sets the length of the initialization walk. Packing several entries per word would shorten both, and that choice is left to ``hfh_sym``.
 
 Book
 ====
@@ -212,7 +228,7 @@ The book never waits for the record sink. ``hfh_out`` gives the book a credit pe
 Configuration and statistics
 ============================
 
-``hfh_csr`` serves one AXI4-Lite access at a time. Table commands go to the owning unit as one ``host_req_t`` and come back as one ``host_rsp_t``. Units apply them in spare cycles. Counters live in SRAM. Units pulse ``stat_inc_t`` increments into small accumulators, and the statistics engine folds them into the SRAM with one read-modify-write every two cycles.
+``hfh_csr`` serves one AXI4-Lite access at a time. Table commands go to the owning unit as one ``host_req_t`` and come back as one ``host_rsp_t``. Units apply them in spare cycles. Counters live in SRAM. Units pulse ``stat_inc_t`` increments into a queue of one entry per lane (four for ``hfh_arb``, whose lanes name the disabled-line counters of four ports), and the statistics engine folds entries, which carry a count, into the SRAM with one read-modify-write every two cycles. The channel counters that can be pulsed every cycle keep their low 16 bits in register-file banks, which hand their carries to the same engine.
 
 Unit notes
 ==========
@@ -262,7 +278,7 @@ Locates go through the direct map. Tickers go through two bucketed cuckoo tables
 hfh_book
 --------
 
-Nine banks on alternate read and write cycles, the liveness check, the compare tree, the hazard table and the per-channel epoch bits. This unit has its own testbench and a formal proof of the hazard forwarding.
+Ten banks on alternate read and write cycles (eight venue banks, the shared bank and the consolidated bank), the liveness check, the compare tree, the hazard table and the per-channel epoch bits. This unit has its own testbench and a formal proof of the hazard forwarding.
 
 hfh_sweep
 ---------
@@ -277,4 +293,4 @@ It formats records, applies the per-channel change filter, holds four skid entri
 hfh_csr
 -------
 
-It decodes AXI4-Lite into the register regions, holds channel configuration and templates, sequences table commands, runs the statistics engine and drives the interrupt.
+It decodes AXI4-Lite into the register regions, holds channel configuration and templates, sequences table commands, runs the statistics engine and drives the interrupt. A write of a channel or template word is a read-modify-write of its RAM, answered when the merged word is stored. Until every unit keeps its own copy of the channel configuration, ``hfh_csr`` also drives the old ``chan_cfg`` array from flops that follow the broadcast and nothing else, so removing the array removes them.
