@@ -143,9 +143,9 @@ module hfh_split #(
       .out_item (scan_in),
       .count    ()
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign scan_in_beat = scan_in.beat;
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // LENGTH SCAN
   assign scan_layout  = layouts[scan_in.template_id[TMPL_IDX_W-1:0]];
@@ -216,6 +216,7 @@ module hfh_split #(
       source_slot[scan_in_beat.source] <= scan_slot;
     end
   end
+
   assign scan_slot = scan_in_beat.first ? !source_slot[scan_in_beat.source] :
       source_slot[scan_in_beat.source];
 
