@@ -1386,7 +1386,7 @@ The sources of ``hfh_top`` keep these rules at the following rates.
      - one per replay packet, never in two cycles in a row
    * - ``hfh_fld``
      - ``STAT_CHAN_SKIPPED`` of any channel
-     - one per message passed to ``hfh_sym``, at most eight cycles in a row
+     - one per message passed to ``hfh_sym``, at most two cycles in a row
    * - ``hfh_sym``
      - ``STAT_CHAN_SKIPPED`` of any channel
      - one in two cycles
@@ -1394,7 +1394,7 @@ The sources of ``hfh_top`` keep these rules at the following rates.
      - ``STAT_CHAN_REPLAY_STALE`` and ``STAT_CHAN_MESSAGES`` of any channel
      - one in two cycles a lane
 
-The runs of ``hfh_fld`` are bounded because ``hfh_sym`` holds three messages and passes one to the book every other cycle. A bank's lanes must not pulse in more than 15 cycles in a row, which bounds the wait of a host sample. Assertions in ``hfh_csr_stats`` and ``hfh_csr_bank`` fire when a pulse finds its queue full, a queued count saturates, one bank takes two counters in a cycle, a carry count overflows or a run of pulses is too long.
+The runs of ``hfh_fld`` are bounded because ``hfh_sym`` holds one set of prices and passes one update to the book every other cycle. A bank's lanes must not pulse in more than 15 cycles in a row, which bounds the wait of a host sample. Assertions in ``hfh_csr_stats`` and ``hfh_csr_bank`` fire when a pulse finds its queue full, a queued count saturates, one bank takes two counters in a cycle, a carry count overflows or a run of pulses is too long.
 
 A counter read marks every queue entry held when the request reaches the engine, and the banks of the counter's index start no drain until the read is answered. The host's turn comes once every marked entry and every carry count of those banks has been folded. In that turn the SRAM word is read. Each bank of the index is then sampled in the first cycle from the turn on in which it reads no increment, and the answer is the sum of the word and the rows. It holds every increment presented up to the cycle the request reaches the engine and none presented after the answer, so a read includes every increment pulsed before its address was accepted and none pulsed after its data was returned. Counters are therefore exact as soon as traffic stops. A read waits up to about two rounds of turns, some 250 cycles at full load.
 
@@ -1681,10 +1681,10 @@ The receive crossing takes one cycle more than a flop FIFO would, because the FI
      - 4
    * - Type lookup, extraction and normalization
      - ``hfh_fld``
-     - 5
-   * - Instrument map
+     - 6
+   * - Instrument map, beside the normalization
      - ``hfh_sym``
-     - 4
+     - 2
    * - Book, slot wait included
      - ``hfh_book``
      - 9
@@ -1696,7 +1696,7 @@ The receive crossing takes one cycle more than a flop FIFO would, because the FI
      - up to 3
    * - Total
      -
-     - 38
+     - 37
 
 The header decision must be ready before the first message's last word arrives, which leaves about four core cycles after the count field. The decision therefore starts from the raw word that carries the count field, and a header waits at most two cycles for the decision engine. A deferred message (buffer release or replay) enters the merge only on credit from the message pipeline, so a live message waits behind at most one of them.
 
