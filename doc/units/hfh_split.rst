@@ -26,7 +26,7 @@ Pipeline
    * - 4
      - ``msg_valid``
 
-The length scan looks only at the beat and the template, so it sits ahead of the framer and is registered. It reads a registered copy of the template length layouts, so a template write takes effect one cycle later. The template of each beat and the lane of its length field are looked up as the beat enters the input queue, so the byte shift of the scan starts straight from a queue register. It takes most of a cycle at the slow corner, so it starts from the input queue rather than from the merged stream. Its results wait in a two-entry queue instead of a single register, so the framer's ``scan_done`` moves only the queue pointers and is not a load enable for every scan flop. The framer then needs a 16:1 pick of the scan result at the current lane, a short compare and a decrement of the bytes still to come, which is the only loop that must close in one cycle. The window stage places the bytes of the message in progress at window offset ``w`` with a 16-lane rotation by ``w - lane`` and a mask, and the head of a new message at offset 0 with a second rotation, so no 64-byte shifter is needed.
+The length scan looks only at the beat and the template, so it sits ahead of the framer and is registered. It reads a registered copy of the template length layouts, so a template write takes effect one cycle later. The scan takes most of a cycle at the slow corner, so it starts from the input queue rather than from the merged stream. The template of each beat and the lane of its length field are looked up as the beat enters the input queue, so the byte shift of the scan starts straight from a queue register. Its results wait in a two-entry queue instead of a single register, so the framer's ``scan_done`` moves only the queue pointers and is not a load enable for every scan flop. The framer then needs a 16:1 pick of the scan result at the current lane, a short compare and a decrement of the bytes still to come, which is the only loop that must close in one cycle. The window stage places the bytes of the message in progress at window offset ``w`` with a 16-lane rotation by ``w - lane`` and a mask, and the head of a new message at offset 0 with a second rotation, so no 64-byte shifter is needed.
 
 Windows
 =======
@@ -38,9 +38,12 @@ Two steps of one source in consecutive cycles are the normal case at full rate, 
 Packet fields
 =============
 
-The fields that every message of a packet repeats (first sequence, packet end, channel, origin, epoch, venue, key kind, output mode and timestamp) never enter the scan queue. The packet end is ``first_seq`` plus ``count``, added on the way in. They are written to a second register file as the first beat, or a token, enters the scan queue, and fetched beside the window. The write is a cycle ahead of the first step that reads it, so no copy is needed. Each source has two slots, used in turn, because the scan queue can hold the last beat of one packet and the first beat of the next. The slot travels with the beat.
+The fields that every message of a packet repeats (first sequence, packet end, channel, origin, epoch, venue, key kind, output mode and timestamp) never enter the scan queue. They are written to a second register file as the first beat, or a token, enters the scan queue, and fetched beside the window. The packet end is ``first_seq`` plus ``count``, added before the write. The write is a cycle ahead of the first step that reads it, so no copy is needed. Each source has two slots, used in turn, because the scan queue can hold the last beat of one packet and the first beat of the next. The slot travels with the beat.
 
 The context counts delivered messages instead of holding the sequence, and the window stage adds the count to ``first_seq`` for each message and for the report's ``first_missing``, so the framer loop holds no 64-bit add.
+
+Storage
+=======
 
 .. list-table::
    :header-rows: 1
