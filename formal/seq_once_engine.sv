@@ -177,6 +177,17 @@ module seq_once_engine #(
   logic                                   hole_arms;
   logic                                   hole_stops;
 
+  // The configuration is fixed after reset, so its register file is a lookup one cycle late
+  logic      cfg_read;
+  chan_t     cfg_read_channel;
+  chan_cfg_t cfg_rdata;
+
+  always_ff @(posedge clk) begin
+    if (cfg_read) begin
+      cfg_rdata <= chan_cfg[cfg_read_channel];
+    end
+  end
+
   // Session tokens are never reported sent. A packet ticketed before a session token holds its
   // channel until its abort is handled, so the token cannot have left when that report is judged.
   hfh_arb_engine #(
@@ -184,7 +195,9 @@ module seq_once_engine #(
   ) u_engine (
       .clk               (clk),
       .rst_n             (rst_n),
-      .chan_cfg          (chan_cfg),
+      .cfg_read          (cfg_read),
+      .cfg_read_channel  (cfg_read_channel),
+      .cfg_rdata         (cfg_rdata),
       .head_valid        (head_valid),
       .head_ready        (head_ready),
       .head              (head),

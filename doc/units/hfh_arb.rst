@@ -49,7 +49,10 @@ A payload beat passes four registers on its way to ``hfh_split``. The decision r
      - Work
    * - walker input
      - 1
-     - beat and packet context registered
+     - beat registered, and on a packet's first beat the channel's template number read from the port's map
+   * - template
+     - (1)
+     - a packet's first beat waits while the packet context is formed from its template
    * - walker step
      - 1
      - header field bytes captured, one or two message boundaries found, pieces written to staging
@@ -89,11 +92,11 @@ Measured from the cycle a packet's first payload beat enters the port model to i
      - 22
      - 22
    * - A and B packetized differently at line rate (``arb_trim_line_rate``, seed 1)
-     - 12
+     - 13
      - 15
-     - 98
-     - 198
-     - 220
+     - 112
+     - 193
+     - 217
 
 The tail of the second case is the wait of a packet for the other line's packet of the same channel, which holds the channel until its last beat.
 
@@ -105,6 +108,18 @@ Six kinds of operation share the engine: a header decision, a packet end (a stor
 The engine has four statistics lanes. The first increment of an operation goes to the lane given by the two low bits of its channel, and the others follow in turn. The statistics block queues four distinct counters per lane, and a lane that carried the main count of every channel lost increments in ``top_four_ports_ab``.
 
 The wait window is exact. A hole's opening cycle is stored in the state word, and an operation that would fill it compares its own effect cycle with ``t0 + W``. A fill that takes effect in ``t0 + W`` or later declares the hole itself before it is decided, so a declare command that arrives afterwards finds no hole. The opening cycle also names the hole. ``HOLE_OPEN`` and a ``HOLE_ABORT`` that reopens a range carry it, and a declare command declares only when it names the open hole, so a command that arrives after a fill never declares a hole that opened behind it.
+
+Configuration
+-------------
+
+The unit keeps its own copy of the channel configuration, written from the broadcast of ``hfh_csr``. A write is registered once and then lands in two places in the same cycle:
+
+* A 64-word register file holds the fields the engine reads (enable, arbitration mode, template, venue, key kind, output mode, wait window and ahead cap, 43 bits). It is read in E0 beside the state RAM and its word is registered in E1.
+* Each live port keeps a 64 × 3-bit map from channel to template number, read when the port takes a packet's first beat. The port takes no beat in the cycle a write lands, so a read never meets a write.
+
+The header carries the template number its walker used to the engine, and the decision names that template, so a packet is framed by the template it was walked with even when a write lands between the two reads. Replay packets take their template, venue, key kind and output mode from ``replay_desc``.
+
+The unit relies on ``hfh_csr`` writing every channel after a core reset before any frame is let in.
 
 Channel state
 -------------
@@ -235,6 +250,10 @@ Storage
      - Size
    * - State RAM
      - 64 × 664 bits
+   * - Configuration register file
+     - 64 × 43 bits
+   * - Template map, per live port
+     - 64 × 3 bits
    * - Buffer RAM
      - 512 × 256 bits
    * - Staging, per port
@@ -271,10 +290,14 @@ Ports
      - in
      - ``pay_beat_t``, ``pkt_info_t``
      - UDP payloads from ``hfh_hdr``, ``pkt_info`` with the first beat
-   * - ``chan_cfg[64]``, ``templates[8]``
+   * - ``chan_cfg_wr_valid``, ``chan_cfg_wr``
      - in
-     - ``chan_cfg_t``, ``template_t``
-     - channel configuration and templates
+     - logic, ``chan_cfg_wr_t``
+     - channel configuration writes from ``hfh_csr``
+   * - ``templates[8]``
+     - in
+     - ``template_t``
+     - layout templates
    * - ``replay_beat_valid``, ``replay_beat_ready``, ``replay_beat``, ``replay_desc``
      - in
      - ``pay_beat_t``, ``replay_desc_t``
@@ -317,7 +340,7 @@ No input is taken during reset or in the first cycle after it.
 Verification
 ============
 
-The testbench ``tb_hfh_arb`` drives the four ports with models that send frames at 390.625 MHz beat rate into a 24-beat receive FIFO, so a stall longer than the FIFO shows up as an ingress drop, or as fast as the unit takes them. A split model frames the merged stream, checks every message's bytes against the session the token order says is current, reports aborts and returns credits after a random delay. A gap model arms a timer on ``HOLE_OPEN`` and issues ``declare_cmd`` in cycle ``t0 + W``. A ledger written from the rules checks that every sequence is delivered at most once, in order per channel, and that every sequence not delivered lies in exactly one declared or abandoned range.
+The testbench ``tb_hfh_arb`` drives the four ports with models that send frames at 390.625 MHz beat rate into a 24-beat receive FIFO, so a stall longer than the FIFO shows up as an ingress drop, or as fast as the unit takes them. A split model frames the merged stream, checks every message's bytes against the session the token order says is current, reports aborts and returns credits after a random delay. A gap model arms a timer on ``HOLE_OPEN`` and issues ``declare_cmd`` in cycle ``t0 + W``. A ledger written from the rules checks that every sequence is delivered at most once, in order per channel, and that every sequence not delivered lies in exactly one declared or abandoned range. The channel configuration reaches the unit as ``hfh_csr`` sends it: every channel is written after reset, and a channel is written again whenever a test changes its word. A test queues a frame only once the writes have landed.
 
 .. list-table::
    :header-rows: 1
@@ -370,7 +393,7 @@ The testbench ``tb_hfh_arb`` drives the four ports with models that send frames 
    * - Command
      - Result
    * - ``make unit-hfh_arb`` (seeds 1, 2, 3)
-     - PASS, 27 tests. ``arb_session_start_line_rate`` fails on seed 1 (12 beats lost at ingress) and ``arb_abort_line_rate`` on seeds 1 and 2 (15 and 1 beats). Both are listed as known failures.
+     - PASS, 28 tests. ``arb_session_start_line_rate`` fails on seed 3 (1 beat lost at ingress) and ``arb_abort_line_rate`` on seeds 2 and 3 (85 and 4 beats). Both are listed as known failures.
    * - seeds 4 to 12
      - not run since the release path changed
 
@@ -379,7 +402,7 @@ Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the
 Known issues
 ============
 
-* When the sessions of two channels start at line rate on all four ports, each first packet is stored until its end, and while a channel has an admitted packet being stored its next packets are stored behind it, so both channels can run through the buffer for thousands of cycles. The release path now drains about one beat a cycle while no live packet is due, but on seed 1 ports still overflow in the first thousand cycles, when the overflow rows of all four ports, the store writers and the reader compete for the one RAM port. The same holds for aborts at line rate on all four ports (``arb_abort_line_rate``), which fails on seeds 1 and 2. With the sessions started ahead of the traffic, as at the start of a day, no beat is lost. Since a port waiting for its channel's turn no longer holds the deferred source back, the drops are 12, 0 and 0 on seeds 1 to 3 for session starts and 15, 1 and 0 for aborts.
+* When the sessions of two channels start at line rate on all four ports, each first packet is stored until its end, and while a channel has an admitted packet being stored its next packets are stored behind it, so both channels can run through the buffer for thousands of cycles. The release path now drains about one beat a cycle while no live packet is due, but on seed 1 ports still overflow in the first thousand cycles, when the overflow rows of all four ports, the store writers and the reader compete for the one RAM port. The same holds for aborts at line rate on all four ports (``arb_abort_line_rate``), which fails on seeds 1 and 2. With the sessions started ahead of the traffic, as at the start of a day, no beat is lost. Since a port waiting for its channel's turn no longer holds the deferred source back, the drops are 0, 0 and 1 on seeds 1 to 3 for session starts and 0, 85 and 4 for aborts. The counts move from run to run with the timing of the ports, so they show the exposure rather than a trend.
 * The top-level latency tail (``top_latency``, maximum 1,500 to 4,400 cycles) comes from the session starts. Every channel's first packet is provisional and stored whole, so the first packets of all 16 channels (about 512 messages) reach ``hfh_split`` together from the buffer. The message pipeline takes one message every two cycles (0.5 a cycle) against 0.39 a cycle offered, so this backlog takes at least 1,000 cycles to pass in any order and drains at only 0.11 messages a cycle, about 4,600 cycles. Packets decided meanwhile are stored behind it and leave through the deferred source, which yields to live beats, so their wait approaches the whole drain time.
 * While traffic is queued, ``hfh_split`` takes about three merged beats in four in ``top_throughput``. The limit is the message rate of ``hfh_sym`` and ``hfh_book``, not the deferred credits or the 128-bit path. A 24-byte message takes 1.5 beats of 16 bytes, so 0.5 messages a cycle is 0.75 beats a cycle. In the first 10,588 busy cycles of seed 1, 5,333 messages left ``hfh_split`` (0.50 a cycle) in 8,037 merged beats (0.76 a cycle), and ``hfh_book`` refused an update from ``hfh_sym`` in 4,093 of those cycles. The feed offers two unique streams of packets of 24 to 40 messages with 86 bytes of preamble, gap, headers and FCS each, which is 117 million messages a second per stream, 0.39 messages or 0.59 beats a cycle in all. The headroom left for a backlog is 0.11 messages a cycle (22 percent).
 * A stored packet starts on a page of its own rather than directly behind the previous one of its channel.

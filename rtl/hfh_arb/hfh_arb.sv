@@ -19,7 +19,10 @@ module hfh_arb #(
     input  pay_beat_t             pay_beat      [PORTS],
     input  pkt_info_t             pkt_info      [PORTS],  // with the first beat
 
-    input hfh_pkg::chan_cfg_t chan_cfg [ hfh_pkg::MAX_CHANNELS],
+    // Channel configuration writes from hfh_csr
+    input logic                  chan_cfg_wr_valid,
+    input hfh_pkg::chan_cfg_wr_t chan_cfg_wr,
+
     input hfh_pkg::template_t templates[hfh_pkg::MAX_TEMPLATES],
 
     // Admitted replay from hfh_gap
@@ -63,6 +66,7 @@ module hfh_arb #(
   import hfh_arb_pkg::*;
 
   localparam int unsigned CHANNELS = CFG.channels;
+  localparam int unsigned CHAN_IDX_W = clog2_min1(CHANNELS);
 
   // INPUTS AFTER RESET
   // Nothing is taken in reset or in the first cycle after it
@@ -84,6 +88,57 @@ module hfh_arb #(
   assign replay_beat_ready = replay_ready && alive;
   assign declare_cmd_ready = declare_ready && alive;
   assign abort_rpt_ready   = abort_ready && alive;
+
+  // CHANNEL CONFIGURATION
+  // A write is registered once and lands in the engine's register file and in every port's
+  // template map in the same cycle.
+  logic                  cfg_write;
+  chan_t                 cfg_write_channel;
+  cfg_word_t             cfg_write_word;
+  logic                  cfg_read;
+  // The reduced build indexes fewer channels than the field can name
+  /* verilator lint_off UNUSEDSIGNAL */
+  chan_t                 cfg_read_channel;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CFG_WORD_W-1:0] cfg_read_word;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_write <= 1'b0;
+    end else begin
+      cfg_write <= chan_cfg_wr_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chan_cfg_wr_valid) begin
+      cfg_write_channel <= chan_cfg_wr.channel;
+      cfg_write_word <= '{
+          enable: chan_cfg_wr.cfg.enable,
+          arb_mode: chan_cfg_wr.cfg.arb_mode,
+          template_id: chan_cfg_wr.cfg.template_id,
+          venue: chan_cfg_wr.cfg.venue,
+          key_kind: chan_cfg_wr.cfg.key_kind,
+          every_change: chan_cfg_wr.cfg.every_change,
+          wait_window: chan_cfg_wr.cfg.wait_window,
+          ahead_cap: chan_cfg_wr.cfg.ahead_cap
+      };
+    end
+  end
+
+  hfh_ram_rf #(
+      .DEPTH(CHANNELS),
+      .WIDTH(CFG_WORD_W)
+  ) u_chan_cfg (
+      .write_clk (clk),
+      .write     (cfg_write),
+      .write_addr(cfg_write_channel[CHAN_IDX_W-1:0]),
+      .wdata     (cfg_write_word),
+      .read_clk  (clk),
+      .read      (cfg_read),
+      .read_addr (cfg_read_channel[CHAN_IDX_W-1:0]),
+      .rdata     (cfg_read_word)
+  );
 
   // PORT SIGNALS
   logic        [     PORTS-1:0] head_valid;
@@ -164,7 +219,9 @@ module hfh_arb #(
         .beat            (pay_beat[port]),
         .info            (pkt_info[port]),
         .replay_desc     ('0),
-        .chan_cfg        (chan_cfg),
+        .map_write       (cfg_write),
+        .map_channel     (cfg_write_channel),
+        .map_template    (cfg_write_word.template_id),
         .templates       (templates),
         .head_valid      (head_valid[port]),
         .head_ready      (head_ready[port]),
@@ -213,7 +270,9 @@ module hfh_arb #(
       .beat            (replay_beat),
       .info            ('0),
       .replay_desc     (replay_desc),
-      .chan_cfg        (chan_cfg),
+      .map_write       (1'b0),
+      .map_channel     ('0),
+      .map_template    ('0),
       .templates       (templates),
       .head_valid      (),
       .head_ready      (1'b0),
@@ -252,7 +311,9 @@ module hfh_arb #(
   ) u_engine (
       .clk               (clk),
       .rst_n             (rst_n),
-      .chan_cfg          (chan_cfg),
+      .cfg_read          (cfg_read),
+      .cfg_read_channel  (cfg_read_channel),
+      .cfg_rdata         (chan_cfg_of(cfg_read_word)),
       .head_valid        (head_valid),
       .head_ready        (head_ready),
       .head              (head),

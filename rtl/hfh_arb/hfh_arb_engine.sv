@@ -10,7 +10,10 @@ module hfh_arb_engine #(
     input logic clk,
     input logic rst_n,
 
-    input hfh_pkg::chan_cfg_t chan_cfg[hfh_pkg::MAX_CHANNELS],
+    // Channel configuration read in E0, its word back in E1
+    output logic               cfg_read,
+    output hfh_pkg::chan_t     cfg_read_channel,
+    input  hfh_pkg::chan_cfg_t cfg_rdata,
 
     // Headers and packet ends from the ports
     input  logic                   [PORTS-1:0] head_valid,
@@ -247,15 +250,16 @@ module hfh_arb_engine #(
     picked_end  = end_req[end_pick];
     op_in       = '0;
     if (take_head) begin
-      op_in.op      = OP_DECIDE;
-      op_in.port    = 2'(head_pick);
-      op_in.channel = picked_head.channel;
-      op_in.a       = picked_head.seq;
-      op_in.b       = seq_t'(picked_head.count);
-      op_in.session = picked_head.session;
-      op_in.count   = picked_head.count;
-      op_in.line    = picked_head.line;
-      op_in.runt    = picked_head.runt;
+      op_in.op          = OP_DECIDE;
+      op_in.port        = 2'(head_pick);
+      op_in.channel     = picked_head.channel;
+      op_in.a           = picked_head.seq;
+      op_in.b           = seq_t'(picked_head.count);
+      op_in.session     = picked_head.session;
+      op_in.count       = picked_head.count;
+      op_in.line        = picked_head.line;
+      op_in.template_id = picked_head.template_id;
+      op_in.runt        = picked_head.runt;
     end else if (take_abort) begin
       op_in.op        = OP_ABORT;
       op_in.channel   = abort_rpt.channel;
@@ -305,6 +309,9 @@ module hfh_arb_engine #(
   assign ram_write  = e3_valid;
   assign ram_addr   = e3_valid ? e3_op.channel[CHAN_IDX_W-1:0] : op_in.channel[CHAN_IDX_W-1:0];
 
+  assign cfg_read         = issue;
+  assign cfg_read_channel = op_in.channel;
+
   hfh_ram_sp #(
       .DEPTH(CHANNELS),
       .WIDTH(STATE_W)
@@ -352,7 +359,7 @@ module hfh_arb_engine #(
       end else begin
         e2_state <= ram_rdata;
       end
-      e2_cfg <= chan_cfg[e1_op.channel];
+      e2_cfg <= cfg_rdata;
     end
   end
 

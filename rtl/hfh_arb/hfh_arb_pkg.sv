@@ -39,6 +39,36 @@ package hfh_arb_pkg;
   typedef logic [MSG_W-1:0] msg_num_t;
   typedef logic [OPENED_W-1:0] opened_t;
 
+  // CONFIGURATION
+
+  // The fields of a channel's configuration that the unit reads
+  typedef struct packed {
+    logic        enable;
+    arb_mode_e   arb_mode;
+    tmpl_t       template_id;
+    venue_t      venue;
+    key_kind_e   key_kind;
+    logic        every_change;
+    logic [15:0] wait_window;
+    logic [15:0] ahead_cap;
+  } cfg_word_t;
+
+  localparam int unsigned CFG_WORD_W = $bits(cfg_word_t);
+
+  function automatic chan_cfg_t chan_cfg_of(input cfg_word_t word);
+    chan_cfg_t cfg;
+    cfg              = '0;
+    cfg.enable       = word.enable;
+    cfg.arb_mode     = word.arb_mode;
+    cfg.template_id  = word.template_id;
+    cfg.venue        = word.venue;
+    cfg.key_kind     = word.key_kind;
+    cfg.every_change = word.every_change;
+    cfg.wait_window  = word.wait_window;
+    cfg.ahead_cap    = word.ahead_cap;
+    return cfg;
+  endfunction
+
   // WALKER
 
   // A piece of one payload beat with at most one message boundary inside
@@ -60,7 +90,8 @@ package hfh_arb_pkg;
   typedef struct packed {
     chan_t    channel;
     logic     line;
-    logic     runt;     // the packet ended before its header fields
+    tmpl_t    template_id;
+    logic     runt;         // the packet ended before its header fields
     seq_t     seq;
     count_t   count;
     session_t session;
@@ -258,6 +289,7 @@ package hfh_arb_pkg;
     session_t   session;
     count_t     count;
     logic       line;
+    tmpl_t      template_id;
     logic       runt;
     end_kind_e  kind;
     ticket_t    ticket;

@@ -18,7 +18,10 @@ module hfh_arb_port #(
     input  info_t   info,        // live ports, with the first beat
     input  replay_t replay_desc, // replay port, with the first beat
 
-    input hfh_pkg::chan_cfg_t chan_cfg [ hfh_pkg::MAX_CHANNELS],
+    input logic           map_write,
+    input hfh_pkg::chan_t map_channel,
+    input hfh_pkg::tmpl_t map_template,
+
     input hfh_pkg::template_t templates[hfh_pkg::MAX_TEMPLATES],
 
     output logic                   head_valid,
@@ -143,24 +146,29 @@ module hfh_arb_port #(
   end
 
   hfh_arb_walker #(
-      .beat_t(beat_t),
-      .info_t(info_t)
+      .CHANNELS(CHANNELS),
+      .DIRECT  (REPLAY),
+      .beat_t  (beat_t),
+      .info_t  (info_t)
   ) u_walker (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .beat_valid(walk_valid),
-      .beat_ready(walk_ready),
-      .beat      (beat),
-      .info      (walk_info),
-      .info_limit(!REPLAY),
-      .chan_cfg  (chan_cfg),
-      .templates (templates),
-      .item_valid(item_in_valid),
-      .item_ready(item_in_ready),
-      .item      (item_in),
-      .head_valid(walk_head_valid),
-      .head_ready(walk_head_ready),
-      .head      (walk_head)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .beat_valid     (walk_valid),
+      .beat_ready     (walk_ready),
+      .beat           (beat),
+      .info           (walk_info),
+      .info_limit     (!REPLAY),
+      .direct_template(replay_desc.template_id),
+      .map_write      (map_write && !REPLAY),
+      .map_channel    (map_channel),
+      .map_template   (map_template),
+      .templates      (templates),
+      .item_valid     (item_in_valid),
+      .item_ready     (item_in_ready),
+      .item           (item_in),
+      .head_valid     (walk_head_valid),
+      .head_ready     (walk_head_ready),
+      .head           (walk_head)
   );
 
   // STAGING
@@ -226,10 +234,10 @@ module hfh_arb_port #(
       lo = (replay_out.first_seq > walk_head.seq) ? replay_out.first_seq : walk_head.seq;
       hi = (admit_end < packet_end) ? admit_end : packet_end;
       local_decision = '0;
-      local_decision.template_id = chan_cfg[walk_head.channel].template_id;
-      local_decision.venue = chan_cfg[walk_head.channel].venue;
-      local_decision.key_kind = chan_cfg[walk_head.channel].key_kind;
-      local_decision.every_change = chan_cfg[walk_head.channel].every_change;
+      local_decision.template_id = replay_out.template_id;
+      local_decision.venue = replay_out.venue;
+      local_decision.key_kind = replay_out.key_kind;
+      local_decision.every_change = replay_out.every_change;
       if (!walk_head.runt && hi > lo) begin
         local_decision.plan       = PLAN_LIVE;
         local_decision.keep_first = msg_num_t'(lo - walk_head.seq) + 1'b1;

@@ -110,7 +110,7 @@ module hfh_arb_rules_decide (
     evt.channel = c;
     evt.session = state.session;
 
-    decision.template_id = cfg.template_id;
+    decision.template_id = op.template_id;  // as the walker read it
     decision.venue = cfg.venue;
     decision.key_kind = cfg.key_kind;
     decision.every_change = cfg.every_change;

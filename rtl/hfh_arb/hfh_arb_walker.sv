@@ -1,5 +1,7 @@
 // Message walker of one port: header fields and message boundaries at eight bytes a cycle.
 module hfh_arb_walker #(
+    parameter int unsigned CHANNELS = 64,
+    parameter bit DIRECT = 1'b0,  // the template comes with the first beat, not from the map
     parameter type beat_t = hfh_pkg::pay_beat_t,
     parameter type info_t = hfh_pkg::pkt_info_t
 ) (
@@ -12,7 +14,16 @@ module hfh_arb_walker #(
     input  info_t info,        // with the first beat
     input  logic  info_limit,  // use the UDP length in info as the payload end
 
-    input hfh_pkg::chan_cfg_t chan_cfg [ hfh_pkg::MAX_CHANNELS],
+    // A walker uses either the template that comes with the first beat or its own map
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hfh_pkg::tmpl_t direct_template,
+
+    // Template number of each channel, written from the configuration broadcast
+    input logic           map_write,
+    input hfh_pkg::chan_t map_channel,
+    input hfh_pkg::tmpl_t map_template,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     input hfh_pkg::template_t templates[hfh_pkg::MAX_TEMPLATES],
 
     output logic               item_valid,
@@ -27,11 +38,14 @@ module hfh_arb_walker #(
   import hfh_pkg::*;
   import hfh_arb_pkg::*;
 
+  localparam int unsigned CHAN_IDX_W = clog2_min1(CHANNELS);
+
   typedef logic [8:0] field_pos_t;
 
   typedef struct packed {
     chan_t            channel;
     logic             line;
+    tmpl_t            template_id;
     time_t            stamp;
     pos_t             limit;
     pos_t             header_end;
@@ -55,6 +69,10 @@ module hfh_arb_walker #(
   context_t            context_q;
   context_t            context_in;
   logic                consume;
+  logic                accept_first;
+  logic                loading;      // the first beat waits a cycle for its template
+  info_t               info_q;
+  tmpl_t               template_id;
 
   // WALK STATE
   pos_t                base_q;
@@ -130,16 +148,17 @@ module hfh_arb_walker #(
     logic [3:0] seq_bytes;
     logic [3:0] count_bytes;
     logic [3:0] session_bytes;
-    tmpl                  = templates[chan_cfg[info.channel].template_id];
+    tmpl                  = templates[template_id];
     seq_bytes             = (tmpl.seq.bytes > 4'd8) ? 4'd8 : tmpl.seq.bytes;
     count_bytes           = (tmpl.count.bytes > 4'd8) ? 4'd8 : tmpl.count.bytes;
     session_bytes         = (tmpl.session.bytes > 4'd8) ? 4'd8 : tmpl.session.bytes;
 
-    context_in            = '0;
-    context_in.channel    = info.channel;
-    context_in.line       = info.line;
-    context_in.stamp      = info.stamp;
-    context_in.limit      = info_limit ? pos_t'(info.udp_bytes) : '1;
+    context_in             = '0;
+    context_in.channel     = info_q.channel;
+    context_in.line        = info_q.line;
+    context_in.template_id = template_id;
+    context_in.stamp       = info_q.stamp;
+    context_in.limit       = info_limit ? pos_t'(info_q.udp_bytes) : '1;
     context_in.header_end = pos_t'(tmpl.header_bytes);
     context_in.len_offset = pos_t'(tmpl.msg_len.offset);
     context_in.len_bytes  = tmpl.msg_len.bytes;
@@ -177,23 +196,58 @@ module hfh_arb_walker #(
     end
   end
 
+  // TEMPLATE MAP
+  // The map is read when a first beat is taken, never in a cycle with a map write, because a
+  // write holds the input for its cycle.
+  if (DIRECT) begin : g_direct
+    tmpl_t direct_q;
+
+    always_ff @(posedge clk) begin
+      if (accept_first) begin
+        direct_q <= direct_template;
+      end
+    end
+
+    assign template_id = direct_q;
+  end else begin : g_map
+    hfh_ram_sp #(
+        .DEPTH(CHANNELS),
+        .WIDTH(TMPL_W)
+    ) u_map (
+        .clk   (clk),
+        .enable(map_write || accept_first),
+        .write (map_write),
+        .addr  (map_write ? map_channel[CHAN_IDX_W-1:0] : info.channel[CHAN_IDX_W-1:0]),
+        .wdata (map_template),
+        .rdata (template_id)
+    );
+  end
+
   // INPUT REGISTER
-  assign beat_ready = !beat_held || consume;
+  assign beat_ready   = (!beat_held || consume) && !map_write;
+  assign accept_first = beat_valid && beat_ready && beat.first;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_held <= 1'b0;
-    end else if (beat_ready) begin
-      beat_held <= beat_valid;
+      loading   <= 1'b0;
+    end else begin
+      if (!beat_held || consume) begin
+        beat_held <= beat_valid && !map_write;
+      end
+      loading <= accept_first;
     end
   end
 
   always_ff @(posedge clk) begin
     if (beat_valid && beat_ready) begin
       current <= beat;
-      if (beat.first) begin
-        context_q <= context_in;
-      end
+    end
+    if (accept_first) begin
+      info_q <= info;
+    end
+    if (loading) begin
+      context_q <= context_in;
     end
   end
 
@@ -455,7 +509,7 @@ module hfh_arb_walker #(
 
   // STEP CONTROL
   assign head_load  = (header_now || (step.last && !header_done && !header_now));
-  assign item_valid = beat_held && (!head_load || !head_valid || head_ready);
+  assign item_valid = beat_held && !loading && (!head_load || !head_valid || head_ready);
   assign run        = item_valid && item_ready;
   assign consume    = run && (step.to == piece_end);
   assign item       = step;
@@ -506,8 +560,9 @@ module hfh_arb_walker #(
   always_ff @(posedge clk) begin
     if (run && head_load) begin
       head.channel <= context_q.channel;
-      head.line    <= context_q.line;
-      head.stamp   <= context_q.stamp;
+      head.line        <= context_q.line;
+      head.template_id <= context_q.template_id;
+      head.stamp       <= context_q.stamp;
       head.runt    <= !header_now;
       head.seq     <= seq_next;
       head.count   <= count_next;
@@ -528,6 +583,9 @@ module hfh_arb_walker #(
   else $error("hfh_arb_walker: header request dropped");
   assert property (@(posedge clk) disable iff (!rst_n) beat_held && !run |=> beat_held)
   else $error("hfh_arb_walker: beat lost while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) consume && !(beat_valid && beat_ready) |=>
+                   !beat_held)
+  else $error("hfh_arb_walker: a walked beat is held again");
 `endif
 
 endmodule

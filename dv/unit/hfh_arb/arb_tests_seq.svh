@@ -137,6 +137,7 @@ task automatic open_every_hole(output longint expiry);
     chan_cfg[c].wait_window = 16'(expiry - hole_seen(HOLE_OPEN, c, 101));
     u_gap.deadline[c] = expiry;
   end
+  wait_config();
 endtask
 
 task automatic aim_fill(input int port, input int channel, input longint target,

@@ -55,6 +55,53 @@ module tb_hfh_arb;
   logic                     deferred_credit;
   stat_inc_t                stat_inc          [hfh_arb_pkg::ENGINE_STATS];
   logic         [      1:0] event_push;
+  logic                     chan_cfg_wr_valid;
+  chan_cfg_wr_t             chan_cfg_wr;
+
+  // CONFIGURATION BROADCAST
+  // As hfh_csr does, every channel is written once after reset and again whenever a test changes
+  // its word, one channel a cycle.
+  chan_cfg_t                chan_cfg_sent     [                       64];
+  bit                       chan_cfg_known    [                       64];
+
+  function automatic int config_stale();
+    for (int c = 0; c < 64; c++) begin
+      if (!chan_cfg_known[c] || chan_cfg_sent[c] != chan_cfg[c]) begin
+        return c;
+      end
+    end
+    return -1;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    int c;
+    if (!rst_n) begin
+      chan_cfg_wr_valid <= 1'b0;
+      chan_cfg_wr       <= '0;
+      for (int i = 0; i < 64; i++) begin
+        chan_cfg_known[i] = 1'b0;
+      end
+    end else begin
+      c = config_stale();
+      chan_cfg_wr_valid <= (c >= 0);
+      if (c >= 0) begin
+        chan_cfg_wr.channel <= chan_t'(c);
+        chan_cfg_wr.cfg     <= chan_cfg[c];
+        chan_cfg_sent[c]  = chan_cfg[c];
+        chan_cfg_known[c] = 1'b1;
+      end
+    end
+  end
+
+  // A frame is queued only once every configuration change has landed
+  task automatic wait_config();
+    if (config_stale() >= 0 || chan_cfg_wr_valid) begin
+      while (config_stale() >= 0 || chan_cfg_wr_valid) begin
+        @(posedge clk);
+      end
+      repeat (2) @(posedge clk);
+    end
+  endtask
 
   hfh_arb #(
       .CFG(CFG)
@@ -65,7 +112,8 @@ module tb_hfh_arb;
       .pay_beat_ready   (pay_beat_ready),
       .pay_beat         (pay_beat),
       .pkt_info         (pkt_info),
-      .chan_cfg         (chan_cfg),
+      .chan_cfg_wr_valid(chan_cfg_wr_valid),
+      .chan_cfg_wr      (chan_cfg_wr),
       .templates        (templates),
       .replay_beat_valid(replay_beat_valid),
       .replay_beat_ready(replay_beat_ready),
@@ -375,6 +423,7 @@ module tb_hfh_arb;
                       input longint s, input int count, input int gap = 0, input bit aborted = 0,
                       input int cut = 0);
     Frame f;
+    wait_config();
     f           = make_frame(channel, line, session, s, count);
     f.gap       = gap;
     f.aborted   = aborted;
