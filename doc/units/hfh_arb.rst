@@ -2,7 +2,7 @@
 hfh_arb
 =======
 
-``hfh_arb`` merges the A and B lines of every channel into one stream of messages in sequence order. Each of the four payload ports has a message walker that reads the template's header fields and follows the message length field at eight bytes a cycle. The header goes to a decision engine, which keeps each channel's sequence state in a single-port RAM and decides the packet as a duplicate, a cut-through packet with a head and tail trim, or a packet to store in the ahead buffer. A trim stage per port then keeps exactly the decided messages and packs them into 128-bit beats. The merge interleaves the four live ports and one deferred source (buffer releases and admitted replay) towards ``hfh_split``, one packet of a channel at a time.
+``hfh_arb`` merges the A and B lines of every channel into one stream of messages in sequence order. Each of the four payload ports has a message walker that reads the template's header fields and follows the message length field at eight bytes a cycle. The header goes to a decision engine, which keeps each channel's sequence state in a single-port RAM and decides the packet as a duplicate, a cut-through packet with a head and tail trim, or a packet to store in the ahead buffer. A trim stage per port then keeps exactly the decided messages and packs them into 128-bit beats. Admitted replay packets are not trimmed here. ``hfh_gap`` has already decided their admitted part, so they go to ``hfh_split`` whole from their first message on, and ``hfh_split`` drops the messages outside that part by count. The merge interleaves the four live ports and one deferred source (buffer releases and admitted replay) towards ``hfh_split``, one packet of a channel at a time.
 
 .. list-table::
    :header-rows: 1
@@ -11,11 +11,13 @@ hfh_arb
    * - Module
      - Contents
    * - ``hfh_arb``
-     - top, port and replay instances, input gating after reset
+     - top, port instances, configuration copy, input gating after reset
    * - ``hfh_arb_port``
      - one payload port: walker, staging, pending header, packet records, trim
    * - ``hfh_arb_walker``
      - header fields and message boundaries of one port
+   * - ``hfh_arb_replay``
+     - replay packets cut into payload-aligned beats, with a walker that only predicts the split report
    * - ``hfh_arb_stage``
      - 16-item staging queue that continues in buffer pages when full
    * - ``hfh_arb_trim``
@@ -103,7 +105,7 @@ The tail of the second case is the wait of a packet for the other line's packet 
 Decision engine
 ===============
 
-Six kinds of operation share the engine: a header decision, a packet end (a stored packet takes effect, a heartbeat reveals a hole, an admitted packet reports its own abort), a split report, a replay packet that ended before its first kept byte, a declare command, and a host read of the channel state for ``CHAN_NEXT`` and ``CHAN_STATE``. A read changes nothing and answers in E4 with ``next``, whether a session started, whether a hole is open, the ahead pages and the ahead pages plus the pages waiting for release. Each reads the channel's state word in E0, gets it forwarded from E3 when the previous operation was on the same channel, compares ``s``, ``e`` and the packet end against ``next``, the highest end seen, the two buffered runs and the previous session's reported end in E2, and applies the rules and writes the word in E3. An operation may start two cycles after the previous one, or four or more, but never three, when its read would meet the write. An operation starts only when the event FIFO has room for two events and the park table for two entries for every operation in flight.
+Six kinds of operation share the engine: a header decision, a packet end (a stored packet takes effect, a heartbeat reveals a hole, an admitted packet reports its own abort), a split report, a replay packet that ended before its first message byte, a declare command, and a host read of the channel state for ``CHAN_NEXT`` and ``CHAN_STATE``. A read changes nothing and answers in E4 with ``next``, whether a session started, whether a hole is open, the ahead pages and the ahead pages plus the pages waiting for release. Each reads the channel's state word in E0, gets it forwarded from E3 when the previous operation was on the same channel, compares ``s``, ``e`` and the packet end against ``next``, the highest end seen, the two buffered runs and the previous session's reported end in E2, and applies the rules and writes the word in E3. An operation may start two cycles after the previous one, or four or more, but never three, when its read would meet the write. An operation starts only when the event FIFO has room for two events and the park table for two entries for every operation in flight.
 
 The engine has four statistics lanes. The first increment of an operation goes to the lane given by the two low bits of its channel, and the others follow in turn. The statistics block queues four distinct counters per lane, and a lane that carried the main count of every channel lost increments in ``top_four_ports_ab``.
 
@@ -205,7 +207,14 @@ The merge takes a beat from a live port whenever one is offered, in turn among t
 
 While a live packet is due, the deferred source keeps at most ``DEFERRED_LIVE_CREDITS`` (2) beats outstanding, the bound that ``hfh_split`` gives for a live message. A port holds this limit from the cycle its header is offered to the engine until the trim takes the last piece of the admitted packet, so the limit is in force at least six cycles before the packet's first beat can reach the merge (E0 to E4, the trim and the merge register). Beats sent beyond two before that have left the framer by then unless the message pipeline is stalled. The other credits are spent only while no port has a packet due, which is when the buffer carries whole channels, as after sessions start at line rate. A port whose live packet holds its first kept byte in the trim, waiting for its channel's turn, is not counted as due. Everything behind it on the port waits too, and its turn comes from another source, usually the release of its own channel, which would otherwise be held to two beats in flight. The flag is registered, so the full limit stays open one cycle after the turn is served, and a packet that has waited for its turn can find up to six deferred beats ahead of it. A token is one beat with ``first``, ``last`` and ``desc.token`` set, ``desc.first_seq`` at the range's lower end and no bytes.
 
-Reports from ``hfh_split`` are paired in order with the packets the merge saw leave with a report expected, through a 4-entry FIFO. A report for a replayed packet releases nothing and changes no channel state. It goes to ``hfh_gap`` as ``HOLE_REPLAY``, and so does a replay packet that ended before its first kept byte, which the replay port's trim sends to the engine as a packet end. A replayed packet that leaves the merge with no report expected is announced on ``replay_done_valid``.
+Reports from ``hfh_split`` are paired in order with the packets the merge saw leave with a report expected, through a 4-entry FIFO. A report for a replayed packet releases nothing and changes no channel state. It goes to ``hfh_gap`` as ``HOLE_REPLAY``, and so does a replay packet that ended before its first message byte, which the replay source sends to the engine as a packet end. A replayed packet that leaves the merge with no report expected is announced on ``replay_done_valid``.
+
+Replay source
+=============
+
+A replay packet arrives in 64-bit words with its ``replay_desc`` on the first word. The replay source pairs the words into 16-byte beats aligned to the UDP payload and never moves a byte within a beat. Beats that hold only header bytes are dropped. The first kept beat is the one holding byte ``header_bytes`` of the packet's template, and its ``lead`` is ``header_bytes`` modulo 16. The descriptor carries ``skip``, ``first_seq`` and ``count`` from ``replay_desc``, so ``hfh_split`` frames and drops the ``skip`` messages ahead of the admitted ones and drops whatever follows the ``count`` admitted messages. A packet that ends at or before ``header_bytes`` sends no beat and goes to the engine as a replay packet end. An empty last word, which closes an aborted frame, ends the beat it falls in, or opens a beat of one byte with the abort mark when it falls on a beat edge. ``hfh_split`` never frames a beat with the abort mark, so that byte is never read.
+
+Reports of ``hfh_split`` are paired with packets by order, so the merge must know which packets will be reported. A replay packet is reported when its last word carries the abort mark or when one of its ``skip + count`` framed messages is malformed. A walker of its own follows the packet's message lengths beside the beats and gives this at the last word. The last beat waits for it in the output register, and the next packet's first word waits until it is known. The walker takes the template number from ``replay_desc``.
 
 Gap interface
 =============
@@ -256,9 +265,9 @@ Storage
      - 64 × 3 bits
    * - Buffer RAM
      - 512 × 256 bits
-   * - Staging, per port
+   * - Staging, per live port
      - 16 × 98 bits
-   * - Packet records, per port
+   * - Packet records, per live port
      - 12 × 185 bits
    * - Park table
      - 16 × 105 bits
@@ -340,7 +349,7 @@ No input is taken during reset or in the first cycle after it.
 Verification
 ============
 
-The testbench ``tb_hfh_arb`` drives the four ports with models that send frames at 390.625 MHz beat rate into a 24-beat receive FIFO, so a stall longer than the FIFO shows up as an ingress drop, or as fast as the unit takes them. A split model frames the merged stream, checks every message's bytes against the session the token order says is current, reports aborts and returns credits after a random delay. A gap model arms a timer on ``HOLE_OPEN`` and issues ``declare_cmd`` in cycle ``t0 + W``. A ledger written from the rules checks that every sequence is delivered at most once, in order per channel, and that every sequence not delivered lies in exactly one declared or abandoned range. The channel configuration reaches the unit as ``hfh_csr`` sends it: every channel is written after reset, and a channel is written again whenever a test changes its word. A test queues a frame only once the writes have landed.
+The testbench ``tb_hfh_arb`` drives the four ports with models that send frames at 390.625 MHz beat rate into a 24-beat receive FIFO, so a stall longer than the FIFO shows up as an ingress drop, or as fast as the unit takes them. A split model frames the merged stream, checks every message's bytes against the session the token order says is current, reports aborts and returns credits after a random delay. Like ``hfh_split``, it starts a packet at its first beat's ``lead``, frames and drops the ``skip`` messages, and ignores what follows the counted messages of a replayed packet. A gap model arms a timer on ``HOLE_OPEN`` and issues ``declare_cmd`` in cycle ``t0 + W``. A ledger written from the rules checks that every sequence is delivered at most once, in order per channel, and that every sequence not delivered lies in exactly one declared or abandoned range. The channel configuration reaches the unit as ``hfh_csr`` sends it: every channel is written after reset, and a channel is written again whenever a test changes its word. A test queues a frame only once the writes have landed.
 
 .. list-table::
    :header-rows: 1
@@ -369,7 +378,7 @@ The testbench ``tb_hfh_arb`` drives the four ports with models that send frames 
    * - ``arb_window_edge``
      - a fill in ``t0 + W - 1`` fills, one in ``t0 + W`` finds the hole declared
    * - ``arb_replay``
-     - admitted replay trimmed to its range on the deferred source
+     - admitted replay on the deferred source, with skipped messages before the admitted range and trailing ones after it
    * - ``arb_cap_starvation``
      - finding 13: one channel held in a hole at line rate reaches its cap while two others wait and spill
    * - ``arb_trim_line_rate``
@@ -393,7 +402,7 @@ The testbench ``tb_hfh_arb`` drives the four ports with models that send frames 
    * - Command
      - Result
    * - ``make unit-hfh_arb`` (seeds 1, 2, 3)
-     - PASS, 28 tests. ``arb_session_start_line_rate`` fails on seed 3 (1 beat lost at ingress) and ``arb_abort_line_rate`` on seeds 2 and 3 (85 and 4 beats). Both are listed as known failures.
+     - PASS, 28 tests. ``arb_session_start_line_rate`` and ``arb_abort_line_rate`` fail on seed 3 (1 and 5 beats lost at ingress). Both are listed as known failures.
    * - seeds 4 to 12
      - not run since the release path changed
 
@@ -402,7 +411,7 @@ Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the
 Known issues
 ============
 
-* When the sessions of two channels start at line rate on all four ports, each first packet is stored until its end, and while a channel has an admitted packet being stored its next packets are stored behind it, so both channels can run through the buffer for thousands of cycles. The release path now drains about one beat a cycle while no live packet is due, but on seed 1 ports still overflow in the first thousand cycles, when the overflow rows of all four ports, the store writers and the reader compete for the one RAM port. The same holds for aborts at line rate on all four ports (``arb_abort_line_rate``), which fails on seeds 1 and 2. With the sessions started ahead of the traffic, as at the start of a day, no beat is lost. Since a port waiting for its channel's turn no longer holds the deferred source back, the drops are 0, 0 and 1 on seeds 1 to 3 for session starts and 0, 85 and 4 for aborts. The counts move from run to run with the timing of the ports, so they show the exposure rather than a trend.
+* When the sessions of two channels start at line rate on all four ports, each first packet is stored until its end, and while a channel has an admitted packet being stored its next packets are stored behind it, so both channels can run through the buffer for thousands of cycles. The release path now drains about one beat a cycle while no live packet is due, but on seed 1 ports still overflow in the first thousand cycles, when the overflow rows of all four ports, the store writers and the reader compete for the one RAM port. The same holds for aborts at line rate on all four ports (``arb_abort_line_rate``), which fails on seeds 1 and 2. With the sessions started ahead of the traffic, as at the start of a day, no beat is lost. Since a port waiting for its channel's turn no longer holds the deferred source back, the drops are 0, 0 and 1 on seeds 1 to 3 for session starts and 0, 0 and 5 for aborts. An earlier run of the same tests on the same seeds, before the replay source changed, lost 85 beats on seed 2 for aborts, so the counts move with small changes of timing.
 * The top-level latency tail (``top_latency``, maximum 1,500 to 4,400 cycles) comes from the session starts. Every channel's first packet is provisional and stored whole, so the first packets of all 16 channels (about 512 messages) reach ``hfh_split`` together from the buffer. The message pipeline takes one message every two cycles (0.5 a cycle) against 0.39 a cycle offered, so this backlog takes at least 1,000 cycles to pass in any order and drains at only 0.11 messages a cycle, about 4,600 cycles. Packets decided meanwhile are stored behind it and leave through the deferred source, which yields to live beats, so their wait approaches the whole drain time.
 * While traffic is queued, ``hfh_split`` takes about three merged beats in four in ``top_throughput``. The limit is the message rate of ``hfh_sym`` and ``hfh_book``, not the deferred credits or the 128-bit path. A 24-byte message takes 1.5 beats of 16 bytes, so 0.5 messages a cycle is 0.75 beats a cycle. In the first 10,588 busy cycles of seed 1, 5,333 messages left ``hfh_split`` (0.50 a cycle) in 8,037 merged beats (0.76 a cycle), and ``hfh_book`` refused an update from ``hfh_sym`` in 4,093 of those cycles. The feed offers two unique streams of packets of 24 to 40 messages with 86 bytes of preamble, gap, headers and FCS each, which is 117 million messages a second per stream, 0.39 messages or 0.59 beats a cycle in all. The headroom left for a backlog is 0.11 messages a cycle (22 percent).
 * A stored packet starts on a page of its own rather than directly behind the previous one of its channel.
@@ -418,4 +427,4 @@ For the specification
 * A fill at or after ``t0 + W`` declares the hole itself with ``HOLE_DECLARED``, and the later declare command gets ``HOLE_NONE``.
 * A late abort in an old session is reported with ``HOLE_ABORT``, ``declared_now`` and the old session. It carries a token only when old-session packets were admitted after it. This follows the protocol model, which found the rule without a token unsafe.
 * A token beat has ``desc.first_seq`` at its range's lower end and ``bytes`` of zero.
-* ``hfh_split`` must report exactly the packets whose last beat is aborted, or that it finds malformed, in stream order, because reports are paired with packets by order.
+* ``hfh_split`` must report exactly the packets whose last beat is aborted, or that it finds malformed, in stream order, because reports are paired with packets by order. For a replayed packet that means a malformed message among the ``skip + count`` it frames, and never one among the trailing messages it drops.

@@ -159,7 +159,7 @@ module hfh_arb #(
   logic        [     PORTS-1:0] end_ready;
   end_req_t                     end_req            [   PORTS];
 
-  // REPLAY PORT
+  // REPLAY SOURCE
   logic                         replay_live_valid;
   logic                         replay_live_ready;
   src_beat_t                    replay_live;
@@ -206,11 +206,9 @@ module hfh_arb #(
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     hfh_arb_port #(
         .CHANNELS(CHANNELS),
-        .PORT    (port),
-        .REPLAY  (1'b0),
-        .beat_t  (pay_beat_t),
-        .info_t  (pkt_info_t),
-        .replay_t(replay_desc_t)
+        .PORT  (port),
+        .beat_t(pay_beat_t),
+        .info_t(pkt_info_t)
     ) u_port (
         .clk             (clk),
         .rst_n           (rst_n),
@@ -218,7 +216,6 @@ module hfh_arb #(
         .beat_ready      (port_ready[port]),
         .beat            (pay_beat[port]),
         .info            (pkt_info[port]),
-        .replay_desc     ('0),
         .map_write       (cfg_write),
         .map_channel     (cfg_write_channel),
         .map_template    (cfg_write_word.template_id),
@@ -251,56 +248,28 @@ module hfh_arb #(
     );
   end
 
-  // REPLAY PORT
-  // Admitted replay is trimmed to its descriptor's range by a walker of its own. The port decides
-  // locally and never stores, so its engine and buffer pins are tied off.
-  /* verilator lint_off PINCONNECTEMPTY */
-  hfh_arb_port #(
-      .CHANNELS(CHANNELS),
-      .PORT    (DEFERRED_SOURCE),
-      .REPLAY  (1'b1),
+  // REPLAY SOURCE
+  // Admitted replay goes to hfh_split whole after its header, which drops the messages outside
+  // the admitted range by count.
+  hfh_arb_replay #(
       .beat_t  (pay_beat_t),
       .info_t  (pkt_info_t),
       .replay_t(replay_desc_t)
   ) u_replay (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .beat_valid      (replay_beat_valid && alive),
-      .beat_ready      (replay_ready),
-      .beat            (replay_beat),
-      .info            ('0),
-      .replay_desc     (replay_desc),
-      .map_write       (1'b0),
-      .map_channel     ('0),
-      .map_template    ('0),
-      .templates       (templates),
-      .head_valid      (),
-      .head_ready      (1'b0),
-      .head            (),
-      .decision_valid  (1'b0),
-      .decision        ('0),
-      .serving         (serving),
-      .live_valid      (replay_live_valid),
-      .live_ready      (replay_live_ready),
-      .live            (replay_live),
-      .write_valid     (),
-      .write_ready     (1'b0),
-      .write           (),
-      .write_done_valid(1'b0),
-      .write_done      ('0),
-      .end_valid       (replay_end_valid),
-      .end_ready       (replay_end_ready),
-      .end_req         (replay_end),
-      .live_due        (),
-      .spill_valid     (),
-      .spill_ready     (1'b0),
-      .spill_row       (),
-      .fetch_valid     (),
-      .fetch_ready     (1'b0),
-      .fetch_done      (1'b0),
-      .fetch_row       ('0)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .beat_valid (replay_beat_valid && alive),
+      .beat_ready (replay_ready),
+      .beat       (replay_beat),
+      .replay_desc(replay_desc),
+      .templates  (templates),
+      .live_valid (replay_live_valid),
+      .live_ready (replay_live_ready),
+      .live       (replay_live),
+      .end_valid  (replay_end_valid),
+      .end_ready  (replay_end_ready),
+      .end_req    (replay_end)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // DECISION ENGINE
   hfh_arb_engine #(

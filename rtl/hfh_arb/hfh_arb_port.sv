@@ -2,21 +2,16 @@
 module hfh_arb_port #(
     parameter int unsigned CHANNELS = 64,
     parameter int unsigned PORT = 0,
-    parameter bit REPLAY = 1'b0,
     parameter type beat_t = hfh_pkg::pay_beat_t,
-    parameter type info_t = hfh_pkg::pkt_info_t,
-    parameter type replay_t = hfh_pkg::replay_desc_t
+    parameter type info_t = hfh_pkg::pkt_info_t
 ) (
     input logic clk,
     input logic rst_n,
 
-    // The live and the replay build each leave some of these inputs unused
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic    beat_valid,
-    output logic    beat_ready,
-    input  beat_t   beat,
-    input  info_t   info,        // live ports, with the first beat
-    input  replay_t replay_desc, // replay port, with the first beat
+    input  logic  beat_valid,
+    output logic  beat_ready,
+    input  beat_t beat,
+    input  info_t info,        // with the first beat
 
     input logic           map_write,
     input hfh_pkg::chan_t map_channel,
@@ -29,7 +24,6 @@ module hfh_arb_port #(
     output hfh_arb_pkg::head_t     head,
     input  logic                   decision_valid,
     input  hfh_arb_pkg::decision_t decision,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     input hfh_arb_pkg::ticket_t serving[CHANNELS],
 
@@ -66,11 +60,6 @@ module hfh_arb_port #(
   localparam int unsigned RECORD_COUNT_W = $clog2(RECORDS + 1);
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                         walk_valid;
-  logic                         walk_ready;
-  info_t                        walk_info;
-  logic                         replay_push_ready;
-
   logic                         item_in_valid;
   logic                         item_in_ready;
   item_t                        item_in;
@@ -99,67 +88,27 @@ module hfh_arb_port #(
   logic                         room;
   logic    [               2:0] owed;
   owing_t                       owing;
-  logic                         replay_out_valid;
-  replay_t                      replay_out;
   logic    [RECORD_COUNT_W-1:0] live_records;
   logic                         live_end;
   logic                         turn_wait;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // WALKER INPUT
-  // A replay packet's descriptor is queued at its first beat and read back with its header.
-  always_comb begin
-    walk_info = info;
-    if (REPLAY) begin
-      walk_info         = '0;
-      walk_info.channel = replay_desc.channel;
-      walk_info.line    = replay_desc.epoch;
-      walk_info.stamp   = replay_desc.stamp;
-    end
-  end
-
-  assign walk_valid = beat_valid && (!REPLAY || !beat.first || replay_push_ready);
-  assign beat_ready = walk_ready && (!REPLAY || !beat.first || replay_push_ready);
-
-  if (REPLAY) begin : g_replay_queue
-    hfh_fifo #(
-        .item_t(replay_t),
-        .DEPTH (2)
-    ) u_descs (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (1'b0),
-        .in_valid (beat_valid && beat_ready && beat.first),
-        .in_ready (replay_push_ready),
-        .in_item  (replay_desc),
-        .out_valid(replay_out_valid),
-        .out_ready(walk_head_valid && walk_head_ready),
-        .out_item (replay_out),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .count    ()
-        /* verilator lint_on PINCONNECTEMPTY */
-    );
-  end else begin : g_no_replay_queue
-    assign replay_push_ready = 1'b1;
-    assign replay_out_valid  = 1'b0;
-    assign replay_out        = '0;
-  end
-
+  // WALKER
   hfh_arb_walker #(
       .CHANNELS(CHANNELS),
-      .DIRECT  (REPLAY),
+      .DIRECT  (1'b0),
       .beat_t  (beat_t),
       .info_t  (info_t)
   ) u_walker (
       .clk            (clk),
       .rst_n          (rst_n),
-      .beat_valid     (walk_valid),
-      .beat_ready     (walk_ready),
+      .beat_valid     (beat_valid),
+      .beat_ready     (beat_ready),
       .beat           (beat),
-      .info           (walk_info),
-      .info_limit     (!REPLAY),
-      .direct_template(replay_desc.template_id),
-      .map_write      (map_write && !REPLAY),
+      .info           (info),
+      .info_limit     (1'b1),
+      .direct_template('0),
+      .map_write      (map_write),
       .map_channel    (map_channel),
       .map_template   (map_template),
       .templates      (templates),
@@ -221,75 +170,34 @@ module hfh_arb_port #(
     end
   end
 
-  if (REPLAY) begin : g_local_decision
-    decision_t local_decision;
+  // One header is decided at a time per port, after any end operation it may depend on
+  assign head_valid      = walk_head_valid && room && (pending_count == '0) && (owed == '0);
+  assign head            = walk_head;
+  assign walk_head_ready = head_ready && room && (pending_count == '0) && (owed == '0);
 
-    always_comb begin
-      seq_t packet_end;
-      seq_t admit_end;
-      seq_t lo;
-      seq_t hi;
-      packet_end = walk_head.seq + seq_t'(walk_head.count);
-      admit_end = replay_out.first_seq + seq_t'(replay_out.count);
-      lo = (replay_out.first_seq > walk_head.seq) ? replay_out.first_seq : walk_head.seq;
-      hi = (admit_end < packet_end) ? admit_end : packet_end;
-      local_decision = '0;
-      local_decision.template_id = replay_out.template_id;
-      local_decision.venue = replay_out.venue;
-      local_decision.key_kind = replay_out.key_kind;
-      local_decision.every_change = replay_out.every_change;
-      if (!walk_head.runt && hi > lo) begin
-        local_decision.plan       = PLAN_LIVE;
-        local_decision.keep_first = msg_num_t'(lo - walk_head.seq) + 1'b1;
-        local_decision.keep_count = count_t'(hi - lo);
-        local_decision.first_seq  = lo;
-      end
-    end
+  hfh_fifo #(
+      .item_t(head_t),
+      .DEPTH (2)
+  ) u_pending (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (head_valid && head_ready),
+      .in_ready (pending_in_ready),
+      .in_item  (walk_head),
+      .out_valid(pending_out_valid),
+      .out_ready(decision_valid),
+      .out_item (pending_head),
+      .count    (pending_count)
+  );
 
-    assign head_valid = 1'b0;
-    assign head = '0;
-    assign walk_head_ready = record_in_ready && replay_out_valid;
-    assign record_in_valid = walk_head_valid && replay_out_valid;
-    assign record_in = '{
-            channel: walk_head.channel,
-            line: walk_head.line,
-            stamp: walk_head.stamp,
-            decision: local_decision
-        };
-    assign pending_count = '0;
-    assign pending_in_ready = 1'b1;
-    assign pending_out_valid = 1'b0;
-    assign pending_head = '0;
-  end else begin : g_engine_decision
-    // One header is decided at a time per port, after any end operation it may depend on
-    assign head_valid      = walk_head_valid && room && (pending_count == '0) && (owed == '0);
-    assign head            = walk_head;
-    assign walk_head_ready = head_ready && room && (pending_count == '0) && (owed == '0);
-
-    hfh_fifo #(
-        .item_t(head_t),
-        .DEPTH (2)
-    ) u_pending (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (1'b0),
-        .in_valid (head_valid && head_ready),
-        .in_ready (pending_in_ready),
-        .in_item  (walk_head),
-        .out_valid(pending_out_valid),
-        .out_ready(decision_valid),
-        .out_item (pending_head),
-        .count    (pending_count)
-    );
-
-    assign record_in_valid = decision_valid;
-    assign record_in = '{
-            channel: pending_head.channel,
-            line: pending_head.line,
-            stamp: pending_head.stamp,
-            decision: decision
-        };
-  end
+  assign record_in_valid = decision_valid;
+  assign record_in = '{
+          channel: pending_head.channel,
+          line: pending_head.line,
+          stamp: pending_head.stamp,
+          decision: decision
+      };
 
   hfh_fifo #(
       .item_t(packet_t),
@@ -322,14 +230,13 @@ module hfh_arb_port #(
 
   // A packet waiting for its channel's turn holds back everything behind it on the port, and its
   // turn comes from another source, so the port is not counted meanwhile.
-  assign live_due = !REPLAY && !turn_wait &&
+  assign live_due = !turn_wait &&
       (head_valid || (pending_count != '0) || (live_records != '0));
 
   // TRIM AND PACK
   hfh_arb_trim #(
       .CHANNELS(CHANNELS),
-      .PORT    (PORT),
-      .REPLAY  (REPLAY)
+      .PORT    (PORT)
   ) u_trim (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -361,15 +268,15 @@ module hfh_arb_port #(
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
-  assert property (@(posedge clk) disable iff (!rst_n) decision_valid |-> pending_out_valid || REPLAY)
+  assert property (@(posedge clk) disable iff (!rst_n) decision_valid |-> pending_out_valid)
   else $error("hfh_arb_port: decision without a pending header");
   assert property (@(posedge clk) disable iff (!rst_n) record_in_valid |-> record_in_ready)
   else $error("hfh_arb_port: packet record refused");
-  assert property (@(posedge clk) disable iff (!rst_n) head_valid && head_ready |-> pending_in_ready || REPLAY)
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid && head_ready |-> pending_in_ready)
   else $error("hfh_arb_port: pending headers overflow");
   assert property (@(posedge clk) disable iff (!rst_n) owed != 3'h7)
   else $error("hfh_arb_port: owed end operations overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) live_end |-> live_records != '0 || REPLAY)
+  assert property (@(posedge clk) disable iff (!rst_n) live_end |-> live_records != '0)
   else $error("hfh_arb_port: admitted packet ended without its record");
 `endif
 

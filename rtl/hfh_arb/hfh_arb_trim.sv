@@ -1,8 +1,7 @@
 // Trim and pack of one port: keeps the decided messages and packs them into 128-bit beats.
 module hfh_arb_trim #(
     parameter int unsigned CHANNELS = 64,
-    parameter int unsigned PORT = 0,
-    parameter bit REPLAY = 1'b0  // the replay port: origin REPLAY, the line bit is the epoch
+    parameter int unsigned PORT = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -196,7 +195,7 @@ module hfh_arb_trim #(
     if (need_sink) begin
       if (cur.decision.plan == PLAN_STORE) begin
         sink_next = SINK_BUFFER;
-      end else if (REPLAY || turn) begin
+      end else if (turn) begin
         sink_next = SINK_MERGE;
       end
     end
@@ -225,8 +224,7 @@ module hfh_arb_trim #(
     desc.venue = cur.decision.venue;
     desc.key_kind = cur.decision.key_kind;
     desc.every_change = cur.decision.every_change;
-    desc.origin = REPLAY ? ORIGIN_REPLAY : (cur.line ? ORIGIN_B : ORIGIN_A);
-    desc.epoch = REPLAY ? cur.line : 1'b0;
+    desc.origin = cur.line ? ORIGIN_B : ORIGIN_A;
     desc.first_seq = cur.decision.first_seq;
     desc.count = cur.decision.keep_count;
     desc.stamp = cur.stamp;
@@ -275,7 +273,7 @@ module hfh_arb_trim #(
             emit                   = 1'b1;
             emit_beat.beat.last    = 1'b1;
             emit_beat.beat.aborted = item.aborted;
-            emit_beat.advance      = !REPLAY;
+            emit_beat.advance      = 1'b1;
             emit_beat.reported     = expect_report;
             if (total > 6'd16) begin
               // The remainder follows in the next cycle
@@ -323,7 +321,7 @@ module hfh_arb_trim #(
           emit_beat.beat.first   = 1'b0;
           emit_beat.beat.last    = 1'b1;
           emit_beat.beat.aborted = flush_aborted_q;
-          emit_beat.advance      = !REPLAY;
+          emit_beat.advance      = 1'b1;
           emit_beat.reported     = flush_expect_q;
           state_next             = (packet_q.decision.plan == PLAN_STORE) ? STATE_DONE : STATE_BODY;
         end
@@ -349,7 +347,7 @@ module hfh_arb_trim #(
     if (!rst_n) begin
       turn_wait <= 1'b0;
     end else begin
-      turn_wait <= !REPLAY && item_valid && (state == STATE_BODY) && (!opening || packet_valid) &&
+      turn_wait <= item_valid && (state == STATE_BODY) && (!opening || packet_valid) &&
           need_sink && (cur.decision.plan == PLAN_LIVE) && !turn;
     end
   end

@@ -26,6 +26,7 @@ module arb_split_model (
     bit           epoch;
     longint       first;
     longint       seq;
+    int           skip;
     int           left;
     bit           bad;
     bit           delivered;
@@ -130,6 +131,11 @@ module arb_split_model (
       msg.push_back(x.bytes.pop_front());
     end
     contexts[source].bytes = x.bytes;
+    // Messages before the first admitted one are framed and dropped
+    if (x.skip > 0) begin
+      contexts[source].skip = x.skip - 1;
+      return;
+    end
     case (kind)
       0: seq = read_be(msg, 2, 8);
       1: seq = read_le(msg, 2, 8);
@@ -168,7 +174,7 @@ module arb_split_model (
   function automatic void frame_messages(input int source);
     int length;
     forever begin
-      if (contexts[source].bad || contexts[source].left == 0) begin
+      if (contexts[source].bad || (contexts[source].left == 0 && contexts[source].skip == 0)) begin
         return;
       end
       length = head_length(template_kind[contexts[source].channel], contexts[source].bytes);
@@ -221,6 +227,7 @@ module arb_split_model (
       contexts[source].epoch     = beat.desc.epoch;
       contexts[source].first     = longint'(beat.desc.first_seq);
       contexts[source].seq       = longint'(beat.desc.first_seq);
+      contexts[source].skip      = int'(beat.desc.skip);
       contexts[source].left      = int'(beat.desc.count);
       contexts[source].bad       = 0;
       contexts[source].delivered = 0;
@@ -232,11 +239,17 @@ module arb_split_model (
     end
     // The aborted beat itself is never framed
     if (!(beat.last && beat.aborted)) begin
-      for (int i = 0; i < int'(beat.bytes); i++) begin
+      if (beat.lead != '0 && !beat.first) begin
+        $display("SPLIT ERROR: source %0d lead %0d on a beat that does not open its packet", source,
+                 beat.lead);
+        errors++;
+      end
+      for (int i = int'(beat.lead); i < int'(beat.bytes); i++) begin
         contexts[source].bytes.push_back(beat.data[8*i+:8]);
       end
       frame_messages(source);
     end
+    // A replayed packet comes whole, so bytes after its admitted messages are dropped
     if (beat.last) begin
       if (beat.aborted || contexts[source].left != 0 || contexts[source].bad) begin
         abort_rpt_t r;
@@ -248,7 +261,8 @@ module arb_split_model (
         r.delivered_any = contexts[source].delivered;
         r.malformed     = !beat.aborted;
         reports.push_back(r);
-      end else if (contexts[source].bytes.size() != 0) begin
+      end else if (contexts[source].bytes.size() != 0 &&
+                   contexts[source].origin != ORIGIN_REPLAY) begin
         $display("SPLIT ERROR: source %0d channel %0d packet ends with %0d stray bytes", source,
                  contexts[source].channel, contexts[source].bytes.size());
         errors++;
