@@ -45,10 +45,10 @@ module hfh_book #(
     input  logic           marker_credit,
     output logic           rec_valid,
     output rec_t           rec,
-    output logic           rec_epoch,             // with a marker, E[c] as its token left it
+    output logic           rec_epoch,              // with a marker, E[c] as its token left it
     output logic           dirty_push_valid,
     output hfh_pkg::inst_t dirty_push_instrument,
-    output logic           conflate_valid,        // a record was due and is held back
+    output logic           conflate_valid,         // a record was due and is held back
 
     // Per-channel flags for host reads of CHAN_STATE
     output logic [hfh_pkg::MAX_CHANNELS-1:0] chan_epoch,
@@ -67,6 +67,11 @@ module hfh_book #(
   localparam int unsigned ADDR_W = (CFG.instruments > 1) ? $clog2(CFG.instruments) : 1;
   localparam inst_t LAST_INSTRUMENT = inst_t'(CFG.instruments - 1);
   localparam int unsigned CONS_W = $bits(cons_entry_t);
+  localparam int unsigned COLUMN_W = hfh_ram_pkg::MACROS[0].width;
+  localparam int unsigned MAIN_W = (VENUE_ENTRY_W / COLUMN_W) * COLUMN_W;
+  localparam int unsigned SPILL_W = VENUE_ENTRY_W - MAIN_W;  // per venue, in the shared bank
+  localparam int unsigned SHARED_W = CFG.venues * SPILL_W;
+  localparam int unsigned SHARED_MUX_BITS = 64;  // keeps a 32-row macro stack off the shared bank
 
   logic                        read_cycle;  // banks are read in this cycle and written in the next
   logic                        read_busy;
@@ -94,8 +99,8 @@ module hfh_book #(
   logic         [  VENUES-1:0] write_mask;
   logic         [  VENUES-1:0] live_bid;
   logic         [  VENUES-1:0] live_ask;
-  node_t        [  VENUES-1:0] bid_leaves;
-  node_t        [  VENUES-1:0] ask_leaves;
+  logic         [  VENUES-1:0] bid_quoted;
+  logic         [  VENUES-1:0] ask_quoted;
   logic         [  VENUES-1:0] stale_venues;
   logic                        taken;
   logic                        dropped;
@@ -206,24 +211,52 @@ module hfh_book #(
   );
 
   // VENUE BANKS
+  // Each venue bank holds the whole macro columns of its entries. The bits left over of every
+  // venue sit side by side in one shared bank, which is read with the venue banks and written
+  // whole whenever any venue of the instrument changes. Unwritten venues write back the row the
+  // merge saw, which forwarding keeps current.
+  logic                venue_read;
+  logic                shared_write;
+  logic [SHARED_W-1:0] shared_wdata;
+  logic [SHARED_W-1:0] shared_rdata;
+
+  assign venue_read   = read_cycle && granted_has_instrument;
+  assign shared_write = !read_cycle && (venue_write_mask != '0);
+
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_bank
     if (venue < CFG.venues) begin : g_used
       hfh_ram_sp #(
           .DEPTH(CFG.instruments),
-          .WIDTH(VENUE_ENTRY_W)
+          .WIDTH(MAIN_W)
       ) u_ram (
           .clk   (clk),
           .enable(read_cycle ? granted_has_instrument : venue_write_mask[venue]),
           .write (!read_cycle),
           .addr  (read_cycle ? granted.instrument[ADDR_W-1:0] :
                                venue_write_instrument[ADDR_W-1:0]),
-          .wdata (venue_write_entries[venue]),
-          .rdata (bank_entries[venue])
+          .wdata (venue_write_entries[venue][VENUE_ENTRY_W-1:SPILL_W]),
+          .rdata (bank_entries[venue][VENUE_ENTRY_W-1:SPILL_W])
       );
+
+      assign shared_wdata[venue*SPILL_W+:SPILL_W] = venue_write_entries[venue][SPILL_W-1:0];
+      assign bank_entries[venue][SPILL_W-1:0] = shared_rdata[venue*SPILL_W+:SPILL_W];
     end else begin : g_absent
       assign bank_entries[venue] = reset_entry();
     end
   end
+
+  hfh_ram_sp #(
+      .DEPTH   (CFG.instruments),
+      .WIDTH   (SHARED_W),
+      .MUX_BITS(SHARED_MUX_BITS)
+  ) u_shared_ram (
+      .clk   (clk),
+      .enable(venue_read || shared_write),
+      .write (!read_cycle),
+      .addr  (read_cycle ? granted.instrument[ADDR_W-1:0] : venue_write_instrument[ADDR_W-1:0]),
+      .wdata (shared_wdata),
+      .rdata (shared_rdata)
+  );
 
   // READ AND MERGE SLOT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -237,10 +270,11 @@ module hfh_book #(
   always_ff @(posedge clk) begin
     if (read_cycle) begin
       early_op <= granted;
-    end else begin
-      merge_entries <= read_entries;
     end
   end
+
+  // The merge reads the bank outputs directly, two cycles after the read
+  assign merge_entries = read_entries;
 
   assign early_has_instrument = early_valid && has_instrument(
       early_op.kind, early_op.update.action
@@ -260,8 +294,8 @@ module hfh_book #(
       .write_mask    (write_mask),
       .live_bid      (live_bid),
       .live_ask      (live_ask),
-      .bid_leaves    (bid_leaves),
-      .ask_leaves    (ask_leaves),
+      .bid_quoted    (bid_quoted),
+      .ask_quoted    (ask_quoted),
       .stale_venues  (stale_venues),
       .taken         (taken),
       .dropped       (dropped),
@@ -271,8 +305,8 @@ module hfh_book #(
   // EPOCHS
   assign chan_epoch       = epoch;
   assign chan_merge_stale = merge_stale;
-  assign token_valid   = read_cycle && merge_token;
-  assign message_valid = read_cycle && early_valid && taken;
+  assign token_valid      = read_cycle && merge_token;
+  assign message_valid    = read_cycle && early_valid && taken;
 
   hfh_book_epoch #(
       .CFG         (CFG),
@@ -299,6 +333,7 @@ module hfh_book #(
   hfh_book_hazard u_hazard (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .read_cycle            (read_cycle),
       .read_valid            (read_cycle && granted_has_instrument),
       .read_instrument       (granted.instrument),
       .merge_valid           (merge_valid),
@@ -306,7 +341,6 @@ module hfh_book #(
       .merge_write_mask      (write_mask),
       .merge_entries         (entries_next),
       .bank_entries          (bank_entries),
-      .entries_instrument    (early_op.instrument),
       .entries               (read_entries),
       .venue_write_mask      (venue_write_mask),
       .venue_write_instrument(venue_write_instrument),
@@ -318,7 +352,6 @@ module hfh_book #(
       .result_instrument     (late_op.instrument),
       .result_entry          (cons_next),
       .bank_cons             (bank_cons),
-      .cons_instrument       (late_op.instrument),
       .cons                  (read_cons),
       .cons_write            (cons_write),
       .cons_write_instrument (cons_write_instrument),
@@ -329,17 +362,21 @@ module hfh_book #(
   hfh_book_tree #(
       .ASK(1'b0)
   ) u_bid_tree (
-      .clk   (clk),
-      .leaves(bid_leaves),
-      .best  (bid_best)
+      .clk       (clk),
+      .read_cycle(read_cycle),
+      .quoted    (bid_quoted),
+      .entries   (venue_write_entries),
+      .best      (bid_best)
   );
 
   hfh_book_tree #(
       .ASK(1'b1)
   ) u_ask_tree (
-      .clk   (clk),
-      .leaves(ask_leaves),
-      .best  (ask_best)
+      .clk       (clk),
+      .read_cycle(read_cycle),
+      .quoted    (ask_quoted),
+      .entries   (venue_write_entries),
+      .best      (ask_best)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -373,10 +410,12 @@ module hfh_book #(
           stale_venues: stale_venues
       };
       late_op <= middle_op;
-    end else begin
-      stored <= read_cons;
     end
   end
+
+  // Like the venue entries, the consolidated entry is taken from the bank output in the result
+  // cycle, two cycles after its read
+  assign stored = read_cons;
 
   hfh_ram_sp #(
       .DEPTH(CFG.instruments),
@@ -501,14 +540,17 @@ module hfh_book #(
       rec <= rec_next;
       rec_epoch <= late_op.epoch;
       dirty_push_instrument <= late_op.instrument;
-      book_read_rsp <= '{
+    end
+  end
+
+  // The response is read in the cycle of book_read_done. A read writes nothing, so the entry
+  // its result left for the consolidated write is the stored one.
+  assign book_read_rsp = '{
           entry: read_entry,
           live_bid: read_live_bid,
           live_ask: read_live_ask,
-          cons: stored
+          cons: cons_write_entry
       };
-    end
-  end
 
   // HOST READ
   always_ff @(posedge clk) begin

@@ -95,13 +95,12 @@ module hfh_out #(
           reason: rec.reason
       };
 
-  hfh_fifo #(
+  hfh_out_records #(
       .item_t(record_entry_t),
       .DEPTH (RECORD_SLOTS)
   ) u_records (
       .clk      (clk),
       .rst_n    (rst_n),
-      .flush    (1'b0),
       .in_valid (record_in),
       .in_ready (record_room),
       .in_item  (record_entry),
@@ -123,7 +122,8 @@ module hfh_out #(
 
   hfh_fifo #(
       .item_t(marker_t),
-      .DEPTH (MARKER_SLOTS)
+      .DEPTH (MARKER_SLOTS),
+      .IN_RAM(1'b1)
   ) u_markers (
       .clk      (clk),
       .rst_n    (rst_n),
