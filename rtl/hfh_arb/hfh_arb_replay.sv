@@ -33,7 +33,8 @@ module hfh_arb_replay #(
   replay_t                   desc_q;
   logic      [          3:0] start_beat_q;  // first beat holding a message byte
   logic      [          3:0] lead_q;
-  logic      [   WORD_W-1:0] word_q;
+  logic      [   WORD_W-1:0] word_q;  // stops counting past the header
+  logic                      upper_q;  // the next word is the upper half of a beat
   logic                      sent_q;  // the first beat has been cut
   logic      [RX_DATA_W-1:0] low_q;  // lower half of the beat being cut
   logic      [          3:0] low_bytes_q;
@@ -45,6 +46,7 @@ module hfh_arb_replay #(
   logic      [          3:0] start_beat;
   logic      [          3:0] lead;
   logic      [   WORD_W-1:0] word;
+  logic                      upper;
   logic                      sent;
   logic      [          3:0] word_bytes;
   logic                      empty;
@@ -120,6 +122,7 @@ module hfh_arb_replay #(
       start_beat_q;
   assign lead = beat.first ? templates[replay_desc.template_id].header_bytes[3:0] : lead_q;
   assign word = beat.first ? '0 : word_q;
+  assign upper = beat.first ? 1'b0 : upper_q;
   assign sent = beat.first ? 1'b0 : sent_q;
 
   always_comb begin
@@ -165,7 +168,7 @@ module hfh_arb_replay #(
     emit_beat.beat.desc.stamp        = desc.stamp;
     emit                             = 1'b0;
     if (take && !dropped && !runt) begin
-      if (word[0]) begin
+      if (upper) begin
         emit = 1'b1;
         emit_beat.beat.data = {beat.data, low_q};
         emit_beat.beat.bytes = 5'd8 + 5'(word_bytes);
@@ -186,10 +189,12 @@ module hfh_arb_replay #(
       closing_q <= 1'b0;
       sent_q    <= 1'b0;
       word_q    <= '0;
+      upper_q   <= 1'b0;
     end else begin
       if (take) begin
-        open_q <= !beat.last;
-        sent_q <= sent || emit;
+        open_q  <= !beat.last;
+        sent_q  <= sent || emit;
+        upper_q <= !upper;
         if (word != '1) begin
           word_q <= word + 1'b1;
         end
@@ -208,7 +213,7 @@ module hfh_arb_replay #(
       start_beat_q <= start_beat;
       lead_q       <= lead;
     end
-    if (take && !word[0]) begin
+    if (take && !upper) begin
       low_q       <= beat.data;
       low_bytes_q <= word_bytes;
     end
