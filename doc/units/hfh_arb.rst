@@ -378,7 +378,7 @@ The testbench ``tb_hfh_arb`` drives the four ports with models that send frames 
    * - ``arb_window_edge``
      - a fill in ``t0 + W - 1`` fills, one in ``t0 + W`` finds the hole declared
    * - ``arb_replay``
-     - admitted replay on the deferred source, with skipped messages before the admitted range and trailing ones after it
+     - admitted replay on the deferred source, with skipped messages before the admitted range and trailing ones after it, in packets of 500 and 1,100 bytes
    * - ``arb_cap_starvation``
      - finding 13: one channel held in a hole at line rate reaches its cap while two others wait and spill
    * - ``arb_trim_line_rate``
@@ -402,7 +402,7 @@ The testbench ``tb_hfh_arb`` drives the four ports with models that send frames 
    * - Command
      - Result
    * - ``make unit-hfh_arb`` (seeds 1, 2, 3)
-     - PASS, 28 tests. ``arb_session_start_line_rate`` and ``arb_abort_line_rate`` fail on seed 3 (1 and 5 beats lost at ingress). Both are listed as known failures.
+     - PASS, 28 tests. ``arb_session_start_line_rate`` fails on seed 3 (1 beat lost at ingress) and ``arb_abort_line_rate`` on seeds 1, 2 and 3 (1, 1 and 4 beats). Both are listed as known failures.
    * - seeds 4 to 12
      - not run since the release path changed
 
@@ -411,7 +411,7 @@ Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the
 Known issues
 ============
 
-* When the sessions of two channels start at line rate on all four ports, each first packet is stored until its end, and while a channel has an admitted packet being stored its next packets are stored behind it, so both channels can run through the buffer for thousands of cycles. The release path now drains about one beat a cycle while no live packet is due, but on seed 1 ports still overflow in the first thousand cycles, when the overflow rows of all four ports, the store writers and the reader compete for the one RAM port. The same holds for aborts at line rate on all four ports (``arb_abort_line_rate``), which fails on seeds 1 and 2. With the sessions started ahead of the traffic, as at the start of a day, no beat is lost. Since a port waiting for its channel's turn no longer holds the deferred source back, the drops are 0, 0 and 1 on seeds 1 to 3 for session starts and 0, 0 and 5 for aborts. An earlier run of the same tests on the same seeds, before the replay source changed, lost 85 beats on seed 2 for aborts, so the counts move with small changes of timing.
+* When the sessions of two channels start at line rate on all four ports, each first packet is stored until its end, and while a channel has an admitted packet being stored its next packets are stored behind it, so both channels can run through the buffer for thousands of cycles. The release path now drains about one beat a cycle while no live packet is due, but on seed 1 ports still overflow in the first thousand cycles, when the overflow rows of all four ports, the store writers and the reader compete for the one RAM port. The same holds for aborts at line rate on all four ports (``arb_abort_line_rate``), which fails on seeds 1 and 2. With the sessions started ahead of the traffic, as at the start of a day, no beat is lost. Since a port waiting for its channel's turn no longer holds the deferred source back, the drops are 0, 0 and 1 on seeds 1 to 3 for session starts and 1, 1 and 4 for aborts. Runs of the same tests on the same seeds with slightly different timing earlier in the run lost up to 85 beats for aborts, so the counts move with small changes of timing.
 * The top-level latency tail (``top_latency``, maximum 1,500 to 4,400 cycles) comes from the session starts. Every channel's first packet is provisional and stored whole, so the first packets of all 16 channels (about 512 messages) reach ``hfh_split`` together from the buffer. The message pipeline takes one message every two cycles (0.5 a cycle) against 0.39 a cycle offered, so this backlog takes at least 1,000 cycles to pass in any order and drains at only 0.11 messages a cycle, about 4,600 cycles. Packets decided meanwhile are stored behind it and leave through the deferred source, which yields to live beats, so their wait approaches the whole drain time.
 * While traffic is queued, ``hfh_split`` takes about three merged beats in four in ``top_throughput``. The limit is the message rate of ``hfh_sym`` and ``hfh_book``, not the deferred credits or the 128-bit path. A 24-byte message takes 1.5 beats of 16 bytes, so 0.5 messages a cycle is 0.75 beats a cycle. In the first 10,588 busy cycles of seed 1, 5,333 messages left ``hfh_split`` (0.50 a cycle) in 8,037 merged beats (0.76 a cycle), and ``hfh_book`` refused an update from ``hfh_sym`` in 4,093 of those cycles. The feed offers two unique streams of packets of 24 to 40 messages with 86 bytes of preamble, gap, headers and FCS each, which is 117 million messages a second per stream, 0.39 messages or 0.59 beats a cycle in all. The headroom left for a backlog is 0.11 messages a cycle (22 percent).
 * A stored packet starts on a page of its own rather than directly behind the previous one of its channel.

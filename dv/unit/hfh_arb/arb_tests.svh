@@ -502,8 +502,15 @@ task automatic arb_replay();
         stamp: 64'd0, key_kind: KEY_LOCATE, default: '0};
   u_replay_bfm.push_replay(f, d);
   drain();
-  for (longint s = 45; s < 65; s++) begin
-    if (u_split.replay_seen[26].exists(s) != (s >= 50 && s < 60)) begin
+
+  // A packet of 1,100 bytes, well past the 63 words a header can span
+  f = make_frame(26, 1'b0, 0, 0, 45);
+  d = '{channel: chan_t'(26), epoch: 1'b1, first_seq: 64'd20, skip: 16'd20, count: 16'd20,
+        stamp: 64'd0, key_kind: KEY_LOCATE, default: '0};
+  u_replay_bfm.push_replay(f, d);
+  drain();
+  for (longint s = 0; s < 65; s++) begin
+    if (u_split.replay_seen[26].exists(s) != ((s >= 50 && s < 60) || (s >= 20 && s < 40))) begin
       $display("arb_replay: sequence %0d replayed %0d", s, u_split.replay_seen[26].exists(s));
       errors++;
     end
