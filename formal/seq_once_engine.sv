@@ -176,6 +176,7 @@ module seq_once_engine #(
   logic                                   hole_take;
   logic                                   hole_arms;
   logic                                   hole_stops;
+  logic         [              15:0]      window_late;
 
   // Session tokens are never reported sent. A packet ticketed before a session token holds its
   // channel until its abort is handled, so the token cannot have left when that report is judged.
@@ -234,6 +235,11 @@ module seq_once_engine #(
   assign hole_stops = hole_take && ((hole_evt.kind == HOLE_FILLED) ||
       (hole_evt.kind == HOLE_DECLARED) || (hole_evt.kind == HOLE_SESSION && hole_evt.token_sent));
 
+  // The timer takes the window a cycle after the arm, as from the gap unit's register file
+  always_ff @(posedge clk) begin
+    window_late <= chan_cfg[hole_evt.channel].wait_window;
+  end
+
   hfh_gap_timer #(
       .CFG(CFG)
   ) u_timer (
@@ -242,8 +248,9 @@ module seq_once_engine #(
       .hole_arms        (hole_arms),
       .hole_stops       (hole_stops),
       .hole_channel_id  (hole_evt.channel[0]),
-      .hole_window      (chan_cfg[hole_evt.channel].wait_window),
+      .hole_short       (chan_cfg[hole_evt.channel].wait_window <= 16'd1),
       .hole_id          (hole_evt.hole_id),
+      .window_late      (window_late),
       .declare_room     (room || quiet),
       .declare_cmd_valid(declare_cmd_valid),
       .declare_cmd_ready(declare_cmd_ready),

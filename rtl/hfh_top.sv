@@ -265,7 +265,8 @@ module hfh_top #(
   ) u_gap (
       .clk              (clk),
       .rst_n            (rst_n),
-      .chan_cfg         (chan_cfg[0:CFG.channels-1]),
+      .chan_cfg_wr_valid(chan_cfg_wr_valid),
+      .chan_cfg_wr      (chan_cfg_wr),
       .templates        (templates[0:CFG.templates-1]),
       .chan_epoch       (chan_epoch),
       .ptp_time         (ptp_time),

@@ -6,5 +6,3 @@ lint_off -rule UNUSEDPARAM -file "*rtl/lib/hfh_ram_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/lib/hfh_ram_pkg.sv"
 // Assertions disable on the reset level, which Verilator counts as a synchronous use of the async reset
 lint_off -rule SYNCASYNCNET
-// The configuration broadcast has no reader until hfh_arb and hfh_gap keep their own copies
-lint_off -rule UNUSEDSIGNAL -file "*rtl/hfh_top.sv" -match "*chan_cfg_wr*"

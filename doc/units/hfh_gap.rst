@@ -2,23 +2,35 @@
 hfh_gap
 =======
 
-The gap unit runs one wait timer per channel, turns token outcomes into events, keeps the gap records, admits replay at each record's frontier and owns the event stream. It has four parts:
+The gap unit runs one wait timer per channel, turns token outcomes into events, keeps the gap records, admits replay at each record's frontier and owns the event stream. It has five parts:
 
+* a copy of the channel configuration it reads, in a register file written from the ``hfh_csr`` broadcast (``hfh_gap_cfg``),
 * the timers, 64 deadlines in flops compared against a free-running count,
 * a token table and an outcome queue, which pair each outcome with the hole event that announced its token,
 * a record engine, one operation at a time over the record RAM, which also pushes every event (``hfh_gap_engine`` chooses the operation and steps through it, ``hfh_gap_step`` gives the RAM access, event and replay answer of each state),
 * the replay port, which holds a packet's header, asks the engine for a decision and forwards or drops the packet.
+
+Configuration
+=============
+
+Every ``chan_cfg_wr_valid`` pulse writes the channel's ``enable``, ``replay_on``, ``template_id``, ``venue``, ``key_kind``, ``every_change``, ``wait_window`` and ``recovery_timeout`` into one 58-bit word of a 64-word register file. Two flags per channel sit beside it in flops, a window of 0 or 1 and a nonzero timeout, because the timer and the timeout walk need them in the cycle they decide. Both flags reset to clear, so a hole that arrives before the broadcast has reached its channel is declared late, never early. The register file is not reset.
+
+The register file has one read port. The timer reads the window of a hole it arms, in the cycle it takes the hole event. The engine reads ``replay_on`` before an outcome's announcements and ``recovery_timeout`` before a timeout check, and the replay port reads its packet's channel before it collects the header. The timer has the port first, then the engine, then the replay port, and a reader that is refused waits in its state.
+
+A write applies to the next read of its channel. The replay port reads the configuration once per packet, so a packet is judged and described by the configuration it found at its first beat.
 
 Wait timers
 ===========
 
 A hole's window starts in the cycle ``t0`` in which ``hfh_gap`` accepts the ``HOLE_OPEN`` event, or a ``HOLE_ABORT`` that is not declared at once and has a non-empty range. The unit stores ``t0 + W`` (16 bits) for the channel and compares it with a count that runs one cycle ahead, so the channel is found due at the end of cycle ``t0 + W - 1``.
 
-* The declare command for the channel is offered from cycle ``t0 + W``. A window of 0 or 1 offers it in cycle ``t0 + 1``.
+``W`` arrives from the register file in cycle ``t0 + 1``, and the deadline is written then. A window of 0 or 1 is known from its flag in cycle ``t0``, and a window of 2 is found due in cycle ``t0 + 1`` directly, so every window keeps its exact offer cycle. A hole event of the same channel in cycle ``t0 + 1`` replaces the pending deadline write.
+
+* The declare command for the channel is offered from cycle ``t0 + W``. A window of 0 or 1 offers it in cycle ``t0 + 1`` when no other channel is offered then.
 * The timer keeps the name of the hole it runs for (``hole_id``, the cycle the hole opened in ``hfh_arb``) and sends it with the command. ``hfh_arb`` declares only the hole a command names, so a command taken after the hole filled declares nothing, even if a new hole opened behind the fill.
 * A ``HOLE_FILLED``, ``HOLE_DECLARED`` or token-carrying ``HOLE_SESSION`` of the channel accepted in a cycle before ``t0 + W`` stops the timer, and no command is offered. Accepted in cycle ``t0 + W`` or later, it withdraws the offer if ``hfh_arb`` has not taken it yet. A new ``HOLE_OPEN`` of the channel also withdraws a pending offer and restarts the window.
 * Hole events without a token (``HOLE_OPEN``, ``HOLE_FILLED``, ``HOLE_NONE``) are accepted in the cycle they are offered, so ``t0`` is the cycle in which ``hfh_arb`` presents the event whenever no token event is waiting ahead of it.
-* One command is offered at a time. When several channels are due, they are offered in channel order starting after the last channel offered, so a channel can be offered later than ``t0 + W`` but never earlier.
+* One command is offered at a time. When several channels are due, they are offered in channel order starting after the last channel offered, so a channel can be offered later than ``t0 + W`` but never earlier. The search for the next offer leaves out the hole event of the same cycle to keep the path short, and a pick of that event's channel waits a cycle.
 * An offer also waits for a free token slot and seven free event slots, so with the event sink held off a declaration waits instead of owing events it has no room for.
 
 ``hfh_arb`` decides fills against its own ``t0`` and ``W``, so a command that reaches it late still gives the exact outcome of the wait-window rule.
@@ -29,6 +41,8 @@ Tokens and outcomes
 A hole event with ``token_sent`` set (``HOLE_DECLARED``, ``HOLE_ABORT``, ``HOLE_SESSION``) takes a slot of the 8-entry token table and waits while none is free. From that cycle until the token's outcome has been processed, a replay packet of the channel waits at the port.
 
 Outcomes from ``hfh_out`` enter a 4-entry queue and are taken while it has room. The engine serves the oldest queued outcome whose channel has a token in the table, and pairs it with that channel's oldest token. Outcomes and tokens of one channel are therefore paired in order, and an outcome that arrives before its hole event does not hold up other channels.
+
+The token words are kept in a register file, and only the channel, age and valid bit of each slot are flops. The search for a pair runs in an idle engine cycle and reads the token's word, and both are registered. The engine starts the outcome from the registered pair in a later cycle and works from the register file's read data until the outcome ends, because no new pair is read while it is busy. A registered pair is dropped when a token is taken, freed or added, and searched again.
 
 An outcome starts only when the event FIFO has a free slot for every event it can send (one per open record of the channel, plus two, plus one for a session or an abort token). It then sends, in this order:
 
@@ -43,18 +57,20 @@ A REUSE range that starts at the ``hi`` of an open record of the same session an
 
 The event flags follow the event format of the specification. ``EVENT_SESSION`` carries the new session with ``lo == hi`` at its first sequence, and ``EVENT_SESSION_END`` carries the old session with ``lo == hi`` at its end. Both come from the ``HOLE_SESSION`` event, which carries the new session's first sequence and whether the channel had a session before. The ``epoch`` of an event about a token, and the epoch a new record takes, is the book's ``E[c]`` (the ``chan_epoch`` input) in the cycle the outcome is taken. It is kept with the outcome in the outcome queue, because a later outcome of the same channel can be taken, and move ``chan_epoch`` on, before this one is processed.
 
-A ``DECLARED`` or ``LATE_ABORT`` event leaves 5 cycles after its outcome is taken when the channel has no open record. Each open record adds 2 cycles.
+A ``DECLARED`` or ``LATE_ABORT`` event leaves 6 cycles after its outcome is taken when the channel has no open record and the engine is idle. Each open record adds 2 cycles.
 
 Gap records
 ===========
 
-Each channel has four record slots. A record holds ``lo``, ``hi``, the replay frontier, the session and the core cycle of its opening in one 288-bit word of the record RAM, 256 words deep (64 in the reduced build), which maps to one ``fakeram7_256x256`` and one ``fakeram7_256x32``. Its open, finished and epoch bits are flops, so the choice of the next operation and the replay candidates need no RAM read.
+Each channel has four record slots. A record holds ``lo``, ``hi``, the replay frontier, the session and the core cycle of its opening in one 288-bit word of the record RAM, 256 words deep (64 in the reduced build), which maps to one ``fakeram7_256x256`` and one ``fakeram7_256x32``. Its open, finished and epoch bits are flops, so the choice of the next operation and the replay candidates need no RAM read. Every engine state works on one record, so the flags have one write and one read index.
+
+The RAM keeps its read data until its next read, and the engine uses it in place of a copy. A record that a REUSE range extends is read again in the announcement step before its write, because the closure loop may have read other records since.
 
 A record closes in one of these ways:
 
 * Recovered, after ``hfh_arb`` reports that the replay packet that moved its frontier to ``hi`` reached ``hfh_split`` whole. ``EVENT_RECOVERED`` reports the record.
 * Rewound, not closed, when ``hfh_arb`` sends ``HOLE_REPLAY`` for a packet cut short at ``k``. The engine reads the packet's record, sets its frontier to ``k``, clears its finished bit and sends ``EVENT_REQUEST`` for ``[k, hi)``. A record that a token or the timeout closed while the packet was in flight is left alone.
-* Abandoned by timeout. A background walk visits one record slot in each engine cycle with nothing else to do, and reads the open records of channels with a nonzero ``recovery_timeout``. A record is abandoned when ``recovery_timeout`` cycles or more have passed since its opening, at a visit. A free slot costs one cycle of the walk and an open record four, so with no other work and room in the event FIFO a record is abandoned between ``recovery_timeout`` and ``recovery_timeout + 1,030`` cycles after its opening in the full build.
+* Abandoned by timeout. A background walk visits one record slot in each engine cycle with nothing else to do, and reads the open records of channels with a nonzero ``recovery_timeout``. A record is abandoned when ``recovery_timeout`` cycles or more have passed since its opening, at a visit. A free slot costs one cycle of the walk and an open record five, so with no other work and room in the event FIFO a record is abandoned between ``recovery_timeout`` and ``recovery_timeout + 1,286`` cycles after its opening in the full build.
 * Abandoned by a token outcome, as listed above.
 
 Every closure needs one free event slot, which it reserves before it reads the record.
@@ -62,9 +78,9 @@ Every closure needs one free event slot, which it reserves before it reads the r
 Replay admission
 ================
 
-The port takes a packet's first beat only after initialization and only when the channel in ``tdest`` has no token waiting and no admitted packet in flight. A packet is in flight from its admission until ``hfh_arb`` reports it whole (``replay_done_valid``) or cut short (``HOLE_REPLAY``). A channel beyond the build or with ``enable`` clear drops the packet (``STAT_REPLAY_NO_CHAN``), and one with ``REPLAY_ON`` clear drops it (``STAT_CHAN_REPLAY_DROP``). Otherwise the first beats go into an 8-beat hold buffer until the ``seq``, ``count`` and ``session`` fields of the channel's template are in. The three fields are read one a cycle, with widths above 8 taken as 8 and a missing session read as zero, and ``e = s + count`` follows.
+The port takes a packet's first beat only after initialization and only when the channel in ``tdest`` has no token waiting and no admitted packet in flight. A packet is in flight from its admission until ``hfh_arb`` reports it whole (``replay_done_valid``) or cut short (``HOLE_REPLAY``). A channel beyond the build drops the packet (``STAT_REPLAY_NO_CHAN``) at once. Otherwise the port reads the channel's configuration, which takes two cycles without a stall, and takes no beat meanwhile. A channel with ``enable`` clear drops the packet (``STAT_REPLAY_NO_CHAN``), and one with ``REPLAY_ON`` clear drops it (``STAT_CHAN_REPLAY_DROP``). Otherwise the first beats go into an 8-beat hold buffer until the ``seq``, ``count`` and ``session`` fields of the channel's template are in. The three fields are read one a cycle, with widths above 8 taken as 8 and a missing session read as zero, and ``e = s + count`` follows.
 
-The engine then reads each candidate record (open, not finished, with the book's current epoch), one every four cycles, and admits the packet to the first one in slot order whose session matches and whose frontier ``f`` satisfies ``s <= f < e``. The admitted part is ``[f, min(e, hi))``, and the frontier moves to its end. The packet is forwarded unchanged, each beat as a ``pay_beat_t``, with ``replay_desc`` (channel, record epoch, ``first_seq = f``, ``count = min(e, hi) - f``, and the ``ptp_time`` of the cycle its first beat was taken) valid with its first beat. The walker in ``hfh_arb`` trims the messages to that range. A packet that matches no record, or whose header does not fit in its payload or in the first 64 bytes, is dropped (``STAT_CHAN_REPLAY_DROP``). A dropped packet is consumed at one beat a cycle.
+The engine then reads each candidate record (open, not finished, with the book's current epoch), one every four cycles, and admits the packet to the first one in slot order whose session matches and whose frontier ``f`` satisfies ``s <= f < e``. The admitted part is ``[f, min(e, hi))``, and the frontier moves to its end. The packet is forwarded unchanged, each beat as a ``pay_beat_t``, with ``replay_desc`` valid with its first beat. The descriptor gives the channel, the record epoch, ``first_seq = f``, ``skip = f - s``, ``count = min(e, hi) - f``, the channel's ``template_id``, ``venue``, ``key_kind`` and ``every_change``, and the ``ptp_time`` of the cycle its first beat was taken. ``hfh_split`` drops the ``skip`` messages ahead of the admitted part and the messages after it by count. A packet that matches no record, or whose header does not fit in its payload or in the first 64 bytes, is dropped (``STAT_CHAN_REPLAY_DROP``). A dropped packet is consumed at one beat a cycle.
 
 With one candidate record and no stall, the first beat leaves 11 cycles after the last header beat is taken. Each further candidate adds four cycles.
 
@@ -86,12 +102,14 @@ Storage
 
    * - Storage
      - Size
+   * - Configuration copy
+     - 64 × 58 bits in a register file, 64 × 2 flag bits
    * - Timers (deadline, hole name, armed, due)
      - 64 × 42 bits
    * - Replay in flight (busy, record open, record slot)
      - 64 × 4 bits
    * - Token table
-     - 8 × 267 bits
+     - 8 × 332 bits in a register file, 8 × 10 bits of search fields
    * - Outcome queue
      - 4 × 10 bits
    * - Record flags (open, finished, epoch)
@@ -118,10 +136,10 @@ Ports
      - in
      - logic
      - core clock, active-low asynchronous reset
-   * - ``chan_cfg``
+   * - ``chan_cfg_wr_valid``, ``chan_cfg_wr``
      - in
-     - ``chan_cfg_t [64]``
-     - ``enable``, ``replay_on``, ``template_id``, ``wait_window``, ``recovery_timeout``
+     - logic, ``chan_cfg_wr_t``
+     - configuration broadcast from ``hfh_csr``, of which ``enable``, ``replay_on``, ``template_id``, ``venue``, ``key_kind``, ``every_change``, ``wait_window`` and ``recovery_timeout`` are kept
    * - ``templates``
      - in
      - ``template_t [8]``
@@ -178,7 +196,7 @@ Ports
 Verification
 ============
 
-``tb_hfh_gap`` plays ``hfh_arb``, ``hfh_book``, ``hfh_out``, the host and the event sink. A model in the testbench keeps every channel's records and the events each hole event and outcome must produce in the order above. Events of one token are checked in order, record closures in any order among them, and every stamp against the cycle of its cause. Forwarded replay beats and descriptors are checked against the model's admission decision, and the statistics pulses are counted.
+``tb_hfh_gap`` plays ``hfh_arb``, ``hfh_book``, ``hfh_out``, the host and the event sink. As ``hfh_csr`` does, it broadcasts every changed channel word, one channel a cycle, and every channel after a reset, and a directed case waits for its broadcast before it relies on the change. A model in the testbench keeps every channel's records and the events each hole event and outcome must produce in the order above. Events of one token are checked in order, record closures in any order among them, and every stamp against the cycle of its cause. Forwarded replay beats and descriptors are checked against the model's admission decision, and the statistics pulses are counted.
 
 Directed cases:
 

@@ -116,5 +116,5 @@ bind hfh_gap_timer hfh_gap_timer_cover u_cover (
     .rst_n         (rst_n),
     .fill_at_expiry(hole_stops && hit[hole_channel]),
     .declare_waits (any_ready && !declare_room),
-    .zero_window   (hole_arms && hole_window == 16'd0)
+    .zero_window   (hole_arms && hole_short)
 );

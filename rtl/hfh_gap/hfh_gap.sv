@@ -5,12 +5,14 @@ module hfh_gap #(
     parameter type declare_cmd_t = hfh_pkg::declare_cmd_t,
     parameter type outcome_t = hfh_pkg::outcome_t,
     parameter type replay_desc_t = hfh_pkg::replay_desc_t,
-    parameter type event_t = hfh_pkg::event_t
+    parameter type event_t = hfh_pkg::event_t,
+    parameter type chan_cfg_wr_t = hfh_pkg::chan_cfg_wr_t
 ) (
     input logic clk,
     input logic rst_n,
 
-    input hfh_pkg::chan_cfg_t chan_cfg[CFG.channels],
+    input logic         chan_cfg_wr_valid,
+    input chan_cfg_wr_t chan_cfg_wr,
     input hfh_pkg::template_t templates[CFG.templates],
     input logic [hfh_pkg::MAX_CHANNELS-1:0] chan_epoch,  // E[c] from the book
     input hfh_pkg::time_t ptp_time,
@@ -78,6 +80,16 @@ module hfh_gap #(
   logic        [hfh_pkg::MAX_CHANNELS-1:0] token_pending;
   logic        [hfh_pkg::MAX_CHANNELS-1:0] replay_busy;
   event_t                                  event_beat;
+  logic                                    timer_read;
+  logic        [CFG.channels-1:0]          short_window;
+  logic        [CFG.channels-1:0]          timeout_on;
+  logic                                    engine_read;
+  logic        [CHAN_IDX_W-1:0]            engine_channel;
+  logic                                    engine_grant;
+  logic                                    replay_read;
+  logic        [CHAN_IDX_W-1:0]            replay_channel;
+  logic                                    replay_grant;
+  gap_cfg_t                                cfg_data;
 
   // No port takes a transfer in reset or in the first cycle after it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -99,6 +111,31 @@ module hfh_gap #(
   assign hole_stops = hole_take && ((hole_evt.kind == HOLE_FILLED) ||
       (hole_evt.kind == HOLE_DECLARED) || (hole_evt.kind == HOLE_SESSION && hole_evt.token_sent));
 
+  // CONFIGURATION
+  // The timer reads only for an event it takes, because a token event can wait for the engine.
+  assign timer_read = hole_arms;
+
+  hfh_gap_cfg #(
+      .CFG          (CFG),
+      .chan_cfg_wr_t(chan_cfg_wr_t)
+  ) u_cfg (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .chan_cfg_wr_valid(chan_cfg_wr_valid),
+      .chan_cfg_wr      (chan_cfg_wr),
+      .timer_read       (timer_read),
+      .timer_channel    (hole_evt.channel[CHAN_IDX_W-1:0]),
+      .engine_read      (engine_read),
+      .engine_channel   (engine_channel),
+      .engine_grant     (engine_grant),
+      .replay_read      (replay_read),
+      .replay_channel   (replay_channel),
+      .replay_grant     (replay_grant),
+      .read_data        (cfg_data),
+      .short_window     (short_window),
+      .timeout_on       (timeout_on)
+  );
+
   // WAIT TIMERS
   hfh_gap_timer #(
       .CFG          (CFG),
@@ -109,8 +146,9 @@ module hfh_gap #(
       .hole_arms        (hole_arms),
       .hole_stops       (hole_stops),
       .hole_channel_id  (hole_evt.channel[CHAN_IDX_W-1:0]),
-      .hole_window      (chan_cfg[hole_evt.channel[CHAN_IDX_W-1:0]].wait_window),
+      .hole_short       (short_window[hole_evt.channel[CHAN_IDX_W-1:0]]),
       .hole_id          (hole_evt.hole_id),
+      .window_late      (cfg_data.wait_window),
       .declare_room     (declare_room),
       .declare_cmd_valid(declare_cmd_valid),
       .declare_cmd_ready(declare_cmd_ready),
@@ -125,9 +163,13 @@ module hfh_gap #(
   ) u_engine (
       .clk          (clk),
       .rst_n        (rst_n),
-      .chan_cfg     (chan_cfg),
       .chan_epoch   (chan_epoch),
       .now_time     (ptp_time),
+      .timeout_on   (timeout_on),
+      .cfg_read     (engine_read),
+      .cfg_channel  (engine_channel),
+      .cfg_grant    (engine_grant),
+      .cfg_data     (cfg_data),
       .hole_valid   (hole_valid),
       .hole_ready   (engine_hole_ready),
       .hole         (hole_evt),
@@ -160,7 +202,10 @@ module hfh_gap #(
   ) u_replay (
       .clk              (clk),
       .rst_n            (rst_n),
-      .chan_cfg         (chan_cfg),
+      .replay_read      (replay_read),
+      .replay_channel   (replay_channel),
+      .replay_grant     (replay_grant),
+      .cfg_data         (cfg_data),
       .templates        (templates),
       .accept           (alive && init_done),
       .now_time         (ptp_time),

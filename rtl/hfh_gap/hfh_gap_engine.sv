@@ -7,9 +7,18 @@ module hfh_gap_engine #(
     input logic clk,
     input logic rst_n,
 
-    input hfh_pkg::chan_cfg_t                             chan_cfg  [CFG.channels],
-    input logic               [hfh_pkg::MAX_CHANNELS-1:0] chan_epoch,
-    input hfh_pkg::time_t                                 now_time,
+    input logic           [hfh_pkg::MAX_CHANNELS-1:0] chan_epoch,
+    input hfh_pkg::time_t                             now_time,
+
+    // Configuration copy
+    input  logic                  [                       CFG.channels-1:0] timeout_on,
+    output logic                                                            cfg_read,
+    output logic                  [hfh_pkg::clog2_min1(CFG.channels)-1:0] cfg_channel,
+    input  logic                                                            cfg_grant,
+    // Only the replay switch and the timeout are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hfh_gap_pkg::gap_cfg_t                                           cfg_data,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Hole events that carry a token or an immediate range; the timer takes the hole's name
     input  logic               hole_valid,
@@ -69,9 +78,22 @@ module hfh_gap_engine #(
   logic [RECORDS-1:0] rec_open;
   logic [RECORDS-1:0] rec_done;  // frontier reached hi
   logic [RECORDS-1:0] rec_epoch;
+  record_idx_t current_idx;  // record the current state reads
+  logic current_epoch;
+  record_idx_t flag_idx;  // one flag write a cycle
+  logic open_write;
+  logic open_value;
+  logic done_write;
+  logic done_value;
+  logic epoch_write;
   logic [RECORD_SLOT_W-1:0] replay_slot[CHANNELS];  // record of the packet in flight
   logic [CHANNELS-1:0] replay_keep;  // that record is still open
   logic [CHANNELS-1:0] busy_flags;
+  logic [CHAN_IDX_W-1:0] current_channel;  // channel the current state works on
+  logic [RECORD_SLOT_W-1:0] current_slot;  // record of that channel's packet in flight
+  logic flight_clear;  // the packet in flight ends, or its record closes
+  logic keep_clear;
+  logic flight_set;  // a packet is admitted
   record_idx_t rewind_idx;
   seq_t rewind_seq;
   logic rewind_in_range;
@@ -86,10 +108,11 @@ module hfh_gap_engine #(
   // ENGINE REGISTERS
   engine_state_e state;
   logic [TOKEN_SLOT_W-1:0] op_slot;
-  token_t op_token;
+  token_t op_token;  // the staged token, held in the table's read data during the outcome
   outcome_e op_outcome;
   logic op_epoch;  // E[c] after the token, taken with its outcome
   slot_mask_t op_mask;
+  slot_mask_t op_open;  // open records of the outcome's channel at its start
   logic [RECORD_SLOT_W-1:0] op_record;
   logic [1:0] op_step;
   logic [3:0] op_sent;
@@ -98,11 +121,11 @@ module hfh_gap_engine #(
   cause_e op_cause;
   logic op_close;  // the outcome closes the channel's records
   logic op_extend;  // a REUSE range continues an open record
+  logic op_replay_on;
   logic [RECORD_SLOT_W-1:0] extend_slot;
-  gap_record_t extend_rec;
   logic extend_match;
-  replay_req_t op_req;
-  gap_record_t op_rec;
+  replay_req_t op_req;  // held by the replay port until it has its answer
+  gap_record_t op_rec;  // the record RAM holds its read data until the next read
   record_idx_t end_idx;
   logic end_recovered;
   logic match_ge_first;
@@ -203,16 +226,17 @@ module hfh_gap_engine #(
       .alloc        (alloc),
       .token_in     (token_in),
       .token_free   (token_free),
+      .engine_idle  (state == STATE_IDLE),
       .outcome_valid(outcome_valid),
       .outcome_ready(outcome_ready),
       .outcome      (outcome),
       .outcome_epoch(chan_epoch[outcome.channel]),
-      .pair_valid   (pair_valid),
-      .pair_slot    (pair_slot),
-      .pair_token   (pair_token),
-      .pair_outcome (pair_outcome),
-      .pair_epoch   (pair_epoch),
-      .pair_take    (start_outcome),
+      .staged_valid  (pair_valid),
+      .staged_slot   (pair_slot),
+      .staged_token  (pair_token),
+      .staged_outcome(pair_outcome),
+      .staged_epoch  (pair_epoch),
+      .staged_take   (start_outcome),
       .release_slot (release_slot),
       .release_index(op_slot),
       .token_pending(token_pending)
@@ -249,17 +273,21 @@ module hfh_gap_engine #(
     start_recovered = idle && !start_outcome && !start_replay && done_any && quiet && (room != '0);
     scan_step = idle && !start_outcome && !start_replay && !start_recovered;
     start_scan = scan_step && rec_open[scan_idx] && quiet && (room != '0) &&
-        (chan_cfg[scan_idx[RECORD_IDX_W-1:RECORD_SLOT_W]].recovery_timeout != '0);
+        timeout_on[scan_idx[RECORD_IDX_W-1:RECORD_SLOT_W]];
   end
 
+  // CONFIGURATION READS
+  // The replay switch is read before the announcements and the timeout before its check.
+  assign cfg_read = (state == STATE_CLOSE_READ && op_mask == '0) || (state == STATE_END_CONFIG);
+  assign cfg_channel = (state == STATE_END_CONFIG) ? end_idx[RECORD_IDX_W-1:RECORD_SLOT_W] :
+      op_token.channel[CHAN_IDX_W-1:0];
+
   assign req_ready = start_replay;
+  assign op_token  = pair_token;
 
   // A REUSE range that starts where an open record of the same epoch ends extends that record
   assign extend_match = !op_close && op_token.ranged && (ram_rdata.hi == op_token.lo) &&
-      (ram_rdata.session == op_token.session) &&
-      (rec_epoch[record_index(
-      op_token.channel, op_record
-  )] == op_epoch);
+      (ram_rdata.session == op_token.session) && (current_epoch == op_epoch);
 
   // RECORD RAM
   hfh_ram_sp #(
@@ -279,13 +307,13 @@ module hfh_gap_engine #(
       .CFG(CFG)
   ) u_step (
       .state(state),
-      .chan_cfg(chan_cfg),
+      .op_replay_on(op_replay_on),
+      .cfg_timeout(cfg_data.recovery_timeout),
       .chan_epoch(chan_epoch),
       .done_idx(done_idx),
       .elapsed(elapsed),
       .end_idx(end_idx),
       .end_recovered(end_recovered),
-      .extend_rec(extend_rec),
       .extend_slot(extend_slot),
       .hole(hole),
       .match_ge_first(match_ge_first),
@@ -310,9 +338,9 @@ module hfh_gap_engine #(
       .op_step(op_step),
       .op_token(op_token),
       .ram_rdata(ram_rdata),
-      .rec_epoch(rec_epoch),
-      .rec_open(rec_open),
-      .replay_slot(replay_slot),
+      .current_epoch(current_epoch),
+      .op_open(op_open),
+      .current_slot(current_slot),
       .rewind_idx(rewind_idx),
       .rewind_in_range(rewind_in_range),
       .rewind_open(rewind_open),
@@ -334,17 +362,124 @@ module hfh_gap_engine #(
       .rsp(rsp)
   );
 
+  // RECORD FLAGS
+  // Each state touches one record, so one index serves every flag read and write.
+  always_comb begin
+    unique case (state)
+      STATE_CLOSE_SEND: current_idx = record_index(op_token.channel, op_record);
+      STATE_ANNOUNCE: current_idx = record_index(op_token.channel, extend_slot);
+      STATE_MATCH_DECIDE: current_idx = record_index(op_req.channel, op_record);
+      STATE_REWIND: current_idx = rewind_idx;
+      default: current_idx = end_idx;
+    endcase
+  end
+
+  assign current_epoch = rec_epoch[current_idx];
+
+  always_comb begin
+    flag_idx    = current_idx;
+    open_write  = 1'b0;
+    open_value  = 1'b0;
+    done_write  = 1'b0;
+    done_value  = 1'b0;
+    epoch_write = 1'b0;
+    unique case (state)
+      STATE_CLOSE_SEND: begin
+        open_write = op_close;
+        done_write = op_close;
+      end
+      STATE_ANNOUNCE: begin
+        flag_idx    = ram_addr;
+        open_write  = (op_step == 2'd3) && ram_write && !op_extend;
+        open_value  = 1'b1;
+        done_write  = (op_step == 2'd3) && ram_write;
+        epoch_write = (op_step == 2'd3) && ram_write && !op_extend;
+      end
+      STATE_MATCH_DECIDE: begin
+        done_write = rsp_valid && !match_stop_below_hi;
+        done_value = 1'b1;
+      end
+      STATE_END_READ: begin
+        open_write = end_recovered;
+        done_write = end_recovered;
+      end
+      STATE_END_CHECK: begin
+        open_write = push;
+        done_write = push;
+      end
+      STATE_REWIND: begin
+        done_write = rewind_in_range;
+      end
+      default: begin
+      end
+    endcase
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state         <= STATE_IDLE;
-      rec_open      <= '0;
-      rec_done      <= '0;
-      rec_epoch     <= '0;
-      busy_flags    <= '0;
-      replay_keep   <= '0;
+      rec_open  <= '0;
+      rec_done  <= '0;
+      rec_epoch <= '0;
+    end else begin
+      if (open_write) begin
+        rec_open[flag_idx] <= open_value;
+      end
+      if (done_write) begin
+        rec_done[flag_idx] <= done_value;
+      end
+      if (epoch_write) begin
+        rec_epoch[flag_idx] <= op_epoch;
+      end
+    end
+  end
+
+  // PACKETS IN FLIGHT
+  // A completion from hfh_arb is written first, so a state's own write wins on the same channel.
+  assign current_channel = (state == STATE_IDLE) ? hole.channel[CHAN_IDX_W-1:0] :
+      current_idx[RECORD_IDX_W-1:RECORD_SLOT_W];
+  assign current_slot = replay_slot[current_channel];
+
+  always_comb begin
+    flight_clear = 1'b0;
+    keep_clear   = 1'b0;
+    flight_set   = 1'b0;
+    unique case (state)
+      STATE_IDLE: flight_clear = rewind_start;
+      STATE_CLOSE_SEND: keep_clear = op_close && (current_slot == op_record);
+      STATE_MATCH_DECIDE: flight_set = rsp_valid;
+      STATE_END_CHECK: keep_clear = push && (current_slot == end_idx[RECORD_SLOT_W-1:0]);
+      default: begin
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_flags  <= '0;
+      replay_keep <= '0;
       for (int channel = 0; channel < CHANNELS; channel++) begin
         replay_slot[channel] <= '0;
       end
+    end else begin
+      if (replay_done_valid) begin
+        busy_flags[replay_done_channel[CHAN_IDX_W-1:0]]  <= 1'b0;
+        replay_keep[replay_done_channel[CHAN_IDX_W-1:0]] <= 1'b0;
+      end
+      if (flight_clear || flight_set) begin
+        busy_flags[current_channel] <= flight_set;
+      end
+      if (flight_clear || flight_set || keep_clear) begin
+        replay_keep[current_channel] <= flight_set;
+      end
+      if (flight_set) begin
+        replay_slot[current_channel] <= op_record;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state         <= STATE_IDLE;
       rewind_idx    <= '0;
       rewind_seq    <= '0;
       now_cycle     <= '0;
@@ -353,6 +488,7 @@ module hfh_gap_engine #(
       op_sent       <= '0;
       op_need       <= '0;
       op_mask       <= '0;
+      op_open       <= '0;
       op_record     <= '0;
       op_slot       <= '0;
       op_outcome    <= OUTCOME_FLIP;
@@ -360,15 +496,12 @@ module hfh_gap_engine #(
       op_cause      <= CAUSE_REPLAY_OFF;
       op_close      <= 1'b0;
       op_extend     <= 1'b0;
+      op_replay_on  <= 1'b0;
       extend_slot   <= '0;
       end_idx       <= '0;
       end_recovered <= 1'b0;
     end else begin
       now_cycle <= now_cycle + 1'b1;
-      if (replay_done_valid) begin
-        busy_flags[replay_done_channel[CHAN_IDX_W-1:0]]  <= 1'b0;
-        replay_keep[replay_done_channel[CHAN_IDX_W-1:0]] <= 1'b0;
-      end
       if (push && push_reserved) begin
         op_sent <= op_sent + 1'b1;
       end
@@ -378,9 +511,7 @@ module hfh_gap_engine #(
           op_sent <= '0;
           op_step <= '0;
           if (rewind_start) begin
-            busy_flags[hole.channel[CHAN_IDX_W-1:0]]  <= 1'b0;
-            replay_keep[hole.channel[CHAN_IDX_W-1:0]] <= 1'b0;
-            rewind_idx <= record_index(hole.channel, replay_slot[hole.channel[CHAN_IDX_W-1:0]]);
+            rewind_idx <= record_index(hole.channel, current_slot);
             rewind_seq <= hole.lo;
             if (rewind_open) begin
               state <= STATE_REWIND;
@@ -394,6 +525,7 @@ module hfh_gap_engine #(
             op_close <= (pair_token.kind == TOKEN_SESSION || pair_outcome != OUTCOME_REUSE);
             op_extend <= 1'b0;
             op_mask <= channel_slots(rec_open, pair_token.channel);
+            op_open <= channel_slots(rec_open, pair_token.channel);
             op_cause   <= (pair_token.kind == TOKEN_SESSION) ? CAUSE_SESSION_RESET :
                 ((pair_outcome == OUTCOME_MERGE) ? CAUSE_MERGED :
                 CAUSE_NEW_EPOCH);
@@ -426,19 +558,13 @@ module hfh_gap_engine #(
             op_record <= lowest(op_mask);
             op_mask[lowest(op_mask)] <= 1'b0;
             state <= STATE_CLOSE_SEND;
-          end else begin
+          end else if (cfg_grant) begin
             state <= STATE_ANNOUNCE;
           end
         end
 
         STATE_CLOSE_SEND: begin
-          if (op_close) begin
-            rec_open[record_index(op_token.channel, op_record)] <= 1'b0;
-            rec_done[record_index(op_token.channel, op_record)] <= 1'b0;
-            if (replay_slot[op_token.channel[CHAN_IDX_W-1:0]] == op_record) begin
-              replay_keep[op_token.channel[CHAN_IDX_W-1:0]] <= 1'b0;
-            end
-          end else if (extend_match && !op_extend) begin
+          if (!op_close && extend_match && !op_extend) begin
             op_extend   <= 1'b1;
             extend_slot <= op_record;
           end
@@ -447,14 +573,10 @@ module hfh_gap_engine #(
 
         STATE_ANNOUNCE: begin
           op_step <= op_step + 1'b1;
+          if (op_step == 2'd0) begin
+            op_replay_on <= cfg_data.replay_on;
+          end
           if (op_step == 2'd3) begin
-            if (ram_write && op_extend) begin
-              rec_done[ram_addr] <= 1'b0;
-            end else if (ram_write) begin
-              rec_open[ram_addr]  <= 1'b1;
-              rec_done[ram_addr]  <= 1'b0;
-              rec_epoch[ram_addr] <= op_epoch;
-            end
             state <= STATE_DONE;
           end
         end
@@ -483,12 +605,6 @@ module hfh_gap_engine #(
 
         STATE_MATCH_DECIDE: begin
           if (rsp_valid) begin
-            if (!match_stop_below_hi) begin
-              rec_done[record_index(op_req.channel, op_record)] <= 1'b1;
-            end
-            busy_flags[op_req.channel[CHAN_IDX_W-1:0]]  <= 1'b1;
-            replay_keep[op_req.channel[CHAN_IDX_W-1:0]] <= 1'b1;
-            replay_slot[op_req.channel[CHAN_IDX_W-1:0]] <= op_record;
             state <= STATE_IDLE;
           end else begin
             state <= STATE_MATCH_READ;
@@ -497,30 +613,23 @@ module hfh_gap_engine #(
 
         STATE_END_READ: begin
           if (end_recovered) begin
-            rec_open[end_idx] <= 1'b0;
-            rec_done[end_idx] <= 1'b0;
             state <= STATE_IDLE;
           end else begin
+            state <= STATE_END_CONFIG;
+          end
+        end
+
+        STATE_END_CONFIG: begin
+          if (cfg_grant) begin
             state <= STATE_END_CHECK;
           end
         end
 
         STATE_END_CHECK: begin
-          if (push) begin
-            rec_open[end_idx] <= 1'b0;
-            rec_done[end_idx] <= 1'b0;
-            if (replay_slot[end_idx[RECORD_IDX_W-1:RECORD_SLOT_W]] ==
-                end_idx[RECORD_SLOT_W-1:0]) begin
-              replay_keep[end_idx[RECORD_IDX_W-1:RECORD_SLOT_W]] <= 1'b0;
-            end
-          end
           state <= STATE_IDLE;
         end
 
         STATE_REWIND: begin
-          if (rewind_in_range) begin
-            rec_done[rewind_idx] <= 1'b0;
-          end
           state <= STATE_IDLE;
         end
 
@@ -532,19 +641,10 @@ module hfh_gap_engine #(
   end
 
   // Operation data
+  assign op_req = req;
+  assign op_rec = ram_rdata;
+
   always_ff @(posedge clk) begin
-    if (state == STATE_IDLE && start_outcome) begin
-      op_token <= pair_token;
-    end
-    if (state == STATE_IDLE && start_replay) begin
-      op_req <= req;
-    end
-    if (state == STATE_MATCH_LATCH || (state == STATE_END_READ && !end_recovered)) begin
-      op_rec <= ram_rdata;
-    end
-    if (state == STATE_CLOSE_SEND && extend_match && !op_extend) begin
-      extend_rec <= ram_rdata;
-    end
     if (state == STATE_END_READ) begin
       elapsed <= now_cycle - ram_rdata.opened;
     end

@@ -42,9 +42,22 @@ package hfh_gap_pkg;
     STATE_MATCH_COMPARE,
     STATE_MATCH_DECIDE,
     STATE_END_READ,     // recovered or timed-out record
+    STATE_END_CONFIG,   // timeout of the record's channel
     STATE_END_CHECK,
     STATE_REWIND        // replay packet cut short: frontier back to k
   } engine_state_e;
+
+  // Fields of a channel's configuration that the gap unit reads, one register-file word
+  typedef struct packed {
+    logic        enable;
+    logic        replay_on;
+    tmpl_t       template_id;
+    venue_t      venue;
+    key_kind_e   key_kind;
+    logic        every_change;
+    logic [15:0] wait_window;
+    logic [31:0] recovery_timeout;
+  } gap_cfg_t;
 
   // Gap record in the record RAM
   typedef struct packed {

@@ -6,7 +6,15 @@ module hfh_gap_replay #(
     input logic clk,
     input logic rst_n,
 
-    input hfh_pkg::chan_cfg_t chan_cfg[CFG.channels],
+    // Configuration copy of the packet's channel
+    output logic replay_read,
+    output logic [hfh_pkg::clog2_min1(CFG.channels)-1:0] replay_channel,
+    input logic replay_grant,
+    // The wait window and the timeout are read by the timer and the engine
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hfh_gap_pkg::gap_cfg_t cfg_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Only the header fields of a template are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input hfh_pkg::template_t templates[CFG.templates],
@@ -47,8 +55,10 @@ module hfh_gap_replay #(
   localparam int unsigned HOLD_COUNT_W = HOLD_PTR_W + 1;
   localparam int unsigned BYTE_POS_W = 9;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     PORT_IDLE,
+    PORT_CONFIG,   // channel configuration read
+    PORT_CHECK,
     PORT_COLLECT,  // header beats into the hold buffer
     PORT_EXTRACT,  // seq, count and session read one a cycle
     PORT_ASK,      // waiting for the channel's token and the engine
@@ -82,7 +92,12 @@ module hfh_gap_replay #(
   chan_t channel;
   header_layout_t headers[CFG.templates];
   header_layout_t layout;
-  logic [BYTE_POS_W-1:0] need_end;
+  logic [BYTE_POS_W-1:0] need_end;  // end of the packet's header fields
+  // Only the field positions of the checked channel's layout are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  header_layout_t next_layout;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [BYTE_POS_W-1:0] next_end;
   logic [BYTE_POS_W-1:0] held_bytes;
   logic [1:0] step;
   field_t field;
@@ -94,7 +109,10 @@ module hfh_gap_replay #(
   replay_desc_t desc;
   time_t first_stamp;  // ptp_time when the first beat was taken
   logic drop_no_channel;
-  logic drop_channel;
+  tmpl_t chan_template;  // configuration of the packet's channel
+  venue_t chan_venue;
+  key_kind_e chan_key_kind;
+  logic chan_every_change;
 
   function automatic logic [3:0] capped(input logic [3:0] bytes);
     return (bytes > 4'd8) ? 4'd8 : bytes;
@@ -177,9 +195,9 @@ module hfh_gap_replay #(
   end
 
   // PACKET STATE
-  assign drop_no_channel = (32'(replay_tdest) >= CHANNELS) ||
-      !chan_cfg[replay_tdest[CHAN_IDX_W-1:0]].enable;
-  assign drop_channel = !chan_cfg[replay_tdest[CHAN_IDX_W-1:0]].replay_on;
+  assign drop_no_channel = (32'(replay_tdest) >= CHANNELS);
+  assign replay_read = (state == PORT_CONFIG);
+  assign replay_channel = channel[CHAN_IDX_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,15 +238,27 @@ module hfh_gap_replay #(
             if (drop_no_channel) begin
               stat_inc <= '{valid: 1'b1, id: STAT_ID_W'(GLOBAL_STAT_BASE + STAT_REPLAY_NO_CHAN)};
               state    <= PORT_DROP;
-            end else if (drop_channel) begin
-              stat_inc <= '{
-                  valid: 1'b1,
-                  id: STAT_ID_W'(CHAN_STAT_BASE + 16 * 32'(replay_tdest) + STAT_CHAN_REPLAY_DROP)
-              };
-              state <= PORT_DROP;
             end else begin
-              state <= PORT_COLLECT;
+              state <= PORT_CONFIG;
             end
+          end
+        end
+
+        PORT_CONFIG: begin
+          if (replay_grant) begin
+            state <= PORT_CHECK;
+          end
+        end
+
+        PORT_CHECK: begin
+          if (!cfg_data.enable) begin
+            stat_inc <= '{valid: 1'b1, id: STAT_ID_W'(GLOBAL_STAT_BASE + STAT_REPLAY_NO_CHAN)};
+            state    <= PORT_DROP;
+          end else if (!cfg_data.replay_on) begin
+            stat_inc <= drop_stat();
+            state    <= PORT_DROP;
+          end else begin
+            state <= PORT_COLLECT;
           end
         end
 
@@ -314,15 +344,17 @@ module hfh_gap_replay #(
     end
   end
 
-  assign layout = headers[chan_cfg[channel[CHAN_IDX_W-1:0]].template_id[TMPL_IDX_W-1:0]];
+  assign layout = headers[chan_template[TMPL_IDX_W-1:0]];
 
+  // The header end is registered with the template, so the port's ready needs no template select
+  assign next_layout = headers[cfg_data.template_id[TMPL_IDX_W-1:0]];
   always_comb begin
-    need_end = field_end(layout.seq);
-    if (field_end(layout.count) > need_end) begin
-      need_end = field_end(layout.count);
+    next_end = field_end(next_layout.seq);
+    if (field_end(next_layout.count) > next_end) begin
+      next_end = field_end(next_layout.count);
     end
-    if (field_end(layout.session) > need_end) begin
-      need_end = field_end(layout.session);
+    if (field_end(next_layout.session) > next_end) begin
+      next_end = field_end(next_layout.session);
     end
   end
 
@@ -343,10 +375,17 @@ module hfh_gap_replay #(
       desc       <= rsp.desc;
       desc.stamp <= first_stamp;
       desc.skip         <= rsp.desc.first_seq[COUNT_W-1:0] - first_seq[COUNT_W-1:0];
-      desc.template_id  <= chan_cfg[channel[CHAN_IDX_W-1:0]].template_id;
-      desc.venue        <= chan_cfg[channel[CHAN_IDX_W-1:0]].venue;
-      desc.key_kind     <= chan_cfg[channel[CHAN_IDX_W-1:0]].key_kind;
-      desc.every_change <= chan_cfg[channel[CHAN_IDX_W-1:0]].every_change;
+      desc.template_id  <= chan_template;
+      desc.venue        <= chan_venue;
+      desc.key_kind     <= chan_key_kind;
+      desc.every_change <= chan_every_change;
+    end
+    if (state == PORT_CHECK) begin
+      need_end          <= next_end;
+      chan_template     <= cfg_data.template_id;
+      chan_venue        <= cfg_data.venue;
+      chan_key_kind     <= cfg_data.key_kind;
+      chan_every_change <= cfg_data.every_change;
     end
     if (state == PORT_IDLE && take_in) begin
       first_stamp <= now_time;

@@ -3,17 +3,19 @@ module hfh_gap_step #(
     parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
     localparam int unsigned CHANNELS = CFG.channels,
     localparam int unsigned CHAN_IDX_W = hfh_pkg::clog2_min1(CHANNELS),
-    localparam int unsigned RECORDS = CHANNELS * hfh_gap_pkg::RECORDS_PER_CHANNEL,
     localparam int unsigned RECORD_IDX_W = CHAN_IDX_W + hfh_gap_pkg::RECORD_SLOT_W
 ) (
     input hfh_gap_pkg::engine_state_e state,
-    input hfh_pkg::chan_cfg_t chan_cfg[CFG.channels],
+    input logic op_replay_on,
+    input logic [31:0] cfg_timeout,  // recovery timeout of the checked record's channel
     input logic [hfh_pkg::MAX_CHANNELS-1:0] chan_epoch,
     input logic [RECORD_IDX_W-1:0] done_idx,
     input logic [hfh_gap_pkg::OPENED_W-1:0] elapsed,
+    // Events name only the channel of the record
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [RECORD_IDX_W-1:0] end_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic end_recovered,
-    input hfh_gap_pkg::gap_record_t extend_rec,
     input logic [hfh_gap_pkg::RECORD_SLOT_W-1:0] extend_slot,
     // Only the fields this state sends are read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -44,9 +46,9 @@ module hfh_gap_step #(
     input logic [1:0] op_step,
     input hfh_gap_pkg::token_t op_token,
     input hfh_gap_pkg::gap_record_t ram_rdata,
-    input logic [RECORDS-1:0] rec_epoch,
-    input logic [RECORDS-1:0] rec_open,
-    input logic [hfh_gap_pkg::RECORD_SLOT_W-1:0] replay_slot[CHANNELS],
+    input logic current_epoch,  // epoch flag of the record this state reads
+    input hfh_gap_pkg::slot_mask_t op_open,
+    input logic [hfh_gap_pkg::RECORD_SLOT_W-1:0] current_slot,  // record of the packet in flight
     input logic [RECORD_IDX_W-1:0] rewind_idx,
     input logic rewind_in_range,
     input logic rewind_open,
@@ -91,11 +93,6 @@ module hfh_gap_step #(
                                                input logic [RECORD_SLOT_W-1:0] slot);
     return {channel[CHAN_IDX_W-1:0], slot};
   endfunction
-
-  function automatic slot_mask_t channel_slots(input logic [RECORDS-1:0] bits,
-                                               input chan_t channel);
-    return bits[RECORDS_PER_CHANNEL*channel[CHAN_IDX_W-1:0]+:RECORDS_PER_CHANNEL];
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -122,7 +119,7 @@ module hfh_gap_step #(
     release_left  = '0;
     rsp_valid     = 1'b0;
     rsp           = '0;
-    open_slots    = channel_slots(rec_open, op_token.channel);
+    open_slots    = op_close ? '0 : op_open;
     free_record   = lowest(~open_slots);
     stop          = op_req.stop;
 
@@ -140,7 +137,7 @@ module hfh_gap_step #(
           event_cause = CAUSE_OLD_SESSION;
         end else if (rewind_start && rewind_open) begin
           ram_enable = 1'b1;
-          ram_addr   = record_index(hole.channel, replay_slot[hole.channel[CHAN_IDX_W-1:0]]);
+          ram_addr   = record_index(hole.channel, current_slot);
         end else if (start_recovered) begin
           ram_enable = 1'b1;
           ram_addr   = done_idx;
@@ -164,7 +161,7 @@ module hfh_gap_step #(
           event_lo = ram_rdata.lo;
           event_hi = ram_rdata.hi;
           event_session = ram_rdata.session;
-          event_epoch = rec_epoch[record_index(op_token.channel, op_record)];
+          event_epoch = current_epoch;
           event_cause = op_cause;
         end
       end
@@ -199,6 +196,11 @@ module hfh_gap_step #(
             endcase
           end
           2'd2: begin
+            // A record being extended is read again for its write in the next step
+            if (op_extend) begin
+              ram_enable = 1'b1;
+              ram_addr   = record_index(op_token.channel, extend_slot);
+            end
             // A late abort declared at once is declared after its announcement, and a session
             // change that ends an old session gives its end in a second beat
             if (op_token.kind == TOKEN_ABORT && op_token.ranged) begin
@@ -218,16 +220,16 @@ module hfh_gap_step #(
               if (op_outcome == OUTCOME_MERGE) begin
                 event_kind  = EVENT_ABANDONED;
                 event_cause = CAUSE_MERGED;
-              end else if (!chan_cfg[op_token.channel[CHAN_IDX_W-1:0]].replay_on) begin
+              end else if (!op_replay_on) begin
                 event_kind = EVENT_ABANDONED;
               end else if (op_extend) begin
                 ram_enable = 1'b1;
                 ram_write = 1'b1;
                 ram_addr = record_index(op_token.channel, extend_slot);
-                ram_wdata = extend_rec;
+                ram_wdata = ram_rdata;
                 ram_wdata.hi = op_token.hi;
                 event_kind = EVENT_REQUEST;
-                event_epoch = rec_epoch[record_index(op_token.channel, extend_slot)];
+                event_epoch = current_epoch;
               end else if (open_slots == '1) begin
                 event_kind  = EVENT_ABANDONED;
                 event_cause = CAUSE_NO_RECORD;
@@ -274,7 +276,7 @@ module hfh_gap_step #(
           rsp_valid          = 1'b1;
           rsp.admit          = 1'b1;
           rsp.desc.channel   = op_req.channel;
-          rsp.desc.epoch     = rec_epoch[record_index(op_req.channel, op_record)];
+          rsp.desc.epoch     = current_epoch;
           rsp.desc.first_seq = op_rec.frontier;
           rsp.desc.count     = count_t'(upper[COUNT_W-1:0] - op_rec.frontier[COUNT_W-1:0]);
         end
@@ -288,7 +290,7 @@ module hfh_gap_step #(
           event_lo = ram_rdata.lo;
           event_hi = ram_rdata.hi;
           event_session = ram_rdata.session;
-          event_epoch = rec_epoch[end_idx];
+          event_epoch = current_epoch;
         end
       end
 
@@ -306,20 +308,19 @@ module hfh_gap_step #(
           event_lo           = rewind_seq;
           event_hi           = ram_rdata.hi;
           event_session      = ram_rdata.session;
-          event_epoch        = rec_epoch[rewind_idx];
+          event_epoch        = current_epoch;
         end
       end
 
       STATE_END_CHECK: begin
-        if (chan_cfg[end_idx[RECORD_IDX_W-1:RECORD_SLOT_W]].recovery_timeout != '0 &&
-            elapsed >= chan_cfg[end_idx[RECORD_IDX_W-1:RECORD_SLOT_W]].recovery_timeout) begin
+        if (cfg_timeout != '0 && elapsed >= cfg_timeout) begin
           push = 1'b1;
           event_kind = EVENT_ABANDONED;
           event_channel = chan_t'(end_idx[RECORD_IDX_W-1:RECORD_SLOT_W]);
           event_lo = op_rec.lo;
           event_hi = op_rec.hi;
           event_session = op_rec.session;
-          event_epoch = rec_epoch[end_idx];
+          event_epoch = current_epoch;
           event_cause = CAUSE_TIMEOUT;
         end
       end

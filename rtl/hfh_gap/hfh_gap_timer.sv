@@ -9,8 +9,9 @@ module hfh_gap_timer #(
     input logic hole_arms,  // a hole event starts the channel's window
     input logic hole_stops,  // a hole event ends the channel's hole
     input logic [hfh_pkg::clog2_min1(CFG.channels)-1:0] hole_channel_id,
-    input logic [15:0] hole_window,  // wait window of that channel
+    input logic hole_short,  // that channel's window is 0 or 1
     input hfh_pkg::hole_id_t hole_id,  // the hole an arming event opens
+    input logic [15:0] window_late,  // window of the channel armed in the cycle before
 
     input  logic         declare_room,
     output logic         declare_cmd_valid,
@@ -31,26 +32,58 @@ module hfh_gap_timer #(
   logic  [  CHANNELS-1:0] armed;
   logic  [  CHANNELS-1:0] due;
   logic  [  CHANNELS-1:0] hit;
-  logic  [  CHANNELS-1:0] ready_now;  // may be offered at the next edge
-  logic                   hole_short;  // window of 0 or 1
+  logic  [  CHANNELS-1:0] timed;  // due from earlier cycles or by its deadline
+  logic  [  CHANNELS-1:0] ready_now;  // timed, with this cycle's hole event applied
   logic  [CHAN_IDX_W-1:0] hole_channel;
+  logic                   late;  // deadline of last cycle's arm is set this cycle
+  logic  [CHAN_IDX_W-1:0] late_channel;
+  tick_t                  late_base;  // cycle of that arm
+  logic                   late_kept;  // no hole event of the channel in this cycle
+  logic                   late_soon;  // window of 2 or less
   logic  [CHAN_IDX_W-1:0] rotate;
   logic  [CHAN_IDX_W-1:0] pick;
   logic                   any_ready;
   logic                   taken;
   logic                   load;
+  logic                   pick_blocked;  // this cycle's hole event changes the picked channel
+  logic                   short_now;  // a window of 0 or 1 starts
+  logic  [CHAN_IDX_W-1:0] offer_pick;
   logic  [CHAN_IDX_W-1:0] offer_channel;
 
   assign hole_channel = hole_channel_id;
-  assign hole_short   = (hole_window <= 16'd1);
+
+  // LATE DEADLINE
+  // The window comes from the configuration register file a cycle after the arm. A window of
+  // 0 or 1 is known from a flag in the arm cycle, and one of 2 is due in the cycle it is read.
+  assign late_kept = late && !((hole_arms || hole_stops) && hole_channel == late_channel);
+  assign late_soon = (window_late <= 16'd2);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late <= 1'b0;
+    end else begin
+      late <= hole_arms && !hole_short;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hole_arms) begin
+      late_channel <= hole_channel;
+      late_base    <= tick_next - 1'b1;
+    end
+  end
 
   // EXPIRY
   // A channel armed in cycle t0 hits in cycle t0 + W - 1, so its command is offered from t0 + W.
   always_comb begin
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      hit[channel] = armed[channel] && (deadline[channel] == tick_next);
-      ready_now[channel] = due[channel] || hit[channel];
+      hit[channel]   = armed[channel] && (deadline[channel] == tick_next);
+      timed[channel] = due[channel] || hit[channel];
     end
+    if (late && late_soon) begin
+      timed[late_channel] = 1'b1;
+    end
+    ready_now = timed;
     if (hole_arms) begin
       ready_now[hole_channel] = hole_short;
     end else if (hole_stops) begin
@@ -58,13 +91,15 @@ module hfh_gap_timer #(
     end
   end
 
-  // Ready channels are offered in channel order from a start that moves past each one offered
+  // Timed channels are offered in channel order from a start that moves past each one offered.
+  // The hole event of the cycle stays out of the search to keep it short. It only holds back a
+  // pick of its own channel, and a window of 0 or 1 is offered directly when nothing else is.
   always_comb begin
     logic found;
     found = 1'b0;
     pick  = rotate;
     for (int offset = 0; offset < CHANNELS; offset++) begin
-      if (!found && ready_now[CHAN_IDX_W'(unsigned'(int'(rotate) + offset))]) begin
+      if (!found && timed[CHAN_IDX_W'(unsigned'(int'(rotate) + offset))]) begin
         found = 1'b1;
         pick  = CHAN_IDX_W'(unsigned'(int'(rotate) + offset));
       end
@@ -73,7 +108,11 @@ module hfh_gap_timer #(
   end
 
   assign taken = declare_cmd_valid && declare_cmd_ready;
-  assign load  = (!declare_cmd_valid || taken) && any_ready && declare_room;
+  assign pick_blocked = (hole_arms || hole_stops) && (pick == hole_channel);
+  assign short_now = hole_arms && hole_short;
+  assign offer_pick = (any_ready && !pick_blocked) ? pick : hole_channel;
+  assign load = (!declare_cmd_valid || taken) && declare_room &&
+      ((any_ready && !pick_blocked) || short_now);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -84,21 +123,24 @@ module hfh_gap_timer #(
       tick_next <= tick_next + 1'b1;
       due       <= ready_now;
       armed     <= armed & ~hit;
-      if (hole_arms) begin
-        armed[hole_channel] <= !hole_short;
-      end else if (hole_stops) begin
+      if (late_kept) begin
+        armed[late_channel] <= !late_soon;
+      end
+      if (hole_arms || hole_stops) begin
         armed[hole_channel] <= 1'b0;
       end
       if (load) begin
-        due[pick] <= 1'b0;
+        due[offer_pick] <= 1'b0;
       end
     end
   end
 
   // Deadlines and hole names are reloaded on every arm, so they need no reset
   always_ff @(posedge clk) begin
+    if (late_kept) begin
+      deadline[late_channel] <= late_base + window_late;
+    end
     if (hole_arms) begin
-      deadline[hole_channel]   <= tick_next - 1'b1 + hole_window;
       armed_hole[hole_channel] <= hole_id;
     end
   end
@@ -113,8 +155,8 @@ module hfh_gap_timer #(
       rotate            <= '0;
     end else if (load) begin
       declare_cmd_valid <= 1'b1;
-      offer_channel     <= pick;
-      rotate            <= pick + 1'b1;
+      offer_channel     <= offer_pick;
+      rotate            <= offer_pick + 1'b1;
     end else if (taken) begin
       declare_cmd_valid <= 1'b0;
     end else if ((hole_arms || hole_stops) && hole_channel == offer_channel) begin

@@ -49,13 +49,16 @@ module tb_hfh_gap;
   logic                            evt_tready;
   logic         [     EVENT_W-1:0] evt_tdata;
   stat_inc_t                       stat_inc;
+  logic                            chan_cfg_wr_valid;
+  chan_cfg_wr_t                    chan_cfg_wr;
 
   hfh_gap #(
       .CFG(CFG)
   ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
-      .chan_cfg         (chan_cfg),
+      .chan_cfg_wr_valid(chan_cfg_wr_valid),
+      .chan_cfg_wr      (chan_cfg_wr),
       .templates        (templates),
       .chan_epoch       (chan_epoch),
       .ptp_time         (ptp_time),
@@ -86,6 +89,42 @@ module tb_hfh_gap;
       .evt_tdata        (evt_tdata),
       .stat_inc         (stat_inc)
   );
+
+  // CONFIGURATION BROADCAST
+  // Plays hfh_csr: a changed channel word is sent whole, one channel a cycle, and every channel
+  // is sent again after a reset.
+  chan_cfg_t cfg_sent [CHANNELS];
+  bit        cfg_known[CHANNELS];
+  bit        cfg_pending;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_cfg_wr_valid <= 1'b0;
+      foreach (cfg_known[channel]) cfg_known[channel] = 0;
+      cfg_pending = 1;
+    end else begin
+      bit found;
+      found = 0;
+      chan_cfg_wr_valid <= 1'b0;
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        if (!found && (!cfg_known[channel] || cfg_sent[channel] != chan_cfg[channel])) begin
+          found = 1;
+          chan_cfg_wr_valid <= 1'b1;
+          chan_cfg_wr <= '{channel: chan_t'(channel), cfg: chan_cfg[channel]};
+          cfg_sent[channel] = chan_cfg[channel];
+          cfg_known[channel] = 1;
+        end
+      end
+      cfg_pending = found;
+    end
+  end
+
+  // Returns once every configuration change has reached the unit
+  task automatic sync_config();
+    @(posedge clk);
+    while (cfg_pending) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
 
   // TEST CONTROLS
   int unsigned     seed;
@@ -912,6 +951,7 @@ module tb_hfh_gap;
     longint    t0;
     // A fill in cycle t0 + W - 1 is silent
     chan_cfg[1].wait_window = 16'd20;
+    sync_config();
     declare_ready_percent = 100;
     declare_seen[1] = -1;
     send_hole(new_hole(HOLE_OPEN, 1, 100, 110, channel_session(1)));
@@ -961,6 +1001,7 @@ module tb_hfh_gap;
     // Windows of 0 and 1 offer in the next cycle, and several channels due together
     chan_cfg[2].wait_window = 16'd0;
     chan_cfg[3].wait_window = 16'd1;
+    sync_config();
     declare_seen[2] = -1;
     declare_seen[3] = -1;
     send_hole(new_hole(HOLE_OPEN, 2, 10, 11, channel_session(2)));
@@ -976,9 +1017,12 @@ module tb_hfh_gap;
       errors++;
     end
     for (int index = 0; index < 10; index++) begin
+      chan_cfg[(10+index)%CHANNELS].wait_window = 16'd30;
+    end
+    sync_config();
+    for (int index = 0; index < 10; index++) begin
       int channel;
       channel = (10 + index) % CHANNELS;
-      chan_cfg[channel].wait_window = 16'd30;
       declares[channel] = 0;
       queue_hole(new_hole(HOLE_OPEN, channel, 1, 2, channel_session(channel)));
     end
@@ -1020,6 +1064,7 @@ module tb_hfh_gap;
 
     // Replay off abandons the range at once
     chan_cfg[5].replay_on = 1'b0;
+    sync_config();
     declared_gap(5, 50, 60, OUTCOME_FLIP);
     wait_quiet(5, "replay off");
 
@@ -1118,6 +1163,7 @@ module tb_hfh_gap;
 
     // Little-endian template without a session field
     chan_cfg[9].template_id = 3'd1;
+    sync_config();
     declared_gap(9, 77, 99, OUTCOME_FLIP);
     wait_quiet(9, "request");
     send_replay(9, 77, 30, 0, 16, 1);
@@ -1150,10 +1196,13 @@ module tb_hfh_gap;
 
     // Disabled channel, replay off and a header past the buffer
     chan_cfg[11].enable = 1'b0;
+    sync_config();
     send_replay(11, 1, 1, 0, 10, 1);
     chan_cfg[12].replay_on = 1'b0;
+    sync_config();
     send_replay(12, 1, 1, 0, 10, 1);
     chan_cfg[13].template_id = 3'd2;
+    sync_config();
     send_replay(13, 1, 1, 0, 10, 0);
     model.count_stat(CHAN_STAT_BASE + 16 * 13 + STAT_CHAN_REPLAY_DROP);
     model.dropped++;
@@ -1211,6 +1260,7 @@ module tb_hfh_gap;
 
   task automatic test_timeout();
     chan_cfg[14].recovery_timeout = 32'd3000;
+    sync_config();
     declared_gap(14, 10, 20, OUTCOME_FLIP);
     declared_gap(14, 30, 40, OUTCOME_REUSE);
     wait_quiet(14, "timeout request");
@@ -1230,6 +1280,7 @@ module tb_hfh_gap;
     end
     wait_quiet(14, "timeout");
     chan_cfg[14].recovery_timeout = 32'd0;
+    sync_config();
     $display("timeout: records abandoned within %0d cycles of their limit", TIMEOUT_BOUND);
   endtask
 
@@ -1402,6 +1453,7 @@ module tb_hfh_gap;
     repeat (pick(2, 5)) @(posedge clk);
     #0.2 rst_n = 1'b1;
     cycle = 0;
+    sync_config();
   endtask
 
   task automatic check_stats();
@@ -1465,6 +1517,7 @@ module tb_hfh_gap;
     forward_ready_percent = 60;
     test_reset_in_traffic();
     configure();
+    sync_config();
     test_random(CHANNELS, 4);
     for (int channel = 0; channel < CHANNELS; channel++) wait_quiet(channel, "random");
     check_stats();
