@@ -249,6 +249,7 @@ module seq_once_engine #(
       .hole_stops       (hole_stops),
       .hole_channel_id  (hole_evt.channel[0]),
       .hole_short       (chan_cfg[hole_evt.channel].wait_window <= 16'd1),
+      .hole_two         (chan_cfg[hole_evt.channel].wait_window == 16'd2),
       .hole_id          (hole_evt.hole_id),
       .window_late      (window_late),
       .declare_room     (room || quiet),

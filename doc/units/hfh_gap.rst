@@ -13,7 +13,7 @@ The gap unit runs one wait timer per channel, turns token outcomes into events, 
 Configuration
 =============
 
-Every ``chan_cfg_wr_valid`` pulse writes the channel's ``enable``, ``replay_on``, ``template_id``, ``venue``, ``key_kind``, ``every_change``, ``wait_window`` and ``recovery_timeout`` into one 58-bit word of a 64-word register file. Two flags per channel sit beside it in flops, a window of 0 or 1 and a nonzero timeout, because the timer and the timeout walk need them in the cycle they decide. Both flags reset to clear, so a hole that arrives before the broadcast has reached its channel is declared late, never early. The register file is not reset.
+Every ``chan_cfg_wr_valid`` pulse writes the channel's ``enable``, ``replay_on``, ``template_id``, ``venue``, ``key_kind``, ``every_change``, ``wait_window`` and ``recovery_timeout`` into one 58-bit word of a 64-word register file. Three flags per channel sit beside it in flops (a window of 0 or 1, a window of 2, and a nonzero timeout), because the timer and the timeout walk need them in the cycle they decide. The flags reset to clear, so a hole that arrives before the broadcast has reached its channel is declared late, never early. The register file is not reset.
 
 The register file has one read port. The timer reads the window of a hole it arms, in the cycle it takes the hole event. The engine reads ``replay_on`` before an outcome's announcements and ``recovery_timeout`` before a timeout check, and the replay port reads its packet's channel before it collects the header. The timer has the port first, then the engine, then the replay port, and a reader that is refused waits in its state.
 
@@ -24,7 +24,7 @@ Wait timers
 
 A hole's window starts in the cycle ``t0`` in which ``hfh_gap`` accepts the ``HOLE_OPEN`` event, or a ``HOLE_ABORT`` that is not declared at once and has a non-empty range. The unit stores ``t0 + W`` (16 bits) for the channel and compares it with a count that runs one cycle ahead, so the channel is found due at the end of cycle ``t0 + W - 1``.
 
-``W`` arrives from the register file in cycle ``t0 + 1``, and the deadline is written then. A window of 0 or 1 is known from its flag in cycle ``t0``, and a window of 2 is found due in cycle ``t0 + 1`` directly, so every window keeps its exact offer cycle. A hole event of the same channel in cycle ``t0 + 1`` replaces the pending deadline write.
+``W`` arrives from the register file in cycle ``t0 + 1``, and the deadline is written then. Windows of 0, 1 and 2 are known from their flags in cycle ``t0`` and need no deadline, so every window keeps its exact offer cycle. A window of 2 or less that is read in cycle ``t0 + 1`` can only follow a flag that the broadcast had not yet written, and the channel is then made due at once. A hole event of the same channel in cycle ``t0 + 1`` replaces the pending deadline write.
 
 * The declare command for the channel is offered from cycle ``t0 + W``. A window of 0 or 1 offers it in cycle ``t0 + 1`` when no other channel is offered then.
 * The timer keeps the name of the hole it runs for (``hole_id``, the cycle the hole opened in ``hfh_arb``) and sends it with the command. ``hfh_arb`` declares only the hole a command names, so a command taken after the hole filled declares nothing, even if a new hole opened behind the fill.
@@ -103,7 +103,7 @@ Storage
    * - Storage
      - Size
    * - Configuration copy
-     - 64 × 58 bits in a register file, 64 × 2 flag bits
+     - 64 × 58 bits in a register file, 64 × 3 flag bits
    * - Timers (deadline, hole name, armed, due)
      - 64 × 42 bits
    * - Replay in flight (busy, record open, record slot)
@@ -200,7 +200,7 @@ Verification
 
 Directed cases:
 
-* a fill accepted in cycle ``t0 + W - 1`` stays silent, a window of 20 is offered in cycle ``t0 + W``, a fill accepted in cycle ``t0 + W`` meets the offer and withdraws it, windows of 0 and 1, and ten channels due together are each offered once,
+* a fill accepted in cycle ``t0 + W - 1`` stays silent, a window of 20 is offered in cycle ``t0 + W``, a fill accepted in cycle ``t0 + W`` meets the offer and withdraws it, windows of 0, 1 and 2, and ten channels due together are each offered once,
 * FLIP, REUSE and MERGE outcomes, a REUSE that extends a record and its replay, replay off, a fifth record on a channel with four, late aborts reopened and declared at once, old-session ranges, and a session token closing a record under REUSE,
 * replay packets cut short inside a record, at its last packet and before any message, each moving the frontier back and asking for the rest, and a second packet of a channel held at the port while the first is in flight,
 * replay recovered in pieces with strays, copies, wrong sessions and overlaps dropped, a little-endian template without a session, a packet held at the port while its channel's token is out, and drops for a disabled channel, replay off and a header past 64 bytes,

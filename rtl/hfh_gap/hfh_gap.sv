@@ -82,6 +82,7 @@ module hfh_gap #(
   event_t                                  event_beat;
   logic                                    timer_read;
   logic        [CFG.channels-1:0]          short_window;
+  logic        [CFG.channels-1:0]          window_two;
   logic        [CFG.channels-1:0]          timeout_on;
   logic                                    engine_read;
   logic        [CHAN_IDX_W-1:0]            engine_channel;
@@ -133,6 +134,7 @@ module hfh_gap #(
       .replay_grant     (replay_grant),
       .read_data        (cfg_data),
       .short_window     (short_window),
+      .window_two       (window_two),
       .timeout_on       (timeout_on)
   );
 
@@ -147,6 +149,7 @@ module hfh_gap #(
       .hole_stops       (hole_stops),
       .hole_channel_id  (hole_evt.channel[CHAN_IDX_W-1:0]),
       .hole_short       (short_window[hole_evt.channel[CHAN_IDX_W-1:0]]),
+      .hole_two         (window_two[hole_evt.channel[CHAN_IDX_W-1:0]]),
       .hole_id          (hole_evt.hole_id),
       .window_late      (cfg_data.wait_window),
       .declare_room     (declare_room),

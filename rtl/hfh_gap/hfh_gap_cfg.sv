@@ -25,6 +25,7 @@ module hfh_gap_cfg #(
     output hfh_gap_pkg::gap_cfg_t read_data,  // the cycle after a granted read
 
     output logic [CFG.channels-1:0] short_window,  // wait window of 0 or 1
+    output logic [CFG.channels-1:0] window_two,    // wait window of 2
     output logic [CFG.channels-1:0] timeout_on     // recovery timeout not 0
 );
 
@@ -55,13 +56,15 @@ module hfh_gap_cfg #(
     write_word.recovery_timeout = chan_cfg_wr.cfg.recovery_timeout;
   end
 
-  // Both flags reset to the safe side: a window taken as long is only offered late
+  // The flags reset to the safe side: a window taken as long is only offered late
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       short_window <= '0;
+      window_two   <= '0;
       timeout_on   <= '0;
     end else if (write) begin
       short_window[write_channel] <= (chan_cfg_wr.cfg.wait_window <= 16'd1);
+      window_two[write_channel]   <= (chan_cfg_wr.cfg.wait_window == 16'd2);
       timeout_on[write_channel]   <= (chan_cfg_wr.cfg.recovery_timeout != '0);
     end
   end

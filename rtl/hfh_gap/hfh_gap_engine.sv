@@ -109,6 +109,8 @@ module hfh_gap_engine #(
   engine_state_e state;
   logic [TOKEN_SLOT_W-1:0] op_slot;
   token_t op_token;  // the staged token, held in the table's read data during the outcome
+  chan_t pair_channel;
+  chan_t op_channel;
   outcome_e op_outcome;
   logic op_epoch;  // E[c] after the token, taken with its outcome
   slot_mask_t op_mask;
@@ -234,6 +236,7 @@ module hfh_gap_engine #(
       .staged_valid  (pair_valid),
       .staged_slot   (pair_slot),
       .staged_token  (pair_token),
+      .staged_channel(pair_channel),
       .staged_outcome(pair_outcome),
       .staged_epoch  (pair_epoch),
       .staged_take   (start_outcome),
@@ -265,7 +268,7 @@ module hfh_gap_engine #(
     logic [2:0] closures;
     idle = (state == STATE_IDLE) && !note_push && !rewind_start;
     quiet = !(hole_valid && (hole_note || hole_rewind));
-    closures = count_ones(channel_slots(rec_open, pair_token.channel));
+    closures = count_ones(channel_slots(rec_open, pair_channel));
     need_now = 4'(closures) + 4'(pair_token.kind == TOKEN_SESSION) +
         4'(pair_token.kind == TOKEN_ABORT) + 4'd2;
     start_outcome = idle && pair_valid && (32'(room) >= 32'(need_now));
@@ -283,7 +286,13 @@ module hfh_gap_engine #(
       op_token.channel[CHAN_IDX_W-1:0];
 
   assign req_ready = start_replay;
-  assign op_token  = pair_token;
+
+  // The channel is taken from a register, which keeps the register file's output off the record
+  // index paths
+  always_comb begin
+    op_token         = pair_token;
+    op_token.channel = op_channel;
+  end
 
   // A REUSE range that starts where an open record of the same epoch ends extends that record
   assign extend_match = !op_close && op_token.ranged && (ram_rdata.hi == op_token.lo) &&
@@ -489,6 +498,7 @@ module hfh_gap_engine #(
       op_need       <= '0;
       op_mask       <= '0;
       op_open       <= '0;
+      op_channel    <= '0;
       op_record     <= '0;
       op_slot       <= '0;
       op_outcome    <= OUTCOME_FLIP;
@@ -524,8 +534,9 @@ module hfh_gap_engine #(
             op_need <= need_now;
             op_close <= (pair_token.kind == TOKEN_SESSION || pair_outcome != OUTCOME_REUSE);
             op_extend <= 1'b0;
-            op_mask <= channel_slots(rec_open, pair_token.channel);
-            op_open <= channel_slots(rec_open, pair_token.channel);
+            op_mask <= channel_slots(rec_open, pair_channel);
+            op_open <= channel_slots(rec_open, pair_channel);
+            op_channel <= pair_channel;
             op_cause   <= (pair_token.kind == TOKEN_SESSION) ? CAUSE_SESSION_RESET :
                 ((pair_outcome == OUTCOME_MERGE) ? CAUSE_MERGED :
                 CAUSE_NEW_EPOCH);

@@ -10,6 +10,7 @@ module hfh_gap_timer #(
     input logic hole_stops,  // a hole event ends the channel's hole
     input logic [hfh_pkg::clog2_min1(CFG.channels)-1:0] hole_channel_id,
     input logic hole_short,  // that channel's window is 0 or 1
+    input logic hole_two,  // that channel's window is 2
     input hfh_pkg::hole_id_t hole_id,  // the hole an arming event opens
     input logic [15:0] window_late,  // window of the channel armed in the cycle before
 
@@ -53,8 +54,9 @@ module hfh_gap_timer #(
   assign hole_channel = hole_channel_id;
 
   // LATE DEADLINE
-  // The window comes from the configuration register file a cycle after the arm. A window of
-  // 0 or 1 is known from a flag in the arm cycle, and one of 2 is due in the cycle it is read.
+  // The window comes from the configuration register file a cycle after the arm. Windows of 0,
+  // 1 and 2 are known from flags in the arm cycle. A window read as 2 or less in the late cycle
+  // can only follow a flag that was not yet written, and it is made due at once.
   assign late_kept = late && !((hole_arms || hole_stops) && hole_channel == late_channel);
   assign late_soon = (window_late <= 16'd2);
 
@@ -62,7 +64,7 @@ module hfh_gap_timer #(
     if (!rst_n) begin
       late <= 1'b0;
     end else begin
-      late <= hole_arms && !hole_short;
+      late <= hole_arms && !hole_short && !hole_two;
     end
   end
 
@@ -80,12 +82,12 @@ module hfh_gap_timer #(
       hit[channel]   = armed[channel] && (deadline[channel] == tick_next);
       timed[channel] = due[channel] || hit[channel];
     end
-    if (late && late_soon) begin
-      timed[late_channel] = 1'b1;
-    end
     ready_now = timed;
+    if (late_kept && late_soon) begin
+      ready_now[late_channel] = 1'b1;
+    end
     if (hole_arms) begin
-      ready_now[hole_channel] = hole_short;
+      ready_now[hole_channel] = hole_short || hole_two;
     end else if (hole_stops) begin
       ready_now[hole_channel] = 1'b0;
     end

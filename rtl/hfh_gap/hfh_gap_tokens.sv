@@ -19,6 +19,7 @@ module hfh_gap_tokens #(
     output logic                                                staged_valid,
     output logic                [hfh_gap_pkg::TOKEN_SLOT_W-1:0] staged_slot,
     output hfh_gap_pkg::token_t                                 staged_token,
+    output hfh_pkg::chan_t                                      staged_channel,  // from flops
     output hfh_pkg::outcome_e                                   staged_outcome,
     output logic                                                staged_epoch,
     input  logic                                                staged_take,
@@ -226,6 +227,7 @@ module hfh_gap_tokens #(
     end
   end
 
+  assign staged_channel = token_channel[staged_slot];
   assign staged_outcome = outcomes[staged_pick].outcome;
   assign staged_epoch   = outcome_epochs[staged_pick];
 

@@ -1016,6 +1016,17 @@ module tb_hfh_gap;
       $display("ERROR: window 1 opened at %0d offered at %0d", armed_at[3], declare_seen[3]);
       errors++;
     end
+
+    // A window of 2 is offered in cycle t0 + 2
+    chan_cfg[2].wait_window = 16'd2;
+    sync_config();
+    declare_seen[2] = -1;
+    send_hole(new_hole(HOLE_OPEN, 2, 20, 21, channel_session(2)));
+    repeat (4) @(posedge clk);
+    if (declare_seen[2] != armed_at[2] + 2) begin
+      $display("ERROR: window 2 opened at %0d offered at %0d", armed_at[2], declare_seen[2]);
+      errors++;
+    end
     for (int index = 0; index < 10; index++) begin
       chan_cfg[(10+index)%CHANNELS].wait_window = 16'd30;
     end
