@@ -398,7 +398,9 @@ module hfh_gap_engine #(
         done_write = op_close;
       end
       STATE_ANNOUNCE: begin
-        flag_idx    = ram_addr;
+        // The record the announcement writes, formed from registers rather than the RAM address
+        flag_idx    = record_index(op_token.channel,
+                                   op_extend ? extend_slot : lowest(op_close ? '1 : ~op_open));
         open_write  = (op_step == 2'd3) && ram_write && !op_extend;
         open_value  = 1'b1;
         done_write  = (op_step == 2'd3) && ram_write;
@@ -732,6 +734,9 @@ module hfh_gap_engine #(
   else $error("hfh_gap_engine: event slots overcommitted");
   assert property (@(posedge clk) disable iff (!rst_n) state == STATE_DONE |-> op_sent <= op_need)
   else $error("hfh_gap_engine: outcome sent more events than it reserved");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == STATE_ANNOUNCE && ram_write |-> flag_idx == ram_addr)
+  else $error("hfh_gap_engine: announcement flags and record write disagree");
   assert property (@(posedge clk) disable iff (!rst_n) (rec_done & ~rec_open) == '0)
   else $error("hfh_gap_engine: finished record not open");
 `endif

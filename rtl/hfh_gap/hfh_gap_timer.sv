@@ -28,8 +28,13 @@ module hfh_gap_timer #(
   typedef logic [15:0] tick_t;
 
   tick_t                  tick_next;  // current cycle plus one
+  tick_t                  tick_after;  // current cycle plus two
+  logic  [  CHANNELS-1:0] armed_next;
+  logic  [  CHANNELS-1:0] hit_next;
   tick_t                  deadline                                      [CHANNELS];
-  hole_id_t               armed_hole                                    [CHANNELS];
+  hole_id_t               stored_hole;  // read for the offered channel
+  logic                   offer_fresh;  // offered in its arm cycle, before its name is stored
+  hole_id_t               fresh_hole;
   logic  [  CHANNELS-1:0] armed;
   logic  [  CHANNELS-1:0] due;
   logic  [  CHANNELS-1:0] hit;
@@ -40,7 +45,7 @@ module hfh_gap_timer #(
   logic  [CHAN_IDX_W-1:0] late_channel;
   tick_t                  late_base;  // cycle of that arm
   logic                   late_kept;  // no hole event of the channel in this cycle
-  logic                   late_soon;  // window of 2 or less
+  logic                   late_soon;  // window of 3 or less
   logic  [CHAN_IDX_W-1:0] rotate;
   logic  [CHAN_IDX_W-1:0] pick;
   logic                   any_ready;
@@ -55,10 +60,11 @@ module hfh_gap_timer #(
 
   // LATE DEADLINE
   // The window comes from the configuration register file a cycle after the arm. Windows of 0,
-  // 1 and 2 are known from flags in the arm cycle. A window read as 2 or less in the late cycle
-  // can only follow a flag that was not yet written, and it is made due at once.
+  // 1 and 2 are known from flags in the arm cycle. A window of 3 is made due in the cycle it is
+  // read, and one read as 2 or less can only follow a flag that was not yet written, so it is
+  // made due at once too.
   assign late_kept = late && !((hole_arms || hole_stops) && hole_channel == late_channel);
-  assign late_soon = (window_late <= 16'd2);
+  assign late_soon = (window_late <= 16'd3);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,9 +83,26 @@ module hfh_gap_timer #(
 
   // EXPIRY
   // A channel armed in cycle t0 hits in cycle t0 + W - 1, so its command is offered from t0 + W.
+  // The deadline compare is made a cycle ahead against the next value of armed. A deadline
+  // written in the late cycle cannot hit in the cycle after, because its window is 4 or more.
+  always_comb begin
+    armed_next = armed & ~hit;
+    if (late_kept) begin
+      armed_next[late_channel] = !late_soon;
+    end
+    if (hole_arms || hole_stops) begin
+      armed_next[hole_channel] = 1'b0;
+    end
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      hit_next[channel] = armed_next[channel] && (deadline[channel] == tick_after);
+    end
+    if (late_kept) begin
+      hit_next[late_channel] = 1'b0;
+    end
+  end
+
   always_comb begin
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      hit[channel]   = armed[channel] && (deadline[channel] == tick_next);
       timed[channel] = due[channel] || hit[channel];
     end
     ready_now = timed;
@@ -118,19 +141,17 @@ module hfh_gap_timer #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tick_next <= 16'd1;
-      armed     <= '0;
-      due       <= '0;
+      tick_next  <= 16'd1;
+      tick_after <= 16'd2;
+      armed      <= '0;
+      hit        <= '0;
+      due        <= '0;
     end else begin
-      tick_next <= tick_next + 1'b1;
-      due       <= ready_now;
-      armed     <= armed & ~hit;
-      if (late_kept) begin
-        armed[late_channel] <= !late_soon;
-      end
-      if (hole_arms || hole_stops) begin
-        armed[hole_channel] <= 1'b0;
-      end
+      tick_next  <= tick_next + 1'b1;
+      tick_after <= tick_after + 1'b1;
+      due        <= ready_now;
+      armed      <= armed_next;
+      hit        <= hit_next;
       if (load) begin
         due[offer_pick] <= 1'b0;
       end
@@ -142,8 +163,28 @@ module hfh_gap_timer #(
     if (late_kept) begin
       deadline[late_channel] <= late_base + window_late;
     end
-    if (hole_arms) begin
-      armed_hole[hole_channel] <= hole_id;
+  end
+
+  // Hole names sit in a register file, read when a channel is loaded into the offer. The offer's
+  // read data stays put until the next load, and an arm of the offered channel withdraws it.
+  hfh_ram_rf #(
+      .DEPTH(CHANNELS),
+      .WIDTH(HOLE_ID_W)
+  ) u_holes (
+      .write_clk (clk),
+      .write     (hole_arms),
+      .write_addr(hole_channel),
+      .wdata     (hole_id),
+      .read_clk  (clk),
+      .read      (load),
+      .read_addr (offer_pick),
+      .rdata     (stored_hole)
+  );
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      offer_fresh <= hole_arms && (offer_pick == hole_channel);
+      fresh_hole  <= hole_id;
     end
   end
 
@@ -167,7 +208,7 @@ module hfh_gap_timer #(
   end
 
   assign declare_cmd.channel = chan_t'(offer_channel);
-  assign declare_cmd.hole_id = armed_hole[offer_channel];
+  assign declare_cmd.hole_id = offer_fresh ? fresh_hole : stored_hole;
 
   // ASSERTIONS
 `ifdef HFH_ASSERT

@@ -1017,15 +1017,18 @@ module tb_hfh_gap;
       errors++;
     end
 
-    // A window of 2 is offered in cycle t0 + 2
-    chan_cfg[2].wait_window = 16'd2;
-    sync_config();
-    declare_seen[2] = -1;
-    send_hole(new_hole(HOLE_OPEN, 2, 20, 21, channel_session(2)));
-    repeat (4) @(posedge clk);
-    if (declare_seen[2] != armed_at[2] + 2) begin
-      $display("ERROR: window 2 opened at %0d offered at %0d", armed_at[2], declare_seen[2]);
-      errors++;
+    // Windows of 2 to 5 are each offered in cycle t0 + W
+    for (int window = 2; window <= 5; window++) begin
+      chan_cfg[2].wait_window = 16'(window);
+      sync_config();
+      declare_seen[2] = -1;
+      send_hole(new_hole(HOLE_OPEN, 2, 20 * window, 20 * window + 1, channel_session(2)));
+      repeat (window + 2) @(posedge clk);
+      if (declare_seen[2] != armed_at[2] + window) begin
+        $display("ERROR: window %0d opened at %0d offered at %0d", window, armed_at[2],
+                 declare_seen[2]);
+        errors++;
+      end
     end
     for (int index = 0; index < 10; index++) begin
       chan_cfg[(10+index)%CHANNELS].wait_window = 16'd30;
