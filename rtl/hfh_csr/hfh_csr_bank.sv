@@ -1,10 +1,12 @@
-// One bank of channel counters, a register file updated by read-modify-write every cycle.
+// One bank of channel counters: the low bits and the carries not yet moved, in a register file.
 module hfh_csr_bank #(
     parameter  int unsigned ROWS       = 64,
     parameter  int unsigned AMOUNT_W   = 3,
-    parameter  int unsigned LATE_W     = 7,
+    parameter  int unsigned LOW_W      = 16,
+    parameter  int unsigned CARRY_W    = 4,
     parameter  int unsigned WAIT_LIMIT = 16,
-    localparam int unsigned ROW_W      = (ROWS > 1) ? $clog2(ROWS) : 1
+    localparam int unsigned ROW_W      = (ROWS > 1) ? $clog2(ROWS) : 1,
+    localparam int unsigned COUNT_W    = LOW_W + CARRY_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,11 +17,18 @@ module hfh_csr_bank #(
     input logic [AMOUNT_W-1:0] hit_amount,
 
     // Host sample
-    input  logic              sample_request,
-    input  logic [ ROW_W-1:0] sample_row,
-    output logic              sample_done,
-    output logic [      63:0] sample_value,
-    output logic [LATE_W-1:0] sample_late,     // increments taken after the request
+    input  logic               sample_request,
+    input  logic [  ROW_W-1:0] sample_row,
+    output logic               sample_done,
+    output logic [COUNT_W-1:0] sample_value,
+
+    // Carries moved to the SRAM, each worth 2**LOW_W
+    input  logic               drain_enable,
+    output logic               carry_valid,
+    output logic [  ROW_W-1:0] carry_row,
+    output logic [CARRY_W-1:0] carry_count,
+    input  logic               carry_take,
+    output logic               carry_busy,    // a carry is held or on its way
 
     output logic clearing
 );
@@ -42,91 +51,105 @@ module hfh_csr_bank #(
   end
 
   // READ PORT
-  // Increments own the read port. A host sample takes it in the first cycle without one and
-  // counts the increments of its row that went ahead, so the host can take them off again.
-  logic              pending;
-  logic [ ROW_W-1:0] pending_row;
-  logic              want;
-  logic [ ROW_W-1:0] want_row;
-  logic              sample_read;
-  logic              read_enable;
-  logic [ ROW_W-1:0] read_addr;
-  logic [LATE_W-1:0] late;
-  logic [  LATE_W:0] late_next;
-  logic              late_hit;
+  // Increments own the read port. A host sample takes it in the first cycle without one, and a
+  // drain of the next row in turn takes a cycle that neither needs.
+  logic             pending;
+  logic [ROW_W-1:0] pending_row;
+  logic             want;
+  logic [ROW_W-1:0] want_row;
+  logic             sample_read;
+  logic             drain_read;
+  logic [ROW_W-1:0] drain_row;
+  logic             read_enable;
+  logic [ROW_W-1:0] read_addr;
+  logic             m_drain;
 
-  assign want = sample_request || pending;
-  assign want_row = sample_request ? sample_row : pending_row;
+  assign want        = sample_request || pending;
+  assign want_row    = sample_request ? sample_row : pending_row;
   assign sample_read = want && !hit;
-  assign read_enable = hit || sample_read;
-  assign read_addr = hit ? hit_row : want_row;
-  assign late_hit = want && hit && (hit_row == want_row);
-  assign late_next   = (LATE_W + 1)'(sample_request ? '0 : late) +
-      (LATE_W + 1)'(late_hit ? hit_amount : '0);
-  assign sample_late = late;
+  assign drain_read  = drain_enable && !clearing && !hit && !want && !carry_valid && !m_drain;
+  assign read_enable = hit || sample_read || drain_read;
+  assign read_addr   = hit ? hit_row : want ? want_row : drain_row;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending     <= 1'b0;
       pending_row <= '0;
-      late        <= '0;
+      drain_row   <= '0;
     end else begin
       pending     <= want && hit;
       pending_row <= want_row;
-      if (sample_request || pending) begin
-        late <= late_next[LATE_W-1:0];
+      if (drain_read) begin
+        drain_row <= drain_row + 1'b1;
       end
     end
   end
 
   // MODIFY AND WRITE
   // The word written in the previous cycle is not yet visible to a read on the same edge, so it
-  // is forwarded.
+  // is forwarded. An increment carries out of the low bits into the carry field, and a drain
+  // hands the carry field on and writes it back as zero.
   logic                m_increment;
   logic                m_sample;
   logic [   ROW_W-1:0] m_row;
   logic [AMOUNT_W-1:0] m_amount;
   logic                last_valid;
   logic [   ROW_W-1:0] last_row;
-  logic [        63:0] last_value;
-  logic [        63:0] rdata;
-  logic [        63:0] base;
-  logic [        63:0] sum;
+  logic [ COUNT_W-1:0] last_value;
+  logic [ COUNT_W-1:0] rdata;
+  logic [ COUNT_W-1:0] base;
+  logic [ COUNT_W-1:0] sum;
   logic                write;
   logic [   ROW_W-1:0] write_addr;
-  logic [        63:0] wdata;
+  logic [ COUNT_W-1:0] wdata;
+  logic [ COUNT_W-1:0] next_value;
 
   assign base         = (last_valid && last_row == m_row) ? last_value : rdata;
-  assign sum          = base + 64'(m_amount);
-  assign write        = clearing || m_increment;
+  assign sum          = base + COUNT_W'(m_amount);
+  assign next_value   = m_drain ? {CARRY_W'(0), base[LOW_W-1:0]} : sum;
+  assign write        = clearing || m_increment || m_drain;
   assign write_addr   = clearing ? clear_row : m_row;
-  assign wdata        = clearing ? '0 : sum;
+  assign wdata        = clearing ? '0 : next_value;
   assign sample_done  = m_sample;
   assign sample_value = base;
+  assign carry_busy   = carry_valid || m_drain;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       m_increment <= 1'b0;
       m_sample    <= 1'b0;
+      m_drain     <= 1'b0;
       m_row       <= '0;
       m_amount    <= '0;
       last_valid  <= 1'b0;
       last_row    <= '0;
       last_value  <= '0;
+      carry_valid <= 1'b0;
+      carry_row   <= '0;
+      carry_count <= '0;
     end else begin
       m_increment <= hit;
       m_sample    <= sample_read;
+      m_drain     <= drain_read;
       m_row       <= read_addr;
       m_amount    <= hit_amount;
-      last_valid  <= m_increment && !clearing;
+      last_valid  <= (m_increment || m_drain) && !clearing;
       last_row    <= m_row;
-      last_value  <= sum;
+      last_value  <= next_value;
+      if (carry_take) begin
+        carry_valid <= 1'b0;
+      end
+      if (m_drain && base[COUNT_W-1:LOW_W] != '0) begin
+        carry_valid <= 1'b1;
+        carry_row   <= m_row;
+        carry_count <= base[COUNT_W-1:LOW_W];
+      end
     end
   end
 
   hfh_ram_rf #(
       .DEPTH(ROWS),
-      .WIDTH(64)
+      .WIDTH(COUNT_W)
   ) u_counters (
       .write_clk (clk),
       .write     (write),
@@ -161,10 +184,12 @@ module hfh_csr_bank #(
   else $error("hfh_csr_bank: increment of zero");
   assert property (@(posedge clk) disable iff (!rst_n) sample_request |-> !pending && !m_sample)
   else $error("hfh_csr_bank: sample requested while one is open");
-  assert property (@(posedge clk) disable iff (!rst_n) want |-> !late_next[LATE_W])
-  else $error("hfh_csr_bank: late count overflowed");
-  assert property (@(posedge clk) disable iff (!rst_n) m_sample |-> !m_increment)
-  else $error("hfh_csr_bank: sample and increment in one read");
+  assert property (@(posedge clk) disable iff (!rst_n) m_increment |-> sum >= base)
+  else $error("hfh_csr_bank: carry field of row %0d overflowed", m_row);
+  assert property (@(posedge clk) disable iff (!rst_n) carry_take |-> carry_valid)
+  else $error("hfh_csr_bank: carry taken when none is held");
+  assert property (@(posedge clk) disable iff (!rst_n) m_sample |-> !m_increment && !m_drain)
+  else $error("hfh_csr_bank: sample and another operation in one read");
 `endif
 
 endmodule
