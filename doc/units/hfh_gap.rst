@@ -5,7 +5,7 @@ hfh_gap
 The gap unit runs one wait timer per channel, turns token outcomes into events, keeps the gap records, admits replay at each record's frontier and owns the event stream. It has five parts:
 
 * a copy of the channel configuration it reads, in a register file written from the ``hfh_csr`` broadcast (``hfh_gap_cfg``),
-* the timers, 64 deadlines in flops compared against a free-running count,
+* the timers, 64 deadlines in flops compared against a free-running count, with the name of each channel's hole in a register file,
 * a token table and an outcome queue, which pair each outcome with the hole event that announced its token,
 * a record engine, one operation at a time over the record RAM, which also pushes every event (``hfh_gap_engine`` chooses the operation and steps through it, ``hfh_gap_step`` gives the RAM access, event and replay answer of each state),
 * the replay port, which holds a packet's header, asks the engine for a decision and forwards or drops the packet.
@@ -24,7 +24,7 @@ Wait timers
 
 A hole's window starts in the cycle ``t0`` in which ``hfh_gap`` accepts the ``HOLE_OPEN`` event, or a ``HOLE_ABORT`` that is not declared at once and has a non-empty range. The unit stores ``t0 + W`` (16 bits) for the channel and compares it with a count that runs one cycle ahead, so the channel is found due at the end of cycle ``t0 + W - 1``.
 
-``W`` arrives from the register file in cycle ``t0 + 1``, and the deadline is written then. Windows of 0, 1 and 2 are known from their flags in cycle ``t0`` and need no deadline, so every window keeps its exact offer cycle. A window of 2 or less that is read in cycle ``t0 + 1`` can only follow a flag that the broadcast had not yet written, and the channel is then made due at once. A hole event of the same channel in cycle ``t0 + 1`` replaces the pending deadline write.
+``W`` arrives from the register file in cycle ``t0 + 1``, and the deadline is written then. Windows of 0, 1 and 2 are known from their flags in cycle ``t0`` and need no deadline. A window of 3 is made due in cycle ``t0 + 1`` without one, and a longer window's deadline is compared a cycle ahead of its expiry, so every window keeps its exact offer cycle. A window of 2 or less that is read in cycle ``t0 + 1`` can only follow a flag that the broadcast had not yet written, and the channel is then made due at once. A hole event of the same channel in cycle ``t0 + 1`` replaces the pending deadline write.
 
 * The declare command for the channel is offered from cycle ``t0 + W``. A window of 0 or 1 offers it in cycle ``t0 + 1`` when no other channel is offered then.
 * The timer keeps the name of the hole it runs for (``hole_id``, the cycle the hole opened in ``hfh_arb``) and sends it with the command. ``hfh_arb`` declares only the hole a command names, so a command taken after the hole filled declares nothing, even if a new hole opened behind the fill.
@@ -104,8 +104,10 @@ Storage
      - Size
    * - Configuration copy
      - 64 × 58 bits in a register file, 64 × 3 flag bits
-   * - Timers (deadline, hole name, armed, due)
-     - 64 × 42 bits
+   * - Timers (deadline, armed, hit, due)
+     - 64 × 19 bits
+   * - Hole names
+     - 64 × 24 bits in a register file
    * - Replay in flight (busy, record open, record slot)
      - 64 × 4 bits
    * - Token table
@@ -200,10 +202,11 @@ Verification
 
 Directed cases:
 
-* a fill accepted in cycle ``t0 + W - 1`` stays silent, a window of 20 is offered in cycle ``t0 + W``, a fill accepted in cycle ``t0 + W`` meets the offer and withdraws it, windows of 0, 1 and 2, and ten channels due together are each offered once,
+* a fill accepted in cycle ``t0 + W - 1`` stays silent, a window of 20 is offered in cycle ``t0 + W``, a fill accepted in cycle ``t0 + W`` meets the offer and withdraws it, windows of 0 and 1, and ten channels due together are each offered once,
 * FLIP, REUSE and MERGE outcomes, a REUSE that extends a record and its replay, replay off, a fifth record on a channel with four, late aborts reopened and declared at once, old-session ranges, and a session token closing a record under REUSE,
 * replay packets cut short inside a record, at its last packet and before any message, each moving the frontier back and asking for the rest, and a second packet of a channel held at the port while the first is in flight,
 * replay recovered in pieces with strays, copies, wrong sessions and overlaps dropped, a little-endian template without a session, a packet held at the port while its channel's token is out, and drops for a disabled channel, replay off and a header past 64 bytes,
+* windows of 2 to 5 each offered in cycle ``t0 + W``, which covers the flag, the direct due path and the deadline compare,
 * two records abandoned by timeout, checked against their opening and the walk bound,
 * the event sink held off for 3,000 cycles across outcomes on 20 channels.
 
@@ -215,20 +218,50 @@ A random phase then runs four stories on every channel at once (declared gaps wi
    * - Command
      - Result
    * - ``make unit-hfh_gap`` (seeds 1, 2, 3)
-     - PASS, about 570 events, 350 forwarded and 160 dropped replay packets a seed
+     - PASS, about 600 events, 290 to 390 forwarded and 140 to 190 dropped replay packets a seed
    * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
+     - PASS, about 240 events a seed
+   * - ``make formal-sva`` and the ``seq_once_engine`` proof of ``make formal``, which use ``hfh_gap_timer``
      - PASS
-   * - seeds 4 to 8
-     - PASS
+
+The cut-replay cases use channels 16 and 17, which the reduced build folds onto channels 0 and 1. Seeds 4 to 8 were not run again after the configuration moved into the register file.
 
 Seven one-line faults were tried by hand on copies of the RTL (deadline one cycle late, frontier compared strictly, closure causes swapped, offers not withdrawn, no replay stall at the port, no record extension, a fixed timeout). The testbench caught each one, the replay stall only after its check was tightened to count the beats taken.
 
-Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the unit with no latch, loop or multiple driver. Timing has not been run. The widest paths are the 64 deadline comparisons feeding the offer's priority pick and the 64-bit frontier compares, which sit in a stage of their own.
+Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the unit with no latch, loop or multiple driver.
+
+Synthesized alone at full size (``make timing-hfh_gap``), the unit has 40,058 cells outside 18 macros and a worst setup slack of -0.3 ps at 600 MHz. The worst path runs from the offer's rotating start through the 64-channel search to the due flags. The token table paths have 120 ps or more of slack.
+
+A generic synthesis with the hierarchy kept (before mapping) puts the cells as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Generic cells
+   * - ``hfh_gap_engine`` (flags, operation registers, compares)
+     - 12,060
+   * - ``hfh_gap_step`` (event, RAM and answer selects)
+     - 8,703
+   * - ``hfh_gap_timer`` (deadlines, compares, offer search)
+     - 6,631
+   * - ``hfh_gap_replay`` (hold buffer, field extraction)
+     - 5,243
+   * - ``hfh_gap_tokens`` (search fields, outcome queue)
+     - 3,700
+   * - Event FIFO output stage
+     - 1,551
+   * - ``hfh_gap_cfg`` and the top level
+     - 828
+   * - Total
+     - 38,734
 
 Open points
 ===========
 
 * Replay is admitted one packet at a time per channel, which costs replay throughput on a channel by the time a packet takes from the port to ``hfh_split``.
+* The unit is still far above its 7,000-cell share. The 64 deadlines with their compares and search, the 64-bit sequence datapaths of the engine and its event selects, and the replay hold buffer are what is left, and a calendar or scan of expiry times in a register file was not built.
+* The offer search misses 600 MHz by 0.3 ps.
 
 For the specification
 =====================

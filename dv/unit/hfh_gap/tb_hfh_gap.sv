@@ -1229,35 +1229,40 @@ module tb_hfh_gap;
   task automatic test_replay_cut();
     session_t session;
     int       waiting_beats;
-    session = channel_session(16);
-    declared_gap(16, 5100, 5120, OUTCOME_FLIP);
-    wait_quiet(16, "request before cuts");
+    int       cut_channel;
+    int       held_channel;
+    // Channels 16 and 17, folded into the reduced build
+    cut_channel  = 16 % CHANNELS;
+    held_channel = 17 % CHANNELS;
+    session = channel_session(cut_channel);
+    declared_gap(cut_channel, 5100, 5120, OUTCOME_FLIP);
+    wait_quiet(cut_channel, "request before cuts");
 
     // Cut inside the record, then the last packet cut after it reached hi
-    cut_at[16] = 5104;
-    send_replay(16, 5100, 10, session, 8, 1);
+    cut_at[cut_channel] = 5104;
+    send_replay(cut_channel, 5100, 10, session, 8, 1);
     wait_replay_drained();
-    wait_quiet(16, "rest after a cut");
-    cut_at[16] = 5117;
-    send_replay(16, 5104, 16, session, 8, 1);
+    wait_quiet(cut_channel, "rest after a cut");
+    cut_at[cut_channel] = 5117;
+    send_replay(cut_channel, 5104, 16, session, 8, 1);
     wait_replay_drained();
-    wait_quiet(16, "rest after a cut last packet");
+    wait_quiet(cut_channel, "rest after a cut last packet");
 
     // A cut that delivered nothing, then the rest arrives whole
-    cut_at[16] = 5117;
-    send_replay(16, 5117, 3, session, 8, 1);
+    cut_at[cut_channel] = 5117;
+    send_replay(cut_channel, 5117, 3, session, 8, 1);
     wait_replay_drained();
-    wait_quiet(16, "rest after an empty cut");
-    send_replay(16, 5117, 3, session, 8, 1);
+    wait_quiet(cut_channel, "rest after an empty cut");
+    send_replay(cut_channel, 5117, 3, session, 8, 1);
     wait_replay_drained();
-    wait_quiet(16, "recovered after cuts");
+    wait_quiet(cut_channel, "recovered after cuts");
 
     // A second packet of a channel waits at the port while the first is in flight
-    declared_gap(17, 700, 720, OUTCOME_FLIP);
-    wait_quiet(17, "request before a held packet");
+    declared_gap(held_channel, 700, 720, OUTCOME_FLIP);
+    wait_quiet(held_channel, "request before a held packet");
     done_hold = 1'b1;
-    send_replay(17, 700, 10, channel_session(17), 8, 1);
-    send_replay(17, 710, 10, channel_session(17), 8, 1);
+    send_replay(held_channel, 700, 10, channel_session(held_channel), 8, 1);
+    send_replay(held_channel, 710, 10, channel_session(held_channel), 8, 1);
     while (model.forward_q.size() > 4) @(posedge clk);
     repeat (20) @(posedge clk);
     waiting_beats = replay_q.size();
@@ -1268,7 +1273,7 @@ module tb_hfh_gap;
     end
     done_hold = 1'b0;
     wait_replay_drained();
-    wait_quiet(17, "recovered after a held packet");
+    wait_quiet(held_channel, "recovered after a held packet");
     $display("replay cut short: frontier moved back and the rest requested, one packet in flight");
   endtask
 
