@@ -46,7 +46,8 @@ module hfh_gap_timer #(
   tick_t                  late_base;  // cycle of that arm
   logic                   late_kept;  // no hole event of the channel in this cycle
   logic                   late_soon;  // window of 3 or less
-  logic  [CHAN_IDX_W-1:0] rotate;
+  logic  [  CHANNELS-1:0] after_last;  // channels after the last one offered
+  logic  [  CHANNELS-1:0] timed_after;
   logic  [CHAN_IDX_W-1:0] pick;
   logic                   any_ready;
   logic                   taken;
@@ -119,18 +120,18 @@ module hfh_gap_timer #(
   // Timed channels are offered in channel order from a start that moves past each one offered.
   // The hole event of the cycle stays out of the search to keep it short. It only holds back a
   // pick of its own channel, and a window of 0 or 1 is offered directly when nothing else is.
-  always_comb begin
-    logic found;
-    found = 1'b0;
-    pick  = rotate;
-    for (int offset = 0; offset < CHANNELS; offset++) begin
-      if (!found && timed[CHAN_IDX_W'(unsigned'(int'(rotate) + offset))]) begin
-        found = 1'b1;
-        pick  = CHAN_IDX_W'(unsigned'(int'(rotate) + offset));
+  function automatic logic [CHAN_IDX_W-1:0] first_set(input logic [CHANNELS-1:0] bits);
+    first_set = '0;
+    for (int channel = CHANNELS - 1; channel >= 0; channel--) begin
+      if (bits[channel]) begin
+        first_set = CHAN_IDX_W'(channel);
       end
     end
-    any_ready = found;
-  end
+  endfunction
+
+  assign timed_after = timed & after_last;
+  assign any_ready   = (timed != '0);
+  assign pick        = (timed_after != '0) ? first_set(timed_after) : first_set(timed);
 
   assign taken = declare_cmd_valid && declare_cmd_ready;
   assign pick_blocked = (hole_arms || hole_stops) && (pick == hole_channel);
@@ -195,11 +196,11 @@ module hfh_gap_timer #(
     if (!rst_n) begin
       declare_cmd_valid <= 1'b0;
       offer_channel     <= '0;
-      rotate            <= '0;
+      after_last        <= '1;
     end else if (load) begin
       declare_cmd_valid <= 1'b1;
       offer_channel     <= offer_pick;
-      rotate            <= offer_pick + 1'b1;
+      after_last        <= {CHANNELS{1'b1}} << (32'(offer_pick) + 32'd1);
     end else if (taken) begin
       declare_cmd_valid <= 1'b0;
     end else if ((hole_arms || hole_stops) && hole_channel == offer_channel) begin
