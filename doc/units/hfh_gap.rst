@@ -230,7 +230,7 @@ Seven one-line faults were tried by hand on copies of the RTL (deadline one cycl
 
 Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the unit with no latch, loop or multiple driver.
 
-Synthesized alone at full size (``make timing-hfh_gap``), the unit has 40,058 cells outside 18 macros and a worst setup slack of -0.3 ps at 600 MHz. The worst path runs from the offer's rotating start through the 64-channel search to the due flags. The token table paths have 120 ps or more of slack.
+Synthesized alone at full size (``make timing-hfh_gap``), the unit has 38,171 cells outside 18 macros and a worst setup slack of +188.5 ps at 600 MHz. The worst path runs from the registered token pair through the outcome's event count into the event slot reservation. The offer search of the timers starts from a mask of the channels after the last one offered.
 
 A generic synthesis with the hierarchy kept (before mapping) puts the cells as follows.
 
@@ -244,7 +244,7 @@ A generic synthesis with the hierarchy kept (before mapping) puts the cells as f
    * - ``hfh_gap_step`` (event, RAM and answer selects)
      - 8,703
    * - ``hfh_gap_timer`` (deadlines, compares, offer search)
-     - 6,631
+     - 6,616
    * - ``hfh_gap_replay`` (hold buffer, field extraction)
      - 5,243
    * - ``hfh_gap_tokens`` (search fields, outcome queue)
@@ -254,14 +254,13 @@ A generic synthesis with the hierarchy kept (before mapping) puts the cells as f
    * - ``hfh_gap_cfg`` and the top level
      - 828
    * - Total
-     - 38,734
+     - 38,719
 
 Open points
 ===========
 
 * Replay is admitted one packet at a time per channel, which costs replay throughput on a channel by the time a packet takes from the port to ``hfh_split``.
 * The unit is still far above its 7,000-cell share. The 64 deadlines with their compares and search, the 64-bit sequence datapaths of the engine and its event selects, and the replay hold buffer are what is left, and a calendar or scan of expiry times in a register file was not built.
-* The offer search misses 600 MHz by 0.3 ps.
 
 For the specification
 =====================

@@ -56,7 +56,7 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Mutants | 30 drawn, at most 2 survivors waived | met: 30 rows, every one killed, none waived | `make mutants` |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not run to its end | `make pnr` |
 
-The synthesis figures come from a run on an earlier commit of this landing. Per unit, synthesized alone at full size with `make unit-timing`, the cells are `hfh_arb` 295,848, `hfh_csr` 79,881, `hfh_split` 59,943, `hfh_gap` 58,201 (40,058 on the current commit, see the known issues), `hfh_book` 52,007, `hfh_fld` 25,248, `hfh_sym` 22,855, `hfh_chan` 8,302, `hfh_out` 5,661, `hfh_sweep` 5,035, and per port `hfh_hdr` 4,302 and `hfh_rx` 2,814. The full build uses 514 macros: 288 `fakeram_512x8` (book 256, out 32), 140 `fakeram7_2048x39` (book 128, sym 12), 47 `fakeregfile_32x46`, 13 `fakeram7_256x256`, 11 `fakeram7_128x64`, 10 `fakeram_256x64`, 3 `fakeram7_64x256` and 2 `fakeram7_256x32`. The statistics engine adds 15 `fakeregfile_64x64` for the channel counters.
+The synthesis figures come from a run on an earlier commit of this landing. Per unit, synthesized alone at full size with `make unit-timing`, the cells are `hfh_arb` 295,848, `hfh_csr` 79,881, `hfh_split` 59,943, `hfh_gap` 58,201 (38,171 on the current commit, see the known issues), `hfh_book` 52,007, `hfh_fld` 25,248, `hfh_sym` 22,855, `hfh_chan` 8,302, `hfh_out` 5,661, `hfh_sweep` 5,035, and per port `hfh_hdr` 4,302 and `hfh_rx` 2,814. The full build uses 514 macros: 288 `fakeram_512x8` (book 256, out 32), 140 `fakeram7_2048x39` (book 128, sym 12), 47 `fakeregfile_32x46`, 13 `fakeram7_256x256`, 11 `fakeram7_128x64`, 10 `fakeram_256x64`, 3 `fakeram7_64x256` and 2 `fakeram7_256x32`. The statistics engine adds 15 `fakeregfile_64x64` for the channel counters.
 
 ## Known issues
 
@@ -71,5 +71,5 @@ The synthesis figures come from a run on an earlier commit of this landing. Per 
 - Replay runs one packet at a time per channel, which lowers replay throughput.
 - The exactly-once proofs are bounded: `hfh_arb_rules` at depth 10 and the `hfh_arb` engine with the `hfh_gap` wait timers at depth 16, and abc pdr did not converge, so neither is unbounded. The rules proof passed alone in 758 s but hits its 900 s limit when other proofs share the machine, and `formal/known_failures` lists it. The check that a sequence is settled after the input stops is reached only in the Verilator run of the same properties, which passes.
 - `hfh_csr` is 52,443 cells in `make timing-hfh_csr` (worst setup slack +516 ps), against its 6,000-cell budget. The `chan_cfg` array, 4,864 flops that follow the configuration broadcast until `hfh_arb` and `hfh_gap` keep their own copies, is a large share of them. Most of the rest is the statistics engine (lane queues, turn order, host read and the 15 channel counter banks), the template flops and the book read window.
-- `hfh_gap` is 40,058 cells in `make timing-hfh_gap` (worst setup slack -0.3 ps, in the offer search of its wait timers), against 7,000 in the plan. Its channel configuration, token words and hole names sit in register files, and the 64 deadlines, the 64-bit sequence datapaths of its record engine and the replay hold buffer make up most of the rest. It uses two `fakeregfile_64x64` and eight more `fakeregfile_32x46` than the macro count above, which predates them.
+- `hfh_gap` is 38,171 cells in `make timing-hfh_gap` (worst setup slack +188.5 ps), against 7,000 in the plan. Its channel configuration, token words and hole names sit in register files, and the 64 deadlines, the 64-bit sequence datapaths of its record engine and the replay hold buffer make up most of the rest. It uses two `fakeregfile_64x64` and eight more `fakeregfile_32x46` than the macro count above, which predates them.
 - `make coverage` and `make formal` are not part of CI.
