@@ -39,27 +39,21 @@ module hfh_split_frame #(
 
   typedef struct packed {
     phase_e      phase;
-    chan_t       channel;
     tmpl_t       template_id;
-    origin_e     origin;
-    logic        epoch;
-    venue_t      venue;
-    key_kind_e   key_kind;
-    logic        every_change;
-    time_t       stamp;
-    seq_t        seq;
+    count_t      delivered;
+    count_t      skip;          // messages still to frame and drop
     count_t      left;
-    logic        delivered_any;
     total_t      rest;
     got_t        got;
     window_pos_t window_bytes;
     field_pos_t  field_pos;
-    logic [63:0] carry;          // upper half of the previous beat
+    logic [63:0] carry;         // upper half of the previous beat
     length_t     field_value;
   } context_t;
 
   context_t contexts[SOURCES];
   lane_t lane;
+  lane_t start_lane;
   logic held;  // the beat in the scan register already took a step
 
   // STEP DECISION
@@ -76,6 +70,8 @@ module hfh_split_frame #(
   logic need_report;
   logic fault;
   logic done;
+  logic ends;
+  logic skipping;
   logic take;
   lane_t next_lane;
   step_t step_next;
@@ -83,6 +79,11 @@ module hfh_split_frame #(
 
   function automatic window_pos_t window_offset(input got_t got);
     return (got >= got_t'(WINDOW_BYTES)) ? window_pos_t'(WINDOW_BYTES) : got[WINDOW_POS_W-1:0];
+  endfunction
+
+  // Lane after the last byte of a message that ends in the beat, from rest = end - 16
+  function automatic beat_pos_t end_lane(input logic [BEAT_POS_W-1:0] rest);
+    return {!rest[LANE_W], rest[LANE_W-1:0]};
   endfunction
 
   function automatic got_t got_add(input got_t got, input beat_pos_t bytes);
@@ -116,7 +117,7 @@ module hfh_split_frame #(
 
     source     = scan.beat.source;
     is_first   = scan.beat.first && !held;
-    is_token   = is_first && scan.beat.desc.token;
+    is_token   = is_first && scan.beat.token;
     is_last    = scan.beat.last;
     is_abort   = scan.beat.last && scan.beat.aborted;
     beat_bytes = scan.beat.bytes;
@@ -126,26 +127,24 @@ module hfh_split_frame #(
     if (is_first && !is_token) begin
       current             = '0;
       current.phase       = PHASE_START;
-      current.channel     = scan.beat.desc.channel;
-      current.template_id = scan.beat.desc.template_id;
-      current.origin      = scan.beat.desc.origin;
-      current.epoch       = scan.beat.desc.epoch;
-      current.venue        = scan.beat.desc.venue;
-      current.key_kind     = scan.beat.desc.key_kind;
-      current.every_change = scan.beat.desc.every_change;
-      current.stamp       = scan.beat.desc.stamp;
-      current.seq         = scan.beat.desc.first_seq;
-      current.left        = scan.beat.desc.count;
+      current.template_id = scan.beat.template_id;
+      current.skip        = scan.beat.skip;
+      current.left        = scan.beat.count;
     end
+
+    // Only a first beat has a lead, and the lane register is zero until a beat is held
+    start_lane                 = held ? lane : scan.beat.lead;
     layout                     = layouts[current.template_id[TMPL_IDX_W-1:0]];
 
     updated                    = current;
-    next_lane                  = lane;
+    next_lane                  = start_lane;
     need_emit                  = 1'b0;
     need_report                = 1'b0;
     fault                      = 1'b0;
     done                       = 1'b0;
-    at_lane                    = scan.lanes[lane];
+    ends                       = 1'b0;
+    skipping                   = (current.skip != '0);
+    at_lane                    = scan.lanes[start_lane];
     next_bad                   = 1'b0;
     next_field_in              = 1'b0;
     next_ends                  = 1'b0;
@@ -162,15 +161,8 @@ module hfh_split_frame #(
     step_next.place.source     = source;
     step_next.place.data       = scan.beat.data;
     step_next.deferred         = (source == SOURCE_W'(DEFERRED_SOURCE));
-    step_next.meta.channel     = current.channel;
     step_next.meta.template_id = current.template_id;
-    step_next.meta.origin      = current.origin;
-    step_next.meta.epoch       = current.epoch;
-    step_next.meta.venue        = current.venue;
-    step_next.meta.key_kind     = current.key_kind;
-    step_next.meta.every_change = current.every_change;
-    step_next.meta.stamp       = current.stamp;
-    step_next.meta.seq         = current.seq;
+    step_next.meta.index       = current.delivered;
 
     if (is_token) begin
       // TOKEN
@@ -178,13 +170,9 @@ module hfh_split_frame #(
       done                       = 1'b1;
       step_next.emit             = 1'b1;
       step_next.meta.token       = 1'b1;
-      step_next.meta.token_kind  = scan.beat.desc.token_kind;
-      step_next.meta.channel     = scan.beat.desc.channel;
-      step_next.meta.template_id = scan.beat.desc.template_id;
-      step_next.meta.origin      = scan.beat.desc.origin;
-      step_next.meta.epoch       = scan.beat.desc.epoch;
-      step_next.meta.stamp       = scan.beat.desc.stamp;
-      step_next.meta.seq         = scan.beat.desc.first_seq;
+      step_next.meta.token_kind  = scan.beat.token_kind;
+      step_next.meta.template_id = scan.beat.template_id;
+      step_next.meta.index       = '0;
     end else if (is_abort) begin
       // ABORT MARK
       // The marked beat is never framed, so a message ending in it is not delivered.
@@ -202,35 +190,32 @@ module hfh_split_frame #(
               fault = 1'b1;
             end else begin
               step_next.place.head_en = 1'b1;
-              step_next.place.head_first = 1'b1;
-              step_next.place.head_lane = lane;
-              step_next.place.head_bytes = beat_pos_t'(LANES) - beat_pos_t'(lane);
+              step_next.place.head_lane = start_lane;
+              step_next.place.head_bytes = beat_pos_t'(LANES) - beat_pos_t'(start_lane);
               updated.phase = PHASE_FIELD;
-              updated.got = got_t'(LANES - 32'(lane));
-              updated.field_pos    = field_pos_t'(lane) + field_pos_t'(layout.offset) -
+              updated.got = got_t'(LANES - 32'(start_lane));
+              updated.field_pos    = field_pos_t'(start_lane) + field_pos_t'(layout.offset) -
                   field_pos_t'(LANES);
               updated.carry = scan.beat.data[MRG_DATA_W-1-:64];
               done = 1'b1;
             end
           end else if (at_lane.ends) begin
-            need_emit                   = 1'b1;
-            step_next.emit              = 1'b1;
-            step_next.place.head_en     = 1'b1;
-            step_next.place.head_first  = 1'b1;
-            step_next.place.head_lane   = lane;
-            step_next.place.head_bytes  = at_lane.end_pos - beat_pos_t'(lane);
+            ends = 1'b1;
+            step_next.place.head_en = 1'b1;
+            step_next.place.head_lane = start_lane;
+            step_next.place.head_bytes = end_lane(at_lane.rest[BEAT_POS_W-1:0]) -
+                beat_pos_t'(start_lane);
             step_next.meta.window_bytes = at_lane.window_bytes;
-            end_pos                     = at_lane.end_pos;
+            end_pos = end_lane(at_lane.rest[BEAT_POS_W-1:0]);
           end else if (is_last) begin
             fault = 1'b1;
           end else begin
             step_next.place.head_en    = 1'b1;
-            step_next.place.head_first = 1'b1;
-            step_next.place.head_lane  = lane;
-            step_next.place.head_bytes = beat_pos_t'(LANES) - beat_pos_t'(lane);
+            step_next.place.head_lane  = start_lane;
+            step_next.place.head_bytes = beat_pos_t'(LANES) - beat_pos_t'(start_lane);
             updated.phase              = PHASE_BODY;
             updated.rest               = at_lane.rest;
-            updated.got                = got_t'(LANES - 32'(lane));
+            updated.got                = got_t'(LANES - 32'(start_lane));
             updated.window_bytes       = at_lane.window_bytes;
             done                       = 1'b1;
           end
@@ -240,8 +225,7 @@ module hfh_split_frame #(
           step_next.place.head_en     = 1'b1;
           step_next.place.head_offset = window_offset(current.got);
           if (current.rest <= total_t'(beat_bytes)) begin
-            need_emit                   = 1'b1;
-            step_next.emit              = 1'b1;
+            ends                        = 1'b1;
             step_next.place.head_bytes  = current.rest[BEAT_POS_W-1:0];
             step_next.meta.window_bytes = current.window_bytes;
             end_pos                     = current.rest[BEAT_POS_W-1:0];
@@ -306,10 +290,16 @@ module hfh_split_frame #(
       endcase
 
       // MESSAGE END
-      if (step_next.emit) begin
-        updated.seq           = current.seq + 1'b1;
-        updated.left          = current.left - 1'b1;
-        updated.delivered_any = 1'b1;
+      // Skipped messages are framed like the others, so a malformed one still ends the packet.
+      if (ends && skipping) begin
+        updated.skip = current.skip - 1'b1;
+      end else if (ends) begin
+        need_emit         = 1'b1;
+        step_next.emit    = 1'b1;
+        updated.delivered = current.delivered + 1'b1;
+        updated.left      = current.left - 1'b1;
+      end
+      if (ends) begin
         if (end_pos == beat_bytes) begin
           done          = 1'b1;
           updated.phase = (updated.left == '0) ? PHASE_DRAIN : PHASE_START;
@@ -328,10 +318,9 @@ module hfh_split_frame #(
           next_rest         = scan.lanes[end_pos[LANE_W-1:0]].rest;
           next_window_bytes = scan.lanes[end_pos[LANE_W-1:0]].window_bytes;
           if (!is_last && !next_bad && !(next_field_in && next_ends)) begin
-            step_next.place.tail_en    = 1'b1;
-            step_next.place.tail_lane  = end_pos[LANE_W-1:0];
-            step_next.place.tail_bytes = beat_pos_t'(LANES) - end_pos;
-            updated.got                = got_t'(LANES) - got_t'(end_pos);
+            step_next.place.tail_en   = 1'b1;
+            step_next.place.tail_lane = end_pos[LANE_W-1:0];
+            updated.got               = got_t'(LANES) - got_t'(end_pos);
             if (next_field_in) begin
               updated.phase        = PHASE_BODY;
               updated.rest         = next_rest;
@@ -363,10 +352,7 @@ module hfh_split_frame #(
       need_report   = is_abort || fault || (current.phase == PHASE_SKIP);
       updated.phase = PHASE_IDLE;
     end
-    report_next.channel = current.channel;
-    report_next.first_missing = updated.seq;
-    report_next.left = updated.left;
-    report_next.delivered_any = updated.delivered_any;
+    report_next.delivered = updated.delivered;
     report_next.malformed = !is_abort || (current.phase == PHASE_SKIP);
 
     take = scan_valid && (!need_emit || emit_room) && (!need_report || report_room);
