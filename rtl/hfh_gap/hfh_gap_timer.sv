@@ -9,8 +9,10 @@ module hfh_gap_timer #(
     input logic hole_arms,  // a hole event starts the channel's window
     input logic hole_stops,  // a hole event ends the channel's hole
     input logic [hfh_pkg::clog2_min1(CFG.channels)-1:0] hole_channel_id,
-    input logic [15:0] hole_window,  // wait window of that channel
+    input logic hole_short,  // that channel's window is 0 or 1
+    input logic hole_two,  // that channel's window is 2
     input hfh_pkg::hole_id_t hole_id,  // the hole an arming event opens
+    input logic [15:0] window_late,  // window of the channel armed in the cycle before
 
     input  logic         declare_room,
     output logic         declare_cmd_valid,
@@ -26,80 +28,164 @@ module hfh_gap_timer #(
   typedef logic [15:0] tick_t;
 
   tick_t                  tick_next;  // current cycle plus one
+  tick_t                  tick_after;  // current cycle plus two
+  logic  [  CHANNELS-1:0] armed_next;
+  logic  [  CHANNELS-1:0] hit_next;
   tick_t                  deadline                                      [CHANNELS];
-  hole_id_t               armed_hole                                    [CHANNELS];
+  hole_id_t               stored_hole;  // read for the offered channel
+  logic                   offer_fresh;  // offered in its arm cycle, before its name is stored
+  hole_id_t               fresh_hole;
   logic  [  CHANNELS-1:0] armed;
   logic  [  CHANNELS-1:0] due;
   logic  [  CHANNELS-1:0] hit;
-  logic  [  CHANNELS-1:0] ready_now;  // may be offered at the next edge
-  logic                   hole_short;  // window of 0 or 1
+  logic  [  CHANNELS-1:0] timed;  // due from earlier cycles or by its deadline
+  logic  [  CHANNELS-1:0] ready_now;  // timed, with this cycle's hole event applied
   logic  [CHAN_IDX_W-1:0] hole_channel;
-  logic  [CHAN_IDX_W-1:0] rotate;
+  logic                   late;  // deadline of last cycle's arm is set this cycle
+  logic  [CHAN_IDX_W-1:0] late_channel;
+  tick_t                  late_base;  // cycle of that arm
+  logic                   late_kept;  // no hole event of the channel in this cycle
+  logic                   late_soon;  // window of 3 or less
+  logic  [  CHANNELS-1:0] after_last;  // channels after the last one offered
+  logic  [  CHANNELS-1:0] timed_after;
   logic  [CHAN_IDX_W-1:0] pick;
   logic                   any_ready;
   logic                   taken;
   logic                   load;
+  logic                   pick_blocked;  // this cycle's hole event changes the picked channel
+  logic                   short_now;  // a window of 0 or 1 starts
+  logic  [CHAN_IDX_W-1:0] offer_pick;
   logic  [CHAN_IDX_W-1:0] offer_channel;
 
   assign hole_channel = hole_channel_id;
-  assign hole_short   = (hole_window <= 16'd1);
+
+  // LATE DEADLINE
+  // The window comes from the configuration register file a cycle after the arm. Windows of 0,
+  // 1 and 2 are known from flags in the arm cycle. A window of 3 is made due in the cycle it is
+  // read, and one read as 2 or less can only follow a flag that was not yet written, so it is
+  // made due at once too.
+  assign late_kept = late && !((hole_arms || hole_stops) && hole_channel == late_channel);
+  assign late_soon = (window_late <= 16'd3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late <= 1'b0;
+    end else begin
+      late <= hole_arms && !hole_short && !hole_two;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hole_arms) begin
+      late_channel <= hole_channel;
+      late_base    <= tick_next - 1'b1;
+    end
+  end
 
   // EXPIRY
   // A channel armed in cycle t0 hits in cycle t0 + W - 1, so its command is offered from t0 + W.
+  // The deadline compare is made a cycle ahead against the next value of armed. A deadline
+  // written in the late cycle cannot hit in the cycle after, because its window is 4 or more.
+  always_comb begin
+    armed_next = armed & ~hit;
+    if (late_kept) begin
+      armed_next[late_channel] = !late_soon;
+    end
+    if (hole_arms || hole_stops) begin
+      armed_next[hole_channel] = 1'b0;
+    end
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      hit_next[channel] = armed_next[channel] && (deadline[channel] == tick_after);
+    end
+    if (late_kept) begin
+      hit_next[late_channel] = 1'b0;
+    end
+  end
+
   always_comb begin
     for (int channel = 0; channel < CHANNELS; channel++) begin
-      hit[channel] = armed[channel] && (deadline[channel] == tick_next);
-      ready_now[channel] = due[channel] || hit[channel];
+      timed[channel] = due[channel] || hit[channel];
+    end
+    ready_now = timed;
+    if (late_kept && late_soon) begin
+      ready_now[late_channel] = 1'b1;
     end
     if (hole_arms) begin
-      ready_now[hole_channel] = hole_short;
+      ready_now[hole_channel] = hole_short || hole_two;
     end else if (hole_stops) begin
       ready_now[hole_channel] = 1'b0;
     end
   end
 
-  // Ready channels are offered in channel order from a start that moves past each one offered
-  always_comb begin
-    logic found;
-    found = 1'b0;
-    pick  = rotate;
-    for (int offset = 0; offset < CHANNELS; offset++) begin
-      if (!found && ready_now[CHAN_IDX_W'(unsigned'(int'(rotate) + offset))]) begin
-        found = 1'b1;
-        pick  = CHAN_IDX_W'(unsigned'(int'(rotate) + offset));
+  // Timed channels are offered in channel order from a start that moves past each one offered.
+  // The hole event of the cycle stays out of the search to keep it short. It only holds back a
+  // pick of its own channel, and a window of 0 or 1 is offered directly when nothing else is.
+  function automatic logic [CHAN_IDX_W-1:0] first_set(input logic [CHANNELS-1:0] bits);
+    first_set = '0;
+    for (int channel = CHANNELS - 1; channel >= 0; channel--) begin
+      if (bits[channel]) begin
+        first_set = CHAN_IDX_W'(channel);
       end
     end
-    any_ready = found;
-  end
+  endfunction
+
+  assign timed_after = timed & after_last;
+  assign any_ready   = (timed != '0);
+  assign pick        = (timed_after != '0) ? first_set(timed_after) : first_set(timed);
 
   assign taken = declare_cmd_valid && declare_cmd_ready;
-  assign load  = (!declare_cmd_valid || taken) && any_ready && declare_room;
+  assign pick_blocked = (hole_arms || hole_stops) && (pick == hole_channel);
+  assign short_now = hole_arms && hole_short;
+  assign offer_pick = (any_ready && !pick_blocked) ? pick : hole_channel;
+  assign load = (!declare_cmd_valid || taken) && declare_room &&
+      ((any_ready && !pick_blocked) || short_now);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tick_next <= 16'd1;
-      armed     <= '0;
-      due       <= '0;
+      tick_next  <= 16'd1;
+      tick_after <= 16'd2;
+      armed      <= '0;
+      hit        <= '0;
+      due        <= '0;
     end else begin
-      tick_next <= tick_next + 1'b1;
-      due       <= ready_now;
-      armed     <= armed & ~hit;
-      if (hole_arms) begin
-        armed[hole_channel] <= !hole_short;
-      end else if (hole_stops) begin
-        armed[hole_channel] <= 1'b0;
-      end
+      tick_next  <= tick_next + 1'b1;
+      tick_after <= tick_after + 1'b1;
+      due        <= ready_now;
+      armed      <= armed_next;
+      hit        <= hit_next;
       if (load) begin
-        due[pick] <= 1'b0;
+        due[offer_pick] <= 1'b0;
       end
     end
   end
 
   // Deadlines and hole names are reloaded on every arm, so they need no reset
   always_ff @(posedge clk) begin
-    if (hole_arms) begin
-      deadline[hole_channel]   <= tick_next - 1'b1 + hole_window;
-      armed_hole[hole_channel] <= hole_id;
+    if (late_kept) begin
+      deadline[late_channel] <= late_base + window_late;
+    end
+  end
+
+  // Hole names sit in a register file, read when a channel is loaded into the offer. The offer's
+  // read data stays put until the next load, and an arm of the offered channel withdraws it.
+  hfh_ram_rf #(
+      .DEPTH(CHANNELS),
+      .WIDTH(HOLE_ID_W)
+  ) u_holes (
+      .write_clk (clk),
+      .write     (hole_arms),
+      .write_addr(hole_channel),
+      .wdata     (hole_id),
+      .read_clk  (clk),
+      .read      (load),
+      .read_addr (offer_pick),
+      .rdata     (stored_hole)
+  );
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      offer_fresh <= hole_arms && (offer_pick == hole_channel);
+      fresh_hole  <= hole_id;
     end
   end
 
@@ -110,11 +196,11 @@ module hfh_gap_timer #(
     if (!rst_n) begin
       declare_cmd_valid <= 1'b0;
       offer_channel     <= '0;
-      rotate            <= '0;
+      after_last        <= '1;
     end else if (load) begin
       declare_cmd_valid <= 1'b1;
-      offer_channel     <= pick;
-      rotate            <= pick + 1'b1;
+      offer_channel     <= offer_pick;
+      after_last        <= {CHANNELS{1'b1}} << (32'(offer_pick) + 32'd1);
     end else if (taken) begin
       declare_cmd_valid <= 1'b0;
     end else if ((hole_arms || hole_stops) && hole_channel == offer_channel) begin
@@ -123,7 +209,7 @@ module hfh_gap_timer #(
   end
 
   assign declare_cmd.channel = chan_t'(offer_channel);
-  assign declare_cmd.hole_id = armed_hole[offer_channel];
+  assign declare_cmd.hole_id = offer_fresh ? fresh_hole : stored_hole;
 
   // ASSERTIONS
 `ifdef HFH_ASSERT

@@ -49,13 +49,16 @@ module tb_hfh_gap;
   logic                            evt_tready;
   logic         [     EVENT_W-1:0] evt_tdata;
   stat_inc_t                       stat_inc;
+  logic                            chan_cfg_wr_valid;
+  chan_cfg_wr_t                    chan_cfg_wr;
 
   hfh_gap #(
       .CFG(CFG)
   ) u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
-      .chan_cfg         (chan_cfg),
+      .chan_cfg_wr_valid(chan_cfg_wr_valid),
+      .chan_cfg_wr      (chan_cfg_wr),
       .templates        (templates),
       .chan_epoch       (chan_epoch),
       .ptp_time         (ptp_time),
@@ -86,6 +89,42 @@ module tb_hfh_gap;
       .evt_tdata        (evt_tdata),
       .stat_inc         (stat_inc)
   );
+
+  // CONFIGURATION BROADCAST
+  // Plays hfh_csr: a changed channel word is sent whole, one channel a cycle, and every channel
+  // is sent again after a reset.
+  chan_cfg_t cfg_sent [CHANNELS];
+  bit        cfg_known[CHANNELS];
+  bit        cfg_pending;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chan_cfg_wr_valid <= 1'b0;
+      foreach (cfg_known[channel]) cfg_known[channel] = 0;
+      cfg_pending = 1;
+    end else begin
+      bit found;
+      found = 0;
+      chan_cfg_wr_valid <= 1'b0;
+      for (int channel = 0; channel < CHANNELS; channel++) begin
+        if (!found && (!cfg_known[channel] || cfg_sent[channel] != chan_cfg[channel])) begin
+          found = 1;
+          chan_cfg_wr_valid <= 1'b1;
+          chan_cfg_wr <= '{channel: chan_t'(channel), cfg: chan_cfg[channel]};
+          cfg_sent[channel] = chan_cfg[channel];
+          cfg_known[channel] = 1;
+        end
+      end
+      cfg_pending = found;
+    end
+  end
+
+  // Returns once every configuration change has reached the unit
+  task automatic sync_config();
+    @(posedge clk);
+    while (cfg_pending) @(posedge clk);
+    repeat (2) @(posedge clk);
+  endtask
 
   // TEST CONTROLS
   int unsigned     seed;
@@ -912,6 +951,7 @@ module tb_hfh_gap;
     longint    t0;
     // A fill in cycle t0 + W - 1 is silent
     chan_cfg[1].wait_window = 16'd20;
+    sync_config();
     declare_ready_percent = 100;
     declare_seen[1] = -1;
     send_hole(new_hole(HOLE_OPEN, 1, 100, 110, channel_session(1)));
@@ -961,6 +1001,7 @@ module tb_hfh_gap;
     // Windows of 0 and 1 offer in the next cycle, and several channels due together
     chan_cfg[2].wait_window = 16'd0;
     chan_cfg[3].wait_window = 16'd1;
+    sync_config();
     declare_seen[2] = -1;
     declare_seen[3] = -1;
     send_hole(new_hole(HOLE_OPEN, 2, 10, 11, channel_session(2)));
@@ -975,10 +1016,27 @@ module tb_hfh_gap;
       $display("ERROR: window 1 opened at %0d offered at %0d", armed_at[3], declare_seen[3]);
       errors++;
     end
+
+    // Windows of 2 to 5 are each offered in cycle t0 + W
+    for (int window = 2; window <= 5; window++) begin
+      chan_cfg[2].wait_window = 16'(window);
+      sync_config();
+      declare_seen[2] = -1;
+      send_hole(new_hole(HOLE_OPEN, 2, 20 * window, 20 * window + 1, channel_session(2)));
+      repeat (window + 2) @(posedge clk);
+      if (declare_seen[2] != armed_at[2] + window) begin
+        $display("ERROR: window %0d opened at %0d offered at %0d", window, armed_at[2],
+                 declare_seen[2]);
+        errors++;
+      end
+    end
+    for (int index = 0; index < 10; index++) begin
+      chan_cfg[(10+index)%CHANNELS].wait_window = 16'd30;
+    end
+    sync_config();
     for (int index = 0; index < 10; index++) begin
       int channel;
       channel = (10 + index) % CHANNELS;
-      chan_cfg[channel].wait_window = 16'd30;
       declares[channel] = 0;
       queue_hole(new_hole(HOLE_OPEN, channel, 1, 2, channel_session(channel)));
     end
@@ -1020,6 +1078,7 @@ module tb_hfh_gap;
 
     // Replay off abandons the range at once
     chan_cfg[5].replay_on = 1'b0;
+    sync_config();
     declared_gap(5, 50, 60, OUTCOME_FLIP);
     wait_quiet(5, "replay off");
 
@@ -1118,6 +1177,7 @@ module tb_hfh_gap;
 
     // Little-endian template without a session field
     chan_cfg[9].template_id = 3'd1;
+    sync_config();
     declared_gap(9, 77, 99, OUTCOME_FLIP);
     wait_quiet(9, "request");
     send_replay(9, 77, 30, 0, 16, 1);
@@ -1150,10 +1210,13 @@ module tb_hfh_gap;
 
     // Disabled channel, replay off and a header past the buffer
     chan_cfg[11].enable = 1'b0;
+    sync_config();
     send_replay(11, 1, 1, 0, 10, 1);
     chan_cfg[12].replay_on = 1'b0;
+    sync_config();
     send_replay(12, 1, 1, 0, 10, 1);
     chan_cfg[13].template_id = 3'd2;
+    sync_config();
     send_replay(13, 1, 1, 0, 10, 0);
     model.count_stat(CHAN_STAT_BASE + 16 * 13 + STAT_CHAN_REPLAY_DROP);
     model.dropped++;
@@ -1166,35 +1229,40 @@ module tb_hfh_gap;
   task automatic test_replay_cut();
     session_t session;
     int       waiting_beats;
-    session = channel_session(16);
-    declared_gap(16, 5100, 5120, OUTCOME_FLIP);
-    wait_quiet(16, "request before cuts");
+    int       cut_channel;
+    int       held_channel;
+    // Channels 16 and 17, folded into the reduced build
+    cut_channel  = 16 % CHANNELS;
+    held_channel = 17 % CHANNELS;
+    session = channel_session(cut_channel);
+    declared_gap(cut_channel, 5100, 5120, OUTCOME_FLIP);
+    wait_quiet(cut_channel, "request before cuts");
 
     // Cut inside the record, then the last packet cut after it reached hi
-    cut_at[16] = 5104;
-    send_replay(16, 5100, 10, session, 8, 1);
+    cut_at[cut_channel] = 5104;
+    send_replay(cut_channel, 5100, 10, session, 8, 1);
     wait_replay_drained();
-    wait_quiet(16, "rest after a cut");
-    cut_at[16] = 5117;
-    send_replay(16, 5104, 16, session, 8, 1);
+    wait_quiet(cut_channel, "rest after a cut");
+    cut_at[cut_channel] = 5117;
+    send_replay(cut_channel, 5104, 16, session, 8, 1);
     wait_replay_drained();
-    wait_quiet(16, "rest after a cut last packet");
+    wait_quiet(cut_channel, "rest after a cut last packet");
 
     // A cut that delivered nothing, then the rest arrives whole
-    cut_at[16] = 5117;
-    send_replay(16, 5117, 3, session, 8, 1);
+    cut_at[cut_channel] = 5117;
+    send_replay(cut_channel, 5117, 3, session, 8, 1);
     wait_replay_drained();
-    wait_quiet(16, "rest after an empty cut");
-    send_replay(16, 5117, 3, session, 8, 1);
+    wait_quiet(cut_channel, "rest after an empty cut");
+    send_replay(cut_channel, 5117, 3, session, 8, 1);
     wait_replay_drained();
-    wait_quiet(16, "recovered after cuts");
+    wait_quiet(cut_channel, "recovered after cuts");
 
     // A second packet of a channel waits at the port while the first is in flight
-    declared_gap(17, 700, 720, OUTCOME_FLIP);
-    wait_quiet(17, "request before a held packet");
+    declared_gap(held_channel, 700, 720, OUTCOME_FLIP);
+    wait_quiet(held_channel, "request before a held packet");
     done_hold = 1'b1;
-    send_replay(17, 700, 10, channel_session(17), 8, 1);
-    send_replay(17, 710, 10, channel_session(17), 8, 1);
+    send_replay(held_channel, 700, 10, channel_session(held_channel), 8, 1);
+    send_replay(held_channel, 710, 10, channel_session(held_channel), 8, 1);
     while (model.forward_q.size() > 4) @(posedge clk);
     repeat (20) @(posedge clk);
     waiting_beats = replay_q.size();
@@ -1205,12 +1273,13 @@ module tb_hfh_gap;
     end
     done_hold = 1'b0;
     wait_replay_drained();
-    wait_quiet(17, "recovered after a held packet");
+    wait_quiet(held_channel, "recovered after a held packet");
     $display("replay cut short: frontier moved back and the rest requested, one packet in flight");
   endtask
 
   task automatic test_timeout();
     chan_cfg[14].recovery_timeout = 32'd3000;
+    sync_config();
     declared_gap(14, 10, 20, OUTCOME_FLIP);
     declared_gap(14, 30, 40, OUTCOME_REUSE);
     wait_quiet(14, "timeout request");
@@ -1230,6 +1299,7 @@ module tb_hfh_gap;
     end
     wait_quiet(14, "timeout");
     chan_cfg[14].recovery_timeout = 32'd0;
+    sync_config();
     $display("timeout: records abandoned within %0d cycles of their limit", TIMEOUT_BOUND);
   endtask
 
@@ -1402,6 +1472,7 @@ module tb_hfh_gap;
     repeat (pick(2, 5)) @(posedge clk);
     #0.2 rst_n = 1'b1;
     cycle = 0;
+    sync_config();
   endtask
 
   task automatic check_stats();
@@ -1465,6 +1536,7 @@ module tb_hfh_gap;
     forward_ready_percent = 60;
     test_reset_in_traffic();
     configure();
+    sync_config();
     test_random(CHANNELS, 4);
     for (int channel = 0; channel < CHANNELS; channel++) wait_quiet(channel, "random");
     check_stats();
