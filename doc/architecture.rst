@@ -59,7 +59,7 @@ Units
      - channel state SRAM, buffer SRAM
    * - ``hfh_gap``
      - Wait timers, gap records, replay admission, record closure, the event stream
-     - record SRAM, timers in flops
+     - record SRAM, configuration and token register files, deadlines in flops
    * - ``hfh_split``
      - Message framing by template, one context per source, abort reports
      - context registers, register files for the field windows and packet fields
@@ -293,4 +293,4 @@ It formats records, applies the per-channel change filter, holds four skid entri
 hfh_csr
 -------
 
-It decodes AXI4-Lite into the register regions, holds channel configuration and templates, sequences table commands, runs the statistics engine and drives the interrupt. A write of a channel or template word is a read-modify-write of its RAM, answered when the merged word is stored. Until every unit keeps its own copy of the channel configuration, ``hfh_csr`` also drives the old ``chan_cfg`` array from flops that follow the broadcast and nothing else, so removing the array removes them.
+It decodes AXI4-Lite into the register regions, holds channel configuration and templates, sequences table commands, runs the statistics engine and drives the interrupt. A write of a channel or template word is a read-modify-write of its RAM, answered when the merged word is stored. The units that read a channel's configuration (``hfh_arb`` and ``hfh_gap``) keep their own copies from the broadcast, and the packet descriptor carries what the decode units need, so no configuration array leaves ``hfh_csr``.

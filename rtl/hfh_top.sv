@@ -81,7 +81,6 @@ module hfh_top #(
   );
 
   // CONFIGURATION
-  chan_cfg_t chan_cfg [MAX_CHANNELS];
   template_t templates[MAX_TEMPLATES];
   logic      accept;
   logic      init_done;
@@ -541,7 +540,6 @@ module hfh_top #(
       .s_axil_rvalid  (s_axil_rvalid),
       .s_axil_rready  (s_axil_rready),
       .ptp_time       (ptp_time),
-      .chan_cfg       (chan_cfg),
       .chan_cfg_wr_valid(chan_cfg_wr_valid),
       .chan_cfg_wr    (chan_cfg_wr),
       .chan_cfg_done  (chan_cfg_done),

@@ -35,7 +35,6 @@ module hfh_csr #(
     input hfh_pkg::time_t ptp_time,
 
     // Configuration out
-    output hfh_pkg::chan_cfg_t chan_cfg[hfh_pkg::MAX_CHANNELS],
     output logic chan_cfg_wr_valid,
     output hfh_pkg::chan_cfg_wr_t chan_cfg_wr,
     output logic chan_cfg_done,  // every channel sent once since reset
@@ -446,29 +445,6 @@ module hfh_csr #(
           tmpl_bits[cfg_write_template][bit_index] <= tmpl_merged[bit_index%32];
         end
       end
-    end
-  end
-
-  // CONFIGURATION ARRAY
-  // A flop copy of every channel for the units that still take the whole array. It follows the
-  // broadcast and nothing else reads it.
-  chan_cfg_t chan_copy[MAX_CHANNELS];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int channel = 0; channel < int'(MAX_CHANNELS); channel++) begin
-        chan_copy[channel] <= '0;
-      end
-    end else if (chan_cfg_wr_valid) begin
-      chan_copy[chan_cfg_wr.channel] <= chan_cfg_wr.cfg;
-    end
-  end
-
-  for (genvar channel = 0; channel < MAX_CHANNELS; channel++) begin : g_chan_out
-    if (channel < CFG.channels) begin : g_used
-      assign chan_cfg[channel] = chan_copy[channel];
-    end else begin : g_unused
-      assign chan_cfg[channel] = '0;
     end
   end
 

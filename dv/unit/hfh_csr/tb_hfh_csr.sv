@@ -89,7 +89,6 @@ module tb_hfh_csr;
       .ptp_time       (ptp_time),
       .chan_cfg_wr_valid(chan_cfg_wr_valid),
       .chan_cfg_wr      (chan_cfg_wr),
-      .chan_cfg       (chan_cfg),
       .templates      (templates),
       .accept         (accept),
       .chan_cfg_done  (chan_cfg_done),
@@ -236,6 +235,11 @@ module tb_hfh_csr;
     for (int channel = 0; channel < int'(MAX_CHANNELS); channel++) begin
       for (int word = 0; word < 3; word++) cfg_model[channel][word] = '0;
     end
+  end
+
+  // A unit's copy of the configuration, kept from the broadcast alone
+  always @(posedge clk) begin
+    if (rst_n && chan_cfg_wr_valid) chan_cfg[chan_cfg_wr.channel] <= chan_cfg_wr.cfg;
   end
 
   always @(posedge clk) begin
