@@ -2,7 +2,7 @@
 Design review
 =============
 
-The architecture plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second review then worked six more cases through the fixed plan. Every fault below is fixed in the plan and in the interface specification. Each row names the tests that cover it. The ``hfh_arb`` unit testbench and the top-level tests do not pass yet and are listed as known issues in the README.
+The architecture plan was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. A second review then worked six more cases through the fixed plan. Every fault of the first two reviews is fixed in the plan and in the interface specification, and each row names the tests that cover it. Of the review of the area and timing plan, the first-start rule of its last row is in the plan but not yet in the specification or the design, as its section says. Tests that still fail are listed as known issues in the README.
 
 First review
 ============
