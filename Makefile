@@ -114,8 +114,9 @@ ci: lint elab test mutants
 
 # MUTANTS
 # Deliberate one-line faults from dv/mutants/mutants.tsv, each applied to a copy and run against its test.
+# The time limit covers the build of the copy, which for hfh_arb takes several minutes.
 mutants:
-	@python3 scripts/mutants.py run --jobs $(JOBS)
+	@python3 scripts/mutants.py run --jobs $(JOBS) --timeout 1800
 
 # FORMAL
 # SymbiYosys runs of formal/*.sby, then the exactly-once checks as concurrent SVA in Verilator.
