@@ -53,7 +53,7 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Core clock | 600 MHz at the slow corner | not met: every unit but `hfh_arb` meets 600 MHz alone, `hfh_arb` has -2,347 ps worst setup slack alone; the whole block was not timed on this tree | `make unit-timing`, `make synth` |
 | Receive clocks | 390.625 MHz at the slow corner | met by `hfh_rx` alone (+927 ps); the whole block was not timed on this tree | `make unit-timing`, `make synth` |
 | Coverage | 90% of RTL lines and branches | not rerun after the area rework; an earlier tree gave lines 98.8% and branches 97.9%, with 4 of 139 cover points never hit, so the target reported FAIL | `make coverage` |
-| Mutants | 30 drawn, at most 2 survivors waived | not shown in full on this tree: of 30 rows, 25 were killed and 1 (`hfh_csr`, equivalent by inspection) is waived in a full run on a loaded machine, where the other 4, all `hfh_arb` rows, hit the old 600 s limit that includes the build of the copy; the limit is now 1,800 s, and their rerun under it had not finished when these figures were written | `make mutants` |
+| Mutants | 30 drawn, at most 2 survivors waived | met: 30 rows, 29 killed and 1 waived (`hfh_csr`, equivalent by inspection, not proved with eqy). In the full run the 4 `hfh_arb` rows hit the old 600 s limit, which includes the build of the copy, on a loaded machine; rerun alone under the new 1,800 s limit, all 4 were killed | `make mutants` |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not run: the reduced build is far past the size the flow routes in a few hours | `make pnr` |
 
 Cells and worst setup slack of each unit synthesized alone at full size (`make timing-<unit>`, ASAP7 cells outside the macros, slow corner), against the lines of the area plan in `doc/architecture.rst`:
