@@ -49,6 +49,8 @@ module hfh_split_frame #(
     field_pos_t  field_pos;
     logic [63:0] carry;         // upper half of the previous beat
     length_t     field_value;
+    lane_t       start;         // first lane of the message
+    slot_t       slot;          // beat of the message the next step stores
   } context_t;
 
   context_t contexts[SOURCES];
@@ -77,8 +79,8 @@ module hfh_split_frame #(
   step_t step_next;
   report_t report_next;
 
-  function automatic window_pos_t window_offset(input got_t got);
-    return (got >= got_t'(WINDOW_BYTES)) ? window_pos_t'(WINDOW_BYTES) : got[WINDOW_POS_W-1:0];
+  function automatic slot_t next_slot(input slot_t slot);
+    return (slot == slot_t'(SLOTS)) ? slot : slot + 1'b1;
   endfunction
 
   // Lane after the last byte of a message that ends in the beat, from rest = end - 16
@@ -189,9 +191,9 @@ module hfh_split_frame #(
             if (is_last) begin
               fault = 1'b1;
             end else begin
-              step_next.place.head_en = 1'b1;
-              step_next.place.head_lane = start_lane;
-              step_next.place.head_bytes = beat_pos_t'(LANES) - beat_pos_t'(start_lane);
+              step_next.place.store = 1'b1;
+              updated.start = start_lane;
+              updated.slot = slot_t'(1);
               updated.phase = PHASE_FIELD;
               updated.got = got_t'(LANES - 32'(start_lane));
               updated.field_pos    = field_pos_t'(start_lane) + field_pos_t'(layout.offset) -
@@ -201,39 +203,36 @@ module hfh_split_frame #(
             end
           end else if (at_lane.ends) begin
             ends = 1'b1;
-            step_next.place.head_en = 1'b1;
-            step_next.place.head_lane = start_lane;
-            step_next.place.head_bytes = end_lane(at_lane.rest[BEAT_POS_W-1:0]) -
-                beat_pos_t'(start_lane);
+            step_next.place.start = start_lane;
             step_next.meta.window_bytes = at_lane.window_bytes;
             end_pos = end_lane(at_lane.rest[BEAT_POS_W-1:0]);
           end else if (is_last) begin
             fault = 1'b1;
           end else begin
-            step_next.place.head_en    = 1'b1;
-            step_next.place.head_lane  = start_lane;
-            step_next.place.head_bytes = beat_pos_t'(LANES) - beat_pos_t'(start_lane);
-            updated.phase              = PHASE_BODY;
-            updated.rest               = at_lane.rest;
-            updated.got                = got_t'(LANES - 32'(start_lane));
-            updated.window_bytes       = at_lane.window_bytes;
-            done                       = 1'b1;
+            step_next.place.store = 1'b1;
+            updated.start         = start_lane;
+            updated.slot          = slot_t'(1);
+            updated.phase         = PHASE_BODY;
+            updated.rest          = at_lane.rest;
+            updated.got           = got_t'(LANES - 32'(start_lane));
+            updated.window_bytes  = at_lane.window_bytes;
+            done                  = 1'b1;
           end
         end
 
         PHASE_BODY: begin
-          step_next.place.head_en     = 1'b1;
-          step_next.place.head_offset = window_offset(current.got);
           if (current.rest <= total_t'(beat_bytes)) begin
             ends                        = 1'b1;
-            step_next.place.head_bytes  = current.rest[BEAT_POS_W-1:0];
+            step_next.place.start       = current.start;
+            step_next.place.end_slot    = current.slot;
             step_next.meta.window_bytes = current.window_bytes;
             end_pos                     = current.rest[BEAT_POS_W-1:0];
           end else if (is_last) begin
-            fault                   = 1'b1;
-            step_next.place.head_en = 1'b0;
+            fault = 1'b1;
           end else begin
-            step_next.place.head_bytes = beat_pos_t'(LANES);
+            step_next.place.store      = 1'b1;
+            step_next.place.store_slot = current.slot;
+            updated.slot               = next_slot(current.slot);
             updated.rest               = current.rest - total_t'(LANES);
             updated.got                = got_add(current.got, beat_pos_t'(LANES));
             done                       = 1'b1;
@@ -258,13 +257,13 @@ module hfh_split_frame #(
           end else if (is_last) begin
             fault = 1'b1;
           end else begin
-            step_next.place.head_en     = 1'b1;
-            step_next.place.head_offset = window_offset(current.got);
-            step_next.place.head_bytes  = beat_pos_t'(LANES);
-            updated.got                 = got_add(current.got, beat_pos_t'(LANES));
-            updated.field_pos           = current.field_pos - field_pos_t'(LANES);
-            updated.carry               = scan.beat.data[MRG_DATA_W-1-:64];
-            done                        = 1'b1;
+            step_next.place.store      = 1'b1;
+            step_next.place.store_slot = current.slot;
+            updated.slot               = next_slot(current.slot);
+            updated.got                = got_add(current.got, beat_pos_t'(LANES));
+            updated.field_pos          = current.field_pos - field_pos_t'(LANES);
+            updated.carry              = scan.beat.data[MRG_DATA_W-1-:64];
+            done                       = 1'b1;
           end
         end
 
@@ -318,9 +317,11 @@ module hfh_split_frame #(
           next_rest         = scan.lanes[end_pos[LANE_W-1:0]].rest;
           next_window_bytes = scan.lanes[end_pos[LANE_W-1:0]].window_bytes;
           if (!is_last && !next_bad && !(next_field_in && next_ends)) begin
-            step_next.place.tail_en   = 1'b1;
-            step_next.place.tail_lane = end_pos[LANE_W-1:0];
-            updated.got               = got_t'(LANES) - got_t'(end_pos);
+            step_next.place.store      = 1'b1;
+            step_next.place.store_slot = '0;
+            updated.start              = end_pos[LANE_W-1:0];
+            updated.slot               = slot_t'(1);
+            updated.got                = got_t'(LANES) - got_t'(end_pos);
             if (next_field_in) begin
               updated.phase        = PHASE_BODY;
               updated.rest         = next_rest;
@@ -383,7 +384,7 @@ module hfh_split_frame #(
       step_valid   <= 1'b0;
       report_valid <= 1'b0;
     end else begin
-      step_valid <= take && (step_next.place.head_en || step_next.place.tail_en || step_next.emit);
+      step_valid   <= take && (step_next.place.store || step_next.emit);
       report_valid <= take && need_report;
     end
   end

@@ -16,6 +16,8 @@ package hfh_split_pkg;
   localparam int unsigned WINDOW_POS_W = $clog2(WINDOW_BYTES) + 1;
   localparam int unsigned GOT_W = 9;
   localparam int unsigned FIELD_POS_W = 10;
+  localparam int unsigned SLOTS = 5;  // beats a 64-byte window can span
+  localparam int unsigned SLOT_W = 3;
 
   // Beat credits hfh_arb holds for the deferred source after reset
   localparam int unsigned DEFERRED_CREDITS = 2;
@@ -27,6 +29,7 @@ package hfh_split_pkg;
   typedef logic [WINDOW_POS_W-1:0] window_pos_t;  // 0 to 64
   typedef logic [GOT_W-1:0] got_t;  // saturates, exact while a length field is pending
   typedef logic signed [FIELD_POS_W-1:0] field_pos_t;
+  typedef logic [SLOT_W-1:0] slot_t;  // beat of a message, SLOTS once past the window
 
   // Framing of a message that starts at one lane of the beat
   typedef struct packed {
@@ -98,16 +101,14 @@ package hfh_split_pkg;
     logic [7:0] adjust;
   } length_layout_t;
 
-  // Placement of one beat's bytes into the window of its source
+  // Storage of one beat and extraction of the message ending in it
   typedef struct packed {
     logic [SOURCE_W-1:0]   source;
     logic [MRG_DATA_W-1:0] data;
-    logic                  head_en;      // bytes for the message in progress
-    lane_t                 head_lane;
-    beat_pos_t             head_bytes;
-    window_pos_t           head_offset;  // 64 once past the window
-    logic                  tail_en;      // a new message takes the rest of the beat
-    lane_t                 tail_lane;
+    logic                  store;       // a message continues past the beat
+    slot_t                 store_slot;
+    lane_t                 start;       // first lane of the ending message
+    slot_t                 end_slot;
   } place_t;
 
   // One framer step
