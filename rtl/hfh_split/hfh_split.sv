@@ -32,7 +32,7 @@ module hfh_split #(
   import hfh_split_pkg::*;
 
   localparam int unsigned TMPL_IDX_W = clog2_min1(CFG.templates);
-  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_DEPTH = 2;
   localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned REPORT_DEPTH = 2;
   localparam int unsigned REPORT_COUNT_W = $clog2(REPORT_DEPTH + 1);
@@ -83,6 +83,7 @@ module hfh_split #(
   out_item_t                               out_in;
   out_item_t                               out_head;
   logic                                    out_in_ready;
+  logic                                    out_pop;
   logic               [   OUT_COUNT_W-1:0] out_count;
   abort_rpt_t                              report_in;
   logic                                    report_in_ready;
@@ -266,7 +267,10 @@ module hfh_split #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // FRAMER
-  assign emit_room   = (32'(out_count) + 32'(step_valid && step.emit)) < OUT_DEPTH;
+  // The message taken this cycle frees its slot for the step now being decided, which keeps two
+  // entries at one message a cycle.
+  assign out_pop     = msg_valid && msg_ready;
+  assign emit_room   = (32'(out_count) + 32'(step_valid && step.emit) - 32'(out_pop)) < OUT_DEPTH;
   assign report_room = (32'(report_count) + 32'(report_valid)) < REPORT_DEPTH;
 
   hfh_split_frame #(
@@ -373,7 +377,7 @@ module hfh_split #(
       deferred_credit <= 1'b0;
     end else begin
       deferred_held <= deferred_held + HELD_W'(deferred_take) -
-          HELD_W'(msg_valid && msg_ready && out_head.deferred);
+          HELD_W'(out_pop && out_head.deferred);
       deferred_owed <= deferred_owed + OWED_W'(deferred_done) - OWED_W'(credit_give);
       deferred_credit <= credit_give;
     end
