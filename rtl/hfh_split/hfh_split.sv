@@ -305,6 +305,7 @@ module hfh_split #(
   );
 
   // MESSAGE QUEUE
+  // A token steps with window_bytes zero, so the window stage already clears its window.
   always_comb begin
     out_in                      = '0;
     out_in.deferred             = step.deferred;
@@ -320,7 +321,7 @@ module hfh_split #(
     out_in.message.seq          = packet.first_seq + seq_t'(step.meta.index);
     out_in.message.stamp        = packet.stamp;
     out_in.message.window_bytes = step.meta.window_bytes;
-    out_in.message.window       = step.meta.token ? '0 : window;
+    out_in.message.window       = window;
   end
 
   hfh_fifo #(

@@ -13,10 +13,19 @@ module hfh_split_scan (
   import hfh_pkg::*;
   import hfh_split_pkg::*;
 
-  logic [MRG_DATA_W-1:0] shifted;
+  localparam int unsigned SPARE_W = 11;
+
+  logic        [MRG_DATA_W-1:0] shifted;
+  logic        [           8:0] least;
+  logic signed [   SPARE_W-1:0] spare;
 
   // Lane j then sees the two low-order bytes of its own length field at lanes j and j + 1
   assign shifted = data >> {value_lane, 3'b000};
+
+  // SHARED BOUNDS
+  // A zero length is caught with the short ones by comparing against at least one byte.
+  assign least   = (layout.shortest == '0) ? 9'd1 : layout.shortest;
+  assign spare   = SPARE_W'(bytes) - SPARE_W'(layout.shortest);
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -24,7 +33,8 @@ module hfh_split_scan (
       logic [7:0] second_byte;
       length_t value;
       length_t total;
-      beat_pos_t room;
+      total_t rest;
+      logic near;
 
       // FIELD VALUE
       first_byte  = shifted[8*lane+:8];
@@ -39,15 +49,17 @@ module hfh_split_scan (
         value = {first_byte, second_byte};
       end
       total = value + length_t'(layout.adjust);
+      rest = TOTAL_W'(total) - TOTAL_W'(LANES - lane);
 
       // END OF MESSAGE
-      room = bytes - BEAT_POS_W'(lane);
-      lanes[lane].field_in = (layout.width == '0) ||
-          ((BEAT_POS_W'(lane) <= bytes) && (layout.shortest <= 9'(room)));
-      lanes[lane].bad = lanes[lane].field_in &&
-          ((total == '0) || (TOTAL_W'(total) < TOTAL_W'(layout.shortest)));
-      lanes[lane].ends = (BEAT_POS_W'(lane) < bytes) && (TOTAL_W'(total) <= TOTAL_W'(room));
-      lanes[lane].rest = TOTAL_W'(lane) + TOTAL_W'(total) - TOTAL_W'(LANES);
+      lanes[lane].field_in = (layout.width == '0) || (spare >= SPARE_W'(lane));
+      lanes[lane].bad = lanes[lane].field_in && (total[MSG_LEN_W-1:9] == '0) &&
+          (total[8:0] < least);
+      // The end lies in this beat only when rest is -16 to 15, and it is then rest + 16 as 5 bits.
+      near = (rest[TOTAL_W-1:LANE_W] == '0) || (rest[TOTAL_W-1:LANE_W] == '1);
+      lanes[lane].ends = (BEAT_POS_W'(lane) < bytes) && near &&
+          ({!rest[LANE_W], rest[LANE_W-1:0]} <= bytes);
+      lanes[lane].rest = rest;
       lanes[lane].window_bytes = (total >= length_t'(WINDOW_BYTES)) ?
           WINDOW_POS_W'(WINDOW_BYTES) : total[WINDOW_POS_W-1:0];
     end
