@@ -32,17 +32,10 @@ module hfh_split #(
   import hfh_split_pkg::*;
 
   localparam int unsigned TMPL_IDX_W = clog2_min1(CFG.templates);
-  localparam int unsigned OUT_DEPTH = 2;
-  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int unsigned REPORT_DEPTH = 2;
   localparam int unsigned REPORT_COUNT_W = $clog2(REPORT_DEPTH + 1);
   localparam int unsigned HELD_W = 3;
   localparam int unsigned OWED_W = 4;
-
-  typedef struct packed {
-    msg_t message;
-    logic deferred;
-  } out_item_t;
 
   // INPUT QUEUE
   logic                                    alive;
@@ -75,16 +68,15 @@ module hfh_split #(
   logic                                    deferred_take;
   logic                                    deferred_done;
   packet_t                                 packet;
-  logic                                    emit_room;
+  logic                                    step_hold;
   logic                                    report_room;
   logic               [      WINDOW_W-1:0] window;
 
-  // QUEUES
-  out_item_t                               out_in;
-  out_item_t                               out_head;
-  logic                                    out_in_ready;
+  // OUTPUT AND REPORTS
+  msg_t                                    out_in;
+  logic                                    out_load;
   logic                                    out_pop;
-  logic               [   OUT_COUNT_W-1:0] out_count;
+  logic                                    out_deferred;
   abort_rpt_t                              report_in;
   logic                                    report_in_ready;
   logic               [REPORT_COUNT_W-1:0] report_count;
@@ -242,7 +234,7 @@ module hfh_split #(
       .write_addr({scan_slot, scan_in_beat.source}),
       .wdata     (packet_opened),
       .read_clk  (clk),
-      .read      (scan_valid),
+      .read      (scan_valid && !step_hold),
       .read_addr ({scan.beat.slot, scan.beat.source}),
       .rdata     (packet)
   );
@@ -267,10 +259,9 @@ module hfh_split #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // FRAMER
-  // The message taken this cycle frees its slot for the step now being decided, which keeps two
-  // entries at one message a cycle.
+  // A message that finds the output register full holds the window stage, and the framer waits.
   assign out_pop     = msg_valid && msg_ready;
-  assign emit_room   = (32'(out_count) + 32'(step_valid && step.emit) - 32'(out_pop)) < OUT_DEPTH;
+  assign step_hold   = step_valid && step.emit && msg_valid && !msg_ready;
   assign report_room = (32'(report_count) + 32'(report_valid)) < REPORT_DEPTH;
 
   hfh_split_frame #(
@@ -282,7 +273,7 @@ module hfh_split #(
       .scan         (scan),
       .scan_done    (scan_done),
       .layouts      (layouts),
-      .emit_room    (emit_room),
+      .step_hold    (step_hold),
       .report_room  (report_room),
       .step_valid   (step_valid),
       .step         (step),
@@ -296,51 +287,52 @@ module hfh_split #(
   hfh_split_pack u_pack (
       .clk         (clk),
       .rst_n       (rst_n),
-      .fetch       (scan_valid),
+      .fetch       (scan_valid && !step_hold),
       .fetch_source(scan.beat.source),
       .step_valid  (step_valid),
+      .step_hold   (step_hold),
       .step        (step.place),
       .window_bytes(step.meta.window_bytes),
       .window      (window)
   );
 
-  // MESSAGE QUEUE
+  // MESSAGE REGISTER
   // A token steps with window_bytes zero, so the window stage already clears its window.
   always_comb begin
-    out_in                      = '0;
-    out_in.deferred             = step.deferred;
-    out_in.message.token        = step.meta.token;
-    out_in.message.token_kind   = step.meta.token_kind;
-    out_in.message.channel      = packet.channel;
-    out_in.message.template_id  = step.meta.template_id;
-    out_in.message.origin       = packet.origin;
-    out_in.message.epoch        = packet.epoch;
-    out_in.message.venue        = packet.venue;
-    out_in.message.key_kind     = packet.key_kind;
-    out_in.message.every_change = packet.every_change;
-    out_in.message.seq          = packet.first_seq + seq_t'(step.meta.index);
-    out_in.message.stamp        = packet.stamp;
-    out_in.message.window_bytes = step.meta.window_bytes;
-    out_in.message.window       = window;
+    out_in              = '0;
+    out_in.token        = step.meta.token;
+    out_in.token_kind   = step.meta.token_kind;
+    out_in.channel      = packet.channel;
+    out_in.template_id  = step.meta.template_id;
+    out_in.origin       = packet.origin;
+    out_in.epoch        = packet.epoch;
+    out_in.venue        = packet.venue;
+    out_in.key_kind     = packet.key_kind;
+    out_in.every_change = packet.every_change;
+    out_in.seq          = packet.first_seq + seq_t'(step.meta.index);
+    out_in.stamp        = packet.stamp;
+    out_in.window_bytes = step.meta.window_bytes;
+    out_in.window       = window;
   end
 
-  hfh_fifo #(
-      .item_t(out_item_t),
-      .DEPTH (OUT_DEPTH)
-  ) u_out_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (step_valid && step.emit),
-      .in_ready (out_in_ready),
-      .in_item  (out_in),
-      .out_valid(msg_valid),
-      .out_ready(msg_ready),
-      .out_item (out_head),
-      .count    (out_count)
-  );
+  assign out_load = step_valid && step.emit && !step_hold;
 
-  assign msg = out_head.message;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msg_valid <= 1'b0;
+    end else if (out_load) begin
+      msg_valid <= 1'b1;
+    end else if (msg_ready) begin
+      msg_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      msg          <= out_in;
+      out_deferred <= step.deferred;
+    end
+  end
 
   // ABORT REPORTS
   always_comb begin
@@ -358,7 +350,7 @@ module hfh_split #(
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (report_valid),
+      .in_valid (report_valid && !step_hold),
       .in_ready (report_in_ready),
       .in_item  (report_in),
       .out_valid(abort_rpt_valid),
@@ -377,9 +369,8 @@ module hfh_split #(
       deferred_owed   <= '0;
       deferred_credit <= 1'b0;
     end else begin
-      deferred_held <= deferred_held + HELD_W'(deferred_take) -
-          HELD_W'(out_pop && out_head.deferred);
-      deferred_owed <= deferred_owed + OWED_W'(deferred_done) - OWED_W'(credit_give);
+      deferred_held   <= deferred_held + HELD_W'(deferred_take) - HELD_W'(out_pop && out_deferred);
+      deferred_owed   <= deferred_owed + OWED_W'(deferred_done) - OWED_W'(credit_give);
       deferred_credit <= credit_give;
     end
   end
@@ -403,9 +394,12 @@ module hfh_split #(
   assert property (@(posedge clk) disable iff (!rst_n)
       mrg_beat_valid && mrg_beat.first && mrg_beat.desc.token |-> mrg_beat.last)
   else $error("hfh_split: token longer than one beat");
-  assert property (@(posedge clk) disable iff (!rst_n) step_valid && step.emit |-> out_in_ready)
-  else $error("hfh_split: message queue overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) report_valid |-> report_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      msg_valid && !msg_ready |=> msg_valid && $stable(
+      msg
+  ))
+  else $error("hfh_split: message changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) report_valid && !step_hold |-> report_in_ready)
   else $error("hfh_split: report queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n)
       abort_rpt_valid && !abort_rpt_ready |=> abort_rpt_valid && $stable(

@@ -11,7 +11,7 @@ module hfh_split_frame #(
 
     input hfh_split_pkg::length_layout_t layouts[CFG.templates],
 
-    input logic emit_room,
+    input logic step_hold,   // the window stage keeps its step this cycle
     input logic report_room,
 
     output logic                   step_valid,
@@ -68,7 +68,6 @@ module hfh_split_frame #(
   logic is_abort;
   beat_pos_t beat_bytes;
   logic [SOURCE_W-1:0] source;
-  logic need_emit;
   logic need_report;
   logic fault;
   logic done;
@@ -140,7 +139,6 @@ module hfh_split_frame #(
 
     updated                    = current;
     next_lane                  = start_lane;
-    need_emit                  = 1'b0;
     need_report                = 1'b0;
     fault                      = 1'b0;
     done                       = 1'b0;
@@ -168,7 +166,6 @@ module hfh_split_frame #(
 
     if (is_token) begin
       // TOKEN
-      need_emit                  = 1'b1;
       done                       = 1'b1;
       step_next.emit             = 1'b1;
       step_next.meta.token       = 1'b1;
@@ -293,7 +290,6 @@ module hfh_split_frame #(
       if (ends && skipping) begin
         updated.skip = current.skip - 1'b1;
       end else if (ends) begin
-        need_emit         = 1'b1;
         step_next.emit    = 1'b1;
         updated.delivered = current.delivered + 1'b1;
         updated.left      = current.left - 1'b1;
@@ -356,7 +352,7 @@ module hfh_split_frame #(
     report_next.delivered = updated.delivered;
     report_next.malformed = !is_abort || (current.phase == PHASE_SKIP);
 
-    take = scan_valid && (!need_emit || emit_room) && (!need_report || report_room);
+    take = scan_valid && !step_hold && (!need_report || report_room);
   end
 
   assign scan_done     = take && done;
@@ -383,7 +379,7 @@ module hfh_split_frame #(
     if (!rst_n) begin
       step_valid   <= 1'b0;
       report_valid <= 1'b0;
-    end else begin
+    end else if (!step_hold) begin
       step_valid   <= take && (step_next.place.store || step_next.emit);
       report_valid <= take && need_report;
     end
@@ -414,8 +410,14 @@ module hfh_split_frame #(
   assert property (@(posedge clk) disable iff (!rst_n)
       scan_valid && !done |-> !is_abort && !is_token)
   else $error("hfh_split_frame: marked beat held");
-  assert property (@(posedge clk) disable iff (!rst_n) take && step_next.emit |-> emit_room)
-  else $error("hfh_split_frame: emit without a queue slot");
+  assert property (@(posedge clk) disable iff (!rst_n) step_hold |=> $stable(
+      step_valid
+  ) && $stable(
+      step
+  ) && $stable(
+      report_valid
+  ))
+  else $error("hfh_split_frame: held step changed");
 `endif
 
 endmodule

@@ -8,6 +8,7 @@ module hfh_split_pack (
     input logic [hfh_split_pkg::SOURCE_W-1:0] fetch_source,
 
     input logic                       step_valid,
+    input logic                       step_hold,
     input hfh_split_pkg::place_t      step,
     input hfh_split_pkg::window_pos_t window_bytes, // of the message ending here
 
@@ -29,7 +30,7 @@ module hfh_split_pack (
   logic                   written_valid;
   logic                   store;
 
-  assign store = step_valid && step.store;
+  assign store = step_valid && !step_hold && step.store;
 
   // SLOT REGISTER FILES
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
@@ -50,13 +51,14 @@ module hfh_split_pack (
 
   // LAST WRITE COPY
   // The fetch for a step meets the write of the step before it on the same edge and returns the
-  // old word, so the beat last written is kept and replaces its slot when the source matches.
+  // old word, so the beat last written is kept and replaces its slot when the source matches. A
+  // held step keeps both its fetched words and this copy.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_valid  <= 1'b0;
       written_source <= '0;
       written_slot   <= '0;
-    end else begin
+    end else if (!step_hold) begin
       written_valid  <= store;
       written_source <= step.source;
       written_slot   <= step.store_slot;
