@@ -174,10 +174,7 @@ module hfh_split #(
       .lanes     (scan_lanes)
   );
 
-  // SCAN QUEUE
-  // Scan results wait in a two-entry queue rather than one register, so that the framer's
-  // scan_done only moves the queue pointers and does not fan out to every scan flop as a load
-  // enable. The queue has the latency of the register it replaces.
+  // SCAN REGISTER
   always_comb begin
     scan_next.beat.source      = scan_in_beat.source;
     scan_next.beat.first       = scan_in_beat.first;
@@ -195,17 +192,34 @@ module hfh_split #(
     scan_next.lanes            = scan_lanes;
   end
 
+  assign scan_load = !scan_valid || scan_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_valid <= 1'b0;
+    end else if (scan_load) begin
+      scan_valid <= scan_in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (scan_load) begin
+      scan <= scan_next;
+    end
+  end
+
   // PACKET FIELDS
-  // The fields every message of a packet repeats stay out of the scan queue. They are written
-  // to a register file as the first beat enters the queue and fetched beside the window. Each
-  // source has two slots, used in turn, because the queue can hold the last beat of one packet
-  // and the first beat of the next.
-  assign packet_open = scan_load && scan_in_valid && scan_in_beat.first;
+  // The fields every message of a packet repeats stay out of the scan register. They are
+  // written to a register file for as long as a first beat waits at the head of the input queue,
+  // so the write does not hang on the framer, and fetched beside the window. Each source has two
+  // slots, used in turn, because the scan register can hold the last beat of one packet while
+  // the first beat of the next is written.
+  assign packet_open = scan_in_valid && scan_in_beat.first;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       source_slot <= '0;
-    end else if (packet_open) begin
+    end else if (packet_open && scan_load) begin
       source_slot[scan_in_beat.source] <= scan_slot;
     end
   end
@@ -238,25 +252,6 @@ module hfh_split #(
       .read_addr ({scan.beat.slot, scan.beat.source}),
       .rdata     (packet)
   );
-
-  // The occupancy output is not needed because the ready output covers it
-  /* verilator lint_off PINCONNECTEMPTY */
-  hfh_fifo #(
-      .item_t(scanned_t),
-      .DEPTH (2)
-  ) u_scan_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (scan_in_valid),
-      .in_ready (scan_load),
-      .in_item  (scan_next),
-      .out_valid(scan_valid),
-      .out_ready(scan_done),
-      .out_item (scan),
-      .count    ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // FRAMER
   // A message that finds the output register full holds the window stage, and the framer waits.
