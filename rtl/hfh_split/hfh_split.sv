@@ -38,53 +38,55 @@ module hfh_split #(
   localparam int unsigned OWED_W = 4;
 
   // INPUT QUEUE
-  logic                                    alive;
-  logic                                    input_ready;
-  logic                                    scan_load;
-  logic                                    scan_in_valid;
-  arrival_t                                arrival;
-  arrival_t                                scan_in;
-  hfh_pkg::mrg_beat_t                      scan_in_beat;
-  tmpl_t                                   arrival_template[      SOURCES];
+  logic                                alive;
+  logic                                input_ready;
+  logic                                scan_load;
+  logic                                scan_in_valid;
+  arrival_t                            arrival;
+  arrival_t                            scan_in;
+  scan_beat_t                          scan_in_beat;
+  tmpl_t                               arrival_template[      SOURCES];
+
+  // PACKET FIELDS
+  logic           [ PACKET_SLOT_W-1:0] source_slot     [      SOURCES];
+  logic           [ PACKET_SLOT_W-1:0] arrival_slot;
+  logic                                packet_open;
+  packet_t                             packet_opened;
 
   // SCAN STAGE
-  logic               [       SOURCES-1:0] source_slot;
-  logic                                    scan_slot;
-  logic                                    packet_open;
-  packet_t                                 packet_opened;
-  length_layout_t                          layouts         [CFG.templates];
-  length_layout_t                          scan_layout;
-  lane_scan_t         [         LANES-1:0] scan_lanes;
-  logic                                    scan_valid;
-  scanned_t                                scan_next;
-  scanned_t                                scan;
-  logic                                    scan_done;
+  length_layout_t                      layouts         [CFG.templates];
+  length_layout_t                      scan_layout;
+  lane_scan_t     [         LANES-1:0] scan_lanes;
+  logic                                scan_valid;
+  scanned_t                            scan_next;
+  scanned_t                            scan;
+  logic                                scan_done;
 
   // FRAMER AND WINDOWS
-  logic                                    step_valid;
-  step_t                                   step;
-  logic                                    report_valid;
-  report_t                                 report;
-  logic                                    deferred_take;
-  logic                                    deferred_done;
-  packet_t                                 packet;
-  logic                                    step_hold;
-  logic                                    report_room;
-  logic               [      WINDOW_W-1:0] window;
+  logic                                step_valid;
+  step_t                               step;
+  logic                                report_valid;
+  report_t                             report;
+  logic                                deferred_take;
+  logic                                deferred_done;
+  packet_t                             packet;
+  logic                                step_hold;
+  logic                                report_room;
+  logic           [      WINDOW_W-1:0] window;
 
   // OUTPUT AND REPORTS
-  msg_t                                    out_in;
-  logic                                    out_load;
-  logic                                    out_pop;
-  logic                                    out_deferred;
-  abort_rpt_t                              report_in;
-  logic                                    report_in_ready;
-  logic               [REPORT_COUNT_W-1:0] report_count;
+  msg_t                                out_in;
+  logic                                out_load;
+  logic                                out_pop;
+  logic                                out_deferred;
+  abort_rpt_t                          report_in;
+  logic                                report_in_ready;
+  logic           [REPORT_COUNT_W-1:0] report_count;
 
   // DEFERRED CREDIT
-  logic               [        HELD_W-1:0] deferred_held;
-  logic               [        OWED_W-1:0] deferred_owed;
-  logic                                    credit_give;
+  logic           [        HELD_W-1:0] deferred_held;
+  logic           [        OWED_W-1:0] deferred_owed;
+  logic                                credit_give;
 
   // The input stays closed for the first cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -112,12 +114,68 @@ module hfh_split #(
   end
 
   always_comb begin
-    arrival.beat = hfh_pkg::mrg_beat_t'(mrg_beat);
-    arrival.template_id = mrg_beat.first ? mrg_beat.desc.template_id :
+    arrival.beat.source = mrg_beat.source;
+    arrival.beat.first = mrg_beat.first;
+    arrival.beat.last = mrg_beat.last;
+    arrival.beat.aborted = mrg_beat.aborted;
+    arrival.beat.lead = mrg_beat.lead;
+    arrival.beat.bytes = mrg_beat.bytes;
+    arrival.beat.data = mrg_beat.data;
+    arrival.beat.token = mrg_beat.desc.token;
+    arrival.beat.token_kind = mrg_beat.desc.token_kind;
+    arrival.beat.template_id = mrg_beat.first ? mrg_beat.desc.template_id :
         arrival_template[mrg_beat.source];
-    arrival.value_lane = layouts[arrival.template_id[TMPL_IDX_W-1:0]].offset[LANE_W-1:0] +
-        lane_t'(layouts[arrival.template_id[TMPL_IDX_W-1:0]].value_skip);
+    arrival.beat.skip = mrg_beat.desc.skip;
+    arrival.beat.count = mrg_beat.desc.count;
+    arrival.beat.slot = arrival_slot;
+    arrival.value_lane = layouts[arrival.beat.template_id[TMPL_IDX_W-1:0]].offset[LANE_W-1:0] +
+        lane_t'(layouts[arrival.beat.template_id[TMPL_IDX_W-1:0]].value_skip);
   end
+
+  // PACKET FIELDS
+  // The fields every message of a packet repeats never enter the input queue. They are written
+  // to a register file as the first beat arrives and fetched beside the window. Each source has
+  // four slots, used in turn, because the input queue and the scan register can hold the first
+  // beats of three packets of one source while the framer still fetches for the oldest.
+  assign packet_open = mrg_beat_valid && mrg_beat_ready && mrg_beat.first;
+  assign arrival_slot = mrg_beat.first ? source_slot[mrg_beat.source] + 1'b1 :
+      source_slot[mrg_beat.source];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < SOURCES; index++) begin
+        source_slot[index] <= '0;
+      end
+    end else if (packet_open) begin
+      source_slot[mrg_beat.source] <= arrival_slot;
+    end
+  end
+
+  always_comb begin
+    packet_opened.first_seq    = mrg_beat.desc.first_seq;
+    packet_opened.count        = mrg_beat.desc.count;
+    packet_opened.channel      = mrg_beat.desc.channel;
+    packet_opened.origin       = mrg_beat.desc.origin;
+    packet_opened.epoch        = mrg_beat.desc.epoch;
+    packet_opened.venue        = mrg_beat.desc.venue;
+    packet_opened.key_kind     = mrg_beat.desc.key_kind;
+    packet_opened.every_change = mrg_beat.desc.every_change;
+    packet_opened.stamp        = mrg_beat.desc.stamp;
+  end
+
+  hfh_ram_rf #(
+      .DEPTH(1 << (PACKET_SLOT_W + SOURCE_W)),
+      .WIDTH($bits(packet_t))
+  ) u_packets (
+      .write_clk (clk),
+      .write     (packet_open),
+      .write_addr({arrival_slot, mrg_beat.source}),
+      .wdata     (packet_opened),
+      .read_clk  (clk),
+      .read      (scan_valid && !step_hold),
+      .read_addr ({scan.beat.slot, scan.beat.source}),
+      .rdata     (packet)
+  );
 
   // The occupancy output is not needed because the ready output covers it
   /* verilator lint_off PINCONNECTEMPTY */
@@ -141,7 +199,7 @@ module hfh_split #(
   assign scan_in_beat = scan_in.beat;
 
   // LENGTH SCAN
-  assign scan_layout  = layouts[scan_in.template_id[TMPL_IDX_W-1:0]];
+  assign scan_layout  = layouts[scan_in_beat.template_id[TMPL_IDX_W-1:0]];
 
   // Layouts are registered copies of the template registers, so that a template write takes
   // effect one cycle later and the template decode stays off the length scan path.
@@ -176,20 +234,8 @@ module hfh_split #(
 
   // SCAN REGISTER
   always_comb begin
-    scan_next.beat.source      = scan_in_beat.source;
-    scan_next.beat.first       = scan_in_beat.first;
-    scan_next.beat.last        = scan_in_beat.last;
-    scan_next.beat.aborted     = scan_in_beat.aborted;
-    scan_next.beat.lead        = scan_in_beat.lead;
-    scan_next.beat.bytes       = scan_in_beat.bytes;
-    scan_next.beat.data        = scan_in_beat.data;
-    scan_next.beat.token       = scan_in_beat.desc.token;
-    scan_next.beat.token_kind  = scan_in_beat.desc.token_kind;
-    scan_next.beat.template_id = scan_in_beat.desc.template_id;
-    scan_next.beat.skip        = scan_in_beat.desc.skip;
-    scan_next.beat.count       = scan_in_beat.desc.count;
-    scan_next.beat.slot        = scan_slot;
-    scan_next.lanes            = scan_lanes;
+    scan_next.beat  = scan_in_beat;
+    scan_next.lanes = scan_lanes;
   end
 
   assign scan_load = !scan_valid || scan_done;
@@ -207,51 +253,6 @@ module hfh_split #(
       scan <= scan_next;
     end
   end
-
-  // PACKET FIELDS
-  // The fields every message of a packet repeats stay out of the scan register. They are
-  // written to a register file for as long as a first beat waits at the head of the input queue,
-  // so the write does not hang on the framer, and fetched beside the window. Each source has two
-  // slots, used in turn, because the scan register can hold the last beat of one packet while
-  // the first beat of the next is written.
-  assign packet_open = scan_in_valid && scan_in_beat.first;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      source_slot <= '0;
-    end else if (packet_open && scan_load) begin
-      source_slot[scan_in_beat.source] <= scan_slot;
-    end
-  end
-
-  assign scan_slot = scan_in_beat.first ? !source_slot[scan_in_beat.source] :
-      source_slot[scan_in_beat.source];
-
-  always_comb begin
-    packet_opened.first_seq    = scan_in_beat.desc.first_seq;
-    packet_opened.packet_end   = scan_in_beat.desc.first_seq + seq_t'(scan_in_beat.desc.count);
-    packet_opened.channel      = scan_in_beat.desc.channel;
-    packet_opened.origin       = scan_in_beat.desc.origin;
-    packet_opened.epoch        = scan_in_beat.desc.epoch;
-    packet_opened.venue        = scan_in_beat.desc.venue;
-    packet_opened.key_kind     = scan_in_beat.desc.key_kind;
-    packet_opened.every_change = scan_in_beat.desc.every_change;
-    packet_opened.stamp        = scan_in_beat.desc.stamp;
-  end
-
-  hfh_ram_rf #(
-      .DEPTH(2 << SOURCE_W),
-      .WIDTH($bits(packet_t))
-  ) u_packets (
-      .write_clk (clk),
-      .write     (packet_open),
-      .write_addr({scan_slot, scan_in_beat.source}),
-      .wdata     (packet_opened),
-      .read_clk  (clk),
-      .read      (scan_valid && !step_hold),
-      .read_addr ({scan.beat.slot, scan.beat.source}),
-      .rdata     (packet)
-  );
 
   // FRAMER
   // A message that finds the output register full holds the window stage, and the framer waits.
@@ -333,7 +334,7 @@ module hfh_split #(
   always_comb begin
     report_in.channel       = packet.channel;
     report_in.first_missing = packet.first_seq + seq_t'(report.delivered);
-    report_in.packet_end    = packet.packet_end;
+    report_in.packet_end    = packet.first_seq + seq_t'(packet.count);
     report_in.delivered_any = (report.delivered != '0);
     report_in.malformed     = report.malformed;
   end

@@ -17,6 +17,7 @@ package hfh_split_pkg;
   localparam int unsigned GOT_W = 9;
   localparam int unsigned FIELD_POS_W = 10;
   localparam int unsigned SLOTS = 5;  // beats a 64-byte window can span
+  localparam int unsigned PACKET_SLOT_W = 2;  // packet field slots per source, used in turn
   localparam int unsigned SLOT_W = 3;
 
   // Beat credits hfh_arb holds for the deferred source after reset
@@ -40,29 +41,28 @@ package hfh_split_pkg;
     window_pos_t window_bytes;
   } lane_scan_t;
 
-  // A merged beat with its template and length field lane, resolved on arrival
-  typedef struct packed {
-    mrg_beat_t beat;
-    tmpl_t     template_id;
-    lane_t     value_lane;   // lane of the field's low-order bytes from the message start
-  } arrival_t;
-
   // A merged beat with the descriptor fields the framer reads
   typedef struct packed {
-    logic [SOURCE_W-1:0]   source;
-    logic                  first;
-    logic                  last;
-    logic                  aborted;
-    lane_t                 lead;
-    beat_pos_t             bytes;
-    logic [MRG_DATA_W-1:0] data;
-    logic                  token;
-    token_e                token_kind;
-    tmpl_t                 template_id;
-    count_t                skip;
-    count_t                count;
-    logic                  slot;         // packet field slot of the source
+    logic [SOURCE_W-1:0]      source;
+    logic                     first;
+    logic                     last;
+    logic                     aborted;
+    lane_t                    lead;
+    beat_pos_t                bytes;
+    logic [MRG_DATA_W-1:0]    data;
+    logic                     token;
+    token_e                   token_kind;
+    tmpl_t                    template_id;
+    count_t                   skip;
+    count_t                   count;
+    logic [PACKET_SLOT_W-1:0] slot;         // packet field slot of the source
   } scan_beat_t;
+
+  // The same with the template and length field lane, resolved on arrival
+  typedef struct packed {
+    scan_beat_t beat;
+    lane_t      value_lane;  // lane of the field's low-order bytes from the message start
+  } arrival_t;
 
   typedef struct packed {
     scan_beat_t             beat;
@@ -72,7 +72,7 @@ package hfh_split_pkg;
   // Descriptor fields that every message of a packet repeats
   typedef struct packed {
     seq_t      first_seq;
-    seq_t      packet_end;    // first_seq plus count
+    count_t    count;
     chan_t     channel;
     origin_e   origin;
     logic      epoch;
