@@ -45,16 +45,16 @@ module hfh_split #(
   arrival_t                            arrival;
   arrival_t                            scan_in;
   scan_beat_t                          scan_in_beat;
-  tmpl_t                               arrival_template[      SOURCES];
+  tmpl_t                               arrival_template   [      SOURCES];
 
   // PACKET FIELDS
-  logic           [ PACKET_SLOT_W-1:0] source_slot     [      SOURCES];
+  logic           [ PACKET_SLOT_W-1:0] source_slot        [      SOURCES];
   logic           [ PACKET_SLOT_W-1:0] arrival_slot;
   logic                                packet_open;
   packet_t                             packet_opened;
 
   // SCAN STAGE
-  length_layout_t                      layouts         [CFG.templates];
+  length_layout_t                      layouts            [CFG.templates];
   length_layout_t                      scan_layout;
   lane_scan_t     [         LANES-1:0] scan_lanes;
   logic                                scan_valid;
@@ -63,21 +63,26 @@ module hfh_split #(
   logic                                scan_done;
 
   // FRAMER AND WINDOWS
-  logic                                step_valid;
+  logic                                step_take;
   step_t                               step;
   logic                                report_valid;
   report_t                             report;
   logic                                deferred_take;
   logic                                deferred_done;
   packet_t                             packet;
-  logic                                step_hold;
+  logic                                emit_room;
+  logic           [      SOURCE_W-1:0] read_source;
+  logic           [ PACKET_SLOT_W-1:0] read_slot;
+  logic                                read_valid;
   logic                                report_room;
   logic           [      WINDOW_W-1:0] window;
 
   // OUTPUT AND REPORTS
   msg_t                                out_in;
-  logic                                out_load;
   logic                                out_pop;
+  seq_t                                report_first_seq;
+  count_t                              report_count_field;
+  chan_t                               report_channel;
   logic                                out_deferred;
   abort_rpt_t                          report_in;
   logic                                report_in_ready;
@@ -172,8 +177,8 @@ module hfh_split #(
       .write_addr({arrival_slot, mrg_beat.source}),
       .wdata     (packet_opened),
       .read_clk  (clk),
-      .read      (scan_valid && !step_hold),
-      .read_addr ({scan.beat.slot, scan.beat.source}),
+      .read      (read_valid),
+      .read_addr ({read_slot, read_source}),
       .rdata     (packet)
   );
 
@@ -257,7 +262,7 @@ module hfh_split #(
   // FRAMER
   // A message that finds the output register full holds the window stage, and the framer waits.
   assign out_pop     = msg_valid && msg_ready;
-  assign step_hold   = step_valid && step.emit && msg_valid && !msg_ready;
+  assign emit_room   = !msg_valid || msg_ready;
   assign report_room = (32'(report_count) + 32'(report_valid)) < REPORT_DEPTH;
 
   hfh_split_frame #(
@@ -269,9 +274,9 @@ module hfh_split #(
       .scan         (scan),
       .scan_done    (scan_done),
       .layouts      (layouts),
-      .step_hold    (step_hold),
+      .emit_room    (emit_room),
       .report_room  (report_room),
-      .step_valid   (step_valid),
+      .step_take    (step_take),
       .step         (step),
       .report_valid (report_valid),
       .report       (report),
@@ -280,13 +285,19 @@ module hfh_split #(
   );
 
   // WINDOW ASSEMBLY
+  // WINDOW EXTRACTION
+  // Stored beats and packet fields are read on the edge a beat enters the scan register, so both
+  // are ready when the framer steps it and the message leaves from the same cycle.
+  assign read_valid  = scan_load ? scan_in_valid : scan_valid;
+  assign read_source = scan_load ? scan_in_beat.source : scan.beat.source;
+  assign read_slot   = scan_load ? scan_in_beat.slot : scan.beat.slot;
+
   hfh_split_pack u_pack (
       .clk         (clk),
       .rst_n       (rst_n),
-      .fetch       (scan_valid && !step_hold),
-      .fetch_source(scan.beat.source),
-      .step_valid  (step_valid),
-      .step_hold   (step_hold),
+      .read        (read_valid),
+      .read_source (read_source),
+      .step_take   (step_take),
       .step        (step.place),
       .window_bytes(step.meta.window_bytes),
       .window      (window)
@@ -311,30 +322,33 @@ module hfh_split #(
     out_in.window       = window;
   end
 
-  assign out_load = step_valid && step.emit && !step_hold;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       msg_valid <= 1'b0;
-    end else if (out_load) begin
-      msg_valid <= 1'b1;
-    end else if (msg_ready) begin
-      msg_valid <= 1'b0;
+    end else begin
+      msg_valid <= (step_take && step.emit) || (msg_valid && !msg_ready);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (out_load) begin
+    if (emit_room) begin
       msg          <= out_in;
       out_deferred <= step.deferred;
     end
   end
 
   // ABORT REPORTS
+  // The report takes its sums a cycle after its step, from a copy of the packet fields.
+  always_ff @(posedge clk) begin
+    report_first_seq   <= packet.first_seq;
+    report_count_field <= packet.count;
+    report_channel     <= packet.channel;
+  end
+
   always_comb begin
-    report_in.channel       = packet.channel;
-    report_in.first_missing = packet.first_seq + seq_t'(report.delivered);
-    report_in.packet_end    = packet.first_seq + seq_t'(packet.count);
+    report_in.channel       = report_channel;
+    report_in.first_missing = report_first_seq + seq_t'(report.delivered);
+    report_in.packet_end    = report_first_seq + seq_t'(report_count_field);
     report_in.delivered_any = (report.delivered != '0);
     report_in.malformed     = report.malformed;
   end
@@ -346,7 +360,7 @@ module hfh_split #(
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (report_valid && !step_hold),
+      .in_valid (report_valid),
       .in_ready (report_in_ready),
       .in_item  (report_in),
       .out_valid(abort_rpt_valid),
@@ -395,7 +409,7 @@ module hfh_split #(
       msg
   ))
   else $error("hfh_split: message changed while stalled");
-  assert property (@(posedge clk) disable iff (!rst_n) report_valid && !step_hold |-> report_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) report_valid |-> report_in_ready)
   else $error("hfh_split: report queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n)
       abort_rpt_valid && !abort_rpt_ready |=> abort_rpt_valid && $stable(

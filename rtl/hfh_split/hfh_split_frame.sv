@@ -11,10 +11,10 @@ module hfh_split_frame #(
 
     input hfh_split_pkg::length_layout_t layouts[CFG.templates],
 
-    input logic step_hold,   // the window stage keeps its step this cycle
+    input logic emit_room,
     input logic report_room,
 
-    output logic                   step_valid,
+    output logic                   step_take,
     output hfh_split_pkg::step_t   step,
     output logic                   report_valid,
     output hfh_split_pkg::report_t report,
@@ -200,8 +200,6 @@ module hfh_split_frame #(
             end
           end else if (at_lane.ends) begin
             ends = 1'b1;
-            step_next.place.start = start_lane;
-            step_next.meta.window_bytes = at_lane.window_bytes;
             end_pos = end_lane(at_lane.rest[BEAT_POS_W-1:0]);
           end else if (is_last) begin
             fault = 1'b1;
@@ -219,11 +217,8 @@ module hfh_split_frame #(
 
         PHASE_BODY: begin
           if (current.rest <= total_t'(beat_bytes)) begin
-            ends                        = 1'b1;
-            step_next.place.start       = current.start;
-            step_next.place.end_slot    = current.slot;
-            step_next.meta.window_bytes = current.window_bytes;
-            end_pos                     = current.rest[BEAT_POS_W-1:0];
+            ends    = 1'b1;
+            end_pos = current.rest[BEAT_POS_W-1:0];
           end else if (is_last) begin
             fault = 1'b1;
           end else begin
@@ -343,6 +338,22 @@ module hfh_split_frame #(
       end
     end
 
+    // EXTRACTION
+    // A message ends only in a start or body step, so the window stage is steered from the context
+    // and the lane pick alone and does not wait for the step decision.
+    if (current.phase == PHASE_START) begin
+      step_next.place.start       = start_lane;
+      step_next.place.end_slot    = '0;
+      step_next.meta.window_bytes = at_lane.window_bytes;
+    end else begin
+      step_next.place.start       = current.start;
+      step_next.place.end_slot    = current.slot;
+      step_next.meta.window_bytes = current.window_bytes;
+    end
+    if (is_token) begin
+      step_next.meta.window_bytes = '0;
+    end
+
     // PACKET END
     if (done && is_last && !is_token) begin
       next_lane     = '0;
@@ -352,10 +363,12 @@ module hfh_split_frame #(
     report_next.delivered = updated.delivered;
     report_next.malformed = !is_abort || (current.phase == PHASE_SKIP);
 
-    take = scan_valid && !step_hold && (!need_report || report_room);
+    take = scan_valid && (!step_next.emit || emit_room) && (!need_report || report_room);
   end
 
   assign scan_done     = take && done;
+  assign step_take     = take;
+  assign step          = step_next;
   assign deferred_take = take && step_next.emit && step_next.deferred;
   assign deferred_done = scan_done && step_next.deferred;
 
@@ -374,20 +387,17 @@ module hfh_split_frame #(
     end
   end
 
-  // STEP AND REPORT REGISTERS
+  // REPORT REGISTER
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_valid   <= 1'b0;
       report_valid <= 1'b0;
-    end else if (!step_hold) begin
-      step_valid   <= take && (step_next.place.store || step_next.emit);
+    end else begin
       report_valid <= take && need_report;
     end
   end
 
   always_ff @(posedge clk) begin
     if (take) begin
-      step   <= step_next;
       report <= report_next;
     end
   end
@@ -410,14 +420,8 @@ module hfh_split_frame #(
   assert property (@(posedge clk) disable iff (!rst_n)
       scan_valid && !done |-> !is_abort && !is_token)
   else $error("hfh_split_frame: marked beat held");
-  assert property (@(posedge clk) disable iff (!rst_n) step_hold |=> $stable(
-      step_valid
-  ) && $stable(
-      step
-  ) && $stable(
-      report_valid
-  ))
-  else $error("hfh_split_frame: held step changed");
+  assert property (@(posedge clk) disable iff (!rst_n) take && step_next.emit |-> emit_room)
+  else $error("hfh_split_frame: emit without room in the message register");
 `endif
 
 endmodule

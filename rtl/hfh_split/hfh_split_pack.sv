@@ -3,12 +3,11 @@ module hfh_split_pack (
     input logic clk,
     input logic rst_n,
 
-    // Stored beats fetched for the step the framer takes in this cycle
-    input logic                               fetch,
-    input logic [hfh_split_pkg::SOURCE_W-1:0] fetch_source,
+    // Stored beats of the source the framer steps in the next cycle
+    input logic                               read,
+    input logic [hfh_split_pkg::SOURCE_W-1:0] read_source,
 
-    input logic                       step_valid,
-    input logic                       step_hold,
+    input logic                       step_take,
     input hfh_split_pkg::place_t      step,
     input hfh_split_pkg::window_pos_t window_bytes, // of the message ending here
 
@@ -28,9 +27,9 @@ module hfh_split_pack (
   logic  [  SOURCE_W-1:0] written_source;
   slot_t                  written_slot;
   logic                   written_valid;
-  logic                   store;
+  logic                   write;
 
-  assign store = step_valid && !step_hold && step.store;
+  assign write = step_take && step.store;
 
   // SLOT REGISTER FILES
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
@@ -39,34 +38,33 @@ module hfh_split_pack (
         .WIDTH(MRG_DATA_W)
     ) u_beats (
         .write_clk (clk),
-        .write     (store && step.store_slot == slot_t'(slot)),
+        .write     (write && step.store_slot == slot_t'(slot)),
         .write_addr(step.source),
         .wdata     (step.data),
         .read_clk  (clk),
-        .read      (fetch),
-        .read_addr (fetch_source),
+        .read      (read),
+        .read_addr (read_source),
         .rdata     (stored[slot])
     );
   end
 
   // LAST WRITE COPY
-  // The fetch for a step meets the write of the step before it on the same edge and returns the
-  // old word, so the beat last written is kept and replaces its slot when the source matches. A
-  // held step keeps both its fetched words and this copy.
+  // The read for the next step meets the write of this one on the same edge and returns the old
+  // word, so the beat just written is kept and replaces its slot when the source matches.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       written_valid  <= 1'b0;
       written_source <= '0;
       written_slot   <= '0;
-    end else if (!step_hold) begin
-      written_valid  <= store;
+    end else begin
+      written_valid  <= write;
       written_source <= step.source;
       written_slot   <= step.store_slot;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (store) begin
+    if (write) begin
       written <= step.data;
     end
   end

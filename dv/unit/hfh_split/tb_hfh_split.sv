@@ -10,7 +10,7 @@ module tb_hfh_split;
   localparam int unsigned SOURCES = 5;
   localparam int unsigned DEFERRED = 4;
   localparam int unsigned CREDITS = hfh_split_pkg::DEFERRED_CREDITS;
-  localparam int unsigned LATENCY = 4;
+  localparam int unsigned LATENCY = 3;
   localparam longint unsigned WATCHDOG = 2_000_000;
 
   // CLOCK AND RESET
