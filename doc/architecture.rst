@@ -62,7 +62,7 @@ Units
      - record SRAM, configuration and token register files, deadlines in flops
    * - ``hfh_split``
      - Message framing by template, one context per source, abort reports
-     - context registers, register files for the field windows and packet fields
+     - context registers, register files for the message beats and packet fields
    * - ``hfh_fld``
      - Type lookup, field extraction, decimal normalization
      - type-table SRAM
@@ -263,7 +263,7 @@ It runs one wait timer per channel against the exact expiry rule, keeps up to fo
 hfh_split
 ---------
 
-It keeps a context per source, holds each source's partial field window in a register file, and emits one framed message or token a cycle. It reports aborted and malformed packets with ``k``, ``e`` and whether anything was delivered.
+It keeps a context per source, holds the beats of each source's partial message in register files, and emits one framed message or token a cycle. It reports aborted and malformed packets with ``k``, ``e`` and whether anything was delivered.
 
 hfh_fld
 -------

@@ -1655,7 +1655,7 @@ Latency budget
 
 Latency is measured in every-change mode from the receive clock edge that writes the beat holding a message's last byte to the first core edge with ``rec_tvalid`` high for that message's record, rounded up to whole core cycles. Messages held in the ahead buffer during a hole, and replayed messages, are outside the target. The test compares its distribution against this budget and prints first messages of a packet separately.
 
-The receive crossing takes one cycle more than a flop FIFO would, because the FIFO words sit in a two-clock register file whose read is registered, and framing takes four cycles because merged beats are registered ahead of the length scan to meet the core clock.
+The receive crossing takes one cycle more than a flop FIFO would, because the FIFO words sit in a two-clock register file whose read is registered. Framing takes three cycles because merged beats are registered ahead of the length scan to meet the core clock, and the message is extracted beside the framer step.
 
 .. list-table::
    :header-rows: 1
@@ -1678,7 +1678,7 @@ The receive crossing takes one cycle more than a flop FIFO would, because the FI
      - 1
    * - Framing
      - ``hfh_split``
-     - 4
+     - 3
    * - Type lookup, extraction and normalization
      - ``hfh_fld``
      - 6
@@ -1696,7 +1696,7 @@ The receive crossing takes one cycle more than a flop FIFO would, because the FI
      - up to 3
    * - Total
      -
-     - 37
+     - 36
 
 The header decision must be ready before the first message's last word arrives, which leaves about four core cycles after the count field. The decision therefore starts from the raw word that carries the count field, and a header waits at most two cycles for the decision engine. A deferred message (buffer release or replay) enters the merge only on credit from the message pipeline, so a live message waits behind at most one of them.
 

@@ -2,9 +2,9 @@
 hfh_split
 =========
 
-The framer cuts the merged 128-bit stream from ``hfh_arb`` into messages and hands ``hfh_fld`` one framed message or token a cycle. Beats of up to five sources (four live ports and the deferred source) arrive interleaved, so the unit keeps one context per source with the position inside the current message and the messages still to come, and one partial 64-byte field window per source in a register file. A single framing datapath serves all five sources.
+The framer cuts the merged 128-bit stream from ``hfh_arb`` into messages and hands ``hfh_fld`` one framed message or token a cycle. Beats of up to five sources (four live ports and the deferred source) arrive interleaved, so the unit keeps one context per source with the position inside the current message and the messages still to come. One framing datapath serves all five sources. The beats of each source's partial message sit in register files and are read back only when the message's last beat arrives.
 
-A message is taken four cycles after the beat that completes it: a beat accepted in cycle 0 sets ``msg_valid`` in cycle 4 when the output queue is empty.
+A message is taken three cycles after the beat that completes it: a beat accepted in cycle 0 sets ``msg_valid`` in cycle 3 when the message register is free.
 
 Pipeline
 ========
@@ -16,31 +16,40 @@ Pipeline
    * - Cycle
      - Work
    * - 0
-     - beat accepted into a two-beat input queue
-   * - 1 to 2
-     - length scan: for each of the 16 lanes, the message that would start there gets its length, whether its length field lies in the beat, whether it ends in the beat, where, and how many bytes follow the beat
+     - beat accepted into a two-beat input queue, its template and length field lane looked up, and the packet fields of a first beat written to their register file
+   * - 1
+     - length scan: for each of the 16 lanes, the message that would start there gets its length, whether its length field lies in the beat, whether it ends in the beat, where, and how many bytes follow the beat. The source's stored beats and packet fields are read on the edge that loads the scan register.
    * - 2
-     - framer: one step of the source's context, which ends at most one message and may open the next one in the same beat
+     - framer: one step of the source's context, which ends at most one message and may open the next one in the same beat. Beside it, the ending message is extracted from its beats into the message register, its sequence is added up, and the beat is stored if a message continues past it.
    * - 3
-     - window stage: the source's window and packet fields arrive from their register files, the beat is rotated twice and merged into the window by lane masks, and an ending message enters the output queue with its sequence added up
-   * - 4
      - ``msg_valid``
 
-The length scan looks only at the beat and the template, so it sits ahead of the framer and is registered. It reads a registered copy of the template length layouts, so a template write takes effect one cycle later. The scan takes most of a cycle at the slow corner, so it starts from the input queue rather than from the merged stream. The template of each beat and the lane of its length field are looked up as the beat enters the input queue, so the byte shift of the scan starts straight from a queue register. Its results wait in a two-entry queue instead of a single register, so the framer's ``scan_done`` moves only the queue pointers and is not a load enable for every scan flop. The framer then needs a 16:1 pick of the scan result at the current lane, a short compare and a decrement of the bytes still to come, which is the only loop that must close in one cycle. The window stage places the bytes of the message in progress at window offset ``w`` with a 16-lane rotation by ``w - lane`` and a mask, and the head of a new message at offset 0 with a second rotation, so no 64-byte shifter is needed.
+The length scan looks only at the beat and the template, so it sits ahead of the framer and is registered. It reads a registered copy of the template length layouts, so a template write takes effect one cycle later. The scan takes most of a cycle at the slow corner, so it starts from the input queue rather than from the merged stream. The template of each beat and the lane of its length field are looked up as the beat enters the input queue, so the byte shift of the scan starts straight from a queue register. The framer then needs a 16:1 pick of the scan result at the current lane, a short compare and a decrement of the bytes still to come, which is the only loop that must close in one cycle.
 
-Windows
-=======
+The scan result waits in one register, loaded whenever the framer finishes with the beat it holds. That load enable is a late signal, but it meets the clock because the framer reads the register with no queue select in front of it. The same signal picks the source whose stored beats and packet fields are read, the input queue head when the scan register loads and the held beat otherwise, so a beat that takes several steps reads them again each cycle.
 
-Each source's window is one 512-bit word of a register file. The framer fetches the word of the source it steps, and the window stage merges the beat into it and writes it back, so the register file takes one write and one read a cycle whichever way the sources interleave. The word a message ends in goes to the output queue straight from the merge, so the completing beat never waits for a write.
+A message ends only in a step that starts at the current lane or continues the message in progress, so the extraction is steered by the context and the lane pick alone (start lane, ending slot and ``window_bytes``). The step decision only sets ``msg_valid``, and the framer closes its loop with the extraction running beside it.
 
-Two steps of one source in consecutive cycles are the normal case at full rate, and the fetch of the second meets the write of the first on the same edge, which returns the old word. The window stage therefore keeps a copy of the last word it wrote and takes the copy when the source matches. Stored words are never cleared. A message overwrites its own bytes as they arrive, and the window is cut to ``window_bytes`` on its way out, so bytes past the message are zero.
+Message beats
+=============
+
+Each source has five beat slots, one register file per slot, with one word per source. Slot ``j`` holds the beat ``j`` beats after the one where the message in progress started. A 64-byte window starting at lane ``s`` covers bytes ``s`` to ``s + 63`` of slots 0 to 4, so a longer message stores nothing past slot 4. A beat is written when a message continues past it, as slot 0 when the message starts in it, and is never read back by a message that ends in it.
+
+When a message ends, the framer cycle has the five words read for the source, the beat of the step and the start lane ``s``. It takes the step's beat for the ending slot and the words read for the others, and one shared select shifts the 80 bytes down by ``s`` into the 64-byte window. The window is then cut to ``window_bytes``, so bytes past the message are zero. A token steps with ``window_bytes`` zero, which clears its window in the same cut.
+
+The read for a step and the write of the step before it fall on the same edge, and the register file then returns the old word. The unit therefore keeps a copy of the last beat it wrote, with its source and slot, and uses the copy when both match. Stored words are never cleared, because every byte a window keeps was written by its own message.
 
 Packet fields
 =============
 
-The fields that every message of a packet repeats (first sequence, packet end, channel, origin, epoch, venue, key kind, output mode and timestamp) never enter the scan queue. They are written to a second register file as the first beat, or a token, enters the scan queue, and fetched beside the window. The packet end is ``first_seq`` plus ``count``, added before the write. The write is a cycle ahead of the first step that reads it, so no copy is needed. Each source has two slots, used in turn, because the scan queue can hold the last beat of one packet and the first beat of the next. The slot travels with the beat.
+The fields that every message of a packet repeats (first sequence, count, channel, origin, epoch, venue, key kind, output mode and timestamp) never enter the input queue. They are written to a register file as the first beat, or a token, arrives, and read beside the stored beats. Each source has four slots, used in turn. The input queue and the scan register can hold first beats of three packets of one source while the framer still reads for the oldest, and the fourth slot takes the arriving one. The slot travels with the beat.
 
-The context counts delivered messages instead of holding the sequence, and the window stage adds the count to ``first_seq`` for each message and for the report's ``first_missing``, so the framer loop holds no 64-bit add.
+The context counts delivered messages instead of holding the sequence. The message's sequence is ``first_seq`` plus the count before the step, which does not wait for the step decision. A report is registered with a copy of ``first_seq``, ``count`` and the channel, and its ``first_missing`` and ``packet_end`` are added up in the next cycle. So neither the framer loop nor the arrival path holds a 64-bit add.
+
+Output
+======
+
+The framed message goes into a single message register. The register loads whenever it is empty or being taken, and the framer takes an emitting step only then. With ``msg_ready`` high the unit frames one message a cycle.
 
 Storage
 =======
@@ -51,32 +60,33 @@ Storage
    * - Storage
      - Size
      - Kind
-   * - Contexts (phase, template, delivered, skipped and left counts, bytes to come, pending length field, upper half of the last beat)
-     - 5 × 177 bits
+   * - Contexts (phase, template, delivered, skipped and left counts, bytes to come, pending length field, upper half of the last beat, start lane and beat slot)
+     - 5 × 184 bits
      - flops
-   * - Field windows
-     - 5 × 512 bits
-     - register file
-   * - Copy of the last window written
-     - 512 bits
+   * - Message beats
+     - 5 slots × 5 × 128 bits
+     - register files, one per slot
+   * - Copy of the last beat written
+     - 128 bits
      - flops
    * - Packet fields
-     - 2 slots × 5 × 206 bits
+     - 4 slots × 5 × 158 bits
      - register file
-   * - Scan queue (beat, framing fields of the descriptor, slot and 16 lane results)
-     - 2 × 614 bits
+   * - Scan register (beat, framing fields of the descriptor, slot and 16 lane results)
+     - 615 bits
      - flops
-   * - Input queue (beat, template and length field lane)
-     - 2 × 330 bits
+   * - Input queue (beat, framing fields, template, slot and length field lane)
+     - 2 × 187 bits
      - flops
-   * - Output queue (``msg_t`` and a deferred bit)
-     - 4 × 668 bits
+   * - Message register (``msg_t`` and a deferred bit)
+     - 668 bits
+     - flops
+   * - Report register with its packet fields
+     - 103 bits
      - flops
    * - Report queue
      - 2 × 136 bits
      - flops
-
-The output queue is filled on credit. The framer takes an emitting step only while the queue, counting the step in the window stage, has a free slot, so ``msg_ready`` drives nothing but the queue. Four entries keep one message a cycle flowing with ``msg_ready`` high. The queue is a short one and stays in flops.
 
 Merged stream
 =============

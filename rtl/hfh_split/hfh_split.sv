@@ -139,9 +139,9 @@ module hfh_split #(
 
   // PACKET FIELDS
   // The fields every message of a packet repeats never enter the input queue. They are written
-  // to a register file as the first beat arrives and fetched beside the window. Each source has
+  // to a register file as the first beat arrives and read beside the stored beats. Each source has
   // four slots, used in turn, because the input queue and the scan register can hold the first
-  // beats of three packets of one source while the framer still fetches for the oldest.
+  // beats of three packets of one source while the framer still reads for the oldest.
   assign packet_open = mrg_beat_valid && mrg_beat_ready && mrg_beat.first;
   assign arrival_slot = mrg_beat.first ? source_slot[mrg_beat.source] + 1'b1 :
       source_slot[mrg_beat.source];
@@ -260,7 +260,6 @@ module hfh_split #(
   end
 
   // FRAMER
-  // A message that finds the output register full holds the window stage, and the framer waits.
   assign out_pop     = msg_valid && msg_ready;
   assign emit_room   = !msg_valid || msg_ready;
   assign report_room = (32'(report_count) + 32'(report_valid)) < REPORT_DEPTH;
@@ -284,7 +283,6 @@ module hfh_split #(
       .deferred_done(deferred_done)
   );
 
-  // WINDOW ASSEMBLY
   // WINDOW EXTRACTION
   // Stored beats and packet fields are read on the edge a beat enters the scan register, so both
   // are ready when the framer steps it and the message leaves from the same cycle.
@@ -304,7 +302,7 @@ module hfh_split #(
   );
 
   // MESSAGE REGISTER
-  // A token steps with window_bytes zero, so the window stage already clears its window.
+  // A token steps with window_bytes zero, so the extraction already clears its window.
   always_comb begin
     out_in              = '0;
     out_in.token        = step.meta.token;

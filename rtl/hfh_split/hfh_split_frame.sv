@@ -339,7 +339,7 @@ module hfh_split_frame #(
     end
 
     // EXTRACTION
-    // A message ends only in a start or body step, so the window stage is steered from the context
+    // A message ends only in a start or body step, so the extraction is steered from the context
     // and the lane pick alone and does not wait for the step decision.
     if (current.phase == PHASE_START) begin
       step_next.place.start       = start_lane;
