@@ -171,7 +171,7 @@ Verification
 
 ``tb_hfh_split`` writes packets of random message lengths under random templates (length field of 0 to 15 bytes, offsets up to 40, either byte order, fixed lengths) and interleaves the beats of five sources one beat at a time. Half of the random packets start at a random ``lead``, and about a third carry skipped messages ahead of the delivered ones or undelivered messages behind them. A model in the testbench frames each packet byte by byte from the rules above and decides, per beat, which messages and which report that beat releases. It checks every field of every message, token and report, in order.
 
-Directed cases cover several message ends in one beat, length fields across a beat edge and deep in the message, messages past the window, aborts after two messages and on a first beat, a zero length, counts above and below the messages present, and tokens between packets of one source and on other sources. Every ``lead`` from 0 to 15 is run with 24-byte messages, with short messages whose length field crosses a beat edge, and with packets that fit in one beat, each with skipped and trailing messages. Aborts and malformed messages among the skipped ones are reported with nothing delivered. Random phases add aborts and corrupted packets (count changed, a byte changed, bytes removed or appended) with ``msg_ready`` and ``abort_rpt_ready`` at 30% to 100% and the deferred source on credit. The unit is reset twice in mid-traffic, and a beat is offered in the first cycle after a reset. The test also checks the 4-cycle latency, that 24-byte messages are taken with no input stall from a ``lead`` of 0, 4 and 12, and that every deferred credit comes back.
+Directed cases cover several message ends in one beat, length fields across a beat edge and deep in the message, messages past the window, aborts after two messages and on a first beat, a zero length, counts above and below the messages present, and tokens between packets of one source and on other sources. Every ``lead`` from 0 to 15 is run with 24-byte messages, with short messages whose length field crosses a beat edge, and with packets that fit in one beat, each with skipped and trailing messages. Aborts and malformed messages among the skipped ones are reported with nothing delivered. Random phases add aborts and corrupted packets (count changed, a byte changed, bytes removed or appended) with ``msg_ready`` and ``abort_rpt_ready`` at 30% to 100% and the deferred source on credit. The unit is reset twice in mid-traffic, and a beat is offered in the first cycle after a reset. The test also checks the 3-cycle latency, that 24-byte messages are taken with no input stall from a ``lead`` of 0, 4 and 12, and that every deferred credit comes back.
 
 .. list-table::
    :header-rows: 1
@@ -179,7 +179,7 @@ Directed cases cover several message ends in one beat, length fields across a be
    * - Command
      - Result
    * - ``make unit-hfh_split`` (seeds 1, 2, 3)
-     - PASS, about 18,000 messages, 300 tokens and 480 reports a seed
+     - PASS, about 18,000 messages, 320 tokens and 460 reports a seed
    * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
      - PASS
    * - seeds 4 to 12
@@ -187,7 +187,7 @@ Directed cases cover several message ends in one beat, length fields across a be
 
 Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the unit with no latch, loop or multiple driver.
 
-``make timing-hfh_split`` synthesizes the unit alone at full size and times it at the slow corner.
+``make timing-hfh_split`` synthesizes the unit alone at full size and times it at the slow corner. Each row below is one landed change, measured on its own commit.
 
 .. list-table::
    :header-rows: 1
@@ -196,16 +196,41 @@ Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the
      - Cells outside macros
      - Macros
      - Worst setup slack at 600 MHz
+     - Framing cycles
    * - Windows and contexts in flops
      - 61,041
      - 0
      - -69.4 ps, input queue through the length scan
+     - 4
    * - Windows and packet fields in register files
      - 46,808
      - 17 ``fakeregfile_32x46``
      - +92.1 ps, framer step
+     - 4
+   * - Raw beats in five slot register files, one shared extraction
+     - 47,256
+     - 20
+     - +81.7 ps, input queue to the packet field write
+     - 4
+   * - One message register in place of the 4-entry output queue
+     - 35,690
+     - 20
+     - +109.9 ps, input queue to the packet field write
+     - 4
+   * - One scan register, packet fields written on arrival
+     - 30,611
+     - 19
+     - +237.3 ps, scan register to the context of the framer
+     - 4
+   * - Extraction beside the framer step
+     - 29,855
+     - 19
+     - +91.7 ps, scan register to the read address of the beat slots
+     - 3
 
-The unit is still about five times its budget of 9,000 cells. The rest sits in the length scan (16 lanes, each with its own length add and compares), the scan queue, the framer's contexts and lane picks, the 4-entry output queue and the window merge. Built with its entries behind the head and spare in a register file, the output queue measured about 6,600 cells fewer but took 15 more macros, so it stays in flops.
+The macros are all ``fakeregfile_32x46``: three for each of the five beat slots and four for the packet fields. A two-entry output queue with the taken message counted as free was also built on the way, but it was not timed on its own.
+
+We measured where the cells go with a generic hierarchical synthesis. The length scan (16 lanes, each with its own length add and compares) and the framer (five contexts in flops, their 5:1 read and two 16:1 lane picks) are about 30% each, and the extraction about 20% (the slot select, the last-write copy, the 80-byte shift and the cut). The unit is still more than three times its budget of 9,000 cells, and the scan and the contexts are where the rest would have to come from. The contexts cannot move to a register file as they are, because its read would land on the framer loop, which closes in one cycle.
 
 For the specification
 =====================
