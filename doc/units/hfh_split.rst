@@ -184,6 +184,8 @@ Directed cases cover several message ends in one beat, length fields across a be
      - PASS
    * - seeds 4 to 12
      - PASS
+   * - ``make test-top JOBS=2 TOP_JOBS=1``
+     - 44 tests PASS, and the 5 tests of ``dv/known_failures.txt`` fail as listed there
 
 Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the unit with no latch, loop or multiple driver.
 
