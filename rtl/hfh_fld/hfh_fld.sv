@@ -251,23 +251,103 @@ module hfh_fld #(
     end
   end
 
+  // FIELDS GATHERED FROM THE INPUT
+  // Every field is gathered in the cycle the message is taken, so no stage holds the window. The
+  // second slot's fields are gathered beside the first slot's, because the action that tells
+  // which of them is needed only comes from the table in the next cycle.
+  field_t        key_field;
+  logic   [63:0] key_bytes;
+  logic   [63:0] bid_price_bytes;
+  logic   [63:0] bid_size_bytes;
+  logic   [63:0] ask_price_bytes;
+  logic   [63:0] ask_size_bytes;
+  logic   [63:0] halt_bytes;
+  logic   [ 7:0] side_byte;
+  logic   [63:0] key_value;
+  logic   [63:0] bid_price_value;
+  logic   [63:0] bid_size_value;
+  logic   [63:0] ask_price_value;
+  logic   [63:0] ask_size_value;
+
+  assign key_field = msg.token ? field_t'(0) : in_template.key;
+
+  hfh_fld_gather u_gather_key (
+      .window(msg.window),
+      .field (clip(key_field, msg.window_bytes)),
+      .bytes (key_bytes)
+  );
+
+  hfh_fld_gather u_gather_bid_price (
+      .window(msg.window),
+      .field (clip(in_template.bid_price, msg.window_bytes)),
+      .bytes (bid_price_bytes)
+  );
+
+  hfh_fld_gather u_gather_bid_size (
+      .window(msg.window),
+      .field (clip(in_template.bid_size, msg.window_bytes)),
+      .bytes (bid_size_bytes)
+  );
+
+  hfh_fld_gather u_gather_ask_price (
+      .window(msg.window),
+      .field (clip(in_template.ask_price, msg.window_bytes)),
+      .bytes (ask_price_bytes)
+  );
+
+  hfh_fld_gather u_gather_ask_size (
+      .window(msg.window),
+      .field (clip(in_template.ask_size, msg.window_bytes)),
+      .bytes (ask_size_bytes)
+  );
+
+  hfh_fld_gather u_gather_halt (
+      .window(msg.window),
+      .field (clip(in_template.halt, msg.window_bytes)),
+      .bytes (halt_bytes)
+  );
+
+  hfh_fld_gather #(
+      .BYTES(1)
+  ) u_gather_side (
+      .window(msg.window),
+      .field (clip(in_template.side, msg.window_bytes)),
+      .bytes (side_byte)
+  );
+
+  assign key_value = assemble(
+      key_bytes,
+      field_count(key_field.bytes),
+      in_template.little_endian && (msg.key_kind == KEY_LOCATE)
+  );
+  assign bid_price_value = assemble(
+      bid_price_bytes, field_count(in_template.bid_price.bytes), in_template.little_endian
+  );
+  assign bid_size_value = assemble(
+      bid_size_bytes, field_count(in_template.bid_size.bytes), in_template.little_endian
+  );
+  assign ask_price_value = assemble(
+      ask_price_bytes, field_count(in_template.ask_price.bytes), in_template.little_endian
+  );
+  assign ask_size_value = assemble(
+      ask_size_bytes, field_count(in_template.ask_size.bytes), in_template.little_endian
+  );
+
   // MESSAGE AS TAKEN
   typedef struct packed {
-    meta_t               meta;
-    key_kind_e           key_kind;
-    logic [WINDOW_W-1:0] window;
-    logic [6:0]          window_bytes;
-    logic [SLOT_W-1:0]   slot;
-    logic                little_endian;
-    logic [2:0]          scale;
-    logic [7:0]          side_bid_code;
-    field_t              bid_price;
-    field_t              bid_size;
-    field_t              ask_price;
-    field_t              ask_size;
-    field_t              side;
-    field_t              halt;
-    field_t              key;
+    meta_t             meta;
+    key_kind_e         key_kind;
+    key_t              key;
+    logic [SLOT_W-1:0] slot;
+    logic [2:0]        scale;
+    price_t            bid_price;
+    logic              bid_overflow;
+    size_t             bid_size;
+    price_t            ask_price;
+    logic              ask_overflow;
+    size_t             ask_size;
+    logic              side_bid;
+    logic              halted;
   } held_t;
 
   held_t in_held;
@@ -285,19 +365,17 @@ module hfh_fld #(
     in_held.meta.seq          = msg.seq;
     in_held.meta.stamp        = msg.stamp;
     in_held.key_kind          = msg.token ? KEY_LOCATE : msg.key_kind;
-    in_held.window            = msg.window;
-    in_held.window_bytes      = msg.window_bytes;
+    in_held.key               = key_value;
     in_held.slot              = in_type_code[SLOT_W-1:0];
-    in_held.little_endian     = in_template.little_endian;
     in_held.scale             = in_template.price_scale;
-    in_held.side_bid_code     = in_template.side_bid_code;
-    in_held.bid_price         = in_template.bid_price;
-    in_held.bid_size          = in_template.bid_size;
-    in_held.ask_price         = in_template.ask_price;
-    in_held.ask_size          = in_template.ask_size;
-    in_held.side              = in_template.side;
-    in_held.halt              = in_template.halt;
-    in_held.key               = msg.token ? field_t'(0) : in_template.key;
+    in_held.bid_price         = bid_price_value[PRICE_W-1:0];
+    in_held.bid_overflow      = (bid_price_value[63:PRICE_W] != '0);
+    in_held.bid_size          = saturate(bid_size_value);
+    in_held.ask_price         = ask_price_value[PRICE_W-1:0];
+    in_held.ask_overflow      = (ask_price_value[63:PRICE_W] != '0);
+    in_held.ask_size          = saturate(ask_size_value);
+    in_held.side_bid          = (side_byte == in_template.side_bid_code);
+    in_held.halted            = (halt_bytes != '0);
   end
 
   // SKID REGISTER
@@ -342,45 +420,30 @@ module hfh_fld #(
     end
   end
 
-  // STAGE A: WINDOW HELD, ACTION FROM THE TABLE
+  // STAGE A: FIELDS HELD, ACTION FROM THE TABLE
   // A message stays one cycle, or two when it is bound for the book. The first cycle issues the
-  // key to hfh_sym and gathers the bid fields, the second gathers the ask fields, the side or the
-  // halt field. The first cycle's gathers do not depend on the action, which comes late from the
-  // table.
-  logic                     a_valid;
-  logic                     a_phase;  // second cycle of a book-bound message
-  logic                     a_fresh;  // table row arrives this cycle
-  action_e                  a_action_held;
-  logic      [  SLOT_W-1:0] a_slot;
-  meta_t                    a_meta;
-  key_kind_e                a_key_kind;
-  logic      [WINDOW_W-1:0] a_window;
-  logic      [         6:0] a_window_bytes;
-  logic                     a_little_endian;
-  logic      [         2:0] a_scale;
-  logic      [         7:0] a_side_bid_code;
-  field_t                   a_bid_price;
-  field_t                   a_bid_size;
-  field_t                   a_ask_price;
-  field_t                   a_ask_size;
-  field_t                   a_side;
-  field_t                   a_halt;
-  field_t                   a_key;
-  action_e                  a_action;
-  logic                     a_book;
-  logic                     a_last;
-  logic                     a_load;
-  logic                     a_emit;
-  logic                     lookup_free;
-  logic                     n1_free;
-  held_t                    a_next;
+  // key to hfh_sym and sends the bid slot to the normalizer, the second sends the ask slot with
+  // the side or halt flag. The first cycle does not depend on the action, which comes late from
+  // the table.
+  logic    a_valid;
+  logic    a_phase;  // second cycle of a book-bound message
+  logic    a_fresh;  // table row arrives this cycle
+  action_e a_action_held;
+  held_t   a_held;
+  action_e a_action;
+  logic    a_book;
+  logic    a_last;
+  logic    a_load;
+  logic    a_emit;
+  logic    lookup_free;
+  logic    n1_free;
+  item_t   a_item;
 
-  assign a_action    = a_fresh ? row_action(ram_rdata, a_slot) : a_action_held;
-  assign a_book      = !a_meta.token && (a_action != ACT_IGNORE);
+  assign a_action    = a_fresh ? row_action(ram_rdata, a_held.slot) : a_action_held;
+  assign a_book      = !a_held.meta.token && (a_action != ACT_IGNORE);
   assign a_last      = !a_book || a_phase;
   assign lookup_free = !lookup_valid || lookup_ready;
   assign a_load      = skid_to_a || take_to_a;
-  assign a_next      = skid_valid ? skid : in_held;
   assign a_emit      = a_valid && n1_free && (a_phase || lookup_free);
   assign a_free      = !a_valid || (a_emit && a_last);
 
@@ -406,99 +469,28 @@ module hfh_fld #(
 
   always_ff @(posedge clk) begin
     if (a_load) begin
-      a_meta          <= a_next.meta;
-      a_key_kind      <= a_next.key_kind;
-      a_window        <= a_next.window;
-      a_window_bytes  <= a_next.window_bytes;
-      a_action_held   <= skid_valid ? skid_action : ACT_IGNORE;
-      a_slot          <= a_next.slot;
-      a_little_endian <= a_next.little_endian;
-      a_scale         <= a_next.scale;
-      a_side_bid_code <= a_next.side_bid_code;
-      a_bid_price     <= a_next.bid_price;
-      a_bid_size      <= a_next.bid_size;
-      a_ask_price     <= a_next.ask_price;
-      a_ask_size      <= a_next.ask_size;
-      a_side          <= a_next.side;
-      a_halt          <= a_next.halt;
-      a_key           <= a_next.key;
+      a_held        <= skid_valid ? skid : in_held;
+      a_action_held <= skid_valid ? skid_action : ACT_IGNORE;
     end else if (a_fresh) begin
       a_action_held <= a_action;
     end
   end
 
-  // FIELD PAIR OF THIS CYCLE
-  // The side and the halt field go through the price gather in the second cycle.
-  field_t        side_field;
-  field_t        price_field;
-  field_t        size_field;
-  field_t        price_clipped;
-  field_t        size_clipped;
-  logic   [63:0] price_bytes;
-  logic   [63:0] size_bytes;
-  logic   [63:0] price_value;
-  logic   [63:0] size_value;
-  item_t         a_item;
-
-  assign side_field = '{offset: a_side.offset, bytes: (a_side.bytes != '0) ? 4'd1 : 4'd0};
-
+  // SLOT OF THIS CYCLE
   always_comb begin
-    price_field = a_bid_price;
-    size_field  = a_bid_size;
-    if (a_phase) begin
-      size_field = a_ask_size;
-      unique case (a_action_held)
-        ACT_QUOTE2: price_field = a_ask_price;
-        ACT_HALT: price_field = a_halt;
-        default: price_field = side_field;
-      endcase
-    end
-  end
-
-  assign price_clipped = clip(price_field, a_window_bytes);
-  assign size_clipped  = clip(size_field, a_window_bytes);
-
-  hfh_fld_gather u_gather_price (
-      .window(a_window),
-      .field (price_clipped),
-      .bytes (price_bytes)
-  );
-
-  hfh_fld_gather u_gather_size (
-      .window(a_window),
-      .field (size_clipped),
-      .bytes (size_bytes)
-  );
-
-  assign price_value = assemble(price_bytes, field_count(price_field.bytes), a_little_endian);
-  assign size_value  = assemble(size_bytes, field_count(size_field.bytes), a_little_endian);
-
-  always_comb begin
-    a_item = '0;
-    a_item.first = !a_phase && a_book;
-    a_item.last = a_last;
-    a_item.meta = a_meta;
+    a_item             = '0;
+    a_item.first       = !a_phase && a_book;
+    a_item.last        = a_last;
+    a_item.meta        = a_held.meta;
     a_item.meta.action = a_action;
-    a_item.scale = a_scale;
-    a_item.price = price_value[PRICE_W-1:0];
-    a_item.overflow = (price_value[63:PRICE_W] != '0);
-    a_item.size = saturate(size_value);
-    a_item.flag        = (a_action_held == ACT_HALT) ? (price_value != '0) :
-        (price_value[7:0] == a_side_bid_code);
+    a_item.scale       = a_held.scale;
+    a_item.price       = a_phase ? a_held.ask_price : a_held.bid_price;
+    a_item.overflow    = a_phase ? a_held.ask_overflow : a_held.bid_overflow;
+    a_item.size        = a_phase ? a_held.ask_size : a_held.bid_size;
+    a_item.flag        = (a_action_held == ACT_HALT) ? a_held.halted : a_held.side_bid;
   end
 
   // KEY TO HFH_SYM
-  field_t        key_clipped;
-  logic   [63:0] key_bytes;
-
-  assign key_clipped = clip(a_key, a_window_bytes);
-
-  hfh_fld_gather u_gather_key (
-      .window(a_window),
-      .field (key_clipped),
-      .bytes (key_bytes)
-  );
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_valid <= 1'b0;
@@ -511,12 +503,10 @@ module hfh_fld #(
 
   always_ff @(posedge clk) begin
     if (a_emit && !a_phase) begin
-      lookup.lookup <= a_book;
-      lookup.key_kind <= a_key_kind;
-      lookup.key <= assemble(
-          key_bytes, field_count(a_key.bytes), a_little_endian && (a_key_kind == KEY_LOCATE)
-      );
-      lookup.venue <= a_meta.venue;
+      lookup.lookup   <= a_book;
+      lookup.key_kind <= a_held.key_kind;
+      lookup.key      <= a_held.key;
+      lookup.venue    <= a_held.meta.venue;
     end
   end
 

@@ -18,105 +18,110 @@ module hfh_fld_norm #(
 );
 
   import hfh_pkg::*;
+  import hfh_fld_pkg::*;
 
-  // NORMALIZER: TIMES 10, 100 AND 10,000
-  // One price a cycle, shared by bid and ask. Each stage is a carry-save sum and one add.
-  logic   n1_valid;
-  item_t  n1_item;
-  logic   n2_valid;
-  item_t  n2_item;
-  logic   n2_free;
-  logic   n3_valid;
-  item_t  n3_item;
-  logic   n3_free;
-  logic   n1_advance;
-  logic   n2_advance;
-  logic   n3_advance;
-  logic   n3_to_hold;
-  logic   out_free;
+  typedef price_t limits_t[8];
 
-  price_t n1_price;
-  logic   n1_overflow;
-  price_t n2_price;
-  logic   n2_overflow;
-  price_t n3_price;
-  logic   n3_overflow;
-
-  assign n3_to_hold = n3_item.first && !n3_item.last;
-  assign n3_advance = n3_valid && (n3_to_hold || out_free);
-  assign n3_free    = !n3_valid || n3_advance;
-  assign n2_advance = n2_valid && n3_free;
-  assign n2_free    = !n2_valid || n2_advance;
-  assign n1_advance = n1_valid && n2_free;
-  assign item_free  = !n1_valid || n1_advance;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      n1_valid <= 1'b0;
-      n2_valid <= 1'b0;
-      n3_valid <= 1'b0;
-    end else begin
-      if (item_valid) begin
-        n1_valid <= 1'b1;
-      end else if (n1_advance) begin
-        n1_valid <= 1'b0;
-      end
-      if (n1_advance) begin
-        n2_valid <= 1'b1;
-      end else if (n2_advance) begin
-        n2_valid <= 1'b0;
-      end
-      if (n2_advance) begin
-        n3_valid <= 1'b1;
-      end else if (n3_advance) begin
-        n3_valid <= 1'b0;
-      end
+  function automatic limits_t make_limits();
+    limits_t         limits;
+    longint unsigned power;
+    power = 1;
+    for (int unsigned scale = 0; scale < 8; scale++) begin
+      limits[scale] = price_t'(((64'd1 << PRICE_W) - 1) / power);
+      power = power * 10;
     end
-  end
+    return limits;
+  endfunction
+
+  localparam limits_t LIMITS = make_limits();  // largest wire price that fits after scaling
+
+  // CARRY-SAVE SCALING: TIMES 10, 100 AND 10,000
+  // The three steps run in the cycle the slot arrives, and the one carry-propagate add is left
+  // for the next cycle. An overflow is found on the wire value, so no step is wider than the price.
+  price_t sum_10;
+  price_t carry_10;
+  price_t sum_100;
+  price_t carry_100;
+  price_t sum_10000;
+  price_t carry_10000;
+  logic   in_overflow;
 
   hfh_fld_scale #(
       .FACTOR(10)
   ) u_scale_10 (
-      .enable      (n1_item.scale[0]),
-      .price_in    (n1_item.price),
-      .overflow_in (n1_item.overflow),
-      .price_out   (n1_price),
-      .overflow_out(n1_overflow)
+      .enable   (item.scale[0]),
+      .sum_in   (item.price),
+      .carry_in ('0),
+      .sum_out  (sum_10),
+      .carry_out(carry_10)
   );
 
   hfh_fld_scale #(
       .FACTOR(100)
   ) u_scale_100 (
-      .enable      (n2_item.scale[1]),
-      .price_in    (n2_item.price),
-      .overflow_in (n2_item.overflow),
-      .price_out   (n2_price),
-      .overflow_out(n2_overflow)
+      .enable   (item.scale[1]),
+      .sum_in   (sum_10),
+      .carry_in (carry_10),
+      .sum_out  (sum_100),
+      .carry_out(carry_100)
   );
 
   hfh_fld_scale #(
       .FACTOR(10000)
   ) u_scale_10000 (
-      .enable      (n3_item.scale[2]),
-      .price_in    (n3_item.price),
-      .overflow_in (n3_item.overflow),
-      .price_out   (n3_price),
-      .overflow_out(n3_overflow)
+      .enable   (item.scale[2]),
+      .sum_in   (sum_100),
+      .carry_in (carry_100),
+      .sum_out  (sum_10000),
+      .carry_out(carry_10000)
   );
+
+  assign in_overflow = item.overflow || (item.price > LIMITS[item.scale]);
+
+  // STAGE C: SUM AND CARRY HELD
+  typedef struct packed {
+    logic   first;
+    logic   last;
+    meta_t  meta;
+    price_t sum;
+    price_t carry;
+    logic   overflow;
+    size_t  size;
+    logic   flag;
+  } stage_t;
+
+  logic   c_valid;
+  stage_t c_item;
+  logic   c_advance;
+  logic   c_to_hold;
+  logic   out_free;
+  price_t c_price;
+
+  assign c_to_hold = c_item.first && !c_item.last;
+  assign c_advance = c_valid && (c_to_hold || out_free);
+  assign item_free = !c_valid || c_advance;
+  assign c_price   = c_item.sum + c_item.carry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_valid <= 1'b0;
+    end else if (item_valid) begin
+      c_valid <= 1'b1;
+    end else if (c_advance) begin
+      c_valid <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (item_valid) begin
-      n1_item <= item;
-    end
-    if (n1_advance) begin
-      n2_item          <= n1_item;
-      n2_item.price    <= n1_price;
-      n2_item.overflow <= n1_overflow;
-    end
-    if (n2_advance) begin
-      n3_item          <= n2_item;
-      n3_item.price    <= n2_price;
-      n3_item.overflow <= n2_overflow;
+      c_item.first    <= item.first;
+      c_item.last     <= item.last;
+      c_item.meta     <= item.meta;
+      c_item.sum      <= sum_10000;
+      c_item.carry    <= carry_10000;
+      c_item.overflow <= in_overflow;
+      c_item.size     <= item.size;
+      c_item.flag     <= item.flag;
     end
   end
 
@@ -127,12 +132,12 @@ module hfh_fld_norm #(
   size_t  hold_size;
   logic   out_load;
 
-  assign out_load = n3_advance && !n3_to_hold;
+  assign out_load = c_advance && !c_to_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid <= 1'b0;
-    end else if (n3_advance && n3_to_hold) begin
+    end else if (c_advance && c_to_hold) begin
       hold_valid <= 1'b1;
     end else if (out_load) begin
       hold_valid <= 1'b0;
@@ -140,10 +145,10 @@ module hfh_fld_norm #(
   end
 
   always_ff @(posedge clk) begin
-    if (n3_advance && n3_to_hold) begin
-      hold_price    <= n3_price;
-      hold_overflow <= n3_overflow;
-      hold_size     <= n3_item.size;
+    if (c_advance && c_to_hold) begin
+      hold_price    <= c_price;
+      hold_overflow <= c_item.overflow;
+      hold_size     <= c_item.size;
     end
   end
 
@@ -153,28 +158,28 @@ module hfh_fld_norm #(
   logic  out_overflow;
   side_e out_side;
 
-  assign out_side = n3_item.flag ? SIDE_BID : SIDE_ASK;
+  assign out_side = c_item.flag ? SIDE_BID : SIDE_ASK;
 
   always_comb begin
     out_dec              = '0;
-    out_dec.token        = n3_item.meta.token;
-    out_dec.token_kind   = n3_item.meta.token_kind;
-    out_dec.action       = n3_item.meta.action;
-    out_dec.venue        = n3_item.meta.venue;
-    out_dec.channel      = n3_item.meta.channel;
-    out_dec.origin       = n3_item.meta.origin;
-    out_dec.epoch        = n3_item.meta.epoch;
-    out_dec.every_change = n3_item.meta.every_change;
-    out_dec.seq          = n3_item.meta.seq;
-    out_dec.stamp        = n3_item.meta.stamp;
+    out_dec.token        = c_item.meta.token;
+    out_dec.token_kind   = c_item.meta.token_kind;
+    out_dec.action       = c_item.meta.action;
+    out_dec.venue        = c_item.meta.venue;
+    out_dec.channel      = c_item.meta.channel;
+    out_dec.origin       = c_item.meta.origin;
+    out_dec.epoch        = c_item.meta.epoch;
+    out_dec.every_change = c_item.meta.every_change;
+    out_dec.seq          = c_item.meta.seq;
+    out_dec.stamp        = c_item.meta.stamp;
     out_overflow         = 1'b0;
-    unique case (n3_item.meta.action)
+    unique case (c_item.meta.action)
       ACT_QUOTE2: begin
         out_dec.bid_price = hold_price;
         out_dec.bid_size  = hold_size;
-        out_dec.ask_price = n3_price;
-        out_dec.ask_size  = n3_item.size;
-        out_overflow      = hold_overflow || n3_overflow;
+        out_dec.ask_price = c_price;
+        out_dec.ask_size  = c_item.size;
+        out_overflow      = hold_overflow || c_item.overflow;
       end
       ACT_QUOTE1: begin
         out_dec.side = out_side;
@@ -188,7 +193,7 @@ module hfh_fld_norm #(
         end
       end
       ACT_CLEAR: out_dec.side = out_side;
-      ACT_HALT:  out_dec.halted = n3_item.flag;
+      ACT_HALT:  out_dec.halted = c_item.flag;
       default:   ;
     endcase
     if (out_overflow) begin
@@ -243,10 +248,10 @@ module hfh_fld_norm #(
   else $error("hfh_fld_norm: output changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) item_valid |-> item_free)
   else $error("hfh_fld_norm: slot offered to a full stage");
-  assert property (@(posedge clk) disable iff (!rst_n) n3_advance && n3_to_hold |-> !hold_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) c_advance && c_to_hold |-> !hold_valid)
   else $error("hfh_fld_norm: first slot overwrites a held one");
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_load |-> hold_valid == (n3_item.meta.action != ACT_IGNORE))
+                   out_load |-> hold_valid == (c_item.meta.action != ACT_IGNORE))
   else $error("hfh_fld_norm: book-bound message without its first slot");
   assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> dec.action <= ACT_HALT)
   else $error("hfh_fld_norm: undefined action leaves the decoder");

@@ -22,7 +22,7 @@ package hfh_fld_pkg;
     meta_t           meta;
     logic [2:0]      scale;
     hfh_pkg::price_t price;
-    logic            overflow;
+    logic            overflow;  // wire value has bits above the price width
     hfh_pkg::size_t  size;
     logic            flag;      // side byte means bid, or halt field is nonzero
   } item_t;

@@ -40,8 +40,6 @@ module hfh_sym #(
   localparam int unsigned MAP_INDEX_W = VENUE_IDX_W + LOCATE_W;
   localparam int unsigned MAP_ROW_W = MAP_INDEX_W - ENTRY_SLOT_W;
   localparam int unsigned MAP_ROWS = 1 << MAP_ROW_W;
-  localparam int unsigned BUCKETS = CFG.ticker_slots / 8;
-  localparam int unsigned BUCKET_W = (BUCKETS > 1) ? $clog2(BUCKETS) : 1;
   localparam int unsigned HOST_WAIT_LIMIT = 8;
   localparam int unsigned HOST_WAIT_W = $clog2(HOST_WAIT_LIMIT + 1);
   localparam int unsigned RESULTS = 8;
@@ -94,15 +92,15 @@ module hfh_sym #(
   assign init_busy = map_init_busy || ticker_init_busy;
 
   // INPUT CLASSIFICATION
-  logic                        in_lookup;
-  logic                        in_locate_range;
-  lookup_kind_e                in_kind;
-  logic         [BUCKET_W-1:0] in_bucket0;
-  logic         [BUCKET_W-1:0] in_bucket1;
+  logic                         in_lookup;
+  logic                         in_locate_range;
+  lookup_kind_e                 in_kind;
+  logic         [MAP_INDEX_W-1:0] in_map_index;
 
   assign in_lookup = lookup.lookup;
   assign in_locate_range = (lookup.key < KEY_W'(CFG.instruments)) &&
       (32'(lookup.venue) < CFG.venues);
+  assign in_map_index = {lookup.venue[VENUE_IDX_W-1:0], lookup.key[LOCATE_W-1:0]};
 
   always_comb begin
     if (!in_lookup) begin
@@ -114,72 +112,25 @@ module hfh_sym #(
     end
   end
 
-  hfh_sym_hash #(
-      .WHICH  (0),
-      .BUCKETS(BUCKETS)
-  ) u_lookup_hash0 (
-      .key   (lookup.key),
-      .bucket(in_bucket0)
-  );
-
-  hfh_sym_hash #(
-      .WHICH  (1),
-      .BUCKETS(BUCKETS)
-  ) u_lookup_hash1 (
-      .key   (lookup.key),
-      .bucket(in_bucket1)
-  );
-
-  // STAGE 1: TABLE READ
-  // A key is taken only while the result queue has room for it and for every key ahead of it, so
-  // stages 1 and 2 never wait for the prices.
-  logic s1_valid;
-  key_t s1_key;
-  lookup_kind_e s1_kind;
-  logic s1_skip;  // needs an instrument and will not get one from a table
-  logic [BUCKET_W-1:0] s1_bucket0;
-  logic [BUCKET_W-1:0] s1_bucket1;
-  logic [MAP_INDEX_W-1:0] s1_map_index;
-  logic s1_advance;
-  logic s1_free;
-  logic s2_valid;
-  logic lookup_take;
+  // TABLE READ
+  // A key reads its table in the cycle it is taken, straight from the lookup port. It is taken
+  // only while the result queue has room for it and for the key still in stage 2, so the reads
+  // never wait for the prices, and never in a cycle that a waiting host or engine access forces.
+  logic                      s2_valid;
+  logic                      lookup_take;
   logic [RESULT_COUNT_W-1:0] result_count;
   logic [RESULT_COUNT_W-1:0] in_flight;
-  logic map_read;
-  logic ticker_read;
-  logic map_force;
-  logic ticker_force;
+  logic                      map_read;
+  logic                      ticker_read;
+  logic                      map_force;
+  logic                      ticker_force;
 
-  assign s1_advance = s1_valid && !((s1_kind == LOOKUP_MAP) && map_force) &&
-      !((s1_kind == LOOKUP_TICKER) && ticker_force);
-  assign s1_free = !s1_valid || s1_advance;
-  assign in_flight = RESULT_COUNT_W'(s1_valid) + RESULT_COUNT_W'(s2_valid) + result_count;
-  assign lookup_ready = s1_free && !init_busy && (in_flight < RESULT_COUNT_W'(RESULTS));
-  assign lookup_take = lookup_valid && lookup_ready;
-  assign map_read = s1_advance && (s1_kind == LOOKUP_MAP);
-  assign ticker_read = s1_advance && (s1_kind == LOOKUP_TICKER);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-    end else if (lookup_take) begin
-      s1_valid <= 1'b1;
-    end else if (s1_advance) begin
-      s1_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (lookup_take) begin
-      s1_key       <= lookup.key;
-      s1_kind      <= in_kind;
-      s1_skip      <= in_lookup && (in_kind == LOOKUP_NONE);
-      s1_bucket0   <= in_bucket0;
-      s1_bucket1   <= in_bucket1;
-      s1_map_index <= {lookup.venue[VENUE_IDX_W-1:0], lookup.key[LOCATE_W-1:0]};
-    end
-  end
+  assign in_flight    = RESULT_COUNT_W'(s2_valid) + result_count;
+  assign lookup_ready = !init_busy && !map_force && !ticker_force &&
+      (in_flight < RESULT_COUNT_W'(RESULTS));
+  assign lookup_take  = lookup_valid && lookup_ready;
+  assign map_read     = lookup_take && (in_kind == LOOKUP_MAP);
+  assign ticker_read  = lookup_take && (in_kind == LOOKUP_TICKER);
 
   // DIRECT MAP PORT
   typedef enum logic [2:0] {
@@ -218,7 +169,7 @@ module hfh_sym #(
     if (map_init_busy) begin
       map_addr = map_init_row;
     end else if (map_read) begin
-      map_addr = s1_map_index[MAP_INDEX_W-1:ENTRY_SLOT_W];
+      map_addr = in_map_index[MAP_INDEX_W-1:ENTRY_SLOT_W];
     end else begin
       map_addr = host_map_index[MAP_INDEX_W-1:ENTRY_SLOT_W];
     end
@@ -251,9 +202,7 @@ module hfh_sym #(
       .rst_n            (rst_n),
       .init_busy        (ticker_init_busy),
       .lookup_read      (ticker_read),
-      .lookup_key       (s1_key),
-      .lookup_bucket0   (s1_bucket0),
-      .lookup_bucket1   (s1_bucket1),
+      .lookup_key       (lookup.key),
       .engine_force     (ticker_force),
       .result_hit       (ticker_hit),
       .result_instrument(ticker_instrument),
@@ -271,9 +220,7 @@ module hfh_sym #(
   logic host_legal;
   logic host_is_ticker;
 
-  // A request waits while stage 1 holds an older key that has not read its table yet, so every
-  // key taken before the request sees the tables as they were.
-  assign host_req_ready = (host_state == HOST_IDLE) && !init_busy && ticker_op_ready && s1_free;
+  assign host_req_ready = (host_state == HOST_IDLE) && !init_busy && ticker_op_ready;
   assign host_accept = host_req_valid && host_req_ready;
   assign host_is_ticker = host_req.op inside {HOST_TICKER_INSERT, HOST_TICKER_DELETE};
   assign ticker_op_valid = host_accept && host_legal && host_is_ticker;
@@ -389,15 +336,15 @@ module hfh_sym #(
     if (!rst_n) begin
       s2_valid <= 1'b0;
     end else begin
-      s2_valid <= s1_advance;
+      s2_valid <= lookup_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s1_advance) begin
-      s2_kind       <= s1_kind;
-      s2_skip       <= s1_skip;
-      s2_entry_slot <= s1_map_index[ENTRY_SLOT_W-1:0];
+    if (lookup_take) begin
+      s2_kind       <= in_kind;
+      s2_skip       <= in_lookup && (in_kind == LOOKUP_NONE);
+      s2_entry_slot <= in_map_index[ENTRY_SLOT_W-1:0];
     end
   end
 

@@ -11,8 +11,6 @@ module hfh_sym_ticker #(
 
     input  logic                          lookup_read,
     input  hfh_pkg::key_t                 lookup_key,
-    input  logic           [BUCKET_W-1:0] lookup_bucket0,
-    input  logic           [BUCKET_W-1:0] lookup_bucket1,
     output logic                          engine_force,
     output logic                          result_hit,
     output hfh_pkg::inst_t                result_instrument,
@@ -112,7 +110,6 @@ module hfh_sym_ticker #(
   logic                              engine_want;
   logic                              engine_grant;
   key_t                              engine_key;
-  bucket_t                           engine_bucket      [TABLES];
 
   assign op_ready = (engine_state == ENGINE_IDLE) && !init_busy;
   assign engine_want  = (engine_state == ENGINE_PROBE) || (engine_state == ENGINE_MOVE_READ) ||
@@ -122,21 +119,31 @@ module hfh_sym_ticker #(
   assign engine_key   = ((engine_state == ENGINE_PROBE) || (engine_state == ENGINE_PROBE_CAPTURE)) ?
       op_key_held : motion_key;
 
-  hfh_sym_hash #(
-      .WHICH  (0),
-      .BUCKETS(BUCKETS)
-  ) u_engine_hash0 (
-      .key   (engine_key),
-      .bucket(engine_bucket[0])
-  );
+  // BUCKET HASH
+  // One pair of hash units serves the lookups and the engine, which only reads in cycles without
+  // a lookup. The engine keeps the buckets of its last read for the write that follows, because a
+  // lookup may hold the hash units in the cycle the write is staged.
+  key_t    hash_key;
+  bucket_t hash_bucket [TABLES];
+  bucket_t engine_read_bucket[TABLES];
 
-  hfh_sym_hash #(
-      .WHICH  (1),
-      .BUCKETS(BUCKETS)
-  ) u_engine_hash1 (
-      .key   (engine_key),
-      .bucket(engine_bucket[1])
-  );
+  assign hash_key = lookup_read ? lookup_key : engine_key;
+
+  for (genvar table_index = 0; table_index < TABLES; table_index++) begin : g_hash
+    hfh_sym_hash #(
+        .WHICH  (table_index),
+        .BUCKETS(BUCKETS)
+    ) u_hash (
+        .key   (hash_key),
+        .bucket(hash_bucket[table_index])
+    );
+
+    always_ff @(posedge clk) begin
+      if (engine_grant && (engine_state != ENGINE_WRITE)) begin
+        engine_read_bucket[table_index] <= hash_bucket[table_index];
+      end
+    end
+  end
 
   // TABLE PORTS
   logic    ram_enable[TABLES];
@@ -165,12 +172,10 @@ module hfh_sym_ticker #(
     always_comb begin
       if (init_busy) begin
         ram_addr[table_index] = init_bucket;
-      end else if (lookup_read) begin
-        ram_addr[table_index] = (table_index == 0) ? lookup_bucket0 : lookup_bucket1;
-      end else if (engine_state == ENGINE_WRITE) begin
+      end else if (engine_state == ENGINE_WRITE && !lookup_read) begin
         ram_addr[table_index] = write_bucket;
       end else begin
-        ram_addr[table_index] = engine_bucket[table_index];
+        ram_addr[table_index] = hash_bucket[table_index];
       end
     end
 
@@ -446,7 +451,7 @@ module hfh_sym_ticker #(
     end
     if (stage_write) begin
       write_table  <= stage_table;
-      write_bucket <= engine_bucket[stage_table];
+      write_bucket <= engine_read_bucket[stage_table];
       write_row    <= stage_row;
       write_kind   <= stage_kind;
       victim       <= stage_victim;

@@ -10,8 +10,8 @@ module tb_hfh_fld;
   localparam int unsigned CHANNELS = CFG.channels;
   localparam int unsigned CODES = 256;
   localparam int unsigned INIT_CYCLES = TEMPLATES * CODES / 8;
-  localparam int unsigned LATENCY = 5;  // token or ignored message
-  localparam int unsigned BOOK_LATENCY = 6;  // message bound for the book
+  localparam int unsigned LATENCY = 3;  // token or ignored message
+  localparam int unsigned BOOK_LATENCY = 4;  // message bound for the book
   localparam int unsigned HOST_TIMEOUT = 64;
   localparam longint unsigned WATCHDOG = 400_000;
   localparam logic [127:0] PRICE_LIMIT = 128'(1) << PRICE_W;

@@ -9,7 +9,7 @@ module tb_hfh_sym;
   localparam int unsigned VENUES = CFG.venues;
   localparam int unsigned INSTRUMENTS = CFG.instruments;
   localparam int unsigned INIT_CYCLES = VENUES * INSTRUMENTS / 16;
-  localparam int unsigned LATENCY = 4;  // key taken to update, prices already waiting
+  localparam int unsigned LATENCY = 3;  // key taken to update, prices already waiting
   localparam int unsigned JOIN_LATENCY = 1;  // prices taken to update
   localparam int unsigned MAP_TIMEOUT = 64;
   localparam int unsigned TICKER_TIMEOUT = 2000;
@@ -649,7 +649,7 @@ module tb_hfh_sym;
     if (stash_used > stash_peak) stash_peak = stash_used;
     if (u_dut.u_ticker.motion_valid && !motion_seen) evictions++;
     if (u_dut.ticker_read && u_dut.u_ticker.motion_valid &&
-        u_dut.u_ticker.motion_key == u_dut.s1_key) begin
+        u_dut.u_ticker.motion_key == u_dut.lookup.key) begin
       motion_reads++;
     end
     motion_seen <= u_dut.u_ticker.motion_valid;
