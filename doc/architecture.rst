@@ -105,7 +105,7 @@ Tokens are single beats in the merged stream with ``desc.token`` set. They pass 
 Message pipeline
 ================
 
-``hfh_split`` keeps a context per source and emits one framed message a cycle, with its first 64 bytes as the field window. ``hfh_fld`` reads the type table for one message a cycle and sends the key of each message to ``hfh_sym`` at once. It then extracts the fields of a book-bound message over two cycles and scales its prices in one shared normalizer, by shift-and-add in three stages of 10, 100 and 10,000, which covers scales 0 to 7 with no multiplier. ``hfh_sym`` reads the direct map or both ticker tables while the prices are scaled, joins each result with its prices and forwards one update every two cycles to the book.
+``hfh_split`` keeps a context per source and emits one framed message a cycle, with its first 64 bytes as the field window. ``hfh_fld`` gathers the fields of each message and reads the type table as it takes the message, one message a cycle, and sends the key of each message to ``hfh_sym`` in the next cycle. The bid and ask of a book-bound message then pass one shared normalizer on two cycles, which multiplies by 10,000, 100 and 10 by shift-and-add in carry-save form and finishes with one add. This covers scales 0 to 7 with no multiplier. ``hfh_sym`` reads the direct map or both ticker tables in the cycle it takes the key, while the prices are scaled, joins each result with its prices and forwards one update every two cycles to the book.
 
 Gap control
 ===========
@@ -268,12 +268,12 @@ It keeps a context per source, holds each source's partial field window in a reg
 hfh_fld
 -------
 
-The type-table read is issued in the cycle a message is taken, so type filtering runs at one message a cycle. A book-bound message spends two cycles in the field gathers, bid first, and its key goes to ``hfh_sym`` in the first. Price scaling uses one normalizer of three carry-save stages for bid and ask, and flags overflow past 36 bits. Sizes saturate at 24 bits.
+The type-table read and every field gather run in the cycle a message is taken, so type filtering runs at one message a cycle. A book-bound message spends two cycles in the normalizer, bid first, and its key goes to ``hfh_sym`` with the bid. Price scaling takes one carry-save cycle and one add for bid and ask alike, and flags overflow past 36 bits. Sizes saturate at 24 bits.
 
 hfh_sym
 -------
 
-Locates go through the direct map. Tickers go through two bucketed cuckoo tables and an eight-entry stash. The lookup starts when the key arrives, ahead of the prices, and up to eight results wait for their prices. During a host insert the key in motion is compared on every lookup, so no lookup misses a key that is present.
+Locates go through the direct map. Tickers go through two bucketed cuckoo tables and an eight-entry stash. The tables are read in the cycle the key arrives, ahead of the prices, and up to four results wait for their prices. During a host insert the key in motion is compared on every lookup, so no lookup misses a key that is present.
 
 hfh_book
 --------

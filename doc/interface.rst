@@ -1681,10 +1681,10 @@ The receive crossing takes one cycle more than a flop FIFO would, because the FI
      - 4
    * - Type lookup, extraction and normalization
      - ``hfh_fld``
-     - 6
+     - 4
    * - Instrument map, beside the normalization
      - ``hfh_sym``
-     - 2
+     - 1
    * - Book, slot wait included
      - ``hfh_book``
      - 9
@@ -1696,7 +1696,9 @@ The receive crossing takes one cycle more than a flop FIFO would, because the FI
      - up to 3
    * - Total
      -
-     - 37
+     - 34
+
+The rows of ``hfh_fld`` and ``hfh_sym`` are the shortest latencies measured by ``make unit-hfh_fld`` (a book-bound message taken to ``dec_valid``) and ``make unit-hfh_sym`` (prices taken to ``upd_valid``). The instrument lookup runs beside the price normalization, so it adds nothing to them.
 
 The header decision must be ready before the first message's last word arrives, which leaves about four core cycles after the count field. The decision therefore starts from the raw word that carries the count field, and a header waits at most two cycles for the decision engine. A deferred message (buffer release or replay) enters the merge only on credit from the message pipeline, so a live message waits behind at most one of them.
 

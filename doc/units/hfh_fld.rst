@@ -4,12 +4,12 @@ hfh_fld
 
 The decoder takes framed messages from ``hfh_split``, looks each type code up in the type table, extracts the fields its template names and scales the prices to the block's 36-bit price. Every message and token leaves twice, in order: first its key on the lookup port, so that ``hfh_sym`` can start the instrument lookup, and later its prices and flags as one ``dec_t``. A skipped message still leaves on both ports, so the book sees it and counts it as applied.
 
-Type filtering runs at one message a cycle. A message bound for the book (any action but ``ACT_IGNORE``) takes two cycles, because its bid and ask fields share one pair of byte gathers and one price normalizer. The book takes one update every two cycles, so this costs no throughput. Tokens and ignored messages take one cycle.
+Type filtering runs at one message a cycle. A message bound for the book (any action but ``ACT_IGNORE``) takes two cycles, because its bid and ask slots share one price normalizer. The book takes one update every two cycles, so this costs no throughput. Tokens and ignored messages take one cycle.
 
 Pipeline
 ========
 
-The unit is a stalling pipeline. Stage A holds the message window while its fields are gathered. A message taken while stage A is busy waits in a skid register in front of it, and its type-table row is caught there when it arrives. ``msg_ready`` is therefore driven from flops, and the message behind a book-bound one is taken in the cycle it is offered. While the skid register is full, ``msg_ready`` is low. The normalizer stages N1 to N3 carry one slot a cycle, where a book-bound message fills two slots (bid, then ask, side or halt) and any other message one.
+The unit is a stalling pipeline. Every field is gathered from the input window in the cycle the message is taken, so no stage holds the window. Stage A holds the gathered fields while the action arrives from the type table. A message taken while stage A is busy waits in a skid register in front of it, and its type-table row is caught there when it arrives. ``msg_ready`` is therefore driven from flops, and the message behind a book-bound one is taken in the cycle it is offered. While the skid register is full, ``msg_ready`` is low. Stage C carries one slot a cycle, where a book-bound message fills two slots (bid, then ask with the side or halt flag) and any other message one.
 
 .. list-table::
    :header-rows: 1
@@ -18,21 +18,21 @@ The unit is a stalling pipeline. Stage A holds the message window while its fiel
    * - Cycle
      - Work
    * - 0
-     - template selected, type byte gathered from the input window, type-table row read, window registered in A
+     - template selected, type byte and every field gathered from the input window and assembled, type-table row read, fields registered in A
    * - 1
-     - A: action taken from the row, key gathered and assembled into the lookup register, first slot (bid price and bid size) gathered and assembled
+     - A: action taken from the row, key into the lookup register, first slot (bid price and bid size) scaled in carry-save form into C
    * - 2
-     - A, book-bound only: second slot gathered, which is the ask price and ask size of a two-sided quote, the halt field of a halt, or the side byte of any other action. N1: first slot times 10 when ``price_scale[0]`` is set
-   * - 2 to 5
-     - N1, N2 and N3 scale each slot by 10, 100 and 10,000 as ``price_scale`` selects. The first slot of a book-bound message then waits in a holding register for the second
-   * - 5 or 6
-     - ``dec_valid``, 5 cycles after the message was taken for a token or an ignored message and 6 for a book-bound one
+     - A, book-bound only: second slot (ask price and ask size, with the side or halt flag) scaled into C. C: the first slot's add, into the holding register
+   * - 2 or 3
+     - C: the last slot's add, the output assembled with the held slot and registered
+   * - 3 or 4
+     - ``dec_valid``, 3 cycles after the message was taken for a token or an ignored message and 4 for a book-bound one
 
-The key reaches ``lookup_valid`` 2 cycles after the message was taken. Before the split into two ports the unit took every message in 5 cycles, so a book-bound message now spends one cycle more in the decoder. Its instrument lookup runs beside the normalizer instead of after it, so the path from ``msg_valid`` to ``upd_valid`` of ``hfh_sym`` went from 8 cycles to 7.
+The key reaches ``lookup_valid`` 2 cycles after the message was taken. ``hfh_sym`` reads its tables in the cycle it takes the key, so its result is ready in cycle 4 with the prices of a book-bound message, and ``upd_valid`` follows 5 cycles after this unit took the message, for every kind of message. Before this layout the path took 7 cycles for a book-bound message.
 
-Each scaling stage sums shifted copies of the price (two terms for 10, three for 100, five for 10,000). The terms are reduced to a sum and a carry vector by 3:2 carry-save adders, and one carry-propagate add finishes the stage. Only the low 36 bits are summed. Overflow is found by comparing the stage input with the largest value that still fits, for example 6,871,947 before the times-10,000 stage, so no stage is wider than the price.
+The scaling multiplies by 10,000, 100 and 10 as ``price_scale[2]``, ``[1]`` and ``[0]`` select, in that order, on a price kept as a sum and a carry vector. Each step adds shifted copies of both vectors (five terms for 10,000, taken from the single price, then six for 100 and four for 10) through a tree of 3:2 carry-save adders, so cycle 1 or 2 holds no carry-propagate add. Stage C then makes the one 36-bit add. Only the low 36 bits are summed. Overflow is found by comparing the wire price with the largest value that still fits after the whole scaling, for example 6,871 at scale 7, so nothing is wider than the price.
 
-The byte gathers shift the window by 32, 16, 8, 4, 2 and 1 bytes in that order, so each step carries only the bytes the later steps still need. There are four of them: the type byte from the input, and the key, a price gather and a size gather from the registered window. The first slot's gathers do not depend on the action, which arrives late in the cycle from the type table.
+The byte gathers shift the window by 32, 16, 8, 4, 2 and 1 bytes in that order, so each step carries only the bytes the later steps still need. There are eight of them on the input: the type byte and the side byte, and the key, the two prices, the two sizes and the halt field. The second slot's fields are gathered with the first slot's, because the action that tells which of them a message needs only arrives from the table in cycle 1.
 
 Field rules
 ===========
@@ -141,7 +141,7 @@ Verification
 
 ``tb_hfh_fld`` builds eight random templates, one per price scale, with fields in either byte order, absent or wider than 8 bytes, and one template in eight scatters its fields past the window. Messages carry prices just below, at and just above the largest wire value that fits after scaling, sizes around 2**24, short windows and tokens. A model in the testbench decodes each message from the rules above with 128-bit arithmetic and checks every output field, every key on the lookup port, and the skipped-counter pulse one cycle after each output.
 
-The host loads and reads the table while traffic runs. Commands are aimed at the 16 codes the messages use most, so lookups meet writes of the same entry, and the model accepts either action only for a message taken while the write is in progress. The test runs at full rate, at 55% and 30% ready on ``dec`` and down to 40% on the lookup port, with and without host traffic, and resets the unit three times in mid-traffic. After each reset it offers a message in every cycle and checks that none is taken before the table walk ends. It checks that 300 ignored messages offered back to back are all taken without a refused cycle, that every scale saw in-range prices and overflows, that every action and both byte orders were seen, and that the shortest latency is 5 cycles for ignored messages and 6 for book-bound ones.
+The host loads and reads the table while traffic runs. Commands are aimed at the 16 codes the messages use most, so lookups meet writes of the same entry, and the model accepts either action only for a message taken while the write is in progress. The test runs at full rate, at 55% and 30% ready on ``dec`` and down to 40% on the lookup port, with and without host traffic, and resets the unit three times in mid-traffic. After each reset it offers a message in every cycle and checks that none is taken before the table walk ends. It checks that 300 ignored messages offered back to back are all taken without a refused cycle, that every scale saw in-range prices and overflows, that every action and both byte orders were seen, and that the shortest latency is 3 cycles for ignored messages and 4 for book-bound ones.
 
 .. list-table::
    :header-rows: 1

@@ -16,17 +16,15 @@ Keys and prices take separate paths that meet at the output register.
    * - Cycle
      - Work
    * - 0
-     - key taken, classified as map lookup, ticker lookup or none, and both ticker bucket indexes hashed
+     - key taken from the lookup port, classified as map lookup, ticker lookup or none, both ticker bucket indexes hashed, and the map row or both ticker buckets read. The ticker key is compared with the stash and the key in motion
    * - 1
-     - map row or both ticker buckets read, ticker key compared with the stash and the key in motion
-   * - 2
      - map entry selected, or the key compared with the eight slots read, and the result written to the result queue
-   * - 3 or later
+   * - 2 or later
      - prices taken together with the oldest result, ``upd_valid`` in the next cycle
 
-A key is taken only while the result queue has room for it and for every key already in stages 1 and 2. The queue holds eight results, so stages 1 and 2 never wait for prices, and a lookup holds its place in stage 1 only for a forced host access (below). A key without ``lookup`` set, a token's for example, passes the stages without a table read.
+The table address comes straight from the lookup register of ``hfh_fld`` through the hash, so no stage holds a key before its read. A key is taken only while the result queue has room for it and for the key in stage 1. The queue holds four results, which covers the messages between the lookup register and the output register of ``hfh_fld``. A key without ``lookup`` set, a token's for example, passes the stages without a table read.
 
-``dec_ready`` is high when a result is waiting and the output register is free, so a set of prices is taken in the cycle it arrives if its lookup is done. From ``hfh_fld`` taking a message to ``upd_valid`` there are 7 cycles for a book-bound message and 6 for any other, against 8 for both when the lookup started after the prices. The key reaches this unit 2 cycles after ``hfh_fld`` takes the message, and its result is ready 3 cycles later, one cycle before the prices of a book-bound message.
+``dec_ready`` is high when a result is waiting and the output register is free, so a set of prices is taken in the cycle it arrives if its lookup is done. From ``hfh_fld`` taking a message to ``upd_valid`` there are 5 cycles for every message, against 7 for a book-bound message when each key spent a cycle in a stage register before its read. The key reaches this unit 2 cycles after ``hfh_fld`` takes the message, and its result is ready 2 cycles later, in the cycle the prices of a book-bound message arrive. The prices of a token or an ignored message arrive one cycle earlier and wait that cycle for their result.
 
 A message needs an instrument when its prices are not a token and not ``ACT_IGNORE``. If it does not get one, it leaves as ``ACT_IGNORE`` with instrument 0, and ``stat_inc`` pulses ``STAT_CHAN_SKIPPED`` of its channel in the cycle after it leaves. This covers an entry whose valid bit is clear, a locate at or above the instrument count, a venue outside the build and a ticker that is not in the map. The other fields are passed on unchanged. The book counts such an update as applied, clears ``fresh[c]`` and sends no record for it. Tokens and ``ACT_IGNORE`` messages also leave with instrument 0 and are not counted here, even when their key was looked up (a price overflow found by ``hfh_fld`` after the key was sent).
 
@@ -42,7 +40,7 @@ Ticker map
 
 Each table has ``B = ticker_slots / 8`` buckets, 1,280 in the full build and 160 in the reduced build. A bucket row holds four slots of a valid bit, the 13-bit instrument and the 64-bit ticker, 312 bits in all. Each table hashes the ticker to 16 bits ``h`` with a fixed XOR matrix, one bit of ``h`` being the parity of the key ANDed with one 64-bit mask, and the bucket is ``(h × B) >> 16``. Mask ``i`` of table ``t`` is splitmix64 of ``16t + i``. The stash is eight entries in flops.
 
-A lookup reads both buckets and, in the same cycle, compares the key with the stash and with the key in motion. All four places are therefore seen at one instant. The engine changes a row and the key in motion on the same clock edge, so a present key is always in exactly one of them, and an assertion checks that no lookup hits twice.
+A lookup reads both buckets and, in the same cycle, compares the key with the stash and with the key in motion. One pair of hash units serves both the lookups and the insert engine, which reads only in cycles without a lookup and keeps the buckets of its last read for the row write that follows. All four places are therefore seen at one instant. The engine changes a row and the key in motion on the same clock edge, so a present key is always in exactly one of them, and an assertion checks that no lookup hits twice.
 
 An insert or delete runs as follows:
 
@@ -76,9 +74,9 @@ Host access
 
 A map read answers with the entry in ``data[13:0]``. An address bit above 15, a venue or locate outside the build, an instrument outside the build, or any other operation is answered with ``HOST_ERROR`` and changes nothing.
 
-The map macro has no write mask, so a map write reads its row, replaces one entry and writes the row back. Host accesses use cycles in which the table has no lookup. A map access or an engine access that has waited 8 cycles takes its table and holds the lookup in stage 1 for that cycle. In the test a map write took at most 15 cycles from acceptance to answer, and an insert at full lookup rate with a long move chain up to 958 cycles.
+The map macro has no write mask, so a map write reads its row, replaces one entry and writes the row back. Host accesses use cycles in which the table has no lookup. A map access or an engine access that has waited 8 cycles takes its table, and ``lookup_ready`` is low for that cycle. In the test a map write took at most 15 cycles from acceptance to answer, and an insert at full lookup rate with a long move chain up to 958 cycles.
 
-A command is accepted only when stage 1 is empty or moving on, so every key taken before the command has read its table before the command changes anything. The outcome of a command and a lookup of the same entry is decided by the cycle the key was taken, not the prices:
+A key reads its table in the cycle it is taken, so every key taken before the command has read its table before the command changes anything. The outcome of a command and a lookup of the same entry is decided by the cycle the key was taken, not the prices:
 
 * a key taken before the command is accepted sees the old entry,
 * a key taken in or after the cycle of ``host_rsp_valid`` sees the new entry,
@@ -170,7 +168,9 @@ The test first holds a key, a set of prices and a host command through the reset
 
 Next, 20,000 ticker lookups run at one key a cycle with the output always ready, while the host inserts new tickers and deletes others with no gap between commands. The lookups name 32 present tickers, or the key in motion when there is one, read from inside the design. The engine only gets the tables when it forces them, so keys stay in motion for long stretches. A lookup of a ticker that was present and had no command in progress when its key was taken must hit, and the test fails if any misses or if the run saw no insert, no delete or no lookup of a key in motion.
 
-It then fills the map on to the first ``HOST_FULL`` in the same way. After two resets in mid-traffic it fills the map from empty with 9,216 random keys, which must insert without ``HOST_FULL``. The shortest time from a key to its update is 4 cycles, and from prices to their update 1 cycle.
+The same run is then repeated with the prices paced as ``hfh_fld`` sends them, so that every lookup runs while its prices are normalized. The prices of a book-bound message are offered one cycle after its key is taken, and those of any other message in the cycle it is taken, with the host inserting and deleting tickers beside lookups at one key a cycle. Besides the checks above, the prices of a book-bound message must be taken in the cycle they are offered, without waiting for their lookup, and each such update must leave exactly 3 cycles after its key was taken.
+
+It then fills the map on to the first ``HOST_FULL`` in the same way. After two resets in mid-traffic it fills the map from empty with 9,216 random keys, which must insert without ``HOST_FULL``. The shortest time from a key to its update is 3 cycles, and from prices to their update 1 cycle.
 
 .. list-table::
    :header-rows: 1

@@ -35,45 +35,47 @@ module hfh_fld_norm #(
 
   localparam limits_t LIMITS = make_limits();  // largest wire price that fits after scaling
 
-  // CARRY-SAVE SCALING: TIMES 10, 100 AND 10,000
+  // CARRY-SAVE SCALING: TIMES 10,000, 100 AND 10
   // The three steps run in the cycle the slot arrives, and the one carry-propagate add is left
-  // for the next cycle. An overflow is found on the wire value, so no step is wider than the price.
-  price_t sum_10;
-  price_t carry_10;
-  price_t sum_100;
-  price_t carry_100;
+  // for the next cycle. Times 10,000 goes first, while the price is still a single row, because
+  // it has the most terms. An overflow is found on the wire value, so no step is wider than the
+  // price.
   price_t sum_10000;
   price_t carry_10000;
+  price_t sum_100;
+  price_t carry_100;
+  price_t sum_10;
+  price_t carry_10;
   logic   in_overflow;
 
   hfh_fld_scale #(
-      .FACTOR(10)
-  ) u_scale_10 (
-      .enable   (item.scale[0]),
+      .FACTOR(10000)
+  ) u_scale_10000 (
+      .enable   (item.scale[2]),
       .sum_in   (item.price),
       .carry_in ('0),
-      .sum_out  (sum_10),
-      .carry_out(carry_10)
+      .sum_out  (sum_10000),
+      .carry_out(carry_10000)
   );
 
   hfh_fld_scale #(
       .FACTOR(100)
   ) u_scale_100 (
       .enable   (item.scale[1]),
-      .sum_in   (sum_10),
-      .carry_in (carry_10),
+      .sum_in   (sum_10000),
+      .carry_in (carry_10000),
       .sum_out  (sum_100),
       .carry_out(carry_100)
   );
 
   hfh_fld_scale #(
-      .FACTOR(10000)
-  ) u_scale_10000 (
-      .enable   (item.scale[2]),
+      .FACTOR(10)
+  ) u_scale_10 (
+      .enable   (item.scale[0]),
       .sum_in   (sum_100),
       .carry_in (carry_100),
-      .sum_out  (sum_10000),
-      .carry_out(carry_10000)
+      .sum_out  (sum_10),
+      .carry_out(carry_10)
   );
 
   assign in_overflow = item.overflow || (item.price > LIMITS[item.scale]);
@@ -117,8 +119,8 @@ module hfh_fld_norm #(
       c_item.first    <= item.first;
       c_item.last     <= item.last;
       c_item.meta     <= item.meta;
-      c_item.sum      <= sum_10000;
-      c_item.carry    <= carry_10000;
+      c_item.sum      <= sum_10;
+      c_item.carry    <= carry_10;
       c_item.overflow <= in_overflow;
       c_item.size     <= item.size;
       c_item.flag     <= item.flag;

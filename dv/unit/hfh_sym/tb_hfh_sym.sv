@@ -66,6 +66,7 @@ module tb_hfh_sym;
   int unsigned     price_percent;  // chance of offering the next prices each cycle
   int unsigned     ready_percent;
   logic            book_pace;  // ready at most every other cycle, like the book
+  logic            decoder_pace;  // prices follow their key as hfh_fld sends them
   int unsigned     host_percent;
   int unsigned     insert_percent;  // share of host requests that insert tickers
   int unsigned     delete_percent;  // share of host requests that delete tickers
@@ -400,6 +401,7 @@ module tb_hfh_sym;
     ticker_model.delete();
     expected.delete();
     prices_queue.delete();
+    paced_queue.delete();
     prices_taken.delete();
     accepted_msg.delete();
     pending_valid = 1'b0;
@@ -409,6 +411,20 @@ module tb_hfh_sym;
 
   message_t accepted_msg[$];
   dec_t prices_queue[$];  // prices of keys already offered, not yet offered themselves
+
+  // With decoder pacing, the prices of a message bound for the book follow its key by the two
+  // normalizer cycles of hfh_fld, and those of any other message by one
+  typedef struct {
+    dec_t            dec;
+    longint unsigned due;
+    logic            book;
+  } paced_t;
+
+  paced_t          paced_queue      [$];
+  logic            paced_book;  // prices on the port belong to a book-bound message
+  int unsigned     paced_waits;  // cycles book-bound prices waited for their lookup
+  int unsigned     paced_updates;
+  int unsigned     paced_latency_max;
   message_t key_msg;  // message whose key is on the port
 
   always @(posedge clk) begin
@@ -540,11 +556,15 @@ module tb_hfh_sym;
         e.accepted = cycle;
         expected.push_back(e);
         accepted_msg.push_back(m);
+        if (decoder_pace) begin
+          paced_queue.push_back('{dec: m.dec, due: cycle + longint'(m.key.lookup), book: m.key.lookup});
+        end
         lookup_valid <= 1'b0;
         if (messages_left != 0) messages_left--;
       end
 
       // Prices accepted
+      if (decoder_pace && dec_valid && !dec_ready && paced_book) paced_waits++;
       if (dec_valid && dec_ready) begin
         dec_valid <= 1'b0;
         prices_taken.push_back(cycle);
@@ -583,6 +603,10 @@ module tb_hfh_sym;
           if (e.ambiguous) seen_ambiguous++;
           if (latency < min_latency) min_latency = latency;
           if (latency > max_latency) max_latency = latency;
+          if (decoder_pace && m.key.lookup) begin
+            paced_updates++;
+            if (latency > paced_latency_max) paced_latency_max = latency;
+          end
           if (prices_taken.size() == 0) fail("update before its prices");
           else if (int'(cycle - prices_taken[0]) < min_join_latency) begin
             min_join_latency = int'(cycle - prices_taken[0]);
@@ -619,10 +643,19 @@ module tb_hfh_sym;
         key_msg = random_message();
         lookup <= key_msg.key;
         lookup_valid <= 1'b1;
-        prices_queue.push_back(key_msg.dec);
+        if (!decoder_pace) prices_queue.push_back(key_msg.dec);
       end
-      if (!(dec_valid && !dec_ready) && prices_queue.size() != 0 &&
-          ($urandom % 100) < price_percent) begin
+      if (decoder_pace) begin
+        if (!(dec_valid && !dec_ready) && paced_queue.size() != 0 && paced_queue[0].due <= cycle)
+        begin
+          paced_t next;
+          next = paced_queue.pop_front();
+          dec <= next.dec;
+          dec_valid <= 1'b1;
+          paced_book = next.book;
+        end
+      end else if (!(dec_valid && !dec_ready) && prices_queue.size() != 0 &&
+                   ($urandom % 100) < price_percent) begin
         dec <= prices_queue.pop_front();
         dec_valid <= 1'b1;
       end
@@ -660,7 +693,7 @@ module tb_hfh_sym;
   task automatic wait_drained();
     int unsigned guard = 0;
     while (messages_left != 0 || lookup_valid || dec_valid || prices_queue.size() != 0 ||
-           expected.size() != 0 || host_busy || host_req_valid)
+           paced_queue.size() != 0 || expected.size() != 0 || host_busy || host_req_valid)
     begin
       @(posedge clk);
       guard++;
@@ -754,6 +787,53 @@ module tb_hfh_sym;
     end
   endtask
 
+  // The same churn with the prices paced as hfh_fld sends them, so each lookup runs while its
+  // prices are normalized. Book-bound prices must never wait for their lookup, and every
+  // book-bound update leaves LATENCY cycles after its key was taken.
+  task automatic paced_churn(int unsigned count);
+    int unsigned inserts_before = ticker_inserted;
+    int unsigned deletes_before = ticker_deleted;
+    int unsigned motion_before = motion_reads;
+    int unsigned present_before = present_lookups;
+    int unsigned misses_before = present_misses;
+    key_t keys[$];
+    foreach (ticker_model[key]) keys.push_back(key);
+    keys.shuffle();
+    for (int unsigned index = 0; index < 32 && index < keys.size(); index++) begin
+      churn_keys.push_back(keys[index]);
+    end
+    paced_waits       = 0;
+    paced_updates     = 0;
+    paced_latency_max = 0;
+    decoder_pace      = 1'b1;
+    tickers_only      = 1'b1;
+    book_pace         = 1'b0;
+    delete_percent    = 40;
+    run_traffic(count, 100, 100, 100, 50);
+    delete_percent = 8;
+    tickers_only   = 1'b0;
+    book_pace      = 1'b1;
+    decoder_pace   = 1'b0;
+    churn_keys.delete();
+    $display("paced churn: %0d inserts, %0d deletes, %0d lookups of present keys, %0d in motion",
+             ticker_inserted - inserts_before, ticker_deleted - deletes_before,
+             present_lookups - present_before, motion_reads - motion_before);
+    $display("paced churn: %0d book-bound updates, latest %0d cycles after the key, %0d waits",
+             paced_updates, paced_latency_max, paced_waits);
+    if (ticker_inserted == inserts_before || ticker_deleted == deletes_before ||
+        motion_reads == motion_before || present_lookups == present_before ||
+        paced_updates == 0) begin
+      fail("paced churn did not insert, delete and look up keys in motion together");
+    end
+    if (present_misses != misses_before) fail("paced churn missed a present key");
+    if (paced_waits != 0) fail($sformatf("book-bound prices waited %0d cycles for lookups",
+                                         paced_waits));
+    if (paced_latency_max != LATENCY) begin
+      fail($sformatf("book-bound update %0d cycles after its key, expected %0d", paced_latency_max,
+                     LATENCY));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -773,6 +853,8 @@ module tb_hfh_sym;
     present_misses = 0;
     upd_ready = 1'b0;
     book_pace = 1'b1;
+    decoder_pace = 1'b0;
+    paced_book = 1'b0;
     narrow = 1'b0;
     tickers_only = 1'b0;
     random_keys = 1'b0;
@@ -828,6 +910,7 @@ module tb_hfh_sym;
     if (ticker_full != 0) fail($sformatf("ticker map full at %0d keys", ticker_model.size()));
     run_traffic(4000, 100, 100, 50, 10);
     churn_tickers(20000);
+    paced_churn(20000);
 
     // Keep inserting to the first full answer, which needs long eviction chains and the stash. A
     // lookup every cycle starves the engine, so keys stay in motion long enough to be looked up.
