@@ -130,11 +130,14 @@ Area and timing
    * - shared gathers and normalizer, no skid register
      - 16,992
      - +446.3 ps
-   * - now, with the skid register
+   * - shared gathers and normalizer, with the skid register
      - 21,354
      - +321.5 ps
+   * - now, every field gathered on the input, one carry-save cycle and one add
+     - 23,002
+     - +114.6 ps
 
-The budget in the architecture's area plan is 10,000 cells, which this unit still misses. The skid register costs about 4,400 cells. We keep it because without it a message behind a book-bound one waited a cycle in ``hfh_split``, which slowed the credit loop of the deferred source. On one base design, ``top_latency`` on seed 1 gave a maximum of 3,817 cycles without the skid register, 1,747 with it and 1,576 before the decoder was split into two ports. About 2,600 of the cells are flops. The window is held twice, in stage A and in the skid register, and the five stages that carry a message's sequence, stamp and channel behind it are most of the rest. The four byte gathers are the largest logic. The worst path now runs from the second-cycle flag through the field select, a byte gather and the byte-order shift into N1.
+The budget in the architecture's area plan is 10,000 cells, which this unit still misses. The present layout trades about 1,650 cells for two cycles of latency. Gathering every field on the input takes eight byte gathers instead of four, which are now the largest logic, but the window is no longer held in stage A and in the skid register, and a message's sequence, stamp and channel ride in four registers instead of six. The skid register is kept because without it a message behind a book-bound one waited a cycle in ``hfh_split``, which slowed the credit loop of the deferred source. The worst path runs from the input message through the template select, a byte gather and the byte-order shift into stage A.
 
 Verification
 ============
@@ -149,6 +152,6 @@ The host loads and reads the table while traffic runs. Commands are aimed at the
    * - Command
      - Result
    * - ``make unit-hfh_fld`` (seeds 1, 2, 3)
-     - PASS, about 31,700 messages and 4,400 table writes a seed, longest table write 13 cycles
+     - PASS, about 31,600 messages and 4,300 table writes a seed, longest table write 15 cycles
    * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
      - PASS

@@ -152,12 +152,16 @@ RAMs
      - 22,260
      - 32
      - +382.6 ps
-   * - now
+   * - lookup port and deep ticker tables
      - 16,114
      - 28
      - +357.2 ps
+   * - now, tables read from the lookup port, one pair of hash units, four results
+     - 15,194
+     - 28
+     - +278.2 ps
 
-The budget in the architecture's area plan is 6,000 cells, which this unit still misses. About 2,100 of the cells are flops: the stash (8 × 78 bits), the engine's row and victim registers, and the map row kept for a host write.
+The budget in the architecture's area plan is 6,000 cells, which this unit still misses. About 2,000 of the cells are flops: the stash (8 × 78 bits), the engine's row and victim registers, and the map row kept for a host write. The worst path runs from the lookup register of ``hfh_fld`` through the hash to the address of a ticker table.
 
 Verification
 ============
@@ -178,6 +182,6 @@ It then fills the map on to the first ``HOST_FULL`` in the same way. After two r
    * - Command
      - Result
    * - ``make unit-hfh_sym`` (seeds 1, 2, 3)
-     - PASS, 97,000 to 108,000 table reads a seed that found their key in motion, 9,216 random keys inserted without ``HOST_FULL``. In the lookup run beside inserts and deletes, 16,300 to 16,900 lookups of present tickers, none missed, beside 525 to 561 inserts and 393 to 421 deletes
+     - PASS, 96,000 to 111,000 table reads a seed that found their key in motion, 9,216 random keys inserted without ``HOST_FULL``. In the lookup run beside inserts and deletes, 16,200 to 16,900 lookups of present tickers, none missed, beside 547 to 566 inserts and 408 to 419 deletes. In the paced run, 16,700 to 17,200 lookups of present tickers, none missed, beside 550 to 565 inserts and 380 to 404 deletes, and about 18,000 book-bound updates, every one 3 cycles after its key with no wait for the lookup
    * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
      - PASS, 1,152 random keys inserted without ``HOST_FULL``
