@@ -256,6 +256,7 @@ module hfh_fld #(
   // second slot's fields are gathered beside the first slot's, because the action that tells
   // which of them is needed only comes from the table in the next cycle.
   field_t        key_field;
+  logic          key_little_endian;
   logic   [63:0] key_bytes;
   logic   [63:0] bid_price_bytes;
   logic   [63:0] bid_size_bytes;
@@ -315,11 +316,8 @@ module hfh_fld #(
       .bytes (side_byte)
   );
 
-  assign key_value = assemble(
-      key_bytes,
-      field_count(key_field.bytes),
-      in_template.little_endian && (msg.key_kind == KEY_LOCATE)
-  );
+  assign key_little_endian = in_template.little_endian && (msg.key_kind == KEY_LOCATE);
+  assign key_value = assemble(key_bytes, field_count(key_field.bytes), key_little_endian);
   assign bid_price_value = assemble(
       bid_price_bytes, field_count(in_template.bid_price.bytes), in_template.little_endian
   );

@@ -9,11 +9,11 @@ module hfh_sym_ticker #(
     input  logic rst_n,
     output logic init_busy,
 
-    input  logic                          lookup_read,
-    input  hfh_pkg::key_t                 lookup_key,
-    output logic                          engine_force,
-    output logic                          result_hit,
-    output hfh_pkg::inst_t                result_instrument,
+    input  logic           lookup_read,
+    input  hfh_pkg::key_t  lookup_key,
+    output logic           engine_force,
+    output logic           result_hit,
+    output hfh_pkg::inst_t result_instrument,
 
     input  logic                  op_valid,
     output logic                  op_ready,
@@ -92,9 +92,9 @@ module hfh_sym_ticker #(
   slot_t                             motion;
 
   // Stash
-  logic                              stash_valid        [ STASH];
-  key_t                              stash_key          [ STASH];
-  inst_t                             stash_instrument   [ STASH];
+  logic                              stash_valid        [STASH];
+  key_t                              stash_key          [STASH];
+  inst_t                             stash_instrument   [STASH];
 
   // Move sequence
   logic          [       KICK_W-1:0] kicks;
