@@ -74,7 +74,7 @@ Host access
 
 A map read answers with the entry in ``data[13:0]``. An address bit above 15, a venue or locate outside the build, an instrument outside the build, or any other operation is answered with ``HOST_ERROR`` and changes nothing.
 
-The map macro has no write mask, so a map write reads its row, replaces one entry and writes the row back. Host accesses use cycles in which the table has no lookup. A map access or an engine access that has waited 8 cycles takes its table, and ``lookup_ready`` is low for that cycle. In the test a map write took at most 15 cycles from acceptance to answer, and an insert at full lookup rate with a long move chain up to 958 cycles.
+The map macro has no write mask, so a map write reads its row, replaces one entry and writes the row back in the cycle the row arrives. ``lookup_ready`` is low in that cycle, so the row is never held in flops. The read and the engine accesses use cycles in which the table has no lookup. A map read or an engine access that has waited 8 cycles takes its table, and ``lookup_ready`` is low for that cycle. In the test a map write took at most 12 cycles from acceptance to answer, and an insert at full lookup rate with a long move chain up to 995 cycles.
 
 A key reads its table in the cycle it is taken, so every key taken before the command has read its table before the command changes anything. The outcome of a command and a lookup of the same entry is decided by the cycle the key was taken, not the prices:
 
@@ -156,12 +156,12 @@ RAMs
      - 16,114
      - 28
      - +357.2 ps
-   * - now, tables read from the lookup port, one pair of hash units, four results
-     - 15,194
+   * - now, tables read from the lookup port, one pair of hash units, four results, no map row register
+     - 14,616
      - 28
-     - +278.2 ps
+     - +179.9 ps
 
-The budget in the architecture's area plan is 6,000 cells, which this unit still misses. About 2,000 of the cells are flops: the stash (8 × 78 bits), the engine's row and victim registers, and the map row kept for a host write. The worst path runs from the lookup register of ``hfh_fld`` through the hash to the address of a ticker table.
+The budget in the architecture's area plan is 6,000 cells, which this unit still misses. Most of the flops are the stash (8 × 78 bits) and the engine's row and victim registers. The worst path runs from the lookup register of ``hfh_fld`` through the hash to the address of a ticker table.
 
 Verification
 ============
@@ -182,6 +182,6 @@ It then fills the map on to the first ``HOST_FULL`` in the same way. After two r
    * - Command
      - Result
    * - ``make unit-hfh_sym`` (seeds 1, 2, 3)
-     - PASS, 96,000 to 111,000 table reads a seed that found their key in motion, 9,216 random keys inserted without ``HOST_FULL``. In the lookup run beside inserts and deletes, 16,200 to 16,900 lookups of present tickers, none missed, beside 547 to 566 inserts and 408 to 419 deletes. In the paced run, 16,700 to 17,200 lookups of present tickers, none missed, beside 550 to 565 inserts and 380 to 404 deletes, and about 18,000 book-bound updates, every one 3 cycles after its key with no wait for the lookup
+     - PASS, 100,000 to 110,000 table reads a seed that found their key in motion, 9,216 random keys inserted without ``HOST_FULL``. In the lookup run beside inserts and deletes, 16,900 to 17,200 lookups of present tickers, none missed, beside 550 to 593 inserts and 368 to 436 deletes. In the paced run, 16,600 to 17,000 lookups of present tickers, none missed, beside 558 to 600 inserts and 383 to 393 deletes, and about 18,000 book-bound updates, every one 3 cycles after its key with no wait for the lookup
    * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
      - PASS, 1,152 random keys inserted without ``HOST_FULL``
