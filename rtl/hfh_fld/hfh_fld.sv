@@ -421,8 +421,8 @@ module hfh_fld #(
   // STAGE A: FIELDS HELD, ACTION FROM THE TABLE
   // A message stays one cycle, or two when it is bound for the book. The first cycle issues the
   // key to hfh_sym and sends the bid slot to the normalizer, the second sends the ask slot with
-  // the side or halt flag. The first cycle does not depend on the action, which comes late from
-  // the table.
+  // the side or halt flag. In the first cycle only the slot flags and the lookup flag wait for the
+  // action, which comes late from the table.
   logic    a_valid;
   logic    a_phase;  // second cycle of a book-bound message
   logic    a_fresh;  // table row arrives this cycle
@@ -434,7 +434,7 @@ module hfh_fld #(
   logic    a_load;
   logic    a_emit;
   logic    lookup_free;
-  logic    n1_free;
+  logic    c_free;
   item_t   a_item;
 
   assign a_action    = a_fresh ? row_action(ram_rdata, a_held.slot) : a_action_held;
@@ -442,7 +442,7 @@ module hfh_fld #(
   assign a_last      = !a_book || a_phase;
   assign lookup_free = !lookup_valid || lookup_ready;
   assign a_load      = skid_to_a || take_to_a;
-  assign a_emit      = a_valid && n1_free && (a_phase || lookup_free);
+  assign a_emit      = a_valid && c_free && (a_phase || lookup_free);
   assign a_free      = !a_valid || (a_emit && a_last);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -516,7 +516,7 @@ module hfh_fld #(
       .clk       (clk),
       .rst_n     (rst_n),
       .item_valid(a_emit),
-      .item_free (n1_free),
+      .item_free (c_free),
       .item      (a_item),
       .dec_valid (dec_valid),
       .dec_ready (dec_ready),
