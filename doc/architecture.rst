@@ -273,7 +273,7 @@ The type-table read and every field gather run in the cycle a message is taken, 
 hfh_sym
 -------
 
-Locates go through the direct map. Tickers go through two bucketed cuckoo tables and an eight-entry stash. The tables are read in the cycle the key arrives, ahead of the prices, and up to four results wait for their prices. During a host insert the key in motion is compared on every lookup, so no lookup misses a key that is present.
+Locates go through the direct map. Tickers go through two bucketed cuckoo tables and an eight-entry stash. The tables are read in the cycle the key arrives, ahead of the prices, and up to eight results wait for their prices. During a host insert the key in motion is compared on every lookup, so no lookup misses a key that is present.
 
 hfh_book
 --------

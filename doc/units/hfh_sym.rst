@@ -22,7 +22,7 @@ Keys and prices take separate paths that meet at the output register.
    * - 2 or later
      - prices taken together with the oldest result, ``upd_valid`` in the next cycle
 
-The table address comes straight from the lookup register of ``hfh_fld`` through the hash, so no stage holds a key before its read. A key is taken only while the result queue has room for it and for the key in stage 1. The queue holds four results, which covers the messages between the lookup register and the output register of ``hfh_fld``. A key without ``lookup`` set, a token's for example, passes the stages without a table read.
+The table address comes straight from the lookup register of ``hfh_fld`` through the hash, so no stage holds a key before its read. A key is taken only while the result queue has room for it and for the key in stage 1. The queue holds eight results, so keys can run ahead of the prices while the book holds off updates. A key without ``lookup`` set, a token's for example, passes the stages without a table read.
 
 ``dec_ready`` is high when a result is waiting and the output register is free, so a set of prices is taken in the cycle it arrives if its lookup is done. From ``hfh_fld`` taking a message to ``upd_valid`` there are 5 cycles for every message, against 7 for a book-bound message when each key spent a cycle in a stage register before its read. The key reaches this unit 2 cycles after ``hfh_fld`` takes the message, and its result is ready 2 cycles later, in the cycle the prices of a book-bound message arrive. The prices of a token or an ignored message arrive one cycle earlier and wait that cycle for their result.
 
@@ -74,7 +74,7 @@ Host access
 
 A map read answers with the entry in ``data[13:0]``. An address bit above 15, a venue or locate outside the build, an instrument outside the build, or any other operation is answered with ``HOST_ERROR`` and changes nothing.
 
-The map macro has no write mask, so a map write reads its row, replaces one entry and writes the row back in the cycle the row arrives. ``lookup_ready`` is low in that cycle, so the row is never held in flops. The read and the engine accesses use cycles in which the table has no lookup. A map read or an engine access that has waited 8 cycles takes its table, and ``lookup_ready`` is low for that cycle. In the test a map write took at most 12 cycles from acceptance to answer, and an insert at full lookup rate with a long move chain up to 995 cycles.
+The map macro has no write mask, so a map write reads its row, replaces one entry and writes the row back in the cycle the row arrives. ``lookup_ready`` is low in that cycle, so the row is never held in flops. The read and the engine accesses use cycles in which the table has no lookup. A map read or an engine access that has waited 8 cycles takes its table, and ``lookup_ready`` is low for that cycle. In the test a map write took at most 12 cycles from acceptance to answer, and an insert at full lookup rate with a long move chain up to 959 cycles.
 
 A key reads its table in the cycle it is taken, so every key taken before the command has read its table before the command changes anything. The outcome of a command and a lookup of the same entry is decided by the cycle the key was taken, not the prices:
 
@@ -156,10 +156,10 @@ RAMs
      - 16,114
      - 28
      - +357.2 ps
-   * - now, tables read from the lookup port, one pair of hash units, four results, no map row register
-     - 14,616
+   * - now, tables read from the lookup port, one pair of hash units, no map row register
+     - 14,742
      - 28
-     - +179.9 ps
+     - +228.1 ps
 
 The budget in the architecture's area plan is 6,000 cells, which this unit still misses. Most of the flops are the stash (8 × 78 bits) and the engine's row and victim registers. The worst path runs from the lookup register of ``hfh_fld`` through the hash to the address of a ticker table.
 
@@ -182,6 +182,6 @@ It then fills the map on to the first ``HOST_FULL`` in the same way. After two r
    * - Command
      - Result
    * - ``make unit-hfh_sym`` (seeds 1, 2, 3)
-     - PASS, 100,000 to 110,000 table reads a seed that found their key in motion, 9,216 random keys inserted without ``HOST_FULL``. In the lookup run beside inserts and deletes, 16,900 to 17,200 lookups of present tickers, none missed, beside 550 to 593 inserts and 368 to 436 deletes. In the paced run, 16,600 to 17,000 lookups of present tickers, none missed, beside 558 to 600 inserts and 383 to 393 deletes, and about 18,000 book-bound updates, every one 3 cycles after its key with no wait for the lookup
+     - PASS, 99,000 to 112,000 table reads a seed that found their key in motion, 9,216 random keys inserted without ``HOST_FULL``. In the lookup run beside inserts and deletes, 16,300 to 16,600 lookups of present tickers, none missed, beside 545 to 566 inserts and 401 to 426 deletes. In the paced run, 16,700 to 16,900 lookups of present tickers, none missed, beside 539 to 573 inserts and 365 to 389 deletes, and about 18,000 book-bound updates, every one 3 cycles after its key with no wait for the lookup
    * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
      - PASS, 1,152 random keys inserted without ``HOST_FULL``

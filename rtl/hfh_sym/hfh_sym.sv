@@ -42,7 +42,7 @@ module hfh_sym #(
   localparam int unsigned MAP_ROWS = 1 << MAP_ROW_W;
   localparam int unsigned HOST_WAIT_LIMIT = 8;
   localparam int unsigned HOST_WAIT_W = $clog2(HOST_WAIT_LIMIT + 1);
-  localparam int unsigned RESULTS = 4;
+  localparam int unsigned RESULTS = 8;
   localparam int unsigned RESULT_COUNT_W = $clog2(RESULTS + 1);
 
   // Host address of a map entry: locate in [12:0], venue in [15:13]
