@@ -74,7 +74,7 @@ Host access
 
 A map read answers with the entry in ``data[13:0]``. An address bit above 15, a venue or locate outside the build, an instrument outside the build, or any other operation is answered with ``HOST_ERROR`` and changes nothing.
 
-The map macro has no write mask, so a map write reads its row, replaces one entry and writes the row back in the cycle the row arrives. ``lookup_ready`` is low in that cycle, so the row is never held in flops. The read and the engine accesses use cycles in which the table has no lookup. A map read or an engine access that has waited 8 cycles takes its table, and ``lookup_ready`` is low for that cycle. In the test a map write took at most 12 cycles from acceptance to answer, and an insert at full lookup rate with a long move chain up to 959 cycles.
+The map macro has no write mask, so a map write reads its row, replaces one entry and writes the row back. Host accesses use cycles in which the table has no lookup. A map access or an engine access that has waited 8 cycles takes its table, and ``lookup_ready`` is low for that cycle. In the test a map write took at most 19 cycles from acceptance to answer, and an insert at full lookup rate with a long move chain up to 954 cycles.
 
 A key reads its table in the cycle it is taken, so every key taken before the command has read its table before the command changes anything. The outcome of a command and a lookup of the same entry is decided by the cycle the key was taken, not the prices:
 
@@ -156,12 +156,12 @@ RAMs
      - 16,114
      - 28
      - +357.2 ps
-   * - now, tables read from the lookup port, one pair of hash units, no map row register
-     - 14,742
+   * - now, tables read from the lookup port, one pair of hash units
+     - 15,194
      - 28
-     - +228.1 ps
+     - +278.2 ps
 
-The budget in the architecture's area plan is 6,000 cells, which this unit still misses. Most of the flops are the stash (8 × 78 bits) and the engine's row and victim registers. The worst path runs from the lookup register of ``hfh_fld`` through the hash to the address of a ticker table.
+The budget in the architecture's area plan is 6,000 cells, which this unit still misses. About 2,100 of the cells are flops: the stash (8 × 78 bits), the engine's row and victim registers, and the map row kept for a host write. The worst path runs from the lookup register of ``hfh_fld`` through the hash to the address of a ticker table.
 
 Verification
 ============
@@ -182,6 +182,6 @@ It then fills the map on to the first ``HOST_FULL`` in the same way. After two r
    * - Command
      - Result
    * - ``make unit-hfh_sym`` (seeds 1, 2, 3)
-     - PASS, 99,000 to 112,000 table reads a seed that found their key in motion, 9,216 random keys inserted without ``HOST_FULL``. In the lookup run beside inserts and deletes, 16,300 to 16,600 lookups of present tickers, none missed, beside 545 to 566 inserts and 401 to 426 deletes. In the paced run, 16,700 to 16,900 lookups of present tickers, none missed, beside 539 to 573 inserts and 365 to 389 deletes, and about 18,000 book-bound updates, every one 3 cycles after its key with no wait for the lookup
+     - PASS, 102,000 to 115,000 table reads a seed that found their key in motion, 9,216 random keys inserted without ``HOST_FULL``. In the lookup run beside inserts and deletes, 16,100 to 17,200 lookups of present tickers, none missed, beside 522 to 540 inserts and 403 to 451 deletes. In the paced run, 16,400 to 17,200 lookups of present tickers, none missed, beside 545 to 589 inserts and 371 to 387 deletes, and about 18,000 book-bound updates, every one 3 cycles after its key with no wait for the lookup
    * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
      - PASS, 1,152 random keys inserted without ``HOST_FULL``

@@ -124,10 +124,9 @@ module hfh_sym #(
   logic                      ticker_read;
   logic                      map_force;
   logic                      ticker_force;
-  logic                      host_write_now;
 
   assign in_flight = RESULT_COUNT_W'(s2_valid) + result_count;
-  assign lookup_ready = !init_busy && !map_force && !ticker_force && !host_write_now &&
+  assign lookup_ready = !init_busy && !map_force && !ticker_force &&
       (in_flight < RESULT_COUNT_W'(RESULTS));
   assign lookup_take = lookup_valid && lookup_ready;
   assign map_read = lookup_take && (in_kind == LOOKUP_MAP);
@@ -138,6 +137,7 @@ module hfh_sym #(
     HOST_IDLE,
     HOST_MAP_READ_ROW,
     HOST_MAP_CAPTURE,
+    HOST_MAP_WRITE_ROW,
     HOST_TICKER_WAIT,
     HOST_DONE
   } host_state_e;
@@ -156,22 +156,14 @@ module hfh_sym #(
   map_row_t                        map_wdata;
   map_row_t                        map_rdata;
 
-  // A waiting host read takes the port after HOST_WAIT_LIMIT cycles, holding off one lookup. A
-  // map write puts the row back in the cycle it arrives, while no key is taken, so the row is never
-  // held in flops.
-  assign host_want      = (host_state == HOST_MAP_READ_ROW);
-  assign map_force      = host_want && (host_wait == HOST_WAIT_W'(HOST_WAIT_LIMIT));
-  assign host_access    = host_want && !map_read;
-  assign host_write_now = (host_state == HOST_MAP_CAPTURE) && (host_op == HOST_MAP_WRITE);
+  // A waiting host access takes the port after HOST_WAIT_LIMIT cycles, holding off one lookup
+  assign host_want   = (host_state == HOST_MAP_READ_ROW) || (host_state == HOST_MAP_WRITE_ROW);
+  assign map_force   = host_want && (host_wait == HOST_WAIT_W'(HOST_WAIT_LIMIT));
+  assign host_access = host_want && !map_read;
 
-  always_comb begin
-    host_row = map_rdata;
-    host_row[host_map_index[ENTRY_SLOT_W-1:0]] = host_entry;
-  end
-
-  assign map_enable = map_init_busy || map_read || host_access || host_write_now;
-  assign map_write  = map_init_busy || host_write_now;
-  assign map_wdata  = map_init_busy ? '0 : host_row;
+  assign map_enable  = map_init_busy || map_read || host_access;
+  assign map_write   = map_init_busy || (host_access && (host_state == HOST_MAP_WRITE_ROW));
+  assign map_wdata   = map_init_busy ? '0 : host_row;
 
   always_comb begin
     if (map_init_busy) begin
@@ -278,7 +270,12 @@ module hfh_sym #(
           end
         end
         HOST_MAP_CAPTURE: begin
-          host_state <= HOST_DONE;
+          host_state <= (host_op == HOST_MAP_WRITE) ? HOST_MAP_WRITE_ROW : HOST_DONE;
+        end
+        HOST_MAP_WRITE_ROW: begin
+          if (host_access) begin
+            host_state <= HOST_DONE;
+          end
         end
         HOST_TICKER_WAIT: begin
           if (ticker_done) begin
@@ -302,6 +299,8 @@ module hfh_sym #(
       host_rsp.status <= host_legal ? HOST_OK : HOST_ERROR;
     end
     if (host_state == HOST_MAP_CAPTURE) begin
+      host_row <= map_rdata;
+      host_row[host_map_index[ENTRY_SLOT_W-1:0]] <= host_entry;
       host_rsp.data[ENTRY_W-1:0] <= map_rdata[host_map_index[ENTRY_SLOT_W-1:0]];
     end
     if (host_state == HOST_TICKER_WAIT && ticker_done) begin
@@ -447,8 +446,7 @@ module hfh_sym #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    init_busy |-> !lookup_ready && !dec_ready && !host_req_ready)
   else $error("hfh_sym: transfer accepted during initialization");
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(map_read && (host_access || host_write_now)))
+  assert property (@(posedge clk) disable iff (!rst_n) !(map_read && host_access))
   else $error("hfh_sym: map port granted twice");
   assert property (@(posedge clk) disable iff (!rst_n) host_rsp_valid |=> !host_rsp_valid)
   else $error("hfh_sym: host response longer than one cycle");
