@@ -1681,10 +1681,10 @@ The receive crossing takes one cycle more than a flop FIFO would, because the FI
      - 3
    * - Type lookup, extraction and normalization
      - ``hfh_fld``
-     - 6
+     - 4
    * - Instrument map, beside the normalization
      - ``hfh_sym``
-     - 2
+     - 1
    * - Book, slot wait included
      - ``hfh_book``
      - 9
