@@ -166,13 +166,13 @@ module hfh_book #(
 
   // GRANT
   // One token at a time is in the pipeline, and only with marker credit, because hfh_out
-  // counts markers only once they arrive. A pass end is not taken beside a merging token, so
-  // the epoch flags change for one cause at a time.
+  // counts markers only once they arrive. A pass end is taken in a read cycle and every merge
+  // comes in a write cycle, so the epoch flags change for one cause at a time.
   assign merge_token = early_valid && (early_op.kind == OP_TOKEN);
   assign marker_busy = merge_token || (middle_valid && middle_op.kind == OP_TOKEN) ||
       (late_valid && late_op.kind == OP_TOKEN) || (rec_valid && rec.marker);
   assign token_blocked = upd.token && (marker_busy || !marker_credit);
-  assign pass_end_ready = read_cycle && !merge_token;
+  assign pass_end_ready = read_cycle;
   assign pass_end_taken = pass_end_valid && pass_end_ready;
 
   assign upd_ready = read_cycle && init_done && !token_blocked;
@@ -185,24 +185,25 @@ module hfh_book #(
   assign take_sweep = sweep_valid && sweep_ready;
   assign granted_valid = take_update || take_read || take_reissue || take_sweep;
 
+  // Only the kind and the instrument are selected. The other fields are read only by the
+  // operation kind they belong to.
   always_comb begin
-    granted = '0;
+    granted.update         = upd;
+    granted.every_change   = upd.every_change;
+    granted.read_venue     = book_read_req.venue;
+    granted.sweep_channels = sweep.channels;
     if (take_update) begin
-      granted.kind         = upd.token ? OP_TOKEN : OP_UPDATE;
-      granted.instrument   = upd.instrument;
-      granted.update       = upd;
-      granted.every_change = upd.every_change;
+      granted.kind       = upd.token ? OP_TOKEN : OP_UPDATE;
+      granted.instrument = upd.instrument;
     end else if (take_read) begin
       granted.kind       = OP_READ;
       granted.instrument = book_read_req.instrument;
-      granted.read_venue = book_read_req.venue;
     end else if (take_reissue) begin
       granted.kind       = OP_REISSUE;
       granted.instrument = reissue_instrument;
-    end else if (take_sweep) begin
-      granted.kind           = sweep.init ? OP_INIT : OP_SWEEP;
-      granted.instrument     = sweep.instrument;
-      granted.sweep_channels = sweep.channels;
+    end else begin
+      granted.kind       = sweep.init ? OP_INIT : OP_SWEEP;
+      granted.instrument = sweep.instrument;
     end
   end
 
@@ -259,6 +260,8 @@ module hfh_book #(
   );
 
   // READ AND MERGE SLOT
+  // The merge takes the bank outputs in the cycle right after the read, before the write at the
+  // end of that cycle can disturb them.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       early_valid <= 1'b0;
@@ -273,13 +276,12 @@ module hfh_book #(
     end
   end
 
-  // The merge reads the bank outputs directly, two cycles after the read
   assign merge_entries = read_entries;
 
   assign early_has_instrument = early_valid && has_instrument(
       early_op.kind, early_op.update.action
   );
-  assign merge_valid = read_cycle && early_has_instrument;
+  assign merge_valid = !read_cycle && early_has_instrument;
 
   hfh_book_merge #(
       .CFG(CFG)
@@ -305,8 +307,8 @@ module hfh_book #(
   // EPOCHS
   assign chan_epoch       = epoch;
   assign chan_merge_stale = merge_stale;
-  assign token_valid      = read_cycle && merge_token;
-  assign message_valid    = read_cycle && early_valid && taken;
+  assign token_valid      = !read_cycle && merge_token;
+  assign message_valid    = !read_cycle && early_valid && taken;
 
   hfh_book_epoch #(
       .CFG         (CFG),
@@ -345,8 +347,8 @@ module hfh_book #(
       .venue_write_mask      (venue_write_mask),
       .venue_write_instrument(venue_write_instrument),
       .venue_write_entries   (venue_write_entries),
-      .cons_read_valid       (read_cycle && middle_valid && middle_op.has_instrument),
-      .cons_read_instrument  (middle_op.instrument),
+      .cons_read_valid       (read_cycle && late_valid && late_op.has_instrument),
+      .cons_read_instrument  (late_op.instrument),
       .result_valid          (result_valid),
       .result_write          (result_write),
       .result_instrument     (late_op.instrument),
@@ -362,35 +364,35 @@ module hfh_book #(
   hfh_book_tree #(
       .ASK(1'b0)
   ) u_bid_tree (
-      .clk       (clk),
-      .read_cycle(read_cycle),
-      .quoted    (bid_quoted),
-      .entries   (venue_write_entries),
-      .best      (bid_best)
+      .clk         (clk),
+      .level2_cycle(!read_cycle),
+      .quoted      (bid_quoted),
+      .entries     (venue_write_entries),
+      .best        (bid_best)
   );
 
   hfh_book_tree #(
       .ASK(1'b1)
   ) u_ask_tree (
-      .clk       (clk),
-      .read_cycle(read_cycle),
-      .quoted    (ask_quoted),
-      .entries   (venue_write_entries),
-      .best      (ask_best)
+      .clk         (clk),
+      .level2_cycle(!read_cycle),
+      .quoted      (ask_quoted),
+      .entries     (venue_write_entries),
+      .best        (ask_best)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       middle_valid <= 1'b0;
       late_valid   <= 1'b0;
-    end else if (read_cycle) begin
+    end else if (!read_cycle) begin
       middle_valid <= early_valid;
       late_valid   <= middle_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_cycle) begin
+    if (!read_cycle) begin
       middle_op <= '{
           kind: early_op.kind,
           instrument: early_op.instrument,
@@ -413,8 +415,8 @@ module hfh_book #(
     end
   end
 
-  // Like the venue entries, the consolidated entry is taken from the bank output in the result
-  // cycle, two cycles after its read
+  // The consolidated bank is read in the cycle before the result and written two cycles after
+  // it, both on the slot phase of the venue banks
   assign stored = read_cons;
 
   hfh_ram_sp #(
@@ -422,15 +424,15 @@ module hfh_book #(
       .WIDTH(CONS_W)
   ) u_cons_ram (
       .clk   (clk),
-      .enable(read_cycle ? (middle_valid && middle_op.has_instrument) : cons_write),
+      .enable(read_cycle ? (late_valid && late_op.has_instrument) : cons_write),
       .write (!read_cycle),
-      .addr  (read_cycle ? middle_op.instrument[ADDR_W-1:0] : cons_write_instrument[ADDR_W-1:0]),
+      .addr  (read_cycle ? late_op.instrument[ADDR_W-1:0] : cons_write_instrument[ADDR_W-1:0]),
       .wdata (cons_write_entry),
       .rdata (bank_cons)
   );
 
   // CONSOLIDATED RESULT
-  assign result_valid = read_cycle && late_valid && late_op.has_instrument;
+  assign result_valid = !read_cycle && late_valid && late_op.has_instrument;
 
   always_comb begin
     view              = '0;
@@ -506,11 +508,11 @@ module hfh_book #(
       stat_inc         <= '0;
       stat_message     <= '0;
     end else begin
-      rec_valid <= read_cycle && late_valid && (late_op.kind == OP_TOKEN || send);
-      dirty_push_valid <= read_cycle && late_valid && push;
-      conflate_valid <= read_cycle && late_valid && conflate;
-      book_read_done <= read_cycle && late_valid && (late_op.kind == OP_READ);
-      stat_inc.valid <= read_cycle && early_valid && dropped;
+      rec_valid <= !read_cycle && late_valid && (late_op.kind == OP_TOKEN || send);
+      dirty_push_valid <= !read_cycle && late_valid && push;
+      conflate_valid <= !read_cycle && late_valid && conflate;
+      book_read_done <= !read_cycle && late_valid && (late_op.kind == OP_READ);
+      stat_inc.valid <= !read_cycle && early_valid && dropped;
       stat_inc.id <= STAT_ID_W'(CHAN_STAT_BASE + 16 * early_op.update.channel +
                                 STAT_CHAN_REPLAY_STALE);
       stat_message.valid <= message_valid;
@@ -536,7 +538,7 @@ module hfh_book #(
   end
 
   always_ff @(posedge clk) begin
-    if (read_cycle && late_valid) begin
+    if (!read_cycle && late_valid) begin
       rec <= rec_next;
       rec_epoch <= late_op.epoch;
       dirty_push_instrument <= late_op.instrument;
@@ -554,7 +556,7 @@ module hfh_book #(
 
   // HOST READ
   always_ff @(posedge clk) begin
-    if (read_cycle && early_valid && early_op.kind == OP_READ) begin
+    if (!read_cycle && early_valid && early_op.kind == OP_READ) begin
       read_entry    <= merge_entries[early_op.read_venue];
       read_live_bid <= live_bid[early_op.read_venue];
       read_live_ask <= live_ask[early_op.read_venue];
@@ -566,7 +568,7 @@ module hfh_book #(
       read_busy <= 1'b0;
     end else if (take_read) begin
       read_busy <= 1'b1;
-    end else if (read_cycle && late_valid && late_op.kind == OP_READ) begin
+    end else if (!read_cycle && late_valid && late_op.kind == OP_READ) begin
       read_busy <= 1'b0;
     end
   end

@@ -6,7 +6,7 @@ module hfh_book_hazard #(
     input logic rst_n,
     input logic read_cycle,
 
-    // Venue entries: an operation is looked up in its read cycle against the one in its merge cycle
+    // Venue entries: an operation is looked up in its read cycle against the row merged just before
     input  logic                                  read_valid,
     input  hfh_pkg::inst_t                        read_instrument,
     input  logic                                  merge_valid,
@@ -19,7 +19,7 @@ module hfh_book_hazard #(
     output hfh_pkg::inst_t                        venue_write_instrument,
     output hfh_book_pkg::venue_row_t              venue_write_entries,
 
-    // Consolidated entry: looked up in its read cycle against the one in its result cycle
+    // Consolidated entry: looked up in its read cycle against the entry of the result just before
     input  logic                 cons_read_valid,
     input  hfh_pkg::inst_t       cons_read_instrument,
     input  logic                 result_valid,
@@ -33,26 +33,29 @@ module hfh_book_hazard #(
     output hfh_pkg::cons_entry_t cons_write_entry
 );
 
-  logic venue_held;
-  logic venue_forward;
-  logic cons_held;
-  logic cons_forward;
+  logic              venue_held;
+  logic [VENUES-1:0] venue_pending_mask;  // banks to write in the next write cycle but one
+  logic              venue_forward;
+  logic              cons_held;
+  logic              cons_pending;
+  logic              cons_forward;
 
   // VENUE ENTRIES
-  // Banks are written in the cycle after the merge, so only the operation one slot ahead can
-  // be missing from a read. Its whole row is forwarded, written venues or not. The merge takes
-  // the bank outputs two cycles after their read, because the write cycle between leaves a
-  // macro's output alone, so the forward flag is held over that cycle.
+  // A row merged in one write cycle is written in the next one, after the following operation
+  // has read the banks. So only the operation one slot ahead can be missing from a read, and
+  // its whole row is forwarded, written venues or not.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      venue_held       <= 1'b0;
-      venue_forward    <= 1'b0;
-      venue_write_mask <= '0;
+      venue_held         <= 1'b0;
+      venue_forward      <= 1'b0;
+      venue_pending_mask <= '0;
+      venue_write_mask   <= '0;
     end else begin
-      venue_held       <= merge_valid;
-      venue_write_mask <= merge_valid ? merge_write_mask : '0;
+      venue_held         <= merge_valid;
+      venue_pending_mask <= merge_valid ? merge_write_mask : '0;
+      venue_write_mask   <= venue_pending_mask;
       if (read_cycle) begin
-        venue_forward <= read_valid && merge_valid && (read_instrument == merge_instrument);
+        venue_forward <= read_valid && venue_held && (read_instrument == venue_write_instrument);
       end
     end
   end
@@ -67,17 +70,20 @@ module hfh_book_hazard #(
   assign entries = venue_forward ? venue_write_entries : bank_entries;
 
   // CONSOLIDATED ENTRY
+  // Same scheme, one slot later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cons_held    <= 1'b0;
+      cons_pending <= 1'b0;
       cons_forward <= 1'b0;
       cons_write   <= 1'b0;
     end else begin
-      cons_held  <= result_valid;
-      cons_write <= result_valid && result_write;
+      cons_held    <= result_valid;
+      cons_pending <= result_valid && result_write;
+      cons_write   <= cons_pending;
       if (read_cycle) begin
-        cons_forward <= cons_read_valid && result_valid &&
-            (cons_read_instrument == result_instrument);
+        cons_forward <= cons_read_valid && cons_held &&
+            (cons_read_instrument == cons_write_instrument);
       end
     end
   end

@@ -4,9 +4,9 @@ module hfh_book_tree #(
     localparam int unsigned VENUES = hfh_book_pkg::VENUES
 ) (
     input  logic                                  clk,
-    input  logic                                  read_cycle,
-    input  logic                     [VENUES-1:0] quoted,      // in the merge cycle
-    input  hfh_book_pkg::venue_row_t              entries,     // merged row, one cycle later
+    input  logic                                  level2_cycle,
+    input  logic                     [VENUES-1:0] quoted,        // in the merge cycle
+    input  hfh_book_pkg::venue_row_t              entries,       // merged row, one cycle later
     output hfh_book_pkg::node_t                   best
 );
 
@@ -58,14 +58,14 @@ module hfh_book_tree #(
   end
 
   // LEVELS
-  // An operation reaches the tree every other cycle. The first level runs in the write cycle
-  // after the merge, the second in the read cycle after that on two of the first-level
-  // combiners, whose registers then hold it, and the third in the next write cycle. The
-  // registers change every cycle, and the result is taken in the read cycle that follows.
+  // An operation reaches the tree every other cycle. The first level runs in the cycle after
+  // the merge, the second in the cycle after that on two of the first-level combiners, whose
+  // registers then hold it, and the third in the next cycle. The registers change every cycle,
+  // and the result is taken in the cycle that follows.
   always_comb begin
     for (int node = 0; node < 2; node++) begin
-      left_in[node]  = read_cycle ? level1_q[2*node] : leaves[2*node];
-      right_in[node] = read_cycle ? level1_q[2*node+1] : leaves[2*node+1];
+      left_in[node]  = level2_cycle ? level1_q[2*node] : leaves[2*node];
+      right_in[node] = level2_cycle ? level1_q[2*node+1] : leaves[2*node+1];
     end
   end
 

@@ -21,8 +21,8 @@ module tb_hfh_book;
   localparam int CHANNELS = CFG.channels;
   localparam int VENUES = CFG.venues;
   localparam int INSTRUMENTS = CFG.instruments;
-  localparam int CREDIT_LAG = 6;  // rec_credit is sampled this many cycles after the grant
-  localparam int OUTPUT_LAG = 7;  // records, pushes and read responses follow the grant by this
+  localparam int CREDIT_LAG = 5;  // rec_credit is sampled this many cycles after the grant
+  localparam int OUTPUT_LAG = 6;  // records, pushes and read responses follow the grant by this
   localparam longint WATCHDOG = 3_000_000;
 
   // CLOCK AND RESET
