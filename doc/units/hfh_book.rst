@@ -20,42 +20,42 @@ Cycle numbers count from the grant, which is always in an even cycle.
      - Work
    * - 0
      - read
-     - grant by priority, read of the eight venue banks and the shared bank, hazard lookup against the operation in its merge cycle
+     - grant by priority, read of the eight venue banks and the shared bank, hazard lookup against the row merged in the cycle before
    * - 1
-     - wait
-     - bank data on the macro outputs
-   * - 2
      - merge
      - bank outputs or the forwarded row, liveness from ``E[c]`` and ``merge_stale[c]``, the operation applied to its venue entry, sweep marking, quoted bit of each tree leaf, token outcome and epoch update
+   * - 2
+     - tree 1
+     - four comparators per side
    * - 3
-     - write, tree 1
-     - venue banks written where the row changed, the shared bank written if any venue changed, four comparators per side
+     - write, tree 2
+     - venue banks written where the row changed, the shared bank written if any venue changed, two of the four comparators per side
    * - 4
-     - tree 2
-     - two of the four comparators per side, consolidated bank read, hazard lookup against the operation in its result cycle
-   * - 5
      - tree 3
-     - one comparator per side
-   * - 6
+     - one comparator per side, consolidated bank read, hazard lookup against the result of the cycle before
+   * - 5
      - result
      - consolidated bank output or the forwarded entry, locked and crossed, change check against the stored view, record and dirty decision, ``rec_credit`` sampled
+   * - 6
+     - out
+     - record, marker, dirty push or read response leaves
    * - 7
-     - write, out
-     - consolidated bank written, record, marker, dirty push or read response leaves
+     - write
+     - consolidated bank written
 
-Reset leaves the book in a write cycle, so no port is ready during reset and the first read cycle is the second cycle after it. The venue banks are written in cycle 3 and the consolidated bank in cycle 7, both odd. The merge and the result take their data straight from the macro outputs, two cycles after the read. The write cycle in between leaves a macro's output as it was, as the macro models do, and no register holds the 1,064 bits of a venue row or the 299 bits of a consolidated entry. A macro that drove its output on a write would need those registers back. The consolidated bank is read in cycle 4 instead of cycle 0, so that its read and its write are only three cycles apart, as for the venue banks. A record leaves seven cycles after its grant. With one cycle of slot wait and the handshake from ``hfh_sym``, this is within the nine cycles the latency budget gives the book.
+Reset leaves the book in a write cycle, so no port is ready during reset and the first read cycle is the second cycle after it. The venue banks are written in cycle 3 and the consolidated bank in cycle 7, both odd. The merge and the result take their data straight from the bank outputs in the cycle after the read, before the write at the end of that cycle. So no bank output has to survive a write or an idle cycle, and no register holds the 1,064 bits of a venue row or the 299 bits of a consolidated entry between read and use. The consolidated bank is read in cycle 4 instead of cycle 0, so that its read and its write are only three cycles apart, as for the venue banks. A record leaves six cycles after its grant. With one cycle of slot wait and the handshake from ``hfh_sym``, the book takes eight cycles of the latency budget.
 
 Each comparator node carries a valid bit, a 36-bit price, a 32-bit summed size and an eight-bit venue mask. Equal prices merge by adding sizes and or-ing masks. A child that does not pass adds a zero size and an empty mask. The sum and the mask then need no select, and a tree level is one 36-bit compare followed by a select and an add. The leaves take their price and size from the merged row that the hazard table holds for the bank write, and only the quoted bit of each leaf has a register of its own. Because operations come every other cycle, two of the four first-level comparators of each side compute the second level in the read cycle between and keep it in their own registers. Each side has five comparators in all.
 
 Hazard forwarding
 =================
 
-Because a row is written in the cycle after its merge, only the operation one slot ahead can be missing from a bank read. The hazard table therefore has two entries, one in front of each write port. Each holds the instrument, the whole row after its operation and, for the venue banks, the mask of banks to write. The row is held whether or not any bank changed, so a forwarded row is always the current one.
+Because a row is written two cycles after its merge, after the next operation has read the banks, only the operation one slot ahead can be missing from a bank read. The hazard table therefore has two entries, one in front of each write port. Each holds the instrument, the whole row after its operation and, for the venue banks, the mask of banks to write. The row is held whether or not any bank changed, so a forwarded row is always the current one.
 
-* In cycle 0 the instrument being granted is compared with the instrument in its merge cycle. On a match the whole row from the table is used in cycle 2 in place of the bank outputs.
-* In cycle 4 the instrument is compared with the one in its result cycle. On a match the table's consolidated entry is used in cycle 6.
+* In cycle 0 the instrument being granted is compared with the instrument merged in the cycle before. On a match the whole row from the table is used in cycle 1 in place of the bank outputs.
+* In cycle 4 the instrument is compared with the one whose result was in the cycle before. On a match the table's consolidated entry is used in cycle 5.
 
-The match is held over the write cycle between. The shared bank is written with every venue's leftover bits whenever any venue of the instrument changes. The venues that did not change write back what the merge read, which forwarding keeps current.
+The shared bank is written with every venue's leftover bits whenever any venue of the instrument changes. The venues that did not change write back what the merge read, which forwarding keeps current.
 
 Tokens and ``ACT_IGNORE`` messages name no instrument. They skip the banks and never forward.
 
@@ -130,7 +130,7 @@ Epochs and passes
    * - pass end of ``c``
      - pass running cleared, and if ``merge_stale[c]`` is set: ``E[c]`` flips, ``merge_stale[c]`` clears, ``fresh[c]`` and pass running set, pass start
 
-A pass end is taken only in an even cycle whose merge stage holds no token. It takes effect at the end of that cycle, so it is ordered after every operation granted before it and before the operation granted in the same cycle. This matters because a step of the pass granted just before the end must still see the old epoch.
+A pass end is taken only in a read cycle, and every merge falls in a write cycle. It takes effect at the end of that cycle, so it is ordered after every operation granted before it and before the operation granted in the same cycle. This matters because a step of the pass granted just before the end must still see the old epoch.
 
 A flip of a pass end reaches ``hfh_sweep`` one cycle later, and the sweep adds the channel to the masks of steps it issues from then on. A step already granted keeps the mask it was granted with, so it does not count for the new pass, and the pass still takes exactly one step per instrument.
 
@@ -177,7 +177,7 @@ Ports
    * - ``book_read_done``, ``book_read_rsp``
      - out
      - ``book_read_rsp_t``
-     - venue entry of the requested venue with read-time liveness, and the consolidated entry, seven cycles after the grant, valid in the cycle of ``book_read_done``
+     - venue entry of the requested venue with read-time liveness, and the consolidated entry, six cycles after the grant, valid in the cycle of ``book_read_done``
    * - ``sweep_valid``, ``sweep_ready``, ``sweep``
      - in
      - ``sweep_req_t``

@@ -74,6 +74,7 @@ module hfh_book #(
   localparam int unsigned SHARED_MUX_BITS = 64;  // keeps a 32-row macro stack off the shared bank
 
   logic                        read_cycle;  // banks are read in this cycle and written in the next
+  logic                        write_cycle;
   logic                        read_busy;
 
   // Grant
@@ -155,12 +156,16 @@ module hfh_book #(
   logic                        read_live_ask;
 
   // SLOT PHASE
-  // Reset to a write cycle, so that no port is ready while the book is in reset
+  // Reset to a write cycle, so that no port is ready while the book is in reset. The phase is
+  // kept in two registers, because the port readies missed their output budget at the end of
+  // the buffer tree of the wide bank and pipeline enables.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_cycle <= 1'b0;
+      read_cycle  <= 1'b0;
+      write_cycle <= 1'b1;
     end else begin
-      read_cycle <= !read_cycle;
+      read_cycle  <= !read_cycle;
+      write_cycle <= !write_cycle;
     end
   end
 
@@ -169,7 +174,7 @@ module hfh_book #(
   // counts markers only once they arrive. A pass end is taken in a read cycle and every merge
   // comes in a write cycle, so the epoch flags change for one cause at a time.
   assign merge_token = early_valid && (early_op.kind == OP_TOKEN);
-  assign marker_busy = merge_token || (middle_valid && middle_op.kind == OP_TOKEN) ||
+  assign marker_busy = (middle_valid && middle_op.kind == OP_TOKEN) ||
       (late_valid && late_op.kind == OP_TOKEN) || (rec_valid && rec.marker);
   assign token_blocked = upd.token && (marker_busy || !marker_credit);
   assign pass_end_ready = read_cycle;
@@ -222,7 +227,7 @@ module hfh_book #(
   logic [SHARED_W-1:0] shared_rdata;
 
   assign venue_read   = read_cycle && granted_has_instrument;
-  assign shared_write = !read_cycle && (venue_write_mask != '0);
+  assign shared_write = write_cycle && (venue_write_mask != '0);
 
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_bank
     if (venue < CFG.venues) begin : g_used
@@ -230,13 +235,12 @@ module hfh_book #(
           .DEPTH(CFG.instruments),
           .WIDTH(MAIN_W)
       ) u_ram (
-          .clk   (clk),
-          .enable(read_cycle ? granted_has_instrument : venue_write_mask[venue]),
-          .write (!read_cycle),
-          .addr  (read_cycle ? granted.instrument[ADDR_W-1:0] :
-                               venue_write_instrument[ADDR_W-1:0]),
-          .wdata (venue_write_entries[venue][VENUE_ENTRY_W-1:SPILL_W]),
-          .rdata (bank_entries[venue][VENUE_ENTRY_W-1:SPILL_W])
+          .clk(clk),
+          .enable(write_cycle ? venue_write_mask[venue] : granted_has_instrument),
+          .write(write_cycle),
+          .addr(write_cycle ? venue_write_instrument[ADDR_W-1:0] : granted.instrument[ADDR_W-1:0]),
+          .wdata(venue_write_entries[venue][VENUE_ENTRY_W-1:SPILL_W]),
+          .rdata(bank_entries[venue][VENUE_ENTRY_W-1:SPILL_W])
       );
 
       assign shared_wdata[venue*SPILL_W+:SPILL_W] = venue_write_entries[venue][SPILL_W-1:0];
@@ -253,8 +257,8 @@ module hfh_book #(
   ) u_shared_ram (
       .clk   (clk),
       .enable(venue_read || shared_write),
-      .write (!read_cycle),
-      .addr  (read_cycle ? granted.instrument[ADDR_W-1:0] : venue_write_instrument[ADDR_W-1:0]),
+      .write (write_cycle),
+      .addr  (write_cycle ? venue_write_instrument[ADDR_W-1:0] : granted.instrument[ADDR_W-1:0]),
       .wdata (shared_wdata),
       .rdata (shared_rdata)
   );
@@ -262,18 +266,18 @@ module hfh_book #(
   // READ AND MERGE SLOT
   // The merge takes the bank outputs in the cycle right after the read, before the write at the
   // end of that cycle can disturb them.
+  // The early stage is needed only in the merge cycle, so it loads in every cycle and is
+  // empty in read cycles. Later stages hold their operation for a whole slot.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       early_valid <= 1'b0;
-    end else if (read_cycle) begin
+    end else begin
       early_valid <= granted_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_cycle) begin
-      early_op <= granted;
-    end
+    early_op <= granted;
   end
 
   assign merge_entries = read_entries;
@@ -281,7 +285,7 @@ module hfh_book #(
   assign early_has_instrument = early_valid && has_instrument(
       early_op.kind, early_op.update.action
   );
-  assign merge_valid = !read_cycle && early_has_instrument;
+  assign merge_valid = write_cycle && early_has_instrument;
 
   hfh_book_merge #(
       .CFG(CFG)
@@ -307,8 +311,8 @@ module hfh_book #(
   // EPOCHS
   assign chan_epoch       = epoch;
   assign chan_merge_stale = merge_stale;
-  assign token_valid      = !read_cycle && merge_token;
-  assign message_valid    = !read_cycle && early_valid && taken;
+  assign token_valid      = write_cycle && merge_token;
+  assign message_valid    = write_cycle && early_valid && taken;
 
   hfh_book_epoch #(
       .CFG         (CFG),
@@ -365,7 +369,7 @@ module hfh_book #(
       .ASK(1'b0)
   ) u_bid_tree (
       .clk         (clk),
-      .level2_cycle(!read_cycle),
+      .level2_cycle(write_cycle),
       .quoted      (bid_quoted),
       .entries     (venue_write_entries),
       .best        (bid_best)
@@ -375,7 +379,7 @@ module hfh_book #(
       .ASK(1'b1)
   ) u_ask_tree (
       .clk         (clk),
-      .level2_cycle(!read_cycle),
+      .level2_cycle(write_cycle),
       .quoted      (ask_quoted),
       .entries     (venue_write_entries),
       .best        (ask_best)
@@ -385,14 +389,14 @@ module hfh_book #(
     if (!rst_n) begin
       middle_valid <= 1'b0;
       late_valid   <= 1'b0;
-    end else if (!read_cycle) begin
+    end else if (write_cycle) begin
       middle_valid <= early_valid;
       late_valid   <= middle_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!read_cycle) begin
+    if (write_cycle) begin
       middle_op <= '{
           kind: early_op.kind,
           instrument: early_op.instrument,
@@ -424,15 +428,15 @@ module hfh_book #(
       .WIDTH(CONS_W)
   ) u_cons_ram (
       .clk   (clk),
-      .enable(read_cycle ? (late_valid && late_op.has_instrument) : cons_write),
-      .write (!read_cycle),
-      .addr  (read_cycle ? late_op.instrument[ADDR_W-1:0] : cons_write_instrument[ADDR_W-1:0]),
+      .enable(write_cycle ? cons_write : (late_valid && late_op.has_instrument)),
+      .write (write_cycle),
+      .addr  (write_cycle ? cons_write_instrument[ADDR_W-1:0] : late_op.instrument[ADDR_W-1:0]),
       .wdata (cons_write_entry),
       .rdata (bank_cons)
   );
 
   // CONSOLIDATED RESULT
-  assign result_valid = !read_cycle && late_valid && late_op.has_instrument;
+  assign result_valid = write_cycle && late_valid && late_op.has_instrument;
 
   always_comb begin
     view              = '0;
@@ -441,12 +445,12 @@ module hfh_book #(
     view.stale_venues = late_op.stale_venues;
     if (bid_best.valid) begin
       view.bid_price  = bid_best.price;
-      view.bid_size   = bid_best.size;
+      view.bid_size   = sum_t'(bid_best.size);
       view.bid_venues = bid_best.venues;
     end
     if (ask_best.valid) begin
       view.ask_price  = ask_best.price;
-      view.ask_size   = ask_best.size;
+      view.ask_size   = sum_t'(ask_best.size);
       view.ask_venues = ask_best.venues;
     end
     view.locked  = bid_best.valid && ask_best.valid && (bid_best.price == ask_best.price);
@@ -508,11 +512,11 @@ module hfh_book #(
       stat_inc         <= '0;
       stat_message     <= '0;
     end else begin
-      rec_valid <= !read_cycle && late_valid && (late_op.kind == OP_TOKEN || send);
-      dirty_push_valid <= !read_cycle && late_valid && push;
-      conflate_valid <= !read_cycle && late_valid && conflate;
-      book_read_done <= !read_cycle && late_valid && (late_op.kind == OP_READ);
-      stat_inc.valid <= !read_cycle && early_valid && dropped;
+      rec_valid <= write_cycle && late_valid && (late_op.kind == OP_TOKEN || send);
+      dirty_push_valid <= write_cycle && late_valid && push;
+      conflate_valid <= write_cycle && late_valid && conflate;
+      book_read_done <= write_cycle && late_valid && (late_op.kind == OP_READ);
+      stat_inc.valid <= write_cycle && early_valid && dropped;
       stat_inc.id <= STAT_ID_W'(CHAN_STAT_BASE + 16 * early_op.update.channel +
                                 STAT_CHAN_REPLAY_STALE);
       stat_message.valid <= message_valid;
@@ -538,7 +542,7 @@ module hfh_book #(
   end
 
   always_ff @(posedge clk) begin
-    if (!read_cycle && late_valid) begin
+    if (write_cycle && late_valid) begin
       rec <= rec_next;
       rec_epoch <= late_op.epoch;
       dirty_push_instrument <= late_op.instrument;
@@ -556,7 +560,7 @@ module hfh_book #(
 
   // HOST READ
   always_ff @(posedge clk) begin
-    if (!read_cycle && early_valid && early_op.kind == OP_READ) begin
+    if (write_cycle && early_valid && early_op.kind == OP_READ) begin
       read_entry    <= merge_entries[early_op.read_venue];
       read_live_bid <= live_bid[early_op.read_venue];
       read_live_ask <= live_ask[early_op.read_venue];
@@ -568,7 +572,7 @@ module hfh_book #(
       read_busy <= 1'b0;
     end else if (take_read) begin
       read_busy <= 1'b1;
-    end else if (!read_cycle && late_valid && late_op.kind == OP_READ) begin
+    end else if (write_cycle && late_valid && late_op.kind == OP_READ) begin
       read_busy <= 1'b0;
     end
   end
@@ -584,6 +588,8 @@ module hfh_book #(
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n) write_cycle == !read_cycle)
+  else $error("hfh_book: slot phase copies disagree");
   assert property (@(posedge clk) disable iff (!rst_n) granted_valid |-> read_cycle)
   else $error("hfh_book: grant outside a read cycle");
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

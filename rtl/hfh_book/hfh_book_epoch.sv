@@ -36,6 +36,12 @@ module hfh_book_epoch #(
   logic [CHANNELS-1:0] pass_running_next;
   logic [CHANNELS-1:0] fresh_next;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [CHANNELS-1:0] token_hit;
+  logic [CHANNELS-1:0] message_hit;
+  logic [CHANNELS-1:0] end_hit;
+  logic [CHANNELS-1:0] flip_hit;
+  logic [CHANNELS-1:0] merge_hit;
+  logic [CHANNELS-1:0] follow_hit;
   logic                flip;
   logic                follow_up_flip;
 
@@ -53,37 +59,25 @@ module hfh_book_epoch #(
   assign flip = token_valid && (outcome == hfh_pkg::OUTCOME_FLIP);
   assign follow_up_flip = pass_end_valid && merge_stale[pass_end_channel];
 
-  // NEXT STATE
-  // A pass end is ordered after the message in the same cycle, so its fresh wins.
+  // CHANNEL DECODE
   always_comb begin
-    epoch_next        = epoch;
-    merge_stale_next  = merge_stale;
-    pass_running_next = pass_running;
-    fresh_next        = fresh;
-
-    if (flip) begin
-      epoch_next[token_channel]        = !epoch[token_channel];
-      fresh_next[token_channel]        = 1'b1;
-      pass_running_next[token_channel] = 1'b1;
-    end
-    if (token_valid && outcome == hfh_pkg::OUTCOME_MERGE) begin
-      merge_stale_next[token_channel] = 1'b1;
-    end
-
-    if (message_valid) begin
-      fresh_next[message_channel] = 1'b0;
-    end
-
-    if (pass_end_valid) begin
-      pass_running_next[pass_end_channel] = 1'b0;
-      if (follow_up_flip) begin
-        epoch_next[pass_end_channel]        = !epoch[pass_end_channel];
-        merge_stale_next[pass_end_channel]  = 1'b0;
-        fresh_next[pass_end_channel]        = 1'b1;
-        pass_running_next[pass_end_channel] = 1'b1;
-      end
+    for (int channel = 0; channel < CHANNELS; channel++) begin
+      token_hit[channel]   = token_valid && (token_channel == hfh_pkg::chan_t'(channel));
+      message_hit[channel] = message_valid && (message_channel == hfh_pkg::chan_t'(channel));
+      end_hit[channel]     = pass_end_valid && (pass_end_channel == hfh_pkg::chan_t'(channel));
     end
   end
+
+  assign flip_hit          = (outcome == hfh_pkg::OUTCOME_FLIP) ? token_hit : '0;
+  assign merge_hit         = (outcome == hfh_pkg::OUTCOME_MERGE) ? token_hit : '0;
+  assign follow_hit        = end_hit & merge_stale;
+
+  // NEXT STATE
+  // A pass end is ordered after the message in the same cycle, so its fresh wins.
+  assign epoch_next        = epoch ^ (flip_hit | follow_hit);
+  assign merge_stale_next  = (merge_stale | merge_hit) & ~follow_hit;
+  assign fresh_next        = ((fresh | flip_hit) & ~message_hit) | follow_hit;
+  assign pass_running_next = ((pass_running | flip_hit) & ~end_hit) | follow_hit;
 
   // CHANNEL FLAGS
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel

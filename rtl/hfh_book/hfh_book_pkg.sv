@@ -2,6 +2,7 @@
 package hfh_book_pkg;
 
   localparam int unsigned VENUES = hfh_pkg::MAX_VENUES;
+  localparam int unsigned NODE_SUM_W = hfh_pkg::SIZE_W + $clog2(VENUES);  // sum of every venue
 
   typedef enum logic [2:0] {
     OP_UPDATE  = 3'd0,  // message from hfh_sym, IGNORE included
@@ -17,10 +18,10 @@ package hfh_book_pkg;
 
   // Best price on one side with its summed size and venue mask
   typedef struct packed {
-    logic              valid;
-    hfh_pkg::price_t   price;
-    hfh_pkg::sum_t     size;
-    logic [VENUES-1:0] venues;
+    logic                  valid;
+    hfh_pkg::price_t       price;
+    logic [NODE_SUM_W-1:0] size;
+    logic [VENUES-1:0]     venues;
   } node_t;
 
   // Operation as granted, held for the read and merge cycles

@@ -52,7 +52,7 @@ module hfh_book_tree #(
     assign leaves[venue] = '{
             valid: quoted_q[venue],
             price: price,
-            size: hfh_pkg::sum_t'(size),
+            size: hfh_book_pkg::NODE_SUM_W'(size),
             venues: VENUES'(1) << venue
         };
   end

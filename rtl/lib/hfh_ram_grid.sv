@@ -1,8 +1,8 @@
 // Rows and columns of one macro kind forming a DEPTH x WIDTH single-port array.
 module hfh_ram_grid #(
-    parameter int unsigned KIND  = 0,
-    parameter int unsigned DEPTH = 2048,
-    parameter int unsigned WIDTH = 39,
+    parameter  int unsigned KIND   = 0,
+    parameter  int unsigned DEPTH  = 2048,
+    parameter  int unsigned WIDTH  = 39,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
@@ -21,10 +21,11 @@ module hfh_ram_grid #(
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned PAD_W = COLS * MACRO_WIDTH;
 
-  logic [ PAD_W-1:0] wdata_padded;
-  logic [ PAD_W-1:0] row_data    [ROWS];
-  logic [ ROW_W-1:0] row_select;
-  logic [ ROW_W-1:0] row_select_q;
+  logic [       PAD_W-1:0] wdata_padded;
+  logic [       PAD_W-1:0] rdata_padded;
+  logic [       PAD_W-1:0] row_data     [ROWS];
+  logic [       ROW_W-1:0] row_select;
+  logic [        ROWS-1:0] row_hot_q;
   logic [MACRO_ADDR_W-1:0] macro_addr;
 
   assign wdata_padded = PAD_W'(wdata);
@@ -55,13 +56,23 @@ module hfh_ram_grid #(
   end
 
   // READ MUX
-  // The row select is held from the last read so the output stays stable like a macro's.
+  // The row select is held from the last read so the output stays stable like a macro's. It is
+  // kept one-hot, so the mux is an and-or of the rows with no decode in front of every bit.
   always_ff @(posedge clk) begin
     if (enable && !write) begin
-      row_select_q <= row_select;
+      for (int row = 0; row < ROWS; row++) begin
+        row_hot_q[row] <= (row_select == ROW_W'(row));
+      end
     end
   end
 
-  assign rdata = WIDTH'(row_data[row_select_q]);
+  always_comb begin
+    rdata_padded = '0;
+    for (int row = 0; row < ROWS; row++) begin
+      rdata_padded |= row_data[row] & {PAD_W{row_hot_q[row]}};
+    end
+  end
+
+  assign rdata = WIDTH'(rdata_padded);
 
 endmodule

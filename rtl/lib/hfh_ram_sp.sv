@@ -31,6 +31,13 @@ module hfh_ram_sp #(
           rdata <= cells[addr];
         end
       end
+`ifdef HFH_RAM_NO_HOLD
+      // Simulation only: the output is lost in any cycle without a read, as in the flow's stock
+      // macro models, to show that a reader takes it in the cycle after its read
+      if (!enable || write) begin
+        rdata <= ~rdata;
+      end
+`endif
     end
   end else begin : g_macros
     hfh_ram_grid #(

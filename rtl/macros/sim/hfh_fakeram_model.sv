@@ -22,6 +22,12 @@ module hfh_fakeram_model #(
         rd_out <= cells[addr_in];
       end
     end
+`ifdef HFH_RAM_NO_HOLD
+    // The output is lost in any cycle without a read, as in the flow's stock model
+    if (!ce_in || we_in) begin
+      rd_out <= ~rd_out;
+    end
+`endif
   end
 
 endmodule
