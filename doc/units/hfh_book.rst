@@ -256,16 +256,42 @@ Size and timing
      - Measured
      - Plan
    * - cells outside the macros
-     - 39,259
+     - 33,331
      - 20,000
    * - worst setup slack at 600 MHz
-     - 156.6 ps, ``read_cycle`` to ``pass_end_ready`` through its fanout buffers
+     - 287.8 ps, ``write_cycle`` to the address of a venue bank macro
      - 0 or more
    * - macros
      - 140 ``fakeram7_2048x39`` and 32 ``fakeram_512x8``
      -
 
-The unit is still about twice its line. Most of the rest is the per-venue epoch lookups of the merge (two 64-way selects for each venue), the read muxes of the 2,048-deep macros, the forwarded row and its select, the ten comparators and the pipeline registers that carry each operation's trigger to its record.
+The unit is still 1.7 times its line. A generic synthesis with the hierarchy kept (``synth -run :fine`` and ``fine:check`` on ``read_slang --best-effort-hierarchy``) shows where the cells go. Generic counts run below mapped ones, and the and-or read muxes count two generic cells a bit per row, so the RAM share is overstated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Generic cells
+   * - RAM grids, read muxes and 172 macros
+     - 10,083
+   * - compare trees, two sides
+     - 6,190
+   * - top level (grant, pipeline registers, result, record)
+     - 4,132
+   * - merge
+     - 3,909
+   * - hazard table
+     - 2,839
+   * - epoch flags
+     - 2,168
+
+The merge is mostly the per-venue epoch lookups (two 64-way selects for each venue) and the per-venue write selects. The hazard table is the 1,064-bit row register with its forward select, and the consolidated entry with its own. We took these steps from 39,259 cells:
+
+* The RAM grid keeps its row select one-hot, so a four-row read mux costs about two cells a bit instead of seven. This alone saved about 6,000 cells.
+* The epoch flags are updated through one decoded hit vector per event instead of indexed writes.
+* Tree sums carry 27 bits, enough for eight 24-bit sizes, and widen to 32 bits only in the view.
+* The early stage loads in every cycle, because it is needed only in the merge cycle.
+* The slot phase is kept in two registers. With one, the port readies came at the end of the buffer tree of the wide enables and the worst slack was -32 ps.
 
 Verification
 ============
@@ -310,6 +336,8 @@ Then come 60,000 random operations in every-change mode with a reset in each hal
      - pass
    * - eleven hand-made RTL faults (forwarding off on either bank, replayed bit, sweep stale check, follow-up flip, repeated push, other-side stale, replay refusal, pass end outside a read cycle, pass start pointer, marker epoch)
      - each fails ``tb_hfh_book`` or ``tb_hfh_sweep``
+   * - ``make unit-hfh_book`` with ``+define+HFH_RAM_NO_HOLD`` added to ``VFLAGS``, so that every RAM output is lost in a cycle without a read, as in the flow's stock macro model
+     - pass on seeds 1 to 3, where the earlier pipeline, which merged two cycles after the read, fails seed 1
 
 The proofs in ``formal/`` check the forwarding at four instruments, two venues and two channels, with free inputs apart from their ranges and four values for each price, size, sequence and stamp. Every row an operation finishes with is kept in an unpipelined copy, and the next operation of the instrument must see exactly that row, for the venue banks at its merge and for the consolidated entry at its result. The merge and result logic are cut free for the proofs, keeping only their promise that an unwritten venue or entry comes out unchanged. The book asserts that promise in simulation.
 

@@ -68,7 +68,7 @@ Cells and worst setup slack of each unit synthesized alone at full size (`make t
 | `hfh_split` | 9,000 | 61,041 | 46,808 | +92 |
 | `hfh_fld` | 10,000 | 25,172 | 21,354 | +322 |
 | `hfh_sym` | 6,000 | 22,260 | 16,114 | +357 |
-| `hfh_book` | 20,000 | 51,874 | 39,259 | +157 |
+| `hfh_book` | 20,000 | 51,874 | 33,331 | +288 |
 | `hfh_sweep` | 2,000 | 5,035 | 1,264 | +889 |
 | `hfh_out` | 4,000 | 10,488 | 3,689 | +846 |
 | `hfh_csr` | 6,000 | 79,881 | 30,636 | +406 |
@@ -78,14 +78,13 @@ The `hfh_arb` figure was taken just before a one-bit fix in its replay source. T
 
 ## Known issues
 
-- The block is about four times its cell budget. `hfh_arb` alone is 273,520 cells against 22,000: its four live port paths still stage beats in flops and repack bytes, the decision engine's rules are procedural blocks over a wide state word, and the buffer writers and release reader keep their queues in flops. Its walker, staging and buffer path to `pay_beat_ready` misses 600 MHz by 2.3 ns. Every other unit meets 600 MHz alone, but `hfh_gap` (38,171), `hfh_split` (46,808), `hfh_fld` (21,354), `hfh_sym` (16,114), `hfh_book` (39,259) and `hfh_csr` (30,636) are each two to five times their lines, and `hfh_hdr` (3,381) and `hfh_chan` (4,971) are slightly over theirs.
+- The block is about four times its cell budget. `hfh_arb` alone is 273,520 cells against 22,000: its four live port paths still stage beats in flops and repack bytes, the decision engine's rules are procedural blocks over a wide state word, and the buffer writers and release reader keep their queues in flops. Its walker, staging and buffer path to `pay_beat_ready` misses 600 MHz by 2.3 ns. Every other unit meets 600 MHz alone, but `hfh_gap` (38,171), `hfh_split` (46,808), `hfh_fld` (21,354), `hfh_sym` (16,114), `hfh_book` (33,331) and `hfh_csr` (30,636) are each 1.7 to five times their lines, and `hfh_hdr` (3,381) and `hfh_chan` (4,971) are slightly over theirs.
 - The first session of a channel is still a provisional session change that is stored whole, not started cut-through as the area plan asks, and the specification still describes it that way. So `top_session_start_all` drops frames when all 64 channels start together at line rate, `top_latency` counts a backlog of first packets (tail 1,680 cycles on seed 1), and the `hfh_arb` unit tests `arb_session_start_line_rate` and `arb_abort_line_rate` lose a few beats at ingress on some seeds. `top_first_abort_after` checks the present rule; run with `+first_start_cut_through` its model expects the planned rule, which the design fails.
 - The replay source in `hfh_arb` still runs a message walker of its own (about 7,000 generic cells), because it must tell which replayed packets `hfh_split` will report as aborted or malformed. The plan's replay path without a walker is not reached.
 - A header can wait up to six cycles for the decision engine when four headers arrive together, against two in the plan, because every decision reads and writes the channel's state word in one single-port RAM.
 - Buffer releases and replay hold up live messages of other channels beyond the 40-cycle target (`top_latency_release`, `top_latency_replay`).
 - `top_ce_reuse_extends_record`: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole.
 - The later-decided packet's wait with lines packetized differently and skewed is printed by `top_skew_packetized` but has no bound in the specification.
-- `hfh_book` reads its bank outputs two cycles after the read, across a write cycle, which relies on a macro holding its output through a write. The project's macro models do so; the stock fakeram model of the flow does not, so a macro that changes its output on a write needs the holding registers back.
 - The `hfh_chan` stash holds eight entries as the specification states; with four it would meet its cell line (3,817 cells).
 - `make synth`, `make pnr`, `make coverage` and `make formal` were not run on this tree. `make synth` now fails when a target is missed, so it will fail on this tree.
 - The deferred source may hold up to six beats in the message pipeline while no live packet is due, and two while one is due. That a live message then waits behind at most one deferred message is argued in the `hfh_arb` unit notes, not proved, and `top_latency_replay` shows it does not hold in every case.
