@@ -70,7 +70,7 @@ Cells and worst setup slack of each unit synthesized alone at full size (`make t
 | `hfh_sym` | 6,000 | 22,260 | 16,114 | +357 |
 | `hfh_book` | 20,000 | 51,874 | 33,331 | +288 |
 | `hfh_sweep` | 2,000 | 5,035 | 1,264 | +889 |
-| `hfh_out` | 4,000 | 10,488 | 3,689 | +846 |
+| `hfh_out` | 4,000 | 10,488 | 3,583 | +774 |
 | `hfh_csr` | 6,000 | 79,881 | 30,636 | +406 |
 | total | 111,000 | about 665,000 | about 494,000 | |
 
