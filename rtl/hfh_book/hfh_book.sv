@@ -222,12 +222,16 @@ module hfh_book #(
   // whole whenever any venue of the instrument changes. Unwritten venues write back the row the
   // merge saw, which forwarding keeps current.
   logic                venue_read;
+  logic [  ADDR_W-1:0] venue_addr;
   logic                shared_write;
   logic [SHARED_W-1:0] shared_wdata;
   logic [SHARED_W-1:0] shared_rdata;
 
-  assign venue_read   = read_cycle && granted_has_instrument;
+  assign venue_read = read_cycle && granted_has_instrument;
   assign shared_write = write_cycle && (venue_write_mask != '0);
+
+  assign venue_addr = write_cycle ? venue_write_instrument[ADDR_W-1:0] :
+      granted.instrument[ADDR_W-1:0];
 
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_bank
     if (venue < CFG.venues) begin : g_used
@@ -235,12 +239,12 @@ module hfh_book #(
           .DEPTH(CFG.instruments),
           .WIDTH(MAIN_W)
       ) u_ram (
-          .clk(clk),
+          .clk   (clk),
           .enable(write_cycle ? venue_write_mask[venue] : granted_has_instrument),
-          .write(write_cycle),
-          .addr(write_cycle ? venue_write_instrument[ADDR_W-1:0] : granted.instrument[ADDR_W-1:0]),
-          .wdata(venue_write_entries[venue][VENUE_ENTRY_W-1:SPILL_W]),
-          .rdata(bank_entries[venue][VENUE_ENTRY_W-1:SPILL_W])
+          .write (write_cycle),
+          .addr  (venue_addr),
+          .wdata (venue_write_entries[venue][VENUE_ENTRY_W-1:SPILL_W]),
+          .rdata (bank_entries[venue][VENUE_ENTRY_W-1:SPILL_W])
       );
 
       assign shared_wdata[venue*SPILL_W+:SPILL_W] = venue_write_entries[venue][SPILL_W-1:0];
@@ -258,16 +262,15 @@ module hfh_book #(
       .clk   (clk),
       .enable(venue_read || shared_write),
       .write (write_cycle),
-      .addr  (write_cycle ? venue_write_instrument[ADDR_W-1:0] : granted.instrument[ADDR_W-1:0]),
+      .addr  (venue_addr),
       .wdata (shared_wdata),
       .rdata (shared_rdata)
   );
 
   // READ AND MERGE SLOT
   // The merge takes the bank outputs in the cycle right after the read, before the write at the
-  // end of that cycle can disturb them.
-  // The early stage is needed only in the merge cycle, so it loads in every cycle and is
-  // empty in read cycles. Later stages hold their operation for a whole slot.
+  // end of that cycle can disturb them. The early stage is needed only in that cycle, so it
+  // loads in every cycle and is empty in read cycles.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       early_valid <= 1'b0;
@@ -541,12 +544,11 @@ module hfh_book #(
     end
   end
 
+  // These load in every cycle, because they are read only with rec_valid or dirty_push_valid
   always_ff @(posedge clk) begin
-    if (write_cycle && late_valid) begin
-      rec <= rec_next;
-      rec_epoch <= late_op.epoch;
-      dirty_push_instrument <= late_op.instrument;
-    end
+    rec                   <= rec_next;
+    rec_epoch             <= late_op.epoch;
+    dirty_push_instrument <= late_op.instrument;
   end
 
   // The response is read in the cycle of book_read_done. A read writes nothing, so the entry
