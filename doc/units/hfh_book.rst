@@ -256,10 +256,10 @@ Size and timing
      - Measured
      - Plan
    * - cells outside the macros
-     - 33,331
+     - 33,322
      - 20,000
    * - worst setup slack at 600 MHz
-     - 287.8 ps, ``write_cycle`` to the address of a venue bank macro
+     - 182.3 ps, ``write_cycle`` to the address of a venue bank macro
      - 0 or more
    * - macros
      - 140 ``fakeram7_2048x39`` and 32 ``fakeram_512x8``
@@ -290,7 +290,7 @@ The merge is mostly the per-venue epoch lookups (two 64-way selects for each ven
 * The RAM grid keeps its row select one-hot, so a four-row read mux costs about two cells a bit instead of seven. This alone saved about 6,000 cells.
 * The epoch flags are updated through one decoded hit vector per event instead of indexed writes.
 * Tree sums carry 27 bits, enough for eight 24-bit sizes, and widen to 32 bits only in the view.
-* The early stage loads in every cycle, because it is needed only in the merge cycle.
+* The early stage and the record registers load in every cycle, because they are read only in the merge cycle or with their valid.
 * The slot phase is kept in two registers. With one, the port readies came at the end of the buffer tree of the wide enables and the worst slack was -32 ps.
 
 Verification

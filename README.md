@@ -68,7 +68,7 @@ Cells and worst setup slack of each unit synthesized alone at full size (`make t
 | `hfh_split` | 9,000 | 61,041 | 46,808 | +92 |
 | `hfh_fld` | 10,000 | 25,172 | 21,354 | +322 |
 | `hfh_sym` | 6,000 | 22,260 | 16,114 | +357 |
-| `hfh_book` | 20,000 | 51,874 | 33,331 | +288 |
+| `hfh_book` | 20,000 | 51,874 | 33,322 | +182 |
 | `hfh_sweep` | 2,000 | 5,035 | 1,264 | +889 |
 | `hfh_out` | 4,000 | 10,488 | 3,583 | +774 |
 | `hfh_csr` | 6,000 | 79,881 | 30,636 | +406 |
@@ -78,7 +78,7 @@ The `hfh_arb` figure was taken just before a one-bit fix in its replay source. T
 
 ## Known issues
 
-- The block is about four times its cell budget. `hfh_arb` alone is 273,520 cells against 22,000: its four live port paths still stage beats in flops and repack bytes, the decision engine's rules are procedural blocks over a wide state word, and the buffer writers and release reader keep their queues in flops. Its walker, staging and buffer path to `pay_beat_ready` misses 600 MHz by 2.3 ns. Every other unit meets 600 MHz alone, but `hfh_gap` (38,171), `hfh_split` (46,808), `hfh_fld` (21,354), `hfh_sym` (16,114), `hfh_book` (33,331) and `hfh_csr` (30,636) are each 1.7 to five times their lines, and `hfh_hdr` (3,381) and `hfh_chan` (4,971) are slightly over theirs.
+- The block is about four times its cell budget. `hfh_arb` alone is 273,520 cells against 22,000: its four live port paths still stage beats in flops and repack bytes, the decision engine's rules are procedural blocks over a wide state word, and the buffer writers and release reader keep their queues in flops. Its walker, staging and buffer path to `pay_beat_ready` misses 600 MHz by 2.3 ns. Every other unit meets 600 MHz alone, but `hfh_gap` (38,171), `hfh_split` (46,808), `hfh_fld` (21,354), `hfh_sym` (16,114), `hfh_book` (33,322) and `hfh_csr` (30,636) are each 1.7 to five times their lines, and `hfh_hdr` (3,381) and `hfh_chan` (4,971) are slightly over theirs.
 - The first session of a channel is still a provisional session change that is stored whole, not started cut-through as the area plan asks, and the specification still describes it that way. So `top_session_start_all` drops frames when all 64 channels start together at line rate, `top_latency` counts a backlog of first packets (tail 1,680 cycles on seed 1), and the `hfh_arb` unit tests `arb_session_start_line_rate` and `arb_abort_line_rate` lose a few beats at ingress on some seeds. `top_first_abort_after` checks the present rule; run with `+first_start_cut_through` its model expects the planned rule, which the design fails.
 - The replay source in `hfh_arb` still runs a message walker of its own (about 7,000 generic cells), because it must tell which replayed packets `hfh_split` will report as aborted or malformed. The plan's replay path without a walker is not reached.
 - A header can wait up to six cycles for the decision engine when four headers arrive together, against two in the plan, because every decision reads and writes the channel's state word in one single-port RAM.
