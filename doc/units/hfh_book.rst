@@ -347,15 +347,15 @@ The proofs in ``formal/`` check the forwarding at four instruments, two venues a
    * - Run
      - Result
    * - ``formal/book_hazard_venue.sby``, BMC to depth 12 with yices
-     - pass, 215 s of CPU
+     - pass, 383 s of CPU
    * - ``formal/book_hazard_cons.sby``, BMC to depth 16 with yices
-     - pass, 231 s of CPU
+     - pass, 531 s of CPU
    * - ``formal/book_hazard_cover.sby``
      - both forwarding paths reached, at steps 6 and 10
    * - either forwarding path turned off
-     - counterexample at step 7 (venue) and 11 (consolidated)
+     - counterexample at step 6 (venue) and 10 (consolidated)
 
-Reset ends at step 1 and the first grant comes at step 2, so both depths check the first five operations after reset, against a hazard window of one slot. The proofs are bounded. An unbounded run of both properties with ``abc pdr`` had not converged after 40 minutes (frames 9 and 13) and was stopped, so no unbounded proof exists yet.
+The venue proof ran one commit before the record registers were made to load in every cycle, which the checked properties do not reach. The other runs are of the book as it stands. Reset ends at step 1 and the first grant comes at step 2, so both depths check the first five operations after reset, against a hazard window of one slot. The proofs are bounded. An unbounded run of both properties with ``abc pdr`` had not converged after 40 minutes (frames 9 and 13) and was stopped, so no unbounded proof exists yet.
 
 Open issues
 ===========
