@@ -287,7 +287,7 @@ The unit is still 1.7 times its line. A generic synthesis with the hierarchy kep
 
 The merge is mostly the per-venue epoch lookups (two 64-way selects for each venue) and the per-venue write selects. The hazard table is the 1,064-bit row register with its forward select, and the consolidated entry with its own. We took these steps from 39,259 cells:
 
-* The RAM grid keeps its row select one-hot, so a four-row read mux costs about two cells a bit instead of seven. This alone saved about 6,000 cells.
+* The RAM grid keeps its row select one-hot, so a four-row read mux costs about two cells a bit instead of seven. A 117-bit bank of four rows synthesized alone went from 846 cells to 254, and most of the 6,000 cells saved came from here.
 * The epoch flags are updated through one decoded hit vector per event instead of indexed writes.
 * Tree sums carry 27 bits, enough for eight 24-bit sizes, and widen to 32 bits only in the view.
 * The early stage and the record registers load in every cycle, because they are read only in the merge cycle or with their valid.
@@ -360,4 +360,5 @@ The venue proof ran one commit before the record registers were made to load in 
 Open issues
 ===========
 
+* The unit is 33,322 cells against its line of 20,000 (see Size and timing).
 * The protocol models require the marker to carry ``E[c]`` as the token left it, so that ``hfh_gap`` can stamp a new gap record after a follow-up flip it cannot see. ``book_rec_t`` and ``outcome_t`` have no field for it, so the book drives it on ``rec_epoch`` beside the marker, and ``hfh_out`` does not yet pass it on.
