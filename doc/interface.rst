@@ -1687,7 +1687,7 @@ The receive crossing takes one cycle more than a flop FIFO would, because the FI
      - 1
    * - Book, slot wait included
      - ``hfh_book``
-     - 9
+     - 8
    * - Record formatting
      - ``hfh_out``
      - 2

@@ -20,42 +20,42 @@ Cycle numbers count from the grant, which is always in an even cycle.
      - Work
    * - 0
      - read
-     - grant by priority, read of the eight venue banks and the shared bank, hazard lookup against the operation in its merge cycle
+     - grant by priority, read of the eight venue banks and the shared bank, hazard lookup against the row merged in the cycle before
    * - 1
-     - wait
-     - bank data on the macro outputs
-   * - 2
      - merge
      - bank outputs or the forwarded row, liveness from ``E[c]`` and ``merge_stale[c]``, the operation applied to its venue entry, sweep marking, quoted bit of each tree leaf, token outcome and epoch update
+   * - 2
+     - tree 1
+     - four comparators per side
    * - 3
-     - write, tree 1
-     - venue banks written where the row changed, the shared bank written if any venue changed, four comparators per side
+     - write, tree 2
+     - venue banks written where the row changed, the shared bank written if any venue changed, two of the four comparators per side
    * - 4
-     - tree 2
-     - two of the four comparators per side, consolidated bank read, hazard lookup against the operation in its result cycle
-   * - 5
      - tree 3
-     - one comparator per side
-   * - 6
+     - one comparator per side, consolidated bank read, hazard lookup against the result of the cycle before
+   * - 5
      - result
      - consolidated bank output or the forwarded entry, locked and crossed, change check against the stored view, record and dirty decision, ``rec_credit`` sampled
+   * - 6
+     - out
+     - record, marker, dirty push or read response leaves
    * - 7
-     - write, out
-     - consolidated bank written, record, marker, dirty push or read response leaves
+     - write
+     - consolidated bank written
 
-Reset leaves the book in a write cycle, so no port is ready during reset and the first read cycle is the second cycle after it. The venue banks are written in cycle 3 and the consolidated bank in cycle 7, both odd. The merge and the result take their data straight from the macro outputs, two cycles after the read. The write cycle in between leaves a macro's output as it was, as the macro models do, and no register holds the 1,064 bits of a venue row or the 299 bits of a consolidated entry. A macro that drove its output on a write would need those registers back. The consolidated bank is read in cycle 4 instead of cycle 0, so that its read and its write are only three cycles apart, as for the venue banks. A record leaves seven cycles after its grant. With one cycle of slot wait and the handshake from ``hfh_sym``, this is within the nine cycles the latency budget gives the book.
+Reset leaves the book in a write cycle, so no port is ready during reset and the first read cycle is the second cycle after it. The venue banks are written in cycle 3 and the consolidated bank in cycle 7, both odd. The merge and the result take their data straight from the bank outputs in the cycle after the read, before the write at the end of that cycle. So no bank output has to survive a write or an idle cycle, and no register holds the 1,064 bits of a venue row or the 299 bits of a consolidated entry between read and use. The consolidated bank is read in cycle 4 instead of cycle 0, so that its read and its write are only three cycles apart, as for the venue banks. A record leaves six cycles after its grant. With one cycle of slot wait and the handshake from ``hfh_sym``, the book takes eight cycles of the latency budget.
 
 Each comparator node carries a valid bit, a 36-bit price, a 32-bit summed size and an eight-bit venue mask. Equal prices merge by adding sizes and or-ing masks. A child that does not pass adds a zero size and an empty mask. The sum and the mask then need no select, and a tree level is one 36-bit compare followed by a select and an add. The leaves take their price and size from the merged row that the hazard table holds for the bank write, and only the quoted bit of each leaf has a register of its own. Because operations come every other cycle, two of the four first-level comparators of each side compute the second level in the read cycle between and keep it in their own registers. Each side has five comparators in all.
 
 Hazard forwarding
 =================
 
-Because a row is written in the cycle after its merge, only the operation one slot ahead can be missing from a bank read. The hazard table therefore has two entries, one in front of each write port. Each holds the instrument, the whole row after its operation and, for the venue banks, the mask of banks to write. The row is held whether or not any bank changed, so a forwarded row is always the current one.
+Because a row is written two cycles after its merge, after the next operation has read the banks, only the operation one slot ahead can be missing from a bank read. The hazard table therefore has two entries, one in front of each write port. Each holds the instrument, the whole row after its operation and, for the venue banks, the mask of banks to write. The row is held whether or not any bank changed, so a forwarded row is always the current one.
 
-* In cycle 0 the instrument being granted is compared with the instrument in its merge cycle. On a match the whole row from the table is used in cycle 2 in place of the bank outputs.
-* In cycle 4 the instrument is compared with the one in its result cycle. On a match the table's consolidated entry is used in cycle 6.
+* In cycle 0 the instrument being granted is compared with the instrument merged in the cycle before. On a match the whole row from the table is used in cycle 1 in place of the bank outputs.
+* In cycle 4 the instrument is compared with the one whose result was in the cycle before. On a match the table's consolidated entry is used in cycle 5.
 
-The match is held over the write cycle between. The shared bank is written with every venue's leftover bits whenever any venue of the instrument changes. The venues that did not change write back what the merge read, which forwarding keeps current.
+The shared bank is written with every venue's leftover bits whenever any venue of the instrument changes. The venues that did not change write back what the merge read, which forwarding keeps current.
 
 Tokens and ``ACT_IGNORE`` messages name no instrument. They skip the banks and never forward.
 
@@ -130,7 +130,7 @@ Epochs and passes
    * - pass end of ``c``
      - pass running cleared, and if ``merge_stale[c]`` is set: ``E[c]`` flips, ``merge_stale[c]`` clears, ``fresh[c]`` and pass running set, pass start
 
-A pass end is taken only in an even cycle whose merge stage holds no token. It takes effect at the end of that cycle, so it is ordered after every operation granted before it and before the operation granted in the same cycle. This matters because a step of the pass granted just before the end must still see the old epoch.
+A pass end is taken only in a read cycle, and every merge falls in a write cycle. It takes effect at the end of that cycle, so it is ordered after every operation granted before it and before the operation granted in the same cycle. This matters because a step of the pass granted just before the end must still see the old epoch.
 
 A flip of a pass end reaches ``hfh_sweep`` one cycle later, and the sweep adds the channel to the masks of steps it issues from then on. A step already granted keeps the mask it was granted with, so it does not count for the new pass, and the pass still takes exactly one step per instrument.
 
@@ -177,7 +177,7 @@ Ports
    * - ``book_read_done``, ``book_read_rsp``
      - out
      - ``book_read_rsp_t``
-     - venue entry of the requested venue with read-time liveness, and the consolidated entry, seven cycles after the grant, valid in the cycle of ``book_read_done``
+     - venue entry of the requested venue with read-time liveness, and the consolidated entry, six cycles after the grant, valid in the cycle of ``book_read_done``
    * - ``sweep_valid``, ``sweep_ready``, ``sweep``
      - in
      - ``sweep_req_t``
@@ -256,16 +256,42 @@ Size and timing
      - Measured
      - Plan
    * - cells outside the macros
-     - 39,259
+     - 33,322
      - 20,000
    * - worst setup slack at 600 MHz
-     - 156.6 ps, ``read_cycle`` to ``pass_end_ready`` through its fanout buffers
+     - 182.3 ps, ``write_cycle`` to the address of a venue bank macro
      - 0 or more
    * - macros
      - 140 ``fakeram7_2048x39`` and 32 ``fakeram_512x8``
      -
 
-The unit is still about twice its line. Most of the rest is the per-venue epoch lookups of the merge (two 64-way selects for each venue), the read muxes of the 2,048-deep macros, the forwarded row and its select, the ten comparators and the pipeline registers that carry each operation's trigger to its record.
+The unit is still 1.7 times its line. A generic synthesis with the hierarchy kept (``synth -run :fine`` and ``fine:check`` on ``read_slang --best-effort-hierarchy``) shows where the cells go. Generic counts run below mapped ones, and the and-or read muxes count two generic cells a bit per row, so the RAM share is overstated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Generic cells
+   * - RAM grids, read muxes and 172 macros
+     - 10,083
+   * - compare trees, two sides
+     - 6,190
+   * - top level (grant, pipeline registers, result, record)
+     - 4,132
+   * - merge
+     - 3,909
+   * - hazard table
+     - 2,839
+   * - epoch flags
+     - 2,168
+
+The merge is mostly the per-venue epoch lookups (two 64-way selects for each venue) and the per-venue write selects. The hazard table is the 1,064-bit row register with its forward select, and the consolidated entry with its own. We took these steps from 39,259 cells:
+
+* The RAM grid keeps its row select one-hot, so a four-row read mux costs about two cells a bit instead of seven. A 117-bit bank of four rows synthesized alone went from 846 cells to 254, and most of the 6,000 cells saved came from here.
+* The epoch flags are updated through one decoded hit vector per event instead of indexed writes.
+* Tree sums carry 27 bits, enough for eight 24-bit sizes, and widen to 32 bits only in the view.
+* The early stage and the record registers load in every cycle, because they are read only in the merge cycle or with their valid.
+* The slot phase is kept in two registers. With one, the port readies came at the end of the buffer tree of the wide enables and the worst slack was -32 ps.
 
 Verification
 ============
@@ -310,6 +336,8 @@ Then come 60,000 random operations in every-change mode with a reset in each hal
      - pass
    * - eleven hand-made RTL faults (forwarding off on either bank, replayed bit, sweep stale check, follow-up flip, repeated push, other-side stale, replay refusal, pass end outside a read cycle, pass start pointer, marker epoch)
      - each fails ``tb_hfh_book`` or ``tb_hfh_sweep``
+   * - ``make unit-hfh_book`` with ``+define+HFH_RAM_NO_HOLD`` added to ``VFLAGS``, so that every RAM output is lost in a cycle without a read, as in the flow's stock macro model
+     - pass on seeds 1 to 3, where the earlier pipeline, which merged two cycles after the read, fails seed 1
 
 The proofs in ``formal/`` check the forwarding at four instruments, two venues and two channels, with free inputs apart from their ranges and four values for each price, size, sequence and stamp. Every row an operation finishes with is kept in an unpipelined copy, and the next operation of the instrument must see exactly that row, for the venue banks at its merge and for the consolidated entry at its result. The merge and result logic are cut free for the proofs, keeping only their promise that an unwritten venue or entry comes out unchanged. The book asserts that promise in simulation.
 
@@ -319,17 +347,18 @@ The proofs in ``formal/`` check the forwarding at four instruments, two venues a
    * - Run
      - Result
    * - ``formal/book_hazard_venue.sby``, BMC to depth 12 with yices
-     - pass, 215 s of CPU
+     - pass, 383 s of CPU
    * - ``formal/book_hazard_cons.sby``, BMC to depth 16 with yices
-     - pass, 231 s of CPU
+     - pass, 531 s of CPU
    * - ``formal/book_hazard_cover.sby``
      - both forwarding paths reached, at steps 6 and 10
    * - either forwarding path turned off
-     - counterexample at step 7 (venue) and 11 (consolidated)
+     - counterexample at step 6 (venue) and 10 (consolidated)
 
-Reset ends at step 1 and the first grant comes at step 2, so both depths check the first five operations after reset, against a hazard window of one slot. The proofs are bounded. An unbounded run of both properties with ``abc pdr`` had not converged after 40 minutes (frames 9 and 13) and was stopped, so no unbounded proof exists yet.
+The venue proof ran one commit before the record registers were made to load in every cycle, which the checked properties do not reach. The other runs are of the book as it stands. Reset ends at step 1 and the first grant comes at step 2, so both depths check the first five operations after reset, against a hazard window of one slot. The proofs are bounded. An unbounded run of both properties with ``abc pdr`` had not converged after 40 minutes (frames 9 and 13) and was stopped, so no unbounded proof exists yet.
 
 Open issues
 ===========
 
+* The unit is 33,322 cells against its line of 20,000 (see Size and timing).
 * The protocol models require the marker to carry ``E[c]`` as the token left it, so that ``hfh_gap`` can stamp a new gap record after a follow-up flip it cannot see. ``book_rec_t`` and ``outcome_t`` have no field for it, so the book drives it on ``rec_epoch`` beside the marker, and ``hfh_out`` does not yet pass it on.

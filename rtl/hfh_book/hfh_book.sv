@@ -74,6 +74,7 @@ module hfh_book #(
   localparam int unsigned SHARED_MUX_BITS = 64;  // keeps a 32-row macro stack off the shared bank
 
   logic                        read_cycle;  // banks are read in this cycle and written in the next
+  logic                        write_cycle;
   logic                        read_busy;
 
   // Grant
@@ -155,24 +156,28 @@ module hfh_book #(
   logic                        read_live_ask;
 
   // SLOT PHASE
-  // Reset to a write cycle, so that no port is ready while the book is in reset
+  // Reset to a write cycle, so that no port is ready while the book is in reset. The phase is
+  // kept in two registers, because the port readies missed their output budget at the end of
+  // the buffer tree of the wide bank and pipeline enables.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_cycle <= 1'b0;
+      read_cycle  <= 1'b0;
+      write_cycle <= 1'b1;
     end else begin
-      read_cycle <= !read_cycle;
+      read_cycle  <= !read_cycle;
+      write_cycle <= !write_cycle;
     end
   end
 
   // GRANT
   // One token at a time is in the pipeline, and only with marker credit, because hfh_out
-  // counts markers only once they arrive. A pass end is not taken beside a merging token, so
-  // the epoch flags change for one cause at a time.
+  // counts markers only once they arrive. A pass end is taken in a read cycle and every merge
+  // comes in a write cycle, so the epoch flags change for one cause at a time.
   assign merge_token = early_valid && (early_op.kind == OP_TOKEN);
-  assign marker_busy = merge_token || (middle_valid && middle_op.kind == OP_TOKEN) ||
+  assign marker_busy = (middle_valid && middle_op.kind == OP_TOKEN) ||
       (late_valid && late_op.kind == OP_TOKEN) || (rec_valid && rec.marker);
   assign token_blocked = upd.token && (marker_busy || !marker_credit);
-  assign pass_end_ready = read_cycle && !merge_token;
+  assign pass_end_ready = read_cycle;
   assign pass_end_taken = pass_end_valid && pass_end_ready;
 
   assign upd_ready = read_cycle && init_done && !token_blocked;
@@ -185,24 +190,25 @@ module hfh_book #(
   assign take_sweep = sweep_valid && sweep_ready;
   assign granted_valid = take_update || take_read || take_reissue || take_sweep;
 
+  // Only the kind and the instrument are selected. The other fields are read only by the
+  // operation kind they belong to.
   always_comb begin
-    granted = '0;
+    granted.update         = upd;
+    granted.every_change   = upd.every_change;
+    granted.read_venue     = book_read_req.venue;
+    granted.sweep_channels = sweep.channels;
     if (take_update) begin
-      granted.kind         = upd.token ? OP_TOKEN : OP_UPDATE;
-      granted.instrument   = upd.instrument;
-      granted.update       = upd;
-      granted.every_change = upd.every_change;
+      granted.kind       = upd.token ? OP_TOKEN : OP_UPDATE;
+      granted.instrument = upd.instrument;
     end else if (take_read) begin
       granted.kind       = OP_READ;
       granted.instrument = book_read_req.instrument;
-      granted.read_venue = book_read_req.venue;
     end else if (take_reissue) begin
       granted.kind       = OP_REISSUE;
       granted.instrument = reissue_instrument;
-    end else if (take_sweep) begin
-      granted.kind           = sweep.init ? OP_INIT : OP_SWEEP;
-      granted.instrument     = sweep.instrument;
-      granted.sweep_channels = sweep.channels;
+    end else begin
+      granted.kind       = sweep.init ? OP_INIT : OP_SWEEP;
+      granted.instrument = sweep.instrument;
     end
   end
 
@@ -216,12 +222,16 @@ module hfh_book #(
   // whole whenever any venue of the instrument changes. Unwritten venues write back the row the
   // merge saw, which forwarding keeps current.
   logic                venue_read;
+  logic [  ADDR_W-1:0] venue_addr;
   logic                shared_write;
   logic [SHARED_W-1:0] shared_wdata;
   logic [SHARED_W-1:0] shared_rdata;
 
-  assign venue_read   = read_cycle && granted_has_instrument;
-  assign shared_write = !read_cycle && (venue_write_mask != '0);
+  assign venue_read = read_cycle && granted_has_instrument;
+  assign shared_write = write_cycle && (venue_write_mask != '0);
+
+  assign venue_addr = write_cycle ? venue_write_instrument[ADDR_W-1:0] :
+      granted.instrument[ADDR_W-1:0];
 
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_bank
     if (venue < CFG.venues) begin : g_used
@@ -230,10 +240,9 @@ module hfh_book #(
           .WIDTH(MAIN_W)
       ) u_ram (
           .clk   (clk),
-          .enable(read_cycle ? granted_has_instrument : venue_write_mask[venue]),
-          .write (!read_cycle),
-          .addr  (read_cycle ? granted.instrument[ADDR_W-1:0] :
-                               venue_write_instrument[ADDR_W-1:0]),
+          .enable(write_cycle ? venue_write_mask[venue] : granted_has_instrument),
+          .write (write_cycle),
+          .addr  (venue_addr),
           .wdata (venue_write_entries[venue][VENUE_ENTRY_W-1:SPILL_W]),
           .rdata (bank_entries[venue][VENUE_ENTRY_W-1:SPILL_W])
       );
@@ -252,34 +261,34 @@ module hfh_book #(
   ) u_shared_ram (
       .clk   (clk),
       .enable(venue_read || shared_write),
-      .write (!read_cycle),
-      .addr  (read_cycle ? granted.instrument[ADDR_W-1:0] : venue_write_instrument[ADDR_W-1:0]),
+      .write (write_cycle),
+      .addr  (venue_addr),
       .wdata (shared_wdata),
       .rdata (shared_rdata)
   );
 
   // READ AND MERGE SLOT
+  // The merge takes the bank outputs in the cycle right after the read, before the write at the
+  // end of that cycle can disturb them. The early stage is needed only in that cycle, so it
+  // loads in every cycle and is empty in read cycles.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       early_valid <= 1'b0;
-    end else if (read_cycle) begin
+    end else begin
       early_valid <= granted_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_cycle) begin
-      early_op <= granted;
-    end
+    early_op <= granted;
   end
 
-  // The merge reads the bank outputs directly, two cycles after the read
   assign merge_entries = read_entries;
 
   assign early_has_instrument = early_valid && has_instrument(
       early_op.kind, early_op.update.action
   );
-  assign merge_valid = read_cycle && early_has_instrument;
+  assign merge_valid = write_cycle && early_has_instrument;
 
   hfh_book_merge #(
       .CFG(CFG)
@@ -305,8 +314,8 @@ module hfh_book #(
   // EPOCHS
   assign chan_epoch       = epoch;
   assign chan_merge_stale = merge_stale;
-  assign token_valid      = read_cycle && merge_token;
-  assign message_valid    = read_cycle && early_valid && taken;
+  assign token_valid      = write_cycle && merge_token;
+  assign message_valid    = write_cycle && early_valid && taken;
 
   hfh_book_epoch #(
       .CFG         (CFG),
@@ -345,8 +354,8 @@ module hfh_book #(
       .venue_write_mask      (venue_write_mask),
       .venue_write_instrument(venue_write_instrument),
       .venue_write_entries   (venue_write_entries),
-      .cons_read_valid       (read_cycle && middle_valid && middle_op.has_instrument),
-      .cons_read_instrument  (middle_op.instrument),
+      .cons_read_valid       (read_cycle && late_valid && late_op.has_instrument),
+      .cons_read_instrument  (late_op.instrument),
       .result_valid          (result_valid),
       .result_write          (result_write),
       .result_instrument     (late_op.instrument),
@@ -362,35 +371,35 @@ module hfh_book #(
   hfh_book_tree #(
       .ASK(1'b0)
   ) u_bid_tree (
-      .clk       (clk),
-      .read_cycle(read_cycle),
-      .quoted    (bid_quoted),
-      .entries   (venue_write_entries),
-      .best      (bid_best)
+      .clk         (clk),
+      .level2_cycle(write_cycle),
+      .quoted      (bid_quoted),
+      .entries     (venue_write_entries),
+      .best        (bid_best)
   );
 
   hfh_book_tree #(
       .ASK(1'b1)
   ) u_ask_tree (
-      .clk       (clk),
-      .read_cycle(read_cycle),
-      .quoted    (ask_quoted),
-      .entries   (venue_write_entries),
-      .best      (ask_best)
+      .clk         (clk),
+      .level2_cycle(write_cycle),
+      .quoted      (ask_quoted),
+      .entries     (venue_write_entries),
+      .best        (ask_best)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       middle_valid <= 1'b0;
       late_valid   <= 1'b0;
-    end else if (read_cycle) begin
+    end else if (write_cycle) begin
       middle_valid <= early_valid;
       late_valid   <= middle_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_cycle) begin
+    if (write_cycle) begin
       middle_op <= '{
           kind: early_op.kind,
           instrument: early_op.instrument,
@@ -413,8 +422,8 @@ module hfh_book #(
     end
   end
 
-  // Like the venue entries, the consolidated entry is taken from the bank output in the result
-  // cycle, two cycles after its read
+  // The consolidated bank is read in the cycle before the result and written two cycles after
+  // it, both on the slot phase of the venue banks
   assign stored = read_cons;
 
   hfh_ram_sp #(
@@ -422,15 +431,15 @@ module hfh_book #(
       .WIDTH(CONS_W)
   ) u_cons_ram (
       .clk   (clk),
-      .enable(read_cycle ? (middle_valid && middle_op.has_instrument) : cons_write),
-      .write (!read_cycle),
-      .addr  (read_cycle ? middle_op.instrument[ADDR_W-1:0] : cons_write_instrument[ADDR_W-1:0]),
+      .enable(write_cycle ? cons_write : (late_valid && late_op.has_instrument)),
+      .write (write_cycle),
+      .addr  (write_cycle ? cons_write_instrument[ADDR_W-1:0] : late_op.instrument[ADDR_W-1:0]),
       .wdata (cons_write_entry),
       .rdata (bank_cons)
   );
 
   // CONSOLIDATED RESULT
-  assign result_valid = read_cycle && late_valid && late_op.has_instrument;
+  assign result_valid = write_cycle && late_valid && late_op.has_instrument;
 
   always_comb begin
     view              = '0;
@@ -439,12 +448,12 @@ module hfh_book #(
     view.stale_venues = late_op.stale_venues;
     if (bid_best.valid) begin
       view.bid_price  = bid_best.price;
-      view.bid_size   = bid_best.size;
+      view.bid_size   = sum_t'(bid_best.size);
       view.bid_venues = bid_best.venues;
     end
     if (ask_best.valid) begin
       view.ask_price  = ask_best.price;
-      view.ask_size   = ask_best.size;
+      view.ask_size   = sum_t'(ask_best.size);
       view.ask_venues = ask_best.venues;
     end
     view.locked  = bid_best.valid && ask_best.valid && (bid_best.price == ask_best.price);
@@ -506,11 +515,11 @@ module hfh_book #(
       stat_inc         <= '0;
       stat_message     <= '0;
     end else begin
-      rec_valid <= read_cycle && late_valid && (late_op.kind == OP_TOKEN || send);
-      dirty_push_valid <= read_cycle && late_valid && push;
-      conflate_valid <= read_cycle && late_valid && conflate;
-      book_read_done <= read_cycle && late_valid && (late_op.kind == OP_READ);
-      stat_inc.valid <= read_cycle && early_valid && dropped;
+      rec_valid <= write_cycle && late_valid && (late_op.kind == OP_TOKEN || send);
+      dirty_push_valid <= write_cycle && late_valid && push;
+      conflate_valid <= write_cycle && late_valid && conflate;
+      book_read_done <= write_cycle && late_valid && (late_op.kind == OP_READ);
+      stat_inc.valid <= write_cycle && early_valid && dropped;
       stat_inc.id <= STAT_ID_W'(CHAN_STAT_BASE + 16 * early_op.update.channel +
                                 STAT_CHAN_REPLAY_STALE);
       stat_message.valid <= message_valid;
@@ -535,12 +544,11 @@ module hfh_book #(
     end
   end
 
+  // These load in every cycle, because they are read only with rec_valid or dirty_push_valid
   always_ff @(posedge clk) begin
-    if (read_cycle && late_valid) begin
-      rec <= rec_next;
-      rec_epoch <= late_op.epoch;
-      dirty_push_instrument <= late_op.instrument;
-    end
+    rec                   <= rec_next;
+    rec_epoch             <= late_op.epoch;
+    dirty_push_instrument <= late_op.instrument;
   end
 
   // The response is read in the cycle of book_read_done. A read writes nothing, so the entry
@@ -554,7 +562,7 @@ module hfh_book #(
 
   // HOST READ
   always_ff @(posedge clk) begin
-    if (read_cycle && early_valid && early_op.kind == OP_READ) begin
+    if (write_cycle && early_valid && early_op.kind == OP_READ) begin
       read_entry    <= merge_entries[early_op.read_venue];
       read_live_bid <= live_bid[early_op.read_venue];
       read_live_ask <= live_ask[early_op.read_venue];
@@ -566,7 +574,7 @@ module hfh_book #(
       read_busy <= 1'b0;
     end else if (take_read) begin
       read_busy <= 1'b1;
-    end else if (read_cycle && late_valid && late_op.kind == OP_READ) begin
+    end else if (write_cycle && late_valid && late_op.kind == OP_READ) begin
       read_busy <= 1'b0;
     end
   end
@@ -582,6 +590,8 @@ module hfh_book #(
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n) write_cycle == !read_cycle)
+  else $error("hfh_book: slot phase copies disagree");
   assert property (@(posedge clk) disable iff (!rst_n) granted_valid |-> read_cycle)
   else $error("hfh_book: grant outside a read cycle");
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

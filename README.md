@@ -46,7 +46,7 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | not met: no drop over 10,000 messages on seed 1 in `top_throughput` and `top_throughput_offsets`; over 100,000 messages, measured before the last units were merged and not repeated on this tree, `top_throughput` had no drop on seeds 1 and 3 and 18 on seed 2, and `top_throughput_offsets` 28 on seed 1 | `make test`, `make -f dv/top/top.mk measure` for 100,000 |
-| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met on seed 1: `top_latency` min 30, median 40, maximum 1,680 over 7,240 messages (first messages of a packet median 42, maximum 1,513), with each session's first packets counted; `top_latency_release` maximum 167 and `top_latency_replay` maximum 55 for live messages outside holes | `make test` (`top_latency`, `top_latency_release`, `top_latency_replay`) |
+| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met on seed 1: `top_latency` min 29, median 37, maximum 2,597 over 7,240 messages (first messages of a packet median 40, maximum 2,519), with each session's first packets counted; `top_latency_release` maximum 138 and `top_latency_replay` maximum 54 for live messages outside holes | `make test` (`top_latency`, `top_latency_release`, `top_latency_replay`) |
 | Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met: 27,508 cycles on seed 1 (27,505, 27,655 and 27,567 cycles on seeds 1 to 3 before this rework) | `make test` (`top_recovery`), `make -f dv/top/top.mk measure` |
 | Area per venue entry | at most 136 bits | met by construction: 133 bits, stored in 117 bits of 39-bit macros per venue and 16 bits per venue in the shared bank (133.6 bits of macro width per entry) | `make synth` (not run on this tree) |
 | Standard cells | under 120,000 outside the macros at full size | not met: the units alone add up to about 495,000 (table below); `make synth` was not run to its end on this tree | `make unit-timing`, `make synth` |
@@ -68,9 +68,9 @@ Cells and worst setup slack of each unit synthesized alone at full size (`make t
 | `hfh_split` | 9,000 | 61,041 | 29,855 | +92 |
 | `hfh_fld` | 10,000 | 25,172 | 21,354 | +322 |
 | `hfh_sym` | 6,000 | 22,260 | 16,114 | +357 |
-| `hfh_book` | 20,000 | 51,874 | 39,259 | +157 |
+| `hfh_book` | 20,000 | 51,874 | 33,322 | +182 |
 | `hfh_sweep` | 2,000 | 5,035 | 1,264 | +889 |
-| `hfh_out` | 4,000 | 10,488 | 3,689 | +846 |
+| `hfh_out` | 4,000 | 10,488 | 3,583 | +774 |
 | `hfh_csr` | 6,000 | 79,881 | 30,636 | +406 |
 | total | 111,000 | about 665,000 | about 495,000 | |
 
@@ -85,7 +85,6 @@ The `hfh_arb` figure was taken just before a one-bit fix in its replay source. T
 - Buffer releases and replay hold up live messages of other channels beyond the 40-cycle target (`top_latency_release`, `top_latency_replay`).
 - `top_ce_reuse_extends_record`: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole.
 - The later-decided packet's wait with lines packetized differently and skewed is printed by `top_skew_packetized` but has no bound in the specification.
-- `hfh_book` reads its bank outputs two cycles after the read, across a write cycle, which relies on a macro holding its output through a write. The project's macro models do so; the stock fakeram model of the flow does not, so a macro that changes its output on a write needs the holding registers back.
 - The `hfh_chan` stash holds eight entries as the specification states; with four it would meet its cell line (3,817 cells).
 - `make synth`, `make pnr`, `make coverage` and `make formal` were not run on this tree. `make synth` now fails when a target is missed, so it will fail on this tree.
 - The deferred source may hold up to six beats in the message pipeline while no live packet is due, and two while one is due. That a live message then waits behind at most one deferred message is argued in the `hfh_arb` unit notes, not proved, and `top_latency_replay` shows it does not hold in every case.
