@@ -433,7 +433,7 @@ A provisional packet that takes effect with ``s > next`` opens the hole ``[next,
 Wait window
 -----------
 
-Each channel has a wait window ``W`` in core cycles (``CHAN_WINDOW.WAIT_WINDOW``). A hole opened by a decision that takes effect in core cycle ``t0`` is declared in cycle ``t0 + W``, unless a fill decision took effect in a cycle before ``t0 + W``. A fill whose decision takes effect in cycle ``t0 + W - 1`` fills silently. A fill decision in cycle ``t0 + W`` or later comes after the declaration and is decided against the new ``next``, usually as a duplicate. A window of 0 declares the hole in the cycle it opens.
+Each channel has a wait window ``W`` in core cycles (``CHAN_WINDOW.WAIT_WINDOW``). A hole opened by a decision that takes effect in core cycle ``t0`` is declared no earlier than cycle ``t0 + W``, unless a fill decision took effect in a cycle before ``t0 + W``. The wait timers are scanned one channel a cycle, so their resolution is ``N`` cycles, where ``N`` is the number of channels (64, or 16 in the reduced build). With the event sink ready and no other declaration ahead, a window of 4 or more is declared by cycle ``t0 + W + N`` and a shorter one in cycle ``t0 + W``. A fill whose decision takes effect in cycle ``t0 + W - 1`` fills silently. A fill decision in cycle ``t0 + W`` or later comes after the declaration and is decided against the new ``next``, usually as a duplicate. A window of 0 declares the hole in the cycle it opens.
 
 The declared range is ``[next, b)``, where ``b`` is the first buffered sequence, or the highest end seen in the session if nothing is buffered. ``next`` becomes ``b`` and moves on over the buffered run, which is then released in order. Whether a hole fills or is declared, if the session has seen sequences beyond the new ``next`` that are not buffered, because of a second break or a packet dropped for lack of pages, a new hole opens in that cycle with a fresh window. ``STAT_CHAN_GAPS`` counts each declared range.
 
@@ -748,7 +748,7 @@ Event format
 
 Bits 23:17 are the ``flags`` field of ``hfh_pkg::event_t``. Flags not listed for a kind are zero.
 
-A session change is reported in two beats. The ``EVENT_SESSION`` beat names the new session and its first sequence, which is the ``s`` of the packet that started it. The ``EVENT_SESSION_END`` beat follows it directly on the stream and names the old session and its end ``h``, the highest end seen in that session when the change took effect. Sequences of the old session from ``h`` on that arrive later are reported by ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` (`Sessions`_). A channel's first session has no old session, so its ``EVENT_SESSION`` has no second beat.
+A session change is reported in two beats. The ``EVENT_SESSION`` beat names the new session and its first sequence, which is the ``s`` of the packet that started it. The ``EVENT_SESSION_END`` beat follows it directly on the stream and names the old session and its end ``h``, the highest end seen in that session when the change took effect. Sequences of the old session from ``h`` on that arrive later are reported by ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` (`Sessions`_). A channel's first session has no old session, so its ``EVENT_SESSION`` has no second beat. A first session that ``hfh_arb`` starts cut-through sends no token, and its ``EVENT_SESSION`` leaves as soon as the start takes hold, with the REUSE outcome and the channel's current epoch.
 
 .. list-table::
    :header-rows: 1

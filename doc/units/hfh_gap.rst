@@ -5,7 +5,7 @@ hfh_gap
 The gap unit runs one wait timer per channel, turns token outcomes into events, keeps the gap records, admits replay at each record's frontier and owns the event stream. It has five parts:
 
 * a copy of the channel configuration it reads, in a register file written from the ``hfh_csr`` broadcast (``hfh_gap_cfg``),
-* the timers, 64 deadlines in flops compared against a free-running count, with the name of each channel's hole in a register file,
+* the timers, with each channel's deadline in a register file that is scanned one channel a cycle, and the name of each channel's hole in a second register file,
 * a token table and an outcome queue, which pair each outcome with the hole event that announced its token,
 * a record engine, one operation at a time over the record RAM, which also pushes every event (``hfh_gap_engine`` chooses the operation and steps through it, ``hfh_gap_step`` gives the RAM access, event and replay answer of each state),
 * the replay port, which holds a packet's header, asks the engine for a decision and forwards or drops the packet.
@@ -22,18 +22,20 @@ A write applies to the next read of its channel. The replay port reads the confi
 Wait timers
 ===========
 
-A hole's window starts in the cycle ``t0`` in which ``hfh_gap`` accepts the ``HOLE_OPEN`` event, or a ``HOLE_ABORT`` that is not declared at once and has a non-empty range. The unit stores ``t0 + W`` (16 bits) for the channel and compares it with a count that runs one cycle ahead, so the channel is found due at the end of cycle ``t0 + W - 1``.
+A hole's window starts in the cycle ``t0`` in which ``hfh_gap`` accepts the ``HOLE_OPEN`` event, or a ``HOLE_ABORT`` that is not declared at once and has a non-empty range. ``W`` arrives from the register file in cycle ``t0 + 1``, and the deadline ``t0 + W`` is written then into a 64-word register file, 17 bits a word. The extra bit makes the compare a subtraction whose sign tells whether the deadline has passed, which is exact because no window exceeds 65,535 cycles.
 
-``W`` arrives from the register file in cycle ``t0 + 1``, and the deadline is written then. Windows of 0, 1 and 2 are known from their flags in cycle ``t0`` and need no deadline. A window of 3 is made due in cycle ``t0 + 1`` without one, and a longer window's deadline is compared a cycle ahead of its expiry, so every window keeps its exact offer cycle. A window of 2 or less that is read in cycle ``t0 + 1`` can only follow a flag that the broadcast had not yet written, and the channel is then made due at once. A hole event of the same channel in cycle ``t0 + 1`` replaces the pending deadline write.
+The scan reads one channel's deadline a cycle, in channel order, and compares it in the next cycle with a count that runs two cycles ahead. A channel that is armed in both cycles and has passed its deadline is registered as a hit and made due in the cycle after. So a channel is found due no earlier than the end of cycle ``t0 + W - 1`` and is offered no earlier than ``t0 + W``. It is offered no later than ``t0 + W + N``, where ``N`` is the number of channels (64, or 16 in the reduced build), when no other offer or event backpressure is ahead of it. A read in the cycle its channel's deadline is written is discarded, and the channel waits for its next visit.
 
-* The declare command for the channel is offered from cycle ``t0 + W``. A window of 0 or 1 offers it in cycle ``t0 + 1`` when no other channel is offered then.
+Windows of 0, 1 and 2 are known from their flags in cycle ``t0`` and need no deadline. A window of 3 is made due in cycle ``t0 + 1`` without one. These short windows keep their exact offer cycle. A window of 2 or less that is read in cycle ``t0 + 1`` can only follow a flag that the broadcast had not yet written, and the channel is then made due at once. A hole event of the same channel in cycle ``t0 + 1`` replaces the pending deadline write.
+
+* The declare command for the channel is offered from cycle ``t0 + W``, within the scan bound above. A window of 0 or 1 offers it in cycle ``t0 + 1`` when no other channel is offered then, and windows of 2 and 3 in cycle ``t0 + W``.
 * The timer keeps the name of the hole it runs for (``hole_id``, the cycle the hole opened in ``hfh_arb``) and sends it with the command. ``hfh_arb`` declares only the hole a command names, so a command taken after the hole filled declares nothing, even if a new hole opened behind the fill.
-* A ``HOLE_FILLED``, ``HOLE_DECLARED`` or token-carrying ``HOLE_SESSION`` of the channel accepted in a cycle before ``t0 + W`` stops the timer, and no command is offered. Accepted in cycle ``t0 + W`` or later, it withdraws the offer if ``hfh_arb`` has not taken it yet. A new ``HOLE_OPEN`` of the channel also withdraws a pending offer and restarts the window.
+* A ``HOLE_FILLED``, ``HOLE_DECLARED`` or token-carrying ``HOLE_SESSION`` of the channel accepted before the offer stops the timer, and no command is offered. Accepted once the offer is up, it withdraws the offer if ``hfh_arb`` has not taken it yet. A new ``HOLE_OPEN`` of the channel also withdraws a pending offer and restarts the window.
 * Hole events without a token (``HOLE_OPEN``, ``HOLE_FILLED``, ``HOLE_NONE``) are accepted in the cycle they are offered, so ``t0`` is the cycle in which ``hfh_arb`` presents the event whenever no token event is waiting ahead of it.
 * One command is offered at a time. When several channels are due, they are offered in channel order starting after the last channel offered, so a channel can be offered later than ``t0 + W`` but never earlier. The search for the next offer leaves out the hole event of the same cycle to keep the path short, and a pick of that event's channel waits a cycle.
 * An offer also waits for a free token slot and seven free event slots, so with the event sink held off a declaration waits instead of owing events it has no room for.
 
-``hfh_arb`` decides fills against its own ``t0`` and ``W``, so a command that reaches it late still gives the exact outcome of the wait-window rule.
+``hfh_arb`` decides fills against its own ``t0`` and ``W``, so a command that reaches it late still gives the exact outcome of the wait-window rule. The scan only delays the declaration of a hole that nothing filled, by at most ``N`` cycles.
 
 Tokens and outcomes
 ===================
@@ -55,6 +57,8 @@ A REUSE range that starts at the ``hi`` of an open record of the same session an
 
 ``HOLE_ABORT`` declared at once and ``HOLE_SESSION`` without a token carry a range of a session that is no longer current. Each is reported at once, in the cycle it is accepted, as ``EVENT_ABANDONED`` with cause ``OLD_SESSION``.
 
+A ``HOLE_SESSION`` without a token and with ``lo == hi`` announces a first session that ``hfh_arb`` started cut-through. It is reported at once as ``EVENT_SESSION`` with ``new_session``, ``lo == hi`` at the session's first sequence, the channel's current epoch and the REUSE outcome, because the epoch does not move. It has no second beat and touches no record or timer.
+
 The event flags follow the event format of the specification. ``EVENT_SESSION`` carries the new session with ``lo == hi`` at its first sequence, and ``EVENT_SESSION_END`` carries the old session with ``lo == hi`` at its end. Both come from the ``HOLE_SESSION`` event, which carries the new session's first sequence and whether the channel had a session before. The ``epoch`` of an event about a token, and the epoch a new record takes, is the book's ``E[c]`` (the ``chan_epoch`` input) in the cycle the outcome is taken. It is kept with the outcome in the outcome queue, because a later outcome of the same channel can be taken, and move ``chan_epoch`` on, before this one is processed.
 
 A ``DECLARED`` or ``LATE_ABORT`` event leaves 6 cycles after its outcome is taken when the channel has no open record and the engine is idle. Each open record adds 2 cycles.
@@ -62,7 +66,7 @@ A ``DECLARED`` or ``LATE_ABORT`` event leaves 6 cycles after its outcome is take
 Gap records
 ===========
 
-Each channel has four record slots. A record holds ``lo``, ``hi``, the replay frontier, the session and the core cycle of its opening in one 288-bit word of the record RAM, 256 words deep (64 in the reduced build), which maps to one ``fakeram7_256x256`` and one ``fakeram7_256x32``. Its open, finished and epoch bits are flops, so the choice of the next operation and the replay candidates need no RAM read. Every engine state works on one record, so the flags have one write and one read index.
+Each channel has four record slots. A record holds ``lo``, ``hi``, the replay frontier, the session, the epoch ``E[c]`` it was opened in and the core cycle of its opening in one 289-bit word of the record RAM, 256 words deep (64 in the reduced build). Its open and finished bits are flops, so the choice of the next operation and the replay candidates need no RAM read. Every engine state works on one record, so the flags have one write and one read index. The epoch is read with the record, because every state that reports it has the record in the RAM's read data.
 
 The RAM keeps its read data until its next read, and the engine uses it in place of a copy. A record that a REUSE range extends is read again in the announcement step before its write, because the closure loop may have read other records since.
 
@@ -80,7 +84,7 @@ Replay admission
 
 The port takes a packet's first beat only after initialization and only when the channel in ``tdest`` has no token waiting and no admitted packet in flight. A packet is in flight from its admission until ``hfh_arb`` reports it whole (``replay_done_valid``) or cut short (``HOLE_REPLAY``). A channel beyond the build drops the packet (``STAT_REPLAY_NO_CHAN``) at once. Otherwise the port reads the channel's configuration, which takes two cycles without a stall, and takes no beat meanwhile. A channel with ``enable`` clear drops the packet (``STAT_REPLAY_NO_CHAN``), and one with ``REPLAY_ON`` clear drops it (``STAT_CHAN_REPLAY_DROP``). Otherwise the first beats go into an 8-beat hold buffer until the ``seq``, ``count`` and ``session`` fields of the channel's template are in. The three fields are read one a cycle, with widths above 8 taken as 8 and a missing session read as zero, and ``e = s + count`` follows.
 
-The engine then reads each candidate record (open, not finished, with the book's current epoch), one every four cycles, and admits the packet to the first one in slot order whose session matches and whose frontier ``f`` satisfies ``s <= f < e``. The admitted part is ``[f, min(e, hi))``, and the frontier moves to its end. The packet is forwarded unchanged, each beat as a ``pay_beat_t``, with ``replay_desc`` valid with its first beat. The descriptor gives the channel, the record epoch, ``first_seq = f``, ``skip = f - s``, ``count = min(e, hi) - f``, the channel's ``template_id``, ``venue``, ``key_kind`` and ``every_change``, and the ``ptp_time`` of the cycle its first beat was taken. ``hfh_split`` drops the ``skip`` messages ahead of the admitted part and the messages after it by count. A packet that matches no record, or whose header does not fit in its payload or in the first 64 bytes, is dropped (``STAT_CHAN_REPLAY_DROP``). A dropped packet is consumed at one beat a cycle.
+The engine then reads each candidate record (open and not finished), one every four cycles, and admits the packet to the first one in slot order whose epoch is the book's current ``E[c]``, whose session matches and whose frontier ``f`` satisfies ``s <= f < e``. A record of an older epoch is open only between the book's flip and the outcome that closes it, and the channel's token holds its replay at the port in that time. The admitted part is ``[f, min(e, hi))``, and the frontier moves to its end. The packet is forwarded unchanged, each beat as a ``pay_beat_t``, with ``replay_desc`` valid with its first beat. The descriptor gives the channel, the record epoch, ``first_seq = f``, ``skip = f - s``, ``count = min(e, hi) - f``, the channel's ``template_id``, ``venue``, ``key_kind`` and ``every_change``, and the ``ptp_time`` of the cycle its first beat was taken. ``hfh_split`` drops the ``skip`` messages ahead of the admitted part and the messages after it by count. A packet that matches no record, or whose header does not fit in its payload or in the first 64 bytes, is dropped (``STAT_CHAN_REPLAY_DROP``). A dropped packet is consumed at one beat a cycle.
 
 With one candidate record and no stall, the first beat leaves 11 cycles after the last header beat is taken. Each further candidate adds four cycles.
 
@@ -104,8 +108,10 @@ Storage
      - Size
    * - Configuration copy
      - 64 × 58 bits in a register file, 64 × 3 flag bits
-   * - Timers (deadline, armed, hit, due)
-     - 64 × 19 bits
+   * - Timer deadlines
+     - 64 × 17 bits in a register file
+   * - Timer flags (armed, due)
+     - 64 × 2 bits
    * - Hole names
      - 64 × 24 bits in a register file
    * - Replay in flight (busy, record open, record slot)
@@ -114,10 +120,10 @@ Storage
      - 8 × 332 bits in a register file, 8 × 10 bits of search fields
    * - Outcome queue
      - 4 × 10 bits
-   * - Record flags (open, finished, epoch)
-     - 256 × 3 bits
+   * - Record flags (open, finished)
+     - 256 × 2 bits
    * - Record RAM
-     - 256 × 288 bits in two macros
+     - 256 × 289 bits in two macros
    * - Event FIFO
      - 16 × 274 bits
    * - Replay hold buffer
@@ -202,11 +208,11 @@ Verification
 
 Directed cases:
 
-* a fill accepted in cycle ``t0 + W - 1`` stays silent, a window of 20 is offered in cycle ``t0 + W``, a fill accepted in cycle ``t0 + W`` meets the offer and withdraws it, windows of 0 and 1, and ten channels due together are each offered once,
+* a fill accepted in cycle ``t0 + W - 1`` stays silent, a window of 20 is offered between ``t0 + W`` and ``t0 + W + N``, a fill accepted while the offer is up withdraws it, windows of 0 and 1, and ten channels due together are each offered once,
 * FLIP, REUSE and MERGE outcomes, a REUSE that extends a record and its replay, replay off, a fifth record on a channel with four, late aborts reopened and declared at once, old-session ranges, and a session token closing a record under REUSE,
 * replay packets cut short inside a record, at its last packet and before any message, each moving the frontier back and asking for the rest, and a second packet of a channel held at the port while the first is in flight,
 * replay recovered in pieces with strays, copies, wrong sessions and overlaps dropped, a little-endian template without a session, a packet held at the port while its channel's token is out, and drops for a disabled channel, replay off and a header past 64 bytes,
-* windows of 2 to 5 each offered in cycle ``t0 + W``, which covers the flag, the direct due path and the deadline compare,
+* windows of 2 and 3 offered in cycle ``t0 + W`` and windows of 4 and 5 within the scan bound, which covers the flag, the direct due path and the deadline scan,
 * two records abandoned by timeout, checked against their opening and the walk bound,
 * the event sink held off for 3,000 cycles across outcomes on 20 channels.
 
@@ -265,7 +271,7 @@ Open points
 For the specification
 =====================
 
-* The wait-window rule in this unit's terms: ``t0`` is the cycle ``hfh_gap`` accepts the event, offers start in ``t0 + W`` (``t0 + 1`` for a window of 0), one offer at a time in rotating channel order, an offer is withdrawn by a later hole event of its channel, and offers wait for a token slot and seven event slots.
+* The wait-window rule in this unit's terms: ``t0`` is the cycle ``hfh_gap`` accepts the event, offers start in ``t0 + W`` (``t0 + 1`` for a window of 0) and, for windows of 4 or more, within ``N`` cycles of it, one offer at a time in rotating channel order, an offer is withdrawn by a later hole event of its channel, and offers wait for a token slot and seven event slots.
 * ``EVENT_RECOVERED`` is sent once the last admitted packet has been forwarded. This is correct only with the token rule of the protocol models (a token waits until none of its channel's admitted replay is ahead of the book).
 * At most 8 tokens may wait for their outcomes and 4 outcomes for their tokens. With more outstanding in an adverse order, hole events and outcomes stall each other.
 * Replay is admitted to the first matching record in slot order, and a REUSE range that continues a record extends it, with ``EVENT_REQUEST`` for the added range only.

@@ -1,4 +1,5 @@
 rtl/hfh_gap/hfh_gap_pkg.sv
+rtl/hfh_gap/hfh_gap_first.sv
 rtl/hfh_gap/hfh_gap_cfg.sv
 rtl/hfh_gap/hfh_gap_timer.sv
 rtl/hfh_gap/hfh_gap_tokens.sv

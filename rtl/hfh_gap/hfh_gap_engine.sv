@@ -11,13 +11,13 @@ module hfh_gap_engine #(
     input hfh_pkg::time_t                             now_time,
 
     // Configuration copy
-    input  logic                  [                       CFG.channels-1:0] timeout_on,
-    output logic                                                            cfg_read,
+    input  logic                  [                     CFG.channels-1:0] timeout_on,
+    output logic                                                          cfg_read,
     output logic                  [hfh_pkg::clog2_min1(CFG.channels)-1:0] cfg_channel,
-    input  logic                                                            cfg_grant,
+    input  logic                                                          cfg_grant,
     // Only the replay switch and the timeout are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hfh_gap_pkg::gap_cfg_t                                           cfg_data,
+    input  hfh_gap_pkg::gap_cfg_t                                         cfg_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Hole events that carry a token or an immediate range; the timer takes the hole's name
@@ -77,15 +77,13 @@ module hfh_gap_engine #(
   // RECORD STATE
   logic [RECORDS-1:0] rec_open;
   logic [RECORDS-1:0] rec_done;  // frontier reached hi
-  logic [RECORDS-1:0] rec_epoch;
   record_idx_t current_idx;  // record the current state reads
-  logic current_epoch;
+  logic current_epoch;  // epoch of the record in the read data
   record_idx_t flag_idx;  // one flag write a cycle
   logic open_write;
   logic open_value;
   logic done_write;
   logic done_value;
-  logic epoch_write;
   logic [RECORD_SLOT_W-1:0] replay_slot[CHANNELS];  // record of the packet in flight
   logic [CHANNELS-1:0] replay_keep;  // that record is still open
   logic [CHANNELS-1:0] busy_flags;
@@ -150,6 +148,7 @@ module hfh_gap_engine #(
 
   // DECISIONS IN IDLE
   logic hole_token;
+  logic hole_first;  // a first session announced without a token
   logic hole_note;
   logic hole_rewind;
   logic rewind_start;
@@ -162,6 +161,7 @@ module hfh_gap_engine #(
   logic start_recovered;
   logic start_scan;
   logic scan_step;
+  logic [RECORDS-1:0] done_ready;  // finished, open and with no packet in flight
   record_idx_t done_idx;
   logic done_any;
   logic release_slot;
@@ -182,11 +182,13 @@ module hfh_gap_engine #(
 
 
   // HOLE EVENT INTAKE
-  // A token takes a table slot. An old-session range is sent at once and needs a free event slot.
+  // A token takes a table slot. An old-session range and a first session started without a
+  // token are sent at once, and each needs a free event slot.
   assign hole_token = hole.token_sent &&
       (hole.kind == HOLE_DECLARED || hole.kind == HOLE_ABORT || hole.kind == HOLE_SESSION);
-  assign hole_note = !hole.token_sent && (hole.lo != hole.hi) &&
-      (hole.kind == HOLE_SESSION || (hole.kind == HOLE_ABORT && hole.declared_now));
+  assign hole_first = !hole.token_sent && (hole.kind == HOLE_SESSION) && (hole.lo == hole.hi);
+  assign hole_note = hole_first || (!hole.token_sent && (hole.lo != hole.hi) &&
+      (hole.kind == HOLE_SESSION || (hole.kind == HOLE_ABORT && hole.declared_now)));
 
   assign room = EVENT_COUNT_W'(EVENT_DEPTH) - event_count - reserved;
   assign note_push = hole_valid && hole_note && (state == STATE_IDLE) && (room != '0);
@@ -223,16 +225,16 @@ module hfh_gap_engine #(
   hfh_gap_tokens #(
       .outcome_t(outcome_t)
   ) u_tokens (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .alloc        (alloc),
-      .token_in     (token_in),
-      .token_free   (token_free),
-      .engine_idle  (state == STATE_IDLE),
-      .outcome_valid(outcome_valid),
-      .outcome_ready(outcome_ready),
-      .outcome      (outcome),
-      .outcome_epoch(chan_epoch[outcome.channel]),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .alloc         (alloc),
+      .token_in      (token_in),
+      .token_free    (token_free),
+      .engine_idle   (state == STATE_IDLE),
+      .outcome_valid (outcome_valid),
+      .outcome_ready (outcome_ready),
+      .outcome       (outcome),
+      .outcome_epoch (chan_epoch[outcome.channel]),
       .staged_valid  (pair_valid),
       .staged_slot   (pair_slot),
       .staged_token  (pair_token),
@@ -240,27 +242,28 @@ module hfh_gap_engine #(
       .staged_outcome(pair_outcome),
       .staged_epoch  (pair_epoch),
       .staged_take   (start_outcome),
-      .release_slot (release_slot),
-      .release_index(op_slot),
-      .token_pending(token_pending)
+      .release_slot  (release_slot),
+      .release_index (op_slot),
+      .token_pending (token_pending)
   );
 
   // CHOICE OF THE NEXT OPERATION
   // Outcomes first, then replay decisions, then recovered records, then one timeout check.
   // Closures need one free event slot and wait while a hole event would need it.
   always_comb begin
-    logic found;
-    found    = 1'b0;
-    done_idx = '0;
     for (int index = 0; index < RECORDS; index++) begin
-      if (!found && rec_done[index] && rec_open[index] &&
-          !busy_flags[index/RECORDS_PER_CHANNEL]) begin
-        found    = 1'b1;
-        done_idx = record_idx_t'(index);
-      end
+      done_ready[index] = rec_done[index] && rec_open[index] &&
+          !busy_flags[index/RECORDS_PER_CHANNEL];
     end
-    done_any = found;
   end
+
+  hfh_gap_first #(
+      .WIDTH(RECORDS)
+  ) u_done_first (
+      .bits (done_ready),
+      .any  (done_any),
+      .index(done_idx)
+  );
 
   always_comb begin
     logic idle;
@@ -331,6 +334,7 @@ module hfh_gap_engine #(
       .match_session(match_session),
       .match_stop_below_hi(match_stop_below_hi),
       .note_push(note_push),
+      .note_first(hole_first),
       .now_cycle(now_cycle),
       .now_time(now_time),
       .op_cause(op_cause),
@@ -383,15 +387,14 @@ module hfh_gap_engine #(
     endcase
   end
 
-  assign current_epoch = rec_epoch[current_idx];
+  assign current_epoch = ram_rdata.epoch;
 
   always_comb begin
-    flag_idx    = current_idx;
-    open_write  = 1'b0;
-    open_value  = 1'b0;
-    done_write  = 1'b0;
-    done_value  = 1'b0;
-    epoch_write = 1'b0;
+    flag_idx   = current_idx;
+    open_write = 1'b0;
+    open_value = 1'b0;
+    done_write = 1'b0;
+    done_value = 1'b0;
     unique case (state)
       STATE_CLOSE_SEND: begin
         open_write = op_close;
@@ -399,12 +402,11 @@ module hfh_gap_engine #(
       end
       STATE_ANNOUNCE: begin
         // The record the announcement writes, formed from registers rather than the RAM address
-        flag_idx    = record_index(op_token.channel,
-                                   op_extend ? extend_slot : lowest(op_close ? '1 : ~op_open));
-        open_write  = (op_step == 2'd3) && ram_write && !op_extend;
-        open_value  = 1'b1;
-        done_write  = (op_step == 2'd3) && ram_write;
-        epoch_write = (op_step == 2'd3) && ram_write && !op_extend;
+        flag_idx = record_index(op_token.channel,
+                                op_extend ? extend_slot : lowest(op_close ? '1 : ~op_open));
+        open_write = (op_step == 2'd3) && ram_write && !op_extend;
+        open_value = 1'b1;
+        done_write = (op_step == 2'd3) && ram_write;
       end
       STATE_MATCH_DECIDE: begin
         done_write = rsp_valid && !match_stop_below_hi;
@@ -428,18 +430,14 @@ module hfh_gap_engine #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_open  <= '0;
-      rec_done  <= '0;
-      rec_epoch <= '0;
+      rec_open <= '0;
+      rec_done <= '0;
     end else begin
       if (open_write) begin
         rec_open[flag_idx] <= open_value;
       end
       if (done_write) begin
         rec_done[flag_idx] <= done_value;
-      end
-      if (epoch_write) begin
-        rec_epoch[flag_idx] <= op_epoch;
       end
     end
   end
@@ -544,13 +542,7 @@ module hfh_gap_engine #(
                 CAUSE_NEW_EPOCH);
             state <= STATE_CLOSE_READ;
           end else if (start_replay) begin
-            op_mask <= channel_slots(
-                rec_open, req.channel
-            ) & ~channel_slots(
-                rec_done, req.channel
-            ) & (channel_slots(
-                rec_epoch, req.channel
-            ) ^ ~{RECORDS_PER_CHANNEL{chan_epoch[req.channel]}});
+            op_mask <= channel_slots(rec_open, req.channel) & ~channel_slots(rec_done, req.channel);
             state <= STATE_MATCH_READ;
           end else if (start_recovered) begin
             end_idx       <= done_idx;
@@ -662,11 +654,12 @@ module hfh_gap_engine #(
       elapsed <= now_cycle - ram_rdata.opened;
     end
     if (state == STATE_MATCH_COMPARE) begin
-      match_ge_first      <= !(op_rec.frontier < op_req.first);
-      match_lt_stop       <= op_rec.frontier < op_req.stop;
-      match_lt_hi         <= op_rec.frontier < op_rec.hi;
+      match_ge_first <= !(op_rec.frontier < op_req.first);
+      match_lt_stop <= op_rec.frontier < op_req.stop;
+      match_lt_hi <= op_rec.frontier < op_rec.hi;
       match_stop_below_hi <= op_req.stop < op_rec.hi;
-      match_session       <= (op_rec.session == op_req.session);
+      match_session       <= (op_rec.session == op_req.session) &&
+          (op_rec.epoch == chan_epoch[op_req.channel]);
     end
   end
 

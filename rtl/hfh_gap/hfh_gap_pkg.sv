@@ -33,18 +33,18 @@ package hfh_gap_pkg;
   // States of the record engine
   typedef enum logic [3:0] {
     STATE_IDLE,
-    STATE_CLOSE_READ,   // outcome: next open record, to close or to extend
+    STATE_CLOSE_READ,     // outcome: next open record, to close or to extend
     STATE_CLOSE_SEND,
-    STATE_ANNOUNCE,     // outcome: events after the closures
+    STATE_ANNOUNCE,       // outcome: events after the closures
     STATE_DONE,
-    STATE_MATCH_READ,   // replay: next candidate record
+    STATE_MATCH_READ,     // replay: next candidate record
     STATE_MATCH_LATCH,
     STATE_MATCH_COMPARE,
     STATE_MATCH_DECIDE,
-    STATE_END_READ,     // recovered or timed-out record
-    STATE_END_CONFIG,   // timeout of the record's channel
+    STATE_END_READ,       // recovered or timed-out record
+    STATE_END_CONFIG,     // timeout of the record's channel
     STATE_END_CHECK,
-    STATE_REWIND        // replay packet cut short: frontier back to k
+    STATE_REWIND          // replay packet cut short: frontier back to k
   } engine_state_e;
 
   // Fields of a channel's configuration that the gap unit reads, one register-file word
@@ -65,6 +65,7 @@ package hfh_gap_pkg;
     seq_t                hi;
     seq_t                frontier;
     session_t            session;
+    logic                epoch;     // E[c] at opening
     logic [OPENED_W-1:0] opened;    // core cycle of opening
   } gap_record_t;
 

@@ -27,6 +27,7 @@ module hfh_gap_step #(
     input logic match_session,
     input logic match_stop_below_hi,
     input logic note_push,
+    input logic note_first,  // the note announces a first session
     input logic [hfh_gap_pkg::OPENED_W-1:0] now_cycle,
     input hfh_pkg::time_t now_time,
     input hfh_gap_pkg::cause_e op_cause,
@@ -46,7 +47,7 @@ module hfh_gap_step #(
     input logic [1:0] op_step,
     input hfh_gap_pkg::token_t op_token,
     input hfh_gap_pkg::gap_record_t ram_rdata,
-    input logic current_epoch,  // epoch flag of the record this state reads
+    input logic current_epoch,  // epoch of the record this state reads
     input hfh_gap_pkg::slot_mask_t op_open,
     input logic [hfh_gap_pkg::RECORD_SLOT_W-1:0] current_slot,  // record of the packet in flight
     input logic [RECORD_IDX_W-1:0] rewind_idx,
@@ -128,13 +129,20 @@ module hfh_gap_step #(
         if (note_push) begin
           push = 1'b1;
           push_reserved = 1'b0;
-          event_kind = EVENT_ABANDONED;
           event_channel = hole.channel;
           event_lo = hole.lo;
           event_hi = hole.hi;
-          event_session = hole.session;
           event_epoch = chan_epoch[hole.channel];
-          event_cause = CAUSE_OLD_SESSION;
+          // A first session moves no epoch, so it is announced with the REUSE outcome
+          if (note_first) begin
+            event_kind    = EVENT_SESSION;
+            event_session = hole.new_session;
+            event_result  = OUTCOME_REUSE;
+          end else begin
+            event_kind    = EVENT_ABANDONED;
+            event_session = hole.session;
+            event_cause   = CAUSE_OLD_SESSION;
+          end
         end else if (rewind_start && rewind_open) begin
           ram_enable = 1'b1;
           ram_addr   = record_index(hole.channel, current_slot);
@@ -242,6 +250,7 @@ module hfh_gap_step #(
                     hi: op_token.hi,
                     frontier: op_token.lo,
                     session: op_token.session,
+                    epoch: op_epoch,
                     opened: now_cycle
                 };
                 event_kind = EVENT_REQUEST;

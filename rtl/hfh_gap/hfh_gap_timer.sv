@@ -1,4 +1,4 @@
-// Per-channel wait timers against a free-running cycle count, and the declare command.
+// Per-channel wait timers, scanned from a register file, and the declare command.
 module hfh_gap_timer #(
     parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
     parameter type declare_cmd_t = hfh_pkg::declare_cmd_t
@@ -25,37 +25,47 @@ module hfh_gap_timer #(
   localparam int unsigned CHANNELS = CFG.channels;
   localparam int unsigned CHAN_IDX_W = clog2_min1(CHANNELS);
 
-  typedef logic [15:0] tick_t;
+  typedef logic [16:0] tick_t;  // one bit wider than a window, for the sign of the compare
 
-  tick_t                  tick_next;  // current cycle plus one
-  tick_t                  tick_after;  // current cycle plus two
-  logic  [  CHANNELS-1:0] armed_next;
-  logic  [  CHANNELS-1:0] hit_next;
-  tick_t                  deadline                                      [CHANNELS];
-  hole_id_t               stored_hole;  // read for the offered channel
-  logic                   offer_fresh;  // offered in its arm cycle, before its name is stored
-  hole_id_t               fresh_hole;
-  logic  [  CHANNELS-1:0] armed;
-  logic  [  CHANNELS-1:0] due;
-  logic  [  CHANNELS-1:0] hit;
-  logic  [  CHANNELS-1:0] timed;  // due from earlier cycles or by its deadline
-  logic  [  CHANNELS-1:0] ready_now;  // timed, with this cycle's hole event applied
-  logic  [CHAN_IDX_W-1:0] hole_channel;
-  logic                   late;  // deadline of last cycle's arm is set this cycle
-  logic  [CHAN_IDX_W-1:0] late_channel;
-  tick_t                  late_base;  // cycle of that arm
-  logic                   late_kept;  // no hole event of the channel in this cycle
-  logic                   late_soon;  // window of 3 or less
-  logic  [  CHANNELS-1:0] after_last;  // channels after the last one offered
-  logic  [  CHANNELS-1:0] timed_after;
-  logic  [CHAN_IDX_W-1:0] pick;
-  logic                   any_ready;
-  logic                   taken;
-  logic                   load;
-  logic                   pick_blocked;  // this cycle's hole event changes the picked channel
-  logic                   short_now;  // a window of 0 or 1 starts
-  logic  [CHAN_IDX_W-1:0] offer_pick;
-  logic  [CHAN_IDX_W-1:0] offer_channel;
+  tick_t                     tick;  // current cycle
+  tick_t                     tick_ahead;  // current cycle plus two
+  logic     [  CHANNELS-1:0] armed_next;
+  hole_id_t                  stored_hole;  // read for the offered channel
+  logic                      offer_fresh;  // offered in its arm cycle, before its name is stored
+  hole_id_t                  fresh_hole;
+  logic     [  CHANNELS-1:0] armed;
+  logic     [  CHANNELS-1:0] due;
+  logic     [  CHANNELS-1:0] timed;  // due from earlier cycles or hit by the scan
+  logic     [  CHANNELS-1:0] ready_now;  // timed, with this cycle's hole event applied
+  logic     [CHAN_IDX_W-1:0] hole_channel;
+  logic                      late;  // deadline of last cycle's arm is written this cycle
+  logic     [CHAN_IDX_W-1:0] late_channel;
+  tick_t                     late_base;  // cycle of that arm
+  logic                      late_kept;  // no hole event of the channel in this cycle
+  logic                      late_soon;  // window of 3 or less
+  logic                      deadline_write;
+  logic     [CHAN_IDX_W-1:0] scan_channel;  // deadline read this cycle
+  logic     [CHAN_IDX_W-1:0] scan_seen;  // deadline returned this cycle
+  logic                      scan_fresh;  // not written in the cycle of its read
+  tick_t                     scan_deadline;
+  // Only the sign of the difference is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  tick_t                     scan_left;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      hit_set;
+  logic                      hit_valid;
+  logic     [CHAN_IDX_W-1:0] hit_channel;
+  logic                      hit;  // the scan found an armed channel past its deadline
+  logic     [  CHANNELS-1:0] after_last;  // channels after the last one offered
+  logic     [  CHANNELS-1:0] timed_after;
+  logic     [CHAN_IDX_W-1:0] pick;
+  logic                      any_ready;
+  logic                      taken;
+  logic                      load;
+  logic                      pick_blocked;  // this cycle's hole event changes the picked channel
+  logic                      short_now;  // a window of 0 or 1 starts
+  logic     [CHAN_IDX_W-1:0] offer_pick;
+  logic     [CHAN_IDX_W-1:0] offer_channel;
 
   assign hole_channel = hole_channel_id;
 
@@ -66,6 +76,7 @@ module hfh_gap_timer #(
   // made due at once too.
   assign late_kept = late && !((hole_arms || hole_stops) && hole_channel == late_channel);
   assign late_soon = (window_late <= 16'd3);
+  assign deadline_write = late_kept && !late_soon;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -78,33 +89,75 @@ module hfh_gap_timer #(
   always_ff @(posedge clk) begin
     if (hole_arms) begin
       late_channel <= hole_channel;
-      late_base    <= tick_next - 1'b1;
+      late_base    <= tick;
+    end
+  end
+
+  // DEADLINE SCAN
+  // Deadlines sit in a register file that is read for one channel a cycle in turn. A channel armed
+  // in cycle t0 is hit no earlier than cycle t0 + W - 1, so its command is offered from t0 + W,
+  // and at the latest one full scan later. A read in the cycle its channel is written returns
+  // either word, so its result is dropped and the channel waits for the next visit.
+  hfh_ram_rf #(
+      .DEPTH(CHANNELS),
+      .WIDTH($bits(tick_t))
+  ) u_deadlines (
+      .write_clk (clk),
+      .write     (deadline_write),
+      .write_addr(late_channel),
+      .wdata     (late_base + tick_t'(window_late)),
+      .read_clk  (clk),
+      .read      (1'b1),
+      .read_addr (scan_channel),
+      .rdata     (scan_deadline)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_channel <= '0;
+      scan_seen    <= '0;
+      scan_fresh   <= 1'b0;
+    end else begin
+      scan_channel <= (32'(scan_channel) == CHANNELS - 1) ? '0 : scan_channel + 1'b1;
+      scan_seen    <= scan_channel;
+      scan_fresh   <= !(deadline_write && late_channel == scan_channel);
+    end
+  end
+
+  // The compare is registered before it reaches the offer search. A channel armed in the compare
+  // cycle was clear in it, and one stopped by then is clear when the hit is used.
+  assign scan_left = tick_ahead - scan_deadline;
+  assign hit_set   = scan_fresh && armed[scan_seen] && !scan_left[$bits(tick_t)-1];
+  assign hit       = hit_valid && armed[hit_channel];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_valid   <= 1'b0;
+      hit_channel <= '0;
+    end else begin
+      hit_valid   <= hit_set;
+      hit_channel <= scan_seen;
     end
   end
 
   // EXPIRY
-  // A channel armed in cycle t0 hits in cycle t0 + W - 1, so its command is offered from t0 + W.
-  // The deadline compare is made a cycle ahead against the next value of armed. A deadline
-  // written in the late cycle cannot hit in the cycle after, because its window is 4 or more.
   always_comb begin
-    armed_next = armed & ~hit;
+    armed_next = armed;
+    if (hit) begin
+      armed_next[hit_channel] = 1'b0;
+    end
     if (late_kept) begin
       armed_next[late_channel] = !late_soon;
     end
     if (hole_arms || hole_stops) begin
       armed_next[hole_channel] = 1'b0;
     end
-    for (int channel = 0; channel < CHANNELS; channel++) begin
-      hit_next[channel] = armed_next[channel] && (deadline[channel] == tick_after);
-    end
-    if (late_kept) begin
-      hit_next[late_channel] = 1'b0;
-    end
   end
 
   always_comb begin
-    for (int channel = 0; channel < CHANNELS; channel++) begin
-      timed[channel] = due[channel] || hit[channel];
+    timed = due;
+    if (hit) begin
+      timed[hit_channel] = 1'b1;
     end
     ready_now = timed;
     if (late_kept && late_soon) begin
@@ -130,8 +183,8 @@ module hfh_gap_timer #(
   endfunction
 
   assign timed_after = timed & after_last;
-  assign any_ready   = (timed != '0);
-  assign pick        = (timed_after != '0) ? first_set(timed_after) : first_set(timed);
+  assign any_ready = (timed != '0);
+  assign pick = (timed_after != '0) ? first_set(timed_after) : first_set(timed);
 
   assign taken = declare_cmd_valid && declare_cmd_ready;
   assign pick_blocked = (hole_arms || hole_stops) && (pick == hole_channel);
@@ -142,27 +195,18 @@ module hfh_gap_timer #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tick_next  <= 16'd1;
-      tick_after <= 16'd2;
+      tick       <= '0;
+      tick_ahead <= tick_t'(2);
       armed      <= '0;
-      hit        <= '0;
       due        <= '0;
     end else begin
-      tick_next  <= tick_next + 1'b1;
-      tick_after <= tick_after + 1'b1;
+      tick       <= tick + 1'b1;
+      tick_ahead <= tick_ahead + 1'b1;
       due        <= ready_now;
       armed      <= armed_next;
-      hit        <= hit_next;
       if (load) begin
         due[offer_pick] <= 1'b0;
       end
-    end
-  end
-
-  // Deadlines and hole names are reloaded on every arm, so they need no reset
-  always_ff @(posedge clk) begin
-    if (late_kept) begin
-      deadline[late_channel] <= late_base + window_late;
     end
   end
 

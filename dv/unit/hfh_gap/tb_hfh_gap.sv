@@ -10,6 +10,7 @@ module tb_hfh_gap;
   localparam int TEMPLATES = CFG.templates;
   localparam int RECORDS = 4;
   localparam int TIMEOUT_BOUND = 4 * RECORDS * CHANNELS + 200;
+  localparam int SCAN_CYCLES = CHANNELS;  // timer resolution: latest offer after t0 + W
   localparam longint unsigned WATCHDOG = 1_500_000;
 
   // CLOCK AND RESET
@@ -632,6 +633,20 @@ module tb_hfh_gap;
                                0
                                ));
         end
+        if (!hole_evt.token_sent && hole_evt.lo == hole_evt.hi && hole_evt.kind == HOLE_SESSION) begin
+          model.expect_ordered(model.make_event(
+                               EVENT_SESSION,
+                               hole_evt.channel,
+                               hole_evt.lo,
+                               hole_evt.lo,
+                               hole_evt.new_session,
+                               chan_epoch[hole_evt.channel],
+                               0,
+                               OUTCOME_REUSE,
+                               0,
+                               0
+                               ));
+        end
       end
       if (!hole_evt_valid || hole_evt_ready) begin
         hole_evt_valid <= (hole_q.size() != 0);
@@ -971,25 +986,29 @@ module tb_hfh_gap;
     send_hole(new_hole(HOLE_OPEN, 1, 200, 210, channel_session(1)));
     t0 = armed_at[1];
     while (declares[1] == 0) @(posedge clk);
-    if (declare_seen[1] != t0 + 20) begin
+    if (declare_seen[1] < t0 + 20 || declare_seen[1] > t0 + 20 + SCAN_CYCLES) begin
       $display("ERROR: window of 20 opened at %0d offered at %0d", t0, declare_seen[1]);
       errors++;
     end
     hole = new_hole(HOLE_NONE, 1, 210, 210, channel_session(1));
     send_hole(hole);
 
-    // A fill in cycle t0 + W meets the offer
+    // A fill that meets the offer withdraws it
     declare_seen[1] = -1;
     declare_ready_percent = 0;
     send_hole(new_hole(HOLE_OPEN, 1, 300, 310, channel_session(1)));
     t0 = armed_at[1];
-    wait_cycle(t0 + 20 - 1);
+    while (declare_seen[1] < 0) begin
+      @(posedge clk);
+      #0.5;
+    end
     queue_hole(new_hole(HOLE_FILLED, 1, 300, 310, channel_session(1)));
     while (hole_q.size() != 0) @(posedge clk);
     repeat (5) @(posedge clk);
-    if (accepted_at[$] != t0 + 20 || declare_seen[1] != t0 + 20) begin
-      $display("ERROR: fill at t0 + W (%0d) with offer at %0d, t0 %0d", accepted_at[$],
-               declare_seen[1], t0);
+    if (accepted_at[$] < declare_seen[1] || declare_seen[1] < t0 + 20 ||
+        declare_seen[1] > t0 + 20 + SCAN_CYCLES) begin
+      $display("ERROR: fill at %0d with offer at %0d, t0 %0d", accepted_at[$], declare_seen[1],
+               t0);
       errors++;
     end
     if (declare_cmd_valid) begin
@@ -1017,14 +1036,16 @@ module tb_hfh_gap;
       errors++;
     end
 
-    // Windows of 2 to 5 are each offered in cycle t0 + W
+    // Windows of 2 and 3 are offered in cycle t0 + W, longer ones within a scan of it
     for (int window = 2; window <= 5; window++) begin
+      longint latest;
       chan_cfg[2].wait_window = 16'(window);
       sync_config();
       declare_seen[2] = -1;
       send_hole(new_hole(HOLE_OPEN, 2, 20 * window, 20 * window + 1, channel_session(2)));
-      repeat (window + 2) @(posedge clk);
-      if (declare_seen[2] != armed_at[2] + window) begin
+      latest = armed_at[2] + window + ((window > 3) ? SCAN_CYCLES : 0);
+      repeat (window + 2 + ((window > 3) ? SCAN_CYCLES : 0)) @(posedge clk);
+      if (declare_seen[2] < armed_at[2] + window || declare_seen[2] > latest) begin
         $display("ERROR: window %0d opened at %0d offered at %0d", window, armed_at[2],
                  declare_seen[2]);
         errors++;
@@ -1041,7 +1062,7 @@ module tb_hfh_gap;
       queue_hole(new_hole(HOLE_OPEN, channel, 1, 2, channel_session(channel)));
     end
     declare_ready_percent = 50;
-    repeat (120) @(posedge clk);
+    repeat (120 + SCAN_CYCLES) @(posedge clk);
     for (int index = 0; index < 10; index++) begin
       int channel;
       channel = (10 + index) % CHANNELS;
@@ -1051,7 +1072,7 @@ module tb_hfh_gap;
       end
     end
     declare_ready_percent = 100;
-    $display("expiry: fills at t0 + W - 1 silent, offers at t0 + W");
+    $display("expiry: fills at t0 + W - 1 silent, offers from t0 + W within a scan");
   endtask
 
   task automatic test_outcomes();
@@ -1116,6 +1137,12 @@ module tb_hfh_gap;
     hole = new_hole(HOLE_SESSION, 7, 40, 44, channel_session(7));
     send_hole(hole);
     wait_quiet(7, "old session");
+
+    // A first session started without a token is announced at once
+    hole = new_hole(HOLE_SESSION, 8, 77, 77, channel_session(8));
+    hole.new_session = channel_session(8);
+    send_hole(hole);
+    wait_quiet(8, "first session");
 
     // Session token closes model.records whatever the outcome
     declared_gap(7, 60, 70, OUTCOME_FLIP);
