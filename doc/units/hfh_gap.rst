@@ -82,11 +82,11 @@ Every closure needs one free event slot, which it reserves before it reads the r
 Replay admission
 ================
 
-The port takes a packet's first beat only after initialization and only when the channel in ``tdest`` has no token waiting and no admitted packet in flight. A packet is in flight from its admission until ``hfh_arb`` reports it whole (``replay_done_valid``) or cut short (``HOLE_REPLAY``). A channel beyond the build drops the packet (``STAT_REPLAY_NO_CHAN``) at once. Otherwise the port reads the channel's configuration, which takes two cycles without a stall, and takes no beat meanwhile. A channel with ``enable`` clear drops the packet (``STAT_REPLAY_NO_CHAN``), and one with ``REPLAY_ON`` clear drops it (``STAT_CHAN_REPLAY_DROP``). Otherwise the first beats go into an 8-beat hold buffer until the ``seq``, ``count`` and ``session`` fields of the channel's template are in. The three fields are read one a cycle, with widths above 8 taken as 8 and a missing session read as zero, and ``e = s + count`` follows.
+The port takes a packet's first beat only after initialization and only when the channel in ``tdest`` has no token waiting and no admitted packet in flight. A packet is in flight from its admission until ``hfh_arb`` reports it whole (``replay_done_valid``) or cut short (``HOLE_REPLAY``). A channel beyond the build drops the packet (``STAT_REPLAY_NO_CHAN``) at once. Otherwise the port reads the channel's configuration, which takes two cycles without a stall, and takes no beat meanwhile. A channel with ``enable`` clear drops the packet (``STAT_REPLAY_NO_CHAN``), and one with ``REPLAY_ON`` clear drops it (``STAT_CHAN_REPLAY_DROP``). Otherwise the first beats go into an 8-beat hold buffer, a register file, until the ``seq``, ``count`` and ``session`` fields of the channel's template are in. Each field is formed from two reads, the beat that holds its first byte and the next one, so the three fields take six cycles. Widths above 8 are taken as 8, a missing session is read as zero, and ``e = s + count`` follows.
 
 The engine then reads each candidate record (open and not finished), one every four cycles, and admits the packet to the first one in slot order whose epoch is the book's current ``E[c]``, whose session matches and whose frontier ``f`` satisfies ``s <= f < e``. A record of an older epoch is open only between the book's flip and the outcome that closes it, and the channel's token holds its replay at the port in that time. The admitted part is ``[f, min(e, hi))``, and the frontier moves to its end. The packet is forwarded unchanged, each beat as a ``pay_beat_t``, with ``replay_desc`` valid with its first beat. The descriptor gives the channel, the record epoch, ``first_seq = f``, ``skip = f - s``, ``count = min(e, hi) - f``, the channel's ``template_id``, ``venue``, ``key_kind`` and ``every_change``, and the ``ptp_time`` of the cycle its first beat was taken. ``hfh_split`` drops the ``skip`` messages ahead of the admitted part and the messages after it by count. A packet that matches no record, or whose header does not fit in its payload or in the first 64 bytes, is dropped (``STAT_CHAN_REPLAY_DROP``). A dropped packet is consumed at one beat a cycle.
 
-With one candidate record and no stall, the first beat leaves 11 cycles after the last header beat is taken. Each further candidate adds four cycles.
+With one candidate record and no stall, the first beat leaves 16 cycles after the last header beat is taken. Each further candidate adds four cycles.
 
 Events
 ======
@@ -127,7 +127,7 @@ Storage
    * - Event FIFO
      - 16 × 274 bits
    * - Replay hold buffer
-     - 8 × 73 bits
+     - 8 × 73 bits in a register file
 
 Ports
 =====

@@ -60,7 +60,7 @@ module hfh_gap_replay #(
     PORT_CONFIG,   // channel configuration read
     PORT_CHECK,
     PORT_COLLECT,  // header beats into the hold buffer
-    PORT_EXTRACT,  // seq, count and session read one a cycle
+    PORT_EXTRACT,  // seq, count and session read two beats each
     PORT_ASK,      // waiting for the channel's token and the engine
     PORT_ANSWER,
     PORT_SEND,
@@ -81,10 +81,20 @@ module hfh_gap_replay #(
   } held_t;
 
   port_state_e state;
-  held_t hold[HOLD_BEATS];
+  held_t hold_in;
+  held_t hold_out;  // register file read data
+  logic hold_write;
+  logic hold_read;
+  logic [HOLD_PTR_W-1:0] hold_read_addr;
   logic [HOLD_PTR_W-1:0] write_ptr;
-  logic [HOLD_PTR_W-1:0] read_ptr;
+  logic [HOLD_PTR_W-1:0] read_ptr;  // next beat to forward
   logic [HOLD_COUNT_W-1:0] held;
+  logic out_valid;  // a forwarded beat waits in the read data
+  logic fetch;
+  logic [RX_DATA_W-1:0] low_beat;  // first of the two beats around a field
+  logic low_zero;
+  logic high_zero;
+  logic [3:0] last_kept;  // kept bytes of the packet's last beat
   logic last_in;  // the packet's last beat is in the buffer or was dropped
   logic sent_first;
   logic take_in;
@@ -99,8 +109,9 @@ module hfh_gap_replay #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic [BYTE_POS_W-1:0] next_end;
   logic [BYTE_POS_W-1:0] held_bytes;
-  logic [1:0] step;
-  field_t field;
+  logic [2:0] step;
+  logic [4:0] read_beat;  // first beat of the field whose beats are read
+  field_t field;  // field whose value is formed
   logic [63:0] value;
   seq_t first_seq;
   seq_t stop;
@@ -126,23 +137,30 @@ module hfh_gap_replay #(
   endfunction
 
   // FIELD EXTRACTION
-  // Two held beats around the field, shifted to its first byte, in the layout's byte order.
+  // Each field takes two register file reads, the beat that holds its first byte and the next.
+  // The value is formed in the cycle the second beat returns, shifted to the field's first byte
+  // in the layout's byte order.
   always_comb begin
-    logic [            4:0] beat_index;
+    unique case (step[2:1])
+      2'd0: read_beat = layout.seq.offset[7:3];
+      2'd1: read_beat = layout.count.offset[7:3];
+      default: read_beat = layout.session.offset[7:3];
+    endcase
+    unique case (step[2:1])
+      2'd1: field = layout.seq;
+      2'd2: field = layout.count;
+      default: field = layout.session;
+    endcase
+  end
+
+  always_comb begin
     logic [2*RX_DATA_W-1:0] pair;
     logic [  RX_DATA_W-1:0] window;
     logic [  RX_DATA_W-1:0] reversed;
     logic [            3:0] width;
-    unique case (step)
-      2'd0: field = layout.seq;
-      2'd1: field = layout.count;
-      default: field = layout.session;
-    endcase
     width = capped(field.bytes);
-    beat_index = field.offset[7:3];
-    pair[RX_DATA_W-1:0] = (beat_index < 5'(HOLD_BEATS)) ? hold[beat_index[HOLD_PTR_W-1:0]].data : '0;
-    pair[2*RX_DATA_W-1:RX_DATA_W] = (beat_index < 5'(HOLD_BEATS - 1)) ?
-        hold[beat_index[HOLD_PTR_W-1:0]+1'b1].data : '0;
+    pair[RX_DATA_W-1:0] = low_zero ? '0 : low_beat;
+    pair[2*RX_DATA_W-1:RX_DATA_W] = high_zero ? '0 : hold_out.data;
     window = RX_DATA_W'(pair >> {field.offset[2:0], 3'b000});
     for (int index = 0; index < 8; index++) begin
       if (4'(index) >= width) begin
@@ -156,6 +174,18 @@ module hfh_gap_replay #(
       value = window;
     end else begin
       value = reversed >> {4'd8 - width, 3'b000};
+    end
+  end
+
+  assign hold_read_addr = read_beat[HOLD_PTR_W-1:0] + HOLD_PTR_W'(step[0]);
+
+  always_ff @(posedge clk) begin
+    if (state == PORT_EXTRACT && !step[0]) begin
+      high_zero <= (read_beat >= 5'(HOLD_BEATS - 1));
+    end
+    if (state == PORT_EXTRACT && step[0]) begin
+      low_beat <= hold_out.data;
+      low_zero <= (read_beat >= 5'(HOLD_BEATS));
     end
   end
 
@@ -184,13 +214,32 @@ module hfh_gap_replay #(
   assign take_out = replay_beat_valid && replay_beat_ready;
   assign held_bytes = BYTE_POS_W'({held, 3'b000});
 
+  assign hold_write = take_in && state != PORT_DROP;
+  assign hold_in = '{data: replay_tdata, keep: replay_tkeep, last: replay_tlast};
+
+  // A beat is fetched for forwarding when the read data is free or being taken. The fetch never
+  // reads the word written in the same cycle, because held counts only beats already written.
+  assign fetch = (state == PORT_SEND) && (held != HOLD_COUNT_W'(out_valid)) &&
+      (!out_valid || take_out);
+  assign hold_read = fetch || (state == PORT_EXTRACT && step != 3'd6 && step != 3'd7);
+
+  hfh_ram_rf #(
+      .DEPTH(HOLD_BEATS),
+      .WIDTH($bits(held_t))
+  ) u_hold (
+      .write_clk (clk),
+      .write     (hold_write),
+      .write_addr((state == PORT_IDLE) ? '0 : write_ptr),
+      .wdata     (hold_in),
+      .read_clk  (clk),
+      .read      (hold_read),
+      .read_addr ((state == PORT_SEND) ? read_ptr : hold_read_addr),
+      .rdata     (hold_out)
+  );
+
   always_ff @(posedge clk) begin
-    if (take_in && state != PORT_DROP) begin
-      hold[(state==PORT_IDLE)?'0 : write_ptr] <= '{
-          data: replay_tdata,
-          keep: replay_tkeep,
-          last: replay_tlast
-      };
+    if (hold_write && replay_tlast) begin
+      last_kept <= 4'($countones(replay_tkeep));
     end
   end
 
@@ -205,12 +254,19 @@ module hfh_gap_replay #(
       write_ptr  <= '0;
       read_ptr   <= '0;
       held       <= '0;
+      out_valid  <= 1'b0;
       last_in    <= 1'b0;
       sent_first <= 1'b0;
       step       <= '0;
       channel    <= '0;
       stat_inc   <= '0;
     end else begin
+      if (fetch) begin
+        read_ptr  <= read_ptr + 1'b1;
+        out_valid <= 1'b1;
+      end else if (take_out) begin
+        out_valid <= 1'b0;
+      end
       stat_inc <= '0;
       if (take_in && state != PORT_DROP && state != PORT_IDLE) begin
         write_ptr <= write_ptr + 1'b1;
@@ -219,7 +275,6 @@ module hfh_gap_replay #(
         last_in <= 1'b1;
       end
       if (take_out) begin
-        read_ptr   <= read_ptr + 1'b1;
         sent_first <= 1'b1;
       end
       held <= held + HOLD_COUNT_W'(take_in && state != PORT_DROP && state != PORT_IDLE) -
@@ -270,7 +325,7 @@ module hfh_gap_replay #(
 
         PORT_EXTRACT: begin
           step <= step + 1'b1;
-          if (step == 2'd3) begin
+          if (step == 3'd7) begin
             // A header past the hold buffer or past the packet cannot be read
             if (need_end > BYTE_POS_W'(8 * HOLD_BEATS) || held_bytes < need_end ||
                 (last_in && !header_fits())) begin
@@ -323,8 +378,7 @@ module hfh_gap_replay #(
   // The last held beat may be partial, so the header must fit in its kept bytes
   function automatic logic header_fits();
     logic [BYTE_POS_W-1:0] kept;
-    kept = held_bytes - BYTE_POS_W'(8) +
-        BYTE_POS_W'($countones(hold[held[HOLD_PTR_W-1:0]-1'b1].keep));
+    kept = held_bytes - BYTE_POS_W'(8) + BYTE_POS_W'(last_kept);
     return need_end <= kept;
   endfunction
 
@@ -361,19 +415,19 @@ module hfh_gap_replay #(
   always_ff @(posedge clk) begin
     if (state == PORT_EXTRACT) begin
       unique case (step)
-        2'd0: first_seq <= value;
-        2'd1: count_value <= value[COUNT_W-1:0];
-        2'd2: session <= value;
+        3'd2: first_seq <= value;
+        3'd4: count_value <= value[COUNT_W-1:0];
+        3'd6: session <= value;
         default: begin
         end
       endcase
     end
-    if (state == PORT_EXTRACT && step == 2'd3) begin
+    if (state == PORT_EXTRACT && step == 3'd7) begin
       stop <= first_seq + seq_t'(count_value);
     end
     if (rsp_valid && rsp.admit) begin
-      desc       <= rsp.desc;
-      desc.stamp <= first_stamp;
+      desc              <= rsp.desc;
+      desc.stamp        <= first_stamp;
       desc.skip         <= rsp.desc.first_seq[COUNT_W-1:0] - first_seq[COUNT_W-1:0];
       desc.template_id  <= chan_template;
       desc.venue        <= chan_venue;
@@ -399,10 +453,10 @@ module hfh_gap_replay #(
   assign req.stop            = stop;
 
   // FORWARDING
-  assign replay_beat_valid   = (state == PORT_SEND) && (held != '0);
-  assign replay_beat.data    = hold[read_ptr].data;
-  assign replay_beat.keep    = hold[read_ptr].keep;
-  assign replay_beat.last    = hold[read_ptr].last;
+  assign replay_beat_valid   = (state == PORT_SEND) && out_valid;
+  assign replay_beat.data    = hold_out.data;
+  assign replay_beat.keep    = hold_out.keep;
+  assign replay_beat.last    = hold_out.last;
   assign replay_beat.first   = !sent_first;
   assign replay_beat.aborted = 1'b0;
   assign replay_desc         = desc;
