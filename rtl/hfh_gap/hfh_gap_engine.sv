@@ -350,7 +350,6 @@ module hfh_gap_engine #(
       .op_sent(op_sent),
       .op_step(op_step),
       .op_token(op_token),
-      .ram_rdata(ram_rdata),
       .current_epoch(current_epoch),
       .op_open(op_open),
       .current_slot(current_slot),
