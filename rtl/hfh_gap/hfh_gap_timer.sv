@@ -60,6 +60,9 @@ module hfh_gap_timer #(
   logic     [  CHANNELS-1:0] timed_after;
   logic     [CHAN_IDX_W-1:0] pick;
   logic                      any_ready;
+  logic                      after_any;
+  logic     [CHAN_IDX_W-1:0] pick_after;
+  logic     [CHAN_IDX_W-1:0] pick_any;
   logic                      taken;
   logic                      load;
   logic                      pick_blocked;  // this cycle's hole event changes the picked channel
@@ -173,18 +176,24 @@ module hfh_gap_timer #(
   // Timed channels are offered in channel order from a start that moves past each one offered.
   // The hole event of the cycle stays out of the search to keep it short. It only holds back a
   // pick of its own channel, and a window of 0 or 1 is offered directly when nothing else is.
-  function automatic logic [CHAN_IDX_W-1:0] first_set(input logic [CHANNELS-1:0] bits);
-    first_set = '0;
-    for (int channel = CHANNELS - 1; channel >= 0; channel--) begin
-      if (bits[channel]) begin
-        first_set = CHAN_IDX_W'(channel);
-      end
-    end
-  endfunction
+  hfh_gap_first #(
+      .WIDTH(CHANNELS)
+  ) u_first_after (
+      .bits (timed_after),
+      .any  (after_any),
+      .index(pick_after)
+  );
+
+  hfh_gap_first #(
+      .WIDTH(CHANNELS)
+  ) u_first_any (
+      .bits (timed),
+      .any  (any_ready),
+      .index(pick_any)
+  );
 
   assign timed_after = timed & after_last;
-  assign any_ready = (timed != '0);
-  assign pick = (timed_after != '0) ? first_set(timed_after) : first_set(timed);
+  assign pick = after_any ? pick_after : pick_any;
 
   assign taken = declare_cmd_valid && declare_cmd_ready;
   assign pick_blocked = (hole_arms || hole_stops) && (pick == hole_channel);
