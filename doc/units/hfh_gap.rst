@@ -7,7 +7,7 @@ The gap unit runs one wait timer per channel, turns token outcomes into events, 
 * a copy of the channel configuration it reads, in a register file written from the ``hfh_csr`` broadcast (``hfh_gap_cfg``),
 * the timers, with each channel's deadline in a register file that is scanned one channel a cycle, and the name of each channel's hole in a second register file,
 * a token table and an outcome queue, which pair each outcome with the hole event that announced its token,
-* a record engine, one operation at a time over the record RAM, which also pushes every event (``hfh_gap_engine`` chooses the operation and steps through it, ``hfh_gap_step`` gives the RAM access, event and replay answer of each state),
+* a record engine, one operation at a time over the record RAM, which also pushes every event (``hfh_gap_engine`` chooses the operation and steps through it, and ``hfh_gap_step`` turns each state into a choice of sources, from which every event field, the record write, the RAM address and the replay answer are selected once),
 * the replay port, which holds a packet's header, asks the engine for a decision and forwards or drops the packet.
 
 Configuration
@@ -91,7 +91,7 @@ With one candidate record and no stall, the first beat leaves 16 cycles after th
 Events
 ======
 
-Events wait in a 16-entry flop FIFO that stores 274 bits of each ``event_t`` and leaves the reserved bits out. ``stamp`` is ``ptp_time`` in the cycle the event enters the FIFO. Every state that sends events reserves its slots first: an outcome at its start, a closure before its read, and an old-session range in the cycle it is accepted. A held sink therefore stalls outcomes, closures, declare offers and finally token hole events, and no event is lost.
+Events wait in a 16-entry FIFO that stores 274 bits of each ``event_t`` and leaves the reserved bits out. Its entries sit in a register file behind two head registers. ``stamp`` is ``ptp_time`` in the cycle the event enters the FIFO. Every state that sends events reserves its slots first: an outcome at its start, a closure before its read, and an old-session range in the cycle it is accepted. A held sink therefore stalls outcomes, closures, declare offers and finally token hole events, and no event is lost.
 
 Reset
 =====
@@ -125,7 +125,7 @@ Storage
    * - Record RAM
      - 256 × 289 bits in two macros
    * - Event FIFO
-     - 16 × 274 bits
+     - 16 × 274 bits in a register file, 2 × 274 bits of head registers
    * - Replay hold buffer
      - 8 × 73 bits in a register file
 
@@ -227,8 +227,8 @@ A random phase then runs four stories on every channel at once (declared gaps wi
      - PASS, about 600 events, 290 to 390 forwarded and 140 to 190 dropped replay packets a seed
    * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
      - PASS, about 240 events a seed
-   * - ``make formal-sva`` and the ``seq_once_engine`` proof of ``make formal``, which use ``hfh_gap_timer``
-     - PASS
+   * - ``make formal-sva`` (seeds 1, 2, 3) and the ``seq_once_engine`` proof of ``make formal`` (depth 16), which use ``hfh_gap_timer``
+     - PASS, the proof in 423 s on a loaded machine
 
 The cut-replay cases use channels 16 and 17, which the reduced build folds onto channels 0 and 1. Seeds 4 to 8 were not run again after the configuration moved into the register file.
 
@@ -236,7 +236,7 @@ Seven one-line faults were tried by hand on copies of the RTL (deadline one cycl
 
 Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the unit with no latch, loop or multiple driver.
 
-Synthesized alone at full size (``make timing-hfh_gap``), the unit has 38,171 cells outside 18 macros and a worst setup slack of +188.5 ps at 600 MHz. The worst path runs from the registered token pair through the outcome's event count into the event slot reservation. The offer search of the timers starts from a mask of the channels after the last one offered.
+Synthesized alone at full size (``make timing-hfh_gap``), the unit has 26,110 cells outside 21 macros and a worst setup slack of +182.4 ps at 600 MHz. The worst path runs from the registered token pair through the outcome's first record into the record RAM address.
 
 A generic synthesis with the hierarchy kept (before mapping) puts the cells as follows.
 
@@ -245,28 +245,30 @@ A generic synthesis with the hierarchy kept (before mapping) puts the cells as f
 
    * - Part
      - Generic cells
-   * - ``hfh_gap_engine`` (flags, operation registers, compares)
-     - 12,060
-   * - ``hfh_gap_step`` (event, RAM and answer selects)
-     - 8,703
-   * - ``hfh_gap_timer`` (deadlines, compares, offer search)
-     - 6,616
-   * - ``hfh_gap_replay`` (hold buffer, field extraction)
-     - 5,243
+   * - ``hfh_gap_engine`` (record flags, operation registers, compares)
+     - 8,487
    * - ``hfh_gap_tokens`` (search fields, outcome queue)
      - 3,700
-   * - Event FIFO output stage
+   * - ``hfh_gap_replay`` (field extraction, packet state)
+     - 3,350
+   * - ``hfh_gap_step`` (source decode, event, record and address selects)
+     - 3,326
+   * - ``hfh_gap_timer`` (scan, armed and due flags, offer search)
+     - 3,147
+   * - Event FIFO head registers
      - 1,551
-   * - ``hfh_gap_cfg`` and the top level
-     - 828
+   * - Search for a finished record
+     - 757
+   * - ``hfh_gap_cfg``, the top level and the RAM wrappers
+     - 849
    * - Total
-     - 38,719
+     - 25,167
 
 Open points
 ===========
 
 * Replay is admitted one packet at a time per channel, which costs replay throughput on a channel by the time a packet takes from the port to ``hfh_split``.
-* The unit is still far above its 7,000-cell share. The 64 deadlines with their compares and search, the 64-bit sequence datapaths of the engine and its event selects, and the replay hold buffer are what is left, and a calendar or scan of expiry times in a register file was not built.
+* The unit is still far above its 7,000-cell share. What is left is mostly the 512 record flags with their per-channel selects, the outcome and token search, the two head registers of the event FIFO, the 64-bit compares of the record engine and the replay field extraction. Moving the record flags into a register file needs the engine to read a channel's flags a cycle before it decides, which was not done.
 
 For the specification
 =====================
