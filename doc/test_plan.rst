@@ -85,9 +85,9 @@ The table follows the interface specification from the ports inward. A unit test
      - hfh_fld *table load*, *traffic with host access*, *configuration change*
      - ``top_venue_clear``
    * - Instrument map, tickers, hitless insert
-     - Instrument map, Hash functions
+     - Instrument map, Hash functions, Requests that meet
      - hfh_sym *host writes against lookups*, *fill to the first FULL*, *90% capacity*
-     - \-
+     - ``top_ticker_keys``, ``top_ticker_hitless``
    * - Token outcomes and fresh reuse
      - Tokens and outcomes
      - ``book_fresh_reuse``, ``book_reissue_after_flip``, hfh_gap ``test_outcomes``
@@ -107,7 +107,7 @@ The table follows the interface specification from the ports inward. A unit test
    * - Hazard forwarding
      - Requests that meet
      - ``book_ce_forward_after_write``, ``book_shared_bank_burst``, hfh_book *random*
-     - ``top_venue_clear``
+     - ``top_venue_clear``, ``top_venue_burst``
    * - Conflation and the dirty FIFO
      - Records
      - hfh_out *sink held for long stretches*, ``book_dirty_push_once``
@@ -162,6 +162,17 @@ Test                          Stimulus and checks
 ============================  ==============================================================================================================================================
 
 The first-start rule of ``top_first_abort_after`` is a switch of the reference model (``first_start_cut_through``). Cleared, the first packet of a channel is a provisional session change as the interface specification states, so a cut first packet delivers nothing. Set, the first packet starts its session cut-through, and a cut after delivery keeps the session with ``[k, e)`` reported by a late abort.
+
+Instrument map and book at full rate
+------------------------------------
+
+These two tests load the map and the book at the rate the ports can bring and check every record against the reference model.
+
+``top_ticker_hitless`` runs eight ticker channels (template 6) at line rate with A and B on all four ports. About 45% of the messages quote three tickers that the host changes while they run, and 40% quote eight neighbours. Four neighbours share the inserted ticker's table 0 bucket and four its table 1 bucket, the latter pushed there by four fillers each in their own table 0 bucket, so the first insert finds both buckets full and must move a neighbour. The buckets are computed from the hash as the interface specification gives it (splitmix64 masks, ``(h × B) >> 16``). Twelve commands, spaced 2,200 cycles apart, insert, delete and move the three tickers.
+
+The model places each message of a changed ticker by the rule of the interface specification. Its key is looked up no earlier than the cycle its last word is written to the receive FIFO, and no later than the record of that message or of any later message of its channel. A lookup wholly before a command's register write must see the old entry, and one after ``BUSY`` was read clear must see the new entry. Between the two, either is accepted, and the test then gives the model the instrument the record showed, or a skip where no record came. Every other message, the neighbours' included, must be applied exactly as the model predicts, and ``STAT_CHAN_SKIPPED`` must count every skip.
+
+``top_venue_burst`` sends 40 rounds in which all eight venues send a packet of 12 updates of one instrument at once, A only and two channels a port. A round offers 96 updates in about 135 cycles, against 192 cycles of book slots, so the book takes them back to back. Venue 3 holds the best bid and venue 5 the best ask, and each clears its side at a different place in every packet before quoting it again. Venue 6 halts and resumes in alternate rounds. The test requires a run of at least 48 records two cycles apart, and at least one update of another venue in the book slot right after each kind of clear.
 
 Recovery tests
 --------------

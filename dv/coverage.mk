@@ -6,7 +6,8 @@ COV_BUILD_JOBS ?= 2
 COV_FLAGS := --coverage-line --coverage-user
 COV_VSIM_FLAGS := $(filter-out -j $(JOBS),$(VSIM_FLAGS)) -j $(COV_BUILD_JOBS)
 COV_PKG := dv/cover/hfh_cover_pkg.sv
-TOP_TESTS = $(shell sed -n 's/^ *"\(top_[a-z0-9_]*\)":.*/\1/p' dv/top/tb_top_tests.svh 2>/dev/null)
+COV_TOP_JOBS ?= 2
+COV_TOP_TESTS = $(shell $(MAKE) --no-print-directory -s -f dv/top/top.mk top-list 2>/dev/null)
 
 # A testbench gets the bind modules of its own unit and of every unit its files.f pulls in
 cov_units = $(1) $(shell sed -n 's|^-f rtl/\(hfh_[a-z]*\)/.*|\1|p' dv/unit/$(1)/files.f 2>/dev/null)
@@ -53,31 +54,30 @@ cov-unit-%:
 	  || echo "coverage $*: no census either, see $$dir/census.log"; \
 	fi
 
-# The top-level cases are written by dv/top/top.mk before the runs.
+# The top-level cases are written by dv/top/top.mk before the runs, and every test of its suite
+# runs on every seed with the same case directories as there.
 cov-top:
 	@dir=$(COV_DIR)/top; mkdir -p $$dir $(COV_DIR)/dat $(COV_DIR)/status; \
 	if [ -z "$(TOP)" ]; then \
 	  echo "not built" > $(COV_DIR)/status/top; \
 	elif [ -f dv/top/top.mk ] && ! $(MAKE) --no-print-directory -f dv/top/top.mk top-cases \
-	    > $$dir/cases.log 2>&1; then \
+	    BUILD=$(BUILD) TOP_SEEDS="$(SEEDS)" > $$dir/cases.log 2>&1; then \
 	  echo "cases failed" > $(COV_DIR)/status/top; \
 	elif ! $(VERILATOR) $(VFLAGS) $(COV_VSIM_FLAGS) $(COV_FLAGS) $(unit_f) -f dv/top/files.f \
 	    $(call cov_binds,$(UNITS)) --top-module tb_top -Mdir $$dir/obj -o ../sim \
 	    > $$dir/build.log 2>&1; then \
 	  echo "build failed" > $(COV_DIR)/status/top; \
 	else \
-	  passed=0; failed=""; \
-	  for test in $(TOP_TESTS); do \
-	    for seed in $(SEEDS); do \
-	      $$dir/sim +test=$$test +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
-	        +verilator+coverage+file+$(COV_DIR)/dat/top.$$test.seed$$seed.dat \
-	        > $$dir/$$test.seed$$seed.log 2>&1; \
-	      rc=$$?; \
-	      if [ $$rc -eq 0 ] && grep -q '^PASS' $$dir/$$test.seed$$seed.log; then \
-	        passed=$$((passed + 1)); else failed="$$failed $$test/$$seed"; fi; \
-	    done; \
-	  done; \
-	  if [ -z "$$failed" ]; then echo "pass $$passed runs" > $(COV_DIR)/status/top; \
-	  else echo "fail$$failed" > $(COV_DIR)/status/top; fi; \
+	  rm -f $$dir/failed; \
+	  printf '%s\n' $(foreach t,$(COV_TOP_TESTS),$(foreach s,$(SEEDS),$(t):$(s))) | \
+	    xargs -P $(COV_TOP_JOBS) -I{} bash -c 'item={}; test=$${item%%:*}; seed=$${item##*:}; \
+	      log=$(COV_DIR)/top/$$test.seed$$seed.log; \
+	      $(COV_DIR)/top/sim +test=$$test +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	        +cases=dv/tests/cases +load_cases=$(BUILD)/top/cases/seed$$seed \
+	        +verilator+coverage+file+$(COV_DIR)/dat/top.$$test.seed$$seed.dat > $$log 2>&1; \
+	      if [ $$? -ne 0 ] || ! grep -q "^PASS" $$log; then echo " $$test/$$seed" >> $(COV_DIR)/top/failed; fi'; \
+	  runs=$$(( $(words $(COV_TOP_TESTS)) * $(words $(SEEDS)) )); \
+	  if [ ! -f $$dir/failed ]; then echo "pass $$runs runs" > $(COV_DIR)/status/top; \
+	  else echo "fail$$(sort $$dir/failed | tr -d '\n')" > $(COV_DIR)/status/top; fi; \
 	fi; \
 	echo "coverage top: $$(cat $(COV_DIR)/status/top)"

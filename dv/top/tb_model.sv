@@ -370,6 +370,20 @@ package tb_model_pkg;
       return info;
     endfunction
 
+    // A ticker changed by the host while its messages were looked up maps each message to the
+    // instrument the test observed, so writers and final views follow it
+    function void remap_message(tb_message message, int instrument);
+      if (message.instrument >= 0 && by_instrument.exists(message.instrument)) begin
+        int found[$] = by_instrument[message.instrument].find_first_index(item) with (item == message);
+        if (found.size() > 0) by_instrument[message.instrument].delete(found[0]);
+        if (by_instrument[message.instrument].size() == 0) by_instrument.delete(message.instrument);
+      end
+      message.instrument = instrument;
+      message.effect = message.action != int'(ACT_IGNORE) && instrument >= 0 && !message.overflow;
+      if (instrument >= 0) by_instrument[instrument].push_back(message);
+      writer_cache.delete();
+    endfunction
+
     // FEED DECODE
 
     function string message_name(int channel, longint unsigned session, longint unsigned seq);

@@ -743,6 +743,7 @@ module tb_top;
   `include "tb_top_tests_recovery.svh"
   `include "tb_top_tests_ce.svh"
   `include "tb_top_tests_load.svh"
+  `include "tb_top_tests_book.svh"
 
   // TEST SELECTION
   // Every group of tests runs from an initial block of its own. Verilator then emits each group
@@ -766,6 +767,7 @@ module tb_top;
     else if (modes_late_test_exists(test_name)) test_group = 5;
     else if (ce_test_exists(test_name)) test_group = 6;
     else if (load_test_exists(test_name)) test_group = 7;
+    else if (book_test_exists(test_name)) test_group = 8;
     else test_group = 0;
   end
 
@@ -822,6 +824,13 @@ module tb_top;
     wait (test_group == 7);
     void'($urandom(seed));
     run_load_test(test_name);
+    finish();
+  end
+
+  initial begin
+    wait (test_group == 8);
+    void'($urandom(seed));
+    run_book_test(test_name);
     finish();
   end
 

@@ -28,6 +28,7 @@ TOP_TESTS += top_replay_on top_replay_timeout top_replay_refresh top_replay_trun
 TOP_TESTS += top_ce_reuse_extends_record top_ce_recovered_then_merge top_ce_replay_two_flips
 TOP_TESTS += top_session_start_all top_first_abort_before top_first_abort_after \
   top_skew_packetized top_throughput_offsets top_cfg_change top_latency_release top_latency_replay
+TOP_TESTS += top_ticker_hitless top_venue_burst
 
 CASES_DIR := dv/tests/cases
 LOAD_DIR = $(TOP_BUILD)/cases/seed$(1)
@@ -47,7 +48,10 @@ TOP_FILES ?= -f dv/top/files.f
 TOP_SOURCES := $(wildcard dv/top/*.sv dv/top/*.svh dv/top/files.f rtl/*.sv rtl/*.f rtl/*/*.sv \
   rtl/*/*.f rtl/macros/sim/*.sv rtl/macros/sim/*.f)
 
-.PHONY: top-tests top-run top-one top-build top-cases top-pcap-check measure
+.PHONY: top-tests top-run top-one top-build top-cases top-pcap-check measure top-list
+
+top-list:
+	@echo $(TOP_TESTS)
 
 # The suite needs the top. Until rtl/hfh_top.f exists it is skipped, and fails only when
 # TOP_REQUIRED=1.

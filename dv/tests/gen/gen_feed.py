@@ -1754,6 +1754,156 @@ def case_cfg_change(out, seed):
     case.write()
 
 
+
+# TICKER MAP UNDER HOST COMMANDS
+
+TICKER_BUCKETS = 10240 // 8
+
+
+def splitmix64(value):
+    value = (value + 0x9E3779B97F4A7C15) & (1 << 64) - 1
+    value = ((value ^ (value >> 30)) * 0xBF58476D1CE4E5B9) & (1 << 64) - 1
+    value = ((value ^ (value >> 27)) * 0x94D049BB133111EB) & (1 << 64) - 1
+    return value ^ (value >> 31)
+
+
+TICKER_MASKS = tuple(tuple(splitmix64(16 * table + bit) for bit in range(16)) for table in range(2))
+
+
+def ticker_bucket(key, table):
+    value = int.from_bytes(key, "big")
+    hashed = sum((bin(value & mask).count("1") & 1) << bit
+                 for bit, mask in enumerate(TICKER_MASKS[table]))
+    return (hashed * TICKER_BUCKETS) >> 16
+
+
+def tickers_in_bucket(prefix, table, bucket, count, start=0):
+    found = []
+    number = start
+    while len(found) < count:
+        key = b"%s%05d" % (prefix, number)
+        if ticker_bucket(key, table) == bucket:
+            found.append(key)
+        number += 1
+    return found, number
+
+
+# Tickers the test changes at run time and their first instruments (-1 absent)
+HITLESS_CHANGED = ((b"NEWTCK00", -1), (b"GONETK00", 201), (b"MOVETK00", 202))
+
+
+def case_ticker_hitless(out, seed):
+    # Eight ticker channels at line rate, A and B on all four ports, quote three tickers that the
+    # host inserts, deletes and moves while they run, beside eight neighbours that fill both
+    # candidate buckets of the inserted ticker, so its first insert must move one of them.
+    case = Case("ticker_hitless", out)
+    rng = random.Random(seed)
+    new_key = HITLESS_CHANGED[0][0]
+    home = ticker_bucket(new_key, 0), ticker_bucket(new_key, 1)
+    fillers, first_side = [], []
+    number = 0
+    while len(first_side) < 4:
+        key = b"NBR%05d" % number
+        number += 1
+        if ticker_bucket(key, 1) != home[1] or ticker_bucket(key, 0) == home[0]:
+            continue
+        # Four fillers in its table 0 bucket push this neighbour into the shared table 1 bucket
+        group, _ = tickers_in_bucket(b"FIL" + b"%d" % len(first_side), 0, ticker_bucket(key, 0), 4)
+        fillers += group
+        first_side.append(key)
+    second_side, _ = tickers_in_bucket(b"NBZ", 0, home[0], 4)
+    table = [(key, 220 + index) for index, key in enumerate(fillers)]
+    table += [(key, 214 + index) for index, key in enumerate(first_side)]
+    table += [(key, 210 + index) for index, key in enumerate(second_side)]
+    table += [(key, instrument) for key, instrument in HITLESS_CHANGED[1:]]
+    plain = [(b"PLN%05d" % index, 240 + index) for index in range(8)]
+    table += plain
+    neighbours = second_side + first_side
+    changed = [key for key, _ in HITLESS_CHANGED]
+    for number in range(8):
+        channel = case.channel(number, template=MOLD_TICKER, keys=[], window=4000, cap=16,
+                               seed=seed)
+        for key, instrument in table:
+            case.lines.append(f"ticker {channel.venue} {key.hex()} {instrument}")
+        messages = []
+        for _ in range(900):
+            roll = rng.random()
+            if roll < 0.45:
+                key = rng.choice(changed)
+            elif roll < 0.85:
+                key = rng.choice(neighbours)
+            elif roll < 0.93:
+                key = rng.choice(fillers)
+            else:
+                key = rng.choice(plain)[0]
+            messages += grid_messages(channel, rng, 1, 2, keys=[key])
+        end = channel.add(messages)
+        ranges = split_range(1, end, rng, 3, 8) + [(end, end)]
+        a_port, b_port = number % 4, (number + 2) % 4
+        warmup(case, channel, a_port, b_port)
+        for line, port in ((0, a_port), (1, b_port)):
+            for index, (lo, hi) in enumerate(ranges):
+                case.send(port, channel, line, lo, hi, WARMUP_NS + index * 16 + number + 8 * line)
+    case.lines = list(dict.fromkeys(case.lines))
+    case.write()
+
+
+# BOOK AT FULL RATE, ONE INSTRUMENT ACROSS EVERY VENUE
+
+def case_venue_burst(out, seed):
+    # In each round all eight venues send a packet on the round's instrument together, A only and
+    # two channels a port, so the book takes their updates back to back. Venue 3 holds the best
+    # bid and venue 5 the best ask, and each clears its side somewhere in every packet before
+    # quoting it again. Venue 6 halts and resumes in alternate rounds.
+    case = Case("venue_burst", out)
+    rng = random.Random(seed)
+    channels = [case.channel(number, mode=ARB_A_ONLY, keys=range(4), window=3000, seed=seed)
+                for number in range(8)]
+    for number, channel in enumerate(channels):
+        bid = 5006 if number == 3 else 4990 + number
+        ask = 5010 if number == 5 else 5030 - number
+        channel.add([quote2(key, bid, ask, 50 + number) for key in range(4)])
+    rounds = 40
+    for round_number in range(rounds):
+        key = round_number % 4
+        clear_at = 1 + round_number % 9
+        for number, channel in enumerate(channels):
+            burst = []
+            for index in range(12):
+                subject = key if index % 5 != 4 else (key + 1) % 4
+                if number == 3 and index == clear_at:
+                    burst.append({"code": CODE_CLEAR, "key": subject, "side": "B"})
+                elif number == 3 and index == clear_at + 2:
+                    burst.append(quote1(subject, "B", 5005 + rng.randint(0, 3), 9 + index))
+                elif number == 5 and index == 11 - clear_at:
+                    burst.append({"code": CODE_CLEAR, "key": subject, "side": "S"})
+                elif number == 5 and index == 11 - clear_at + 1:
+                    burst.append(quote1(subject, "S", 5009 + rng.randint(0, 3), 9 + index))
+                elif number == 6 and index == 6:
+                    burst.append(halt(subject, 1 - round_number % 2))
+                elif number == 3:
+                    burst.append(quote2(subject, 5005 + rng.randint(0, 3), 5016 + rng.randint(0, 9),
+                                        10 + rng.randint(0, 90)))
+                elif number == 5:
+                    burst.append(quote2(subject, 4990 + rng.randint(0, 12), 5009 + rng.randint(0, 3),
+                                        10 + rng.randint(0, 90)))
+                else:
+                    burst.append(quote2(subject, 4990 + rng.randint(0, 12),
+                                        5014 + rng.randint(0, 12), 10 + rng.randint(0, 90)))
+            channel.add(burst)
+    for number, channel in enumerate(channels):
+        port = number // 2
+        end = channel.next_seq[1]
+        ranges = [(1, 5)] + [(5 + 12 * index, 17 + 12 * index) for index in range(rounds)]
+        ranges.append((end, end))
+        case.send(port, channel, 0, 1, 1, 50 + 20 * number)
+        at = Decimal(WARMUP_NS)
+        for lo, hi in ranges:
+            case.send(port, channel, 0, lo, hi, at + 3 * (number % 2))
+            at += 600
+    case.write()
+
+
 CASES = {
     "one_port": case_one_port,
     "four_ports_ab": case_four_ports_ab,
@@ -1775,6 +1925,8 @@ CASES = {
     "first_abort": case_first_abort,
     "skew_packetized": case_skew_packetized,
     "cfg_change": case_cfg_change,
+    "ticker_hitless": case_ticker_hitless,
+    "venue_burst": case_venue_burst,
 }
 CASES.update(RECOVERY_CASES)
 

@@ -63,3 +63,5 @@ Template 5 puts template 0's messages behind a 12-byte header, so that they star
 | `first_abort` | four channels whose first packet the tests cut (on A for channels 0 and 1, on B for 2 and 3), the other line's packet [10, 40) overlapping it after it ended, then a second session on both lines |
 | `skew_packetized` | eight channels with A and B packetized differently, A leading in the first half and B in the second, by 30 ns to 1.2 us per channel |
 | `cfg_change` | channels 0 to 4 in three phases 16 us apart with new settings in each (arbitration mode, template and key kind through template 6, wait window, replay and output mode), while channels 5 to 12 keep every port loaded |
+| `ticker_hitless` | eight ticker channels (template 6) at line rate on A and B of all four ports, quoting three tickers that the test inserts, deletes and moves, eight tickers that fill both candidate buckets of the inserted one, their fillers and eight plain tickers |
+| `venue_burst` | eight A-only venues, two a port, each sending a 12-update packet on one instrument in every one of 40 rounds, with the best bid and best ask venues clearing their side and venue 6 halting in alternate rounds |
