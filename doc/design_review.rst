@@ -50,7 +50,7 @@ First review
    * - Deferred traffic pushed live messages past 40 cycles. At full load the deferred source added 0.25 messages a cycle to 0.41 live against a drain of 0.5, and a live message arrived after about 47 cycles.
      - medium
      - Deferred beats enter the merge only on credit from the message pipeline, so a live message waits behind at most one deferred message.
-     - top test ``top_latency`` (misses the target, a known issue). A run during a buffer release and during replay is not written.
+     - top tests ``top_latency``, ``top_latency_release`` (during a buffer release) and ``top_latency_replay`` (during replay), all three missing the target (known issues).
    * - Beat packing and the first message's decision were missing from the latency budget. Packing adds up to 3 cycles and the decision chain took 5 to 11 cycles after the count field, for about 44 in the worst case.
      - medium
      - The budget counts packing, the decision starts from the raw word that carries the count field, and a header waits at most two cycles for the decision engine.
@@ -58,7 +58,7 @@ First review
    * - The dirty bitmap had no spare port cycles. Without a write mask every mark and clear is a read and a write, about 1.18 accesses a cycle at full load.
      - high if a mark is lost
      - The dirty bit lives in the consolidated entry, which every operation writes anyway, and the instrument is pushed into a FIFO only when the bit goes from 0 to 1.
-     - book test ``book_dirty_push_once``, out unit test, top test ``top_sink_held``.
+     - book test ``book_dirty_push_once``, out unit test, top tests ``top_sink_held`` and ``top_venue_burst`` (one instrument updated by every venue back to back at the book's full rate).
    * - The 133-bit venue entry took 156 bits of macro width, because the only 2,048-deep macro is 39 bits wide.
      - medium
      - The RAM wrapper composes the width from three 39-bit and two 8-bit macros, 133 bits in all.
