@@ -739,6 +739,7 @@ task automatic test_latency();
   model.latencies(latency, first_latency);
   print_distribution("all messages", latency);
   print_distribution("first of a packet", first_latency);
+  print_late_spread();
   if (latency.size() == 0) error("no latency sample");
   else if (largest(latency) > 40)
     error($sformatf("latency %0d cycles exceeds 40", largest(latency)));
@@ -752,6 +753,21 @@ task automatic test_latency();
           first_latency
       )
   );
+endtask
+
+// Where in the run the messages over 40 cycles were written, by thousands of cycles of load
+task automatic print_late_spread();
+  int spread[longint];
+  longint first_ingress = -1;
+  foreach (model.message_list[m])
+  if (model.message_list[m].ingress >= 0 &&
+      (first_ingress < 0 || model.message_list[m].ingress < first_ingress))
+    first_ingress = model.message_list[m].ingress;
+  foreach (model.over_target[m]) spread[(model.over_target[m].ingress - first_ingress) / 1000]++;
+  $display("%s: %0d messages over 40 cycles, by ingress after the first message:", test_name,
+           model.over_target.size());
+  foreach (spread[thousand])
+  $display("  %0d to %0d cycles: %0d", thousand * 1000, thousand * 1000 + 999, spread[thousand]);
 endtask
 
 function automatic int largest(int samples[$]);
