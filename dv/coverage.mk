@@ -37,6 +37,7 @@ cov-unit-%:
 	  passed=0; failed=""; \
 	  for seed in $(SEEDS); do \
 	    $$dir/sim +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	      +known_failures=$$(grep -v '^[#*]' dv/unit/$*/known_failures 2>/dev/null | cut -d' ' -f1 | paste -sd, -) \
 	      +verilator+coverage+file+$(COV_DIR)/dat/$*.seed$$seed.dat > $$dir/seed$$seed.log 2>&1; \
 	    rc=$$?; \
 	    if [ $$rc -eq 0 ] && grep -q '^PASS' $$dir/seed$$seed.log; then passed=$$((passed + 1)); \
