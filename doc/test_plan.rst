@@ -358,7 +358,7 @@ csr_access_after_reset              hfh_csr    an access is offered at the first
 Coverage measurement
 ====================
 
-``make coverage`` (rules in ``dv/coverage.mk``) rebuilds every unit testbench with ``--coverage-line --coverage-user`` and the bind modules of the units it contains, and runs it on the CI seeds. Each run writes its own counts to ``build/coverage/dat``. The top-level suite is built the same way once ``rtl/hfh_top.f`` exists, after ``dv/top/top.mk`` has written its cases (target ``top-cases``), and every ``top_*`` test runs on every seed. At most three builds run at once.
+``make coverage`` (rules in ``dv/coverage.mk``) rebuilds every unit testbench with ``--coverage-line --coverage-user`` and the bind modules of the units it contains, and runs it on the CI seeds. Each run writes its own counts to ``build/coverage/dat``. The top-level suite is built the same way once ``rtl/hfh_top.f`` exists, after ``dv/top/top.mk`` has written its cases for every seed (target ``top-cases``). Every test of the suite's list (``make -f dv/top/top.mk top-list``) then runs on every seed with the same case directories as ``top-run``, two at a time (``COV_TOP_JOBS``). At most three builds run at once.
 
 ``scripts/coverage.py`` merges the runs with ``verilator_coverage`` into ``build/coverage/merged.dat`` and writes the annotated sources (``annotated/``), an lcov file (``merged.info``), the report (``report.txt``) and every missed line range and branch arm (``uncovered.txt``). The figures are counted as follows.
 
@@ -372,7 +372,53 @@ Coverage measurement
 
 The check passes when the RTL reaches 90% of its lines and 90% of its branches, every cover point above is hit, and every run passes.
 
-Status
-======
+Measured results
+================
 
-The top-level suite does not run under ``make coverage`` yet, because ``rtl/hfh_top.f`` does not exist. Until it does, every figure comes from the unit testbenches alone. The figures themselves are not kept here, since ``build/coverage/report.txt`` is written again by every run.
+We measured the tree at commit d656cc2 with ``make -f dv/top/top.mk measure JOBS=2 TOP_JOBS=2``, which runs ``top_throughput`` and ``top_throughput_offsets`` at 100,000 messages and ``top_latency`` and ``top_recovery`` at their usual sizes, each on seeds 1 to 3. On seed 3 every top-level run stops at core cycle 833, in initialization, because the ``hfh_sym`` assertion "host wait past its limit" fires, so seed 3 gave no figure. The suite itself runs seed 1 only and does not see this.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 30 18
+
+   * - Test
+     - Seed 1
+     - Seed 2
+     - Target
+   * - ``top_throughput``
+     - no ingress drop over 100,000 messages
+     - no ingress drop over 100,000 messages
+     - met on seeds 1 and 2
+   * - ``top_throughput_offsets``
+     - no ingress drop over 100,000 messages
+     - no ingress drop over 100,000 messages
+     - met on seeds 1 and 2
+   * - ``top_latency``, all messages
+     - 7,240 messages, min 30, median 40, 99th percentile 1,550, max 1,680 (52% within 40)
+     - 7,248 messages, min 30, median 38, 99th percentile 2,415, max 2,574 (61% within 40)
+     - not met
+   * - ``top_latency``, first messages of a packet
+     - 226 messages, min 39, median 42, 99th percentile 1,507, max 1,513
+     - 235 messages, min 39, median 41, 99th percentile 1,874, max 2,396
+     - not met
+   * - ``top_recovery``
+     - 27,508 cycles
+     - 27,668 cycles
+     - met (40,000)
+
+The latency figures count every session's first packets, which all start in the first microseconds of the feed.
+
+The two tests added with this plan passed on seeds 1 and 2 with ``make -f dv/top/top.mk top-run TESTS="top_ticker_hitless top_venue_burst" JOBS=2`` and stop at the same assertion on seed 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Seeds 1 and 2
+   * - ``top_ticker_hitless``
+     - 12 commands, 3,251 messages of changed tickers, 697 of them looked up while a command could take effect (14 took the new entry), every other message applied as the model predicts
+   * - ``top_venue_burst``
+     - 3,176 pairs of updates of one instrument from two venues in adjacent book slots, 30 right after a clear of the best bid and 30 after a clear of the best ask, longest run 96 records two cycles apart
+
+COVERAGE_PLACEHOLDER
