@@ -406,19 +406,19 @@ We measured the tree at commit d656cc2 with ``make -f dv/top/top.mk measure JOBS
      - 27,668 cycles
      - met (40,000)
 
-The latency figures count every session's first packets, which all start in the first microseconds of the feed.
+The latency figures count every session's first packets, which all start in the first microseconds of the feed. On seed 1, 3,483 of the 7,240 measured messages took over 40 cycles (1,429 over 200), and ``top_latency`` shows that they were written throughout the first 12,000 cycles of load and again around the late B fill of channel 3. The tail is therefore the backlog of the session starts, which drains only at the margin between the book's rate and the arrival rate, not the first packets alone.
 
-The two tests added with this plan passed on seeds 1 and 2 with ``make -f dv/top/top.mk top-run TESTS="top_ticker_hitless top_venue_burst" JOBS=2`` and stop at the same assertion on seed 3.
+``make test-top JOBS=2 TOP_JOBS=1`` passes 46 of the 51 tests on seed 1. The five that fail are the ones listed in ``dv/known_failures.txt`` (``top_latency``, ``top_latency_release``, ``top_latency_replay``, ``top_session_start_all`` and ``top_ce_reuse_extends_record``). The two newest tests also passed on seed 2, run alone with the suite's binary, and stop at the ``hfh_sym`` assertion on seed 3.
 
 .. list-table::
    :header-rows: 1
    :widths: 25 75
 
    * - Test
-     - Seeds 1 and 2
+     - Result on seeds 1 and 2
    * - ``top_ticker_hitless``
      - 12 commands, 3,251 messages of changed tickers, 697 of them looked up while a command could take effect (14 took the new entry), every other message applied as the model predicts
    * - ``top_venue_burst``
      - 3,176 pairs of updates of one instrument from two venues in adjacent book slots, 30 right after a clear of the best bid and 30 after a clear of the best ask, longest run 96 records two cycles apart
 
-COVERAGE_PLACEHOLDER
+``make coverage BUILD=build/cov SEEDS=1 JOBS=2 COV_TOP_JOBS=2`` was started on seed 1 only, because the suite under coverage takes about an hour a seed on a shared machine and seed 3 stops at the ``hfh_sym`` assertion. It had not finished when these figures were written, so no coverage figure of this tree is given.
