@@ -1754,7 +1754,6 @@ def case_cfg_change(out, seed):
     case.write()
 
 
-
 # TICKER MAP UNDER HOST COMMANDS
 
 TICKER_BUCKETS = 10240 // 8
@@ -1800,25 +1799,26 @@ def case_ticker_hitless(out, seed):
     rng = random.Random(seed)
     new_key = HITLESS_CHANGED[0][0]
     home = ticker_bucket(new_key, 0), ticker_bucket(new_key, 1)
-    fillers, first_side = [], []
+    fillers, table1_neighbours = [], []
     number = 0
-    while len(first_side) < 4:
+    while len(table1_neighbours) < 4:
         key = b"NBR%05d" % number
         number += 1
         if ticker_bucket(key, 1) != home[1] or ticker_bucket(key, 0) == home[0]:
             continue
         # Four fillers in its table 0 bucket push this neighbour into the shared table 1 bucket
-        group, _ = tickers_in_bucket(b"FIL" + b"%d" % len(first_side), 0, ticker_bucket(key, 0), 4)
+        prefix = b"FL%d" % len(table1_neighbours)
+        group, _ = tickers_in_bucket(prefix, 0, ticker_bucket(key, 0), 4)
         fillers += group
-        first_side.append(key)
-    second_side, _ = tickers_in_bucket(b"NBZ", 0, home[0], 4)
+        table1_neighbours.append(key)
+    table0_neighbours, _ = tickers_in_bucket(b"NBZ", 0, home[0], 4)
     table = [(key, 220 + index) for index, key in enumerate(fillers)]
-    table += [(key, 214 + index) for index, key in enumerate(first_side)]
-    table += [(key, 210 + index) for index, key in enumerate(second_side)]
+    table += [(key, 214 + index) for index, key in enumerate(table1_neighbours)]
+    table += [(key, 210 + index) for index, key in enumerate(table0_neighbours)]
     table += [(key, instrument) for key, instrument in HITLESS_CHANGED[1:]]
     plain = [(b"PLN%05d" % index, 240 + index) for index in range(8)]
     table += plain
-    neighbours = second_side + first_side
+    neighbours = table0_neighbours + table1_neighbours
     changed = [key for key, _ in HITLESS_CHANGED]
     for number in range(8):
         channel = case.channel(number, template=MOLD_TICKER, keys=[], window=4000, cap=16,
