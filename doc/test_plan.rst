@@ -421,4 +421,21 @@ The latency figures count every session's first packets, which all start in the 
    * - ``top_venue_burst``
      - 3,176 pairs of updates of one instrument from two venues in adjacent book slots, 30 right after a clear of the best bid and 30 after a clear of the best ask, longest run 96 records two cycles apart
 
-``make coverage BUILD=build/cov SEEDS=1 JOBS=2 COV_TOP_JOBS=2`` was started on seed 1 only, because the suite under coverage takes about an hour a seed on a shared machine and seed 3 stops at the ``hfh_sym`` assertion. It had not finished when these figures were written, so no coverage figure of this tree is given.
+We ran ``make coverage BUILD=build/cov SEEDS=1 JOBS=2 COV_TOP_JOBS=2`` on seed 1 only, because the suite under coverage takes over an hour a seed on a shared machine and seed 3 stops at the ``hfh_sym`` assertion. The run had not finished by the time these figures were due, so we merged the counts present at that point with ``scripts/coverage.py``. They come from every unit testbench and from 26 of the 51 top-level tests. A test that fails stops before Verilator writes its counts, so the five known failures add nothing. The ``hfh_arb`` unit run was repeated with its known failures passed to it, which the coverage rules did not do before this change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Measure
+     - Result
+   * - RTL lines
+     - 6,120 of 6,213 (98.5%); every unit at 94.6% or more, the library row at 88.6%
+   * - RTL branches
+     - 2,337 of 2,404 (97.2%)
+   * - Cover points
+     - 135 of 139 hit. Never hit: ``arb_replay_beside_live``, ``csr_irq_set_and_clear``, ``csr_read_meets_write`` and ``gap_event_declared_at_cap``
+   * - Check
+     - FAIL, because four cover points were missed, the top-level runs were incomplete and five runs fail
+
+Six ranges of ``dv/cover/exclusions.txt`` (five in ``hfh_csr`` and ``hfh_csr_stats``, one each in ``hfh_gap_replay`` and ``hfh_split_frame``) no longer match any coverage point after the area rework and should be redrawn.
