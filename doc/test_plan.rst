@@ -438,4 +438,4 @@ We ran ``make coverage BUILD=build/cov SEEDS=1 JOBS=2 COV_TOP_JOBS=2`` on seed 1
    * - Check
      - FAIL, because four cover points were missed, the top-level runs were incomplete and five runs fail
 
-Six ranges of ``dv/cover/exclusions.txt`` (five in ``hfh_csr`` and ``hfh_csr_stats``, one each in ``hfh_gap_replay`` and ``hfh_split_frame``) no longer match any coverage point after the area rework and should be redrawn.
+Six ranges of ``dv/cover/exclusions.txt`` (four in ``hfh_csr`` and ``hfh_csr_stats``, one each in ``hfh_gap_replay`` and ``hfh_split_frame``) no longer match any coverage point after the area rework and should be redrawn.
