@@ -144,7 +144,7 @@ These top-level tests run several modes, templates and table commands at once un
 * ``top_book_window`` reads venue entries and consolidated views through the book read window during updates and places each read between two records.
 
 Session starts, skew, settings and latency under load
-----------------------------------------------------
+-----------------------------------------------------
 
 These tests load every port and measure what the targets leave open: session starts at line rate, lines skewed and packetized differently, message starts that are not 16-byte aligned, settings written while traffic runs, and latency while the deferred source is busy. The latency tests print the distribution of all messages and of first messages separately, and check the 40-cycle target on every message inside it, which excludes messages held in the ahead buffer during a hole and replayed messages.
 
