@@ -85,9 +85,9 @@ The table follows the interface specification from the ports inward. A unit test
      - hfh_fld *table load*, *traffic with host access*, *configuration change*
      - ``top_venue_clear``
    * - Instrument map, tickers, hitless insert
-     - Instrument map, Hash functions
+     - Instrument map, Hash functions, Requests that meet
      - hfh_sym *host writes against lookups*, *fill to the first FULL*, *90% capacity*
-     - \-
+     - ``top_ticker_keys``, ``top_ticker_hitless``
    * - Token outcomes and fresh reuse
      - Tokens and outcomes
      - ``book_fresh_reuse``, ``book_reissue_after_flip``, hfh_gap ``test_outcomes``
@@ -107,7 +107,7 @@ The table follows the interface specification from the ports inward. A unit test
    * - Hazard forwarding
      - Requests that meet
      - ``book_ce_forward_after_write``, ``book_shared_bank_burst``, hfh_book *random*
-     - ``top_venue_clear``
+     - ``top_venue_clear``, ``top_venue_burst``
    * - Conflation and the dirty FIFO
      - Records
      - hfh_out *sink held for long stretches*, ``book_dirty_push_once``
@@ -144,7 +144,7 @@ These top-level tests run several modes, templates and table commands at once un
 * ``top_book_window`` reads venue entries and consolidated views through the book read window during updates and places each read between two records.
 
 Session starts, skew, settings and latency under load
-----------------------------------------------------
+-----------------------------------------------------
 
 These tests load every port and measure what the targets leave open: session starts at line rate, lines skewed and packetized differently, message starts that are not 16-byte aligned, settings written while traffic runs, and latency while the deferred source is busy. The latency tests print the distribution of all messages and of first messages separately, and check the 40-cycle target on every message inside it, which excludes messages held in the ahead buffer during a hole and replayed messages.
 
@@ -162,6 +162,17 @@ Test                          Stimulus and checks
 ============================  ==============================================================================================================================================
 
 The first-start rule of ``top_first_abort_after`` is a switch of the reference model (``first_start_cut_through``). Cleared, the first packet of a channel is a provisional session change as the interface specification states, so a cut first packet delivers nothing. Set, the first packet starts its session cut-through, and a cut after delivery keeps the session with ``[k, e)`` reported by a late abort.
+
+Instrument map and book at full rate
+------------------------------------
+
+These two tests load the map and the book at the rate the ports can bring and check every record against the reference model.
+
+``top_ticker_hitless`` runs eight ticker channels (template 6) at line rate with A and B on all four ports. About 45% of the messages quote three tickers that the host changes while they run, and 40% quote eight neighbours. Four neighbours share the inserted ticker's table 0 bucket and four its table 1 bucket, the latter pushed there by four fillers each in their own table 0 bucket, so the first insert finds both buckets full and must move a neighbour. The buckets are computed from the hash as the interface specification gives it (splitmix64 masks, ``(h × B) >> 16``). Twelve commands, spaced 2,200 cycles apart, insert, delete and move the three tickers.
+
+The model places each message of a changed ticker by the rule of the interface specification. Its key is looked up no earlier than the cycle its last word is written to the receive FIFO, and no later than the record of that message or of any later message of its channel. A lookup wholly before a command's register write must see the old entry, and one after ``BUSY`` was read clear must see the new entry. Between the two, either is accepted, and the test then gives the model the instrument the record showed, or a skip where no record came. Every other message, the neighbours' included, must be applied exactly as the model predicts, and ``STAT_CHAN_SKIPPED`` must count every skip.
+
+``top_venue_burst`` sends 40 rounds in which all eight venues send a packet of 12 updates of one instrument at once, A only and two channels a port. A round offers 96 updates in about 135 cycles, against 192 cycles of book slots, so the book takes them back to back. Venue 3 holds the best bid and venue 5 the best ask, and each clears its side at a different place in every packet before quoting it again. Venue 6 halts and resumes in alternate rounds. The test requires a run of at least 48 records two cycles apart, and at least one update of another venue in the book slot right after each kind of clear.
 
 Recovery tests
 --------------
@@ -347,7 +358,7 @@ csr_access_after_reset              hfh_csr    an access is offered at the first
 Coverage measurement
 ====================
 
-``make coverage`` (rules in ``dv/coverage.mk``) rebuilds every unit testbench with ``--coverage-line --coverage-user`` and the bind modules of the units it contains, and runs it on the CI seeds. Each run writes its own counts to ``build/coverage/dat``. The top-level suite is built the same way once ``rtl/hfh_top.f`` exists, after ``dv/top/top.mk`` has written its cases (target ``top-cases``), and every ``top_*`` test runs on every seed. At most three builds run at once.
+``make coverage`` (rules in ``dv/coverage.mk``) rebuilds every unit testbench with ``--coverage-line --coverage-user`` and the bind modules of the units it contains, and runs it on the CI seeds. Each run writes its own counts to ``build/coverage/dat``. The top-level suite is built the same way once ``rtl/hfh_top.f`` exists, after ``dv/top/top.mk`` has written its cases for every seed (target ``top-cases``). Every test of the suite's list (``make -f dv/top/top.mk top-list``) then runs on every seed with the same case directories as ``top-run``, two at a time (``COV_TOP_JOBS``). At most three builds run at once.
 
 ``scripts/coverage.py`` merges the runs with ``verilator_coverage`` into ``build/coverage/merged.dat`` and writes the annotated sources (``annotated/``), an lcov file (``merged.info``), the report (``report.txt``) and every missed line range and branch arm (``uncovered.txt``). The figures are counted as follows.
 
@@ -361,7 +372,70 @@ Coverage measurement
 
 The check passes when the RTL reaches 90% of its lines and 90% of its branches, every cover point above is hit, and every run passes.
 
-Status
-======
+Measured results
+================
 
-The top-level suite does not run under ``make coverage`` yet, because ``rtl/hfh_top.f`` does not exist. Until it does, every figure comes from the unit testbenches alone. The figures themselves are not kept here, since ``build/coverage/report.txt`` is written again by every run.
+We measured the tree at commit d656cc2 with ``make -f dv/top/top.mk measure JOBS=2 TOP_JOBS=2``, which runs ``top_throughput`` and ``top_throughput_offsets`` at 100,000 messages and ``top_latency`` and ``top_recovery`` at their usual sizes, each on seeds 1 to 3. On seed 3 every top-level run stops at core cycle 833, in initialization, because the ``hfh_sym`` assertion "host wait past its limit" fires, so seed 3 gave no figure. The suite itself runs seed 1 only and does not see this.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 30 18
+
+   * - Test
+     - Seed 1
+     - Seed 2
+     - Target
+   * - ``top_throughput``
+     - no ingress drop over 100,000 messages
+     - no ingress drop over 100,000 messages
+     - met on seeds 1 and 2
+   * - ``top_throughput_offsets``
+     - no ingress drop over 100,000 messages
+     - no ingress drop over 100,000 messages
+     - met on seeds 1 and 2
+   * - ``top_latency``, all messages
+     - 7,240 messages, min 30, median 40, 99th percentile 1,550, max 1,680 (52% within 40)
+     - 7,248 messages, min 30, median 38, 99th percentile 2,415, max 2,574 (61% within 40)
+     - not met
+   * - ``top_latency``, first messages of a packet
+     - 226 messages, min 39, median 42, 99th percentile 1,507, max 1,513
+     - 235 messages, min 39, median 41, 99th percentile 1,874, max 2,396
+     - not met
+   * - ``top_recovery``
+     - 27,508 cycles
+     - 27,668 cycles
+     - met (40,000)
+
+The latency figures count every session's first packets, which all start in the first microseconds of the feed. On seed 1, 3,483 of the 7,240 measured messages took over 40 cycles (1,429 over 200), and ``top_latency`` shows that they were written throughout the first 12,000 cycles of load and again around the late B fill of channel 3. The tail is therefore the backlog of the session starts, which drains only at the margin between the book's rate and the arrival rate, not the first packets alone.
+
+``make test-top JOBS=2 TOP_JOBS=1`` passes 46 of the 51 tests on seed 1. The five that fail are the ones listed in ``dv/known_failures.txt`` (``top_latency``, ``top_latency_release``, ``top_latency_replay``, ``top_session_start_all`` and ``top_ce_reuse_extends_record``). The two newest tests also passed on seed 2, run alone with the suite's binary, and stop at the ``hfh_sym`` assertion on seed 3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Result on seeds 1 and 2
+   * - ``top_ticker_hitless``
+     - 12 commands, 3,251 messages of changed tickers, 697 of them looked up while a command could take effect (14 took the new entry), every other message applied as the model predicts
+   * - ``top_venue_burst``
+     - 3,176 pairs of updates of one instrument from two venues in adjacent book slots, 30 right after a clear of the best bid and 30 after a clear of the best ask, longest run 96 records two cycles apart
+
+We ran ``make coverage BUILD=build/cov SEEDS=1 JOBS=2 COV_TOP_JOBS=2`` on seed 1 only, because the suite under coverage takes over an hour a seed on a shared machine and seed 3 stops at the ``hfh_sym`` assertion. The run had not finished by the time these figures were due, so we merged the counts present at that point with ``scripts/coverage.py``. They come from every unit testbench and from 26 of the 51 top-level tests. A test that fails stops before Verilator writes its counts, so the five known failures add nothing. The ``hfh_arb`` unit run was repeated with its known failures passed to it, which the coverage rules did not do before this change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Measure
+     - Result
+   * - RTL lines
+     - 6,120 of 6,213 (98.5%); every unit at 94.6% or more, the library row at 88.6%
+   * - RTL branches
+     - 2,337 of 2,404 (97.2%)
+   * - Cover points
+     - 135 of 139 hit. Never hit: ``arb_replay_beside_live``, ``csr_irq_set_and_clear``, ``csr_read_meets_write`` and ``gap_event_declared_at_cap``
+   * - Check
+     - FAIL, because four cover points were missed, the top-level runs were incomplete and five runs fail
+
+Six ranges of ``dv/cover/exclusions.txt`` (four in ``hfh_csr`` and ``hfh_csr_stats``, one each in ``hfh_gap_replay`` and ``hfh_split_frame``) no longer match any coverage point after the area rework and should be redrawn.
