@@ -228,7 +228,7 @@ The book never waits for the record sink. ``hfh_out`` gives the book a credit pe
 Configuration and statistics
 ============================
 
-``hfh_csr`` serves one AXI4-Lite access at a time. Table commands go to the owning unit as one ``host_req_t`` and come back as one ``host_rsp_t``. Units apply them in spare cycles. Counters live in SRAM. Units pulse ``stat_inc_t`` increments into a queue of one entry per lane (four for ``hfh_arb``, whose lanes name the disabled-line counters of four ports), and the statistics engine folds entries, which carry a count, into the SRAM with one read-modify-write every two cycles. The channel counters that can be pulsed every cycle keep their low 16 bits in register-file banks, which hand their carries to the same engine.
+``hfh_csr`` serves one AXI4-Lite access at a time. Table commands go to the owning unit as one ``host_req_t`` and come back as one ``host_rsp_t``. Units apply them in spare cycles. Counters live in SRAM. Units pulse ``stat_inc_t`` increments on lanes that each name a known set of counters. Global and port counters gather in fixed counters of a few bits, one per counter and shared by the lanes that name it, and the statistics engine folds their counts into the SRAM with one read-modify-write every two cycles. Channel counters keep their low 16 bits in register-file banks with one row per channel and up to three indices per row, which hand their carries to the same engine.
 
 Unit notes
 ==========

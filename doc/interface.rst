@@ -1324,22 +1324,24 @@ Statistics
 
 Counters are 64 bits at ``STAT_BASE + 8 × id`` (``STAT_BASE`` is 0x10000), and they do not wrap in practice. Global counters have ids 0 to 63, port ``p`` counters ``64 + 16p + index`` and channel ``c`` counters ``128 + 16c + index``. Ids without a counter read zero.
 
-Each unit output that counts is a lane, and a lane pulses at most one increment a cycle. Every counter has a 64-bit word in a single-port SRAM, and the engine folds increments into it one read-modify-write at a time. Channel counters of the indices that can be pulsed in every cycle also have banks that keep their low bits:
+Each unit output that counts is a lane, and a lane pulses at most one increment a cycle. Every counter has a 64-bit word in a single-port SRAM, and the engine folds increments into it one read-modify-write at a time. Pulses reach the engine through fixed counters and through banks that keep the low bits of channel counters:
 
-* A lane has a queue of one entry, or of four for the lanes of ``hfh_arb``. An entry is a counter id and a count. A pulse adds to the entry of its counter, or takes a free entry when the counter has none. The lanes of ``hfh_fld``, ``hfh_sym`` and ``hfh_book`` name banked counters only and have no queue.
-* A bank is a two-port register file (ASAP7 ``fakeregfile_64x64``) with one row per channel. The row holds the low 16 bits of the counter and a 4-bit count of the carries out of them. The bank takes the pulses of its lanes that name its index, reads the row in the cycle after the pulse and writes the sum in the next. A write still in flight is forwarded to a read of the same row.
-* In a cycle in which a bank reads nothing else, it drains the next row in turn. The row's carry count is handed to the engine and written back as zero. A bank holds at most one count that the engine has not yet taken, and it starts no drain while it holds one.
-* The lanes with entries, the banks with a count and host reads take turns in round robin. A turn lasts two cycles and folds one entry, the oldest of its lane, or one carry count, worth ``2**16`` for each carry. With ``L`` lanes and ``B`` banks, a party gets a turn at least every ``T = 2(L + B + 2)`` cycles. ``hfh_top`` has 41 lanes and 15 banks, so ``T`` is 116 cycles.
+* A fixed counter holds a count for one counter id. It takes the pulses of its lanes that name that id, up to four in a cycle. Each lane of ``hfh_rx`` and ``hfh_hdr`` has one, the init drops of the four ports share one, and the four lanes of ``hfh_arb`` share one per port for ``STAT_PORT_DISABLED``. Each global counter of ``hfh_chan``, ``hfh_gap`` and ``hfh_out`` and the event count has one. ``hfh_top`` has 34.
+* A bank is a two-port register file (ASAP7 ``fakeregfile_64x64``) with one row per channel. A row keeps up to three counter indices side by side, each as the low 16 bits of the counter and a 4-bit count of the carries out of them. The bank takes the pulses of its lanes that name its indices, reads the row in the cycle after the pulse and writes the sums in the next. A write still in flight is forwarded to a read of the same row.
+* In a cycle in which a bank reads nothing else, it drains the next row in turn. The row's carry counts are handed to the engine one index at a time and written back as zero. A bank starts no drain while it holds a count that the engine has not yet taken.
+* The fixed counters, the banks and host reads take turns in a fixed rotation. A party that holds a count (or, for the host, a read that is ready) uses its turn for two cycles and folds one fixed counter's count, or one carry count worth ``2**16`` for each carry. A party with nothing to fold passes in one cycle, and the turn stays with the host while no other party holds a count. With ``F`` fixed counters and ``B`` banks, a party gets a turn at least every ``T = 2(F + B + 2)`` cycles. ``hfh_top`` has 34 fixed counters and 9 banks, so ``T`` is 90 cycles.
+
+``hfh_csr_stats`` can also give a lane a queue of one or four entries, each a counter id and a count, for lanes that name several counters outside the banks. Each queue is one more party in ``T``. ``hfh_top`` gives no lane a queue.
 
 .. list-table::
    :header-rows: 1
    :widths: 34 22 44
 
    * - Bank
-     - Index
+     - Indices
      - Lanes
-   * - Ten banks, one per index
-     - 0 to 5, 9, 11, 12, 13
+   * - Four banks
+     - 0 to 2, 3 to 5, 9 with 11 and 12, 13
      - the four statistics lanes of ``hfh_arb``
    * - ``STAT_CHAN_SKIPPED``, two banks
      - 6
@@ -1356,9 +1358,9 @@ Each unit output that counts is a lane, and a lane pulses at most one increment 
 
 No increment is lost while three rules hold:
 
-* A lane names no more different counters outside the banks than it has entries. Its queue then always has an entry for a new pulse. An entry lives at most four turns, and its 9-bit count is wide enough for one pulse in every cycle of that time, so a count never saturates.
-* The lanes of one bank that pulse in the same cycle all name the same counter. The bank then adds their number to that row in one read-modify-write, whatever the rate.
-* A row is drained before it carries 16 times. A bank drains all 64 rows within 64 turns of the engine, about 7,400 cycles, or within 64 reads when the host reads counters of its index back to back. Sixteen carries take at least 2**20 increments, over 250,000 cycles at the four pulses a cycle of the busiest bank.
+* Every pulse names a fixed counter of its lane or a banked counter of its lane. A fixed counter waits at most one turn, and its count is wide enough for four pulses in every cycle of that time, so it never saturates.
+* The lanes of one bank that pulse in the same cycle all name counters of one channel. The bank then adds their pulses to that row in one read-modify-write, whatever the rate.
+* A row is drained before any of its indices carries 16 times. A bank of three indices drains all 64 rows within 192 turns of the engine, about 17,300 cycles, or within 64 reads when the host reads counters of its indices back to back. Sixteen carries take at least 2**20 increments, over 250,000 cycles at the four pulses a cycle of the busiest bank.
 
 The sources of ``hfh_top`` keep these rules at the following rates.
 
@@ -1394,11 +1396,11 @@ The sources of ``hfh_top`` keep these rules at the following rates.
      - ``STAT_CHAN_REPLAY_STALE`` and ``STAT_CHAN_MESSAGES`` of any channel
      - one in two cycles a lane
 
-The runs of ``hfh_fld`` are bounded because ``hfh_sym`` holds one set of prices and passes one update to the book every other cycle. A bank's lanes must not pulse in more than 15 cycles in a row, which bounds the wait of a host sample. Assertions in ``hfh_csr_stats`` and ``hfh_csr_bank`` fire when a pulse finds its queue full, a queued count saturates, one bank takes two counters in a cycle, a carry count overflows or a run of pulses is too long.
+The runs of ``hfh_fld`` are bounded because ``hfh_sym`` holds one set of prices and passes one update to the book every other cycle. A bank's lanes must not pulse in more than 15 cycles in a row, which bounds the wait of a host sample. Assertions in ``hfh_csr_stats`` and ``hfh_csr_bank`` fire when a pulse finds no fixed counter, bank or free queue entry, a count saturates, one bank takes two channels in a cycle, a carry count overflows or a run of pulses is too long.
 
-A counter read marks every queue entry held when the request reaches the engine, and the banks of the counter's index start no drain until the read is answered. The host's turn comes once every marked entry and every carry count of those banks has been folded. In that turn the SRAM word is read. Each bank of the index is then sampled in the first cycle from the turn on in which it reads no increment, and the answer is the sum of the word and the rows. It holds every increment presented up to the cycle the request reaches the engine and none presented after the answer, so a read includes every increment pulsed before its address was accepted and none pulsed after its data was returned. Counters are therefore exact as soon as traffic stops. A read waits up to about two rounds of turns, some 250 cycles at full load.
+A counter read marks every fixed counter and queue entry that holds a count when the request reaches the engine, and the banks of the counter's index start no drain until the read is answered. The host's turn comes once every marked count and every carry count of those banks has been folded. In that turn the SRAM word is read. Each bank of the index is then sampled in the first cycle from the turn on in which it reads no increment, and the answer is the sum of the word and the row fields. It holds every increment presented up to the cycle the request reaches the engine and none presented after the answer, so a read includes every increment pulsed before its address was accepted and none pulsed after its data was returned. Counters are therefore exact as soon as traffic stops. A read waits up to about two rounds of turns, some 180 cycles at full load.
 
-The zeroing walk after a core reset takes 1,152 cycles in the SRAM and, in parallel, one cycle per channel in the banks. A pulse to a queue during the walk waits there until the walk ends. A bank must not be pulsed during its own walk. No unit of ``hfh_top`` counts that early, because both walks end long before ``INIT_DONE``.
+The zeroing walk after a core reset takes 1,152 cycles in the SRAM and, in parallel, one cycle per channel in the banks. A pulse to a fixed counter or a queue during the walk waits there until the walk ends. A bank must not be pulsed during its own walk. No unit of ``hfh_top`` counts that early, because both walks end long before ``INIT_DONE``.
 
 .. list-table::
    :header-rows: 1

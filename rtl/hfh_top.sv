@@ -517,8 +517,9 @@ module hfh_top #(
       .CFG           (CFG),
       .STAT_SOURCES  (STAT_SOURCES),
       .STAT_BANK_MAP (hfh_stats_pkg::TOP_BANKS),
+      .STAT_FIXED_MAP(hfh_stats_pkg::TOP_FIXED),
       .STAT_DEEP     (hfh_stats_pkg::TOP_DEEP),
-      .STAT_BANK_ONLY(hfh_stats_pkg::TOP_BANK_ONLY)
+      .STAT_NO_QUEUE (hfh_stats_pkg::TOP_NO_QUEUE)
   ) u_csr (
       .clk            (clk),
       .rst_n          (core_rst_n),

@@ -3,8 +3,9 @@ module hfh_csr #(
     parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
     parameter int unsigned STAT_SOURCES = hfh_stats_pkg::TOP_SOURCES,
     parameter hfh_stats_pkg::bank_map_t STAT_BANK_MAP = hfh_stats_pkg::TOP_BANKS,
+    parameter hfh_stats_pkg::fixed_map_t STAT_FIXED_MAP = hfh_stats_pkg::TOP_FIXED,
     parameter hfh_stats_pkg::lane_mask_t STAT_DEEP = hfh_stats_pkg::TOP_DEEP,
-    parameter hfh_stats_pkg::lane_mask_t STAT_BANK_ONLY = hfh_stats_pkg::TOP_BANK_ONLY,
+    parameter hfh_stats_pkg::lane_mask_t STAT_NO_QUEUE = hfh_stats_pkg::TOP_NO_QUEUE,
     parameter type host_req_t = hfh_pkg::host_req_t,
     parameter type host_rsp_t = hfh_pkg::host_rsp_t,
     parameter type book_read_req_t = hfh_pkg::book_read_req_t,
@@ -611,8 +612,9 @@ module hfh_csr #(
       .SOURCES  (STAT_SOURCES),
       .CHANNELS (CFG.channels),
       .BANK_MAP (STAT_BANK_MAP),
+      .FIXED_MAP(STAT_FIXED_MAP),
       .DEEP     (STAT_DEEP),
-      .BANK_ONLY(STAT_BANK_ONLY)
+      .NO_QUEUE (STAT_NO_QUEUE)
   ) u_stats (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -655,6 +657,9 @@ module hfh_csr #(
   logic [TMPL_W-1:0] read_template;
   logic [2:0] read_word;
 
+  logic [BOOK_WINDOW_WORDS-1:0][31:0] window_words;
+
+  assign window_words   = (BOOK_WINDOW_WORDS * 32)'(book_window);
   assign s_axil_arready = axil_open && (read_state == READ_IDLE) && !s_axil_rvalid;
   assign read_addr      = s_axil_araddr;
   assign read_space     = decode(read_addr);
@@ -690,7 +695,7 @@ module hfh_csr #(
           default:          read_error = 1'b1;
         endcase
       end
-      SPACE_WINDOW: read_value = 32'(book_window >> (32 * read_addr[5:2]));
+      SPACE_WINDOW: read_value = window_words[read_addr[5:2]];
       SPACE_CHAN: read_value = (read_addr[4:2] == 3'd5) ? chan_next_latch : '0;
       default: read_error = 1'b1;
     endcase

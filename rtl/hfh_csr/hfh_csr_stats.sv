@@ -1,10 +1,11 @@
-// Statistics counters in SRAM fed from short queues beside each lane and from channel counter banks.
+// Statistics counters in SRAM fed from fixed counters, lane queues and channel counter banks.
 module hfh_csr_stats #(
     parameter int unsigned SOURCES = hfh_stats_pkg::TOP_SOURCES,
     parameter int unsigned CHANNELS = hfh_pkg::MAX_CHANNELS,
     parameter hfh_stats_pkg::bank_map_t BANK_MAP = hfh_stats_pkg::TOP_BANKS,
+    parameter hfh_stats_pkg::fixed_map_t FIXED_MAP = hfh_stats_pkg::TOP_FIXED,
     parameter hfh_stats_pkg::lane_mask_t DEEP = hfh_stats_pkg::TOP_DEEP,  // four entries, else one
-    parameter hfh_stats_pkg::lane_mask_t BANK_ONLY = hfh_stats_pkg::TOP_BANK_ONLY,  // no entry
+    parameter hfh_stats_pkg::lane_mask_t NO_QUEUE = hfh_stats_pkg::TOP_NO_QUEUE,  // no entry
     parameter int unsigned BANK_LOW_W = 16,  // low bits of a channel counter kept in its bank
     localparam int unsigned COUNTERS = hfh_pkg::STAT_COUNTERS,
     localparam int unsigned ID_W = hfh_pkg::STAT_ID_W
@@ -25,31 +26,65 @@ module hfh_csr_stats #(
 
   import hfh_pkg::*;
   import hfh_stats_pkg::BANKS;
+  import hfh_stats_pkg::FIXED;
+  import hfh_stats_pkg::FIELDS_MAX;
   import hfh_stats_pkg::INDEX_W;
+  import hfh_stats_pkg::INDICES;
 
-  // Every lane with an entry, every bank and the host get a two-cycle turn at least once in TURN
-  // cycles. An entry waits at most ENTRIES turns and takes at most one increment a cycle, which
-  // sizes AMOUNT_W.
   localparam int unsigned ENTRIES = 4;
-  localparam int unsigned PARTIES = SOURCES + BANKS + 1;
-  localparam int unsigned HOST = SOURCES + BANKS;
-  localparam int unsigned TURN = 2 * PARTIES;
+
+  function automatic int unsigned depth_of(input logic [5:0] source);
+    return NO_QUEUE[source] ? 0 : DEEP[source] ? ENTRIES : 1;
+  endfunction
+
+  // Turn numbers of the built queues, fixed counters and banks, in that order, before the host
+  function automatic int unsigned queue_party(input int unsigned source);
+    int unsigned count;
+    count = 0;
+    for (int unsigned other = 0; other < source; other++) begin
+      count += (depth_of(6'(other)) != 0) ? 1 : 0;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned fixed_party(input int unsigned slot);
+    int unsigned count;
+    count = queue_party(SOURCES);
+    for (int unsigned other = 0; other < slot; other++) begin
+      count += (FIXED_MAP[other].lanes != '0) ? 1 : 0;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned bank_party(input int unsigned bank);
+    int unsigned count;
+    count = fixed_party(FIXED);
+    for (int unsigned other = 0; other < bank; other++) begin
+      count += (BANK_MAP[other].lanes != '0) ? 1 : 0;
+    end
+    return count;
+  endfunction
+
+  // Every party gets a two-cycle turn at least once in TURN cycles. An entry waits at most ENTRIES
+  // turns and takes one increment a cycle, and a fixed counter waits one turn and takes at most
+  // ENTRIES a cycle, which sizes AMOUNT_W.
+  localparam int unsigned HOST = bank_party(BANKS);
+  localparam int unsigned PARTIES = HOST + 1;
+  localparam int unsigned BANK_FIRST = fixed_party(FIXED);
+  localparam int unsigned TURN = 2 * (PARTIES + 1);
   localparam int unsigned AMOUNT_W = $clog2(ENTRIES * (TURN + 4) + 1);
-  localparam int unsigned PARTY_W = $clog2(PARTIES);
+  localparam int unsigned PARTY_W = (PARTIES > 1) ? $clog2(PARTIES) : 1;
 
   typedef struct packed {
     logic [ID_W-1:0]     id;
     logic [AMOUNT_W-1:0] amount;
   } pending_t;
 
-  function automatic int unsigned depth_of(input logic [5:0] source);
-    return BANK_ONLY[source] ? 0 : DEEP[source] ? ENTRIES : 1;
-  endfunction
-
   // CHANNEL BANKS
-  // A pulse of a channel counter on a bank's lane goes to that bank, and every other pulse to the
-  // lane's queue. The lanes of one bank pulse together only for one counter, so a bank takes
-  // every one of them in the cycle they arrive.
+  // A pulse of a channel counter on a bank's lane goes to that bank, a pulse that names a fixed
+  // counter of its lane goes to that counter, and every other pulse to the lane's queue. The lanes
+  // of one bank pulse together only for one channel, so a bank takes every one of them in the
+  // cycle they arrive.
   localparam int unsigned ROW_W = (CHANNELS > 1) ? $clog2(CHANNELS) : 1;
   localparam int unsigned BANK_AMOUNT_W = 3;
   localparam int unsigned BANK_CARRY_W = 4;
@@ -68,20 +103,45 @@ module hfh_csr_stats #(
     return ROW_W'((id - ID_W'(CHAN_STAT_BASE)) >> 4);
   endfunction
 
-  // Position of a bank among the built banks of its index. A read adds at most two banks.
+  // Position of a bank among the built banks that share one of its indices. A read adds at most
+  // two banks.
   function automatic int unsigned part_of(input int unsigned bank);
     int unsigned count;
     count = 0;
     for (int unsigned other = 0; other < bank; other++) begin
-      if (BANK_MAP[other].lanes != '0 && BANK_MAP[other].index == BANK_MAP[bank].index) begin
+      if (BANK_MAP[other].lanes != '0 && (BANK_MAP[other].indices & BANK_MAP[bank].indices) != '0)
+      begin
         count++;
       end
     end
     return count;
   endfunction
 
+  // Field of an index in a bank row, and the index of a field
+  function automatic int unsigned field_of(input int unsigned bank, input int unsigned index);
+    int unsigned count;
+    count = 0;
+    for (int unsigned lower = 0; lower < index; lower++) begin
+      count += BANK_MAP[bank].indices[lower] ? 1 : 0;
+    end
+    return count;
+  endfunction
+
+  function automatic int unsigned index_of(input int unsigned bank, input int unsigned field);
+    int unsigned found;
+    found = 0;
+    for (int unsigned index = 0; index < INDICES; index++) begin
+      if (BANK_MAP[bank].indices[index] && field_of(bank, index) == field) begin
+        found = index;
+      end
+    end
+    return found;
+  endfunction
+
   logic [     SOURCES-1:0] banked;
+  logic [     SOURCES-1:0] fixed;
   logic [     SOURCES-1:0] queued;
+  logic [     SOURCES-1:0] fixed_take     [FIXED];
   logic [     SOURCES-1:0] bank_take      [BANKS];
   logic [       BANKS-1:0] bank_clearing;
   logic [       BANKS-1:0] sample_request;
@@ -92,51 +152,104 @@ module hfh_csr_stats #(
   logic [       BANKS-1:0] carry_valid;
   logic [       ROW_W-1:0] carry_row      [BANKS];
   logic [BANK_CARRY_W-1:0] carry_count    [BANKS];
+  logic [     INDEX_W-1:0] carry_index    [BANKS];
   logic [       BANKS-1:0] carry_take;
   logic [       BANKS-1:0] carry_busy;
 
-  always_comb begin
-    banked = '0;
-    for (int bank = 0; bank < int'(BANKS); bank++) begin
-      for (int source = 0; source < int'(SOURCES); source++) begin
-        bank_take[bank][source] = BANK_MAP[bank].lanes[source] && increments[source].valid
-            && banked_id(increments[source].id) &&
-            increments[source].id[INDEX_W-1:0] == BANK_MAP[bank].index;
+  for (genvar source = 0; source < SOURCES; source++) begin : g_route
+    logic [BANKS-1:0] to_bank;
+    logic [FIXED-1:0] to_fixed;
+
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_lane
+      if (BANK_MAP[bank].lanes[source]) begin : g_taken
+        assign to_bank[bank] = increments[source].valid && banked_id(
+            increments[source].id
+        ) && BANK_MAP[bank].indices[increments[source].id[INDEX_W-1:0]];
+      end else begin : g_other
+        assign to_bank[bank] = 1'b0;
       end
-      banked = banked | bank_take[bank];
+      assign bank_take[bank][source] = to_bank[bank];
     end
-    for (int source = 0; source < int'(SOURCES); source++) begin
-      queued[source] = increments[source].valid && !banked[source];
+
+    for (genvar slot = 0; slot < FIXED; slot++) begin : g_fixed_lane
+      if (FIXED_MAP[slot].lanes[source]) begin : g_taken
+        assign to_fixed[slot] = increments[source].valid &&
+            increments[source].id == FIXED_MAP[slot].id;
+      end else begin : g_other
+        assign to_fixed[slot] = 1'b0;
+      end
+      assign fixed_take[slot][source] = to_fixed[slot];
     end
+
+    assign banked[source] = |to_bank;
+    assign fixed[source]  = |to_fixed;
+    assign queued[source] = increments[source].valid && !banked[source] && !fixed[source];
   end
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     if (BANK_MAP[bank].lanes != '0) begin : g_built
+      localparam int unsigned FIELDS = $countones(BANK_MAP[bank].indices);
+      localparam int unsigned FIELD_W = (FIELDS > 1) ? $clog2(FIELDS) : 1;
+
       logic                     hit;
       logic [        ROW_W-1:0] hit_row;
-      logic [BANK_AMOUNT_W-1:0] hit_amount;
+      logic [BANK_AMOUNT_W-1:0] hit_amount    [FIELDS];
+      logic [      FIELD_W-1:0] field_read;
+      logic [      FIELD_W-1:0] field_carried;
 
       if ($countones(BANK_MAP[bank].lanes) >= (1 << BANK_AMOUNT_W)) begin : g_too_many_lanes
         $error("hfh_csr_stats: bank %0d has too many lanes", bank);
       end
       if (part_of(bank) > 1) begin : g_too_many_banks
-        $error("hfh_csr_stats: index %0d has more than two banks", BANK_MAP[bank].index);
+        $error("hfh_csr_stats: bank %0d shares an index with two others", bank);
+      end
+      if (FIELDS == 0 || FIELDS > FIELDS_MAX) begin : g_bad_fields
+        $error("hfh_csr_stats: bank %0d keeps %0d indices", bank, FIELDS);
       end
 
+      logic [INDEX_W-1:0] field_index[FIELDS];
+      logic [ FIELDS-1:0] read_match;
+
       always_comb begin
-        hit        = |bank_take[bank];
-        hit_row    = '0;
-        hit_amount = '0;
+        hit     = |bank_take[bank];
+        hit_row = '0;
         for (int source = 0; source < int'(SOURCES); source++) begin
           if (bank_take[bank][source]) begin
-            hit_row    = hit_row | channel_of(increments[source].id);
-            hit_amount = hit_amount + 1'b1;
+            hit_row = hit_row | channel_of(increments[source].id);
           end
         end
       end
 
+      for (genvar field = 0; field < FIELDS; field++) begin : g_field
+        localparam logic [INDEX_W-1:0] INDEX = INDEX_W'(index_of(bank, field));
+
+        assign field_index[field] = INDEX;
+        assign read_match[field]  = read_id[INDEX_W-1:0] == INDEX;
+
+        always_comb begin
+          hit_amount[field] = '0;
+          for (int source = 0; source < int'(SOURCES); source++) begin
+            if (bank_take[bank][source] && increments[source].id[INDEX_W-1:0] == INDEX) begin
+              hit_amount[field] = hit_amount[field] + 1'b1;
+            end
+          end
+        end
+      end
+
+      always_comb begin
+        field_read = '0;
+        for (int field = 0; field < int'(FIELDS); field++) begin
+          if (read_match[field]) begin
+            field_read = FIELD_W'(field);
+          end
+        end
+      end
+
+      assign carry_index[bank] = field_index[field_carried];
+
       hfh_csr_bank #(
           .ROWS      (CHANNELS),
+          .FIELDS    (FIELDS),
           .AMOUNT_W  (BANK_AMOUNT_W),
           .LOW_W     (BANK_LOW_W),
           .CARRY_W   (BANK_CARRY_W),
@@ -149,11 +262,13 @@ module hfh_csr_stats #(
           .hit_amount    (hit_amount),
           .sample_request(sample_request[bank]),
           .sample_row    (sample_row),
+          .sample_field  (field_read),
           .sample_done   (sample_done[bank]),
           .sample_value  (sample_value[bank]),
           .drain_enable  (drain_enable[bank]),
           .carry_valid   (carry_valid[bank]),
           .carry_row     (carry_row[bank]),
+          .carry_field   (field_carried),
           .carry_count   (carry_count[bank]),
           .carry_take    (carry_take[bank]),
           .carry_busy    (carry_busy[bank]),
@@ -175,6 +290,7 @@ module hfh_csr_stats #(
       assign carry_valid[bank]   = 1'b0;
       assign carry_row[bank]     = '0;
       assign carry_count[bank]   = '0;
+      assign carry_index[bank]   = '0;
       assign carry_busy[bank]    = 1'b0;
     end
   end
@@ -183,7 +299,10 @@ module hfh_csr_stats #(
   // A repeat of a held id adds to its entry, a new id takes the first free entry, and each turn
   // folds the head entry into the SRAM. An entry present when a host read arrives is marked, and
   // the read waits until every marked entry has been folded.
+  // A build without queues never reads the heads
+  /* verilator lint_off UNUSEDSIGNAL */
   pending_t               head_of   [SOURCES];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                   take      [SOURCES];
   logic     [SOURCES-1:0] lost;
   logic     [SOURCES-1:0] saturated;
@@ -278,63 +397,135 @@ module hfh_csr_stats #(
     end
   end
 
+  // FIXED COUNTERS
+  // A fixed counter adds the number of its lanes that name it in a cycle and hands the sum over
+  // on its turn. It is marked for a host read like a queue entry.
+  logic [   FIXED-1:0] fixed_waiting;
+  logic [   FIXED-1:0] fixed_marked;
+  logic [AMOUNT_W-1:0] fixed_amount    [FIXED];
+  logic [   FIXED-1:0] fixed_turn;
+  logic [   FIXED-1:0] fixed_saturated;
+
+  for (genvar slot = 0; slot < FIXED; slot++) begin : g_fixed
+    if (FIXED_MAP[slot].lanes != '0) begin : g_built
+      localparam int unsigned LANES = $countones(FIXED_MAP[slot].lanes);
+      localparam int unsigned HELD_W = $clog2(LANES * (TURN + 4) + 1);
+      localparam int unsigned ARRIVAL_W = $clog2(LANES + 1);
+
+      logic [   HELD_W-1:0] count;
+      logic [ARRIVAL_W-1:0] arrivals;
+      logic [   HELD_W-1:0] kept;
+      logic [     HELD_W:0] next_count;
+      logic                 mark;
+
+      if (HELD_W > AMOUNT_W) begin : g_too_many_lanes
+        $error("hfh_csr_stats: fixed counter %0d has too many lanes", slot);
+      end
+
+      always_comb begin
+        arrivals = '0;
+        for (int source = 0; source < int'(SOURCES); source++) begin
+          arrivals = arrivals + ARRIVAL_W'(fixed_take[slot][source]);
+        end
+      end
+
+      assign kept                  = fixed_turn[slot] ? '0 : count;
+      assign next_count            = kept + (HELD_W + 1)'(arrivals);
+      assign fixed_waiting[slot]   = count != '0;
+      assign fixed_marked[slot]    = mark;
+      assign fixed_amount[slot]    = AMOUNT_W'(count);
+      assign fixed_saturated[slot] = next_count[HELD_W];
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          count <= '0;
+          mark  <= 1'b0;
+        end else begin
+          count <= next_count[HELD_W-1:0];
+          mark  <= mark_now ? (next_count != '0) : mark && !fixed_turn[slot];
+        end
+      end
+    end else begin : g_absent
+      assign fixed_waiting[slot]   = 1'b0;
+      assign fixed_marked[slot]    = 1'b0;
+      assign fixed_amount[slot]    = '0;
+      assign fixed_saturated[slot] = 1'b0;
+    end
+  end
+
   // TURN ORDER
-  // Round robin over the lanes and the host. The choice is registered every cycle and used in
-  // the read phase, so it always reflects the previous turn's take.
+  // The turn moves to the next party in every read phase. A party that asks takes its read and
+  // write phases, and one that does not costs a single cycle. The turn waits on the host while
+  // nobody else asks, so a read of an idle engine is not held for a whole round.
   typedef enum logic [1:0] {
     PHASE_CLEAR,
     PHASE_READ,
     PHASE_WRITE
   } phase_e;
 
-  phase_e               phase;
-  logic   [PARTIES-1:0] requests;
-  logic   [PARTIES-1:0] after_last;
-  logic   [PARTIES-1:0] eligible;
-  logic   [PARTY_W-1:0] last_turn;
-  logic   [PARTY_W-1:0] pick;
-  logic                 pick_valid;
-  logic   [PARTY_W-1:0] turn;
-  logic                 turn_valid;
-  logic                 host_turn;
-  logic                 fold_turn;
-  logic                 host_open;
-  logic                 host_ready;
-  logic   [  BANKS-1:0] read_banks;
-  logic                 read_busy;
+  phase_e                 phase;
+  logic     [PARTIES-1:0] requests;
+  pending_t               party_head    [PARTIES];
+  logic     [PARTY_W-1:0] turn;
+  logic                   others_asking;
+  logic                   host_turn;
+  logic                   fold_turn;
+  logic                   host_open;
+  logic                   host_ready;
+  logic     [  BANKS-1:0] read_banks;
+  logic                   read_busy;
 
   // A read is open from its first cycle to its turn, and its turn waits for the marked entries
-  assign mark_now   = read_valid && !host_open && !read_busy;
-  assign host_ready = read_valid && host_open && !(|marked) && !(|(carry_busy & read_banks));
-  assign requests   = {host_ready, carry_valid, waiting};
+  assign mark_now = read_valid && !host_open && !read_busy;
+  assign host_ready = read_valid && host_open && !(|marked) && !(|fixed_marked) &&
+      !(|(carry_busy & read_banks));
+  assign requests[HOST] = host_ready;
+  assign others_asking = (requests & ~(PARTIES'(1) << HOST)) != '0;
+  assign party_head[HOST] = '0;
 
-  always_comb begin
-    for (int party = 0; party < int'(PARTIES); party++) begin
-      after_last[party] = PARTY_W'(party) > last_turn;
-    end
-    eligible = (|(requests & after_last)) ? (requests & after_last) : requests;
-    pick = '0;
-    for (int party = int'(PARTIES) - 1; party >= 0; party--) begin
-      if (eligible[party]) begin
-        pick = PARTY_W'(party);
-      end
+  for (genvar source = 0; source < SOURCES; source++) begin : g_queue_turn
+    if (depth_of(6'(source)) != 0) begin : g_built
+      assign requests[queue_party(source)] = waiting[source];
+      assign party_head[queue_party(source)] = head_of[source];
+      assign take[source] = fold_turn && (turn == PARTY_W'(queue_party(source)));
+    end else begin : g_absent
+      assign take[source] = 1'b0;
     end
   end
 
-  assign pick_valid = |requests;
+  for (genvar slot = 0; slot < FIXED; slot++) begin : g_fixed_turn
+    if (FIXED_MAP[slot].lanes != '0) begin : g_built
+      assign requests[fixed_party(slot)] = fixed_waiting[slot];
+      assign party_head[fixed_party(
+              slot
+          )] =
+          '{id: FIXED_MAP[slot].id, amount: fixed_amount[slot]};
+      assign fixed_turn[slot] = fold_turn && (turn == PARTY_W'(fixed_party(slot)));
+    end else begin : g_absent
+      assign fixed_turn[slot] = 1'b0;
+    end
+  end
 
-  assign host_turn  = (phase == PHASE_READ) && turn_valid && (turn == PARTY_W'(HOST)) && host_ready;
-  assign fold_turn  = (phase == PHASE_READ) && turn_valid && (turn != PARTY_W'(HOST));
+  // A carry is worth 2**BANK_LOW_W
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_turn
+    if (BANK_MAP[bank].lanes != '0) begin : g_built
+      assign requests[bank_party(bank)] = carry_valid[bank];
+      assign party_head[bank_party(
+              bank
+          )] =
+          '{
+              id: ID_W'(CHAN_STAT_BASE + 16 * carry_row[bank] + carry_index[bank]),
+              amount: AMOUNT_W'(carry_count[bank])
+          };
+      assign carry_take[bank] = fold_turn && (turn == PARTY_W'(bank_party(bank)));
+    end else begin : g_absent
+      assign carry_take[bank] = 1'b0;
+    end
+  end
+
+  assign host_turn  = (phase == PHASE_READ) && (turn == PARTY_W'(HOST)) && host_ready;
+  assign fold_turn  = (phase == PHASE_READ) && (turn != PARTY_W'(HOST)) && requests[turn];
   assign read_ready = host_turn;
-
-  always_comb begin
-    for (int source = 0; source < int'(SOURCES); source++) begin
-      take[source] = fold_turn && (turn == PARTY_W'(source));
-    end
-    for (int bank = 0; bank < int'(BANKS); bank++) begin
-      carry_take[bank] = fold_turn && (turn == PARTY_W'(SOURCES + bank));
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -359,23 +550,8 @@ module hfh_csr_stats #(
   logic     [    63:0] ram_wdata;
   logic     [    63:0] ram_rdata;
 
-  // A carry is worth 2**BANK_LOW_W
-  always_comb begin
-    head       = '0;
-    head_carry = 1'b0;
-    for (int source = 0; source < int'(SOURCES); source++) begin
-      if (turn == PARTY_W'(source)) begin
-        head = head_of[source];
-      end
-    end
-    for (int bank = 0; bank < int'(BANKS); bank++) begin
-      if (turn == PARTY_W'(SOURCES + bank)) begin
-        head.id = ID_W'(CHAN_STAT_BASE + 16 * carry_row[bank] + BANK_MAP[bank].index);
-        head.amount = AMOUNT_W'(carry_count[bank]);
-        head_carry = 1'b1;
-      end
-    end
-  end
+  assign head       = party_head[turn];
+  assign head_carry = turn >= PARTY_W'(BANK_FIRST) && turn != PARTY_W'(HOST);
 
   always_comb begin
     ram_enable = 1'b0;
@@ -403,9 +579,11 @@ module hfh_csr_stats #(
     endcase
   end
 
+  // A read-mux cell is weighted as a few bits, so the counters take five deep macros, not nine
   hfh_ram_sp #(
-      .DEPTH(COUNTERS),
-      .WIDTH(64)
+      .DEPTH   (COUNTERS),
+      .WIDTH   (64),
+      .MUX_BITS(8)
   ) u_counters (
       .clk   (clk),
       .enable(ram_enable),
@@ -419,15 +597,11 @@ module hfh_csr_stats #(
     if (!rst_n) begin
       phase        <= PHASE_CLEAR;
       clear_id     <= '0;
-      last_turn    <= PARTY_W'(PARTIES - 1);
       turn         <= '0;
-      turn_valid   <= 1'b0;
       update       <= '0;
       update_carry <= 1'b0;
       update_valid <= 1'b0;
     end else begin
-      turn       <= pick;
-      turn_valid <= pick_valid;
       unique case (phase)
         PHASE_CLEAR: begin
           clear_id <= clear_id + 1'b1;
@@ -436,13 +610,11 @@ module hfh_csr_stats #(
           end
         end
         PHASE_READ: begin
-          phase        <= PHASE_WRITE;
+          turn <= !others_asking ? PARTY_W'(HOST) : (turn == PARTY_W'(HOST)) ? '0 : turn + 1'b1;
+          phase <= (host_turn || fold_turn) ? PHASE_WRITE : PHASE_READ;
           update_valid <= fold_turn;
-          update       <= head;
+          update <= head;
           update_carry <= head_carry;
-          if (turn_valid) begin
-            last_turn <= turn;
-          end
         end
         PHASE_WRITE: begin
           phase        <= PHASE_READ;
@@ -479,7 +651,7 @@ module hfh_csr_stats #(
   always_comb begin
     for (int bank = 0; bank < int'(BANKS); bank++) begin
       read_banks[bank] = read_banked && BANK_MAP[bank].lanes != '0
-          && read_id[INDEX_W-1:0] == BANK_MAP[bank].index;
+          && BANK_MAP[bank].indices[read_id[INDEX_W-1:0]];
     end
   end
 
@@ -564,6 +736,14 @@ module hfh_csr_stats #(
     else $error("hfh_csr_stats: source %0d lost an increment with all entries taken", source);
     assert property (@(posedge clk) disable iff (!rst_n) !saturated[source])
     else $error("hfh_csr_stats: source %0d saturated a queued count", source);
+    assert property (@(posedge clk) disable iff (!rst_n) take[source] |-> waiting[source])
+    else $error("hfh_csr_stats: turn of source %0d with an empty queue", source);
+  end
+  for (genvar slot = 0; slot < FIXED; slot++) begin : g_fixed_assert
+    assert property (@(posedge clk) disable iff (!rst_n) !fixed_saturated[slot])
+    else $error("hfh_csr_stats: fixed counter %0d saturated", slot);
+    assert property (@(posedge clk) disable iff (!rst_n) fixed_turn[slot] |-> fixed_waiting[slot])
+    else $error("hfh_csr_stats: turn of fixed counter %0d with nothing held", slot);
   end
   assert property (@(posedge clk) disable iff (!rst_n) read_valid && read_ready |-> read_id < ID_W'(COUNTERS))
   else $error("hfh_csr_stats: counter id out of range");

@@ -64,8 +64,9 @@ module tb_hfh_csr;
       .CFG           (CFG),
       .STAT_SOURCES  (SOURCES),
       .STAT_BANK_MAP (hfh_stats_pkg::NO_BANKS),
+      .STAT_FIXED_MAP(hfh_stats_pkg::NO_FIXED),
       .STAT_DEEP     ('1),
-      .STAT_BANK_ONLY('0)
+      .STAT_NO_QUEUE ('0)
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -506,8 +507,9 @@ module tb_hfh_csr;
   hfh_csr_stats #(
       .SOURCES  (WIDE),
       .BANK_MAP (hfh_stats_pkg::NO_BANKS),
+      .FIXED_MAP(hfh_stats_pkg::NO_FIXED),
       .DEEP     ('1),
-      .BANK_ONLY('0)
+      .NO_QUEUE ('0)
   ) u_wide (
       .clk       (clk),
       .rst_n     (wide_rst_n),
@@ -631,8 +633,9 @@ module tb_hfh_csr;
       .SOURCES  (PEAK_SOURCES),
       .CHANNELS (CFG.channels),
       .BANK_MAP (hfh_stats_pkg::TOP_BANKS),
+      .FIXED_MAP(hfh_stats_pkg::TOP_FIXED),
       .DEEP     (hfh_stats_pkg::TOP_DEEP),
-      .BANK_ONLY (hfh_stats_pkg::TOP_BANK_ONLY),
+      .NO_QUEUE (hfh_stats_pkg::TOP_NO_QUEUE),
       .BANK_LOW_W(PEAK_LOW_W)
   ) u_peak (
       .clk       (clk),

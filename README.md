@@ -49,7 +49,7 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met on seed 1: `top_latency` min 30, median 40, maximum 1,680 over 7,240 messages (first messages of a packet median 42, maximum 1,513), with each session's first packets counted; `top_latency_release` maximum 167 and `top_latency_replay` maximum 55 for live messages outside holes | `make test` (`top_latency`, `top_latency_release`, `top_latency_replay`) |
 | Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met: 27,508 cycles on seed 1 (27,505, 27,655 and 27,567 cycles on seeds 1 to 3 before this rework) | `make test` (`top_recovery`), `make -f dv/top/top.mk measure` |
 | Area per venue entry | at most 136 bits | met by construction: 133 bits, stored in 117 bits of 39-bit macros per venue and 16 bits per venue in the shared bank (133.6 bits of macro width per entry) | `make synth` (not run on this tree) |
-| Standard cells | under 120,000 outside the macros at full size | not met: the units alone add up to about 494,000 (table below); `make synth` was not run to its end on this tree | `make unit-timing`, `make synth` |
+| Standard cells | under 120,000 outside the macros at full size | not met: the units alone add up to about 486,000 (table below); `make synth` was not run to its end on this tree | `make unit-timing`, `make synth` |
 | Core clock | 600 MHz at the slow corner | not met: every unit but `hfh_arb` meets 600 MHz alone, `hfh_arb` has -2,347 ps worst setup slack alone; the whole block was not timed on this tree | `make unit-timing`, `make synth` |
 | Receive clocks | 390.625 MHz at the slow corner | met by `hfh_rx` alone (+927 ps); the whole block was not timed on this tree | `make unit-timing`, `make synth` |
 | Coverage | 90% of RTL lines and branches | not rerun after the area rework; an earlier tree gave lines 98.8% and branches 97.9%, with 4 of 139 cover points never hit, so the target reported FAIL | `make coverage` |
@@ -71,14 +71,14 @@ Cells and worst setup slack of each unit synthesized alone at full size (`make t
 | `hfh_book` | 20,000 | 51,874 | 39,259 | +157 |
 | `hfh_sweep` | 2,000 | 5,035 | 1,264 | +889 |
 | `hfh_out` | 4,000 | 10,488 | 3,689 | +846 |
-| `hfh_csr` | 6,000 | 79,881 | 30,636 | +406 |
-| total | 111,000 | about 665,000 | about 494,000 | |
+| `hfh_csr` | 6,000 | 79,881 | 22,911 | +555 |
+| total | 111,000 | about 665,000 | about 486,000 | |
 
 The `hfh_arb` figure was taken just before a one-bit fix in its replay source. The "before" figures were measured at the start of the rework, so some differ from the ones of the last full `make synth` (611,779 cells, -2,247 ps), which still stands as the last whole-block figure. Macros by unit are in `doc/architecture.rst`. The book no longer uses the 256 `fakeram_512x8` of the old build: its shared bank takes 12 `fakeram7_2048x39` and 32 `fakeram_512x8`, and `hfh_out` keeps its dirty FIFO in 2 `fakeram7_2048x39`.
 
 ## Known issues
 
-- The block is about four times its cell budget. `hfh_arb` alone is 273,520 cells against 22,000: its four live port paths still stage beats in flops and repack bytes, the decision engine's rules are procedural blocks over a wide state word, and the buffer writers and release reader keep their queues in flops. Its walker, staging and buffer path to `pay_beat_ready` misses 600 MHz by 2.3 ns. Every other unit meets 600 MHz alone, but `hfh_gap` (38,171), `hfh_split` (46,808), `hfh_fld` (21,354), `hfh_sym` (16,114), `hfh_book` (39,259) and `hfh_csr` (30,636) are each two to five times their lines, and `hfh_hdr` (3,381) and `hfh_chan` (4,971) are slightly over theirs.
+- The block is about four times its cell budget. `hfh_arb` alone is 273,520 cells against 22,000: its four live port paths still stage beats in flops and repack bytes, the decision engine's rules are procedural blocks over a wide state word, and the buffer writers and release reader keep their queues in flops. Its walker, staging and buffer path to `pay_beat_ready` misses 600 MHz by 2.3 ns. Every other unit meets 600 MHz alone, but `hfh_gap` (38,171), `hfh_split` (46,808), `hfh_fld` (21,354), `hfh_sym` (16,114), `hfh_book` (39,259) and `hfh_csr` (22,911) are each two to five times their lines, and `hfh_hdr` (3,381) and `hfh_chan` (4,971) are slightly over theirs.
 - The first session of a channel is still a provisional session change that is stored whole, not started cut-through as the area plan asks, and the specification still describes it that way. So `top_session_start_all` drops frames when all 64 channels start together at line rate, `top_latency` counts a backlog of first packets (tail 1,680 cycles on seed 1), and the `hfh_arb` unit tests `arb_session_start_line_rate` and `arb_abort_line_rate` lose a few beats at ingress on some seeds. `top_first_abort_after` checks the present rule; run with `+first_start_cut_through` its model expects the planned rule, which the design fails.
 - The replay source in `hfh_arb` still runs a message walker of its own (about 7,000 generic cells), because it must tell which replayed packets `hfh_split` will report as aborted or malformed. The plan's replay path without a walker is not reached.
 - A header can wait up to six cycles for the decision engine when four headers arrive together, against two in the plan, because every decision reads and writes the channel's state word in one single-port RAM.
