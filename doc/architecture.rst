@@ -172,11 +172,11 @@ Every array goes through ``hfh_ram_sp``. Arrays of 4,096 bits or less are flops.
    * - ``hfh_csr``
      - statistics
      - 1,152 × 64
-     - 9 ``fakeram7_128x64``
+     - 5 ``fakeram_256x64``
    * - ``hfh_csr``
-     - channel counter banks, 15
-     - 64 × 20 each
-     - 15 ``fakeregfile_64x64``
+     - channel counter banks, 9
+     - 64 × 20 to 64 × 60
+     - 9 ``fakeregfile_64x64``
    * - ``hfh_csr``
      - channel configuration
      - 64 × 76

@@ -1358,7 +1358,7 @@ Each unit output that counts is a lane, and a lane pulses at most one increment 
 
 No increment is lost while three rules hold:
 
-* Every pulse names a fixed counter of its lane or a banked counter of its lane. A fixed counter waits at most one turn, and its count is wide enough for four pulses in every cycle of that time, so it never saturates.
+* Every pulse names a fixed counter of its lane or a banked counter of its lane. A fixed counter waits at most one turn, and its count is wide enough for a pulse of each of its lanes in every cycle of that time, so it never saturates.
 * The lanes of one bank that pulse in the same cycle all name counters of one channel. The bank then adds their pulses to that row in one read-modify-write, whatever the rate.
 * A row is drained before any of its indices carries 16 times. A bank of three indices drains all 64 rows within 192 turns of the engine, about 17,300 cycles, or within 64 reads when the host reads counters of its indices back to back. Sixteen carries take at least 2**20 increments, over 250,000 cycles at the four pulses a cycle of the busiest bank.
 
