@@ -114,7 +114,8 @@ package hfh_arb_pkg;
     END_HEARTBEAT = 3'd3,  // heartbeat past next
     END_OLD_TAIL  = 3'd4,  // previous-session packet past the reported end
     END_ABORT     = 3'd5,  // admitted packet that ended before its first kept byte
-    END_QUEUED    = 3'd6   // admitted packet stored behind its channel's buffered data
+    END_QUEUED    = 3'd6,  // admitted packet stored behind its channel's buffered data
+    END_CONFIRM   = 3'd7   // admitted packet of an unconfirmed session
   } end_kind_e;
 
   typedef struct packed {
@@ -241,6 +242,7 @@ package hfh_arb_pkg;
     logic      malformed;
     logic      full;
     logic      trimmed;
+    logic      kept;       // END_CONFIRM: a kept byte reached the merge
     chain_t    chain;
   } end_req_t;
 

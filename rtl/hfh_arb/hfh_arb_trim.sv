@@ -251,6 +251,7 @@ module hfh_arb_trim #(
         (cur.decision.plan == PLAN_STORE && !any_kept);
     end_next.malformed = item.malformed;
     end_next.trimmed = cur.decision.trimmed;
+    end_next.kept = any_kept;
     if (cur.decision.end_kind == END_HEARTBEAT) begin
       end_next.lo = owing.seq;
       end_next.hi = owing.seq;
@@ -297,8 +298,11 @@ module hfh_arb_trim #(
           if (item.last) begin
             if (!any_kept && cur.decision.plan == PLAN_LIVE) begin
               // An admitted packet that delivered nothing reports its own abort
-              end_load      = 1'b1;
-              end_next.kind = END_ABORT;
+              end_load         = 1'b1;
+              end_next.kind    = (cur.decision.end_kind == END_CONFIRM) ? END_CONFIRM : END_ABORT;
+              end_next.aborted = 1'b1;
+            end else if (cur.decision.end_kind == END_CONFIRM) begin
+              end_load = 1'b1;
             end else if (!any_kept || cur.decision.plan == PLAN_DROP) begin
               end_load = (cur.decision.end_kind != END_NONE) && (cur.decision.plan != PLAN_LIVE);
             end
