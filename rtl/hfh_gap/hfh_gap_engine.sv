@@ -185,8 +185,9 @@ module hfh_gap_engine #(
   // A token takes a table slot. An old-session range is sent at once and needs a free event slot.
   assign hole_token = hole.token_sent &&
       (hole.kind == HOLE_DECLARED || hole.kind == HOLE_ABORT || hole.kind == HOLE_SESSION);
-  assign hole_note = !hole.token_sent && (hole.lo != hole.hi) &&
-      (hole.kind == HOLE_SESSION || (hole.kind == HOLE_ABORT && hole.declared_now));
+  // A session without a token and with an empty range is a first session, reported at once.
+  assign hole_note = !hole.token_sent && (hole.kind == HOLE_SESSION ||
+      (hole.lo != hole.hi && hole.kind == HOLE_ABORT && hole.declared_now));
 
   assign room = EVENT_COUNT_W'(EVENT_DEPTH) - event_count - reserved;
   assign note_push = hole_valid && hole_note && (state == STATE_IDLE) && (room != '0);

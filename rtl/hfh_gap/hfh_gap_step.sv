@@ -128,13 +128,17 @@ module hfh_gap_step #(
         if (note_push) begin
           push = 1'b1;
           push_reserved = 1'b0;
-          event_kind = EVENT_ABANDONED;
+          event_kind = (hole.lo == hole.hi) ? EVENT_SESSION : EVENT_ABANDONED;
           event_channel = hole.channel;
           event_lo = hole.lo;
           event_hi = hole.hi;
           event_session = hole.session;
           event_epoch = chan_epoch[hole.channel];
-          event_cause = CAUSE_OLD_SESSION;
+          if (hole.lo != hole.hi) begin
+            event_cause = CAUSE_OLD_SESSION;
+          end else begin
+            event_result = OUTCOME_REUSE;
+          end
         end else if (rewind_start && rewind_open) begin
           ram_enable = 1'b1;
           ram_addr   = record_index(hole.channel, current_slot);
