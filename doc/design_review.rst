@@ -107,7 +107,7 @@ Second review
 Review of the area and timing plan
 ==================================
 
-The first full-size synthesis led to per-unit cell budgets and a reworked data path. One review of that plan raised the cases below. A fifth case, a late abort that rewound ``next`` behind an admitted packet, repeats the second-review row above, and the specification already follows it. The interface specification does not yet state the first-start rule of the last row, so the reference model follows the provisional first packet that the specification gives until it does, and the rule of the row is selected with ``+first_start_cut_through``.
+The first full-size synthesis led to per-unit cell budgets and a reworked data path. One review of that plan raised the cases below. A fifth case, a late abort that rewound ``next`` behind an admitted packet, repeats the second-review row above, and the specification already follows it. The interface specification states the first-start rule of the last row, and the reference model follows it unless ``+first_start_provisional`` selects the earlier provisional first packet.
 
 .. list-table::
    :header-rows: 1
@@ -132,4 +132,4 @@ The first full-size synthesis led to per-unit cell budgets and a reworked data p
    * - Undoing a first session start after delivery applied messages twice. A channel's first packet started session X cut-through, delivered [100,160) and failed its FCS. Forgetting X let B's [130,190) restart it at 130 and apply 130 to 159 again.
      - high
      - A start is undone only when nothing was delivered. Otherwise X stays current but unconfirmed until a clean packet of X arrives, and a packet of another session meanwhile is taken as a first start.
-     - top tests ``top_first_abort_before`` and ``top_first_abort_after``, and ``top_session_start_all`` for session starts at line rate.
+     - ``hfh_arb`` test ``arb_first_start_abort``, top tests ``top_first_abort_before`` and ``top_first_abort_after``, and ``top_session_start_all`` for session starts at line rate.

@@ -395,7 +395,7 @@ Sequencing and arbitration
 Channel state
 -------------
 
-In first-arrival mode both lines of a channel feed one sequence state and the first copy of each message wins. In A-only or B-only mode the other line is treated as disabled. Each channel keeps ``next`` (the first sequence not yet admitted), a current session, a previous session with the highest end reported for it, at most one open hole, and the packets it holds in the ahead buffer. A channel has no session after a core reset. Its first packet starts it as a session change (`Sessions`_), and ``next`` becomes that packet's ``s``. Sequences of a session below the first one the block sees are outside its accounting.
+In first-arrival mode both lines of a channel feed one sequence state and the first copy of each message wins. In A-only or B-only mode the other line is treated as disabled. Each channel keeps ``next`` (the first sequence not yet admitted), a current session, a previous session with the highest end reported for it, at most one open hole, and the packets it holds in the ahead buffer. A channel has no session after a core reset. Its first packet starts a session cut-through (`Sessions`_). Sequences of a session below the first one the block sees are outside its accounting.
 
 Packet decision
 ---------------
@@ -408,9 +408,13 @@ Packet decision
 
    * - Case
      - Outcome
+   * - The channel has no session, ``count > 0``
+     - First start, admitted whole and cut-through (`Sessions`_).
    * - ``S`` is the previous session
      - Duplicate, dropped (``STAT_CHAN_DUPLICATE``). If it carries no abort mark and ``e`` is beyond the end reported for the previous session, the sequences between are reported at its last beat (`Sessions`_).
-   * - ``S`` is neither current nor previous
+   * - ``S`` is neither current nor previous, current session unconfirmed, ``count > 0``
+     - First start that replaces the current session, cut-through (`Sessions`_).
+   * - ``S`` is neither current nor previous, in any other case
      - Provisional session change (`Provisional packets`_).
    * - ``S`` current, ``e <= next``
      - Duplicate, dropped before decode (``STAT_CHAN_DUPLICATE``).
@@ -470,11 +474,19 @@ With the full share of 56 pages this is 2,400 core cycles (4.0 µs). A channel w
 Sessions
 --------
 
-A packet of a session that is neither current nor previous is provisional. When it takes effect, the channel resets:
+A channel that has no session starts one from its first packet, cut-through. The packet is admitted whole, ``next`` becomes its ``e``, and the new session is current but unconfirmed. No token goes into the stream, because no side of the channel has been written since the core reset. The start takes hold when the packet ends without an abort mark, or when it aborts after delivering messages. ``STAT_CHAN_SESSIONS`` then counts it, and an ``EVENT_SESSION`` names the session and the packet's ``s``.
+
+A packet of the session that ends without an abort mark confirms it. Until then the following rules apply.
+
+* If the first packet aborts before delivering anything while nothing else of the session has been seen (``next`` and the highest end seen still equal its ``e``), the start is undone. The channel returns to having no session, and nothing is reported or counted. A provisional packet of the session that takes effect later finds no session and starts one as a provisional session change does.
+* If it delivered messages, the session stays current and unconfirmed, and ``next`` follows the late-abort rule (`Late aborts`_).
+* A packet of another session is a first start too, because there is no running channel to protect. It is admitted cut-through with a ``TOKEN_SESSION`` ahead of it, and the old session is reported and kept as previous exactly as in steps 1 to 4 below. Its own session is unconfirmed in turn. A start that has a token is never undone, and its aborts follow the late-abort rule.
+
+A heartbeat of a channel with no session, and a packet of another session while the current one is confirmed, are provisional (`Provisional packets`_). A change from one running session to another is therefore stored whole and decided at its last beat, so a corrupt session field cannot reset a running channel. When it takes effect, the channel resets:
 
 1. The old session's sequences that were neither applied nor declared, ``[next, h)`` with ``h`` the highest end seen in the old session, are reported in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` that names the old session. It leaves with the events of the session token, and nothing is reported if the range is empty.
 2. Buffered ahead data of the old session is flushed. Packets of the old session already admitted, and its in-sequence buffered packets, still go to decode ahead of the session token.
-3. A ``TOKEN_SESSION`` goes into the stream, the current session becomes the previous one with end ``h``, and ``next`` becomes the new packet's ``s``. A channel's first session has no old session to report or keep.
+3. A ``TOKEN_SESSION`` goes into the stream, the current session becomes the previous one with end ``h``, and ``next`` becomes the new packet's ``s``. A session that takes effect on a channel with no session has no old session to report or keep. A provisional session change confirms its session.
 4. ``STAT_CHAN_SESSIONS`` counts the reset, and an ``EVENT_SESSION`` names the new session and its first sequence once the token's outcome is known. Its second beat, ``EVENT_SESSION_END``, names the old session and ``h``.
 
 A packet of the previous session is a duplicate, so a lagging line cannot toggle the session back. If such a packet arrives without an abort mark and ends beyond the end reported for the previous session, the sequences from that end to the packet's ``e`` are reported in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION``, and the reported end moves to ``e``.
@@ -484,6 +496,7 @@ Late aborts
 
 A cut-through packet can abort after some of its messages were decoded, because of an FCS error, a FIFO overflow, a port reset or a malformed message. ``hfh_split`` reports the channel, the first sequence it did not deliver (``k``), the packet end (``e``) and whether any message was delivered. Delivered messages count as applied. The report is handled as follows.
 
+* If the packet is the first packet of a session started without a token that has not yet taken hold, and it delivered nothing while nothing else of the session was seen, the start is undone (`Sessions`_). Any other abort in such a session first makes the session take hold, and the rules below apply.
 * If the packet belongs to a session that is no longer current, ``[k, e)`` is reported at once in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION``. The session token that follows the packet covers what it delivered.
 * Otherwise, if ``next == e``, nothing after the packet has been admitted. ``next`` returns to ``k`` and ``[k, e)`` becomes the channel's hole in the normal wait window, so the other line can fill it.
 * Otherwise ``next > e``, and ``[k, e)`` is declared at once because it can no longer be filled in order.
@@ -516,7 +529,7 @@ Tokens and outcomes
    * - ``TOKEN_ABORT``
      - a late abort that delivered at least one message
    * - ``TOKEN_SESSION``
-     - a session change, including the first session of a channel
+     - a session change, and a first start that replaces an unconfirmed session
 
 .. list-table::
    :header-rows: 1
@@ -1503,7 +1516,7 @@ The zeroing walk after a core reset takes 1,152 cycles in the SRAM and, in paral
      - late aborts that delivered a message
    * - 13
      - ``STAT_CHAN_SESSIONS``
-     - session changes, the first session included
+     - session changes, and first starts once they take hold
 
 Errors
 ======

@@ -161,7 +161,7 @@ Test                          Stimulus and checks
 ``top_latency_replay``        the same load with a packet lost on both lines of four channels with replay on, each request answered within 800 cycles, so replay and buffer releases share the merge with live traffic
 ============================  ==============================================================================================================================================
 
-The first-start rule of ``top_first_abort_after`` is a switch of the reference model (``first_start_cut_through``). Cleared, the first packet of a channel is a provisional session change as the interface specification states, so a cut first packet delivers nothing. Set, the first packet starts its session cut-through, and a cut after delivery keeps the session with ``[k, e)`` reported by a late abort.
+The reference model starts a channel's first session cut-through from its first packet, as the interface specification states, so in ``top_first_abort_after`` a cut after delivery keeps the session with ``[k, e)`` reported by a late abort. The plusarg ``+first_start_provisional`` selects the earlier rule, in which the first packet was a provisional session change that a cut left without effect.
 
 Recovery tests
 --------------

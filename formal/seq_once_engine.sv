@@ -126,6 +126,8 @@ module seq_once_engine #(
   end_kind_e                              pkt_end_kind      [ MODEL_PORTS];
   logic         [   MODEL_PORTS-1:0]      pkt_aborted;
   logic         [   MODEL_PORTS-1:0]      pkt_full;
+  logic         [   MODEL_PORTS-1:0]      pkt_kept;  // END_CONFIRM: a kept byte reached the merge
+  logic         [   MODEL_PORTS-1:0]      pkt_report;  // END_CONFIRM: a report follows the end
   logic         [   MODEL_PORTS-1:0][1:0] pkt_pages;
   seq_t                                   pkt_missing       [ MODEL_PORTS];  // k of a late abort
   logic         [   MODEL_PORTS-1:0]      generation;
@@ -320,6 +322,7 @@ module seq_once_engine #(
       end_req[port].ticket = pkt_decision[port].ticket;
       end_req[port].aborted = pkt_aborted[port];
       end_req[port].trimmed = pkt_decision[port].trimmed;
+      end_req[port].kept = pkt_kept[port];
       if (pkt_end_kind[port] == END_HEARTBEAT) begin
         end_req[port].lo = seq_t'(pkt_seq[port]);
         end_req[port].hi = seq_t'(pkt_seq[port]);
@@ -434,7 +437,8 @@ module seq_once_engine #(
           PORT_END: begin
             end_held[port] <= end_valid[port] && !end_ready[port];
             if (end_valid[port] && end_ready[port]) begin
-              port_state[port] <= PORT_IDLE;
+              // A packet of an unconfirmed session that kept bytes before its abort is reported too
+              port_state[port] <= pkt_report[port] ? PORT_REPORT : PORT_IDLE;
               if (pkt_decision[port].plan == PLAN_STORE) begin
                 generation[port] <= !generation[port];
               end
@@ -475,6 +479,20 @@ module seq_once_engine #(
             decision, abort_at[port]
         ));
         pkt_end_kind[port] <= decision.end_kind;
+        pkt_kept[port] <= !(decision.keep_count == '0 || (aborted[port] && report_empty[port] &&
+            kept_before_abort(
+            decision, abort_at[port]
+        ) == '0));
+        pkt_report[port] <= decision.end_kind == END_CONFIRM && aborted[port] &&
+            !(decision.keep_count == '0 || (report_empty[port] && kept_before_abort(
+            decision, abort_at[port]
+        ) == '0));
+        if (decision.end_kind == END_CONFIRM && (decision.keep_count == '0 ||
+            (aborted[port] && report_empty[port] && kept_before_abort(
+            decision, abort_at[port]
+        ) == '0))) begin
+          pkt_aborted[port] <= 1'b1;
+        end
         if (decision.plan == PLAN_LIVE && decision.end_kind == END_NONE &&
             (decision.keep_count == '0 || (aborted[port] && report_empty[port] &&
              kept_before_abort(
@@ -610,14 +628,14 @@ module seq_once_engine #(
   // What obliges the design to account for the tracked sequence: a packet of its session on an
   // enabled line has ended clean past it, or was admitted at its header, and the session began
   // at or below it.
-  logic reveal_now;
-  logic begin_now;
-  logic begin_port;
+  logic       reveal_now;
+  logic       begin_now;
+  logic [7:0] begin_seq;
 
   always_comb begin
     reveal_now = 1'b0;
     begin_now  = 1'b0;
-    begin_port = 1'b0;
+    begin_seq  = '0;
     for (int port = 0; port < MODEL_PORTS; port++) begin
       logic mine;
       logic past;
@@ -626,36 +644,48 @@ module seq_once_engine #(
       logic clean_drop;
       mine = pkt_channel[port] == track_channel && pkt_session[port] == track_session;
       past = {1'b0, track_seq} < {1'b0, pkt_seq[port]} + 9'(pkt_count[port]);
+      // A packet of an unconfirmed session may be a first start that is undone, so it reveals
+      // its range only by a clean end or a delivering abort
       admitted = port_state[port] == PORT_DECIDE && decision_valid[port] &&
-          (decision.plan == PLAN_LIVE || decision.end_kind == END_QUEUED);
+          (decision.plan == PLAN_LIVE || decision.end_kind == END_QUEUED) &&
+          decision.end_kind != END_CONFIRM;
       clean_drop = port_state[port] == PORT_DECIDE && decision_valid[port] &&
           decision.plan != PLAN_LIVE && decision.end_kind == END_NONE && !aborted[port];
-      clean_end = end_valid[port] && end_ready[port] && !pkt_aborted[port];
+      clean_end = (end_valid[port] && end_ready[port] && !pkt_aborted[port]) ||
+          (abort_rpt_valid && abort_rpt_ready && active_port == 1'(port) &&
+           abort_rpt.delivered_any);
       if (mine && past && line_enabled(
               pkt_channel[port], pkt_line[port]
           ) && !pkt_runt[port] && (admitted || clean_drop || clean_end)) begin
         reveal_now = 1'b1;
       end
-      if (mine && clean_end && pkt_end_kind[port] == END_SESSION && !begin_now) begin
-        begin_now  = 1'b1;
-        begin_port = 1'(port);
-      end
+    end
+
+    // A session begins where its report to hfh_gap says: a session token, or a first start
+    // without one, reported with an empty range when it takes hold
+    if (hole_take && hole_evt.kind == HOLE_SESSION && hole_evt.channel == chan_t'(track_channel) &&
+        hole_evt.new_session == session_t'(track_session) &&
+        (hole_evt.token_sent || hole_evt.lo == hole_evt.hi)) begin
+      begin_now = 1'b1;
+      begin_seq = 8'(hole_evt.new_first);
     end
   end
 
+  // A packet seen before its session is reported obliges nothing, because a first start may
+  // still be undone and the session may then begin below that packet
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       revealed      <= 1'b0;
       session_begun <= 1'b0;
     end else begin
-      revealed      <= revealed || reveal_now;
+      revealed      <= revealed || (reveal_now && (session_begun || begin_now));
       session_begun <= session_begun || begin_now;
     end
   end
 
   always_ff @(posedge clk) begin
     if (begin_now && !session_begun) begin
-      session_first <= pkt_seq[begin_port];
+      session_first <= begin_seq;
     end
   end
 

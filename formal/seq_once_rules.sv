@@ -63,6 +63,9 @@ module seq_once_rules #(
 
   typedef struct packed {
     logic           started;
+    logic           confirmed;
+    logic           announced;
+    ticket_t        start_ticket;
     logic           prev_valid;
     logic           session;
     logic           prev_session;
@@ -107,6 +110,9 @@ module seq_once_rules #(
     chan_state_t wide;
     wide              = '0;
     wide.started      = short_state.started;
+    wide.confirmed    = short_state.confirmed;
+    wide.announced    = short_state.announced;
+    wide.start_ticket = short_state.start_ticket;
     wide.prev_valid   = short_state.prev_valid;
     wide.session      = session_t'(short_state.session);
     wide.prev_session = session_t'(short_state.prev_session);
@@ -123,6 +129,9 @@ module seq_once_rules #(
   function automatic short_state_t narrow(input chan_state_t wide);
     short_state_t short_state;
     short_state.started      = wide.started;
+    short_state.confirmed    = wide.confirmed;
+    short_state.announced    = wide.announced;
+    short_state.start_ticket = wide.start_ticket;
     short_state.prev_valid   = wide.prev_valid;
     short_state.session      = wide.session[0];
     short_state.prev_session = wide.prev_session[0];
@@ -183,47 +192,49 @@ module seq_once_rules #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ENVIRONMENT STATE
-  logic                                   stopped;
-  logic         [       QUIET_W-1:0]      quiet_cycles;
-  logic                                   declare_turn;
-  slot_state_e                            slot_state      [   MODEL_SLOTS];
-  logic         [   MODEL_SLOTS-1:0]      pkt_channel;
-  logic         [   MODEL_SLOTS-1:0]      pkt_line;
-  logic         [   MODEL_SLOTS-1:0]      pkt_session;
-  logic         [   MODEL_SLOTS-1:0]      pkt_runt;
-  logic         [   MODEL_SLOTS-1:0][7:0] pkt_seq;
-  logic         [   MODEL_SLOTS-1:0][1:0] pkt_count;
-  plan_e                                  pkt_plan        [   MODEL_SLOTS];
-  short_seq_t                             pkt_first       [   MODEL_SLOTS];
-  logic         [   MODEL_SLOTS-1:0][3:0] pkt_keep;
-  ticket_t                                pkt_ticket      [   MODEL_SLOTS];
-  logic         [   MODEL_SLOTS-1:0]      pkt_trimmed;
-  end_kind_e                              pkt_end_kind    [   MODEL_SLOTS];
-  logic         [   MODEL_SLOTS-1:0]      pkt_aborted;
-  logic         [   MODEL_SLOTS-1:0]      pkt_full;
-  logic         [   MODEL_SLOTS-1:0][1:0] pkt_pages;
-  short_seq_t                             pkt_missing     [   MODEL_SLOTS];  // k of a late abort
-  logic         [MODEL_CHANNELS-1:0][1:0] line_session;
+  logic stopped;
+  logic [QUIET_W-1:0] quiet_cycles;
+  logic declare_turn;
+  slot_state_e slot_state[MODEL_SLOTS];
+  logic [MODEL_SLOTS-1:0] pkt_channel;
+  logic [MODEL_SLOTS-1:0] pkt_line;
+  logic [MODEL_SLOTS-1:0] pkt_session;
+  logic [MODEL_SLOTS-1:0] pkt_runt;
+  logic [MODEL_SLOTS-1:0][7:0] pkt_seq;
+  logic [MODEL_SLOTS-1:0][1:0] pkt_count;
+  plan_e pkt_plan[MODEL_SLOTS];
+  short_seq_t pkt_first[MODEL_SLOTS];
+  logic [MODEL_SLOTS-1:0][3:0] pkt_keep;
+  ticket_t pkt_ticket[MODEL_SLOTS];
+  logic [MODEL_SLOTS-1:0] pkt_trimmed;
+  end_kind_e pkt_end_kind[MODEL_SLOTS];
+  logic [MODEL_SLOTS-1:0] pkt_aborted;
+  logic [MODEL_SLOTS-1:0] pkt_full;
+  logic [MODEL_SLOTS-1:0] pkt_kept;  // END_CONFIRM: a kept byte reached the merge
+  logic [MODEL_SLOTS-1:0] pkt_report;  // END_CONFIRM: a report follows the end
+  logic [MODEL_SLOTS-1:0][1:0] pkt_pages;
+  short_seq_t pkt_missing[MODEL_SLOTS];  // k of a late abort
+  logic [MODEL_CHANNELS-1:0][1:0] line_session;
 
   // RULE STATE
-  short_state_t                           chan_state      [MODEL_CHANNELS];
-  logic         [MODEL_CHANNELS-1:0]      session_pending;
-  ticket_t                                session_ticket  [MODEL_CHANNELS];
-  logic         [               7:0]      now;
+  short_state_t chan_state[MODEL_CHANNELS];
+  logic [MODEL_CHANNELS-1:0] session_pending;
+  ticket_t session_ticket[MODEL_CHANNELS];
+  logic [7:0] now;
 
   // OPERATION
   // After stop no header is taken, owed ends and reports go first, and the two channels are
   // declared in turn, which stands in for the expiry of every wait window.
-  pick_e                                  pick;
-  logic                                   slot;
-  logic                                   op_valid;
-  op_t                                    op;
-  logic                                   offer_session;
-  chan_state_t                            state;
-  chan_cfg_t                              cfg;
-  compare_t                               cmp;
-  logic                                   urgent;
-  logic                                   urgent_slot;
+  pick_e pick;
+  logic slot;
+  logic op_valid;
+  op_t op;
+  logic offer_session;
+  chan_state_t state;
+  chan_cfg_t cfg;
+  compare_t cmp;
+  logic urgent;
+  logic urgent_slot;
 
   always_comb begin
     urgent      = 1'b0;
@@ -282,6 +293,7 @@ module seq_once_rules #(
         op.ticket  = pkt_ticket[slot];
         op.aborted = pkt_aborted[slot];
         op.trimmed = pkt_trimmed[slot];
+        op.kept    = pkt_kept[slot];
         if (pkt_end_kind[slot] == END_HEARTBEAT) begin
           op.a = seq_t'(pkt_seq[slot]);
           op.b = seq_t'(pkt_seq[slot]);
@@ -349,6 +361,7 @@ module seq_once_rules #(
     cmp.previous          = state.prev_valid && (op.session == state.prev_session);
     cmp.late              = age >= opened_t'(cfg.wait_window);
     cmp.same_hole         = op.a[OPENED_W-1:0] == state.opened;
+    cmp.start_packet      = op.ticket == state.start_ticket;
   end
 
   // DESIGN
@@ -463,7 +476,9 @@ module seq_once_rules #(
               slot_state[slot] <= SLOT_END;
             end
           end
-          PICK_END, PICK_REPORT: slot_state[slot] <= SLOT_IDLE;
+          // A packet of an unconfirmed session that kept bytes before its abort is also reported
+          PICK_END: slot_state[slot] <= pkt_report[slot] ? SLOT_REPORT : SLOT_IDLE;
+          PICK_REPORT: slot_state[slot] <= SLOT_IDLE;
           default: begin
           end
         endcase
@@ -491,6 +506,11 @@ module seq_once_rules #(
           decision.keep_count, abort_at
       ));
       pkt_end_kind[slot] <= decision.end_kind;
+      pkt_kept[slot] <= !nothing_kept;
+      pkt_report[slot] <= decision.end_kind == END_CONFIRM && aborted && !nothing_kept;
+      if (decision.end_kind == END_CONFIRM && nothing_kept) begin
+        pkt_aborted[slot] <= 1'b1;
+      end
       if (decision.plan == PLAN_LIVE && decision.end_kind == END_NONE && nothing_kept) begin
         // Nothing kept: the trim ends the packet itself
         pkt_aborted[slot]  <= 1'b1;
@@ -615,8 +635,9 @@ module seq_once_rules #(
   // The design owes an account of the tracked sequence once a packet of its session on an
   // enabled line has ended clean past it, or was admitted at its header, and the session began
   // at or below it.
-  logic reveal_now;
-  logic begin_now;
+  logic       reveal_now;
+  logic       begin_now;
+  logic [7:0] begin_seq;
 
   always_comb begin
     logic past_head;
@@ -624,10 +645,19 @@ module seq_once_rules #(
     past_head  = {1'b0, track_seq} < {1'b0, offer_seq} + 9'(offer_count);
     past_slot  = {1'b0, track_seq} < {1'b0, pkt_seq[slot]} + 9'(pkt_count[slot]);
     reveal_now = 1'b0;
+    // A first start on a channel with no session can still be undone, so it reveals its range
+    // only by a clean end or a delivering abort
     if (op_valid && pick == PICK_HEAD && mine && past_head && line_enabled(
             cfg, offer_line
         ) && !offer_runt && (decision.plan == PLAN_LIVE || decision.end_kind == END_QUEUED ||
-                             (decision.end_kind == END_NONE && !aborted))) begin
+                             (decision.end_kind == END_NONE && !aborted)) &&
+            !(decision.end_kind == END_CONFIRM && !state.started)) begin
+      reveal_now = 1'b1;
+    end
+    if (op_valid && pick == PICK_REPORT && pkt_channel[slot] == track_channel &&
+        pkt_session[slot] == track_session && past_slot && line_enabled(
+            cfg, pkt_line[slot]
+        ) && op.delivered) begin
       reveal_now = 1'b1;
     end
     if (op_valid && pick == PICK_END && mine && past_slot && line_enabled(
@@ -635,23 +665,36 @@ module seq_once_rules #(
         ) && !pkt_runt[slot] && !pkt_aborted[slot]) begin
       reveal_now = 1'b1;
     end
-    begin_now = op_valid && pick == PICK_END && mine && pkt_end_kind[slot] == END_SESSION &&
-        !pkt_aborted[slot];
+    // A session begins where its report to hfh_gap says: a session token, or a first start
+    // without one, reported with an empty range when it takes hold
+    begin_now = 1'b0;
+    begin_seq = '0;
+    for (int i = 0; i < 2; i++) begin
+      if (op_valid && event_valid[i] && events[i].kind == HOLE_SESSION &&
+          (events[i].token_sent || events[i].lo == events[i].hi) &&
+          events[i].channel == chan_t'(track_channel) &&
+          events[i].new_session == session_t'(track_session)) begin
+        begin_now = 1'b1;
+        begin_seq = 8'(events[i].new_first);
+      end
+    end
   end
 
+  // A packet seen before its session is reported obliges nothing, because a first start may
+  // still be undone and the session may then begin below that packet
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       revealed      <= 1'b0;
       session_begun <= 1'b0;
     end else begin
-      revealed      <= revealed || reveal_now;
+      revealed      <= revealed || (reveal_now && (session_begun || begin_now));
       session_begun <= session_begun || begin_now;
     end
   end
 
   always_ff @(posedge clk) begin
     if (begin_now && !session_begun) begin
-      session_first <= pkt_seq[slot];
+      session_first <= begin_seq;
     end
   end
 

@@ -105,7 +105,7 @@ The tail of the second case is the wait of a packet for the other line's packet 
 Decision engine
 ===============
 
-Six kinds of operation share the engine: a header decision, a packet end (a stored packet takes effect, a heartbeat reveals a hole, an admitted packet reports its own abort), a split report, a replay packet that ended before its first message byte, a declare command, and a host read of the channel state for ``CHAN_NEXT`` and ``CHAN_STATE``. A read changes nothing and answers in E4 with ``next``, whether a session started, whether a hole is open, the ahead pages and the ahead pages plus the pages waiting for release. Each reads the channel's state word in E0, gets it forwarded from E3 when the previous operation was on the same channel, compares ``s``, ``e`` and the packet end against ``next``, the highest end seen, the two buffered runs and the previous session's reported end in E2, and applies the rules and writes the word in E3. An operation may start two cycles after the previous one, or four or more, but never three, when its read would meet the write. An operation starts only when the event FIFO has room for two events and the park table for two entries for every operation in flight.
+Six kinds of operation share the engine: a header decision, a packet end (a stored packet takes effect, a heartbeat reveals a hole, an admitted packet reports its own abort, a packet of an unconfirmed session ends), a split report, a replay packet that ended before its first message byte, a declare command, and a host read of the channel state for ``CHAN_NEXT`` and ``CHAN_STATE``. A read changes nothing and answers in E4 with ``next``, whether a session started, whether a hole is open, the ahead pages and the ahead pages plus the pages waiting for release. Each reads the channel's state word in E0, gets it forwarded from E3 when the previous operation was on the same channel, compares ``s``, ``e`` and the packet end against ``next``, the highest end seen, the two buffered runs and the previous session's reported end in E2, and applies the rules and writes the word in E3. An operation may start two cycles after the previous one, or four or more, but never three, when its read would meet the write. An operation starts only when the event FIFO has room for two events and the park table for two entries for every operation in flight.
 
 The engine has four statistics lanes. The first increment of an operation goes to the lane given by the two low bits of its channel, and the others follow in turn. The statistics block queues four distinct counters per lane, and a lane that carried the main count of every channel lost increments in ``top_four_ports_ab``.
 
@@ -126,7 +126,7 @@ The unit relies on ``hfh_csr`` writing every channel after a core reset before a
 Channel state
 -------------
 
-The state RAM holds 64 words of 664 bits (``hfh_ram_sp``). The channel's first packet initializes the word, and a flop per channel marks the words written since reset.
+The state RAM holds 64 words of 674 bits (``hfh_ram_sp``). The channel's first packet initializes the word, and a flop per channel marks the words written since reset.
 
 .. list-table::
    :header-rows: 1
@@ -137,12 +137,18 @@ The state RAM holds 64 words of 664 bits (``hfh_ram_sp``). The channel's first p
    * - ``started``, ``prev_valid``
      - 2
      - a current and a previous session exist
+   * - ``confirmed``, ``announced``
+     - 2
+     - a clean packet of the session has ended, and the session has been reported to ``hfh_gap``
+   * - ``start_ticket``
+     - 8
+     - ticket of the packet that started the session
    * - ``session``, ``prev_session``
      - 128
      - current and previous session
    * - ``prev_end``
      - 64
-     - highest end reported for the previous session
+     - highest end reported for the previous session, or the first sequence of a first session not yet reported
    * - ``next``
      - 64
      - first sequence not yet admitted, the lower end of the hole when one is open
@@ -160,6 +166,18 @@ The state RAM holds 64 words of 664 bits (``hfh_ram_sp``). The channel's first p
      - next ticket of the channel
 
 A hole is open when ``high`` is above ``next``. With two runs buffered, a packet past a third break declares the current hole at once, the second run becomes the first and the packet starts the second.
+
+First starts
+------------
+
+A channel with no session is started by its first packet with a count, which is admitted whole and cut-through with the end kind ``END_CONFIRM``. No token goes into the stream and nothing is reported yet. While the session is unconfirmed, every packet of it that goes cut-through carries ``END_CONFIRM`` too, so its port raises an end operation at the last piece whether or not a byte was kept, and holds its next header until the engine has taken it. The end operation carries ``aborted`` and ``kept`` (a kept byte reached the merge). The engine acts on it as follows.
+
+* A clean end confirms the session. If the session was not yet reported, a ``HOLE_SESSION`` without a token and with ``lo = hi`` = the first sequence goes to ``hfh_gap``, which announces it at once, and ``STAT_CHAN_SESSIONS`` counts it.
+* An abort with nothing kept is a late abort that delivered nothing. An abort with bytes kept waits for the report of ``hfh_split``.
+
+A late abort of the session's first packet (its ticket is ``start_ticket``) that delivered nothing, while the session is unreported and ``next`` and ``high`` still equal the packet's ``e``, undoes the start. ``started`` is cleared and no event or count is sent. Any other abort in an unreported session reports the session first, in the same operation, and is then handled as a late abort. A stored packet or heartbeat whose end finds no session takes the session-change path, so a provisional packet decided before the undo starts the session.
+
+A packet of another session while the session is unconfirmed is a first start with a token. It parks a ``TOKEN_SESSION`` ahead of itself, reports the old session as a session change does (``HOLE_SESSION`` with the token, preceded by the report of the old session's start if that was still unreported), frees the buffered runs and goes cut-through. A session that takes effect from a provisional packet is confirmed.
 
 Flops beside the RAM hold per channel: the ticket now served (8 bits), a pending session token and its ticket (9 bits), the number of admitted packets still being stored (4 bits) and the pages waiting for release (7 bits).
 
@@ -402,7 +420,7 @@ The testbench ``tb_hfh_arb`` drives the four ports with models that send frames 
    * - Command
      - Result
    * - ``make unit-hfh_arb`` (seeds 1, 2, 3)
-     - PASS, 28 tests. ``arb_session_start_line_rate`` fails on seed 3 (1 beat lost at ingress) and ``arb_abort_line_rate`` on seeds 1, 2 and 3 (1, 1 and 4 beats). Both are listed as known failures.
+     - PASS, 29 tests. ``arb_abort_line_rate`` fails on seed 3 (3 beats lost at ingress) and is listed as a known failure.
    * - seeds 4 to 12
      - not run since the release path changed
 
@@ -411,9 +429,10 @@ Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the
 Known issues
 ============
 
-* When the sessions of two channels start at line rate on all four ports, each first packet is stored until its end, and while a channel has an admitted packet being stored its next packets are stored behind it, so both channels can run through the buffer for thousands of cycles. The release path now drains about one beat a cycle while no live packet is due, but on seed 1 ports still overflow in the first thousand cycles, when the overflow rows of all four ports, the store writers and the reader compete for the one RAM port. The same holds for aborts at line rate on all four ports (``arb_abort_line_rate``), which fails on seeds 1 and 2. With the sessions started ahead of the traffic, as at the start of a day, no beat is lost. Since a port waiting for its channel's turn no longer holds the deferred source back, the drops are 0, 0 and 1 on seeds 1 to 3 for session starts and 1, 1 and 4 for aborts. Runs of the same tests on the same seeds with slightly different timing earlier in the run lost up to 85 beats for aborts, so the counts move with small changes of timing.
-* The top-level latency tail (``top_latency``, maximum 1,500 to 4,400 cycles) comes from the session starts. Every channel's first packet is provisional and stored whole, so the first packets of all 16 channels (about 512 messages) reach ``hfh_split`` together from the buffer. The message pipeline takes one message every two cycles (0.5 a cycle) against 0.39 a cycle offered, so this backlog takes at least 1,000 cycles to pass in any order and drains at only 0.11 messages a cycle, about 4,600 cycles. Packets decided meanwhile are stored behind it and leave through the deferred source, which yields to live beats, so their wait approaches the whole drain time.
+* Aborts at line rate on all four ports (``arb_abort_line_rate``) open holes, and the packets stored behind them share the one RAM port with the overflow rows of all four ports, the store writers and the reader. Seeds 1 and 2 lose no beat, and seed 3 loses 3 at ingress. The counts move with small changes of timing. Session starts at line rate (``arb_session_start_line_rate``) lose nothing now that a first packet goes cut-through.
+* The top-level latency tail (``top_latency``) is 93 cycles on seed 1 with a median of 35. The backlog of first packets that once pushed it past 1,500 cycles is gone, and the remaining tail has not been traced.
 * While traffic is queued, ``hfh_split`` takes about three merged beats in four in ``top_throughput``. The limit is the message rate of ``hfh_sym`` and ``hfh_book``, not the deferred credits or the 128-bit path. A 24-byte message takes 1.5 beats of 16 bytes, so 0.5 messages a cycle is 0.75 beats a cycle. In the first 10,588 busy cycles of seed 1, 5,333 messages left ``hfh_split`` (0.50 a cycle) in 8,037 merged beats (0.76 a cycle), and ``hfh_book`` refused an update from ``hfh_sym`` in 4,093 of those cycles. The feed offers two unique streams of packets of 24 to 40 messages with 86 bytes of preamble, gap, headers and FCS each, which is 117 million messages a second per stream, 0.39 messages or 0.59 beats a cycle in all. The headroom left for a backlog is 0.11 messages a cycle (22 percent).
+* A first start that another session replaces before it has taken hold is reported ahead of the session change but not counted in ``STAT_CHAN_SESSIONS``.
 * A stored packet starts on a page of its own rather than directly behind the previous one of its channel.
 * A packet stored behind buffered data that aborts is dropped whole, including messages before the fault.
 

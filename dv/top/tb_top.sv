@@ -758,7 +758,7 @@ module tb_top;
     if (!$value$plusargs("load_cases=%s", load_directory)) load_directory = "build/top/cases";
     if ($value$plusargs("max_cycles=%d", limit)) watchdog_limit = limit;
     model.debug = $test$plusargs("model_debug");
-    model.first_start_cut_through = $test$plusargs("first_start_cut_through");
+    model.first_start_cut_through = !$test$plusargs("first_start_provisional");
     if (modes_test_exists(test_name)) test_group = 1;
     else if (recovery_test_exists(test_name)) test_group = 2;
     else if (recovery_late_test_exists(test_name)) test_group = 3;

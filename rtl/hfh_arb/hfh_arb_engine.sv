@@ -300,6 +300,7 @@ module hfh_arb_engine #(
       op_in.malformed = picked_end.malformed;
       op_in.full      = picked_end.full;
       op_in.trimmed   = picked_end.trimmed;
+      op_in.kept      = picked_end.kept;
       op_in.chain     = picked_end.chain;
     end
   end
@@ -400,6 +401,7 @@ module hfh_arb_engine #(
       e3_cmp.previous          <= e2_state.prev_valid && (e2_op.session == e2_state.prev_session);
       e3_cmp.late              <= (age >= opened_t'(e2_cfg.wait_window));
       e3_cmp.same_hole         <= (e2_op.a[OPENED_W-1:0] == e2_state.opened);
+      e3_cmp.start_packet      <= (e2_op.ticket == e2_state.start_ticket);
       e3_op                    <= e2_op;
       e3_state                 <= e2_state;
       e3_cfg                   <= e2_cfg;

@@ -264,8 +264,12 @@ package hfh_arb_pkg;
   } segment_t;
 
   // Channel state word in the state RAM
+  // While a first session is unannounced, prev_end holds its first sequence
   typedef struct packed {
     logic     started;
+    logic     confirmed;     // a clean packet of the session has ended
+    logic     announced;     // the session has been reported to hfh_gap
+    ticket_t  start_ticket;  // first packet of the session
     logic     prev_valid;
     session_t session;
     session_t prev_session;
@@ -299,6 +303,7 @@ package hfh_arb_pkg;
     logic       malformed;
     logic       full;
     logic       trimmed;
+    logic       kept;       // END_CONFIRM: a kept byte reached the merge
     logic       delivered;  // abort: a message was delivered
     logic       expected;   // abort: the merge saw the packet end
     logic       replay;
@@ -329,6 +334,7 @@ package hfh_arb_pkg;
     logic                        current;            // session is the current one
     logic                        previous;           // session is the previous one
     logic                        late;               // the hole's window has run out
+    logic                        start_packet;       // the ticket is the session's first packet
     logic                        same_hole;          // a declaration names the open hole
   } compare_t;
 
@@ -358,6 +364,21 @@ package hfh_arb_pkg;
   function automatic logic [STAT_ID_W-1:0] port_stat(input logic [1:0] port,
                                                      input int unsigned index);
     return STAT_ID_W'(PORT_STAT_BASE + 16 * int'(port) + index);
+  endfunction
+
+  // Report of a first session that went into the stream without a token
+  function automatic hole_evt_t first_session_note(input chan_t channel, input session_t session,
+                                                   input seq_t first);
+    hole_evt_t note;
+    note             = '0;
+    note.kind        = HOLE_SESSION;
+    note.channel     = channel;
+    note.lo          = first;
+    note.hi          = first;
+    note.session     = session;
+    note.new_session = session;
+    note.new_first   = first;
+    return note;
   endfunction
 
   // Distance within one packet, which never exceeds a 16-bit count

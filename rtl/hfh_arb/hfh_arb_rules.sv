@@ -78,6 +78,7 @@ module hfh_arb_rules (
     logic        delivered;
     logic        old;
     logic        token;
+    logic        undo;
     ticket_t     abort_ticket;
     ticket_t     since;
     park_t       pk;
@@ -126,6 +127,7 @@ module hfh_arb_rules (
     delivered = 1'b0;
     old = 1'b0;
     token = 1'b0;
+    undo = 1'b0;
     abort_ticket = '0;
     since = '0;
 
@@ -196,7 +198,8 @@ module hfh_arb_rules (
 
     // LATE ABORT
     if (op.op == OP_ABORT || (op.op == OP_END && (op.kind == END_ABORT ||
-        (op.kind == END_QUEUED && (op.aborted || op.full))))) begin
+        (op.kind == END_QUEUED && (op.aborted || op.full)) ||
+        (op.kind == END_CONFIRM && op.aborted && !op.kept)))) begin
       expected     = (op.op == OP_END) || op.expected;
       delivered    = (op.op == OP_ABORT) && op.delivered;
       since        = session_ticket - op.ticket;
@@ -218,11 +221,29 @@ module hfh_arb_rules (
           stats_used++;
         end
       end else begin
+        // A first start that delivered nothing, while nothing else of its session was seen, is
+        // undone. Any other abort in an unannounced session makes it take hold first.
+        undo = !old && expected && !delivered && state.started && !state.announced &&
+            cmp.start_packet && cmp.eq[OPERAND_B][CMP_NEXT] && !cmp.high_above_next;
+        if (!old && state.started && !state.announced && !undo) begin
+          events[events_used]      = first_session_note(c, state.session, state.prev_end);
+          event_valid[events_used] = 1'b1;
+          events_used++;
+          st.announced           = 1'b1;
+          stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_SESSIONS);
+          stat_valid[stats_used] = 1'b1;
+          stats_used++;
+        end
         evt.kind          = HOLE_ABORT;
         evt.lo            = op.a;
         evt.hi            = op.b;
         evt.delivered_any = delivered;
-        if (old) begin
+        if (undo) begin
+          st.started   = 1'b0;
+          st.confirmed = 1'b0;
+          st.next      = '0;
+          st.high      = '0;
+        end else if (old) begin
           // Judged in the old session. Old-session packets admitted after this one come
           // ahead of the session token, so the range needs its own token in front of them.
           evt.session      = state.prev_session;
@@ -249,9 +270,11 @@ module hfh_arb_rules (
           stats_used++;
         end
         evt.token_sent = token;
-        events[events_used] = evt;
-        event_valid[events_used] = 1'b1;
-        events_used++;
+        if (!undo) begin
+          events[events_used]      = evt;
+          event_valid[events_used] = 1'b1;
+          events_used++;
+        end
 
         pk                     = '0;
         pk.kind                = token ? PARK_TOKEN : PARK_NULL;

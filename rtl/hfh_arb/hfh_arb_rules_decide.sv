@@ -31,10 +31,10 @@ module hfh_arb_rules_decide (
     chan_state_t                 st;
     ticket_t                     issue;
     int unsigned                 events_used;
-    // A header decision parks, relabels and links nothing, so only a zero count is handed on
-    /* verilator lint_off UNUSEDSIGNAL */
     int unsigned                 parks_used;
     int unsigned                 relabels_used;
+    // A header decision links nothing, so only a zero count is handed on
+    /* verilator lint_off UNUSEDSIGNAL */
     int unsigned                 links_used;
     /* verilator lint_on UNUSEDSIGNAL */
     int unsigned                 stats_used;
@@ -57,6 +57,7 @@ module hfh_arb_rules_decide (
     seq_t                        u_hi;
     logic                        covered;
     hole_evt_t                   evt;
+    park_t                       pk;
 
     st            = state;
     issue         = state.issue;
@@ -107,6 +108,7 @@ module hfh_arb_rules_decide (
     new_session = !state.started || (!cmp.current && !(state.prev_valid && cmp.previous));
 
     evt = '0;
+    pk = '0;
     evt.channel = c;
     evt.session = state.session;
 
@@ -127,6 +129,74 @@ module hfh_arb_rules_decide (
       stat_valid[stats_used] = 1'b1;
       stats_used++;
       stat_ids[stats_used]   = port_stat(op.port, STAT_PORT_DISABLED);
+      stat_valid[stats_used] = 1'b1;
+      stats_used++;
+    end else if (new_session && op.count != '0 && !(state.started && state.confirmed)) begin
+      // FIRST START
+      // Cut-through. A channel with no session has written no side since reset, so only a
+      // start that replaces an unconfirmed session needs a token.
+      decision.plan       = PLAN_LIVE;
+      decision.end_kind   = END_CONFIRM;
+      decision.keep_first = msg_num_t'(1);
+      decision.keep_count = op.count;
+      if (state.started) begin
+        if (!state.announced) begin
+          events[events_used]      = first_session_note(c, state.session, state.prev_end);
+          event_valid[events_used] = 1'b1;
+          events_used++;
+        end
+        evt.kind                 = HOLE_SESSION;
+        evt.lo                   = state.next;
+        evt.hi                   = state.high;
+        evt.new_session          = op.session;
+        evt.new_first            = s;
+        evt.prev_valid           = 1'b1;
+        evt.token_sent           = 1'b1;
+        events[events_used]      = evt;
+        event_valid[events_used] = 1'b1;
+        events_used++;
+
+        pk                     = '0;
+        pk.kind                = PARK_TOKEN;
+        pk.channel             = c;
+        pk.ticket              = issue;
+        pk.token_kind          = TOKEN_SESSION;
+        pk.seq                 = state.next;
+        parks[parks_used]      = pk;
+        park_valid[parks_used] = 1'b1;
+        parks_used++;
+        session_mark = 1'b1;
+        issue = issue + 1'b1;
+
+        relabels[relabels_used] = '{from : ahead_owner(c, 1'b0), to: FREE};
+        relabel_valid[relabels_used] = state.first.valid;
+        relabels_used++;
+        relabels[relabels_used] = '{from : ahead_owner(c, 1'b1), to: FREE};
+        relabel_valid[relabels_used] = state.second.valid;
+        relabels_used++;
+
+        stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_SESSIONS);
+        stat_valid[stats_used] = 1'b1;
+        stats_used++;
+        st.prev_valid   = 1'b1;
+        st.prev_session = state.session;
+        st.prev_end     = state.high;
+        st.announced    = 1'b1;
+      end else begin
+        st.prev_end  = s;
+        st.announced = 1'b0;
+      end
+      decision.ticket        = issue;
+      st.start_ticket        = issue;
+      issue                  = issue + 1'b1;
+      st.started             = 1'b1;
+      st.confirmed           = 1'b0;
+      st.session             = op.session;
+      st.next                = e;
+      st.high                = e;
+      st.first               = '0;
+      st.second              = '0;
+      stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_PACKETS);
       stat_valid[stats_used] = 1'b1;
       stats_used++;
     end else if (new_session) begin
@@ -174,7 +244,7 @@ module hfh_arb_rules_decide (
       end else begin
         // Behind buffered data the packet is stored too, so its port is not held up
         decision.plan       = behind ? PLAN_STORE : PLAN_LIVE;
-        decision.end_kind   = behind ? END_QUEUED : END_NONE;
+        decision.end_kind   = behind ? END_QUEUED : (state.confirmed ? END_NONE : END_CONFIRM);
         decision.first_seq  = state.next;
         decision.ticket     = issue;
         decision.keep_first = msg_num_t'(span(s, state.next)) + 1'b1;

@@ -112,7 +112,21 @@ module hfh_arb_rules_end (
     decision.ticket = issue;
 
 
-    if (op.kind == END_ABORT) begin
+    if (op.kind == END_CONFIRM) begin
+      // An aborted one is left to the split report, or to the late abort below if nothing was kept
+      if (!op.aborted && state.started && cmp.current) begin
+        st.confirmed = 1'b1;
+        if (!state.announced) begin
+          events[events_used]      = first_session_note(c, state.session, state.prev_end);
+          event_valid[events_used] = 1'b1;
+          events_used++;
+          st.announced           = 1'b1;
+          stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_SESSIONS);
+          stat_valid[stats_used] = 1'b1;
+          stats_used++;
+        end
+      end
+    end else if (op.kind == END_ABORT) begin
       // Handled below with the split reports
     end else if (op.kind == END_QUEUED) begin
       if (op.aborted || op.full) begin
@@ -139,9 +153,8 @@ module hfh_arb_rules_end (
         relabel_valid[relabels_used] = 1'b1;
         relabels_used++;
       end
-    end else if (op.kind == END_HEARTBEAT && !(state.started && !cmp.current)) begin
-      if (!op.aborted && state.started && cmp.current &&
-          !(cmp.lt[OPERAND_A][CMP_HIGH] || cmp.eq[OPERAND_A][CMP_HIGH])) begin
+    end else if (op.kind == END_HEARTBEAT && state.started && cmp.current) begin
+      if (!op.aborted && !(cmp.lt[OPERAND_A][CMP_HIGH] || cmp.eq[OPERAND_A][CMP_HIGH])) begin
         st.high = s;
         if (!hole) begin
           opened_now = 1'b1;
@@ -168,8 +181,17 @@ module hfh_arb_rules_end (
       end
     end else if (op.aborted) begin
       discard = 1'b1;
-    end else if (op.kind == END_SESSION && new_session) begin
+    end else if ((op.kind == END_SESSION || !state.started) && new_session) begin
       // SESSION CHANGE
+      // A stored packet or heartbeat that finds no session, because a first start was undone
+      // after its decision, starts one as a provisional session change would.
+      // The old session is reported first if its start has not taken hold yet. Only a heartbeat
+      // can find it so, and a heartbeat opens no hole here, so two events still suffice.
+      if (state.started && !state.announced) begin
+        events[events_used]      = first_session_note(c, state.session, state.prev_end);
+        event_valid[events_used] = 1'b1;
+        events_used++;
+      end
       evt.kind                 = HOLE_SESSION;
       evt.lo                   = state.started ? state.next : s;
       evt.hi                   = state.started ? state.high : s;
@@ -206,6 +228,8 @@ module hfh_arb_rules_end (
       st.prev_end     = state.high;
       st.session      = op.session;
       st.started      = 1'b1;
+      st.confirmed    = 1'b1;
+      st.announced    = 1'b1;
       st.first        = '0;
       st.second       = '0;
       st.next         = s;
@@ -233,6 +257,9 @@ module hfh_arb_rules_end (
         relabels_used++;
         st.next = op.b;
         st.high = op.c;
+        opened_now = cmp.c_above_b;
+        hole_lo = op.b;
+        hole_hi = op.c;
         stat_ids[stats_used] = chan_stat(c, STAT_CHAN_PACKETS);
         stat_valid[stats_used] = 1'b1;
         stats_used++;

@@ -216,7 +216,9 @@ module arb_split_model (
       end
       return;
     end
+    // A first session starts from a packet, with no token ahead of it
     if (beat.first) begin
+      started[beat.desc.channel] = 1;
       if (contexts[source].open) begin
         $display("SPLIT ERROR: source %0d opens a packet inside another", source);
         errors++;

@@ -145,7 +145,8 @@ task automatic arb_session_skew();
                chan_stat(c, STAT_CHAN_SESSIONS));
       ledger.errors++;
     end
-    if (u_split.tokens[c][TOKEN_SESSION] != 2) begin
+    // The first session starts without a token
+    if (u_split.tokens[c][TOKEN_SESSION] != 1) begin
       $display("arb_session_skew: channel %0d sent %0d session tokens", c,
                u_split.tokens[c][TOKEN_SESSION]);
       ledger.errors++;
@@ -201,7 +202,9 @@ task automatic arb_late_abort_expiry();
 endtask
 
 // P2 with something admitted after the aborted packet: a second port's packet is decided
-// while the first is still streaming, so the rest is declared at once.
+// while the first is still streaming, so the rest is declared at once. B starts after A's
+// first packet has ended, since a packet decided during that cut-through start would admit the
+// whole range ahead of A's second packet.
 task automatic arb_late_abort_overtaken();
   int channels[$] = '{19};
   reset_dut();
@@ -209,7 +212,7 @@ task automatic arb_late_abort_overtaken();
   ledger.note_sent(19, 0, 200, 260);
   send(0, 19, 1'b0, 0, 200, 10);
   send(0, 19, 1'b0, 0, 210, 30, 30, 1'b1, 20 + 24 * 20 + 3);
-  send(2, 19, 1'b1, 0, 200, 40, 30);
+  send(2, 19, 1'b1, 0, 200, 40, 100);
   send(2, 19, 1'b1, 0, 240, 20, 0);
   drain();
   if (u_gap.events_seen[HOLE_ABORT] != 1) begin
@@ -242,6 +245,50 @@ task automatic arb_corrupt_session();
     ledger.errors++;
   end
   finish_test("arb_corrupt_session", channels);
+endtask
+
+// Review finding 24: each channel's first packet starts its session cut-through and is cut by
+// an abort. On channel 36 it is cut inside its first message, so the start is undone and B's
+// overlapping packet starts the session at 10. On channel 37 it delivers [1, 13) first, so the
+// session stays and B's packet fills [13, 40) behind the late abort. Both then change to
+// session 1, which is provisional because B's clean packet confirmed session 0. On channel 38
+// the cut packet delivers [1, 4) and session 1 follows before any clean packet, so it starts
+// cut-through with a token and reports [4, 10) as the old session's.
+task automatic arb_first_start_abort();
+  int channels[$] = '{36, 37, 38};
+  reset_dut();
+  for (int c = 36; c <= 38; c++) begin
+    configure(c, (c == 37) ? 1 : 0, ARB_FIRST, 4000, 56);
+  end
+  ledger.note_sent(36, 0, 1, 40);
+  ledger.note_sent(37, 0, 1, 40);
+  ledger.note_sent(38, 0, 1, 10);
+  for (int c = 36; c <= 37; c++) begin
+    ledger.note_sent(c, 1, 1, 20);
+    send(0, c, 1'b0, 0, 1, 24, 0, 1'b1, (c == 36) ? 20 + 5 : 20 + 24 * 12 + 5);
+    send(2, c, 1'b1, 0, 10, 30, 300);
+    send(2, c, 1'b1, 1, 1, 19, 40);
+    drain();
+  end
+  ledger.note_sent(38, 1, 100, 130);
+  send(0, 38, 1'b0, 0, 1, 9, 0, 1'b1, 20 + 24 * 3 + 5);
+  send(0, 38, 1'b0, 1, 100, 10, 200);
+  send(0, 38, 1'b0, 1, 110, 20, 2);
+  drain();
+  for (int c = 36; c <= 38; c++) begin
+    int aborts;
+    aborts = (c == 36) ? 0 : 1;
+    if (chan_stat(c, STAT_CHAN_SESSIONS) != 2 || chan_stat(c, STAT_CHAN_ABORTS) != aborts ||
+        u_split.tokens[c][TOKEN_SESSION] != 1 || u_split.tokens[c][TOKEN_ABORT] != aborts ||
+        chan_stat(c, STAT_CHAN_GAPS) != 0) begin
+      $display("arb_first_start_abort: channel %0d sessions %0d aborts %0d tokens %0d %0d gaps %0d",
+               c, chan_stat(c, STAT_CHAN_SESSIONS), chan_stat(c, STAT_CHAN_ABORTS),
+               u_split.tokens[c][TOKEN_SESSION], u_split.tokens[c][TOKEN_ABORT],
+               chan_stat(c, STAT_CHAN_GAPS));
+      ledger.errors++;
+    end
+  end
+  finish_test("arb_first_start_abort", channels);
 endtask
 
 // A-only, B-only and a disabled channel
@@ -651,7 +698,7 @@ task automatic arb_ce_abort_old_session();
   length_min = 24;
   length_max = 24;
   if (u_split.tokens[30][TOKEN_ABORT] != 1 || u_split.tokens[31][TOKEN_ABORT] != 0 ||
-        u_split.tokens[30][TOKEN_SESSION] != 2 || u_split.tokens[31][TOKEN_SESSION] != 2) begin
+        u_split.tokens[30][TOKEN_SESSION] != 1 || u_split.tokens[31][TOKEN_SESSION] != 1) begin
     $display("arb_ce_abort_old_session: abort tokens %0d %0d, session tokens %0d %0d",
              u_split.tokens[30][TOKEN_ABORT], u_split.tokens[31][TOKEN_ABORT],
              u_split.tokens[30][TOKEN_SESSION], u_split.tokens[31][TOKEN_SESSION]);
@@ -673,7 +720,7 @@ task automatic arb_ce_prev_session_tail();
   send(2, 32, 1'b1, 0, 0, 1, 200);
   send(2, 32, 1'b1, 0, 1, 1, 4);
   drain();
-  if (u_split.tokens[32][TOKEN_SESSION] != 2 || chan_stat(32, STAT_CHAN_DUPLICATE) != 2) begin
+  if (u_split.tokens[32][TOKEN_SESSION] != 1 || chan_stat(32, STAT_CHAN_DUPLICATE) != 2) begin
     $display("arb_ce_prev_session_tail: session tokens %0d duplicates %0d",
              u_split.tokens[32][TOKEN_SESSION], chan_stat(32, STAT_CHAN_DUPLICATE));
     ledger.errors++;
@@ -849,6 +896,7 @@ task automatic run_tests(input string only);
   if (only == "" || only == "arb_late_abort_expiry") arb_late_abort_expiry();
   if (only == "" || only == "arb_late_abort_overtaken") arb_late_abort_overtaken();
   if (only == "" || only == "arb_corrupt_session") arb_corrupt_session();
+  if (only == "" || only == "arb_first_start_abort") arb_first_start_abort();
   if (only == "" || only == "arb_ce_abort_old_session") arb_ce_abort_old_session();
   if (only == "" || only == "arb_ce_prev_session_tail") arb_ce_prev_session_tail();
   if (only == "" || only == "arb_ce_fcs_after_last_message") arb_ce_fcs_after_last_message();

@@ -21,7 +21,7 @@ Every unit is built in RTL with its own unit testbench, and `hfh_top` connects t
 - `hfh_book`, `hfh_sweep` and `hfh_out`: the venue banks and shared bank of the book with the hazard table, epochs, merge and reuse, sweep passes, conflation and the record stream.
 - `hfh_csr`: registers, table commands, the book read window, statistics in SRAM and the interrupt.
 
-Every unit testbench passes on seeds 1 to 3, with two listed known failures in the `hfh_arb` testbench. The top-level suite runs 49 tests against a behavioral reference model, and all but the five listed in `dv/known_failures.txt` pass.
+Every unit testbench passes on seeds 1 to 3, with one listed known failure in the `hfh_arb` testbench. The top-level suite runs 49 tests against a behavioral reference model, and all but the five listed in `dv/known_failures.txt` pass.
 
 ## Build and test
 
@@ -46,7 +46,7 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | not met: no drop over 10,000 messages on seed 1 in `top_throughput` and `top_throughput_offsets`; over 100,000 messages, measured before the last units were merged and not repeated on this tree, `top_throughput` had no drop on seeds 1 and 3 and 18 on seed 2, and `top_throughput_offsets` 28 on seed 1 | `make test`, `make -f dv/top/top.mk measure` for 100,000 |
-| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met on seed 1: `top_latency` min 30, median 40, maximum 1,680 over 7,240 messages (first messages of a packet median 42, maximum 1,513), with each session's first packets counted; `top_latency_release` maximum 167 and `top_latency_replay` maximum 55 for live messages outside holes | `make test` (`top_latency`, `top_latency_release`, `top_latency_replay`) |
+| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met on seed 1: `top_latency` min 30, median 35, maximum 93 over 7,240 messages (first messages of a packet median 41, maximum 74), with each session's first packets counted; `top_latency_release` maximum 167 and `top_latency_replay` maximum 55 for live messages outside holes | `make test` (`top_latency`, `top_latency_release`, `top_latency_replay`) |
 | Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met: 27,508 cycles on seed 1 (27,505, 27,655 and 27,567 cycles on seeds 1 to 3 before this rework) | `make test` (`top_recovery`), `make -f dv/top/top.mk measure` |
 | Area per venue entry | at most 136 bits | met by construction: 133 bits, stored in 117 bits of 39-bit macros per venue and 16 bits per venue in the shared bank (133.6 bits of macro width per entry) | `make synth` (not run on this tree) |
 | Standard cells | under 120,000 outside the macros at full size | not met: the units alone add up to about 494,000 (table below); `make synth` was not run to its end on this tree | `make unit-timing`, `make synth` |
@@ -79,11 +79,13 @@ The `hfh_arb` figure was taken just before a one-bit fix in its replay source. T
 ## Known issues
 
 - The block is about four times its cell budget. `hfh_arb` alone is 273,520 cells against 22,000: its four live port paths still stage beats in flops and repack bytes, the decision engine's rules are procedural blocks over a wide state word, and the buffer writers and release reader keep their queues in flops. Its walker, staging and buffer path to `pay_beat_ready` misses 600 MHz by 2.3 ns. Every other unit meets 600 MHz alone, but `hfh_gap` (38,171), `hfh_split` (46,808), `hfh_fld` (21,354), `hfh_sym` (16,114), `hfh_book` (39,259) and `hfh_csr` (30,636) are each two to five times their lines, and `hfh_hdr` (3,381) and `hfh_chan` (4,971) are slightly over theirs.
-- The first session of a channel is still a provisional session change that is stored whole, not started cut-through as the area plan asks, and the specification still describes it that way. So `top_session_start_all` drops frames when all 64 channels start together at line rate, `top_latency` counts a backlog of first packets (tail 1,680 cycles on seed 1), and the `hfh_arb` unit tests `arb_session_start_line_rate` and `arb_abort_line_rate` lose a few beats at ingress on some seeds. `top_first_abort_after` checks the present rule; run with `+first_start_cut_through` its model expects the planned rule, which the design fails.
+- A channel's first session now starts cut-through, so `top_session_start_all` has no ingress drop on seeds 1 and 2 and `top_latency` no longer counts a backlog of first packets. On seed 3, `top_session_start_all` stops during initialization on an `hfh_sym` assertion (a host access waited past its limit), on the previous tree as well. The `top_latency` tail of 93 cycles on seed 1 is not yet explained. `arb_abort_line_rate` still loses 3 beats at ingress on seed 3.
+- The first start costs area. A generic hierarchical synthesis of `hfh_arb_engine` with its rules grew from 75,854 to 92,327 cells, because the new rule paths write events, parks and relabels at run-time indices like the old ones.
+- `hfh_arb` raises an end operation for every cut-through packet of an unconfirmed session, so while a channel's session is unconfirmed its port decides no further header until that operation is taken.
 - The replay source in `hfh_arb` still runs a message walker of its own (about 7,000 generic cells), because it must tell which replayed packets `hfh_split` will report as aborted or malformed. The plan's replay path without a walker is not reached.
 - A header can wait up to six cycles for the decision engine when four headers arrive together, against two in the plan, because every decision reads and writes the channel's state word in one single-port RAM.
 - Buffer releases and replay hold up live messages of other channels beyond the 40-cycle target (`top_latency_release`, `top_latency_replay`).
-- `top_ce_reuse_extends_record`: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole.
+- `top_ce_reuse_extends_record`: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole. The declared range [21, 24) on seed 1 suggests that the report of the cut packet reached `hfh_arb` only with the next frame on the port, about 1,800 cycles after the cut, so the wait window started late.
 - The later-decided packet's wait with lines packetized differently and skewed is printed by `top_skew_packetized` but has no bound in the specification.
 - `hfh_book` reads its bank outputs two cycles after the read, across a write cycle, which relies on a macro holding its output through a write. The project's macro models do so; the stock fakeram model of the flow does not, so a macro that changes its output on a write needs the holding registers back.
 - The `hfh_chan` stash holds eight entries as the specification states; with four it would meet its cell line (3,817 cells).
