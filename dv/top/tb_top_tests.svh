@@ -149,6 +149,10 @@ task automatic test_fill_before_expiry();
       note($sformatf("trial %0d landed at offset %0d", trial, offset[trial]));
   end
   wait_traffic_done(200_000);
+
+  // The sweep passes of the declared gaps reissue the last views, so they must end first
+  wait_passes_done();
+  wait_quiet(3000);
   check_model(era_start, core_cycle + 1);
 
   // The outcome changes once, from a silent fill to a declared gap
