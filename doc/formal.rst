@@ -42,7 +42,7 @@ The harness follows the copies of the tracked sequence through the buffer owners
    * - settled
      - a bound after the input stops, it is delivered or declared if it is owed
 
-The sequence is owed when a packet of its channel and session on an enabled line, not a runt, has covered it or passed it, either admitted at its header or ended without an abort mark, and the session began at or below it. A session begins with the first end operation of kind ``END_SESSION`` of that session that does not abort, at the packet's ``s``. Sequences below that are outside the accounting, as the specification says.
+The sequence is owed when a packet of its channel and session on an enabled line, not a runt, has covered it or passed it, either admitted at its header or ended without an abort mark, and the session began at or below it. A session begins where the design reports it to ``hfh_gap``, at the first sequence named by the ``HOLE_SESSION`` of its session token, or by the ``HOLE_SESSION`` without a token and with an empty range that reports a first start once it takes hold. Sequences below that are outside the accounting, as the specification says. A packet seen before its session is reported obliges nothing, because a first start can still be undone and the session can then begin below that packet. Taking the start from the report is weaker than taking it from the packet, because a report that named too high a first sequence would hide a loss below it.
 
 Harnesses
 ---------
@@ -66,7 +66,7 @@ The rules harness covers every rule of one operation in ``hfh_arb_rules`` and it
 The sequence width is the package constant ``SEQ_W`` (64) and not a parameter, so both harnesses keep the 64-bit datapath and draw 8-bit values. Both use two channels, two sessions, arbitration modes, enables, wait windows of 0 to 3 cycles and ahead caps of 0 to 7 pages drawn in reset, and packets of 0 to 3 messages starting at any 8-bit sequence. The environment follows the specification:
 
 * A line never goes back to an earlier session. Sessions take the values 0 and 1.
-* Every decision owes what the trim would send: an end operation for an end kind other than ``END_NONE``, with the stored range, the packet end, the abort mark and, for a stored packet, the page count or a refused page, and a late abort report for an admitted packet that aborts after its first kept byte. A live packet that kept nothing ends with ``END_ABORT``.
+* Every decision owes what the trim would send: an end operation for an end kind other than ``END_NONE``, with the stored range, the packet end, the abort mark and, for a stored packet, the page count or a refused page, and a late abort report for an admitted packet that aborts after its first kept byte. A live packet that kept nothing ends with ``END_ABORT``. A packet of an unconfirmed session (``END_CONFIRM``) always ends with its end operation, marked aborted when nothing was kept, and a packet of it that aborted after keeping bytes is reported as well, after its end operation.
 * Reports of one channel arrive in ticket order.
 * A declare command names the hole it was armed for (``hole_id``). A command whose hole has closed since declares nothing.
 * A session token is never reported sent. A packet ticketed before a session token holds its channel until its abort is handled, so the token cannot have left when that report is judged.
@@ -101,7 +101,7 @@ Measured on the shared 8-core machine under load, one core a proof, with ``make 
    * - ``seq_once_rules``
      - BMC, depth 10, bitwuzla
      - 901 s
-     - TIMEOUT in step 9 with no counterexample. A rerun passed in 758 s.
+     - TIMEOUT in step 9 with no counterexample. A rerun passed in 758 s. After the first start went cut-through, a run under a load average near 40 reached step 7 in its 900 s, with no counterexample.
    * - ``seq_once_rules_cover``
      - cover, depth 14
      - 281 s
@@ -109,11 +109,11 @@ Measured on the shared 8-core machine under load, one core a proof, with ``make 
    * - ``seq_once_engine``
      - BMC, depth 16, yices
      - 90 s
-     - PASS
+     - PASS. After the first start went cut-through, a run under a load average near 40 reached step 14 in its 900 s, and a run with a 2,700 s limit reached step 15, both with no counterexample.
    * - ``formal-sva``, seeds 1 to 3
      - Verilator, 2,000 episodes a seed
      - under 40 s a seed
-     - PASS on both harnesses. About a third of the episodes owe the tracked sequence, and every one of them settles.
+     - PASS on both harnesses. About a third of the episodes owe the tracked sequence, and every one of them settles. Also PASS after the first start went cut-through.
 
 The whole of ``make formal``, with the hazard proofs, took 2,143 s. It failed on the rules proof timeout, which ``formal/known_failures`` now lists.
 

@@ -420,7 +420,7 @@ The testbench ``tb_hfh_arb`` drives the four ports with models that send frames 
    * - Command
      - Result
    * - ``make unit-hfh_arb`` (seeds 1, 2, 3)
-     - PASS, 29 tests. ``arb_abort_line_rate`` fails on seed 3 (3 beats lost at ingress) and is listed as a known failure.
+     - PASS, 29 tests. ``arb_abort_line_rate`` fails on seeds 2 and 3 (4 and 2 beats lost at ingress) and is listed as a known failure.
    * - seeds 4 to 12
      - not run since the release path changed
 
@@ -429,7 +429,7 @@ Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the
 Known issues
 ============
 
-* Aborts at line rate on all four ports (``arb_abort_line_rate``) open holes, and the packets stored behind them share the one RAM port with the overflow rows of all four ports, the store writers and the reader. Seeds 1 and 2 lose no beat, and seed 3 loses 3 at ingress. The counts move with small changes of timing. Session starts at line rate (``arb_session_start_line_rate``) lose nothing now that a first packet goes cut-through.
+* Aborts at line rate on all four ports (``arb_abort_line_rate``) open holes, and the packets stored behind them share the one RAM port with the overflow rows of all four ports, the store writers and the reader. Seed 1 loses no beat, and seeds 2 and 3 lose 4 and 2 at ingress. The counts move with small changes of timing. Session starts at line rate (``arb_session_start_line_rate``) lose nothing now that a first packet goes cut-through.
 * The top-level latency tail (``top_latency``) is 93 cycles on seed 1 with a median of 35. The backlog of first packets that once pushed it past 1,500 cycles is gone, and the remaining tail has not been traced.
 * While traffic is queued, ``hfh_split`` takes about three merged beats in four in ``top_throughput``. The limit is the message rate of ``hfh_sym`` and ``hfh_book``, not the deferred credits or the 128-bit path. A 24-byte message takes 1.5 beats of 16 bytes, so 0.5 messages a cycle is 0.75 beats a cycle. In the first 10,588 busy cycles of seed 1, 5,333 messages left ``hfh_split`` (0.50 a cycle) in 8,037 merged beats (0.76 a cycle), and ``hfh_book`` refused an update from ``hfh_sym`` in 4,093 of those cycles. The feed offers two unique streams of packets of 24 to 40 messages with 86 bytes of preamble, gap, headers and FCS each, which is 117 million messages a second per stream, 0.39 messages or 0.59 beats a cycle in all. The headroom left for a backlog is 0.11 messages a cycle (22 percent).
 * A first start that another session replaces before it has taken hold is reported ahead of the session change but not counted in ``STAT_CHAN_SESSIONS``.

@@ -79,7 +79,7 @@ The `hfh_arb` figure was taken just before a one-bit fix in its replay source. T
 ## Known issues
 
 - The block is about four times its cell budget. `hfh_arb` alone is 273,520 cells against 22,000: its four live port paths still stage beats in flops and repack bytes, the decision engine's rules are procedural blocks over a wide state word, and the buffer writers and release reader keep their queues in flops. Its walker, staging and buffer path to `pay_beat_ready` misses 600 MHz by 2.3 ns. Every other unit meets 600 MHz alone, but `hfh_gap` (38,171), `hfh_split` (46,808), `hfh_fld` (21,354), `hfh_sym` (16,114), `hfh_book` (39,259) and `hfh_csr` (30,636) are each two to five times their lines, and `hfh_hdr` (3,381) and `hfh_chan` (4,971) are slightly over theirs.
-- A channel's first session now starts cut-through, so `top_session_start_all` has no ingress drop on seeds 1 and 2 and `top_latency` no longer counts a backlog of first packets. On seed 3, `top_session_start_all` stops during initialization on an `hfh_sym` assertion (a host access waited past its limit), on the previous tree as well. The `top_latency` tail of 93 cycles on seed 1 is not yet explained. `arb_abort_line_rate` still loses 3 beats at ingress on seed 3.
+- A channel's first session now starts cut-through, so `top_session_start_all` has no ingress drop on seeds 1 and 2 and `top_latency` no longer counts a backlog of first packets. On seed 3, `top_session_start_all` stops during initialization on an `hfh_sym` assertion (a host access waited past its limit), on the previous tree as well. The `top_latency` tail of 93 cycles on seed 1 is not yet explained. `arb_abort_line_rate` still loses 4 and 2 beats at ingress on seeds 2 and 3.
 - The first start costs area. A generic hierarchical synthesis of `hfh_arb_engine` with its rules grew from 75,854 to 92,327 cells, because the new rule paths write events, parks and relabels at run-time indices like the old ones.
 - `hfh_arb` raises an end operation for every cut-through packet of an unconfirmed session, so while a channel's session is unconfirmed its port decides no further header until that operation is taken.
 - The replay source in `hfh_arb` still runs a message walker of its own (about 7,000 generic cells), because it must tell which replayed packets `hfh_split` will report as aborted or malformed. The plan's replay path without a walker is not reached.
@@ -93,5 +93,5 @@ The `hfh_arb` figure was taken just before a one-bit fix in its replay source. T
 - The deferred source may hold up to six beats in the message pipeline while no live packet is due, and two while one is due. That a live message then waits behind at most one deferred message is argued in the `hfh_arb` unit notes, not proved, and `top_latency_replay` shows it does not hold in every case.
 - A frame that ends inside its UDP payload before any beat leaves `hfh_hdr` is counted as a header drop rather than a malformed packet.
 - Replay runs one packet at a time per channel, which lowers replay throughput.
-- The exactly-once proofs are bounded: `hfh_arb_rules` at depth 10 and the `hfh_arb` engine with the `hfh_gap` wait timers at depth 16, and abc pdr did not converge, so neither is unbounded. The rules proof passed alone in 758 s but hits its 900 s limit when other proofs share the machine, and `formal/known_failures` lists it. The check that a sequence is settled after the input stops is reached only in the Verilator run of the same properties, which passes.
+- The exactly-once proofs are bounded: `hfh_arb_rules` at depth 10 and the `hfh_arb` engine with the `hfh_gap` wait timers at depth 16, and abc pdr did not converge, so neither is unbounded. The rules proof passed alone in 758 s but hits its 900 s limit when other proofs share the machine. Since the first start went cut-through, the engine proof, which passed in 90 s before, has not finished within its limit on a machine loaded near 40, with no counterexample up to step 14. `formal/known_failures` lists both. The check that a sequence is settled after the input stops is reached only in the Verilator run of the same properties, which passes.
 - `make coverage` and `make formal` are not part of CI.
