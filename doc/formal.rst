@@ -109,7 +109,7 @@ Measured on the shared 8-core machine under load, one core a proof, with ``make 
    * - ``seq_once_engine``
      - BMC, depth 16, yices
      - 90 s
-     - PASS. After the first start went cut-through, a run under a load average near 40 reached step 14 in its 900 s, and a run with a 2,700 s limit reached step 15, both with no counterexample.
+     - PASS. After the first start went cut-through, a run under a load average near 40 reached step 14 in its 900 s, and a copy with a 2,700 s limit passed in 2,039 s of wall-clock time and 668 s of process time.
    * - ``formal-sva``, seeds 1 to 3
      - Verilator, 2,000 episodes a seed
      - under 40 s a seed

@@ -93,5 +93,5 @@ The `hfh_arb` figure was taken just before a one-bit fix in its replay source. T
 - The deferred source may hold up to six beats in the message pipeline while no live packet is due, and two while one is due. That a live message then waits behind at most one deferred message is argued in the `hfh_arb` unit notes, not proved, and `top_latency_replay` shows it does not hold in every case.
 - A frame that ends inside its UDP payload before any beat leaves `hfh_hdr` is counted as a header drop rather than a malformed packet.
 - Replay runs one packet at a time per channel, which lowers replay throughput.
-- The exactly-once proofs are bounded: `hfh_arb_rules` at depth 10 and the `hfh_arb` engine with the `hfh_gap` wait timers at depth 16, and abc pdr did not converge, so neither is unbounded. The rules proof passed alone in 758 s but hits its 900 s limit when other proofs share the machine. Since the first start went cut-through, the engine proof, which passed in 90 s before, has not finished within its limit on a machine loaded near 40, with no counterexample up to step 14. `formal/known_failures` lists both. The check that a sequence is settled after the input stops is reached only in the Verilator run of the same properties, which passes.
+- The exactly-once proofs are bounded: `hfh_arb_rules` at depth 10 and the `hfh_arb` engine with the `hfh_gap` wait timers at depth 16, and abc pdr did not converge, so neither is unbounded. The rules proof passed alone in 758 s but hits its 900 s limit when other proofs share the machine. Since the first start went cut-through, the engine proof still passes at depth 16 but took 2,039 s of wall-clock time on a machine loaded near 40, past its 900 s limit. `formal/known_failures` lists both. The check that a sequence is settled after the input stops is reached only in the Verilator run of the same properties, which passes.
 - `make coverage` and `make formal` are not part of CI.
