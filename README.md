@@ -21,7 +21,7 @@ Every unit is built in RTL with its own unit testbench, and `hfh_top` connects t
 - `hfh_book`, `hfh_sweep` and `hfh_out`: the venue banks and shared bank of the book with the hazard table, epochs, merge and reuse, sweep passes, conflation and the record stream.
 - `hfh_csr`: registers, table commands, the book read window, statistics in SRAM and the interrupt.
 
-Every unit testbench passes on seeds 1 to 3, with two listed known failures in the `hfh_arb` testbench. The top-level suite runs 49 tests against a behavioral reference model, and all but the five listed in `dv/known_failures.txt` pass.
+Every unit testbench passes on seeds 1 to 3, with one listed known failure in the `hfh_arb` testbench. The top-level suite runs 49 tests against a behavioral reference model, and all but the five listed in `dv/known_failures.txt` pass.
 
 ## Build and test
 
@@ -83,12 +83,12 @@ The `hfh_arb` figure was taken just before a one-bit fix in its replay source. T
 - The replay source in `hfh_arb` still runs a message walker of its own (about 7,000 generic cells), because it must tell which replayed packets `hfh_split` will report as aborted or malformed. The plan's replay path without a walker is not reached.
 - A header can wait up to six cycles for the decision engine when four headers arrive together, against two in the plan, because every decision reads and writes the channel's state word in one single-port RAM.
 - Buffer releases and replay hold up live messages of other channels beyond the 40-cycle target (`top_latency_release`, `top_latency_replay`).
-- `top_ce_reuse_extends_record`: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole.
+- `top_ce_reuse_extends_record`: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole. The declared range [21, 24) on seed 1 suggests that the report of the cut packet reached `hfh_arb` only with the next frame on the port, about 1,800 cycles after the cut, so the wait window started late.
 - The later-decided packet's wait with lines packetized differently and skewed is printed by `top_skew_packetized` but has no bound in the specification.
 - The `hfh_chan` stash holds eight entries as the specification states; with four it would meet its cell line (3,817 cells).
 - `make synth`, `make pnr`, `make coverage` and `make formal` were not run on this tree. `make synth` now fails when a target is missed, so it will fail on this tree.
 - The deferred source may hold up to six beats in the message pipeline while no live packet is due, and two while one is due. That a live message then waits behind at most one deferred message is argued in the `hfh_arb` unit notes, not proved, and `top_latency_replay` shows it does not hold in every case.
 - A frame that ends inside its UDP payload before any beat leaves `hfh_hdr` is counted as a header drop rather than a malformed packet.
 - Replay runs one packet at a time per channel, which lowers replay throughput.
-- The exactly-once proofs are bounded: `hfh_arb_rules` at depth 10 and the `hfh_arb` engine with the `hfh_gap` wait timers at depth 16, and abc pdr did not converge, so neither is unbounded. The rules proof passed alone in 758 s but hits its 900 s limit when other proofs share the machine, and `formal/known_failures` lists it. The check that a sequence is settled after the input stops is reached only in the Verilator run of the same properties, which passes.
+- The exactly-once proofs are bounded: `hfh_arb_rules` at depth 10 and the `hfh_arb` engine with the `hfh_gap` wait timers at depth 16, and abc pdr did not converge, so neither is unbounded. The rules proof passed alone in 758 s but hits its 900 s limit when other proofs share the machine. Since the first start went cut-through, the engine proof still passes at depth 16 but took 2,039 s of wall-clock time on a machine loaded near 40, past its 900 s limit. `formal/known_failures` lists both. The check that a sequence is settled after the input stops is reached only in the Verilator run of the same properties, which passes.
 - `make coverage` and `make formal` are not part of CI.
