@@ -511,7 +511,18 @@ module hfh_top #(
   // REGISTERS
   assign stat_inc[hfh_stats_pkg::EVENT_LANE].valid = m_evt_tvalid && m_evt_tready;
   assign stat_inc[hfh_stats_pkg::EVENT_LANE].id = STAT_ID_W'(GLOBAL_STAT_BASE + STAT_EVENTS);
-  assign stat_is_drop[STAT_SOURCES-1:STAT_ARB_BASE] = '0;
+
+  // A lane from hfh_arb onward carries several counters, so its drops are told by counter id
+  function automatic logic drop_counter(input logic [STAT_ID_W-1:0] id);
+    if (id >= STAT_ID_W'(CHAN_STAT_BASE)) return id[3:0] == 4'(STAT_CHAN_BUFFER_FULL);
+    if (id >= STAT_ID_W'(PORT_STAT_BASE))
+      return id[3:0] >= 4'(STAT_PORT_FCS) && id[3:0] <= 4'(STAT_PORT_DISABLED);
+    return 1'b0;
+  endfunction
+
+  for (genvar source = STAT_ARB_BASE; source < STAT_SOURCES; source++) begin : g_drop_lane
+    assign stat_is_drop[source] = drop_counter(stat_inc[source].id);
+  end
 
   hfh_csr #(
       .CFG           (CFG),

@@ -75,6 +75,7 @@ task automatic test_arb_modes();
   int new_mode[4] = '{int'(ARB_A_ONLY), int'(ARB_B_ONLY), int'(ARB_FIRST), int'(ARB_FIRST)};
   int disabled_channel[MAX_CASE_CHANNELS];
   int disabled_port[PORTS];
+  logic [31:0] irq_status;
   watchdog_limit = 700_000;
   bring_up(case_directory, "arb_modes");
   record_sink.set_ready(80);
@@ -166,6 +167,9 @@ task automatic test_arb_modes();
   end
   for (int port = 0; port < PORTS; port++)
   expect_port_counter(port, STAT_PORT_DISABLED, disabled_port[port], "STAT_PORT_DISABLED");
+  reg_read(REG_IRQ_STATUS, irq_status);
+  if (!irq_status[IRQ_DROP] && disabled_port.sum() > 0)
+    error("IRQ_DROP not set after frames of lines not admitted");
   figure = $sformatf("%0d records, %0d frames of lines not admitted", record_sink.beats.size(),
                      disabled_port[0] + disabled_port[1] + disabled_port[2] + disabled_port[3]);
 endtask
