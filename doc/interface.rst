@@ -1711,7 +1711,7 @@ The receive crossing takes one cycle more than a flop FIFO would, because the FI
      - up to 3
    * - Total
      -
-     - 36
+     - 32
 
 The header decision must be ready before the first message's last word arrives, which leaves about four core cycles after the count field. The decision therefore starts from the raw word that carries the count field, and a header waits at most two cycles for the decision engine. A deferred message (buffer release or replay) enters the merge only on credit from the message pipeline, so a live message waits behind at most one of them.
 
