@@ -14,7 +14,7 @@ module tb_top;
   // CLOCKS AND RESETS
 
   logic        clk = 1'b0;
-  logic        rst_n = 1'b0;
+  logic        rst_n = 1'b1;
   logic        rx_clk       [PORTS];
   logic        rx_rst_n     [PORTS];
   int          rx_stretch_ps[PORTS];
@@ -22,11 +22,18 @@ module tb_top;
 
   initial forever #(CORE_HALF_PS) clk = ~clk;
 
+  // Power-on reset
+  // Both resets start high and fall at 1 ps, ahead of the first edge of any clock. The reset
+  // synchronizers clear on that falling edge. A reset that is low from time 0 has no edge, and
+  // their outputs keep a random start value through the first clock edge.
+  initial #1 rst_n = 1'b0;
+
   for (genvar port = 0; port < PORTS; port++) begin : g_rx_clock
     initial begin
       rx_clk[port]   = 1'b0;
-      rx_rst_n[port] = 1'b0;
-      #(RX_PHASE_PS[port]);
+      rx_rst_n[port] = 1'b1;
+      #1 rx_rst_n[port] = 1'b0;
+      #(RX_PHASE_PS[port] - 1);
       forever begin
         rx_clk[port] = 1'b1;
         #(RX_HALF_PS);
