@@ -21,7 +21,7 @@ Every unit is built in RTL with its own unit testbench, and `hfh_top` connects t
 - `hfh_book`, `hfh_sweep` and `hfh_out`: the venue banks and shared bank of the book with the hazard table, epochs, merge and reuse, sweep passes, conflation and the record stream.
 - `hfh_csr`: registers, table commands, the book read window, statistics in SRAM and the interrupt.
 
-Every unit testbench passes on seeds 1 to 3, with one listed known failure in the `hfh_arb` testbench. The top-level suite runs 49 tests against a behavioral reference model, and all but the five listed in `dv/known_failures.txt` pass.
+Every unit testbench passes on seeds 1 to 3, with one listed known failure in the `hfh_arb` testbench. The top-level suite runs 51 tests against a behavioral reference model on seed 1. Four of the five tests listed in `dv/known_failures.txt` fail there, and `top_session_start_all` is listed because it stops on seed 3.
 
 ## Build and test
 
@@ -46,14 +46,14 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | not met: no drop over 10,000 messages on seed 1 in `top_throughput` and `top_throughput_offsets`; over 100,000 messages, measured before the last units were merged and not repeated on this tree, `top_throughput` had no drop on seeds 1 and 3 and 18 on seed 2, and `top_throughput_offsets` 28 on seed 1 | `make test`, `make -f dv/top/top.mk measure` for 100,000 |
-| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met on seed 1: `top_latency` min 29, median 37, maximum 2,597 over 7,240 messages (first messages of a packet median 40, maximum 2,519), with each session's first packets counted; `top_latency_release` maximum 138 and `top_latency_replay` maximum 54 for live messages outside holes | `make test` (`top_latency`, `top_latency_release`, `top_latency_replay`) |
-| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met: 27,508 cycles on seed 1 (27,505, 27,655 and 27,567 cycles on seeds 1 to 3 before this rework) | `make test` (`top_recovery`), `make -f dv/top/top.mk measure` |
+| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met on seed 1: `top_latency` min 26, median 31, 99th percentile 73, maximum 91 over 7,240 messages (first messages of a packet median 37, maximum 74); `top_latency_release` maximum 151 and `top_latency_replay` maximum 49 for live messages outside holes; the first packets of `top_session_start_all` median 31, maximum 40. The stage budget of the unloaded path totals 32 cycles and the fastest message measured takes 26 | `make test` (`top_latency`, `top_latency_release`, `top_latency_replay`, `top_session_start_all`) |
+| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met: 27,506 cycles on seed 1 | `make test` (`top_recovery`), `make -f dv/top/top.mk measure` |
 | Area per venue entry | at most 136 bits | met by construction: 133 bits, stored in 117 bits of 39-bit macros per venue and 16 bits per venue in the shared bank (133.6 bits of macro width per entry) | `make synth` (not run on this tree) |
-| Standard cells | under 120,000 outside the macros at full size | not met: the units alone add up to about 495,000 (table below); `make synth` was not run to its end on this tree | `make unit-timing`, `make synth` |
-| Core clock | 600 MHz at the slow corner | not met: every unit but `hfh_arb` meets 600 MHz alone, `hfh_arb` has -2,347 ps worst setup slack alone; the whole block was not timed on this tree | `make unit-timing`, `make synth` |
+| Standard cells | under 120,000 outside the macros at full size | not met: the units alone add up to about 452,000 (table below), counting `hfh_arb` at its last measured figure; `make synth` was not run to its end on this tree | `make unit-timing`, `make synth` |
+| Core clock | 600 MHz at the slow corner | not met: every unit but `hfh_arb` meets 600 MHz alone, and `hfh_arb` had -2,347 ps worst setup slack alone when last measured; the whole block was not timed on this tree | `make unit-timing`, `make synth` |
 | Receive clocks | 390.625 MHz at the slow corner | met by `hfh_rx` alone (+927 ps); the whole block was not timed on this tree | `make unit-timing`, `make synth` |
-| Coverage | 90% of RTL lines and branches | not rerun after the area rework; an earlier tree gave lines 98.8% and branches 97.9%, with 4 of 139 cover points never hit, so the target reported FAIL | `make coverage` |
-| Mutants | 30 drawn, at most 2 survivors waived | met: 30 rows, 29 killed and 1 waived (`hfh_csr`, equivalent by inspection, not proved with eqy). In the full run the 4 `hfh_arb` rows hit the old 600 s limit, which includes the build of the copy, on a loaded machine; rerun alone under the new 1,800 s limit, all 4 were killed | `make mutants` |
+| Coverage | 90% of RTL lines and branches | not run on this tree; a partial run on the tree before this rework gave lines 98.5% and branches 97.2%, with 4 of 139 cover points never hit, so the target reported FAIL (known issues) | `make coverage` |
+| Mutants | 30 drawn, at most 2 survivors waived | 30 rows, 1 waived (`hfh_csr`, equivalent by inspection, not proved with eqy). Two `hfh_fld` rows whose lines are gone were replaced by two new draws, both killed when run alone; the whole table was not rerun on this tree before CI | `make mutants` |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not run: the reduced build is far past the size the flow routes in a few hours | `make pnr` |
 
 Cells and worst setup slack of each unit synthesized alone at full size (`make timing-<unit>`, ASAP7 cells outside the macros, slow corner), against the lines of the area plan in `doc/architecture.rst`:
@@ -63,32 +63,36 @@ Cells and worst setup slack of each unit synthesized alone at full size (`make t
 | `hfh_rx`, each of 4 | 2,000 | 3,055 | 1,169 | +927 |
 | `hfh_hdr`, each of 4 | 3,000 | 4,258 | 3,381 | +672 |
 | `hfh_chan` | 4,000 | 8,302 | 4,971 | +634 |
-| `hfh_arb` | 22,000 | 295,848 | 273,520 | -2,347 |
-| `hfh_gap` | 7,000 | 75,694 | 38,171 | +189 |
+| `hfh_arb` | 22,000 | 295,848 | 273,520 before the first-session change, not measured since | -2,347 |
+| `hfh_gap` | 7,000 | 75,694 | 26,110 | +182 |
 | `hfh_split` | 9,000 | 61,041 | 29,855 | +92 |
-| `hfh_fld` | 10,000 | 25,172 | 21,354 | +322 |
-| `hfh_sym` | 6,000 | 22,260 | 16,114 | +357 |
+| `hfh_fld` | 10,000 | 25,172 | 23,002 | +115 |
+| `hfh_sym` | 6,000 | 22,260 | 15,194 | +278 |
 | `hfh_book` | 20,000 | 51,874 | 33,322 | +182 |
 | `hfh_sweep` | 2,000 | 5,035 | 1,264 | +889 |
 | `hfh_out` | 4,000 | 10,488 | 3,583 | +774 |
-| `hfh_csr` | 6,000 | 79,881 | 30,636 | +406 |
-| total | 111,000 | about 665,000 | about 495,000 | |
+| `hfh_csr` | 6,000 | 79,881 | 22,911 | +555 |
+| total | 111,000 | about 665,000 | about 452,000 | |
 
-The `hfh_arb` figure was taken just before a one-bit fix in its replay source. The "before" figures were measured at the start of the rework, so some differ from the ones of the last full `make synth` (611,779 cells, -2,247 ps), which still stands as the last whole-block figure. Macros by unit are in `doc/architecture.rst`. The book no longer uses the 256 `fakeram_512x8` of the old build: its shared bank takes 12 `fakeram7_2048x39` and 32 `fakeram_512x8`, and `hfh_out` keeps its dirty FIFO in 2 `fakeram7_2048x39`.
+Each figure was taken on its unit's own tree before the units were merged. The RAM grid wrapper now selects a row one-hot, which lowers the cells of every unit with multi-row RAMs, and only `hfh_book` and `hfh_out` were measured with it. The "before" figures were measured at the start of the rework, and the last whole-block `make synth` (611,779 cells, -2,247 ps) is older than all of them. Macros by unit are in `doc/architecture.rst`.
 
 ## Known issues
 
-- The block is about four times its cell budget. `hfh_arb` alone is 273,520 cells against 22,000: its four live port paths still stage beats in flops and repack bytes, the decision engine's rules are procedural blocks over a wide state word, and the buffer writers and release reader keep their queues in flops. Its walker, staging and buffer path to `pay_beat_ready` misses 600 MHz by 2.3 ns. Every other unit meets 600 MHz alone, but `hfh_gap` (38,171), `hfh_split` (29,855), `hfh_fld` (21,354), `hfh_sym` (16,114), `hfh_book` (39,259) and `hfh_csr` (30,636) are each two to five times their lines, and `hfh_hdr` (3,381) and `hfh_chan` (4,971) are slightly over theirs.
-- The first session of a channel is still a provisional session change that is stored whole, not started cut-through as the area plan asks, and the specification still describes it that way. So `top_session_start_all` drops frames when all 64 channels start together at line rate, `top_latency` counts a backlog of first packets (tail 1,680 cycles on seed 1), and the `hfh_arb` unit tests `arb_session_start_line_rate` and `arb_abort_line_rate` lose a few beats at ingress on some seeds. `top_first_abort_after` checks the present rule; run with `+first_start_cut_through` its model expects the planned rule, which the design fails.
-- The replay source in `hfh_arb` still runs a message walker of its own (about 7,000 generic cells), because it must tell which replayed packets `hfh_split` will report as aborted or malformed. The plan's replay path without a walker is not reached.
+- The block is about four times its cell budget. `hfh_arb` was 273,520 cells against 22,000 when last measured: its four live port paths stage beats in flops and repack bytes, the decision engine's rules are procedural blocks over a wide state word, and the buffer writers and release reader keep their queues in flops. The cut-through first session grew the engine and rules from 75,854 to 92,327 generic cells, because its new paths also write at run-time indices. A port path without staging flops or repacking was built (197,672 cells, -2,285 ps) but is not in this tree: with it `top_four_ports_ab` ends packets with abort marks, and together with the present framer `top_cfg_change`, `top_arb_modes` and `top_fill_before_expiry` see corrupted messages. `hfh_gap` (26,110), `hfh_split` (29,855), `hfh_fld` (23,002), `hfh_sym` (15,194), `hfh_book` (33,322) and `hfh_csr` (22,911) meet 600 MHz alone but are 1.7 to four times their lines, and `hfh_hdr` (3,381) and `hfh_chan` (4,971) are slightly over theirs.
+- `hfh_arb` misses 600 MHz alone by 2.3 ns on the path from its walker, staging and buffer to `pay_beat_ready`.
+- The latency target is not met. With the first session cut-through, the session-start backlog is gone and `top_latency` has a median of 31 cycles, but 1% of messages take over 73 cycles and the maximum is 91. That tail has not been traced. Buffer releases and replay hold up live messages of other channels beyond the target (`top_latency_release` 151, `top_latency_replay` 49).
 - A header can wait up to six cycles for the decision engine when four headers arrive together, against two in the plan, because every decision reads and writes the channel's state word in one single-port RAM.
-- Buffer releases and replay hold up live messages of other channels beyond the 40-cycle target (`top_latency_release`, `top_latency_replay`).
-- `top_ce_reuse_extends_record`: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole. The declared range [21, 24) on seed 1 suggests that the report of the cut packet reached `hfh_arb` only with the next frame on the port, about 1,800 cycles after the cut, so the wait window started late.
+- The replay source in `hfh_arb` still runs a message walker of its own (about 7,000 generic cells), because it must tell which replayed packets `hfh_split` will report as aborted or malformed.
+- `top_ce_reuse_extends_record`: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole. The declared range [21, 24) on seed 1 shows that the report of the cut packet reached `hfh_arb` only with the next frame on the port, about 1,800 cycles after the cut.
+- On seed 3 every top-level test stops at core cycle 833, during initialization, on the `hfh_sym` assertion that a host access waited past its limit. The suite runs seed 1 only, so CI does not see it, and `top_session_start_all`, which passes on seeds 1 and 2, stays listed. `make -f dv/top/top.mk measure` has no seed-3 figures for the same reason.
+- `arb_abort_line_rate` in the `hfh_arb` testbench loses 4 and 2 beats at ingress on seeds 2 and 3, where aborts at line rate on all four ports open holes and the packets stored behind them share one RAM port with the overflow rows, the store writers and the reader.
+- A first start that another session replaces before it has taken hold is reported ahead of the session change but not counted in `STAT_CHAN_SESSIONS`.
 - The later-decided packet's wait with lines packetized differently and skewed is printed by `top_skew_packetized` but has no bound in the specification.
 - The `hfh_chan` stash holds eight entries as the specification states; with four it would meet its cell line (3,817 cells).
-- `make synth`, `make pnr`, `make coverage` and `make formal` were not run on this tree. `make synth` now fails when a target is missed, so it will fail on this tree.
+- `make synth` and `make pnr` were not run on this tree, and `make formal` was run only in part (below). `make synth` fails when a target is missed, so it will fail on this tree.
+- `make coverage` was last run on the tree before this rework and did not finish: over every unit testbench and 26 of the 51 top-level tests it gave lines 98.5%, branches 97.2% and 135 of 139 cover points (`arb_replay_beside_live`, `csr_irq_set_and_clear`, `csr_read_meets_write` and `gap_event_declared_at_cap` never hit). Six exclusion ranges of `dv/cover/exclusions.txt`, among them those of `hfh_csr`, no longer match their lines.
 - The deferred source may hold up to six beats in the message pipeline while no live packet is due, and two while one is due. That a live message then waits behind at most one deferred message is argued in the `hfh_arb` unit notes, not proved, and `top_latency_replay` shows it does not hold in every case.
 - A frame that ends inside its UDP payload before any beat leaves `hfh_hdr` is counted as a header drop rather than a malformed packet.
 - Replay runs one packet at a time per channel, which lowers replay throughput.
-- The exactly-once proofs are bounded: `hfh_arb_rules` at depth 10 and the `hfh_arb` engine with the `hfh_gap` wait timers at depth 16, and abc pdr did not converge, so neither is unbounded. The rules proof passed alone in 758 s but hits its 900 s limit when other proofs share the machine. Since the first start went cut-through, the engine proof still passes at depth 16 but took 2,039 s of wall-clock time on a machine loaded near 40, past its 900 s limit. `formal/known_failures` lists both. The check that a sequence is settled after the input stops is reached only in the Verilator run of the same properties, which passes.
+- The exactly-once proofs are bounded: `hfh_arb_rules` at depth 10 and the `hfh_arb` engine with the `hfh_gap` wait timers at depth 16, and abc pdr did not converge, so neither is unbounded. Both hit their 900 s limit on a loaded machine without a counterexample (the engine proof passed in 2,039 s with a longer limit), and `formal/known_failures` lists them. Both harnesses now take a session's start from its report to `hfh_gap`, which is weaker than checking the start itself (`doc/formal.rst`). The check that a sequence is settled after the input stops is reached only in the Verilator run of the same properties, which passes.
 - `make coverage` and `make formal` are not part of CI.
