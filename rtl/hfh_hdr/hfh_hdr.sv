@@ -124,7 +124,7 @@ module hfh_hdr #(
   logic                   vlan;
   logic                   ip_known;
   logic   [          3:0] ihl;
-  logic   [ LENGTH_W-1:0] ip_payload;
+  logic   [ LENGTH_W-1:0] udp_bytes;  // UDP payload bytes expected from the IPv4 length
   logic   [  INDEX_W-1:0] start_beat;  // beat holding the first payload byte
   logic                   shift6;  // payload starts at byte 6 of that beat, else byte 2
   logic   [ LENGTH_W-1:0] left;  // payload bytes not yet sent
@@ -135,37 +135,36 @@ module hfh_hdr #(
   logic                   checksum_done;
   logic                   checksum_ok;
 
-  // VIEWS
-  logic   [RX_DATA_W-1:0] align2;
-  logic   [RX_DATA_W-1:0] align6;
-  logic   [RX_DATA_W-1:0] ip_view;
-  logic   [RX_DATA_W-1:0] pay_view;
+  // VIEW
+  // One view serves the IPv4 header and the payload. Every header field is read from it only while
+  // an item is parsed, and every payload beat is formed from it only afterwards.
+  logic                   view_shift6;
+  logic   [RX_DATA_W-1:0] view;
 
-  assign align2   = {item_data[15:0], prev_data[63:16]};
-  assign align6   = {item_data[47:0], prev_data[63:48]};
-  assign ip_view  = vlan ? align2 : align6;
-  assign pay_view = shift6 ? align6 : align2;
+  assign view = view_shift6 ? {item_data[47:0], prev_data[63:48]} :
+      {item_data[15:0], prev_data[63:16]};
 
   // HEADER FIELDS
-  logic [INDEX_W-1:0] ip_base;
-  logic               ip_active;
-  logic [INDEX_W-1:0] ip_index;
-  logic [INDEX_W-1:0] header_last_index;
-  logic [INDEX_W-1:0] udp_beat;
-  logic               udp_item;
-  logic [       15:0] outer_type;
-  logic [       15:0] inner_type;
-  logic [        3:0] version;
-  logic [        3:0] ihl_new;
-  logic [       15:0] total_length;
-  logic               more_fragments;
-  logic [       12:0] fragment_offset;
-  logic [       16:0] ip_payload_new;
-  logic [        4:0] payload_word;
-  logic [       31:0] address_new;
-  logic [       15:0] udp_port;
-  logic [       15:0] udp_length;
-  logic               bad_ip;
+  logic [ INDEX_W-1:0] ip_base;
+  logic                ip_active;
+  logic [ INDEX_W-1:0] ip_index;
+  logic [ INDEX_W-1:0] header_last_index;
+  logic [ INDEX_W-1:0] udp_beat;
+  logic                udp_item;
+  logic [        15:0] outer_type;
+  logic [        15:0] inner_type;
+  logic [         3:0] version;
+  logic [         3:0] ihl_new;
+  logic [        15:0] total_length;
+  logic                more_fragments;
+  logic [        12:0] fragment_offset;
+  logic [        16:0] ip_payload_new;
+  logic [LENGTH_W-1:0] udp_bytes_new;
+  logic [         4:0] payload_word;
+  logic [        31:0] address_new;
+  logic [        15:0] udp_port;
+  logic [        15:0] udp_length;
+  logic                bad_ip;
 
   assign ip_base = INDEX_W'(2) + INDEX_W'(vlan);
   assign ip_active = !item_tail && (beat_index >= ip_base);
@@ -176,17 +175,18 @@ module hfh_hdr #(
 
   assign outer_type = word_at(item_data, 4);
   assign inner_type = word_at(item_data, 0);
-  assign version = ip_view[7:4];
-  assign ihl_new = ip_view[3:0];
-  assign total_length = word_at(ip_view, 2);
-  assign more_fragments = ip_view[53];
-  assign fragment_offset = {ip_view[52:48], ip_view[63:56]};
+  assign version = view[7:4];
+  assign ihl_new = view[3:0];
+  assign total_length = word_at(view, 2);
+  assign more_fragments = view[53];
+  assign fragment_offset = {view[52:48], view[63:56]};
   assign ip_payload_new = {1'b0, total_length} - {11'd0, ihl_new, 2'b00};
+  assign udp_bytes_new = ip_payload_new[LENGTH_W-1:0] - LENGTH_W'(8);
 
   // The payload starts at byte 4 * payload_word + 2 of the frame, that is 42 bytes plus the tag
   // and the options, so it begins at byte 2 or 6 of a beat.
   assign payload_word = 5'd5 + 5'(vlan) + 5'(ihl_new);
-  assign address_new = {word_at(ip_view, 0), word_at(ip_view, 2)};
+  assign address_new = {word_at(view, 0), word_at(view, 2)};
 
   // UDP ports and length are taken from the raw beat because the realigned view of the IPv4
   // stream can complete one beat too late with a VLAN tag or an odd IHL.
@@ -198,10 +198,10 @@ module hfh_hdr #(
       (fragment_offset != '0) || (total_length > 16'(MAX_TOTAL)) || ip_payload_new[16] ||
       (ip_payload_new[15:0] < 16'd9);
 
-  // CHECKSUM PIPELINE
-  // Header words are summed as integers and folded once at the end, which is equivalent to the
-  // ones' complement sum. The clear at the frame's first IPv4 beat cannot meet a late result of
-  // the previous frame, because three items separate the two.
+  // CHECKSUM
+  // Header words are summed as integers, which is equivalent to the ones' complement sum once the
+  // carries above bit 15 are folded back. The sum is good when its low half plus its carries is
+  // 0xFFFF, and because the carries are below 32 this is compared without an adder.
   logic                  checksum_feed;
   logic [           5:0] word_base;
   logic [          15:0] header_word   [4];
@@ -212,20 +212,20 @@ module hfh_hdr #(
   logic [          16:0] pair_high;
   logic                  sum_end;
   logic [CHECKSUM_W-1:0] sum;
-  logic [          16:0] folded;
+  logic                  sum_good;
 
   assign word_base = {ip_index, 2'b00};
 
   always_comb begin
     for (int word = 0; word < 4; word++) begin
-      header_word[word] = word_at(ip_view, 2 * word);
+      header_word[word] = word_at(view, 2 * word);
       if (ip_index >= INDEX_W'(2) && (word_base + 6'(word) >= {1'b0, ihl, 1'b0})) begin
         header_word[word] = '0;
       end
     end
   end
 
-  assign folded = {1'b0, sum[15:0]} + {12'd0, sum[CHECKSUM_W-1:16]};
+  assign sum_good = (sum[15:5] == '1) && (sum[4:0] == ~sum[CHECKSUM_W-1:16]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,14 +293,15 @@ module hfh_hdr #(
   assign started = (state == PAYLOAD);
   assign first_payload = (state == HEADER) && ip_known && (beat_index == start_beat + 1'b1);
   assign parse_item = (state == HEADER) && !first_payload;
+  assign view_shift6 = parse_item ? !vlan : shift6;
   assign out_free = !parked && (!stage_valid || stage_ready);
 
   assign fail_now = parse_item && !(item_last && item_aborted) &&
       (((beat_index == 4'd1) && (outer_type != ETHERTYPE_IPV4) && (outer_type != ETHERTYPE_VLAN)) ||
        ((beat_index == 4'd2) && vlan && (inner_type != ETHERTYPE_IPV4)) ||
        (ip_active && (ip_index == 4'd0) && bad_ip) ||
-       (ip_active && (ip_index == 4'd1) && (ip_view[15:8] != PROTOCOL_UDP)) ||
-       (udp_item && (udp_length != 16'(ip_payload))));
+       (ip_active && (ip_index == 4'd1) && (view[15:8] != PROTOCOL_UDP)) ||
+       (udp_item && (udp_length != 16'(udp_bytes) + 16'd8)));
   assign issue_now = parse_item && udp_item && !fail_now && !(item_last && item_aborted);
   assign checksum_feed = consume && parse_item && ip_active && !fail_now &&
       ((ip_index == '0) || (ip_index <= header_last_index));
@@ -531,14 +532,14 @@ module hfh_hdr #(
     start_beat <= start_beat_next;
     shift6     <= shift6_next;
     if (sum_end) begin
-      checksum_ok <= (folded == 17'h0ffff);
+      checksum_ok <= sum_good;
     end
     if (consume && parse_item && ip_active && (ip_index == 4'd0)) begin
-      ihl        <= ihl_new;
-      ip_payload <= ip_payload_new[LENGTH_W-1:0];
+      ihl       <= ihl_new;
+      udp_bytes <= udp_bytes_new;
     end
     if (consume && parse_item && udp_item) begin
-      left <= LENGTH_W'(udp_length) - LENGTH_W'(8);
+      left <= udp_bytes;
     end else if (consume && (send == SEND_FULL)) begin
       left <= left - LENGTH_W'(8);
     end
@@ -548,6 +549,9 @@ module hfh_hdr #(
   // The address goes straight into the request, because no request is left waiting when a frame
   // begins. Header fields go straight into info, because the unit holds nothing of the previous
   // packet by then, and the answer of a dropped frame comes before the next frame's request.
+  // The UDP length in info is the IPv4 register, which matches udp_length for every frame sent.
+  assign info.udp_bytes = 16'(udp_bytes);
+
   always_ff @(posedge clk) begin
     if (parse_item && ip_active && (ip_index == 4'd2) && consume) begin
       chan_req.address <= address_new;
@@ -559,9 +563,6 @@ module hfh_hdr #(
       hit          <= chan_rsp.hit;
       info.channel <= chan_rsp.channel;
       info.line    <= chan_rsp.line;
-    end
-    if (parse_item && udp_item && consume) begin
-      info.udp_bytes <= udp_length - 16'd8;
     end
     if (beat_take && beat.first) begin
       info.stamp <= beat.stamp;
@@ -605,7 +606,7 @@ module hfh_hdr #(
   // Bytes outside keep are left as they are, an abort beat's data included
   always_ff @(posedge clk) begin
     if (send != SEND_NONE) begin
-      stage.data    <= pay_view;
+      stage.data    <= view;
       stage.keep    <= (send == SEND_FULL) ? 8'hff : 8'((9'd1 << left[3:0]) - 1'b1);
       stage.first   <= !started;
       stage.last    <= (send != SEND_FULL);
