@@ -199,17 +199,16 @@ module hfh_hdr #(
       (ip_payload_new[15:0] < 16'd9);
 
   // CHECKSUM
-  // Header words are summed as integers, which is equivalent to the ones' complement sum once the
-  // carries above bit 15 are folded back. The sum is good when its low half plus its carries is
-  // 0xFFFF, and because the carries are below 32 this is compared without an adder.
+  // Header words are summed as integers, four to a beat, and accumulated in the next cycle. This
+  // equals the ones' complement sum once the bits above 15 are added back in. The sum is good
+  // when the low half equals 0xFFFF minus the 5 high bits, which needs no adder.
   logic                  checksum_feed;
   logic [           5:0] word_base;
-  logic [          15:0] header_word   [4];
-  logic                  pair_valid;
-  logic                  pair_first;
-  logic                  pair_end;
-  logic [          16:0] pair_low;
-  logic [          16:0] pair_high;
+  logic [          15:0] header_word    [4];
+  logic                  beat_sum_valid;
+  logic                  beat_sum_first;
+  logic                  beat_sum_end;
+  logic [          17:0] beat_sum;
   logic                  sum_end;
   logic [CHECKSUM_W-1:0] sum;
   logic                  sum_good;
@@ -229,23 +228,23 @@ module hfh_hdr #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_valid <= 1'b0;
-      pair_first <= 1'b0;
-      pair_end   <= 1'b0;
-      sum_end    <= 1'b0;
+      beat_sum_valid <= 1'b0;
+      beat_sum_first <= 1'b0;
+      beat_sum_end   <= 1'b0;
+      sum_end        <= 1'b0;
     end else begin
-      pair_valid <= checksum_feed;
-      pair_first <= checksum_feed && (ip_index == '0);
-      pair_end   <= checksum_feed && (ip_index != '0) && (ip_index == header_last_index);
-      sum_end    <= pair_valid && pair_end;
+      beat_sum_valid <= checksum_feed;
+      beat_sum_first <= checksum_feed && (ip_index == '0);
+      beat_sum_end   <= checksum_feed && (ip_index != '0) && (ip_index == header_last_index);
+      sum_end        <= beat_sum_valid && beat_sum_end;
     end
   end
 
   always_ff @(posedge clk) begin
-    pair_low  <= {1'b0, header_word[0]} + {1'b0, header_word[1]};
-    pair_high <= {1'b0, header_word[2]} + {1'b0, header_word[3]};
-    if (pair_valid) begin
-      sum <= (pair_first ? '0 : sum) + CHECKSUM_W'(pair_low) + CHECKSUM_W'(pair_high);
+    beat_sum <= 18'(header_word[0]) + 18'(header_word[1]) + 18'(header_word[2]) +
+        18'(header_word[3]);
+    if (beat_sum_valid) begin
+      sum <= (beat_sum_first ? '0 : sum) + CHECKSUM_W'(beat_sum);
     end
   end
 
