@@ -49,7 +49,7 @@ Parameters are ``CFG``, the five types and ``PORT``. ``beat_ready`` stays low un
 Pipeline
 ========
 
-The unit has two registers on the data path. The item register holds one input beat, and bytes 2 to 7 of the beat before it are kept beside it. From these two the unit forms two views, one shifted by 2 bytes and one by 6. The IPv4 header starts at frame byte 14, or 18 behind a tag, so one view gives the IPv4 header 8 bytes at a time with its byte 0 in byte 0. The payload starts at frame byte 42, plus 4 for a tag and 4 for each option word, so it always begins at byte 2 or 6 of a beat, and the other view gives the realigned payload. The output register holds the beat offered to ``hfh_arb``. A beat that ``hfh_arb`` does not take at once moves into a skid register, so ``pay_ready`` drives only the skid and the input ready register. The skid adds no latency.
+The unit has two registers on the data path. The item register holds one input beat, and bytes 2 to 7 of the beat before it are kept beside it. From these two the unit forms one view, shifted by 2 bytes or by 6. The IPv4 header starts at frame byte 14, or 18 behind a tag, and the view is shifted to give the IPv4 header 8 bytes at a time with its byte 0 in byte 0 while header items are parsed. The payload starts at frame byte 42, plus 4 for a tag and 4 for each option word, so it always begins at byte 2 or 6 of a beat, and from the first payload item on the view is shifted to give the realigned payload. The output register holds the beat offered to ``hfh_arb``. A beat that ``hfh_arb`` does not take at once moves into a skid register, so ``pay_ready`` drives only the skid and the input ready register. The skid adds no latency.
 
 ``beat_ready`` is a register. An item can wait for only three things: for its lookup to be sent while an earlier one is outstanding, for the decision at the first payload beat, and for room at the output. The unit works out from the next state of its registers whether the item register will hold a waiting item in the next cycle, and raises ``beat_ready`` only when it will not, so every beat taken goes straight into the item register. No path runs from ``pay_ready`` or from the parser to ``hfh_rx``.
 
@@ -57,7 +57,7 @@ After a frame's last beat is taken, ``beat_ready`` stays low until nothing of th
 
 The UDP ports and length are read from the raw beat that holds frame byte P − 4, where P is the payload's first byte. The realigned IPv4 view can complete one beat too late for them with a tag or an odd IHL.
 
-The header words are summed 2 at a time as they pass, accumulated in the next cycle and folded in the cycle after. The result is ready three cycles after the last header beat and is checked against 0xFFFF.
+The 4 header words of a beat are summed as they pass and accumulated in the next cycle. In the cycle after that, the sum is checked against 0xFFFF with its bits above 15 added back in. The result is ready three cycles after the last header beat.
 
 Checks
 ======
@@ -127,7 +127,7 @@ Within a frame the unit takes and sends one beat a cycle. Between frames it lose
 Size and timing
 ===============
 
-``make timing-hfh_hdr`` synthesizes one port alone at full size. It gives 3,381 ASAP7 cells against a budget of 3,000, and a worst setup slack of +672 ps at the slow corner. Most of the cells are the registered stages of the data path (item, previous beat, output, skid and ``info``), because every flop that holds its value maps to a flop and a multiplexer. The budget is not met.
+``make timing-hfh_hdr`` synthesizes one port alone at full size. It gives 3,262 ASAP7 cells against a budget of 3,000, and a worst setup slack of +506 ps at the slow corner. Most of the cells are the registered stages of the data path (item, previous beat, output, skid and ``info``), because every flop that holds its value maps to a flop and a multiplexer. The budget is not met.
 
 Verification
 ============

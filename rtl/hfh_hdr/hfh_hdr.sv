@@ -134,6 +134,8 @@ module hfh_hdr #(
   logic                   hit;
   logic                   checksum_done;
   logic                   checksum_ok;
+  logic                   at_udp;  // item holds the UDP length
+  logic                   at_payload_start;  // item follows the first payload byte
 
   // VIEW
   // One view serves the IPv4 header and the payload. Every header field is read from it only while
@@ -149,7 +151,6 @@ module hfh_hdr #(
   logic                ip_active;
   logic [ INDEX_W-1:0] ip_index;
   logic [ INDEX_W-1:0] header_last_index;
-  logic [ INDEX_W-1:0] udp_beat;
   logic                udp_item;
   logic [        15:0] outer_type;
   logic [        15:0] inner_type;
@@ -170,8 +171,7 @@ module hfh_hdr #(
   assign ip_active = !item_tail && (beat_index >= ip_base);
   assign ip_index = beat_index - ip_base;
   assign header_last_index = INDEX_W'((ihl - 4'd1) >> 1);
-  assign udp_beat = shift6 ? start_beat : start_beat - 1'b1;
-  assign udp_item = ip_known && !item_tail && (beat_index == udp_beat);
+  assign udp_item = at_udp && !item_tail;
 
   assign outer_type = word_at(item_data, 4);
   assign inner_type = word_at(item_data, 0);
@@ -290,7 +290,7 @@ module hfh_hdr #(
   assign lookup_busy = chan_req_valid || waiting;
   assign decided = issued && answered && checksum_done;
   assign started = (state == PAYLOAD);
-  assign first_payload = (state == HEADER) && ip_known && (beat_index == start_beat + 1'b1);
+  assign first_payload = (state == HEADER) && at_payload_start;
   assign parse_item = (state == HEADER) && !first_payload;
   assign view_shift6 = parse_item ? !vlan : shift6;
   assign out_free = !parked && (!stage_valid || stage_ready);
@@ -642,6 +642,8 @@ module hfh_hdr #(
   // and each of these is known one cycle ahead. A last beat or a tail item never meets the ready,
   // because closing is set from the cycle after the last beat is taken.
   logic [INDEX_W-1:0] udp_beat_next;
+  logic               at_udp_next;
+  logic               at_payload_start_next;
   logic               lookup_busy_next;
   logic               waiting_next;
   logic               udp_wait_next;
@@ -651,14 +653,25 @@ module hfh_hdr #(
   assign waiting_next = (waiting || (chan_req_valid && chan_req_ready)) && !chan_rsp_valid;
   assign lookup_busy_next = chan_req_valid_next || waiting_next;
   assign udp_beat_next = shift6_next ? start_beat_next : start_beat_next - 1'b1;
-  assign udp_wait_next = (state_next == HEADER) && ip_known_next &&
-      (beat_index_next == udp_beat_next) && lookup_busy_next;
-  assign decision_wait_next = (state_next == HEADER) && ip_known_next &&
-      (beat_index_next == start_beat_next + 1'b1) &&
+  assign at_udp_next = ip_known_next && (beat_index_next == udp_beat_next);
+  assign at_payload_start_next = ip_known_next && (beat_index_next == start_beat_next + 1'b1);
+  assign udp_wait_next = (state_next == HEADER) && at_udp_next && lookup_busy_next;
+  assign decision_wait_next = (state_next == HEADER) && at_payload_start_next &&
       !(issued_next && answered_next && checksum_done_next);
   assign out_free_next = !parked_next && (!stage_valid_next || !skid_valid_next);
   assign item_stall_next = item_valid_next && (udp_wait_next || decision_wait_next ||
       !out_free_next);
+
+  // Item position for the next cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      at_udp           <= 1'b0;
+      at_payload_start <= 1'b0;
+    end else begin
+      at_udp           <= at_udp_next;
+      at_payload_start <= at_payload_start_next;
+    end
+  end
 
   // STATISTICS
   always_ff @(posedge clk or negedge rst_n) begin
