@@ -375,40 +375,40 @@ The check passes when the RTL reaches 90% of its lines and 90% of its branches, 
 Measured results
 ================
 
-We measured the tree at commit d656cc2 with ``make -f dv/top/top.mk measure JOBS=2 TOP_JOBS=2``, which runs ``top_throughput`` and ``top_throughput_offsets`` at 100,000 messages and ``top_latency`` and ``top_recovery`` at their usual sizes, each on seeds 1 to 3. On seed 3 every top-level run stops at core cycle 833, in initialization, because the ``hfh_sym`` assertion "host wait past its limit" fires, so seed 3 gave no figure. The suite itself runs seed 1 only and does not see this.
+We measured with ``make -f dv/top/top.mk measure``, which runs ``top_throughput`` and ``top_throughput_offsets`` at 100,000 messages and ``top_latency`` and ``top_recovery`` at their usual sizes. Seeds 1 and 2 were run on the tree before the ``hfh_hdr`` area change and the testbench reset fix, and seed 3 on the tree with both. Seed 3 had stopped in initialization before that fix, because the testbench held its resets low from time 0, so the reset synchronizers saw no falling edge and kept their random start values through the first clock edge.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 30 30 18
+   :widths: 22 26 26 26
 
    * - Test
      - Seed 1
      - Seed 2
-     - Target
+     - Seed 3
    * - ``top_throughput``
      - no ingress drop over 100,000 messages
      - no ingress drop over 100,000 messages
-     - met on seeds 1 and 2
+     - no ingress drop over 100,000 messages
    * - ``top_throughput_offsets``
      - no ingress drop over 100,000 messages
      - no ingress drop over 100,000 messages
-     - met on seeds 1 and 2
+     - no ingress drop over 100,000 messages
    * - ``top_latency``, all messages
-     - 7,240 messages, min 30, median 40, 99th percentile 1,550, max 1,680 (52% within 40)
-     - 7,248 messages, min 30, median 38, 99th percentile 2,415, max 2,574 (61% within 40)
-     - not met
+     - 7,240 messages, min 26, median 31, 99th percentile 73, max 91
+     - 7,248 messages, min 26, median 31, 99th percentile 75, max 97
+     - 7,259 messages, min 26, median 30, 99th percentile 65, max 79
    * - ``top_latency``, first messages of a packet
-     - 226 messages, min 39, median 42, 99th percentile 1,507, max 1,513
-     - 235 messages, min 39, median 41, 99th percentile 1,874, max 2,396
-     - not met
+     - 226 messages, min 35, median 37, max 74
+     - 235 messages, min 35, median 37, max 78
+     - 232 messages, min 35, median 37, max 66
    * - ``top_recovery``
-     - 27,508 cycles
-     - 27,668 cycles
-     - met (40,000)
+     - 27,506 cycles
+     - 27,650 cycles
+     - 27,546 cycles
 
-The latency figures count every session's first packets, which all start in the first microseconds of the feed. On seed 1, 3,483 of the 7,240 measured messages took over 40 cycles (1,429 over 200), and ``top_latency`` shows that they were written throughout the first 12,000 cycles of load and again around the late B fill of channel 3. The tail is therefore the backlog of the session starts, which drains only at the margin between the book's rate and the arrival rate, not the first packets alone.
+Throughput and recovery meet their targets on every seed. Latency does not, since its target is a maximum of 40 cycles. With the first session of each channel started cut-through the session-start backlog is gone, and the tail that remains has not been traced.
 
-``make test-top JOBS=2 TOP_JOBS=1`` passes 46 of the 51 tests on seed 1. The five that fail are the ones listed in ``dv/known_failures.txt`` (``top_latency``, ``top_latency_release``, ``top_latency_replay``, ``top_session_start_all`` and ``top_ce_reuse_extends_record``). The two newest tests also passed on seed 2, run alone with the suite's binary, and stop at the ``hfh_sym`` assertion on seed 3.
+``make test-top`` passes 47 of the 51 tests on seed 1. The four that fail are the ones listed in ``dv/known_failures.txt`` (``top_latency``, ``top_latency_release``, ``top_latency_replay`` and ``top_ce_reuse_extends_record``). The two newest tests also passed on seed 2, run alone with the suite's binary before the testbench reset fix.
 
 .. list-table::
    :header-rows: 1
@@ -421,7 +421,7 @@ The latency figures count every session's first packets, which all start in the 
    * - ``top_venue_burst``
      - 3,176 pairs of updates of one instrument from two venues in adjacent book slots, 30 right after a clear of the best bid and 30 after a clear of the best ask, longest run 96 records two cycles apart
 
-We ran ``make coverage BUILD=build/cov SEEDS=1 JOBS=2 COV_TOP_JOBS=2`` on seed 1 only, because the suite under coverage takes over an hour a seed on a shared machine and seed 3 stops at the ``hfh_sym`` assertion. The run had not finished by the time these figures were due, so we merged the counts present at that point with ``scripts/coverage.py``. They come from every unit testbench and from 26 of the 51 top-level tests. A test that fails stops before Verilator writes its counts, so the five known failures add nothing. The ``hfh_arb`` unit run was repeated with its known failures passed to it, which the coverage rules did not do before this change.
+We ran ``make coverage BUILD=build/cov SEEDS=1 JOBS=2 COV_TOP_JOBS=2`` on seed 1 only, because the suite under coverage takes over an hour a seed on a shared machine and seed 3 then stopped in initialization. The run had not finished by the time these figures were due, so we merged the counts present at that point with ``scripts/coverage.py``. They come from every unit testbench and from 26 of the 51 top-level tests. A test that fails stops before Verilator writes its counts, so the five known failures add nothing. The ``hfh_arb`` unit run was repeated with its known failures passed to it, which the coverage rules did not do before this change.
 
 .. list-table::
    :header-rows: 1

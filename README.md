@@ -45,9 +45,9 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | not met on all three seeds: `top_throughput` and `top_throughput_offsets` had no drop over 100,000 messages on seeds 1 and 2, and seed 3 gave no figure because its runs stopped in initialization on a testbench reset fault, since corrected | `make test` (10,000 messages, seed 1), `make -f dv/top/top.mk measure` for 100,000 |
-| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: `top_latency` min 26, median 31, 99th percentile 73, maximum 91 over 7,240 messages on seed 1, and first messages of a packet median 37, maximum 74 (maximum 97 on seed 2 in `make -f dv/top/top.mk measure`); `top_latency_release` maximum 151 and `top_latency_replay` maximum 49 for live messages outside holes; the first packets of `top_session_start_all` median 31, maximum 40. The stage budget of the unloaded path totals 32 cycles and the fastest message measured takes 26 | `make test` (`top_latency`, `top_latency_release`, `top_latency_replay`, `top_session_start_all`) |
-| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met on seeds 1 and 2: 27,506 and 27,650 cycles; seed 3 gave no figure for the same reason | `make test` (`top_recovery`), `make -f dv/top/top.mk measure` |
+| Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | met: `top_throughput` and `top_throughput_offsets` had no drop over 100,000 messages on seeds 1 to 3 (seeds 1 and 2 measured one `hfh_hdr` area change and the testbench reset fix before this tree, seed 3 on it) | `make test` (10,000 messages, seed 1), `make -f dv/top/top.mk measure` for 100,000 |
+| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: `top_latency` min 26, median 31, 99th percentile 73, maximum 91 over 7,240 messages on seed 1, and first messages of a packet median 37, maximum 74 (maxima 97 and 79 on seeds 2 and 3 in `make -f dv/top/top.mk measure`); `top_latency_release` maximum 151 and `top_latency_replay` maximum 49 for live messages outside holes; the first packets of `top_session_start_all` median 31, maximum 40. The stage budget of the unloaded path totals 32 cycles and the fastest message measured takes 26 | `make test` (`top_latency`, `top_latency_release`, `top_latency_replay`, `top_session_start_all`) |
+| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met: 27,506, 27,650 and 27,546 cycles on seeds 1 to 3 | `make test` (`top_recovery`), `make -f dv/top/top.mk measure` |
 | Area per venue entry | at most 136 bits | met by construction: 133 bits, stored in 117 bits of 39-bit macros per venue and 16 bits per venue in the shared bank (133.6 bits of macro width per entry) | `make synth` (not run on this tree) |
 | Standard cells | under 120,000 outside the macros at full size | not met: the units alone add up to about 451,000 (table below), counting `hfh_arb` at its last measured figure; `make synth` was not run to its end on this tree | `make unit-timing`, `make synth` |
 | Core clock | 600 MHz at the slow corner | not met: every unit but `hfh_arb` meets 600 MHz alone, and `hfh_arb` had -2,347 ps worst setup slack alone when last measured; the whole block was not timed on this tree | `make unit-timing`, `make synth` |
