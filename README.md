@@ -53,7 +53,7 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Core clock | 600 MHz at the slow corner | not met: every unit but `hfh_arb` meets 600 MHz alone, and `hfh_arb` had -2,347 ps worst setup slack alone when last measured; the whole block was not timed on this tree | `make unit-timing`, `make synth` |
 | Receive clocks | 390.625 MHz at the slow corner | met by `hfh_rx` alone (+927 ps); the whole block was not timed on this tree | `make unit-timing`, `make synth` |
 | Coverage | 90% of RTL lines and branches | not run on this tree; a partial run on the tree before this rework gave lines 98.5% and branches 97.2%, with 4 of 139 cover points never hit, so the target reported FAIL (known issues) | `make coverage` |
-| Mutants | 30 drawn, at most 2 survivors waived | 30 rows, 1 waived (`hfh_csr`, equivalent by inspection, not proved with eqy). Two `hfh_fld` rows whose lines are gone were replaced by two new draws, both killed when run alone; the whole table was not rerun on this tree before CI | `make mutants` |
+| Mutants | 30 drawn, at most 2 survivors waived | met: 30 rows, 29 killed and 1 waived (`hfh_csr`, equivalent by inspection, not proved with eqy), in `.ci/run` on the tree before the `hfh_hdr` area change and the testbench reset fix; the two `hfh_hdr` rows were rerun on this tree and killed. Two `hfh_fld` rows whose lines are gone were replaced by two new draws | `make mutants` |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not run: the reduced build is far past the size the flow routes in a few hours | `make pnr` |
 
 Cells and worst setup slack of each unit synthesized alone at full size (`make timing-<unit>`, ASAP7 cells outside the macros, slow corner), against the lines of the area plan in `doc/architecture.rst`:
