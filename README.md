@@ -49,8 +49,8 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: `top_latency` min 26, median 31, 99th percentile 73, maximum 91 over 7,240 messages on seed 1, and first messages of a packet median 37, maximum 74 (maxima 97 and 79 on seeds 2 and 3 in `make -f dv/top/top.mk measure`); `top_latency_release` maximum 151 and `top_latency_replay` maximum 49 for live messages outside holes; the first packets of `top_session_start_all` median 31, maximum 40. The stage budget of the unloaded path totals 32 cycles and the fastest message measured takes 26 | `make test` (`top_latency`, `top_latency_release`, `top_latency_replay`, `top_session_start_all`) |
 | Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met: 27,506, 27,650 and 27,546 cycles on seeds 1 to 3 | `make test` (`top_recovery`), `make -f dv/top/top.mk measure` |
 | Area per venue entry | at most 136 bits | met by construction: 133 bits, stored in 117 bits of 39-bit macros per venue and 16 bits per venue in the shared bank (133.6 bits of macro width per entry) | `make synth` (not run on this tree) |
-| Standard cells | under 120,000 outside the macros at full size | not met: the units alone add up to about 451,000 (table below), counting `hfh_arb` at its last measured figure; `make synth` was not run to its end on this tree | `make unit-timing`, `make synth` |
-| Core clock | 600 MHz at the slow corner | not met: every unit but `hfh_arb` meets 600 MHz alone, and `hfh_arb` had -2,347 ps worst setup slack alone when last measured; the whole block was not timed on this tree | `make unit-timing`, `make synth` |
+| Standard cells | under 120,000 outside the macros at full size | not met: the units alone add up to about 457,000 (table below); `make synth` was not run to its end on this tree | `make unit-timing`, `make synth` |
+| Core clock | 600 MHz at the slow corner | not met: every unit but `hfh_arb` meets 600 MHz alone, and `hfh_arb` has -2,389 ps worst setup slack alone; the whole block was not timed on this tree | `make unit-timing`, `make synth` |
 | Receive clocks | 390.625 MHz at the slow corner | met by `hfh_rx` alone (+927 ps); the whole block was not timed on this tree | `make unit-timing`, `make synth` |
 | Coverage | 90% of RTL lines and branches | not run on this tree; a partial run on the tree before this rework gave lines 98.5% and branches 97.2%, with 4 of 139 cover points never hit, so the target reported FAIL (known issues) | `make coverage` |
 | Mutants | 30 drawn, at most 2 survivors waived | met: 30 rows, 29 killed and 1 waived (`hfh_csr`, equivalent by inspection, not proved with eqy), in `.ci/run` on the tree before the `hfh_hdr` area change and the testbench reset fix; the two `hfh_hdr` rows were rerun on this tree and killed. Two `hfh_fld` rows whose lines are gone were replaced by two new draws | `make mutants` |
@@ -63,7 +63,7 @@ Cells and worst setup slack of each unit synthesized alone at full size (`make t
 | `hfh_rx`, each of 4 | 2,000 | 3,055 | 1,169 | +927 |
 | `hfh_hdr`, each of 4 | 3,000 | 4,258 | 3,262 | +506 |
 | `hfh_chan` | 4,000 | 8,302 | 4,971 | +634 |
-| `hfh_arb` | 22,000 | 295,848 | 273,520 before the first-session change, not measured since | -2,347 |
+| `hfh_arb` | 22,000 | 295,848 | 279,035 | -2,389 |
 | `hfh_gap` | 7,000 | 75,694 | 26,110 | +182 |
 | `hfh_split` | 9,000 | 61,041 | 29,855 | +92 |
 | `hfh_fld` | 10,000 | 25,172 | 23,002 | +115 |
@@ -72,14 +72,14 @@ Cells and worst setup slack of each unit synthesized alone at full size (`make t
 | `hfh_sweep` | 2,000 | 5,035 | 1,264 | +889 |
 | `hfh_out` | 4,000 | 10,488 | 3,583 | +774 |
 | `hfh_csr` | 6,000 | 79,881 | 22,911 | +555 |
-| total | 111,000 | about 665,000 | about 451,000 | |
+| total | 111,000 | about 665,000 | about 457,000 | |
 
 Each figure was taken on its unit's own tree before the units were merged. The RAM grid wrapper now selects a row one-hot, which lowers the cells of every unit with multi-row RAMs, and only `hfh_book` and `hfh_out` were measured with it. The "before" figures were measured at the start of the rework, and the last whole-block `make synth` (611,779 cells, -2,247 ps) is older than all of them. Macros by unit are in `doc/architecture.rst`.
 
 ## Known issues
 
-- The block is about four times its cell budget. `hfh_arb` was 273,520 cells against 22,000 when last measured: its four live port paths stage beats in flops and repack bytes, the decision engine's rules are procedural blocks over a wide state word, and the buffer writers and release reader keep their queues in flops. The cut-through first session grew the engine and rules from 75,854 to 92,327 generic cells, because its new paths also write at run-time indices. A port path without staging flops or repacking was built (197,672 cells, -2,285 ps) but is not in this tree: with it `top_four_ports_ab` ends packets with abort marks, and together with the present framer `top_cfg_change`, `top_arb_modes` and `top_fill_before_expiry` see corrupted messages. `hfh_gap` (26,110), `hfh_split` (29,855), `hfh_fld` (23,002), `hfh_sym` (15,194), `hfh_book` (33,322) and `hfh_csr` (22,911) meet 600 MHz alone but are 1.7 to four times their lines, and `hfh_hdr` (3,262) and `hfh_chan` (4,971) are over theirs.
-- `hfh_arb` misses 600 MHz alone by 2.3 ns on the path from its walker, staging and buffer to `pay_beat_ready`.
+- The block is about four times its cell budget. `hfh_arb` is 279,035 cells against 22,000: its four live port paths stage beats in flops and repack bytes, the decision engine's rules are procedural blocks over a wide state word, and the buffer writers and release reader keep their queues in flops. The cut-through first session grew the engine and rules from 75,854 to 92,327 generic cells, because its new paths also write at run-time indices. A port path without staging flops or repacking was built (197,672 cells, -2,285 ps) but is not in this tree: with it `top_four_ports_ab` ends packets with abort marks, and together with the present framer `top_cfg_change`, `top_arb_modes` and `top_fill_before_expiry` see corrupted messages. `hfh_gap` (26,110), `hfh_split` (29,855), `hfh_fld` (23,002), `hfh_sym` (15,194), `hfh_book` (33,322) and `hfh_csr` (22,911) meet 600 MHz alone but are 1.7 to four times their lines, and `hfh_hdr` (3,262) and `hfh_chan` (4,971) are over theirs.
+- `hfh_arb` misses 600 MHz alone by 2.4 ns on the path from a port walker's state through staging to `pay_beat_ready`.
 - The latency target is not met. With the first session cut-through, the session-start backlog is gone and `top_latency` has a median of 31 cycles, but 1% of messages take over 73 cycles and the maximum is 91. That tail has not been traced. Buffer releases and replay hold up live messages of other channels beyond the target (`top_latency_release` 151, `top_latency_replay` 49).
 - A header can wait up to six cycles for the decision engine when four headers arrive together, against two in the plan, because every decision reads and writes the channel's state word in one single-port RAM.
 - The replay source in `hfh_arb` still runs a message walker of its own (about 7,000 generic cells), because it must tell which replayed packets `hfh_split` will report as aborted or malformed.
