@@ -215,6 +215,12 @@ package hfh_pkg;
     logic [2:0] price_scale;   // wire price times 10**price_scale gives the 36-bit price
   } template_t;
 
+  // hfh_csr to every unit that keeps its own fields of a template, sent whole after each host write
+  typedef struct packed {
+    tmpl_t     id;
+    template_t tmpl;
+  } tmpl_wr_t;
+
   // PAYLOAD STREAMS
 
   // hfh_rx to hfh_hdr, core clock
@@ -275,7 +281,7 @@ package hfh_pkg;
 
   // hfh_arb to hfh_split, 128-bit merged stream
   typedef struct packed {
-    logic [2:0]            source;  // 0 to 3 live ports, 4 deferred
+    logic [2:0]            source;  // 0 to 3 live ports, 4 deferred, 5 token queue
     logic                  first;   // desc valid
     logic                  last;
     logic                  aborted;  // with last
@@ -310,6 +316,17 @@ package hfh_pkg;
     logic  delivered_any;
     logic  malformed;      // 0 = abort mark, 1 = bad length or count
   } abort_rpt_t;
+
+  // hfh_split to hfh_gap, the end of every admitted replay packet
+  typedef struct packed {
+    chan_t channel;
+    logic  epoch;          // record epoch the packet was admitted in
+    seq_t  first_missing;  // k, equal to packet_end when the packet ended whole
+    seq_t  packet_end;     // e, end of the admitted range
+    logic  delivered_any;
+    logic  cut;            // aborted or malformed before e
+    logic  malformed;
+  } replay_rpt_t;
 
   // hfh_fld to hfh_sym, the key of a message or token, sent ahead of its prices
   typedef struct packed {
@@ -553,6 +570,24 @@ package hfh_pkg;
     count_t    count;         // admitted messages
     time_t  stamp;      // ptp_time when the packet's first beat was accepted
   } replay_desc_t;
+
+  // hfh_arb to hfh_gap: a replay packet stored whole in the ahead buffer, at its last beat
+  typedef struct packed {
+    chan_t    channel;   // tdest
+    session_t session;
+    seq_t     first;     // s
+    count_t   count;
+    logic     cut;       // shorter than its header fields, or no page was free
+  } replay_adm_req_t;
+
+  // hfh_gap to hfh_arb, one answer per request in request order
+  typedef struct packed {
+    logic   admit;      // 0: the stored packet is freed unread
+    logic   epoch;      // record epoch, carried to the book
+    count_t skip;       // messages before the admitted part
+    count_t keep;       // admitted messages
+    seq_t   first_seq;  // first admitted sequence
+  } replay_adm_rsp_t;
 
   // HOST TABLE ACCESS
   // hfh_csr drives one request at a time into the owning unit, which answers once.
