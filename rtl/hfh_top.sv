@@ -556,6 +556,11 @@ module hfh_top #(
       .chan_cfg_wr    (chan_cfg_wr),
       .chan_cfg_done  (chan_cfg_done),
       .templates      (templates),
+      // No unit reads the template broadcast yet
+      /* verilator lint_off PINCONNECTEMPTY */
+      .tmpl_wr_valid  (),
+      .tmpl_wr        (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .accept         (accept),
       .chan_host_valid(chan_host_valid),
       .fld_host_valid (fld_host_valid),

@@ -40,6 +40,8 @@ module hfh_csr #(
     output hfh_pkg::chan_cfg_wr_t chan_cfg_wr,
     output logic chan_cfg_done,  // every channel sent once since reset
     output hfh_pkg::template_t templates[hfh_pkg::MAX_TEMPLATES],
+    output logic tmpl_wr_valid,
+    output hfh_pkg::tmpl_wr_t tmpl_wr,
     output logic accept,
 
     // Table commands, one target at a time
@@ -435,16 +437,28 @@ module hfh_csr #(
   end
 
   // TEMPLATE OUTPUTS
+  logic [TEMPLATE_W-1:0] tmpl_next;
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < int'(TEMPLATE_W); bit_index++) begin
+      tmpl_next[bit_index] = (bit_index / 32 == int'(cfg_write_word)) ?
+          tmpl_merged[bit_index%32] : tmpl_bits[cfg_write_template][bit_index];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int index = 0; index < int'(MAX_TEMPLATES); index++) begin
         tmpl_bits[index] <= '0;
       end
-    end else if (cfg_write_state == CFG_WRITE_MERGE && cfg_write_tmpl) begin
-      for (int bit_index = 0; bit_index < int'(TEMPLATE_W); bit_index++) begin
-        if (bit_index / 32 == int'(cfg_write_word)) begin
-          tmpl_bits[cfg_write_template][bit_index] <= tmpl_merged[bit_index%32];
-        end
+      tmpl_wr_valid <= 1'b0;
+      tmpl_wr       <= '0;
+    end else begin
+      tmpl_wr_valid <= 1'b0;
+      if (cfg_write_state == CFG_WRITE_MERGE && cfg_write_tmpl) begin
+        tmpl_bits[cfg_write_template] <= tmpl_next;
+        tmpl_wr_valid                 <= 1'b1;
+        tmpl_wr                       <= '{id: cfg_write_template, tmpl: template_t'(tmpl_next)};
       end
     end
   end

@@ -35,6 +35,9 @@ module tb_hfh_csr;
   logic                             chan_cfg_done;
   chan_cfg_t                        chan_cfg        [ MAX_CHANNELS];
   template_t                        templates       [MAX_TEMPLATES];
+  logic                             tmpl_wr_valid;
+  tmpl_wr_t                         tmpl_wr;
+  template_t                        tmpl_copy       [MAX_TEMPLATES];
   logic                             accept;
   logic                             chan_host_valid;
   logic                             fld_host_valid;
@@ -91,6 +94,8 @@ module tb_hfh_csr;
       .chan_cfg_wr_valid(chan_cfg_wr_valid),
       .chan_cfg_wr      (chan_cfg_wr),
       .templates      (templates),
+      .tmpl_wr_valid  (tmpl_wr_valid),
+      .tmpl_wr        (tmpl_wr),
       .accept         (accept),
       .chan_cfg_done  (chan_cfg_done),
       .chan_host_valid(chan_host_valid),
@@ -289,6 +294,15 @@ module tb_hfh_csr;
       errors++;
     end
   endtask
+
+  // A reading unit's copy of the templates, kept from the broadcast alone
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < int'(MAX_TEMPLATES); index++) tmpl_copy[index] <= '0;
+    end else if (tmpl_wr_valid) begin
+      tmpl_copy[tmpl_wr.id] <= tmpl_wr.tmpl;
+    end
+  end
 
   logic chan_busy_hold = 1'b0;
 
@@ -984,6 +998,11 @@ module tb_hfh_csr;
       for (int index = 0; index < int'(MAX_TEMPLATES); index++) begin
         if (templates[index] !== tmpl_model[index][$bits(template_t)-1:0]) begin
           $error("template %0d output %h, want %h", index, templates[index],
+                 tmpl_model[index][$bits(template_t)-1:0]);
+          errors++;
+        end
+        if (tmpl_copy[index] !== tmpl_model[index][$bits(template_t)-1:0]) begin
+          $error("template %0d broadcast copy %h, want %h", index, tmpl_copy[index],
                  tmpl_model[index][$bits(template_t)-1:0]);
           errors++;
         end
