@@ -17,6 +17,16 @@ MACRO_F := rtl/macros/sim/macros.f
 unit_f = -f $(LIB_F) -f $(MACRO_F) $(foreach u,$(BUILT_UNITS),-f rtl/$(u)/$(u).f) $(if $(TOP),-f rtl/hfh_top.f)
 
 VERILATOR ?= verilator
+
+# Verilator's C++ goes through ccache where it is installed, so a mutant copy recompiles only the
+# files its changed module touches. The cache is shared by the copies under build/mutants.
+CCACHE := $(shell command -v ccache)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+endif
 VFLAGS := --timing --assert -Wno-fatal -Wno-DECLFILENAME +define+HFH_ASSERT rtl/lint.vlt
 CXX_OPT ?= -O0
 VSIM_FLAGS := --binary -j $(JOBS) --x-assign unique --x-initial unique -O2 \
