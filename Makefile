@@ -119,8 +119,14 @@ clean:
 	rm -rf $(BUILD)
 
 # CI
-# The README's test command: lint, elab, unit and top-level tests, and the mutants that have joined.
-ci: lint elab test mutants
+# The README's test command: lint, elab, unit testbenches on CI_SEEDS, the top-level suite and the
+# mutants that have joined. make test runs the unit testbenches on every seed of SEEDS.
+CI_SEEDS ?= 1
+
+ci: lint elab
+	@$(MAKE) --no-print-directory test-unit SEEDS="$(CI_SEEDS)"
+	@$(MAKE) --no-print-directory test-top
+	@$(MAKE) --no-print-directory mutants
 
 # MUTANTS
 # Deliberate one-line faults from dv/mutants/mutants.tsv, each applied to a copy and run against its test.
