@@ -114,7 +114,7 @@ bind hfh_gap hfh_gap_cover u_cover (
 bind hfh_gap_timer hfh_gap_timer_cover u_cover (
     .clk           (clk),
     .rst_n         (rst_n),
-    .fill_at_expiry(hole_stops && hit[hole_channel]),
-    .declare_waits (any_ready && !declare_room),
+    .fill_at_expiry(hole_stops && found_valid && found_channel == hole_channel),
+    .declare_waits (found && !declare_room),
     .zero_window   (hole_arms && hole_short)
 );

@@ -1,4 +1,4 @@
-// Token table, gap records in RAM, outcome and replay decisions, record closure and the event FIFO.
+// Record engine: token outcomes, replay decisions, record closure and the event FIFO.
 module hfh_gap_engine #(
     parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
     parameter type outcome_t = hfh_pkg::outcome_t,
@@ -44,10 +44,7 @@ module hfh_gap_engine #(
 
     // hfh_arb passed an admitted replay packet to hfh_split whole
     input logic           replay_done_valid,
-    // The reduced build indexes fewer channels than the field can name
-    /* verilator lint_off UNUSEDSIGNAL */
     input hfh_pkg::chan_t replay_done_channel,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic   event_valid,
     input  logic   event_ready,
@@ -61,146 +58,145 @@ module hfh_gap_engine #(
   localparam int unsigned CHAN_IDX_W = clog2_min1(CHANNELS);
   localparam int unsigned RECORDS = CHANNELS * RECORDS_PER_CHANNEL;
   localparam int unsigned RECORD_IDX_W = CHAN_IDX_W + RECORD_SLOT_W;
-  localparam int unsigned RECORD_BITS = $bits(gap_record_t);
 
-  typedef logic [RECORD_IDX_W-1:0] record_idx_t;
+  typedef logic [CHAN_IDX_W-1:0] index_t;
+  typedef logic [RECORD_SLOT_W-1:0] slot_t;
 
+  // Where an event takes its range and session
+  typedef enum logic [2:0] {
+    FROM_TOKEN,
+    FROM_HOLE,
+    FROM_FIRST,   // first session announced by a hole event
+    FROM_RECORD,
+    FROM_START,   // new session of a session token
+    FROM_END,     // end of the old session of a session token
+    FROM_REWIND
+  } range_source_e;
+
+  typedef enum logic [2:0] {
+    WRITE_KEEP,
+    WRITE_NEW,
+    WRITE_EXTEND,
+    WRITE_ADMIT,
+    WRITE_REWIND
+  } write_kind_e;
 
   // TOKENS AND OUTCOMES
   token_t token_in;
+  logic token_free;
+  logic alloc;
   logic pair_valid;
   logic [TOKEN_SLOT_W-1:0] pair_slot;
-  token_t pair_token;
+  // The token's own channel field is replaced by the registered one, and a reduced build leaves
+  // the upper bits of channel numbers unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  token_t op_token;  // staged token, held in the read data for the outcome
+  chan_t pair_channel;
+  /* verilator lint_on UNUSEDSIGNAL */
   outcome_e pair_outcome;
   logic pair_epoch;
-
-  // RECORD STATE
-  logic [RECORDS-1:0] rec_open;
-  logic [RECORDS-1:0] rec_done;  // frontier reached hi
-  record_idx_t current_idx;  // record the current state reads
-  logic current_epoch;  // epoch of the record in the read data
-  record_idx_t flag_idx;  // one flag write a cycle
-  logic open_write;
-  logic open_value;
-  logic done_write;
-  logic done_value;
-  logic [RECORD_SLOT_W-1:0] replay_slot[CHANNELS];  // record of the packet in flight
-  logic [CHANNELS-1:0] replay_keep;  // that record is still open
-  logic [CHANNELS-1:0] busy_flags;
-  logic [CHAN_IDX_W-1:0] current_channel;  // channel the current state works on
-  logic [RECORD_SLOT_W-1:0] current_slot;  // record of that channel's packet in flight
-  logic flight_clear;  // the packet in flight ends, or its record closes
-  logic keep_clear;
-  logic flight_set;  // a packet is admitted
-  record_idx_t rewind_idx;
-  seq_t rewind_seq;
-  logic rewind_in_range;
-  logic ram_enable;
-  logic ram_write;
-  record_idx_t ram_addr;
-  gap_record_t ram_wdata;
-  gap_record_t ram_rdata;
-  logic [OPENED_W-1:0] now_cycle;
-  record_idx_t scan_idx;
+  logic release_slot;
 
   // ENGINE REGISTERS
   engine_state_e state;
+  engine_op_e op;
+  index_t op_channel;
+  chan_flags_t flags;  // the channel's flags during an operation
+  chan_flags_t flags_read;  // register file read data
+  chan_flags_t flags_next;
+  logic flags_write;
+  slot_mask_t op_mask;  // records still to visit
+  slot_t op_record;
+  logic [1:0] op_step;
   logic [TOKEN_SLOT_W-1:0] op_slot;
-  token_t op_token;  // the staged token, held in the table's read data during the outcome
-  chan_t pair_channel;
-  chan_t op_channel;
   outcome_e op_outcome;
   logic op_epoch;  // E[c] after the token, taken with its outcome
-  slot_mask_t op_mask;
-  slot_mask_t op_open;  // open records of the outcome's channel at its start
-  logic [RECORD_SLOT_W-1:0] op_record;
-  logic [1:0] op_step;
-  logic [3:0] op_sent;
-  logic [3:0] op_need;
-  logic [3:0] need_now;
   cause_e op_cause;
   logic op_close;  // the outcome closes the channel's records
   logic op_extend;  // a REUSE range continues an open record
+  slot_t extend_slot;
   logic op_replay_on;
-  logic [RECORD_SLOT_W-1:0] extend_slot;
-  logic extend_match;
-  replay_req_t op_req;  // held by the replay port until it has its answer
-  gap_record_t op_rec;  // the record RAM holds its read data until the next read
-  record_idx_t end_idx;
-  logic end_recovered;
+  logic [EVENT_COUNT_W-1:0] op_left;  // event slots still reserved
+  index_t clear_channel;
+  index_t scan_channel;
+  logic [OPENED_W-1:0] now_cycle;
+  logic [OPENED_W-1:0] elapsed;
   logic match_ge_first;
   logic match_lt_stop;
-  logic match_lt_hi;
   logic match_stop_below_hi;
   logic match_session;
-  logic [OPENED_W-1:0] elapsed;
+  logic extend_match;
+  logic admit;
+  logic op_end;  // the operation's last cycle
+  logic busy_clear;
+  seq_t upper;  // end of the admitted part
 
-  // EVENT FIFO
+  // RECORD RAM
+  logic ram_enable;
+  logic ram_write;
+  slot_t ram_slot;
+  gap_record_t ram_wdata;
+  gap_record_t rec;  // read data, kept until the next read
+  write_kind_e write_kind;
+
+  // EVENTS
   logic push;
-  held_event_t push_event;
   logic push_reserved;
+  held_event_t push_event;
+  event_e event_kind;
+  cause_e event_cause;
+  outcome_e event_result;
+  logic event_late;
+  logic event_at_cap;
+  range_source_e range_source;
+  logic from_hole;
+  seq_t event_lo;
+  seq_t event_hi;
+  session_t event_session;
+  logic event_epoch;
   logic [EVENT_COUNT_W-1:0] event_count;
-  logic [EVENT_COUNT_W-1:0] reserved;
   logic [EVENT_COUNT_W-1:0] room;
-  logic event_in_ready;
-  held_event_t held_in;
-  held_event_t held_out;
 
   // DECISIONS IN IDLE
+  logic idle;
   logic hole_token;
   logic hole_first;  // a first session announced without a token
   logic hole_note;
   logic hole_rewind;
-  logic rewind_start;
-  logic rewind_open;
-  logic token_free;
-  logic alloc;
+  logic quiet;
   logic note_push;
+  logic start_rewind;
   logic start_outcome;
-  logic start_replay;
-  logic start_recovered;
+  logic start_match;
+  logic start_done;
   logic start_scan;
-  logic scan_step;
-  logic [RECORDS-1:0] done_ready;  // finished, open and with no packet in flight
-  record_idx_t done_idx;
-  logic done_any;
-  logic release_slot;
-  logic [3:0] release_left;
-
-  // Channel numbers keep the full-build width, so a reduced build leaves their upper bits unused
+  logic done_valid;
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic record_idx_t record_index(input chan_t channel,
-                                               input logic [RECORD_SLOT_W-1:0] slot);
-    return {channel[CHAN_IDX_W-1:0], slot};
-  endfunction
-
-  function automatic slot_mask_t channel_slots(input logic [RECORDS-1:0] bits,
-                                               input chan_t channel);
-    return bits[RECORDS_PER_CHANNEL*channel[CHAN_IDX_W-1:0]+:RECORDS_PER_CHANNEL];
-  endfunction
+  chan_t done_channel;
   /* verilator lint_on UNUSEDSIGNAL */
-
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(CHANNELS+1)-1:0] done_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic done_room;
 
   // HOLE EVENT INTAKE
   // A token takes a table slot. An old-session range and a first session started without a
-  // token are sent at once, and each needs a free event slot.
+  // token are sent at once, and each needs a free event slot. A cut replay packet is held until
+  // its record has been rewound.
   assign hole_token = hole.token_sent &&
       (hole.kind == HOLE_DECLARED || hole.kind == HOLE_ABORT || hole.kind == HOLE_SESSION);
   assign hole_first = !hole.token_sent && (hole.kind == HOLE_SESSION) && (hole.lo == hole.hi);
   assign hole_note = hole_first || (!hole.token_sent && (hole.lo != hole.hi) &&
       (hole.kind == HOLE_SESSION || (hole.kind == HOLE_ABORT && hole.declared_now)));
-
-  assign room = EVENT_COUNT_W'(EVENT_DEPTH) - event_count - reserved;
-  assign note_push = hole_valid && hole_note && (state == STATE_IDLE) && (room != '0);
-
-  // A replay packet cut short reads its record, which may have closed since it was admitted
   assign hole_rewind = (hole.kind == HOLE_REPLAY);
-  assign rewind_start = hole_valid && hole_rewind && (state == STATE_IDLE) && !note_push &&
-      (room != '0);
-  assign rewind_open = replay_keep[hole.channel[CHAN_IDX_W-1:0]];
+
+  assign idle = (state == STATE_IDLE);
+  assign room = EVENT_COUNT_W'(EVENT_DEPTH) - event_count - op_left;
+  assign quiet = !(hole_valid && (hole_note || hole_rewind));
+  assign note_push = idle && hole_valid && hole_note && (room != '0);
 
   assign hole_ready = hole_token ? token_free :
-      (hole_note ? note_push : (hole_rewind ? rewind_start : 1'b1));
+      (hole_note ? note_push : (hole_rewind ? (op == OP_REWIND && op_end) : 1'b1));
   assign alloc = hole_valid && hole_token && token_free;
   assign declare_room = token_free && (32'(room) >= OUTCOME_EVENTS);
 
@@ -230,14 +226,14 @@ module hfh_gap_engine #(
       .alloc         (alloc),
       .token_in      (token_in),
       .token_free    (token_free),
-      .engine_idle   (state == STATE_IDLE),
+      .engine_idle   (idle),
       .outcome_valid (outcome_valid),
       .outcome_ready (outcome_ready),
       .outcome       (outcome),
       .outcome_epoch (chan_epoch[outcome.channel]),
       .staged_valid  (pair_valid),
       .staged_slot   (pair_slot),
-      .staged_token  (pair_token),
+      .staged_token  (op_token),
       .staged_channel(pair_channel),
       .staged_outcome(pair_outcome),
       .staged_epoch  (pair_epoch),
@@ -247,314 +243,418 @@ module hfh_gap_engine #(
       .token_pending (token_pending)
   );
 
+  // COMPLETED REPLAY PACKETS
+  // A channel has at most one admitted packet in flight, so 64 entries always suffice.
+  hfh_fifo #(
+      .item_t(chan_t),
+      .DEPTH (CHANNELS),
+      .IN_RAM(1'b1)
+  ) u_done (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (replay_done_valid),
+      .in_ready (done_room),
+      .in_item  (replay_done_channel),
+      .out_valid(done_valid),
+      .out_ready(start_done),
+      .out_item (done_channel),
+      .count    (done_count)
+  );
+
   // CHOICE OF THE NEXT OPERATION
-  // Outcomes first, then replay decisions, then recovered records, then one timeout check.
-  // Closures need one free event slot and wait while a hole event would need it.
-  always_comb begin
-    for (int index = 0; index < RECORDS; index++) begin
-      done_ready[index] = rec_done[index] && rec_open[index] &&
-          !busy_flags[index/RECORDS_PER_CHANNEL];
-    end
-  end
-
-  hfh_gap_first #(
-      .WIDTH(RECORDS)
-  ) u_done_first (
-      .bits (done_ready),
-      .any  (done_any),
-      .index(done_idx)
-  );
-
-  always_comb begin
-    logic idle;
-    logic quiet;
-    logic [2:0] closures;
-    idle = (state == STATE_IDLE) && !note_push && !rewind_start;
-    quiet = !(hole_valid && (hole_note || hole_rewind));
-    closures = count_ones(channel_slots(rec_open, pair_channel));
-    need_now = 4'(closures) + 4'(pair_token.kind == TOKEN_SESSION) +
-        4'(pair_token.kind == TOKEN_ABORT) + 4'd2;
-    start_outcome = idle && pair_valid && (32'(room) >= 32'(need_now));
-    start_replay = idle && !start_outcome && req_valid;
-    start_recovered = idle && !start_outcome && !start_replay && done_any && quiet && (room != '0);
-    scan_step = idle && !start_outcome && !start_replay && !start_recovered;
-    start_scan = scan_step && rec_open[scan_idx] && quiet && (room != '0) &&
-        timeout_on[scan_idx[RECORD_IDX_W-1:RECORD_SLOT_W]];
-  end
-
-  // CONFIGURATION READS
-  // The replay switch is read before the announcements and the timeout before its check.
-  assign cfg_read = (state == STATE_CLOSE_READ && op_mask == '0) || (state == STATE_END_CONFIG);
-  assign cfg_channel = (state == STATE_END_CONFIG) ? end_idx[RECORD_IDX_W-1:RECORD_SLOT_W] :
-      op_token.channel[CHAN_IDX_W-1:0];
-
-  assign req_ready = start_replay;
-
-  // The channel is taken from a register, which keeps the register file's output off the record
-  // index paths
-  always_comb begin
-    op_token         = pair_token;
-    op_token.channel = op_channel;
-  end
-
-  // A REUSE range that starts where an open record of the same epoch ends extends that record
-  assign extend_match = !op_close && op_token.ranged && (ram_rdata.hi == op_token.lo) &&
-      (ram_rdata.session == op_token.session) && (current_epoch == op_epoch);
-
-  // RECORD RAM
-  hfh_ram_sp #(
-      .DEPTH(RECORDS),
-      .WIDTH(RECORD_BITS)
-  ) u_records (
-      .clk   (clk),
-      .enable(ram_enable),
-      .write (ram_write),
-      .addr  (ram_addr),
-      .wdata (ram_wdata),
-      .rdata (ram_rdata)
-  );
-
-  // ENGINE STATE OUTPUTS
-  hfh_gap_step #(
-      .CFG(CFG)
-  ) u_step (
-      .state(state),
-      .op_replay_on(op_replay_on),
-      .cfg_timeout(cfg_data.recovery_timeout),
-      .chan_epoch(chan_epoch),
-      .done_idx(done_idx),
-      .elapsed(elapsed),
-      .end_idx(end_idx),
-      .end_recovered(end_recovered),
-      .extend_slot(extend_slot),
-      .hole(hole),
-      .match_ge_first(match_ge_first),
-      .match_lt_hi(match_lt_hi),
-      .match_lt_stop(match_lt_stop),
-      .match_session(match_session),
-      .match_stop_below_hi(match_stop_below_hi),
-      .note_push(note_push),
-      .note_first(hole_first),
-      .now_cycle(now_cycle),
-      .now_time(now_time),
-      .op_cause(op_cause),
-      .op_epoch(op_epoch),
-      .op_close(op_close),
-      .op_extend(op_extend),
-      .op_mask(op_mask),
-      .op_need(op_need),
-      .op_outcome(op_outcome),
-      .op_rec(op_rec),
-      .op_record(op_record),
-      .op_req(op_req),
-      .op_sent(op_sent),
-      .op_step(op_step),
-      .op_token(op_token),
-      .current_epoch(current_epoch),
-      .op_open(op_open),
-      .current_slot(current_slot),
-      .rewind_idx(rewind_idx),
-      .rewind_in_range(rewind_in_range),
-      .rewind_open(rewind_open),
-      .rewind_seq(rewind_seq),
-      .rewind_start(rewind_start),
-      .scan_idx(scan_idx),
-      .start_recovered(start_recovered),
-      .start_scan(start_scan),
-      .push(push),
-      .push_event(push_event),
-      .push_reserved(push_reserved),
-      .ram_addr(ram_addr),
-      .ram_enable(ram_enable),
-      .ram_wdata(ram_wdata),
-      .ram_write(ram_write),
-      .release_left(release_left),
-      .release_slot(release_slot),
-      .rsp_valid(rsp_valid),
-      .rsp(rsp)
-  );
+  // Rewinds and immediate events first, then outcomes, replay decisions, completed packets and
+  // one step of the timeout walk.
+  assign start_rewind = idle && hole_valid && hole_rewind && (room != '0);
+  assign start_outcome = idle && !note_push && !start_rewind && pair_valid &&
+      (32'(room) >= OUTCOME_EVENTS);
+  assign start_match = idle && !note_push && !start_rewind && !start_outcome && req_valid;
+  assign start_done = idle && !start_outcome && !start_match && quiet && done_valid && (room != '0);
+  assign start_scan = idle && !start_outcome && !start_match && !start_done && quiet &&
+      timeout_on[scan_channel] && record_open[chan_t'(scan_channel)] &&
+      (32'(room) >= RECORDS_PER_CHANNEL);
+  assign req_ready = start_match;
 
   // RECORD FLAGS
-  // Each state touches one record, so one index serves every flag read and write.
-  always_comb begin
-    unique case (state)
-      STATE_CLOSE_SEND: current_idx = record_index(op_token.channel, op_record);
-      STATE_ANNOUNCE: current_idx = record_index(op_token.channel, extend_slot);
-      STATE_MATCH_DECIDE: current_idx = record_index(op_req.channel, op_record);
-      STATE_REWIND: current_idx = rewind_idx;
-      default: current_idx = end_idx;
-    endcase
-  end
+  // Each channel's open and finished bits and its packet in flight sit in one register-file
+  // word, read as an operation starts and written back as it ends. The words are cleared after
+  // reset before the engine takes any operation.
+  hfh_ram_rf #(
+      .DEPTH(CHANNELS),
+      .WIDTH($bits(chan_flags_t))
+  ) u_flags (
+      .write_clk(clk),
+      .write(flags_write),
+      .write_addr((state == STATE_CLEAR) ? clear_channel : op_channel),
+      .wdata(flags_next),
+      .read_clk(clk),
+      .read(start_rewind || start_outcome || start_match || start_done || start_scan),
+      .read_addr (start_rewind ? hole.channel[CHAN_IDX_W-1:0] :
+                  (start_outcome ? pair_channel[CHAN_IDX_W-1:0] :
+                  (start_match ? req.channel[CHAN_IDX_W-1:0] :
+                  (start_done ? done_channel[CHAN_IDX_W-1:0] : scan_channel)))),
+      .rdata(flags_read)
+  );
 
-  assign current_epoch = ram_rdata.epoch;
+  // A REUSE range that starts where an open record of the same epoch ends extends that record
+  assign extend_match = op_token.ranged && (rec.hi == op_token.lo) &&
+      (rec.session == op_token.session) && (rec.epoch == op_epoch);
+  // A candidate record is open and unfinished, so its frontier is below its hi
+  assign admit = match_ge_first && match_lt_stop && match_session;
+  assign upper = match_stop_below_hi ? req.stop : rec.hi;
 
+  // STATE DECODE
+  // Each state picks the sources of its event, record write and flag update here, and the
+  // fields are selected once below.
   always_comb begin
-    flag_idx   = current_idx;
-    open_write = 1'b0;
-    open_value = 1'b0;
-    done_write = 1'b0;
-    done_value = 1'b0;
+    logic [RECORD_SLOT_W-1:0] free_slot;
+    free_slot     = lowest(~flags.open);
+    flags_next    = (state == STATE_FLAGS) ? flags_read : flags;
+    flags_write   = 1'b0;
+    push          = 1'b0;
+    push_reserved = 1'b1;
+    event_kind    = EVENT_ABANDONED;
+    event_cause   = CAUSE_REPLAY_OFF;
+    event_result  = op_outcome;
+    event_late    = 1'b0;
+    event_at_cap  = 1'b0;
+    range_source  = FROM_TOKEN;
+    from_hole     = 1'b0;
+    event_epoch   = op_epoch;
+    ram_enable    = 1'b0;
+    write_kind    = WRITE_KEEP;
+    ram_slot      = lowest(op_mask);
+    cfg_read      = 1'b0;
+    op_end        = 1'b0;
+    busy_clear    = 1'b0;
+    release_slot  = 1'b0;
+    rsp_valid     = 1'b0;
+
     unique case (state)
+      STATE_CLEAR: begin
+        flags_next  = '0;
+        flags_write = 1'b1;
+      end
+
+      STATE_IDLE: begin
+        if (note_push) begin
+          push          = 1'b1;
+          push_reserved = 1'b0;
+          from_hole     = 1'b1;
+          event_epoch   = chan_epoch[hole.channel];
+          // A first session moves no epoch, so it is announced with the REUSE outcome
+          if (hole_first) begin
+            event_kind   = EVENT_SESSION;
+            event_result = OUTCOME_REUSE;
+            range_source = FROM_FIRST;
+          end else begin
+            event_cause  = CAUSE_OLD_SESSION;
+            range_source = FROM_HOLE;
+          end
+        end
+      end
+
+      STATE_FLAGS: begin
+        ram_slot = flags_read.slot;
+        unique case (op)
+          OP_DONE: begin
+            // Recovered only if the packet's record is open and finished
+            if (flags_read.keep && flags_read.open[flags_read.slot] &&
+                flags_read.done[flags_read.slot]) begin
+              ram_enable = 1'b1;
+            end else begin
+              flags_next.keep = 1'b0;
+              flags_write     = 1'b1;
+              busy_clear      = 1'b1;
+              op_end          = 1'b1;
+            end
+          end
+          OP_REWIND: begin
+            if (flags_read.keep) begin
+              ram_enable = 1'b1;
+            end else begin
+              op_end = 1'b1;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+
+      STATE_RECORD: begin
+        ram_slot = flags.slot;
+        flags_next.keep = 1'b0;
+        flags_write = 1'b1;
+        op_end = 1'b1;
+        busy_clear = (op == OP_DONE);
+        event_epoch = rec.epoch;
+        if (op == OP_DONE) begin
+          push = 1'b1;
+          event_kind = EVENT_RECOVERED;
+          range_source = FROM_RECORD;
+          flags_next.open[flags.slot] = 1'b0;
+          flags_next.done[flags.slot] = 1'b0;
+        end else begin
+          // The rest of the record is asked for again. The packet in flight took the record's
+          // frontier to its own end, and k lies inside its admitted part.
+          push = 1'b1;
+          event_kind = EVENT_REQUEST;
+          range_source = FROM_REWIND;
+          ram_enable = 1'b1;
+          write_kind = WRITE_REWIND;
+          flags_next.done[flags.slot] = 1'b0;
+        end
+      end
+
+      STATE_CLOSE_READ: begin
+        ram_enable = (op_mask != '0);
+        cfg_read   = (op_mask == '0);
+      end
+
       STATE_CLOSE_SEND: begin
-        open_write = op_close;
-        done_write = op_close;
+        if (op_close) begin
+          push                       = 1'b1;
+          event_cause                = op_cause;
+          range_source               = FROM_RECORD;
+          event_epoch                = rec.epoch;
+          flags_next.open[op_record] = 1'b0;
+          flags_next.done[op_record] = 1'b0;
+          if (flags.slot == op_record) begin
+            flags_next.keep = 1'b0;
+          end
+        end
       end
+
       STATE_ANNOUNCE: begin
-        // The record the announcement writes, formed from registers rather than the RAM address
-        flag_idx = record_index(op_token.channel,
-                                op_extend ? extend_slot : lowest(op_close ? '1 : ~op_open));
-        open_write = (op_step == 2'd3) && ram_write && !op_extend;
-        open_value = 1'b1;
-        done_write = (op_step == 2'd3) && ram_write;
+        unique case (op_step)
+          2'd0: begin
+            // Range of the old session
+            if (op_token.kind == TOKEN_SESSION && op_token.lo != op_token.hi) begin
+              push        = 1'b1;
+              event_cause = CAUSE_OLD_SESSION;
+            end
+          end
+          2'd1: begin
+            push = 1'b1;
+            unique case (op_token.kind)
+              TOKEN_SESSION: begin
+                event_kind   = EVENT_SESSION;
+                range_source = FROM_START;
+              end
+              TOKEN_ABORT: begin
+                event_kind = EVENT_LATE_ABORT;
+              end
+              default: begin
+                event_kind   = EVENT_DECLARED;
+                event_late   = op_token.late;
+                event_at_cap = op_token.at_cap;
+              end
+            endcase
+          end
+          2'd2: begin
+            // A record being extended is read again for its write in the next step
+            ram_slot   = extend_slot;
+            ram_enable = op_extend;
+            // A late abort declared at once is declared after its announcement, and a session
+            // change that ends an old session gives its end in a second beat
+            if (op_token.kind == TOKEN_ABORT && op_token.ranged) begin
+              push       = 1'b1;
+              event_kind = EVENT_DECLARED;
+              event_late = 1'b1;
+            end else if (op_token.kind == TOKEN_SESSION && op_token.prev_valid) begin
+              push         = 1'b1;
+              event_kind   = EVENT_SESSION_END;
+              range_source = FROM_END;
+            end
+          end
+          default: begin
+            // NEW RANGE
+            if (op_token.ranged && op_token.lo != op_token.hi) begin
+              push = 1'b1;
+              if (op_outcome == OUTCOME_MERGE) begin
+                event_cause = CAUSE_MERGED;
+              end else if (!op_replay_on) begin
+                event_cause = CAUSE_REPLAY_OFF;
+              end else if (op_extend) begin
+                ram_slot                     = extend_slot;
+                ram_enable                   = 1'b1;
+                write_kind                   = WRITE_EXTEND;
+                event_kind                   = EVENT_REQUEST;
+                event_epoch                  = rec.epoch;
+                flags_next.done[extend_slot] = 1'b0;
+              end else if (flags.open == '1) begin
+                event_cause = CAUSE_NO_RECORD;
+              end else begin
+                ram_slot = free_slot;
+                ram_enable = 1'b1;
+                write_kind = WRITE_NEW;
+                event_kind = EVENT_REQUEST;
+                flags_next.open[free_slot] = 1'b1;
+                flags_next.done[free_slot] = 1'b0;
+              end
+            end
+          end
+        endcase
       end
+
+      STATE_DONE: begin
+        flags_write  = 1'b1;
+        release_slot = 1'b1;
+        op_end       = 1'b1;
+      end
+
+      STATE_MATCH_READ: begin
+        ram_enable = (op_mask != '0);
+        rsp_valid  = (op_mask == '0);
+        op_end     = (op_mask == '0);
+      end
+
       STATE_MATCH_DECIDE: begin
-        done_write = rsp_valid && !match_stop_below_hi;
-        done_value = 1'b1;
+        ram_slot = op_record;
+        if (admit) begin
+          ram_enable                 = 1'b1;
+          write_kind                 = WRITE_ADMIT;
+          rsp_valid                  = 1'b1;
+          op_end                     = 1'b1;
+          flags_write                = 1'b1;
+          flags_next.keep            = 1'b1;
+          flags_next.slot            = op_record;
+          flags_next.done[op_record] = !match_stop_below_hi;
+        end
       end
-      STATE_END_READ: begin
-        open_write = end_recovered;
-        done_write = end_recovered;
+
+      STATE_SCAN_READ: begin
+        ram_enable  = (op_mask != '0);
+        flags_write = (op_mask == '0);
+        op_end      = (op_mask == '0);
       end
-      STATE_END_CHECK: begin
-        open_write = push;
-        done_write = push;
+
+      STATE_SCAN_CONFIG: begin
+        cfg_read = 1'b1;
       end
-      STATE_REWIND: begin
-        done_write = rewind_in_range;
+
+      STATE_SCAN_CHECK: begin
+        if (cfg_data.recovery_timeout != '0 && elapsed >= cfg_data.recovery_timeout) begin
+          push                       = 1'b1;
+          event_cause                = CAUSE_TIMEOUT;
+          range_source               = FROM_RECORD;
+          event_epoch                = rec.epoch;
+          flags_next.open[op_record] = 1'b0;
+          flags_next.done[op_record] = 1'b0;
+          if (flags.slot == op_record) begin
+            flags_next.keep = 1'b0;
+          end
+        end
       end
+
       default: begin
       end
     endcase
   end
 
+  assign ram_write   = (write_kind != WRITE_KEEP);
+  assign cfg_channel = op_channel;
+
+  // ENGINE SEQUENCE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_open <= '0;
-      rec_done <= '0;
-    end else begin
-      if (open_write) begin
-        rec_open[flag_idx] <= open_value;
-      end
-      if (done_write) begin
-        rec_done[flag_idx] <= done_value;
-      end
-    end
-  end
-
-  // PACKETS IN FLIGHT
-  // A completion from hfh_arb is written first, so a state's own write wins on the same channel.
-  assign current_channel = (state == STATE_IDLE) ? hole.channel[CHAN_IDX_W-1:0] :
-      current_idx[RECORD_IDX_W-1:RECORD_SLOT_W];
-  assign current_slot = replay_slot[current_channel];
-
-  always_comb begin
-    flight_clear = 1'b0;
-    keep_clear   = 1'b0;
-    flight_set   = 1'b0;
-    unique case (state)
-      STATE_IDLE: flight_clear = rewind_start;
-      STATE_CLOSE_SEND: keep_clear = op_close && (current_slot == op_record);
-      STATE_MATCH_DECIDE: flight_set = rsp_valid;
-      STATE_END_CHECK: keep_clear = push && (current_slot == end_idx[RECORD_SLOT_W-1:0]);
-      default: begin
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_flags  <= '0;
-      replay_keep <= '0;
-      for (int channel = 0; channel < CHANNELS; channel++) begin
-        replay_slot[channel] <= '0;
-      end
-    end else begin
-      if (replay_done_valid) begin
-        busy_flags[replay_done_channel[CHAN_IDX_W-1:0]]  <= 1'b0;
-        replay_keep[replay_done_channel[CHAN_IDX_W-1:0]] <= 1'b0;
-      end
-      if (flight_clear || flight_set) begin
-        busy_flags[current_channel] <= flight_set;
-      end
-      if (flight_clear || flight_set || keep_clear) begin
-        replay_keep[current_channel] <= flight_set;
-      end
-      if (flight_set) begin
-        replay_slot[current_channel] <= op_record;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state         <= STATE_IDLE;
-      rewind_idx    <= '0;
-      rewind_seq    <= '0;
-      now_cycle     <= '0;
-      scan_idx      <= '0;
-      op_step       <= '0;
-      op_sent       <= '0;
-      op_need       <= '0;
-      op_mask       <= '0;
-      op_open       <= '0;
+      state         <= STATE_CLEAR;
+      op            <= OP_OUTCOME;
       op_channel    <= '0;
+      flags         <= '0;
+      op_mask       <= '0;
       op_record     <= '0;
+      op_step       <= '0;
       op_slot       <= '0;
       op_outcome    <= OUTCOME_FLIP;
       op_epoch      <= 1'b0;
       op_cause      <= CAUSE_REPLAY_OFF;
       op_close      <= 1'b0;
       op_extend     <= 1'b0;
-      op_replay_on  <= 1'b0;
       extend_slot   <= '0;
-      end_idx       <= '0;
-      end_recovered <= 1'b0;
+      op_replay_on  <= 1'b0;
+      op_left       <= '0;
+      clear_channel <= '0;
+      scan_channel  <= '0;
+      now_cycle     <= '0;
     end else begin
       now_cycle <= now_cycle + 1'b1;
+      flags     <= flags_next;
       if (push && push_reserved) begin
-        op_sent <= op_sent + 1'b1;
+        op_left <= op_left - 1'b1;
+      end
+      if (op_end) begin
+        op_left <= '0;
+        state   <= STATE_IDLE;
       end
 
       unique case (state)
-        STATE_IDLE: begin
-          op_sent <= '0;
-          op_step <= '0;
-          if (rewind_start) begin
-            rewind_idx <= record_index(hole.channel, current_slot);
-            rewind_seq <= hole.lo;
-            if (rewind_open) begin
-              state <= STATE_REWIND;
-            end
+        STATE_CLEAR: begin
+          clear_channel <= clear_channel + 1'b1;
+          if (32'(clear_channel) == CHANNELS - 1) begin
+            state <= STATE_IDLE;
           end
-          if (start_outcome) begin
+        end
+
+        STATE_IDLE: begin
+          op_step   <= '0;
+          op_extend <= 1'b0;
+          if (start_rewind) begin
+            op         <= OP_REWIND;
+            op_channel <= hole.channel[CHAN_IDX_W-1:0];
+            op_left    <= EVENT_COUNT_W'(1);
+            state      <= STATE_FLAGS;
+          end else if (start_outcome) begin
+            op <= OP_OUTCOME;
+            op_channel <= pair_channel[CHAN_IDX_W-1:0];
+            op_left <= EVENT_COUNT_W'(OUTCOME_EVENTS);
             op_slot <= pair_slot;
             op_outcome <= pair_outcome;
             op_epoch <= pair_epoch;
-            op_need <= need_now;
-            op_close <= (pair_token.kind == TOKEN_SESSION || pair_outcome != OUTCOME_REUSE);
-            op_extend <= 1'b0;
-            op_mask <= channel_slots(rec_open, pair_channel);
-            op_open <= channel_slots(rec_open, pair_channel);
-            op_channel <= pair_channel;
-            op_cause   <= (pair_token.kind == TOKEN_SESSION) ? CAUSE_SESSION_RESET :
-                ((pair_outcome == OUTCOME_MERGE) ? CAUSE_MERGED :
-                CAUSE_NEW_EPOCH);
-            state <= STATE_CLOSE_READ;
-          end else if (start_replay) begin
-            op_mask <= channel_slots(rec_open, req.channel) & ~channel_slots(rec_done, req.channel);
-            state <= STATE_MATCH_READ;
-          end else if (start_recovered) begin
-            end_idx       <= done_idx;
-            end_recovered <= 1'b1;
-            state         <= STATE_END_READ;
+            op_close <= (op_token.kind == TOKEN_SESSION || pair_outcome != OUTCOME_REUSE);
+            op_cause   <= (op_token.kind == TOKEN_SESSION) ? CAUSE_SESSION_RESET :
+                ((pair_outcome == OUTCOME_MERGE) ? CAUSE_MERGED : CAUSE_NEW_EPOCH);
+            state <= STATE_FLAGS;
+          end else if (start_match) begin
+            op         <= OP_MATCH;
+            op_channel <= req.channel[CHAN_IDX_W-1:0];
+            state      <= STATE_FLAGS;
+          end else if (start_done) begin
+            op         <= OP_DONE;
+            op_channel <= done_channel[CHAN_IDX_W-1:0];
+            op_left    <= EVENT_COUNT_W'(1);
+            state      <= STATE_FLAGS;
           end else if (start_scan) begin
-            end_idx       <= scan_idx;
-            end_recovered <= 1'b0;
-            state         <= STATE_END_READ;
+            op         <= OP_SCAN;
+            op_channel <= scan_channel;
+            op_left    <= EVENT_COUNT_W'(RECORDS_PER_CHANNEL);
+            state      <= STATE_FLAGS;
           end
-          if (scan_step) begin
-            scan_idx <= (32'(scan_idx) == RECORDS - 1) ? '0 : scan_idx + 1'b1;
+          if (idle && !start_outcome && !start_match && !start_done) begin
+            scan_channel <= (32'(scan_channel) == CHANNELS - 1) ? '0 : scan_channel + 1'b1;
           end
+        end
+
+        STATE_FLAGS: begin
+          unique case (op)
+            OP_OUTCOME: begin
+              op_mask <= flags_read.open;
+              state   <= STATE_CLOSE_READ;
+            end
+            OP_MATCH: begin
+              op_mask <= flags_read.open & ~flags_read.done;
+              state   <= STATE_MATCH_READ;
+            end
+            OP_SCAN: begin
+              op_mask <= flags_read.open;
+              state   <= STATE_SCAN_READ;
+            end
+            default: begin
+              if (!op_end) begin
+                state <= STATE_RECORD;
+              end
+            end
+          endcase
         end
 
         STATE_CLOSE_READ: begin
@@ -585,17 +685,11 @@ module hfh_gap_engine #(
           end
         end
 
-        STATE_DONE: begin
-          state <= STATE_IDLE;
-        end
-
         STATE_MATCH_READ: begin
           if (op_mask != '0) begin
             op_record <= lowest(op_mask);
             op_mask[lowest(op_mask)] <= 1'b0;
             state <= STATE_MATCH_LATCH;
-          end else begin
-            state <= STATE_IDLE;
           end
         end
 
@@ -608,129 +702,181 @@ module hfh_gap_engine #(
         end
 
         STATE_MATCH_DECIDE: begin
-          if (rsp_valid) begin
-            state <= STATE_IDLE;
-          end else begin
+          if (!admit) begin
             state <= STATE_MATCH_READ;
           end
         end
 
-        STATE_END_READ: begin
-          if (end_recovered) begin
-            state <= STATE_IDLE;
-          end else begin
-            state <= STATE_END_CONFIG;
+        STATE_SCAN_READ: begin
+          if (op_mask != '0) begin
+            op_record <= lowest(op_mask);
+            op_mask[lowest(op_mask)] <= 1'b0;
+            state <= STATE_SCAN_CONFIG;
           end
         end
 
-        STATE_END_CONFIG: begin
+        STATE_SCAN_CONFIG: begin
           if (cfg_grant) begin
-            state <= STATE_END_CHECK;
+            state <= STATE_SCAN_CHECK;
           end
         end
 
-        STATE_END_CHECK: begin
-          state <= STATE_IDLE;
-        end
-
-        STATE_REWIND: begin
-          state <= STATE_IDLE;
+        STATE_SCAN_CHECK: begin
+          state <= STATE_SCAN_READ;
         end
 
         default: begin
-          state <= STATE_IDLE;
         end
       endcase
     end
   end
 
-  // Operation data
-  assign op_req = req;
-  assign op_rec = ram_rdata;
-
+  // Compares are registered ahead of their use
   always_ff @(posedge clk) begin
-    if (state == STATE_END_READ) begin
-      elapsed <= now_cycle - ram_rdata.opened;
+    if (state == STATE_SCAN_CONFIG) begin
+      elapsed <= now_cycle - rec.opened;
     end
     if (state == STATE_MATCH_COMPARE) begin
-      match_ge_first <= !(op_rec.frontier < op_req.first);
-      match_lt_stop <= op_rec.frontier < op_req.stop;
-      match_lt_hi <= op_rec.frontier < op_rec.hi;
-      match_stop_below_hi <= op_req.stop < op_rec.hi;
-      match_session       <= (op_rec.session == op_req.session) &&
-          (op_rec.epoch == chan_epoch[op_req.channel]);
+      match_ge_first      <= !(rec.frontier < req.first);
+      match_lt_stop       <= rec.frontier < req.stop;
+      match_stop_below_hi <= req.stop < rec.hi;
+      match_session       <= (rec.session == req.session) && (rec.epoch == chan_epoch[req.channel]);
     end
   end
 
-  assign rewind_in_range = !(rewind_seq < ram_rdata.lo) && (rewind_seq < ram_rdata.frontier);
-  assign replay_busy = hfh_pkg::MAX_CHANNELS'(busy_flags);
-
-  always_comb begin
-    record_open = '0;
-    for (int channel = 0; channel < CHANNELS; channel++) begin
-      record_open[channel] = |rec_open[RECORDS_PER_CHANNEL*channel+:RECORDS_PER_CHANNEL];
-    end
-  end
-
-  // EVENT FIFO
-  // Outcome and closure events use the slots reserved when their operation started.
+  // CHANNEL FLAGS
+  // Packets in flight and open records are also kept as one flag per channel, for the replay
+  // port, the timeout walk and host reads.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reserved <= '0;
+      replay_busy <= '0;
+      record_open <= '0;
     end else begin
-      reserved <= reserved + (start_outcome ? EVENT_COUNT_W'(need_now) : '0) +
-          EVENT_COUNT_W'(start_recovered || start_scan) - EVENT_COUNT_W'(push && push_reserved) -
-          EVENT_COUNT_W'(release_left) -
-          EVENT_COUNT_W'(state == STATE_END_CHECK && !push) +
-          EVENT_COUNT_W'(rewind_start && rewind_open) -
-          EVENT_COUNT_W'(state == STATE_REWIND && !rewind_in_range);
+      if (busy_clear || (op == OP_REWIND && op_end)) begin
+        replay_busy[chan_t'(op_channel)] <= 1'b0;
+      end
+      if (state == STATE_MATCH_DECIDE && admit) begin
+        replay_busy[chan_t'(op_channel)] <= 1'b1;
+      end
+      if (flags_write && state != STATE_CLEAR) begin
+        record_open[chan_t'(op_channel)] <= (flags_next.open != '0);
+      end
     end
   end
 
-  assign held_in = push_event;
-
-  hfh_fifo #(
-      .item_t(held_event_t),
-      .DEPTH (EVENT_DEPTH)
-  ) u_events (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (push),
-      .in_ready (event_in_ready),
-      .in_item  (held_in),
-      .out_valid(event_valid),
-      .out_ready(event_ready),
-      .out_item (held_out),
-      .count    (event_count)
+  // RECORD RAM
+  hfh_ram_sp #(
+      .DEPTH(RECORDS),
+      .WIDTH($bits(gap_record_t))
+  ) u_records (
+      .clk   (clk),
+      .enable(ram_enable),
+      .write (ram_write),
+      .addr  (RECORD_IDX_W'({op_channel, ram_slot})),
+      .wdata (ram_wdata),
+      .rdata (rec)
   );
 
   always_comb begin
-    event_beat         = '0;
-    event_beat.stamp   = held_out.stamp;
-    event_beat.session = held_out.session;
-    event_beat.hi      = held_out.hi;
-    event_beat.lo      = held_out.lo;
-    event_beat.flags   = held_out.flags;
-    event_beat.epoch   = held_out.epoch;
-    event_beat.channel = 8'(held_out.channel);
-    event_beat.kind    = held_out.kind;
+    ram_wdata = rec;
+    unique case (write_kind)
+      WRITE_NEW: begin
+        ram_wdata = '{
+            lo: op_token.lo,
+            hi: op_token.hi,
+            frontier: op_token.lo,
+            session: op_token.session,
+            epoch: op_epoch,
+            opened: now_cycle
+        };
+      end
+      WRITE_EXTEND: ram_wdata.hi = op_token.hi;
+      WRITE_ADMIT:  ram_wdata.frontier = upper;
+      WRITE_REWIND: ram_wdata.frontier = hole.lo;
+      default: begin
+      end
+    endcase
   end
+
+  // REPLAY ANSWER
+  // The descriptor is only read with admit set, so it is driven whatever the answer.
+  always_comb begin
+    rsp                = '0;
+    rsp.admit          = (state == STATE_MATCH_DECIDE) && admit;
+    rsp.desc.channel   = req.channel;
+    rsp.desc.epoch     = rec.epoch;
+    rsp.desc.first_seq = rec.frontier;
+    rsp.desc.count     = count_t'(upper[COUNT_W-1:0] - rec.frontier[COUNT_W-1:0]);
+  end
+
+  // EVENT FIELDS
+  always_comb begin
+    unique case (range_source)
+      FROM_HOLE, FROM_FIRST, FROM_REWIND: event_lo = hole.lo;
+      FROM_RECORD: event_lo = rec.lo;
+      FROM_START: event_lo = op_token.new_first;
+      FROM_END: event_lo = op_token.hi;
+      default: event_lo = op_token.lo;
+    endcase
+
+    unique case (range_source)
+      FROM_HOLE, FROM_FIRST: event_hi = hole.hi;
+      FROM_RECORD, FROM_REWIND: event_hi = rec.hi;
+      FROM_START: event_hi = op_token.new_first;
+      default: event_hi = op_token.hi;
+    endcase
+
+    unique case (range_source)
+      FROM_HOLE: event_session = hole.session;
+      FROM_FIRST: event_session = hole.new_session;
+      FROM_RECORD, FROM_REWIND: event_session = rec.session;
+      FROM_START: event_session = op_token.new_session;
+      default: event_session = op_token.session;
+    endcase
+  end
+
+  assign push_event = make_event(
+      event_kind,
+      from_hole ? hole.channel : chan_t'(op_channel),
+      event_lo,
+      event_hi,
+      event_session,
+      event_epoch,
+      event_cause,
+      event_result,
+      event_late,
+      event_at_cap,
+      now_time
+  );
+
+  // EVENT FIFO
+  hfh_gap_events #(
+      .event_t(event_t)
+  ) u_events (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .push       (push),
+      .push_event (push_event),
+      .count      (event_count),
+      .event_valid(event_valid),
+      .event_ready(event_ready),
+      .event_beat (event_beat)
+  );
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> event_in_ready)
-  else $error("hfh_gap_engine: event pushed without a slot");
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(event_count) + 32'(reserved) <= EVENT_DEPTH)
+      32'(event_count) + 32'(op_left) <= EVENT_DEPTH)
   else $error("hfh_gap_engine: event slots overcommitted");
-  assert property (@(posedge clk) disable iff (!rst_n) state == STATE_DONE |-> op_sent <= op_need)
-  else $error("hfh_gap_engine: outcome sent more events than it reserved");
+  assert property (@(posedge clk) disable iff (!rst_n) push && push_reserved |-> op_left != '0)
+  else $error("hfh_gap_engine: event sent without a reserved slot");
+  assert property (@(posedge clk) disable iff (!rst_n) push && !push_reserved |-> room != '0)
+  else $error("hfh_gap_engine: immediate event without room");
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == STATE_ANNOUNCE && ram_write |-> flag_idx == ram_addr)
-  else $error("hfh_gap_engine: announcement flags and record write disagree");
-  assert property (@(posedge clk) disable iff (!rst_n) (rec_done & ~rec_open) == '0)
-  else $error("hfh_gap_engine: finished record not open");
+      state == STATE_RECORD && op == OP_REWIND |-> !(hole.lo < rec.lo) && hole.lo < rec.frontier)
+  else $error("hfh_gap_engine: cut outside the admitted part of its record");
+  assert property (@(posedge clk) disable iff (!rst_n) replay_done_valid |-> done_room)
+  else $error("hfh_gap_engine: completion queue overflow");
 `endif
 
 endmodule

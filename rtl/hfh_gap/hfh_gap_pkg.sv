@@ -30,9 +30,20 @@ package hfh_gap_pkg;
     CAUSE_NO_RECORD     = 3'd6
   } cause_e;
 
+  // Operations of the record engine
+  typedef enum logic [2:0] {
+    OP_OUTCOME,  // a token outcome: closures, announcements, the new range
+    OP_MATCH,    // a replay packet against the channel's candidate records
+    OP_DONE,     // an admitted packet passed on whole: recovered if its record is finished
+    OP_REWIND,   // a replay packet cut short: frontier back to k
+    OP_SCAN      // timeout check of the channel's open records
+  } engine_op_e;
+
   // States of the record engine
   typedef enum logic [3:0] {
+    STATE_CLEAR,          // record flags cleared after reset, one channel a cycle
     STATE_IDLE,
+    STATE_FLAGS,          // the channel's record flags arrive
     STATE_CLOSE_READ,     // outcome: next open record, to close or to extend
     STATE_CLOSE_SEND,
     STATE_ANNOUNCE,       // outcome: events after the closures
@@ -41,11 +52,19 @@ package hfh_gap_pkg;
     STATE_MATCH_LATCH,
     STATE_MATCH_COMPARE,
     STATE_MATCH_DECIDE,
-    STATE_END_READ,       // recovered or timed-out record
-    STATE_END_CONFIG,     // timeout of the record's channel
-    STATE_END_CHECK,
-    STATE_REWIND          // replay packet cut short: frontier back to k
+    STATE_RECORD,         // recovered or rewound record in the read data
+    STATE_SCAN_READ,      // timeout: next open record
+    STATE_SCAN_CONFIG,
+    STATE_SCAN_CHECK
   } engine_state_e;
+
+  // Record flags of one channel, one register-file word
+  typedef struct packed {
+    logic [RECORDS_PER_CHANNEL-1:0] open;
+    logic [RECORDS_PER_CHANNEL-1:0] done;  // frontier reached hi
+    logic                           keep;  // an admitted packet is in flight to an open record
+    logic [RECORD_SLOT_W-1:0]       slot;  // record of that packet
+  } chan_flags_t;
 
   // Fields of a channel's configuration that the gap unit reads, one register-file word
   typedef struct packed {

@@ -25,67 +25,80 @@ module hfh_gap_timer #(
   localparam int unsigned CHANNELS = CFG.channels;
   localparam int unsigned CHAN_IDX_W = clog2_min1(CHANNELS);
 
-  typedef logic [16:0] tick_t;  // one bit wider than a window, for the sign of the compare
+  // Wide enough that a channel held back by a busy command never sees its deadline wrap
+  typedef logic [31:0] tick_t;
+  typedef logic [CHAN_IDX_W-1:0] index_t;
 
-  tick_t                     tick;  // current cycle
-  tick_t                     tick_ahead;  // current cycle plus two
-  logic     [  CHANNELS-1:0] armed_next;
-  hole_id_t                  stored_hole;  // read for the offered channel
-  logic                      offer_fresh;  // offered in its arm cycle, before its name is stored
-  hole_id_t                  fresh_hole;
-  logic     [  CHANNELS-1:0] armed;
-  logic     [  CHANNELS-1:0] due;
-  logic     [  CHANNELS-1:0] timed;  // due from earlier cycles or hit by the scan
-  logic     [  CHANNELS-1:0] ready_now;  // timed, with this cycle's hole event applied
-  logic     [CHAN_IDX_W-1:0] hole_channel;
-  logic                      late;  // deadline of last cycle's arm is written this cycle
-  logic     [CHAN_IDX_W-1:0] late_channel;
-  tick_t                     late_base;  // cycle of that arm
-  logic                      late_kept;  // no hole event of the channel in this cycle
-  logic                      late_soon;  // window of 3 or less
-  logic                      deadline_write;
-  logic     [CHAN_IDX_W-1:0] scan_channel;  // deadline read this cycle
-  logic     [CHAN_IDX_W-1:0] scan_seen;  // deadline returned this cycle
-  logic                      scan_fresh;  // not written in the cycle of its read
-  tick_t                     scan_deadline;
+  tick_t                   tick;  // current cycle
+  tick_t                   tick_ahead;  // current cycle plus two
+  logic     [CHANNELS-1:0] armed;  // waiting for a direct offer or for the scan
+  index_t                  hole_channel;
+  logic                    hole_event;  // the hole event of this cycle touches hole_channel
+
+  logic                    late;  // deadline of last cycle's arm is written this cycle
+  logic                    late_direct;  // that arm goes by the short-window path
+  logic                    late_loaded;  // and was offered in its arm cycle
+  index_t                  late_channel;
+  tick_t                   late_base;  // cycle of that arm
+  logic                    late_kept;  // no hole event of the channel in this cycle
+  logic                    late_soon;  // window of 3 or less
+  logic                    deadline_write;
+
+  logic                    two_valid;  // window of 2, offered in the cycle after its arm
+  index_t                  two_channel;
+  logic                    soon_valid;  // window of 3, offered two cycles after its arm
+  index_t                  soon_channel;
+
+  index_t                  scan_channel;  // deadline read this cycle
+  index_t                  scan_seen;  // deadline returned this cycle
+  logic                    scan_fresh;  // not written in the cycle of its read
+  logic                    scan_kill;  // the returned deadline belongs to an abandoned pass
+  tick_t                   scan_deadline;
   // Only the sign of the difference is used
   /* verilator lint_off UNUSEDSIGNAL */
-  tick_t                     scan_left;
+  tick_t                   scan_left;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                      hit_set;
-  logic                      hit_valid;
-  logic     [CHAN_IDX_W-1:0] hit_channel;
-  logic                      hit;  // the scan found an armed channel past its deadline
-  logic     [  CHANNELS-1:0] after_last;  // channels after the last one offered
-  logic     [  CHANNELS-1:0] timed_after;
-  logic     [CHAN_IDX_W-1:0] pick;
-  logic                      any_ready;
-  logic                      after_any;
-  logic     [CHAN_IDX_W-1:0] pick_after;
-  logic     [CHAN_IDX_W-1:0] pick_any;
-  logic                      taken;
-  logic                      load;
-  logic                      pick_blocked;  // this cycle's hole event changes the picked channel
-  logic                      short_now;  // a window of 0 or 1 starts
-  logic     [CHAN_IDX_W-1:0] offer_pick;
-  logic     [CHAN_IDX_W-1:0] offer_channel;
+  logic                    found_set;
+  logic                    found_valid;  // the scan found an expired channel
+  index_t                  found_channel;
+  logic                    found;  // that channel is still waiting
+
+  logic                    offer_free;
+  logic                    taken;
+  logic                    short_now;
+  logic                    short_ok;
+  logic                    two_ok;
+  logic                    soon_ok;
+  logic                    found_ok;
+  logic                    load;
+  index_t                  offer_pick;
+  logic                    offer_fresh;  // offered in its arm cycle, before its name is stored
+  hole_id_t                fresh_hole;
+  hole_id_t                stored_hole;
+  index_t                  offer_channel;
 
   assign hole_channel = hole_channel_id;
+  assign hole_event = hole_arms || hole_stops;
 
   // LATE DEADLINE
-  // The window comes from the configuration register file a cycle after the arm. Windows of 0,
-  // 1 and 2 are known from flags in the arm cycle. A window of 3 is made due in the cycle it is
-  // read, and one read as 2 or less can only follow a flag that was not yet written, so it is
-  // made due at once too.
-  assign late_kept = late && !((hole_arms || hole_stops) && hole_channel == late_channel);
+  // The window comes from the configuration register file a cycle after the arm, and every
+  // deadline is written then. Windows of 0, 1 and 2 are known from flags in the arm cycle and
+  // are offered directly. A window of 3 read here is offered directly in the next cycle, and so
+  // is one read as 2 or less, which can only follow a flag that was not yet written. A direct
+  // offer that finds the command busy leaves its channel armed for the scan.
+  assign late_kept = late && !(hole_event && hole_channel == late_channel);
   assign late_soon = (window_late <= 16'd3);
-  assign deadline_write = late_kept && !late_soon;
+  assign deadline_write = late_kept;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      late <= 1'b0;
+      late        <= 1'b0;
+      late_direct <= 1'b0;
+      late_loaded <= 1'b0;
     end else begin
-      late <= hole_arms && !hole_short && !hole_two;
+      late        <= hole_arms;
+      late_direct <= hole_short || hole_two;
+      late_loaded <= short_ok;
     end
   end
 
@@ -98,9 +111,9 @@ module hfh_gap_timer #(
 
   // DEADLINE SCAN
   // Deadlines sit in a register file that is read for one channel a cycle in turn. A channel armed
-  // in cycle t0 is hit no earlier than cycle t0 + W - 1, so its command is offered from t0 + W,
-  // and at the latest one full scan later. A read in the cycle its channel is written returns
-  // either word, so its result is dropped and the channel waits for the next visit.
+  // in cycle t0 is found no earlier than cycle t0 + W - 1, so its command is offered from t0 + W.
+  // A read in the cycle its channel is written returns either word, so its result is dropped and
+  // the channel waits for the next visit.
   hfh_ram_rf #(
       .DEPTH(CHANNELS),
       .WIDTH($bits(tick_t))
@@ -115,106 +128,96 @@ module hfh_gap_timer #(
       .rdata     (scan_deadline)
   );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      scan_channel <= '0;
-      scan_seen    <= '0;
-      scan_fresh   <= 1'b0;
-    end else begin
-      scan_channel <= (32'(scan_channel) == CHANNELS - 1) ? '0 : scan_channel + 1'b1;
-      scan_seen    <= scan_channel;
-      scan_fresh   <= !(deadline_write && late_channel == scan_channel);
-    end
-  end
-
-  // The compare is registered before it reaches the offer search. A channel armed in the compare
-  // cycle was clear in it, and one stopped by then is clear when the hit is used.
   assign scan_left = tick_ahead - scan_deadline;
-  assign hit_set   = scan_fresh && armed[scan_seen] && !scan_left[$bits(tick_t)-1];
-  assign hit       = hit_valid && armed[hit_channel];
+  assign found_set = !scan_kill && scan_fresh && armed[scan_seen] && !scan_left[$bits(tick_t)-1];
+  assign found = found_valid && armed[found_channel] &&
+      !(hole_event && hole_channel == found_channel);
+
+  // A found channel that cannot be offered is read again at once, so the scan waits on it
+  // rather than leaving it for a whole pass.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_channel  <= '0;
+      scan_seen     <= '0;
+      scan_fresh    <= 1'b0;
+      scan_kill     <= 1'b1;
+      found_valid   <= 1'b0;
+      found_channel <= '0;
+    end else begin
+      if (found && !found_ok) begin
+        scan_channel <= found_channel;
+      end else begin
+        scan_channel <= (32'(scan_channel) == CHANNELS - 1) ? '0 : scan_channel + 1'b1;
+      end
+      scan_seen     <= scan_channel;
+      scan_fresh    <= !(deadline_write && late_channel == scan_channel);
+      scan_kill     <= found && !found_ok;
+      found_valid   <= found_set;
+      found_channel <= scan_seen;
+    end
+  end
+
+  // OFFER CHOICE
+  // Short windows keep their exact cycle when nothing is ahead of them, then the scan.
+  assign offer_free = !declare_cmd_valid || taken;
+  assign taken = declare_cmd_valid && declare_cmd_ready;
+  assign short_now = hole_arms && hole_short;
+  assign short_ok = short_now && offer_free && declare_room;
+  assign two_ok = two_valid && !(hole_event && hole_channel == two_channel) && offer_free &&
+      declare_room && !short_now;
+  assign soon_ok = soon_valid && !(hole_event && hole_channel == soon_channel) && offer_free &&
+      declare_room && !short_now && !two_ok;
+  assign found_ok = found && offer_free && declare_room && !short_now && !two_ok && !soon_ok;
+  assign load = short_ok || two_ok || soon_ok || found_ok;
+
+  always_comb begin
+    if (short_now) begin
+      offer_pick = hole_channel;
+    end else if (two_ok) begin
+      offer_pick = two_channel;
+    end else if (soon_ok) begin
+      offer_pick = soon_channel;
+    end else begin
+      offer_pick = found_channel;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hit_valid   <= 1'b0;
-      hit_channel <= '0;
+      two_valid    <= 1'b0;
+      two_channel  <= '0;
+      soon_valid   <= 1'b0;
+      soon_channel <= '0;
     end else begin
-      hit_valid   <= hit_set;
-      hit_channel <= scan_seen;
+      two_valid    <= hole_arms && hole_two;
+      two_channel  <= hole_channel;
+      soon_valid   <= late_kept && !late_direct && late_soon;
+      soon_channel <= late_channel;
     end
   end
 
-  // EXPIRY
-  always_comb begin
-    armed_next = armed;
-    if (hit) begin
-      armed_next[hit_channel] = 1'b0;
-    end
-    if (late_kept) begin
-      armed_next[late_channel] = !late_soon;
-    end
-    if (hole_arms || hole_stops) begin
-      armed_next[hole_channel] = 1'b0;
-    end
-  end
-
-  always_comb begin
-    timed = due;
-    if (hit) begin
-      timed[hit_channel] = 1'b1;
-    end
-    ready_now = timed;
-    if (late_kept && late_soon) begin
-      ready_now[late_channel] = 1'b1;
-    end
-    if (hole_arms) begin
-      ready_now[hole_channel] = hole_short || hole_two;
-    end else if (hole_stops) begin
-      ready_now[hole_channel] = 1'b0;
-    end
-  end
-
-  // Timed channels are offered in channel order from a start that moves past each one offered.
-  // The hole event of the cycle stays out of the search to keep it short. It only holds back a
-  // pick of its own channel, and a window of 0 or 1 is offered directly when nothing else is.
-  hfh_gap_first #(
-      .WIDTH(CHANNELS)
-  ) u_first_after (
-      .bits (timed_after),
-      .any  (after_any),
-      .index(pick_after)
-  );
-
-  hfh_gap_first #(
-      .WIDTH(CHANNELS)
-  ) u_first_any (
-      .bits (timed),
-      .any  (any_ready),
-      .index(pick_any)
-  );
-
-  assign timed_after = timed & after_last;
-  assign pick = after_any ? pick_after : pick_any;
-
-  assign taken = declare_cmd_valid && declare_cmd_ready;
-  assign pick_blocked = (hole_arms || hole_stops) && (pick == hole_channel);
-  assign short_now = hole_arms && hole_short;
-  assign offer_pick = (any_ready && !pick_blocked) ? pick : hole_channel;
-  assign load = (!declare_cmd_valid || taken) && declare_room &&
-      ((any_ready && !pick_blocked) || short_now);
-
+  // ARMED CHANNELS
+  // A channel is armed from the cycle after its arm until it is offered or its hole event ends
+  // it. One offered in its arm cycle, or by the window-2 path in the next, is never armed.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick       <= '0;
       tick_ahead <= tick_t'(2);
       armed      <= '0;
-      due        <= '0;
     end else begin
       tick       <= tick + 1'b1;
       tick_ahead <= tick_ahead + 1'b1;
-      due        <= ready_now;
-      armed      <= armed_next;
-      if (load) begin
-        due[offer_pick] <= 1'b0;
+      if (late_kept && !late_loaded && !two_ok) begin
+        armed[late_channel] <= 1'b1;
+      end
+      if (soon_ok) begin
+        armed[soon_channel] <= 1'b0;
+      end
+      if (found_ok) begin
+        armed[found_channel] <= 1'b0;
+      end
+      if (hole_event) begin
+        armed[hole_channel] <= 1'b0;
       end
     end
   end
@@ -230,14 +233,14 @@ module hfh_gap_timer #(
       .write_addr(hole_channel),
       .wdata     (hole_id),
       .read_clk  (clk),
-      .read      (load),
+      .read      (load && !short_ok),
       .read_addr (offer_pick),
       .rdata     (stored_hole)
   );
 
   always_ff @(posedge clk) begin
     if (load) begin
-      offer_fresh <= hole_arms && (offer_pick == hole_channel);
+      offer_fresh <= short_ok;
       fresh_hole  <= hole_id;
     end
   end
@@ -249,14 +252,12 @@ module hfh_gap_timer #(
     if (!rst_n) begin
       declare_cmd_valid <= 1'b0;
       offer_channel     <= '0;
-      after_last        <= '1;
     end else if (load) begin
       declare_cmd_valid <= 1'b1;
       offer_channel     <= offer_pick;
-      after_last        <= {CHANNELS{1'b1}} << (32'(offer_pick) + 32'd1);
     end else if (taken) begin
       declare_cmd_valid <= 1'b0;
-    end else if ((hole_arms || hole_stops) && hole_channel == offer_channel) begin
+    end else if (hole_event && hole_channel == offer_channel) begin
       declare_cmd_valid <= 1'b0;
     end
   end
@@ -266,16 +267,13 @@ module hfh_gap_timer #(
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
-  assert property (@(posedge clk) disable iff (!rst_n) (armed & due) == '0)
-  else $error("hfh_gap_timer: channel both armed and due");
   assert property (@(posedge clk) disable iff (!rst_n)
       declare_cmd_valid && !declare_cmd_ready |=> declare_cmd_valid && $stable(
       declare_cmd
   ) || !declare_cmd_valid)
   else $error("hfh_gap_timer: offered channel changed");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      declare_cmd_valid |-> !due[offer_channel] && !armed[offer_channel])
-  else $error("hfh_gap_timer: offered channel still timed");
+  assert property (@(posedge clk) disable iff (!rst_n) declare_cmd_valid |-> !armed[offer_channel])
+  else $error("hfh_gap_timer: offered channel still armed");
 `endif
 
 endmodule

@@ -15,7 +15,7 @@ module hfh_gap_tokens #(
     input  outcome_t outcome,
     input  logic     outcome_epoch,  // E[c] after the outcome's token
 
-    // Oldest outcome whose channel has a token, with that channel's oldest token, a cycle old
+    // Oldest outcome with the oldest token of its channel, a cycle old
     output logic                                                staged_valid,
     output logic                [hfh_gap_pkg::TOKEN_SLOT_W-1:0] staged_slot,
     output hfh_gap_pkg::token_t                                 staged_token,
@@ -33,26 +33,24 @@ module hfh_gap_tokens #(
   import hfh_pkg::*;
   import hfh_gap_pkg::*;
 
-  localparam int unsigned RANK_W = TOKEN_SLOT_W;
+  typedef struct packed {
+    outcome_t outcome;
+    logic     epoch;
+  } held_outcome_t;
 
-  chan_t                         token_channel [  TOKEN_SLOTS];
-  logic                          token_read;
-  logic     [   TOKEN_SLOTS-1:0] token_valid;
-  logic     [        RANK_W-1:0] token_rank    [  TOKEN_SLOTS];
-  logic     [  TOKEN_SLOT_W-1:0] free_slot;
-  outcome_t                      outcomes      [OUTCOME_SLOTS];
-  logic     [ OUTCOME_SLOTS-1:0] outcome_epochs;
-  logic     [ OUTCOME_SLOTS-1:0] outcome_held;
-  logic     [OUTCOME_SLOT_W-1:0] outcome_rank  [OUTCOME_SLOTS];
-  logic     [OUTCOME_SLOT_W-1:0] outcome_count;
-  logic     [OUTCOME_SLOT_W-1:0] outcome_free;
-  logic                          outcome_push;
-  logic     [OUTCOME_SLOT_W-1:0] outcome_pick;
-  logic                          pair_valid;
-  logic     [  TOKEN_SLOT_W-1:0] pair_slot;
-  logic     [OUTCOME_SLOT_W-1:0] staged_pick;
-  logic     [ OUTCOME_SLOTS-1:0] has_token;  // the outcome's channel has a token waiting
-  logic     [  TOKEN_SLOT_W-1:0] oldest_token  [OUTCOME_SLOTS];
+  chan_t token_channel[TOKEN_SLOTS];
+  logic [TOKEN_SLOTS-1:0] token_valid;
+  logic [TOKEN_SLOTS-1:0] older[TOKEN_SLOTS];
+  logic [TOKEN_SLOT_W-1:0] free_slot;
+  logic token_read;
+  logic head_valid;
+  held_outcome_t head;
+  logic pair_valid;
+  logic [TOKEN_SLOT_W-1:0] pair_slot;
+  logic channel_kept;  // another token of the released channel waits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [2:0] outcome_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // TOKEN TABLE
   always_comb begin
@@ -66,35 +64,21 @@ module hfh_gap_tokens #(
     end
   end
 
-
-  always_comb begin
-    token_pending = '0;
-    for (int slot = 0; slot < TOKEN_SLOTS; slot++) begin
-      if (token_valid[slot]) begin
-        token_pending[token_channel[slot]] = 1'b1;
-      end
-    end
-  end
-
-  // Token slots keep their age as a rank, 0 for the oldest
+  // Token slots keep their relative age in a matrix, older[i][j] set when slot i is older
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       token_valid <= '0;
-      for (int slot = 0; slot < TOKEN_SLOTS; slot++) begin
-        token_rank[slot] <= '0;
-      end
+      older       <= '{default: '0};
     end else begin
-      for (int slot = 0; slot < TOKEN_SLOTS; slot++) begin
-        if (release_slot && token_valid[slot] && token_rank[slot] > token_rank[release_index]) begin
-          token_rank[slot] <= token_rank[slot] - 1'b1;
-        end
-      end
       if (release_slot) begin
         token_valid[release_index] <= 1'b0;
       end
       if (alloc) begin
         token_valid[free_slot] <= 1'b1;
-        token_rank[free_slot]  <= RANK_W'($countones(token_valid)) - RANK_W'(release_slot);
+        for (int slot = 0; slot < TOKEN_SLOTS; slot++) begin
+          older[slot][free_slot] <= token_valid[slot];
+          older[free_slot][slot] <= 1'b0;
+        end
       end
     end
   end
@@ -102,6 +86,30 @@ module hfh_gap_tokens #(
   always_ff @(posedge clk) begin
     if (alloc) begin
       token_channel[free_slot] <= token_in.channel;
+    end
+  end
+
+  // Waiting channels are kept as flags, set by a token and cleared by its channel's last release
+  always_comb begin
+    channel_kept = 1'b0;
+    for (int slot = 0; slot < TOKEN_SLOTS; slot++) begin
+      if (token_valid[slot] && TOKEN_SLOT_W'(slot) != release_index &&
+          token_channel[slot] == token_channel[release_index]) begin
+        channel_kept = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_pending <= '0;
+    end else begin
+      if (release_slot && !channel_kept) begin
+        token_pending[token_channel[release_index]] <= 1'b0;
+      end
+      if (alloc) begin
+        token_pending[token_in.channel] <= 1'b1;
+      end
     end
   end
 
@@ -125,47 +133,42 @@ module hfh_gap_tokens #(
   );
 
   // OUTCOME QUEUE
-  // Outcomes are taken while the queue has room. The oldest one whose channel has a token waiting
-  // is served, which keeps each channel in order and lets no missing token block another channel.
-  assign outcome_count = OUTCOME_SLOT_W'($countones(outcome_held));
-  assign outcome_ready = (outcome_held != '1);
-  assign outcome_push  = outcome_valid && outcome_ready;
+  // Outcomes are served in arrival order. Each pairs with its channel's oldest token, and one
+  // whose hole event has not been taken yet waits at the head.
+  hfh_fifo #(
+      .item_t(held_outcome_t),
+      .DEPTH (OUTCOME_SLOTS)
+  ) u_outcomes (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (outcome_valid),
+      .in_ready (outcome_ready),
+      .in_item  ('{outcome: outcome, epoch: outcome_epoch}),
+      .out_valid(head_valid),
+      .out_ready(staged_take),
+      .out_item (head),
+      .count    (outcome_count)
+  );
 
-  // Every held outcome finds its oldest token in parallel, and the oldest outcome that has one
-  // then selects its own.
   always_comb begin
-    for (int slot = 0; slot < OUTCOME_SLOTS; slot++) begin
-      logic [RANK_W:0] best_token;
-      best_token = '1;
-      has_token[slot] = 1'b0;
-      oldest_token[slot] = '0;
-      for (int token = 0; token < TOKEN_SLOTS; token++) begin
-        if (token_valid[token] && token_channel[token] == outcomes[slot].channel &&
-            (RANK_W + 1)'(token_rank[token]) < best_token) begin
-          best_token = (RANK_W + 1)'(token_rank[token]);
-          has_token[slot] = 1'b1;
-          oldest_token[slot] = TOKEN_SLOT_W'(token);
-        end
+    logic [TOKEN_SLOTS-1:0] match;
+    for (int slot = 0; slot < TOKEN_SLOTS; slot++) begin
+      match[slot] = token_valid[slot] && token_channel[slot] == head.outcome.channel;
+    end
+    pair_valid = head_valid && (match != '0);
+    pair_slot  = '0;
+    for (int slot = 0; slot < TOKEN_SLOTS; slot++) begin
+      logic younger;
+      younger = 1'b0;
+      for (int other = 0; other < TOKEN_SLOTS; other++) begin
+        younger = younger || (match[other] && older[other][slot]);
+      end
+      if (match[slot] && !younger) begin
+        pair_slot = TOKEN_SLOT_W'(slot);
       end
     end
   end
-
-  always_comb begin
-    logic [OUTCOME_SLOT_W:0] best_rank;
-    pair_valid   = 1'b0;
-    outcome_pick = '0;
-    best_rank    = '1;
-    for (int slot = 0; slot < OUTCOME_SLOTS; slot++) begin
-      if (outcome_held[slot] && (OUTCOME_SLOT_W + 1)'(outcome_rank[slot]) < best_rank &&
-          has_token[slot]) begin
-        best_rank    = (OUTCOME_SLOT_W + 1)'(outcome_rank[slot]);
-        pair_valid   = 1'b1;
-        outcome_pick = OUTCOME_SLOT_W'(slot);
-      end
-    end
-  end
-
-  assign pair_slot = oldest_token[outcome_pick];
 
   // PAIR STAGE
   // The pair is registered to keep the table search out of the engine's cycle. A pair is dropped
@@ -174,7 +177,6 @@ module hfh_gap_tokens #(
     if (!rst_n) begin
       staged_valid <= 1'b0;
       staged_slot  <= '0;
-      staged_pick  <= '0;
     end else begin
       if (staged_take || release_slot || alloc) begin
         staged_valid <= 1'b0;
@@ -183,61 +185,21 @@ module hfh_gap_tokens #(
       end
       if (token_read) begin
         staged_slot <= pair_slot;
-        staged_pick <= outcome_pick;
       end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      outcome_held <= '0;
-      for (int slot = 0; slot < OUTCOME_SLOTS; slot++) begin
-        outcome_rank[slot] <= '0;
-      end
-    end else begin
-      for (int slot = 0; slot < OUTCOME_SLOTS; slot++) begin
-        if (staged_take && outcome_held[slot] && outcome_rank[slot] > outcome_rank[staged_pick])
-        begin
-          outcome_rank[slot] <= outcome_rank[slot] - 1'b1;
-        end
-      end
-      if (staged_take) begin
-        outcome_held[staged_pick] <= 1'b0;
-      end
-      if (outcome_push) begin
-        outcome_held[outcome_free] <= 1'b1;
-        outcome_rank[outcome_free] <= outcome_count - OUTCOME_SLOT_W'(staged_take);
-      end
-    end
-  end
-
-  always_comb begin
-    outcome_free = '0;
-    for (int slot = OUTCOME_SLOTS - 1; slot >= 0; slot--) begin
-      if (!outcome_held[slot]) begin
-        outcome_free = OUTCOME_SLOT_W'(slot);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (outcome_push) begin
-      outcomes[outcome_free] <= outcome;
-      outcome_epochs[outcome_free] <= outcome_epoch;
     end
   end
 
   assign staged_channel = token_channel[staged_slot];
-  assign staged_outcome = outcomes[staged_pick].outcome;
-  assign staged_epoch   = outcome_epochs[staged_pick];
+  assign staged_outcome = head.outcome.outcome;
+  assign staged_epoch   = head.epoch;
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
   assert property (@(posedge clk) disable iff (!rst_n)
-      staged_take |-> staged_valid && staged_token.kind == outcomes[staged_pick].token_kind)
+      staged_take |-> staged_valid && staged_token.kind == head.outcome.token_kind)
   else $error("hfh_gap_tokens: outcome does not match the channel's oldest token");
   assert property (@(posedge clk) disable iff (!rst_n)
-      staged_valid |-> token_valid[staged_slot] && outcome_held[staged_pick])
+      staged_valid |-> token_valid[staged_slot] && head_valid)
   else $error("hfh_gap_tokens: staged pair no longer held");
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> token_free)
   else $error("hfh_gap_tokens: token taken with the table full");
