@@ -6,8 +6,9 @@ The gap unit runs one wait timer per channel, turns token outcomes into events, 
 
 * a copy of the channel configuration it reads, in a register file written from the ``hfh_csr`` broadcast (``hfh_gap_cfg``),
 * the timers, with each channel's deadline in a register file that is scanned one channel a cycle, and the name of each channel's hole in a second register file,
-* a token table and an outcome queue, which pair each outcome with the hole event that announced its token,
-* a record engine, one operation at a time over the record RAM, which also pushes every event (``hfh_gap_engine`` chooses the operation and steps through it, and ``hfh_gap_step`` turns each state into a choice of sources, from which every event field, the record write, the RAM address and the replay answer are selected once),
+* a token table and an outcome queue, which pair each outcome with the hole event that announced its token (``hfh_gap_tokens``),
+* a record engine, one operation at a time over the record RAM and a register file of per-channel record flags, which also pushes every event (``hfh_gap_engine``),
+* the event FIFO, a register file whose read data drives the stream (``hfh_gap_events``),
 * the replay port, which holds a packet's header, asks the engine for a decision and forwards or drops the packet.
 
 Configuration
@@ -24,15 +25,15 @@ Wait timers
 
 A hole's window starts in the cycle ``t0`` in which ``hfh_gap`` accepts the ``HOLE_OPEN`` event, or a ``HOLE_ABORT`` that is not declared at once and has a non-empty range. ``W`` arrives from the register file in cycle ``t0 + 1``, and the deadline ``t0 + W`` is written then into a 64-word register file, 17 bits a word. The extra bit makes the compare a subtraction whose sign tells whether the deadline has passed, which is exact because no window exceeds 65,535 cycles.
 
-The scan reads one channel's deadline a cycle, in channel order, and compares it in the next cycle with a count that runs two cycles ahead. A channel that is armed in both cycles and has passed its deadline is registered as a hit and made due in the cycle after. So a channel is found due no earlier than the end of cycle ``t0 + W - 1`` and is offered no earlier than ``t0 + W``. It is offered no later than ``t0 + W + N``, where ``N`` is the number of channels (64, or 16 in the reduced build), when no other offer or event backpressure is ahead of it. A read in the cycle its channel's deadline is written is discarded, and the channel waits for its next visit.
+The scan reads one channel's deadline a cycle, in channel order, and compares it in the next cycle with a 32-bit count that runs two cycles ahead. A channel that is armed in both cycles and has passed its deadline is registered as found, and is offered in the cycle after. So a channel is found no earlier than the end of cycle ``t0 + W - 1`` and is offered no earlier than ``t0 + W``. It is offered no later than ``t0 + W + N``, where ``N`` is the number of channels (64, or 16 in the reduced build), when no other offer or event backpressure is ahead of it. A read in the cycle its channel's deadline is written is discarded, and the channel waits for its next visit. When a found channel cannot be offered, because the command is busy or the event FIFO has no room, the scan goes back and reads that channel again, so it waits on the channel instead of leaving it for a whole pass. The 32-bit count keeps a deadline from wrapping while the scan waits.
 
-Windows of 0, 1 and 2 are known from their flags in cycle ``t0`` and need no deadline. A window of 3 is made due in cycle ``t0 + 1`` without one. These short windows keep their exact offer cycle. A window of 2 or less that is read in cycle ``t0 + 1`` can only follow a flag that the broadcast had not yet written, and the channel is then made due at once. A hole event of the same channel in cycle ``t0 + 1`` replaces the pending deadline write.
+Windows of 0, 1 and 2 are known from their flags in cycle ``t0`` and are offered directly, a window of 0 or 1 in cycle ``t0`` (so the command is up in ``t0 + 1``) and a window of 2 in ``t0 + 1``. A window of 3 read in cycle ``t0 + 1`` is offered directly in ``t0 + 2``. These short windows keep their exact offer cycle when the command is free. A window of 2 or less that is read in cycle ``t0 + 1`` can only follow a flag that the broadcast had not yet written, and it is offered directly in ``t0 + 2``. Every deadline is written in cycle ``t0 + 1``, so a direct offer that finds the command busy leaves its channel armed, and the scan finds it. A hole event of the same channel in cycle ``t0 + 1`` replaces the pending deadline write.
 
 * The declare command for the channel is offered from cycle ``t0 + W``, within the scan bound above. A window of 0 or 1 offers it in cycle ``t0 + 1`` when no other channel is offered then, and windows of 2 and 3 in cycle ``t0 + W``.
 * The timer keeps the name of the hole it runs for (``hole_id``, the cycle the hole opened in ``hfh_arb``) and sends it with the command. ``hfh_arb`` declares only the hole a command names, so a command taken after the hole filled declares nothing, even if a new hole opened behind the fill.
 * A ``HOLE_FILLED``, ``HOLE_DECLARED`` or token-carrying ``HOLE_SESSION`` of the channel accepted before the offer stops the timer, and no command is offered. Accepted once the offer is up, it withdraws the offer if ``hfh_arb`` has not taken it yet. A new ``HOLE_OPEN`` of the channel also withdraws a pending offer and restarts the window.
 * Hole events without a token (``HOLE_OPEN``, ``HOLE_FILLED``, ``HOLE_NONE``) are accepted in the cycle they are offered, so ``t0`` is the cycle in which ``hfh_arb`` presents the event whenever no token event is waiting ahead of it.
-* One command is offered at a time. When several channels are due, they are offered in channel order starting after the last channel offered, so a channel can be offered later than ``t0 + W`` but never earlier. The search for the next offer leaves out the hole event of the same cycle to keep the path short, and a pick of that event's channel waits a cycle.
+* One command is offered at a time. Direct offers of short windows come first, then the channel the scan found. When several channels expire together, they are offered in scan order, so a channel can be offered later than ``t0 + W`` but never earlier. A hole event of the offered channel in the cycle of the choice holds that choice back.
 * An offer also waits for a free token slot and seven free event slots, so with the event sink held off a declaration waits instead of owing events it has no room for.
 
 ``hfh_arb`` decides fills against its own ``t0`` and ``W``, so a command that reaches it late still gives the exact outcome of the wait-window rule. The scan only delays the declaration of a hole that nothing filled, by at most ``N`` cycles.
@@ -42,11 +43,11 @@ Tokens and outcomes
 
 A hole event with ``token_sent`` set (``HOLE_DECLARED``, ``HOLE_ABORT``, ``HOLE_SESSION``) takes a slot of the 8-entry token table and waits while none is free. From that cycle until the token's outcome has been processed, a replay packet of the channel waits at the port.
 
-Outcomes from ``hfh_out`` enter a 4-entry queue and are taken while it has room. The engine serves the oldest queued outcome whose channel has a token in the table, and pairs it with that channel's oldest token. Outcomes and tokens of one channel are therefore paired in order, and an outcome that arrives before its hole event does not hold up other channels.
+Outcomes from ``hfh_out`` enter a 4-entry queue and are taken while it has room. The engine serves them in arrival order and pairs each with its channel's oldest token. An outcome whose token's hole event has not been taken yet waits at the head of the queue and holds up the outcomes behind it. This cannot deadlock as long as ``hfh_arb`` sends the hole events of tokens in the order it queues the tokens, because every token in the table then came before the head outcome's token in the stream, and its outcome was served first. Outcomes and tokens of one channel are paired in order.
 
-The token words are kept in a register file, and only the channel, age and valid bit of each slot are flops. The search for a pair runs in an idle engine cycle and reads the token's word, and both are registered. The engine starts the outcome from the registered pair in a later cycle and works from the register file's read data until the outcome ends, because no new pair is read while it is busy. A registered pair is dropped when a token is taken, freed or added, and searched again.
+The token words are kept in a register file, and only the channel, the valid bit and an 8 × 8 age matrix are flops. The search for the head outcome's token runs in an idle engine cycle and reads the token's word, and both are registered. The engine starts the outcome from the registered pair in a later cycle and works from the register file's read data until the outcome ends, because no new pair is read while it is busy. A registered pair is dropped when a token is taken, freed or added, and searched again.
 
-An outcome starts only when the event FIFO has a free slot for every event it can send (one per open record of the channel, plus two, plus one for a session or an abort token). It then sends, in this order:
+An outcome starts only when the event FIFO has a free slot for the most events one outcome can send (seven: four closures, two announcements and the new range), and returns the slots it did not use when it ends. It first reads the channel's record flags, then sends, in this order:
 
 1. ``EVENT_ABANDONED`` for each open record of the channel, in record-slot order, when the outcome is FLIP (cause ``NEW_EPOCH``) or MERGE (cause ``MERGED``), or the token is a session token (cause ``SESSION_RESET``),
 2. ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` for a session token with a non-empty old range,
@@ -61,20 +62,20 @@ A ``HOLE_SESSION`` without a token and with ``lo == hi`` announces a first sessi
 
 The event flags follow the event format of the specification. ``EVENT_SESSION`` carries the new session with ``lo == hi`` at its first sequence, and ``EVENT_SESSION_END`` carries the old session with ``lo == hi`` at its end. Both come from the ``HOLE_SESSION`` event, which carries the new session's first sequence and whether the channel had a session before. The ``epoch`` of an event about a token, and the epoch a new record takes, is the book's ``E[c]`` (the ``chan_epoch`` input) in the cycle the outcome is taken. It is kept with the outcome in the outcome queue, because a later outcome of the same channel can be taken, and move ``chan_epoch`` on, before this one is processed.
 
-A ``DECLARED`` or ``LATE_ABORT`` event leaves 6 cycles after its outcome is taken when the channel has no open record and the engine is idle. Each open record adds 2 cycles.
+A ``DECLARED`` or ``LATE_ABORT`` event enters the event FIFO 6 cycles after its outcome is taken when the channel has no open record and the engine is idle, and reaches the stream two cycles later. Each open record adds 2 cycles.
 
 Gap records
 ===========
 
-Each channel has four record slots. A record holds ``lo``, ``hi``, the replay frontier, the session, the epoch ``E[c]`` it was opened in and the core cycle of its opening in one 289-bit word of the record RAM, 256 words deep (64 in the reduced build). Its open and finished bits are flops, so the choice of the next operation and the replay candidates need no RAM read. Every engine state works on one record, so the flags have one write and one read index. The epoch is read with the record, because every state that reports it has the record in the RAM's read data.
+Each channel has four record slots. A record holds ``lo``, ``hi``, the replay frontier, the session, the epoch ``E[c]`` it was opened in and the core cycle of its opening in one 289-bit word of the record RAM, 256 words deep (64 in the reduced build). The open and finished bits of a channel's four records, with the slot of its replay packet in flight and whether that record is still open, form one 11-bit word of a 64-word register file. Every engine operation works on one channel. It reads the channel's flag word in its first cycle, keeps it in a register while it runs and writes it back in its last cycle. The register file is not reset, so the engine clears its 64 words one a cycle after each reset before it takes its first operation. One flop per channel copies whether any record is open, for ``chan_record_open`` and the timeout walk.
 
 The RAM keeps its read data until its next read, and the engine uses it in place of a copy. A record that a REUSE range extends is read again in the announcement step before its write, because the closure loop may have read other records since.
 
 A record closes in one of these ways:
 
-* Recovered, after ``hfh_arb`` reports that the replay packet that moved its frontier to ``hi`` reached ``hfh_split`` whole. ``EVENT_RECOVERED`` reports the record.
-* Rewound, not closed, when ``hfh_arb`` sends ``HOLE_REPLAY`` for a packet cut short at ``k``. The engine reads the packet's record, sets its frontier to ``k``, clears its finished bit and sends ``EVENT_REQUEST`` for ``[k, hi)``. A record that a token or the timeout closed while the packet was in flight is left alone.
-* Abandoned by timeout. A background walk visits one record slot in each engine cycle with nothing else to do, and reads the open records of channels with a nonzero ``recovery_timeout``. A record is abandoned when ``recovery_timeout`` cycles or more have passed since its opening, at a visit. A free slot costs one cycle of the walk and an open record five, so with no other work and room in the event FIFO a record is abandoned between ``recovery_timeout`` and ``recovery_timeout + 1,286`` cycles after its opening in the full build.
+* Recovered, after ``hfh_arb`` reports that the replay packet that moved its frontier to ``hi`` reached ``hfh_split`` whole. Each report puts its channel into a 64-entry completion queue, which never fills because a channel has at most one packet in flight. The engine takes the queue's head, reads the channel's flags and, if the packet's record is still open and finished, reads the record and sends ``EVENT_RECOVERED``. The channel's next replay packet waits at the port until then.
+* Rewound, not closed, when ``hfh_arb`` sends ``HOLE_REPLAY`` for a packet cut short at ``k``. The event is held until the engine has read the channel's flags and, if the packet's record is still open, has read the record, set its frontier to ``k``, cleared its finished bit and sent ``EVENT_REQUEST`` for ``[k, hi)``. A record that a token or the timeout closed while the packet was in flight is left alone. The packet took the frontier to its own end, so ``k`` always lies in ``[lo, frontier)``, which an assertion checks.
+* Abandoned by timeout. A background walk visits one channel in each engine cycle with nothing else to do, and reads the open records of a channel that has one and a nonzero ``recovery_timeout``. A record is abandoned when ``recovery_timeout`` cycles or more have passed since its opening, at a visit. A channel costs one cycle of the walk, plus two and three per open record when it is read, so with no other work and room in the event FIFO a record is abandoned between ``recovery_timeout`` and ``recovery_timeout + 960`` cycles after its opening in the full build.
 * Abandoned by a token outcome, as listed above.
 
 Every closure needs one free event slot, which it reserves before it reads the record.
@@ -91,12 +92,12 @@ With one candidate record and no stall, the first beat leaves 16 cycles after th
 Events
 ======
 
-Events wait in a 16-entry FIFO that stores 274 bits of each ``event_t`` and leaves the reserved bits out. Its entries sit in a register file behind two head registers. ``stamp`` is ``ptp_time`` in the cycle the event enters the FIFO. Every state that sends events reserves its slots first: an outcome at its start, a closure before its read, and an old-session range in the cycle it is accepted. A held sink therefore stalls outcomes, closures, declare offers and finally token hole events, and no event is lost.
+Events wait in a 16-entry FIFO that stores 274 bits of each ``event_t`` and leaves the reserved bits out. Its entries sit in a register file, and the read data of the register file is the stream's data register. The next event is read when the sink takes the presented one, so events leave back to back, and an event reaches the stream two cycles after it is pushed. ``stamp`` is ``ptp_time`` in the cycle the event enters the FIFO. Every state that sends events reserves its slots first: an outcome at its start, a closure before its read, and an old-session range in the cycle it is accepted. A held sink therefore stalls outcomes, closures, declare offers and finally token hole events, and no event is lost.
 
 Reset
 =====
 
-``hole_evt_ready``, ``outcome_ready`` and ``replay_tready`` are low during reset and in the first cycle after it, and ``replay_tready`` stays low until ``init_done``. ``evt_tvalid``, ``declare_cmd_valid`` and ``replay_beat_valid`` are low in those cycles. Timers, tokens, outcomes, record flags, the replay port and the event FIFO are reset, and the record RAM is not, because a record is only read while its open flag is set.
+``hole_evt_ready``, ``outcome_ready`` and ``replay_tready`` are low during reset and in the first cycle after it, and ``replay_tready`` stays low until ``init_done``. ``evt_tvalid``, ``declare_cmd_valid`` and ``replay_beat_valid`` are low in those cycles. Timers, tokens, outcomes, the replay port and the event FIFO are reset. The record flag words are cleared by the engine in the 64 cycles after reset, during which hole events without a token and outcomes are still taken but no engine operation starts. The record RAM is not reset, because a record is only read while its open flag is set.
 
 Storage
 =======
@@ -114,18 +115,20 @@ Storage
      - 64 × 2 bits
    * - Hole names
      - 64 × 24 bits in a register file
-   * - Replay in flight (busy, record open, record slot)
-     - 64 × 4 bits
+   * - Replay in flight, any record open
+     - 64 × 2 bits
+   * - Completion queue
+     - 64 × 6 bits in a register file, 2 × 6 bits of head registers
    * - Token table
-     - 8 × 332 bits in a register file, 8 × 10 bits of search fields
+     - 8 × 332 bits in a register file, 8 × 7 bits of search fields, 8 × 8 bits of age matrix
    * - Outcome queue
-     - 4 × 10 bits
-   * - Record flags (open, finished)
-     - 256 × 2 bits
+     - 4 × 11 bits
+   * - Record flags (open, finished, packet in flight and its record)
+     - 64 × 11 bits in a register file
    * - Record RAM
      - 256 × 289 bits in two macros
    * - Event FIFO
-     - 16 × 274 bits in a register file, 2 × 274 bits of head registers
+     - 16 × 274 bits in a register file
    * - Replay hold buffer
      - 8 × 73 bits in a register file
 
@@ -236,7 +239,7 @@ Seven one-line faults were tried by hand on copies of the RTL (deadline one cycl
 
 Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the unit with no latch, loop or multiple driver.
 
-Synthesized alone at full size (``make timing-hfh_gap``), the unit has 26,110 cells outside 21 macros and a worst setup slack of +182.4 ps at 600 MHz. The worst path runs from the registered token pair through the outcome's first record into the record RAM address.
+Synthesized alone at full size (``make timing-hfh_gap``), the unit has 14,144 cells outside 23 macros and a worst setup slack of +377.6 ps at 600 MHz. The worst path runs from the template inputs into the replay port's header end.
 
 A generic synthesis with the hierarchy kept (before mapping) puts the cells as follows.
 
@@ -245,30 +248,24 @@ A generic synthesis with the hierarchy kept (before mapping) puts the cells as f
 
    * - Part
      - Generic cells
-   * - ``hfh_gap_engine`` (record flags, operation registers, compares)
-     - 8,487
-   * - ``hfh_gap_tokens`` (search fields, outcome queue)
-     - 3,700
+   * - ``hfh_gap_engine`` (operation registers, event field and record write selects, compares, channel flags)
+     - 6,777
    * - ``hfh_gap_replay`` (field extraction, packet state)
-     - 3,350
-   * - ``hfh_gap_step`` (source decode, event, record and address selects)
-     - 3,326
-   * - ``hfh_gap_timer`` (scan, armed and due flags, offer search)
-     - 3,147
-   * - Event FIFO head registers
-     - 1,551
-   * - Search for a finished record
-     - 757
-   * - ``hfh_gap_cfg``, the top level and the RAM wrappers
-     - 849
+     - 3,354
+   * - ``hfh_gap_timer`` (scan, armed flags, direct offers, 32-bit counts)
+     - 2,206
+   * - ``hfh_gap_tokens`` with the outcome queue (search fields, age matrix, waiting channels)
+     - 1,512
+   * - ``hfh_gap_cfg``, the completion queue, the event FIFO and the top level
+     - 1,186
    * - Total
-     - 25,167
+     - 15,058
 
 Open points
 ===========
 
 * Replay is admitted one packet at a time per channel, which costs replay throughput on a channel by the time a packet takes from the port to ``hfh_split``.
-* The unit is still far above its 7,000-cell share. What is left is mostly the 512 record flags with their per-channel selects, the outcome and token search, the two head registers of the event FIFO, the 64-bit compares of the record engine and the replay field extraction. Moving the record flags into a register file needs the engine to read a channel's flags a cycle before it decides, which was not done.
+* The unit is still above its 9,000-cell line. What is left is mostly the 64-bit selects of the event fields and the record write, the 64-bit compares of the record engine, the 64 armed flags of the timer with their writers, and the replay field extraction.
 
 For the specification
 =====================
