@@ -227,15 +227,19 @@ A random phase then runs four stories on every channel at once (declared gaps wi
    * - Command
      - Result
    * - ``make unit-hfh_gap`` (seeds 1, 2, 3)
-     - PASS, about 600 events, 290 to 390 forwarded and 140 to 190 dropped replay packets a seed
+     - PASS, 598 to 612 events, 316 to 364 forwarded and 154 to 171 dropped replay packets a seed
    * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
-     - PASS, about 240 events a seed
-   * - ``make formal-sva`` (seeds 1, 2, 3) and the ``seq_once_engine`` proof of ``make formal`` (depth 16), which use ``hfh_gap_timer``
-     - PASS, the proof in 423 s on a loaded machine
+     - PASS, 243 to 249 events a seed
+   * - ``make formal-sva`` (seeds 1, 2, 3), which uses ``hfh_gap_timer``
+     - PASS
+   * - the ``seq_once_engine`` proof of ``make formal``, which uses ``hfh_gap_timer``
+     - not run on the rebuilt timer
+   * - ``make -f dv/top/top.mk top-tests`` (seed 1)
+     - 47 of 51 pass, and the four that fail are the ones listed as known failures, with the same figures
 
 The cut-replay cases use channels 16 and 17, which the reduced build folds onto channels 0 and 1. Seeds 4 to 8 were not run again after the configuration moved into the register file.
 
-Seven one-line faults were tried by hand on copies of the RTL (deadline one cycle late, frontier compared strictly, closure causes swapped, offers not withdrawn, no replay stall at the port, no record extension, a fixed timeout). The testbench caught each one, the replay stall only after its check was tightened to count the beats taken.
+Seven one-line faults were tried by hand on copies of the RTL before this rebuild (deadline one cycle late, frontier compared strictly, closure causes swapped, offers not withdrawn, no replay stall at the port, no record extension, a fixed timeout). The testbench caught each one, the replay stall only after its check was tightened to count the beats taken. They were not tried again on the rebuilt engine and timer.
 
 Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the unit with no latch, loop or multiple driver.
 
