@@ -3,14 +3,14 @@ package hfh_fld_pkg;
 
   // Message fields that pass the normalizer unchanged
   typedef struct packed {
-    logic    token;
+    logic             token;
     hfh_pkg::token_e  token_kind;
     hfh_pkg::action_e action;
     hfh_pkg::venue_t  venue;
     hfh_pkg::chan_t   channel;
     hfh_pkg::origin_e origin;
-    logic    epoch;
-    logic    every_change;
+    logic             epoch;
+    logic             every_change;
     hfh_pkg::seq_t    seq;
     hfh_pkg::time_t   stamp;
   } meta_t;
