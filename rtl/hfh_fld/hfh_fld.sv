@@ -266,63 +266,59 @@ module hfh_fld #(
     logic [2:0]          scale;
     key_kind_e           key_kind;
     logic [SLOT_W-1:0]   slot;
-    meta_t               meta;
+    logic                token;
+    venue_t              venue;
+    logic [TAG_W-1:0]    tag;
     logic [6:0]          window_bytes;
     logic [WINDOW_W-1:0] window;
   } held_t;
 
-  held_t   in_held;
-  held_t   w_held;
-  logic    w_valid;
-  logic    w_fresh;  // table row arrives this cycle
-  action_e w_action_held;
-  logic    w_key_pending;
-  logic    w_first_done;
-  logic    w_second_done;
-  action_e w_action;
-  logic    w_book;
-  logic    w_first_due;
-  logic    w_second_due;
-  logic    w_gathers;
-  logic    item_room;
-  logic    key_room;
-  logic    take;
-  logic    take_first;
-  logic    w_first_emit;
-  logic    w_second_emit;
-  logic    key_emit;
-  logic    ready_held;
+  held_t               in_held;
+  held_t               w_held;
+  logic    [TAG_W-1:0] take_tag;
+  logic                w_valid;
+  logic                w_fresh;  // table row arrives this cycle
+  action_e             w_action_held;
+  logic                w_key_pending;
+  logic                w_first_done;
+  logic                w_second_done;
+  action_e             w_action;
+  logic                w_book;
+  logic                w_first_due;
+  logic                w_second_due;
+  logic                w_gathers;
+  logic                item_room;
+  logic                key_room;
+  logic                take;
+  logic                take_first;
+  logic                w_first_emit;
+  logic                w_second_emit;
+  logic                key_emit;
+  logic                ready_held;
 
   always_comb begin
-    in_held                   = '0;
-    in_held.little_endian     = in_template.little_endian;
-    in_held.key               = msg.token ? field_t'(0) : in_template.key;
-    in_held.side              = in_template.side;
-    in_held.side_bid_code     = in_template.side_bid_code;
-    in_held.bid_price         = in_template.bid_price;
-    in_held.bid_size          = in_template.bid_size;
-    in_held.ask_price         = in_template.ask_price;
-    in_held.ask_size          = in_template.ask_size;
-    in_held.halt              = in_template.halt;
-    in_held.scale             = in_template.price_scale;
-    in_held.key_kind          = msg.token ? KEY_LOCATE : msg.key_kind;
-    in_held.slot              = in_type_code[SLOT_W-1:0];
-    in_held.meta.token        = msg.token;
-    in_held.meta.token_kind   = msg.token_kind;
-    in_held.meta.action       = ACT_IGNORE;
-    in_held.meta.venue        = msg.token ? venue_t'(0) : msg.venue;
-    in_held.meta.channel      = msg.channel;
-    in_held.meta.origin       = msg.origin;
-    in_held.meta.epoch        = msg.epoch;
-    in_held.meta.every_change = msg.every_change;
-    in_held.meta.seq          = msg.seq;
-    in_held.meta.stamp        = msg.stamp;
-    in_held.window_bytes      = msg.window_bytes;
-    in_held.window            = msg.window;
+    in_held               = '0;
+    in_held.little_endian = in_template.little_endian;
+    in_held.key           = msg.token ? field_t'(0) : in_template.key;
+    in_held.side          = in_template.side;
+    in_held.side_bid_code = in_template.side_bid_code;
+    in_held.bid_price     = in_template.bid_price;
+    in_held.bid_size      = in_template.bid_size;
+    in_held.ask_price     = in_template.ask_price;
+    in_held.ask_size      = in_template.ask_size;
+    in_held.halt          = in_template.halt;
+    in_held.scale         = in_template.price_scale;
+    in_held.key_kind      = msg.token ? KEY_LOCATE : msg.key_kind;
+    in_held.slot          = in_type_code[SLOT_W-1:0];
+    in_held.token         = msg.token;
+    in_held.venue         = msg.token ? venue_t'(0) : msg.venue;
+    in_held.tag           = take_tag;
+    in_held.window_bytes  = msg.window_bytes;
+    in_held.window        = msg.window;
   end
 
   assign w_action      = w_fresh ? row_action(ram_rdata, w_held.slot) : w_action_held;
-  assign w_book        = !w_held.meta.token && (w_action != ACT_IGNORE);
+  assign w_book        = !w_held.token && (w_action != ACT_IGNORE);
   assign w_first_due   = w_valid && !w_first_done;
   assign w_second_due  = w_valid && w_first_done && !w_second_done && w_book;
   assign w_gathers     = w_first_due || w_second_due;
@@ -444,8 +440,9 @@ module hfh_fld #(
     emit_entry = '0;
     emit_entry.fresh = take_first && !msg.token;
     emit_entry.slot = price_from_held ? w_held.slot : in_held.slot;
-    emit_entry.item.meta = price_from_held ? w_held.meta : in_held.meta;
-    emit_entry.item.meta.action = price_from_held ? w_action : ACT_IGNORE;
+    emit_entry.item.token = price_from_held ? w_held.token : in_held.token;
+    emit_entry.item.tag = price_from_held ? w_held.tag : in_held.tag;
+    emit_entry.item.action = price_from_held ? w_action : ACT_IGNORE;
     emit_entry.item.scale = price_from_held ? w_held.scale : in_held.scale;
     emit_entry.item.first = !w_second_due;
     emit_entry.item.last = w_second_due;
@@ -473,10 +470,10 @@ module hfh_fld #(
     item_t   settled;
     action_e action;
     settled = entry.item;
-    action = entry.fresh ? row_action(row, entry.slot) : entry.item.meta.action;
-    settled.meta.action = action;
+    action = entry.fresh ? row_action(row, entry.slot) : entry.item.action;
+    settled.action = action;
     if (entry.item.first) begin
-      settled.last  = entry.item.meta.token || (action == ACT_IGNORE);
+      settled.last  = entry.item.token || (action == ACT_IGNORE);
       settled.first = !settled.last;
     end
     return settled;
@@ -551,7 +548,7 @@ module hfh_fld #(
       ),
       w_held.little_endian && (w_held.key_kind == KEY_LOCATE)
     );
-    key_lookup.venue = w_held.meta.venue;
+    key_lookup.venue = w_held.venue;
   end
 
   assign lookup_free = !lookup_valid || lookup_ready;
@@ -599,6 +596,47 @@ module hfh_fld #(
     end
   end
 
+  // META QUEUE
+  // Sequence, stamp and the other fields that only pass through wait in a register file from
+  // the cycle the message is taken, and are read for the slot that enters stage 1.
+  logic  [TAG_W-1:0] meta_tag;
+  meta_t             in_meta;
+  meta_t             meta;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_tag <= '0;
+    end else if (take) begin
+      take_tag <= take_tag + 1'b1;
+    end
+  end
+
+  always_comb begin
+    in_meta              = '0;
+    in_meta.token_kind   = msg.token_kind;
+    in_meta.venue        = msg.token ? venue_t'(0) : msg.venue;
+    in_meta.channel      = msg.channel;
+    in_meta.origin       = msg.origin;
+    in_meta.epoch        = msg.epoch;
+    in_meta.every_change = msg.every_change;
+    in_meta.seq          = msg.seq;
+    in_meta.stamp        = msg.stamp;
+  end
+
+  hfh_ram_rf #(
+      .DEPTH(1 << TAG_W),
+      .WIDTH($bits(meta_t))
+  ) u_meta (
+      .write_clk (clk),
+      .write     (take),
+      .write_addr(take_tag),
+      .wdata     (in_meta),
+      .read_clk  (clk),
+      .read      (1'b1),
+      .read_addr (meta_tag),
+      .rdata     (meta)
+  );
+
   // NORMALIZER AND OUTPUT
   hfh_fld_norm #(
       .item_t(item_t),
@@ -609,6 +647,8 @@ module hfh_fld #(
       .item_valid(slot_advance),
       .item_free (norm_free),
       .item      (slot_item),
+      .meta_tag  (meta_tag),
+      .meta      (meta),
       .dec_valid (dec_valid),
       .dec_ready (dec_ready),
       .dec       (dec),

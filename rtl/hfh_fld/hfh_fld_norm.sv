@@ -10,6 +10,9 @@ module hfh_fld_norm #(
     output logic  item_free,
     input  item_t item,
 
+    output logic [hfh_fld_pkg::TAG_W-1:0] meta_tag,  // read in every cycle, for the next cycle
+    input hfh_fld_pkg::meta_t meta,  // of the slot in stage 1
+
     output logic dec_valid,
     input  logic dec_ready,
     output dec_t dec,
@@ -83,6 +86,8 @@ module hfh_fld_norm #(
     end
   end
 
+  assign meta_tag = item_valid ? item.tag : s1_item.tag;
+
   always_ff @(posedge clk) begin
     if (item_valid) begin
       s1_item          <= item;
@@ -145,18 +150,18 @@ module hfh_fld_norm #(
 
   always_comb begin
     out_dec              = '0;
-    out_dec.token        = s1_item.meta.token;
-    out_dec.token_kind   = s1_item.meta.token_kind;
-    out_dec.action       = s1_item.meta.action;
-    out_dec.venue        = s1_item.meta.venue;
-    out_dec.channel      = s1_item.meta.channel;
-    out_dec.origin       = s1_item.meta.origin;
-    out_dec.epoch        = s1_item.meta.epoch;
-    out_dec.every_change = s1_item.meta.every_change;
-    out_dec.seq          = s1_item.meta.seq;
-    out_dec.stamp        = s1_item.meta.stamp;
+    out_dec.token        = s1_item.token;
+    out_dec.token_kind   = meta.token_kind;
+    out_dec.action       = s1_item.action;
+    out_dec.venue        = meta.venue;
+    out_dec.channel      = meta.channel;
+    out_dec.origin       = meta.origin;
+    out_dec.epoch        = meta.epoch;
+    out_dec.every_change = meta.every_change;
+    out_dec.seq          = meta.seq;
+    out_dec.stamp        = meta.stamp;
     out_overflow         = 1'b0;
-    unique case (s1_item.meta.action)
+    unique case (s1_item.action)
       ACT_QUOTE2: begin
         out_dec.bid_price = hold_price;
         out_dec.bid_size  = hold_size;
@@ -234,7 +239,7 @@ module hfh_fld_norm #(
   assert property (@(posedge clk) disable iff (!rst_n) s1_advance && s1_to_hold |-> !hold_valid)
   else $error("hfh_fld_norm: first slot overwrites a held one");
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_load |-> hold_valid == (s1_item.meta.action != ACT_IGNORE))
+                   out_load |-> hold_valid == (s1_item.action != ACT_IGNORE))
   else $error("hfh_fld_norm: book-bound message without its first slot");
   assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> dec.action <= ACT_HALT)
   else $error("hfh_fld_norm: undefined action leaves the decoder");
