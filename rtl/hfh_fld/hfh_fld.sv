@@ -89,8 +89,26 @@ module hfh_fld #(
     return reversed >> {4'(8) - count, 3'b000};
   endfunction
 
-  function automatic size_t saturate(input logic [63:0] value);
-    return (value[63:SIZE_W] != '0) ? '1 : value[SIZE_W-1:0];
+  // Whether the assembled value has a bit at or above WIDTH. It is found on the gathered bytes
+  // beside the byte-order shift rather than after it, because it sits on the longest path.
+  function automatic logic too_wide(input logic [63:0] bytes, input count_t count,
+                                    input logic little_endian, input int unsigned width);
+    logic found;
+    found = 1'b0;
+    for (int unsigned byte_index = 0; byte_index < 8; byte_index++) begin
+      for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
+        if (little_endian) begin
+          if (8 * byte_index + bit_index >= width) begin
+            found = found | bytes[8*byte_index+bit_index];
+          end
+        end else if ((4'(byte_index) < count) &&
+                     (8 * (int'(count) - 1 - int'(byte_index)) + int'(bit_index) >= int'(width)))
+        begin
+          found = found | bytes[8*byte_index+bit_index];
+        end
+      end
+    end
+    return found;
   endfunction
 
   // RESET INITIALIZATION
@@ -383,8 +401,8 @@ module hfh_fld #(
   logic                  gather_little_endian;
   logic   [        63:0] price_bytes;
   logic   [        63:0] size_bytes;
-  logic   [        63:0] price_value;
-  logic   [        63:0] size_value;
+  price_t                price_value;
+  size_t                 size_value;
   logic   [WINDOW_W-1:0] gather_window;
 
   assign price_from_held = w_gathers;
@@ -421,8 +439,12 @@ module hfh_fld #(
       .bytes (size_bytes)
   );
 
-  assign price_value = assemble(price_bytes, field_count(price_field.bytes), gather_little_endian);
-  assign size_value  = assemble(size_bytes, field_count(size_field.bytes), gather_little_endian);
+  assign price_value = PRICE_W'(assemble(
+      price_bytes, field_count(price_field.bytes), gather_little_endian
+  ));
+  assign size_value = SIZE_W'(assemble(
+      size_bytes, field_count(size_field.bytes), gather_little_endian
+  ));
 
   // SLOT GATHERED THIS CYCLE
   typedef struct packed {
@@ -446,9 +468,11 @@ module hfh_fld #(
     emit_entry.item.scale = price_from_held ? w_held.scale : in_held.scale;
     emit_entry.item.first = !w_second_due;
     emit_entry.item.last = w_second_due;
-    emit_entry.item.price = price_value[PRICE_W-1:0];
-    emit_entry.item.overflow = (price_value[63:PRICE_W] != '0);
-    emit_entry.item.size = saturate(size_value);
+    emit_entry.item.price = price_value;
+    emit_entry.item.overflow =
+        too_wide(price_bytes, field_count(price_field.bytes), gather_little_endian, PRICE_W);
+    emit_entry.item.size = too_wide(size_bytes, field_count(size_field.bytes), gather_little_endian,
+                                    SIZE_W) ? '1 : size_value;
     emit_entry.item.flag       = (w_action == ACT_HALT) ? (size_bytes != '0) :
         (size_bytes[7:0] == w_held.side_bid_code);
   end
