@@ -40,7 +40,7 @@ module hfh_sym #(
   localparam int unsigned MAP_INDEX_W = VENUE_IDX_W + LOCATE_W;
   localparam int unsigned MAP_ROW_W = MAP_INDEX_W - ENTRY_SLOT_W;
   localparam int unsigned MAP_ROWS = 1 << MAP_ROW_W;
-  localparam int unsigned RESULTS = 8;
+  localparam int unsigned RESULTS = 4;
   localparam int unsigned RESULT_COUNT_W = $clog2(RESULTS + 1);
 
   // Host address of a map entry: locate in [12:0], venue in [15:13]
