@@ -150,6 +150,7 @@ module hfh_sym #(
   map_row_addr_t                   map_addr;
   map_row_t                        map_wdata;
   map_row_t                        map_rdata;
+  map_entry_t                      s2_map_entry;
 
   // A host map command reads its row in a cycle without a lookup and writes it back in the next,
   // in which no key is taken.
@@ -291,7 +292,7 @@ module hfh_sym #(
       host_rsp.status <= host_legal ? HOST_OK : HOST_ERROR;
     end
     if (host_state == HOST_MAP_CAPTURE) begin
-      host_rsp.data[ENTRY_W-1:0] <= map_rdata[host_map_index[ENTRY_SLOT_W-1:0]];
+      host_rsp.data[ENTRY_W-1:0] <= s2_map_entry;
     end
     if (host_state == HOST_TICKER_WAIT && ticker_done) begin
       host_rsp.status <= ticker_status;
@@ -305,10 +306,12 @@ module hfh_sym #(
   entry_slot_t  s2_entry_slot;
   logic         s2_hit;
   inst_t        s2_instrument;
-  map_entry_t   s2_map_entry;
   result_t      s2_result;
 
-  assign s2_map_entry = map_rdata[s2_entry_slot];
+  // A host read of the map shares the entry select, because its row arrives in a cycle after a
+  // read without a map lookup
+  assign s2_map_entry = map_rdata[(host_state == HOST_MAP_CAPTURE) ?
+      host_map_index[ENTRY_SLOT_W-1:0] : s2_entry_slot];
 
   always_comb begin
     if (s2_kind == LOOKUP_TICKER) begin
