@@ -166,12 +166,16 @@ RAMs
      - 13,071
      - 28
      - +213.9 ps
-   * - now, sparse hash masks and four results
+   * - sparse hash masks and four results
      - 12,228
      - 28
      - +245.9 ps
+   * - now, one map entry select for lookups and host reads
+     - 11,883
+     - 28
+     - +334.1 ps
 
-The budget in the architecture's area plan is 7,000 cells, which this unit still misses by about 5,200. About 1,430 of the cells are flops, of which the stash takes 624 (8 × 78 bits), the output register about 330 and the engine's key in motion, victim and operation about 230. The seventeen 64-bit comparators (eight slots, eight stash entries and the key in motion) take about 1,100 XNOR cells and their trees. Sharing them between the stash and the slots over the two cycles of a lookup would save about 90 cells each but add a 64-bit multiplexer in front of each, so it was not done. The worst path runs from the lookup register of ``hfh_fld`` through the hash to the address of a ticker slot column.
+The budget in the architecture's area plan is 7,000 cells, which this unit still misses by about 4,900. About 1,430 of the cells are flops, of which the stash takes 624 (8 × 78 bits), the output register about 330 and the engine's key in motion, victim and operation about 230. The seventeen 64-bit comparators (eight slots, eight stash entries and the key in motion) take about 1,100 XNOR cells and their trees. Sharing them between the stash and the slots over the two cycles of a lookup would save about 90 cells each but add a 64-bit multiplexer in front of each, so it was not done. The worst path runs from ``lookup_valid`` through the take decision and the hash to the address of a ticker slot column.
 
 Verification
 ============
