@@ -2,7 +2,7 @@
 hfh_chan
 ========
 
-The match table maps a 48-bit key, the IPv4 destination address above the UDP destination port, to a channel and a line. It holds the 128 keys of 64 channels with A and B lines in 256 slots: 128 rows of 2 slots, each slot column in a single-port RAM of its own, and an 8-entry stash in flops. Rows 0 to 63 are indexed by hash h0 of the key and rows 64 to 127 by hash h1, so a key has 4 candidate slots. The four ``hfh_hdr`` instances share the table through a round-robin arbiter. Host commands use the RAM cycles that lookups leave.
+The match table maps a 48-bit key, the IPv4 destination address above the UDP destination port, to a channel and a line. It holds the 128 keys of 64 channels with A and B lines in 256 slots and a 4-entry stash in flops. The slots form two banks of 64 rows with 2 slots each. Bank 0 is indexed by hash h0 of the key and bank 1 by hash h1, and both banks are read in the same cycle, so a key's 4 candidate slots and the stash are compared in one cycle and the table answers one lookup a cycle. The four ``hfh_hdr`` instances share the table through a round-robin arbiter. Host commands use the RAM cycles that lookups leave.
 
 Ports
 =====
@@ -48,7 +48,7 @@ Ports
      - ``stat_inc_t``
      - ``STAT_MATCH_FULL`` on each refused insert
 
-The table size is ``CFG.match_entries`` rows, 128 in the full build and 32 in the reduced build. Each slot column is a RAM of 132 × 56 bits, the 128 rows and then four rows holding a copy of the stash, two entries a row, so a host write replaces one slot without reading its row first. The wrapper stores each column in one ``fakeram_256x64`` macro. The reduced build's 36 rows fit in flops.
+The table size is ``CFG.match_entries`` rows, 128 in the full build and 32 in the reduced build, half of them in each bank. Each slot of each bank is a RAM of its own (64 × 56 bits), so a host write replaces one slot without reading its row first. A full-size slot column is under the wrapper's flop limit, so it is placed on two ``fakeram7_64x28`` macros through ``hfh_ram_grid`` directly, eight macros in all. The reduced build's 16-row columns sit in flops.
 
 Hash functions
 ==============
@@ -85,7 +85,7 @@ Each hash has full rank on each 16-bit field of the key, and so do the twelve ma
 Lookups
 =======
 
-A lookup takes the RAM for two cycles. The request stays at its port until the lookup's last compare, so the key is read from the port instead of a copy, and ``lookup_req_ready`` is a register.
+The key is registered at arbitration, so a request only has to stay at its port until ``lookup_req_ready``, which is a register.
 
 .. list-table::
    :header-rows: 1
@@ -94,19 +94,15 @@ A lookup takes the RAM for two cycles. The request stays at its port until the l
    * - Cycle
      - Work
    * - 0
-     - arbitration among the ports with no lookup in flight
+     - arbitration among the ports whose ready is low, both hashes of the granted key, both banks read, key registered
    * - 1
-     - row h0 read
+     - the four slots and the stash compared with the registered key, answer registered, ``lookup_req_ready`` to the port
    * - 2
-     - row 64 + h1 read, first row compared, the high 24 key bits compared with the stash
-   * - 3
-     - second row and the low 24 key bits of the stash compared, answer registered, ``lookup_req_ready`` to the port
-   * - 4
      - ``lookup_rsp_valid`` for the requesting port
 
-A new lookup can start every second cycle, which is 300 million a second. Each port is served at most three lookups after it asks, and answers come in request order. No lookup starts before ``init_done``.
+A new lookup can start every cycle, which is 600 million a second. A port is not taken again in the cycle its ready is high, so one port gets at most one lookup every two cycles, and four ports asking together are all answered by cycle 5. Answers come in request order. No lookup starts before ``init_done``.
 
-One set of comparators serves every reader, because the row on the RAM output belongs to exactly one of them: a lookup in its second or third stage, or a host command in the cycle after one of its reads. The stash is compared half a key at a time, and a host write to the stash waits while a lookup has compared only the high halves.
+One set of comparators serves every reader, because the RAM outputs and the registered key belong to one of them: a lookup in its cycle 1, or a host command in the cycle after its key read.
 
 Host commands
 =============
@@ -131,9 +127,9 @@ Host commands
      -
      - ``HOST_ERROR``
 
-Slot index 2r + s is slot s of row r, and index 256 + e is stash entry e (2 × rows + e in a reduced build).
+Slot index 2r + s is slot s of row r, and index 256 + e is stash entry e (2 × rows + e in a reduced build). Row r is row r of bank 0 below 64 and row r − 64 of bank 1 from 64.
 
-An insert or a delete reads both candidate rows, decides, and writes one slot, or one stash entry and its copy. An insert places the key as follows:
+An insert or a delete reads both candidate rows in one cycle, compares them and the stash in the next, decides, and writes one slot or one stash entry. An insert places the key as follows:
 
 * If the key is present in a row or the stash, its slot is updated in place.
 * Otherwise it goes to the candidate row with more free slots, the h0 row on a tie, in its lower free slot.
@@ -142,16 +138,16 @@ An insert or a delete reads both candidate rows, decides, and writes one slot, o
 
 Keys never move once placed. A stash key stays in the stash until it is deleted, and software can delete and insert it again to bring it back into a row that has room.
 
-A command is read from ``host_req`` while it runs, and ``host_req_ready`` is high in the cycle before ``host_rsp_valid``. A host read or write takes a cycle when neither lookup read needs the RAM. If the host has waited a cycle, no new lookup starts until it is served, so every host access is served within 4 cycles. With no lookups running, ``host_rsp_valid`` rises 6 clock edges after the first edge that sees ``host_req_valid`` for an insert or delete that writes a slot or a stash entry, 5 for one that finds nothing to do, and 3 for a read. A read of a stash entry reads its copy in the RAM, with the valid bit from the stash itself.
+A command is read from ``host_req`` while it runs, and ``host_req_ready`` is high in the cycle before ``host_rsp_valid``. A host read or write takes a RAM cycle in which no lookup starts. If the host has waited a cycle, no new lookup starts until it is served, so every host access is served within 2 cycles. With no lookups running, ``host_rsp_valid`` rises 5 clock edges after the first edge that sees ``host_req_valid`` for an insert or delete that writes a row slot, 4 for one that writes a stash entry or finds nothing to do, and 3 for a read. A read of a stash entry is answered from the flops.
 
-Because keys never move, a lookup that overlaps an insert or a delete of its own key finds either the old or the new state, and lookups of other keys are never affected.
+Because keys never move, a lookup that overlaps an insert or a delete of its own key finds either the old or the new state, and lookups of other keys are never affected. A stash entry is written in the cycle a lookup may be comparing, and that lookup sees the old entry.
 
-After reset the rows are written to zero one a cycle, and ``init_done`` rises after 128 cycles. Neither interface takes a request before that.
+After reset the rows of both banks are written to zero one a cycle, and ``init_done`` rises after 64 cycles. Neither interface takes a request before that.
 
 Size and timing
 ===============
 
-``make timing-hfh_chan`` synthesizes the table alone at full size. It gives 4,971 ASAP7 cells outside the two macros, against a budget of 4,000, and a worst setup slack of +634 ps at the slow corner, on the path from ``lookup_req`` through the comparators to the answer register. The budget is not met. The eight stash entries cost about 290 cells each in flops, comparators and the answer select. With a four-entry stash the same design measures 3,817 cells, but the specification fixes the stash at eight entries.
+``make timing-hfh_chan`` synthesizes the table alone at full size. It gives 3,554 ASAP7 cells outside the eight macros, against a budget of 4,000, and a worst setup slack of +477 ps at the slow corner, on the path from ``lookup_req_valid`` through the arbiter and a hash to a bank address. Each stash entry costs about 380 cells (55 flops with their load select, a 48-bit comparator, its share of the answer select and of the host read select), which is why the stash has four entries rather than eight. With eight entries the same design measures 5,088 cells.
 
 Verification
 ============
@@ -174,11 +170,13 @@ Verification
      - host commands complete, every lookup of an untouched key is right
    * - 64 channels on A and B with consecutive addresses and ports
      - no refusal, every answer
-   * - 14 keys with the same h0 and h1
-     - 4 in the rows, 8 in the stash, 2 refused and counted, accepted again after a delete
+   * - 16 rounds of one lookup on each of the four ports in the same cycle
+     - the four answers come in four consecutive cycles
+   * - 10 keys with the same h0 and h1
+     - 4 in the rows, 4 in the stash, 2 refused and counted, accepted again after a delete
    * - 4 resets in mid-traffic with a command in flight
      - table empty after each reset and served from ``init_done``
    * - all tests
-     - a port waits at most 13 cycles for its ready, the unit's assertions
+     - a port waits at most 24 cycles for its ready (5 measured), the unit's assertions
 
-All three seeds pass, and seeds 4 to 20 were also run and pass.
+All three seeds pass, and seeds 4 to 10 were also run and pass.

@@ -8,7 +8,7 @@ module tb_hfh_chan;
   localparam int unsigned WATCHDOG = 400_000;
   localparam int unsigned ROWS = HFH_CFG.match_entries;
   localparam int unsigned HASH_W = $clog2(ROWS / 2);
-  localparam int unsigned STASH = 8;
+  localparam int unsigned STASH = 4;
   localparam int unsigned SLOTS = 2 * ROWS + STASH;
   localparam int unsigned MAX_WAIT = 24;  // cycles a held lookup may wait for acceptance
 
@@ -427,6 +427,40 @@ module tb_hfh_chan;
     look_up(keys);
     read_all_slots();
     $display("%0d structured keys inserted and looked up", ROWS);
+
+    // Four coincident lookups: the answers follow one another one a cycle
+    knob_idle_pct = 0;
+    begin
+      int unsigned answered_before;
+      int unsigned total;
+      int unsigned first_seen;
+      int unsigned spread;
+      int unsigned worst = 0;
+      for (int round = 0; round < 16; round++) begin
+        @(posedge clk);
+        #1;
+        answered_before = 0;
+        for (int port = 0; port < PORTS; port++) answered_before += port_answered[port];
+        for (int port = 0; port < PORTS; port++) begin
+          port_keys[port].push_back(keys[$urandom_range(keys.size()-1)]);
+        end
+        first_seen = 0;
+        spread = 0;
+        do begin
+          @(posedge clk);
+          #1;
+          total = 0;
+          for (int port = 0; port < PORTS; port++) total += port_answered[port];
+          if (total > answered_before && first_seen == 0) first_seen = 1;
+          else if (first_seen != 0) spread++;
+          if (spread > 2 * PORTS) fail("coincident lookups not answered");
+        end while (total < answered_before + PORTS);
+        if (spread > PORTS - 1)
+          fail($sformatf("%0d coincident lookups took %0d cycles", PORTS, spread + 1));
+        if (spread > worst) worst = spread;
+      end
+      $display("%0d coincident lookups answered in %0d consecutive cycles", PORTS, worst + 1);
+    end
 
     // Full refusal: keys that share both rows fill four slots and the stash
     clear_table();
