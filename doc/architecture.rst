@@ -126,9 +126,9 @@ Every array goes through ``hfh_ram_sp``. Arrays of 4,096 bits or less are flops.
      - Depth × width
      - Macros
    * - ``hfh_chan``
-     - match rows
-     - 128 × 112
-     - 2 ``fakeram7_128x64``
+     - match slots, one RAM per bank and slot
+     - 4 of 64 × 56
+     - 8 ``fakeram7_64x28``, placed through ``hfh_ram_grid`` directly
    * - ``hfh_arb``
      - ahead buffer
      - 512 × 256

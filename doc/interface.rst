@@ -287,7 +287,7 @@ The MAC strips preamble and FCS and marks an FCS error with ``tuser`` on the las
 
 Each frame is stamped with ``ptp_time`` as sampled in a core cycle between 1 and 6 core cycles after the receive clock edge that wrote its first beat. The delay is fixed by the synchronizers and does not depend on backpressure. Every message of a frame carries the stamp of that frame, and stamps of one port never decrease.
 
-The core side of a receive FIFO may stall while a packet waits for its arbitration decision. If the FIFO is full when a beat arrives, the beat is lost, the frame is closed with an abort mark, its remaining beats are discarded and ``STAT_PORT_OVERFLOW`` counts it.
+The core side of a receive FIFO may stall while a packet waits for its arbitration decision, or while a live packet waits for the other line's packet of its channel, which lasts at most one maximum frame (1,518 bytes, 292 core cycles at 25 Gb/s). Each receive FIFO holds 512 beats, one of them kept for a close entry, and up to 64 frames. That is room for the waiting frame and one more maximum frame at line rate (380 beats), with the crossing delays to spare, so such a wait loses no beat. If the FIFO is full when a beat arrives, the beat is lost, the frame is closed with an abort mark, its remaining beats are discarded and ``STAT_PORT_OVERFLOW`` counts it.
 
 Replay port
 -----------

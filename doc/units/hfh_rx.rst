@@ -2,9 +2,14 @@
 hfh_rx
 ======
 
-Each receive port has its own ``hfh_rx``. The receive side takes the MAC's AXI4-Stream on ``rx_clk`` and writes every beat it keeps into a 256-entry FIFO. The core side reads the FIFO on ``clk``, stamps each frame with ``time_now`` and hands the beats to ``hfh_hdr``. The MAC is never held off by the core side. ``s_axis_tready`` is low only while either domain is in reset and while ``accept_enable`` is low.
+Each receive port has its own ``hfh_rx``. The receive side takes the MAC's AXI4-Stream on ``rx_clk`` and writes every beat it keeps into a 512-entry FIFO. The core side reads the FIFO on ``clk``, stamps each frame with ``time_now`` and hands the beats to ``hfh_hdr``. The MAC is never held off by the core side. ``s_axis_tready`` is low only while either domain is in reset and while ``accept_enable`` is low.
 
-The FIFO is the only place a port waits, for its header decision or for its channel's turn in ``hfh_arb``, so it must hold a whole maximum frame and then some. IPv4 limits the total length to 1,500 bytes, so a frame with a VLAN tag is at most 1,518 bytes without its FCS, or 190 beats. At 25 Gb/s a beat arrives every receive cycle, so the frame takes 486 ns, or 292 core cycles. With one slot kept for a close entry, 256 entries hold that frame and 65 beats (166 ns, about 100 core cycles) of the next one, which covers the header decision of the next frame.
+The FIFO is the only place a port waits, for its header decision or for its channel's turn in ``hfh_arb``. A live packet waits at most for the other line's packet of its channel, one maximum frame, so the FIFO must hold one maximum frame of wait and the waiting frame itself. We size it as follows:
+
+* IPv4 limits the total length to 1,500 bytes, so a frame with a VLAN tag is at most 1,518 bytes without its FCS, or 190 beats.
+* At 25 Gb/s a beat arrives every receive cycle, so the frame takes 486 ns, or 292 core cycles at 600 MHz.
+* The waiting frame and one maximum frame of wait come to 380 beats. The receive side sees reads up to about 5 cycles late through the pointer crossings, and one slot is kept for a close entry.
+* The Gray pointers need a power of two, so the FIFO has 512 entries. After the wait the core side reads a beat a cycle against 0.65 written, so the backlog of 380 beats drains in about 1,100 core cycles.
 
 Ports
 =====
@@ -62,22 +67,22 @@ Ports
      - ``stat_inc_t [4:0]``
      - one lane per counter, see below
 
-Parameters are ``CFG``, ``beat_t``, ``PORT`` (0 to 3) and ``DEPTH`` (256, a power of two from 8).
+Parameters are ``CFG``, ``beat_t``, ``PORT`` (0 to 3) and ``DEPTH`` (512, a power of two from 8).
 
 Crossing
 ========
 
-An entry is 75 bits: data, keep, last, an FCS error bit and an overflow bit. The write and read pointers are 9-bit Gray counters that cross through ``hfh_sync``. The storage is two banks of 128 words in two-clock register files (four ``fakeregfile_128x64`` macros), written on ``rx_clk`` and read on ``clk`` at the read pointer. An entry is read only after its write pointer has crossed, so it is stable when read.
+An entry is 75 bits: data, keep, last, an FCS error bit and an overflow bit. The write and read pointers are 10-bit Gray counters that cross through ``hfh_sync``. The storage is four banks of 128 words in two-clock register files (eight ``fakeregfile_128x64`` macros), written on ``rx_clk`` and read on ``clk`` at the read pointer. An entry is read only after its write pointer has crossed, so it is stable when read. The bank of the word shown is held one-hot, so the output mux is an and-or of the four banks.
 
 The register file output is the output beat. A word is read when the FIFO holds one and the beat shown has been taken or none is shown, and the output holds until the next read. There are no head or output registers on the core side, and ``beat_ready`` reaches only the read enable and the read pointer.
 
 Three Gray counters cross beside the pointers:
 
-* frame starts written (6 bits), from which the core side takes stamps,
-* frame starts read (6 bits), returned to the receive side,
+* frame starts written (7 bits), from which the core side takes stamps,
+* frame starts read (7 bits), returned to the receive side,
 * frames dropped or cut by overflow (4 bits), counted on the core side.
 
-When the crossed frame-start count moves, the core side writes ``time_now`` into a 32-entry stamp register file (one ``fakeregfile_64x64``), one stamp a cycle. The stamp is read together with the frame's first word, and its register file output then holds, so every beat of the frame carries the stamp, a close beat included. The count and the write pointer change on the same receive edge, so the stamp is taken at a fixed synchronizer delay after the first beat is written, whatever ``beat_ready`` does. In simulation the stamp is the core time two cycles after the write. The core clock must be at least as fast as the receive clock, because the counters are followed one step a cycle.
+When the crossed frame-start count moves, the core side writes ``time_now`` into a 64-entry stamp register file (one ``fakeregfile_64x64``), one stamp a cycle. The stamp is read together with the frame's first word, and its register file output then holds, so every beat of the frame carries the stamp, a close beat included. The count and the write pointer change on the same receive edge, so the stamp is taken at a fixed synchronizer delay after the first beat is written, whatever ``beat_ready`` does. In simulation the stamp is the core time two cycles after the write. The core clock must be at least as fast as the receive clock, because the counters are followed one step a cycle.
 
 With an empty FIFO and ``beat_ready`` high, ``beat_valid`` rises at the third core clock edge after the receive edge that writes a beat, and at the fourth for the first beat of a frame, which waits one cycle for its stamp to be written.
 
@@ -86,11 +91,11 @@ Overflow and FCS errors
 
 The receive side works from a fill level that can only overstate the truth, and it keeps one slot spare for a close entry:
 
-* A first beat is written only when fewer than 255 entries are in use and fewer than 32 frames have an unread first beat. Otherwise the whole frame is dropped.
-* A later beat is written when fewer than 255 entries are in use, or when it is the frame's last beat. Otherwise the spare slot takes a close entry and the rest of the frame is dropped.
+* A first beat is written only when fewer than 511 entries are in use and fewer than 64 frames have an unread first beat. Otherwise the whole frame is dropped.
+* A later beat is written when fewer than 511 entries are in use, or when it is the frame's last beat. Otherwise the spare slot takes a close entry and the rest of the frame is dropped.
 * A close entry has keep 0, last and the abort mark, so ``hfh_hdr`` always sees the frame end.
 
-Each dropped or cut frame counts once as an overflow. The core side reads about 1.5 beats for every beat written, so with the sink ready nothing is lost. The limit of 32 waiting frames is reached before the FIFO fills only by frames shorter than 8 beats, which are runts that ``hfh_hdr`` drops anyway.
+Each dropped or cut frame counts once as an overflow. The core side reads about 1.5 beats for every beat written, so with the sink ready nothing is lost. The limit of 64 waiting frames is reached before the FIFO fills only by frames shorter than 8 beats, which are runts that ``hfh_hdr`` drops anyway.
 
 ``s_axis_tuser`` on the last beat sets ``aborted`` on that beat. Its data and keep pass unchanged, because the frame has already started to flow.
 
@@ -144,7 +149,7 @@ Statistics
 Size and timing
 ===============
 
-``make timing-hfh_rx`` synthesizes one port alone at full size. It gives 1,169 ASAP7 cells outside the macros, against a budget of 2,000, with five register file macros (four for the FIFO and one for the stamps) and a worst setup slack of +927 ps at the slow corner. The worst path runs from ``beat_ready`` through the read enable logic to the frame-start counter returned to the receive side.
+``make timing-hfh_rx`` synthesizes one port alone at full size. It gives 1,269 ASAP7 cells outside the macros, against a budget of 1,500, with nine register file macros (eight for the FIFO and one for the stamps) and a worst setup slack of +849 ps at the slow corner. The worst path runs from a FIFO register file output through the frame-end test and the read enable to the frame-start counter returned to the receive side.
 
 Verification
 ============
@@ -159,8 +164,10 @@ Verification
      - Checked
    * - clean traffic, line rate with 75% ready
      - every frame whole and in order, abort mark equal to the FCS error, no overflow counted
+   * - 1,518-byte frames back to back at line rate, the sink held for 584 core cycles (the frame itself and one maximum frame of wait) at 6 frame starts
+     - every frame whole, no overflow counted (the same phase cuts a frame with 256 entries)
    * - bursts of 0 to 40% ready
-     - every frame whole, cut by a close beat, or absent, and overflows counted equal cut plus absent (65 to 90 cut and 45 to 70 dropped a seed)
+     - every frame whole, cut by a close beat, or absent, and overflows counted equal cut plus absent (42 to 65 cut and 32 to 41 dropped a seed)
    * - 24 receive resets and 24 core resets in mid-traffic, 8 receive reset pulses shorter than a receive cycle
      - no stale beat, every frame begun after a reset arrives whole, reset aborts counted equal the close beats seen, the waiting beat moves in the first cycle ``s_axis_tready`` is high
    * - core resets at a frame boundary with the next beat waiting
@@ -170,4 +177,4 @@ Verification
    * - all phases
      - stamp 1 to 5 core cycles after the first beat's write (2 in every case seen), ``s_axis_tready`` low in reset, the unit's assertions
 
-A frame must have arrived 480 core cycles after it was sent, which covers draining a full FIFO. All three seeds pass, and seeds 4 to 20 were also run and pass.
+A frame must have arrived 480 core cycles after it was sent, once the sink is ready again. All three seeds pass.

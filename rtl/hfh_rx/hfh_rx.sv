@@ -3,7 +3,7 @@ module hfh_rx #(
     parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
     parameter type beat_t = hfh_pkg::rx_beat_t,
     parameter int unsigned PORT = 0,
-    parameter int unsigned DEPTH = 256,
+    parameter int unsigned DEPTH = 512,
     localparam int unsigned STAT_LANES = 5
 ) (
     input  logic                                        clk,
@@ -32,7 +32,7 @@ module hfh_rx #(
   localparam int unsigned BANKS = DEPTH / BANK_WORDS;
   localparam int unsigned BANK_W = $clog2(BANK_WORDS);
   localparam int unsigned BANK_SELECT_W = (BANKS > 1) ? $clog2(BANKS) : 1;
-  localparam int unsigned STAMPS = 32;  // frames whose first beat may wait in the FIFO
+  localparam int unsigned STAMPS = 64;  // frames whose first beat may wait in the FIFO
   localparam int unsigned STAMP_INDEX_W = $clog2(STAMPS);
   localparam int unsigned TALLY_W = STAMP_INDEX_W + 1;
   localparam int unsigned DROP_W = 4;
@@ -131,8 +131,8 @@ module hfh_rx #(
   logic                       fetch;
   logic   [BANK_SELECT_W-1:0] write_bank;
   logic   [BANK_SELECT_W-1:0] read_bank;
-  logic   [BANK_SELECT_W-1:0] shown_bank;
-  entry_t                     bank_word    [BANKS];
+  logic   [        BANKS-1:0] shown_bank;  // one-hot
+  entry_t                     bank_word              [BANKS];
   entry_t                     fetched;
 
   if (BANKS > 1) begin : g_banked
@@ -159,7 +159,13 @@ module hfh_rx #(
     );
   end
 
-  assign fetched = bank_word[shown_bank];
+  // The bank select is one-hot, so the read mux is an and-or with no decode per bit
+  always_comb begin
+    fetched = '0;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      fetched |= bank_word[bank] & {$bits(entry_t) {shown_bank[bank]}};
+    end
+  end
 
   // RECEIVE SIDE
   logic               rx_live;  // FIFO logic out of reset, seen by the core side
@@ -440,7 +446,9 @@ module hfh_rx #(
       if (fetch) begin
         shown       <= SHOWN_DATA;
         shown_first <= next_first;
-        shown_bank  <= read_bank;
+        for (int bank = 0; bank < BANKS; bank++) begin
+          shown_bank[bank] <= (read_bank == BANK_SELECT_W'(bank));
+        end
       end else if (load_close) begin
         shown       <= SHOWN_CLOSE;
         shown_first <= 1'b0;

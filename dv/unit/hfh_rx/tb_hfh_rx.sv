@@ -11,6 +11,8 @@ module tb_hfh_rx;
   localparam int unsigned STAMP_MIN = 1;  // core cycles from the first write to the stamp
   localparam int unsigned STAMP_MAX = 5;
   localparam int unsigned SETTLE = 480;  // core cycles after which a sent frame must have arrived
+  localparam int unsigned MAX_FRAME_BEATS = 190;  // 1,518 bytes
+  localparam int unsigned MAX_FRAME_CYCLES = 292;  // core cycles for 190 beats at 25 Gb/s
   localparam int unsigned WATCHDOG = 400_000;
   localparam int unsigned STAT_PORT = PORT_STAT_BASE + 16 * PORT;
 
@@ -484,8 +486,28 @@ module tb_hfh_rx;
     stop_and_drain();
     check_clean("line rate, ready 75%", phase_first);
 
+    // Maximum frames back to back at line rate, the sink held at a frame start for the frame
+    // itself and one maximum frame of wait
+    phase_first = mac_id;
+    clear_stats();
+    knob_min_beats = MAX_FRAME_BEATS;
+    knob_max_beats = MAX_FRAME_BEATS;
+    knob_ready_pct = 100;
+    mac_run = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      do @(posedge clk); while (!(beat_valid && beat.first));
+      knob_ready_pct = 0;
+      repeat (2 * MAX_FRAME_CYCLES) @(posedge clk);
+      knob_ready_pct = 100;
+      repeat (1500) @(posedge clk);
+    end
+    stop_and_drain();
+    check_clean("maximum frames, sink held for two frame times", phase_first);
+    knob_min_beats = 8;
+    knob_max_beats = 24;
+
     // Heavy backpressure: overflow cuts and drops
-    phase_first   = mac_id;
+    phase_first = mac_id;
     frames_before = frames_out;
     clear_stats();
     knob_short_pct = 15;
