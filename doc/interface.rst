@@ -305,9 +305,9 @@ A frame is Ethernet II, at most one 802.1Q tag, IPv4 and UDP, followed by the UD
 * The fragment offset is zero and MF is clear.
 * The protocol is 17 (UDP).
 * The UDP length is at least 8 and at most the total length less IHL × 4.
-* The frame is long enough to hold the UDP header.
+* The frame holds the UDP header and at least the first byte of the UDP payload.
 
-MAC addresses, TTL, DSCP, the IPv4 source address and the UDP checksum are not checked. The UDP payload is the UDP length less 8 bytes. Bytes after it (Ethernet padding) are ignored. A frame that ends before its UDP payload does is handled as a malformed packet (`Message framing`_).
+MAC addresses, TTL, DSCP, the IPv4 source address and the UDP checksum are not checked. The UDP payload is the UDP length less 8 bytes. Bytes after it (Ethernet padding) are ignored. A frame that ends before its UDP payload does is handled as a malformed packet (`Message framing`_). The bytes it carries are passed on without an abort mark, so the packet is malformed at the first message that ends past them. A packet that ends before its ``seq``, ``count`` or ``session`` field is counted in ``STAT_CHAN_MALFORMED`` and changes no channel state.
 
 The IPv4 destination address and UDP destination port are looked up in the match table, which gives the channel and the line (A or B). A miss drops the frame (``STAT_PORT_MISS``). A frame for a disabled channel, or for a line the channel's arbitration mode does not use, is dropped and counted in ``STAT_PORT_DISABLED`` and ``STAT_CHAN_DISABLED``.
 

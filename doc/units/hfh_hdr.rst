@@ -2,7 +2,7 @@
 hfh_hdr
 =======
 
-Each receive port has its own ``hfh_hdr``. It takes a frame from ``hfh_rx`` one beat a cycle, checks the Ethernet, VLAN, IPv4 and UDP headers, looks the destination up in ``hfh_chan`` and passes the UDP payload on with its first byte in byte 0 of a beat. A frame that fails a check or misses in the table is dropped before any of its payload leaves. The frame is expected without its FCS, with byte 0 of the destination MAC address in bits 7:0 of the first beat.
+Each receive port has its own ``hfh_hdr``. It takes a frame from ``hfh_rx`` one beat a cycle, checks the Ethernet, VLAN, IPv4 and UDP headers, looks the destination up in ``hfh_chan`` and passes the UDP payload on with its first byte in byte 0 of a beat. A frame that fails a check or misses in the table is dropped before any of its payload leaves. A frame that ends inside its payload passes on what it carries. The frame is expected without its FCS, with byte 0 of the destination MAC address in bits 7:0 of the first beat.
 
 Ports
 =====
@@ -57,7 +57,7 @@ After a frame's last beat is taken, ``beat_ready`` stays low until nothing of th
 
 The UDP ports and length are read from the raw beat that holds frame byte P − 4, where P is the payload's first byte. The realigned IPv4 view can complete one beat too late for them with a tag or an odd IHL.
 
-The 4 header words of a beat are summed as they pass and accumulated in the next cycle. In the cycle after that, the sum is checked against 0xFFFF with its bits above 15 added back in. The result is ready three cycles after the last header beat.
+The 4 header words of a beat are added into a 16-bit carry-save pair as they pass, with the carry out of bit 15 wrapped into bit 0, so the pair holds the ones' complement sum without a carry-propagate adder. The header is good when the two halves of the pair add to 0 modulo 0xFFFF, which is the case exactly when one is the complement of the other or both are all zeros or all ones. The result is registered two cycles after the last header beat.
 
 Checks
 ======
@@ -82,7 +82,7 @@ Every check is made on the beat that carries its field. The first failing check 
      - before the first payload beat
    * - table hit, counted as ``STAT_PORT_MISS`` instead
      - before the first payload beat
-   * - the frame holds the whole UDP payload
+   * - the frame holds the UDP header and at least one payload byte
      - the frame's last beat
 
 DF, the IPv4 addresses other than the destination, options and the UDP checksum are not checked. A second VLAN tag fails the EtherType check. A frame that ends before a beat carrying a check is a runt and is counted when its last beat arrives. Bytes after the UDP payload (Ethernet padding or a trailer) are dropped.
@@ -98,8 +98,8 @@ The payload's last beat leaves only with or after the frame's last input beat, s
 
 * A good frame gives ⌈L / 8⌉ beats, the last one with ``last`` and keep for the remaining bytes.
 * When the frame's last beat carries the abort mark, every beat formed on an earlier input beat leaves except the payload's final one, and then an empty beat with ``last``, ``aborted`` and keep 0. If no beat would leave, nothing leaves and nothing is counted here, because ``hfh_rx`` counted the abort.
-* A frame that ends inside its payload without an abort mark, after at least one beat was formed, is handled the same way. It is not counted here, because downstream it is a malformed packet (``STAT_CHAN_MALFORMED``).
-* A frame that ends inside its payload before any beat is formed is dropped and counted as ``STAT_PORT_HDR_DROP``. The specification treats it as a malformed packet, so this case still differs from it.
+* A frame that ends inside its payload without an abort mark gives every payload byte it carries, in ⌈C / 8⌉ beats for C bytes, the last one with ``last`` and keep for the remaining bytes and no abort mark. It is not counted here. Downstream it is a malformed packet (``STAT_CHAN_MALFORMED``), and one that ends before its packet header's fields changes no channel state in ``hfh_arb``.
+* A frame that carries no payload byte, because it ends with its UDP header, is a runt. It is dropped and counted as ``STAT_PORT_HDR_DROP``, because no beat could carry it.
 * A frame whose abort mark comes on beat ⌊P / 8⌋ + 1 or earlier is dropped without a decision. A check that failed on an earlier beat is still counted.
 
 Bytes of a beat outside its keep are not defined. ``info`` gives the channel and line from the table, L as ``udp_bytes`` and the frame's stamp.
@@ -118,7 +118,7 @@ Latency
    * - frame's last beat, to the final beat it leaves in the high bytes
      - 3
    * - first payload beat
-     - also waits for the lookup, which ``hfh_chan`` answers 4 cycles after taking it, and the answer is used one cycle later
+     - also waits for the lookup, which ``hfh_chan`` answers in the cycle after it takes the request, and the answer is used one cycle later
    * - padded frame's final beat
      - held until the frame's last beat
 
@@ -127,7 +127,7 @@ Within a frame the unit takes and sends one beat a cycle. Between frames it lose
 Size and timing
 ===============
 
-``make timing-hfh_hdr`` synthesizes one port alone at full size. It gives 3,262 ASAP7 cells against a budget of 3,000, and a worst setup slack of +506 ps at the slow corner. Most of the cells are the registered stages of the data path (item, previous beat, output, skid and ``info``), because every flop that holds its value maps to a flop and a multiplexer. The budget is not met.
+``make timing-hfh_hdr`` synthesizes one port alone at full size. It gives 2,991 ASAP7 cells against a budget of 3,000, and a worst setup slack of +603 ps at the slow corner, on the path from the frame registers to the ``beat_ready`` register. Most of the cells are the registered stages of the data path (item, previous beat, output, skid and ``info``), because every flop that holds its value maps to a flop and a multiplexer. The two largest blocks are the output skid with the look-ahead of the input ready, and the checksum. Synthesized without one or the other, the unit came to about 470 and 460 cells less. The skid stays, because with a registered ready on the input and a ready on the output that is not known a cycle ahead the unit needs a second output entry to take a beat a cycle. The checksum was rebuilt. Summed per beat and accumulated with two carry-propagate adders it was the larger block of arithmetic, and the carry-save pair with its adder-free check saved 139 cells.
 
 Verification
 ============
@@ -145,10 +145,10 @@ Verification
    * - 150 good frames, no backpressure
      - payload beats back to back, latency 2 cycles (3 for a beat after the last input beat)
    * - 1,500 frames, 45% with faults, backpressure on every interface
-     - as the first phase. Over a whole run 60 to 90 packets end in an abort mark and about 300 carry padding.
+     - as the first phase. Over a whole run 53 to 61 packets end in an abort mark, about 330 carry padding and 24 to 40 come from frames that end inside their payload.
    * - 20 resets in mid-traffic
      - the next frame waits from the first cycle after reset, is taken at the second edge and passes whole
    * - all phases
      - ``beat_ready`` is never high while the item register is kept, no lookup answer arrives while a packet is in the output, the unit's assertions
 
-All three seeds pass, and seeds 4 to 20 were also run and pass.
+All three seeds pass.

@@ -32,7 +32,6 @@ module hfh_hdr #(
   localparam logic [15:0] ETHERTYPE_VLAN = 16'h8100;
   localparam logic [7:0] PROTOCOL_UDP = 8'd17;
   localparam int unsigned INDEX_W = 4;
-  localparam int unsigned CHECKSUM_W = 21;  // sum of up to 30 header words
   localparam int unsigned MAX_TOTAL = 1500;  // IPv4 total length
   localparam int unsigned LENGTH_W = 11;  // IPv4 and UDP payload bytes, at most 1,480
   localparam int unsigned STAT_PORT = PORT_STAT_BASE + 16 * PORT;
@@ -199,19 +198,34 @@ module hfh_hdr #(
       (ip_payload_new[15:0] < 16'd9);
 
   // CHECKSUM
-  // Header words are summed as integers, four to a beat, and accumulated in the next cycle. This
-  // equals the ones' complement sum once the bits above 15 are added back in. The sum is good
-  // when the low half equals 0xFFFF minus the 5 high bits, which needs no adder.
-  logic                  checksum_feed;
-  logic [           5:0] word_base;
-  logic [          15:0] header_word    [4];
-  logic                  beat_sum_valid;
-  logic                  beat_sum_first;
-  logic                  beat_sum_end;
-  logic [          17:0] beat_sum;
-  logic                  sum_end;
-  logic [CHECKSUM_W-1:0] sum;
-  logic                  sum_good;
+  // Header words are added four a beat in carry-save form, with the carry out of bit 15 wrapped
+  // into bit 0. That keeps the sum modulo 0xFFFF, the ones' complement sum, in two 16-bit
+  // registers and needs no carry-propagate adder. The header is good when the two registers add
+  // to 0 modulo 0xFFFF, that is when one is the complement of the other or both are all zeros or
+  // all ones.
+  typedef struct packed {
+    logic [15:0] bits;
+    logic [15:0] carries;
+  } carry_save_t;
+
+  function automatic carry_save_t compress(input logic [15:0] first, input logic [15:0] second,
+                                           input logic [15:0] third);
+    logic [15:0] majority;
+    majority = (first & second) | (first & third) | (second & third);
+    return '{bits: first ^ second ^ third, carries: {majority[14:0], majority[15]}};
+  endfunction
+
+  logic               checksum_feed;
+  logic        [ 5:0] word_base;
+  logic        [15:0] header_word   [4];
+  carry_save_t        sum;
+  carry_save_t        sum_start;
+  carry_save_t        level_a;
+  carry_save_t        level_b;
+  carry_save_t        level_c;
+  carry_save_t        sum_next;
+  logic               sum_end;
+  logic               sum_good;
 
   assign word_base = {ip_index, 2'b00};
 
@@ -224,27 +238,26 @@ module hfh_hdr #(
     end
   end
 
-  assign sum_good = (sum[15:5] == '1) && (sum[4:0] == ~sum[CHECKSUM_W-1:16]);
+  assign sum_start = (ip_index == '0) ? '0 : sum;
+  assign level_a = compress(sum_start.bits, sum_start.carries, header_word[0]);
+  assign level_b = compress(header_word[1], header_word[2], header_word[3]);
+  assign level_c = compress(level_a.bits, level_a.carries, level_b.bits);
+  assign sum_next = compress(level_c.bits, level_c.carries, level_b.carries);
+
+  assign sum_good = ((sum.bits ^ sum.carries) == '1) ||
+      ((sum.bits == sum.carries) && ((sum.bits == '0) || (sum.bits == '1)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_sum_valid <= 1'b0;
-      beat_sum_first <= 1'b0;
-      beat_sum_end   <= 1'b0;
-      sum_end        <= 1'b0;
+      sum_end <= 1'b0;
     end else begin
-      beat_sum_valid <= checksum_feed;
-      beat_sum_first <= checksum_feed && (ip_index == '0);
-      beat_sum_end   <= checksum_feed && (ip_index != '0) && (ip_index == header_last_index);
-      sum_end        <= beat_sum_valid && beat_sum_end;
+      sum_end <= checksum_feed && (ip_index != '0) && (ip_index == header_last_index);
     end
   end
 
   always_ff @(posedge clk) begin
-    beat_sum <= 18'(header_word[0]) + 18'(header_word[1]) + 18'(header_word[2]) +
-        18'(header_word[3]);
-    if (beat_sum_valid) begin
-      sum <= (beat_sum_first ? '0 : sum) + CHECKSUM_W'(beat_sum);
+    if (checksum_feed) begin
+      sum <= sum_next;
     end
   end
 
@@ -252,7 +265,7 @@ module hfh_hdr #(
   typedef enum logic [2:0] {
     SEND_NONE,
     SEND_FULL,   // eight payload bytes, more to come
-    SEND_FINAL,  // last payload bytes at the end of the frame
+    SEND_FINAL,  // last payload bytes, or the last bytes of a frame that ends early
     SEND_PARK,   // last payload bytes, frame continues with padding
     SEND_ABORT   // empty last beat with the abort mark
   } send_e;
@@ -277,7 +290,7 @@ module hfh_hdr #(
   logic  [3:0] view_bytes;
   logic  [3:0] rest_bytes;
   logic        fits_view;
-  logic        fits_tail;
+  logic  [3:0] final_bytes;
   send_e       send;
   logic        tail_after;
   logic        count_drop;
@@ -312,7 +325,7 @@ module hfh_hdr #(
   assign view_bytes = low_bytes + high_bytes;
   assign rest_bytes = (item_bytes > shift_bytes) ? item_bytes - shift_bytes : 4'd0;
   assign fits_view = left <= LENGTH_W'(view_bytes);
-  assign fits_tail = left <= LENGTH_W'(view_bytes) + LENGTH_W'(rest_bytes);
+  assign final_bytes = fits_view ? left[3:0] : view_bytes;
 
   always_comb begin
     consume        = 1'b0;
@@ -360,10 +373,16 @@ module hfh_hdr #(
                 frame_end = item_end;
               end else if (!item_end) begin
                 send = SEND_FULL;
-              end else if (item_last && fits_tail) begin
+              end else if (item_last && (rest_bytes != '0)) begin
                 send = SEND_FULL;
                 tail_after = 1'b1;
+              end else if (view_bytes != '0) begin
+                // The frame ends inside the UDP payload, so what it carries is sent and the
+                // packet is found malformed downstream
+                send = SEND_FINAL;
+                frame_end = 1'b1;
               end else begin
+                // A frame that ends with its UDP header carries no packet header to decide on
                 count_drop = 1'b1;
                 frame_end  = 1'b1;
               end
@@ -381,12 +400,11 @@ module hfh_hdr #(
             frame_end = item_end;
           end else if (!item_end) begin
             send = SEND_FULL;
-          end else if (item_last && fits_tail) begin
+          end else if (item_last && (rest_bytes != '0)) begin
             send       = SEND_FULL;
             tail_after = 1'b1;
           end else begin
-            // Frame ends inside the UDP payload: a malformed packet downstream, not a header drop
-            send      = SEND_ABORT;
+            send      = SEND_FINAL;
             frame_end = 1'b1;
           end
         end
@@ -606,7 +624,7 @@ module hfh_hdr #(
   always_ff @(posedge clk) begin
     if (send != SEND_NONE) begin
       stage.data    <= view;
-      stage.keep    <= (send == SEND_FULL) ? 8'hff : 8'((9'd1 << left[3:0]) - 1'b1);
+      stage.keep    <= (send == SEND_FULL) ? 8'hff : 8'((9'd1 << final_bytes) - 1'b1);
       stage.first   <= !started;
       stage.last    <= (send != SEND_FULL);
       stage.aborted <= (send == SEND_ABORT);

@@ -52,6 +52,7 @@ module tb_hfh_hdr;
     logic line;
     int unsigned payload;
     bit exact_end;  // the payload ends the frame, with no padding or trailer
+    bit ends_early;  // the frame ends inside its payload without an abort mark
     logic [47:0] key;
   endclass
 
@@ -278,6 +279,7 @@ module tb_hfh_hdr;
     int unsigned beats;
     int unsigned formed;
     int unsigned sent;
+    int unsigned carried;
     logic [47:0] key;
     logic [31:0] sum;
 
@@ -285,6 +287,7 @@ module tb_hfh_hdr;
     frame.drops = 0;
     frame.misses = 0;
     frame.out_aborted = 1'b0;
+    frame.ends_early = 1'b0;
     last_beat = frame.close_beat ? frame.length / 8 : (frame.length - 1) / 8;
 
     // Checks in the order of the beats that carry them
@@ -349,6 +352,7 @@ module tb_hfh_hdr;
 
     // Payload beats
     payload = total - 4 * ihl - 8;
+    carried = payload;
     frame.payload = payload;
     frame.exact_end = (frame.length == start + payload);
     beats = (payload + 7) / 8;
@@ -357,21 +361,23 @@ module tb_hfh_hdr;
       if (formed > beats) formed = beats;
       sent = (formed == beats) ? beats - 1 : formed;
     end else if (frame.length < start + payload) begin
-      // A frame cut inside its payload goes on as an aborted packet and is no header drop
-      sent = (last_beat >= first_beat + 1) ? last_beat - first_beat - 1 : 0;
-      if (sent > beats - 1) sent = beats - 1;
-      if (sent == 0) frame.drops = 1;
+      // A frame cut inside its payload sends every payload byte it carries and ends without an
+      // abort mark, and one that carries no payload byte is a header drop
+      carried = (frame.length > start) ? frame.length - start : 0;
+      frame.ends_early = 1'b1;
+      sent = (carried + 7) / 8;
+      if (carried == 0) frame.drops = 1;
     end else begin
       sent = beats;
     end
     for (int unsigned m = 0; m < sent; m++) begin
       logic [63:0] data = '0;
-      int unsigned bytes = (8 * m + 8 <= payload) ? 8 : payload - 8 * m;
+      int unsigned bytes = (8 * m + 8 <= carried) ? 8 : carried - 8 * m;
       for (int unsigned i = 0; i < bytes; i++) data[8*i+:8] = frame.bytes[start+8*m+i];
       frame.out_data.push_back(data);
       frame.out_keep.push_back(8'((9'd1 << bytes) - 1));
     end
-    frame.out_aborted = (sent != beats) && (sent != 0);
+    frame.out_aborted = frame.aborted && (sent != beats) && (sent != 0);
   endfunction
 
   // SOURCE
@@ -499,6 +505,7 @@ module tb_hfh_hdr;
   int unsigned frames_checked = 0;
   int unsigned frames_cut = 0;
   int unsigned frames_padded = 0;
+  int unsigned frames_early = 0;
   int unsigned latency_histogram[8];
   longint last_out_cycle = 0;
   bit check_contiguous = 1'b0;
@@ -568,6 +575,7 @@ module tb_hfh_hdr;
       sink_open = 1'b0;
       frames_checked++;
       if (!sink_frame.exact_end) frames_padded++;
+      if (sink_frame.ends_early) frames_early++;
     end
   endtask
 
@@ -739,7 +747,10 @@ module tb_hfh_hdr;
 
     $display("frames built %0d, packets checked %0d, ended by an abort mark %0d, with padding %0d",
              next_id, frames_checked, frames_cut, frames_padded);
-    if (frames_cut == 0 || frames_padded == 0) fail("abort or padding case not reached");
+    $display("packets of frames that end inside their payload %0d", frames_early);
+    if (frames_cut == 0 || frames_padded == 0 || frames_early == 0) begin
+      fail("abort, padding or early end case not reached");
+    end
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_hfh_hdr seed %0d", seed);
     $finish;
