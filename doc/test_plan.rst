@@ -139,7 +139,7 @@ These top-level tests run several modes, templates and table commands at once un
 * ``top_ticker_keys`` runs locate and ticker channels while the ticker table fills to FULL, and inserts and deletes two tickers in use at held frames.
 * ``top_output_modes`` runs every-change and consolidated channels under long record-sink stalls and checks each last view, the suppression of unchanged views and ``STAT_CONFLATED``.
 * ``top_header_errors`` sends frames failing each header check, non-UDP frames, fragments, a double tag and an unknown group, and reads back every port counter.
-* ``top_truncated_frame`` adds a frame that ends inside its first message, which must count as a malformed packet and be filled by the other line.
+* ``top_truncated_frame`` adds a frame that ends inside its first message, which must count as a malformed packet and be filled by the other line, and a 60-byte frame that ends 6 bytes into its payload, before the packet header's fields, which must count as a malformed packet of its channel and no header drop.
 * ``top_match_live`` deletes and inserts match keys of running lines at held frames and fills the match table to FULL with predicted slots.
 * ``top_book_window`` reads venue entries and consolidated views through the book read window during updates and places each read between two records.
 

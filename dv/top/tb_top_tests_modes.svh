@@ -483,8 +483,9 @@ endtask
 
 // HEADER ERRORS
 
-// Header drops and misses on ports 2 and 3; the frame that ends inside its UDP payload is sent
-// only by top_truncated_frame
+// Header drops and misses on ports 2 and 3; the two frames that end inside their UDP payload,
+// one inside message 0 and one before the packet header's fields, are sent only by
+// top_truncated_frame
 task automatic test_header_errors(bit truncated);
   int drops[PORTS];
   int misses[PORTS];
@@ -492,8 +493,12 @@ task automatic test_header_errors(bit truncated);
   int short_frame;
   watchdog_limit = 500_000;
   bring_up(case_directory, "header_errors");
-  short_frame = marked_frame(2, "truncated", 1);
-  if (!truncated) port_frames[2].delete(short_frame);
+  if (!truncated) begin
+    for (int value = 2; value >= 1; value--) begin
+      short_frame = marked_frame(2, "truncated", value);
+      port_frames[2].delete(short_frame);
+    end
+  end
   record_sink.set_ready(80);
   event_sink.set_ready(80);
   start_macs();
@@ -525,7 +530,7 @@ task automatic test_header_errors(bit truncated);
     expect_port_counter(port, STAT_PORT_DISABLED, 0, "STAT_PORT_DISABLED");
   end
   for (int channel = 0; channel < 4; channel++)
-  expect_channel_counter(channel, STAT_CHAN_MALFORMED, truncated && channel == 1,
+  expect_channel_counter(channel, STAT_CHAN_MALFORMED, truncated && channel inside {1, 2},
                          "STAT_CHAN_MALFORMED");
   reg_read(REG_IRQ_STATUS, irq_status);
   if (!irq_status[IRQ_DROP]) error("IRQ_DROP not set after header drops");

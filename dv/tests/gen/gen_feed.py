@@ -136,7 +136,7 @@ def match_hash(key, masks):
     return sum((bin(key & mask).count("1") & 1) << bit for bit, mask in enumerate(masks))
 
 
-def match_keys_fit(base, half=64, stash=8):
+def match_keys_fit(base, half=64, stash=4):
     # A key goes to the candidate row with more free slots, the first on a tie, else the stash
     used = {}
     stashed = 0
@@ -1054,6 +1054,13 @@ def case_header_errors(out, seed):
     frame = udp_frame(1, 0, channel.payload(lo, hi))
     case.mark(2, "truncated", 1)
     case.raw(2, start + 700 * 18 - 400, frame[:14 + 20 + 8 + MOLD.header + 10], "truncated")
+    # A copy of a packet of channel 2 whose 60 bytes end 6 bytes into its payload, inside the
+    # session field and ahead of the sequence and count
+    channel, ranges, start = channels[2]
+    lo, hi = ranges[18]
+    frame = udp_frame(2, 0, channel.payload(lo, hi), vlan=5, options=True)
+    case.mark(2, "truncated", 2)
+    case.raw(2, start + 700 * 18 - 400, frame[:14 + 4 + 28 + 8 + 6], "truncated before its fields")
     case.write()
 
 

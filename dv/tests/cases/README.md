@@ -46,7 +46,7 @@ Template 5 puts template 0's messages behind a 12-byte header, so that they star
 | `templates` | three further templates (no session and 5-byte prices at scale 0, fixed 20-byte messages at scale 7, 72-byte ticker messages with a field cut by the field window) beside template 0 |
 | `ticker_keys` | locate and ticker channels on the same instruments, and two tickers of channel 7 that the test inserts and deletes at held frames |
 | `output_modes` | every-change and consolidated channels on instruments of their own, with a third of the quotes repeated |
-| `header_errors` | VLAN and options on both lines, frames failing each header check on port 2 (excluded from the tshark check), dropped well-formed frames and an unknown group on port 3, and a truncated copy of a packet |
+| `header_errors` | VLAN and options on both lines, frames failing each header check on port 2 (excluded from the tshark check), dropped well-formed frames and an unknown group on port 3, and two truncated copies of packets, one ending inside its first message and one before its packet header's fields |
 | `match_book` | six channels on eight instruments, with held frames where line A of channel 2 loses and line B of channel 3 regains its match key |
 | `replay_on` | one packet lost on both lines of four channels with replay on, instrument 13 written only in the lost packet |
 | `replay_timeout` | lost packets on channels with a recovery timeout, with replay off, and with no timeout and a second loss after the first pass |
