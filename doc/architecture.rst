@@ -248,7 +248,7 @@ One instance per port. It holds the frame until the headers are checked and the 
 hfh_chan
 --------
 
-A 128-row table of two slots each in two banks, indexed by two XOR hashes, and a four-entry stash. Both banks are read in the same cycle, so it answers one lookup a cycle. Inserts place a key in the emptier candidate row and never move other keys.
+A 128-row table of two slots each in two banks, indexed by two XOR hashes, and an eight-entry stash whose entries move along a ring. Both banks are read in the same cycle, so it answers one lookup a cycle. Inserts place a key in the emptier candidate row and never move other keys.
 
 hfh_arb
 -------

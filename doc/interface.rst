@@ -1097,7 +1097,7 @@ A ``HOST_BOOK_READ`` is a book operation. It loads the book read window with the
 Hash functions
 --------------
 
-The match table has 128 rows of two slots in the full build (32 in the reduced build) and a stash of four entries. Its key is the 48-bit value with the IPv4 destination address in bits 47:16 and the UDP destination port in bits 15:0. Rows 0 to 63 are indexed by hash ``h0`` of the key and rows 64 to 127 by hash ``h1`` (rows 0 to 15 and 16 to 31 in the reduced build). Bit ``i`` of hash ``s`` is the parity of the key ANDed with mask ``M[s][i]``, and the reduced build uses bits 0 to 3.
+The match table has 128 rows of two slots in the full build (32 in the reduced build) and a stash of eight entries. Its key is the 48-bit value with the IPv4 destination address in bits 47:16 and the UDP destination port in bits 15:0. Rows 0 to 63 are indexed by hash ``h0`` of the key and rows 64 to 127 by hash ``h1`` (rows 0 to 15 and 16 to 31 in the reduced build). Bit ``i`` of hash ``s`` is the parity of the key ANDed with mask ``M[s][i]``, and the reduced build uses bits 0 to 3.
 
 .. list-table::
    :header-rows: 1
@@ -1126,7 +1126,7 @@ The match table has 128 rows of two slots in the full build (32 in the reduced b
 
 An insert of a key already present updates it in place. A new key goes to the candidate row with more free slots (the ``h0`` row on a tie), into its lower free slot, else to the lowest free stash entry, else the insert answers FULL. Keys never move, so a test can predict every slot index and every FULL answer. The slot index of slot ``s`` of row ``r`` is ``2r + s``, and stash entry ``e`` has index ``2 × rows + e``. A miss answers channel 0 and line 0. The table clears itself in 64 cycles after reset (16 in the reduced build).
 
-The rows of ``h0`` and ``h1`` are read in the same cycle, so the table answers one lookup a cycle. Eight keys that share both rows always fit. Random key sets rarely need the stash, but a set of 128 keys can be refused with free row slots left, and software then has to change a key (for example the UDP port of one line).
+The rows of ``h0`` and ``h1`` are read in the same cycle, so the table answers one lookup a cycle. A command that writes or reads a stash entry takes up to seven cycles more than one on a row slot.
 
 The ticker table has two tables of four-slot buckets with ``B = ticker_slots / 8`` buckets each, and a stash of eight entries. Each table hashes the 64-bit ticker to 16 bits ``h`` with its own fixed XOR matrix, and the candidate bucket is ``(h × B) >> 16``. An insert may move other keys between their candidate buckets, so its FULL answer depends on the order of earlier inserts and is not predicted bit for bit. The specification requires that 9,216 random keys (90% of the full build's slots) insert without a FULL answer on every fixed seed of the test.
 

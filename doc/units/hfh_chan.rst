@@ -2,7 +2,7 @@
 hfh_chan
 ========
 
-The match table maps a 48-bit key, the IPv4 destination address above the UDP destination port, to a channel and a line. It holds the 128 keys of 64 channels with A and B lines in 256 slots and a 4-entry stash in flops. The slots form two banks of 64 rows with 2 slots each. Bank 0 is indexed by hash h0 of the key and bank 1 by hash h1, and both banks are read in the same cycle, so a key's 4 candidate slots and the stash are compared in one cycle and the table answers one lookup a cycle. The four ``hfh_hdr`` instances share the table through a round-robin arbiter. Host commands use the RAM cycles that lookups leave.
+The match table maps a 48-bit key, the IPv4 destination address above the UDP destination port, to a channel and a line. It holds the 128 keys of 64 channels with A and B lines in 256 slots and an 8-entry stash in flops. The slots form two banks of 64 rows with 2 slots each. Bank 0 is indexed by hash h0 of the key and bank 1 by hash h1, and both banks are read in the same cycle, so a key's 4 candidate slots and the stash are compared in one cycle and the table answers one lookup a cycle. The four ``hfh_hdr`` instances share the table through a round-robin arbiter. Host commands use the RAM cycles that lookups leave.
 
 Ports
 =====
@@ -104,6 +104,11 @@ A new lookup can start every cycle, which is 600 million a second. A port is not
 
 One set of comparators serves every reader, because the RAM outputs and the registered key belong to one of them: a lookup in its cycle 1, or a host command in the cycle after its key read.
 
+Stash
+=====
+
+The stash entries move one place along a ring of flops every cycle, and only place 0 is ever loaded, either from the host command or from place 7. Entry e is in place 0 when a 3-bit turn counter equals e, so place p holds entry turn − p. A lookup compares all eight places with the key, and the motion does not matter to it. A host write of entry e is loaded in the cycle before the entry reaches place 0, and a host read takes place 0 in the cycle the entry is there, so either waits up to seven cycles. Because no entry is ever held in place and none is read through a select, an entry needs neither a hold multiplexer nor a share of a read multiplexer, which saves about 110 cells an entry. The cost is switching power: the 440 data flops move every cycle.
+
 Host commands
 =============
 
@@ -138,16 +143,16 @@ An insert or a delete reads both candidate rows in one cycle, compares them and 
 
 Keys never move once placed. A stash key stays in the stash until it is deleted, and software can delete and insert it again to bring it back into a row that has room.
 
-A command is read from ``host_req`` while it runs, and ``host_req_ready`` is high in the cycle before ``host_rsp_valid``. A host read or write takes a RAM cycle in which no lookup starts. If the host has waited a cycle, no new lookup starts until it is served, so every host access is served within 2 cycles. With no lookups running, ``host_rsp_valid`` rises 5 clock edges after the first edge that sees ``host_req_valid`` for an insert or delete that writes a row slot, 4 for one that writes a stash entry or finds nothing to do, and 3 for a read. A read of a stash entry is answered from the flops.
+A command is read from ``host_req`` while it runs, and ``host_req_ready`` is high in the cycle before ``host_rsp_valid``. A host read or write takes a RAM cycle in which no lookup starts. If the host has waited a cycle, no new lookup starts until it is served, so every host access is served within 2 cycles. With no lookups running, ``host_rsp_valid`` rises 5 clock edges after the first edge that sees ``host_req_valid`` for an insert or delete that writes a row slot, 4 for one that finds nothing to do, and 3 for a read of a row slot. A command that writes a stash entry takes 5 to 12 edges and a read of a stash entry 2 to 9, because each waits for the entry to reach ring place 0.
 
-Because keys never move, a lookup that overlaps an insert or a delete of its own key finds either the old or the new state, and lookups of other keys are never affected. A stash entry is written in the cycle a lookup may be comparing, and that lookup sees the old entry.
+Because keys never move, a lookup that overlaps an insert or a delete of its own key finds either the old or the new state, and lookups of other keys are never affected. A stash entry is loaded at the end of a cycle in which a lookup may be comparing, and that lookup sees the old entry.
 
 After reset the rows of both banks are written to zero one a cycle, and ``init_done`` rises after 64 cycles. Neither interface takes a request before that.
 
 Size and timing
 ===============
 
-``make timing-hfh_chan`` synthesizes the table alone at full size. It gives 3,554 ASAP7 cells outside the eight macros, against a budget of 4,000, and a worst setup slack of +477 ps at the slow corner, on the path from ``lookup_req_valid`` through the arbiter and a hash to a bank address. Each stash entry costs about 380 cells (55 flops with their load select, a 48-bit comparator, its share of the answer select and of the host read select), which is why the stash has four entries rather than eight. With eight entries the same design measures 5,088 cells.
+``make timing-hfh_chan`` synthesizes the table alone at full size. It gives 3,486 ASAP7 cells outside the eight macros, against a budget of 4,000, and a worst setup slack of +471 ps at the slow corner, on the path from ``lookup_req_valid`` through the arbiter and a hash to a bank address. The stash and its insert logic were the largest block. With the stash entries held in place, each one cost about 380 cells (55 flops with their hold multiplexers, a 48-bit comparator, its share of the answer select and of the host read select), and the same table came to 5,088 cells with eight entries and 3,554 with four. The ring brings eight entries to less than the held four.
 
 Verification
 ============
@@ -172,8 +177,10 @@ Verification
      - no refusal, every answer
    * - 16 rounds of one lookup on each of the four ports in the same cycle
      - the four answers come in four consecutive cycles
-   * - 10 keys with the same h0 and h1
-     - 4 in the rows, 4 in the stash, 2 refused and counted, accepted again after a delete
+   * - 14 keys with the same h0 and h1
+     - 4 in the rows, 8 in the stash, 2 refused and counted, accepted again after a delete
+   * - 360 lookups of three stash keys on all ports while the other five stash keys are deleted and written again three times
+     - every answer, every slot read back
    * - 4 resets in mid-traffic with a command in flight
      - table empty after each reset and served from ``init_done``
    * - all tests

@@ -346,7 +346,7 @@ module tb_top;
       }
   };
   localparam int MATCH_ROWS = int'(HFH_CFG.match_entries);
-  localparam int MATCH_STASH = 4;
+  localparam int MATCH_STASH = 8;
 
   int match_used  [int];
   int match_stash;

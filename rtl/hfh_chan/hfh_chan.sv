@@ -28,7 +28,7 @@ module hfh_chan #(
   localparam int unsigned ROWS = CFG.match_entries;  // two slots a row, half the rows per bank
   localparam int unsigned BANK_ROWS = ROWS / 2;
   localparam int unsigned HASH_W = $clog2(BANK_ROWS);
-  localparam int unsigned STASH = 4;
+  localparam int unsigned STASH = 8;
   localparam int unsigned STASH_W = $clog2(STASH);
   localparam int unsigned INDEX_W = 9;  // slot index in host requests and responses
   localparam int unsigned MATCH_KEY_W = 48;
@@ -72,14 +72,16 @@ module hfh_chan #(
 
   localparam int unsigned SLOT_W = $bits(slot_t);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     HOST_IDLE,
     HOST_READ_KEY,
     HOST_CATCH,
     HOST_DECIDE,
     HOST_WRITE,
+    HOST_STASH_WRITE,
     HOST_READ_SLOT,
     HOST_SLOT_CATCH,
+    HOST_STASH_READ,
     HOST_ANSWER
   } host_state_e;
 
@@ -273,14 +275,41 @@ module hfh_chan #(
     compare_key  <= issue_key;
   end
 
+  // STASH RING
+  // The stash entries move one place along a ring every cycle, and only place 0 is ever loaded,
+  // so no entry needs a hold multiplexer or a read select. Entry e sits in place 0 when turn is
+  // e. A host read of entry e waits for that cycle and a write for the cycle before it, at most
+  // seven. A lookup compares every place, so the motion does not matter to it.
+  logic    [STASH_W-1:0] turn;
+  logic    [  STASH-1:0] ring_valid;
+  stored_t [  STASH-1:0] ring;
+  logic                  ring_load;
+  logic                  ring_load_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn       <= '0;
+      ring_valid <= '0;
+    end else begin
+      turn       <= turn + 1'b1;
+      ring_valid <= {ring_valid[STASH-2:0], ring_load ? ring_load_valid : ring_valid[STASH-1]};
+    end
+  end
+
+  // Entry contents have no reset, because only the valid bits say whether an entry is used
+  always_ff @(posedge clk) begin
+    ring[STASH-1:1] <= ring[STASH-2:0];
+    ring[0] <= ring_load ?
+    '{line: host_line, channel: host_channel, key: host_key}
+    : ring[STASH-1];
+  end
+
   // COMPARE
   // The RAM outputs and the registered key belong to a lookup, or to a host command in the cycle
   // after its key read, so one set of comparators serves both.
-  logic    [      3:0] row_match;  // bank 0 slot 0, bank 0 slot 1, bank 1 slot 0, ...
-  logic    [      3:0] row_free;
-  logic    [STASH-1:0] stash_valid;
-  stored_t [STASH-1:0] stash_entry;
-  logic    [STASH-1:0] stash_match;
+  logic [      3:0] row_match;  // bank 0 slot 0, bank 0 slot 1, bank 1 slot 0, ...
+  logic [      3:0] row_free;
+  logic [STASH-1:0] stash_match;  // by ring place
 
   always_comb begin
     for (int bank = 0; bank < 2; bank++) begin
@@ -290,8 +319,8 @@ module hfh_chan #(
         row_free[2*bank+slot] = !ram_rdata[bank][slot].valid;
       end
     end
-    for (int entry = 0; entry < STASH; entry++) begin
-      stash_match[entry] = stash_valid[entry] && (stash_entry[entry].key == compare_key);
+    for (int place = 0; place < STASH; place++) begin
+      stash_match[place] = ring_valid[place] && (ring[place].key == compare_key);
     end
   end
 
@@ -311,10 +340,10 @@ module hfh_chan #(
         end
       end
     end
-    for (int entry = 0; entry < STASH; entry++) begin
-      if (stash_match[entry]) begin
-        answer.line    = answer.line | stash_entry[entry].line;
-        answer.channel = answer.channel | stash_entry[entry].channel;
+    for (int place = 0; place < STASH; place++) begin
+      if (stash_match[place]) begin
+        answer.line    = answer.line | ring[place].line;
+        answer.channel = answer.channel | ring[place].channel;
       end
     end
   end
@@ -340,28 +369,38 @@ module hfh_chan #(
 
   // PLACEMENT
   // The key's own slot if it is present, else the emptier row (bank 0 on a tie) and its lower
-  // free slot, else the lowest free stash entry. Keys never move once placed.
+  // free slot, else the lowest free stash entry. Keys never move once placed. Ring places are
+  // turned into entry numbers here: place p holds entry turn - p.
   logic         [        3:0] found_row;
   logic         [        3:0] free_row;
-  logic         [  STASH-1:0] found_stash;
+  logic                       found_stash;
+  logic         [STASH_W-1:0] found_place;
   logic         [STASH_W-1:0] found_entry;
+  logic         [  STASH-1:0] entry_valid;
   logic         [STASH_W-1:0] free_entry;
   logic                       plan_row;
   logic                       plan_bank;
   logic                       plan_slot;
   logic                       plan_stash;
   logic         [STASH_W-1:0] plan_entry;
+  logic         [STASH_W-1:0] stash_entry;  // entry a host write or read waits for
   host_status_e               plan_status;
   host_status_e               decided_status;
   logic         [INDEX_W-1:0] decided_index;
   logic                       count_full;
 
   always_comb begin
-    found_entry = '0;
-    free_entry  = '0;
+    found_place = '0;
+    for (int place = 0; place < STASH; place++) begin
+      if (stash_match[place]) found_place = STASH_W'(place);
+    end
+  end
+
+  always_comb begin
+    free_entry = '0;
     for (int entry = STASH - 1; entry >= 0; entry--) begin
-      if (found_stash[entry]) found_entry = STASH_W'(entry);
-      if (!stash_valid[entry]) free_entry = STASH_W'(entry);
+      entry_valid[entry] = ring_valid[STASH_W'(turn-STASH_W'(entry))];
+      if (!entry_valid[entry]) free_entry = STASH_W'(entry);
     end
   end
 
@@ -376,7 +415,7 @@ module hfh_chan #(
       plan_row  = 1'b1;
       plan_bank = (found_row[1:0] == '0);
       plan_slot = found_row[1] || found_row[3];
-    end else if (found_stash != '0) begin
+    end else if (found_stash) begin
       plan_stash = 1'b1;
     end else if (host_op == HOST_MATCH_DELETE) begin
       plan_status = HOST_NOT_FOUND;
@@ -384,7 +423,7 @@ module hfh_chan #(
       plan_row  = 1'b1;
       plan_bank = (free_row[1:0] == '0) || (free_row[3:2] == 2'b11 && free_row[1:0] != 2'b11);
       plan_slot = plan_bank ? !free_row[2] : !free_row[0];
-    end else if (stash_valid != '1) begin
+    end else if (entry_valid != '1) begin
       plan_stash = 1'b1;
       plan_entry = free_entry;
     end else begin
@@ -398,7 +437,6 @@ module hfh_chan #(
       host_state     <= HOST_IDLE;
       host_rsp_valid <= 1'b0;
       count_full     <= 1'b0;
-      stash_valid    <= '0;
     end else begin
       host_rsp_valid <= 1'b0;
       count_full     <= 1'b0;
@@ -409,8 +447,11 @@ module hfh_chan #(
             if (host_req.op == HOST_MATCH_INSERT || host_req.op == HOST_MATCH_DELETE) begin
               host_state <= HOST_READ_KEY;
             end else if (host_req.op == HOST_MATCH_READ &&
-                         host_req.addr[INDEX_W-1:0] < INDEX_W'(2 * ROWS + STASH)) begin
+                         host_req.addr[INDEX_W-1:0] < INDEX_W'(2 * ROWS)) begin
               host_state <= HOST_READ_SLOT;
+            end else if (host_req.op == HOST_MATCH_READ &&
+                         host_req.addr[INDEX_W-1:0] < INDEX_W'(2 * ROWS + STASH)) begin
+              host_state <= HOST_STASH_READ;
             end else begin
               host_state <= HOST_ANSWER;
             end
@@ -423,13 +464,17 @@ module hfh_chan #(
 
         HOST_CATCH: host_state <= HOST_DECIDE;
 
-        // A stash entry is written here, and a lookup comparing in this cycle sees the old entry
         HOST_DECIDE: begin
-          host_state <= plan_row ? HOST_WRITE : HOST_ANSWER;
+          host_state <= plan_row ? HOST_WRITE : plan_stash ? HOST_STASH_WRITE : HOST_ANSWER;
           count_full <= (plan_status == HOST_FULL);
-          if (plan_stash) begin
-            stash_valid[plan_entry] <= (host_op == HOST_MATCH_INSERT);
-          end
+        end
+
+        HOST_STASH_WRITE: begin
+          if (ring_load) host_state <= HOST_ANSWER;
+        end
+
+        HOST_STASH_READ: begin
+          if (turn == stash_entry) host_state <= HOST_ANSWER;
         end
 
         HOST_WRITE: begin
@@ -465,7 +510,13 @@ module hfh_chan #(
     if (host_state == HOST_CATCH) begin
       found_row   <= row_match;
       free_row    <= row_free;
-      found_stash <= stash_match;
+      found_stash <= stash_match != '0;
+      found_entry <= turn - found_place;
+    end
+    if (host_state == HOST_IDLE) begin
+      stash_entry <= host_index[STASH_W-1:0];
+    end else if (host_state == HOST_DECIDE) begin
+      stash_entry <= plan_entry;
     end
     if (host_state == HOST_DECIDE) begin
       write_bank <= plan_bank;
@@ -476,42 +527,27 @@ module hfh_chan #(
     end
   end
 
-  // Stash contents have no reset, because only the valid bits say whether an entry is used
-  always_ff @(posedge clk) begin
-    for (int entry = 0; entry < STASH; entry++) begin
-      if (host_state == HOST_DECIDE && plan_stash && plan_entry == STASH_W'(entry)) begin
-        stash_entry[entry] <= '{line: host_line, channel: host_channel, key: host_key};
-      end
-    end
-  end
+  assign ring_load = (host_state == HOST_STASH_WRITE) && (turn + 1'b1 == stash_entry);
+  assign ring_load_valid = (host_op == HOST_MATCH_INSERT);
 
   // RESPONSE
-  // A slot read is answered from the RAM output in the cycle it arrives, with the valid bit of a
-  // stash entry taken from the flops.
-  logic                slot_read;
-  logic                read_stash;
-  logic                read_bank;
-  logic                read_slot;
-  slot_t               read_data;
-  logic  [STASH_W-1:0] read_entry;
+  // A slot read is answered from the RAM output in the cycle it arrives, and a stash read from
+  // ring place 0 in the cycle its entry is there.
+  logic slot_read;
+  logic read_bank;
+  logic read_slot;
 
-  assign slot_read  = (host_op == HOST_MATCH_READ) && (host_index < INDEX_W'(2 * ROWS + STASH));
-  assign read_stash = host_index >= INDEX_W'(2 * ROWS);
-  assign read_bank  = host_index[HASH_W+1];
-  assign read_slot  = host_index[0];
-  assign read_entry = host_index[STASH_W-1:0];
-
-  always_comb begin
-    read_data = ram_rdata[read_bank][read_slot];
-    if (read_stash) begin
-      read_data = {stash_valid[read_entry], stash_entry[read_entry]};
-    end
-  end
+  assign slot_read = (host_op == HOST_MATCH_READ) && (host_index < INDEX_W'(2 * ROWS + STASH));
+  assign read_bank = host_index[HASH_W+1];
+  assign read_slot = host_index[0];
 
   always_ff @(posedge clk) begin
     if (host_state == HOST_SLOT_CATCH) begin
       host_rsp <= '0;
-      host_rsp.data[SLOT_W-1:0] <= read_data;
+      host_rsp.data[SLOT_W-1:0] <= ram_rdata[read_bank][read_slot];
+    end else if (host_state == HOST_STASH_READ && turn == stash_entry) begin
+      host_rsp <= '0;
+      host_rsp.data[SLOT_W-1:0] <= {ring_valid[0], ring[0]};
     end else if (host_state == HOST_ANSWER && !slot_read) begin
       host_rsp <= '0;
       unique case (host_op)
@@ -549,6 +585,9 @@ module hfh_chan #(
       {row_match, stash_match}
   ))
   else $error("hfh_chan: key held in two places");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(stash_match))
+  else $error("hfh_chan: key held in two stash entries");
 
   assert property (@(posedge clk) disable iff (!rst_n) host_wants |-> ##[0:1] host_grant)
   else $error("hfh_chan: host access starved");

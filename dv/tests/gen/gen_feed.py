@@ -136,7 +136,7 @@ def match_hash(key, masks):
     return sum((bin(key & mask).count("1") & 1) << bit for bit, mask in enumerate(masks))
 
 
-def match_keys_fit(base, half=64, stash=4):
+def match_keys_fit(base, half=64, stash=8):
     # A key goes to the candidate row with more free slots, the first on a tie, else the stash
     used = {}
     stashed = 0

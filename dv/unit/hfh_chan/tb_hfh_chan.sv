@@ -8,7 +8,7 @@ module tb_hfh_chan;
   localparam int unsigned WATCHDOG = 400_000;
   localparam int unsigned ROWS = HFH_CFG.match_entries;
   localparam int unsigned HASH_W = $clog2(ROWS / 2);
-  localparam int unsigned STASH = 4;
+  localparam int unsigned STASH = 8;
   localparam int unsigned SLOTS = 2 * ROWS + STASH;
   localparam int unsigned MAX_WAIT = 24;  // cycles a held lookup may wait for acceptance
 
@@ -486,6 +486,19 @@ module tb_hfh_chan;
     insert_key(random_key(), 6'd41, 1'b0);
     delete_key(colliding[4]);
     insert_key(colliding[4+STASH], 6'd63, 1'b1);
+    look_up(colliding);
+    read_all_slots();
+
+    // Lookups of stash keys on all ports while other stash entries are deleted and written again
+    knob_idle_pct = 0;
+    for (int repeat_count = 0; repeat_count < 120; repeat_count++) begin
+      for (int i = 5; i < 8; i++) port_keys[$urandom_range(PORTS-1)].push_back(colliding[i]);
+    end
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 8; i < 4 + STASH; i++) delete_key(colliding[i]);
+      for (int i = 8; i < 4 + STASH; i++) insert_key(colliding[i], chan_t'(round), 1'b1);
+    end
+    lookups_done();
     look_up(colliding);
     read_all_slots();
     repeat (4) @(posedge clk);
