@@ -17,6 +17,16 @@ MACRO_F := rtl/macros/sim/macros.f
 unit_f = -f $(LIB_F) -f $(MACRO_F) $(foreach u,$(BUILT_UNITS),-f rtl/$(u)/$(u).f) $(if $(TOP),-f rtl/hfh_top.f)
 
 VERILATOR ?= verilator
+
+# Verilator's C++ goes through ccache where it is installed, so a mutant copy recompiles only the
+# files its changed module touches. The cache is shared by the copies under build/mutants.
+CCACHE := $(shell command -v ccache)
+ifneq ($(CCACHE),)
+export OBJCACHE := $(CCACHE)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+endif
 VFLAGS := --timing --assert -Wno-fatal -Wno-DECLFILENAME +define+HFH_ASSERT rtl/lint.vlt
 CXX_OPT ?= -O0
 VSIM_FLAGS := --binary -j $(JOBS) --x-assign unique --x-initial unique -O2 \
@@ -109,8 +119,14 @@ clean:
 	rm -rf $(BUILD)
 
 # CI
-# The README's test command: lint, elab, unit and top-level tests, and the mutants that have joined.
-ci: lint elab test mutants
+# The README's test command: lint, elab, unit testbenches on CI_SEEDS, the top-level suite and the
+# mutants that have joined. make test runs the unit testbenches on every seed of SEEDS.
+CI_SEEDS ?= 1
+
+ci: lint elab
+	@$(MAKE) --no-print-directory test-unit SEEDS="$(CI_SEEDS)"
+	@$(MAKE) --no-print-directory test-top
+	@$(MAKE) --no-print-directory mutants
 
 # MUTANTS
 # Deliberate one-line faults from dv/mutants/mutants.tsv, each applied to a copy and run against its test.
