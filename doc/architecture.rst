@@ -126,9 +126,9 @@ Every array goes through ``hfh_ram_sp``. Arrays of 4,096 bits or less are flops.
      - Depth × width
      - Macros
    * - ``hfh_chan``
-     - match rows
-     - 128 × 112
-     - 2 ``fakeram7_128x64``
+     - match slots, one RAM per bank and slot
+     - 4 of 64 × 56
+     - 8 ``fakeram7_64x28``, placed through ``hfh_ram_grid`` directly
    * - ``hfh_arb``
      - ahead buffer
      - 512 × 256
@@ -252,7 +252,7 @@ One instance per port. It holds the frame until the headers are checked and the 
 hfh_chan
 --------
 
-A 128-row table of two slots each, indexed by two CRC-derived hashes, and a four-entry stash. Each lookup reads two rows in two cycles. Inserts place a key in the first free candidate slot and never move other keys.
+A 128-row table of two slots each in two banks, indexed by two XOR hashes, and an eight-entry stash whose entries move along a ring. Both banks are read in the same cycle, so it answers one lookup a cycle. Inserts place a key in the emptier candidate row and never move other keys.
 
 hfh_arb
 -------

@@ -287,7 +287,7 @@ The MAC strips preamble and FCS and marks an FCS error with ``tuser`` on the las
 
 Each frame is stamped with ``ptp_time`` as sampled in a core cycle between 1 and 6 core cycles after the receive clock edge that wrote its first beat. The delay is fixed by the synchronizers and does not depend on backpressure. Every message of a frame carries the stamp of that frame, and stamps of one port never decrease.
 
-The core side of a receive FIFO may stall while a packet waits for its arbitration decision. If the FIFO is full when a beat arrives, the beat is lost, the frame is closed with an abort mark, its remaining beats are discarded and ``STAT_PORT_OVERFLOW`` counts it.
+The core side of a receive FIFO may stall while a packet waits for its arbitration decision, or while a live packet waits for the other line's packet of its channel, which lasts at most one maximum frame (1,518 bytes, 292 core cycles at 25 Gb/s). Each receive FIFO holds 512 beats, one of them kept for a close entry, and up to 64 frames. That is room for the waiting frame and one more maximum frame at line rate (380 beats), with the crossing delays to spare, so such a wait loses no beat. If the FIFO is full when a beat arrives, the beat is lost, the frame is closed with an abort mark, its remaining beats are discarded and ``STAT_PORT_OVERFLOW`` counts it.
 
 Replay port
 -----------
@@ -305,9 +305,9 @@ A frame is Ethernet II, at most one 802.1Q tag, IPv4 and UDP, followed by the UD
 * The fragment offset is zero and MF is clear.
 * The protocol is 17 (UDP).
 * The UDP length is at least 8 and at most the total length less IHL × 4.
-* The frame is long enough to hold the UDP header.
+* The frame holds the UDP header and at least the first byte of the UDP payload.
 
-MAC addresses, TTL, DSCP, the IPv4 source address and the UDP checksum are not checked. The UDP payload is the UDP length less 8 bytes. Bytes after it (Ethernet padding) are ignored. A frame that ends before its UDP payload does is handled as a malformed packet (`Message framing`_).
+MAC addresses, TTL, DSCP, the IPv4 source address and the UDP checksum are not checked. The UDP payload is the UDP length less 8 bytes. Bytes after it (Ethernet padding) are ignored. A frame that ends before its UDP payload does is handled as a malformed packet (`Message framing`_). The bytes it carries are passed on without an abort mark, so the packet is malformed at the first message that ends past them. A packet that ends before its ``seq``, ``count`` or ``session`` field is counted in ``STAT_CHAN_MALFORMED`` and changes no channel state.
 
 The IPv4 destination address and UDP destination port are looked up in the match table, which gives the channel and the line (A or B). A miss drops the frame (``STAT_PORT_MISS``). A frame for a disabled channel, or for a line the channel's arbitration mode does not use, is dropped and counted in ``STAT_PORT_DISABLED`` and ``STAT_CHAN_DISABLED``.
 
@@ -1124,7 +1124,9 @@ The match table has 128 rows of two slots in the full build (32 in the reduced b
      - 0xc17367ccb7cc
      - 0xd7ec3544fb14
 
-An insert of a key already present updates it in place. A new key goes to the candidate row with more free slots (the ``h0`` row on a tie), into its lower free slot, else to the lowest free stash entry, else the insert answers FULL. Keys never move, so a test can predict every slot index and every FULL answer. The slot index of slot ``s`` of row ``r`` is ``2r + s``, and stash entry ``e`` has index ``2 × rows + e``. A miss answers channel 0 and line 0. The table clears itself in 128 cycles after reset.
+An insert of a key already present updates it in place. A new key goes to the candidate row with more free slots (the ``h0`` row on a tie), into its lower free slot, else to the lowest free stash entry, else the insert answers FULL. Keys never move, so a test can predict every slot index and every FULL answer. The slot index of slot ``s`` of row ``r`` is ``2r + s``, and stash entry ``e`` has index ``2 × rows + e``. A miss answers channel 0 and line 0. The table clears itself in 64 cycles after reset (16 in the reduced build).
+
+The rows of ``h0`` and ``h1`` are read in the same cycle, so the table answers one lookup a cycle. A command that writes or reads a stash entry takes up to seven cycles more than one on a row slot.
 
 The ticker table has two tables of four-slot buckets with ``B = ticker_slots / 8`` buckets each, and a stash of eight entries. Each table hashes the 64-bit ticker to 16 bits ``h`` with its own fixed XOR matrix, and the candidate bucket is ``(h × B) >> 16``. An insert may move other keys between their candidate buckets, so its FULL answer depends on the order of earlier inserts and is not predicted bit for bit. The specification requires that 9,216 random keys (90% of the full build's slots) insert without a FULL answer on every fixed seed of the test.
 
