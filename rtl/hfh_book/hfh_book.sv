@@ -94,9 +94,16 @@ module hfh_book #(
   op_t                         early_op;
   logic                        early_has_instrument;
   venue_row_t                  bank_entries;
-  venue_row_t                  read_entries;
-  venue_row_t                  merge_entries;
-  venue_row_t                  entries_next;
+  venue_row_t                  merge_entries;  // for checking only
+  venue_row_t                  entries_next;   // for checking only
+  venue_state_t [  VENUES-1:0] states;
+  venue_state_t [  VENUES-1:0] states_next;
+  logic         [  VENUES-1:0] bid_nonzero;
+  logic         [  VENUES-1:0] ask_nonzero;
+  logic         [  VENUES-1:0] write_bid;
+  logic         [  VENUES-1:0] write_ask;
+  quote_t                      bid_new;
+  quote_t                      ask_new;
   logic         [  VENUES-1:0] write_mask;
   logic         [  VENUES-1:0] live_bid;
   logic         [  VENUES-1:0] live_ask;
@@ -283,8 +290,6 @@ module hfh_book #(
     early_op <= granted;
   end
 
-  assign merge_entries = read_entries;
-
   assign early_has_instrument = early_valid && has_instrument(
       early_op.kind, early_op.update.action
   );
@@ -296,10 +301,16 @@ module hfh_book #(
       .kind          (early_op.kind),
       .update        (early_op.update),
       .sweep_channels(early_op.sweep_channels),
-      .entries       (merge_entries),
+      .states        (states),
+      .bid_nonzero   (bid_nonzero),
+      .ask_nonzero   (ask_nonzero),
       .epoch         (epoch),
       .merge_stale   (merge_stale),
-      .entries_next  (entries_next),
+      .states_next   (states_next),
+      .write_bid     (write_bid),
+      .write_ask     (write_ask),
+      .bid_new       (bid_new),
+      .ask_new       (ask_new),
       .write_mask    (write_mask),
       .live_bid      (live_bid),
       .live_ask      (live_ask),
@@ -310,6 +321,18 @@ module hfh_book #(
       .dropped       (dropped),
       .side_changed  (side_changed)
   );
+
+  // The merged row as a whole exists only for the checks. The hazard table builds the same row
+  // field by field.
+  for (genvar venue = 0; venue < VENUES; venue++) begin : g_next
+    assign entries_next[venue] = entry_of(
+        write_bid[venue] ? bid_new : '{price: merge_entries[venue].bid.price,
+                                       size: merge_entries[venue].bid.size},
+        write_ask[venue] ? ask_new : '{price: merge_entries[venue].ask.price,
+                                       size: merge_entries[venue].ask.size},
+        states_next[venue]
+    );
+  end
 
   // EPOCHS
   assign chan_epoch       = epoch;
@@ -348,9 +371,16 @@ module hfh_book #(
       .merge_valid           (merge_valid),
       .merge_instrument      (early_op.instrument),
       .merge_write_mask      (write_mask),
-      .merge_entries         (entries_next),
+      .merge_states          (states_next),
+      .merge_write_bid       (write_bid),
+      .merge_write_ask       (write_ask),
+      .merge_bid             (bid_new),
+      .merge_ask             (ask_new),
       .bank_entries          (bank_entries),
-      .entries               (read_entries),
+      .states                (states),
+      .bid_nonzero           (bid_nonzero),
+      .ask_nonzero           (ask_nonzero),
+      .entries               (merge_entries),
       .venue_write_mask      (venue_write_mask),
       .venue_write_instrument(venue_write_instrument),
       .venue_write_entries   (venue_write_entries),
@@ -410,6 +440,7 @@ module hfh_book #(
           },
           origin: early_op.update.origin,
           token_kind: early_op.update.token_kind,
+          read_venue: early_op.read_venue,
           outcome: outcome,
           epoch: epoch[early_op.update.channel] ^ (outcome == OUTCOME_FLIP),
           has_instrument: has_instrument(early_op.kind, early_op.update.action),
@@ -561,11 +592,15 @@ module hfh_book #(
       };
 
   // HOST READ
+  // Liveness is taken at the merge and the entry from the row register in the cycle after. A
+  // read changes no venue, so the register holds the row the read saw.
   always_ff @(posedge clk) begin
     if (write_cycle && early_valid && early_op.kind == OP_READ) begin
-      read_entry    <= merge_entries[early_op.read_venue];
       read_live_bid <= live_bid[early_op.read_venue];
       read_live_ask <= live_ask[early_op.read_venue];
+    end
+    if (read_cycle && middle_valid && middle_op.kind == OP_READ) begin
+      read_entry <= venue_write_entries[middle_op.read_venue];
     end
   end
 
@@ -624,6 +659,9 @@ module hfh_book #(
         merge_valid && !write_mask[venue] |-> entries_next[venue] == merge_entries[venue])
     else $error("hfh_book: venue %0d changed without a write", venue);
   end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_valid |=> venue_write_entries == $past(entries_next))
+  else $error("hfh_book: row register differs from the merged row");
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid && !result_write |-> cons_next == stored)
   else $error("hfh_book: consolidated entry changed without a write");

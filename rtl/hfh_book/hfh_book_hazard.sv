@@ -7,17 +7,24 @@ module hfh_book_hazard #(
     input logic read_cycle,
 
     // Venue entries: an operation is looked up in its read cycle against the row merged just before
-    input  logic                                  read_valid,
-    input  hfh_pkg::inst_t                        read_instrument,
-    input  logic                                  merge_valid,
-    input  hfh_pkg::inst_t                        merge_instrument,
-    input  logic                     [VENUES-1:0] merge_write_mask,
-    input  hfh_book_pkg::venue_row_t              merge_entries,
-    input  hfh_book_pkg::venue_row_t              bank_entries,
-    output hfh_book_pkg::venue_row_t              entries,
-    output logic                     [VENUES-1:0] venue_write_mask,
-    output hfh_pkg::inst_t                        venue_write_instrument,
-    output hfh_book_pkg::venue_row_t              venue_write_entries,
+    input  logic                                      read_valid,
+    input  hfh_pkg::inst_t                            read_instrument,
+    input  logic                                      merge_valid,
+    input  hfh_pkg::inst_t                            merge_instrument,
+    input  logic                         [VENUES-1:0] merge_write_mask,
+    input  hfh_book_pkg::venue_state_t   [VENUES-1:0] merge_states,
+    input  logic                         [VENUES-1:0] merge_write_bid,
+    input  logic                         [VENUES-1:0] merge_write_ask,
+    input  hfh_book_pkg::quote_t                      merge_bid,
+    input  hfh_book_pkg::quote_t                      merge_ask,
+    input  hfh_book_pkg::venue_row_t                  bank_entries,
+    output hfh_book_pkg::venue_state_t   [VENUES-1:0] states,
+    output logic                         [VENUES-1:0] bid_nonzero,
+    output logic                         [VENUES-1:0] ask_nonzero,
+    output hfh_book_pkg::venue_row_t                  entries,                 // for checking only
+    output logic                         [VENUES-1:0] venue_write_mask,
+    output hfh_pkg::inst_t                            venue_write_instrument,
+    output hfh_book_pkg::venue_row_t                  venue_write_entries,
 
     // Consolidated entry: looked up in its read cycle against the entry of the result just before
     input  logic                 cons_read_valid,
@@ -63,11 +70,59 @@ module hfh_book_hazard #(
   always_ff @(posedge clk) begin
     if (merge_valid) begin
       venue_write_instrument <= merge_instrument;
-      venue_write_entries    <= merge_entries;
     end
   end
 
-  assign entries = venue_forward ? venue_write_entries : bank_entries;
+  // Only the state fields pass through the merge. A price and size is either replaced whole or
+  // kept, so the register takes the new value, the bank output or its own value through one
+  // three-way select, and a forwarded quote never leaves the register.
+  for (genvar venue = 0; venue < VENUES; venue++) begin : g_venue
+    hfh_pkg::venue_entry_t      bank;
+    hfh_pkg::venue_entry_t      held;
+    hfh_book_pkg::venue_state_t state_q;
+    hfh_book_pkg::quote_t       bid_q;
+    hfh_book_pkg::quote_t       ask_q;
+    hfh_book_pkg::quote_t       bank_bid;
+    hfh_book_pkg::quote_t       bank_ask;
+    logic                       keep_bid;
+    logic                       new_bid;
+    logic                       read_bid;
+    logic                       keep_ask;
+    logic                       new_ask;
+    logic                       read_ask;
+
+    assign bank = bank_entries[venue];
+    assign bank_bid = '{price: bank.bid.price, size: bank.bid.size};
+    assign bank_ask = '{price: bank.ask.price, size: bank.ask.size};
+
+    assign keep_bid = !merge_valid || (venue_forward && !merge_write_bid[venue]);
+    assign new_bid = merge_valid && merge_write_bid[venue];
+    assign read_bid = merge_valid && !venue_forward && !merge_write_bid[venue];
+    assign keep_ask = !merge_valid || (venue_forward && !merge_write_ask[venue]);
+    assign new_ask = merge_valid && merge_write_ask[venue];
+    assign read_ask = merge_valid && !venue_forward && !merge_write_ask[venue];
+
+    always_ff @(posedge clk) begin
+      bid_q <= ({$bits(bid_q){keep_bid}} & bid_q) | ({$bits(bid_q){new_bid}} & merge_bid) |
+          ({$bits(bid_q){read_bid}} & bank_bid);
+      ask_q <= ({$bits(ask_q){keep_ask}} & ask_q) | ({$bits(ask_q){new_ask}} & merge_ask) |
+          ({$bits(ask_q){read_ask}} & bank_ask);
+      if (merge_valid) begin
+        state_q <= merge_states[venue];
+      end
+    end
+
+    assign held = hfh_book_pkg::entry_of(bid_q, ask_q, state_q);
+    assign venue_write_entries[venue] = held;
+
+    // Forwarded fields the merge reads
+    assign states[venue] = venue_forward ? state_q : hfh_book_pkg::state_of(bank);
+    assign bid_nonzero[venue] = venue_forward ? (bid_q.size != '0) : (bank.bid.size != '0);
+    assign ask_nonzero[venue] = venue_forward ? (ask_q.size != '0) : (bank.ask.size != '0);
+
+    // The whole row the operation sees, for the checks
+    assign entries[venue] = venue_forward ? held : bank;
+  end
 
   // CONSOLIDATED ENTRY
   // Same scheme, one slot later

@@ -16,6 +16,20 @@ package hfh_book_pkg;
   // Venue entries of one instrument, venue 0 in the low word
   typedef hfh_pkg::venue_entry_t [VENUES-1:0] venue_row_t;
 
+  // Price and size of one side, which the merge only overwrites
+  typedef struct packed {
+    hfh_pkg::price_t price;
+    hfh_pkg::size_t  size;
+  } quote_t;
+
+  // Every other field of a venue entry, which the merge reads and decides on
+  typedef struct packed {
+    hfh_pkg::side_state_t bid;
+    hfh_pkg::side_state_t ask;
+    logic                 halted;
+    hfh_pkg::chan_t       channel;
+  } venue_state_t;
+
   // Best price on one side with its summed size and venue mask
   typedef struct packed {
     logic                  valid;
@@ -41,6 +55,7 @@ package hfh_book_pkg;
     hfh_pkg::trigger_t trigger;
     hfh_pkg::origin_e  origin;
     hfh_pkg::token_e   token_kind;
+    hfh_pkg::venue_t   read_venue;
     hfh_pkg::outcome_e outcome;
     logic              epoch;           // E[c] as a token left it
     logic              has_instrument;
@@ -53,6 +68,25 @@ package hfh_book_pkg;
   // Tokens and IGNORE messages name no instrument and skip the banks
   function automatic logic has_instrument(input op_kind_e kind, input hfh_pkg::action_e action);
     return !(kind == OP_TOKEN || (kind == OP_UPDATE && action == hfh_pkg::ACT_IGNORE));
+  endfunction
+
+  function automatic venue_state_t state_of(input hfh_pkg::venue_entry_t entry);
+    return '{
+        bid: entry.bid.state,
+        ask: entry.ask.state,
+        halted: entry.halted,
+        channel: entry.channel
+    };
+  endfunction
+
+  function automatic hfh_pkg::venue_entry_t entry_of(input quote_t bid, input quote_t ask,
+                                                     input venue_state_t state);
+    return '{
+        bid: '{price: bid.price, size: bid.size, state: state.bid},
+        ask: '{price: ask.price, size: ask.size, state: state.ask},
+        halted: state.halted,
+        channel: state.channel
+    };
   endfunction
 
   // Entry written by the initialization walk, every side stale and empty
