@@ -144,14 +144,15 @@ module book_hazard_check (
     end
   end
 
-  // The venue tasks cut the merge outputs free. They keep the one promise of the merge that the
+  // The venue tasks cut the merge outputs free. They keep the promises of the merge that the
   // hazard path relies on, which the book asserts in simulation: a venue it does not write
-  // comes out unchanged.
+  // comes out unchanged, and a quote is replaced only in a venue it writes.
 `ifdef BOOK_HAZARD_VENUE_ONLY
   always_comb begin
     for (int venue = 0; venue < CFG.venues; venue++) begin
       if (merge_check && !u_book.write_mask[venue]) begin
-        assume (u_book.entries_next[venue] == u_book.merge_entries[venue]);
+        assume (!u_book.write_bid[venue] && !u_book.write_ask[venue]);
+        assume (u_book.states_next[venue] == u_book.states[venue]);
       end
     end
   end
@@ -170,6 +171,18 @@ module book_hazard_check (
   assert property (@(posedge clk) disable iff (!rst_n)
       !(merge_check && venue_known[merge_instrument[1:0]]) ||
       (u_book.merge_entries[1:0] == venue_copy[merge_instrument[1:0]][1:0]));
+
+  // The row register, which is built field by field, holds the merged row after each merge
+  hfh_book_pkg::venue_row_t last_next;
+  logic                     last_merge;
+
+  always_ff @(posedge clk) begin
+    last_next  <= u_book.entries_next;
+    last_merge <= merge_check;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !last_merge || (u_book.venue_write_entries[1:0] == last_next[1:0]));
 `endif
 
 `ifndef BOOK_HAZARD_VENUE_ONLY

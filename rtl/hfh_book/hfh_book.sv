@@ -66,8 +66,12 @@ module hfh_book #(
 
   localparam int unsigned ADDR_W = (CFG.instruments > 1) ? $clog2(CFG.instruments) : 1;
   localparam inst_t LAST_INSTRUMENT = inst_t'(CFG.instruments - 1);
-  localparam int unsigned CONS_W = $bits(cons_entry_t);
+  localparam int unsigned CONS_W = $bits(cons_word_t);
   localparam int unsigned COLUMN_W = hfh_ram_pkg::MACROS[0].width;
+  // The trigger bank is padded to whole macro columns, because the cheapest fit by storage alone
+  // puts the last 17 bits in 16 rows of narrow macros
+  localparam int unsigned TRIGGER_W = $bits(trigger_t);
+  localparam int unsigned TRIGGER_BANK_W = ((TRIGGER_W + COLUMN_W - 1) / COLUMN_W) * COLUMN_W;
   localparam int unsigned MAIN_W = (VENUE_ENTRY_W / COLUMN_W) * COLUMN_W;
   localparam int unsigned SPILL_W = VENUE_ENTRY_W - MAIN_W;  // per venue, in the shared bank
   localparam int unsigned SHARED_W = CFG.venues * SPILL_W;
@@ -135,9 +139,17 @@ module hfh_book #(
   late_op_t                    middle_op;
   node_t                       bid_best;
   node_t                       ask_best;
-  cons_entry_t                 bank_cons;
-  cons_entry_t                 read_cons;
-  cons_entry_t                 stored;
+  cons_word_t                  bank_word;
+  cons_state_t                 bank_cons;
+  cons_state_t                 read_cons;
+  cons_state_t                 stored;
+  trigger_t                    trigger_carry;
+  trigger_t                    trigger_wdata;
+  trigger_t                    trigger_next;   // bank output in the result cycle
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [TRIGGER_BANK_W-1:0] trigger_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                        trigger_write;
 
   // Result slot
   logic                        late_valid;
@@ -151,11 +163,10 @@ module hfh_book #(
   logic                        conflate;
   logic                        push;
   reason_e                     reason;
-  trigger_t                    trigger_next;
-  cons_entry_t                 cons_next;
+  cons_state_t                 cons_next;
   rec_t                        rec_next;
   logic                        cons_write;
-  cons_entry_t                 cons_write_entry;
+  cons_state_t                 cons_write_entry;
 
   // Host read
   venue_entry_t                read_entry;
@@ -433,11 +444,7 @@ module hfh_book #(
       middle_op <= '{
           kind: early_op.kind,
           instrument: early_op.instrument,
-          trigger: '{
-              channel: early_op.update.channel,
-              seq: early_op.update.seq,
-              stamp: early_op.update.stamp
-          },
+          channel: early_op.update.channel,
           origin: early_op.update.origin,
           token_kind: early_op.update.token_kind,
           read_venue: early_op.read_venue,
@@ -465,9 +472,42 @@ module hfh_book #(
       .enable(write_cycle ? cons_write : (late_valid && late_op.has_instrument)),
       .write (write_cycle),
       .addr  (write_cycle ? cons_write_instrument[ADDR_W-1:0] : late_op.instrument[ADDR_W-1:0]),
-      .wdata (cons_write_entry),
-      .rdata (bank_cons)
+      .wdata (cons_pack(cons_write_entry)),
+      .rdata (bank_word)
   );
+
+  assign bank_cons = cons_unpack(bank_word);
+
+  // TRIGGER BANK
+  // The latest trigger is written in the venue write cycle and read with the consolidated bank.
+  // The next operation of the instrument writes only after that read, so the read always returns
+  // the trigger as this operation left it and no forwarding is needed. The trigger reaches the
+  // write through two registers that load in every cycle.
+  always_ff @(posedge clk) begin
+    trigger_carry <= '{
+        channel: early_op.update.channel,
+        seq: early_op.update.seq,
+        stamp: early_op.update.stamp
+    };
+    trigger_wdata <= trigger_carry;
+  end
+
+  assign trigger_write = write_cycle && middle_valid && middle_op.has_instrument &&
+      (middle_op.applied || middle_op.kind == OP_INIT);
+
+  hfh_ram_sp #(
+      .DEPTH(CFG.instruments),
+      .WIDTH(TRIGGER_BANK_W)
+  ) u_trigger_ram (
+      .clk   (clk),
+      .enable(write_cycle ? trigger_write : (late_valid && late_op.has_instrument)),
+      .write (write_cycle),
+      .addr  (write_cycle ? venue_write_instrument[ADDR_W-1:0] : late_op.instrument[ADDR_W-1:0]),
+      .wdata (TRIGGER_BANK_W'((middle_op.kind == OP_INIT) ? '0 : trigger_wdata)),
+      .rdata (trigger_rdata)
+  );
+
+  assign trigger_next = trigger_rdata[TRIGGER_W-1:0];
 
   // CONSOLIDATED RESULT
   assign result_valid = write_cycle && late_valid && late_op.has_instrument;
@@ -493,17 +533,15 @@ module hfh_book #(
 
   assign view_changed = (view != stored.view);
 
-  // Every operation but a host read stores its view. Only a taken message moves the trigger.
+  // Every operation but a host read stores its view
   always_comb begin
     need_record  = 1'b0;
     result_write = late_op.kind != OP_READ;
     reason       = REASON_UPDATE;
-    trigger_next = stored.trigger;
     unique case (late_op.kind)
       OP_UPDATE: begin
         if (late_op.applied) begin
           need_record = late_op.every_change || view_changed;
-          trigger_next = late_op.trigger;
           reason = (late_op.origin == ORIGIN_REPLAY) ? REASON_REPLAY : REASON_UPDATE;
         end
       end
@@ -526,8 +564,7 @@ module hfh_book #(
     if (late_op.kind == OP_INIT) begin
       cons_next = '0;
     end else if (result_write) begin
-      cons_next.view    = view;
-      cons_next.trigger = trigger_next;
+      cons_next.view = view;
       if (conflate) begin
         cons_next.dirty = 1'b1;
       end else if (late_op.kind == OP_REISSUE) begin
@@ -565,14 +602,13 @@ module hfh_book #(
       rec_next.marker         = 1'b1;
       rec_next.outcome        = late_op.outcome;
       rec_next.token_kind     = late_op.token_kind;
-      rec_next.marker_channel = late_op.trigger.channel;
-      rec_next.trigger        = late_op.trigger;
+      rec_next.marker_channel = late_op.channel;
     end else begin
       rec_next.instrument = late_op.instrument;
       rec_next.view       = view;
-      rec_next.trigger    = trigger_next;
       rec_next.reason     = reason;
     end
+    rec_next.trigger = trigger_next;
   end
 
   // These load in every cycle, because they are read only with rec_valid or dirty_push_valid
@@ -583,12 +619,13 @@ module hfh_book #(
   end
 
   // The response is read in the cycle of book_read_done. A read writes nothing, so the entry
-  // its result left for the consolidated write is the stored one.
+  // its result left for the consolidated write is the stored one, and the record register holds
+  // its trigger.
   assign book_read_rsp = '{
           entry: read_entry,
           live_bid: read_live_bid,
           live_ask: read_live_ask,
-          cons: cons_write_entry
+          cons: '{view: cons_write_entry.view, trigger: rec.trigger, dirty: cons_write_entry.dirty}
       };
 
   // HOST READ
@@ -659,6 +696,9 @@ module hfh_book #(
         merge_valid && !write_mask[venue] |-> entries_next[venue] == merge_entries[venue])
     else $error("hfh_book: venue %0d changed without a write", venue);
   end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_valid |-> ((write_bid | write_ask) & ~write_mask) == '0)
+  else $error("hfh_book: quote replaced in a venue that is not written");
   assert property (@(posedge clk) disable iff (!rst_n)
       merge_valid |=> venue_write_entries == $past(entries_next))
   else $error("hfh_book: row register differs from the merged row");

@@ -48,11 +48,69 @@ package hfh_book_pkg;
     logic                             every_change;
   } op_t;
 
+  // Consolidated bank entry without the trigger, which has a bank of its own
+  typedef struct packed {
+    hfh_pkg::view_t view;
+    logic           dirty;
+  } cons_state_t;
+
+  // The same as stored, sizes cut to the width of a sum of every venue
+  typedef struct packed {
+    logic                        bid_valid;
+    logic                        ask_valid;
+    hfh_pkg::price_t             bid_price;
+    hfh_pkg::price_t             ask_price;
+    logic [NODE_SUM_W-1:0]       bid_size;
+    logic [NODE_SUM_W-1:0]       ask_size;
+    logic [hfh_pkg::MAX_VENUES-1:0] bid_venues;
+    logic [hfh_pkg::MAX_VENUES-1:0] ask_venues;
+    logic [hfh_pkg::MAX_VENUES-1:0] stale_venues;
+    logic                        locked;
+    logic                        crossed;
+    logic                        dirty;
+  } cons_word_t;
+
+  function automatic cons_word_t cons_pack(input cons_state_t entry);
+    return '{
+        bid_valid: entry.view.bid_valid,
+        ask_valid: entry.view.ask_valid,
+        bid_price: entry.view.bid_price,
+        ask_price: entry.view.ask_price,
+        bid_size: entry.view.bid_size[NODE_SUM_W-1:0],
+        ask_size: entry.view.ask_size[NODE_SUM_W-1:0],
+        bid_venues: entry.view.bid_venues,
+        ask_venues: entry.view.ask_venues,
+        stale_venues: entry.view.stale_venues,
+        locked: entry.view.locked,
+        crossed: entry.view.crossed,
+        dirty: entry.dirty
+    };
+  endfunction
+
+  function automatic cons_state_t cons_unpack(input cons_word_t word);
+    return '{
+        view: '{
+            bid_valid: word.bid_valid,
+            ask_valid: word.ask_valid,
+            bid_price: word.bid_price,
+            ask_price: word.ask_price,
+            bid_size: hfh_pkg::sum_t'(word.bid_size),
+            ask_size: hfh_pkg::sum_t'(word.ask_size),
+            bid_venues: word.bid_venues,
+            ask_venues: word.ask_venues,
+            stale_venues: word.stale_venues,
+            locked: word.locked,
+            crossed: word.crossed
+        },
+        dirty: word.dirty
+    };
+  endfunction
+
   // Operation after the merge, carried to the record decision
   typedef struct packed {
     op_kind_e          kind;
     hfh_pkg::inst_t    instrument;
-    hfh_pkg::trigger_t trigger;
+    hfh_pkg::chan_t    channel;
     hfh_pkg::origin_e  origin;
     hfh_pkg::token_e   token_kind;
     hfh_pkg::venue_t   read_venue;
