@@ -108,7 +108,7 @@ module book_hazard_check (
   // Each operation leaves its whole row here at once; the next operation of the instrument must
   // see exactly that row, whatever the pipeline had in flight.
   hfh_book_pkg::venue_row_t [INSTRUMENTS-1:0] venue_copy;
-  cons_entry_t              [INSTRUMENTS-1:0] cons_copy;
+  hfh_book_pkg::cons_word_t [INSTRUMENTS-1:0] cons_copy;
   logic                     [INSTRUMENTS-1:0] venue_known;
   logic                     [INSTRUMENTS-1:0] cons_known;
   logic                                       merge_check;
@@ -189,6 +189,59 @@ module book_hazard_check (
   assert property (@(posedge clk) disable iff (!rst_n)
       !(result_check && cons_known[result_instrument[1:0]]) ||
       (u_book.stored == cons_copy[result_instrument[1:0]]));
+`endif
+
+  // The trigger bank has no forwarding. Each operation must read the trigger it left, which the
+  // copy works out at its merge and carries to its result four cycles later.
+`ifndef BOOK_HAZARD_VENUE_ONLY
+  trigger_t [INSTRUMENTS-1:0] trigger_copy;
+  logic     [INSTRUMENTS-1:0] trigger_known;
+  logic                       trigger_moves;
+  trigger_t                   trigger_after;
+  logic                       trigger_after_known;
+  trigger_t [            3:0] trigger_expected;
+  logic     [            3:0] trigger_expected_known;
+
+  assign trigger_moves = (u_book.early_op.kind == hfh_book_pkg::OP_INIT) ||
+      (u_book.early_op.kind == hfh_book_pkg::OP_UPDATE && u_book.taken);
+
+  always_comb begin
+    trigger_after = trigger_copy[merge_instrument[1:0]];
+    trigger_after_known = trigger_known[merge_instrument[1:0]];
+    if (u_book.early_op.kind == hfh_book_pkg::OP_INIT) begin
+      trigger_after = '0;
+      trigger_after_known = 1'b1;
+    end else if (trigger_moves) begin
+      trigger_after = '{
+          channel: u_book.early_op.update.channel,
+          seq: u_book.early_op.update.seq,
+          stamp: u_book.early_op.update.stamp
+      };
+      trigger_after_known = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trigger_known          <= '0;
+      trigger_expected_known <= '0;
+    end else begin
+      if (merge_check) begin
+        trigger_known[merge_instrument[1:0]] <= trigger_after_known;
+      end
+      trigger_expected_known <= {trigger_expected_known[2:0], merge_check && trigger_after_known};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merge_check) begin
+      trigger_copy[merge_instrument[1:0]] <= trigger_after;
+    end
+    trigger_expected <= {trigger_expected[2:0], trigger_after};
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(result_check && trigger_expected_known[3]) || (u_book.trigger_next == trigger_expected[3]));
 `endif
 
   // Reachability of both forwarding paths

@@ -139,10 +139,10 @@ module hfh_book #(
   late_op_t                    middle_op;
   node_t                       bid_best;
   node_t                       ask_best;
-  cons_word_t                  bank_word;
-  cons_state_t                 bank_cons;
-  cons_state_t                 read_cons;
-  cons_state_t                 stored;
+  cons_word_t                  bank_cons;
+  cons_word_t                  read_cons;
+  cons_word_t                  stored;
+  cons_state_t                 stored_state;
   trigger_t                    trigger_carry;
   trigger_t                    trigger_wdata;
   trigger_t                    trigger_next;   // bank output in the result cycle
@@ -163,10 +163,10 @@ module hfh_book #(
   logic                        conflate;
   logic                        push;
   reason_e                     reason;
-  cons_state_t                 cons_next;
+  cons_word_t                  cons_next;
   rec_t                        rec_next;
   logic                        cons_write;
-  cons_state_t                 cons_write_entry;
+  cons_word_t                  cons_write_entry;
 
   // Host read
   venue_entry_t                read_entry;
@@ -472,11 +472,11 @@ module hfh_book #(
       .enable(write_cycle ? cons_write : (late_valid && late_op.has_instrument)),
       .write (write_cycle),
       .addr  (write_cycle ? cons_write_instrument[ADDR_W-1:0] : late_op.instrument[ADDR_W-1:0]),
-      .wdata (cons_pack(cons_write_entry)),
-      .rdata (bank_word)
+      .wdata (cons_write_entry),
+      .rdata (bank_cons)
   );
 
-  assign bank_cons = cons_unpack(bank_word);
+  assign stored_state = cons_unpack(stored);
 
   // TRIGGER BANK
   // The latest trigger is written in the venue write cycle and read with the consolidated bank.
@@ -531,7 +531,7 @@ module hfh_book #(
     view.crossed = bid_best.valid && ask_best.valid && (bid_best.price > ask_best.price);
   end
 
-  assign view_changed = (view != stored.view);
+  assign view_changed = (view != stored_state.view);
 
   // Every operation but a host read stores its view
   always_comb begin
@@ -564,7 +564,7 @@ module hfh_book #(
     if (late_op.kind == OP_INIT) begin
       cons_next = '0;
     end else if (result_write) begin
-      cons_next.view = view;
+      cons_next = cons_pack('{view: view, dirty: stored.dirty});
       if (conflate) begin
         cons_next.dirty = 1'b1;
       end else if (late_op.kind == OP_REISSUE) begin
@@ -625,7 +625,11 @@ module hfh_book #(
           entry: read_entry,
           live_bid: read_live_bid,
           live_ask: read_live_ask,
-          cons: '{view: cons_write_entry.view, trigger: rec.trigger, dirty: cons_write_entry.dirty}
+          cons: '{
+              view: cons_unpack(cons_write_entry).view,
+              trigger: rec.trigger,
+              dirty: cons_write_entry.dirty
+          }
       };
 
   // HOST READ

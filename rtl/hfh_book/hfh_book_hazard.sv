@@ -32,12 +32,12 @@ module hfh_book_hazard #(
     input  logic                 result_valid,
     input  logic                 result_write,
     input  hfh_pkg::inst_t       result_instrument,
-    input  hfh_book_pkg::cons_state_t result_entry,
-    input  hfh_book_pkg::cons_state_t bank_cons,
-    output hfh_book_pkg::cons_state_t cons,
-    output logic                      cons_write,
-    output hfh_pkg::inst_t            cons_write_instrument,
-    output hfh_book_pkg::cons_state_t cons_write_entry
+    input  hfh_book_pkg::cons_word_t result_entry,
+    input  hfh_book_pkg::cons_word_t bank_cons,
+    output hfh_book_pkg::cons_word_t cons,
+    output logic                     cons_write,
+    output hfh_pkg::inst_t           cons_write_instrument,
+    output hfh_book_pkg::cons_word_t cons_write_entry
 );
 
   logic              venue_held;
