@@ -99,7 +99,7 @@ module hfh_book #(
   logic                        early_has_instrument;
   venue_row_t                  bank_entries;
   venue_row_t                  merge_entries;  // for checking only
-  venue_row_t                  entries_next;   // for checking only
+  venue_row_t                  entries_next;  // for checking only
   venue_state_t [  VENUES-1:0] states;
   venue_state_t [  VENUES-1:0] states_next;
   logic         [  VENUES-1:0] bid_nonzero;
@@ -142,18 +142,17 @@ module hfh_book #(
   cons_word_t                  bank_cons;
   cons_word_t                  read_cons;
   cons_word_t                  stored;
-  cons_state_t                 stored_state;
+  view_t                       stored_view;
   trigger_t                    trigger_carry;
   trigger_t                    trigger_wdata;
-  trigger_t                    trigger_next;   // bank output in the result cycle
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic     [TRIGGER_BANK_W-1:0] trigger_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
+  trigger_t                    trigger_next;  // bank output in the result cycle
   logic                        trigger_write;
 
   // Result slot
   logic                        late_valid;
-  late_op_t                    late_op;
+  /* verilator lint_off UNUSEDSIGNAL */
+  late_op_t                    late_op;  // the host read venue is used in the middle stage
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                        result_valid;
   view_t                       view;
   logic                        view_changed;
@@ -337,10 +336,10 @@ module hfh_book #(
   // field by field.
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_next
     assign entries_next[venue] = entry_of(
-        write_bid[venue] ? bid_new : '{price: merge_entries[venue].bid.price,
-                                       size: merge_entries[venue].bid.size},
-        write_ask[venue] ? ask_new : '{price: merge_entries[venue].ask.price,
-                                       size: merge_entries[venue].ask.size},
+        write_bid[venue] ? bid_new :
+        '{price: merge_entries[venue].bid.price, size: merge_entries[venue].bid.size},
+        write_ask[venue] ? ask_new :
+        '{price: merge_entries[venue].ask.price, size: merge_entries[venue].ask.size},
         states_next[venue]
     );
   end
@@ -476,7 +475,7 @@ module hfh_book #(
       .rdata (bank_cons)
   );
 
-  assign stored_state = cons_unpack(stored);
+  assign stored_view = cons_unpack(stored).view;
 
   // TRIGGER BANK
   // The latest trigger is written in the venue write cycle and read with the consolidated bank.
@@ -491,6 +490,11 @@ module hfh_book #(
     };
     trigger_wdata <= trigger_carry;
   end
+
+  // The padding is never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TRIGGER_BANK_W-1:0] trigger_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign trigger_write = write_cycle && middle_valid && middle_op.has_instrument &&
       (middle_op.applied || middle_op.kind == OP_INIT);
@@ -531,7 +535,7 @@ module hfh_book #(
     view.crossed = bid_best.valid && ask_best.valid && (bid_best.price > ask_best.price);
   end
 
-  assign view_changed = (view != stored_state.view);
+  assign view_changed = (view != stored_view);
 
   // Every operation but a host read stores its view
   always_comb begin
@@ -703,8 +707,9 @@ module hfh_book #(
   assert property (@(posedge clk) disable iff (!rst_n)
       merge_valid |-> ((write_bid | write_ask) & ~write_mask) == '0)
   else $error("hfh_book: quote replaced in a venue that is not written");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      merge_valid |=> venue_write_entries == $past(entries_next))
+  assert property (@(posedge clk) disable iff (!rst_n) merge_valid |=> venue_write_entries == $past(
+      entries_next
+  ))
   else $error("hfh_book: row register differs from the merged row");
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid && !result_write |-> cons_next == stored)

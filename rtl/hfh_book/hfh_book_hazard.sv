@@ -1,37 +1,38 @@
 // In-flight entries keyed by instrument, forwarded in place of a bank read that is out of date.
 module hfh_book_hazard #(
-    localparam int unsigned VENUES = hfh_book_pkg::VENUES
+    localparam int unsigned VENUES  = hfh_book_pkg::VENUES,
+    localparam int unsigned QUOTE_W = $bits(hfh_book_pkg::quote_t)
 ) (
     input logic clk,
     input logic rst_n,
     input logic read_cycle,
 
     // Venue entries: an operation is looked up in its read cycle against the row merged just before
-    input  logic                                      read_valid,
-    input  hfh_pkg::inst_t                            read_instrument,
-    input  logic                                      merge_valid,
-    input  hfh_pkg::inst_t                            merge_instrument,
-    input  logic                         [VENUES-1:0] merge_write_mask,
-    input  hfh_book_pkg::venue_state_t   [VENUES-1:0] merge_states,
-    input  logic                         [VENUES-1:0] merge_write_bid,
-    input  logic                         [VENUES-1:0] merge_write_ask,
-    input  hfh_book_pkg::quote_t                      merge_bid,
-    input  hfh_book_pkg::quote_t                      merge_ask,
-    input  hfh_book_pkg::venue_row_t                  bank_entries,
-    output hfh_book_pkg::venue_state_t   [VENUES-1:0] states,
-    output logic                         [VENUES-1:0] bid_nonzero,
-    output logic                         [VENUES-1:0] ask_nonzero,
-    output hfh_book_pkg::venue_row_t                  entries,                 // for checking only
-    output logic                         [VENUES-1:0] venue_write_mask,
-    output hfh_pkg::inst_t                            venue_write_instrument,
-    output hfh_book_pkg::venue_row_t                  venue_write_entries,
+    input  logic                                    read_valid,
+    input  hfh_pkg::inst_t                          read_instrument,
+    input  logic                                    merge_valid,
+    input  hfh_pkg::inst_t                          merge_instrument,
+    input  logic                       [VENUES-1:0] merge_write_mask,
+    input  hfh_book_pkg::venue_state_t [VENUES-1:0] merge_states,
+    input  logic                       [VENUES-1:0] merge_write_bid,
+    input  logic                       [VENUES-1:0] merge_write_ask,
+    input  hfh_book_pkg::quote_t                    merge_bid,
+    input  hfh_book_pkg::quote_t                    merge_ask,
+    input  hfh_book_pkg::venue_row_t                bank_entries,
+    output hfh_book_pkg::venue_state_t [VENUES-1:0] states,
+    output logic                       [VENUES-1:0] bid_nonzero,
+    output logic                       [VENUES-1:0] ask_nonzero,
+    output hfh_book_pkg::venue_row_t                entries,                 // for checking only
+    output logic                       [VENUES-1:0] venue_write_mask,
+    output hfh_pkg::inst_t                          venue_write_instrument,
+    output hfh_book_pkg::venue_row_t                venue_write_entries,
 
     // Consolidated entry: looked up in its read cycle against the entry of the result just before
-    input  logic                 cons_read_valid,
-    input  hfh_pkg::inst_t       cons_read_instrument,
-    input  logic                 result_valid,
-    input  logic                 result_write,
-    input  hfh_pkg::inst_t       result_instrument,
+    input  logic                     cons_read_valid,
+    input  hfh_pkg::inst_t           cons_read_instrument,
+    input  logic                     result_valid,
+    input  logic                     result_write,
+    input  hfh_pkg::inst_t           result_instrument,
     input  hfh_book_pkg::cons_word_t result_entry,
     input  hfh_book_pkg::cons_word_t bank_cons,
     output hfh_book_pkg::cons_word_t cons,
@@ -103,10 +104,10 @@ module hfh_book_hazard #(
     assign read_ask = merge_valid && !venue_forward && !merge_write_ask[venue];
 
     always_ff @(posedge clk) begin
-      bid_q <= ({$bits(bid_q){keep_bid}} & bid_q) | ({$bits(bid_q){new_bid}} & merge_bid) |
-          ({$bits(bid_q){read_bid}} & bank_bid);
-      ask_q <= ({$bits(ask_q){keep_ask}} & ask_q) | ({$bits(ask_q){new_ask}} & merge_ask) |
-          ({$bits(ask_q){read_ask}} & bank_ask);
+      bid_q <= ({QUOTE_W{keep_bid}} & bid_q) | ({QUOTE_W{new_bid}} & merge_bid) |
+          ({QUOTE_W{read_bid}} & bank_bid);
+      ask_q <= ({QUOTE_W{keep_ask}} & ask_q) | ({QUOTE_W{new_ask}} & merge_ask) |
+          ({QUOTE_W{read_ask}} & bank_ask);
       if (merge_valid) begin
         state_q <= merge_states[venue];
       end

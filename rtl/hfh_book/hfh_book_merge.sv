@@ -4,17 +4,17 @@ module hfh_book_merge #(
     localparam int unsigned CHANNELS = hfh_pkg::MAX_CHANNELS,
     localparam int unsigned VENUES = hfh_book_pkg::VENUES
 ) (
-    input hfh_book_pkg::op_kind_e                               kind,
+    input hfh_book_pkg::op_kind_e                    kind,
     // The trigger and key fields of the message are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input hfh_pkg::book_upd_t                                   update,
+    input hfh_pkg::book_upd_t                        update,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                         [CHANNELS-1:0]          sweep_channels,
-    input hfh_book_pkg::venue_state_t   [  VENUES-1:0]          states,
-    input logic                         [  VENUES-1:0]          bid_nonzero,     // size before the operation
-    input logic                         [  VENUES-1:0]          ask_nonzero,
-    input logic                         [CHANNELS-1:0]          epoch,
-    input logic                         [CHANNELS-1:0]          merge_stale,
+    input logic                       [CHANNELS-1:0] sweep_channels,
+    input hfh_book_pkg::venue_state_t [  VENUES-1:0] states,
+    input logic                       [  VENUES-1:0] bid_nonzero,     // size before the operation
+    input logic                       [  VENUES-1:0] ask_nonzero,
+    input logic                       [CHANNELS-1:0] epoch,
+    input logic                       [CHANNELS-1:0] merge_stale,
 
     output hfh_book_pkg::venue_state_t [VENUES-1:0] states_next,
     output logic                       [VENUES-1:0] write_bid,     // bid price and size replaced
@@ -89,23 +89,23 @@ module hfh_book_merge #(
 
   // PER VENUE
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_venue
-    hfh_book_pkg::venue_state_t entry;
-    hfh_book_pkg::venue_state_t next;
-    logic          [CHANNELS-1:0] owner;
-    logic                         owner_epoch;
-    logic                         owner_merge;
-    logic                         owner_sweep;
-    logic                         keep_bid;
-    logic                         keep_ask;
-    logic                         target;
-    logic                         refused;
-    logic                         written;
-    logic                         mark_bid;
-    logic                         mark_ask;
-    logic                         next_epoch;
-    logic                         next_merge;
-    logic                         bid_sized;
-    logic                         ask_sized;
+    hfh_book_pkg::venue_state_t                entry;
+    hfh_book_pkg::venue_state_t                next;
+    logic                       [CHANNELS-1:0] owner;
+    logic                                      owner_epoch;
+    logic                                      owner_merge;
+    logic                                      owner_sweep;
+    logic                                      keep_bid;
+    logic                                      keep_ask;
+    logic                                      target;
+    logic                                      refused;
+    logic                                      written;
+    logic                                      mark_bid;
+    logic                                      mark_ask;
+    logic                                      next_epoch;
+    logic                                      next_merge;
+    logic                                      bid_sized;
+    logic                                      ask_sized;
 
     assign entry = states[venue];
 

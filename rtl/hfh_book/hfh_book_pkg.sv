@@ -56,22 +56,23 @@ package hfh_book_pkg;
 
   // The same as stored, sizes cut to the width of a sum of every venue
   typedef struct packed {
-    logic                        bid_valid;
-    logic                        ask_valid;
-    hfh_pkg::price_t             bid_price;
-    hfh_pkg::price_t             ask_price;
-    logic [NODE_SUM_W-1:0]       bid_size;
-    logic [NODE_SUM_W-1:0]       ask_size;
+    logic                           bid_valid;
+    logic                           ask_valid;
+    hfh_pkg::price_t                bid_price;
+    hfh_pkg::price_t                ask_price;
+    logic [NODE_SUM_W-1:0]          bid_size;
+    logic [NODE_SUM_W-1:0]          ask_size;
     logic [hfh_pkg::MAX_VENUES-1:0] bid_venues;
     logic [hfh_pkg::MAX_VENUES-1:0] ask_venues;
     logic [hfh_pkg::MAX_VENUES-1:0] stale_venues;
-    logic                        locked;
-    logic                        crossed;
-    logic                        dirty;
+    logic                           locked;
+    logic                           crossed;
+    logic                           dirty;
   } cons_word_t;
 
   function automatic cons_word_t cons_pack(input cons_state_t entry);
-    return '{
+    return
+    '{
         bid_valid: entry.view.bid_valid,
         ask_valid: entry.view.ask_valid,
         bid_price: entry.view.bid_price,
@@ -84,11 +85,13 @@ package hfh_book_pkg;
         locked: entry.view.locked,
         crossed: entry.view.crossed,
         dirty: entry.dirty
-    };
+    }
+    ;
   endfunction
 
   function automatic cons_state_t cons_unpack(input cons_word_t word);
-    return '{
+    return
+    '{
         view: '{
             bid_valid: word.bid_valid,
             ask_valid: word.ask_valid,
@@ -103,7 +106,8 @@ package hfh_book_pkg;
             crossed: word.crossed
         },
         dirty: word.dirty
-    };
+    }
+    ;
   endfunction
 
   // Operation after the merge, carried to the record decision
@@ -129,22 +133,21 @@ package hfh_book_pkg;
   endfunction
 
   function automatic venue_state_t state_of(input hfh_pkg::venue_entry_t entry);
-    return '{
-        bid: entry.bid.state,
-        ask: entry.ask.state,
-        halted: entry.halted,
-        channel: entry.channel
-    };
+    return
+    '{bid: entry.bid.state, ask: entry.ask.state, halted: entry.halted, channel: entry.channel}
+    ;
   endfunction
 
   function automatic hfh_pkg::venue_entry_t entry_of(input quote_t bid, input quote_t ask,
                                                      input venue_state_t state);
-    return '{
+    return
+    '{
         bid: '{price: bid.price, size: bid.size, state: state.bid},
         ask: '{price: ask.price, size: ask.size, state: state.ask},
         halted: state.halted,
         channel: state.channel
-    };
+    }
+    ;
   endfunction
 
   // Entry written by the initialization walk, every side stale and empty
