@@ -162,9 +162,13 @@ Every array goes through ``hfh_ram_sp``. Arrays of 4,096 bits or less are flops.
      - 8,192 × 128
      - 12 ``fakeram7_2048x39`` and 32 ``fakeram_512x8``
    * - ``hfh_book``
-     - consolidated bank
-     - 8,192 × 299
-     - 32 ``fakeram7_2048x39``
+     - consolidated bank, view and dirty bit
+     - 8,192 × 155
+     - 16 ``fakeram7_2048x39``
+   * - ``hfh_book``
+     - trigger bank, 134 bits padded to whole columns
+     - 8,192 × 156
+     - 16 ``fakeram7_2048x39``
    * - ``hfh_out``
      - dirty FIFO, three instruments a word
      - 2,731 × 39
@@ -278,7 +282,7 @@ Locates go through the direct map. Tickers go through two bucketed cuckoo tables
 hfh_book
 --------
 
-Ten banks on alternate read and write cycles (eight venue banks, the shared bank and the consolidated bank), the liveness check, the compare tree, the hazard table and the per-channel epoch bits. This unit has its own testbench and a formal proof of the hazard forwarding.
+Eleven banks on alternate read and write cycles (eight venue banks, the shared bank, the consolidated bank and the trigger bank), the liveness check, the compare tree, the hazard table and the per-channel epoch bits. This unit has its own testbench and a formal proof of the hazard forwarding.
 
 hfh_sweep
 ---------

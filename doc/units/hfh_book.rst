@@ -2,7 +2,7 @@
 hfh_book
 ========
 
-The book keeps one 133-bit entry per instrument and venue, and the last consolidated view of each instrument in a bank of its own. A venue entry is split at the last whole 39-bit macro column. The first 117 bits sit in the venue's own bank, and the remaining 16 bits of all eight venues sit side by side in one shared bank. Every bank is a single-port RAM behind ``hfh_ram_sp``. The core clock is split into two-cycle slots. A slot starts in an even cycle, in which one operation is granted and all venue banks are read for its instrument. Odd cycles are write cycles. One operation therefore enters every two cycles, which is 300 million a second at 600 MHz.
+The book keeps one 133-bit entry per instrument and venue, and the last consolidated view and latest trigger of each instrument in two banks of their own. A venue entry is split at the last whole 39-bit macro column. The first 117 bits sit in the venue's own bank, and the remaining 16 bits of all eight venues sit side by side in one shared bank. Every bank is a single-port RAM behind ``hfh_ram_sp``. The core clock is split into two-cycle slots. A slot starts in an even cycle, in which one operation is granted and all venue banks are read for its instrument. Odd cycles are write cycles. One operation therefore enters every two cycles, which is 300 million a second at 600 MHz.
 
 Every operation with an instrument reads all venue entries of it, applies the read-time liveness check to each side, runs the compare tree and produces a fresh view. An update, a reissue, a host read and a sweep step differ only in what they change and in what they send.
 
@@ -23,19 +23,19 @@ Cycle numbers count from the grant, which is always in an even cycle.
      - grant by priority, read of the eight venue banks and the shared bank, hazard lookup against the row merged in the cycle before
    * - 1
      - merge
-     - bank outputs or the forwarded row, liveness from ``E[c]`` and ``merge_stale[c]``, the operation applied to its venue entry, sweep marking, quoted bit of each tree leaf, token outcome and epoch update
+     - state fields from the bank outputs or the row register, liveness from ``E[c]`` and ``merge_stale[c]``, the operation applied to its venue entry, sweep marking, quoted bit of each tree leaf, token outcome and epoch update, row register loaded
    * - 2
      - tree 1
-     - four comparators per side
+     - four comparators per side, host read entry taken from the row register
    * - 3
      - write, tree 2
-     - venue banks written where the row changed, the shared bank written if any venue changed, two of the four comparators per side
+     - venue banks written where the row changed, the shared bank written if any venue changed, trigger bank written if a message was taken, two of the four comparators per side
    * - 4
      - tree 3
-     - one comparator per side, consolidated bank read, hazard lookup against the result of the cycle before
+     - one comparator per side, consolidated and trigger banks read, hazard lookup against the result of the cycle before
    * - 5
      - result
-     - consolidated bank output or the forwarded entry, locked and crossed, change check against the stored view, record and dirty decision, ``rec_credit`` sampled
+     - consolidated bank output or the forwarded entry, trigger bank output, locked and crossed, change check against the stored view, record and dirty decision, ``rec_credit`` sampled
    * - 6
      - out
      - record, marker, dirty push or read response leaves
@@ -43,23 +43,31 @@ Cycle numbers count from the grant, which is always in an even cycle.
      - write
      - consolidated bank written
 
-Reset leaves the book in a write cycle, so no port is ready during reset and the first read cycle is the second cycle after it. The venue banks are written in cycle 3 and the consolidated bank in cycle 7, both odd. The merge and the result take their data straight from the bank outputs in the cycle after the read, before the write at the end of that cycle. So no bank output has to survive a write or an idle cycle, and no register holds the 1,064 bits of a venue row or the 299 bits of a consolidated entry between read and use. The consolidated bank is read in cycle 4 instead of cycle 0, so that its read and its write are only three cycles apart, as for the venue banks. A record leaves six cycles after its grant. With one cycle of slot wait and the handshake from ``hfh_sym``, the book takes eight cycles of the latency budget.
+Reset leaves the book in a write cycle, so no port is ready during reset and the first read cycle is the second cycle after it. The venue and trigger banks are written in cycle 3 and the consolidated bank in cycle 7, all odd. The merge and the result take their data straight from the bank outputs in the cycle after the read, before the write at the end of that cycle. So no bank output has to survive a write or an idle cycle. The consolidated bank is read in cycle 4 instead of cycle 0, so that its read and its write are only three cycles apart, as for the venue banks.
 
-Each comparator node carries a valid bit, a 36-bit price, a 32-bit summed size and an eight-bit venue mask. Equal prices merge by adding sizes and or-ing masks. A child that does not pass adds a zero size and an empty mask. The sum and the mask then need no select, and a tree level is one 36-bit compare followed by a select and an add. The leaves take their price and size from the merged row that the hazard table holds for the bank write, and only the quoted bit of each leaf has a register of its own. Because operations come every other cycle, two of the four first-level comparators of each side compute the second level in the read cycle between and keep it in their own registers. Each side has five comparators in all.
+Each stage carries only what the stages after it use. The venue row lives in one register, the row register, from the merge to the bank write. The tree reads its leaves from it in cycle 2, and a host read takes its venue entry from it in the same cycle. After the tree, only the two best nodes go on. The trigger of a message (channel, sequence and stamp) goes through two plain registers to the trigger bank write in cycle 3. From there the record takes it from the trigger bank output in cycle 5, so it rides through no stage register. The stage registers between merge and result carry only the kind, the instrument, the token channel and a dozen flags. A record leaves six cycles after its grant. With one cycle of slot wait and the handshake from ``hfh_sym``, the book takes eight cycles of the latency budget.
+
+Each comparator node carries a valid bit, a 36-bit price, a 27-bit summed size and an eight-bit venue mask. Equal prices merge by adding sizes and or-ing masks. A child that does not pass adds a zero size and an empty mask. The sum and the mask then need no select, and a tree level is one 36-bit compare followed by a select and an add. The leaves take their price and size from the row register, and only the quoted bit of each leaf has a register of its own. Because operations come every other cycle, two of the four first-level comparators of each side compute the second level in the read cycle between and keep it in their own registers. Each side has five comparators in all.
 
 Hazard forwarding
 =================
 
-Because a row is written two cycles after its merge, after the next operation has read the banks, only the operation one slot ahead can be missing from a bank read. The hazard table therefore has two entries, one in front of each write port. Each holds the instrument, the whole row after its operation and, for the venue banks, the mask of banks to write. The row is held whether or not any bank changed, so a forwarded row is always the current one.
+Because a row is written two cycles after its merge, after the next operation has read the banks, only the operation one slot ahead can be missing from a bank read. The hazard table therefore has two entries, one in front of each write port. For the venue banks the entry is the row register with the instrument and the mask of banks to write. For the consolidated bank it is the stored form of the entry (view and dirty bit) with its instrument. Each entry is held whether or not any bank changed, so a forwarded entry is always the current one.
 
-* In cycle 0 the instrument being granted is compared with the instrument merged in the cycle before. On a match the whole row from the table is used in cycle 1 in place of the bank outputs.
+The merge decides only on the state fields of a venue entry (the three state bits of each side, ``halted`` and ``channel``, 13 bits) and on whether each size is zero. A price and size pair is either replaced whole or kept. So the merge gives one write select per side and venue, and the row register takes the new quote, the bank output or its own value through one three-way select. A forwarded quote never leaves the register, and only the 104 state bits and the 16 zero-size flags go through a forward select.
+
+* In cycle 0 the instrument being granted is compared with the instrument merged in the cycle before. On a match the state fields and zero-size flags come from the row register in cycle 1, and every quote the operation does not replace stays in the register instead of being loaded from the bank.
 * In cycle 4 the instrument is compared with the one whose result was in the cycle before. On a match the table's consolidated entry is used in cycle 5.
+
+The trigger bank needs no entry. An operation writes it in cycle 3 and reads it in cycle 4, and the next operation of the instrument writes it only in its own cycle 3, after that read. The read therefore returns the trigger as the operation left it.
+
+The whole row as the operation saw it and as it left it (``merge_entries`` and ``entries_next``) is built only for the assertions and the proofs, and synthesis removes it. An assertion checks that the row register equals ``entries_next`` after every merge.
 
 The shared bank is written with every venue's leftover bits whenever any venue of the instrument changes. The venues that did not change write back what the merge read, which forwarding keeps current.
 
 Tokens and ``ACT_IGNORE`` messages name no instrument. They skip the banks and never forward.
 
-The architecture notes planned a table of about four entries with forwarding at the merge stage. Writing each bank as soon as its data is final cuts that to one entry per bank group and removes about 4,000 flops of row storage from the later stages. The book pipeline model found that an entry must stay in the table for one slot after its write when the write comes late in the following slot. Here the write lands in the very cycle in which the next operation takes the forwarded row, and the operation after that reads the bank after the write, so the one-entry table covers that case.
+The architecture notes planned a table of about four entries with forwarding at the merge stage. Writing each bank as soon as its data is final cuts that to one entry per bank group and keeps row storage out of the later stages. The book pipeline model found that an entry must stay in the table for one slot after its write when the write comes late in the following slot. Here the write lands in the very cycle in which the next operation takes the forwarded row, and the operation after that reads the bank after the write, so the one-entry table covers that case.
 
 Operations
 ==========
@@ -238,11 +246,16 @@ RAMs
    * - shared, 16 bits per built venue
      - 8,192 × 128, 12 ``fakeram7_2048x39`` and 32 ``fakeram_512x8``
      - 1,024 × 64, 4 ``fakeram_256x64``
-   * - consolidated
-     - 8,192 × 299, 32 ``fakeram7_2048x39``
-     - 1,024 × 299, 4 ``fakeram7_256x256`` and 4 ``fakeram_256x64``
+   * - consolidated, view and dirty bit
+     - 8,192 × 155, 16 ``fakeram7_2048x39``
+     - 1,024 × 155, 4 ``fakeram_256x128`` and 4 ``fakeram7_256x32``
+   * - trigger, 134 bits padded to 156
+     - 8,192 × 156, 16 ``fakeram7_2048x39``
+     - 1,024 × 156, 4 ``fakeram_256x128`` and 4 ``fakeram7_256x32``
 
 ``hfh_ram_sp`` chooses the macros, and the venue entry keeps the 133-bit layout of ``venue_entry_t``. In the full build the venue banks and the shared bank take 1,069 bits of macro width for eight 133-bit entries, or 133.6 bits per venue entry against the budget of 136. The shared bank is built with a read-mux weight (``MUX_BITS``), because the cheapest macros by storage alone would be 32 rows of ``fakeram_256x128`` behind a 32-way read mux of 128 bits. The full build has 172 macros in the book, against 384 when each venue bank held its own 16 bits in 32 ``fakeram_512x8``.
+
+The consolidated entry of 299 bits is kept in two banks because its parts are written at different times. The view keeps its sums at 27 bits, which is enough for eight 24-bit sizes, so the view and the dirty bit fit in four 39-bit columns. The trigger bank is padded to four columns, because the cheapest fit by storage alone puts its last 17 bits in 16 rows of ``fakeram_512x8``. Together they take the eight columns of the single bank they replace, so the full build keeps its macro count. The reduced build has 16 macros for the two banks where the single bank had 8.
 
 Size and timing
 ===============
@@ -256,42 +269,51 @@ Size and timing
      - Measured
      - Plan
    * - cells outside the macros
-     - 33,322
+     - 27,762
      - 20,000
    * - worst setup slack at 600 MHz
-     - 182.3 ps, ``write_cycle`` to the address of a venue bank macro
+     - 203.0 ps, ``write_cycle`` to the address of a venue bank macro
      - 0 or more
    * - macros
      - 140 ``fakeram7_2048x39`` and 32 ``fakeram_512x8``
      -
 
-The unit is still 1.7 times its line. A generic synthesis with the hierarchy kept (``synth -run :fine`` and ``fine:check`` on ``read_slang --best-effort-hierarchy``) shows where the cells go. Generic counts run below mapped ones, and the and-or read muxes count two generic cells a bit per row, so the RAM share is overstated.
+The unit is still 1.4 times its line. A synthesis with the hierarchy kept (``read_slang --best-effort-hierarchy``, ``synth -run :fine`` and ``fine:check``, then the same mapping to ASAP7 as ``make timing-hfh_book``) shows where the cells go. Its total is 31,609, above the flat figure, because nothing is optimized across module boundaries. The hazard table also keeps a port for the whole forwarded row, which only the checks read and which the flat synthesis removes (about 1,800 cells).
 
 .. list-table::
    :header-rows: 1
 
    * - Part
-     - Generic cells
-   * - RAM grids, read muxes and 172 macros
-     - 10,083
+     - Mapped cells
    * - compare trees, two sides
-     - 6,190
-   * - top level (grant, pipeline registers, result, record)
-     - 4,132
+     - 8,772
+   * - hazard table (row register, consolidated entry, forward selects)
+     - 7,290
+   * - top level (grant, stage registers, result, record, host read)
+     - 5,794
    * - merge
-     - 3,909
-   * - hazard table
-     - 2,839
+     - 4,228
+   * - RAM read muxes, 11 banks
+     - 3,777
    * - epoch flags
-     - 2,168
+     - 1,800
 
-The merge is mostly the per-venue epoch lookups (two 64-way selects for each venue) and the per-venue write selects. The hazard table is the 1,064-bit row register with its forward select, and the consolidated entry with its own. We took these steps from 39,259 cells:
+The trees are five comparators a side, each a 36-bit compare, a price select and a 27-bit add, and two level-two input selects. The merge is mostly the three owner-flag selects of each venue (epoch, merge-stale and the sweep mask), made from one decoded channel, and the state-field updates. The top level holds the granted operation (about 360 bits, loaded in every cycle), the record register and the host read entry with its eight-way select.
+
+We took these steps from 33,322 cells:
+
+* Prices and sizes no longer pass through the merge or a forward select. The row register takes each quote through one three-way select (29,790 cells).
+* The trigger has a bank of its own, written in cycle 3 and read in cycle 4, so no stage register, result select or forward select carries its 134 bits. The consolidated entry kept in the hazard table is its 155-bit stored form (27,762 cells).
+
+Earlier steps, from 39,259 cells:
 
 * The RAM grid keeps its row select one-hot, so a four-row read mux costs about two cells a bit instead of seven. A 117-bit bank of four rows synthesized alone went from 846 cells to 254, and most of the 6,000 cells saved came from here.
 * The epoch flags are updated through one decoded hit vector per event instead of indexed writes.
 * Tree sums carry 27 bits, enough for eight 24-bit sizes, and widen to 32 bits only in the view.
 * The early stage and the record registers load in every cycle, because they are read only in the merge cycle or with their valid.
 * The slot phase is kept in two registers. With one, the port readies came at the end of the buffer tree of the wide enables and the worst slack was -32 ps.
+
+A compare written as one tree of greater and equal terms over the price bits, in place of a magnitude compare and an equality, took the trees down by about 350 cells in the hierarchical synthesis but raised the flat figure from 27,762 to 28,474, so it was not kept.
 
 Verification
 ============
@@ -334,12 +356,12 @@ Then come 60,000 random operations in every-change mode with a reset in each hal
      - pass, about one second per seed
    * - seeds 1 to 10
      - pass
-   * - eleven hand-made RTL faults (forwarding off on either bank, replayed bit, sweep stale check, follow-up flip, repeated push, other-side stale, replay refusal, pass end outside a read cycle, pass start pointer, marker epoch)
+   * - eleven hand-made RTL faults (forwarding off on either bank, replayed bit, sweep stale check, follow-up flip, repeated push, other-side stale, replay refusal, pass end outside a read cycle, pass start pointer, marker epoch), on the pipeline before the row register took the quotes and the trigger bank was added
      - each fails ``tb_hfh_book`` or ``tb_hfh_sweep``
    * - ``make unit-hfh_book`` with ``+define+HFH_RAM_NO_HOLD`` added to ``VFLAGS``, so that every RAM output is lost in a cycle without a read, as in the flow's stock macro model
      - pass on seeds 1 to 3, where the earlier pipeline, which merged two cycles after the read, fails seed 1
 
-The proofs in ``formal/`` check the forwarding at four instruments, two venues and two channels, with free inputs apart from their ranges and four values for each price, size, sequence and stamp. Every row an operation finishes with is kept in an unpipelined copy, and the next operation of the instrument must see exactly that row, for the venue banks at its merge and for the consolidated entry at its result. The merge and result logic are cut free for the proofs, keeping only their promise that an unwritten venue or entry comes out unchanged. The book asserts that promise in simulation.
+The proofs in ``formal/`` check the forwarding at four instruments, two venues and two channels, with free inputs apart from their ranges and four values for each price, size, sequence and stamp. Every row an operation finishes with is kept in an unpipelined copy, and the next operation of the instrument must see exactly that row, for the venue banks at its merge and for the consolidated entry at its result. The row register must hold the merged row after every merge, and every operation must read from the trigger bank the trigger it left, which the harness works out at the merge from its own copy. The merge and result logic are cut free for the proofs (the merge at its state fields and write selects), keeping only their promises that an unwritten venue keeps its state fields and has no quote replaced, and that an unwritten consolidated entry comes out unchanged. The book asserts these promises in simulation.
 
 .. list-table::
    :header-rows: 1
@@ -347,18 +369,19 @@ The proofs in ``formal/`` check the forwarding at four instruments, two venues a
    * - Run
      - Result
    * - ``formal/book_hazard_venue.sby``, BMC to depth 12 with yices
-     - pass, 383 s of CPU
+     - pass, 21 minutes on the shared machine
    * - ``formal/book_hazard_cons.sby``, BMC to depth 16 with yices
-     - pass, 531 s of CPU
+     - pass, 31 minutes on the shared machine
    * - ``formal/book_hazard_cover.sby``
      - both forwarding paths reached, at steps 6 and 10
    * - either forwarding path turned off
      - counterexample at step 6 (venue) and 10 (consolidated)
 
-The venue proof ran one commit before the record registers were made to load in every cycle, which the checked properties do not reach. The other runs are of the book as it stands. Reset ends at step 1 and the first grant comes at step 2, so both depths check the first five operations after reset, against a hazard window of one slot. The proofs are bounded. An unbounded run of both properties with ``abc pdr`` had not converged after 40 minutes (frames 9 and 13) and was stopped, so no unbounded proof exists yet.
+All four runs are of the current pipeline. Reset ends at step 1 and the first grant comes at step 2, so both depths check the first five operations after reset, against a hazard window of one slot. The proofs are bounded. An unbounded run of both properties with ``abc pdr`` had not converged after 40 minutes (frames 9 and 13) on the pipeline before the row register took the quotes, and was stopped, so no unbounded proof exists yet.
 
 Open issues
 ===========
 
-* The unit is 33,322 cells against its line of 20,000 (see Size and timing).
+* The unit is 27,762 cells against its line of 20,000 (see Size and timing). The trees, the hazard table and the top level are the largest parts left.
+* A marker's ``trigger`` field now carries whatever the trigger bank last read, not the token's sequence and stamp. ``hfh_out`` and ``hfh_gap`` read only the channel, kind, outcome and epoch of a marker.
 * The protocol models require the marker to carry ``E[c]`` as the token left it, so that ``hfh_gap`` can stamp a new gap record after a follow-up flip it cannot see. ``book_rec_t`` and ``outcome_t`` have no field for it, so the book drives it on ``rec_epoch`` beside the marker, and ``hfh_out`` does not yet pass it on.
