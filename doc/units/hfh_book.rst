@@ -369,7 +369,7 @@ The proofs in ``formal/`` check the forwarding at four instruments, two venues a
    * - Run
      - Result
    * - ``formal/book_hazard_venue.sby``, BMC to depth 12 with yices
-     - pass, 21 minutes on the shared machine
+     - pass, 44 minutes on the shared machine
    * - ``formal/book_hazard_cons.sby``, BMC to depth 16 with yices
      - pass, 31 minutes on the shared machine
    * - ``formal/book_hazard_cover.sby``
