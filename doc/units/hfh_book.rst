@@ -45,7 +45,7 @@ Cycle numbers count from the grant, which is always in an even cycle.
 
 Reset leaves the book in a write cycle, so no port is ready during reset and the first read cycle is the second cycle after it. The venue and trigger banks are written in cycle 3 and the consolidated bank in cycle 7, all odd. The merge and the result take their data straight from the bank outputs in the cycle after the read, before the write at the end of that cycle. So no bank output has to survive a write or an idle cycle. The consolidated bank is read in cycle 4 instead of cycle 0, so that its read and its write are only three cycles apart, as for the venue banks.
 
-Each stage carries only what the stages after it use. The venue row lives in one register, the row register, from the merge to the bank write. The tree reads its leaves from it in cycle 2, and a host read takes its venue entry from it in the same cycle. After the tree, only the two best nodes go on. The trigger of a message (channel, sequence and stamp) goes through two plain registers to the trigger bank write in cycle 3. From there the record takes it from the trigger bank output in cycle 5, so it rides through no stage register. The stage registers between merge and result carry only the kind, the instrument, the token channel and a dozen flags. A record leaves six cycles after its grant. With one cycle of slot wait and the handshake from ``hfh_sym``, the book takes eight cycles of the latency budget.
+Each stage carries only what the stages after it use. The venue row lives in one register, the row register, from the merge to the bank write. The tree reads its leaves from it in cycle 2, and a host read takes its venue entry from it in the same cycle. After the tree, only the two best nodes go on. The trigger of a message (channel, sequence and stamp) goes through two plain registers to the trigger bank write in cycle 3. From there the record takes it from the trigger bank output in cycle 5, so it rides through no stage register. The stage registers between merge and result carry only the kind, the instrument, the token channel and outcome, the stale-venue mask and a few flags. A record leaves six cycles after its grant. With one cycle of slot wait and the handshake from ``hfh_sym``, the book takes eight cycles of the latency budget.
 
 Each comparator node carries a valid bit, a 36-bit price, a 27-bit summed size and an eight-bit venue mask. Equal prices merge by adding sizes and or-ing masks. A child that does not pass adds a zero size and an empty mask. The sum and the mask then need no select, and a tree level is one 36-bit compare followed by a select and an add. The leaves take their price and size from the row register, and only the quoted bit of each leaf has a register of its own. Because operations come every other cycle, two of the four first-level comparators of each side compute the second level in the read cycle between and keep it in their own registers. Each side has five comparators in all.
 
