@@ -66,8 +66,12 @@ module hfh_book #(
 
   localparam int unsigned ADDR_W = (CFG.instruments > 1) ? $clog2(CFG.instruments) : 1;
   localparam inst_t LAST_INSTRUMENT = inst_t'(CFG.instruments - 1);
-  localparam int unsigned CONS_W = $bits(cons_entry_t);
+  localparam int unsigned CONS_W = $bits(cons_word_t);
   localparam int unsigned COLUMN_W = hfh_ram_pkg::MACROS[0].width;
+  // The trigger bank is padded to whole macro columns, because the cheapest fit by storage alone
+  // puts the last 17 bits in 16 rows of narrow macros
+  localparam int unsigned TRIGGER_W = $bits(trigger_t);
+  localparam int unsigned TRIGGER_BANK_W = ((TRIGGER_W + COLUMN_W - 1) / COLUMN_W) * COLUMN_W;
   localparam int unsigned MAIN_W = (VENUE_ENTRY_W / COLUMN_W) * COLUMN_W;
   localparam int unsigned SPILL_W = VENUE_ENTRY_W - MAIN_W;  // per venue, in the shared bank
   localparam int unsigned SHARED_W = CFG.venues * SPILL_W;
@@ -94,9 +98,16 @@ module hfh_book #(
   op_t                         early_op;
   logic                        early_has_instrument;
   venue_row_t                  bank_entries;
-  venue_row_t                  read_entries;
-  venue_row_t                  merge_entries;
-  venue_row_t                  entries_next;
+  venue_row_t                  merge_entries;  // for checking only
+  venue_row_t                  entries_next;  // for checking only
+  venue_state_t [  VENUES-1:0] states;
+  venue_state_t [  VENUES-1:0] states_next;
+  logic         [  VENUES-1:0] bid_nonzero;
+  logic         [  VENUES-1:0] ask_nonzero;
+  logic         [  VENUES-1:0] write_bid;
+  logic         [  VENUES-1:0] write_ask;
+  quote_t                      bid_new;
+  quote_t                      ask_new;
   logic         [  VENUES-1:0] write_mask;
   logic         [  VENUES-1:0] live_bid;
   logic         [  VENUES-1:0] live_ask;
@@ -128,13 +139,20 @@ module hfh_book #(
   late_op_t                    middle_op;
   node_t                       bid_best;
   node_t                       ask_best;
-  cons_entry_t                 bank_cons;
-  cons_entry_t                 read_cons;
-  cons_entry_t                 stored;
+  cons_word_t                  bank_cons;
+  cons_word_t                  read_cons;
+  cons_word_t                  stored;
+  view_t                       stored_view;
+  trigger_t                    trigger_carry;
+  trigger_t                    trigger_wdata;
+  trigger_t                    trigger_next;  // bank output in the result cycle
+  logic                        trigger_write;
 
   // Result slot
   logic                        late_valid;
-  late_op_t                    late_op;
+  /* verilator lint_off UNUSEDSIGNAL */
+  late_op_t                    late_op;  // the host read venue is used in the middle stage
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                        result_valid;
   view_t                       view;
   logic                        view_changed;
@@ -144,11 +162,10 @@ module hfh_book #(
   logic                        conflate;
   logic                        push;
   reason_e                     reason;
-  trigger_t                    trigger_next;
-  cons_entry_t                 cons_next;
+  cons_word_t                  cons_next;
   rec_t                        rec_next;
   logic                        cons_write;
-  cons_entry_t                 cons_write_entry;
+  cons_word_t                  cons_write_entry;
 
   // Host read
   venue_entry_t                read_entry;
@@ -283,8 +300,6 @@ module hfh_book #(
     early_op <= granted;
   end
 
-  assign merge_entries = read_entries;
-
   assign early_has_instrument = early_valid && has_instrument(
       early_op.kind, early_op.update.action
   );
@@ -296,10 +311,16 @@ module hfh_book #(
       .kind          (early_op.kind),
       .update        (early_op.update),
       .sweep_channels(early_op.sweep_channels),
-      .entries       (merge_entries),
+      .states        (states),
+      .bid_nonzero   (bid_nonzero),
+      .ask_nonzero   (ask_nonzero),
       .epoch         (epoch),
       .merge_stale   (merge_stale),
-      .entries_next  (entries_next),
+      .states_next   (states_next),
+      .write_bid     (write_bid),
+      .write_ask     (write_ask),
+      .bid_new       (bid_new),
+      .ask_new       (ask_new),
       .write_mask    (write_mask),
       .live_bid      (live_bid),
       .live_ask      (live_ask),
@@ -310,6 +331,18 @@ module hfh_book #(
       .dropped       (dropped),
       .side_changed  (side_changed)
   );
+
+  // The merged row as a whole exists only for the checks. The hazard table builds the same row
+  // field by field.
+  for (genvar venue = 0; venue < VENUES; venue++) begin : g_next
+    assign entries_next[venue] = entry_of(
+        write_bid[venue] ? bid_new :
+        '{price: merge_entries[venue].bid.price, size: merge_entries[venue].bid.size},
+        write_ask[venue] ? ask_new :
+        '{price: merge_entries[venue].ask.price, size: merge_entries[venue].ask.size},
+        states_next[venue]
+    );
+  end
 
   // EPOCHS
   assign chan_epoch       = epoch;
@@ -348,9 +381,16 @@ module hfh_book #(
       .merge_valid           (merge_valid),
       .merge_instrument      (early_op.instrument),
       .merge_write_mask      (write_mask),
-      .merge_entries         (entries_next),
+      .merge_states          (states_next),
+      .merge_write_bid       (write_bid),
+      .merge_write_ask       (write_ask),
+      .merge_bid             (bid_new),
+      .merge_ask             (ask_new),
       .bank_entries          (bank_entries),
-      .entries               (read_entries),
+      .states                (states),
+      .bid_nonzero           (bid_nonzero),
+      .ask_nonzero           (ask_nonzero),
+      .entries               (merge_entries),
       .venue_write_mask      (venue_write_mask),
       .venue_write_instrument(venue_write_instrument),
       .venue_write_entries   (venue_write_entries),
@@ -403,13 +443,10 @@ module hfh_book #(
       middle_op <= '{
           kind: early_op.kind,
           instrument: early_op.instrument,
-          trigger: '{
-              channel: early_op.update.channel,
-              seq: early_op.update.seq,
-              stamp: early_op.update.stamp
-          },
+          channel: early_op.update.channel,
           origin: early_op.update.origin,
           token_kind: early_op.update.token_kind,
+          read_venue: early_op.read_venue,
           outcome: outcome,
           epoch: epoch[early_op.update.channel] ^ (outcome == OUTCOME_FLIP),
           has_instrument: has_instrument(early_op.kind, early_op.update.action),
@@ -438,6 +475,44 @@ module hfh_book #(
       .rdata (bank_cons)
   );
 
+  assign stored_view = cons_unpack(stored).view;
+
+  // TRIGGER BANK
+  // The latest trigger is written in the venue write cycle and read with the consolidated bank.
+  // The next operation of the instrument writes only after that read, so the read always returns
+  // the trigger as this operation left it and no forwarding is needed. The trigger reaches the
+  // write through two registers that load in every cycle.
+  always_ff @(posedge clk) begin
+    trigger_carry <= '{
+        channel: early_op.update.channel,
+        seq: early_op.update.seq,
+        stamp: early_op.update.stamp
+    };
+    trigger_wdata <= trigger_carry;
+  end
+
+  // The padding is never read
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TRIGGER_BANK_W-1:0] trigger_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign trigger_write = write_cycle && middle_valid && middle_op.has_instrument &&
+      (middle_op.applied || middle_op.kind == OP_INIT);
+
+  hfh_ram_sp #(
+      .DEPTH(CFG.instruments),
+      .WIDTH(TRIGGER_BANK_W)
+  ) u_trigger_ram (
+      .clk   (clk),
+      .enable(write_cycle ? trigger_write : (late_valid && late_op.has_instrument)),
+      .write (write_cycle),
+      .addr  (write_cycle ? venue_write_instrument[ADDR_W-1:0] : late_op.instrument[ADDR_W-1:0]),
+      .wdata (TRIGGER_BANK_W'((middle_op.kind == OP_INIT) ? '0 : trigger_wdata)),
+      .rdata (trigger_rdata)
+  );
+
+  assign trigger_next = trigger_rdata[TRIGGER_W-1:0];
+
   // CONSOLIDATED RESULT
   assign result_valid = write_cycle && late_valid && late_op.has_instrument;
 
@@ -460,19 +535,17 @@ module hfh_book #(
     view.crossed = bid_best.valid && ask_best.valid && (bid_best.price > ask_best.price);
   end
 
-  assign view_changed = (view != stored.view);
+  assign view_changed = (view != stored_view);
 
-  // Every operation but a host read stores its view. Only a taken message moves the trigger.
+  // Every operation but a host read stores its view
   always_comb begin
     need_record  = 1'b0;
     result_write = late_op.kind != OP_READ;
     reason       = REASON_UPDATE;
-    trigger_next = stored.trigger;
     unique case (late_op.kind)
       OP_UPDATE: begin
         if (late_op.applied) begin
           need_record = late_op.every_change || view_changed;
-          trigger_next = late_op.trigger;
           reason = (late_op.origin == ORIGIN_REPLAY) ? REASON_REPLAY : REASON_UPDATE;
         end
       end
@@ -495,8 +568,7 @@ module hfh_book #(
     if (late_op.kind == OP_INIT) begin
       cons_next = '0;
     end else if (result_write) begin
-      cons_next.view    = view;
-      cons_next.trigger = trigger_next;
+      cons_next = cons_pack('{view: view, dirty: stored.dirty});
       if (conflate) begin
         cons_next.dirty = 1'b1;
       end else if (late_op.kind == OP_REISSUE) begin
@@ -534,14 +606,13 @@ module hfh_book #(
       rec_next.marker         = 1'b1;
       rec_next.outcome        = late_op.outcome;
       rec_next.token_kind     = late_op.token_kind;
-      rec_next.marker_channel = late_op.trigger.channel;
-      rec_next.trigger        = late_op.trigger;
+      rec_next.marker_channel = late_op.channel;
     end else begin
       rec_next.instrument = late_op.instrument;
       rec_next.view       = view;
-      rec_next.trigger    = trigger_next;
       rec_next.reason     = reason;
     end
+    rec_next.trigger = trigger_next;
   end
 
   // These load in every cycle, because they are read only with rec_valid or dirty_push_valid
@@ -552,20 +623,29 @@ module hfh_book #(
   end
 
   // The response is read in the cycle of book_read_done. A read writes nothing, so the entry
-  // its result left for the consolidated write is the stored one.
+  // its result left for the consolidated write is the stored one, and the record register holds
+  // its trigger.
   assign book_read_rsp = '{
           entry: read_entry,
           live_bid: read_live_bid,
           live_ask: read_live_ask,
-          cons: cons_write_entry
+          cons: '{
+              view: cons_unpack(cons_write_entry).view,
+              trigger: rec.trigger,
+              dirty: cons_write_entry.dirty
+          }
       };
 
   // HOST READ
+  // Liveness is taken at the merge and the entry from the row register in the cycle after. A
+  // read changes no venue, so the register holds the row the read saw.
   always_ff @(posedge clk) begin
     if (write_cycle && early_valid && early_op.kind == OP_READ) begin
-      read_entry    <= merge_entries[early_op.read_venue];
       read_live_bid <= live_bid[early_op.read_venue];
       read_live_ask <= live_ask[early_op.read_venue];
+    end
+    if (read_cycle && middle_valid && middle_op.kind == OP_READ) begin
+      read_entry <= venue_write_entries[middle_op.read_venue];
     end
   end
 
@@ -624,6 +704,13 @@ module hfh_book #(
         merge_valid && !write_mask[venue] |-> entries_next[venue] == merge_entries[venue])
     else $error("hfh_book: venue %0d changed without a write", venue);
   end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merge_valid |-> ((write_bid | write_ask) & ~write_mask) == '0)
+  else $error("hfh_book: quote replaced in a venue that is not written");
+  assert property (@(posedge clk) disable iff (!rst_n) merge_valid |=> venue_write_entries == $past(
+      entries_next
+  ))
+  else $error("hfh_book: row register differs from the merged row");
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid && !result_write |-> cons_next == stored)
   else $error("hfh_book: consolidated entry changed without a write");
