@@ -1248,7 +1248,9 @@ Every field of ``CHAN_CFG``, ``CHAN_WINDOW`` and ``CHAN_RECOVERY`` may be writte
 
 The configuration is held where it is read. ``hfh_csr`` keeps the host-visible copy, and each unit that reads a channel's configuration keeps its own copy in the RAM that already holds its per-channel state. A register write is passed to those units as one word per channel, and after a core reset ``hfh_csr`` writes every channel's reset value to them before ``INIT_DONE`` rises.
 
-The host copy is a RAM. A write of ``CHAN_CFG``, ``CHAN_WINDOW`` or ``CHAN_RECOVERY`` is merged into the channel's word under its byte strobes and stored, and ``bvalid`` rises in the third cycle after the write is taken when nothing waits. The whole new word is passed on once for every such write, in the cycle ``bvalid`` rises. After a core reset the channels are written and passed on in channel order, and a channel or template write taken during that walk waits until it has ended. Template words are written and read back the same way, through a register file in ``hfh_csr``, and the templates the units read change in the cycle ``bvalid`` rises.
+The host copy is a RAM. A write of ``CHAN_CFG``, ``CHAN_WINDOW`` or ``CHAN_RECOVERY`` is merged into the channel's word under its byte strobes and stored, and ``bvalid`` rises in the third cycle after the write is taken when nothing waits. The whole new word is passed on once for every such write, in the cycle ``bvalid`` rises. After a core reset the channels are written and passed on in channel order, and a channel or template write taken during that walk waits until it has ended.
+
+Templates are held the same way. ``hfh_csr`` keeps the host-visible copy in a register file of one template word a row, and each unit that reads templates keeps its own fields of them. A template word write reads the template's six words in turn, merges the written word under its byte strobes and stores it, and passes the whole new template on (``hfh_pkg::tmpl_wr_t``) once for every such write. ``bvalid`` rises in the cycle after the template is passed on, the ninth cycle after the write is taken when nothing waits, so the units' copies hold the new template when ``bvalid`` rises. After a core reset every template's reset value is passed on in template order before ``INIT_DONE`` rises.
 
 Template registers
 ------------------

@@ -259,15 +259,18 @@ module hfh_csr #(
   // The host copy of every channel word sits in one RAM. A write of a channel word reads the
   // channel, merges the word and writes it back, and the whole new word is broadcast to the
   // units. After reset every channel is written and broadcast with its reset value. Template
-  // words are written the same way through a register file that also answers their reads, so
-  // the template flops only drive the template outputs.
+  // words sit in a register file, one word a row. A template word write reads the template's
+  // words in turn, merges the written one and stores it, and broadcasts the whole template.
   localparam int unsigned TMPL_ROW_W = TMPL_W + 3;
   localparam int unsigned TMPL_ROWS = 1 << TMPL_ROW_W;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     CFG_WRITE_IDLE,
     CFG_WRITE_READ,
-    CFG_WRITE_MERGE
+    CFG_WRITE_MERGE,
+    CFG_WRITE_GATHER,  // template words read in turn
+    CFG_WRITE_SEND,    // last template word back
+    CFG_WRITE_ANSWER   // template broadcast
   } cfg_write_e;
 
   cfg_write_e                  cfg_write_state;
@@ -275,7 +278,6 @@ module hfh_csr #(
   logic       [           2:0] cfg_write_word;
   logic       [          31:0] cfg_write_data;
   logic       [           3:0] cfg_write_strobe;
-  logic                        cfg_write_tmpl;  // a template word rather than a channel word
   logic       [    TMPL_W-1:0] cfg_write_template;
   logic                        tmpl_walking;
   logic       [TMPL_ROW_W-1:0] tmpl_walk_row;
@@ -289,6 +291,12 @@ module hfh_csr #(
   logic       [TMPL_ROW_W-1:0] tmpl_ram_read_row;
   logic       [          31:0] tmpl_ram_rdata;
   logic       [          31:0] tmpl_merged;
+  logic       [           2:0] gather_word;
+  logic                        gather_issue;
+  logic                        gather_valid;  // a template word read last cycle
+  logic       [           2:0] gather_index;
+  logic                        gather_store;
+  logic       [          31:0] gather_value;
   chan_cfg_t                   cfg_merged;
   logic                        cfg_walking;
   logic       [CFG_ADDR_W-1:0] cfg_walk_channel;
@@ -321,10 +329,10 @@ module hfh_csr #(
       cfg_ram_enable = 1'b1;
       cfg_ram_write  = 1'b1;
       cfg_ram_addr   = cfg_walk_channel;
-    end else if (cfg_write_state == CFG_WRITE_READ && !cfg_write_tmpl) begin
+    end else if (cfg_write_state == CFG_WRITE_READ) begin
       cfg_ram_enable = !walking;
       cfg_ram_addr   = cfg_write_channel;
-    end else if (cfg_write_state == CFG_WRITE_MERGE && !cfg_write_tmpl) begin
+    end else if (cfg_write_state == CFG_WRITE_MERGE) begin
       cfg_ram_enable = 1'b1;
       cfg_ram_write  = 1'b1;
       cfg_ram_addr   = cfg_write_channel;
@@ -347,12 +355,16 @@ module hfh_csr #(
       .rdata (cfg_ram_rdata)
   );
 
-  assign tmpl_ram_write = tmpl_walking || (cfg_write_state == CFG_WRITE_MERGE && cfg_write_tmpl);
+  // Template gather
+  assign gather_issue = cfg_write_state == CFG_WRITE_GATHER && !walking;
+  assign gather_store = gather_valid && gather_index == cfg_write_word;
+  assign gather_value = gather_store ? tmpl_merged : tmpl_ram_rdata;
+
+  assign tmpl_ram_write = tmpl_walking || gather_store;
   assign tmpl_ram_write_row = tmpl_walking ? tmpl_walk_row : {cfg_write_template, cfg_write_word};
   assign tmpl_ram_wdata = tmpl_walking ? '0 : tmpl_merged;
-  assign tmpl_ram_read = (cfg_write_state == CFG_WRITE_READ && cfg_write_tmpl && !walking) ||
-      tmpl_read_issue;
-  assign tmpl_ram_read_row = tmpl_read_issue ? tmpl_read_row : {cfg_write_template, cfg_write_word};
+  assign tmpl_ram_read = gather_issue || tmpl_read_issue;
+  assign tmpl_ram_read_row = tmpl_read_issue ? tmpl_read_row : {cfg_write_template, gather_word};
 
   hfh_ram_rf #(
       .DEPTH(TMPL_ROWS),
@@ -378,15 +390,19 @@ module hfh_csr #(
       cfg_write_word     <= '0;
       cfg_write_data     <= '0;
       cfg_write_strobe   <= '0;
-      cfg_write_tmpl     <= 1'b0;
       cfg_write_template <= '0;
       tmpl_walking       <= 1'b1;
       tmpl_walk_row      <= '0;
+      gather_word        <= '0;
+      gather_valid       <= 1'b0;
+      gather_index       <= '0;
       chan_cfg_wr_valid  <= 1'b0;
       chan_cfg_wr        <= '0;
     end else begin
       chan_cfg_wr_valid <= 1'b0;
       chan_cfg_done     <= !walking;
+      gather_valid      <= gather_issue;
+      gather_index      <= gather_word;
       if (tmpl_walking) begin
         tmpl_walk_row <= tmpl_walk_row + 1'b1;
         if (tmpl_walk_row == TMPL_ROW_W'(TMPL_ROWS - 1)) begin
@@ -405,15 +421,14 @@ module hfh_csr #(
         CFG_WRITE_IDLE: begin
           if (write_fire && write_space == SPACE_CHAN && write_chan_word < 3'd3) begin
             cfg_write_state   <= CFG_WRITE_READ;
-            cfg_write_tmpl    <= 1'b0;
             cfg_write_channel <= write_channel;
             cfg_write_word    <= write_chan_word;
             cfg_write_data    <= s_axil_wdata;
             cfg_write_strobe  <= s_axil_wstrb;
           end else if (write_fire && write_space == SPACE_TMPL) begin
-            cfg_write_state    <= CFG_WRITE_READ;
-            cfg_write_tmpl     <= 1'b1;
+            cfg_write_state    <= CFG_WRITE_GATHER;
             cfg_write_template <= write_template;
+            gather_word        <= '0;
             cfg_write_word     <= write_word;
             cfg_write_data     <= s_axil_wdata;
             cfg_write_strobe   <= s_axil_wstrb;
@@ -425,41 +440,61 @@ module hfh_csr #(
           end
         end
         CFG_WRITE_MERGE: begin
-          cfg_write_state <= CFG_WRITE_IDLE;
-          if (!cfg_write_tmpl) begin
-            chan_cfg_wr_valid <= 1'b1;
-            chan_cfg_wr       <= '{channel: chan_t'(cfg_write_channel), cfg: cfg_merged};
+          cfg_write_state   <= CFG_WRITE_IDLE;
+          chan_cfg_wr_valid <= 1'b1;
+          chan_cfg_wr       <= '{channel: chan_t'(cfg_write_channel), cfg: cfg_merged};
+        end
+        CFG_WRITE_GATHER: begin
+          if (gather_issue) begin
+            gather_word <= gather_word + 1'b1;
+            if (gather_word == 3'(TEMPLATE_WORDS - 1)) begin
+              cfg_write_state <= CFG_WRITE_SEND;
+            end
           end
         end
+        CFG_WRITE_SEND: cfg_write_state <= CFG_WRITE_ANSWER;
+        CFG_WRITE_ANSWER: cfg_write_state <= CFG_WRITE_IDLE;
         default: cfg_write_state <= CFG_WRITE_IDLE;
       endcase
     end
   end
 
-  // TEMPLATE OUTPUTS
-  logic [TEMPLATE_W-1:0] tmpl_next;
-
-  always_comb begin
-    for (int bit_index = 0; bit_index < int'(TEMPLATE_W); bit_index++) begin
-      tmpl_next[bit_index] = (bit_index / 32 == int'(cfg_write_word)) ?
-          tmpl_merged[bit_index%32] : tmpl_bits[cfg_write_template][bit_index];
+  // TEMPLATE BROADCAST
+  // The walk after reset sends every template's reset value once its last row is cleared. A host
+  // write sends the gathered template in the cycle after its last word comes back.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tmpl_wr_valid <= 1'b0;
+      tmpl_wr       <= '0;
+    end else begin
+      tmpl_wr_valid <= 1'b0;
+      if (tmpl_walking) begin
+        tmpl_wr_valid <= tmpl_walk_row[2:0] == 3'd7;
+        tmpl_wr       <= '{id: tmpl_walk_row[TMPL_ROW_W-1:3], tmpl: '0};
+      end else begin
+        if (cfg_write_state == CFG_WRITE_SEND) begin
+          tmpl_wr_valid <= 1'b1;
+          tmpl_wr.id    <= cfg_write_template;
+        end
+        if (gather_valid) begin
+          for (int bit_index = 0; bit_index < int'(TEMPLATE_W); bit_index++) begin
+            if (bit_index / 32 == int'(gather_index)) begin
+              tmpl_wr.tmpl[bit_index] <= gather_value[bit_index%32];
+            end
+          end
+        end
+      end
     end
   end
 
+  // Template outputs, kept from the broadcast
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int index = 0; index < int'(MAX_TEMPLATES); index++) begin
         tmpl_bits[index] <= '0;
       end
-      tmpl_wr_valid <= 1'b0;
-      tmpl_wr       <= '0;
-    end else begin
-      tmpl_wr_valid <= 1'b0;
-      if (cfg_write_state == CFG_WRITE_MERGE && cfg_write_tmpl) begin
-        tmpl_bits[cfg_write_template] <= tmpl_next;
-        tmpl_wr_valid                 <= 1'b1;
-        tmpl_wr                       <= '{id: cfg_write_template, tmpl: template_t'(tmpl_next)};
-      end
+    end else if (tmpl_wr_valid) begin
+      tmpl_bits[tmpl_wr.id] <= tmpl_wr.tmpl;
     end
   end
 
@@ -475,12 +510,12 @@ module hfh_csr #(
       if (s_axil_bvalid && s_axil_bready) begin
         s_axil_bvalid <= 1'b0;
       end
-      if (cfg_write_state == CFG_WRITE_MERGE) begin
+      if (cfg_write_state == CFG_WRITE_MERGE || cfg_write_state == CFG_WRITE_ANSWER) begin
         s_axil_bvalid <= 1'b1;
         s_axil_bresp  <= RESP_OKAY;
       end
       if (write_fire) begin
-        // Channel and template words answer once they have been merged
+        // Channel words answer once merged, template words once broadcast
         s_axil_bvalid <= !((write_space == SPACE_CHAN && write_chan_word < 3'd3) ||
                            write_space == SPACE_TMPL);
         s_axil_bresp <= RESP_OKAY;

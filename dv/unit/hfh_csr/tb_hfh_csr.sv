@@ -991,6 +991,11 @@ module tb_hfh_csr;
           if (strobe[lane]) tmpl_model[index][word*32+lane*8+:8] = value[lane*8+:8];
         end
         tmpl_model[index][TEMPLATE_WORDS_TB*32-1:$bits(template_t)] = '0;
+        if (tmpl_copy[index] !== tmpl_model[index][$bits(template_t)-1:0]) begin
+          $error("template %0d broadcast copy %h at the write response, want %h", index,
+                 tmpl_copy[index], tmpl_model[index][$bits(template_t)-1:0]);
+          errors++;
+        end
         index = $urandom_range(MAX_TEMPLATES - 1);
         word  = $urandom_range(TEMPLATE_WORDS_TB - 1);
         expect_read(TMPL_BASE + 20'(TMPL_STRIDE * index + 4 * word), tmpl_model[index][word*32+:32]);
