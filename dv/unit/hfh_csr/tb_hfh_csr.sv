@@ -427,6 +427,38 @@ module tb_hfh_csr;
     if (rvalid && rready) answered_cycle = cycle_count;
   end
 
+  // Write response latency once the reset walk has ended: three cycles for a channel word and
+  // nine for a template word
+  longint unsigned write_taken_cycle;
+  logic [AXIL_ADDR_W-1:0] write_taken_addr;
+  logic bvalid_seen = 1'b0;
+  logic write_after_walk = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && awvalid && awready) begin
+      write_taken_cycle = cycle_count;
+      write_taken_addr  = awaddr;
+      write_after_walk  = chan_cfg_done;
+    end
+    if (rst_n && bvalid && !bvalid_seen && write_after_walk) begin
+      int unsigned want;
+      want = 0;
+      if (write_taken_addr >= TMPL_BASE && write_taken_addr < TMPL_BASE + 20'(TMPL_STRIDE * MAX_TEMPLATES)
+          && write_taken_addr[5:2] < 4'(TEMPLATE_WORDS_TB)) begin
+        want = 9;
+      end else if (write_taken_addr >= CHAN_BASE && write_taken_addr < CHAN_BASE + 20'(CHAN_STRIDE * CFG.channels)
+                   && write_taken_addr[4:2] < 3'd3) begin
+        want = 3;
+      end
+      if (want != 0 && cycle_count - write_taken_cycle != longint'(want)) begin
+        $error("write of %h answered after %0d cycles, want %0d", write_taken_addr,
+               cycle_count - write_taken_cycle, want);
+        errors++;
+      end
+    end
+    bvalid_seen <= rst_n && bvalid;
+  end
+
   task automatic stream_stats(input int cycles, input bit moving);
     int unsigned current[SOURCES];
     for (int source = 0; source < int'(SOURCES); source++) begin
