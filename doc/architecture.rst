@@ -182,11 +182,11 @@ Every array goes through ``hfh_ram_sp``. Arrays of 4,096 bits or less are flops.
      - 64 × 76
      - fakeram macros chosen by the RAM wrapper
    * - ``hfh_csr``
-     - template words
-     - 64 × 32
-     - 1 ``fakeregfile_64x64``
+     - templates
+     - 8 × 172
+     - 4 ``fakeregfile_32x46``
 
-The host copy of the channel configuration (64 × 76 bits) sits in a RAM in ``hfh_csr``, which broadcasts every written word, and every channel's reset value after a core reset, to the units that keep their own copy beside their per-channel state. Templates (8 × 172 bits) are held the same way. Their host copy sits in a register file in ``hfh_csr``, which broadcasts the whole template after every word write, and every template's reset value after a core reset, to the units that keep the fields they use. The template flops in ``hfh_csr`` only drive the template outputs that the units still read, and they go once every reader keeps its own fields. The direct map is the largest array by macro count, and its initialization sets the length of the initialization walk. Packing several entries per word would shorten both, and that choice is left to ``hfh_sym``.
+The host copy of the channel configuration (64 × 76 bits) sits in a RAM in ``hfh_csr``, which broadcasts every written word, and every channel's reset value after a core reset, to the units that keep their own copy beside their per-channel state. Templates (8 × 172 bits) are held the same way. Their host copy sits in a register file in ``hfh_csr``, one template a row, which broadcasts the whole template after every word write, and every template's reset value after a core reset, to the units that keep the fields they use. The template flops in ``hfh_csr`` only drive the template outputs that the units still read, and they go once every reader keeps its own fields. The direct map is the largest array by macro count, and its initialization sets the length of the initialization walk. Packing several entries per word would shorten both, and that choice is left to ``hfh_sym``.
 
 Book
 ====
@@ -293,4 +293,4 @@ It formats records, applies the per-channel change filter, holds four skid entri
 hfh_csr
 -------
 
-It decodes AXI4-Lite into the register regions, holds channel configuration and templates, sequences table commands, runs the statistics engine and drives the interrupt. A write of a channel word is a read-modify-write of its RAM, answered when the merged word is stored. A write of a template word reads all six words of the template from its register file, stores the merged word, and is answered once the whole template has been broadcast. The units that read a channel's configuration (``hfh_arb`` and ``hfh_gap``) keep their own copies from the broadcast, and the packet descriptor carries what the decode units need, so no configuration array leaves ``hfh_csr``.
+It decodes AXI4-Lite into the register regions, holds channel configuration and templates, sequences table commands, runs the statistics engine and drives the interrupt. A write of a channel word is a read-modify-write of its RAM, answered when the merged word is stored. A write of a template word reads the whole template from its register file, stores it with the merged word, and broadcasts it with the write response. The units that read a channel's configuration (``hfh_arb`` and ``hfh_gap``) keep their own copies from the broadcast, and the packet descriptor carries what the decode units need, so no configuration array leaves ``hfh_csr``.

@@ -1250,7 +1250,7 @@ The configuration is held where it is read. ``hfh_csr`` keeps the host-visible c
 
 The host copy is a RAM. A write of ``CHAN_CFG``, ``CHAN_WINDOW`` or ``CHAN_RECOVERY`` is merged into the channel's word under its byte strobes and stored, and ``bvalid`` rises in the third cycle after the write is taken when nothing waits. The whole new word is passed on once for every such write, in the cycle ``bvalid`` rises. After a core reset the channels are written and passed on in channel order, and a channel or template write taken during that walk waits until it has ended.
 
-Templates are held the same way. ``hfh_csr`` keeps the host-visible copy in a register file of one template word a row, and each unit that reads templates keeps its own fields of them. A template word write reads the template's six words in turn, merges the written word under its byte strobes and stores it, and passes the whole new template on (``hfh_pkg::tmpl_wr_t``) once for every such write. ``bvalid`` rises in the cycle after the template is passed on, the ninth cycle after the write is taken when nothing waits, so the units' copies hold the new template when ``bvalid`` rises. After a core reset every template's reset value is passed on in template order before ``INIT_DONE`` rises.
+Templates are held the same way. ``hfh_csr`` keeps the host-visible copy in a register file of one template a row, and each unit that reads templates keeps its own fields of them. A template word write reads the template, merges the word under its byte strobes and stores the template, with ``bvalid`` in the third cycle after the write is taken when nothing waits. The whole new template (``hfh_pkg::tmpl_wr_t``) is passed on once for every such write, in the cycle ``bvalid`` rises. After a core reset every template's reset value is passed on in template order before ``INIT_DONE`` rises.
 
 Template registers
 ------------------

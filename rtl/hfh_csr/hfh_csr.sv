@@ -258,19 +258,13 @@ module hfh_csr #(
   // CHANNEL CONFIGURATION AND TEMPLATES
   // The host copy of every channel word sits in one RAM. A write of a channel word reads the
   // channel, merges the word and writes it back, and the whole new word is broadcast to the
-  // units. After reset every channel is written and broadcast with its reset value. Template
-  // words sit in a register file, one word a row. A template word write reads the template's
-  // words in turn, merges the written one and stores it, and broadcasts the whole template.
-  localparam int unsigned TMPL_ROW_W = TMPL_W + 3;
-  localparam int unsigned TMPL_ROWS = 1 << TMPL_ROW_W;
-
-  typedef enum logic [2:0] {
+  // units. After reset every channel is written and broadcast with its reset value. Templates
+  // are written the same way through a register file of one template a row, and the whole new
+  // template is broadcast.
+  typedef enum logic [1:0] {
     CFG_WRITE_IDLE,
     CFG_WRITE_READ,
-    CFG_WRITE_MERGE,
-    CFG_WRITE_GATHER,  // template words read in turn
-    CFG_WRITE_SEND,    // last template word back
-    CFG_WRITE_ANSWER   // template broadcast
+    CFG_WRITE_MERGE
   } cfg_write_e;
 
   cfg_write_e                  cfg_write_state;
@@ -278,25 +272,25 @@ module hfh_csr #(
   logic       [           2:0] cfg_write_word;
   logic       [          31:0] cfg_write_data;
   logic       [           3:0] cfg_write_strobe;
+  logic                        cfg_write_tmpl;  // a template word rather than a channel word
   logic       [    TMPL_W-1:0] cfg_write_template;
   logic                        tmpl_walking;
-  logic       [TMPL_ROW_W-1:0] tmpl_walk_row;
+  logic       [    TMPL_W-1:0] tmpl_walk_row;
   logic                        walking;
   logic                        tmpl_read_issue;
-  logic       [TMPL_ROW_W-1:0] tmpl_read_row;
+  logic       [    TMPL_W-1:0] tmpl_read_row;
+  logic       [           2:0] tmpl_read_word;
+  logic                        tmpl_read_answer;  // a host read of a template word answers
   logic                        tmpl_ram_write;
-  logic       [TMPL_ROW_W-1:0] tmpl_ram_write_row;
-  logic       [          31:0] tmpl_ram_wdata;
+  logic       [    TMPL_W-1:0] tmpl_ram_write_row;
+  logic       [TEMPLATE_W-1:0] tmpl_ram_wdata;
   logic                        tmpl_ram_read;
-  logic       [TMPL_ROW_W-1:0] tmpl_ram_read_row;
-  logic       [          31:0] tmpl_ram_rdata;
+  logic       [    TMPL_W-1:0] tmpl_ram_read_row;
+  logic       [TEMPLATE_W-1:0] tmpl_ram_rdata;
+  logic       [           2:0] tmpl_pick;
+  logic       [          31:0] tmpl_old_word;
   logic       [          31:0] tmpl_merged;
-  logic       [           2:0] gather_word;
-  logic                        gather_issue;
-  logic                        gather_valid;  // a template word read last cycle
-  logic       [           2:0] gather_index;
-  logic                        gather_store;
-  logic       [          31:0] gather_value;
+  logic       [TEMPLATE_W-1:0] tmpl_new;
   chan_cfg_t                   cfg_merged;
   logic                        cfg_walking;
   logic       [CFG_ADDR_W-1:0] cfg_walk_channel;
@@ -314,10 +308,24 @@ module hfh_csr #(
   assign cfg_merged = chan_update(cfg_ram_rdata, cfg_write_word, chan_word_new);
   assign walking = cfg_walking || tmpl_walking;
 
-  // Reserved bits above the template vector are never stored, so they read zero
+  // Template words
+  // One word of a read row is picked for a host read in its answer cycle, and for a write in its
+  // merge cycle. Reserved bits above the template vector are never stored, so they read zero.
+  logic [TEMPLATE_WORDS-1:0][31:0] tmpl_words;
+
+  assign tmpl_words = (TEMPLATE_WORDS * 32)'(tmpl_ram_rdata);
+  assign tmpl_pick = tmpl_read_answer ? tmpl_read_word : cfg_write_word;
+  assign tmpl_old_word = tmpl_words[tmpl_pick];
   assign tmpl_merged = merge_bytes(
-      tmpl_ram_rdata, cfg_write_data, cfg_write_strobe
+      tmpl_old_word, cfg_write_data, cfg_write_strobe
   ) & TEMPLATE_MASK[cfg_write_word*32+:32];
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < int'(TEMPLATE_W); bit_index++) begin
+      tmpl_new[bit_index] = (bit_index / 32 == int'(cfg_write_word)) ?
+          tmpl_merged[bit_index%32] : tmpl_ram_rdata[bit_index];
+    end
+  end
 
   // The walk, then the write, then a read own the RAM port in that order
   always_comb begin
@@ -329,10 +337,10 @@ module hfh_csr #(
       cfg_ram_enable = 1'b1;
       cfg_ram_write  = 1'b1;
       cfg_ram_addr   = cfg_walk_channel;
-    end else if (cfg_write_state == CFG_WRITE_READ) begin
+    end else if (cfg_write_state == CFG_WRITE_READ && !cfg_write_tmpl) begin
       cfg_ram_enable = !walking;
       cfg_ram_addr   = cfg_write_channel;
-    end else if (cfg_write_state == CFG_WRITE_MERGE) begin
+    end else if (cfg_write_state == CFG_WRITE_MERGE && !cfg_write_tmpl) begin
       cfg_ram_enable = 1'b1;
       cfg_ram_write  = 1'b1;
       cfg_ram_addr   = cfg_write_channel;
@@ -355,20 +363,17 @@ module hfh_csr #(
       .rdata (cfg_ram_rdata)
   );
 
-  // Template gather
-  assign gather_issue = cfg_write_state == CFG_WRITE_GATHER && !walking;
-  assign gather_store = gather_valid && gather_index == cfg_write_word;
-  assign gather_value = gather_store ? tmpl_merged : tmpl_ram_rdata;
-
-  assign tmpl_ram_write = tmpl_walking || gather_store;
-  assign tmpl_ram_write_row = tmpl_walking ? tmpl_walk_row : {cfg_write_template, cfg_write_word};
-  assign tmpl_ram_wdata = tmpl_walking ? '0 : tmpl_merged;
-  assign tmpl_ram_read = gather_issue || tmpl_read_issue;
-  assign tmpl_ram_read_row = tmpl_read_issue ? tmpl_read_row : {cfg_write_template, gather_word};
+  // The register file is written from the broadcast, the cycle after the merge
+  assign tmpl_ram_write = tmpl_wr_valid;
+  assign tmpl_ram_write_row = tmpl_wr.id;
+  assign tmpl_ram_wdata = tmpl_wr.tmpl;
+  assign tmpl_ram_read = (cfg_write_state == CFG_WRITE_READ && cfg_write_tmpl && !walking) ||
+      tmpl_read_issue;
+  assign tmpl_ram_read_row = tmpl_read_issue ? tmpl_read_row : cfg_write_template;
 
   hfh_ram_rf #(
-      .DEPTH(TMPL_ROWS),
-      .WIDTH(32)
+      .DEPTH(MAX_TEMPLATES),
+      .WIDTH(TEMPLATE_W)
   ) u_templates (
       .write_clk (clk),
       .write     (tmpl_ram_write),
@@ -390,22 +395,18 @@ module hfh_csr #(
       cfg_write_word     <= '0;
       cfg_write_data     <= '0;
       cfg_write_strobe   <= '0;
+      cfg_write_tmpl     <= 1'b0;
       cfg_write_template <= '0;
       tmpl_walking       <= 1'b1;
       tmpl_walk_row      <= '0;
-      gather_word        <= '0;
-      gather_valid       <= 1'b0;
-      gather_index       <= '0;
       chan_cfg_wr_valid  <= 1'b0;
       chan_cfg_wr        <= '0;
     end else begin
       chan_cfg_wr_valid <= 1'b0;
       chan_cfg_done     <= !walking;
-      gather_valid      <= gather_issue;
-      gather_index      <= gather_word;
       if (tmpl_walking) begin
         tmpl_walk_row <= tmpl_walk_row + 1'b1;
-        if (tmpl_walk_row == TMPL_ROW_W'(TMPL_ROWS - 1)) begin
+        if (tmpl_walk_row == TMPL_W'(MAX_TEMPLATES - 1)) begin
           tmpl_walking <= 1'b0;
         end
       end
@@ -421,14 +422,15 @@ module hfh_csr #(
         CFG_WRITE_IDLE: begin
           if (write_fire && write_space == SPACE_CHAN && write_chan_word < 3'd3) begin
             cfg_write_state   <= CFG_WRITE_READ;
+            cfg_write_tmpl    <= 1'b0;
             cfg_write_channel <= write_channel;
             cfg_write_word    <= write_chan_word;
             cfg_write_data    <= s_axil_wdata;
             cfg_write_strobe  <= s_axil_wstrb;
           end else if (write_fire && write_space == SPACE_TMPL) begin
-            cfg_write_state    <= CFG_WRITE_GATHER;
+            cfg_write_state    <= CFG_WRITE_READ;
+            cfg_write_tmpl     <= 1'b1;
             cfg_write_template <= write_template;
-            gather_word        <= '0;
             cfg_write_word     <= write_word;
             cfg_write_data     <= s_axil_wdata;
             cfg_write_strobe   <= s_axil_wstrb;
@@ -440,28 +442,21 @@ module hfh_csr #(
           end
         end
         CFG_WRITE_MERGE: begin
-          cfg_write_state   <= CFG_WRITE_IDLE;
-          chan_cfg_wr_valid <= 1'b1;
-          chan_cfg_wr       <= '{channel: chan_t'(cfg_write_channel), cfg: cfg_merged};
-        end
-        CFG_WRITE_GATHER: begin
-          if (gather_issue) begin
-            gather_word <= gather_word + 1'b1;
-            if (gather_word == 3'(TEMPLATE_WORDS - 1)) begin
-              cfg_write_state <= CFG_WRITE_SEND;
-            end
+          cfg_write_state <= CFG_WRITE_IDLE;
+          if (!cfg_write_tmpl) begin
+            chan_cfg_wr_valid <= 1'b1;
+            chan_cfg_wr       <= '{channel: chan_t'(cfg_write_channel), cfg: cfg_merged};
           end
         end
-        CFG_WRITE_SEND: cfg_write_state <= CFG_WRITE_ANSWER;
-        CFG_WRITE_ANSWER: cfg_write_state <= CFG_WRITE_IDLE;
         default: cfg_write_state <= CFG_WRITE_IDLE;
       endcase
     end
   end
 
   // TEMPLATE BROADCAST
-  // The walk after reset sends every template's reset value once its last row is cleared. A host
-  // write sends the gathered template in the cycle after its last word comes back.
+  // The walk after reset sends every template's reset value, and the template half of the
+  // broadcast is still zero from reset then, because no host write is taken during the walk.
+  // A host write sends the merged template with its write response.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tmpl_wr_valid <= 1'b0;
@@ -469,32 +464,23 @@ module hfh_csr #(
     end else begin
       tmpl_wr_valid <= 1'b0;
       if (tmpl_walking) begin
-        tmpl_wr_valid <= tmpl_walk_row[2:0] == 3'd7;
-        tmpl_wr       <= '{id: tmpl_walk_row[TMPL_ROW_W-1:3], tmpl: '0};
-      end else begin
-        if (cfg_write_state == CFG_WRITE_SEND) begin
-          tmpl_wr_valid <= 1'b1;
-          tmpl_wr.id    <= cfg_write_template;
-        end
-        if (gather_valid) begin
-          for (int bit_index = 0; bit_index < int'(TEMPLATE_W); bit_index++) begin
-            if (bit_index / 32 == int'(gather_index)) begin
-              tmpl_wr.tmpl[bit_index] <= gather_value[bit_index%32];
-            end
-          end
-        end
+        tmpl_wr_valid <= 1'b1;
+        tmpl_wr.id    <= tmpl_walk_row;
+      end else if (cfg_write_state == CFG_WRITE_MERGE && cfg_write_tmpl) begin
+        tmpl_wr_valid <= 1'b1;
+        tmpl_wr       <= '{id: cfg_write_template, tmpl: template_t'(tmpl_new)};
       end
     end
   end
 
-  // Template outputs, kept from the broadcast
+  // Template outputs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int index = 0; index < int'(MAX_TEMPLATES); index++) begin
         tmpl_bits[index] <= '0;
       end
-    end else if (tmpl_wr_valid) begin
-      tmpl_bits[tmpl_wr.id] <= tmpl_wr.tmpl;
+    end else if (cfg_write_state == CFG_WRITE_MERGE && cfg_write_tmpl) begin
+      tmpl_bits[cfg_write_template] <= tmpl_new;
     end
   end
 
@@ -510,12 +496,12 @@ module hfh_csr #(
       if (s_axil_bvalid && s_axil_bready) begin
         s_axil_bvalid <= 1'b0;
       end
-      if (cfg_write_state == CFG_WRITE_MERGE || cfg_write_state == CFG_WRITE_ANSWER) begin
+      if (cfg_write_state == CFG_WRITE_MERGE) begin
         s_axil_bvalid <= 1'b1;
         s_axil_bresp  <= RESP_OKAY;
       end
       if (write_fire) begin
-        // Channel words answer once merged, template words once broadcast
+        // Channel and template words answer once they have been merged
         s_axil_bvalid <= !((write_space == SPACE_CHAN && write_chan_word < 3'd3) ||
                            write_space == SPACE_TMPL);
         s_axil_bresp <= RESP_OKAY;
@@ -760,7 +746,8 @@ module hfh_csr #(
   assign chan_read_cfg = (read_space == SPACE_CHAN) && (read_addr[4:2] < 3'd3);
   assign cfg_read_issue  = (read_state == READ_CFG) && !walking &&
       (cfg_write_state == CFG_WRITE_IDLE);
-  assign tmpl_read_issue = (read_state == READ_TMPL) && !walking &&
+  assign tmpl_read_answer = read_state == READ_TMPL_RESPOND;
+  assign tmpl_read_issue = (read_state == READ_TMPL) && !walking && !tmpl_wr_valid &&
       (cfg_write_state == CFG_WRITE_IDLE);
 
   always_comb begin
@@ -794,6 +781,7 @@ module hfh_csr #(
       cfg_read_word     <= '0;
       stat_read_id      <= '0;
       tmpl_read_row     <= '0;
+      tmpl_read_word    <= '0;
     end else begin
       if (s_axil_rvalid && s_axil_rready) begin
         s_axil_rvalid <= 1'b0;
@@ -819,8 +807,9 @@ module hfh_csr #(
               cfg_read_channel <= CFG_ADDR_W'(read_channel);
               cfg_read_word    <= read_addr[4:2];
             end else if (read_space == SPACE_TMPL) begin
-              read_state    <= READ_TMPL;
-              tmpl_read_row <= {read_template, read_word};
+              read_state     <= READ_TMPL;
+              tmpl_read_row  <= read_template;
+              tmpl_read_word <= read_word;
             end else begin
               s_axil_rvalid <= 1'b1;
               s_axil_rdata  <= read_value;
@@ -854,7 +843,7 @@ module hfh_csr #(
         READ_TMPL_RESPOND: begin
           read_state    <= READ_IDLE;
           s_axil_rvalid <= 1'b1;
-          s_axil_rdata  <= tmpl_ram_rdata;
+          s_axil_rdata  <= tmpl_old_word;
           s_axil_rresp  <= RESP_OKAY;
         end
         READ_CFG_RESPOND: begin

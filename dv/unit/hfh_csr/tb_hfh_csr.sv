@@ -427,8 +427,8 @@ module tb_hfh_csr;
     if (rvalid && rready) answered_cycle = cycle_count;
   end
 
-  // Write response latency once the reset walk has ended: three cycles for a channel word and
-  // nine for a template word
+  // Write response latency once the reset walk has ended: three cycles for a channel or template
+  // word
   longint unsigned write_taken_cycle;
   logic [AXIL_ADDR_W-1:0] write_taken_addr;
   logic bvalid_seen = 1'b0;
@@ -445,7 +445,7 @@ module tb_hfh_csr;
       want = 0;
       if (write_taken_addr >= TMPL_BASE && write_taken_addr < TMPL_BASE + 20'(TMPL_STRIDE * MAX_TEMPLATES)
           && write_taken_addr[5:2] < 4'(TEMPLATE_WORDS_TB)) begin
-        want = 9;
+        want = 3;
       end else if (write_taken_addr >= CHAN_BASE && write_taken_addr < CHAN_BASE + 20'(CHAN_STRIDE * CFG.channels)
                    && write_taken_addr[4:2] < 3'd3) begin
         want = 3;

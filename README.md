@@ -71,7 +71,7 @@ Cells and worst setup slack of each unit synthesized alone at full size (`make t
 | `hfh_book` | 20,000 | 51,874 | 33,322 | +182 |
 | `hfh_sweep` | 2,000 | 5,035 | 1,264 | +889 |
 | `hfh_out` | 4,000 | 10,488 | 3,583 | +774 |
-| `hfh_csr` | 6,000 | 79,881 | 23,039 | +584 |
+| `hfh_csr` | 6,000 | 79,881 | 23,341 | +618 |
 | total | 111,000 | about 665,000 | about 457,000 | |
 
 Each figure was taken on its unit's own tree before the units were merged. The RAM grid wrapper now selects a row one-hot, which lowers the cells of every unit with multi-row RAMs, and only `hfh_book` and `hfh_out` were measured with it. The "before" figures were measured at the start of the rework, and the last whole-block `make synth` (611,779 cells, -2,247 ps) is older than all of them. Macros by unit are in `doc/architecture.rst`.
