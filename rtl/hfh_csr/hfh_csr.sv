@@ -258,12 +258,9 @@ module hfh_csr #(
   // CHANNEL CONFIGURATION AND TEMPLATES
   // The host copy of every channel word sits in one RAM. A write of a channel word reads the
   // channel, merges the word and writes it back, and the whole new word is broadcast to the
-  // units. After reset every channel is written and broadcast with its reset value. Template
-  // words are written the same way through a register file that also answers their reads, so
-  // the template flops only drive the template outputs.
-  localparam int unsigned TMPL_ROW_W = TMPL_W + 3;
-  localparam int unsigned TMPL_ROWS = 1 << TMPL_ROW_W;
-
+  // units. After reset every channel is written and broadcast with its reset value. Templates
+  // are written the same way through a register file of one template a row, and the whole new
+  // template is broadcast.
   typedef enum logic [1:0] {
     CFG_WRITE_IDLE,
     CFG_WRITE_READ,
@@ -278,17 +275,22 @@ module hfh_csr #(
   logic                        cfg_write_tmpl;  // a template word rather than a channel word
   logic       [    TMPL_W-1:0] cfg_write_template;
   logic                        tmpl_walking;
-  logic       [TMPL_ROW_W-1:0] tmpl_walk_row;
+  logic       [    TMPL_W-1:0] tmpl_walk_row;
   logic                        walking;
   logic                        tmpl_read_issue;
-  logic       [TMPL_ROW_W-1:0] tmpl_read_row;
+  logic       [    TMPL_W-1:0] tmpl_read_row;
+  logic       [           2:0] tmpl_read_word;
+  logic                        tmpl_read_answer;  // a host read of a template word answers
   logic                        tmpl_ram_write;
-  logic       [TMPL_ROW_W-1:0] tmpl_ram_write_row;
-  logic       [          31:0] tmpl_ram_wdata;
+  logic       [    TMPL_W-1:0] tmpl_ram_write_row;
+  logic       [TEMPLATE_W-1:0] tmpl_ram_wdata;
   logic                        tmpl_ram_read;
-  logic       [TMPL_ROW_W-1:0] tmpl_ram_read_row;
-  logic       [          31:0] tmpl_ram_rdata;
+  logic       [    TMPL_W-1:0] tmpl_ram_read_row;
+  logic       [TEMPLATE_W-1:0] tmpl_ram_rdata;
+  logic       [           2:0] tmpl_pick;
+  logic       [          31:0] tmpl_old_word;
   logic       [          31:0] tmpl_merged;
+  logic       [TEMPLATE_W-1:0] tmpl_new;
   chan_cfg_t                   cfg_merged;
   logic                        cfg_walking;
   logic       [CFG_ADDR_W-1:0] cfg_walk_channel;
@@ -306,10 +308,24 @@ module hfh_csr #(
   assign cfg_merged = chan_update(cfg_ram_rdata, cfg_write_word, chan_word_new);
   assign walking = cfg_walking || tmpl_walking;
 
-  // Reserved bits above the template vector are never stored, so they read zero
+  // Template words
+  // One word of a read row is picked for a host read in its answer cycle, and for a write in its
+  // merge cycle. Reserved bits above the template vector are never stored, so they read zero.
+  logic [TEMPLATE_WORDS-1:0][31:0] tmpl_words;
+
+  assign tmpl_words = (TEMPLATE_WORDS * 32)'(tmpl_ram_rdata);
+  assign tmpl_pick = tmpl_read_answer ? tmpl_read_word : cfg_write_word;
+  assign tmpl_old_word = tmpl_words[tmpl_pick];
   assign tmpl_merged = merge_bytes(
-      tmpl_ram_rdata, cfg_write_data, cfg_write_strobe
+      tmpl_old_word, cfg_write_data, cfg_write_strobe
   ) & TEMPLATE_MASK[cfg_write_word*32+:32];
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < int'(TEMPLATE_W); bit_index++) begin
+      tmpl_new[bit_index] = (bit_index / 32 == int'(cfg_write_word)) ?
+          tmpl_merged[bit_index%32] : tmpl_ram_rdata[bit_index];
+    end
+  end
 
   // The walk, then the write, then a read own the RAM port in that order
   always_comb begin
@@ -347,16 +363,17 @@ module hfh_csr #(
       .rdata (cfg_ram_rdata)
   );
 
-  assign tmpl_ram_write = tmpl_walking || (cfg_write_state == CFG_WRITE_MERGE && cfg_write_tmpl);
-  assign tmpl_ram_write_row = tmpl_walking ? tmpl_walk_row : {cfg_write_template, cfg_write_word};
-  assign tmpl_ram_wdata = tmpl_walking ? '0 : tmpl_merged;
+  // The register file is written from the broadcast, the cycle after the merge
+  assign tmpl_ram_write = tmpl_wr_valid;
+  assign tmpl_ram_write_row = tmpl_wr.id;
+  assign tmpl_ram_wdata = tmpl_wr.tmpl;
   assign tmpl_ram_read = (cfg_write_state == CFG_WRITE_READ && cfg_write_tmpl && !walking) ||
       tmpl_read_issue;
-  assign tmpl_ram_read_row = tmpl_read_issue ? tmpl_read_row : {cfg_write_template, cfg_write_word};
+  assign tmpl_ram_read_row = tmpl_read_issue ? tmpl_read_row : cfg_write_template;
 
   hfh_ram_rf #(
-      .DEPTH(TMPL_ROWS),
-      .WIDTH(32)
+      .DEPTH(MAX_TEMPLATES),
+      .WIDTH(TEMPLATE_W)
   ) u_templates (
       .write_clk (clk),
       .write     (tmpl_ram_write),
@@ -389,7 +406,7 @@ module hfh_csr #(
       chan_cfg_done     <= !walking;
       if (tmpl_walking) begin
         tmpl_walk_row <= tmpl_walk_row + 1'b1;
-        if (tmpl_walk_row == TMPL_ROW_W'(TMPL_ROWS - 1)) begin
+        if (tmpl_walk_row == TMPL_W'(MAX_TEMPLATES - 1)) begin
           tmpl_walking <= 1'b0;
         end
       end
@@ -436,30 +453,34 @@ module hfh_csr #(
     end
   end
 
-  // TEMPLATE OUTPUTS
-  logic [TEMPLATE_W-1:0] tmpl_next;
-
-  always_comb begin
-    for (int bit_index = 0; bit_index < int'(TEMPLATE_W); bit_index++) begin
-      tmpl_next[bit_index] = (bit_index / 32 == int'(cfg_write_word)) ?
-          tmpl_merged[bit_index%32] : tmpl_bits[cfg_write_template][bit_index];
+  // TEMPLATE BROADCAST
+  // The walk after reset sends every template's reset value, and the template half of the
+  // broadcast is still zero from reset then, because no host write is taken during the walk.
+  // A host write sends the merged template with its write response.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tmpl_wr_valid <= 1'b0;
+      tmpl_wr       <= '0;
+    end else begin
+      tmpl_wr_valid <= 1'b0;
+      if (tmpl_walking) begin
+        tmpl_wr_valid <= 1'b1;
+        tmpl_wr.id    <= tmpl_walk_row;
+      end else if (cfg_write_state == CFG_WRITE_MERGE && cfg_write_tmpl) begin
+        tmpl_wr_valid <= 1'b1;
+        tmpl_wr       <= '{id: cfg_write_template, tmpl: template_t'(tmpl_new)};
+      end
     end
   end
 
+  // Template outputs
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int index = 0; index < int'(MAX_TEMPLATES); index++) begin
         tmpl_bits[index] <= '0;
       end
-      tmpl_wr_valid <= 1'b0;
-      tmpl_wr       <= '0;
-    end else begin
-      tmpl_wr_valid <= 1'b0;
-      if (cfg_write_state == CFG_WRITE_MERGE && cfg_write_tmpl) begin
-        tmpl_bits[cfg_write_template] <= tmpl_next;
-        tmpl_wr_valid                 <= 1'b1;
-        tmpl_wr                       <= '{id: cfg_write_template, tmpl: template_t'(tmpl_next)};
-      end
+    end else if (cfg_write_state == CFG_WRITE_MERGE && cfg_write_tmpl) begin
+      tmpl_bits[cfg_write_template] <= tmpl_new;
     end
   end
 
@@ -725,7 +746,8 @@ module hfh_csr #(
   assign chan_read_cfg = (read_space == SPACE_CHAN) && (read_addr[4:2] < 3'd3);
   assign cfg_read_issue  = (read_state == READ_CFG) && !walking &&
       (cfg_write_state == CFG_WRITE_IDLE);
-  assign tmpl_read_issue = (read_state == READ_TMPL) && !walking &&
+  assign tmpl_read_answer = read_state == READ_TMPL_RESPOND;
+  assign tmpl_read_issue = (read_state == READ_TMPL) && !walking && !tmpl_wr_valid &&
       (cfg_write_state == CFG_WRITE_IDLE);
 
   always_comb begin
@@ -759,6 +781,7 @@ module hfh_csr #(
       cfg_read_word     <= '0;
       stat_read_id      <= '0;
       tmpl_read_row     <= '0;
+      tmpl_read_word    <= '0;
     end else begin
       if (s_axil_rvalid && s_axil_rready) begin
         s_axil_rvalid <= 1'b0;
@@ -784,8 +807,9 @@ module hfh_csr #(
               cfg_read_channel <= CFG_ADDR_W'(read_channel);
               cfg_read_word    <= read_addr[4:2];
             end else if (read_space == SPACE_TMPL) begin
-              read_state    <= READ_TMPL;
-              tmpl_read_row <= {read_template, read_word};
+              read_state     <= READ_TMPL;
+              tmpl_read_row  <= read_template;
+              tmpl_read_word <= read_word;
             end else begin
               s_axil_rvalid <= 1'b1;
               s_axil_rdata  <= read_value;
@@ -819,7 +843,7 @@ module hfh_csr #(
         READ_TMPL_RESPOND: begin
           read_state    <= READ_IDLE;
           s_axil_rvalid <= 1'b1;
-          s_axil_rdata  <= tmpl_ram_rdata;
+          s_axil_rdata  <= tmpl_old_word;
           s_axil_rresp  <= RESP_OKAY;
         end
         READ_CFG_RESPOND: begin
