@@ -132,7 +132,7 @@ ci: lint elab
 # Deliberate one-line faults from dv/mutants/mutants.tsv, each applied to a copy and run against its test.
 # The time limit covers the build of the copy, which for hfh_arb takes several minutes.
 mutants:
-	@python3 scripts/mutants.py run --jobs $(JOBS) --timeout 1800
+	@python3 scripts/mutants.py run --jobs $(JOBS) --timeout 1800 $(if $(MUTANT_IDS),--ids $(MUTANT_IDS))
 
 # FORMAL
 # SymbiYosys runs of formal/*.sby, then the exactly-once checks as concurrent SVA in Verilator.

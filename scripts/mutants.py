@@ -156,6 +156,8 @@ def run(args):
     if not rows:
         print("mutants: table empty, no unit has joined yet")
         return 0
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids.split(",")]
     root = os.path.abspath("build/mutants")
     os.makedirs(root, exist_ok=True)
     failed = 0
@@ -188,6 +190,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("--timeout", type=int, default=600)
+    run_parser.add_argument("--ids", default="", help="comma-separated rows to run, all when empty")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
