@@ -146,7 +146,7 @@ These top-level tests run several modes, templates and table commands at once un
 Session starts, skew, settings and latency under load
 -----------------------------------------------------
 
-These tests load every port and measure what the targets leave open: session starts at line rate, lines skewed and packetized differently, message starts that are not 16-byte aligned, settings written while traffic runs, and latency while the deferred source is busy. The latency tests print the distribution of all messages and of first messages separately, and check the 40-cycle target on every message inside it, which excludes messages held in the ahead buffer during a hole and replayed messages.
+These tests load every port and measure what the targets leave open: session starts at line rate, lines skewed and packetized differently, message starts that are not 16-byte aligned, settings written while traffic runs, and latency while the deferred source is busy. The latency tests print the distribution of all messages and of first messages separately, and check the 40-cycle target on every message inside it, which excludes messages held in the ahead buffer during a hole and replayed messages. They also print, for the ten slowest messages, the cycle at which each unit boundary of hfh_top took them (payload into hfh_arb, merged stream into hfh_split, messages into hfh_fld, decodes into hfh_sym and updates into hfh_book), counted from the message's last word, with the merge stalls, the merged beats by source and the book update stalls during its wait.
 
 ============================  ==============================================================================================================================================
 Test                          Stimulus and checks
@@ -159,6 +159,7 @@ Test                          Stimulus and checks
 ``top_cfg_change``            arbitration mode, template and key kind, wait window, replay and output mode of five channels written between phases of their traffic, with 2,000 quiet cycles around each write and eight channels loading every port; the gaps each new setting causes, replay requested only with replay on, one record per message in every-change phases and fewer in consolidated ones
 ``top_latency_release``       load at about 70% of the book's rate (15% idle beats after each frame) after a warm-up, with holes on six channels filled by a B copy about 3 µs late, so their buffered runs are released while the other channels run
 ``top_latency_replay``        the same load with a packet lost on both lines of four channels with replay on, each request answered within 800 cycles, so replay and buffer releases share the merge with live traffic
+``top_packetized_rate``       16 channels with A in packets of 6 messages and B in packets of 4 shifted by 2, A on ports 0 and 2 and B on ports 1 and 3, B's frames back to back at line rate and A at about 84% of it; no ingress drop, exactly-once in the model, trims seen, wire use per port printed
 ============================  ==============================================================================================================================================
 
 The reference model starts a channel's first session cut-through from its first packet, as the interface specification states, so in ``top_first_abort_after`` a cut after delivery keeps the session with ``[k, e)`` reported by a late abort. The plusarg ``+first_start_provisional`` selects the earlier rule, in which the first packet was a provisional session change that a cut left without effect.
@@ -179,19 +180,20 @@ Recovery tests
 
 The recovery tests play the host software on the replay port. A responder reads each ``EVENT_REQUEST`` from the event stream and answers it with a retransmitted packet built from the feed: in full, cut inside a message, with a zero-length message, twice, or never. Both output streams have random backpressure, and the reference model checks every record and event as in the other tests.
 
-========================  =================================================================================================================================================
-Test                      Stimulus and checks
-========================  =================================================================================================================================================
-``top_replay_on``         one packet lost on both lines of four channels, each request answered in full; one request and one recovery each, replayed sides live with ``replayed`` set, unrefreshed sides stale
-``top_replay_timeout``    no answer, a late answer, replay off and no timeout; ``TIMEOUT`` no earlier than window plus timeout, ``REPLAY_OFF`` with its declaration, ``NEW_EPOCH`` at the next flip, dropped replays counted
-``top_replay_refresh``    live refreshes of quoted and halted instruments before their replay; refused writes leave the live sides, a replayed halt after a live quote is refused whole, untouched sides take the replay
-``top_replay_truncated``  replays cut inside a message or with a zero-length message, then repeated in full or never; every sequence replayed once, recovery only after the repeat, timeout otherwise
-``top_session_sweep``     a session change during each channel's pass with the record sink held; the token merges, open records close before the old-session range, and the session event names the new session and its first sequence
-``top_gap_merge``         a second gap during the pass and a third after the follow-up flip; ``MERGED`` closures of both ranges, reuse of the epoch while ``fresh`` is set, replays of closed records dropped
-``top_abort_replay``      an FCS error in the middle of a long packet, on A alone and with B already past it; the late abort covers the undelivered rest, which is requested and recovered
-``top_host_regs``         templates and type table read back, reserved template bits, the interrupt causes raised and cleared, ``CHAN_NEXT`` and ``CHAN_STATE`` read while the channels run, statistics against the ledger
-``top_random_recovery``   three fixed random cases of eight channels with losses, replay answers of every kind, FCS errors, sink stalls and session changes; every range closed at the end
-========================  =================================================================================================================================================
+==============================  =================================================================================================================================================
+Test                            Stimulus and checks
+==============================  =================================================================================================================================================
+``top_replay_on``               one packet lost on both lines of four channels, each request answered in full; one request and one recovery each, replayed sides live with ``replayed`` set, unrefreshed sides stale
+``top_replay_timeout``          no answer, a late answer, replay off and no timeout; ``TIMEOUT`` no earlier than window plus timeout, ``REPLAY_OFF`` with its declaration, ``NEW_EPOCH`` at the next flip, dropped replays counted
+``top_replay_refresh``          live refreshes of quoted and halted instruments before their replay; refused writes leave the live sides, a replayed halt after a live quote is refused whole, untouched sides take the replay
+``top_replay_truncated``        replays cut inside a message or with a zero-length message, then repeated in full or never; every sequence replayed once, recovery only after the repeat, timeout otherwise
+``top_session_sweep``           a session change during each channel's pass with the record sink held; the token merges, open records close before the old-session range, and the session event names the new session and its first sequence
+``top_gap_merge``               a second gap during the pass and a third after the follow-up flip; ``MERGED`` closures of both ranges, reuse of the epoch while ``fresh`` is set, replays of closed records dropped
+``top_abort_replay``            an FCS error in the middle of a long packet, on A alone and with B already past it; the late abort covers the undelivered rest, which is requested and recovered
+``top_host_regs``               templates and type table read back, reserved template bits, the interrupt causes raised and cleared, ``CHAN_NEXT`` and ``CHAN_STATE`` read while the channels run, statistics against the ledger
+``top_random_recovery``         three fixed random cases of eight channels with losses, replay answers of every kind, FCS errors, sink stalls and session changes; every range closed at the end
+``top_replay_cut_record_28``    a record of 30 sequences answered by three back-to-back packets of 10, the first with a zero length at its sixth message; no recovery before split framed the last of them, and the cut part is asked for again and sent, or abandoned with ``REPLAY_CUT``
+==============================  =================================================================================================================================================
 
 Protocol-model counterexamples
 ------------------------------

@@ -20,6 +20,7 @@ package tb_model_pkg;
   localparam int CAUSE_TIMEOUT = 1;
   localparam int CAUSE_MERGED = 2;
   localparam int CAUSE_OLD_SESSION = 5;
+  localparam int CAUSE_REPLAY_CUT = 7;
 
   // LEDGER ENTRIES
 
@@ -1613,7 +1614,18 @@ package tb_model_pkg;
             bit found = 0;
             int cause = event_cause(event_beat);
             events_abandoned++;
-            if (cause == CAUSE_OLD_SESSION) begin
+            if (cause == CAUSE_REPLAY_CUT) begin
+              // The cut part [k, e) of a replay packet that later packets of its record passed.
+              // The record stays open.
+              foreach (ranges[r]) begin
+                if (ranges[r].channel == channel && !ranges[r].closed && ranges[r].requested &&
+                    !ranges[r].session_range && ranges[r].session_index == index_of_session &&
+                    event_beat.lo >= ranges[r].lo && event_beat.hi <= ranges[r].hi &&
+                    event_beat.lo < event_beat.hi)
+                  found = 1;
+              end
+              if (!found) fail({"replay cut outside an open record: ", event_text(event_beat)});
+            end else if (cause == CAUSE_OLD_SESSION) begin
               // A reported range of its own, belonging to the old session it names
               range_t range;
               if (event_beat.lo >= event_beat.hi)
@@ -2347,6 +2359,10 @@ package tb_model_pkg;
         taken = longint'(delivered_end - frontier[record]);
         frontier[record] = delivered_end;
 
+        // A cut packet that later packets of the record passed keeps the frontier at its end
+        if (delivered_end < stop && replay_cut_reported(channel, delivered_end, stop))
+          frontier[record] = stop;
+
         // A flip or merge of the channel while the packet's messages are on their way
         foreach (events[e]) begin
           event_t beat = event_t'(events[e].data);
@@ -2360,6 +2376,16 @@ package tb_model_pkg;
         possible += taken;
         if (!exposed) certain += taken;
       end
+    endfunction
+
+    function bit replay_cut_reported(int channel, longint unsigned lo, longint unsigned hi);
+      foreach (events[e]) begin
+        event_t beat = event_t'(events[e].data);
+        if (int'(beat.channel) == channel && beat.kind == EVENT_ABANDONED &&
+            event_cause(beat) == CAUSE_REPLAY_CUT && beat.lo == lo && beat.hi == hi)
+          return 1;
+      end
+      return 0;
     endfunction
 
     function int declared_count(int channel);

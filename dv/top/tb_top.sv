@@ -745,6 +745,7 @@ module tb_top;
     control(CONTROL_PASSES);
   endtask
 
+  `include "tb_top_trace.svh"
   `include "tb_top_tests.svh"
   `include "tb_top_tests_modes.svh"
   `include "tb_top_tests_recovery.svh"

@@ -736,6 +736,8 @@ task automatic test_latency();
   int latency[$];
   int first_latency[$];
   watchdog_limit = 2_000_000;
+  trace_clear();
+  trace_on = 1;
   bring_up(load_directory, "load_latency");
   start_macs();
   wait_traffic_done(1_500_000, 2000);
@@ -744,6 +746,7 @@ task automatic test_latency();
   print_distribution("all messages", latency);
   print_distribution("first of a packet", first_latency);
   print_late_spread();
+  print_stage_trace(model.over_target, model.over_latency, 10);
   if (latency.size() == 0) error("no latency sample");
   else if (largest(latency) > 40)
     error($sformatf("latency %0d cycles exceeds 40", largest(latency)));

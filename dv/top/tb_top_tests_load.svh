@@ -473,19 +473,7 @@ task automatic latency_report(output int latency[$], output int first_latency[$]
   else if (largest(latency) > 40)
     error($sformatf("latency %0d cycles exceeds 40", largest(latency)));
 
-  // The slowest messages, slowest first
-  begin
-    int order[$];
-    foreach (model.over_latency[m]) order.push_back(m);
-    order.rsort() with (model.over_latency[item]);
-    foreach (order[k]) begin
-      tb_message message = model.over_target[order[k]];
-      string place = message.first_in_packet ? ", first of its packet" : "";
-      if (k == 12) break;
-      $display("%s: channel %0d sequence %0d, last word at cycle %0d, %0d cycles%s", test_name,
-               message.channel, message.seq, message.ingress, model.over_latency[order[k]], place);
-    end
-  end
+  print_stage_trace(model.over_target, model.over_latency, 10);
 endtask
 
 task automatic test_latency_release();
@@ -494,6 +482,8 @@ task automatic test_latency_release();
   longint drops;
   string text;
   watchdog_limit = 2_000_000;
+  trace_clear();
+  trace_on = 1;
   bring_up(load_directory, "load_release");
   start_macs();
   wait_traffic_done(1_500_000, 2000);
@@ -514,6 +504,8 @@ task automatic test_latency_replay();
   longint drops;
   string text;
   watchdog_limit = 2_000_000;
+  trace_clear();
+  trace_on = 1;
   bring_up(load_directory, "load_replay");
   answer_policy.delete();
   answer_delay.delete();
@@ -534,12 +526,72 @@ task automatic test_latency_replay();
       largest(latency), latency.size(), largest(first_latency), replayed);
 endtask
 
+// LINES PACKETIZED DIFFERENTLY AT RATE
+// A in packets of 6 messages and B in packets of 4, shifted by 2, on all four ports. B's frames
+// run back to back at the line rate and A carries the same messages at about 84% of it, which
+// keeps the payload reaching the merge, in whole beats per packet, under 16 bytes a core cycle.
+
+// Wire use and UDP payload rate of a port's data frames, from the beats the MAC model sent
+function automatic void port_rate(int port, output real utilization, output real payload_gbps);
+  longint first_cycle = -1;
+  longint last_cycle = -1;
+  longint wire_bytes = 0;
+  longint payload = 0;
+  foreach (port_frames[port][index]) begin
+    tb_frame frame = port_frames[port][index];
+    if (!frame.finished || frame.payload_bytes <= 20) continue;
+    if (first_cycle < 0) first_cycle = frame.beat_cycle[0];
+    last_cycle = frame.beat_cycle[frame.beat_cycle.size()-1];
+    wire_bytes += frame.data.size() + 24;
+    payload += frame.payload_bytes;
+  end
+  utilization = 0;
+  payload_gbps = 0;
+  if (last_cycle <= first_cycle) return;
+  utilization = real'(wire_bytes) * 8.0 / 25.0 / (real'(last_cycle - first_cycle) * 1000.0 / 600.0);
+  payload_gbps = real'(payload) * 8.0 / (real'(last_cycle - first_cycle) * 1000.0 / 600.0);
+endfunction
+
+task automatic test_packetized_rate();
+  longint drops;
+  string text;
+  string rates;
+  int messages;
+  longint unsigned trimmed = 0;
+  watchdog_limit = 2_000_000;
+  bring_up(load_directory, "load_packetized");
+  messages = model_messages();
+  start_macs();
+  count_mac_stalls(1);
+  wait_traffic_done(1_500_000, 4000);
+  wait_passes_done();
+  wait_quiet(3000);
+  check_model(era_start, core_cycle + 1);
+  count_ingress_drops(16, drops, text);
+  if (drops != 0) error($sformatf("ingress drops: %s", text));
+  for (int channel = 0; channel < 16; channel++) begin
+    longint unsigned value;
+    channel_counter(channel, STAT_CHAN_TRIMMED, value);
+    trimmed += value;
+  end
+  if (trimmed == 0) error("no packet was trimmed, so the lines never overlapped");
+  for (int port = 0; port < PORTS; port++) begin
+    real utilization, payload_gbps;
+    port_rate(port, utilization, payload_gbps);
+    rates = {rates, $sformatf("%sport %0d %.0f%% (%.1f Gb/s UDP payload)", port == 0 ? "" : ", ",
+                              port, 100.0 * utilization, payload_gbps)};
+  end
+  $display("%s: wire use %s", test_name, rates);
+  figure = $sformatf("%0d ingress drops over %0d messages, %0d packets trimmed, %s", drops,
+                     messages, trimmed, rates);
+endtask
+
 // TEST SELECTION
 
 function automatic bit load_test_exists(string name);
   return name inside {"top_session_start_all", "top_first_abort_before", "top_first_abort_after",
                       "top_skew_packetized", "top_throughput_offsets", "top_cfg_change",
-                      "top_latency_release", "top_latency_replay"};
+                      "top_latency_release", "top_latency_replay", "top_packetized_rate"};
 endfunction
 
 task automatic run_load_test(string name);
@@ -552,6 +604,7 @@ task automatic run_load_test(string name);
     "top_cfg_change": test_cfg_change();
     "top_latency_release": test_latency_release();
     "top_latency_replay": test_latency_replay();
+    "top_packetized_rate": test_packetized_rate();
     default: begin
       $display("FAIL %s: unknown test", name);
       $fatal(1, "unknown test");

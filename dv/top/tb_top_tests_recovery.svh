@@ -1274,11 +1274,143 @@ task automatic test_random_recovery();
   );
 endtask
 
+// THREE BACK-TO-BACK REPLAY PACKETS, THE FIRST ONE MALFORMED
+// The record [lo, lo + 30) is answered by [lo, lo + 10), [lo + 10, lo + 20) and [lo + 20, lo + 30)
+// sent back to back, with a zero length in message lo + 5. The record must not be reported
+// recovered before split has framed the last of them. If the cut is reported while the frontier
+// still equals lo + 10, the record asks for [lo + 5, lo + 30) again and the test sends it.
+// Otherwise [lo + 5, lo + 10) is abandoned with cause REPLAY_CUT and the record is recovered
+// without it.
+
+localparam int CAUSE_REPLAY_CUT = 7;
+
+function automatic int find_event(int kind, int channel, longint unsigned lo, longint unsigned hi,
+                                  int cause = -1);
+  foreach (event_sink.beats[e]) begin
+    event_t beat = event_at(e);
+    if (int'(beat.kind) == kind && int'(beat.channel) == channel && beat.lo == lo &&
+        (hi == 0 || beat.hi == hi) && (cause < 0 || cause_of(beat) == cause))
+      return e;
+  end
+  return -1;
+endfunction
+
+task automatic test_replay_cut_record_28();
+  longint unsigned lo = 0;
+  longint unsigned hi = 0;
+  int request = -1;
+  int again = -1;
+  int cut = -1;
+  int recovered = -1;
+  longint framed = -1;
+  longint start;
+  longint unsigned malformed;
+  layout_t layout;
+  watchdog_limit = 700_000;
+  trace_clear();
+  trace_on = 1;
+  bring_up(case_directory, "replay_cut_record");
+  layout = model.layouts[model.channels[0].template_id];
+  start_macs();
+
+  // The record's request
+  start = core_cycle;
+  while (request < 0 && core_cycle - start < 200_000) begin
+    wait_cycles(20);
+    foreach (event_sink.beats[e])
+    if (request < 0 && event_at(e).kind == EVENT_REQUEST && event_at(e).channel == 0) request = e;
+  end
+  if (request < 0) begin
+    error("no request for the lost packet");
+    return;
+  end
+  lo = event_at(request).lo;
+  hi = event_at(request).hi;
+  if (hi - lo != 30) error($sformatf("the record is [%0d, %0d), expected 30 sequences", lo, hi));
+
+  // Three answers back to back, the first with a zero length at lo + 5
+  for (int part = 0; part < 3; part++) begin
+    byte unsigned payload[$];
+    byte unsigned packet[];
+    model.replay_payload(0, 0, lo + 10 * part, lo + 10 * part + 10, payload);
+    packet = payload;
+    if (part == 0) begin
+      int offsets[$];
+      int lengths[$];
+      int position;
+      longint unsigned value = (64'h1_0000 - longint'(layout.length_adjust)) & 64'hFFFF;
+      payload_messages(0, packet, offsets, lengths);
+      position = offsets[5] + layout.length_offset;
+      for (int i = 0; i < layout.length_bytes; i++) begin
+        int shift = layout.little ? 8 * i : 8 * (layout.length_bytes - 1 - i);
+        packet[position+i] = 8'(value >> shift);
+      end
+    end
+    replay.enqueue(0, packet);
+  end
+
+  // The cut is asked for again, or abandoned, or the record is wrongly recovered
+  start = core_cycle;
+  while (again < 0 && cut < 0 && recovered < 0 && core_cycle - start < 30_000) begin
+    wait_cycles(20);
+    again = find_event(EVENT_REQUEST, 0, lo + 5, hi);
+    cut = find_event(EVENT_ABANDONED, 0, lo + 5, lo + 10, CAUSE_REPLAY_CUT);
+    recovered = find_event(EVENT_RECOVERED, 0, lo, hi);
+  end
+  if (again >= 0) begin
+    note($sformatf("[%0d, %0d) asked for again", lo + 5, hi));
+    if (recovered >= 0)
+      error("recovered although [lo + 5, lo + 10) was cut before the request for the rest");
+    send_replay(0, 0, lo + 5, hi);
+  end else if (cut >= 0) begin
+    note($sformatf("[%0d, %0d) abandoned as cut", lo + 5, lo + 10));
+    if (recovered >= 0 && recovered < cut)
+      error("recovered before the cut part [lo + 5, lo + 10) was abandoned");
+  end else if (recovered >= 0) begin
+    error($sformatf("[%0d, %0d) recovered although [%0d, %0d) was never applied, asked for again or abandoned",
+                    lo, hi, lo + 5, lo + 10));
+  end else begin
+    error("the cut was neither asked for again nor abandoned");
+  end
+
+  // Recovery, only after split has framed the record's last message
+  start = core_cycle;
+  while (recovered < 0 && core_cycle - start < 30_000) begin
+    wait_cycles(20);
+    recovered = find_event(EVENT_RECOVERED, 0, lo, hi);
+  end
+  if (trace_replay.exists(trace_key(0, longint'(hi - 1))))
+    framed = trace_replay[trace_key(0, longint'(hi - 1))];
+  if (recovered < 0) error($sformatf("[%0d, %0d) not recovered", lo, hi));
+  else if (framed < 0 || event_sink.beats[recovered].valid_cycle <= framed)
+    error($sformatf("recovered at cycle %0d before split framed sequence %0d (cycle %0d)",
+                    event_sink.beats[recovered].valid_cycle, hi - 1, framed));
+
+  wait_traffic_done(400_000);
+  wait_passes_done();
+  wait_quiet(3000);
+  check_model(era_start, core_cycle + 1);
+
+  // Each sequence of the record replayed once, the cut part only when it was asked for again
+  for (longint unsigned seq = lo; seq < hi; seq++) begin
+    tb_message message = model.messages[model.message_name(0, model.sessions[0][0], seq)];
+    int expected = (seq >= lo + 5 && seq < lo + 10 && again < 0) ? 0 : 1;
+    if (message.effect && message.replay_records != expected)
+      error($sformatf("sequence %0d replayed %0d times, expected %0d", seq,
+                      message.replay_records, expected));
+  end
+  channel_counter(0, STAT_CHAN_MALFORMED, malformed);
+  if (malformed != 1) error($sformatf("STAT_CHAN_MALFORMED %0d, expected 1", malformed));
+  figure = $sformatf("record [%0d, %0d) %s, %0d requests, %0d recovered", lo, hi,
+                     again >= 0 ? "asked again" : cut >= 0 ? "cut abandoned" : "neither",
+                     model.event_count(EVENT_REQUEST), model.event_count(EVENT_RECOVERED));
+endtask
+
 // TEST SELECTION
 
 function automatic bit recovery_test_exists(string name);
   return name inside {"top_replay_on", "top_replay_timeout", "top_replay_refresh",
-                      "top_replay_truncated", "top_session_sweep"};
+                      "top_replay_truncated", "top_session_sweep", "top_replay_cut_record_28"};
 endfunction
 
 function automatic bit recovery_late_test_exists(string name);
@@ -1292,6 +1424,7 @@ task automatic run_recovery_test(string name);
     "top_replay_timeout": test_replay_timeout();
     "top_replay_refresh": test_replay_refresh();
     "top_replay_truncated": test_replay_truncated();
+    "top_replay_cut_record_28": test_replay_cut_record_28();
     default: test_session_sweep();
   endcase
 endtask

@@ -1225,6 +1225,23 @@ def case_replay_truncated(out, seed):
     case.write()
 
 
+def case_replay_cut_record(out, seed):
+    # One packet of 30 messages lost on both lines, so the record is [lo, lo + 30) and the test
+    # answers it with three packets of its own
+    case = Case("replay_cut_record", out)
+    rng = random.Random(seed)
+    channel = case.channel(0, keys=range(12), replay=1, window=600, seed=seed)
+    snapshot(channel, range(12))
+    lost_lo = channel.add_random(20, "quotes")
+    lost_hi = channel.add_random(30, "quotes")
+    end = channel.add_random(24, "quotes")
+    ranges = (split_range(1, lost_lo, rng, 4, 8) + [(lost_lo, lost_hi)] +
+              split_range(lost_hi, end, rng, 4, 8) + [(end, end)])
+    warmup(case, channel, *line_ports(0))
+    send_lines(case, channel, ranges, WARMUP_NS, 450, lost={ranges.index((lost_lo, lost_hi))})
+    case.write()
+
+
 def case_session_sweep(out, seed):
     case = Case("session_sweep", out)
     rng = random.Random(seed)
@@ -1495,6 +1512,7 @@ RECOVERY_CASES = {
     "replay_timeout": case_replay_timeout,
     "replay_refresh": case_replay_refresh,
     "replay_truncated": case_replay_truncated,
+    "replay_cut_record": case_replay_cut_record,
     "session_sweep": case_session_sweep,
     "gap_merge": case_gap_merge,
     "abort_replay": case_abort_replay,
@@ -1580,6 +1598,35 @@ def case_load_holes(out, seed, name, messages, lag_channels=(), gap_channels=(),
                     continue
                 case.send(port, channel, line, lo, hi, WARMUP_NS + index * 16 + number % 8 + lag)
     case.write(Decimal(gap_ratio))
+
+
+def case_load_packetized(out, seed, name, messages):
+    # A in packets of 6 messages and B in packets of 4, shifted by 2, carrying the same messages at
+    # the rate of B's frames back to back at 25 Gb/s with 20 bytes of preamble and gap each. A
+    # then runs at about 84% of the line rate. Both lines of a channel cross the merge whenever
+    # their packets overlap, which lands on every third B packet.
+    case = Case(name, out)
+    per_channel = messages // 16
+    skews = (-150, -90, -40, 0, 20, 60, 110, 170)
+    b_frame_ns = Decimal(len(udp_frame(0, 1, MOLD.header_bytes(1, 1, 4) + bytes(96))) + 24) * 8 / 25
+    for number in range(16):
+        group = number // 8
+        channel = case.channel(number, keys=range(128 * group, 128 * group + 128), window=4000,
+                               cap=56, seed=seed)
+        end = channel.add_random(per_channel, "quotes")
+        a_ranges = [(lo, min(lo + 6, end)) for lo in range(1, end, 6)]
+        b_ranges = [(1, 3)] + [(lo, min(lo + 4, end)) for lo in range(3, end, 4)]
+        a_port, b_port = 2 * group, 2 * group + 1
+        warmup(case, channel, a_port, b_port)
+
+        # message m is due when B's frame of it would start
+        def due(seq):
+            return WARMUP_NS + (Decimal(seq - 1) / 4 * 8 + number % 8) * b_frame_ns
+        for lo, hi in a_ranges:
+            case.send(a_port, channel, 0, lo, hi, due(lo) + skews[number % 8])
+        for lo, hi in b_ranges:
+            case.send(b_port, channel, 1, lo, hi, due(lo))
+    case.write()
 
 
 def case_start_all(out, seed, name, messages):
@@ -1961,6 +2008,8 @@ def main():
             case_load_holes(args.out, args.seed, name, args.messages, **HOLE_LOADS[name])
         elif name == "load_start_all":
             case_start_all(args.out, args.seed, name, args.messages)
+        elif name == "load_packetized":
+            case_load_packetized(args.out, args.seed, name, args.messages)
         else:
             sys.exit(f"unknown case {name}")
 

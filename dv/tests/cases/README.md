@@ -52,6 +52,7 @@ Template 5 puts template 0's messages behind a 12-byte header, so that they star
 | `replay_timeout` | lost packets on channels with a recovery timeout, with replay off, and with no timeout and a second loss after the first pass |
 | `replay_refresh` | a lost packet that quotes and halts instruments 8 to 13, followed by a live refresh of some of their sides |
 | `replay_truncated` | one lost packet of eight messages a channel, for replays that the tests cut or corrupt |
+| `replay_cut_record` | one packet of 30 messages lost on both lines of channel 0, for a record that the test answers with three packets |
 | `session_sweep` | a gap, then a new session while its pass runs, with channel 1 holding an open hole at the change |
 | `gap_merge` | a second gap during the first pass, a third after the passes, and on channel 3 a first hole opened by a heartbeat |
 | `abort_replay` | a long packet on A for an FCS error, with A only on two channels and the next packet on B alone on the other two |
