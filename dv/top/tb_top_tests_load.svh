@@ -578,8 +578,9 @@ task automatic test_packetized_rate();
   for (int port = 0; port < PORTS; port++) begin
     real utilization, payload_gbps;
     port_rate(port, utilization, payload_gbps);
-    rates = {rates, $sformatf("%sport %0d %.0f%% (%.1f Gb/s UDP payload)", port == 0 ? "" : ", ",
-                              port, 100.0 * utilization, payload_gbps)};
+    if (port > 0) rates = {rates, ", "};
+    rates = {rates, $sformatf("port %0d %.0f%% (%.1f Gb/s UDP payload)", port,
+                              100.0 * utilization, payload_gbps)};
   end
   $display("%s: wire use %s", test_name, rates);
   figure = $sformatf("%0d ingress drops over %0d messages, %0d packets trimmed, %s", drops,

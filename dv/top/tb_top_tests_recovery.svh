@@ -1277,7 +1277,7 @@ endtask
 // THREE BACK-TO-BACK REPLAY PACKETS, THE FIRST ONE MALFORMED
 // The record [lo, lo + 30) is answered by [lo, lo + 10), [lo + 10, lo + 20) and [lo + 20, lo + 30)
 // sent back to back, with a zero length in message lo + 5. The record must not be reported
-// recovered before split has framed the last of them. If the cut is reported while the frontier
+// recovered before split has offered the last of them to hfh_fld. If the cut is reported while the frontier
 // still equals lo + 10, the record asks for [lo + 5, lo + 30) again and the test sends it.
 // Otherwise [lo + 5, lo + 10) is abandoned with cause REPLAY_CUT and the record is recovered
 // without it.
@@ -1373,7 +1373,7 @@ task automatic test_replay_cut_record_28();
     error("the cut was neither asked for again nor abandoned");
   end
 
-  // Recovery, only after split has framed the record's last message
+  // Recovery, only after split has offered the record's last message to hfh_fld
   start = core_cycle;
   while (recovered < 0 && core_cycle - start < 30_000) begin
     wait_cycles(20);
@@ -1383,7 +1383,7 @@ task automatic test_replay_cut_record_28();
     framed = trace_replay[trace_key(0, longint'(hi - 1))];
   if (recovered < 0) error($sformatf("[%0d, %0d) not recovered", lo, hi));
   else if (framed < 0 || event_sink.beats[recovered].valid_cycle <= framed)
-    error($sformatf("recovered at cycle %0d before split framed sequence %0d (cycle %0d)",
+    error($sformatf("recovered at cycle %0d before split offered sequence %0d (cycle %0d)",
                     event_sink.beats[recovered].valid_cycle, hi - 1, framed));
 
   wait_traffic_done(400_000);

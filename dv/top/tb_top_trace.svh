@@ -31,7 +31,7 @@ trace_merge_t  trace_merge   [int][$];          // merged stream into hfh_split,
 trace_step_t   trace_msg     [string];          // message stream into hfh_fld
 trace_step_t   trace_dec     [string];          // decoded stream into hfh_sym
 trace_step_t   trace_upd     [string];          // update stream into hfh_book
-longint        trace_replay  [string];          // first replayed message taken by hfh_fld
+longint        trace_replay  [string];          // first replayed message offered to hfh_fld
 byte unsigned  trace_activity[longint];         // cycles with any activity bit set
 
 // Activity bits of one cycle
@@ -82,41 +82,44 @@ for (genvar port = 0; port < PORTS; port++) begin : g_trace_port
 end
 
 // MERGED STREAM, MESSAGES, DECODES AND UPDATES
-trace_merge_t trace_open;
-bit           trace_offer_seen;
+// Merge beats of different sources interleave, so each source keeps its open packet
+trace_merge_t trace_open      [8];
+bit           trace_offer_seen[8];
 
 always @(posedge clk) begin
   if (trace_on) begin
-    byte unsigned activity = 0;
-    mrg_beat_t beat = dut.mrg_beat;
+    byte unsigned activity;
+    mrg_beat_t beat;
+    activity = 0;
+    beat = dut.mrg_beat;
 
     if (dut.mrg_beat_valid && !dut.mrg_beat_ready) activity[ACT_MERGE_STALL] = 1;
-    if (dut.mrg_beat_valid && beat.first && !beat.desc.token && !trace_offer_seen) begin
-      trace_offer_seen = 1;
-      trace_open.offered = core_cycle;
+    if (dut.mrg_beat_valid && beat.first && !beat.desc.token && !trace_offer_seen[beat.source]) begin
+      trace_offer_seen[beat.source] = 1;
+      trace_open[beat.source].offered = core_cycle;
     end
     if (dut.mrg_beat_valid && dut.mrg_beat_ready) begin
       if (beat.desc.token && beat.first) activity[ACT_MERGE_TOKEN] = 1;
       else if (beat.source == 3'd4) activity[ACT_MERGE_DEFERRED] = 1;
       else activity[ACT_MERGE_LIVE] = 1;
       if (beat.first && !beat.desc.token) begin
-        trace_open.channel = int'(beat.desc.channel);
-        trace_open.first_seq = longint'(beat.desc.first_seq);
-        trace_open.count = int'(beat.desc.count);
-        trace_open.source = int'(beat.source);
-        trace_open.origin = int'(beat.desc.origin);
-        trace_open.stamp = longint'(beat.desc.stamp);
-        trace_open.taken = core_cycle;
-        trace_open.last = -1;
-        trace_offer_seen = 0;
+        trace_open[beat.source].channel = int'(beat.desc.channel);
+        trace_open[beat.source].first_seq = longint'(beat.desc.first_seq);
+        trace_open[beat.source].count = int'(beat.desc.count);
+        trace_open[beat.source].source = int'(beat.source);
+        trace_open[beat.source].origin = int'(beat.desc.origin);
+        trace_open[beat.source].stamp = longint'(beat.desc.stamp);
+        trace_open[beat.source].taken = core_cycle;
+        trace_open[beat.source].last = -1;
+        trace_offer_seen[beat.source] = 0;
       end
       if (beat.last && !beat.desc.token) begin
-        trace_open.last = core_cycle;
-        trace_merge[trace_open.channel].push_back(trace_open);
+        trace_open[beat.source].last = core_cycle;
+        trace_merge[trace_open[beat.source].channel].push_back(trace_open[beat.source]);
       end
     end
 
-    if (dut.msg_valid && dut.msg_ready && !dut.msg.token && dut.msg.origin == ORIGIN_REPLAY &&
+    if (dut.msg_valid && !dut.msg.token && dut.msg.origin == ORIGIN_REPLAY &&
         !trace_replay.exists(trace_key(int'(dut.msg.channel), longint'(dut.msg.seq))))
       trace_replay[trace_key(int'(dut.msg.channel), longint'(dut.msg.seq))] = core_cycle;
     if (dut.msg_valid && !dut.msg.token && dut.msg.origin != ORIGIN_REPLAY) begin
@@ -140,8 +143,12 @@ end
 
 function automatic int trace_count(longint from_cycle, longint to_cycle, int bit_index);
   int total = 0;
-  for (longint cycle = from_cycle; cycle < to_cycle; cycle++)
-  if (trace_activity.exists(cycle) && trace_activity[cycle][bit_index]) total++;
+  for (longint cycle = from_cycle; cycle < to_cycle; cycle++) begin
+    byte unsigned activity;
+    if (!trace_activity.exists(cycle)) continue;
+    activity = trace_activity[cycle];
+    if (((activity >> bit_index) & 8'd1) != 0) total++;
+  end
   return total;
 endfunction
 
