@@ -1054,6 +1054,13 @@ def case_header_errors(out, seed):
     frame = udp_frame(1, 0, channel.payload(lo, hi))
     case.mark(2, "truncated", 1)
     case.raw(2, start + 700 * 18 - 400, frame[:14 + 20 + 8 + MOLD.header + 10], "truncated")
+    # A copy of a packet of channel 2 whose 60 bytes end 6 bytes into its payload, inside the
+    # session field and ahead of the sequence and count
+    channel, ranges, start = channels[2]
+    lo, hi = ranges[18]
+    frame = udp_frame(2, 0, channel.payload(lo, hi), vlan=5, options=True)
+    case.mark(2, "truncated", 2)
+    case.raw(2, start + 700 * 18 - 400, frame[:14 + 4 + 28 + 8 + 6], "truncated before its fields")
     case.write()
 
 

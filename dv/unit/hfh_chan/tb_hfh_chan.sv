@@ -428,6 +428,40 @@ module tb_hfh_chan;
     read_all_slots();
     $display("%0d structured keys inserted and looked up", ROWS);
 
+    // Four coincident lookups: the answers follow one another one a cycle
+    knob_idle_pct = 0;
+    begin
+      int unsigned answered_before;
+      int unsigned total;
+      int unsigned first_seen;
+      int unsigned spread;
+      int unsigned worst = 0;
+      for (int round = 0; round < 16; round++) begin
+        @(posedge clk);
+        #1;
+        answered_before = 0;
+        for (int port = 0; port < PORTS; port++) answered_before += port_answered[port];
+        for (int port = 0; port < PORTS; port++) begin
+          port_keys[port].push_back(keys[$urandom_range(keys.size()-1)]);
+        end
+        first_seen = 0;
+        spread = 0;
+        do begin
+          @(posedge clk);
+          #1;
+          total = 0;
+          for (int port = 0; port < PORTS; port++) total += port_answered[port];
+          if (total > answered_before && first_seen == 0) first_seen = 1;
+          else if (first_seen != 0) spread++;
+          if (spread > 2 * PORTS) fail("coincident lookups not answered");
+        end while (total < answered_before + PORTS);
+        if (spread > PORTS - 1)
+          fail($sformatf("%0d coincident lookups took %0d cycles", PORTS, spread + 1));
+        if (spread > worst) worst = spread;
+      end
+      $display("%0d coincident lookups answered in %0d consecutive cycles", PORTS, worst + 1);
+    end
+
     // Full refusal: keys that share both rows fill four slots and the stash
     clear_table();
     while (colliding.size() < 4 + STASH + 2) begin
@@ -452,6 +486,19 @@ module tb_hfh_chan;
     insert_key(random_key(), 6'd41, 1'b0);
     delete_key(colliding[4]);
     insert_key(colliding[4+STASH], 6'd63, 1'b1);
+    look_up(colliding);
+    read_all_slots();
+
+    // Lookups of stash keys on all ports while other stash entries are deleted and written again
+    knob_idle_pct = 0;
+    for (int repeat_count = 0; repeat_count < 120; repeat_count++) begin
+      for (int i = 5; i < 8; i++) port_keys[$urandom_range(PORTS-1)].push_back(colliding[i]);
+    end
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 8; i < 4 + STASH; i++) delete_key(colliding[i]);
+      for (int i = 8; i < 4 + STASH; i++) insert_key(colliding[i], chan_t'(round), 1'b1);
+    end
+    lookups_done();
     look_up(colliding);
     read_all_slots();
     repeat (4) @(posedge clk);
