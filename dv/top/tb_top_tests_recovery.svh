@@ -1401,9 +1401,14 @@ task automatic test_replay_cut_record_28();
   end
   channel_counter(0, STAT_CHAN_MALFORMED, malformed);
   if (malformed != 1) error($sformatf("STAT_CHAN_MALFORMED %0d, expected 1", malformed));
-  figure = $sformatf("record [%0d, %0d) %s, %0d requests, %0d recovered", lo, hi,
-                     again >= 0 ? "asked again" : cut >= 0 ? "cut abandoned" : "neither",
-                     model.event_count(EVENT_REQUEST), model.event_count(EVENT_RECOVERED));
+  begin
+    string outcome = "neither asked again nor abandoned";
+    if (again >= 0) outcome = "asked again";
+    else if (cut >= 0) outcome = "abandoned as cut";
+    figure = $sformatf("record [%0d, %0d) cut at %0d, %s, %0d requests, %0d recovered", lo, hi,
+                       lo + 5, outcome, model.event_count(EVENT_REQUEST),
+                       model.event_count(EVENT_RECOVERED));
+  end
 endtask
 
 // TEST SELECTION
