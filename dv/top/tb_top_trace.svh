@@ -162,7 +162,7 @@ endfunction
 // upd: the message offered to and taken by hfh_fld, hfh_sym and hfh_book. During the wait from
 // the last word to the book, the window counts merged-stream stall cycles, beats taken from the
 // live ports, the deferred source and tokens, message stall cycles into hfh_fld, and update stall
-// cycles and updates taken by hfh_book.
+// cycles, updates taken and other operations (reissues and sweep steps) taken by hfh_book.
 function automatic void print_stage_trace(tb_message slow[$], int slow_latency[$], int limit);
   int order[$];
   foreach (slow_latency[m]) order.push_back(m);
@@ -171,7 +171,7 @@ function automatic void print_stage_trace(tb_message slow[$], int slow_latency[$
            order.size() < limit ? order.size() : limit);
   $display("  chan seq        last word  first total | pay off take | mrg src off take last | msg off take |",
            " dec take | upd off take | rec || mrg stall live defer token | msg stall |",
-           " upd stall taken");
+           " upd stall taken other");
   foreach (order[k]) begin
     tb_message message = slow[order[k]];
     longint ingress = message.ingress;
@@ -199,7 +199,7 @@ function automatic void print_stage_trace(tb_message slow[$], int slow_latency[$
       pay = trace_pay[packet.source][packet.stamp];
 
     book_cycle = upd.taken >= 0 ? upd.taken : ingress + slow_latency[order[k]];
-    $display("  %4d %-10d %-10d %5s %5d | %s %s | %3s %s %s %s | %s %s | %s | %s %s | %s || %s %s %s %s | %s | %s %s",
+    $display("  %4d %-10d %-10d %5s %5d | %s %s | %3s %s %s %s | %s %s | %s | %s %s | %s || %s %s %s %s | %s | %s %s %s",
              message.channel, message.seq, ingress, message.first_in_packet ? "yes" : "no",
              slow_latency[order[k]], trace_at(pay.offered, ingress), trace_at(pay.taken, ingress),
              packet.source < 0 ? "-" : packet.source == 4 ? "def" : $sformatf("p%0d", packet.source),
@@ -214,6 +214,7 @@ function automatic void print_stage_trace(tb_message slow[$], int slow_latency[$
              $sformatf("%5d", trace_count(ingress, book_cycle, ACT_MERGE_TOKEN)),
              $sformatf("%9d", trace_count(ingress, book_cycle, ACT_MSG_STALL)),
              $sformatf("%9d", trace_count(ingress, book_cycle, ACT_UPD_STALL)),
-             $sformatf("%5d", trace_count(ingress, book_cycle, ACT_UPD_TAKEN)));
+             $sformatf("%5d", trace_count(ingress, book_cycle, ACT_UPD_TAKEN)),
+             $sformatf("%5d", trace_count(ingress, book_cycle, ACT_BOOK_OTHER)));
   end
 endfunction
