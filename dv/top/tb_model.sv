@@ -2435,6 +2435,8 @@ package tb_model_pkg;
 
     tb_message over_target[$];  // measured messages above 40 cycles, for the report
     int over_latency[$];
+    tb_message measured[$];  // every measured message, for the stage trace
+    int measured_latency[$];
 
     function void latencies(ref int all[$], ref int first[$]);
       tb_message ordered[string][$];
@@ -2442,6 +2444,8 @@ package tb_model_pkg;
       first.delete();
       over_target.delete();
       over_latency.delete();
+      measured.delete();
+      measured_latency.delete();
       foreach (message_list[m]) begin
         string name = $sformatf("%0d/%0d", message_list[m].channel, message_list[m].session_index);
         ordered[name].push_back(message_list[m]);
@@ -2464,6 +2468,8 @@ package tb_model_pkg;
         if (!message.every || message.ingress < 0) continue;
         if (message.latest_before > message.ingress || held_by_hole(message)) continue;
         all.push_back(int'(records[i].valid_cycle - message.ingress + 1));
+        measured.push_back(message);
+        measured_latency.push_back(int'(records[i].valid_cycle - message.ingress + 1));
         if (records[i].valid_cycle - message.ingress + 1 > 40) begin
           over_target.push_back(message);
           over_latency.push_back(int'(records[i].valid_cycle - message.ingress + 1));

@@ -746,7 +746,7 @@ task automatic test_latency();
   print_distribution("all messages", latency);
   print_distribution("first of a packet", first_latency);
   print_late_spread();
-  print_stage_trace(model.over_target, model.over_latency, 10);
+  print_stage_trace(model.measured, model.measured_latency, 10);
   if (latency.size() == 0) error("no latency sample");
   else if (largest(latency) > 40)
     error($sformatf("latency %0d cycles exceeds 40", largest(latency)));

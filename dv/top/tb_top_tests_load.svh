@@ -473,7 +473,7 @@ task automatic latency_report(output int latency[$], output int first_latency[$]
   else if (largest(latency) > 40)
     error($sformatf("latency %0d cycles exceeds 40", largest(latency)));
 
-  print_stage_trace(model.over_target, model.over_latency, 10);
+  print_stage_trace(model.measured, model.measured_latency, 10);
 endtask
 
 task automatic test_latency_release();
