@@ -20,6 +20,7 @@ package tb_model_pkg;
   localparam int CAUSE_TIMEOUT = 1;
   localparam int CAUSE_MERGED = 2;
   localparam int CAUSE_OLD_SESSION = 5;
+  localparam int CAUSE_REPLAY_CUT = 7;
 
   // LEDGER ENTRIES
 
@@ -1613,7 +1614,18 @@ package tb_model_pkg;
             bit found = 0;
             int cause = event_cause(event_beat);
             events_abandoned++;
-            if (cause == CAUSE_OLD_SESSION) begin
+            if (cause == CAUSE_REPLAY_CUT) begin
+              // The cut part [k, e) of a replay packet that later packets of its record passed.
+              // The record stays open.
+              foreach (ranges[r]) begin
+                if (ranges[r].channel == channel && !ranges[r].closed && ranges[r].requested &&
+                    !ranges[r].session_range && ranges[r].session_index == index_of_session &&
+                    event_beat.lo >= ranges[r].lo && event_beat.hi <= ranges[r].hi &&
+                    event_beat.lo < event_beat.hi)
+                  found = 1;
+              end
+              if (!found) fail({"replay cut outside an open record: ", event_text(event_beat)});
+            end else if (cause == CAUSE_OLD_SESSION) begin
               // A reported range of its own, belonging to the old session it names
               range_t range;
               if (event_beat.lo >= event_beat.hi)
@@ -2347,6 +2359,10 @@ package tb_model_pkg;
         taken = longint'(delivered_end - frontier[record]);
         frontier[record] = delivered_end;
 
+        // A cut packet that later packets of the record passed keeps the frontier at its end
+        if (delivered_end < stop && replay_cut_reported(channel, delivered_end, stop))
+          frontier[record] = stop;
+
         // A flip or merge of the channel while the packet's messages are on their way
         foreach (events[e]) begin
           event_t beat = event_t'(events[e].data);
@@ -2360,6 +2376,16 @@ package tb_model_pkg;
         possible += taken;
         if (!exposed) certain += taken;
       end
+    endfunction
+
+    function bit replay_cut_reported(int channel, longint unsigned lo, longint unsigned hi);
+      foreach (events[e]) begin
+        event_t beat = event_t'(events[e].data);
+        if (int'(beat.channel) == channel && beat.kind == EVENT_ABANDONED &&
+            event_cause(beat) == CAUSE_REPLAY_CUT && beat.lo == lo && beat.hi == hi)
+          return 1;
+      end
+      return 0;
     endfunction
 
     function int declared_count(int channel);
@@ -2409,6 +2435,8 @@ package tb_model_pkg;
 
     tb_message over_target[$];  // measured messages above 40 cycles, for the report
     int over_latency[$];
+    tb_message measured[$];  // every measured message, for the stage trace
+    int measured_latency[$];
 
     function void latencies(ref int all[$], ref int first[$]);
       tb_message ordered[string][$];
@@ -2416,6 +2444,8 @@ package tb_model_pkg;
       first.delete();
       over_target.delete();
       over_latency.delete();
+      measured.delete();
+      measured_latency.delete();
       foreach (message_list[m]) begin
         string name = $sformatf("%0d/%0d", message_list[m].channel, message_list[m].session_index);
         ordered[name].push_back(message_list[m]);
@@ -2438,6 +2468,8 @@ package tb_model_pkg;
         if (!message.every || message.ingress < 0) continue;
         if (message.latest_before > message.ingress || held_by_hole(message)) continue;
         all.push_back(int'(records[i].valid_cycle - message.ingress + 1));
+        measured.push_back(message);
+        measured_latency.push_back(int'(records[i].valid_cycle - message.ingress + 1));
         if (records[i].valid_cycle - message.ingress + 1 > 40) begin
           over_target.push_back(message);
           over_latency.push_back(int'(records[i].valid_cycle - message.ingress + 1));
