@@ -21,7 +21,7 @@ Every unit is built in RTL with its own unit testbench, and `hfh_top` connects t
 - `hfh_book`, `hfh_sweep` and `hfh_out`: the venue banks and shared bank of the book with the hazard table, epochs, merge and reuse, sweep passes, conflation and the record stream.
 - `hfh_csr`: registers, table commands, the book read window, statistics in SRAM and the interrupt.
 
-Every unit testbench passes on seeds 1 to 3, with one listed known failure in the `hfh_arb` testbench. The top-level suite runs 51 tests against a behavioral reference model on seed 1. The four tests listed in `dv/known_failures.txt` fail there.
+Every unit testbench passes on seeds 1 to 3, with one listed known failure in the `hfh_arb` testbench. The top-level suite runs 53 tests against a behavioral reference model on seed 1. The three tests listed in `dv/known_failures.txt` fail there.
 
 ## Build and test
 
@@ -30,7 +30,7 @@ Every unit testbench passes on seeds 1 to 3, with one listed known failure in th
 | `make lint` | Verilator `-Wall` and slang on the full and reduced builds |
 | `make elab` | Yosys with `read_slang` on every unit and the top, checking for latches, loops and bad drivers |
 | `make test` | unit testbenches on seeds 1 to 3, then the top-level suite |
-| `make ci` | what CI runs |
+| `make ci` | what CI runs (below) |
 | `make model` | protocol models with rumur, outside CI |
 | `make formal` | SymbiYosys proofs and the Verilator run of the same properties, outside CI (`doc/formal.rst`) |
 | `make coverage` | line, branch and cover-point coverage of the unit and top-level tests, outside CI |
@@ -38,6 +38,8 @@ Every unit testbench passes on seeds 1 to 3, with one listed known failure in th
 | `make pnr` | OpenROAD flow on the reduced build (1,024 instruments, 4 venues, 16 channels) |
 
 A single unit testbench runs with `make unit-<unit>`, for example `make unit-hfh_arb`.
+
+CI (`.ci/run`, which calls `make ci`) runs lint, elab, every unit testbench on seed 1, the whole top-level suite on seed 1 and the mutants. `make test` runs the unit testbenches on seeds 1 to 3. The top-level suite generates its load feeds per seed at reduced message counts: 10,000 messages for `top_throughput` and `top_throughput_offsets`, 16,000 for `top_recovery`, 4,000 for `top_session_start_all` and 8,000 for the other load tests. `make -f dv/top/top.mk measure` runs `top_throughput`, `top_throughput_offsets`, `top_latency` and `top_recovery` on seeds 1 to 3 with 100,000 messages, and is not part of CI. Verilator models are compiled through ccache when it is installed, which `.ci/run` does, so each mutant copy recompiles only what its changed line touches.
 
 The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus Verilog, Verible, SymbiYosys, rumur, Python 3 with scapy, and tshark. scapy comes from PyPI, and rumur and tshark are Debian packages.
 
