@@ -65,10 +65,10 @@ Units
      - context registers, register files for the message beats and packet fields
    * - ``hfh_fld``
      - Type lookup, field extraction, decimal normalization
-     - type-table SRAM, register file for the pass-through fields
+     - type-table SRAM
    * - ``hfh_sym``
      - Instrument map, direct for locates and cuckoo hash for tickers
-     - map SRAM, eight ticker slot SRAMs
+     - map SRAM, two ticker SRAMs
    * - ``hfh_book``
      - Nine banks read and written on alternate cycles, liveness check, compare tree, hazard table, token outcomes
      - nine SRAMs, per-channel bits in flops
@@ -105,7 +105,7 @@ Tokens are single beats in the merged stream with ``desc.token`` set. They pass 
 Message pipeline
 ================
 
-``hfh_split`` keeps a context per source and emits one framed message a cycle, with its first 64 bytes as the field window. ``hfh_fld`` reads the type table as it takes the message, one message a cycle, and sends the key of each message to ``hfh_sym`` in the next cycle. The bid and ask of a book-bound message then pass one shared pair of gathers and one shared normalizer on two cycles, which multiplies by 10, 100 and 10,000 by shift-and-add, with carry-save compression ahead of one add in each of two stages. This covers scales 0 to 7 with no multiplier. ``hfh_sym`` reads the direct map or both ticker tables in the cycle it takes the key, while the prices are scaled, joins each result with its prices and forwards one update every two cycles to the book.
+``hfh_split`` keeps a context per source and emits one framed message a cycle, with its first 64 bytes as the field window. ``hfh_fld`` gathers the fields of each message and reads the type table as it takes the message, one message a cycle, and sends the key of each message to ``hfh_sym`` in the next cycle. The bid and ask of a book-bound message then pass one shared normalizer on two cycles, which multiplies by 10,000, 100 and 10 by shift-and-add in carry-save form and finishes with one add. This covers scales 0 to 7 with no multiplier. ``hfh_sym`` reads the direct map or both ticker tables in the cycle it takes the key, while the prices are scaled, joins each result with its prices and forwards one update every two cycles to the book.
 
 Gap control
 ===========
@@ -145,18 +145,14 @@ Every array goes through ``hfh_ram_sp``. Arrays of 4,096 bits or less are flops.
      - type table
      - 256 × 24
      - 1 ``fakeram7_256x32``
-   * - ``hfh_fld``
-     - pass-through field queue
-     - 8 × 143
-     - 4 ``fakeregfile_32x46``
    * - ``hfh_sym``
      - direct map
      - 4,096 × 224
      - 12 ``fakeram7_2048x39``
    * - ``hfh_sym``
-     - ticker slot column, eight of them
-     - 2,048 × 78, 1,280 rows used
-     - 2 ``fakeram7_2048x39`` each
+     - ticker table, two of them
+     - 2,048 × 312, 1,280 rows used
+     - 8 ``fakeram7_2048x39`` each
    * - ``hfh_book``
      - venue bank, eight of them
      - 8,192 × 117
@@ -276,12 +272,12 @@ It keeps a context per source, holds the beats of each source's partial message 
 hfh_fld
 -------
 
-The type-table read runs in the cycle a message is taken, so type filtering runs at one message a cycle. The message then waits in a gather stage with its window, and the window goes no further. Bid and ask share one price gather, one size gather and one normalizer, so a book-bound message takes two cycles there, bid first. The key is gathered with the action in the cycle after the message is taken and goes to ``hfh_sym`` at once. Price scaling takes two stages of carry-save compression and one add each (10 and 100, then 10,000), and flags overflow past 36 bits. Sizes saturate at 24 bits. Fields that only pass through wait in a small register-file queue.
+The type-table read and every field gather run in the cycle a message is taken, so type filtering runs at one message a cycle. A book-bound message spends two cycles in the normalizer, bid first, and its key goes to ``hfh_sym`` with the bid. Price scaling takes one carry-save cycle and one add for bid and ask alike, and flags overflow past 36 bits. Sizes saturate at 24 bits.
 
 hfh_sym
 -------
 
-Locates go through the direct map. Tickers go through two bucketed cuckoo tables and an eight-entry stash. The tables are read in the cycle the key arrives, ahead of the prices, and up to four results wait for their prices. Table lookups come at most one every two cycles, and the insert engine and host map writes take the cycles between. Each slot of a bucket sits in its own RAM, so the engine writes one slot without a read-modify-write of the bucket. During a host insert the key in motion is compared on every lookup, so no lookup misses a key that is present.
+Locates go through the direct map. Tickers go through two bucketed cuckoo tables and an eight-entry stash. The tables are read in the cycle the key arrives, ahead of the prices, and up to eight results wait for their prices. During a host insert the key in motion is compared on every lookup, so no lookup misses a key that is present.
 
 hfh_book
 --------

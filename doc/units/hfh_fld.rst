@@ -4,16 +4,12 @@ hfh_fld
 
 The decoder takes framed messages from ``hfh_split``, looks each type code up in the type table, extracts the fields its template names and scales the prices to the block's 36-bit price. Every message and token leaves twice, in order: first its key on the lookup port, so that ``hfh_sym`` can start the instrument lookup, and later its prices and flags as one ``dec_t``. A skipped message still leaves on both ports, so the book sees it and counts it as applied.
 
-Type filtering runs at one message a cycle. A message bound for the book (any action but ``ACT_IGNORE``) takes two cycles, because its bid and ask slots share one price gather, one size gather and one normalizer. The book takes one update every two cycles, so this costs no throughput. Tokens and ignored messages take one cycle.
+Type filtering runs at one message a cycle. A message bound for the book (any action but ``ACT_IGNORE``) takes two cycles, because its bid and ask slots share one price normalizer. The book takes one update every two cycles, so this costs no throughput. Tokens and ignored messages take one cycle.
 
 Pipeline
 ========
 
-The message last taken waits in the gather stage with its 512-bit window until its key and its slots have been gathered, and the window goes no further. The type byte is gathered from the input and the type-table row is read in the cycle the message is taken. The first slot (bid price and bid size) is gathered from the input in that same cycle when the shared gathers are free, before the action is known. The key is gathered from the held window in the next cycle, together with the action, and so is the second slot of a book-bound message (ask price and ask size, the side byte or the halt field, as the action needs). A message taken while the held one gathers its second slot is deferred. Its first slot is gathered from the held window in the next cycle, and no message is taken in that cycle.
-
-Each gathered slot goes to a slot register, or to a skid register behind it when the normalizer is full, and each key to the lookup register or a key skid behind it. ``msg_ready`` is a flop. It is set only when both skids will be empty and the held message has at most its second slot left, so whatever is taken can always place its slot and key. A slot gathered from the input gets its action from the table row in the next cycle, wherever it waits.
-
-The fields that only pass through (sequence, stamp, channel, venue, origin, epoch, every-change bit and token kind) are written to an 8-entry register file (four ``fakeregfile_32x46`` through ``hfh_ram_rf``) when the message is taken, and slots carry a 3-bit tag instead. The entry is read for the slot that enters stage 1 and goes into the output register with it. At most four messages are between the input and the output register, so a tag is never reused while its entry is still needed.
+The unit is a stalling pipeline. Every field is gathered from the input window in the cycle the message is taken, so no stage holds the window. Stage A holds the gathered fields while the action arrives from the type table. A message taken while stage A is busy waits in a skid register in front of it, and its type-table row is caught there when it arrives. ``msg_ready`` is therefore driven from flops, and the message behind a book-bound one is taken in the cycle it is offered. While the skid register is full, ``msg_ready`` is low. Stage C carries one slot a cycle, where a book-bound message fills two slots (bid, then ask with the side or halt flag) and any other message one.
 
 .. list-table::
    :header-rows: 1
@@ -22,21 +18,21 @@ The fields that only pass through (sequence, stamp, channel, venue, origin, epoc
    * - Cycle
      - Work
    * - 0
-     - template selected, type byte gathered and type-table row read, pass-through fields written to the queue, window held. First slot gathered from the input into the slot register
+     - template selected, type byte and every field gathered from the input window and assembled, type-table row read, fields registered in A
    * - 1
-     - action from the row. Key gathered from the held window into the lookup register. Book-bound only: second slot gathered from the held window. Stage 1 on the first slot
+     - A: action taken from the row, key into the lookup register, first slot (bid price and bid size) scaled in carry-save form into C
    * - 2
-     - stage 2 on the first slot, into the holding register (book-bound), or into the output register (token or ignored message). Stage 1 on the second slot
-   * - 3
-     - stage 2 on the second slot, the output assembled with the held slot and registered
+     - A, book-bound only: second slot (ask price and ask size, with the side or halt flag) scaled into C. C: the first slot's add, into the holding register
+   * - 2 or 3
+     - C: the last slot's add, the output assembled with the held slot and registered
    * - 3 or 4
      - ``dec_valid``, 3 cycles after the message was taken for a token or an ignored message and 4 for a book-bound one
 
-The key reaches ``lookup_valid`` 2 cycles after the message was taken. ``hfh_sym`` reads its tables in the cycle it takes the key, so its result is ready in cycle 4 with the prices of a book-bound message, and ``upd_valid`` follows 5 cycles after this unit took the message, for every kind of message. A deferred message adds one cycle.
+The key reaches ``lookup_valid`` 2 cycles after the message was taken. ``hfh_sym`` reads its tables in the cycle it takes the key, so its result is ready in cycle 4 with the prices of a book-bound message, and ``upd_valid`` follows 5 cycles after this unit took the message, for every kind of message. Before this layout the path took 7 cycles for a book-bound message.
 
-The normalizer has two stages, each with one 36-bit add behind a carry-save tree. Stage 1 multiplies by 100 and 10 as ``price_scale[1]`` and ``[0]`` select, stage 2 by 10,000 as ``price_scale[2]`` selects. Times 100 takes three shifted copies of the price, and times 10 takes two copies of each of the resulting sum and carry vectors, so stage 1 compresses up to four rows. Times 10,000 takes five copies of the stage 1 result. Only the low 36 bits are summed. Overflow is found in stage 1 by comparing the wire price with the largest value that still fits after the whole scaling, for example 6,871 at scale 7, so nothing is wider than the price. A third stage would add a cycle to every book-bound message, so the steps for 10 and 100 share one.
+The scaling multiplies by 10,000, 100 and 10 as ``price_scale[2]``, ``[1]`` and ``[0]`` select, in that order, on a price kept as a sum and a carry vector. Each step adds shifted copies of both vectors (five terms for 10,000, taken from the single price, then six for 100 and four for 10) through a tree of 3:2 carry-save adders, so cycle 1 or 2 holds no carry-propagate add. Stage C then makes the one 36-bit add. Only the low 36 bits are summed. Overflow is found by comparing the wire price with the largest value that still fits after the whole scaling, for example 6,871 at scale 7, so nothing is wider than the price.
 
-The byte gathers shift the window by 32, 16, 8, 4, 2 and 1 bytes in that order, so each step carries only the bytes the later steps still need. There are four of them: the type byte on the input, the key on the held window, and the price and size gathers, which read the input or the held window. Price overflow and size saturation are found on the gathered bytes and the field width, beside the byte-order shift rather than after it, because that shift ends the longest path.
+The byte gathers shift the window by 32, 16, 8, 4, 2 and 1 bytes in that order, so each step carries only the bytes the later steps still need. There are eight of them on the input: the type byte and the side byte, and the key, the two prices, the two sizes and the halt field. The second slot's fields are gathered with the first slot's, because the action that tells which of them a message needs only arrives from the table in cycle 1.
 
 Field rules
 ===========
@@ -60,7 +56,7 @@ The lookup port carries the key, its kind and the venue for every message, with 
 Type table
 ==========
 
-The table holds 8 templates × 256 codes × 3 bits, which is over the flop limit and sits in one ``fakeram7_256x32`` through ``hfh_ram_sp``. A row holds the eight codes that share ``{template, code[7:3]}``, and ``code[2:0]`` picks the 3-bit slot. The read is issued in the cycle the message is taken, with the type byte straight from the input, so the action is ready in the gather stage in the next cycle.
+The table holds 8 templates × 256 codes × 3 bits, which is over the flop limit and sits in one ``fakeram7_256x32`` through ``hfh_ram_sp``. A row holds the eight codes that share ``{template, code[7:3]}``, and ``code[2:0]`` picks the 3-bit slot. The read is issued in the cycle the message is taken, with the type byte straight from the input, so the action is ready in stage A.
 
 After reset the unit writes every row to ``ACT_IGNORE``, which takes 256 cycles. ``msg_ready`` and ``host_req_ready`` stay low until then.
 
@@ -117,7 +113,7 @@ Ports
      - ``stat_inc_t``
      - ``STAT_CHAN_SKIPPED`` of the skipped message's channel
 
-A key waiting on the lookup port and in the key skid holds the next message at the input, and a message can reach ``dec_valid`` before ``hfh_sym`` has taken its key. ``hfh_sym`` must therefore take keys without waiting for prices.
+A key waiting on the lookup port holds the next message in stage A, and a message can reach ``dec_valid`` before ``hfh_sym`` has taken its key. ``hfh_sym`` must therefore take keys without waiting for prices.
 
 Area and timing
 ===============
@@ -126,7 +122,7 @@ Area and timing
    :header-rows: 1
 
    * - ``make timing-hfh_fld``, full build
-     - Cells outside the macros
+     - Cells outside the macro
      - Worst setup slack at 600 MHz
    * - seven gathers and two normalizers, every message in one cycle
      - 25,172
@@ -137,20 +133,11 @@ Area and timing
    * - shared gathers and normalizer, with the skid register
      - 21,354
      - +321.5 ps
-   * - every field gathered on the input, one carry-save cycle and one add
+   * - now, every field gathered on the input, one carry-save cycle and one add
      - 23,002
      - +114.6 ps
-   * - window held in the gather stage, shared price and size gathers, two add stages
-     - 20,779
-     - +21.6 ps
-   * - the same with the pass-through fields in the register-file queue
-     - 18,756
-     - −35.2 ps
-   * - now, overflow and saturation found on the gathered bytes
-     - 18,375
-     - +68.3 ps
 
-The budget in the architecture's area plan is 10,000 cells, which this unit still misses by about 8,400. A generic synthesis with the hierarchy kept puts about 3,300 cells in the four byte gathers, 4,500 in the normalizer with its stage registers and the output register, and 5,700 in the rest, of which about 1,000 are flops (the 512-bit window, the template fields held with it, the slot and key registers and their skids) and about 2,800 multiplexers (the window select in front of the shared gathers, the template select on the input, the byte-order shifts and the field selects). Mapped cells run about 1.4 times the generic count. Three eight-byte gathers are the fewest that extract a key and four prices and sizes every two cycles, and the output register alone holds 269 bits. The worst path runs from the template number of the input message through the template select, the price gather and the byte-order shift into the slot register.
+The budget in the architecture's area plan is 10,000 cells, which this unit still misses. The present layout trades about 1,650 cells for two cycles of latency. Gathering every field on the input takes eight byte gathers instead of four, which are now the largest logic, but the window is no longer held in stage A and in the skid register, and a message's sequence, stamp and channel ride in four registers instead of six. The skid register is kept because without it a message behind a book-bound one waited a cycle in ``hfh_split``, which slowed the credit loop of the deferred source. The worst path runs from the input message through the template select, a byte gather and the byte-order shift into stage A.
 
 Verification
 ============
@@ -165,6 +152,6 @@ The host loads and reads the table while traffic runs. Commands are aimed at the
    * - Command
      - Result
    * - ``make unit-hfh_fld`` (seeds 1, 2, 3)
-     - PASS, about 31,600 messages and 4,200 table writes a seed, longest table write 14 cycles
+     - PASS, about 31,600 messages and 4,300 table writes a seed, longest table write 15 cycles
    * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
      - PASS

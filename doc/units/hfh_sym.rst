@@ -16,15 +16,13 @@ Keys and prices take separate paths that meet at the output register.
    * - Cycle
      - Work
    * - 0
-     - key taken from the lookup port, classified as map lookup, ticker lookup or none, both ticker bucket indexes hashed, and the map row or both ticker buckets read
+     - key taken from the lookup port, classified as map lookup, ticker lookup or none, both ticker bucket indexes hashed, and the map row or both ticker buckets read. The ticker key is compared with the stash and the key in motion
    * - 1
-     - map entry selected, or the ticker key compared with the eight slots read, the stash and the key in motion, and the result written to the result queue. No key is taken
+     - map entry selected, or the key compared with the eight slots read, and the result written to the result queue
    * - 2 or later
      - prices taken together with the oldest result, ``upd_valid`` in the next cycle
 
-The table address comes straight from the lookup register of ``hfh_fld`` through the hash, so no stage holds a key before its read. A key is taken only while the result queue has room for it and for the key in stage 1. The queue holds four results, so keys can run ahead of the prices while the book holds off updates. A key without ``lookup`` set, a token's for example, passes the stages without a table read, and such keys are taken one a cycle.
-
-No key is taken in the cycle after a table read, so lookups that read a table come at most one every two cycles, as fast as ``hfh_fld`` sends book-bound messages. The cycle after each read belongs to the ticker insert engine, or to the write-back of a host map command, so neither ever has to force its way in.
+The table address comes straight from the lookup register of ``hfh_fld`` through the hash, so no stage holds a key before its read. A key is taken only while the result queue has room for it and for the key in stage 1. The queue holds eight results, so keys can run ahead of the prices while the book holds off updates. A key without ``lookup`` set, a token's for example, passes the stages without a table read.
 
 ``dec_ready`` is high when a result is waiting and the output register is free, so a set of prices is taken in the cycle it arrives if its lookup is done. From ``hfh_fld`` taking a message to ``upd_valid`` there are 5 cycles for every message, against 7 for a book-bound message when each key spent a cycle in a stage register before its read. The key reaches this unit 2 cycles after ``hfh_fld`` takes the message, and its result is ready 2 cycles later, in the cycle the prices of a book-bound message arrive. The prices of a token or an ignored message arrive one cycle earlier and wait that cycle for their result.
 
@@ -40,19 +38,19 @@ After reset both the map and the ticker tables are written empty. The map walk i
 Ticker map
 ==========
 
-Each table has ``B = ticker_slots / 8`` buckets, 1,280 in the full build and 160 in the reduced build. A slot holds a valid bit, the 13-bit instrument and the 64-bit ticker, 78 bits in all, and each of the four slots of a bucket sits in a RAM of its own, so the engine writes one slot without reading the bucket back. Each table hashes the ticker to 16 bits ``h`` with a fixed XOR matrix, one bit of ``h`` being the parity of the key ANDed with one 64-bit mask, and the bucket is ``(h × B) >> 16``. Mask ``i`` of table ``t`` is the AND of splitmix64 of ``16t + i`` and of ``32 + 16t + i``, so each hash bit depends on about 16 key bits. The stash is eight entries in flops.
+Each table has ``B = ticker_slots / 8`` buckets, 1,280 in the full build and 160 in the reduced build. A bucket row holds four slots of a valid bit, the 13-bit instrument and the 64-bit ticker, 312 bits in all. Each table hashes the ticker to 16 bits ``h`` with a fixed XOR matrix, one bit of ``h`` being the parity of the key ANDed with one 64-bit mask, and the bucket is ``(h × B) >> 16``. Mask ``i`` of table ``t`` is splitmix64 of ``16t + i``. The stash is eight entries in flops.
 
-A lookup reads both buckets in the cycle its key is taken and compares the key with the eight slots read, the stash and the key in motion in the next cycle. One pair of hash units serves both the lookups and the insert engine, which uses the tables only in cycles without a lookup read and keeps the buckets of its last read for the slot write that follows. A key enters a table only through a write, which can not fall in a lookup's read cycle, and it leaves the key in motion on the edge of that write. So a key present in the tables when they are read, or in the stash or in motion one cycle later, is always found, and an assertion checks that no lookup hits twice.
+A lookup reads both buckets and, in the same cycle, compares the key with the stash and with the key in motion. One pair of hash units serves both the lookups and the insert engine, which reads only in cycles without a lookup and keeps the buckets of its last read for the row write that follows. All four places are therefore seen at one instant. The engine changes a row and the key in motion on the same clock edge, so a present key is always in exactly one of them, and an assertion checks that no lookup hits twice.
 
 An insert or delete runs as follows:
 
-#. Both buckets of the key are read in a cycle with no lookup, and in the next cycle the key is compared with the slots and the stash on the lookup's own comparators.
+#. Both buckets of the key are read in a cycle with no lookup, and the key is compared with the rows and the stash on the lookup's own comparators.
 #. A key found in a bucket or the stash is updated in place (insert) or its valid bit is cleared (delete). A delete that finds nothing answers ``HOST_NOT_FOUND``.
 #. A new key goes to the first free slot of its table 0 bucket, then of its table 1 bucket.
 #. With both buckets full and the stash full, the insert answers ``HOST_FULL`` and changes nothing.
-#. Otherwise the key replaces a victim slot in its table 0 bucket, chosen by a free-running LFSR, and the victim, caught from the read, becomes the key in motion. The engine reads the victim's bucket in the other table and either settles it in a free slot or swaps it with a new victim, for at most 64 moves. A key still in motion after that goes to a free stash entry, which the check in step 4 guarantees.
+#. Otherwise the key replaces a victim slot in its table 0 bucket, chosen by a free-running LFSR, and the victim becomes the key in motion. The engine reads the victim's bucket in the other table and either settles it in a free slot or swaps it with a new victim, for at most 64 moves. A key still in motion after that goes to a free stash entry, which the check in step 4 guarantees.
 
-Stash entries stay where they are until deleted. The 64-move limit sets the capacity. With random keys the first ``HOST_FULL`` came at 9,719 to 9,773 keys of the full build's 10,240 slots on seeds 1 to 3, above the specification's 9,216. At 32 moves it came at about 9,530 with the denser masks used before.
+Stash entries stay where they are until deleted. The 64-move limit sets the capacity. With random keys the first ``HOST_FULL`` came at 9,760 to 9,780 keys of the full build's 10,240 slots on seeds 1 to 3, above the specification's 9,216. At 32 moves it came at about 9,530.
 
 Host access
 ===========
@@ -76,7 +74,7 @@ Host access
 
 A map read answers with the entry in ``data[13:0]``. An address bit above 15, a venue or locate outside the build, an instrument outside the build, or any other operation is answered with ``HOST_ERROR`` and changes nothing.
 
-The map macro has no write mask, so a map write reads its row in a cycle without a lookup read, and writes it back with one entry replaced in the next cycle, straight from the row just read. No key is taken in that next cycle, so it is always free. The engine likewise finds a cycle without a lookup read within two. In the test a map command took at most 5 cycles from acceptance to answer, and an insert at full lookup rate with a long move chain up to 272 cycles.
+The map macro has no write mask, so a map write reads its row, replaces one entry and writes the row back. Host accesses use cycles in which the table has no lookup. A map access or an engine access that has waited 8 cycles takes its table, and ``lookup_ready`` is low for that cycle. In the test a map write took at most 19 cycles from acceptance to answer, and an insert at full lookup rate with a long move chain up to 954 cycles.
 
 A key reads its table in the cycle it is taken, so every key taken before the command has read its table before the command changes anything. The outcome of a command and a lookup of the same entry is decided by the cycle the key was taken, not the prices:
 
@@ -137,11 +135,11 @@ RAMs
    * - direct map
      - 4,096 × 224
      - 256 × 224
-   * - ticker slot column, four per table and eight in all
-     - 2,048 × 78, of which 1,280 rows are used
-     - 256 × 78, of which 160 rows are used
+   * - ticker table, two of them
+     - 2,048 × 312, of which 1,280 rows are used
+     - 256 × 312, of which 160 rows are used
 
-``hfh_ram_sp`` chooses the macros. Each slot column is declared with its bucket count rounded up to a power of two. In the full build it then sits in one row of two ``fakeram7_2048x39``, which removes the read multiplexer across five rows of 256-deep macros at the cost of 768 unused rows. The sixteen of them equal the macros of the two 312-bit tables used before. The map takes twelve ``fakeram7_2048x39``, so the full build uses 28 of them. In the reduced build ``hfh_ram_sp`` places each slot column in 256-deep macros.
+``hfh_ram_sp`` chooses the macros. Each ticker table is declared with its bucket count rounded up to a power of two. In the full build it then sits in one row of eight ``fakeram7_2048x39``, which removes the read multiplexer across five rows of 256-deep macros (about 3,900 cells in a generic synthesis) at the cost of 768 unused rows. The map takes twelve ``fakeram7_2048x39``, so the full build uses 28 of them. In the reduced build each ticker table is one ``fakeram7_256x256`` and one ``fakeram_256x64``.
 
 .. list-table::
    :header-rows: 1
@@ -158,24 +156,12 @@ RAMs
      - 16,114
      - 28
      - +357.2 ps
-   * - tables read from the lookup port, one pair of hash units
+   * - now, tables read from the lookup port, one pair of hash units
      - 15,194
      - 28
      - +278.2 ps
-   * - a RAM per slot column, lookups paced at one table read every two cycles, map write-back from the row read
-     - 13,071
-     - 28
-     - +213.9 ps
-   * - sparse hash masks and four results
-     - 12,228
-     - 28
-     - +245.9 ps
-   * - now, one map entry select for lookups and host reads
-     - 11,883
-     - 28
-     - +334.1 ps
 
-The budget in the architecture's area plan is 7,000 cells, which this unit still misses by about 4,900. About 1,430 of the cells are flops, of which the stash takes 624 (8 × 78 bits), the output register about 330 and the engine's key in motion, victim and operation about 230. The seventeen 64-bit comparators (eight slots, eight stash entries and the key in motion) take about 1,100 XNOR cells and their trees. Sharing them between the stash and the slots over the two cycles of a lookup would save about 90 cells each but add a 64-bit multiplexer in front of each, so it was not done. The worst path runs from ``lookup_valid`` through the take decision and the hash to the address of a ticker slot column.
+The budget in the architecture's area plan is 6,000 cells, which this unit still misses. About 2,100 of the cells are flops: the stash (8 × 78 bits), the engine's row and victim registers, and the map row kept for a host write. The worst path runs from the lookup register of ``hfh_fld`` through the hash to the address of a ticker table.
 
 Verification
 ============
@@ -184,7 +170,7 @@ Verification
 
 The test first holds a key, a set of prices and a host command through the reset walk and checks that none is taken early. It maps locate 0 and the last locate of every venue, so a range error would show as a hit, and runs map writes against lookups of three entries with the book ready 15% and 5% of cycles. It then fills the ticker map to the instrument count with lookups running.
 
-Next, 20,000 ticker lookups run at one key a cycle with the output always ready, while the host inserts new tickers and deletes others with no gap between commands. The lookups name 32 present tickers, or the key in motion when there is one, read from inside the design. The engine gets the tables only in the cycle after each table read, so keys stay in motion for long stretches. A lookup of a ticker that was present and had no command in progress when its key was taken must hit, and the test fails if any misses or if the run saw no insert, no delete or no lookup of a key in motion.
+Next, 20,000 ticker lookups run at one key a cycle with the output always ready, while the host inserts new tickers and deletes others with no gap between commands. The lookups name 32 present tickers, or the key in motion when there is one, read from inside the design. The engine only gets the tables when it forces them, so keys stay in motion for long stretches. A lookup of a ticker that was present and had no command in progress when its key was taken must hit, and the test fails if any misses or if the run saw no insert, no delete or no lookup of a key in motion.
 
 The same run is then repeated with the prices paced as ``hfh_fld`` sends them, so that every lookup runs while its prices are normalized. The prices of a book-bound message are offered one cycle after its key is taken, and those of any other message in the cycle it is taken, with the host inserting and deleting tickers beside lookups at one key a cycle. Besides the checks above, the prices of a book-bound message must be taken in the cycle they are offered, without waiting for their lookup, and each such update must leave exactly 3 cycles after its key was taken.
 
@@ -196,6 +182,6 @@ It then fills the map on to the first ``HOST_FULL`` in the same way. After two r
    * - Command
      - Result
    * - ``make unit-hfh_sym`` (seeds 1, 2, 3)
-     - PASS, 10,300 to 11,000 table reads a seed that found their key in motion, 9,216 random keys inserted without ``HOST_FULL``. In the lookup run beside inserts and deletes, 15,600 to 17,100 lookups of present tickers, none missed, beside 2,200 to 2,240 inserts and 1,530 to 1,600 deletes. In the paced run, 16,300 to 16,700 lookups of present tickers, none missed, beside 2,170 to 2,190 inserts and 1,340 to 1,370 deletes, and about 18,000 book-bound updates, every one 3 cycles after its key with no wait for the lookup
+     - PASS, 102,000 to 115,000 table reads a seed that found their key in motion, 9,216 random keys inserted without ``HOST_FULL``. In the lookup run beside inserts and deletes, 16,100 to 17,200 lookups of present tickers, none missed, beside 522 to 540 inserts and 403 to 451 deletes. In the paced run, 16,400 to 17,200 lookups of present tickers, none missed, beside 545 to 589 inserts and 371 to 387 deletes, and about 18,000 book-bound updates, every one 3 cycles after its key with no wait for the lookup
    * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
-     - PASS, 1,152 random keys inserted without ``HOST_FULL``, first ``HOST_FULL`` at 1,246 to 1,249 keys
+     - PASS, 1,152 random keys inserted without ``HOST_FULL``

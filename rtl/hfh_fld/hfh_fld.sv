@@ -89,26 +89,8 @@ module hfh_fld #(
     return reversed >> {4'(8) - count, 3'b000};
   endfunction
 
-  // Whether the assembled value has a bit at or above WIDTH. It is found on the gathered bytes
-  // beside the byte-order shift rather than after it, because it sits on the longest path.
-  function automatic logic too_wide(input logic [63:0] bytes, input count_t count,
-                                    input logic little_endian, input int unsigned width);
-    logic found;
-    found = 1'b0;
-    for (int unsigned byte_index = 0; byte_index < 8; byte_index++) begin
-      for (int unsigned bit_index = 0; bit_index < 8; bit_index++) begin
-        if (little_endian) begin
-          if (8 * byte_index + bit_index >= width) begin
-            found = found | bytes[8*byte_index+bit_index];
-          end
-        end else if ((4'(byte_index) < count) &&
-                     (8 * (int'(count) - 1 - int'(byte_index)) + int'(bit_index) >= int'(width)))
-        begin
-          found = found | bytes[8*byte_index+bit_index];
-        end
-      end
-    end
-    return found;
+  function automatic size_t saturate(input logic [63:0] value);
+    return (value[63:SIZE_W] != '0) ? '1 : value[SIZE_W-1:0];
   endfunction
 
   // RESET INITIALIZATION
@@ -133,15 +115,17 @@ module hfh_fld #(
   /* verilator lint_off UNUSEDSIGNAL */
   template_t  in_template;
   /* verilator lint_on UNUSEDSIGNAL */
+  field_t     in_type_field;
   type_code_t in_type_code;
 
-  assign in_template = templates[msg.template_id];
+  assign in_template   = templates[msg.template_id];
+  assign in_type_field = clip(in_template.msg_type, msg.window_bytes);
 
   hfh_fld_gather #(
       .BYTES(1)
   ) u_gather_type (
       .window(msg.window),
-      .field (clip(in_template.msg_type, msg.window_bytes)),
+      .field (in_type_field),
       .bytes (in_type_code)
   );
 
@@ -171,6 +155,7 @@ module hfh_fld #(
   row_addr_t                     type_row_addr;
   row_t                          ram_wdata;
   row_t                          ram_rdata;
+  logic                          a_free;
 
   // A waiting host access takes the port after HOST_WAIT_LIMIT cycles, holding off one message
   assign host_want = (host_state == HOST_READ) || (host_state == HOST_WRITE);
@@ -266,400 +251,262 @@ module hfh_fld #(
     end
   end
 
-  // GATHER STAGE
-  // The message taken last sits here with its window until its key and both slots are gathered.
-  // Its first slot is gathered from the input in the cycle it is taken, when the shared price and
-  // size gathers are free, and otherwise from the window here in a later cycle. The second slot
-  // of a book-bound message is always gathered from here, once the action is known.
-  typedef struct packed {
-    logic                little_endian;
-    field_t              key;
-    field_t              side;
-    logic [7:0]          side_bid_code;
-    field_t              bid_price;
-    field_t              bid_size;
-    field_t              ask_price;
-    field_t              ask_size;
-    field_t              halt;
-    logic [2:0]          scale;
-    key_kind_e           key_kind;
-    logic [SLOT_W-1:0]   slot;
-    logic                token;
-    venue_t              venue;
-    logic [TAG_W-1:0]    tag;
-    logic [6:0]          window_bytes;
-    logic [WINDOW_W-1:0] window;
-  } held_t;
+  // FIELDS GATHERED FROM THE INPUT
+  // Every field is gathered in the cycle the message is taken, so no stage holds the window. The
+  // second slot's fields are gathered beside the first slot's, because the action that tells
+  // which of them is needed only comes from the table in the next cycle.
+  field_t        key_field;
+  logic          key_little_endian;
+  logic   [63:0] key_bytes;
+  logic   [63:0] bid_price_bytes;
+  logic   [63:0] bid_size_bytes;
+  logic   [63:0] ask_price_bytes;
+  logic   [63:0] ask_size_bytes;
+  logic   [63:0] halt_bytes;
+  logic   [ 7:0] side_byte;
+  logic   [63:0] key_value;
+  logic   [63:0] bid_price_value;
+  logic   [63:0] bid_size_value;
+  logic   [63:0] ask_price_value;
+  logic   [63:0] ask_size_value;
 
-  held_t               in_held;
-  held_t               w_held;
-  logic    [TAG_W-1:0] take_tag;
-  logic                w_valid;
-  logic                w_fresh;  // table row arrives this cycle
-  action_e             w_action_held;
-  logic                w_key_pending;
-  logic                w_first_done;
-  logic                w_second_done;
-  action_e             w_action;
-  logic                w_book;
-  logic                w_first_due;
-  logic                w_second_due;
-  logic                w_gathers;
-  logic                item_room;
-  logic                key_room;
-  logic                take;
-  logic                take_first;
-  logic                w_first_emit;
-  logic                w_second_emit;
-  logic                key_emit;
-  logic                ready_held;
-
-  always_comb begin
-    in_held               = '0;
-    in_held.little_endian = in_template.little_endian;
-    in_held.key           = msg.token ? field_t'(0) : in_template.key;
-    in_held.side          = in_template.side;
-    in_held.side_bid_code = in_template.side_bid_code;
-    in_held.bid_price     = in_template.bid_price;
-    in_held.bid_size      = in_template.bid_size;
-    in_held.ask_price     = in_template.ask_price;
-    in_held.ask_size      = in_template.ask_size;
-    in_held.halt          = in_template.halt;
-    in_held.scale         = in_template.price_scale;
-    in_held.key_kind      = msg.token ? KEY_LOCATE : msg.key_kind;
-    in_held.slot          = in_type_code[SLOT_W-1:0];
-    in_held.token         = msg.token;
-    in_held.venue         = msg.token ? venue_t'(0) : msg.venue;
-    in_held.tag           = take_tag;
-    in_held.window_bytes  = msg.window_bytes;
-    in_held.window        = msg.window;
-  end
-
-  assign w_action      = w_fresh ? row_action(ram_rdata, w_held.slot) : w_action_held;
-  assign w_book        = !w_held.token && (w_action != ACT_IGNORE);
-  assign w_first_due   = w_valid && !w_first_done;
-  assign w_second_due  = w_valid && w_first_done && !w_second_done && w_book;
-  assign w_gathers     = w_first_due || w_second_due;
-
-  assign msg_ready     = ready_held && !init_busy && !host_force;
-  assign take          = msg_valid && msg_ready;
-  assign take_first    = take && !w_gathers;
-  assign w_first_emit  = w_first_due && item_room;
-  assign w_second_emit = w_second_due && item_room;
-  assign key_emit      = w_valid && w_key_pending && key_room;
-
-  // Work left after this cycle
-  logic w_key_left;
-  logic w_first_left;
-  logic w_second_left;
-  logic w_done;
-
-  assign w_key_left    = w_key_pending && !key_emit;
-  assign w_first_left  = !w_first_done && !w_first_emit;
-  assign w_second_left = w_book && !w_second_done && !w_second_emit;
-  assign w_done        = !w_key_left && !w_first_left && !w_second_left;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_valid       <= 1'b0;
-      w_fresh       <= 1'b0;
-      w_key_pending <= 1'b0;
-      w_first_done  <= 1'b0;
-      w_second_done <= 1'b0;
-    end else begin
-      w_fresh <= type_read;
-      if (take) begin
-        w_valid       <= 1'b1;
-        w_key_pending <= 1'b1;
-        w_first_done  <= take_first;
-        w_second_done <= 1'b0;
-      end else begin
-        w_valid       <= w_valid && !w_done;
-        w_key_pending <= w_key_left;
-        w_first_done  <= w_first_done || w_first_emit;
-        w_second_done <= w_second_done || w_second_emit;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take) begin
-      w_held        <= in_held;
-      w_action_held <= ACT_IGNORE;
-    end else if (w_fresh) begin
-      w_action_held <= w_action;
-    end
-  end
-
-  // SHARED PRICE AND SIZE GATHERS
-  // The second slot's size gather reads the field the action needs: the ask size, the side byte
-  // or the halt field.
-  logic                  price_from_held;
-  logic   [         6:0] gather_window_bytes;
-  field_t                price_field;
-  field_t                size_field;
-  logic                  gather_little_endian;
-  logic   [        63:0] price_bytes;
-  logic   [        63:0] size_bytes;
-  price_t                price_value;
-  size_t                 size_value;
-  logic   [WINDOW_W-1:0] gather_window;
-
-  assign price_from_held = w_gathers;
-  assign gather_window = price_from_held ? w_held.window : msg.window;
-  assign gather_window_bytes = price_from_held ? w_held.window_bytes : msg.window_bytes;
-  assign gather_little_endian = price_from_held ? w_held.little_endian : in_template.little_endian;
-
-  always_comb begin
-    if (!price_from_held) begin
-      price_field = in_template.bid_price;
-      size_field  = in_template.bid_size;
-    end else if (w_first_due) begin
-      price_field = w_held.bid_price;
-      size_field  = w_held.bid_size;
-    end else begin
-      price_field = w_held.ask_price;
-      unique case (w_action)
-        ACT_QUOTE2: size_field = w_held.ask_size;
-        ACT_HALT:   size_field = w_held.halt;
-        default:    size_field = w_held.side;
-      endcase
-    end
-  end
-
-  hfh_fld_gather u_gather_price (
-      .window(gather_window),
-      .field (clip(price_field, gather_window_bytes)),
-      .bytes (price_bytes)
-  );
-
-  hfh_fld_gather u_gather_size (
-      .window(gather_window),
-      .field (clip(size_field, gather_window_bytes)),
-      .bytes (size_bytes)
-  );
-
-  assign price_value = PRICE_W'(assemble(
-      price_bytes, field_count(price_field.bytes), gather_little_endian
-  ));
-  assign size_value = SIZE_W'(assemble(
-      size_bytes, field_count(size_field.bytes), gather_little_endian
-  ));
-
-  // SLOT GATHERED THIS CYCLE
-  typedef struct packed {
-    logic              fresh;  // action comes from the table row in the next cycle
-    logic [SLOT_W-1:0] slot;
-    item_t             item;
-  } entry_t;
-
-  entry_t emit_entry;
-  logic   item_emit;
-
-  assign item_emit = take_first || w_first_emit || w_second_emit;
-
-  always_comb begin
-    emit_entry = '0;
-    emit_entry.fresh = take_first && !msg.token;
-    emit_entry.slot = price_from_held ? w_held.slot : in_held.slot;
-    emit_entry.item.token = price_from_held ? w_held.token : in_held.token;
-    emit_entry.item.tag = price_from_held ? w_held.tag : in_held.tag;
-    emit_entry.item.action = price_from_held ? w_action : ACT_IGNORE;
-    emit_entry.item.scale = price_from_held ? w_held.scale : in_held.scale;
-    emit_entry.item.first = !w_second_due;
-    emit_entry.item.last = w_second_due;
-    emit_entry.item.price = price_value;
-    emit_entry.item.overflow =
-        too_wide(price_bytes, field_count(price_field.bytes), gather_little_endian, PRICE_W);
-    emit_entry.item.size = too_wide(size_bytes, field_count(size_field.bytes), gather_little_endian,
-                                    SIZE_W) ? '1 : size_value;
-    emit_entry.item.flag       = (w_action == ACT_HALT) ? (size_bytes != '0) :
-        (size_bytes[7:0] == w_held.side_bid_code);
-  end
-
-  // SLOT REGISTER AND SKID
-  // A slot gathered while the normalizer is full waits in the skid, so msg_ready comes from a
-  // flop. A slot's action is settled in the cycle after it was gathered from the input.
-  entry_t slot_entry;
-  entry_t skid_entry;
-  logic   slot_valid;
-  logic   skid_valid;
-  item_t  slot_item;
-  item_t  skid_item;
-  logic   slot_free;
-  logic   slot_advance;
-  logic   norm_free;
-
-  function automatic item_t settle(input entry_t entry, input row_t row);
-    item_t   settled;
-    action_e action;
-    settled = entry.item;
-    action = entry.fresh ? row_action(row, entry.slot) : entry.item.action;
-    settled.action = action;
-    if (entry.item.first) begin
-      settled.last  = entry.item.token || (action == ACT_IGNORE);
-      settled.first = !settled.last;
-    end
-    return settled;
-  endfunction
-
-  assign slot_item    = settle(slot_entry, ram_rdata);
-  assign skid_item    = settle(skid_entry, ram_rdata);
-  assign slot_advance = slot_valid && norm_free;
-  assign slot_free    = !slot_valid || slot_advance;
-  assign item_room    = !skid_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_valid <= 1'b0;
-      skid_valid <= 1'b0;
-    end else begin
-      if (slot_free) begin
-        slot_valid <= skid_valid || item_emit;
-        skid_valid <= 1'b0;
-      end else if (item_emit) begin
-        skid_valid <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (slot_free) begin
-      if (skid_valid) begin
-        slot_entry <= '{fresh: 1'b0, slot: skid_entry.slot, item: skid_item};
-      end else begin
-        slot_entry <= emit_entry;
-      end
-    end else begin
-      slot_entry.fresh <= 1'b0;
-      slot_entry.item  <= slot_item;
-      if (item_emit) begin
-        skid_entry <= emit_entry;
-      end
-    end
-    if (skid_valid && !slot_free) begin
-      skid_entry.fresh <= 1'b0;
-      skid_entry.item  <= skid_item;
-    end
-  end
-
-  // KEY TO HFH_SYM
-  // The key is gathered from the held window in the cycle after the message is taken, when the
-  // action that says whether the book needs it has arrived.
-  field_t         key_field;
-  logic    [63:0] key_bytes;
-  lookup_t        key_lookup;
-  logic           lookup_free;
-  logic           lookup_skid_valid;
-  lookup_t        lookup_skid;
-
-  assign key_field = w_held.key;
+  assign key_field = msg.token ? field_t'(0) : in_template.key;
 
   hfh_fld_gather u_gather_key (
-      .window(w_held.window),
-      .field (clip(key_field, w_held.window_bytes)),
+      .window(msg.window),
+      .field (clip(key_field, msg.window_bytes)),
       .bytes (key_bytes)
   );
 
+  hfh_fld_gather u_gather_bid_price (
+      .window(msg.window),
+      .field (clip(in_template.bid_price, msg.window_bytes)),
+      .bytes (bid_price_bytes)
+  );
+
+  hfh_fld_gather u_gather_bid_size (
+      .window(msg.window),
+      .field (clip(in_template.bid_size, msg.window_bytes)),
+      .bytes (bid_size_bytes)
+  );
+
+  hfh_fld_gather u_gather_ask_price (
+      .window(msg.window),
+      .field (clip(in_template.ask_price, msg.window_bytes)),
+      .bytes (ask_price_bytes)
+  );
+
+  hfh_fld_gather u_gather_ask_size (
+      .window(msg.window),
+      .field (clip(in_template.ask_size, msg.window_bytes)),
+      .bytes (ask_size_bytes)
+  );
+
+  hfh_fld_gather u_gather_halt (
+      .window(msg.window),
+      .field (clip(in_template.halt, msg.window_bytes)),
+      .bytes (halt_bytes)
+  );
+
+  hfh_fld_gather #(
+      .BYTES(1)
+  ) u_gather_side (
+      .window(msg.window),
+      .field (clip(in_template.side, msg.window_bytes)),
+      .bytes (side_byte)
+  );
+
+  assign key_little_endian = in_template.little_endian && (msg.key_kind == KEY_LOCATE);
+  assign key_value = assemble(key_bytes, field_count(key_field.bytes), key_little_endian);
+  assign bid_price_value = assemble(
+      bid_price_bytes, field_count(in_template.bid_price.bytes), in_template.little_endian
+  );
+  assign bid_size_value = assemble(
+      bid_size_bytes, field_count(in_template.bid_size.bytes), in_template.little_endian
+  );
+  assign ask_price_value = assemble(
+      ask_price_bytes, field_count(in_template.ask_price.bytes), in_template.little_endian
+  );
+  assign ask_size_value = assemble(
+      ask_size_bytes, field_count(in_template.ask_size.bytes), in_template.little_endian
+  );
+
+  // MESSAGE AS TAKEN
+  typedef struct packed {
+    meta_t             meta;
+    key_kind_e         key_kind;
+    key_t              key;
+    logic [SLOT_W-1:0] slot;
+    logic [2:0]        scale;
+    price_t            bid_price;
+    logic              bid_overflow;
+    size_t             bid_size;
+    price_t            ask_price;
+    logic              ask_overflow;
+    size_t             ask_size;
+    logic              side_bid;
+    logic              halted;
+  } held_t;
+
+  held_t in_held;
+
   always_comb begin
-    key_lookup = '0;
-    key_lookup.lookup = w_book;
-    key_lookup.key_kind = w_held.key_kind;
-    key_lookup.key = assemble(
-      key_bytes,
-      field_count(
-        key_field.bytes
-      ),
-      w_held.little_endian && (w_held.key_kind == KEY_LOCATE)
-    );
-    key_lookup.venue = w_held.venue;
+    in_held                   = '0;
+    in_held.meta.token        = msg.token;
+    in_held.meta.token_kind   = msg.token_kind;
+    in_held.meta.action       = ACT_IGNORE;
+    in_held.meta.venue        = msg.token ? venue_t'(0) : msg.venue;
+    in_held.meta.channel      = msg.channel;
+    in_held.meta.origin       = msg.origin;
+    in_held.meta.epoch        = msg.epoch;
+    in_held.meta.every_change = msg.every_change;
+    in_held.meta.seq          = msg.seq;
+    in_held.meta.stamp        = msg.stamp;
+    in_held.key_kind          = msg.token ? KEY_LOCATE : msg.key_kind;
+    in_held.key               = key_value;
+    in_held.slot              = in_type_code[SLOT_W-1:0];
+    in_held.scale             = in_template.price_scale;
+    in_held.bid_price         = bid_price_value[PRICE_W-1:0];
+    in_held.bid_overflow      = (bid_price_value[63:PRICE_W] != '0);
+    in_held.bid_size          = saturate(bid_size_value);
+    in_held.ask_price         = ask_price_value[PRICE_W-1:0];
+    in_held.ask_overflow      = (ask_price_value[63:PRICE_W] != '0);
+    in_held.ask_size          = saturate(ask_size_value);
+    in_held.side_bid          = (side_byte == in_template.side_bid_code);
+    in_held.halted            = (halt_bytes != '0);
   end
 
-  assign lookup_free = !lookup_valid || lookup_ready;
-  assign key_room    = !lookup_skid_valid;
+  // SKID REGISTER
+  // A message taken while stage A is busy waits here, so msg_ready comes from a flop and a
+  // message behind a book-bound one is still taken in the next cycle. Its table row is caught here
+  // when it arrives.
+  logic    skid_valid;
+  logic    skid_fresh;
+  action_e skid_action_held;
+  action_e skid_action;
+  held_t   skid;
+  logic    take;
+  logic    take_to_a;
+  logic    skid_to_a;
+
+  assign msg_ready   = !skid_valid && !init_busy && !host_force;
+  assign take        = msg_valid && msg_ready;
+  assign take_to_a   = take && a_free;
+  assign skid_to_a   = skid_valid && a_free;
+  assign skid_action = skid_fresh ? row_action(ram_rdata, skid.slot) : skid_action_held;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lookup_valid      <= 1'b0;
-      lookup_skid_valid <= 1'b0;
+      skid_valid <= 1'b0;
+      skid_fresh <= 1'b0;
     end else begin
-      if (lookup_free) begin
-        lookup_valid      <= lookup_skid_valid || key_emit;
-        lookup_skid_valid <= 1'b0;
-      end else if (key_emit) begin
-        lookup_skid_valid <= 1'b1;
+      if (take && !a_free) begin
+        skid_valid <= 1'b1;
+      end else if (skid_to_a) begin
+        skid_valid <= 1'b0;
       end
+      skid_fresh <= type_read && !a_free;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (lookup_free) begin
-      lookup <= lookup_skid_valid ? lookup_skid : key_lookup;
-    end else if (key_emit) begin
-      lookup_skid <= key_lookup;
+    if (take && !a_free) begin
+      skid             <= in_held;
+      skid_action_held <= ACT_IGNORE;
+    end else if (skid_fresh) begin
+      skid_action_held <= skid_action;
     end
   end
 
-  // READY
-  // A message is taken only when both skids will be empty and the held message has at most its
-  // second slot left, so whatever is taken can always leave its slot and key in that cycle or
-  // wait in the gather stage.
-  logic skid_valid_next;
-  logic lookup_skid_valid_next;
-  logic w_first_pending_next;
+  // STAGE A: FIELDS HELD, ACTION FROM THE TABLE
+  // A message stays one cycle, or two when it is bound for the book. The first cycle issues the
+  // key to hfh_sym and sends the bid slot to the normalizer, the second sends the ask slot with
+  // the side or halt flag. In the first cycle only the slot flags and the lookup flag wait for the
+  // action, which comes late from the table.
+  logic    a_valid;
+  logic    a_phase;  // second cycle of a book-bound message
+  logic    a_fresh;  // table row arrives this cycle
+  action_e a_action_held;
+  held_t   a_held;
+  action_e a_action;
+  logic    a_book;
+  logic    a_last;
+  logic    a_load;
+  logic    a_emit;
+  logic    lookup_free;
+  logic    c_free;
+  item_t   a_item;
 
-  assign skid_valid_next = slot_free ? 1'b0 : (skid_valid || item_emit);
-  assign lookup_skid_valid_next = lookup_free ? 1'b0 : (lookup_skid_valid || key_emit);
-  assign w_first_pending_next = take ? !take_first : (w_valid && !w_done && w_first_left);
+  assign a_action    = a_fresh ? row_action(ram_rdata, a_held.slot) : a_action_held;
+  assign a_book      = !a_held.meta.token && (a_action != ACT_IGNORE);
+  assign a_last      = !a_book || a_phase;
+  assign lookup_free = !lookup_valid || lookup_ready;
+  assign a_load      = skid_to_a || take_to_a;
+  assign a_emit      = a_valid && c_free && (a_phase || lookup_free);
+  assign a_free      = !a_valid || (a_emit && a_last);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ready_held <= 1'b0;
+      a_valid <= 1'b0;
+      a_phase <= 1'b0;
+      a_fresh <= 1'b0;
     end else begin
-      ready_held <= !skid_valid_next && !lookup_skid_valid_next && !w_first_pending_next;
+      if (a_load) begin
+        a_valid <= 1'b1;
+      end else if (a_emit && a_last) begin
+        a_valid <= 1'b0;
+      end
+      if (a_load || (a_emit && a_last)) begin
+        a_phase <= 1'b0;
+      end else if (a_emit) begin
+        a_phase <= 1'b1;
+      end
+      a_fresh <= type_read && take_to_a;
     end
   end
 
-  // META QUEUE
-  // Sequence, stamp and the other fields that only pass through wait in a register file from
-  // the cycle the message is taken, and are read for the slot that enters stage 1.
-  logic  [TAG_W-1:0] meta_tag;
-  meta_t             in_meta;
-  meta_t             meta;
+  always_ff @(posedge clk) begin
+    if (a_load) begin
+      a_held        <= skid_valid ? skid : in_held;
+      a_action_held <= skid_valid ? skid_action : ACT_IGNORE;
+    end else if (a_fresh) begin
+      a_action_held <= a_action;
+    end
+  end
 
+  // SLOT OF THIS CYCLE
+  always_comb begin
+    a_item             = '0;
+    a_item.first       = !a_phase && a_book;
+    a_item.last        = a_last;
+    a_item.meta        = a_held.meta;
+    a_item.meta.action = a_action;
+    a_item.scale       = a_held.scale;
+    a_item.price       = a_phase ? a_held.ask_price : a_held.bid_price;
+    a_item.overflow    = a_phase ? a_held.ask_overflow : a_held.bid_overflow;
+    a_item.size        = a_phase ? a_held.ask_size : a_held.bid_size;
+    a_item.flag        = (a_action_held == ACT_HALT) ? a_held.halted : a_held.side_bid;
+  end
+
+  // KEY TO HFH_SYM
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      take_tag <= '0;
-    end else if (take) begin
-      take_tag <= take_tag + 1'b1;
+      lookup_valid <= 1'b0;
+    end else if (a_emit && !a_phase) begin
+      lookup_valid <= 1'b1;
+    end else if (lookup_ready) begin
+      lookup_valid <= 1'b0;
     end
   end
 
-  always_comb begin
-    in_meta              = '0;
-    in_meta.token_kind   = msg.token_kind;
-    in_meta.venue        = msg.token ? venue_t'(0) : msg.venue;
-    in_meta.channel      = msg.channel;
-    in_meta.origin       = msg.origin;
-    in_meta.epoch        = msg.epoch;
-    in_meta.every_change = msg.every_change;
-    in_meta.seq          = msg.seq;
-    in_meta.stamp        = msg.stamp;
+  always_ff @(posedge clk) begin
+    if (a_emit && !a_phase) begin
+      lookup.lookup   <= a_book;
+      lookup.key_kind <= a_held.key_kind;
+      lookup.key      <= a_held.key;
+      lookup.venue    <= a_held.meta.venue;
+    end
   end
-
-  hfh_ram_rf #(
-      .DEPTH(1 << TAG_W),
-      .WIDTH($bits(meta_t))
-  ) u_meta (
-      .write_clk (clk),
-      .write     (take),
-      .write_addr(take_tag),
-      .wdata     (in_meta),
-      .read_clk  (clk),
-      .read      (1'b1),
-      .read_addr (meta_tag),
-      .rdata     (meta)
-  );
 
   // NORMALIZER AND OUTPUT
   hfh_fld_norm #(
@@ -668,11 +515,9 @@ module hfh_fld #(
   ) u_norm (
       .clk       (clk),
       .rst_n     (rst_n),
-      .item_valid(slot_advance),
-      .item_free (norm_free),
-      .item      (slot_item),
-      .meta_tag  (meta_tag),
-      .meta      (meta),
+      .item_valid(a_emit),
+      .item_free (c_free),
+      .item      (a_item),
       .dec_valid (dec_valid),
       .dec_ready (dec_ready),
       .dec       (dec),
@@ -696,12 +541,6 @@ module hfh_fld #(
   else $error("hfh_fld: host response longer than one cycle");
   assert property (@(posedge clk) disable iff (!rst_n) host_wait <= HOST_WAIT_W'(HOST_WAIT_LIMIT))
   else $error("hfh_fld: host wait past its limit");
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> item_room && key_room)
-  else $error("hfh_fld: message taken without room for its slot or key");
-  assert property (@(posedge clk) disable iff (!rst_n) take && w_valid |-> w_done)
-  else $error("hfh_fld: held window overwritten with work left");
-  assert property (@(posedge clk) disable iff (!rst_n) item_emit |-> item_room)
-  else $error("hfh_fld: slot gathered without room");
 `endif
 
 endmodule

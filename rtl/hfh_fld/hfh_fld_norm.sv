@@ -10,9 +10,6 @@ module hfh_fld_norm #(
     output logic  item_free,
     input  item_t item,
 
-    output logic [hfh_fld_pkg::TAG_W-1:0] meta_tag,  // read in every cycle, for the next cycle
-    input hfh_fld_pkg::meta_t meta,  // of the slot in stage 1
-
     output logic dec_valid,
     input  logic dec_ready,
     output dec_t dec,
@@ -38,20 +35,35 @@ module hfh_fld_norm #(
 
   localparam limits_t LIMITS = make_limits();  // largest wire price that fits after scaling
 
-  // STAGE 1: TIMES 100 AND 10
-  // Both steps stay in carry-save form ahead of the one add. An overflow is found on the wire
-  // value against the whole scale, so no step is wider than the price.
+  // CARRY-SAVE SCALING: TIMES 10,000, 100 AND 10
+  // The three steps run in the cycle the slot arrives, and the one carry-propagate add is left
+  // for the next cycle. Times 10,000 goes first, while the price is still a single row, because
+  // it has the most terms. An overflow is found on the wire value, so no step is wider than the
+  // price.
+  price_t sum_10000;
+  price_t carry_10000;
   price_t sum_100;
   price_t carry_100;
   price_t sum_10;
   price_t carry_10;
+  logic   in_overflow;
+
+  hfh_fld_scale #(
+      .FACTOR(10000)
+  ) u_scale_10000 (
+      .enable   (item.scale[2]),
+      .sum_in   (item.price),
+      .carry_in ('0),
+      .sum_out  (sum_10000),
+      .carry_out(carry_10000)
+  );
 
   hfh_fld_scale #(
       .FACTOR(100)
   ) u_scale_100 (
       .enable   (item.scale[1]),
-      .sum_in   (item.price),
-      .carry_in ('0),
+      .sum_in   (sum_10000),
+      .carry_in (carry_10000),
       .sum_out  (sum_100),
       .carry_out(carry_100)
   );
@@ -66,52 +78,54 @@ module hfh_fld_norm #(
       .carry_out(carry_10)
   );
 
-  logic  s1_valid;
-  item_t s1_item;
-  logic  s1_advance;
-  logic  s1_to_hold;
-  logic  out_free;
+  assign in_overflow = item.overflow || (item.price > LIMITS[item.scale]);
 
-  assign s1_to_hold = s1_item.first && !s1_item.last;
-  assign s1_advance = s1_valid && (s1_to_hold || out_free);
-  assign item_free  = !s1_valid || s1_advance;
+  // STAGE C: SUM AND CARRY HELD
+  typedef struct packed {
+    logic   first;
+    logic   last;
+    meta_t  meta;
+    price_t sum;
+    price_t carry;
+    logic   overflow;
+    size_t  size;
+    logic   flag;
+  } stage_t;
+
+  logic   c_valid;
+  stage_t c_item;
+  logic   c_advance;
+  logic   c_to_hold;
+  logic   out_free;
+  price_t c_price;
+
+  assign c_to_hold = c_item.first && !c_item.last;
+  assign c_advance = c_valid && (c_to_hold || out_free);
+  assign item_free = !c_valid || c_advance;
+  assign c_price   = c_item.sum + c_item.carry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_valid <= 1'b0;
+      c_valid <= 1'b0;
     end else if (item_valid) begin
-      s1_valid <= 1'b1;
-    end else if (s1_advance) begin
-      s1_valid <= 1'b0;
+      c_valid <= 1'b1;
+    end else if (c_advance) begin
+      c_valid <= 1'b0;
     end
   end
-
-  assign meta_tag = item_valid ? item.tag : s1_item.tag;
 
   always_ff @(posedge clk) begin
     if (item_valid) begin
-      s1_item          <= item;
-      s1_item.price    <= sum_10 + carry_10;
-      s1_item.overflow <= item.overflow || (item.price > LIMITS[item.scale]);
+      c_item.first    <= item.first;
+      c_item.last     <= item.last;
+      c_item.meta     <= item.meta;
+      c_item.sum      <= sum_10;
+      c_item.carry    <= carry_10;
+      c_item.overflow <= in_overflow;
+      c_item.size     <= item.size;
+      c_item.flag     <= item.flag;
     end
   end
-
-  // STAGE 2: TIMES 10,000
-  price_t sum_10000;
-  price_t carry_10000;
-  price_t s2_price;
-
-  hfh_fld_scale #(
-      .FACTOR(10000)
-  ) u_scale_10000 (
-      .enable   (s1_item.scale[2]),
-      .sum_in   (s1_item.price),
-      .carry_in ('0),
-      .sum_out  (sum_10000),
-      .carry_out(carry_10000)
-  );
-
-  assign s2_price = sum_10000 + carry_10000;
 
   // FIRST SLOT HELD
   logic   hold_valid;
@@ -120,12 +134,12 @@ module hfh_fld_norm #(
   size_t  hold_size;
   logic   out_load;
 
-  assign out_load = s1_advance && !s1_to_hold;
+  assign out_load = c_advance && !c_to_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid <= 1'b0;
-    end else if (s1_advance && s1_to_hold) begin
+    end else if (c_advance && c_to_hold) begin
       hold_valid <= 1'b1;
     end else if (out_load) begin
       hold_valid <= 1'b0;
@@ -133,10 +147,10 @@ module hfh_fld_norm #(
   end
 
   always_ff @(posedge clk) begin
-    if (s1_advance && s1_to_hold) begin
-      hold_price    <= s2_price;
-      hold_overflow <= s1_item.overflow;
-      hold_size     <= s1_item.size;
+    if (c_advance && c_to_hold) begin
+      hold_price    <= c_price;
+      hold_overflow <= c_item.overflow;
+      hold_size     <= c_item.size;
     end
   end
 
@@ -146,28 +160,28 @@ module hfh_fld_norm #(
   logic  out_overflow;
   side_e out_side;
 
-  assign out_side = s1_item.flag ? SIDE_BID : SIDE_ASK;
+  assign out_side = c_item.flag ? SIDE_BID : SIDE_ASK;
 
   always_comb begin
     out_dec              = '0;
-    out_dec.token        = s1_item.token;
-    out_dec.token_kind   = meta.token_kind;
-    out_dec.action       = s1_item.action;
-    out_dec.venue        = meta.venue;
-    out_dec.channel      = meta.channel;
-    out_dec.origin       = meta.origin;
-    out_dec.epoch        = meta.epoch;
-    out_dec.every_change = meta.every_change;
-    out_dec.seq          = meta.seq;
-    out_dec.stamp        = meta.stamp;
+    out_dec.token        = c_item.meta.token;
+    out_dec.token_kind   = c_item.meta.token_kind;
+    out_dec.action       = c_item.meta.action;
+    out_dec.venue        = c_item.meta.venue;
+    out_dec.channel      = c_item.meta.channel;
+    out_dec.origin       = c_item.meta.origin;
+    out_dec.epoch        = c_item.meta.epoch;
+    out_dec.every_change = c_item.meta.every_change;
+    out_dec.seq          = c_item.meta.seq;
+    out_dec.stamp        = c_item.meta.stamp;
     out_overflow         = 1'b0;
-    unique case (s1_item.action)
+    unique case (c_item.meta.action)
       ACT_QUOTE2: begin
         out_dec.bid_price = hold_price;
         out_dec.bid_size  = hold_size;
-        out_dec.ask_price = s2_price;
-        out_dec.ask_size  = s1_item.size;
-        out_overflow      = hold_overflow || s1_item.overflow;
+        out_dec.ask_price = c_price;
+        out_dec.ask_size  = c_item.size;
+        out_overflow      = hold_overflow || c_item.overflow;
       end
       ACT_QUOTE1: begin
         out_dec.side = out_side;
@@ -181,7 +195,7 @@ module hfh_fld_norm #(
         end
       end
       ACT_CLEAR: out_dec.side = out_side;
-      ACT_HALT:  out_dec.halted = s1_item.flag;
+      ACT_HALT:  out_dec.halted = c_item.flag;
       default:   ;
     endcase
     if (out_overflow) begin
@@ -236,10 +250,10 @@ module hfh_fld_norm #(
   else $error("hfh_fld_norm: output changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) item_valid |-> item_free)
   else $error("hfh_fld_norm: slot offered to a full stage");
-  assert property (@(posedge clk) disable iff (!rst_n) s1_advance && s1_to_hold |-> !hold_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) c_advance && c_to_hold |-> !hold_valid)
   else $error("hfh_fld_norm: first slot overwrites a held one");
   assert property (@(posedge clk) disable iff (!rst_n)
-                   out_load |-> hold_valid == (s1_item.action != ACT_IGNORE))
+                   out_load |-> hold_valid == (c_item.meta.action != ACT_IGNORE))
   else $error("hfh_fld_norm: book-bound message without its first slot");
   assert property (@(posedge clk) disable iff (!rst_n) dec_valid |-> dec.action <= ACT_HALT)
   else $error("hfh_fld_norm: undefined action leaves the decoder");

@@ -40,7 +40,9 @@ module hfh_sym #(
   localparam int unsigned MAP_INDEX_W = VENUE_IDX_W + LOCATE_W;
   localparam int unsigned MAP_ROW_W = MAP_INDEX_W - ENTRY_SLOT_W;
   localparam int unsigned MAP_ROWS = 1 << MAP_ROW_W;
-  localparam int unsigned RESULTS = 4;
+  localparam int unsigned HOST_WAIT_LIMIT = 8;
+  localparam int unsigned HOST_WAIT_W = $clog2(HOST_WAIT_LIMIT + 1);
+  localparam int unsigned RESULTS = 8;
   localparam int unsigned RESULT_COUNT_W = $clog2(RESULTS + 1);
 
   // Host address of a map entry: locate in [12:0], venue in [15:13]
@@ -113,18 +115,19 @@ module hfh_sym #(
   // TABLE READ
   // A key reads its table in the cycle it is taken, straight from the lookup port. It is taken
   // only while the result queue has room for it and for the key still in stage 2, so the reads
-  // never wait for the prices. No key is taken in the cycle after a table read, which leaves
-  // that cycle to the ticker engine or to the write of a host map command.
+  // never wait for the prices, and never in a cycle that a waiting host or engine access forces.
   logic                      s2_valid;
   logic                      lookup_take;
   logic [RESULT_COUNT_W-1:0] result_count;
   logic [RESULT_COUNT_W-1:0] in_flight;
   logic                      map_read;
   logic                      ticker_read;
-  logic                      pause;
+  logic                      map_force;
+  logic                      ticker_force;
 
   assign in_flight = RESULT_COUNT_W'(s2_valid) + result_count;
-  assign lookup_ready = !init_busy && !pause && (in_flight < RESULT_COUNT_W'(RESULTS));
+  assign lookup_ready = !init_busy && !map_force && !ticker_force &&
+      (in_flight < RESULT_COUNT_W'(RESULTS));
   assign lookup_take = lookup_valid && lookup_ready;
   assign map_read = lookup_take && (in_kind == LOOKUP_MAP);
   assign ticker_read = lookup_take && (in_kind == LOOKUP_TICKER);
@@ -134,6 +137,7 @@ module hfh_sym #(
     HOST_IDLE,
     HOST_MAP_READ_ROW,
     HOST_MAP_CAPTURE,
+    HOST_MAP_WRITE_ROW,
     HOST_TICKER_WAIT,
     HOST_DONE
   } host_state_e;
@@ -143,28 +147,23 @@ module hfh_sym #(
   logic          [MAP_INDEX_W-1:0] host_map_index;
   map_entry_t                      host_entry;
   map_row_t                        host_row;
-  logic                            host_read;
-  logic                            host_write;
+  logic          [HOST_WAIT_W-1:0] host_wait;
+  logic                            host_want;
+  logic                            host_access;
   logic                            map_enable;
   logic                            map_write;
   map_row_addr_t                   map_addr;
   map_row_t                        map_wdata;
   map_row_t                        map_rdata;
-  map_entry_t                      s2_map_entry;
 
-  // A host map command reads its row in a cycle without a lookup and writes it back in the next,
-  // in which no key is taken.
-  assign host_read  = (host_state == HOST_MAP_READ_ROW) && !map_read;
-  assign host_write = (host_state == HOST_MAP_CAPTURE) && (host_op == HOST_MAP_WRITE);
+  // A waiting host access takes the port after HOST_WAIT_LIMIT cycles, holding off one lookup
+  assign host_want   = (host_state == HOST_MAP_READ_ROW) || (host_state == HOST_MAP_WRITE_ROW);
+  assign map_force   = host_want && (host_wait == HOST_WAIT_W'(HOST_WAIT_LIMIT));
+  assign host_access = host_want && !map_read;
 
-  always_comb begin
-    host_row = map_rdata;
-    host_row[host_map_index[ENTRY_SLOT_W-1:0]] = host_entry;
-  end
-
-  assign map_enable = map_init_busy || map_read || host_read || host_write;
-  assign map_write  = map_init_busy || host_write;
-  assign map_wdata  = map_init_busy ? '0 : host_row;
+  assign map_enable  = map_init_busy || map_read || host_access;
+  assign map_write   = map_init_busy || (host_access && (host_state == HOST_MAP_WRITE_ROW));
+  assign map_wdata   = map_init_busy ? '0 : host_row;
 
   always_comb begin
     if (map_init_busy) begin
@@ -204,6 +203,7 @@ module hfh_sym #(
       .init_busy        (ticker_init_busy),
       .lookup_read      (ticker_read),
       .lookup_key       (lookup.key),
+      .engine_force     (ticker_force),
       .result_hit       (ticker_hit),
       .result_instrument(ticker_instrument),
       .op_valid         (ticker_op_valid),
@@ -245,11 +245,13 @@ module hfh_sym #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_state     <= HOST_IDLE;
+      host_wait      <= '0;
       host_rsp_valid <= 1'b0;
-      pause          <= 1'b0;
     end else begin
       host_rsp_valid <= 1'b0;
-      pause          <= map_read || ticker_read || host_read;
+      if (host_want) begin
+        host_wait <= host_access ? '0 : host_wait + 1'b1;
+      end
       unique case (host_state)
         HOST_IDLE: begin
           if (host_accept) begin
@@ -263,12 +265,17 @@ module hfh_sym #(
           end
         end
         HOST_MAP_READ_ROW: begin
-          if (host_read) begin
+          if (host_access) begin
             host_state <= HOST_MAP_CAPTURE;
           end
         end
         HOST_MAP_CAPTURE: begin
-          host_state <= HOST_DONE;
+          host_state <= (host_op == HOST_MAP_WRITE) ? HOST_MAP_WRITE_ROW : HOST_DONE;
+        end
+        HOST_MAP_WRITE_ROW: begin
+          if (host_access) begin
+            host_state <= HOST_DONE;
+          end
         end
         HOST_TICKER_WAIT: begin
           if (ticker_done) begin
@@ -292,7 +299,9 @@ module hfh_sym #(
       host_rsp.status <= host_legal ? HOST_OK : HOST_ERROR;
     end
     if (host_state == HOST_MAP_CAPTURE) begin
-      host_rsp.data[ENTRY_W-1:0] <= s2_map_entry;
+      host_row <= map_rdata;
+      host_row[host_map_index[ENTRY_SLOT_W-1:0]] <= host_entry;
+      host_rsp.data[ENTRY_W-1:0] <= map_rdata[host_map_index[ENTRY_SLOT_W-1:0]];
     end
     if (host_state == HOST_TICKER_WAIT && ticker_done) begin
       host_rsp.status <= ticker_status;
@@ -306,12 +315,10 @@ module hfh_sym #(
   entry_slot_t  s2_entry_slot;
   logic         s2_hit;
   inst_t        s2_instrument;
+  map_entry_t   s2_map_entry;
   result_t      s2_result;
 
-  // A host read of the map shares the entry select, because its row arrives in a cycle after a
-  // read without a map lookup
-  assign s2_map_entry = map_rdata[(host_state == HOST_MAP_CAPTURE) ?
-      host_map_index[ENTRY_SLOT_W-1:0] : s2_entry_slot];
+  assign s2_map_entry = map_rdata[s2_entry_slot];
 
   always_comb begin
     if (s2_kind == LOOKUP_TICKER) begin
@@ -439,10 +446,12 @@ module hfh_sym #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    init_busy |-> !lookup_ready && !dec_ready && !host_req_ready)
   else $error("hfh_sym: transfer accepted during initialization");
-  assert property (@(posedge clk) disable iff (!rst_n) !(map_read && (host_read || host_write)))
+  assert property (@(posedge clk) disable iff (!rst_n) !(map_read && host_access))
   else $error("hfh_sym: map port granted twice");
   assert property (@(posedge clk) disable iff (!rst_n) host_rsp_valid |=> !host_rsp_valid)
   else $error("hfh_sym: host response longer than one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) host_wait <= HOST_WAIT_W'(HOST_WAIT_LIMIT))
+  else $error("hfh_sym: host wait past its limit");
   assert property (@(posedge clk) disable iff (!rst_n)
                    upd_valid && upd.token |-> upd.action == ACT_IGNORE)
   else $error("hfh_sym: token carries an action");

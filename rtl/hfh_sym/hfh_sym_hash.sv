@@ -14,9 +14,7 @@ module hfh_sym_hash #(
 
   typedef logic [HASH_W-1:0][KEY_W-1:0] masks_t;
 
-  // Splitmix64 gives a fixed random matrix per table. Each mask is the AND of two draws, so a hash
-  // bit is the parity of about 16 key bits, which halves the XOR trees and keeps random keys
-  // spread evenly.
+  // Splitmix64 of the bit number gives a fixed random matrix per table
   function automatic logic [63:0] mix(input logic [63:0] value);
     logic [63:0] state;
     state = value + 64'h9E37_79B9_7F4A_7C15;
@@ -28,8 +26,7 @@ module hfh_sym_hash #(
   function automatic masks_t make_masks(input int unsigned which);
     masks_t masks;
     for (int unsigned bit_index = 0; bit_index < HASH_W; bit_index++) begin
-      masks[bit_index] = mix(64'(which * HASH_W + bit_index)) &
-          mix(64'(2 * HASH_W + which * HASH_W + bit_index));
+      masks[bit_index] = mix(64'(which * HASH_W + bit_index));
     end
     return masks;
   endfunction

@@ -11,6 +11,7 @@ module hfh_sym_ticker #(
 
     input  logic           lookup_read,
     input  hfh_pkg::key_t  lookup_key,
+    output logic           engine_force,
     output logic           result_hit,
     output hfh_pkg::inst_t result_instrument,
 
@@ -31,6 +32,8 @@ module hfh_sym_ticker #(
   localparam int unsigned STASH_W = clog2_min1(STASH);
   localparam int unsigned MAX_KICKS = 64;
   localparam int unsigned KICK_W = $clog2(MAX_KICKS + 1);
+  localparam int unsigned ENGINE_WAIT_LIMIT = 8;
+  localparam int unsigned ENGINE_WAIT_W = $clog2(ENGINE_WAIT_LIMIT + 1);
 
   typedef struct packed {
     logic  valid;
@@ -38,9 +41,10 @@ module hfh_sym_ticker #(
     key_t  key;
   } slot_t;
 
+  typedef slot_t [SLOTS-1:0] row_t;
   typedef logic [BUCKET_W-1:0] bucket_t;
 
-  localparam int unsigned SLOT_BITS = $bits(slot_t);
+  localparam int unsigned ROW_W = $bits(row_t);
 
   // RESET INITIALIZATION
   bucket_t init_bucket;
@@ -74,50 +78,53 @@ module hfh_sym_ticker #(
     WRITE_SETTLE  // the key in motion lands, nothing moves on
   } write_kind_e;
 
-  engine_state_e              engine_state;
-  logic                       op_delete_held;
-  key_t                       op_key_held;
-  inst_t                      op_instrument_held;
-  host_status_e               done_status_next;
+  engine_state_e                     engine_state;
+  logic                              op_delete_held;
+  key_t                              op_key_held;
+  inst_t                             op_instrument_held;
+  host_status_e                      done_status_next;
 
   // Key in motion and the table it goes to next
-  logic                       motion_valid;
-  key_t                       motion_key;
-  inst_t                      motion_instrument;
-  logic                       motion_table;
+  logic                              motion_valid;
+  key_t                              motion_key;
+  inst_t                             motion_instrument;
+  logic                              motion_table;
+  slot_t                             motion;
 
   // Stash
-  logic                       stash_valid        [STASH];
-  key_t                       stash_key          [STASH];
-  inst_t                      stash_instrument   [STASH];
+  logic                              stash_valid        [STASH];
+  key_t                              stash_key          [STASH];
+  inst_t                             stash_instrument   [STASH];
 
   // Move sequence
-  logic          [KICK_W-1:0] kicks;
-  logic          [      15:0] lfsr;
-  logic                       write_table;
-  logic          [SLOT_W-1:0] write_slot;
-  logic                       write_from_motion;
-  write_kind_e                write_kind;
-  slot_t                      victim;
+  logic          [       KICK_W-1:0] kicks;
+  logic          [             15:0] lfsr;
+  logic          [ENGINE_WAIT_W-1:0] engine_wait;
+  row_t                              write_row;
+  logic                              write_table;
+  bucket_t                           write_bucket;
+  write_kind_e                       write_kind;
+  slot_t                             victim;
 
   // Table access
-  logic                       engine_want;
-  logic                       engine_grant;
-  key_t                       engine_key;
+  logic                              engine_want;
+  logic                              engine_grant;
+  key_t                              engine_key;
 
-  // Lookups take the tables in the cycle they ask, and never two cycles running, so the engine
-  // always finds a spare cycle within two.
   assign op_ready = (engine_state == ENGINE_IDLE) && !init_busy;
   assign engine_want  = (engine_state == ENGINE_PROBE) || (engine_state == ENGINE_MOVE_READ) ||
       (engine_state == ENGINE_WRITE);
+  assign engine_force = engine_want && (engine_wait == ENGINE_WAIT_W'(ENGINE_WAIT_LIMIT));
   assign engine_grant = engine_want && !lookup_read;
-  assign engine_key = (engine_state == ENGINE_PROBE) ? op_key_held : motion_key;
+  assign engine_key   = ((engine_state == ENGINE_PROBE) || (engine_state == ENGINE_PROBE_CAPTURE)) ?
+      op_key_held : motion_key;
 
   // BUCKET HASH
-  // One pair of hash units serves the lookups and the engine. The engine keeps the buckets of
-  // its last read for the write that follows.
+  // One pair of hash units serves the lookups and the engine, which only reads in cycles without
+  // a lookup. The engine keeps the buckets of its last read for the write that follows, because a
+  // lookup may hold the hash units in the cycle the write is staged.
   key_t    hash_key;
-  bucket_t hash_bucket       [TABLES];
+  bucket_t hash_bucket [TABLES];
   bucket_t engine_read_bucket[TABLES];
 
   assign hash_key = lookup_read ? lookup_key : engine_key;
@@ -139,97 +146,103 @@ module hfh_sym_ticker #(
   end
 
   // TABLE PORTS
-  // Each slot of a bucket sits in a RAM of its own, so the engine writes one slot without
-  // reading the bucket back.
-  slot_t write_content;
-  slot_t ram_rdata[TABLES][SLOTS];
-
-  assign write_content = write_from_motion ?
-      '{valid: 1'b1, instrument: motion_instrument, key: motion_key} :
-      '{valid: !op_delete_held, instrument: op_instrument_held, key: op_key_held};
+  logic    ram_enable[TABLES];
+  logic    ram_write [TABLES];
+  bucket_t ram_addr  [TABLES];
+  row_t    ram_wdata [TABLES];
+  row_t    ram_rdata [TABLES];
 
   for (genvar table_index = 0; table_index < TABLES; table_index++) begin : g_table
-    logic    engine_reads;
-    logic    engine_writes;
-    bucket_t read_addr;
+    logic engine_uses;
 
-    assign engine_reads = engine_grant && ((engine_state == ENGINE_PROBE) ||
-        ((engine_state == ENGINE_MOVE_READ) && (motion_table == 1'(table_index))));
-    assign engine_writes = engine_grant && (engine_state == ENGINE_WRITE) &&
-        (write_table == 1'(table_index));
-    assign read_addr = init_busy ? init_bucket : hash_bucket[table_index];
-
-    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
-      logic slot_write;
-
-      assign slot_write = init_busy || (engine_writes && (write_slot == SLOT_W'(slot)));
-
-      hfh_ram_sp #(
-          .DEPTH(1 << BUCKET_W),  // one row of deep macros, so no read mux between rows
-          .WIDTH(SLOT_BITS)
-      ) u_slot (
-          .clk   (clk),
-          .enable(lookup_read || engine_reads || slot_write),
-          .write (slot_write),
-          .addr  (slot_write && !init_busy ? engine_read_bucket[table_index] : read_addr),
-          .wdata (init_busy ? '0 : write_content),
-          .rdata (ram_rdata[table_index][slot])
-      );
+    always_comb begin
+      unique case (engine_state)
+        ENGINE_PROBE: engine_uses = 1'b1;
+        ENGINE_MOVE_READ: engine_uses = (motion_table == 1'(table_index));
+        ENGINE_WRITE: engine_uses = (write_table == 1'(table_index));
+        default: engine_uses = 1'b0;
+      endcase
     end
+
+    assign ram_enable[table_index] = init_busy || lookup_read || (engine_grant && engine_uses);
+    assign ram_write[table_index] = init_busy ||
+        (!lookup_read && engine_uses && (engine_state == ENGINE_WRITE));
+    assign ram_wdata[table_index] = init_busy ? '0 : write_row;
+
+    always_comb begin
+      if (init_busy) begin
+        ram_addr[table_index] = init_bucket;
+      end else if (engine_state == ENGINE_WRITE && !lookup_read) begin
+        ram_addr[table_index] = write_bucket;
+      end else begin
+        ram_addr[table_index] = hash_bucket[table_index];
+      end
+    end
+
+    hfh_ram_sp #(
+        .DEPTH(1 << BUCKET_W),  // one row of deep macros, so no read mux between rows
+        .WIDTH(ROW_W)
+    ) u_table (
+        .clk   (clk),
+        .enable(ram_enable[table_index]),
+        .write (ram_write[table_index]),
+        .addr  (ram_addr[table_index]),
+        .wdata (ram_wdata[table_index]),
+        .rdata (ram_rdata[table_index])
+    );
   end
 
-  // COMPARE
-  // A lookup's key is compared in the cycle after its read, against the rows read, the stash and
-  // the key in motion. A key moves into a table only with a write, which can not fall in the read
-  // cycle, so a present key is always seen in one of the places. A probe of the engine uses the
-  // same comparators with the operation's key, in a cycle after its own read.
-  logic                    lookup_read_held;
-  key_t                    lookup_key_held;
-  key_t                    compare_key;
-  logic [       STASH-1:0] stash_hit;
-  logic                    motion_hit;
-  logic [TABLES*SLOTS-1:0] table_match;
+  // LOOKUP
+  // The stash and the key in motion are compared in the read cycle, so all four places are seen
+  // at one instant and a key moved by the engine is never missed. A probe of the engine uses the
+  // same comparators with the operation's key, in a cycle without a lookup.
+  key_t                     compare_key;
+  logic  [       STASH-1:0] stash_hit;
+  logic                     motion_hit;
+  logic  [       STASH-1:0] stash_hit_held;
+  logic                     motion_hit_held;
+  inst_t                    early_instrument;
+  inst_t                    early_instrument_held;
+  key_t                     compare_key_held;
+  logic  [TABLES*SLOTS-1:0] table_match;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_read_held <= 1'b0;
-    end else begin
-      lookup_read_held <= lookup_read;
+  assign compare_key = lookup_read ? lookup_key : op_key_held;
+
+  always_comb begin
+    motion_hit       = motion_valid && (motion_key == compare_key);
+    early_instrument = motion_hit ? motion_instrument : '0;
+    for (int unsigned entry = 0; entry < STASH; entry++) begin
+      stash_hit[entry] = stash_valid[entry] && (stash_key[entry] == compare_key);
+      if (stash_hit[entry]) begin
+        early_instrument = early_instrument | stash_instrument[entry];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (lookup_read) begin
-      lookup_key_held <= lookup_key;
-    end
+    stash_hit_held        <= stash_hit;
+    motion_hit_held       <= motion_hit;
+    early_instrument_held <= early_instrument;
+    compare_key_held      <= compare_key;
   end
 
-  assign compare_key = lookup_read_held ? lookup_key_held : op_key_held;
-
   always_comb begin
-    motion_hit        = motion_valid && (motion_key == compare_key);
-    result_instrument = motion_hit ? motion_instrument : '0;
-    for (int unsigned entry = 0; entry < STASH; entry++) begin
-      stash_hit[entry] = stash_valid[entry] && (stash_key[entry] == compare_key);
-      if (stash_hit[entry]) begin
-        result_instrument = result_instrument | stash_instrument[entry];
-      end
-    end
+    result_instrument = early_instrument_held;
     for (int unsigned table_index = 0; table_index < TABLES; table_index++) begin
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
         table_match[table_index*SLOTS+slot] = ram_rdata[table_index][slot].valid &&
-            (ram_rdata[table_index][slot].key == compare_key);
+            (ram_rdata[table_index][slot].key == compare_key_held);
         if (table_match[table_index*SLOTS+slot]) begin
           result_instrument = result_instrument | ram_rdata[table_index][slot].instrument;
         end
       end
     end
-    result_hit = motion_hit || (stash_hit != '0) || (table_match != '0);
+    result_hit = motion_hit_held || (stash_hit_held != '0) || (table_match != '0);
   end
 
   // ENGINE DECISIONS
   // A probe reads both buckets of the operation's key, a move reads the bucket the key in motion
-  // goes to. The decision is taken in the cycle the rows arrive.
+  // goes to. The decision is taken in the cycle the row arrives.
   logic [  SLOTS-1:0] match             [TABLES];
   logic [  SLOTS-1:0] free              [TABLES];
   logic [ SLOT_W-1:0] match_slot        [TABLES];
@@ -256,7 +269,7 @@ module hfh_sym_ticker #(
     stash_free_index  = '0;
     stash_full        = 1'b1;
     for (int entry = STASH - 1; entry >= 0; entry--) begin
-      if (stash_hit[entry]) stash_match_index = STASH_W'(entry);
+      if (stash_hit_held[entry]) stash_match_index = STASH_W'(entry);
       if (!stash_valid[entry]) begin
         stash_free_index = STASH_W'(entry);
         stash_full       = 1'b0;
@@ -265,8 +278,8 @@ module hfh_sym_ticker #(
   end
 
   // ENGINE SEQUENCE
-  // Every write replaces one slot: with the operation's key after a probe, with the key in
-  // motion after a move read.
+  // Every row write replaces one slot of a row just read: the operation's key after a probe, the
+  // key in motion after a move read.
   engine_state_e               state_next;
   logic                        motion_valid_next;
   logic          [  STASH-1:0] stash_valid_next;
@@ -278,8 +291,13 @@ module hfh_sym_ticker #(
   logic                        stage_write;
   logic                        stage_table;
   logic          [ SLOT_W-1:0] stage_slot;
-  logic                        stage_from_motion;
   write_kind_e                 stage_kind;
+  slot_t                       stage_content;
+  row_t                        stage_source;
+  row_t                        stage_row;
+  slot_t                       stage_victim;
+
+  assign motion = '{valid: motion_valid, instrument: motion_instrument, key: motion_key};
 
   always_comb begin
     state_next        = engine_state;
@@ -295,8 +313,8 @@ module hfh_sym_ticker #(
     stage_write = 1'b0;
     stage_table = 1'b0;
     stage_slot = victim_slot;
-    stage_from_motion = 1'b0;
     stage_kind = WRITE_PLAIN;
+    stage_content = '{valid: !op_delete_held, instrument: op_instrument_held, key: op_key_held};
     done_status_next = done_status;
 
     unique case (engine_state)
@@ -317,7 +335,7 @@ module hfh_sym_ticker #(
         end else if (match[1] != '0) begin
           stage_table = 1'b1;
           stage_slot  = match_slot[1];
-        end else if (stash_hit != '0) begin
+        end else if (stash_hit_held != '0) begin
           state_next                          = ENGINE_DONE;
           stage_write                         = 1'b0;
           stash_write                         = 1'b1;
@@ -346,8 +364,8 @@ module hfh_sym_ticker #(
 
       // Past MAX_KICKS the key in motion parks in the stash, which had a free entry at the start
       ENGINE_MOVE_CAPTURE: begin
-        stage_table       = motion_table;
-        stage_from_motion = 1'b1;
+        stage_table   = motion_table;
+        stage_content = motion;
         if (free[motion_table] != '0) begin
           state_next  = ENGINE_WRITE;
           stage_write = 1'b1;
@@ -368,7 +386,7 @@ module hfh_sym_ticker #(
         end
       end
 
-      // The slot write and the change of the key in motion share one clock edge
+      // The row write and the change of the key in motion share one clock edge
       ENGINE_WRITE: begin
         if (engine_grant) begin
           unique case (write_kind)
@@ -390,10 +408,19 @@ module hfh_sym_ticker #(
     endcase
   end
 
+  // Slot replacement
+  always_comb begin
+    stage_source = ram_rdata[stage_table];
+    stage_victim = stage_source[stage_slot];
+    stage_row    = stage_source;
+    stage_row[stage_slot] = stage_content;
+  end
+
   // Control state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       engine_state <= ENGINE_IDLE;
+      engine_wait  <= '0;
       motion_valid <= 1'b0;
       lfsr         <= 16'hACE1;
       done_valid   <= 1'b0;
@@ -405,6 +432,9 @@ module hfh_sym_ticker #(
       motion_valid <= motion_valid_next;
       done_valid   <= (engine_state == ENGINE_DONE);
       lfsr         <= {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
+      if (engine_want) begin
+        engine_wait <= engine_grant ? '0 : engine_wait + 1'b1;
+      end
       for (int unsigned entry = 0; entry < STASH; entry++) begin
         stash_valid[entry] <= stash_valid_next[entry];
       end
@@ -420,11 +450,11 @@ module hfh_sym_ticker #(
       op_instrument_held <= op_instrument;
     end
     if (stage_write) begin
-      write_table       <= stage_table;
-      write_slot        <= stage_slot;
-      write_from_motion <= stage_from_motion;
-      write_kind        <= stage_kind;
-      victim            <= ram_rdata[stage_table][stage_slot];
+      write_table  <= stage_table;
+      write_bucket <= engine_read_bucket[stage_table];
+      write_row    <= stage_row;
+      write_kind   <= stage_kind;
+      victim       <= stage_victim;
     end
     if (engine_state == ENGINE_PROBE_CAPTURE) begin
       kicks <= '0;
@@ -444,21 +474,30 @@ module hfh_sym_ticker #(
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
+  logic lookup_read_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_read_held <= 1'b0;
+    end else begin
+      lookup_read_held <= lookup_read;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(engine_force && lookup_read))
+  else $error("hfh_sym_ticker: lookup issued while the engine holds the tables");
   assert property (@(posedge clk) disable iff (!rst_n) !(init_busy && lookup_read))
   else $error("hfh_sym_ticker: lookup during initialization");
-  assert property (@(posedge clk) disable iff (!rst_n) lookup_read |=> !lookup_read)
-  else $error("hfh_sym_ticker: lookups in two cycles running");
   assert property (@(posedge clk) disable iff (!rst_n) lookup_read_held |-> $onehot0(
-      {motion_hit, stash_hit, table_match}
+      {motion_hit_held, stash_hit_held, table_match}
   ))
   else $error("hfh_sym_ticker: ticker key present in two places");
   assert property (@(posedge clk) disable iff (!rst_n)
+                   engine_wait <= ENGINE_WAIT_W'(ENGINE_WAIT_LIMIT))
+  else $error("hfh_sym_ticker: engine wait past its limit");
+  assert property (@(posedge clk) disable iff (!rst_n)
                    (engine_state == ENGINE_IDLE) |-> !motion_valid)
   else $error("hfh_sym_ticker: key left in motion after an operation");
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   lookup_read_held |-> !((engine_state == ENGINE_PROBE_CAPTURE) ||
-                                          (engine_state == ENGINE_MOVE_CAPTURE)))
-  else $error("hfh_sym_ticker: engine decision in a lookup compare cycle");
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |=> !done_valid)
   else $error("hfh_sym_ticker: done longer than one cycle");
 `endif

@@ -757,9 +757,8 @@ module tb_hfh_sym;
     wait_drained();
   endtask
 
-  // Lookups of present tickers offered in every cycle while the host inserts and deletes beside
-  // them. The engine gets the tables only between lookups, so keys stay in motion for long
-  // stretches.
+  // Lookups of present tickers in every cycle while the host inserts and deletes beside them. The
+  // engine only gets the tables when it forces them, so keys stay in motion for long stretches.
   task automatic churn_tickers(int unsigned count);
     int unsigned inserts_before = ticker_inserted;
     int unsigned deletes_before = ticker_deleted;
@@ -914,8 +913,7 @@ module tb_hfh_sym;
     paced_churn(20000);
 
     // Keep inserting to the first full answer, which needs long eviction chains and the stash. A
-    // lookup every other cycle leaves the engine one cycle in two, so keys stay in motion long
-    // enough to be looked up.
+    // lookup every cycle starves the engine, so keys stay in motion long enough to be looked up.
     tickers_only = 1'b1;
     book_pace = 1'b0;
     fill_tickers(CFG.ticker_slots);
