@@ -20,6 +20,9 @@ export SDC_FILE = $(HFH_ROOT)/syn/$(if $(filter hfh_top,$(HFH_TOP)),constraints.
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+
+# The full build is mapped module by module. Flat, ABC did not finish the whole block in 80 minutes.
+export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
 # The SDC sets its periods through variables, which the flow cannot read back for ABC.

@@ -16,20 +16,28 @@ proc macro_bits {master} {
   return [expr {$depth * $width}]
 }
 
+# Cell lines of the area plan, all ports of a per-port unit together
+set unit_lines {
+  u_rx 6000 u_hdr 12000 u_chan 4000 u_arb 24000 u_gap 9000 u_split 12000 u_fld 10000
+  u_sym 7000 u_book 20000 u_sweep 1500 u_out 3500 u_csr 6000 top 1000
+}
+
 # CELL COUNT
 set standard_cells 0
+set unit_cells {}
 set macro_counts {}
 set venue_bits 0
 foreach inst [[ord::get_db_block] getInsts] {
   set master [[$inst getMaster] getName]
+  set name [string map {\\ {}} [$inst getName]]
   if {![string match fake* $master]} {
     incr standard_cells
+    dict incr unit_cells [unit_of $name]
     continue
   }
-  set name [string map {\\ {}} [$inst getName]]
   dict incr macro_counts "[unit_of $name] $master"
   # The book's shared bank holds the part of every venue entry past the whole macro columns
-  if {[string match {*g_bank\[*} $name] || [string match {*u_shared_ram.*} $name]} {
+  if {[string match {*g_bank\[*} $name] || [string match {*u_shared_ram[./]*} $name]} {
     incr venue_bits [macro_bits $master]
   }
 }
@@ -43,6 +51,21 @@ puts $report [format "  %d (target under %d: %s)" $standard_cells $cell_limit \
   [expr {$standard_cells < $cell_limit ? "met" : "missed"}]]
 if {$standard_cells >= $cell_limit} {
   lappend missed cells
+}
+puts $report ""
+
+# CELLS PER UNIT
+puts $report "Standard cells by unit against the area plan"
+foreach unit [dict keys $unit_lines] {
+  set cells [expr {[dict exists $unit_cells $unit] ? [dict get $unit_cells $unit] : 0}]
+  set line [dict get $unit_lines $unit]
+  puts $report [format "  %-8s %7d  line %6d  %s" $unit $cells $line \
+    [expr {$cells <= $line ? "within" : "over"}]]
+}
+foreach unit [dict keys $unit_cells] {
+  if {![dict exists $unit_lines $unit]} {
+    puts $report [format "  %-8s %7d  no line" $unit [dict get $unit_cells $unit]]
+  }
 }
 puts $report ""
 

@@ -29,7 +29,7 @@ proc path_depth {path_end} {
 
 # Flattened names keep the hierarchy, and the first u_ level names the unit.
 proc unit_of {name} {
-  foreach level [split $name .] {
+  foreach level [split $name ./] {
     if {[string match u_* $level]} {
       return $level
     }
