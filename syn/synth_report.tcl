@@ -36,8 +36,10 @@ foreach inst [[ord::get_db_block] getInsts] {
     continue
   }
   dict incr macro_counts "[unit_of $name] $master"
-  # The book's shared bank holds the part of every venue entry past the whole macro columns
-  if {[string match {*g_bank\[*} $name] || [string match {*u_shared_ram[./]*} $name]} {
+  # The book's shared bank holds the part of every venue entry past the whole macro columns.
+  # Other units have banks named g_bank too, so the name must be under u_book.
+  if {[string match {*u_book[./]*} $name] &&
+      ([string match {*g_bank\[*} $name] || [string match {*u_shared_ram[./]*} $name])} {
     incr venue_bits [macro_bits $master]
   }
 }
