@@ -133,3 +133,37 @@ The first full-size synthesis led to per-unit cell budgets and a reworked data p
      - high
      - A start is undone only when nothing was delivered. Otherwise X stays current but unconfirmed until a clean packet of X arrives, and a packet of another session meanwhile is taken as a first start.
      - ``hfh_arb`` test ``arb_first_start_abort``, top tests ``top_first_abort_before`` and ``top_first_abort_after``, and ``top_session_start_all`` for session starts at line rate.
+
+Review of the rebuilt hfh_arb plan
+==================================
+
+The second full measurement (about 457,000 cells, ``hfh_arb`` 279,035 at -2,389 ps) led to a smaller plan for ``hfh_arb``: no message walkers, one hole and one run per channel, 32-bit sequences relative to ``next``, tickets checked at the merge, pages owned per packet and replay admitted at its last beat. One review of that plan raised the cases below. The plan is not yet built in this tree, so the fixes stand in the architecture notes and only the covering runs named here exist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - A channel at line rate stayed store-and-forward after a hole. A loses [100,140) and B fills it, every later A packet is decided while the release is pending and is stored behind it, and the reader took a packet only after its last beat, so first messages were about 180 cycles late for good.
+     - high
+     - A packet stored behind a release in sequence has its kept range fixed at its header, the reader follows it while it is written, and the release ends when the reader catches up at a packet end.
+     - none in this tree (the rebuilt ``hfh_arb`` is not built).
+   * - A live packet waited in its receive FIFO for a token queued behind another channel's release, about 1,800 cycles at full load, and the port overflowed.
+     - high
+     - Tokens have their own queue at the merge, and a packet decided while its channel has any deferred item outstanding is stored behind it.
+     - none in this tree.
+   * - A corrupt first packet silenced its channel. The bit error that fails the FCS turns sequence 100 into 100 + 2^40, the channel takes its base from it, and every real packet is a duplicate.
+     - high
+     - A first start stays unconfirmed until a clean packet, and while unconfirmed a packet of another session or far below the first start is a new first start. The line skew below which a leading copy's late abort is declared rather than filled is to be stated with the rebuilt unit.
+     - none in this tree.
+   * - A replay record closed as recovered before ``hfh_split`` had checked its packets. Three back-to-back replay packets of [100,130) are admitted, the record closes, then message 105 is found malformed.
+     - high
+     - A record closes as recovered only when its frontier reached ``hi`` and every packet admitted to it was reported.
+     - top test ``top_replay_cut_record_28`` (passes on this tree, where ``hfh_gap`` waits for the last admitted packet to reach ``hfh_split`` whole).
+   * - Four coincident headers could not be decided before the first message's last word. ``hfh_chan`` took two reads per lookup and the engine one operation every two cycles, so the fourth header waited 6 to 8 cycles.
+     - medium
+     - ``hfh_chan`` reads its two hash banks in the same cycle, and the engine takes one operation a cycle with header decisions first.
+     - ``hfh_chan`` unit test of four lookups answered in four consecutive cycles; the engine half is not built in this tree.

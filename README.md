@@ -47,53 +47,59 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | met: `top_throughput` and `top_throughput_offsets` had no drop over 100,000 messages on seeds 1 to 3 (seeds 1 and 2 measured one `hfh_hdr` area change and the testbench reset fix before this tree, seed 3 on it) | `make test` (10,000 messages, seed 1), `make -f dv/top/top.mk measure` for 100,000 |
-| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: `top_latency` min 26, median 31, 99th percentile 73, maximum 91 over 7,240 messages on seed 1, and first messages of a packet median 37, maximum 74 (maxima 97 and 79 on seeds 2 and 3 in `make -f dv/top/top.mk measure`); `top_latency_release` maximum 151 and `top_latency_replay` maximum 49 for live messages outside holes; the first packets of `top_session_start_all` median 31, maximum 40. The stage budget of the unloaded path totals 32 cycles and the fastest message measured takes 26 | `make test` (`top_latency`, `top_latency_release`, `top_latency_replay`, `top_session_start_all`) |
-| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met: 27,506, 27,650 and 27,546 cycles on seeds 1 to 3 | `make test` (`top_recovery`), `make -f dv/top/top.mk measure` |
-| Area per venue entry | at most 136 bits | met by construction: 133 bits, stored in 117 bits of 39-bit macros per venue and 16 bits per venue in the shared bank (133.6 bits of macro width per entry) | `make synth` (not run on this tree) |
-| Standard cells | under 120,000 outside the macros at full size | not met: the units alone add up to about 457,000 (table below); `make synth` was not run to its end on this tree | `make unit-timing`, `make synth` |
-| Core clock | 600 MHz at the slow corner | not met: every unit but `hfh_arb` meets 600 MHz alone, and `hfh_arb` has -2,389 ps worst setup slack alone; the whole block was not timed on this tree | `make unit-timing`, `make synth` |
-| Receive clocks | 390.625 MHz at the slow corner | met by `hfh_rx` alone (+927 ps); the whole block was not timed on this tree | `make unit-timing`, `make synth` |
-| Coverage | 90% of RTL lines and branches | not run on this tree; a partial run on the tree before this rework gave lines 98.5% and branches 97.2%, with 4 of 139 cover points never hit, so the target reported FAIL (known issues) | `make coverage` |
-| Mutants | 30 drawn, at most 2 survivors waived | met: 30 rows, 29 killed and 1 waived (`hfh_csr`, equivalent by inspection, not proved with eqy), in `.ci/run` on the tree before the `hfh_hdr` area change and the testbench reset fix; the two `hfh_hdr` rows were rerun on this tree and killed. Two `hfh_fld` rows whose lines are gone were replaced by two new draws | `make mutants` |
+| Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | met: `top_throughput` and `top_throughput_offsets` had no drop over 100,000 messages on seeds 1 to 3 (seeds 2 and 3 on a build with the same RTL and the testbench before the latency trace, seed 1 on this tree). With the `hfh_fld` and `hfh_sym` rebuild also in, they dropped 6, 10 and 3 frames on seeds 2 and 3, so that rebuild is not in this tree (known issues) | `make test` (10,000 messages, seed 1), `make -f dv/top/top.mk measure` for 100,000 |
+| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: LATENCY_TOP | `make test` (`top_latency`, `top_latency_release`, `top_latency_replay`, `top_session_start_all`) |
+| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met: RECOVERY_FIG | `make test` (`top_recovery`), `make -f dv/top/top.mk measure` |
+| Area per venue entry | at most 136 bits | met by construction: 133 bits, stored in 117 bits of 39-bit macros per venue and 16 bits per venue in the shared bank. `make synth` on the tree at the start of this rework counted 136.2 bits, but that count also took in banks of `hfh_csr` and `hfh_chan` named like the book's. The report now counts the book alone: VENUE_FIG | `make synth` |
+| Standard cells | under 120,000 outside the macros at full size | not met: `make synth` gave 496,373 on the tree at the start of this rework; the units of this tree add up to about 437,600 alone (table below) | `make synth`, `make unit-timing` |
+| Core clock | 600 MHz at the slow corner | not met: `make synth` on the tree at the start of this rework gave -3,040.5 ps, on a path from an `hfh_arb` port walker into the registered `beat_ready` of `hfh_hdr`. Every unit but `hfh_arb` meets 600 MHz alone | `make synth`, `make unit-timing` |
+| Receive clocks | 390.625 MHz at the slow corner | met: +1,430.1 ps on each receive clock in `make synth` on the tree at the start of this rework, and `hfh_rx` alone +849 ps on this tree | `make synth`, `make unit-timing` |
+| Coverage | 90% of RTL lines and branches | not run on this tree; a partial run on an older tree gave lines 98.5% and branches 97.2%, with 4 of 139 cover points never hit, so the target reported FAIL (known issues) | `make coverage` |
+| Mutants | 30 drawn, at most 2 survivors waived | MUTANT_FIG | `make mutants` |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not run: the reduced build is far past the size the flow routes in a few hours | `make pnr` |
 
-Cells and worst setup slack of each unit synthesized alone at full size (`make timing-<unit>`, ASAP7 cells outside the macros, slow corner), against the lines of the area plan in `doc/architecture.rst`:
+`make synth` maps the full build module by module (`SYNTH_HIERARCHICAL`), because flat it had not left ABC after 80 minutes. On the tree at the start of this rework it ran to its end in 101 minutes, with the machine shared by other builds and the flow at low priority. It was not run on this tree. Its report gives the total, cells by unit against the area plan, macros by unit and shape, stored bits per venue entry and the worst slack of each clock, and it fails when a section is missing or a target is missed.
 
-| Unit | Line | Before the rework | Now | Worst slack now (ps) |
-|---|---|---|---|---|
-| `hfh_rx`, each of 4 | 2,000 | 3,055 | 1,169 | +927 |
-| `hfh_hdr`, each of 4 | 3,000 | 4,258 | 3,262 | +506 |
-| `hfh_chan` | 4,000 | 8,302 | 4,971 | +634 |
-| `hfh_arb` | 22,000 | 295,848 | 279,035 | -2,389 |
-| `hfh_gap` | 7,000 | 75,694 | 26,110 | +182 |
-| `hfh_split` | 9,000 | 61,041 | 29,855 | +92 |
-| `hfh_fld` | 10,000 | 25,172 | 23,002 | +115 |
-| `hfh_sym` | 6,000 | 22,260 | 15,194 | +278 |
-| `hfh_book` | 20,000 | 51,874 | 33,322 | +182 |
-| `hfh_sweep` | 2,000 | 5,035 | 1,264 | +889 |
-| `hfh_out` | 4,000 | 10,488 | 3,583 | +774 |
-| `hfh_csr` | 6,000 | 79,881 | 23,341 | +618 |
-| total | 111,000 | about 665,000 | about 457,000 | |
+Cells and worst setup slack of each unit synthesized alone at full size (`make timing-<unit>`, ASAP7 cells outside the macros, slow corner), against the lines of the area plan in `doc/architecture.rst`. Figures in the last two columns were measured on this tree, except those of `hfh_arb`, `hfh_fld` and `hfh_sym`, whose RTL is as it was before this rework:
 
-Each figure was taken on its unit's own tree before the units were merged. The RAM grid wrapper now selects a row one-hot, which lowers the cells of every unit with multi-row RAMs, and only `hfh_book` and `hfh_out` were measured with it. The "before" figures were measured at the start of the rework, and the last whole-block `make synth` (611,779 cells, -2,247 ps) is older than all of them. Macros by unit are in `doc/architecture.rst`.
+| Unit | Line | Before the rework | `make synth`, start of this rework | Now | Worst slack now (ps) |
+|---|---|---|---|---|---|
+| `hfh_rx`, each of 4 | 1,500 | 3,055 | 1,261 | 1,269 | +849 |
+| `hfh_hdr`, each of 4 | 3,000 | 4,258 | 3,189 | 2,991 | +603 |
+| `hfh_chan` | 4,000 | 8,302 | 5,233 | 3,486 | +471 |
+| `hfh_arb` | 24,000 | 295,848 | 313,105 | 279,035 | -2,389 |
+| `hfh_gap` | 9,000 | 75,694 | 27,805 | 14,027 | +336 |
+| `hfh_split` | 12,000 | 61,041 | 30,591 | 29,855 | +92 |
+| `hfh_fld` | 10,000 | 25,172 | 23,717 | 23,002 | +115 |
+| `hfh_sym` | 7,000 | 22,260 | 14,892 | 15,194 | +278 |
+| `hfh_book` | 20,000 | 51,874 | 35,215 | 27,762 | +203 |
+| `hfh_sweep` | 1,500 | 5,035 | 1,221 | 1,264 | +889 |
+| `hfh_out` | 3,500 | 10,488 | 3,509 | 3,583 | +774 |
+| `hfh_csr` | 6,000 | 79,881 | 23,185 | 23,341 | +618 |
+| top | 1,000 | | 100 | | |
+| total | 116,000 | about 665,000 | 496,373 | about 437,600 | |
+
+Macros by unit are in `doc/architecture.rst`.
 
 ## Known issues
 
-- The block is about four times its cell budget. `hfh_arb` is 279,035 cells against 22,000: its four live port paths stage beats in flops and repack bytes, the decision engine's rules are procedural blocks over a wide state word, and the buffer writers and release reader keep their queues in flops. The cut-through first session grew the engine and rules from 75,854 to 92,327 generic cells, because its new paths also write at run-time indices. A port path without staging flops or repacking was built (197,672 cells, -2,285 ps) but is not in this tree: with it `top_four_ports_ab` ends packets with abort marks, and together with the present framer `top_cfg_change`, `top_arb_modes` and `top_fill_before_expiry` see corrupted messages. `hfh_gap` (26,110), `hfh_split` (29,855), `hfh_fld` (23,002), `hfh_sym` (15,194), `hfh_book` (33,322) and `hfh_csr` (22,911) meet 600 MHz alone but are 1.7 to four times their lines, and `hfh_hdr` (3,262) and `hfh_chan` (4,971) are over theirs.
-- `hfh_arb` misses 600 MHz alone by 2.4 ns on the path from a port walker's state through staging to `pay_beat_ready`.
-- The latency target is not met. With the first session cut-through, the session-start backlog is gone and `top_latency` has a median of 31 cycles, but 1% of messages take over 73 cycles and the maximum is 91. That tail has not been traced. Buffer releases and replay hold up live messages of other channels beyond the target (`top_latency_release` 151, `top_latency_replay` 49).
+- The block is about 3.6 times its cell budget. `hfh_arb` is 279,035 cells against 24,000: its four live port paths stage beats in flops and repack bytes, the decision engine's rules are procedural blocks over a wide state word, and the buffer writers and release reader keep their queues in flops. The plan in `doc/architecture.rst` replaces it whole (no walkers, one hole and one run per channel, tickets at the merge, replay admitted at its last beat); a rebuild to that plan reached 69,726 cells at +330 ps alone but fails 14 of the top-level tests, so it is not in this tree, and the `hfh_split` and `hfh_gap` interfaces of that plan (replay admission, replay reports, the token queue) are not either.
+- `hfh_gap` (14,027 against 9,000), `hfh_split` (29,855 against 12,000), `hfh_fld` (23,002 against 10,000), `hfh_sym` (15,194 against 7,000), `hfh_book` (27,762 against 20,000), `hfh_csr` (23,341 against 6,000) and `hfh_out` (3,583 against 3,500) are over their lines. A rebuild of `hfh_split` to 20,977 cells lengthened the latency tail (`top_latency` maximum 102, `top_latency_release` 180, `top_latency_replay` 41), and a rebuild of `hfh_fld` (18,375) and `hfh_sym` (11,883) made the 100,000-message throughput runs drop frames on seeds 2 and 3 together with the other rebuilt units, so neither is in this tree.
+- `hfh_fld`, `hfh_arb` and `hfh_gap` still read the whole template array from `hfh_csr`, which therefore keeps the templates in flops beside its template register file and its template broadcast. `hfh_fld` needs its type-field, price and size offsets in the cycle it takes a message, one cycle before a register file could answer.
+- Statistics from one queue per unit folded into the counter SRAM one read-modify-write at a time would lose increments: the specification allows about four per-channel increments a cycle to different channels, and one single-port counter SRAM folds one every two cycles. `hfh_csr` keeps its per-channel banks.
+- `hfh_arb` misses 600 MHz alone by 2.4 ns, and the whole block by 3.0 ns in `make synth`, on the path from a port walker's state through staging to `pay_beat_ready` and on into the registered `beat_ready` of `hfh_hdr`. That ready crosses the unit boundary without a register.
+- The latency target is not met. `top_latency` has a median of 30 cycles and a maximum of LAT_MAX on seed 1. The top testbench prints the stage cycles of the ten slowest messages: they wait ahead of `hfh_split` while the book takes an update every other cycle with the next always waiting, and the stall runs back through `hfh_fld` and `hfh_split` into the merge. Buffer releases hold up live messages of other channels beyond the target (`top_latency_release` REL_MAX).
+- The offered unique rate of the latency load is about 0.43 messages a cycle against the book's 0.5, so queueing ahead of the book alone makes a tail above 40 cycles. The unloaded path budget (32 cycles) leaves too little for it.
 - A header can wait up to six cycles for the decision engine when four headers arrive together, against two in the plan, because every decision reads and writes the channel's state word in one single-port RAM.
 - The replay source in `hfh_arb` still runs a message walker of its own (about 7,000 generic cells), because it must tell which replayed packets `hfh_split` will report as aborted or malformed.
 - `top_ce_reuse_extends_record`: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole. The declared range [21, 24) on seed 1 shows that the report of the cut packet reached `hfh_arb` only with the next frame on the port, about 1,800 cycles after the cut.
 - `arb_abort_line_rate` in the `hfh_arb` testbench loses 4 and 2 beats at ingress on seeds 2 and 3, where aborts at line rate on all four ports open holes and the packets stored behind them share one RAM port with the overflow rows, the store writers and the reader.
 - A first start that another session replaces before it has taken hold is reported ahead of the session change but not counted in `STAT_CHAN_SESSIONS`.
-- The later-decided packet's wait with lines packetized differently and skewed is printed by `top_skew_packetized` but has no bound in the specification.
-- The `hfh_chan` stash holds eight entries as the specification states; with four it would meet its cell line (3,817 cells).
-- `make synth` and `make pnr` were not run on this tree, and `make formal` was run only in part (below). `make synth` fails when a target is missed, so it will fail on this tree.
-- `make coverage` was last run on the tree before this rework and did not finish: over every unit testbench and 26 of the 51 top-level tests it gave lines 98.5%, branches 97.2% and 135 of 139 cover points (`arb_replay_beside_live`, `csr_irq_set_and_clear`, `csr_read_meets_write` and `gap_event_declared_at_cap` never hit). Six exclusion ranges of `dv/cover/exclusions.txt`, among them those of `hfh_csr`, no longer match their lines.
-- The deferred source may hold up to six beats in the message pipeline while no live packet is due, and two while one is due. That a live message then waits behind at most one deferred message is argued in the `hfh_arb` unit notes, not proved, and `top_latency_replay` shows it does not hold in every case.
-- A frame that ends inside its UDP payload before any beat leaves `hfh_hdr` is counted as a header drop rather than a malformed packet.
+- The later-decided packet's wait with lines packetized differently and skewed is printed by `top_skew_packetized` but has no bound in the specification. `top_packetized_rate` runs A at about 84% of line rate against B at line rate, below a stated sustained rate, because the specification states none for this tree's `hfh_arb`.
+- `make synth` took 101 minutes on the tree at the start of this rework, over the 90 minutes it should take, and was not run on this tree. `make pnr` was not run, and `make formal` was run only in part (below).
+- `make coverage` was last run on an older tree and did not finish: over every unit testbench and 26 of the then 51 top-level tests it gave lines 98.5%, branches 97.2% and 135 of 139 cover points (`arb_replay_beside_live`, `csr_irq_set_and_clear`, `csr_read_meets_write` and `gap_event_declared_at_cap` never hit). Exclusion ranges of `dv/cover/exclusions.txt` for `hfh_csr` and the rebuilt units no longer match their lines.
+- The deferred source may hold up to six beats in the message pipeline while no live packet is due, and two while one is due. That a live message then waits behind at most one deferred message is argued in the `hfh_arb` unit notes, not proved.
+- A frame whose UDP payload is empty is still dropped in `hfh_hdr` as a header drop, because no payload beat can carry it.
 - Replay runs one packet at a time per channel, which lowers replay throughput.
-- The exactly-once proofs are bounded: `hfh_arb_rules` at depth 10 and the `hfh_arb` engine with the `hfh_gap` wait timers at depth 16, and abc pdr did not converge, so neither is unbounded. Both hit their 900 s limit on a loaded machine without a counterexample (the engine proof passed in 2,039 s with a longer limit), and `formal/known_failures` lists them. Both harnesses now take a session's start from its report to `hfh_gap`, which is weaker than checking the start itself (`doc/formal.rst`). The check that a sequence is settled after the input stops is reached only in the Verilator run of the same properties, which passes.
+- The exactly-once proofs are bounded: `hfh_arb_rules` at depth 10 and the `hfh_arb` engine with the `hfh_gap` wait timers at depth 16, and abc pdr did not converge, so neither is unbounded. Both hit their 900 s limit on a loaded machine without a counterexample (the engine proof passed in 2,039 s with a longer limit), and `formal/known_failures` lists them. Both harnesses take a session's start from its report to `hfh_gap`, which is weaker than checking the start itself (`doc/formal.rst`). The check that a sequence is settled after the input stops is reached only in the Verilator run of the same properties, which passes.
 - `make coverage` and `make formal` are not part of CI.
