@@ -101,5 +101,5 @@ Macros by unit are in `doc/architecture.rst`.
 - The deferred source may hold up to six beats in the message pipeline while no live packet is due, and two while one is due. That a live message then waits behind at most one deferred message is argued in the `hfh_arb` unit notes, not proved.
 - A frame whose UDP payload is empty is still dropped in `hfh_hdr` as a header drop, because no payload beat can carry it.
 - Replay runs one packet at a time per channel, which lowers replay throughput.
-- The exactly-once proofs are bounded: `hfh_arb_rules` at depth 10 and the `hfh_arb` engine with the `hfh_gap` wait timers at depth 16, and abc pdr did not converge, so neither is unbounded. Both hit their 900 s limit on a loaded machine without a counterexample (the engine proof passed in 2,039 s with a longer limit), and `formal/known_failures` lists them. Both harnesses take a session's start from its report to `hfh_gap`, which is weaker than checking the start itself (`doc/formal.rst`). The check that a sequence is settled after the input stops is reached only in the Verilator run of the same properties, which passes.
+- The exactly-once proofs are bounded: `hfh_arb_rules` at depth 10 and the `hfh_arb` engine with the `hfh_gap` wait timers at depth 16, and abc pdr did not converge, so neither is unbounded. Both hit their 900 s limit on a loaded machine without a counterexample (the engine proof passed in 2,039 s with a longer limit), and `formal/known_failures` lists them. Both harnesses take a session's start from its report to `hfh_gap`, which is weaker than checking the start itself (`doc/formal.rst`). The check that a sequence is settled after the input stops is reached only in the Verilator run of the same properties. After the `hfh_gap` timer rebuild, `make formal-sva` passes on seeds 1 to 3, and the engine proof was not run again.
 - `make coverage` and `make formal` are not part of CI.
