@@ -49,8 +49,8 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 |---|---|---|---|
 | Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | met: `top_throughput` and `top_throughput_offsets` had no drop over 100,000 messages on seeds 1 to 3 (seeds 2 and 3 on a build with the same RTL and the testbench before the latency trace, seed 1 on this tree). With the `hfh_fld` and `hfh_sym` rebuild also in, they dropped 6, 10 and 3 frames on seeds 2 and 3, so that rebuild is not in this tree (known issues) | `make test` (10,000 messages, seed 1), `make -f dv/top/top.mk measure` for 100,000 |
 | Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: LATENCY_TOP | `make test` (`top_latency`, `top_latency_release`, `top_latency_replay`, `top_session_start_all`) |
-| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met: RECOVERY_FIG | `make test` (`top_recovery`), `make -f dv/top/top.mk measure` |
-| Area per venue entry | at most 136 bits | met by construction: 133 bits, stored in 117 bits of 39-bit macros per venue and 16 bits per venue in the shared bank. `make synth` on the tree at the start of this rework counted 136.2 bits, but that count also took in banks of `hfh_csr` and `hfh_chan` named like the book's. The report now counts the book alone: VENUE_FIG | `make synth` |
+| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met: 27,504, 27,648 and 27,540 cycles on seeds 1 to 3 | `make test` (`top_recovery`), `make -f dv/top/top.mk measure` |
+| Area per venue entry | at most 136 bits | met by construction: 133 bits, stored in 117 bits of 39-bit macros per venue and 16 bits per venue in the shared bank. `make synth` on the tree at the start of this rework counted 136.2 bits, but that count also took in banks of `hfh_csr` and `hfh_chan` named like the book's. The report now counts the book alone and gives 133.6 bits on the same netlist | `make synth` |
 | Standard cells | under 120,000 outside the macros at full size | not met: `make synth` gave 496,373 on the tree at the start of this rework; the units of this tree add up to about 437,600 alone (table below) | `make synth`, `make unit-timing` |
 | Core clock | 600 MHz at the slow corner | not met: `make synth` on the tree at the start of this rework gave -3,040.5 ps, on a path from an `hfh_arb` port walker into the registered `beat_ready` of `hfh_hdr`. Every unit but `hfh_arb` meets 600 MHz alone | `make synth`, `make unit-timing` |
 | Receive clocks | 390.625 MHz at the slow corner | met: +1,430.1 ps on each receive clock in `make synth` on the tree at the start of this rework, and `hfh_rx` alone +849 ps on this tree | `make synth`, `make unit-timing` |
@@ -88,7 +88,7 @@ Macros by unit are in `doc/architecture.rst`.
 - `hfh_fld`, `hfh_arb` and `hfh_gap` still read the whole template array from `hfh_csr`, which therefore keeps the templates in flops beside its template register file and its template broadcast. `hfh_fld` needs its type-field, price and size offsets in the cycle it takes a message, one cycle before a register file could answer.
 - Statistics from one queue per unit folded into the counter SRAM one read-modify-write at a time would lose increments: the specification allows about four per-channel increments a cycle to different channels, and one single-port counter SRAM folds one every two cycles. `hfh_csr` keeps its per-channel banks.
 - `hfh_arb` misses 600 MHz alone by 2.4 ns, and the whole block by 3.0 ns in `make synth`, on the path from a port walker's state through staging to `pay_beat_ready` and on into the registered `beat_ready` of `hfh_hdr`. That ready crosses the unit boundary without a register.
-- The latency target is not met. `top_latency` has a median of 30 cycles and a maximum of LAT_MAX on seed 1. The top testbench prints the stage cycles of the ten slowest messages: they wait ahead of `hfh_split` while the book takes an update every other cycle with the next always waiting, and the stall runs back through `hfh_fld` and `hfh_split` into the merge. Buffer releases hold up live messages of other channels beyond the target (`top_latency_release` REL_MAX).
+- The latency target is not met. `top_latency` has a median of 30 cycles and a maximum of 89 on seed 1 (95 and 79 on seeds 2 and 3). The top testbench prints the stage cycles of the ten slowest messages: they wait ahead of `hfh_split` while the book takes an update every other cycle with the next always waiting, and the stall runs back through `hfh_fld` and `hfh_split` into the merge. Buffer releases hold up live messages of other channels beyond the target (`top_latency_release` REL_MAX).
 - The offered unique rate of the latency load is about 0.43 messages a cycle against the book's 0.5, so queueing ahead of the book alone makes a tail above 40 cycles. The unloaded path budget (32 cycles) leaves too little for it.
 - A header can wait up to six cycles for the decision engine when four headers arrive together, against two in the plan, because every decision reads and writes the channel's state word in one single-port RAM.
 - The replay source in `hfh_arb` still runs a message walker of its own (about 7,000 generic cells), because it must tell which replayed packets `hfh_split` will report as aborted or malformed.
