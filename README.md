@@ -21,7 +21,7 @@ Every unit is built in RTL with its own unit testbench, and `hfh_top` connects t
 - `hfh_book`, `hfh_sweep` and `hfh_out`: the venue banks and shared bank of the book with the hazard table, epochs, merge and reuse, sweep passes, conflation and the record stream.
 - `hfh_csr`: registers, table commands, the book read window, statistics in SRAM and the interrupt.
 
-Every unit testbench passes on seeds 1 to 3, with one listed known failure in the `hfh_arb` testbench. The top-level suite runs 53 tests against a behavioral reference model on seed 1. The three tests listed in `dv/known_failures.txt` fail there.
+Every unit testbench passes on seeds 1 to 3, with one listed known failure in the `hfh_arb` testbench. The top-level suite runs 53 tests against a behavioral reference model on seed 1. The four tests listed in `dv/known_failures.txt` fail there.
 
 ## Build and test
 
@@ -41,6 +41,8 @@ A single unit testbench runs with `make unit-<unit>`, for example `make unit-hfh
 
 CI (`.ci/run`, which calls `make ci`) runs lint, elab, every unit testbench on seed 1, the whole top-level suite on seed 1 and the mutants. `make test` runs the unit testbenches on seeds 1 to 3. The top-level suite generates its load feeds per seed at reduced message counts: 10,000 messages for `top_throughput` and `top_throughput_offsets`, 16,000 for `top_recovery`, 4,000 for `top_session_start_all` and 8,000 for the other load tests. `make -f dv/top/top.mk measure` runs `top_throughput`, `top_throughput_offsets`, `top_latency` and `top_recovery` on seeds 1 to 3 with 100,000 messages, and is not part of CI. Verilator models are compiled through ccache when it is installed, which `.ci/run` does, so each mutant copy recompiles only what its changed line touches.
 
+On a clean clone with an empty HOME, `.ci/run` pinned to two cores (`taskset -c 0,1`) passed in 40 minutes (2,402 s), on the tree with the `hfh_fld` and `hfh_sym` rebuild described under known issues, while other builds ran on the machine's other cores. The mutants took most of it, five of them rebuilding `hfh_arb` at about five minutes each. On this tree, `.ci/run` on six cores ran lint, elab, the unit testbenches and the top-level suite in 16.5 minutes, where `top_latency_replay` failed before it was listed again; the mutants of this tree that differ from that run were run alone.
+
 The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus Verilog, Verible, SymbiYosys, rumur, Python 3 with scapy, and tshark. scapy comes from PyPI, and rumur and tshark are Debian packages.
 
 ## Results
@@ -48,14 +50,14 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | met: `top_throughput` and `top_throughput_offsets` had no drop over 100,000 messages on seeds 1 to 3 (seeds 2 and 3 on a build with the same RTL and the testbench before the latency trace, seed 1 on this tree). With the `hfh_fld` and `hfh_sym` rebuild also in, they dropped 6, 10 and 3 frames on seeds 2 and 3, so that rebuild is not in this tree (known issues) | `make test` (10,000 messages, seed 1), `make -f dv/top/top.mk measure` for 100,000 |
-| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: LATENCY_TOP | `make test` (`top_latency`, `top_latency_release`, `top_latency_replay`, `top_session_start_all`) |
+| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: `top_latency` min 26, median 30, 99th percentile 72, maximum 89 over 7,240 messages on seed 1, and first messages of a packet median 35, maximum 72 (maxima 95 and 79 on seeds 2 and 3); `top_latency_release` maximum 135 and `top_latency_replay` maximum 41 for live messages outside holes; the first packets of `top_session_start_all` median 29, maximum 38. The stage budget of the unloaded path totals 32 cycles and the fastest message measured takes 26 | `make test` (`top_latency`, `top_latency_release`, `top_latency_replay`, `top_session_start_all`) |
 | Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met: 27,504, 27,648 and 27,540 cycles on seeds 1 to 3 | `make test` (`top_recovery`), `make -f dv/top/top.mk measure` |
 | Area per venue entry | at most 136 bits | met by construction: 133 bits, stored in 117 bits of 39-bit macros per venue and 16 bits per venue in the shared bank. `make synth` on the tree at the start of this rework counted 136.2 bits, but that count also took in banks of `hfh_csr` and `hfh_chan` named like the book's. The report now counts the book alone and gives 133.6 bits on the same netlist | `make synth` |
 | Standard cells | under 120,000 outside the macros at full size | not met: `make synth` gave 496,373 on the tree at the start of this rework; the units of this tree add up to about 437,600 alone (table below) | `make synth`, `make unit-timing` |
 | Core clock | 600 MHz at the slow corner | not met: `make synth` on the tree at the start of this rework gave -3,040.5 ps, on a path from an `hfh_arb` port walker into the registered `beat_ready` of `hfh_hdr`. Every unit but `hfh_arb` meets 600 MHz alone | `make synth`, `make unit-timing` |
 | Receive clocks | 390.625 MHz at the slow corner | met: +1,430.1 ps on each receive clock in `make synth` on the tree at the start of this rework, and `hfh_rx` alone +849 ps on this tree | `make synth`, `make unit-timing` |
 | Coverage | 90% of RTL lines and branches | not run on this tree; a partial run on an older tree gave lines 98.5% and branches 97.2%, with 4 of 139 cover points never hit, so the target reported FAIL (known issues) | `make coverage` |
-| Mutants | 30 drawn, at most 2 survivors waived | MUTANT_FIG | `make mutants` |
+| Mutants | 30 drawn, at most 2 survivors waived | met: 30 rows, 29 killed and 1 waived (`hfh_csr`, equivalent by inspection, not proved with eqy), in `.ci/run` on the tree with the `hfh_fld` and `hfh_sym` rebuild; the four rows of those units were run again on this tree and killed. Four rows of `hfh_gap` and `hfh_chan` whose lines are gone were replaced by four new draws | `make mutants` |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not run: the reduced build is far past the size the flow routes in a few hours | `make pnr` |
 
 `make synth` maps the full build module by module (`SYNTH_HIERARCHICAL`), because flat it had not left ABC after 80 minutes. On the tree at the start of this rework it ran to its end in 101 minutes, with the machine shared by other builds and the flow at low priority. It was not run on this tree. Its report gives the total, cells by unit against the area plan, macros by unit and shape, stored bits per venue entry and the worst slack of each clock, and it fails when a section is missing or a target is missed.
@@ -88,7 +90,7 @@ Macros by unit are in `doc/architecture.rst`.
 - `hfh_fld`, `hfh_arb` and `hfh_gap` still read the whole template array from `hfh_csr`, which therefore keeps the templates in flops beside its template register file and its template broadcast. `hfh_fld` needs its type-field, price and size offsets in the cycle it takes a message, one cycle before a register file could answer.
 - Statistics from one queue per unit folded into the counter SRAM one read-modify-write at a time would lose increments: the specification allows about four per-channel increments a cycle to different channels, and one single-port counter SRAM folds one every two cycles. `hfh_csr` keeps its per-channel banks.
 - `hfh_arb` misses 600 MHz alone by 2.4 ns, and the whole block by 3.0 ns in `make synth`, on the path from a port walker's state through staging to `pay_beat_ready` and on into the registered `beat_ready` of `hfh_hdr`. That ready crosses the unit boundary without a register.
-- The latency target is not met. `top_latency` has a median of 30 cycles and a maximum of 89 on seed 1 (95 and 79 on seeds 2 and 3). The top testbench prints the stage cycles of the ten slowest messages: they wait ahead of `hfh_split` while the book takes an update every other cycle with the next always waiting, and the stall runs back through `hfh_fld` and `hfh_split` into the merge. Buffer releases hold up live messages of other channels beyond the target (`top_latency_release` REL_MAX).
+- The latency target is not met. `top_latency` has a median of 30 cycles and a maximum of 89 on seed 1 (95 and 79 on seeds 2 and 3). The top testbench prints the stage cycles of the ten slowest messages: they wait ahead of `hfh_split` while the book takes an update every other cycle with the next always waiting, and the stall runs back through `hfh_fld` and `hfh_split` into the merge. Buffer releases hold up live messages of other channels beyond the target (`top_latency_release` 135, `top_latency_replay` 41).
 - The offered unique rate of the latency load is about 0.43 messages a cycle against the book's 0.5, so queueing ahead of the book alone makes a tail above 40 cycles. The unloaded path budget (32 cycles) leaves too little for it.
 - A header can wait up to six cycles for the decision engine when four headers arrive together, against two in the plan, because every decision reads and writes the channel's state word in one single-port RAM.
 - The replay source in `hfh_arb` still runs a message walker of its own (about 7,000 generic cells), because it must tell which replayed packets `hfh_split` will report as aborted or malformed.
