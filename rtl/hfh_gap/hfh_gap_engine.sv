@@ -145,6 +145,8 @@ module hfh_gap_engine #(
   held_event_t push_event;
   event_e event_kind;
   cause_e event_cause;
+  logic   close_record;
+  cause_e close_cause;
   outcome_e event_result;
   logic event_late;
   logic event_at_cap;
@@ -329,6 +331,8 @@ module hfh_gap_engine #(
     busy_clear    = 1'b0;
     release_slot  = 1'b0;
     rsp_valid     = 1'b0;
+    close_record  = 1'b0;
+    close_cause   = CAUSE_TIMEOUT;
 
     unique case (state)
       STATE_CLEAR: begin
@@ -413,15 +417,8 @@ module hfh_gap_engine #(
 
       STATE_CLOSE_SEND: begin
         if (op_close) begin
-          push                       = 1'b1;
-          event_cause                = op_cause;
-          range_source               = FROM_RECORD;
-          event_epoch                = rec.epoch;
-          flags_next.open[op_record] = 1'b0;
-          flags_next.done[op_record] = 1'b0;
-          if (flags.slot == op_record) begin
-            flags_next.keep = 1'b0;
-          end
+          close_record = 1'b1;
+          close_cause  = op_cause;
         end
       end
 
@@ -535,21 +532,27 @@ module hfh_gap_engine #(
 
       STATE_SCAN_CHECK: begin
         if (cfg_data.recovery_timeout != '0 && elapsed >= cfg_data.recovery_timeout) begin
-          push                       = 1'b1;
-          event_cause                = CAUSE_TIMEOUT;
-          range_source               = FROM_RECORD;
-          event_epoch                = rec.epoch;
-          flags_next.open[op_record] = 1'b0;
-          flags_next.done[op_record] = 1'b0;
-          if (flags.slot == op_record) begin
-            flags_next.keep = 1'b0;
-          end
+          close_record = 1'b1;
+          close_cause  = CAUSE_TIMEOUT;
         end
       end
 
       default: begin
       end
     endcase
+
+    // RECORD CLOSE
+    if (close_record) begin
+      push                       = 1'b1;
+      event_cause                = close_cause;
+      range_source               = FROM_RECORD;
+      event_epoch                = rec.epoch;
+      flags_next.open[op_record] = 1'b0;
+      flags_next.done[op_record] = 1'b0;
+      if (flags.slot == op_record) begin
+        flags_next.keep = 1'b0;
+      end
+    end
   end
 
   assign ram_write   = (write_kind != WRITE_KEEP);
