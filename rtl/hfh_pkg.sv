@@ -269,7 +269,7 @@ package hfh_pkg;
     chan_t    channel;
     tmpl_t    template_id;
     origin_e  origin;
-    logic     epoch;       // replay record epoch
+    logic     epoch;       // replay record epoch, or the session generation of a live packet
     seq_t     first_seq;   // first delivered sequence
     count_t    skip;          // messages before first_seq that are framed and dropped
     count_t   count;       // delivered messages
@@ -315,6 +315,8 @@ package hfh_pkg;
     seq_t  packet_end;     // e
     logic  delivered_any;
     logic  malformed;      // 0 = abort mark, 1 = bad length or count
+    logic  replay;         // a replay packet cut short: k and e of its admitted part
+    logic  epoch;          // desc.epoch of the packet: session generation, or record epoch
   } abort_rpt_t;
 
   // hfh_split to hfh_gap, the end of every admitted replay packet
