@@ -1,9 +1,10 @@
-// Merge of four live ports and the deferred source into 128-bit beats, with each channel's turn.
+// Merge of the live ports, gap tokens, deferred items and replay into one stream in ticket order.
 module hfh_arb_merge #(
     parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
     parameter type mrg_beat_t = hfh_pkg::mrg_beat_t,
     localparam int unsigned PORTS = CFG.ports,
-    localparam int unsigned CHANNELS = CFG.channels
+    localparam int unsigned CHANNELS = CFG.channels,
+    localparam int unsigned TOKEN_FREE_W = $clog2(hfh_arb_pkg::TOKEN_DEPTH + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -13,30 +14,26 @@ module hfh_arb_merge #(
     input  hfh_arb_pkg::src_beat_t             live      [PORTS],
     input  logic                   [PORTS-1:0] live_due,
 
-    // Deferred source: buffer releases and admitted replay, switched at packet boundaries
-    input  logic                   release_valid,
-    output logic                   release_ready,
-    input  hfh_arb_pkg::src_beat_t release_beat,
+    // Token queue pushes from the engine, never refused
+    input  logic                                        token_push,
+    input  hfh_arb_pkg::token_item_t                    token,
+    output logic                     [TOKEN_FREE_W-1:0] token_free,
+
+    // Deferred reader and replay source, which share the deferred credits
+    input  logic                   deferred_valid,
+    output logic                   deferred_ready,
+    input  hfh_arb_pkg::src_beat_t deferred,
     input  logic                   replay_valid,
     output logic                   replay_ready,
-    input  hfh_arb_pkg::src_beat_t replay_beat,
+    input  hfh_arb_pkg::src_beat_t replay,
     input  logic                   deferred_credit,
-
-    // A parked item that only passes its turn on
-    input logic           skip_valid,
-    input hfh_pkg::chan_t skip_channel,
 
     output logic      mrg_beat_valid,
     input  logic      mrg_beat_ready,
     output mrg_beat_t mrg_beat,
 
-    output hfh_arb_pkg::ticket_t       serving        [CHANNELS],
-    output logic                 [1:0] advance_valid,
-    output hfh_pkg::chan_t             advance_channel[       2],
-
-    output logic                 expect_valid,
-    output hfh_arb_pkg::expect_t expect_head,
-    input  logic                 expect_pop
+    output logic                    item_done_valid,
+    output hfh_arb_pkg::item_done_t item_done
 );
 
   import hfh_pkg::*;
@@ -44,111 +41,228 @@ module hfh_arb_merge #(
 
   localparam int unsigned CHAN_IDX_W = clog2_min1(CHANNELS);
   localparam int unsigned PORT_IDX_W = clog2_min1(PORTS);
-  localparam int unsigned CREDIT_W = 4;
+  localparam int unsigned CREDIT_W = $clog2(DEFERRED_CREDITS + 2);
+
+  // A token needs only these fields, so the queue does not hold a whole descriptor
+  typedef struct packed {
+    token_e  token_kind;
+    chan_t   channel;
+    logic    epoch;
+    seq_t    first_seq;
+    ticket_t ticket;
+  } queued_token_t;
 
   typedef enum logic [1:0] {
-    DEFER_NONE    = 2'd0,
-    DEFER_RELEASE = 2'd1,
-    DEFER_REPLAY  = 2'd2
-  } defer_e;
+    SHARED_NONE     = 2'd0,
+    SHARED_DEFERRED = 2'd1,
+    SHARED_REPLAY   = 2'd2
+  } shared_e;
 
-  logic                       load;
-  logic                       expect_room;
-  logic      [     PORTS-1:0] live_ok;
-  logic                       live_any;
-  logic      [PORT_IDX_W-1:0] live_pick;
-  logic      [PORT_IDX_W-1:0] live_rr;
-  defer_e                     defer_owner;
-  defer_e                     defer_pick;
-  logic                       defer_prefer_replay;
-  logic                       defer_ok;
-  src_beat_t                  defer_beat;
-  logic      [  CREDIT_W-1:0] credits;
-  logic      [  CREDIT_W-1:0] credits_now;  // a credit returned this cycle is spent at once
-  logic      [  CREDIT_W-1:0] credit_floor;
-  logic                       take_live;
-  logic                       take_defer;
-  // The reserve flag matters only to the buffer
+  logic    load;
+  logic    take;
+
+  // SERVE COUNTS
+  ticket_t serve[CHANNELS];
+
+  // The first beat of a ticketed item waits for its channel's serve count. Later beats of the
+  // item pass, because nothing else of the channel can advance the count meanwhile.
+  function automatic logic served(input logic ticketed, input logic first, input ticket_t ticket,
+                                  input ticket_t count);
+    return !ticketed || !first || (count == ticket);
+  endfunction
+
+  // LIVE PORTS
+  logic [     PORTS-1:0] live_go;
+  logic                  live_any;
+  logic [PORT_IDX_W-1:0] live_pick;
+  logic [PORT_IDX_W-1:0] live_next;  // round-robin start
+
+  always_comb begin
+    for (int port = 0; port < int'(PORTS); port++) begin
+      live_go[port] = live_valid[port] && served(
+        live[port].ticketed,
+        live[port].beat.first,
+        live[port].ticket,
+        serve[live[port].channel[CHAN_IDX_W-1:0]]
+      );
+    end
+    live_any  = 1'b0;
+    live_pick = live_next;
+    for (int offset = int'(PORTS) - 1; offset >= 0; offset--) begin
+      if (live_go[PORT_IDX_W'(unsigned'(int'(live_next)+offset))]) begin
+        live_any  = 1'b1;
+        live_pick = PORT_IDX_W'(unsigned'(int'(live_next) + offset));
+      end
+    end
+  end
+
+  // TOKEN QUEUE
+  logic          queue_valid;
+  logic          queue_pop;
+  queued_token_t queue_in;
+  queued_token_t queue_head;
+  src_beat_t     token_beat;
+  logic          token_go;
+
+  assign queue_in = '{
+          token_kind: token.desc.token_kind,
+          channel: token.desc.channel,
+          epoch: token.desc.epoch,
+          first_seq: token.desc.first_seq,
+          ticket: token.ticket
+      };
+
+  hfh_fifo #(
+      .item_t(queued_token_t),
+      .DEPTH (TOKEN_DEPTH)
+  ) u_tokens (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (1'b0),
+      .in_valid (token_push),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .in_ready (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .in_item  (queue_in),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_item (queue_head),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always_comb begin
+    token_beat                      = '0;
+    token_beat.beat.first           = 1'b1;
+    token_beat.beat.last            = 1'b1;
+    token_beat.beat.desc.token      = 1'b1;
+    token_beat.beat.desc.token_kind = queue_head.token_kind;
+    token_beat.beat.desc.channel    = queue_head.channel;
+    token_beat.beat.desc.epoch      = queue_head.epoch;
+    token_beat.beat.desc.first_seq  = queue_head.first_seq;
+    token_beat.ticketed             = 1'b1;
+    token_beat.ticket               = queue_head.ticket;
+    token_beat.channel              = queue_head.channel;
+    token_beat.item_last            = 1'b1;
+  end
+
+  assign token_go = queue_valid && (serve[queue_head.channel[CHAN_IDX_W-1:0]] == queue_head.ticket);
+
+  // The engine counts its pushes against this figure, so it comes from a register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_free <= TOKEN_FREE_W'(TOKEN_DEPTH);
+    end else begin
+      token_free <= token_free - TOKEN_FREE_W'(token_push) + TOKEN_FREE_W'(queue_pop);
+    end
+  end
+
+  // DEFERRED CREDITS
+  // While a live packet is due the shared source keeps at most DEFERRED_LIVE_CREDITS beats
+  // outstanding, so a live message never queues in hfh_split behind more than one deferred one.
+  logic [CREDIT_W-1:0] credits;
+  logic [CREDIT_W-1:0] credits_now;  // a credit returned this cycle is spent at once
+  logic [CREDIT_W-1:0] credit_floor;
+  logic                credit_ok;
+
+  assign credits_now = credits + CREDIT_W'(deferred_credit);
+  assign credit_floor = (live_due != '0) ? CREDIT_W'(DEFERRED_CREDITS - DEFERRED_LIVE_CREDITS) : '0;
+  assign credit_ok = credits_now > credit_floor;
+
+  // DEFERRED AND REPLAY
+  // Both use source DEFERRED_SOURCE in hfh_split, which frames one packet per source at a time,
+  // so they switch only at packet boundaries. They take turns when both have a packet to start.
+  shared_e shared_owner;  // source whose packet is in progress
+  logic    prefer_replay;
+  logic    deferred_go;
+  logic    replay_go;
+  logic    shared_replay;  // the shared source picks replay
+  logic    shared_any;
+  src_beat_t shared_beat;
+
+  always_comb begin
+    deferred_go = deferred_valid && credit_ok && (shared_owner != SHARED_REPLAY) && served(
+      deferred.ticketed,
+      deferred.beat.first,
+      deferred.ticket,
+      serve[deferred.channel[CHAN_IDX_W-1:0]]
+    );
+    replay_go = replay_valid && credit_ok && (shared_owner != SHARED_DEFERRED);
+    shared_replay = replay_go && (!deferred_go || prefer_replay);
+    shared_any = deferred_go || replay_go;
+    shared_beat = shared_replay ? replay : deferred;
+  end
+
+  // PICK
+  // Live ports first, then tokens, then the shared source.
+  typedef enum logic [1:0] {
+    PICK_LIVE   = 2'd0,
+    PICK_TOKEN  = 2'd1,
+    PICK_SHARED = 2'd2
+  } pick_e;
+
+  pick_e           pick;
+  // Its ticket was checked before the pick
   /* verilator lint_off UNUSEDSIGNAL */
-  src_beat_t                  chosen;
+  src_beat_t       chosen;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       chosen_replay;
-  logic                       expect_push;
-  expect_t                    expect_in;
+  logic      [2:0] chosen_source;
 
   assign load = !mrg_beat_valid || mrg_beat_ready;
 
-  // LIVE PORTS
-  // A packet end that hfh_split will report needs a place in the expect FIFO first.
   always_comb begin
-    for (int port = 0; port < int'(PORTS); port++) begin
-      live_ok[port] = live_valid[port] &&
-          (!(live[port].beat.last && live[port].reported) || expect_room);
+    if (live_any) begin
+      pick = PICK_LIVE;
+    end else if (token_go) begin
+      pick = PICK_TOKEN;
+    end else begin
+      pick = PICK_SHARED;
     end
-    live_any  = 1'b0;
-    live_pick = live_rr;
-    for (int offset = PORTS - 1; offset >= 0; offset--) begin
-      if (live_ok[PORT_IDX_W'(unsigned'(int'(live_rr) + offset))]) begin
-        live_any  = 1'b1;
-        live_pick = PORT_IDX_W'(unsigned'(int'(live_rr) + offset));
+    take = load && (live_any || token_go || shared_any);
+
+    unique case (pick)
+      PICK_LIVE: begin
+        chosen        = live[live_pick];
+        chosen_source = 3'(live_pick);
       end
-    end
-  end
-
-  // DEFERRED SOURCE
-  // While a live packet is due the deferred source keeps at most DEFERRED_LIVE_CREDITS beats
-  // outstanding. The rest of the credits are spent only while no port has a packet that may go
-  // live, which is known from its header on, several cycles before its first beat can arrive.
-  assign credits_now = credits + CREDIT_W'(deferred_credit);
-  assign credit_floor = (live_due != '0) ? CREDIT_W'(DEFERRED_CREDITS - DEFERRED_LIVE_CREDITS) : '0;
-
-  always_comb begin
-    defer_pick = defer_owner;
-    if (defer_owner == DEFER_NONE) begin
-      if (replay_valid && (defer_prefer_replay || !release_valid)) begin
-        defer_pick = DEFER_REPLAY;
-      end else if (release_valid) begin
-        defer_pick = DEFER_RELEASE;
+      PICK_TOKEN: begin
+        chosen        = token_beat;
+        chosen_source = 3'(TOKEN_SOURCE);
       end
-    end
-    defer_beat = (defer_pick == DEFER_REPLAY) ? replay_beat : release_beat;
-    defer_ok = (credits_now > credit_floor) &&
-        ((defer_pick == DEFER_REPLAY && replay_valid) ||
-         (defer_pick == DEFER_RELEASE && release_valid)) &&
-        (!(defer_beat.beat.last && defer_beat.reported) || expect_room);
-  end
+      default: begin
+        chosen        = shared_beat;
+        chosen_source = 3'(DEFERRED_SOURCE);
+      end
+    endcase
 
-  // Live beats take priority, deferred ones need a credit
-  assign take_live  = load && live_any;
-  assign take_defer = load && !live_any && defer_ok;
-
-  always_comb begin
     live_ready = '0;
-    live_ready[live_pick] = take_live;
+    live_ready[live_pick] = take && (pick == PICK_LIVE);
   end
-  assign release_ready = take_defer && (defer_pick == DEFER_RELEASE);
-  assign replay_ready  = take_defer && (defer_pick == DEFER_REPLAY);
 
-  assign chosen        = take_live ? live[live_pick] : defer_beat;
-  assign chosen_replay = take_defer && (defer_pick == DEFER_REPLAY);
+  assign queue_pop      = take && (pick == PICK_TOKEN);
+  assign deferred_ready = take && (pick == PICK_SHARED) && !shared_replay;
+  assign replay_ready   = take && (pick == PICK_SHARED) && shared_replay;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_rr             <= '0;
-      defer_owner         <= DEFER_NONE;
-      defer_prefer_replay <= 1'b0;
-      credits             <= CREDIT_W'(DEFERRED_CREDITS);
+      live_next     <= '0;
+      shared_owner  <= SHARED_NONE;
+      prefer_replay <= 1'b0;
+      credits       <= CREDIT_W'(DEFERRED_CREDITS);
     end else begin
-      if (take_live) begin
-        live_rr <= live_pick + 1'b1;
+      if (take && (pick == PICK_LIVE)) begin
+        live_next <= live_pick + 1'b1;
       end
-      if (take_defer) begin
-        defer_owner <= defer_beat.beat.last ? DEFER_NONE : defer_pick;
-        if (defer_beat.beat.last) begin
-          defer_prefer_replay <= (defer_pick == DEFER_RELEASE);
+      if (take && (pick == PICK_SHARED)) begin
+        if (shared_beat.beat.last) begin
+          shared_owner  <= SHARED_NONE;
+          prefer_replay <= !shared_replay;
+        end else begin
+          shared_owner <= shared_replay ? SHARED_REPLAY : SHARED_DEFERRED;
         end
       end
-      credits <= credits - CREDIT_W'(take_defer) + CREDIT_W'(deferred_credit);
+      credits <= credits_now - CREDIT_W'(take && (pick == PICK_SHARED));
     end
   end
 
@@ -157,64 +271,48 @@ module hfh_arb_merge #(
     if (!rst_n) begin
       mrg_beat_valid <= 1'b0;
     end else if (load) begin
-      mrg_beat_valid <= take_live || take_defer;
+      mrg_beat_valid <= take;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take_live || take_defer) begin
+    if (take) begin
       mrg_beat        <= mrg_beat_t'(chosen.beat);
-      mrg_beat.source <= take_live ? 3'(live_pick) : 3'(DEFERRED_SOURCE);
+      mrg_beat.source <= chosen_source;
     end
   end
 
-  // TURNS
-  // A channel's turn passes on at the last beat of its item. A packet that hfh_split will report
-  // keeps the turn until the engine has handled the report.
-  assign expect_push = (take_live || take_defer) && chosen.beat.last && chosen.reported;
-  assign expect_in   = '{channel: chosen.channel, ticket: chosen.ticket, replay: chosen_replay};
+  // SERVE ADVANCE
+  logic advance;
 
-  always_comb begin
-    advance_valid = '0;
-    advance_channel[0] = chosen.channel;
-    advance_channel[1] = skip_channel;
-    advance_valid[0]   = (take_live || take_defer) && chosen.beat.last && chosen.advance &&
-        !chosen.reported;
-    advance_valid[1] = skip_valid;
-  end
+  assign advance = take && chosen.ticketed && chosen.item_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int channel = 0; channel < int'(CHANNELS); channel++) begin
-        serving[channel] <= '0;
+        serve[channel] <= '0;
       end
-    end else begin
-      for (int index = 0; index < 2; index++) begin
-        if (advance_valid[index]) begin
-          serving[advance_channel[index][CHAN_IDX_W-1:0]] <=
-              serving[advance_channel[index][CHAN_IDX_W-1:0]] + 1'b1;
-        end
-      end
+    end else if (advance) begin
+      serve[chosen.channel[CHAN_IDX_W-1:0]] <= serve[chosen.channel[CHAN_IDX_W-1:0]] + 1'b1;
     end
   end
 
-  hfh_fifo #(
-      .item_t(expect_t),
-      .DEPTH (EXPECT_DEPTH)
-  ) u_expect (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (expect_push),
-      .in_ready (expect_room),
-      .in_item  (expect_in),
-      .out_valid(expect_valid),
-      .out_ready(expect_pop),
-      .out_item (expect_head),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  // ITEM COMPLETIONS
+  // Tokens and deferred items, whose counts the engine keeps per channel
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      item_done_valid <= 1'b0;
+    end else begin
+      item_done_valid <= take && chosen.item_last &&
+          ((pick == PICK_TOKEN) || (pick == PICK_SHARED && !shared_replay));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      item_done.channel <= chosen.channel;
+    end
+  end
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
@@ -223,13 +321,41 @@ module hfh_arb_merge #(
       mrg_beat
   ))
   else $error("hfh_arb_merge: output changed while stalled");
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(advance_valid == 2'b11 && advance_channel[0] == advance_channel[1]))
-  else $error("hfh_arb_merge: one channel's turn advanced twice in a cycle");
   assert property (@(posedge clk) disable iff (!rst_n) credits <= CREDIT_W'(DEFERRED_CREDITS))
   else $error("hfh_arb_merge: more deferred credits than issued");
-  assert property (@(posedge clk) disable iff (!rst_n) expect_push |-> expect_room)
-  else $error("hfh_arb_merge: expect FIFO overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) token_push |-> token_free != '0)
+  else $error("hfh_arb_merge: token pushed into a full queue");
+  assert property (@(posedge clk) disable iff (!rst_n) token_free <= TOKEN_FREE_W'(TOKEN_DEPTH))
+  else $error("hfh_arb_merge: token queue count past its depth");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   token_push |-> token.desc.token && 32'(token.desc.channel) < CHANNELS)
+  else $error("hfh_arb_merge: token pushed without a token descriptor");
+  assert property (@(posedge clk) disable iff (!rst_n) replay_valid |-> !replay.ticketed)
+  else $error("hfh_arb_merge: replay beat with a ticket");
+  assert property (@(posedge clk) disable iff (!rst_n) deferred_valid |-> deferred.ticketed)
+  else $error("hfh_arb_merge: deferred beat without a ticket");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   deferred_valid && !deferred_ready |=> deferred_valid && $stable(
+      deferred
+  ))
+  else $error("hfh_arb_merge: deferred beat changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   replay_valid && !replay_ready |=> replay_valid && $stable(
+      replay
+  ))
+  else $error("hfh_arb_merge: replay beat changed while stalled");
+  for (genvar port = 0; port < PORTS; port++) begin : g_assert_port
+    // $stable is taken of a named copy, because the simulator rejects it on an array element
+    src_beat_t offered;
+    assign offered = live[port];
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     live_valid[port] && !live_ready[port] |=> live_valid[port] && $stable(
+        offered
+    ))
+    else $error("hfh_arb_merge: port %0d live beat changed while stalled", port);
+    assert property (@(posedge clk) disable iff (!rst_n) live_valid[port] |-> live[port].ticketed)
+    else $error("hfh_arb_merge: port %0d live beat without a ticket", port);
+  end
 `endif
 
 endmodule
