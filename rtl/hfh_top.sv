@@ -250,8 +250,6 @@ module hfh_top #(
       .abort_rpt_ready  (abort_rpt_ready),
       .abort_rpt        (abort_rpt),
       .deferred_credit  (deferred_credit),
-      .replay_done_valid  (replay_done_valid),
-      .replay_done_channel(replay_done_channel),
       .chan_read_valid  (chan_read_valid),
       .chan_read_ready  (chan_read_ready),
       .chan_read_channel(chan_read_channel),
@@ -334,19 +332,21 @@ module hfh_top #(
   hfh_split #(
       .CFG(CFG)
   ) u_split (
-      .clk            (clk),
-      .rst_n          (core_rst_n),
-      .mrg_beat_valid (mrg_beat_valid),
-      .mrg_beat_ready (mrg_beat_ready),
-      .mrg_beat       (mrg_beat),
-      .msg_valid      (msg_valid),
-      .msg_ready      (msg_ready),
-      .msg            (msg),
-      .abort_rpt_valid(abort_rpt_valid),
-      .abort_rpt_ready(abort_rpt_ready),
-      .abort_rpt      (abort_rpt),
-      .deferred_credit(deferred_credit),
-      .templates      (templates[0:CFG.templates-1])
+      .clk                (clk),
+      .rst_n              (core_rst_n),
+      .mrg_beat_valid     (mrg_beat_valid),
+      .mrg_beat_ready     (mrg_beat_ready),
+      .mrg_beat           (mrg_beat),
+      .msg_valid          (msg_valid),
+      .msg_ready          (msg_ready),
+      .msg                (msg),
+      .abort_rpt_valid    (abort_rpt_valid),
+      .abort_rpt_ready    (abort_rpt_ready),
+      .abort_rpt          (abort_rpt),
+      .deferred_credit    (deferred_credit),
+      .replay_done_valid  (replay_done_valid),
+      .replay_done_channel(replay_done_channel),
+      .templates          (templates[0:CFG.templates-1])
   );
 
   hfh_fld #(

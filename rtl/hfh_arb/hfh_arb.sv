@@ -1,4 +1,4 @@
-// Arbitration of the A and B lines: header decisions, trims, ahead buffer and the merged stream.
+// Arbitration of the A and B lines: header decisions, ahead buffer and the merged stream.
 module hfh_arb #(
     parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
     parameter type pay_beat_t = hfh_pkg::pay_beat_t,
@@ -48,10 +48,6 @@ module hfh_arb #(
     input  abort_rpt_t abort_rpt,
     input  logic       deferred_credit,
 
-    // Admitted replay packets that reached hfh_split whole
-    output logic           replay_done_valid,
-    output hfh_pkg::chan_t replay_done_channel,
-
     // Host reads of a channel's state from hfh_csr
     input  logic                    chan_read_valid,
     output logic                    chan_read_ready,
@@ -66,7 +62,8 @@ module hfh_arb #(
   import hfh_arb_pkg::*;
 
   localparam int unsigned CHANNELS = CFG.channels;
-  localparam int unsigned CHAN_IDX_W = clog2_min1(CHANNELS);
+  localparam int unsigned DEFER_FREE_W = $clog2(DEFER_DEPTH + 1);
+  localparam int unsigned TOKEN_FREE_W = $clog2(TOKEN_DEPTH + 1);
 
   // INPUTS AFTER RESET
   // Nothing is taken in reset or in the first cycle after it
@@ -92,15 +89,9 @@ module hfh_arb #(
   // CHANNEL CONFIGURATION
   // A write is registered once and lands in the engine's register file and in every port's
   // template map in the same cycle.
-  logic                  cfg_write;
-  chan_t                 cfg_write_channel;
-  cfg_word_t             cfg_write_word;
-  logic                  cfg_read;
-  // The reduced build indexes fewer channels than the field can name
-  /* verilator lint_off UNUSEDSIGNAL */
-  chan_t                 cfg_read_channel;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [CFG_WORD_W-1:0] cfg_read_word;
+  logic      cfg_write;
+  chan_t     cfg_write_channel;
+  cfg_word_t cfg_write_word;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,131 +117,94 @@ module hfh_arb #(
     end
   end
 
-  hfh_ram_rf #(
-      .DEPTH(CHANNELS),
-      .WIDTH(CFG_WORD_W)
-  ) u_chan_cfg (
-      .write_clk (clk),
-      .write     (cfg_write),
-      .write_addr(cfg_write_channel[CHAN_IDX_W-1:0]),
-      .wdata     (cfg_write_word),
-      .read_clk  (clk),
-      .read      (cfg_read),
-      .read_addr (cfg_read_channel[CHAN_IDX_W-1:0]),
-      .rdata     (cfg_read_word)
-  );
-
   // PORT SIGNALS
-  logic        [     PORTS-1:0] head_valid;
-  logic        [     PORTS-1:0] head_ready;
-  head_t                        head               [   PORTS];
-  logic        [     PORTS-1:0] decision_valid;
-  decision_t                    decision;
-  logic        [     PORTS-1:0] live_valid;
-  logic        [     PORTS-1:0] live_ready;
-  src_beat_t                    live               [   PORTS];
-  logic        [     PORTS-1:0] write_valid;
-  logic        [     PORTS-1:0] write_ready;
-  write_beat_t                  write              [   PORTS];
-  logic        [     PORTS-1:0] write_done_valid;
-  write_done_t                  write_done         [   PORTS];
-  logic        [     PORTS-1:0] live_due;
-  logic        [     PORTS-1:0] end_valid;
-  logic        [     PORTS-1:0] end_ready;
-  end_req_t                     end_req            [   PORTS];
+  logic        [       PORTS-1:0] head_valid;
+  logic        [       PORTS-1:0] head_ready;
+  head_t                          head              [PORTS];
+  logic        [       PORTS-1:0] decision_valid;
+  decision_t                      decision;
+  logic        [       PORTS-1:0] end_valid;
+  logic        [       PORTS-1:0] end_ready;
+  end_req_t                       end_req           [PORTS];
+  logic        [       PORTS-1:0] live_valid;
+  logic        [       PORTS-1:0] live_ready;
+  src_beat_t                      live              [PORTS];
+  logic        [       PORTS-1:0] live_due;
+  logic        [       PORTS-1:0] store_valid;
+  logic        [       PORTS-1:0] store_ready;
+  store_beat_t                    store             [PORTS];
 
   // REPLAY SOURCE
-  logic                         replay_live_valid;
-  logic                         replay_live_ready;
-  src_beat_t                    replay_live;
-  logic                         replay_end_valid;
-  logic                         replay_end_ready;
-  end_req_t                     replay_end;
-
-  // STAGING OVERFLOW
-  logic        [     PORTS-1:0] spill_valid;
-  logic        [     PORTS-1:0] spill_ready;
-  logic        [ROW_DATA_W-1:0] spill_row          [   PORTS];
-  logic        [     PORTS-1:0] fetch_valid;
-  logic        [     PORTS-1:0] fetch_ready;
-  logic        [     PORTS-1:0] fetch_done;
-  logic        [ROW_DATA_W-1:0] fetch_row;
+  logic                           replay_live_valid;
+  logic                           replay_live_ready;
+  src_beat_t                      replay_live;
 
   // ENGINE AND BUFFER
-  logic        [           4:0] park_free;
-  logic        [           1:0] park_valid;
-  park_t                        parks              [       2];
-  logic        [           2:0] relabel_valid;
-  relabel_t                     relabels           [       3];
-  logic        [           1:0] link_valid;
-  link_t                        links              [       2];
-  logic                         session_sent_valid;
-  chan_t                        session_sent;
-  logic                         expect_valid;
-  expect_t                      expect_head;
-  logic                         expect_pop;
+  logic        [       PORTS-1:0] store_end_valid;
+  logic        [       PORTS-1:0] store_end_ready;
+  end_req_t                       store_end         [PORTS];
+  logic                           free_valid;
+  page_t                          free_page;
+  pages_t                         free_count;
+  logic                           page_take;
+  logic                           keep_write;
+  page_t                          keep_page;
+  keep_t                          keep;
+  logic                           link_valid;
+  link_t                          link;
+  logic                           splice_valid;
+  splice_t                        splice;
+  logic        [             1:0] defer_push;
+  defer_item_t                    defer_item        [    2];
+  logic        [DEFER_FREE_W-1:0] defer_free;
 
   // MERGE
-  ticket_t                      serving            [CHANNELS];
-  logic                         page_freed_valid;
-  chan_t                        page_freed_channel;
-  logic        [           1:0] advance_valid;
-  chan_t                        advance_channel    [       2];
-  logic                         release_valid;
-  logic                         release_ready;
-  src_beat_t                    release_beat;
-  logic                         skip_valid;
-  chan_t                        skip_channel;
+  logic                           deferred_valid;
+  logic                           deferred_ready;
+  src_beat_t                      deferred;
+  logic                           token_push;
+  token_item_t                    token;
+  logic        [TOKEN_FREE_W-1:0] token_free;
+  logic                           item_done_valid;
+  item_done_t                     item_done;
 
   // LIVE PORTS
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     hfh_arb_port #(
         .CHANNELS(CHANNELS),
-        .PORT  (port),
-        .beat_t(pay_beat_t),
-        .info_t(pkt_info_t)
+        .PORT    (port),
+        .beat_t  (pay_beat_t),
+        .info_t  (pkt_info_t)
     ) u_port (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .beat_valid      (pay_beat_valid[port] && alive),
-        .beat_ready      (port_ready[port]),
-        .beat            (pay_beat[port]),
-        .info            (pkt_info[port]),
-        .map_write       (cfg_write),
-        .map_channel     (cfg_write_channel),
-        .map_template    (cfg_write_word.template_id),
-        .templates       (templates),
-        .head_valid      (head_valid[port]),
-        .head_ready      (head_ready[port]),
-        .head            (head[port]),
-        .decision_valid  (decision_valid[port]),
-        .decision        (decision),
-        .serving         (serving),
-        .live_valid      (live_valid[port]),
-        .live_ready      (live_ready[port]),
-        .live            (live[port]),
-        .write_valid     (write_valid[port]),
-        .write_ready     (write_ready[port]),
-        .write           (write[port]),
-        .write_done_valid(write_done_valid[port]),
-        .write_done      (write_done[port]),
-        .end_valid       (end_valid[port]),
-        .end_ready       (end_ready[port]),
-        .end_req         (end_req[port]),
-        .live_due        (live_due[port]),
-        .spill_valid     (spill_valid[port]),
-        .spill_ready     (spill_ready[port]),
-        .spill_row       (spill_row[port]),
-        .fetch_valid     (fetch_valid[port]),
-        .fetch_ready     (fetch_ready[port]),
-        .fetch_done      (fetch_done[port]),
-        .fetch_row       (fetch_row)
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .beat_valid    (pay_beat_valid[port] && alive),
+        .beat_ready    (port_ready[port]),
+        .beat          (pay_beat[port]),
+        .info          (pkt_info[port]),
+        .map_write     (cfg_write),
+        .map_channel   (cfg_write_channel),
+        .map_template  (cfg_write_word.template_id),
+        .templates     (templates),
+        .head_valid    (head_valid[port]),
+        .head_ready    (head_ready[port]),
+        .head          (head[port]),
+        .decision_valid(decision_valid[port]),
+        .decision      (decision),
+        .end_valid     (end_valid[port]),
+        .end_ready     (end_ready[port]),
+        .end_req       (end_req[port]),
+        .live_valid    (live_valid[port]),
+        .live_ready    (live_ready[port]),
+        .live          (live[port]),
+        .live_due      (live_due[port]),
+        .store_valid   (store_valid[port]),
+        .store_ready   (store_ready[port]),
+        .store         (store[port])
     );
   end
 
   // REPLAY SOURCE
-  // Admitted replay goes to hfh_split whole after its header, which drops the messages outside
-  // the admitted range by count.
   hfh_arb_replay #(
       .beat_t  (pay_beat_t),
       .info_t  (pkt_info_t),
@@ -265,10 +219,7 @@ module hfh_arb #(
       .templates  (templates),
       .live_valid (replay_live_valid),
       .live_ready (replay_live_ready),
-      .live       (replay_live),
-      .end_valid  (replay_end_valid),
-      .end_ready  (replay_end_ready),
-      .end_req    (replay_end)
+      .live       (replay_live)
   );
 
   // DECISION ENGINE
@@ -278,90 +229,87 @@ module hfh_arb #(
       .declare_cmd_t(declare_cmd_t),
       .abort_rpt_t  (abort_rpt_t)
   ) u_engine (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg_read          (cfg_read),
-      .cfg_read_channel  (cfg_read_channel),
-      .cfg_rdata         (chan_cfg_of(cfg_read_word)),
-      .head_valid        (head_valid),
-      .head_ready        (head_ready),
-      .head              (head),
-      .decision_valid    (decision_valid),
-      .decision          (decision),
-      .end_valid         (end_valid),
-      .end_ready         (end_ready),
-      .end_req           (end_req),
-      .declare_cmd_valid (declare_cmd_valid && alive),
-      .declare_cmd_ready (declare_ready),
-      .declare_cmd       (declare_cmd),
-      .hole_evt_valid    (hole_evt_valid),
-      .hole_evt_ready    (hole_evt_ready),
-      .hole_evt          (hole_evt),
-      .abort_rpt_valid   (abort_rpt_valid && alive),
-      .abort_rpt_ready   (abort_ready),
-      .abort_rpt         (abort_rpt),
-      .replay_end_valid  (replay_end_valid),
-      .replay_end_ready  (replay_end_ready),
-      .replay_end        (replay_end),
-      .chan_read_valid   (chan_read_valid && alive),
-      .chan_read_ready   (chan_read_ready),
-      .chan_read_channel (chan_read_channel),
-      .chan_read_done    (chan_read_done),
-      .chan_read_rsp     (chan_read_rsp),
-      .expect_valid      (expect_valid),
-      .expect_head       (expect_head),
-      .expect_pop        (expect_pop),
-      .park_free         (park_free),
-      .park_valid        (park_valid),
-      .parks             (parks),
-      .relabel_valid     (relabel_valid),
-      .relabels          (relabels),
-      .link_valid        (link_valid),
-      .links             (links),
-      .session_sent_valid(session_sent_valid),
-      .session_sent      (session_sent),
-      .page_freed_valid  (page_freed_valid),
-      .page_freed_channel(page_freed_channel),
-      .stat_inc          (stat_inc)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cfg_write        (cfg_write),
+      .cfg_write_channel(cfg_write_channel),
+      .cfg_write_word   (cfg_write_word),
+      .head_valid       (head_valid),
+      .head_ready       (head_ready),
+      .head             (head),
+      .decision_valid   (decision_valid),
+      .decision         (decision),
+      .end_valid        (end_valid),
+      .end_ready        (end_ready),
+      .end_req          (end_req),
+      .store_end_valid  (store_end_valid),
+      .store_end_ready  (store_end_ready),
+      .store_end        (store_end),
+      .abort_rpt_valid  (abort_rpt_valid && alive),
+      .abort_rpt_ready  (abort_ready),
+      .abort_rpt        (abort_rpt),
+      .declare_cmd_valid(declare_cmd_valid && alive),
+      .declare_cmd_ready(declare_ready),
+      .declare_cmd      (declare_cmd),
+      .hole_evt_valid   (hole_evt_valid),
+      .hole_evt_ready   (hole_evt_ready),
+      .hole_evt         (hole_evt),
+      .chan_read_valid  (chan_read_valid && alive),
+      .chan_read_ready  (chan_read_ready),
+      .chan_read_channel(chan_read_channel),
+      .chan_read_done   (chan_read_done),
+      .chan_read_rsp    (chan_read_rsp),
+      .free_valid       (free_valid),
+      .free_page        (free_page),
+      .free_count       (free_count),
+      .page_take        (page_take),
+      .keep_write       (keep_write),
+      .keep_page        (keep_page),
+      .keep             (keep),
+      .link_valid       (link_valid),
+      .link             (link),
+      .splice_valid     (splice_valid),
+      .splice           (splice),
+      .defer_push       (defer_push),
+      .defer_item       (defer_item),
+      .defer_free       (defer_free),
+      .token_push       (token_push),
+      .token            (token),
+      .token_free       (token_free),
+      .item_done_valid  (item_done_valid),
+      .item_done        (item_done),
+      .stat_inc         (stat_inc)
   );
 
   // AHEAD BUFFER
   hfh_arb_buffer #(
       .CFG(CFG)
   ) u_buffer (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .write_valid       (write_valid),
-      .write_ready       (write_ready),
-      .write             (write),
-      .write_done_valid  (write_done_valid),
-      .write_done        (write_done),
-      .spill_valid       (spill_valid),
-      .spill_ready       (spill_ready),
-      .spill_row         (spill_row),
-      .fetch_valid       (fetch_valid),
-      .fetch_ready       (fetch_ready),
-      .fetch_done        (fetch_done),
-      .fetch_row         (fetch_row),
-      .park_valid        (park_valid),
-      .parks             (parks),
-      .relabel_valid     (relabel_valid),
-      .relabels          (relabels),
-      .link_valid        (link_valid),
-      .links             (links),
-      .park_free         (park_free),
-      .session_sent_valid(session_sent_valid),
-      .session_sent      (session_sent),
-      .serving           (serving),
-      .advance_valid     (advance_valid),
-      .advance_channel   (advance_channel),
-      .release_valid     (release_valid),
-      .release_ready     (release_ready),
-      .release_beat      (release_beat),
-      .skip_valid        (skip_valid),
-      .skip_channel      (skip_channel),
-      .page_freed_valid  (page_freed_valid),
-      .page_freed_channel(page_freed_channel)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .store_valid    (store_valid),
+      .store_ready    (store_ready),
+      .store          (store),
+      .store_end_valid(store_end_valid),
+      .store_end_ready(store_end_ready),
+      .store_end      (store_end),
+      .free_valid     (free_valid),
+      .free_page      (free_page),
+      .free_count     (free_count),
+      .page_take      (page_take),
+      .keep_write     (keep_write),
+      .keep_page      (keep_page),
+      .keep           (keep),
+      .link_valid     (link_valid),
+      .link           (link),
+      .splice_valid   (splice_valid),
+      .splice         (splice),
+      .defer_push     (defer_push),
+      .defer_item     (defer_item),
+      .defer_free     (defer_free),
+      .deferred_valid (deferred_valid),
+      .deferred_ready (deferred_ready),
+      .deferred       (deferred)
   );
 
   // MERGE
@@ -375,37 +323,27 @@ module hfh_arb #(
       .live_ready     (live_ready),
       .live           (live),
       .live_due       (live_due),
-      .release_valid  (release_valid),
-      .release_ready  (release_ready),
-      .release_beat   (release_beat),
+      .token_push     (token_push),
+      .token          (token),
+      .token_free     (token_free),
+      .deferred_valid (deferred_valid),
+      .deferred_ready (deferred_ready),
+      .deferred       (deferred),
       .replay_valid   (replay_live_valid),
       .replay_ready   (replay_live_ready),
-      .replay_beat    (replay_live),
+      .replay         (replay_live),
       .deferred_credit(deferred_credit),
-      .skip_valid     (skip_valid),
-      .skip_channel   (skip_channel),
       .mrg_beat_valid (mrg_beat_valid),
       .mrg_beat_ready (mrg_beat_ready),
       .mrg_beat       (mrg_beat),
-      .serving        (serving),
-      .advance_valid  (advance_valid),
-      .advance_channel(advance_channel),
-      .expect_valid   (expect_valid),
-      .expect_head    (expect_head),
-      .expect_pop     (expect_pop)
+      .item_done_valid(item_done_valid),
+      .item_done      (item_done)
   );
-
-  // REPLAY COMPLETION
-  // A replay packet that hfh_split will not report has reached it whole once its last beat is
-  // merged. A reported one comes back through the engine as a hole event instead.
-  assign replay_done_valid = replay_live_valid && replay_live_ready && replay_live.beat.last &&
-      !replay_live.reported;
-  assign replay_done_channel = replay_live.channel;
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
   assert property (@(posedge clk) disable iff (!rst_n)
-                   mrg_beat_valid |-> mrg_beat.source <= 3'(DEFERRED_SOURCE))
+                   mrg_beat_valid |-> mrg_beat.source <= 3'(TOKEN_SOURCE))
   else $error("hfh_arb: merged beat from no source");
   assert property (@(posedge clk) disable iff (!rst_n)
                    mrg_beat_valid && mrg_beat.first && mrg_beat.desc.token |-> mrg_beat.last)

@@ -345,13 +345,15 @@ module hfh_arb_merge #(
   ))
   else $error("hfh_arb_merge: replay beat changed while stalled");
   for (genvar port = 0; port < PORTS; port++) begin : g_assert_port
-    // $stable is taken of a named copy, because the simulator rejects it on an array element
+    // The beat is compared with a copy from the previous cycle, because the simulator takes
+    // no sampled value of an element of an unpacked port array
     src_beat_t offered;
-    assign offered = live[port];
+    always_ff @(posedge clk) begin
+      offered <= live[port];
+    end
     assert property (@(posedge clk) disable iff (!rst_n)
-                     live_valid[port] && !live_ready[port] |=> live_valid[port] && $stable(
-        offered
-    ))
+                     live_valid[port] && !live_ready[port] |=> live_valid[port] &&
+                     live[port] == offered)
     else $error("hfh_arb_merge: port %0d live beat changed while stalled", port);
     assert property (@(posedge clk) disable iff (!rst_n) live_valid[port] |-> live[port].ticketed)
     else $error("hfh_arb_merge: port %0d live beat without a ticket", port);
