@@ -16,7 +16,10 @@ module hfh_arb_merge #(
 
     // Token queue pushes from the engine, never refused
     input  logic                                        token_push,
+    // A token carries only its kind, channel, epoch and first sequence
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hfh_arb_pkg::token_item_t                    token,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                     [TOKEN_FREE_W-1:0] token_free,
 
     // Deferred reader and replay source, which share the deferred credits
@@ -39,11 +42,11 @@ module hfh_arb_merge #(
   import hfh_pkg::*;
   import hfh_arb_pkg::*;
 
-  localparam int unsigned CHAN_IDX_W = clog2_min1(CHANNELS);
   localparam int unsigned PORT_IDX_W = clog2_min1(PORTS);
   localparam int unsigned CREDIT_W = $clog2(DEFERRED_CREDITS + 2);
 
-  // A token needs only these fields, so the queue does not hold a whole descriptor
+  typedef logic [CHANNELS-1:0][TICKET_W-1:0] serve_t;
+
   typedef struct packed {
     token_e  token_kind;
     chan_t   channel;
@@ -58,20 +61,32 @@ module hfh_arb_merge #(
     SHARED_REPLAY   = 2'd2
   } shared_e;
 
-  logic    load;
-  logic    take;
+  typedef enum logic [1:0] {
+    PICK_LIVE   = 2'd0,
+    PICK_TOKEN  = 2'd1,
+    PICK_SHARED = 2'd2
+  } pick_e;
 
-  // SERVE COUNTS
-  ticket_t serve[CHANNELS];
+  logic      load;
+  logic      take;
+  pick_e     pick;
+  src_beat_t chosen;
+  logic      chosen_replay;
+  serve_t    serve;
 
-  // The first beat of a ticketed item waits for its channel's serve count. Later beats of the
-  // item pass, because nothing else of the channel can advance the count meanwhile.
-  function automatic logic served(input logic ticketed, input logic first, input ticket_t ticket,
-                                  input ticket_t count);
-    return !ticketed || !first || (count == ticket);
+  // A read is an AND-OR over the channels, which takes about half the cells of an index mux
+  function automatic ticket_t serve_of(input serve_t counts, input chan_t channel);
+    ticket_t value;
+    value = '0;
+    for (int index = 0; index < int'(CHANNELS); index++) begin
+      value |= counts[index] & {TICKET_W{channel == chan_t'(index)}};
+    end
+    return value;
   endfunction
 
   // LIVE PORTS
+  // A packet's first beat waits until its ticket is served. Later beats pass, because nothing
+  // else of the channel can advance the count meanwhile.
   logic [     PORTS-1:0] live_go;
   logic                  live_any;
   logic [PORT_IDX_W-1:0] live_pick;
@@ -79,12 +94,8 @@ module hfh_arb_merge #(
 
   always_comb begin
     for (int port = 0; port < int'(PORTS); port++) begin
-      live_go[port] = live_valid[port] && served(
-        live[port].ticketed,
-        live[port].beat.first,
-        live[port].ticket,
-        serve[live[port].channel[CHAN_IDX_W-1:0]]
-      );
+      live_go[port] = live_valid[port] &&
+          (!live[port].beat.first || serve_of(serve, live[port].channel) == live[port].ticket);
     end
     live_any  = 1'b0;
     live_pick = live_next;
@@ -97,14 +108,13 @@ module hfh_arb_merge #(
   end
 
   // TOKEN QUEUE
-  logic          queue_valid;
-  logic          queue_pop;
-  queued_token_t queue_in;
-  queued_token_t queue_head;
+  logic          token_valid;
+  logic          token_pop;
+  queued_token_t token_in;
+  queued_token_t token_head;
   src_beat_t     token_beat;
-  logic          token_go;
 
-  assign queue_in = '{
+  assign token_in = '{
           token_kind: token.desc.token_kind,
           channel: token.desc.channel,
           epoch: token.desc.epoch,
@@ -112,9 +122,11 @@ module hfh_arb_merge #(
           ticket: token.ticket
       };
 
+  // Tokens rarely wait, so the queue sits in a register file with its head in flops
   hfh_fifo #(
       .item_t(queued_token_t),
-      .DEPTH (TOKEN_DEPTH)
+      .DEPTH (TOKEN_DEPTH),
+      .IN_RAM(1'b1)
   ) u_tokens (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -123,10 +135,10 @@ module hfh_arb_merge #(
       /* verilator lint_off PINCONNECTEMPTY */
       .in_ready (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .in_item  (queue_in),
-      .out_valid(queue_valid),
-      .out_ready(queue_pop),
-      .out_item (queue_head),
+      .in_item  (token_in),
+      .out_valid(token_valid),
+      .out_ready(token_pop),
+      .out_item (token_head),
       /* verilator lint_off PINCONNECTEMPTY */
       .count    ()
       /* verilator lint_on PINCONNECTEMPTY */
@@ -137,24 +149,61 @@ module hfh_arb_merge #(
     token_beat.beat.first           = 1'b1;
     token_beat.beat.last            = 1'b1;
     token_beat.beat.desc.token      = 1'b1;
-    token_beat.beat.desc.token_kind = queue_head.token_kind;
-    token_beat.beat.desc.channel    = queue_head.channel;
-    token_beat.beat.desc.epoch      = queue_head.epoch;
-    token_beat.beat.desc.first_seq  = queue_head.first_seq;
+    token_beat.beat.desc.token_kind = token_head.token_kind;
+    token_beat.beat.desc.channel    = token_head.channel;
+    token_beat.beat.desc.epoch      = token_head.epoch;
+    token_beat.beat.desc.first_seq  = token_head.first_seq;
     token_beat.ticketed             = 1'b1;
-    token_beat.ticket               = queue_head.ticket;
-    token_beat.channel              = queue_head.channel;
+    token_beat.ticket               = token_head.ticket;
+    token_beat.channel              = token_head.channel;
     token_beat.item_last            = 1'b1;
   end
-
-  assign token_go = queue_valid && (serve[queue_head.channel[CHAN_IDX_W-1:0]] == queue_head.ticket);
 
   // The engine counts its pushes against this figure, so it comes from a register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       token_free <= TOKEN_FREE_W'(TOKEN_DEPTH);
     end else begin
-      token_free <= token_free - TOKEN_FREE_W'(token_push) + TOKEN_FREE_W'(queue_pop);
+      token_free <= token_free - TOKEN_FREE_W'(token_push) + TOKEN_FREE_W'(token_pop);
+    end
+  end
+
+  // QUEUED TICKET CHECKS
+  // The token head and the deferred item share one registered read of the serve counts, taken
+  // in turns while both wait. A match holds until the item leaves, because only the item itself
+  // can advance its channel's count, so each item loses one cycle and not one per beat.
+  logic token_served;
+  logic deferred_served;
+  logic token_check;
+  logic deferred_check;
+  logic check_turn;
+  logic check_match;
+
+  always_comb begin
+    token_check = token_valid && !token_served && (check_turn || deferred_served ||
+        !deferred_valid);
+    deferred_check = deferred_valid && !deferred_served && !token_check;
+    check_match = token_check ? (serve_of(serve, token_head.channel) == token_head.ticket) :
+        (serve_of(serve, deferred.channel) == deferred.ticket);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_served    <= 1'b0;
+      deferred_served <= 1'b0;
+      check_turn      <= 1'b0;
+    end else begin
+      check_turn <= !check_turn;
+      if (token_pop) begin
+        token_served <= 1'b0;
+      end else if (token_check && check_match) begin
+        token_served <= 1'b1;
+      end
+      if (deferred_valid && deferred_ready && deferred.item_last) begin
+        deferred_served <= 1'b0;
+      end else if (deferred_check && check_match) begin
+        deferred_served <= 1'b1;
+      end
     end
   end
 
@@ -171,55 +220,38 @@ module hfh_arb_merge #(
   assign credit_ok = credits_now > credit_floor;
 
   // DEFERRED AND REPLAY
-  // Both use source DEFERRED_SOURCE in hfh_split, which frames one packet per source at a time,
+  // Both are source DEFERRED_SOURCE in hfh_split, which frames one packet per source at a time,
   // so they switch only at packet boundaries. They take turns when both have a packet to start.
-  shared_e shared_owner;  // source whose packet is in progress
-  logic    prefer_replay;
-  logic    deferred_go;
-  logic    replay_go;
-  logic    shared_replay;  // the shared source picks replay
-  logic    shared_any;
+  shared_e   shared_owner;  // source whose packet is in progress
+  logic      prefer_replay;
+  logic      deferred_go;
+  logic      replay_go;
+  logic      shared_any;
   src_beat_t shared_beat;
 
   always_comb begin
-    deferred_go = deferred_valid && credit_ok && (shared_owner != SHARED_REPLAY) && served(
-      deferred.ticketed,
-      deferred.beat.first,
-      deferred.ticket,
-      serve[deferred.channel[CHAN_IDX_W-1:0]]
-    );
+    deferred_go = deferred_valid && deferred_served && credit_ok && (shared_owner != SHARED_REPLAY);
     replay_go = replay_valid && credit_ok && (shared_owner != SHARED_DEFERRED);
-    shared_replay = replay_go && (!deferred_go || prefer_replay);
+    chosen_replay = replay_go && (!deferred_go || prefer_replay);
     shared_any = deferred_go || replay_go;
-    shared_beat = shared_replay ? replay : deferred;
+    shared_beat = chosen_replay ? replay : deferred;
   end
 
   // PICK
-  // Live ports first, then tokens, then the shared source.
-  typedef enum logic [1:0] {
-    PICK_LIVE   = 2'd0,
-    PICK_TOKEN  = 2'd1,
-    PICK_SHARED = 2'd2
-  } pick_e;
-
-  pick_e           pick;
-  // Its ticket was checked before the pick
-  /* verilator lint_off UNUSEDSIGNAL */
-  src_beat_t       chosen;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic      [2:0] chosen_source;
+  // Live ports first, then tokens, then the shared source
+  logic [2:0] chosen_source;
 
   assign load = !mrg_beat_valid || mrg_beat_ready;
 
   always_comb begin
     if (live_any) begin
       pick = PICK_LIVE;
-    end else if (token_go) begin
+    end else if (token_valid && token_served) begin
       pick = PICK_TOKEN;
     end else begin
       pick = PICK_SHARED;
     end
-    take = load && (live_any || token_go || shared_any);
+    take = load && (live_any || (token_valid && token_served) || shared_any);
 
     unique case (pick)
       PICK_LIVE: begin
@@ -240,9 +272,9 @@ module hfh_arb_merge #(
     live_ready[live_pick] = take && (pick == PICK_LIVE);
   end
 
-  assign queue_pop      = take && (pick == PICK_TOKEN);
-  assign deferred_ready = take && (pick == PICK_SHARED) && !shared_replay;
-  assign replay_ready   = take && (pick == PICK_SHARED) && shared_replay;
+  assign token_pop      = take && (pick == PICK_TOKEN);
+  assign deferred_ready = take && (pick == PICK_SHARED) && !chosen_replay;
+  assign replay_ready   = take && (pick == PICK_SHARED) && chosen_replay;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -257,9 +289,9 @@ module hfh_arb_merge #(
       if (take && (pick == PICK_SHARED)) begin
         if (shared_beat.beat.last) begin
           shared_owner  <= SHARED_NONE;
-          prefer_replay <= !shared_replay;
+          prefer_replay <= !chosen_replay;
         end else begin
-          shared_owner <= shared_replay ? SHARED_REPLAY : SHARED_DEFERRED;
+          shared_owner <= chosen_replay ? SHARED_REPLAY : SHARED_DEFERRED;
         end
       end
       credits <= credits_now - CREDIT_W'(take && (pick == PICK_SHARED));
@@ -283,17 +315,23 @@ module hfh_arb_merge #(
   end
 
   // SERVE ADVANCE
-  logic advance;
+  // The item's ticket equals its channel's count, so the new count is the ticket plus one and
+  // no read of the counts follows the pick.
+  logic    advance;
+  ticket_t advance_to;
 
-  assign advance = take && chosen.ticketed && chosen.item_last;
+  assign advance    = take && chosen.ticketed && chosen.item_last;
+  assign advance_to = chosen.ticket + 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int channel = 0; channel < int'(CHANNELS); channel++) begin
-        serve[channel] <= '0;
+      serve <= '0;
+    end else begin
+      for (int index = 0; index < int'(CHANNELS); index++) begin
+        if (advance && chosen.channel == chan_t'(index)) begin
+          serve[index] <= advance_to;
+        end
       end
-    end else if (advance) begin
-      serve[chosen.channel[CHAN_IDX_W-1:0]] <= serve[chosen.channel[CHAN_IDX_W-1:0]] + 1'b1;
     end
   end
 
@@ -304,7 +342,7 @@ module hfh_arb_merge #(
       item_done_valid <= 1'b0;
     end else begin
       item_done_valid <= take && chosen.item_last &&
-          ((pick == PICK_TOKEN) || (pick == PICK_SHARED && !shared_replay));
+          ((pick == PICK_TOKEN) || (pick == PICK_SHARED && !chosen_replay));
     end
   end
 
@@ -321,6 +359,24 @@ module hfh_arb_merge #(
       mrg_beat
   ))
   else $error("hfh_arb_merge: output changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) advance |-> serve_of(
+      serve, chosen.channel
+  ) == chosen.ticket)
+  else
+    $error(
+        "hfh_arb_merge: item of channel %0d ended with ticket %0d while %0d is served",
+        chosen.channel,
+        chosen.ticket,
+        serve_of(
+            serve, chosen.channel
+        )
+    );
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   take && chosen.ticketed && chosen.beat.first |->
+                   serve_of(
+      serve, chosen.channel
+  ) == chosen.ticket)
+  else $error("hfh_arb_merge: item of channel %0d started out of its turn", chosen.channel);
   assert property (@(posedge clk) disable iff (!rst_n) credits <= CREDIT_W'(DEFERRED_CREDITS))
   else $error("hfh_arb_merge: more deferred credits than issued");
   assert property (@(posedge clk) disable iff (!rst_n) token_push |-> token_free != '0)
