@@ -395,12 +395,12 @@ Sequencing and arbitration
 Channel state
 -------------
 
-In first-arrival mode both lines of a channel feed one sequence state and the first copy of each message wins. In A-only or B-only mode the other line is treated as disabled. Each channel keeps ``next`` (the first sequence not yet admitted), a current session, a previous session with the highest end reported for it, at most one open hole, and the packets it holds in the ahead buffer. A channel has no session after a core reset. Its first packet starts a session cut-through (`Sessions`_). Sequences of a session below the first one the block sees are outside its accounting.
+In first-arrival mode both lines of a channel feed one sequence state and the first copy of each message wins. In A-only or B-only mode the other line is treated as disabled. Each channel keeps ``next`` (the first sequence not yet admitted), the highest end seen in the session (``high``), a current session, a previous session with the highest end reported for it, at most one hole and at most one buffered run above it. A hole is open while ``high`` is above ``next``, and its lower end is ``next``. A channel has no session after a core reset. Its first packet starts a session cut-through (`Sessions`_). Sequences of a session below the first one the block sees are outside its accounting.
 
 Packet decision
 ---------------
 
-``hfh_arb`` decides each live packet from its header. For a packet ``[s, e)`` of session ``S`` on an enabled line, the cases are:
+``hfh_arb`` decides each live packet from its header fields and never walks its messages. The decision gives the packet's kept range as a number of messages to skip, a number to keep and the sequence of the first kept one, and ``hfh_split`` frames the whole packet and drops the messages outside that range. For a packet ``[s, e)`` of session ``S`` on an enabled line, the cases are:
 
 .. list-table::
    :header-rows: 1
@@ -414,95 +414,108 @@ Packet decision
      - Duplicate, dropped (``STAT_CHAN_DUPLICATE``). If it carries no abort mark and ``e`` is beyond the end reported for the previous session, the sequences between are reported at its last beat (`Sessions`_).
    * - ``S`` is neither current nor previous, current session unconfirmed, ``count > 0``
      - First start that replaces the current session, cut-through (`Sessions`_).
+   * - ``S`` current, session unconfirmed, ``e`` at or below the first packet's ``s``
+     - First start again in the same session, cut-through (`Sessions`_).
    * - ``S`` is neither current nor previous, in any other case
      - Provisional session change (`Provisional packets`_).
    * - ``S`` current, ``e <= next``
      - Duplicate, dropped before decode (``STAT_CHAN_DUPLICATE``).
    * - ``S`` current, ``s <= next < e``
-     - Admitted as ``[next, e)`` and ``next`` becomes ``e``. A head or tail trim is counted in ``STAT_CHAN_TRIMMED``. The packet is cut-through.
+     - Admitted as ``[next, e)`` and ``next`` becomes ``e``, or trimmed at the buffered run (below). A head or tail trim is counted in ``STAT_CHAN_TRIMMED``. The packet is cut-through unless its channel has a deferred item outstanding (`Per-channel ordering`_).
    * - ``S`` current, ``s > next``
      - Provisional ahead packet (`Provisional packets`_).
 
-When a hole is open its lower end is ``next``. A packet that covers ``next`` fills the hole from the bottom and is sent to decode ahead of the channel's buffered packets. Its tail is trimmed where it overlaps buffered data. If it reaches the buffered data, ``next`` moves to the end of the buffered run, the hole closes, and the buffered packets are released after the filling packet's last beat. A fill that stops short of the buffered data leaves the rest of the hole open with its original expiry. Messages of later packets that are already buffered are dropped, and messages beyond the buffered range are added to it.
+While a hole waits, a packet that covers ``next`` fills it from the bottom and goes to decode ahead of the buffered run, trimmed at the run's start. If it reaches the run, the hole closes (``HOLE_FILLED``), ``next`` moves to the run's end and the run is released after the filling packet's last beat. A fill that stops short of the run leaves the rest of the hole open with its original expiry. A packet that copies buffered data is a duplicate.
 
-``STAT_CHAN_PACKETS`` counts every packet that is admitted or buffered. Heartbeats are counted in neither ``STAT_CHAN_PACKETS`` nor ``STAT_CHAN_DUPLICATE``.
+``STAT_CHAN_PACKETS`` counts every packet that is admitted or stored. Heartbeats (``count = 0``) are counted in neither ``STAT_CHAN_PACKETS`` nor ``STAT_CHAN_DUPLICATE``. A packet that ends before its header fields is dropped and counted in ``STAT_CHAN_MALFORMED``.
 
 Provisional packets
 -------------------
 
-A packet that would open a hole (``s > next``) or change the session is stored whole in the ahead buffer and takes effect only when its last beat arrives without an abort mark. It is then decided again against the channel's state in that cycle. A heartbeat that would open a hole is handled the same way but stores nothing. A provisional packet that aborts is discarded with no change to ``next``, sessions or holes, and only its port's abort counter records it. A bit error in a sequence or session field, which the IPv4 checksum does not cover, therefore cannot open a false hole or reset a channel.
+A packet that would open a hole (``s > next``) or change the session is provisional. It is stored whole in the ahead buffer and takes effect only when its last beat arrives without an abort mark. It is then decided again against the channel's state in that cycle. A heartbeat that would reveal a hole is handled the same way but stores nothing. A provisional packet that aborts is discarded with no change to ``next``, sessions or holes, and only its port's abort counter records it. A bit error in a sequence or session field, which the IPv4 checksum does not cover, therefore never opens a false hole or resets a running channel.
 
-A provisional packet that takes effect with ``s > next`` opens the hole ``[next, s)`` if no hole is open. A channel has one hole at a time. If a hole is open and the packet lies beyond a second break in the buffered range, that break waits until the current hole closes.
+When a provisional ahead packet takes effect:
+
+* With no hole open, it opens the hole ``[next, s)`` (``HOLE_OPEN``), it becomes the channel's buffered run, and ``high`` becomes ``e``.
+* With a hole open and no run (the hole came from a late abort or a full buffer), it becomes the run.
+* A packet that extends the run (``run_lo <= s <= run_hi < e``) is appended to it, trimmed at the run's end.
+* A packet that starts inside the hole above ``next``, or beyond a second break past the run, is dropped and only raises ``high``.
+* A packet that ``next`` has reached by the time it ends is dropped, and its part above ``next`` becomes a hole for the other line to fill.
+* A packet 2^31 or more sequences beyond ``next`` declares ``[next, s)`` at once (``HOLE_DECLARED``, ``TOKEN_GAP``), because no buffer could hold what would fill it, and is then released in sequence.
+
+Whenever a hole fills or is declared and ``high`` is still above the new ``next``, the range seen but not buffered opens at once as the next hole with a fresh window (``HOLE_OPEN``), so the other line or replay can still supply it.
 
 Wait window
 -----------
 
-Each channel has a wait window ``W`` in core cycles (``CHAN_WINDOW.WAIT_WINDOW``). A hole opened by a decision that takes effect in core cycle ``t0`` is declared no earlier than cycle ``t0 + W``, unless a fill decision took effect in a cycle before ``t0 + W``. The wait timers are scanned one channel a cycle, so their resolution is ``N`` cycles, where ``N`` is the number of channels (64, or 16 in the reduced build). With the event sink ready and no other declaration ahead, a window of 4 or more is declared by cycle ``t0 + W + N`` and a shorter one in cycle ``t0 + W``. A fill whose decision takes effect in cycle ``t0 + W - 1`` fills silently. A fill decision in cycle ``t0 + W`` or later comes after the declaration and is decided against the new ``next``, usually as a duplicate. A window of 0 declares the hole in the cycle it opens.
+Each channel has a wait window ``W`` in core cycles (``CHAN_WINDOW.WAIT_WINDOW``). A hole opened by a decision that takes effect in core cycle ``t0`` is declared no earlier than cycle ``t0 + W``, unless a fill decision took effect in a cycle before ``t0 + W``. The wait timers are scanned one channel a cycle, so their resolution is ``N`` cycles, where ``N`` is the number of channels (64, or 16 in the reduced build). With the event sink ready and no other declaration ahead, a window of 4 or more is declared by cycle ``t0 + W + N`` and a shorter one in cycle ``t0 + W``. A fill whose decision takes effect in cycle ``t0 + W - 1`` fills silently. A fill decided in cycle ``t0 + W`` or later declares the hole itself first and is then decided against the new ``next``, usually as a duplicate. A window of 0 declares the hole in the cycle it opens.
 
-The declared range is ``[next, b)``, where ``b`` is the first buffered sequence, or the highest end seen in the session if nothing is buffered. ``next`` becomes ``b`` and moves on over the buffered run, which is then released in order. Whether a hole fills or is declared, if the session has seen sequences beyond the new ``next`` that are not buffered, because of a second break or a packet dropped for lack of pages, a new hole opens in that cycle with a fresh window. ``STAT_CHAN_GAPS`` counts each declared range.
+The declared range is ``[next, b)``, where ``b`` is the run's first sequence, or ``high`` if nothing is buffered. ``next`` becomes ``b`` and moves on over the run, which is then released in order after the gap token. ``STAT_CHAN_GAPS`` counts each declared range.
 
-A channel whose ahead pages reach its cap declares its hole at once instead of waiting (``STAT_CHAN_CAP``, and the event carries ``AT_CAP``). Declaration also waits for a free slot in the event FIFO, so with the event sink held off a hole can be declared later than ``t0 + W`` but never earlier.
+A channel whose run reaches its cap declares its hole at once instead of waiting (``STAT_CHAN_CAP``, and the event carries ``AT_CAP``). Declaration also waits for a free slot in the event FIFO, so with the event sink held off a hole can be declared later than ``t0 + W`` but never earlier.
 
-A hole is declared only by its own expiry. Every hole is named by its ``t0``, and the expiry of a hole that has since filled, been declared or been reopened by a late abort declares nothing. A hole that opens in the cycle an older one fills, or in the cycles after, therefore always waits its own full window. The outcome of a fill depends only on the cycle of its decision against ``t0 + W`` of the hole it meets. This holds when many channels expire in the same cycle and their declarations are carried out one after another, because a fill decided in ``t0 + W`` or later declares its hole itself before it is decided.
+A hole is declared only by its own expiry. Every hole is named by its ``t0``, and the expiry of a hole that has since filled, been declared or been reopened by a late abort declares nothing. A hole that opens in the cycle an older one resolves, or in the cycles after, therefore always waits its own full window. The outcome of a fill depends only on the cycle of its decision against ``t0 + W`` of the hole it meets.
 
 The decision cycles are inside ``hfh_arb``. The arb testbench checks the exact expiry. At the top level a test moves a fill across the expiry one cycle at a time and checks that the outcome changes exactly once, from a silent fill to a declared gap.
 
 Per-channel ordering
 --------------------
 
-At most one packet of a channel is in flight into decode at any time. Live messages of a channel therefore reach the book in increasing sequence order, with the token of a hole between the last message before it and the first message after it. A packet whose channel is busy waits in its port's staging and spills to the ahead buffer only if the staging would overflow. Replayed packets keep their order within a channel and have no order against live packets.
+A channel's items enter decode in the order they were decided: live packets, buffer releases, stored packets and gap tokens. Each item takes the channel's next ticket when it is decided, and the merge serves each channel's tickets in order, so an item starts only when the one before it has sent its last beat. Live messages of a channel therefore reach the book in increasing sequence order, with the token of a hole between the last message before it and the first message after it.
 
-A packet admitted in sequence is normally cut-through. It is stored in the ahead buffer behind its channel's earlier items instead when, at its decision, the channel has an admitted packet that is still being stored, or more than two pages (512 bytes) of buffered data waiting for release. A stored packet is released in its turn like any buffered run. The first packet decided after the channel's stored packets have all ended and its release backlog has fallen to two pages is cut-through again, and so are the channel's later packets while the condition stays false.
+A packet decided while its channel has any deferred item outstanding (a token, a release or a stored packet) is stored in the ahead buffer behind it instead of waiting, with its kept range fixed at its header. The buffer's reader follows such a packet while it is still being written, so a channel at line rate is cut-through again as soon as the reader has caught up at a packet end. A live packet therefore waits in its port's receive FIFO only for the other line's live packet of the same channel, at most one frame.
 
-Two packets of one channel that arrive on different ports are decided in either order. Either order applies each sequence once and in order.
+Replayed packets keep their order within a channel and have no order against live packets.
 
 Ahead buffer
 ------------
 
-The ahead buffer is 16 KiB in 64 pages of 256 bytes. A stored packet takes one 32-byte word for its descriptor plus its delivered message bytes rounded up to whole 32-byte words, written back to back in its channel's chain of pages. A channel therefore holds at most one partly filled page.
+The ahead buffer is 16 KiB in 64 pages of 256 bytes. A stored packet starts on a page of its own and owns whole pages, so a provisional packet that aborts or turns out to be a duplicate gives its pages back at once. It takes its bytes from the first 16-byte beat that holds a message byte, rounded up to whole 32-byte rows.
 
-Pages are ahead pages when they hold data stored beyond an open hole, and in-sequence pages otherwise. When the hole closes or is declared, the channel's ahead pages become in-sequence pages. Eight pages are reserved for in-sequence data, so ahead data can be stored only while more than eight pages are free. A packet that cannot get its pages is dropped and its range becomes a hole (``STAT_CHAN_BUFFER_FULL``).
+Pages are ahead pages while they hold a run above an open hole, and in-sequence pages otherwise. Eight pages are reserved for in-sequence data, so an ahead store takes a page only while more than eight are free. A provisional packet that cannot get its pages is dropped and its range becomes a hole (``STAT_CHAN_BUFFER_FULL``). A packet stored behind a deferred item that runs out of pages ends at its last stored beat with an abort mark, and the late-abort rules handle the rest.
 
-Each channel has a cap on its ahead pages (``CHAN_WINDOW.AHEAD_CAP``). The cap is checked after each store, so a cap of 0 declares the hole at the first ahead store. A cap above 56 acts as 56, the pages left by the reserve.
+Each channel has a cap on its run's pages (``CHAN_WINDOW.AHEAD_CAP``). The cap is checked each time the run grows, so a cap of 0 declares the hole at the first ahead store. A cap above 56 acts as 56, the pages left by the reserve.
 
-The relation of the wait window to the buffer follows from the line rate. One channel at 25 Gb/s delivers at most 5.21 bytes a core cycle, and the stored bytes of a packet never exceed its bytes on the wire. The whole buffer is about 5.2 µs, or 3,150 core cycles, of one channel's data. A hole's first stored packet takes at most 1,504 bytes and the partly filled page at most 256 more. A channel at line rate therefore reaches its cap before its window expires unless::
+The relation of the wait window to the buffer follows from the line rate. One channel at 25 Gb/s delivers at most 5.21 bytes a core cycle. Page rounding wastes at most 255 bytes per packet, so with packets of at least 1,000 bytes the stored bytes are at most 1.26 times the bytes on the wire. The whole buffer is then about 4.1 µs, or 2,490 core cycles, of one channel's data. A channel at line rate reaches its cap before its window expires unless::
 
-    W <= (256 × AHEAD_CAP − 1,760) / 5.21
+    W <= 256 × AHEAD_CAP / (1.26 × 5.21)
 
-With the full share of 56 pages this is 2,400 core cycles (4.0 µs). A channel with a longer window declares at its cap, so a single channel never loses data to a full buffer. Several channels with holes at once lose none as long as the caps of those channels add up to at most 56.
+With the full share of 56 pages this is 2,180 core cycles (3.6 µs). A channel with a longer window declares at its cap, so a single channel never loses data to a full buffer. Several channels with holes at once lose none as long as the caps of those channels add up to at most 56.
 
 Sessions
 --------
 
-A channel that has no session starts one from its first packet, cut-through. The packet is admitted whole, ``next`` becomes its ``e``, and the new session is current but unconfirmed. No token goes into the stream, because no side of the channel has been written since the core reset. The start takes hold when the packet ends without an abort mark, or when it aborts after delivering messages. ``STAT_CHAN_SESSIONS`` then counts it, and an ``EVENT_SESSION`` names the session and the packet's ``s``.
+A channel that has no session starts one from its first packet with a count, cut-through. The packet is admitted whole, ``next`` becomes its ``e``, and the new session is current but unconfirmed. No token goes into the stream, because no side of the channel has been written since the core reset. The start takes hold when a packet of the session ends without an abort mark, or when the first packet aborts after delivering messages. ``STAT_CHAN_SESSIONS`` then counts it, and an ``EVENT_SESSION`` names the session and the packet's ``s``.
 
-A packet of the session that ends without an abort mark confirms it. Until then the following rules apply.
+While the session is unconfirmed, the following rules apply.
 
-* If the first packet aborts before delivering anything while nothing else of the session has been seen (``next`` and the highest end seen still equal its ``e``), the start is undone. The channel returns to having no session, and nothing is reported or counted. A provisional packet of the session that takes effect later finds no session and starts one as a provisional session change does.
+* If the first packet aborts before delivering anything while nothing else of the session has been seen (``next`` and ``high`` still equal its ``e``), the channel returns to having no session, and nothing is reported or counted.
 * If it delivered messages, the session stays current and unconfirmed, and ``next`` follows the late-abort rule (`Late aborts`_).
-* A packet of another session is a first start too, because there is no running channel to protect. It is admitted cut-through with a ``TOKEN_SESSION`` ahead of it, and the old session is reported and kept as previous exactly as in steps 1 to 4 below. Its own session is unconfirmed in turn. A start that has a token is never undone, and its aborts follow the late-abort rule.
+* A packet of another session, or of the same session lying wholly at or below the first packet's ``s``, is taken as a new first start, cut-through, with a ``TOKEN_SESSION`` ahead of it. A bit error in the first packet's sequence or session field, which only an FCS error can carry, therefore never leaves the channel treating every real packet as a duplicate. A packet of another session reports and keeps the old session exactly as in steps 1 to 4 below.
 
 A heartbeat of a channel with no session, and a packet of another session while the current one is confirmed, are provisional (`Provisional packets`_). A change from one running session to another is therefore stored whole and decided at its last beat, so a corrupt session field cannot reset a running channel. When it takes effect, the channel resets:
 
-1. The old session's sequences that were neither applied nor declared, ``[next, h)`` with ``h`` the highest end seen in the old session, are reported in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` that names the old session. It leaves with the events of the session token, and nothing is reported if the range is empty.
-2. Buffered ahead data of the old session is flushed. Packets of the old session already admitted, and its in-sequence buffered packets, still go to decode ahead of the session token.
-3. A ``TOKEN_SESSION`` goes into the stream, the current session becomes the previous one with end ``h``, and ``next`` becomes the new packet's ``s``. A session that takes effect on a channel with no session has no old session to report or keep. A provisional session change confirms its session.
-4. ``STAT_CHAN_SESSIONS`` counts the reset, and an ``EVENT_SESSION`` names the new session and its first sequence once the token's outcome is known. Its second beat, ``EVENT_SESSION_END``, names the old session and ``h``.
+1. The old session's sequences that were neither applied nor declared, ``[next, high)``, are reported in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` that names the old session. It leaves with the events of the session token, and nothing is reported if the range is empty.
+2. The old session's buffered run is given back to the free list. Packets of the old session already admitted, and its stored packets and releases, still go to decode ahead of the session token.
+3. A ``TOKEN_SESSION`` goes into the stream, the current session becomes the previous one with end ``high``, the packet that changed the session is released after the token, and ``next`` becomes its ``e``. A session that takes effect on a channel with no session has no old session to report or keep, and sends no token. A provisional session change confirms its session.
+4. ``STAT_CHAN_SESSIONS`` counts the reset, and an ``EVENT_SESSION`` names the new session and its first sequence once the token's outcome is known. Its second beat, ``EVENT_SESSION_END``, names the old session and its end.
 
 A packet of the previous session is a duplicate, so a lagging line cannot toggle the session back. If such a packet arrives without an abort mark and ends beyond the end reported for the previous session, the sequences from that end to the packet's ``e`` are reported in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION``, and the reported end moves to ``e``.
 
 Late aborts
 -----------
 
-A cut-through packet can abort after some of its messages were decoded, because of an FCS error, a FIFO overflow, a port reset or a malformed message. ``hfh_split`` reports the channel, the first sequence it did not deliver (``k``), the packet end (``e``) and whether any message was delivered. Delivered messages count as applied. The report is handled as follows.
+A cut-through packet can abort after some of its messages were decoded, because of an FCS error, a FIFO overflow, a port reset or a malformed message. The abort mark leaves ``hfh_arb`` with the packet's last beat, and ``hfh_split`` reports the channel, the first sequence it did not deliver (``k``), the end of the kept range (``e``), whether any message was delivered and the session generation the packet was decided in. Delivered messages count as applied, and records already published for them cannot be recalled. The report is handled as follows.
 
-* If the packet is the first packet of a session started without a token that has not yet taken hold, and it delivered nothing while nothing else of the session was seen, the start is undone (`Sessions`_). Any other abort in such a session first makes the session take hold, and the rules below apply.
-* If the packet belongs to a session that is no longer current, ``[k, e)`` is reported at once in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION``. The session token that follows the packet covers what it delivered.
-* Otherwise, if ``next == e``, nothing after the packet has been admitted. ``next`` returns to ``k`` and ``[k, e)`` becomes the channel's hole in the normal wait window, so the other line can fill it.
+* If the packet is the first packet of an unconfirmed session and it delivered nothing while nothing else of the session was seen, the start is undone (`Sessions`_). Any other abort in an unconfirmed session that has not yet been reported first makes the session take hold, and the rules below apply.
+* If the packet was decided in a session that is no longer current, ``[k, e)`` is reported at once in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION``. The session token that follows the packet covers what it delivered.
+* Otherwise, if ``next == e``, nothing after the packet has been admitted. ``next`` returns to ``k`` and ``[k, e)`` becomes the channel's hole with a fresh wait window, so the other line can fill it.
 * Otherwise ``next > e``, and ``[k, e)`` is declared at once because it can no longer be filled in order.
 * If any message was delivered, a ``TOKEN_ABORT`` goes into the stream at once, ``STAT_CHAN_ABORTS`` counts it, and an ``EVENT_LATE_ABORT`` reports ``[k, e)``. When nothing was delivered and the range is declared at once, the token is a ``TOKEN_GAP``.
 
-The channel stays busy until its token is in the stream, so no later packet of the channel overtakes it. Nothing is applied twice.
+The other line's copy of a cut-through packet is dropped at its header as a duplicate, so it can repair a late abort only if its header is decided after the report. The report is handled about 16 core cycles after the aborted packet's last word enters ``hfh_arb``. Measured between the first words of the two copies at their ports, a trailing copy that lags by less than the leading frame's duration plus 16 core cycles is therefore a duplicate, and ``[k, e)`` is declared and recovered by replay. A copy that lags by more fills the reopened hole within the window. Store-and-forward would avoid this at the cost of a frame time on every message but the last, which the latency target rules out.
+
+The token enters the stream under the channel's next ticket, so no later packet of the channel overtakes it. Nothing is applied twice.
 
 Gaps, epochs and replay
 =======================
@@ -579,7 +592,7 @@ A replay packet is checked against the open records of the channel in ``tdest``,
 
 Each admitted replay packet carries its record's epoch to the book. ``hfh_gap`` stops admitting replay for a channel in the cycle it takes the hole event of the channel's token, and admits it again only after it has processed the token's outcome, which closes or keeps the channel's records. In between, a replay packet of that channel waits at the port with ``replay_tready`` low. A replay packet admitted earlier can reach the book after the token. It keeps the epoch of its record, and if the token flipped or merged the channel the book drops its messages by the epoch check below.
 
-A channel has at most one admitted replay packet in flight. The next replay packet of the channel waits at the port until the previous one has reached ``hfh_split`` whole or has been reported cut short. A replay packet is cut short when it turns out malformed or ends before its admitted part does, which includes a packet that ends inside its first admitted message. Its messages before the first one not delivered (``k``) count as applied, and ``STAT_CHAN_MALFORMED`` counts the packet. The record's frontier moves back to ``k``, and an ``EVENT_REQUEST`` asks for ``[k, hi)``. The record then stays open under the usual rules, so the rest is admitted when the host sends it again, or the record is abandoned by its timeout or a later token. A record is recovered only when its last admitted packet has reached ``hfh_split`` whole, so a record whose last packet is cut short is never reported as recovered.
+A channel has at most one admitted replay packet in flight. The next replay packet of the channel waits at the port until the previous one has reached ``hfh_split`` whole or has been reported cut short. A replay packet is cut short when it turns out malformed or ends before its admitted part does, which includes a packet that ends inside its first admitted message. Its messages before the first one not delivered (``k``) count as applied, and ``STAT_CHAN_MALFORMED`` counts the packet. The record's frontier moves back to ``k``, and an ``EVENT_REQUEST`` asks for ``[k, hi)``. The record then stays open under the usual rules, so the rest is admitted when the host sends it again, or the record is abandoned by its timeout or a later token. A record is recovered only when its last admitted packet has reached ``hfh_split`` whole, so a record whose last packet is cut short is never reported as recovered. ``hfh_split`` tells ``hfh_gap`` the outcome of every admitted replay packet, whole or cut short, so nothing in the block predicts it.
 
 The book drops a replayed message whose epoch stamp differs from ``E[c]`` or whose channel is merge-stale (``STAT_CHAN_REPLAY_STALE``). Otherwise the replay rule applies. A replayed message is applied only if every side it writes passes it, and it is refused whole otherwise. A side passes unless it is live and was written live in this epoch, which is ``stale == 0 && tag == E[c] && replayed == 0``. A replayed write sets ``tag = E[c]``, ``replayed = 1`` and ``stale = 0``. A refused message still counts as applied.
 
@@ -1669,10 +1682,12 @@ Performance targets
 
 The book takes one operation every two core cycles (300 million a second). Two unique streams of 24-byte messages at 25 Gb/s come to at most 260 million. Duplicates never reach decode, and the merged stream carries 128 bits a cycle (76.8 Gb/s) for at most 50 Gb/s of unique payload.
 
+With the A and B lines packetized differently, a later packet's overlapping head crosses the merge before ``hfh_split`` drops it, and in the worst case every unique byte crosses twice. The block then sustains 19.2 Gb/s of UDP payload per port on all four ports, a quarter of the merged stream, with no ingress drop (``top_packetized_rate``).
+
 Latency budget
 --------------
 
-Latency is measured in every-change mode from the receive clock edge that writes the beat holding a message's last byte to the first core edge with ``rec_tvalid`` high for that message's record, rounded up to whole core cycles. Messages held in the ahead buffer during a hole, and replayed messages, are outside the target. The test compares its distribution against this budget and prints first messages of a packet separately.
+Latency is measured in every-change mode from the receive clock edge that writes the beat holding a message's last byte to the first core edge with ``rec_tvalid`` high for that message's record, rounded up to whole core cycles. Messages that wait for earlier sequences of their own channel (a hole, the release after it, a packet stored behind a deferred item, or a late-abort token) and replayed messages are outside the target, and the latency tests report them separately. The test compares its distribution against this budget and prints first messages of a packet separately.
 
 The receive crossing takes one cycle more than a flop FIFO would, because the FIFO words sit in a two-clock register file whose read is registered. Framing takes three cycles because merged beats are registered ahead of the length scan to meet the core clock, and the message is extracted beside the framer step.
 
@@ -1689,7 +1704,7 @@ The receive crossing takes one cycle more than a flop FIFO would, because the FI
    * - Header parse and realignment
      - ``hfh_hdr``
      - 2
-   * - Message walker and beat packing
+   * - Header capture and word pairing
      - ``hfh_arb``
      - 3
    * - Merge
@@ -1717,7 +1732,7 @@ The receive crossing takes one cycle more than a flop FIFO would, because the FI
      -
      - 32
 
-The header decision must be ready before the first message's last word arrives, which leaves about four core cycles after the count field. The decision therefore starts from the raw word that carries the count field, and a header waits at most two cycles for the decision engine. A deferred message (buffer release or replay) enters the merge only on credit from the message pipeline, so a live message waits behind at most one of them.
+The header decision must be ready before the first message's last word arrives, which leaves about four core cycles after the count field. The decision therefore starts from the raw word that carries the count field. The engine takes one header a cycle, so four headers that arrive together are decided within four cycles. A deferred message (buffer release or replay) enters the merge only on credit from the message pipeline, so a live message waits behind at most one of them.
 
 Recovery budget
 ---------------
