@@ -206,6 +206,100 @@ package hfh_arb_pkg;
   // Per-channel counts of the merge's item completions back to the engine
   typedef struct packed {chan_t channel;} item_done_t;
 
+  // ENGINE PIPELINE
+
+  typedef enum logic [2:0] {
+    OP_HEAD    = 3'd0,
+    OP_END     = 3'd1,
+    OP_REPORT  = 3'd2,
+    OP_DECLARE = 3'd3,
+    OP_READ    = 3'd4
+  } engine_op_e;
+
+  // One operation of the decision engine as it moves down the stages
+  typedef struct packed {
+    engine_op_e kind;
+    port_t      port;
+    chan_t      channel;
+    logic       line;
+    tmpl_t      template_id;
+    logic       short_packet;
+    seq_t       first;          // s, or k of a report
+    seq_t       last;           // e
+    count_t     count;
+    session_t   session;
+    end_kind_e  end_kind;
+    logic       aborted;
+    logic       no_page;
+    page_t      first_page;
+    page_t      last_page;
+    pages_t     pages;
+    logic       delivered_any;
+    logic       malformed;
+    logic       replay;
+    logic       epoch;
+    hole_id_t   hole_id;
+  } engine_op_t;
+
+  // Channel state word of the engine register file
+  typedef struct packed {
+    logic            started;
+    logic            confirmed;
+    logic            announced;
+    logic            prev_valid;
+    logic            epoch;
+    session_t        session;
+    session_t        prev_session;
+    seq_t            prev_end;
+    seq_t            base;
+    seq_t            next;
+    seq_t            high;
+    hole_id_t        hole_id;
+    logic            run_valid;
+    seq_t            run_lo;
+    seq_t            run_hi;
+    page_t           run_first;
+    page_t           run_last;
+    pages_t          run_pages;
+    logic [PAGE_W:0] run_packets;
+    ticket_t         ticket;
+  } chan_state_t;
+
+  // Compares of S2, handed to the rules as single bits and short differences
+  typedef struct packed {
+    logic   s_lt_next;
+    logic   s_eq_next;
+    logic   e_lt_next;
+    logic   e_eq_next;
+    logic   e_lt_high;
+    logic   e_eq_high;
+    logic   s_gt_high;
+    logic   hole;               // high > next
+    logic   e_lt_run_lo;
+    logic   e_eq_run_lo;
+    logic   s_lt_run_lo;
+    logic   s_gt_run_hi;
+    logic   e_gt_run_hi;
+    logic   high_gt_run_hi;
+    logic   e_le_base;
+    logic   s_eq_base;
+    logic   s_eq_e;
+    logic   e_gt_prev_end;
+    logic   current;
+    logic   previous;
+    logic   far_ahead;          // s - next >= 2^31
+    logic   late;               // the hole's age has reached the wait window
+    logic   hole_match;
+    logic   cap_new;            // the packet alone reaches the ahead cap
+    logic   cap_ext;            // the run with the packet appended reaches it
+    pages_t run_pages_sum;
+    count_t next_minus_s;
+    count_t e_minus_next;
+    count_t run_lo_minus_next;
+    count_t run_hi_minus_s;
+    count_t e_minus_run_hi;
+  } engine_flags_t;
+
   // STATISTICS IDS
 
   function automatic logic [STAT_ID_W-1:0] chan_stat(input chan_t channel, input int unsigned index);
