@@ -1,0 +1,291 @@
+// Store writer of one port: beats paired into rows, pages taken and linked as the packet grows.
+module hfh_arb_writer (
+    input logic clk,
+    input logic rst_n,
+
+    // Stored beats from the port
+    input  logic                     store_valid,
+    output logic                     store_ready,
+    input  hfh_arb_pkg::store_beat_t store,
+
+    // End of a provisional store
+    output logic                  store_end_valid,
+    input  logic                  store_end_ready,
+    output hfh_arb_pkg::end_req_t store_end,
+
+    // Free list
+    input  logic                free_valid,
+    input  hfh_arb_pkg::pages_t free_count,
+    input  hfh_arb_pkg::page_t  free_page,
+    input  logic                page_take,     // the engine takes free_page
+    output logic                page_request,
+    input  logic                page_grant,
+    output hfh_arb_pkg::page_t  link_page,     // its link becomes free_page on a grant
+
+    // RAM and packet-end table
+    output logic ram_request,
+    input logic ram_grant,
+    output logic ram_write,
+    output logic [hfh_arb_pkg::ROW_ADDR_W-1:0] ram_addr,
+    output logic [hfh_arb_pkg::ROW_DATA_W-1:0] ram_wdata,
+    output logic end_write,  // taken with the grant
+    output hfh_arb_pkg::pkt_end_t end_entry,
+
+    // Progress for the deferred reader
+    output hfh_arb_pkg::writer_status_t status,
+    output hfh_arb_pkg::pkt_end_t       info
+);
+
+  import hfh_pkg::*;
+  import hfh_arb_pkg::*;
+
+  localparam logic [4:0] FULL_BEAT = 5'(MRG_BYTES);
+
+  // PACKET STATE
+  logic                    open_packet;  // beats of the packet are still to come
+  logic                    dropping;  // refused a page, the rest is consumed
+  logic                    held;  // first beat of a row waits for its pair
+  logic                    flush;  // the held beat is the packet's last
+  logic                    end_only;  // packet end goes to the table without a row
+  logic                    fresh_page;  // the next row starts a page not yet taken
+  logic                    provisional;
+  logic                    behind;
+  logic                    no_page;
+  logic                    end_pending;
+  page_t                   page;
+  row_t                    row;
+  pages_t                  pages;
+  logic                    aborted;
+  logic   [           4:0] last_bytes;
+
+  logic   [MRG_DATA_W-1:0] held_data;
+  head_t                   head;
+  time_t                   stamp;
+  logic   [           3:0] lead;
+
+  logic                    page_allowed;
+  logic                    pairs;
+  logic                    accept;
+  logic                    hold_beat;
+  logic                    write_done;
+  beats_t                  write_beats;
+
+  // An ahead store leaves the reserve to in-sequence data
+  assign page_allowed = behind ? free_valid : (free_count > pages_t'(RESERVE_PAGES));
+
+  assign pairs = open_packet && !dropping && held;
+
+  always_comb begin
+    if (!open_packet) begin
+      store_ready = !held && !end_only && !end_pending;
+    end else if (dropping) begin
+      store_ready = 1'b1;
+    end else if (held) begin
+      store_ready = ram_grant;
+    end else if (fresh_page) begin
+      store_ready = page_grant || !page_allowed;
+    end else begin
+      store_ready = 1'b1;
+    end
+  end
+
+  assign accept = store_valid && store_ready;
+  assign hold_beat    = accept && (!open_packet || (!dropping && !held && (!fresh_page || page_grant)));
+  assign page_request = store_valid && open_packet && !dropping && !held && fresh_page && page_allowed;
+  assign link_page = page;
+
+  // ROW WRITES
+  // The pair's first beat sits in the low half. A flushed row carries whatever the port drives
+  // in the high half, which the reader never sends.
+  assign ram_request = (store_valid && pairs) || flush || end_only;
+  assign ram_write = !end_only;
+  assign ram_addr = {page, row};
+  assign ram_wdata = {store.data, held_data};
+
+  assign end_write = flush || end_only || (pairs && store.last);
+  assign write_beats = end_only ? 8'd0 : (flush ? 8'd1 : 8'd2);
+  assign write_done = ram_grant && end_write;
+
+  // A behind store refused a page ends on its last stored beat, a full one, marked aborted
+  always_comb begin
+    end_entry.stamp = stamp;
+    end_entry.lead  = lead;
+    end_entry.beats = status.beats + write_beats;
+    if (end_only) begin
+      end_entry.last_bytes = FULL_BEAT;
+      end_entry.aborted    = 1'b1;
+    end else if (flush) begin
+      end_entry.last_bytes = last_bytes;
+      end_entry.aborted    = aborted;
+    end else begin
+      end_entry.last_bytes = store.bytes;
+      end_entry.aborted    = store.aborted;
+    end
+  end
+
+  assign info = '{
+          stamp: stamp,
+          lead: lead,
+          beats: status.beats,
+          last_bytes: last_bytes,
+          aborted: aborted
+      };
+
+  assign store_end_valid = end_pending;
+  assign store_end = '{
+          kind: END_PROVISIONAL,
+          head: head,
+          aborted: aborted,
+          first_page: status.first_page,
+          last_page: page,
+          pages: pages,
+          no_page: no_page
+      };
+
+  // CONTROL
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_packet <= 1'b0;
+      dropping    <= 1'b0;
+      held        <= 1'b0;
+      flush       <= 1'b0;
+      end_only    <= 1'b0;
+      fresh_page  <= 1'b0;
+      provisional <= 1'b0;
+      behind      <= 1'b0;
+      no_page     <= 1'b0;
+      end_pending <= 1'b0;
+      page        <= '0;
+      row         <= '0;
+      pages       <= '0;
+      aborted     <= 1'b0;
+      last_bytes  <= '0;
+      status      <= '0;
+    end else begin
+      if (store_end_valid && store_end_ready) begin
+        end_pending <= 1'b0;
+      end
+
+      // A page taken again by the engine no longer names this writer's packet
+      if (page_take && status.done && free_page == status.first_page) begin
+        status.active <= 1'b0;
+      end
+
+      // Row and table writes
+      if (ram_grant) begin
+        status.beats <= status.beats + write_beats;
+        if (!end_only) begin
+          row        <= row + 1'b1;
+          fresh_page <= (row == row_t'(PAGE_ROWS - 1));
+        end
+        if (flush) begin
+          held  <= 1'b0;
+          flush <= 1'b0;
+        end
+        if (end_only) begin
+          end_only   <= 1'b0;
+          last_bytes <= FULL_BEAT;
+          aborted    <= 1'b1;
+        end
+        if (write_done) begin
+          status.done <= 1'b1;
+        end
+        if (write_done && provisional && !end_only) begin
+          end_pending <= 1'b1;
+        end
+      end
+
+      // Beats
+      if (accept) begin
+        if (!open_packet) begin
+          open_packet <= !store.last;
+          held        <= 1'b1;
+          flush       <= store.last;
+          dropping    <= 1'b0;
+          fresh_page  <= 1'b0;
+          no_page     <= 1'b0;
+          provisional <= (store.end_kind == END_PROVISIONAL);
+          behind      <= store.behind;
+          page        <= store.page;
+          row         <= '0;
+          pages       <= pages_t'(1);
+          last_bytes  <= store.bytes;
+          aborted     <= store.aborted;
+          status      <= '{active: 1'b1, first_page: store.page, beats: '0, done: 1'b0};
+        end else if (dropping) begin
+          if (store.last) begin
+            open_packet <= 1'b0;
+            dropping    <= 1'b0;
+            if (provisional) begin
+              aborted     <= store.aborted;
+              end_pending <= 1'b1;
+            end
+          end
+        end else if (held) begin
+          held <= 1'b0;
+          if (store.last) begin
+            open_packet <= 1'b0;
+            last_bytes  <= store.bytes;
+            aborted     <= store.aborted;
+          end
+        end else if (fresh_page && !page_grant) begin
+          open_packet <= !store.last;
+          dropping    <= !store.last;
+          no_page     <= 1'b1;
+          end_only    <= behind;
+          if (store.last && provisional) begin
+            aborted     <= store.aborted;
+            end_pending <= 1'b1;
+          end
+        end else begin
+          if (fresh_page) begin
+            page       <= free_page;
+            pages      <= pages + 1'b1;
+            fresh_page <= 1'b0;
+          end
+          open_packet <= !store.last;
+          held        <= 1'b1;
+          flush       <= store.last;
+          last_bytes  <= store.bytes;
+          aborted     <= store.aborted;
+        end
+      end
+    end
+  end
+
+  // PACKET DATA
+  always_ff @(posedge clk) begin
+    if (hold_beat) begin
+      held_data <= store.data;
+    end
+    if (accept && !open_packet) begin
+      head  <= store.head;
+      stamp <= store.stamp;
+      lead  <= store.lead;
+    end
+  end
+
+  // ASSERTIONS
+`ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n) accept && !open_packet |-> store.first)
+  else $error("hfh_arb_writer: a packet began without its first beat");
+  assert property (@(posedge clk) disable iff (!rst_n) accept && open_packet |-> !store.first)
+  else $error("hfh_arb_writer: a first beat inside a packet");
+  assert property (@(posedge clk) disable iff (!rst_n) page_grant |-> page_request)
+  else $error("hfh_arb_writer: page granted without a request");
+  assert property (@(posedge clk) disable iff (!rst_n) ram_grant |-> ram_request)
+  else $error("hfh_arb_writer: RAM granted without a request");
+  assert property (@(posedge clk) disable iff (!rst_n) ram_grant && ram_write && !end_only |->
+      !dropping)
+  else $error("hfh_arb_writer: a row written after a refused page");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_end_valid && !store_end_ready |=> store_end_valid && $stable(
+      store_end
+  ))
+  else $error("hfh_arb_writer: store end changed before it was taken");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      page_take && !status.done && status.active && open_packet |-> free_page != page)
+  else $error("hfh_arb_writer: the engine took a page this writer owns");
+`endif
+
+endmodule
