@@ -308,15 +308,6 @@ module hfh_arb_buffer #(
   assert property (@(posedge clk) disable iff (!rst_n) end_table_write && free_valid |->
       writer_status[writer_index].first_page != free_page)
   else $error("hfh_arb_buffer: a packet end written to a free page");
-  for (genvar port = 0; port < PORTS; port++) begin : g_store_check
-    store_beat_t beat;
-    assign beat = store[port];
-    assert property (@(posedge clk) disable iff (!rst_n)
-        store_valid[port] && !store_ready[port] |=> store_valid[port] && $stable(
-        beat
-    ))
-    else $error("hfh_arb_buffer: store beat of port %0d changed while waiting", port);
-  end
   assert property (@(posedge clk) disable iff (!rst_n) keep_write |-> !free_valid ||
       keep_page != free_page || page_take)
   else $error("hfh_arb_buffer: kept range written for a free page");

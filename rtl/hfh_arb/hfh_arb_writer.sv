@@ -271,6 +271,11 @@ module hfh_arb_writer (
   else $error("hfh_arb_writer: a packet began without its first beat");
   assert property (@(posedge clk) disable iff (!rst_n) accept && open_packet |-> !store.first)
   else $error("hfh_arb_writer: a first beat inside a packet");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_valid && !store_ready |=> store_valid && $stable(
+      store
+  ))
+  else $error("hfh_arb_writer: store beat changed while waiting");
   assert property (@(posedge clk) disable iff (!rst_n) page_grant |-> page_request)
   else $error("hfh_arb_writer: page granted without a request");
   assert property (@(posedge clk) disable iff (!rst_n) ram_grant |-> ram_request)
