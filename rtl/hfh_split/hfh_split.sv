@@ -22,6 +22,9 @@ module hfh_split #(
 
     output logic deferred_credit,  // one beat credit back to the deferred source
 
+    output logic           replay_done_valid,   // a replay packet framed whole, not reported
+    output hfh_pkg::chan_t replay_done_channel,
+
     // Only the length fields of a template are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input hfh_pkg::template_t templates[CFG.templates]
@@ -32,66 +35,68 @@ module hfh_split #(
   import hfh_split_pkg::*;
 
   localparam int unsigned TMPL_IDX_W = clog2_min1(CFG.templates);
-  localparam int unsigned REPORT_DEPTH = 2;
-  localparam int unsigned REPORT_COUNT_W = $clog2(REPORT_DEPTH + 1);
   localparam int unsigned HELD_W = 3;
   localparam int unsigned OWED_W = 4;
 
   // INPUT QUEUE
-  logic                                alive;
-  logic                                input_ready;
-  logic                                scan_load;
-  logic                                scan_in_valid;
-  arrival_t                            arrival;
-  arrival_t                            scan_in;
-  scan_beat_t                          scan_in_beat;
-  tmpl_t                               arrival_template   [      SOURCES];
+  logic                               alive;
+  logic                               input_ready;
+  logic                               scan_load;
+  logic                               scan_in_valid;
+  arrival_t                           arrival;
+  arrival_t                           scan_in;
+  scan_beat_t                         scan_in_beat;
+  tmpl_t                              arrival_template   [      SOURCES];
 
   // PACKET FIELDS
-  logic           [ PACKET_SLOT_W-1:0] source_slot        [      SOURCES];
-  logic           [ PACKET_SLOT_W-1:0] arrival_slot;
-  logic                                packet_open;
-  packet_t                             packet_opened;
+  logic           [PACKET_SLOT_W-1:0] source_slot        [      SOURCES];
+  logic           [PACKET_SLOT_W-1:0] arrival_slot;
+  logic                               packet_open;
+  packet_t                            packet_opened;
 
   // SCAN STAGE
-  length_layout_t                      layouts            [CFG.templates];
-  length_layout_t                      scan_layout;
-  lane_scan_t     [         LANES-1:0] scan_lanes;
-  logic                                scan_valid;
-  scanned_t                            scan_next;
-  scanned_t                            scan;
-  logic                                scan_done;
+  length_layout_t                     layouts            [CFG.templates];
+  length_layout_t                     scan_layout;
+  lane_scan_t     [        LANES-1:0] scan_lanes;
+  logic                               scan_valid;
+  scanned_t                           scan_next;
+  scanned_t                           scan;
+  logic                               scan_done;
 
   // FRAMER AND WINDOWS
-  logic                                step_take;
-  step_t                               step;
-  logic                                report_valid;
-  report_t                             report;
-  logic                                deferred_take;
-  logic                                deferred_done;
-  packet_t                             packet;
-  logic                                emit_room;
-  logic           [      SOURCE_W-1:0] read_source;
-  logic           [ PACKET_SLOT_W-1:0] read_slot;
-  logic                                read_valid;
-  logic                                report_room;
-  logic           [      WINDOW_W-1:0] window;
+  logic                               step_take;
+  step_t                              step;
+  logic                               report_valid;
+  report_t                            report;
+  logic                               deferred_take;
+  logic                               deferred_done;
+  logic                               whole_end;
+  packet_t                            packet;
+  logic                               emit_room;
+  logic           [     SOURCE_W-1:0] read_source;
+  logic           [PACKET_SLOT_W-1:0] read_slot;
+  logic                               read_valid;
+  logic                               report_room;
+  logic           [     WINDOW_W-1:0] window;
 
   // OUTPUT AND REPORTS
-  msg_t                                out_in;
-  logic                                out_pop;
-  seq_t                                report_first_seq;
-  count_t                              report_count_field;
-  chan_t                               report_channel;
-  logic                                out_deferred;
-  abort_rpt_t                          report_in;
-  logic                                report_in_ready;
-  logic           [REPORT_COUNT_W-1:0] report_count;
+  msg_t                               out_in;
+  logic                               out_pop;
+  seq_t                               report_first_seq;
+  count_t                             report_count_field;
+  chan_t                              report_channel;
+  logic                               report_replay;
+  logic                               report_epoch;
+  logic                               out_deferred;
+  abort_rpt_t                         report_in;
+  logic                               report_pop;
+  logic                               report_spare_valid;
+  abort_rpt_t                         report_spare;
 
   // DEFERRED CREDIT
-  logic           [        HELD_W-1:0] deferred_held;
-  logic           [        OWED_W-1:0] deferred_owed;
-  logic                                credit_give;
+  logic           [       HELD_W-1:0] deferred_held;
+  logic           [       OWED_W-1:0] deferred_owed;
+  logic                               credit_give;
 
   // The input stays closed for the first cycle after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -262,7 +267,7 @@ module hfh_split #(
   // FRAMER
   assign out_pop     = msg_valid && msg_ready;
   assign emit_room   = !msg_valid || msg_ready;
-  assign report_room = (32'(report_count) + 32'(report_valid)) < REPORT_DEPTH;
+  assign report_room = !report_spare_valid && !(abort_rpt_valid && report_valid);
 
   hfh_split_frame #(
       .CFG(CFG)
@@ -280,7 +285,8 @@ module hfh_split #(
       .report_valid (report_valid),
       .report       (report),
       .deferred_take(deferred_take),
-      .deferred_done(deferred_done)
+      .deferred_done(deferred_done),
+      .whole_end    (whole_end)
   );
 
   // WINDOW EXTRACTION
@@ -341,6 +347,8 @@ module hfh_split #(
     report_first_seq   <= packet.first_seq;
     report_count_field <= packet.count;
     report_channel     <= packet.channel;
+    report_replay      <= (packet.origin == ORIGIN_REPLAY);
+    report_epoch       <= packet.epoch;
   end
 
   always_comb begin
@@ -349,23 +357,46 @@ module hfh_split #(
     report_in.packet_end    = report_first_seq + seq_t'(report_count_field);
     report_in.delivered_any = (report.delivered != '0);
     report_in.malformed     = report.malformed;
+    report_in.replay        = report_replay;
+    report_in.epoch         = report_epoch;
   end
 
-  hfh_fifo #(
-      .item_t(abort_rpt_t),
-      .DEPTH (REPORT_DEPTH)
-  ) u_report_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (report_valid),
-      .in_ready (report_in_ready),
-      .in_item  (report_in),
-      .out_valid(abort_rpt_valid),
-      .out_ready(abort_rpt_ready),
-      .out_item (abort_rpt),
-      .count    (report_count)
-  );
+  // A head and a spare register take the place of a FIFO, so that the report and its valid
+  // leave straight from flops.
+  assign report_pop = abort_rpt_valid && abort_rpt_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_rpt_valid    <= 1'b0;
+      report_spare_valid <= 1'b0;
+    end else if (!abort_rpt_valid || report_pop) begin
+      abort_rpt_valid    <= report_spare_valid || report_valid;
+      report_spare_valid <= report_spare_valid && report_valid;
+    end else begin
+      report_spare_valid <= report_spare_valid || report_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!abort_rpt_valid || report_pop) begin
+      abort_rpt <= report_spare_valid ? report_spare : report_in;
+    end
+    if (report_valid) begin
+      report_spare <= report_in;
+    end
+  end
+
+  // REPLAY ENDS
+  // The channel register of the reports also names the packet of a replay end.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_done_valid <= 1'b0;
+    end else begin
+      replay_done_valid <= whole_end && (packet.origin == ORIGIN_REPLAY);
+    end
+  end
+
+  assign replay_done_channel = report_channel;
 
   // DEFERRED CREDIT
   // A beat credit goes back once every deferred message framed so far has been taken.
@@ -407,7 +438,7 @@ module hfh_split #(
       msg
   ))
   else $error("hfh_split: message changed while stalled");
-  assert property (@(posedge clk) disable iff (!rst_n) report_valid |-> report_in_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) report_valid |-> !report_spare_valid)
   else $error("hfh_split: report queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n)
       abort_rpt_valid && !abort_rpt_ready |=> abort_rpt_valid && $stable(

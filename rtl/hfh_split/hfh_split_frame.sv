@@ -19,7 +19,8 @@ module hfh_split_frame #(
     output logic                   report_valid,
     output hfh_split_pkg::report_t report,
     output logic                   deferred_take,  // an emitting deferred step was taken
-    output logic                   deferred_done   // a deferred beat left the framer
+    output logic                   deferred_done,  // a deferred beat left the framer
+    output logic                   whole_end       // a packet's last beat framed with no report
 );
 
   import hfh_pkg::*;
@@ -371,6 +372,7 @@ module hfh_split_frame #(
   assign step          = step_next;
   assign deferred_take = take && step_next.emit && step_next.deferred;
   assign deferred_done = scan_done && step_next.deferred;
+  assign whole_end     = scan_done && is_last && !is_token && !need_report;
 
   // CONTEXTS
   always_ff @(posedge clk or negedge rst_n) begin

@@ -30,24 +30,28 @@ module tb_hfh_split;
   logic       abort_rpt_ready;
   abort_rpt_t abort_rpt;
   logic       deferred_credit;
-  template_t  templates       [TEMPLATES];
+  logic       replay_done_valid;
+  chan_t      replay_done_channel;
+  template_t  templates           [TEMPLATES];
 
   hfh_split #(
       .CFG(CFG)
   ) u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .mrg_beat_valid (mrg_beat_valid),
-      .mrg_beat_ready (mrg_beat_ready),
-      .mrg_beat       (mrg_beat),
-      .msg_valid      (msg_valid),
-      .msg_ready      (msg_ready),
-      .msg            (msg),
-      .abort_rpt_valid(abort_rpt_valid),
-      .abort_rpt_ready(abort_rpt_ready),
-      .abort_rpt      (abort_rpt),
-      .deferred_credit(deferred_credit),
-      .templates      (templates)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .mrg_beat_valid     (mrg_beat_valid),
+      .mrg_beat_ready     (mrg_beat_ready),
+      .mrg_beat           (mrg_beat),
+      .msg_valid          (msg_valid),
+      .msg_ready          (msg_ready),
+      .msg                (msg),
+      .abort_rpt_valid    (abort_rpt_valid),
+      .abort_rpt_ready    (abort_rpt_ready),
+      .abort_rpt          (abort_rpt),
+      .deferred_credit    (deferred_credit),
+      .replay_done_valid  (replay_done_valid),
+      .replay_done_channel(replay_done_channel),
+      .templates          (templates)
   );
 
   // TEST CONTROLS
@@ -67,6 +71,8 @@ module tb_hfh_split;
   longint unsigned tokens_seen;
   longint unsigned reports_seen;
   longint unsigned malformed_seen;
+  longint unsigned replay_reports_seen;
+  longint unsigned replay_done_seen;
   longint unsigned beats_sent;
   longint unsigned stall_cycles;
   bit              traffic_on;
@@ -76,15 +82,19 @@ module tb_hfh_split;
   mrg_beat_t       beat_q               [SOURCES] [$];
   int              beat_messages        [SOURCES] [$];
   bit              beat_report          [SOURCES] [$];
+  bit              beat_done            [SOURCES] [$];
   msg_t            pending_msgs         [SOURCES] [$];
   abort_rpt_t      pending_rpts         [SOURCES] [$];
+  chan_t           pending_done         [SOURCES] [$];
   msg_t            expected_msgs        [      $];
   abort_rpt_t      expected_rpts        [      $];
+  chan_t           expected_done        [      $];
   int              credits;
   int              current_source;
   longint unsigned offer_cycle;
   longint unsigned accept_cycle;
   longint unsigned first_valid_cycle;
+  longint unsigned done_cycle;
   bit              latency_probe;
 
   // HELPERS
@@ -167,7 +177,8 @@ module tb_hfh_split;
 
     layout     = templates[desc.template_id];
     size       = bytes.size();
-    beats      = (lead + size + 15) / 16;
+    // A payload that ends before its first byte still comes as one beat with bytes equal to lead
+    beats      = (size == 0) ? 1 : (lead + size + 15) / 16;
     last_beat  = beats - 1;
     offset     = layout.msg_len.offset;
     width      = field_width(layout);
@@ -244,6 +255,8 @@ module tb_hfh_split;
     report.first_missing = desc.first_seq + seq_t'(delivered);
     report.packet_end    = desc.first_seq + seq_t'(desc.count);
     report.delivered_any = (delivered != 0);
+    report.replay        = (desc.origin == ORIGIN_REPLAY);
+    report.epoch         = desc.epoch;
 
     // Beats
     release_count        = new[beats];
@@ -272,8 +285,10 @@ module tb_hfh_split;
       beat_q[source].push_back(beat);
       beat_messages[source].push_back(release_count[beat_index]);
       beat_report[source].push_back(beat.last && has_report);
+      beat_done[source].push_back(beat.last && !has_report && report.replay);
     end
     if (has_report) pending_rpts[source].push_back(report);
+    else if (report.replay) pending_done[source].push_back(desc.channel);
   endtask
 
   task automatic add_token(int unsigned source, token_e kind, chan_t channel);
@@ -311,6 +326,7 @@ module tb_hfh_split;
     beat_q[source].push_back(beat);
     beat_messages[source].push_back(1);
     beat_report[source].push_back(1'b0);
+    beat_done[source].push_back(1'b0);
     pending_msgs[source].push_back(expected);
   endtask
 
@@ -435,7 +451,7 @@ module tb_hfh_split;
       mrg_beat_valid  <= 1'b0;
       msg_ready       <= 1'b0;
       abort_rpt_ready <= 1'b0;
-      if (msg_valid || abort_rpt_valid || mrg_beat_ready) begin
+      if (msg_valid || abort_rpt_valid || mrg_beat_ready || replay_done_valid) begin
         $display("ERROR cycle %0d: outputs active in reset", cycle);
         errors++;
       end
@@ -452,6 +468,9 @@ module tb_hfh_split;
         end
         if (beat_report[current_source].pop_front()) begin
           expected_rpts.push_back(pending_rpts[current_source].pop_front());
+        end
+        if (beat_done[current_source].pop_front()) begin
+          expected_done.push_back(pending_done[current_source].pop_front());
         end
         if (current_source == DEFERRED) credits--;
       end
@@ -491,13 +510,34 @@ module tb_hfh_split;
             $display("ERROR cycle %0d: report mismatch got ch %0d k %0h e %0h any %0d mal %0d",
                      cycle, abort_rpt.channel, abort_rpt.first_missing, abort_rpt.packet_end,
                      abort_rpt.delivered_any, abort_rpt.malformed);
-            $display("  expected ch %0d k %0h e %0h any %0d mal %0d", expected.channel,
-                     expected.first_missing, expected.packet_end, expected.delivered_any,
-                     expected.malformed);
+            $display("  got replay %0d epoch %0d", abort_rpt.replay, abort_rpt.epoch);
+            $display("  expected ch %0d k %0h e %0h any %0d mal %0d replay %0d epoch %0d",
+                     expected.channel, expected.first_missing, expected.packet_end,
+                     expected.delivered_any, expected.malformed, expected.replay, expected.epoch);
             errors++;
           end
           reports_seen++;
           if (abort_rpt.malformed) malformed_seen++;
+          if (abort_rpt.replay) replay_reports_seen++;
+        end
+      end
+
+      // Replay ends
+      if (replay_done_valid) begin
+        done_cycle = cycle;
+        if (expected_done.size() == 0) begin
+          $display("ERROR cycle %0d: unexpected replay end channel %0d", cycle,
+                   replay_done_channel);
+          errors++;
+        end else begin
+          chan_t expected;
+          expected = expected_done.pop_front();
+          if (replay_done_channel !== expected) begin
+            $display("ERROR cycle %0d: replay end on channel %0d, expected %0d", cycle,
+                     replay_done_channel, expected);
+            errors++;
+          end
+          replay_done_seen++;
         end
       end
 
@@ -536,11 +576,14 @@ module tb_hfh_split;
       beat_q[index].delete();
       beat_messages[index].delete();
       beat_report[index].delete();
+      beat_done[index].delete();
       pending_msgs[index].delete();
       pending_rpts[index].delete();
+      pending_done[index].delete();
     end
     expected_msgs.delete();
     expected_rpts.delete();
+    expected_done.delete();
     credits = CREDITS;
   endtask
 
@@ -555,17 +598,17 @@ module tb_hfh_split;
     longint unsigned start;
     start = cycle;
     while (sources_busy() || expected_msgs.size() != 0 || expected_rpts.size() != 0 ||
-           mrg_beat_valid) begin
+           expected_done.size() != 0 || mrg_beat_valid) begin
       @(posedge clk);
       if (cycle - start > 200_000) begin
-        $display("ERROR: %s did not drain (%0d messages, %0d reports left)", name,
-                 expected_msgs.size(), expected_rpts.size());
+        $display("ERROR: %s did not drain (%0d messages, %0d reports, %0d replay ends left)", name,
+                 expected_msgs.size(), expected_rpts.size(), expected_done.size());
         errors++;
         break;
       end
     end
     repeat (20) @(posedge clk);
-    if (msg_valid || abort_rpt_valid) begin
+    if (msg_valid || abort_rpt_valid || replay_done_valid) begin
       $display("ERROR: %s left extra output", name);
       errors++;
     end
@@ -593,9 +636,11 @@ module tb_hfh_split;
   endfunction
 
   // Builds a packet from message totals under one template
+  // An origin or epoch of -1 is drawn at random, and cut removes bytes from the payload end.
   task automatic fixed_packet(int unsigned source, int unsigned template_id, int unsigned totals[$],
                               int unsigned count, bit aborted, seq_t first, int unsigned skip = 0,
-                              int unsigned lead = 0);
+                              int unsigned lead = 0, int origin = -1, int epoch = -1,
+                              int unsigned cut = 0);
     byte unsigned bytes  [$];
     template_t    layout;
     desc_t        desc;
@@ -624,9 +669,14 @@ module tb_hfh_split;
         bytes[at+1] = layout.little_endian ? 8'(value >> 8) : 8'(value);
       end
     end
+    for (int unsigned removed = 0; removed < cut && bytes.size() > 0; removed++) begin
+      void'(bytes.pop_back());
+    end
     desc = random_desc(template_id, count);
     desc.first_seq = first;
     desc.skip = count_t'(skip);
+    if (origin >= 0) desc.origin = origin_e'(origin);
+    if (epoch >= 0) desc.epoch = 1'(epoch);
     add_packet(source, desc, bytes, aborted, lead);
   endtask
 
@@ -773,6 +823,93 @@ module tb_hfh_split;
     wait_drained("skipped faults");
   endtask
 
+  task automatic test_replay();
+    int unsigned     totals         [$];
+    int              replay;
+    longint unsigned reports_before;
+    longint unsigned done_before;
+    replay = int'(ORIGIN_REPLAY);
+    set_rates(100, 100, 100);
+    templates[0] = plain_layout(0, 2, 2, 1'b0);
+    templates[2] = plain_layout(0, 2, 0, 1'b0);
+    templates[5] = plain_layout(0, 0, 24, 1'b0);
+
+    // A replay end is pulsed with the latency of a message
+    totals = '{10};
+    fixed_packet(DEFERRED, 0, totals, 1, 1'b0, 64'd6000, 0, 0, replay, 0);
+    done_cycle = 0;
+    wait_drained("replay end latency");
+    if (done_cycle - accept_cycle != LATENCY) begin
+      $display("ERROR: replay end %0d cycles after its last beat, expected %0d",
+               done_cycle - accept_cycle, LATENCY);
+      errors++;
+    end
+
+    // Whole replay packets, with skipped and trailing messages, on either epoch
+    reports_before = replay_reports_seen;
+    done_before = replay_done_seen;
+    totals = '{24, 24, 24, 24, 24, 24};
+    fixed_packet(DEFERRED, 0, totals, 3, 1'b0, 64'd6100, 2, 5, replay, 0);
+    fixed_packet(DEFERRED, 5, totals, 4, 1'b0, 64'd6200, 1, 0, replay, 1);
+    fixed_packet(DEFERRED, 0, totals, 0, 1'b0, 64'd6300, 2, 3, replay, 1);
+    totals = '{3, 15, 30, 2};
+    fixed_packet(2, 2, totals, 4, 1'b0, 64'd6400, 0, 11, replay, 0);
+    totals = '{2};
+    fixed_packet(3, 0, totals, 1, 1'b0, 64'd6500, 0, 14, replay, 1);
+    wait_drained("whole replay packets");
+    if (replay_done_seen - done_before != 5 || replay_reports_seen != reports_before) begin
+      $display("ERROR: %0d replay ends and %0d replay reports for 5 whole packets",
+               replay_done_seen - done_before, replay_reports_seen - reports_before);
+      errors++;
+    end
+
+    // Replay packets cut short in every way, each reported once with its epoch
+    reports_before = replay_reports_seen;
+    done_before = replay_done_seen;
+    totals = '{24, 24, 24, 24};
+    fixed_packet(DEFERRED, 0, totals, 2, 1'b1, 64'd7000, 1, 0, replay, 1);
+    totals = '{10};
+    fixed_packet(DEFERRED, 0, totals, 1, 1'b1, 64'd7100, 0, 2, replay, 0);
+    totals = '{10, 0, 10, 10};
+    fixed_packet(DEFERRED, 2, totals, 2, 1'b0, 64'd7200, 2, 0, replay, 1);
+    totals = '{10, 10, 0, 10};
+    fixed_packet(DEFERRED, 2, totals, 3, 1'b0, 64'd7300, 1, 6, replay, 0);
+    totals = '{24, 24, 24};
+    fixed_packet(DEFERRED, 0, totals, 3, 1'b0, 64'd7400, 1, 0, replay, 1);
+    fixed_packet(DEFERRED, 0, totals, 2, 1'b0, 64'd7500, 1, 0, replay, 0, 30);
+    fixed_packet(DEFERRED, 0, totals, 1, 1'b0, 64'd7600, 2, 0, replay, 1, 30);
+    totals = '{24, 24};
+    fixed_packet(DEFERRED, 0, totals, 1, 1'b0, 64'd7700, 2, 4, replay, 0);
+    totals.delete();
+    fixed_packet(DEFERRED, 0, totals, 1, 1'b0, 64'd7800, 0, 7, replay, 1);
+    fixed_packet(DEFERRED, 5, totals, 2, 1'b0, 64'd7900, 1, 0, replay, 0);
+    fixed_packet(DEFERRED, 0, totals, 1, 1'b1, 64'd8000, 0, 3, replay, 1);
+    wait_drained("cut replay packets");
+    if (replay_reports_seen - reports_before != 11 || replay_done_seen != done_before) begin
+      $display("ERROR: %0d replay reports and %0d replay ends for 11 cut packets",
+               replay_reports_seen - reports_before, replay_done_seen - done_before);
+      errors++;
+    end
+
+    // Live packets that end early or carry only the abort mark
+    reports_before = reports_seen;
+    totals.delete();
+    fixed_packet(0, 0, totals, 1, 1'b0, 64'd8100, 0, 9, int'(ORIGIN_A), 1);
+    fixed_packet(1, 5, totals, 3, 1'b0, 64'd8200, 0, 15, int'(ORIGIN_B), 0);
+    fixed_packet(2, 0, totals, 1, 1'b1, 64'd8300, 0, 0, int'(ORIGIN_B), 1);
+    fixed_packet(3, 0, totals, 2, 1'b1, 64'd8400, 0, 6, int'(ORIGIN_A), 0);
+    totals = '{24, 24};
+    fixed_packet(0, 0, totals, 3, 1'b0, 64'd8500, 0, 0, int'(ORIGIN_A), 0);
+    totals = '{24};
+    fixed_packet(1, 0, totals, 1, 1'b0, 64'd8600, 0, 2, int'(ORIGIN_B), 1, 4);
+    wait_drained("short live packets");
+    if (reports_seen - reports_before != 6) begin
+      $display("ERROR: %0d reports for 6 short live packets", reports_seen - reports_before);
+      errors++;
+    end
+    $display("replay: %0d replay ends, %0d replay reports", replay_done_seen, replay_reports_seen);
+  endtask
+
   task automatic test_random(int unsigned packets, bit with_reset);
     int unsigned reset_at;
     reset_at = with_reset ? pick(packets / 4, packets / 2) : packets + 1;
@@ -820,6 +957,7 @@ module tb_hfh_split;
     test_full_rate();
     test_directed();
     test_offsets();
+    test_replay();
 
     // Random layouts, interleaving and backpressure
     randomize_templates(1'b0);
@@ -850,8 +988,9 @@ module tb_hfh_split;
     #0.2 rst_n = 1'b1;
     wait_drained("first cycle after reset");
 
-    $display("messages %0d tokens %0d reports %0d (malformed %0d) beats %0d cycles %0d",
-             messages_seen, tokens_seen, reports_seen, malformed_seen, beats_sent, cycle);
+    $display("messages %0d tokens %0d reports %0d (malformed %0d, replay %0d)", messages_seen,
+             tokens_seen, reports_seen, malformed_seen, replay_reports_seen);
+    $display("replay ends %0d beats %0d cycles %0d", replay_done_seen, beats_sent, cycle);
     if (errors != 0) begin
       $display("FAIL: %0d errors, seed %0d", errors, seed);
       $fatal(1);
