@@ -82,10 +82,10 @@ Storage
      - 668 bits
      - flops
    * - Report register with its packet fields
-     - 103 bits
+     - 105 bits
      - flops
-   * - Report queue
-     - 2 × 136 bits
+   * - Report head and spare registers
+     - 2 × 138 bits
      - flops
 
 Merged stream
@@ -93,7 +93,7 @@ Merged stream
 
 The unit relies on these properties of the stream from ``hfh_arb``:
 
-* A beat carries the payload bytes from ``lead`` up to ``bytes - 1``. Beats are cut from the UDP payload on 16-byte boundaries and never repacked, so a packet's first beat may start at any ``lead`` and its last may end at any ``bytes``. Every other beat carries all 16 bytes.
+* A beat carries the payload bytes from ``lead`` up to ``bytes - 1``. Beats are cut from the UDP payload on 16-byte boundaries and never repacked, so a packet's first beat may start at any ``lead`` and its last may end at any ``bytes``. Every other beat carries all 16 bytes. A packet with no byte to frame is one beat with ``bytes`` equal to ``lead``.
 * The first byte of a packet is the first byte of a message. The header and whole beats before that message have been dropped by ``hfh_arb``.
 * The descriptor gives ``skip``, ``count`` and ``first_seq``. The first ``skip`` messages are framed and dropped, the next ``count`` are delivered with sequences from ``first_seq``, and anything after them up to ``last`` is dropped without a report. Live packets come with ``skip`` zero and end at their last delivered message. A replayed packet comes whole after its header, with ``skip`` and ``count`` from the admission in ``hfh_gap``.
 * Each packet's descriptor carries the template, venue, key kind and output mode of its decision, and every message of the packet is passed on with them.
@@ -109,16 +109,41 @@ When the length field of a message lies wholly in the beat where the message sta
 
 The first step of a packet starts at lane ``lead`` of its first beat. A skipped message is framed and checked like a delivered one but does not leave the unit, and it does not advance the sequence, so ``first_missing`` stays at ``first_seq`` until a message is delivered. Bytes after the last counted message are ignored, and a packet with a count of zero is not framed at all.
 
-Aborts and malformed packets
-============================
+Reports and replay ends
+=======================
 
-A packet is reported on ``abort_rpt`` when its last beat carries the abort mark or when it is malformed. The report leaves at the packet's last beat, after every message it delivered.
+A packet that is cut short is reported on ``abort_rpt``. Every other replay packet ends with a pulse on ``replay_done_valid``, so each replay packet gives exactly one of the two. Tokens give neither. A packet is cut short when:
 
-* ``first_missing`` (``k``) is the sequence of the first message not delivered, and ``packet_end`` (``e``) is the descriptor's first sequence plus its count.
-* ``delivered_any`` is set when at least one message of the packet left the unit.
-* A beat with the abort mark is not framed at all, so a message that ends in it is not delivered.
-* A message is malformed when its length is zero, when it does not cover its own length field, or when it or its length field runs past the packet's last byte. A packet that ends on a message boundary before ``count`` messages is malformed at the next message. The malformed message and the rest of the packet are dropped.
-* ``malformed`` is set when the fault was found in a beat without the abort mark. A packet whose abort mark comes after an earlier fault is reported as malformed.
+* its last beat carries the abort mark,
+* one of the ``skip + count`` messages it frames is malformed, or
+* it ends before all of them were framed. This includes a packet that ends inside or before its first delivered message, and a single beat with ``bytes`` equal to ``lead``, which a port or the replay source sends for a packet that ends before its first kept byte.
+
+A message is malformed when its length is zero, when it does not cover its own length field, or when it or its length field runs past the packet's last byte. The malformed message and the rest of the packet are dropped. A beat with the abort mark is not framed at all, so a message that ends in it is not delivered. The rules are the same for live and replay packets. A live packet has ``skip`` zero, so one that ends before its first message is reported with ``delivered_any`` clear, and so is one whose only beat carries the abort mark.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Report field
+     - Value
+   * - ``channel``
+     - ``desc.channel``
+   * - ``first_missing`` (``k``)
+     - ``first_seq`` plus the number of messages delivered
+   * - ``packet_end`` (``e``)
+     - ``first_seq`` plus ``count``
+   * - ``delivered_any``
+     - at least one message of the packet left the unit
+   * - ``malformed``
+     - the fault was found in a beat without the abort mark, which includes a packet whose abort mark comes after an earlier fault
+   * - ``replay``
+     - ``desc.origin`` is ``ORIGIN_REPLAY``
+   * - ``epoch``
+     - ``desc.epoch``
+
+The report leaves at the packet's last beat, after every message it delivered. Reports wait in a head and a spare register, and a step that ends a reported packet waits until one of them will be free for it.
+
+``replay_done_valid`` is a one-cycle pulse with the packet's channel on ``replay_done_channel``. It is raised in the cycle after the framer finishes the packet's last beat, which is 3 cycles after that beat is accepted when nothing stalls. A replay packet with ``count`` zero is not framed, so it ends with a pulse unless it carries the abort mark. The framer finishes at most one packet a cycle, so at most one pulse is raised a cycle, and the pulses and reports each keep the order of the packets' last beats.
 
 Deferred credit
 ===============
@@ -156,7 +181,11 @@ Ports
    * - ``abort_rpt_valid``, ``abort_rpt_ready``, ``abort_rpt``
      - out
      - ``abort_rpt_t``
-     - aborted and malformed packets to ``hfh_arb``
+     - packets cut short, to ``hfh_arb``
+   * - ``replay_done_valid``, ``replay_done_channel``
+     - out
+     - logic, ``chan_t``
+     - one-cycle pulse, a replay packet framed whole, to ``hfh_gap``
    * - ``deferred_credit``
      - out
      - logic
@@ -169,9 +198,9 @@ Ports
 Verification
 ============
 
-``tb_hfh_split`` writes packets of random message lengths under random templates (length field of 0 to 15 bytes, offsets up to 40, either byte order, fixed lengths) and interleaves the beats of five sources one beat at a time. Half of the random packets start at a random ``lead``, and about a third carry skipped messages ahead of the delivered ones or undelivered messages behind them. A model in the testbench frames each packet byte by byte from the rules above and decides, per beat, which messages and which report that beat releases. It checks every field of every message, token and report, in order.
+``tb_hfh_split`` writes packets of random message lengths under random templates (length field of 0 to 15 bytes, offsets up to 40, either byte order, fixed lengths) and interleaves the beats of five sources one beat at a time. Half of the random packets start at a random ``lead``, and about a third carry skipped messages ahead of the delivered ones or undelivered messages behind them. A model in the testbench frames each packet byte by byte from the rules above and decides, per beat, which messages and which report that beat releases. It checks every field of every message, token and report, and the channel of every replay end, in order. The origin of each packet is drawn at random, so about a third are replay packets.
 
-Directed cases cover several message ends in one beat, length fields across a beat edge and deep in the message, messages past the window, aborts after two messages and on a first beat, a zero length, counts above and below the messages present, and tokens between packets of one source and on other sources. Every ``lead`` from 0 to 15 is run with 24-byte messages, with short messages whose length field crosses a beat edge, and with packets that fit in one beat, each with skipped and trailing messages. Aborts and malformed messages among the skipped ones are reported with nothing delivered. Random phases add aborts and corrupted packets (count changed, a byte changed, bytes removed or appended) with ``msg_ready`` and ``abort_rpt_ready`` at 30% to 100% and the deferred source on credit. The unit is reset twice in mid-traffic, and a beat is offered in the first cycle after a reset. The test also checks the 3-cycle latency, that 24-byte messages are taken with no input stall from a ``lead`` of 0, 4 and 12, and that every deferred credit comes back.
+Directed cases cover several message ends in one beat, length fields across a beat edge and deep in the message, messages past the window, aborts after two messages and on a first beat, a zero length, counts above and below the messages present, and tokens between packets of one source and on other sources. Every ``lead`` from 0 to 15 is run with 24-byte messages, with short messages whose length field crosses a beat edge, and with packets that fit in one beat, each with skipped and trailing messages. Aborts and malformed messages among the skipped ones are reported with nothing delivered. Replay packets framed whole, with skipped and trailing messages, with a count of zero and on either epoch, each give one replay end, 3 cycles after the last beat when nothing stalls. Replay packets cut in each way are reported with ``replay`` set and their epoch: the abort mark on a longer packet and on a single beat, a malformed message among the skipped and among the delivered ones, an end on a message boundary before the count, an end inside the first delivered message and inside a skipped one, and a single beat with ``bytes`` equal to ``lead``. Live packets whose only beat has ``bytes`` equal to ``lead``, with and without the abort mark, and live packets that end before their count are reported with ``delivered_any`` clear when nothing was delivered. Random phases add aborts and corrupted packets (count changed, a byte changed, bytes removed or appended) with ``msg_ready`` and ``abort_rpt_ready`` at 30% to 100% and the deferred source on credit. The unit is reset twice in mid-traffic, and a beat is offered in the first cycle after a reset. The test also checks the 3-cycle latency, that 24-byte messages are taken with no input stall from a ``lead`` of 0, 4 and 12, and that every deferred credit comes back.
 
 .. list-table::
    :header-rows: 1
@@ -179,13 +208,13 @@ Directed cases cover several message ends in one beat, length fields across a be
    * - Command
      - Result
    * - ``make unit-hfh_split`` (seeds 1, 2, 3)
-     - PASS, about 18,000 messages, 320 tokens and 460 reports a seed
+     - PASS, about 18,200 messages, 310 tokens, 520 reports (180 of them of replay packets) and 1,060 replay ends a seed
    * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
      - PASS
    * - seeds 4 to 12
      - PASS
-   * - ``make test-top JOBS=2 TOP_JOBS=1``
-     - 44 tests PASS, and the 5 tests of ``dv/known_failures.txt`` fail as listed there
+   * - ``make test-top``
+     - not run since the replay reports and ends were added
 
 Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the unit with no latch, loop or multiple driver.
 
@@ -229,10 +258,15 @@ Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the
      - 19
      - +91.7 ps, scan register to the read address of the beat slots
      - 3
+   * - Replay reports and ends, reports sent from a head and a spare register
+     - 29,834
+     - 19
+     - +130.7 ps, scan register to the read address of the beat slots
+     - 3
 
 The macros are all ``fakeregfile_32x46``: three for each of the five beat slots and four for the packet fields. A two-entry output queue with the taken message counted as free was also built on the way, but it was not timed on its own.
 
-We measured where the cells go with a generic hierarchical synthesis. The length scan (16 lanes, each with its own length add and compares) and the framer (five contexts in flops, their 5:1 read and two 16:1 lane picks) are about 30% each, and the extraction about 20% (the slot select, the last-write copy, the 80-byte shift and the cut). The unit is still more than three times its budget of 9,000 cells, and the scan and the contexts are where the rest would have to come from. The contexts cannot move to a register file as they are, because its read would land on the framer loop, which closes in one cycle.
+We measured where the cells go with a generic hierarchical synthesis. The length scan (16 lanes, each with its own length add and compares) and the framer (five contexts in flops, their 5:1 read and two 16:1 lane picks) are about 30% each, and the extraction about 20% (the slot select, the last-write copy, the 80-byte shift and the cut). The unit is still about two and a half times its line of 12,000 cells, and the scan and the contexts are where the rest would have to come from. The contexts cannot move to a register file as they are, because its read would land on the framer loop, which closes in one cycle.
 
 For the specification
 =====================
@@ -241,3 +275,4 @@ For the specification
 * The definition of ``deferred_credit`` and the initial count of 2.
 * A message whose length field crosses a beat edge costs two extra cycles, and a beat that ends several messages takes a cycle for each.
 * ``malformed`` in the report means a fault found before the abort mark.
+* A replay packet gives either a report with ``replay`` set or a ``replay_done_valid`` pulse, never both, and every report carries the packet's ``epoch``.

@@ -371,7 +371,7 @@ module hfh_split #(
       report_spare_valid <= 1'b0;
     end else if (!abort_rpt_valid || report_pop) begin
       abort_rpt_valid    <= report_spare_valid || report_valid;
-      report_spare_valid <= report_spare_valid && report_valid;
+      report_spare_valid <= 1'b0;
     end else begin
       report_spare_valid <= report_spare_valid || report_valid;
     end
