@@ -1,4 +1,4 @@
-// One payload port: walker, staging, decisions in packet order, trim and pack.
+// Payload port: header capture, decision wait, and payload-aligned beats to the merge or the buffer.
 module hfh_arb_port #(
     parameter int unsigned CHANNELS = 64,
     parameter int unsigned PORT = 0,
@@ -11,13 +11,19 @@ module hfh_arb_port #(
     input  logic  beat_valid,
     output logic  beat_ready,
     input  beat_t beat,
+    // hfh_hdr has already cut the payload at the UDP length, so udp_bytes is not read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  info_t info,        // with the first beat
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic           map_write,
     input hfh_pkg::chan_t map_channel,
     input hfh_pkg::tmpl_t map_template,
 
+    // Only the packet header fields of a template are read here
+    /* verilator lint_off UNUSEDSIGNAL */
     input hfh_pkg::template_t templates[hfh_pkg::MAX_TEMPLATES],
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic                   head_valid,
     input  logic                   head_ready,
@@ -25,259 +31,579 @@ module hfh_arb_port #(
     input  logic                   decision_valid,
     input  hfh_arb_pkg::decision_t decision,
 
-    input hfh_arb_pkg::ticket_t serving[CHANNELS],
-
-    output logic                   live_valid,
-    input  logic                   live_ready,
-    output hfh_arb_pkg::src_beat_t live,
-
-    output logic                     write_valid,
-    input  logic                     write_ready,
-    output hfh_arb_pkg::write_beat_t write,
-    input  logic                     write_done_valid,
-    input  hfh_arb_pkg::write_done_t write_done,
-
     output logic                  end_valid,
     input  logic                  end_ready,
     output hfh_arb_pkg::end_req_t end_req,
 
-    output logic live_due,  // a header waits for its decision or an admitted packet is unfinished
+    output logic                   live_valid,
+    input  logic                   live_ready,
+    output hfh_arb_pkg::src_beat_t live,
+    output logic                   live_due,
 
-    // Staging overflow rows in the buffer
-    output logic                               spill_valid,
-    input  logic                               spill_ready,
-    output logic [hfh_arb_pkg::ROW_DATA_W-1:0] spill_row,
-    output logic                               fetch_valid,
-    input  logic                               fetch_ready,
-    input  logic                               fetch_done,
-    input  logic [hfh_arb_pkg::ROW_DATA_W-1:0] fetch_row
+    output logic                     store_valid,
+    input  logic                     store_ready,
+    output hfh_arb_pkg::store_beat_t store
 );
 
   import hfh_pkg::*;
   import hfh_arb_pkg::*;
 
-  localparam int unsigned RECORDS = 12;
-  localparam int unsigned RECORD_COUNT_W = $clog2(RECORDS + 1);
+  localparam int unsigned CHAN_IDX_W = clog2_min1(CHANNELS);
+  localparam int unsigned WORD_IDX_W = 6;  // past the last word a 255-byte header reaches
+  localparam int unsigned BEAT_IDX_W = WORD_IDX_W - 1;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                         item_in_valid;
-  logic                         item_in_ready;
-  item_t                        item_in;
-  logic                         item_out_valid;
-  logic                         item_out_ready;
-  item_t                        item_out;
-  logic                         item_next_valid;
-  logic                         item_next_ready;
-  item_t                        item_next;
+  typedef logic [WORD_IDX_W-1:0] word_idx_t;
+  typedef logic [BEAT_IDX_W-1:0] beat_idx_t;
 
-  logic                         walk_head_valid;
-  logic                         walk_head_ready;
-  head_t                        walk_head;
+  typedef struct packed {
+    logic [RX_DATA_W-1:0] data;
+    logic [3:0]           bytes;    // valid bytes from lane 0
+    logic                 first;
+    logic                 last;
+    logic                 aborted;
+  } word_t;
 
-  logic                         pending_in_ready;
-  logic                         pending_out_valid;
-  head_t                        pending_head;
-  logic    [               1:0] pending_count;
-  logic                         record_in_valid;
-  logic                         record_in_ready;
-  packet_t                      record_in;
-  logic                         record_out_valid;
-  logic                         record_out_ready;
-  packet_t                      record_out;
-  logic    [RECORD_COUNT_W-1:0] record_count;
-  logic                         room;
-  logic    [               2:0] owed;
-  owing_t                       owing;
-  logic    [RECORD_COUNT_W-1:0] live_records;
-  logic                         live_end;
-  logic                         turn_wait;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Value byte j of a field is lane (lane + j) mod 8 of the word in value byte order, taken from
+  // the base word until the lane wraps and from the wrap word after it
+  typedef struct packed {
+    word_idx_t  base_word;
+    word_idx_t  wrap_word;
+    logic [2:0] lane;
+    logic [3:0] bytes;
+  } field_plan_t;
 
-  // WALKER
-  hfh_arb_walker #(
-      .CHANNELS(CHANNELS),
-      .DIRECT  (1'b0),
-      .beat_t  (beat_t),
-      .info_t  (info_t)
-  ) u_walker (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .beat_valid     (beat_valid),
-      .beat_ready     (beat_ready),
-      .beat           (beat),
-      .info           (info),
-      .info_limit     (1'b1),
-      .direct_template('0),
-      .map_write      (map_write),
-      .map_channel    (map_channel),
-      .map_template   (map_template),
-      .templates      (templates),
-      .item_valid     (item_in_valid),
-      .item_ready     (item_in_ready),
-      .item           (item_in),
-      .head_valid     (walk_head_valid),
-      .head_ready     (walk_head_ready),
-      .head           (walk_head)
-  );
+  typedef struct packed {
+    logic        little;
+    field_plan_t seq;
+    field_plan_t count;
+    field_plan_t session;
+    word_idx_t   fields_word;  // word with the last byte of the three fields
+    logic [2:0]  fields_lane;
+    logic [3:0]  kept_beat;    // first beat that holds a byte past the packet header
+    logic [3:0]  lead;
+  } plan_t;
 
-  // STAGING
-  hfh_arb_stage u_staging (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .in_valid   (item_in_valid),
-      .in_ready   (item_in_ready),
-      .in_item    (item_in),
-      .out_valid  (item_out_valid),
-      .out_ready  (item_out_ready),
-      .out_item   (item_out),
-      .next_valid (item_next_valid),
-      .next_ready (item_next_ready),
-      .next_item  (item_next),
-      .spill_valid(spill_valid),
-      .spill_ready(spill_ready),
-      .spill_row  (spill_row),
-      .fetch_valid(fetch_valid),
-      .fetch_ready(fetch_ready),
-      .fetch_done (fetch_done),
-      .fetch_row  (fetch_row)
-  );
+  function automatic logic [RX_DATA_W-1:0] reverse_bytes(input logic [RX_DATA_W-1:0] value);
+    logic [RX_DATA_W-1:0] result;
+    for (int lane = 0; lane < RX_KEEP_W; lane++) begin
+      result[8*lane+:8] = value[8*(RX_KEEP_W-1-lane)+:8];
+    end
+    return result;
+  endfunction
 
-  // DECISIONS IN PACKET ORDER
-  // A header goes to the engine only while its record has a place, so a decision is never refused.
-  assign room = (32'(pending_count) + 32'(record_count)) < RECORDS;
+  // Result byte j is value byte (j + amount) mod 8
+  function automatic logic [RX_DATA_W-1:0] rotate_bytes(input logic [RX_DATA_W-1:0] value,
+                                                        input logic [2:0] amount);
+    logic [RX_DATA_W-1:0] by_one;
+    logic [RX_DATA_W-1:0] by_two;
+    by_one = amount[0] ? {value[7:0], value[63:8]} : value;
+    by_two = amount[1] ? {by_one[15:0], by_one[63:16]} : by_one;
+    return amount[2] ? {by_two[31:0], by_two[63:32]} : by_two;
+  endfunction
 
-  // A packet that takes effect at its end is committed before the next header of the port is
-  // decided, so back-to-back packets of one channel see each other in order. Only one such
-  // packet is queued at a time, and its header fields wait here for its end operation. A packet
-  // stored behind its channel's buffered data was admitted at its header and owes nothing.
+  function automatic field_plan_t place_field(input field_t field, input logic [3:0] limit,
+                                              input logic little, output logic [8:0] last_byte);
+    field_plan_t place;
+    place.bytes = (field.bytes > limit) ? limit : field.bytes;
+    last_byte   = 9'(field.offset) + 9'(place.bytes) - 9'd1;
+    if (little) begin
+      place.base_word = word_idx_t'(field.offset[7:3]);
+      place.wrap_word = word_idx_t'(field.offset[7:3]) + 1'b1;
+      place.lane      = field.offset[2:0];
+    end else begin
+      place.base_word = word_idx_t'(last_byte[8:3]);
+      place.wrap_word = word_idx_t'(last_byte[8:3]) - 1'b1;
+      place.lane      = ~last_byte[2:0];
+    end
+    if (place.bytes == '0) begin
+      last_byte = '0;
+    end
+    return place;
+  endfunction
+
+  function automatic logic [7:0] field_hits(input field_plan_t place, input word_idx_t index);
+    logic [7:0] hits;
+    logic       base_match;
+    logic       wrap_match;
+    base_match = (index == place.base_word);
+    wrap_match = (index == place.wrap_word);
+    for (int j = 0; j < 8; j++) begin
+      hits[j] = (4'(j) < place.bytes) && (((4'(place.lane) + 4'(j)) > 4'd7) ? wrap_match :
+          base_match);
+    end
+    return hits;
+  endfunction
+
+  // SKID
+  logic                       ready_q;
+  logic                       push;
+  logic                       pop;
+  word_t                      in_word;
+  word_t                      word_q;
+  word_t                      spare_q;
+  logic                       word_valid;
+  logic                       spare_valid;
+  logic                       load_word;
+  logic                       word_valid_next;
+  logic                       spare_valid_next;
+
+  // PACKET SEQUENCE
+  logic                       expect_first;  // the next word taken opens a packet
+  logic                       busy;  // a packet holds the port, from its first word to its end
+  logic                       busy_next;
+  logic                       expect_first_next;
+  logic                       map_store;
+  logic                       read_map;
+  logic      [CHAN_IDX_W-1:0] read_channel;
+  logic                       map_reading;
+  logic                       plan_valid;
+  logic                       start;
+  logic                       open;  // words of the packet are being consumed
+  logic                       active;
+  logic                       done;
+
+  // PACKET REGISTERS
+  chan_t                      channel_q;
+  logic                       line_q;
+  time_t                      stamp_q;
+  tmpl_t                      template_q;
+  tmpl_t                      map_rdata;
+  plan_t                      plan_q;
+  plan_t                      plan_new;
+  decision_t                  decision_q;
+  logic                       aborted_q;
+
+  // HEADER CAPTURE
+  word_idx_t                  word_idx_q;
+  word_idx_t                  word_idx;
+  logic                       fields_done;
+  logic                       capturing;
+  logic                       complete;
+  logic                       truncated;
+  logic                       short_q;
+  logic                       head_valid_q;
+  logic                       waiting;
+  seq_t                       seq_q;
+  count_t                     count_q;
+  session_t                   session_q;
+  seq_t                       sum_q;
+  seq_t                       seq_next;
+  count_t                     count_next;
+  session_t                   session_next;
+  seq_t                       sum_next;
+
+  // BEATS
+  logic                       decided;
+  logic                       sent;
+  logic                       odd;
+  beat_idx_t                  beat_idx;
+  logic                       emits;
+  logic                       discard;
+  logic                       sends;
+  logic                       taken;
+  logic                       offer;
+  logic                       last_pop;
+  logic                       needs_end;
+  logic                       end_valid_q;
+  logic      [ RX_DATA_W-1:0] low_q;  // even word of the beat being paired
+  logic      [MRG_DATA_W-1:0] beat_data;
+  logic      [           4:0] end_pos;
+  logic      [           3:0] lead_here;
+  logic                       kept;
+  logic      [           3:0] beat_lead;
+  logic      [           4:0] beat_bytes;
+  logic                       beat_aborted;
+
+  // SKID
+  // Ready is a register, so a word can arrive in the cycle after the skid fills its first entry.
+  // The second entry takes it. Once a packet's last word is in, the next packet waits outside
+  // until this one has ended, because the packet registers hold only one packet.
+  assign beat_ready = ready_q;
+  assign push       = beat_valid && ready_q;
+
+  always_comb begin
+    in_word         = '0;
+    in_word.data    = beat.data;
+    in_word.bytes   = 4'd8;
+    in_word.first   = beat.first;
+    in_word.last    = beat.last;
+    in_word.aborted = beat.aborted;
+    for (int lane = RX_KEEP_W - 1; lane >= 0; lane--) begin
+      if (!beat.keep[lane]) begin
+        in_word.bytes = 4'(lane);
+      end
+    end
+  end
+
+  assign load_word         = !word_valid || pop;
+  assign word_valid_next   = load_word ? (spare_valid || push) : 1'b1;
+  assign spare_valid_next  = load_word ? (spare_valid && push) : (spare_valid || push);
+  assign expect_first_next = push ? beat.last : expect_first;
+  assign busy_next         = (push && beat.first) || (busy && !done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q      <= 1'b0;
+      word_valid   <= 1'b0;
+      spare_valid  <= 1'b0;
+      expect_first <= 1'b1;
+      busy         <= 1'b0;
+    end else begin
+      ready_q      <= !spare_valid_next && !(expect_first_next && busy_next);
+      word_valid   <= word_valid_next;
+      spare_valid  <= spare_valid_next;
+      expect_first <= expect_first_next;
+      busy         <= busy_next;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (decision_valid && decision.end_kind != END_NONE && decision.end_kind != END_QUEUED) begin
-      owing <= '{
-          seq: pending_head.seq,
-          count: pending_head.count,
-          session: pending_head.session
-      };
+    if (load_word) begin
+      word_q <= spare_valid ? spare_q : in_word;
     end
+    if (push && !(load_word && !spare_valid)) begin
+      spare_q <= in_word;
+    end
+  end
+
+  // TEMPLATE MAP
+  // The map is read when a first word is taken. A map write wins the RAM, and the read is then
+  // made from the captured channel in a later cycle. Writes to channels outside the build are
+  // dropped rather than folded onto a lower channel.
+  assign map_store = map_write && (32'(map_channel) < CHANNELS);
+  assign read_map = !map_store && ((push && beat.first) || (busy && !plan_valid && !map_reading));
+  assign read_channel = (push && beat.first) ? info.channel[CHAN_IDX_W-1:0] :
+      channel_q[CHAN_IDX_W-1:0];
+
+  hfh_ram_sp #(
+      .DEPTH(CHANNELS),
+      .WIDTH(TMPL_W)
+  ) u_map (
+      .clk   (clk),
+      .enable(map_store || read_map),
+      .write (map_store),
+      .addr  (map_store ? map_channel[CHAN_IDX_W-1:0] : read_channel),
+      .wdata (map_template),
+      .rdata (map_rdata)
+  );
+
+  // TEMPLATE PLAN
+  always_comb begin
+    logic [8:0] seq_end;
+    logic [8:0] count_end;
+    logic [8:0] session_end;
+    logic [8:0] fields_end;
+    plan_new = '0;
+    plan_new.little = templates[map_rdata].little_endian;
+    plan_new.seq = place_field(templates[map_rdata].seq, 4'd8, plan_new.little, seq_end);
+    plan_new.count = place_field(templates[map_rdata].count, 4'd2, plan_new.little, count_end);
+    plan_new.session =
+        place_field(templates[map_rdata].session, 4'd8, plan_new.little, session_end);
+    fields_end = (seq_end > count_end) ? seq_end : count_end;
+    fields_end = (session_end > fields_end) ? session_end : fields_end;
+    plan_new.fields_word = word_idx_t'(fields_end[8:3]);
+    plan_new.fields_lane = fields_end[2:0];
+    plan_new.kept_beat = templates[map_rdata].header_bytes[7:4];
+    plan_new.lead = templates[map_rdata].header_bytes[3:0];
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      owed <= '0;
+      map_reading <= 1'b0;
+      plan_valid  <= 1'b0;
     end else begin
-      owed <= owed + 3'(decision_valid && decision.end_kind != END_NONE &&
-                        decision.end_kind != END_QUEUED) -
-          3'(end_valid && end_ready && end_req.kind != END_ABORT && end_req.kind != END_QUEUED);
+      map_reading <= read_map;
+      plan_valid  <= (plan_valid || map_reading) && !done;
     end
   end
 
-  // One header is decided at a time per port, after any end operation it may depend on
-  assign head_valid      = walk_head_valid && room && (pending_count == '0) && (owed == '0);
-  assign head            = walk_head;
-  assign walk_head_ready = head_ready && room && (pending_count == '0) && (owed == '0);
+  always_ff @(posedge clk) begin
+    if (push && beat.first) begin
+      channel_q <= info.channel;
+      line_q    <= info.line;
+      stamp_q   <= info.stamp;
+    end
+    if (map_reading) begin
+      template_q <= map_rdata;
+      plan_q     <= plan_new;
+    end
+  end
 
-  hfh_fifo #(
-      .item_t(head_t),
-      .DEPTH (2)
-  ) u_pending (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (head_valid && head_ready),
-      .in_ready (pending_in_ready),
-      .in_item  (walk_head),
-      .out_valid(pending_out_valid),
-      .out_ready(decision_valid),
-      .out_item (pending_head),
-      .count    (pending_count)
-  );
+  // WORD POSITION
+  assign start    = word_valid && word_q.first && busy && plan_valid && !open;
+  assign active   = open || start;
+  assign word_idx = start ? '0 : word_idx_q;
+  assign odd      = word_idx[0];
+  assign beat_idx = word_idx[WORD_IDX_W-1:1];
+  assign emits    = word_q.last || (odd && beat_idx >= beat_idx_t'(plan_q.kept_beat));
 
-  assign record_in_valid = decision_valid;
-  assign record_in = '{
-          channel: pending_head.channel,
-          line: pending_head.line,
-          stamp: pending_head.stamp,
-          decision: decision
-      };
+  // HEADER CAPTURE
+  // Each field is taken from the word in value byte order, rotated to its lane. The sum is
+  // split at bit 16 so that the count add and the upper increment run side by side.
+  always_comb begin
+    logic [RX_DATA_W-1:0] ordered;
+    logic [RX_DATA_W-1:0] seq_lanes;
+    logic [RX_DATA_W-1:0] count_lanes;
+    logic [RX_DATA_W-1:0] session_lanes;
+    logic [          7:0] seq_hits;
+    logic [          7:0] count_hits;
+    logic [          7:0] session_hits;
+    logic [         16:0] low_sum;
+    logic [   SEQ_W-17:0] high_up;
 
-  hfh_fifo #(
-      .item_t(packet_t),
-      .DEPTH (RECORDS)
-  ) u_records (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (1'b0),
-      .in_valid (record_in_valid),
-      .in_ready (record_in_ready),
-      .in_item  (record_in),
-      .out_valid(record_out_valid),
-      .out_ready(record_out_ready),
-      .out_item (record_out),
-      .count    (record_count)
-  );
+    ordered       = plan_q.little ? word_q.data : reverse_bytes(word_q.data);
+    seq_lanes     = rotate_bytes(ordered, plan_q.seq.lane);
+    count_lanes   = rotate_bytes(ordered, plan_q.count.lane);
+    session_lanes = rotate_bytes(ordered, plan_q.session.lane);
+    seq_hits      = field_hits(plan_q.seq, word_idx);
+    count_hits    = field_hits(plan_q.count, word_idx);
+    session_hits  = field_hits(plan_q.session, word_idx);
 
-  // LIVE PACKETS DUE
-  // From the cycle its header is offered to the engine until its last piece, a packet that may
-  // go live holds the merge's deferred source to its low credit limit.
+    seq_next      = start ? '0 : seq_q;
+    count_next    = start ? '0 : count_q;
+    session_next  = start ? '0 : session_q;
+    for (int j = 0; j < 8; j++) begin
+      if (seq_hits[j]) begin
+        seq_next[8*j+:8] = seq_lanes[8*j+:8];
+      end
+      if (session_hits[j]) begin
+        session_next[8*j+:8] = session_lanes[8*j+:8];
+      end
+    end
+    for (int j = 0; j < 2; j++) begin
+      if (count_hits[j]) begin
+        count_next[8*j+:8] = count_lanes[8*j+:8];
+      end
+    end
+
+    low_sum  = {1'b0, seq_next[15:0]} + {1'b0, count_next};
+    high_up  = seq_next[SEQ_W-1:16] + 1'b1;
+    sum_next = {low_sum[16] ? high_up : seq_next[SEQ_W-1:16], low_sum[15:0]};
+  end
+
+  assign capturing = word_valid && active && !fields_done;
+  assign complete  = capturing && (word_idx == plan_q.fields_word) &&
+      (!word_q.last || word_q.bytes > 4'(plan_q.fields_lane));
+  assign truncated = capturing && word_q.last && !complete;
+
+  always_ff @(posedge clk) begin
+    if (capturing) begin
+      seq_q     <= seq_next;
+      count_q   <= count_next;
+      session_q <= session_next;
+      sum_q     <= sum_next;
+      short_q   <= truncated;
+    end
+  end
+
+  // HEAD AND DECISION
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_records <= '0;
+      fields_done  <= 1'b0;
+      head_valid_q <= 1'b0;
+      waiting      <= 1'b0;
+      decided      <= 1'b0;
     end else begin
-      live_records <= live_records +
-          RECORD_COUNT_W'(record_in_valid && record_in.decision.plan == PLAN_LIVE) -
-          RECORD_COUNT_W'(live_end);
+      fields_done <= (fields_done || complete || truncated) && !last_pop;
+      if (complete || truncated || (decision_valid && decision.action == DECIDE_RETRY)) begin
+        head_valid_q <= 1'b1;
+      end else if (head_ready) begin
+        head_valid_q <= 1'b0;
+      end
+      if (head_valid_q && head_ready) begin
+        waiting <= 1'b1;
+      end else if (decision_valid) begin
+        waiting <= 1'b0;
+      end
+      if (decision_valid && decision.action != DECIDE_RETRY) begin
+        decided <= 1'b1;
+      end else if (last_pop) begin
+        decided <= 1'b0;
+      end
     end
   end
 
-  // A packet waiting for its channel's turn holds back everything behind it on the port, and its
-  // turn comes from another source, so the port is not counted meanwhile.
-  assign live_due = !turn_wait &&
-      (head_valid || (pending_count != '0) || (live_records != '0));
+  always_ff @(posedge clk) begin
+    if (decision_valid && decision.action != DECIDE_RETRY) begin
+      decision_q <= decision;
+    end
+  end
 
-  // TRIM AND PACK
-  hfh_arb_trim #(
-      .CHANNELS(CHANNELS),
-      .PORT    (PORT)
-  ) u_trim (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .head_valid      (item_out_valid),
-      .head_ready      (item_out_ready),
-      .head_item       (item_out),
-      .next_valid      (item_next_valid),
-      .next_ready      (item_next_ready),
-      .next_item       (item_next),
-      .packet_valid    (record_out_valid),
-      .packet_ready    (record_out_ready),
-      .packet          (record_out),
-      .owing           (owing),
-      .serving         (serving),
-      .live_valid      (live_valid),
-      .live_ready      (live_ready),
-      .live            (live),
-      .write_valid     (write_valid),
-      .write_ready     (write_ready),
-      .write           (write),
-      .write_done_valid(write_done_valid),
-      .write_done      (write_done),
-      .end_valid       (end_valid),
-      .end_ready       (end_ready),
-      .end_req         (end_req),
-      .live_end        (live_end),
-      .turn_wait       (turn_wait)
-  );
+  assign head_valid = head_valid_q;
+  assign head.channel = channel_q;
+  assign head.line = line_q;
+  assign head.template_id = template_q;
+  assign head.short_packet = short_q;
+  assign head.first = seq_q;
+  assign head.last = sum_q;
+  assign head.count = count_q;
+  assign head.session = session_q;
+
+  // WORD CONSUMPTION
+  // A word that closes a beat waits for the decision, and every other word is consumed at once.
+  // A beat closed before the header fields are complete only comes from a template whose fields
+  // lie past its header, and it is discarded so that the port cannot wait on itself.
+  assign discard = capturing && emits && !complete && !word_q.last;
+  assign sends    = decided && (decision_q.action == DECIDE_FORWARD ||
+                                decision_q.action == DECIDE_STORE);
+  assign taken = (decision_q.action == DECIDE_FORWARD) ? live_ready : store_ready;
+  assign offer = word_valid && open && emits && sends;
+  assign pop      = word_valid && active && (!emits || discard ||
+      (decided && (decision_q.action == DECIDE_DROP || taken)));
+  assign last_pop = pop && word_q.last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open       <= 1'b0;
+      sent       <= 1'b0;
+      word_idx_q <= '0;
+    end else begin
+      open <= (open || start) && !last_pop;
+      sent <= (sent || (offer && taken)) && !last_pop;
+      // Past the header the index steps between the last two values, which keeps the parity
+      if (pop) begin
+        word_idx_q <= (word_idx == '1) ? word_idx - 1'b1 : word_idx + 1'b1;
+      end else begin
+        word_idx_q <= word_idx;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop && !odd) begin
+      low_q <= word_q.data;
+    end
+  end
+
+  // BEAT
+  // Payload byte j sits at byte j mod 16 of its beat. A packet that ends before its first kept
+  // byte sends one beat with no byte past its lead, or with one byte that carries the abort mark.
+  assign beat_data    = {word_q.data, odd ? low_q : word_q.data};
+  assign end_pos      = odd ? 5'd8 + 5'(word_q.bytes) : 5'(word_q.bytes);
+  assign lead_here    = (beat_idx == beat_idx_t'(plan_q.kept_beat)) ? plan_q.lead : 4'd0;
+  assign kept         = (beat_idx >= beat_idx_t'(plan_q.kept_beat)) && (end_pos > 5'(lead_here));
+  assign beat_lead    = sent ? 4'd0 : plan_q.lead;
+  assign beat_aborted = word_q.last && word_q.aborted;
+  assign beat_bytes   = kept ? end_pos : 5'(beat_lead) + 5'(beat_aborted);
+
+  assign live_valid   = offer && decision_q.action == DECIDE_FORWARD;
+  assign store_valid  = offer && decision_q.action == DECIDE_STORE;
+
+  always_comb begin
+    live                        = '0;
+    live.beat.source            = 3'(PORT);
+    live.beat.first             = !sent;
+    live.beat.last              = word_q.last;
+    live.beat.aborted           = beat_aborted;
+    live.beat.lead              = beat_lead;
+    live.beat.bytes             = beat_bytes;
+    live.beat.data              = beat_data;
+    live.beat.desc.channel      = channel_q;
+    live.beat.desc.template_id  = template_q;
+    live.beat.desc.origin       = line_q ? ORIGIN_B : ORIGIN_A;
+    live.beat.desc.epoch        = decision_q.epoch;
+    live.beat.desc.first_seq    = decision_q.first_seq;
+    live.beat.desc.skip         = decision_q.skip;
+    live.beat.desc.count        = decision_q.count;
+    live.beat.desc.venue        = decision_q.venue;
+    live.beat.desc.key_kind     = decision_q.key_kind;
+    live.beat.desc.every_change = decision_q.every_change;
+    live.beat.desc.stamp        = stamp_q;
+    live.ticketed               = 1'b1;
+    live.ticket                 = decision_q.ticket;
+    live.channel                = channel_q;
+    live.item_last              = word_q.last;
+  end
+
+  always_comb begin
+    store          = '0;
+    store.first    = !sent;
+    store.page     = decision_q.page;
+    store.behind   = decision_q.behind;
+    store.end_kind = decision_q.end_kind;
+    store.head     = head;
+    store.stamp    = stamp_q;
+    store.lead     = beat_lead;
+    store.data     = beat_data;
+    store.bytes    = beat_bytes;
+    store.last     = word_q.last;
+    store.aborted  = beat_aborted;
+  end
+
+  // LIVE DUE
+  assign live_due = (decision_valid && decision.action == DECIDE_FORWARD) ||
+      (decided && decision_q.action == DECIDE_FORWARD && open);
+
+  // END REQUEST
+  // A stored packet's provisional end comes from its store writer once the packet is in the RAM
+  assign needs_end = (decision_q.end_kind == END_CONFIRM) || (decision_q.end_kind == END_PREV_TAIL) ||
+      (decision_q.end_kind == END_PROVISIONAL && decision_q.action == DECIDE_DROP);
+  assign done = (last_pop && !needs_end) || (end_valid_q && end_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_valid_q <= 1'b0;
+    end else if (last_pop && needs_end) begin
+      end_valid_q <= 1'b1;
+    end else if (end_ready) begin
+      end_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (last_pop) begin
+      aborted_q <= word_q.aborted;
+    end
+  end
+
+  assign end_valid = end_valid_q;
+
+  always_comb begin
+    end_req         = '0;
+    end_req.kind    = decision_q.end_kind;
+    end_req.head    = head;
+    end_req.aborted = aborted_q;
+  end
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
-  assert property (@(posedge clk) disable iff (!rst_n) decision_valid |-> pending_out_valid)
-  else $error("hfh_arb_port: decision without a pending header");
-  assert property (@(posedge clk) disable iff (!rst_n) record_in_valid |-> record_in_ready)
-  else $error("hfh_arb_port: packet record refused");
-  assert property (@(posedge clk) disable iff (!rst_n) head_valid && head_ready |-> pending_in_ready)
-  else $error("hfh_arb_port: pending headers overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) owed != 3'h7)
-  else $error("hfh_arb_port: owed end operations overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) live_end |-> live_records != '0)
-  else $error("hfh_arb_port: admitted packet ended without its record");
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready |=> beat_valid &&
+                   $stable(
+      beat
+  ))
+  else $error("hfh_arb_port: input word changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !spare_valid)
+  else $error("hfh_arb_port: word taken with the skid full");
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> beat.first == expect_first)
+  else $error("hfh_arb_port: packet framing broken");
+  assert property (@(posedge clk) disable iff (!rst_n) push && !beat.last |-> &beat.keep)
+  else $error("hfh_arb_port: partial word inside a packet");
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid && !open |-> word_q.first)
+  else $error("hfh_arb_port: packet does not open with a first word");
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid && !head_ready |=> head_valid &&
+                   $stable(
+      head
+  ))
+  else $error("hfh_arb_port: head withdrawn or changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n) decision_valid |-> waiting)
+  else $error("hfh_arb_port: decision without a taken head");
+  assert property (@(posedge clk) disable iff (!rst_n) live_valid && !live_ready |=> live_valid &&
+                   $stable(
+      live
+  ))
+  else $error("hfh_arb_port: live beat withdrawn or changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) store_valid && !store_ready |=> store_valid
+                   && $stable(
+      store
+  ))
+  else $error("hfh_arb_port: store beat withdrawn or changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) end_valid && !end_ready |=> end_valid &&
+                   $stable(
+      end_req
+  ))
+  else $error("hfh_arb_port: end request withdrawn or changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) last_pop |-> decided)
+  else $error("hfh_arb_port: packet ended before its decision");
 `endif
 
 endmodule
