@@ -101,13 +101,16 @@ module tb_hfh_arb_port;
     int         frame;
   } beat_exp_t;
 
+  // Frames in order, and what the port owes for them
   frame_c      frames                                                 [       $];
   beat_exp_t   live_expected                                          [       $];
   beat_exp_t   store_expected                                         [       $];
   int          end_expected                                           [       $];  // frame index
+
   int          decide_index;  // frame whose head the port raises next
   int          sent_frames;
   int          errors;
+  bit          in_reset;
   int unsigned map_table                                              [CHANNELS];
 
   // Test knobs
@@ -388,6 +391,10 @@ module tb_hfh_arb_port;
         beat       = pay_beat_t'({$urandom(), $urandom(), $urandom()});
         @(negedge clk);
       end
+      if (in_reset) begin
+        beat_valid = 1'b0;
+        return;
+      end
       beat_valid = 1'b1;
       beat       = '0;
       beat.data  = {$urandom(), $urandom()};
@@ -408,6 +415,10 @@ module tb_hfh_arb_port;
       end
       while (!beat_ready) begin
         @(negedge clk);
+        if (in_reset) begin
+          beat_valid = 1'b0;
+          return;
+        end
       end
       @(posedge clk);
     end
@@ -423,7 +434,11 @@ module tb_hfh_arb_port;
     forever begin
       wait (sent_frames < frames.size());
       send_frame(frames[sent_frames]);
-      sent_frames++;
+      if (in_reset) begin
+        wait (!in_reset);
+      end else begin
+        sent_frames++;
+      end
     end
   end
 
@@ -514,6 +529,20 @@ module tb_hfh_arb_port;
     forever begin
       @(negedge clk);
       cycle++;
+
+      // Nothing may be offered or taken while in reset
+      if (in_reset) begin
+        decision_valid = 1'b0;
+        map_write      = 1'b0;
+        decide_wait    = -1;
+        script_step    = 0;
+        forward_open   = 1'b0;
+        #1;
+        if (beat_ready || head_valid || live_valid || store_valid || end_valid || live_due) begin
+          fail("port active in reset");
+        end
+        continue;
+      end
 
       // Drive this cycle's inputs
       head_ready     = $urandom_range(99) < head_percent;
@@ -706,11 +735,34 @@ module tb_hfh_arb_port;
     rewrite_percent = 20;
   endtask
 
+  // The reset is asserted between clock edges at a random point of the traffic. Frames not yet
+  // finished are dropped from the model, and the source offers a word in the first cycle after.
+  task automatic reset_in_traffic(input int count);
+    for (int i = 0; i < count; i++) begin
+      frames.push_back(make_frame(1'b0));
+    end
+    repeat ($urandom_range(100, 1500)) @(posedge clk);
+    @(negedge clk);
+    #2;
+    in_reset = 1'b1;
+    rst_n    = 1'b0;
+    repeat (4) @(negedge clk);
+    sent_frames  = frames.size();
+    decide_index = frames.size();
+    live_expected.delete();
+    store_expected.delete();
+    end_expected.delete();
+    #2;
+    rst_n    = 1'b1;
+    in_reset = 1'b0;
+  endtask
+
   initial begin : main
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
+    in_reset = 1'b0;
     decide_index = 0;
     sent_frames = 0;
     words_pushed = 0;
@@ -765,6 +817,12 @@ module tb_hfh_arb_port;
     end_percent = 20;
     decide_max = 12;
     run_frames(RANDOM_FRAMES / 3, 1'b0);
+
+    // Resets in mid-traffic, each followed by clean traffic
+    for (int round = 0; round < 5; round++) begin
+      reset_in_traffic(40);
+      run_frames(30, 1'b0);
+    end
 
     // Rate: back-to-back words, a decision four cycles after each head, no backpressure
     remap();
