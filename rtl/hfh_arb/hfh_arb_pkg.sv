@@ -21,7 +21,6 @@ package hfh_arb_pkg;
   localparam int unsigned PENDING_W = 5;  // deferred items and tokens outstanding per channel
   localparam int unsigned EVENT_DEPTH = 8;
   localparam int unsigned ENGINE_STATS = 4;
-  localparam int unsigned LIVE_SOURCES = PORTS;
   localparam int unsigned DEFERRED_SOURCE = 4;  // mrg_beat.source of releases, stored packets, replay
   localparam int unsigned TOKEN_SOURCE = 5;
 
@@ -50,8 +49,6 @@ package hfh_arb_pkg;
     logic [15:0] wait_window;
     logic [15:0] ahead_cap;
   } cfg_word_t;
-
-  localparam int unsigned CFG_WORD_W = $bits(cfg_word_t);
 
   // PORT TO ENGINE
 
