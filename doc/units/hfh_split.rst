@@ -51,6 +51,8 @@ Output
 
 The framed message goes into a single message register. The register loads whenever it is empty or being taken, and the framer takes an emitting step only then. With ``msg_ready`` high the unit frames one message a cycle.
 
+Every output leaves straight from a flop: the message register, the report head register, ``replay_done_valid`` beside the channel register of the reports, and ``deferred_credit``. ``mrg_beat_ready`` is a flop loaded with the room the input queue will have in the next cycle, so ``hfh_arb`` sees it with no logic after the register.
+
 Storage
 =======
 
@@ -262,6 +264,11 @@ Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the
      - 29,834
      - 19
      - +130.7 ps, scan register to the read address of the beat slots
+     - 3
+   * - ``mrg_beat_ready`` from a flop
+     - 29,612
+     - 19
+     - +92.3 ps, scan register to the read address of the beat slots
      - 3
 
 The macros are all ``fakeregfile_32x46``: three for each of the five beat slots and four for the packet fields. A two-entry output queue with the taken message counted as free was also built on the way, but it was not timed on its own.

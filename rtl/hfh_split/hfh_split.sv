@@ -35,12 +35,16 @@ module hfh_split #(
   import hfh_split_pkg::*;
 
   localparam int unsigned TMPL_IDX_W = clog2_min1(CFG.templates);
+  localparam int unsigned INPUT_DEPTH = 2;
+  localparam int unsigned INPUT_COUNT_W = $clog2(INPUT_DEPTH + 1);
   localparam int unsigned HELD_W = 3;
   localparam int unsigned OWED_W = 4;
 
   // INPUT QUEUE
-  logic                               alive;
   logic                               input_ready;
+  logic           [INPUT_COUNT_W-1:0] input_count;
+  logic                               input_push;
+  logic                               input_pop;
   logic                               scan_load;
   logic                               scan_in_valid;
   arrival_t                           arrival;
@@ -98,18 +102,21 @@ module hfh_split #(
   logic           [       OWED_W-1:0] deferred_owed;
   logic                               credit_give;
 
-  // The input stays closed for the first cycle after reset
+  // Beats are registered before the length scan, because the scan is about a full cycle of logic
+  // and the merged stream arrives late in the cycle. The ready is a flop loaded with the room the
+  // input queue will have, so it reaches hfh_arb with no logic after the register. It stays low
+  // in reset and rises on the first edge after it.
+  assign input_push = mrg_beat_valid && mrg_beat_ready;
+  assign input_pop  = scan_in_valid && scan_load;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alive <= 1'b0;
+      mrg_beat_ready <= 1'b0;
     end else begin
-      alive <= 1'b1;
+      mrg_beat_ready <= (input_count + INPUT_COUNT_W'(input_push) - INPUT_COUNT_W'(input_pop)) !=
+          INPUT_COUNT_W'(INPUT_DEPTH);
     end
   end
-
-  // Beats are registered before the length scan, because the scan is about a full cycle of logic
-  // and the merged stream arrives late in the cycle.
-  assign mrg_beat_ready = alive && input_ready;
 
   // The template and the lane of the length field are looked up as a beat arrives, so that the
   // length scan starts its byte shift straight from the input queue.
@@ -187,24 +194,21 @@ module hfh_split #(
       .rdata     (packet)
   );
 
-  // The occupancy output is not needed because the ready output covers it
-  /* verilator lint_off PINCONNECTEMPTY */
   hfh_fifo #(
       .item_t(arrival_t),
-      .DEPTH (2)
+      .DEPTH (INPUT_DEPTH)
   ) u_input (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (1'b0),
-      .in_valid (mrg_beat_valid && alive),
+      .in_valid (input_push),
       .in_ready (input_ready),
       .in_item  (arrival),
       .out_valid(scan_in_valid),
       .out_ready(scan_load),
       .out_item (scan_in),
-      .count    ()
+      .count    (input_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign scan_in_beat = scan_in.beat;
 
@@ -416,6 +420,8 @@ module hfh_split #(
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n) mrg_beat_ready |-> input_ready)
+  else $error("hfh_split: input ready without room in the input queue");
   assert property (@(posedge clk) disable iff (!rst_n)
       mrg_beat_valid && !mrg_beat_ready |=> mrg_beat_valid && $stable(
       mrg_beat
