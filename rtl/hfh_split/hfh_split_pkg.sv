@@ -6,7 +6,7 @@ package hfh_split_pkg;
 
   import hfh_pkg::*;
 
-  localparam int unsigned SOURCES = 5;
+  localparam int unsigned SOURCES = 6;  // four live ports, the deferred source and the token queue
   localparam int unsigned SOURCE_W = 3;
   localparam int unsigned DEFERRED_SOURCE = 4;
   localparam int unsigned LANES = MRG_BYTES;
