@@ -224,16 +224,17 @@ module hfh_arb_rules #(
             open_missing  = 1'b1;
           end else begin
             if (pending) begin
-              action          = DECIDE_STORE;
-              behind          = 1'b1;
-              page_take       = 1'b1;
-              keep_write      = 1'b1;
-              keep_taken      = 1'b1;
-              defer_push      = 2'b01;
-              defer_taken     = 2'b01;
-              defer_kind[0]   = DEFER_PACKET;
-              defer_ticket[0] = ticket;
-              defer_second    = 1'b1;
+              action           = DECIDE_STORE;
+              behind           = 1'b1;
+              page_take        = 1'b1;
+              keep_write       = 1'b1;
+              keep_taken       = 1'b1;
+              defer_push       = 2'b01;
+              defer_taken      = 2'b01;
+              defer_kind[0]    = DEFER_PACKET;
+              defer_ticket[0]  = ticket;
+              defer_packets[0] = 7'd1;
+              defer_second     = 1'b1;
             end else begin
               action   = DECIDE_FORWARD;
               end_kind = state.confirmed ? END_NONE : END_CONFIRM;

@@ -1,0 +1,4 @@
+rtl/hfh_arb/hfh_arb_pkg.sv
+rtl/hfh_arb/hfh_arb_rules.sv
+rtl/hfh_arb/hfh_arb_engine.sv
+dv/unit/hfh_arb_engine/tb_hfh_arb_engine.sv
