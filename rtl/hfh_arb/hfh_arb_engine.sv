@@ -547,7 +547,7 @@ module hfh_arb_engine #(
   // The page check counts the take of S4, which the buffer's count shows only next cycle
   assign free_after = free_count - pages_t'(s4_valid && s4_page_take);
   assign page_any   = free_valid && (32'(free_after) > WRITER_TAKES);
-  assign page_ahead = free_valid && (32'(free_after) > RESERVE_PAGES + WRITER_TAKES);
+  assign page_ahead = free_valid && (32'(free_after) > RESERVE_PAGES);
 
   hfh_arb_rules #(
       .hole_evt_t(hole_evt_t)

@@ -219,13 +219,13 @@ module tb_hfh_arb_engine;
   endfunction
 
   // The engine refuses a first page unless more than four stay free, and an ahead page unless
-  // more than twelve do.
+  // more than the reserve do.
   function automatic bit page_any();
     return (free_now() - exp_takes) > NPORTS;
   endfunction
 
   function automatic bit page_ahead();
-    return (free_now() - exp_takes) > int'(RESERVE_PAGES) + NPORTS;
+    return (free_now() - exp_takes) > int'(RESERVE_PAGES);
   endfunction
 
   function automatic int pending_at(input int ch, input int issue);
@@ -1684,6 +1684,15 @@ module tb_hfh_arb_engine;
     settle();
     return_hoard();
     drain_items();
+    hoard_pages(8);
+    send(3, packet(8, 0, 80, 10, S1));  // ahead, only the reserve is free: dropped
+    settle();
+    expect_action(3, DECIDE_DROP, "ahead store into the reserve");
+    hoard_pages(4);
+    send(3, packet(8, 0, 5, 10, S2));  // session change, no first page
+    settle();
+    expect_action(3, DECIDE_DROP, "session change with no page");
+    return_hoard();
     send(2, packet(8, 0, 60, 10, S1));  // fills it
     settle();
     drain_items();
@@ -2000,6 +2009,8 @@ module tb_hfh_arb_engine;
                      "head_copy_of_run",
                      "head_ahead_stored",
                      "head_ahead_inside_hole",
+                     "head_ahead_reserve",
+                     "head_session_change_no_page",
                      "end_confirm",
                      "end_confirm_announces",
                      "end_previous_tail",
