@@ -107,6 +107,14 @@ module hfh_arb_engine #(
 
   typedef logic [CHAN_IDX_W-1:0] index_t;
 
+  // Configuration fields that go out with decisions, kept ranges and tokens
+  typedef struct packed {
+    tmpl_t     template_id;
+    venue_t    venue;
+    key_kind_e key_kind;
+    logic      every_change;
+  } out_cfg_t;
+
   // The reduced build indexes fewer channels than the field can name
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic index_t index_of(input chan_t channel);
@@ -124,13 +132,13 @@ module hfh_arb_engine #(
   logic s2_line_ok;
   hole_id_t s2_limit;  // now at S3 less the wait window
   logic [6:0] s2_cap;
-  cfg_word_t s2_cfg;
+  out_cfg_t s2_cfg;
   logic s3_valid;
   engine_op_t s3_op;
   chan_state_t s3_state;
   engine_flags_t s3_flags;
   logic s3_line_ok;
-  cfg_word_t s3_cfg;
+  out_cfg_t s3_cfg;
 
   logic s4_valid;
   engine_op_e s4_kind;
@@ -437,7 +445,12 @@ module hfh_arb_engine #(
     end else begin
       s2_state <= '0;
     end
-    s2_cfg <= cfg;
+    s2_cfg <= '{
+        template_id: cfg.template_id,
+        venue: cfg.venue,
+        key_kind: cfg.key_kind,
+        every_change: cfg.every_change
+    };
     s2_line_ok <= cfg.enable && ((cfg.arb_mode == ARB_FIRST) ||
                                  (cfg.arb_mode == ARB_A_ONLY && !s1_op.line) ||
                                  (cfg.arb_mode == ARB_B_ONLY && s1_op.line));
@@ -555,7 +568,6 @@ module hfh_arb_engine #(
       .op             (s3_op),
       .state          (s3_state),
       .flags          (s3_flags),
-      .cfg            (s3_cfg),
       .line_ok        (s3_line_ok),
       .pending        (pending_any[index_of(s3_op.channel)]),
       .page_any       (page_any),

@@ -8,10 +8,6 @@ module hfh_arb_rules #(
     /* verilator lint_on UNUSEDSIGNAL */
     input hfh_arb_pkg::chan_state_t state,
     input hfh_arb_pkg::engine_flags_t flags,
-    // The rules read a few fields of each input struct
-    /* verilator lint_off UNUSEDSIGNAL */
-    input hfh_arb_pkg::cfg_word_t cfg,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic line_ok,
     input logic pending,  // tokens or deferred items still ahead in the merge
     input logic page_any,  // a first page is free for any store
@@ -63,634 +59,506 @@ module hfh_arb_rules #(
   import hfh_pkg::*;
   import hfh_arb_pkg::*;
 
-  // CLASSES OF THE OPERATION
+  // OPERATION AND PACKET
+  logic is_head;
+  logic is_end;
+  logic is_report;
+  logic is_declare;
   logic heartbeat;
+  logic hole;
   logic s_le_next;
   logic e_le_next;
   logic reached;  // the packet reaches the buffered run
   logic copy;  // the packet lies inside the buffered run
-  logic appends;  // the packet starts inside or at the end of the run and goes past it
-  logic would_store;  // an ahead packet that the rules keep
+  logic appends;  // it starts inside or at the end of the run and goes past it
+  logic keepable;  // an ahead packet that the rules at its end keep
+  logic trimmed;
 
+  assign is_head = (op.kind == OP_HEAD);
+  assign is_end = (op.kind == OP_END);
+  assign is_report = (op.kind == OP_REPORT);
+  assign is_declare = (op.kind == OP_DECLARE);
   assign heartbeat = (op.count == '0);
+  assign hole = flags.hole;
   assign s_le_next = flags.s_lt_next || flags.s_eq_next;
   assign e_le_next = flags.e_lt_next || flags.e_eq_next;
   assign reached = state.run_valid && !flags.e_lt_run_lo;
   assign copy = state.run_valid && !flags.s_lt_run_lo && !flags.e_gt_run_hi;
   assign appends = state.run_valid && !flags.s_lt_run_lo && !flags.s_gt_run_hi && flags.e_gt_run_hi;
-  assign would_store = !flags.hole || !state.run_valid || appends;
+  assign keepable = !hole || !state.run_valid || appends;
+
+  // HEADER CLASSES
+  logic h_valid;  // a header that gets past the malformed and disabled checks
+  logic h_short;
+  logic h_disabled;
+  logic h_first;  // first start of a channel with no session
+  logic h_quiet;  // heartbeat of a channel with no session
+  logic h_previous;
+  logic h_replace;  // another session while the start is unconfirmed
+  logic h_restart;  // the same session wholly below the start
+  logic h_change;  // provisional session change
+  logic h_duplicate;
+  logic h_late;  // a fill after the window ran out
+  logic h_full;  // behind the channel's items with no page
+  logic h_admit;
+  logic h_behind;
+  logic h_forward;
+  logic h_fill_close;
+  logic h_ahead;  // provisional ahead packet or heartbeat
+  logic h_copy;
 
   always_comb begin
-    chan_state_t st;
-    ticket_t     ticket;
-    hole_evt_t   first_event;
-    hole_evt_t   second_event;
-    logic        declare;  // declare [next, run_lo or high) and release the run after its token
-    logic        declare_cap;
-    logic        release_run;  // the run follows the packet decided now
-    logic        open_above;  // after a fill or declaration, [next, high) opens again
-    logic        replace;  // a first start that replaces the current start
-    logic        replace_same;  // of the same session
-    logic        change;  // provisional session change taking effect
-    logic        start_end;  // a provisional packet starting a channel with no session
-    logic        release_packet;  // the stored packet is released as a run of one
-    logic        splice_packet;
-    logic        splice_run;
-    logic        raise_high;
-    logic        open_missing;  // open [next, high) if no hole was open
-    logic        defer_second;  // the next deferred item goes in slot 1
+    logic current;
+    logic other;
+    logic covers;
+    current = state.started && flags.current;
+    other = state.started && !flags.current && !flags.previous;
+    covers = current && !(!state.confirmed && !heartbeat && flags.e_le_base) && !e_le_next;
+    h_short = is_head && op.short_packet;
+    h_disabled = is_head && !op.short_packet && !line_ok;
+    h_valid = is_head && !op.short_packet && line_ok;
+    h_first = h_valid && !state.started && !heartbeat;
+    h_quiet = h_valid && !state.started && heartbeat;
+    h_previous = h_valid && state.started && flags.previous;
+    h_replace = h_valid && other && !state.confirmed && !heartbeat;
+    h_change = h_valid && other && !(!state.confirmed && !heartbeat);
+    h_restart = h_valid && current && !state.confirmed && !heartbeat && flags.e_le_base;
+    h_duplicate  = h_valid && current && !(!state.confirmed && !heartbeat && flags.e_le_base) &&
+        e_le_next;
+    h_late = h_valid && covers && s_le_next && hole && flags.late;
+    h_full = h_valid && covers && s_le_next && !(hole && flags.late) && pending && !page_any;
+    h_admit = h_valid && covers && s_le_next && !(hole && flags.late) && !(pending && !page_any);
+    h_behind = h_admit && pending;
+    h_forward = h_admit && !pending;
+    h_fill_close = h_admit && !reached && hole && !flags.e_lt_high;
+    h_ahead = h_valid && covers && !s_le_next && (heartbeat || !copy);
+    h_copy = h_valid && covers && !s_le_next && !heartbeat && copy;
+  end
 
-    st              = state;
-    ticket          = state.ticket;
-    decide          = (op.kind == OP_HEAD);
-    action          = DECIDE_DROP;
-    end_kind        = END_NONE;
-    behind          = 1'b0;
-    decision_ticket = state.ticket;
-    kept_first      = op.first;
-    kept_skip       = '0;
-    kept_count      = op.count;
-    page_take       = 1'b0;
-    event_valid     = '0;
-    token_push      = 1'b0;
-    token_kind      = TOKEN_GAP;
-    token_first     = state.next;
-    token_ticket    = state.ticket;
-    defer_push      = '0;
-    defer_taken     = '0;
-    for (int i = 0; i < 2; i++) begin
-      defer_kind[i]    = DEFER_RELEASE;
-      defer_ticket[i]  = state.ticket;
-      defer_page[i]    = state.run_first;
-      defer_packets[i] = state.run_packets;
+  // END CLASSES
+  logic e_confirm;  // a clean end that confirms the current session
+  logic e_tail;  // the previous session's reported end moves up
+  logic e_aborted;
+  logic e_quiet_start;  // heartbeat starting a channel with no session
+  logic e_quiet_change;  // heartbeat changing the session
+  logic e_quiet_hole;  // heartbeat ahead of next
+  logic e_no_page;  // no pages, current session
+  logic e_no_page_other;
+  logic e_pageless;  // no pages, any session
+  logic e_start;
+  logic e_previous;
+  logic e_change;
+  logic e_overtaken;  // next has moved to or past s
+  logic e_far;  // 2^31 or more ahead with no run
+  logic e_new_run;
+  logic e_append;
+  logic e_inside;  // inside the hole or beyond a second break
+  logic e_cap;
+
+  always_comb begin
+    logic provisional;
+    logic clean;
+    logic stored;
+    logic current;
+    logic other;
+    provisional = is_end && (op.end_kind == END_PROVISIONAL);
+    clean = provisional && !op.aborted;
+    stored = clean && !heartbeat && !(op.no_page || op.pages == '0);
+    current = state.started && flags.current;
+    other = state.started && !flags.current && !flags.previous;
+    e_confirm = is_end && (op.end_kind == END_CONFIRM) && !op.aborted && current;
+    e_tail          = is_end && (op.end_kind == END_PREV_TAIL) && !op.aborted && state.started &&
+        flags.previous && flags.e_gt_prev_end;
+    e_aborted = provisional && op.aborted;
+    e_quiet_start = clean && heartbeat && !state.started;
+    e_quiet_change = clean && heartbeat && other;
+    e_quiet_hole = clean && heartbeat && current && !s_le_next;
+    e_pageless = clean && !heartbeat && (op.no_page || op.pages == '0);
+    e_no_page = e_pageless && current;
+    e_no_page_other = e_pageless && !current && !(state.started && flags.previous);
+    e_start = stored && !state.started;
+    e_previous = stored && state.started && flags.previous;
+    e_change = stored && other;
+    e_overtaken = stored && current && s_le_next;
+    e_far = stored && current && !s_le_next && flags.far_ahead && !state.run_valid;
+    e_new_run       = stored && current && !s_le_next && !(flags.far_ahead && !state.run_valid) &&
+        (!hole || !state.run_valid);
+    e_append = stored && current && !s_le_next && hole && state.run_valid && appends;
+    e_inside = stored && current && !s_le_next && hole && state.run_valid && !appends;
+    e_cap = (e_new_run && flags.cap_new) || (e_append && flags.cap_ext);
+  end
+
+  // REPORT AND DECLARE CLASSES
+  logic r_replay;
+  logic r_old;  // a packet of a replaced session
+  logic r_undo;
+  logic r_abort;
+  logic r_reopen;  // nothing after the packet was admitted
+  logic r_token;
+  logic d_declare;
+  logic d_none;
+
+  assign r_replay = is_report && op.replay;
+  assign r_old = is_report && !op.replay && (op.epoch != state.epoch);
+  assign r_undo = is_report && !op.replay && (op.epoch == state.epoch) && state.started &&
+      !state.confirmed && !state.announced && !op.delivered_any && flags.s_eq_base &&
+      flags.e_eq_next && flags.e_eq_high;
+  assign r_abort = is_report && !op.replay && (op.epoch == state.epoch) && !r_undo;
+  assign r_reopen = r_abort && flags.e_eq_next;
+  assign r_token = r_abort && (op.delivered_any || !flags.e_eq_next);
+  assign d_declare = is_declare && hole && flags.hole_match;
+  assign d_none = is_declare && !(hole && flags.hole_match);
+
+  // STEPS SHARED BY THE CLASSES
+  logic session_token;  // a session token goes ahead of the new session
+  logic new_session;  // the channel takes the operation's session
+  logic announce;  // the current session is reported before anything else
+  logic start_note;  // a session started at a packet end is reported
+  logic declare;  // [next, run_lo or high) goes with a gap token
+  logic run_release;  // the run goes out as one release
+  logic packet_release;  // the stored packet goes out as a run of one
+  logic ticketed;  // the decision takes a ticket
+  logic open_missing;  // [next, e) opens as a hole
+  logic open_ahead;  // [next, s) opens as a hole
+  logic open_above;  // what lies past the released run opens again
+  logic open_far;  // [e, high) stays open after a far packet
+  logic raise_high;  // high = max(high, e)
+  logic raise_start;  // high = max(high, s)
+  logic move_e;  // next = e
+  logic move_run;  // next = run_hi
+  logic move_high;  // next = high
+  logic run_gone;
+
+  always_comb begin
+    session_token = h_replace || h_restart || e_change || e_quiet_change;
+    new_session = h_first || session_token || e_start || e_quiet_start;
+    announce = state.started && !state.announced && (e_confirm || r_abort || session_token);
+    start_note = e_start || e_quiet_start;
+    declare = h_late || d_declare || e_cap;
+    run_release = h_admit && reached || (h_late || d_declare) && state.run_valid || e_cap;
+    packet_release = e_start || e_change || e_far;
+    ticketed = h_first || h_admit || h_replace || h_restart;
+    raise_high     = h_admit || h_full || e_no_page || e_overtaken || e_far || e_new_run ||
+        e_append || e_inside;
+    raise_start = e_quiet_hole && flags.s_gt_high;
+    open_missing = (h_full || e_no_page || e_overtaken) && !hole && !e_le_next;
+    open_ahead = (e_quiet_hole || e_new_run && !flags.cap_new) && !hole;
+    open_above     = (h_admit && reached) && (flags.high_gt_run_hi || flags.e_gt_run_hi) ||
+        (h_late || d_declare) && state.run_valid && flags.high_gt_run_hi ||
+        e_cap && flags.e_lt_high;
+    open_far = e_far && flags.e_lt_high;
+    move_e = new_session || h_admit && !reached || e_far || e_cap;
+    move_run = h_admit && reached || (h_late || d_declare) && state.run_valid;
+    move_high = (h_late || d_declare) && !state.run_valid;
+    run_gone = new_session || run_release;
+  end
+
+  // TICKETS
+  // A token always comes first, then the decided packet, then a release.
+  logic [1:0] releases;
+  ticket_t    ticket_first;  // after the token
+
+  assign releases = 2'(run_release) + 2'(packet_release);
+  assign ticket_first = state.ticket + ticket_t'(token_push);
+
+  // DECISION
+  assign decide = is_head;
+  assign behind = h_behind;
+  assign decision_ticket = ticket_first;
+  assign page_take = h_behind || (h_change && !heartbeat && page_any) ||
+      (h_ahead && !heartbeat && keepable && page_ahead);
+
+  always_comb begin
+    if (h_first || h_forward || h_replace || h_restart) begin
+      action = DECIDE_FORWARD;
+    end else if (page_take) begin
+      action = DECIDE_STORE;
+    end else if (h_late) begin
+      action = DECIDE_RETRY;
+    end else begin
+      action = DECIDE_DROP;
     end
-    keep_write = 1'b0;
-    keep_taken = 1'b0;
-    keep_page = op.first_page;
-    link_valid = 1'b0;
-    link = '{from_page: state.run_last, to_page: op.first_page};
-    splice_valid = 1'b0;
-    splice = '{first_page: op.first_page, last_page: op.last_page, pages: op.pages};
-    stat_valid = '0;
-    stat_index = '{
-        4'(STAT_CHAN_PACKETS),
-        4'(STAT_CHAN_TRIMMED),
-        4'(STAT_CHAN_GAPS),
-        4'(STAT_CHAN_CAP)
-    };
-    stat_port = 1'b0;
+    if (h_first || h_replace || h_restart || h_forward && !state.confirmed) begin
+      end_kind = END_CONFIRM;
+    end else if (h_previous && flags.e_gt_prev_end) begin
+      end_kind = END_PREV_TAIL;
+    end else if (h_quiet || h_change || h_ahead) begin
+      end_kind = END_PROVISIONAL;
+    end else begin
+      end_kind = END_NONE;
+    end
+  end
 
-    declare = 1'b0;
-    declare_cap = 1'b0;
-    release_run = 1'b0;
-    open_above = 1'b0;
-    replace = 1'b0;
-    replace_same = 1'b0;
-    change = 1'b0;
-    start_end = 1'b0;
-    release_packet = 1'b0;
-    splice_packet = 1'b0;
-    splice_run = 1'b0;
-    raise_high = 1'b0;
-    open_missing = 1'b0;
-    defer_second = 1'b0;
+  // KEPT RANGE
+  // Of an admitted packet, of a packet appended to the run, or the whole packet.
+  always_comb begin
+    kept_first = op.first;
+    kept_skip  = '0;
+    kept_count = op.count;
+    if (h_admit) begin
+      kept_first = state.next;
+      kept_skip  = flags.next_minus_s;
+      kept_count = reached ? flags.run_lo_minus_next : flags.e_minus_next;
+    end else if (e_append) begin
+      kept_first = state.run_hi;
+      kept_skip  = flags.run_hi_minus_s;
+      kept_count = flags.e_minus_run_hi;
+    end
+  end
 
-    first_event = '0;
-    first_event.channel = op.channel;
-    first_event.session = state.session;
-    first_event.lo = state.next;
-    first_event.hi = state.next;
-    second_event = first_event;
+  assign trimmed = h_admit && (flags.s_lt_next || reached && !flags.e_eq_run_lo) ||
+      e_append && (flags.run_hi_minus_s != '0);
 
-    unique case (op.kind)
-      // HEADER
-      OP_HEAD: begin
-        if (op.short_packet) begin
-          stat_valid[0] = 1'b1;
-          stat_index[0] = 4'(STAT_CHAN_MALFORMED);
-        end else if (!line_ok) begin
-          stat_valid[1:0] = 2'b11;
-          stat_index[0]   = 4'(STAT_CHAN_DISABLED);
-          stat_index[1]   = 4'(STAT_PORT_DISABLED);
-          stat_port       = 1'b1;
-        end else if (!state.started) begin
-          if (!heartbeat) begin
-            // First start, cut-through and without a token
-            action          = DECIDE_FORWARD;
-            end_kind        = END_CONFIRM;
-            decision_ticket = ticket;
-            ticket          = ticket + 1'b1;
-            st.started      = 1'b1;
-            st.confirmed    = 1'b0;
-            st.announced    = 1'b0;
-            st.session      = op.session;
-            st.base         = op.first;
-            st.next         = op.last;
-            st.high         = op.last;
-            st.run_valid    = 1'b0;
-            stat_valid[0]   = 1'b1;
-          end else begin
-            end_kind = END_PROVISIONAL;
-          end
-        end else if (flags.previous) begin
-          end_kind      = flags.e_gt_prev_end ? END_PREV_TAIL : END_NONE;
-          stat_valid[0] = !heartbeat;
-          stat_index[0] = 4'(STAT_CHAN_DUPLICATE);
-        end else if (!flags.current) begin
-          if (!state.confirmed && !heartbeat) begin
-            replace = 1'b1;
-          end else if (!heartbeat && page_any) begin
-            action    = DECIDE_STORE;
-            end_kind  = END_PROVISIONAL;
-            page_take = 1'b1;
-          end else begin
-            end_kind = END_PROVISIONAL;
-          end
-        end else if (!state.confirmed && !heartbeat && flags.e_le_base) begin
-          replace      = 1'b1;
-          replace_same = 1'b1;
-        end else if (e_le_next) begin
-          stat_valid[0] = !heartbeat;
-          stat_index[0] = 4'(STAT_CHAN_DUPLICATE);
-        end else if (s_le_next) begin
-          if (flags.hole && flags.late) begin
-            // The window ran out before this fill: declare first, then decide the copy again
-            action  = DECIDE_RETRY;
-            declare = 1'b1;
-          end else if (pending && !page_any) begin
-            stat_valid[0] = 1'b1;
-            stat_index[0] = 4'(STAT_CHAN_BUFFER_FULL);
-            raise_high    = 1'b1;
-            open_missing  = 1'b1;
-          end else begin
-            if (pending) begin
-              action           = DECIDE_STORE;
-              behind           = 1'b1;
-              page_take        = 1'b1;
-              keep_write       = 1'b1;
-              keep_taken       = 1'b1;
-              defer_push       = 2'b01;
-              defer_taken      = 2'b01;
-              defer_kind[0]    = DEFER_PACKET;
-              defer_ticket[0]  = ticket;
-              defer_packets[0] = 7'd1;
-              defer_second     = 1'b1;
-            end else begin
-              action   = DECIDE_FORWARD;
-              end_kind = state.confirmed ? END_NONE : END_CONFIRM;
-            end
-            decision_ticket = ticket;
-            ticket          = ticket + 1'b1;
-            kept_first      = state.next;
-            kept_skip       = flags.next_minus_s;
-            kept_count      = reached ? flags.run_lo_minus_next : flags.e_minus_next;
-            stat_valid[1:0] = {flags.s_lt_next || (reached && !flags.e_eq_run_lo), 1'b1};
-            if (reached) begin
-              // The unkept tail past the run still raises high, so it opens again above the run
-              if (!flags.e_lt_high) begin
-                st.high = op.last;
-              end
-              first_event.kind = HOLE_FILLED;
-              first_event.hi   = state.run_lo;
-              event_valid[0]   = 1'b1;
-              release_run      = 1'b1;
-            end else begin
-              st.next = op.last;
-              if (!flags.e_lt_high) begin
-                st.high          = op.last;
-                first_event.kind = HOLE_FILLED;
-                first_event.hi   = state.high;
-                event_valid[0]   = flags.hole;
-              end
-            end
-          end
-        end else if (heartbeat) begin
-          end_kind = END_PROVISIONAL;
-        end else if (copy) begin
-          stat_valid[0] = 1'b1;
-          stat_index[0] = 4'(STAT_CHAN_DUPLICATE);
-        end else begin
-          // Ahead of next: stored when the rules at its end can keep it
-          end_kind = END_PROVISIONAL;
-          if (would_store && page_ahead) begin
-            action    = DECIDE_STORE;
-            page_take = 1'b1;
-          end
-        end
-      end
+  // TOKEN
+  assign token_push = session_token || declare || e_far || r_token;
+  assign token_kind   = session_token ? TOKEN_SESSION :
+      ((r_abort && op.delivered_any) ? TOKEN_ABORT : TOKEN_GAP);
+  assign token_first = r_abort ? op.first : state.next;
+  assign token_ticket = state.ticket;
 
-      // PACKET END
-      OP_END: begin
-        unique case (op.end_kind)
-          END_CONFIRM: begin
-            if (!op.aborted && flags.current) begin
-              st.confirmed = 1'b1;
-              if (!state.announced) begin
-                first_event.kind        = HOLE_SESSION;
-                first_event.lo          = state.base;
-                first_event.hi          = state.base;
-                first_event.new_session = state.session;
-                first_event.new_first   = state.base;
-                event_valid[0]          = 1'b1;
-                st.announced            = 1'b1;
-                stat_valid[1]           = 1'b1;
-                stat_index[1]           = 4'(STAT_CHAN_SESSIONS);
-              end
-            end
-          end
-          END_PREV_TAIL: begin
-            if (!op.aborted && flags.previous && flags.e_gt_prev_end) begin
-              first_event.kind        = HOLE_SESSION;
-              first_event.lo          = state.prev_end;
-              first_event.hi          = op.last;
-              first_event.session     = state.prev_session;
-              first_event.new_session = state.session;
-              event_valid[0]          = 1'b1;
-              st.prev_end             = op.last;
-            end
-          end
-          default: begin
-            if (op.aborted) begin
-              splice_packet = 1'b1;
-            end else if (heartbeat) begin
-              if (!state.started) begin
-                start_end = 1'b1;
-              end else
-              if (flags.previous) begin
-              end else if (!flags.current) begin
-                change = 1'b1;
-              end else if (!s_le_next) begin
-                // A heartbeat ahead of next reveals a hole
-                if (flags.s_gt_high) begin
-                  st.high = op.first;
-                end
-                second_event.kind    = HOLE_OPEN;
-                second_event.hi      = op.first;
-                second_event.hole_id = now;
-                event_valid[1]       = !flags.hole;
-                if (!flags.hole) begin
-                  st.hole_id = now;
-                end
-              end
-            end else if (op.no_page || op.pages == '0) begin
-              // Dropped for lack of pages, or dropped at its header where it could not be kept
-              splice_packet = 1'b1;
-              if (flags.current) begin
-                raise_high    = 1'b1;
-                open_missing  = 1'b1;
-                stat_valid[0] = op.no_page || (!s_le_next && would_store);
-                stat_index[0] = 4'(STAT_CHAN_BUFFER_FULL);
-              end else begin
-                stat_valid[0] = !flags.previous;
-                stat_index[0] = 4'(STAT_CHAN_BUFFER_FULL);
-              end
-            end else if (!state.started) begin
-              start_end      = 1'b1;
-              release_packet = 1'b1;
-            end else if (flags.previous) begin
-              splice_packet = 1'b1;
-              stat_valid[0] = 1'b1;
-              stat_index[0] = 4'(STAT_CHAN_DUPLICATE);
-            end else if (!flags.current) begin
-              change         = 1'b1;
-              release_packet = 1'b1;
-            end else if (s_le_next) begin
-              splice_packet = 1'b1;
-              raise_high    = 1'b1;
-              open_missing  = 1'b1;
-              stat_valid[0] = e_le_next;
-              stat_index[0] = 4'(STAT_CHAN_DUPLICATE);
-            end else if (flags.far_ahead && !state.run_valid) begin
-              // No buffer could hold what fills [next, s), so it is declared now
-              first_event.kind       = HOLE_DECLARED;
-              first_event.hi         = op.first;
-              first_event.token_sent = 1'b1;
-              event_valid[0]         = 1'b1;
-              token_push             = 1'b1;
-              token_ticket           = ticket;
-              ticket                 = ticket + 1'b1;
-              stat_valid[2]          = 1'b1;
-              release_packet         = 1'b1;
-              st.next                = op.last;
-              if (!flags.e_lt_high) begin
-                st.high = op.last;
-              end
-              second_event.kind    = HOLE_OPEN;
-              second_event.lo      = op.last;
-              second_event.hi      = state.high;
-              second_event.hole_id = now;
-              event_valid[1]       = flags.e_lt_high;
-              if (flags.e_lt_high) begin
-                st.hole_id = now;
-              end
-            end else if (!flags.hole || !state.run_valid) begin
-              // The packet becomes the run
-              st.run_valid   = 1'b1;
-              st.run_lo      = op.first;
-              st.run_hi      = op.last;
-              st.run_first   = op.first_page;
-              st.run_last    = op.last_page;
-              st.run_pages   = op.pages;
-              st.run_packets = 7'd1;
-              keep_write     = 1'b1;
-              stat_valid[0]  = 1'b1;
-              if (!flags.e_lt_high) begin
-                st.high = op.last;
-              end
-              if (flags.cap_new) begin
-                declare     = 1'b1;
-                declare_cap = 1'b1;
-              end else if (!flags.hole) begin
-                second_event.kind    = HOLE_OPEN;
-                second_event.hi      = op.first;
-                second_event.hole_id = now;
-                event_valid[1]       = 1'b1;
-                st.hole_id           = now;
-              end
-            end else if (appends) begin
-              // Appended to the run behind its last packet, trimmed at the run's end
-              link_valid      = 1'b1;
-              st.run_hi       = op.last;
-              st.run_last     = op.last_page;
-              st.run_pages    = flags.run_pages_sum;
-              st.run_packets  = state.run_packets + 1'b1;
-              keep_write      = 1'b1;
-              kept_first      = state.run_hi;
-              kept_skip       = flags.run_hi_minus_s;
-              kept_count      = flags.e_minus_run_hi;
-              stat_valid[1:0] = {flags.run_hi_minus_s != '0, 1'b1};
-              if (!flags.e_lt_high) begin
-                st.high = op.last;
-              end
-              if (flags.cap_ext) begin
-                declare     = 1'b1;
-                declare_cap = 1'b1;
-              end
-            end else begin
-              splice_packet = 1'b1;
-              raise_high    = 1'b1;
-              stat_valid[0] = copy;
-              stat_index[0] = 4'(STAT_CHAN_DUPLICATE);
-            end
-          end
-        endcase
-      end
+  // DEFERRED ITEMS
+  // A packet stored behind goes first under its own ticket, and the run it reaches follows it.
+  // A new run or an appended one that reached the cap is released from the packet's pages.
+  always_comb begin
+    page_t            run_page;
+    logic  [PAGE_W:0] run_count;
+    run_page         = e_new_run ? op.first_page : state.run_first;
+    run_count        = e_new_run ? 7'd1 : (e_append ? state.run_packets + 1'b1 : state.run_packets);
 
-      // SPLIT REPORT
-      OP_REPORT: begin
-        stat_valid[3] = op.malformed;
-        stat_index[3] = 4'(STAT_CHAN_MALFORMED);
-        second_event.lo = op.first;
-        second_event.hi = op.last;
-        second_event.delivered_any = op.delivered_any;
-        if (op.replay) begin
-          second_event.kind = HOLE_REPLAY;
-          event_valid[1]    = 1'b1;
-        end else if (op.epoch != state.epoch) begin
-          // A packet of a session that has since been replaced, covered by the session token
-          second_event.kind         = HOLE_ABORT;
-          second_event.session      = state.prev_session;
-          second_event.declared_now = 1'b1;
-          event_valid[1]            = 1'b1;
-          stat_valid[0]             = op.delivered_any;
-          stat_index[0]             = 4'(STAT_CHAN_ABORTS);
-        end else if (state.started && !state.confirmed && !state.announced &&
-                     !op.delivered_any && flags.s_eq_base && flags.e_eq_next && flags.e_eq_high) begin
-          // The first packet delivered nothing: the channel has no session again
-          st.started = 1'b0;
-        end else begin
-          if (state.started && !state.announced) begin
-            first_event.kind        = HOLE_SESSION;
-            first_event.lo          = state.base;
-            first_event.hi          = state.base;
-            first_event.new_session = state.session;
-            first_event.new_first   = state.base;
-            event_valid[0]          = 1'b1;
-            st.announced            = 1'b1;
-            stat_valid[1]           = 1'b1;
-            stat_index[1]           = 4'(STAT_CHAN_SESSIONS);
-          end
-          second_event.kind = HOLE_ABORT;
-          event_valid[1]    = 1'b1;
-          if (flags.e_eq_next) begin
-            // Nothing after the packet was admitted, so its rest waits in a fresh window
-            st.next = op.first;
-            if (!flags.s_eq_e) begin
-              second_event.hole_id = now;
-              st.hole_id           = now;
-            end
-          end else begin
-            second_event.declared_now = 1'b1;
-            stat_valid[2]             = 1'b1;
-          end
-          token_push              = op.delivered_any || !flags.e_eq_next;
-          token_kind              = op.delivered_any ? TOKEN_ABORT : TOKEN_GAP;
-          token_first             = op.first;
-          token_ticket            = ticket;
-          ticket                  = ticket + ticket_t'(token_push);
-          second_event.token_sent = token_push;
-          stat_valid[0]           = op.delivered_any;
-          stat_index[0]           = 4'(STAT_CHAN_ABORTS);
-        end
-      end
+    defer_push[0]    = h_behind || run_release || packet_release;
+    defer_push[1]    = h_behind && run_release;
+    defer_kind[0]    = h_behind ? DEFER_PACKET : DEFER_RELEASE;
+    defer_kind[1]    = DEFER_RELEASE;
+    defer_ticket[0]  = h_behind ? ticket_first : ticket_first + ticket_t'(h_admit);
+    defer_ticket[1]  = ticket_first + 1'b1;
+    defer_taken      = {1'b0, h_behind};
+    defer_page[0]    = packet_release ? op.first_page : run_page;
+    defer_page[1]    = state.run_first;
+    defer_packets[0] = (h_behind || packet_release) ? 7'd1 : run_count;
+    defer_packets[1] = state.run_packets;
+  end
 
-      // WINDOW EXPIRY
-      OP_DECLARE: begin
-        if (flags.hole && flags.hole_match) begin
-          declare = 1'b1;
-        end else begin
-          first_event.kind = HOLE_NONE;
-          event_valid[0]   = 1'b1;
-        end
-      end
+  // BUFFER COMMANDS
+  assign keep_write = h_behind || e_new_run || e_append || packet_release;
+  assign keep_taken = h_behind;
+  assign keep_page  = op.first_page;
+  assign link_valid = e_append;
+  assign link       = '{from_page: state.run_last, to_page: op.first_page};
 
-      default: begin
-      end
-    endcase
+  always_comb begin
+    logic splice_run;
+    splice_run = session_token && state.run_valid;
+    splice_valid = splice_run || (op.pages != '0) &&
+        (e_aborted || e_pageless || e_previous || e_overtaken || e_inside);
+    splice = splice_run ?
+    '{first_page: state.run_first, last_page: state.run_last, pages: state.run_pages}
+    :
+    '{first_page: op.first_page, last_page: op.last_page, pages: op.pages};
+  end
 
-    // FIRST START THAT REPLACES THE CURRENT ONE
-    // The current start is reported first when it never was, then its open range leaves with the
-    // session token ahead of the new first packet.
-    if (replace) begin
-      first_event.kind         = HOLE_SESSION;
-      first_event.lo           = state.base;
-      first_event.hi           = state.base;
-      first_event.new_session  = state.session;
-      first_event.new_first    = state.base;
-      event_valid[0]           = !state.announced;
-      second_event.kind        = HOLE_SESSION;
-      second_event.lo          = state.next;
-      second_event.hi          = replace_same ? state.next : state.high;
-      second_event.new_session = op.session;
-      second_event.new_first   = op.first;
-      second_event.prev_valid  = 1'b1;
-      second_event.token_sent  = 1'b1;
-      event_valid[1]           = 1'b1;
-      token_push               = 1'b1;
-      token_kind               = TOKEN_SESSION;
-      token_ticket             = ticket;
-      action                   = DECIDE_FORWARD;
-      end_kind                 = END_CONFIRM;
-      decision_ticket          = ticket + 1'b1;
-      ticket                   = ticket + ticket_t'(2);
-      splice_run               = state.run_valid;
-      if (!replace_same) begin
-        st.prev_valid   = 1'b1;
-        st.prev_session = state.session;
-        st.prev_end     = state.high;
-      end
-      st.session      = op.session;
-      st.base         = op.first;
-      st.next         = op.last;
-      st.high         = op.last;
-      st.confirmed    = 1'b0;
-      st.announced    = 1'b1;
-      st.epoch        = !state.epoch;
-      st.run_valid    = 1'b0;
-      stat_valid[1:0] = 2'b11;
-      stat_index[1]   = 4'(STAT_CHAN_SESSIONS);
+  // STATISTICS
+  // Slot 0 carries the packet's own count, slot 1 trims, sessions and the port counter, slot 2
+  // declared ranges and slot 3 the cap and malformed reports.
+  always_comb begin
+    logic packets;
+    logic duplicate;
+    logic buffer_full;
+    logic aborts;
+    packets = ticketed || e_new_run || e_append || packet_release;
+    duplicate   = (h_previous || h_duplicate) && !heartbeat || h_copy || e_previous ||
+        e_overtaken && e_le_next || e_inside && copy;
+    buffer_full = h_full || e_no_page && (op.no_page || !s_le_next && keepable) || e_no_page_other;
+    aborts = (r_old || r_abort) && op.delivered_any;
+
+    stat_valid[0] = packets || duplicate || buffer_full || aborts || h_short || h_disabled;
+    if (packets) begin
+      stat_index[0] = 4'(STAT_CHAN_PACKETS);
+    end else if (duplicate) begin
+      stat_index[0] = 4'(STAT_CHAN_DUPLICATE);
+    end else if (buffer_full) begin
+      stat_index[0] = 4'(STAT_CHAN_BUFFER_FULL);
+    end else if (aborts) begin
+      stat_index[0] = 4'(STAT_CHAN_ABORTS);
+    end else if (h_short) begin
+      stat_index[0] = 4'(STAT_CHAN_MALFORMED);
+    end else begin
+      stat_index[0] = 4'(STAT_CHAN_DISABLED);
     end
 
-    // PROVISIONAL START OR SESSION CHANGE
-    if (start_end) begin
+    stat_port = h_disabled;
+    stat_valid[1] = trimmed || h_disabled || announce || session_token || start_note;
+    stat_index[1] = trimmed ? 4'(STAT_CHAN_TRIMMED) :
+        (h_disabled ? 4'(STAT_PORT_DISABLED) : 4'(STAT_CHAN_SESSIONS));
+
+    stat_valid[2] = declare || e_far || r_abort && !flags.e_eq_next;
+    stat_index[2] = 4'(STAT_CHAN_GAPS);
+
+    stat_valid[3] = e_cap || is_report && op.malformed;
+    stat_index[3] = e_cap ? 4'(STAT_CHAN_CAP) : 4'(STAT_CHAN_MALFORMED);
+  end
+
+  // HOLE EVENTS
+  // Slot 0 holds what comes first: the report of an unannounced session, a fill or a
+  // declaration. Slot 1 holds what follows: a new hole, a session token or a late abort.
+  always_comb begin
+    hole_evt_t first_event;
+    hole_evt_t second_event;
+    logic      prev_note;
+    logic      filled;
+
+    prev_note               = e_tail;
+    filled                  = h_admit && reached || h_fill_close;
+
+    first_event             = '0;
+    first_event.channel     = op.channel;
+    first_event.hole_id     = now;
+    first_event.session     = state.session;
+    first_event.new_session = state.session;
+    first_event.lo          = state.next;
+    first_event.hi          = state.next;
+    if (announce) begin
+      first_event.kind = HOLE_SESSION;
+      first_event.lo   = state.base;
+      first_event.hi   = state.base;
+    end else if (start_note) begin
       first_event.kind        = HOLE_SESSION;
       first_event.session     = op.session;
+      first_event.new_session = op.session;
       first_event.lo          = op.first;
       first_event.hi          = op.first;
-      first_event.new_session = op.session;
-      first_event.new_first   = op.first;
-      event_valid[0]          = 1'b1;
-    end
-    if (change) begin
-      first_event.kind         = HOLE_SESSION;
-      first_event.lo           = state.base;
-      first_event.hi           = state.base;
-      first_event.new_session  = state.session;
-      first_event.new_first    = state.base;
-      event_valid[0]           = !state.announced;
-      second_event.kind        = HOLE_SESSION;
-      second_event.lo          = state.next;
-      second_event.hi          = state.high;
-      second_event.new_session = op.session;
-      second_event.new_first   = op.first;
-      second_event.prev_valid  = 1'b1;
-      second_event.token_sent  = 1'b1;
-      event_valid[1]           = 1'b1;
-      token_push               = 1'b1;
-      token_kind               = TOKEN_SESSION;
-      token_ticket             = ticket;
-      ticket                   = ticket + 1'b1;
-      splice_run               = state.run_valid;
-      st.prev_valid            = 1'b1;
-      st.prev_session          = state.session;
-      st.prev_end              = state.high;
-      st.epoch                 = !state.epoch;
-    end
-    if (start_end || change) begin
-      st.started    = 1'b1;
-      st.confirmed  = 1'b1;
-      st.announced  = 1'b1;
-      st.session    = op.session;
-      st.base       = op.first;
-      st.next       = op.last;
-      st.high       = op.last;
-      st.run_valid  = 1'b0;
-      stat_valid[1] = 1'b1;
-      stat_index[1] = 4'(STAT_CHAN_SESSIONS);
-    end
-
-    // RELEASE OF A STORED PACKET
-    if (release_packet) begin
-      keep_write       = 1'b1;
-      defer_push[0]    = 1'b1;
-      defer_ticket[0]  = ticket;
-      defer_page[0]    = op.first_page;
-      defer_packets[0] = 7'd1;
-      ticket           = ticket + 1'b1;
-      stat_valid[0]    = 1'b1;
-    end
-
-    // DECLARATION
-    // The range below the run, or below high when nothing is buffered, goes with a gap token, and
-    // the run follows the token in one release.
-    if (declare) begin
+    end else if (prev_note) begin
+      first_event.kind    = HOLE_SESSION;
+      first_event.session = state.prev_session;
+      first_event.lo      = state.prev_end;
+      first_event.hi      = op.last;
+    end else if (filled) begin
+      first_event.kind = HOLE_FILLED;
+      first_event.hi   = reached ? state.run_lo : state.high;
+    end else if (declare || e_far) begin
       first_event.kind       = HOLE_DECLARED;
-      first_event.hi         = st.run_valid ? st.run_lo : st.high;
-      first_event.at_cap     = declare_cap;
+      first_event.at_cap     = e_cap;
       first_event.token_sent = 1'b1;
-      event_valid[0]         = 1'b1;
-      token_push             = 1'b1;
-      token_kind             = TOKEN_GAP;
-      token_ticket           = ticket;
-      ticket                 = ticket + 1'b1;
-      release_run            = st.run_valid;
-      stat_valid[2]          = 1'b1;
-      stat_valid[3]          = declare_cap;
-      stat_index[3]          = 4'(STAT_CHAN_CAP);
-      if (!st.run_valid) begin
-        st.next = state.high;
+      if (e_far || e_new_run) begin
+        first_event.hi = op.first;
+      end else if (state.run_valid) begin
+        first_event.hi = state.run_lo;
+      end else begin
+        first_event.hi = state.high;
       end
+    end else begin
+      first_event.kind = HOLE_NONE;
+    end
+    first_event.new_first = first_event.lo;
+    event_valid[0] = announce || start_note || prev_note || filled || declare || e_far || d_none;
+
+    second_event = '0;
+    second_event.channel = op.channel;
+    second_event.hole_id = now;
+    second_event.session = r_old ? state.prev_session : state.session;
+    second_event.new_session = op.session;
+    second_event.new_first = op.first;
+    second_event.delivered_any = op.delivered_any;
+    second_event.lo = state.next;
+    second_event.hi = op.last;
+    if (session_token) begin
+      second_event.kind       = HOLE_SESSION;
+      second_event.hi         = h_restart ? state.next : state.high;
+      second_event.prev_valid = 1'b1;
+      second_event.token_sent = 1'b1;
+    end else if (is_report) begin
+      second_event.kind         = r_replay ? HOLE_REPLAY : HOLE_ABORT;
+      second_event.lo           = op.first;
+      second_event.declared_now = r_old || r_abort && !flags.e_eq_next;
+      second_event.token_sent   = r_token;
+    end else if (open_above) begin
+      second_event.kind = HOLE_OPEN;
+      second_event.lo   = e_cap ? op.last : state.run_hi;
+      second_event.hi   = (h_admit && flags.e_gt_run_hi && !flags.e_lt_high) ? op.last : state.high;
+    end else if (open_far) begin
+      second_event.kind = HOLE_OPEN;
+      second_event.lo   = op.last;
+      second_event.hi   = state.high;
+    end else begin
+      second_event.kind = HOLE_OPEN;
+      second_event.hi   = open_ahead ? op.first : op.last;
+    end
+    event_valid[1] = session_token || r_replay || r_old || r_abort || open_above || open_far ||
+        open_missing || open_ahead;
+
+    events[0] = first_event;
+    events[1] = second_event;
+  end
+
+  // NEW STATE
+  always_comb begin
+    chan_state_t st;
+    st = state;
+
+    if (new_session) begin
+      st.started   = 1'b1;
+      st.session   = op.session;
+      st.base      = op.first;
+      st.confirmed = !(h_first || h_replace || h_restart);
+      st.announced = !h_first;
+    end else if (r_undo) begin
+      st.started = 1'b0;
+    end else if (e_confirm || announce) begin
+      st.confirmed = state.confirmed || e_confirm;
+      st.announced = 1'b1;
+    end
+    if (session_token) begin
+      st.epoch = !state.epoch;
+    end
+    if (session_token && !h_restart) begin
+      st.prev_valid   = 1'b1;
+      st.prev_session = state.session;
     end
 
-    // RUN RELEASE
-    // A run reached by a fill or left by a declaration moves next to its end, and what was seen
-    // past it opens as a new hole with a fresh window.
-    if (release_run) begin
-      if (defer_second) begin
-        defer_push[1]    = 1'b1;
-        defer_ticket[1]  = ticket;
-        defer_page[1]    = st.run_first;
-        defer_packets[1] = st.run_packets;
-      end else begin
-        defer_push[0]    = 1'b1;
-        defer_ticket[0]  = ticket;
-        defer_page[0]    = st.run_first;
-        defer_packets[0] = st.run_packets;
-      end
-      ticket       = ticket + 1'b1;
-      st.next      = st.run_hi;
-      st.run_valid = 1'b0;
-      if (declare_cap) begin
-        open_above = flags.e_lt_high;
-      end else if (declare) begin
-        open_above = flags.high_gt_run_hi;
-      end else begin
-        open_above = flags.high_gt_run_hi || flags.e_gt_run_hi;
-      end
-      second_event.kind    = HOLE_OPEN;
-      second_event.lo      = st.run_hi;
-      second_event.hi      = st.high;
-      second_event.hole_id = now;
-      event_valid[1]       = open_above;
-      if (open_above) begin
-        st.hole_id = now;
-      end
+    if (session_token && !h_restart) begin
+      st.prev_end = state.high;
+    end else if (e_tail) begin
+      st.prev_end = op.last;
     end
 
-    // HIGHEST END AND MISSING RANGE
-    if (raise_high && !flags.e_lt_high) begin
+    if (move_e) begin
+      st.next = op.last;
+    end else if (move_run) begin
+      st.next = state.run_hi;
+    end else if (move_high) begin
+      st.next = state.high;
+    end else if (r_reopen) begin
+      st.next = op.first;
+    end
+
+    if (new_session || raise_high && !flags.e_lt_high) begin
       st.high = op.last;
-    end
-    if (open_missing && !flags.hole && !e_le_next) begin
-      second_event.kind    = HOLE_OPEN;
-      second_event.hi      = op.last;
-      second_event.hole_id = now;
-      event_valid[1]       = 1'b1;
-      st.hole_id           = now;
+    end else if (raise_start) begin
+      st.high = op.first;
     end
 
-    if (splice_packet) begin
-      splice_valid = (op.pages != '0);
-    end
-    if (splice_run) begin
-      splice_valid = 1'b1;
-      splice = '{first_page: state.run_first, last_page: state.run_last, pages: state.run_pages};
+    if (open_missing || open_ahead || open_above || open_far || r_reopen && !flags.s_eq_e) begin
+      st.hole_id = now;
     end
 
-    st.ticket  = ticket;
+    if (e_new_run) begin
+      st.run_lo    = op.first;
+      st.run_first = op.first_page;
+    end
+    if (e_new_run || e_append) begin
+      st.run_hi   = op.last;
+      st.run_last = op.last_page;
+    end
+    if (e_new_run) begin
+      st.run_pages   = op.pages;
+      st.run_packets = 7'd1;
+    end else if (e_append) begin
+      st.run_pages   = flags.run_pages_sum;
+      st.run_packets = state.run_packets + 1'b1;
+    end
+    st.run_valid = e_new_run && !flags.cap_new || state.run_valid && !(run_gone || e_cap);
+
+    st.ticket = state.ticket + ticket_t'(token_push) + ticket_t'(ticketed) + ticket_t'(releases);
     state_next = st;
-    events[0]  = first_event;
-    events[1]  = second_event;
   end
 
 endmodule

@@ -969,6 +969,61 @@ module tb_hfh_arb_engine;
     exp_read.push_back(r);
   endfunction
 
+  function automatic string event_text(input hole_evt_t e);
+    return $sformatf(
+        "%s ch%0d [%0d,%0d) s%0h id%0d ns%0h nf%0d pv%0d cap%0d tok%0d del%0d now%0d",
+        e.kind.name(),
+        e.channel,
+        e.lo,
+        e.hi,
+        e.session,
+        e.hole_id,
+        e.new_session,
+        e.new_first,
+        e.prev_valid,
+        e.at_cap,
+        e.token_sent,
+        e.delivered_any,
+        e.declared_now
+    );
+  endfunction
+
+  // The fields of a hole event that hfh_gap reads for its kind
+  function automatic hole_evt_t event_fields(input hole_evt_t e);
+    hole_evt_t m;
+    m         = '0;
+    m.kind    = e.kind;
+    m.channel = e.channel;
+    m.lo      = e.lo;
+    m.hi      = e.hi;
+    m.session = e.session;
+    unique case (e.kind)
+      HOLE_OPEN:   m.hole_id = e.hole_id;
+      HOLE_DECLARED: begin
+        m.at_cap     = e.at_cap;
+        m.token_sent = e.token_sent;
+      end
+      HOLE_ABORT: begin
+        m.declared_now  = e.declared_now;
+        m.token_sent    = e.token_sent;
+        m.delivered_any = e.delivered_any;
+        if (!e.declared_now && e.lo != e.hi) m.hole_id = e.hole_id;
+      end
+      HOLE_SESSION: begin
+        m.new_session = e.new_session;
+        m.token_sent  = e.token_sent;
+        if (e.token_sent) begin
+          m.new_first  = e.new_first;
+          m.prev_valid = e.prev_valid;
+        end
+      end
+      HOLE_REPLAY: m.delivered_any = e.delivered_any;
+      default: begin
+      end
+    endcase
+    return m;
+  endfunction
+
   // STIMULUS
   typedef struct {
     int ch;
@@ -1214,6 +1269,8 @@ module tb_hfh_arb_engine;
           seen = decision;
           if (x.d.action != DECIDE_STORE) seen.page = '0;
           else x.d.page = free_page;
+          // Only a forwarded or stored-behind packet takes a ticket
+          if (!(x.d.action == DECIDE_FORWARD || x.d.behind)) seen.ticket = x.d.ticket;
           if (x.port != p || seen != x.d) begin
             fail($sformatf("decision port %0d %p, expected port %0d %p", p, seen, x.port, x.d));
           end
@@ -1414,7 +1471,9 @@ module tb_hfh_arb_engine;
         else begin
           hole_evt_t x;
           x = exp_evt.pop_front();
-          if (hole_evt != x) fail($sformatf("hole event %p, expected %p", hole_evt, x));
+          if (event_fields(hole_evt) != event_fields(x)) begin
+            fail($sformatf("hole event %s, expected %s", event_text(hole_evt), event_text(x)));
+          end
         end
         if (hole_evt.kind == HOLE_OPEN ||
             (hole_evt.kind == HOLE_ABORT && !hole_evt.declared_now)) begin
