@@ -127,12 +127,9 @@ module hfh_arb_engine #(
   engine_op_t s1_op;
   logic s2_valid;
   engine_op_t s2_op;
-  chan_state_t s2_state;
+  logic s2_known;  // the state word was written since reset
+  logic s2_cfg_known;
   logic s2_take_s4;  // the op ahead of this one, same channel, is in S4 now
-  logic s2_line_ok;
-  hole_id_t s2_limit;  // now at S3 less the wait window
-  logic [6:0] s2_cap;
-  out_cfg_t s2_cfg;
   logic s3_valid;
   engine_op_t s3_op;
   chan_state_t s3_state;
@@ -182,18 +179,18 @@ module hfh_arb_engine #(
   logic [STAT_ID_W-1:0] s4_stat_id[4];
 
   // CYCLE COUNT
-  // Holes are named by the count in S3 of the operation that opens them. The copy two ahead gives
-  // S1 the count that its operation will see in S3.
+  // Holes are named by the count in S3 of the operation that opens them. The copy three ahead
+  // lets S2 form the count in S3 less a hole's name and window with one carry chain.
   hole_id_t now;
-  hole_id_t now_ahead;
+  hole_id_t now_late;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now       <= '0;
-      now_ahead <= hole_id_t'(2);
+      now      <= '0;
+      now_late <= hole_id_t'(3);
     end else begin
-      now       <= now + 1'b1;
-      now_ahead <= now_ahead + 1'b1;
+      now      <= now + 1'b1;
+      now_late <= now_late + 1'b1;
     end
   end
 
@@ -357,7 +354,8 @@ module hfh_arb_engine #(
     end
   end
 
-  // S0: REGISTER FILE READS
+  // S1: REGISTER FILE READS
+  // The files are read from the S1 register, and their outputs hold the words through S2.
   logic [CHANNELS-1:0] state_known;  // written since reset
   logic [CHANNELS-1:0] cfg_known;
   logic state_write;
@@ -374,8 +372,8 @@ module hfh_arb_engine #(
       .write_addr(index_of(s3_op.channel)),
       .wdata     (state_next),
       .read_clk  (clk),
-      .read      (issue),
-      .read_addr (index_of(op_in.channel)),
+      .read      (s1_valid),
+      .read_addr (index_of(s1_op.channel)),
       .rdata     (state_rdata)
   );
 
@@ -388,8 +386,8 @@ module hfh_arb_engine #(
       .write_addr(index_of(cfg_write_channel)),
       .wdata     (cfg_write_word),
       .read_clk  (clk),
-      .read      (issue),
-      .read_addr (index_of(op_in.channel)),
+      .read      (s1_valid),
+      .read_addr (index_of(s1_op.channel)),
       .rdata     (cfg_rdata)
   );
 
@@ -427,95 +425,102 @@ module hfh_arb_engine #(
     s1_op <= op_in;
   end
 
-  // S1: READ DATA AND BYPASS
-  // An operation two behind its channel's last one meets it in S3 and takes its state from S4 in
-  // S2. Three behind, it meets it in S4 now. Four behind, the register file has the write.
+  // An operation two behind its channel's last one reads the register file in the cycle that
+  // one's state is written, and takes the state from S4 in S2 instead. Three or more behind, it
+  // reads the new word.
   always_ff @(posedge clk) begin
-    cfg_word_t cfg;
-    cfg = cfg_known[index_of(s1_op.channel)] ? cfg_word_t'(cfg_rdata) : '0;
     s2_op <= s1_op;
     if (s1_op.kind != OP_REPORT) begin
       s2_op.last <= s1_op.first + seq_t'(s1_op.count);
     end
-    s2_take_s4 <= s3_valid && (index_of(s3_op.channel) == index_of(s1_op.channel));
-    if (s4_valid && index_of(s4_channel) == index_of(s1_op.channel)) begin
-      s2_state <= s4_state;
-    end else if (state_known[index_of(s1_op.channel)]) begin
-      s2_state <= chan_state_t'(state_rdata);
-    end else begin
-      s2_state <= '0;
-    end
-    s2_cfg <= '{
-        template_id: cfg.template_id,
-        venue: cfg.venue,
-        key_kind: cfg.key_kind,
-        every_change: cfg.every_change
-    };
-    s2_line_ok <= cfg.enable && ((cfg.arb_mode == ARB_FIRST) ||
-                                 (cfg.arb_mode == ARB_A_ONLY && !s1_op.line) ||
-                                 (cfg.arb_mode == ARB_B_ONLY && s1_op.line));
-    s2_limit <= now_ahead - hole_id_t'(cfg.wait_window);
-    s2_cap <= (cfg.ahead_cap > 16'(AHEAD_SHARE)) ? 7'(AHEAD_SHARE) : cfg.ahead_cap[6:0];
+    s2_take_s4   <= s3_valid && (index_of(s3_op.channel) == index_of(s1_op.channel));
+    s2_known     <= state_known[index_of(s1_op.channel)];
+    s2_cfg_known <= cfg_known[index_of(s1_op.channel)];
   end
 
   // S2: COMPARES
-  chan_state_t   s2_used;
-  engine_flags_t s2_flags;
+  chan_state_t         s2_used;
+  engine_flags_t       s2_flags;
+  cfg_word_t           s2_cfg;
+  logic                s2_line_ok;
+  logic          [6:0] s2_cap;
 
   always_comb begin
-    seq_t     s;
-    seq_t     e;
-    /* verilator lint_off UNUSEDSIGNAL */
-    seq_t     distance;  // only its upper bits matter
-    /* verilator lint_on UNUSEDSIGNAL */
-    hole_id_t margin;
-    s                          = s2_op.first;
-    e                          = s2_op.last;
-    s2_used                    = s2_take_s4 ? s4_state : s2_state;
-    distance                   = s - s2_used.next;
-    margin                     = s2_limit - s2_used.hole_id;
+    s2_cfg = s2_cfg_known ? cfg_word_t'(cfg_rdata) : '0;
+    s2_line_ok = s2_cfg.enable && ((s2_cfg.arb_mode == ARB_FIRST) ||
+                                   (s2_cfg.arb_mode == ARB_A_ONLY && !s2_op.line) ||
+                                   (s2_cfg.arb_mode == ARB_B_ONLY && s2_op.line));
+    s2_cap = (s2_cfg.ahead_cap > 16'(AHEAD_SHARE)) ? 7'(AHEAD_SHARE) : s2_cfg.ahead_cap[6:0];
+  end
 
-    s2_flags                   = '0;
-    s2_flags.s_lt_next         = s < s2_used.next;
-    s2_flags.s_eq_next         = s == s2_used.next;
-    s2_flags.e_lt_next         = e < s2_used.next;
-    s2_flags.e_eq_next         = e == s2_used.next;
-    s2_flags.e_lt_high         = e < s2_used.high;
-    s2_flags.e_eq_high         = e == s2_used.high;
-    s2_flags.s_gt_high         = s > s2_used.high;
-    s2_flags.hole              = s2_used.next < s2_used.high;
-    s2_flags.e_lt_run_lo       = e < s2_used.run_lo;
-    s2_flags.e_eq_run_lo       = e == s2_used.run_lo;
-    s2_flags.s_lt_run_lo       = s < s2_used.run_lo;
-    s2_flags.s_gt_run_hi       = s > s2_used.run_hi;
-    s2_flags.e_gt_run_hi       = e > s2_used.run_hi;
-    s2_flags.high_gt_run_hi    = s2_used.high > s2_used.run_hi;
-    s2_flags.e_le_base         = e <= s2_used.base;
-    s2_flags.s_eq_base         = s == s2_used.base;
-    s2_flags.s_eq_e            = s == e;
-    s2_flags.e_gt_prev_end     = e > s2_used.prev_end;
-    s2_flags.current           = s2_used.started && (s2_op.session == s2_used.session);
-    s2_flags.previous          = s2_used.prev_valid && (s2_op.session == s2_used.prev_session);
-    s2_flags.far_ahead         = (distance[SEQ_W-1:31] != '0);
+  always_comb begin
+    seq_t                     s;
+    seq_t                     e;
+    /* verilator lint_off UNUSEDSIGNAL */
+    seq_t                     distance;  // only its upper bits matter
+    /* verilator lint_on UNUSEDSIGNAL */
+    hole_id_t                 window;
+    hole_id_t                 sum;
+    logic     [HOLE_ID_W-2:0] carry;
+    hole_id_t                 margin;
+    s = s2_op.first;
+    e = s2_op.last;
+    s2_used = s2_take_s4 ? s4_state : (s2_known ? chan_state_t'(state_rdata) : '0);
+    distance = s - s2_used.next;
+
+    // Count in S3 less the hole's name less the window, one carry-save step ahead of the add
+    window = ~hole_id_t'(s2_cfg.wait_window);
+    sum = now_late ^ ~s2_used.hole_id ^ window;
+    carry    = (HOLE_ID_W-1)'((now_late & ~s2_used.hole_id) | (now_late & window) |
+                              (~s2_used.hole_id & window));
+    margin = sum + {carry, 1'b0};
+
+    s2_flags = '0;
+    s2_flags.s_lt_next = s < s2_used.next;
+    s2_flags.s_eq_next = s == s2_used.next;
+    s2_flags.e_lt_next = e < s2_used.next;
+    s2_flags.e_eq_next = e == s2_used.next;
+    s2_flags.e_lt_high = e < s2_used.high;
+    s2_flags.e_eq_high = e == s2_used.high;
+    s2_flags.s_gt_high = s > s2_used.high;
+    s2_flags.hole = s2_used.next < s2_used.high;
+    s2_flags.e_lt_run_lo = e < s2_used.run_lo;
+    s2_flags.e_eq_run_lo = e == s2_used.run_lo;
+    s2_flags.s_lt_run_lo = s < s2_used.run_lo;
+    s2_flags.s_gt_run_hi = s > s2_used.run_hi;
+    s2_flags.e_gt_run_hi = e > s2_used.run_hi;
+    s2_flags.high_gt_run_hi = s2_used.high > s2_used.run_hi;
+    s2_flags.e_le_base = e <= s2_used.base;
+    s2_flags.s_eq_base = s == s2_used.base;
+    s2_flags.s_eq_e = s == e;
+    s2_flags.e_gt_prev_end = e > s2_used.prev_end;
+    s2_flags.current = s2_used.started && (s2_op.session == s2_used.session);
+    s2_flags.previous = s2_used.prev_valid && (s2_op.session == s2_used.prev_session);
+    s2_flags.far_ahead = (distance[SEQ_W-1:31] != '0);
     // Ages past 2^23 cycles read as not late, long after hfh_gap has declared such a hole
-    s2_flags.late              = !margin[HOLE_ID_W-1];
-    s2_flags.hole_match        = (s2_op.hole_id == s2_used.hole_id);
-    s2_flags.run_pages_sum     = s2_used.run_pages + s2_op.pages;
-    s2_flags.cap_new           = (7'(s2_op.pages) >= s2_cap);
-    s2_flags.cap_ext           = (7'(s2_flags.run_pages_sum) >= s2_cap);
-    s2_flags.next_minus_s      = count_t'(s2_used.next[COUNT_W-1:0] - s[COUNT_W-1:0]);
-    s2_flags.e_minus_next      = count_t'(e[COUNT_W-1:0] - s2_used.next[COUNT_W-1:0]);
+    s2_flags.late = !margin[HOLE_ID_W-1];
+    s2_flags.hole_match = (s2_op.hole_id == s2_used.hole_id);
+    s2_flags.run_pages_sum = s2_used.run_pages + s2_op.pages;
+    s2_flags.cap_new = (7'(s2_op.pages) >= s2_cap);
+    s2_flags.cap_ext = (7'(s2_flags.run_pages_sum) >= s2_cap);
+    s2_flags.next_minus_s = count_t'(s2_used.next[COUNT_W-1:0] - s[COUNT_W-1:0]);
+    s2_flags.e_minus_next = count_t'(e[COUNT_W-1:0] - s2_used.next[COUNT_W-1:0]);
     s2_flags.run_lo_minus_next = count_t'(s2_used.run_lo[COUNT_W-1:0] - s2_used.next[COUNT_W-1:0]);
-    s2_flags.run_hi_minus_s    = count_t'(s2_used.run_hi[COUNT_W-1:0] - s[COUNT_W-1:0]);
-    s2_flags.e_minus_run_hi    = count_t'(e[COUNT_W-1:0] - s2_used.run_hi[COUNT_W-1:0]);
+    s2_flags.run_hi_minus_s = count_t'(s2_used.run_hi[COUNT_W-1:0] - s[COUNT_W-1:0]);
+    s2_flags.e_minus_run_hi = count_t'(e[COUNT_W-1:0] - s2_used.run_hi[COUNT_W-1:0]);
   end
 
   always_ff @(posedge clk) begin
-    s3_op      <= s2_op;
-    s3_state   <= s2_used;
-    s3_flags   <= s2_flags;
+    s3_op <= s2_op;
+    s3_state <= s2_used;
+    s3_flags <= s2_flags;
     s3_line_ok <= s2_line_ok;
-    s3_cfg     <= s2_cfg;
+    s3_cfg <= '{
+        template_id: s2_cfg.template_id,
+        venue: s2_cfg.venue,
+        key_kind: s2_cfg.key_kind,
+        every_change: s2_cfg.every_change
+    };
   end
 
   // S3: RULES
@@ -764,20 +769,28 @@ module hfh_arb_engine #(
     end
   end
 
-  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_pending
-    logic [1:0] added;
-    logic       done;
-    assign added = (s4_valid && index_of(
-        s4_channel
-    ) == index_t'(channel)) ? 2'(s4_token_push) + 2'(s4_defer_push[0]) + 2'(s4_defer_push[1]) :
-        2'd0;
-    assign done = item_done_valid && (index_of(item_done.channel) == index_t'(channel));
+  // One adder serves the pushes of S4 and one the merge's completion. When both name one
+  // channel, the first takes the completion as well.
+  logic [1:0] pending_added;
+  logic pending_same;
+  logic [PENDING_W-1:0] pending_pushed;
+  logic [PENDING_W-1:0] pending_done;
 
+  assign pending_added = 2'(s4_token_push) + 2'(s4_defer_push[0]) + 2'(s4_defer_push[1]);
+  assign pending_same = item_done_valid && (index_of(item_done.channel) == index_of(s4_channel));
+  assign pending_pushed = pending[index_of(
+      s4_channel
+  )] + PENDING_W'(pending_added) - PENDING_W'(pending_same);
+  assign pending_done = pending[index_of(item_done.channel)] - 1'b1;
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_pending
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pending[channel] <= '0;
-      end else begin
-        pending[channel] <= pending[channel] + PENDING_W'(added) - PENDING_W'(done);
+      end else if (s4_valid && index_of(s4_channel) == index_t'(channel)) begin
+        pending[channel] <= pending_pushed;
+      end else if (item_done_valid && index_of(item_done.channel) == index_t'(channel)) begin
+        pending[channel] <= pending_done;
       end
     end
   end
