@@ -122,6 +122,65 @@ module hfh_arb_engine #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // SEQUENCE ARITHMETIC
+  // Compares are written as trees and short sums as ripple chains. Left to the adder library,
+  // every 64-bit compare became a Kogge-Stone subtracter several times the size of its tree.
+
+  // {a < b, a == b}
+  function automatic logic [1:0] order(input seq_t a, input seq_t b);
+    logic [SEQ_W-1:0] below;
+    logic [SEQ_W-1:0] same;
+    below = ~a & b;
+    same  = ~(a ^ b);
+    for (int span = 1; span < int'(SEQ_W); span = 2 * span) begin
+      for (int low = 0; low + span < int'(SEQ_W); low = low + 2 * span) begin
+        below[low] = below[low+span] || (same[low+span] && below[low]);
+        same[low]  = same[low+span] && same[low];
+      end
+    end
+    return {below[0], same[0]};
+  endfunction
+
+  function automatic count_t difference(input count_t a, input count_t b);
+    count_t result;
+    logic   carry;
+    carry = 1'b1;
+    for (int i = 0; i < int'(COUNT_W); i++) begin
+      result[i] = a[i] ^ ~b[i] ^ carry;
+      carry     = (a[i] && ~b[i]) || (carry && (a[i] ^ ~b[i]));
+    end
+    return result;
+  endfunction
+
+  // s + count: a short sum and an increment of the upper bits
+  function automatic seq_t packet_end(input seq_t first, input count_t count);
+    seq_t result;
+    logic carry;
+    carry = 1'b0;
+    for (int i = 0; i < int'(COUNT_W); i++) begin
+      result[i] = first[i] ^ count[i] ^ carry;
+      carry     = (first[i] && count[i]) || (carry && (first[i] ^ count[i]));
+    end
+    for (int i = COUNT_W; i < int'(SEQ_W); i++) begin
+      result[i] = first[i] ^ carry;
+      carry     = carry && first[i];
+    end
+    return result;
+  endfunction
+
+  // next + 2^31, or all ones where that passes the top of the sequence space
+  function automatic seq_t far_mark(input seq_t next);
+    seq_t result;
+    logic carry;
+    result = next;
+    carry  = 1'b1;
+    for (int i = 31; i < int'(SEQ_W); i++) begin
+      result[i] = next[i] ^ carry;
+      carry     = carry && next[i];
+    end
+    return carry ? '1 : result;
+  endfunction
+
   // PIPELINE REGISTERS
   logic s1_valid;
   engine_op_t s1_op;
@@ -431,7 +490,7 @@ module hfh_arb_engine #(
   always_ff @(posedge clk) begin
     s2_op <= s1_op;
     if (s1_op.kind != OP_REPORT) begin
-      s2_op.last <= s1_op.first + seq_t'(s1_op.count);
+      s2_op.last <= packet_end(s1_op.first, s1_op.count);
     end
     s2_take_s4   <= s3_valid && (index_of(s3_op.channel) == index_of(s1_op.channel));
     s2_known     <= state_known[index_of(s1_op.channel)];
@@ -456,8 +515,21 @@ module hfh_arb_engine #(
   always_comb begin
     seq_t                     s;
     seq_t                     e;
+    logic     [          1:0] s_next;
+    logic     [          1:0] e_next;
+    logic     [          1:0] e_high;
+    logic     [          1:0] s_high;
+    logic     [          1:0] e_run_lo;
+    logic     [          1:0] s_run_hi;
+    logic     [          1:0] e_run_hi;
+    logic     [          1:0] high_run_hi;
+    logic     [          1:0] e_base;
+    logic     [          1:0] e_prev_end;
+    // Only the less-than half of these is read
     /* verilator lint_off UNUSEDSIGNAL */
-    seq_t                     distance;  // only its upper bits matter
+    logic     [          1:0] s_run_lo;
+    logic     [          1:0] s_far;
+    logic     [          1:0] next_high;
     /* verilator lint_on UNUSEDSIGNAL */
     hole_id_t                 window;
     hole_id_t                 sum;
@@ -466,7 +538,19 @@ module hfh_arb_engine #(
     s = s2_op.first;
     e = s2_op.last;
     s2_used = s2_take_s4 ? s4_state : (s2_known ? chan_state_t'(state_rdata) : '0);
-    distance = s - s2_used.next;
+    s_next = order(s, s2_used.next);
+    e_next = order(e, s2_used.next);
+    e_high = order(e, s2_used.high);
+    s_high = order(s, s2_used.high);
+    e_run_lo = order(e, s2_used.run_lo);
+    s_run_lo = order(s, s2_used.run_lo);
+    s_run_hi = order(s, s2_used.run_hi);
+    e_run_hi = order(e, s2_used.run_hi);
+    high_run_hi = order(s2_used.high, s2_used.run_hi);
+    e_base = order(e, s2_used.base);
+    e_prev_end = order(e, s2_used.prev_end);
+    s_far = order(s, far_mark(s2_used.next));
+    next_high = order(s2_used.next, s2_used.high);
 
     // Count in S3 less the hole's name less the window, one carry-save step ahead of the add
     window = ~hole_id_t'(s2_cfg.wait_window);
@@ -476,38 +560,38 @@ module hfh_arb_engine #(
     margin = sum + {carry, 1'b0};
 
     s2_flags = '0;
-    s2_flags.s_lt_next = s < s2_used.next;
-    s2_flags.s_eq_next = s == s2_used.next;
-    s2_flags.e_lt_next = e < s2_used.next;
-    s2_flags.e_eq_next = e == s2_used.next;
-    s2_flags.e_lt_high = e < s2_used.high;
-    s2_flags.e_eq_high = e == s2_used.high;
-    s2_flags.s_gt_high = s > s2_used.high;
-    s2_flags.hole = s2_used.next < s2_used.high;
-    s2_flags.e_lt_run_lo = e < s2_used.run_lo;
-    s2_flags.e_eq_run_lo = e == s2_used.run_lo;
-    s2_flags.s_lt_run_lo = s < s2_used.run_lo;
-    s2_flags.s_gt_run_hi = s > s2_used.run_hi;
-    s2_flags.e_gt_run_hi = e > s2_used.run_hi;
-    s2_flags.high_gt_run_hi = s2_used.high > s2_used.run_hi;
-    s2_flags.e_le_base = e <= s2_used.base;
-    s2_flags.s_eq_base = s == s2_used.base;
-    s2_flags.s_eq_e = s == e;
-    s2_flags.e_gt_prev_end = e > s2_used.prev_end;
+    s2_flags.s_lt_next = s_next[1];
+    s2_flags.s_eq_next = s_next[0];
+    s2_flags.e_lt_next = e_next[1];
+    s2_flags.e_eq_next = e_next[0];
+    s2_flags.e_lt_high = e_high[1];
+    s2_flags.e_eq_high = e_high[0];
+    s2_flags.s_gt_high = !s_high[1] && !s_high[0];
+    s2_flags.hole = next_high[1];
+    s2_flags.e_lt_run_lo = e_run_lo[1];
+    s2_flags.e_eq_run_lo = e_run_lo[0];
+    s2_flags.s_lt_run_lo = s_run_lo[1];
+    s2_flags.s_gt_run_hi = !s_run_hi[1] && !s_run_hi[0];
+    s2_flags.e_gt_run_hi = !e_run_hi[1] && !e_run_hi[0];
+    s2_flags.high_gt_run_hi = !high_run_hi[1] && !high_run_hi[0];
+    s2_flags.e_le_base = e_base[1] || e_base[0];
+    s2_flags.s_eq_base = (s == s2_used.base);
+    s2_flags.s_eq_e = (s == e);
+    s2_flags.e_gt_prev_end = !e_prev_end[1] && !e_prev_end[0];
     s2_flags.current = s2_used.started && (s2_op.session == s2_used.session);
     s2_flags.previous = s2_used.prev_valid && (s2_op.session == s2_used.prev_session);
-    s2_flags.far_ahead = (distance[SEQ_W-1:31] != '0);
+    s2_flags.far_ahead = !s_far[1];
     // Ages past 2^23 cycles read as not late, long after hfh_gap has declared such a hole
     s2_flags.late = !margin[HOLE_ID_W-1];
     s2_flags.hole_match = (s2_op.hole_id == s2_used.hole_id);
     s2_flags.run_pages_sum = s2_used.run_pages + s2_op.pages;
     s2_flags.cap_new = (7'(s2_op.pages) >= s2_cap);
     s2_flags.cap_ext = (7'(s2_flags.run_pages_sum) >= s2_cap);
-    s2_flags.next_minus_s = count_t'(s2_used.next[COUNT_W-1:0] - s[COUNT_W-1:0]);
-    s2_flags.e_minus_next = count_t'(e[COUNT_W-1:0] - s2_used.next[COUNT_W-1:0]);
-    s2_flags.run_lo_minus_next = count_t'(s2_used.run_lo[COUNT_W-1:0] - s2_used.next[COUNT_W-1:0]);
-    s2_flags.run_hi_minus_s = count_t'(s2_used.run_hi[COUNT_W-1:0] - s[COUNT_W-1:0]);
-    s2_flags.e_minus_run_hi = count_t'(e[COUNT_W-1:0] - s2_used.run_hi[COUNT_W-1:0]);
+    s2_flags.next_minus_s = difference(s2_used.next[COUNT_W-1:0], s[COUNT_W-1:0]);
+    s2_flags.e_minus_next = difference(e[COUNT_W-1:0], s2_used.next[COUNT_W-1:0]);
+    s2_flags.run_lo_minus_next = difference(s2_used.run_lo[COUNT_W-1:0], s2_used.next[COUNT_W-1:0]);
+    s2_flags.run_hi_minus_s = difference(s2_used.run_hi[COUNT_W-1:0], s[COUNT_W-1:0]);
+    s2_flags.e_minus_run_hi = difference(e[COUNT_W-1:0], s2_used.run_hi[COUNT_W-1:0]);
   end
 
   always_ff @(posedge clk) begin
