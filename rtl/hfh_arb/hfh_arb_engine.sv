@@ -122,6 +122,10 @@ module hfh_arb_engine #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic logic [CHANNELS-1:0] channel_bit(input chan_t channel);
+    return CHANNELS'(1) << index_of(channel);
+  endfunction
+
   // SEQUENCE ARITHMETIC
   // Compares are written as trees and short sums as ripple chains. Left to the adder library,
   // every 64-bit compare became a Kogge-Stone subtracter several times the size of its tree.
@@ -260,13 +264,13 @@ module hfh_arb_engine #(
   logic room;
 
   always_comb begin
-    int unsigned ahead;
-    int unsigned s4_defers;
-    ahead = 32'(s1_valid) + 32'(s2_valid) + 32'(s3_valid);
-    s4_defers = s4_valid ? 32'(s4_defer_push[0]) + 32'(s4_defer_push[1]) : 0;
-    room = (32'(event_used) + ahead + 1 <= EVENT_DEPTH) &&
-        (32'(token_free) >= ahead + 32'(s4_valid && s4_token_push) + 1) &&
-        (32'(defer_free) >= 2 * ahead + s4_defers + 2);
+    logic [5:0] ahead;
+    logic [5:0] s4_defers;
+    ahead = 6'(s1_valid) + 6'(s2_valid) + 6'(s3_valid);
+    s4_defers = s4_valid ? 6'(s4_defer_push[0]) + 6'(s4_defer_push[1]) : 6'd0;
+    room = (6'(event_used) + ahead < 6'(EVENT_DEPTH)) &&
+        (6'(token_free) > ahead + 6'(s4_valid && s4_token_push)) &&
+        (6'(defer_free) >= 6'(2) * ahead + s4_defers + 6'd2);
   end
 
   // ISSUE
@@ -289,7 +293,6 @@ module hfh_arb_engine #(
   logic take_declare;
   logic take_read;
   logic issue;
-  end_req_t picked_end;
   engine_op_t op_in;
 
   function automatic logic clash(input logic valid, input chan_t channel, input chan_t ahead);
@@ -361,55 +364,75 @@ module hfh_arb_engine #(
   assign declare_cmd_ready = take_declare;
   assign chan_read_ready   = take_read;
 
+  // The operation is gathered from the one source taken by a one-hot AND-OR, which maps to far
+  // fewer cells than a priority chain of twelve wide sources.
+  localparam int unsigned OP_W = $bits(engine_op_t);
+
+  // The header's e is formed again in S1
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic engine_op_t head_op(input head_t source, input port_t port);
+    engine_op_t op;
+    op              = '0;
+    op.kind         = OP_HEAD;
+    op.port         = port;
+    op.channel      = source.channel;
+    op.line         = source.line;
+    op.template_id  = source.template_id;
+    op.short_packet = source.short_packet;
+    op.first        = source.first;
+    op.count        = source.count;
+    op.session      = source.session;
+    return op;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic engine_op_t end_op(input end_req_t source, input port_t port);
+    engine_op_t op;
+    op             = '0;
+    op.kind        = OP_END;
+    op.port        = port;
+    op.channel     = source.head.channel;
+    op.line        = source.head.line;
+    op.template_id = source.head.template_id;
+    op.first       = source.head.first;
+    op.count       = source.head.count;
+    op.session     = source.head.session;
+    op.end_kind    = source.kind;
+    op.aborted     = source.aborted;
+    op.no_page     = source.no_page;
+    op.first_page  = source.first_page;
+    op.last_page   = source.last_page;
+    op.pages       = source.pages;
+    return op;
+  endfunction
+
   always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */
-    head_t picked_head;
-    /* verilator lint_on UNUSEDSIGNAL */
-    picked_head = head[head_pick];
-    picked_end  = (end_pick < END_IDX_W'(PORTS)) ? end_req[PORT_IDX_W'(end_pick)] :
-        store_end[PORT_IDX_W'(end_pick - END_IDX_W'(PORTS))];
-    op_in = '0;
-    if (take_head) begin
-      op_in.kind         = OP_HEAD;
-      op_in.port         = port_t'(head_pick);
-      op_in.channel      = picked_head.channel;
-      op_in.line         = picked_head.line;
-      op_in.template_id  = picked_head.template_id;
-      op_in.short_packet = picked_head.short_packet;
-      op_in.first        = picked_head.first;
-      op_in.count        = picked_head.count;
-      op_in.session      = picked_head.session;
-    end else if (take_end) begin
-      op_in.kind        = OP_END;
-      op_in.port        = port_t'(PORT_IDX_W'(end_pick));
-      op_in.channel     = picked_end.head.channel;
-      op_in.line        = picked_end.head.line;
-      op_in.template_id = picked_end.head.template_id;
-      op_in.first       = picked_end.head.first;
-      op_in.count       = picked_end.head.count;
-      op_in.session     = picked_end.head.session;
-      op_in.end_kind    = picked_end.kind;
-      op_in.aborted     = picked_end.aborted;
-      op_in.no_page     = picked_end.no_page;
-      op_in.first_page  = picked_end.first_page;
-      op_in.last_page   = picked_end.last_page;
-      op_in.pages       = picked_end.pages;
-    end else if (take_report) begin
-      op_in.kind          = OP_REPORT;
-      op_in.channel       = abort_rpt.channel;
-      op_in.first         = abort_rpt.first_missing;
-      op_in.last          = abort_rpt.packet_end;
-      op_in.delivered_any = abort_rpt.delivered_any;
-      op_in.malformed     = abort_rpt.malformed;
-      op_in.replay        = abort_rpt.replay;
-      op_in.epoch         = abort_rpt.epoch;
-    end else if (take_declare) begin
-      op_in.kind    = OP_DECLARE;
-      op_in.channel = declare_cmd.channel;
-      op_in.hole_id = declare_cmd.hole_id;
-    end else begin
-      op_in.kind    = OP_READ;
-      op_in.channel = chan_read_channel;
+    engine_op_t report_op;
+    engine_op_t declare_op;
+    engine_op_t read_op;
+    report_op = '0;
+    report_op.kind = OP_REPORT;
+    report_op.channel = abort_rpt.channel;
+    report_op.first = abort_rpt.first_missing;
+    report_op.last = abort_rpt.packet_end;
+    report_op.delivered_any = abort_rpt.delivered_any;
+    report_op.malformed = abort_rpt.malformed;
+    report_op.replay = abort_rpt.replay;
+    report_op.epoch = abort_rpt.epoch;
+    declare_op = '0;
+    declare_op.kind = OP_DECLARE;
+    declare_op.channel = declare_cmd.channel;
+    declare_op.hole_id = declare_cmd.hole_id;
+    read_op = '0;
+    read_op.kind = OP_READ;
+    read_op.channel = chan_read_channel;
+
+    op_in = (report_op & {OP_W{take_report}}) | (declare_op & {OP_W{take_declare}}) |
+        (read_op & {OP_W{take_read}});
+    for (int p = 0; p < int'(PORTS); p++) begin
+      op_in = op_in | (head_op(head[p], port_t'(p)) & {OP_W{head_ready[p]}}) |
+          (end_op(end_req[p], port_t'(p)) & {OP_W{end_ready[p]}}) |
+          (end_op(store_end[p], port_t'(p)) & {OP_W{store_end_ready[p]}});
     end
   end
 
@@ -450,19 +473,13 @@ module hfh_arb_engine #(
       .rdata     (cfg_rdata)
   );
 
-  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_known
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        state_known[channel] <= 1'b0;
-        cfg_known[channel]   <= 1'b0;
-      end else begin
-        if (state_write && index_of(s3_op.channel) == index_t'(channel)) begin
-          state_known[channel] <= 1'b1;
-        end
-        if (cfg_write && index_of(cfg_write_channel) == index_t'(channel)) begin
-          cfg_known[channel] <= 1'b1;
-        end
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_known <= '0;
+      cfg_known   <= '0;
+    end else begin
+      state_known <= state_known | (state_write ? channel_bit(s3_op.channel) : '0);
+      cfg_known   <= cfg_known | (cfg_write ? channel_bit(cfg_write_channel) : '0);
     end
   end
 
@@ -867,13 +884,19 @@ module hfh_arb_engine #(
   )] + PENDING_W'(pending_added) - PENDING_W'(pending_same);
   assign pending_done = pending[index_of(item_done.channel)] - 1'b1;
 
+  logic [CHANNELS-1:0] pushed_bit;
+  logic [CHANNELS-1:0] done_bit;
+
+  assign pushed_bit = s4_valid ? channel_bit(s4_channel) : '0;
+  assign done_bit   = item_done_valid ? channel_bit(item_done.channel) : '0;
+
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_pending
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pending[channel] <= '0;
-      end else if (s4_valid && index_of(s4_channel) == index_t'(channel)) begin
+      end else if (pushed_bit[channel]) begin
         pending[channel] <= pending_pushed;
-      end else if (item_done_valid && index_of(item_done.channel) == index_t'(channel)) begin
+      end else if (done_bit[channel]) begin
         pending[channel] <= pending_done;
       end
     end
