@@ -88,13 +88,8 @@ module hfh_arb_engine #(
   import hfh_arb_pkg::*;
 
   localparam int unsigned CHAN_IDX_W = clog2_min1(CHANNELS);
-  localparam int unsigned PORT_IDX_W = clog2_min1(PORTS);
-  localparam int unsigned ENDS = 2 * PORTS;
-  localparam int unsigned END_IDX_W = clog2_min1(ENDS);
   localparam int unsigned STATE_W = $bits(chan_state_t);
   localparam int unsigned CFG_W = $bits(cfg_word_t);
-  localparam int unsigned EVENT_ENTRY_W = $bits(hole_evt_t) + 1;
-  localparam int unsigned EVENT_PTR_W = clog2_min1(EVENT_DEPTH);
   localparam int unsigned EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1);
 
   // Four writers may take a page in the cycle between the page check in S3 and the take in S4, so
@@ -126,37 +121,8 @@ module hfh_arb_engine #(
     return CHANNELS'(1) << index_of(channel);
   endfunction
 
-  // SEQUENCE ARITHMETIC
-  // Compares are written as trees and short sums as ripple chains. Left to the adder library,
-  // every 64-bit compare became a Kogge-Stone subtracter several times the size of its tree.
-
-  // {a < b, a == b}
-  function automatic logic [1:0] order(input seq_t a, input seq_t b);
-    logic [SEQ_W-1:0] below;
-    logic [SEQ_W-1:0] same;
-    below = ~a & b;
-    same  = ~(a ^ b);
-    for (int span = 1; span < int'(SEQ_W); span = 2 * span) begin
-      for (int low = 0; low + span < int'(SEQ_W); low = low + 2 * span) begin
-        below[low] = below[low+span] || (same[low+span] && below[low]);
-        same[low]  = same[low+span] && same[low];
-      end
-    end
-    return {below[0], same[0]};
-  endfunction
-
-  function automatic count_t difference(input count_t a, input count_t b);
-    count_t result;
-    logic   carry;
-    carry = 1'b1;
-    for (int i = 0; i < int'(COUNT_W); i++) begin
-      result[i] = a[i] ^ ~b[i] ^ carry;
-      carry     = (a[i] && ~b[i]) || (carry && (a[i] ^ ~b[i]));
-    end
-    return result;
-  endfunction
-
-  // s + count: a short sum and an increment of the upper bits
+  // s + count as a short sum and an increment of the upper bits, which maps to fewer cells than
+  // the adder library's 64-bit adder
   function automatic seq_t packet_end(input seq_t first, input count_t count);
     seq_t result;
     logic carry;
@@ -170,19 +136,6 @@ module hfh_arb_engine #(
       carry     = carry && first[i];
     end
     return result;
-  endfunction
-
-  // next + 2^31, or all ones where that passes the top of the sequence space
-  function automatic seq_t far_mark(input seq_t next);
-    seq_t result;
-    logic carry;
-    result = next;
-    carry  = 1'b1;
-    for (int i = 31; i < int'(SEQ_W); i++) begin
-      result[i] = next[i] ^ carry;
-      carry     = carry && next[i];
-    end
-    return carry ? '1 : result;
   endfunction
 
   // PIPELINE REGISTERS
@@ -273,168 +226,41 @@ module hfh_arb_engine #(
         (6'(defer_free) >= 6'(2) * ahead + s4_defers + 6'd2);
   end
 
-  // ISSUE
-  // An operation never names the channel of the one issued in the cycle before, so same-channel
-  // operations are at least two cycles apart and every bypass comes from a register.
-  logic [PORTS-1:0] head_ok;
-  logic [ENDS-1:0] end_ok;
-  logic report_ok;
-  logic declare_ok;
-  logic read_ok;
-  logic [PORT_IDX_W-1:0] head_rr;
-  logic [END_IDX_W-1:0] end_rr;
-  logic [PORT_IDX_W-1:0] head_pick;
-  logic [END_IDX_W-1:0] end_pick;
-  logic any_head;
-  logic any_end;
-  logic take_head;
-  logic take_end;
-  logic take_report;
-  logic take_declare;
-  logic take_read;
-  logic issue;
+  // S0: ISSUE
+  logic       issue;
   engine_op_t op_in;
 
-  function automatic logic clash(input logic valid, input chan_t channel, input chan_t ahead);
-    return valid && (index_of(channel) == index_of(ahead));
-  endfunction
-
-  always_comb begin
-    for (int p = 0; p < int'(PORTS); p++) begin
-      head_ok[p] = head_valid[p] && !clash(s1_valid, head[p].channel, s1_op.channel);
-      end_ok[p] = end_valid[p] && !clash(s1_valid, end_req[p].head.channel, s1_op.channel);
-      end_ok[PORTS+p] = store_end_valid[p] &&
-          !clash(s1_valid, store_end[p].head.channel, s1_op.channel);
-    end
-    report_ok  = abort_rpt_valid && !clash(s1_valid, abort_rpt.channel, s1_op.channel);
-    declare_ok = declare_cmd_valid && !clash(s1_valid, declare_cmd.channel, s1_op.channel);
-    read_ok    = chan_read_valid && !clash(s1_valid, chan_read_channel, s1_op.channel);
-
-    any_head  = 1'b0;
-    head_pick = head_rr;
-    for (int offset = int'(PORTS) - 1; offset >= 0; offset--) begin
-      if (head_ok[PORT_IDX_W'(unsigned'(int'(head_rr)+offset))]) begin
-        any_head  = 1'b1;
-        head_pick = PORT_IDX_W'(unsigned'(int'(head_rr) + offset));
-      end
-    end
-    any_end  = 1'b0;
-    end_pick = end_rr;
-    for (int offset = int'(ENDS) - 1; offset >= 0; offset--) begin
-      if (end_ok[END_IDX_W'(unsigned'(int'(end_rr)+offset))]) begin
-        any_end  = 1'b1;
-        end_pick = END_IDX_W'(unsigned'(int'(end_rr) + offset));
-      end
-    end
-
-    take_head    = room && any_head;
-    take_end     = room && !any_head && any_end;
-    take_report  = room && !any_head && !any_end && report_ok;
-    take_declare = room && !any_head && !any_end && !report_ok && declare_ok;
-    take_read    = room && !any_head && !any_end && !report_ok && !declare_ok && read_ok;
-    issue        = take_head || take_end || take_report || take_declare || take_read;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_rr <= '0;
-      end_rr  <= '0;
-    end else begin
-      if (take_head) begin
-        head_rr <= head_pick + 1'b1;
-      end
-      if (take_end) begin
-        end_rr <= end_pick + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    head_ready      = '0;
-    end_ready       = '0;
-    store_end_ready = '0;
-    for (int p = 0; p < int'(PORTS); p++) begin
-      head_ready[p]      = take_head && (head_pick == PORT_IDX_W'(p));
-      end_ready[p]       = take_end && (end_pick == END_IDX_W'(p));
-      store_end_ready[p] = take_end && (end_pick == END_IDX_W'(PORTS + p));
-    end
-  end
-
-  assign abort_rpt_ready   = take_report;
-  assign declare_cmd_ready = take_declare;
-  assign chan_read_ready   = take_read;
-
-  // The operation is gathered from the one source taken by a one-hot AND-OR, which maps to far
-  // fewer cells than a priority chain of twelve wide sources.
-  localparam int unsigned OP_W = $bits(engine_op_t);
-
-  // The header's e is formed again in S1
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic engine_op_t head_op(input head_t source, input port_t port);
-    engine_op_t op;
-    op              = '0;
-    op.kind         = OP_HEAD;
-    op.port         = port;
-    op.channel      = source.channel;
-    op.line         = source.line;
-    op.template_id  = source.template_id;
-    op.short_packet = source.short_packet;
-    op.first        = source.first;
-    op.count        = source.count;
-    op.session      = source.session;
-    return op;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic engine_op_t end_op(input end_req_t source, input port_t port);
-    engine_op_t op;
-    op             = '0;
-    op.kind        = OP_END;
-    op.port        = port;
-    op.channel     = source.head.channel;
-    op.line        = source.head.line;
-    op.template_id = source.head.template_id;
-    op.first       = source.head.first;
-    op.count       = source.head.count;
-    op.session     = source.head.session;
-    op.end_kind    = source.kind;
-    op.aborted     = source.aborted;
-    op.no_page     = source.no_page;
-    op.first_page  = source.first_page;
-    op.last_page   = source.last_page;
-    op.pages       = source.pages;
-    return op;
-  endfunction
-
-  always_comb begin
-    engine_op_t report_op;
-    engine_op_t declare_op;
-    engine_op_t read_op;
-    report_op = '0;
-    report_op.kind = OP_REPORT;
-    report_op.channel = abort_rpt.channel;
-    report_op.first = abort_rpt.first_missing;
-    report_op.last = abort_rpt.packet_end;
-    report_op.delivered_any = abort_rpt.delivered_any;
-    report_op.malformed = abort_rpt.malformed;
-    report_op.replay = abort_rpt.replay;
-    report_op.epoch = abort_rpt.epoch;
-    declare_op = '0;
-    declare_op.kind = OP_DECLARE;
-    declare_op.channel = declare_cmd.channel;
-    declare_op.hole_id = declare_cmd.hole_id;
-    read_op = '0;
-    read_op.kind = OP_READ;
-    read_op.channel = chan_read_channel;
-
-    op_in = (report_op & {OP_W{take_report}}) | (declare_op & {OP_W{take_declare}}) |
-        (read_op & {OP_W{take_read}});
-    for (int p = 0; p < int'(PORTS); p++) begin
-      op_in = op_in | (head_op(head[p], port_t'(p)) & {OP_W{head_ready[p]}}) |
-          (end_op(end_req[p], port_t'(p)) & {OP_W{end_ready[p]}}) |
-          (end_op(store_end[p], port_t'(p)) & {OP_W{store_end_ready[p]}});
-    end
-  end
+  hfh_arb_engine_issue #(
+      .CFG          (CFG),
+      .declare_cmd_t(declare_cmd_t),
+      .abort_rpt_t  (abort_rpt_t)
+  ) u_issue (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .room             (room),
+      .ahead_valid      (s1_valid),
+      .ahead_channel    (s1_op.channel),
+      .head_valid       (head_valid),
+      .head_ready       (head_ready),
+      .head             (head),
+      .end_req          (end_req),
+      .store_end        (store_end),
+      .end_valid        (end_valid),
+      .end_ready        (end_ready),
+      .store_end_valid  (store_end_valid),
+      .store_end_ready  (store_end_ready),
+      .abort_rpt_valid  (abort_rpt_valid),
+      .abort_rpt_ready  (abort_rpt_ready),
+      .abort_rpt        (abort_rpt),
+      .declare_cmd_valid(declare_cmd_valid),
+      .declare_cmd_ready(declare_cmd_ready),
+      .declare_cmd      (declare_cmd),
+      .chan_read_valid  (chan_read_valid),
+      .chan_read_ready  (chan_read_ready),
+      .chan_read_channel(chan_read_channel),
+      .issue            (issue),
+      .op               (op_in)
+  );
 
   // S1: REGISTER FILE READS
   // The files are read from the S1 register, and their outputs hold the words through S2.
@@ -515,101 +341,39 @@ module hfh_arb_engine #(
   end
 
   // S2: COMPARES
-  chan_state_t         s2_used;
-  engine_flags_t       s2_flags;
-  cfg_word_t           s2_cfg;
-  logic                s2_line_ok;
-  logic          [6:0] s2_cap;
+  // Words never written since reset read as a channel with no session and no items.
+  chan_state_t   s2_used;
+  engine_flags_t s2_flags;
+  cfg_word_t     s2_cfg;
+  logic          s2_line_ok;
 
   always_comb begin
+    s2_used = chan_state_t'(state_rdata);
+    if (!s2_known) begin
+      s2_used.started    = 1'b0;
+      s2_used.confirmed  = 1'b0;
+      s2_used.announced  = 1'b0;
+      s2_used.prev_valid = 1'b0;
+      s2_used.epoch      = 1'b0;
+      s2_used.next       = '0;
+      s2_used.high       = '0;
+      s2_used.run_valid  = 1'b0;
+      s2_used.ticket     = '0;
+    end
+    if (s2_take_s4) begin
+      s2_used = s4_state;
+    end
     s2_cfg = s2_cfg_known ? cfg_word_t'(cfg_rdata) : '0;
-    s2_line_ok = s2_cfg.enable && ((s2_cfg.arb_mode == ARB_FIRST) ||
-                                   (s2_cfg.arb_mode == ARB_A_ONLY && !s2_op.line) ||
-                                   (s2_cfg.arb_mode == ARB_B_ONLY && s2_op.line));
-    s2_cap = (s2_cfg.ahead_cap > 16'(AHEAD_SHARE)) ? 7'(AHEAD_SHARE) : s2_cfg.ahead_cap[6:0];
   end
 
-  always_comb begin
-    seq_t                     s;
-    seq_t                     e;
-    logic     [          1:0] s_next;
-    logic     [          1:0] e_next;
-    logic     [          1:0] e_high;
-    logic     [          1:0] s_high;
-    logic     [          1:0] e_run_lo;
-    logic     [          1:0] s_run_hi;
-    logic     [          1:0] e_run_hi;
-    logic     [          1:0] high_run_hi;
-    logic     [          1:0] e_base;
-    logic     [          1:0] e_prev_end;
-    // Only the less-than half of these is read
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic     [          1:0] s_run_lo;
-    logic     [          1:0] s_far;
-    logic     [          1:0] next_high;
-    /* verilator lint_on UNUSEDSIGNAL */
-    hole_id_t                 window;
-    hole_id_t                 sum;
-    logic     [HOLE_ID_W-2:0] carry;
-    hole_id_t                 margin;
-    s = s2_op.first;
-    e = s2_op.last;
-    s2_used = s2_take_s4 ? s4_state : (s2_known ? chan_state_t'(state_rdata) : '0);
-    s_next = order(s, s2_used.next);
-    e_next = order(e, s2_used.next);
-    e_high = order(e, s2_used.high);
-    s_high = order(s, s2_used.high);
-    e_run_lo = order(e, s2_used.run_lo);
-    s_run_lo = order(s, s2_used.run_lo);
-    s_run_hi = order(s, s2_used.run_hi);
-    e_run_hi = order(e, s2_used.run_hi);
-    high_run_hi = order(s2_used.high, s2_used.run_hi);
-    e_base = order(e, s2_used.base);
-    e_prev_end = order(e, s2_used.prev_end);
-    s_far = order(s, far_mark(s2_used.next));
-    next_high = order(s2_used.next, s2_used.high);
-
-    // Count in S3 less the hole's name less the window, one carry-save step ahead of the add
-    window = ~hole_id_t'(s2_cfg.wait_window);
-    sum = now_late ^ ~s2_used.hole_id ^ window;
-    carry    = (HOLE_ID_W-1)'((now_late & ~s2_used.hole_id) | (now_late & window) |
-                              (~s2_used.hole_id & window));
-    margin = sum + {carry, 1'b0};
-
-    s2_flags = '0;
-    s2_flags.s_lt_next = s_next[1];
-    s2_flags.s_eq_next = s_next[0];
-    s2_flags.e_lt_next = e_next[1];
-    s2_flags.e_eq_next = e_next[0];
-    s2_flags.e_lt_high = e_high[1];
-    s2_flags.e_eq_high = e_high[0];
-    s2_flags.s_gt_high = !s_high[1] && !s_high[0];
-    s2_flags.hole = next_high[1];
-    s2_flags.e_lt_run_lo = e_run_lo[1];
-    s2_flags.e_eq_run_lo = e_run_lo[0];
-    s2_flags.s_lt_run_lo = s_run_lo[1];
-    s2_flags.s_gt_run_hi = !s_run_hi[1] && !s_run_hi[0];
-    s2_flags.e_gt_run_hi = !e_run_hi[1] && !e_run_hi[0];
-    s2_flags.high_gt_run_hi = !high_run_hi[1] && !high_run_hi[0];
-    s2_flags.e_le_base = e_base[1] || e_base[0];
-    s2_flags.s_eq_base = (s == s2_used.base);
-    s2_flags.s_eq_e = (s == e);
-    s2_flags.e_gt_prev_end = !e_prev_end[1] && !e_prev_end[0];
-    s2_flags.current = s2_used.started && (s2_op.session == s2_used.session);
-    s2_flags.previous = s2_used.prev_valid && (s2_op.session == s2_used.prev_session);
-    s2_flags.far_ahead = !s_far[1];
-    // Ages past 2^23 cycles read as not late, long after hfh_gap has declared such a hole
-    s2_flags.late = !margin[HOLE_ID_W-1];
-    s2_flags.hole_match = (s2_op.hole_id == s2_used.hole_id);
-    s2_flags.run_pages_sum = s2_used.run_pages + s2_op.pages;
-    s2_flags.cap_new = (7'(s2_op.pages) >= s2_cap);
-    s2_flags.cap_ext = (7'(s2_flags.run_pages_sum) >= s2_cap);
-    s2_flags.next_minus_s = difference(s2_used.next[COUNT_W-1:0], s[COUNT_W-1:0]);
-    s2_flags.e_minus_next = difference(e[COUNT_W-1:0], s2_used.next[COUNT_W-1:0]);
-    s2_flags.run_lo_minus_next = difference(s2_used.run_lo[COUNT_W-1:0], s2_used.next[COUNT_W-1:0]);
-    s2_flags.run_hi_minus_s = difference(s2_used.run_hi[COUNT_W-1:0], s[COUNT_W-1:0]);
-    s2_flags.e_minus_run_hi = difference(e[COUNT_W-1:0], s2_used.run_hi[COUNT_W-1:0]);
-  end
+  hfh_arb_engine_compare u_compare (
+      .op      (s2_op),
+      .cfg     (s2_cfg),
+      .state   (s2_used),
+      .now_late(now_late),
+      .flags   (s2_flags),
+      .line_ok (s2_line_ok)
+  );
 
   always_ff @(posedge clk) begin
     s3_op <= s2_op;
@@ -903,104 +667,48 @@ module hfh_arb_engine #(
   end
 
   // HOLE EVENT FIFO
-  // The events of an operation are written as a pair, one per bank, in the cycle S4 is loaded.
-  // Each entry holds a valid bit per event, and the output shows the pair's events in turn.
-  logic [EVENT_PTR_W-1:0] event_write;
-  logic [EVENT_PTR_W-1:0] event_read;
-  logic [EVENT_COUNT_W-1:0] event_stored;  // pairs in the banks not yet read out
-  logic event_shown;  // a pair sits at the bank outputs
-  logic event_second;  // its first event has gone
-  logic event_push;
-  logic event_load;
-  logic event_pop;
-  logic event_pair_done;
-  logic show_first;
-  logic [EVENT_ENTRY_W-1:0] bank_rdata[2];
-  hole_evt_t bank_event[2];
-  logic bank_valid[2];
-
-  assign event_push = s3_valid && (rule_event_valid != '0);
-
-  for (genvar bank = 0; bank < 2; bank++) begin : g_event_bank
-    hfh_ram_rf #(
-        .DEPTH(EVENT_DEPTH),
-        .WIDTH(EVENT_ENTRY_W)
-    ) u_bank (
-        .write_clk (clk),
-        .write     (event_push),
-        .write_addr(event_write),
-        .wdata     ({rule_event_valid[bank], rule_events[bank]}),
-        .read_clk  (clk),
-        .read      (event_load),
-        .read_addr (event_read),
-        .rdata     (bank_rdata[bank])
-    );
-    assign bank_valid[bank] = bank_rdata[bank][EVENT_ENTRY_W-1];
-    assign bank_event[bank] = hole_evt_t'(bank_rdata[bank][EVENT_ENTRY_W-2:0]);
-  end
-
-  assign show_first      = !event_second && bank_valid[0];
-  assign hole_evt_valid  = event_shown;
-  assign hole_evt        = show_first ? bank_event[0] : bank_event[1];
-  assign event_pop       = event_shown && hole_evt_ready;
-  assign event_pair_done = event_pop && (!show_first || !bank_valid[1]);
-  assign event_load      = (event_stored != '0) && (!event_shown || event_pair_done);
-  assign event_used      = event_stored + EVENT_COUNT_W'(event_shown);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_write  <= '0;
-      event_read   <= '0;
-      event_stored <= '0;
-      event_shown  <= 1'b0;
-      event_second <= 1'b0;
-    end else begin
-      event_write  <= event_write + EVENT_PTR_W'(event_push);
-      event_read   <= event_read + EVENT_PTR_W'(event_load);
-      event_stored <= event_stored + EVENT_COUNT_W'(event_push) - EVENT_COUNT_W'(event_load);
-      if (event_load) begin
-        event_shown  <= 1'b1;
-        event_second <= 1'b0;
-      end else if (event_pair_done) begin
-        event_shown <= 1'b0;
-      end else if (event_pop) begin
-        event_second <= 1'b1;
-      end
-    end
-  end
+  // The events of an operation enter as S4 is loaded.
+  hfh_arb_engine_events #(
+      .hole_evt_t(hole_evt_t)
+  ) u_events (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push          (s3_valid && (rule_event_valid != '0)),
+      .push_valid    (rule_event_valid),
+      .push_events   (rule_events),
+      .hole_evt_valid(hole_evt_valid),
+      .hole_evt_ready(hole_evt_ready),
+      .hole_evt      (hole_evt),
+      .used          (event_used)
+  );
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
+  logic [CHAN_IDX_W-1:0] s3_index;
+  logic [CHAN_IDX_W-1:0] s4_index;
+  logic [CHAN_IDX_W-1:0] done_index;
+  logic [1:0] defers;
+
+  assign s3_index   = index_of(s3_op.channel);
+  assign s4_index   = index_of(s4_channel);
+  assign done_index = index_of(item_done.channel);
+  assign defers     = 2'(defer_push[0]) + 2'(defer_push[1]);
+
   assert property (@(posedge clk) disable iff (!rst_n) event_used <= EVENT_COUNT_W'(EVENT_DEPTH))
   else $error("hfh_arb_engine: hole event FIFO overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {take_head, take_end, take_report, take_declare, take_read}
-  ))
-  else $error("hfh_arb_engine: two operations issued in one cycle");
-  assert property (@(posedge clk) disable iff (!rst_n) issue && s1_valid |-> index_of(
-      op_in.channel
-  ) != index_of(
-      s1_op.channel
-  ))
-  else $error("hfh_arb_engine: an operation issued behind one of its channel");
-  assert property (@(posedge clk) disable iff (!rst_n) s3_valid && s4_valid |-> index_of(
-      s3_op.channel
-  ) != index_of(
-      s4_channel
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s3_valid && s4_valid |-> s3_index != s4_index)
   else $error("hfh_arb_engine: S3 and S4 hold one channel");
   assert property (@(posedge clk) disable iff (!rst_n) page_take |-> free_valid)
   else $error("hfh_arb_engine: page taken from an empty free list");
   assert property (@(posedge clk) disable iff (!rst_n) token_push |-> token_free != '0)
   else $error("hfh_arb_engine: token pushed into a full queue");
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   32'(defer_push[0]) + 32'(defer_push[1]) <= 32'(defer_free))
+  assert property (@(posedge clk) disable iff (!rst_n) 5'(defers) <= 5'(defer_free))
   else $error("hfh_arb_engine: deferred item pushed into a full queue");
   assert property (@(posedge clk) disable iff (!rst_n) defer_push[1] |-> defer_push[0])
   else $error("hfh_arb_engine: deferred items out of order");
-  assert property (@(posedge clk) disable iff (!rst_n) item_done_valid |-> pending[index_of(
-      item_done.channel
-  )] != '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   item_done_valid |-> pending[done_index] != '0)
   else $error("hfh_arb_engine: item done for a channel with nothing pending");
   assert property (@(posedge clk) disable iff (!rst_n)
                    s4_valid && s4_state.started |-> !(s4_state.high < s4_state.next))
@@ -1010,11 +718,6 @@ module hfh_arb_engine #(
                    s4_state.next < s4_state.run_lo && s4_state.run_lo < s4_state.run_hi &&
                    !(s4_state.high < s4_state.run_hi))
   else $error("hfh_arb_engine: buffered run outside (next, high]");
-  assert property (@(posedge clk) disable iff (!rst_n) hole_evt_valid && !hole_evt_ready |=>
-                   hole_evt_valid && $stable(
-      hole_evt
-  ))
-  else $error("hfh_arb_engine: hole event withdrawn");
 `endif
 
 endmodule

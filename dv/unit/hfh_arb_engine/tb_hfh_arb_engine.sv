@@ -998,7 +998,7 @@ module tb_hfh_arb_engine;
     m.hi      = e.hi;
     m.session = e.session;
     unique case (e.kind)
-      HOLE_OPEN:   m.hole_id = e.hole_id;
+      HOLE_OPEN: m.hole_id = e.hole_id;
       HOLE_DECLARED: begin
         m.at_cap     = e.at_cap;
         m.token_sent = e.token_sent;
@@ -1017,7 +1017,12 @@ module tb_hfh_arb_engine;
           m.prev_valid = e.prev_valid;
         end
       end
-      HOLE_REPLAY: m.delivered_any = e.delivered_any;
+      // hfh_gap reads no session from these, and a channel without one has none to give
+      HOLE_REPLAY: begin
+        m.delivered_any = e.delivered_any;
+        m.session       = '0;
+      end
+      HOLE_NONE: m.session = '0;
       default: begin
       end
     endcase

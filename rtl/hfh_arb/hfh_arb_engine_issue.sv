@@ -1,0 +1,217 @@
+// S0 of the engine: picks one operation a cycle and gathers its fields.
+module hfh_arb_engine_issue #(
+    parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG,
+    parameter type declare_cmd_t = hfh_pkg::declare_cmd_t,
+    parameter type abort_rpt_t = hfh_pkg::abort_rpt_t,
+    localparam int unsigned PORTS = CFG.ports,
+    localparam int unsigned CHANNELS = CFG.channels
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic           room,          // results of one more operation fit
+    input logic           ahead_valid,   // an operation was issued in the cycle before
+    // The reduced build indexes fewer channels than the field can name
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hfh_pkg::chan_t ahead_channel,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic                  [PORTS-1:0] head_valid,
+    output logic                  [PORTS-1:0] head_ready,
+    // The engine forms e from s and count itself
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hfh_arb_pkg::head_t                head           [PORTS],
+    input  hfh_arb_pkg::end_req_t             end_req        [PORTS],
+    input  hfh_arb_pkg::end_req_t             store_end      [PORTS],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                  [PORTS-1:0] end_valid,
+    output logic                  [PORTS-1:0] end_ready,
+    input  logic                  [PORTS-1:0] store_end_valid,
+    output logic                  [PORTS-1:0] store_end_ready,
+
+    input  logic           abort_rpt_valid,
+    output logic           abort_rpt_ready,
+    input  abort_rpt_t     abort_rpt,
+    input  logic           declare_cmd_valid,
+    output logic           declare_cmd_ready,
+    input  declare_cmd_t   declare_cmd,
+    input  logic           chan_read_valid,
+    output logic           chan_read_ready,
+    input  hfh_pkg::chan_t chan_read_channel,
+
+    output logic                    issue,
+    output hfh_arb_pkg::engine_op_t op
+);
+
+  import hfh_pkg::*;
+  import hfh_arb_pkg::*;
+
+  localparam int unsigned CHAN_IDX_W = clog2_min1(CHANNELS);
+  localparam int unsigned PORT_IDX_W = clog2_min1(PORTS);
+  localparam int unsigned ENDS = 2 * PORTS;
+  localparam int unsigned END_IDX_W = clog2_min1(ENDS);
+  localparam int unsigned OP_W = $bits(engine_op_t);
+
+  // An operation never names the channel of the one issued in the cycle before, so operations
+  // of one channel are at least two cycles apart.
+  // The reduced build indexes fewer channels than the field can name
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic clash(input chan_t channel);
+    return ahead_valid && (channel[CHAN_IDX_W-1:0] == ahead_channel[CHAN_IDX_W-1:0]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // CHOICE
+  // Headers first, round robin among the ports, then port and writer ends, round robin, then
+  // reports, declarations and host reads.
+  logic [     PORTS-1:0] head_ok;
+  logic [      ENDS-1:0] end_ok;
+  logic                  report_ok;
+  logic                  declare_ok;
+  logic                  read_ok;
+  logic [PORT_IDX_W-1:0] head_rr;
+  logic [ END_IDX_W-1:0] end_rr;
+  logic [PORT_IDX_W-1:0] head_pick;
+  logic [ END_IDX_W-1:0] end_pick;
+  logic                  any_head;
+  logic                  any_end;
+  logic                  take_head;
+  logic                  take_end;
+
+  always_comb begin
+    for (int p = 0; p < int'(PORTS); p++) begin
+      head_ok[p]      = head_valid[p] && !clash(head[p].channel);
+      end_ok[p]       = end_valid[p] && !clash(end_req[p].head.channel);
+      end_ok[PORTS+p] = store_end_valid[p] && !clash(store_end[p].head.channel);
+    end
+    report_ok  = abort_rpt_valid && !clash(abort_rpt.channel);
+    declare_ok = declare_cmd_valid && !clash(declare_cmd.channel);
+    read_ok    = chan_read_valid && !clash(chan_read_channel);
+
+    any_head   = 1'b0;
+    head_pick  = head_rr;
+    for (int offset = int'(PORTS) - 1; offset >= 0; offset--) begin
+      if (head_ok[PORT_IDX_W'(unsigned'(int'(head_rr)+offset))]) begin
+        any_head  = 1'b1;
+        head_pick = PORT_IDX_W'(unsigned'(int'(head_rr) + offset));
+      end
+    end
+    any_end  = 1'b0;
+    end_pick = end_rr;
+    for (int offset = int'(ENDS) - 1; offset >= 0; offset--) begin
+      if (end_ok[END_IDX_W'(unsigned'(int'(end_rr)+offset))]) begin
+        any_end  = 1'b1;
+        end_pick = END_IDX_W'(unsigned'(int'(end_rr) + offset));
+      end
+    end
+
+    take_head = room && any_head;
+    take_end = room && !any_head && any_end;
+    abort_rpt_ready = room && !any_head && !any_end && report_ok;
+    declare_cmd_ready = room && !any_head && !any_end && !report_ok && declare_ok;
+    chan_read_ready = room && !any_head && !any_end && !report_ok && !declare_ok && read_ok;
+    issue = take_head || take_end || abort_rpt_ready || declare_cmd_ready || chan_read_ready;
+
+    for (int p = 0; p < int'(PORTS); p++) begin
+      head_ready[p]      = take_head && (head_pick == PORT_IDX_W'(p));
+      end_ready[p]       = take_end && (end_pick == END_IDX_W'(p));
+      store_end_ready[p] = take_end && (end_pick == END_IDX_W'(PORTS + p));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_rr <= '0;
+      end_rr  <= '0;
+    end else begin
+      if (take_head) begin
+        head_rr <= head_pick + 1'b1;
+      end
+      if (take_end) begin
+        end_rr <= end_pick + 1'b1;
+      end
+    end
+  end
+
+  // FIELDS
+  // The operation is gathered from the one source taken by a one-hot AND-OR, which maps to
+  // fewer cells than a priority chain of twelve wide sources.
+  // The header's e is formed again in S1
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic engine_op_t head_op(input head_t source, input port_t port);
+    engine_op_t result;
+    result              = '0;
+    result.kind         = OP_HEAD;
+    result.port         = port;
+    result.channel      = source.channel;
+    result.line         = source.line;
+    result.template_id  = source.template_id;
+    result.short_packet = source.short_packet;
+    result.first        = source.first;
+    result.count        = source.count;
+    result.session      = source.session;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic engine_op_t end_op(input end_req_t source, input port_t port);
+    engine_op_t result;
+    result             = '0;
+    result.kind        = OP_END;
+    result.port        = port;
+    result.channel     = source.head.channel;
+    result.line        = source.head.line;
+    result.template_id = source.head.template_id;
+    result.first       = source.head.first;
+    result.count       = source.head.count;
+    result.session     = source.head.session;
+    result.end_kind    = source.kind;
+    result.aborted     = source.aborted;
+    result.no_page     = source.no_page;
+    result.first_page  = source.first_page;
+    result.last_page   = source.last_page;
+    result.pages       = source.pages;
+    return result;
+  endfunction
+
+  always_comb begin
+    engine_op_t report_op;
+    engine_op_t declare_op;
+    engine_op_t read_op;
+    report_op = '0;
+    report_op.kind = OP_REPORT;
+    report_op.channel = abort_rpt.channel;
+    report_op.first = abort_rpt.first_missing;
+    report_op.last = abort_rpt.packet_end;
+    report_op.delivered_any = abort_rpt.delivered_any;
+    report_op.malformed = abort_rpt.malformed;
+    report_op.replay = abort_rpt.replay;
+    report_op.epoch = abort_rpt.epoch;
+    declare_op = '0;
+    declare_op.kind = OP_DECLARE;
+    declare_op.channel = declare_cmd.channel;
+    declare_op.hole_id = declare_cmd.hole_id;
+    read_op = '0;
+    read_op.kind = OP_READ;
+    read_op.channel = chan_read_channel;
+
+    op = (report_op & {OP_W{abort_rpt_ready}}) | (declare_op & {OP_W{declare_cmd_ready}}) |
+        (read_op & {OP_W{chan_read_ready}});
+    for (int p = 0; p < int'(PORTS); p++) begin
+      op = op | (head_op(head[p], port_t'(p)) & {OP_W{head_ready[p]}}) |
+          (end_op(end_req[p], port_t'(p)) & {OP_W{end_ready[p]}}) |
+          (end_op(store_end[p], port_t'(p)) & {OP_W{store_end_ready[p]}});
+    end
+  end
+
+  // ASSERTIONS
+`ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {head_ready, end_ready, store_end_ready, abort_rpt_ready, declare_cmd_ready, chan_read_ready}
+  ))
+  else $error("hfh_arb_engine_issue: two operations issued in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !clash(op.channel))
+  else $error("hfh_arb_engine_issue: an operation issued behind one of its channel");
+`endif
+
+endmodule
