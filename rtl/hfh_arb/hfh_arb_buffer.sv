@@ -214,7 +214,9 @@ module hfh_arb_buffer #(
   );
 
   // PACKET TABLES
-  // Packet ends are written with the writer's RAM grant, so one arrives a cycle at most.
+  // Packet ends are written with the writer's RAM grant, so one arrives a cycle at most. The end
+  // of a packet whose first page was already read and is taken again, in this cycle or before,
+  // is not written, because the entry then belongs to the page's new packet.
   logic                  end_table_write;
   logic  [    PAGES-1:0] ended;
   logic                  table_read;
@@ -222,7 +224,9 @@ module hfh_arb_buffer #(
   logic  [   KEEP_W-1:0] keep_data;
   logic  [PKT_END_W-1:0] end_data;
 
-  assign end_table_write = writer_granted && end_write[writer_index];
+  assign end_table_write = writer_granted && end_write[writer_index] &&
+      writer_status[writer_index].active &&
+      !(page_take && free_page == writer_status[writer_index].first_page);
 
   hfh_ram_rf #(
       .DEPTH(PAGES),
@@ -305,9 +309,6 @@ module hfh_arb_buffer #(
   else $error("hfh_arb_buffer: two pages taken in one cycle");
   assert property (@(posedge clk) disable iff (!rst_n) page_granted |-> free_valid)
   else $error("hfh_arb_buffer: a writer took a page from an empty free list");
-  assert property (@(posedge clk) disable iff (!rst_n) end_table_write && free_valid |->
-      writer_status[writer_index].first_page != free_page)
-  else $error("hfh_arb_buffer: a packet end written to a free page");
   assert property (@(posedge clk) disable iff (!rst_n) keep_write |-> !free_valid ||
       keep_page != free_page || page_take)
   else $error("hfh_arb_buffer: kept range written for a free page");

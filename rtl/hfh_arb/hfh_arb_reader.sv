@@ -132,6 +132,7 @@ module hfh_arb_reader #(
   row_t                            row;
   logic                            page_done;  // every row of the page has been read
   logic                            follow;  // beats counted from the writer's status
+  logic                            use_table;  // packet end read from the table
   beats_t                          avail;  // beats in the RAM
   logic                            final_beats;  // avail is the packet's length
   logic           [           4:0] last_bytes;
@@ -141,6 +142,7 @@ module hfh_arb_reader #(
   beats_t                          next_beat;  // first beat of the next row to read
   beats_t                          out_beat;  // next beat to send
   logic                            read_pending;
+  logic                            retry;  // the last row read was dropped
   logic           [ROW_DATA_W-1:0] row_data;
   logic           [           1:0] row_valid;  // beats of row_data still to send, low half first
 
@@ -164,6 +166,8 @@ module hfh_arb_reader #(
 
   assign status = writer_status[item_port];
   assign status_info = writer_info[item_port];
+  // A writer whose first page was taken again names an older packet. Once followed, a packet
+  // keeps its writer until the end is seen, because the writer starts nothing new before that.
   assign match = (item_kind == DEFER_PACKET) && status.active && (status.first_page == first_page);
   assign start = ended[first_page] || match;
 
@@ -175,10 +179,11 @@ module hfh_arb_reader #(
   assign link_page = page;
 
   // ROW READS
-  // A read is issued with one beat still to send, and its data is dropped and read again if
-  // that beat is still waiting when the data comes out of the RAM.
+  // A row is read while the previous one still has beats to send, so a beat can leave every
+  // cycle. Data that finds the row register still occupied is dropped, and the row is read
+  // again once the register is empty.
   assign ram_request = (state == READ_ROWS) && !read_pending && !page_done && more_rows &&
-      !(&row_valid);
+      (!retry || row_valid == 2'b00);
   assign ram_addr = {page, row};
   assign row_beats = (avail - next_beat >= beats_t'(2)) ? beats_t'(2) : beats_t'(1);
 
@@ -232,6 +237,7 @@ module hfh_arb_reader #(
       row          <= '0;
       page_done    <= 1'b0;
       follow       <= 1'b0;
+      use_table    <= 1'b0;
       avail        <= '0;
       final_beats  <= 1'b0;
       last_bytes   <= '0;
@@ -240,6 +246,7 @@ module hfh_arb_reader #(
       next_beat    <= '0;
       out_beat     <= '0;
       read_pending <= 1'b0;
+      retry        <= 1'b0;
       row_valid    <= '0;
       spent_valid  <= 1'b0;
       spent_page   <= '0;
@@ -250,11 +257,14 @@ module hfh_arb_reader #(
       end
 
       // Progress of a packet still being written
-      if (match && (follow || state == READ_WAIT)) begin
+      if (follow || (state == READ_WAIT && match)) begin
         avail       <= status.beats;
         final_beats <= status.done;
         last_bytes  <= status_info.last_bytes;
         aborted     <= status_info.aborted;
+      end
+      if (follow && status.done) begin
+        follow <= 1'b0;
       end
 
       case (state)
@@ -276,14 +286,15 @@ module hfh_arb_reader #(
 
         READ_WAIT: begin
           if (start) begin
-            follow <= match;
-            lead   <= status_info.lead;
-            state  <= READ_DESC;
+            follow    <= match && !status.done;
+            use_table <= !match;
+            lead      <= status_info.lead;
+            state     <= READ_DESC;
           end
         end
 
         READ_DESC: begin
-          if (!follow) begin
+          if (use_table) begin
             avail       <= end_data.beats;
             final_beats <= 1'b1;
             last_bytes  <= end_data.last_bytes;
@@ -299,6 +310,9 @@ module hfh_arb_reader #(
         end
 
         default: begin
+          if (read_pending) begin
+            retry <= !room;
+          end
           if (read_pending && room) begin
             row_valid <= (row_beats == beats_t'(2)) ? 2'b11 : 2'b01;
             next_beat <= next_beat + row_beats;
@@ -345,7 +359,7 @@ module hfh_arb_reader #(
     if (state == READ_WAIT && start) begin
       stamp <= status_info.stamp;
     end
-    if (state == READ_DESC && !follow) begin
+    if (state == READ_DESC && use_table) begin
       stamp <= end_data.stamp;
     end
   end
@@ -360,8 +374,7 @@ module hfh_arb_reader #(
       deferred
   ))
   else $error("hfh_arb_reader: deferred beat changed before it was taken");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state == READ_ROWS && follow && !match |-> final_beats)
+  assert property (@(posedge clk) disable iff (!rst_n) follow |-> status.first_page == first_page)
   else $error("hfh_arb_reader: the writer moved on before its packet end was seen");
   assert property (@(posedge clk) disable iff (!rst_n) read_pending |-> state == READ_ROWS)
   else $error("hfh_arb_reader: row data came outside a packet");

@@ -166,8 +166,9 @@ module hfh_arb_writer (
         end_pending <= 1'b0;
       end
 
-      // A page taken again by the engine no longer names this writer's packet
-      if (page_take && status.done && free_page == status.first_page) begin
+      // The reader may give back the first page of a packet still being written. Once the engine
+      // takes that page again, the status and the packet end no longer name this packet.
+      if (page_take && free_page == status.first_page) begin
         status.active <= 1'b0;
       end
 
@@ -233,6 +234,7 @@ module hfh_arb_writer (
           dropping    <= !store.last;
           no_page     <= 1'b1;
           end_only    <= behind;
+          status.done <= !behind;
           if (store.last && provisional) begin
             aborted     <= store.aborted;
             end_pending <= 1'b1;
@@ -289,8 +291,8 @@ module hfh_arb_writer (
   ))
   else $error("hfh_arb_writer: store end changed before it was taken");
   assert property (@(posedge clk) disable iff (!rst_n)
-      page_take && !status.done && status.active && open_packet |-> free_page != page)
-  else $error("hfh_arb_writer: the engine took a page this writer owns");
+      page_take && !dropping && (open_packet || held) |-> free_page != page)
+  else $error("hfh_arb_writer: the engine took a page this writer is filling");
 `endif
 
 endmodule

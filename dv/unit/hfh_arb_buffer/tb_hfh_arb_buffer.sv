@@ -19,6 +19,9 @@ module tb_hfh_arb_buffer;
     PHASE_BEHIND,  // mostly behind stores, read while written
     PHASE_FOLLOW,  // sparse behind stores that the reader reaches before their writer
     PHASE_STARVE,  // reader held off with long behind stores, so the free list runs dry
+    PHASE_FILL,    // short ahead stores kept in runs until the reserve is reached
+    PHASE_RETAKE,  // one port's long behind stores followed while few pages are free
+    PHASE_RATE,    // long ahead stores of one port kept in runs
     PHASE_DRAIN
   } phase_e;
 
@@ -29,8 +32,11 @@ module tb_hfh_arb_buffer;
 
   always #1 clk = ~clk;
 
+  longint reader_busy = 0;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    if (u_dut.u_reader.state != 0) reader_busy <= reader_busy + 1;
     if (cycle > WATCHDOG) begin
       $display("FAIL: watchdog after %0d cycles", cycle);
       $fatal(1, "watchdog");
@@ -122,6 +128,7 @@ module tb_hfh_arb_buffer;
   int want[PORTS];  // packet waiting for its first page
   int sent_beat[PORTS];
   int run_ids[RUNS][$];
+  page_t hogged[$];  // pages taken only to keep the free list short
   page_t run_last[RUNS];
   int run_pages[RUNS];
   chan_t run_channel[RUNS];
@@ -135,8 +142,12 @@ module tb_hfh_arb_buffer;
   int unsigned keep_runs_percent;
   int unsigned long_percent;
   int unsigned new_percent;
+  int unsigned send_percent;
+  int unsigned in_flight;
   int unsigned active_ports;
   int unsigned long_min;
+  int unsigned long_max;
+  int unsigned splice_percent;
   int unsigned min_free;
   int unsigned take_port;
   int unsigned end_port;
@@ -151,6 +162,7 @@ module tb_hfh_arb_buffer;
   int unsigned stat_released;
   int unsigned stat_double_push;
   int unsigned stat_packets;
+  int unsigned stat_retaken;  // first page taken again while its packet is still written
 
   function automatic int unsigned chance(input int unsigned percent);
     return ($urandom_range(99) < percent) ? 1 : 0;
@@ -180,7 +192,7 @@ module tb_hfh_arb_buffer;
     packet_t packet;
     packet.port = port;
     packet.behind = chance(behind_percent) != 0;
-    packet.beats = chance(long_percent) != 0 ? int'($urandom_range(long_min, 92)) :
+    packet.beats = chance(long_percent) != 0 ? int'($urandom_range(long_min, long_max)) :
         int'($urandom_range(1, 16));
     packet.lead = 4'($urandom_range(15));
     if (packet.beats == 1) begin
@@ -234,6 +246,15 @@ module tb_hfh_arb_buffer;
     return value;
   endfunction
 
+  function automatic void count_retake();
+    for (int port = 0; port < int'(PORTS); port++) begin
+      if (taken_ids[port].size() != 0 && sent_beat[port] != 0 &&
+          packets[taken_ids[port][0]].first_page == free_page) begin
+        stat_retaken++;
+      end
+    end
+  endfunction
+
   // ENGINE MODEL AND DRIVERS
   // Inputs are set on the falling edge from the outputs of the cycle, and handshakes are counted
   // on the rising edge.
@@ -268,7 +289,7 @@ module tb_hfh_arb_buffer;
         id = taken_ids[p][0];
         if (!free_valid) packets[id].saw_empty = 1'b1;
         if (free_count <= pages_t'(RESERVE_PAGES)) packets[id].saw_low = 1'b1;
-        if (!store_valid[p] && chance(80) != 0) begin
+        if (!store_valid[p] && chance(send_percent) != 0) begin
           store_valid[p] = 1'b1;
           store[p]       = make_beat(id, sent_beat[p]);
         end
@@ -279,7 +300,7 @@ module tb_hfh_arb_buffer;
 
     // New packets
     for (int p = 0; p < int'(PORTS); p++) begin
-      if (generate_on && p < int'(active_ports) && want[p] < 0 && taken_ids[p].size() < 2 && chance(
+      if (generate_on && p < int'(active_ports) && want[p] < 0 && taken_ids[p].size() < int'(in_flight) && chance(
               new_percent
           ) != 0) begin
         packets.push_back(new_packet(p));
@@ -321,6 +342,13 @@ module tb_hfh_arb_buffer;
           end
         end
       end
+    end
+
+    // Pages held back, and given back one at a time in the next phase
+    if (phase == PHASE_RETAKE && !page_take && free_valid && chance(50) != 0) begin
+      count_retake();
+      page_take = 1'b1;
+      hogged.push_back(free_page);
     end
 
     // Store ends, one a cycle
@@ -367,7 +395,7 @@ module tb_hfh_arb_buffer;
                   "packet %0d: %0d pages, expected %0d", id, request.pages, page_count(packet.beats)
                   ));
             end
-            if (request.no_page || request.aborted || chance(25) != 0) begin
+            if (request.no_page || request.aborted || chance(splice_percent) != 0) begin
               splice_valid = 1'b1;
               splice_busy = 1'b1;
               splice = '{
@@ -439,6 +467,12 @@ module tb_hfh_arb_buffer;
           stat_spliced++;
         end
       end
+    end
+
+    if (phase != PHASE_RETAKE && hogged.size() != 0 && !splice_valid) begin
+      splice_valid = 1'b1;
+      splice       = '{first_page: hogged[0], last_page: hogged[0], pages: pages_t'(1)};
+      void'(hogged.pop_front());
     end
 
     deferred_ready = chance(ready_percent) != 0;
@@ -544,7 +578,7 @@ module tb_hfh_arb_buffer;
       desc.every_change = packet.keep.every_change;
       desc.stamp        = packet.stamp;
       if (beat.desc != desc) fail($sformatf("packet %0d: descriptor differs", item.id));
-      if (packet.behind && u_dut.u_reader.follow) stat_followed++;
+      if (packet.behind && !u_dut.u_reader.use_table) stat_followed++;
     end
     if (beat.last) begin
       void'(expected.pop_front());
@@ -586,16 +620,38 @@ module tb_hfh_arb_buffer;
     for (int run = 0; run < int'(RUNS); run++) begin
       if (run_ids[run].size() != 0) return 1'b0;
     end
+    if (hogged.size() != 0) return 1'b0;
     return expected.size() == 0 && !deferred_valid &&
         defer_free == DEFER_FREE_W'(DEFER_DEPTH) && u_dut.u_reader.state == 0 &&
         !u_dut.u_reader.spent_valid;
   endfunction
 
+  task automatic drain(input int unsigned percent);
+    int timeout;
+    generate_on = 1'b0;
+    phase = PHASE_DRAIN;
+    ready_percent = percent;
+    keep_runs_percent = 0;
+    timeout = 0;
+    while (!drained() && timeout < 200000) begin
+      @(posedge clk);
+      timeout++;
+    end
+    repeat (20) @(posedge clk);
+    if (!drained()) fail($sformatf("not drained: %0d packets still expected", expected.size()));
+  endtask
+
   task automatic run_phase(input phase_e which, input int cycles);
+    // Packets still waiting for a first page are dropped, as the engine would drop them
+    for (int p = 0; p < int'(PORTS); p++) want[p] = -1;
     phase = which;
     new_percent = 30;
+    send_percent = 80;
+    in_flight = 2;
     active_ports = PORTS;
     long_min = 17;
+    long_max = 92;
+    splice_percent = 25;
     case (which)
       PHASE_FLOW: begin
         ready_percent = 85;
@@ -622,6 +678,34 @@ module tb_hfh_arb_buffer;
         long_percent = 100;
         long_min = 49;
       end
+      PHASE_FILL: begin
+        ready_percent = 100;
+        behind_percent = 0;
+        keep_runs_percent = 100;
+        long_percent = 0;
+      end
+      PHASE_RETAKE: begin
+        ready_percent = 100;
+        behind_percent = 100;
+        keep_runs_percent = 100;
+        long_percent = 100;
+        long_min = 17;
+        long_max = 32;
+        active_ports = 1;
+        new_percent = 5;
+        send_percent = 70;
+        in_flight = 3;
+      end
+      PHASE_RATE: begin
+        ready_percent = 0;
+        behind_percent = 0;
+        keep_runs_percent = 100;
+        long_percent = 100;
+        long_min = 60;
+        active_ports = 1;
+        new_percent = 50;
+        splice_percent = 0;
+      end
       PHASE_FOLLOW: begin
         ready_percent = 95;
         behind_percent = 100;
@@ -640,7 +724,9 @@ module tb_hfh_arb_buffer;
 
   initial begin
     int unsigned seed;
-    int          timeout;
+    int unsigned rate_beats;
+    int          rate_cycles;
+    longint      rate_start;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
@@ -678,31 +764,40 @@ module tb_hfh_arb_buffer;
       run_phase(PHASE_FLOW, 20000);
       run_phase(PHASE_FOLLOW, 10000);
       run_phase(PHASE_STALL, 6000);
+      run_phase(PHASE_FILL, 3000);
+      run_phase(PHASE_RETAKE, 6000);
       run_phase(PHASE_FOLLOW, 10000);
       run_phase(PHASE_STARVE, 3000);
       run_phase(PHASE_FLOW, 6000);
       run_phase(PHASE_BEHIND, 20000);
     end
 
+    drain(70);
+    check_pages();
+
+    // Read rate of a long release with the merge always ready
+    generate_on = 1'b1;
+    run_phase(PHASE_RATE, 700);
     generate_on = 1'b0;
-    phase = PHASE_DRAIN;
-    ready_percent = 70;
-    keep_runs_percent = 0;
-    timeout = 0;
-    while (!drained() && timeout < 200000) begin
-      @(posedge clk);
-      timeout++;
+    repeat (200) @(posedge clk);
+    rate_beats = stat_beats;
+    rate_start = reader_busy;
+    drain(100);
+    rate_cycles = int'(reader_busy - rate_start);
+    rate_beats  = stat_beats - rate_beats;
+    $display("releases read at %0d beats in %0d busy cycles", rate_beats, rate_cycles);
+    if (rate_beats < 150 || rate_beats * 10 < rate_cycles * 8) begin
+      fail("the reader does not keep up with a beat a cycle on a long release");
     end
-    repeat (20) @(posedge clk);
-    if (!drained()) fail($sformatf("not drained: %0d packets still expected", expected.size()));
     check_pages();
 
     $display("packets %0d, deferred beats %0d, items %0d, releases %0d, splices %0d", stat_packets,
              stat_beats, stat_items, stat_released, stat_spliced);
     $display("followed %0d, cut behind %0d, no page %0d, two pushes %0d, fewest free %0d",
              stat_followed, stat_truncated, stat_no_page, stat_double_push, min_free);
+    $display("first pages taken again while written %0d", stat_retaken);
     if (stat_followed == 0 || stat_truncated == 0 || stat_no_page == 0 || stat_released == 0 ||
-        stat_double_push == 0) begin
+        stat_double_push == 0 || stat_retaken == 0) begin
       fail("a case was never reached");
     end
     if (errors == 0) begin
