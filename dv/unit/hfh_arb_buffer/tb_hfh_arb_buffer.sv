@@ -144,6 +144,8 @@ module tb_hfh_arb_buffer;
   int unsigned new_percent;
   int unsigned send_percent;
   int unsigned in_flight;
+  int unsigned hog_percent;
+  int unsigned release_percent = 70;  // a run is released, or else given back
   int unsigned active_ports;
   int unsigned long_min;
   int unsigned long_max;
@@ -162,6 +164,7 @@ module tb_hfh_arb_buffer;
   int unsigned stat_released;
   int unsigned stat_double_push;
   int unsigned stat_packets;
+  int unsigned stat_reused;  // and for the next packet of the same port
   int unsigned stat_retaken;  // first page taken again while its packet is still written
 
   function automatic int unsigned chance(input int unsigned percent);
@@ -246,11 +249,22 @@ module tb_hfh_arb_buffer;
     return value;
   endfunction
 
-  function automatic void count_retake();
+  function automatic bit first_of_sent(input page_t page);
+    for (int port = 0; port < int'(PORTS); port++) begin
+      if (taken_ids[port].size() != 0 && sent_beat[port] != 0 &&
+          packets[taken_ids[port][0]].first_page == page) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void count_retake(input int taker);
     for (int port = 0; port < int'(PORTS); port++) begin
       if (taken_ids[port].size() != 0 && sent_beat[port] != 0 &&
           packets[taken_ids[port][0]].first_page == free_page) begin
         stat_retaken++;
+        if (port == taker) stat_reused++;
       end
     end
   endfunction
@@ -315,6 +329,7 @@ module tb_hfh_arb_buffer;
       if (!page_take && id >= 0 && free_valid) begin
         packet = packets[id];
         if (packet.behind ? (defer_free != '0) : (free_count > pages_t'(RESERVE_PAGES))) begin
+          count_retake(int'(port));
           page_take              = 1'b1;
           take_port              = port;
           packets[id].first_page = free_page;
@@ -345,8 +360,12 @@ module tb_hfh_arb_buffer;
     end
 
     // Pages held back, and given back one at a time in the next phase
-    if (phase == PHASE_RETAKE && !page_take && free_valid && chance(50) != 0) begin
-      count_retake();
+    if (phase == PHASE_RETAKE && !page_take && free_count >= pages_t'(2) && !first_of_sent(
+            free_page
+        ) && chance(
+            hog_percent
+        ) != 0) begin
+      count_retake(-1);
       page_take = 1'b1;
       hogged.push_back(free_page);
     end
@@ -433,7 +452,7 @@ module tb_hfh_arb_buffer;
       if (run_ids[run].size() != 0 && (phase == PHASE_DRAIN || chance(
               keep_runs_percent
           ) == 0)) begin
-        if (chance(70) != 0) begin
+        if (chance(release_percent) != 0) begin
           if (int'(defer_free) > pushes) begin
             int slot;
             slot = (pushes == 0 && chance(50) != 0) ? 0 : 1;
@@ -648,6 +667,7 @@ module tb_hfh_arb_buffer;
     new_percent = 30;
     send_percent = 80;
     in_flight = 2;
+    hog_percent = 0;
     active_ports = PORTS;
     long_min = 17;
     long_max = 92;
@@ -692,9 +712,10 @@ module tb_hfh_arb_buffer;
         long_min = 17;
         long_max = 32;
         active_ports = 1;
-        new_percent = 5;
+        new_percent = 20;
         send_percent = 70;
-        in_flight = 3;
+        in_flight = 4;
+        hog_percent = 60;
       end
       PHASE_RATE: begin
         ready_percent = 0;
@@ -782,6 +803,7 @@ module tb_hfh_arb_buffer;
     repeat (200) @(posedge clk);
     rate_beats = stat_beats;
     rate_start = reader_busy;
+    release_percent = 100;
     drain(100);
     rate_cycles = int'(reader_busy - rate_start);
     rate_beats  = stat_beats - rate_beats;
@@ -795,9 +817,10 @@ module tb_hfh_arb_buffer;
              stat_beats, stat_items, stat_released, stat_spliced);
     $display("followed %0d, cut behind %0d, no page %0d, two pushes %0d, fewest free %0d",
              stat_followed, stat_truncated, stat_no_page, stat_double_push, min_free);
-    $display("first pages taken again while written %0d", stat_retaken);
+    $display("first pages taken again while written %0d, by the same port %0d", stat_retaken,
+             stat_reused);
     if (stat_followed == 0 || stat_truncated == 0 || stat_no_page == 0 || stat_released == 0 ||
-        stat_double_push == 0 || stat_retaken == 0) begin
+        stat_double_push == 0 || stat_retaken == 0 || stat_reused == 0) begin
       fail("a case was never reached");
     end
     if (errors == 0) begin
