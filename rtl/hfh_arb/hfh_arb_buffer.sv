@@ -47,6 +47,7 @@ module hfh_arb_buffer #(
   localparam int unsigned PORT_INDEX_W = (PORTS > 1) ? $clog2(PORTS) : 1;
   localparam int unsigned KEEP_W = $bits(keep_t);
   localparam int unsigned PKT_END_W = $bits(pkt_end_t);
+  localparam int unsigned HEAD_W = $bits(head_t);
 
   typedef logic [PORT_INDEX_W-1:0] port_index_t;
 
@@ -76,18 +77,22 @@ module hfh_arb_buffer #(
   endfunction
 
   // WRITERS
+  logic           [     PORTS-1:0] head_request;
+  logic           [     PORTS-1:0] head_grant;
+  logic           [     PORTS-1:0] writer_end_valid;
+  end_req_t                        writer_end       [PORTS];
   logic           [     PORTS-1:0] page_request;
   logic           [     PORTS-1:0] page_grant;
-  page_t                           link_page      [PORTS];
+  page_t                           link_page        [PORTS];
   logic           [     PORTS-1:0] writer_request;
   logic           [     PORTS-1:0] writer_grant;
   logic           [     PORTS-1:0] writer_write;
-  logic           [ROW_ADDR_W-1:0] writer_addr    [PORTS];
-  logic           [ROW_DATA_W-1:0] writer_wdata   [PORTS];
+  logic           [ROW_ADDR_W-1:0] writer_addr      [PORTS];
+  logic           [ROW_DATA_W-1:0] writer_wdata     [PORTS];
   logic           [     PORTS-1:0] end_write;
-  pkt_end_t                        end_entry      [PORTS];
-  writer_status_t                  writer_status  [PORTS];
-  pkt_end_t                        writer_info    [PORTS];
+  pkt_end_t                        end_entry        [PORTS];
+  writer_status_t                  writer_status    [PORTS];
+  pkt_end_t                        writer_info      [PORTS];
 
   for (genvar port = 0; port < PORTS; port++) begin : g_writer
     hfh_arb_writer u_writer (
@@ -96,9 +101,11 @@ module hfh_arb_buffer #(
         .store_valid    (store_valid[port]),
         .store_ready    (store_ready[port]),
         .store          (store[port]),
-        .store_end_valid(store_end_valid[port]),
-        .store_end_ready(store_end_ready[port]),
-        .store_end      (store_end[port]),
+        .head_request   (head_request[port]),
+        .head_grant     (head_grant[port]),
+        .store_end_valid(writer_end_valid[port]),
+        .store_end_ready(store_end_ready[port] && store_end_valid[port]),
+        .store_end      (writer_end[port]),
         .free_valid     (free_valid),
         .free_count     (free_count),
         .free_page      (free_page),
@@ -118,14 +125,82 @@ module hfh_arb_buffer #(
     );
   end
 
+  // HEADS AND STORE ENDS
+  // A provisional store's head goes into a table by port with its first beat, and store ends are
+  // sent one at a time with the head read back, so no writer holds a head in flops.
+  port_index_t              head_last;
+  port_index_t              head_index;
+  logic                     end_shown;
+  port_index_t              end_port;
+  port_index_t              end_last;
+  logic                     end_taken;
+  logic        [ PORTS-1:0] end_waiting;
+  logic        [ PORTS-1:0] end_pick;
+  logic        [HEAD_W-1:0] head_data;
+
+  assign head_grant = pick(head_request, head_last);
+  assign head_index = index_of(head_grant);
+
+  assign end_taken  = end_shown && store_end_ready[end_port];
+  always_comb begin
+    end_waiting = writer_end_valid;
+    if (end_shown) begin
+      end_waiting[end_port] = 1'b0;
+    end
+  end
+  assign end_pick = (!end_shown || end_taken) ? pick(end_waiting, end_last) : '0;
+
+  hfh_ram_rf #(
+      .DEPTH(PORTS),
+      .WIDTH(HEAD_W)
+  ) u_heads (
+      .write_clk (clk),
+      .write     (|head_grant),
+      .write_addr(head_index),
+      .wdata     (store[head_index].head),
+      .read_clk  (clk),
+      .read      (|end_pick),
+      .read_addr (index_of(end_pick)),
+      .rdata     (head_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_last <= '0;
+      end_shown <= 1'b0;
+      end_port  <= '0;
+      end_last  <= '0;
+    end else begin
+      if (|head_grant) begin
+        head_last <= head_index;
+      end
+      if (|end_pick) begin
+        end_shown <= 1'b1;
+        end_port  <= index_of(end_pick);
+        end_last  <= index_of(end_pick);
+      end else if (end_taken) begin
+        end_shown <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < int'(PORTS); port++) begin
+      store_end_valid[port] = end_shown && end_port == port_index_t'(port);
+      store_end[port]       = writer_end[port];
+      store_end[port].head  = head_t'(head_data);
+    end
+  end
+
   // PAGE GRANTS
-  // The engine's take is a pulse and goes first. Writers take one page a cycle between them.
+  // The engine's take is a pulse and goes first. Writers take one page a cycle between them, and
+  // none while the engine writes a link, because the two share the link write port.
   port_index_t page_last;
   logic        page_granted;
   logic        take;
   port_index_t page_index;
 
-  assign page_grant   = page_take ? '0 : pick(page_request, page_last);
+  assign page_grant   = (page_take || link_valid) ? '0 : pick(page_request, page_last);
   assign page_granted = |page_grant;
   assign page_index   = index_of(page_grant);
   assign take         = page_take || page_granted;
@@ -307,6 +382,8 @@ module hfh_arb_buffer #(
   else $error("hfh_arb_buffer: two RAM grants in one cycle");
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({page_take, page_grant}))
   else $error("hfh_arb_buffer: two pages taken in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) end_shown |-> writer_end_valid[end_port])
+  else $error("hfh_arb_buffer: a store end shown for a writer with none");
   assert property (@(posedge clk) disable iff (!rst_n) page_granted |-> free_valid)
   else $error("hfh_arb_buffer: a writer took a page from an empty free list");
   assert property (@(posedge clk) disable iff (!rst_n) keep_write |-> !free_valid ||

@@ -28,7 +28,7 @@ module hfh_arb_pages (
 
   import hfh_arb_pkg::*;
 
-  page_t  links        [PAGES];
+  page_t  links           [PAGES];
   page_t  tail;
 
   logic   append;
@@ -37,6 +37,9 @@ module hfh_arb_pages (
   pages_t append_pages;
   logic   emptied;
   pages_t count_next;
+  logic   link_write;
+  page_t  link_write_page;
+  page_t  link_write_next;
 
   // ORDER IN A CYCLE
   // The take comes first, then the append, so a page given back is taken a cycle later at the
@@ -72,7 +75,12 @@ module hfh_arb_pages (
   end
 
   // LINKS
+  // A writer takes a page only in a cycle without an engine link, so the two share a write port.
   // After reset every page is free, chained in page order.
+  assign link_write      = link_valid || writer_link_valid;
+  assign link_write_page = link_valid ? link.from_page : writer_link_page;
+  assign link_write_next = link_valid ? link.to_page : free_page;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int page = 0; page < int'(PAGES); page++) begin
@@ -82,11 +90,8 @@ module hfh_arb_pages (
       if (append && !emptied) begin
         links[tail] <= append_first;
       end
-      if (writer_link_valid) begin
-        links[writer_link_page] <= free_page;
-      end
-      if (link_valid) begin
-        links[link.from_page] <= link.to_page;
+      if (link_write) begin
+        links[link_write_page] <= link_write_next;
       end
     end
   end
@@ -107,8 +112,10 @@ module hfh_arb_pages (
   else $error("hfh_arb_pages: free_valid disagrees with the count");
   assert property (@(posedge clk) disable iff (!rst_n) writer_link_valid |-> take)
   else $error("hfh_arb_pages: a writer linked a page it did not take");
+  assert property (@(posedge clk) disable iff (!rst_n) !(writer_link_valid && link_valid))
+  else $error("hfh_arb_pages: a writer link and an engine link in one cycle");
   assert property (@(posedge clk) disable iff (!rst_n)
-      writer_link_valid && link_valid |-> writer_link_page != link.from_page)
+      append && !emptied && link_write |-> link_write_page != tail)
   else $error("hfh_arb_pages: two links written to one page");
   assert property (@(posedge clk) disable iff (!rst_n)
       append && free_valid |-> append_first != free_page && append_last != free_page)

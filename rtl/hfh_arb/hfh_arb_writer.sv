@@ -8,10 +8,14 @@ module hfh_arb_writer (
     output logic                     store_ready,
     input  hfh_arb_pkg::store_beat_t store,
 
-    // End of a provisional store
+    // Head of a provisional store, kept in a table by port until its end is sent
+    output logic head_request,
+    input  logic head_grant,
+
+    // End of a provisional store, sent with its head from the table
     output logic                  store_end_valid,
     input  logic                  store_end_ready,
-    output hfh_arb_pkg::end_req_t store_end,
+    output hfh_arb_pkg::end_req_t store_end,        // without the head
 
     // Free list
     input  logic                free_valid,
@@ -59,7 +63,6 @@ module hfh_arb_writer (
   logic   [           4:0] last_bytes;
 
   logic   [MRG_DATA_W-1:0] held_data;
-  head_t                   head;
   time_t                   stamp;
   logic   [           3:0] lead;
 
@@ -77,7 +80,8 @@ module hfh_arb_writer (
 
   always_comb begin
     if (!open_packet) begin
-      store_ready = !held && !end_only && !end_pending;
+      store_ready = !held && !end_only && !end_pending &&
+          (head_grant || store.end_kind != END_PROVISIONAL);
     end else if (dropping) begin
       store_ready = 1'b1;
     end else if (held) begin
@@ -90,6 +94,8 @@ module hfh_arb_writer (
   end
 
   assign accept = store_valid && store_ready;
+  assign head_request = store_valid && !open_packet && !held && !end_only && !end_pending &&
+      store.end_kind == END_PROVISIONAL;
   assign hold_beat    = accept && (!open_packet || (!dropping && !held && (!fresh_page || page_grant)));
   assign page_request = store_valid && open_packet && !dropping && !held && fresh_page && page_allowed;
   assign link_page = page;
@@ -134,7 +140,7 @@ module hfh_arb_writer (
   assign store_end_valid = end_pending;
   assign store_end = '{
           kind: END_PROVISIONAL,
-          head: head,
+          head: '0,
           aborted: aborted,
           first_page: status.first_page,
           last_page: page,
@@ -261,7 +267,6 @@ module hfh_arb_writer (
       held_data <= store.data;
     end
     if (accept && !open_packet) begin
-      head  <= store.head;
       stamp <= store.stamp;
       lead  <= store.lead;
     end
@@ -278,6 +283,8 @@ module hfh_arb_writer (
       store
   ))
   else $error("hfh_arb_writer: store beat changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n) head_grant |-> head_request)
+  else $error("hfh_arb_writer: head table granted without a request");
   assert property (@(posedge clk) disable iff (!rst_n) page_grant |-> page_request)
   else $error("hfh_arb_writer: page granted without a request");
   assert property (@(posedge clk) disable iff (!rst_n) ram_grant |-> ram_request)
