@@ -46,8 +46,23 @@ module hfh_arb_buffer #(
 
   localparam int unsigned PORT_INDEX_W = (PORTS > 1) ? $clog2(PORTS) : 1;
   localparam int unsigned KEEP_W = $bits(keep_t);
-  localparam int unsigned PKT_END_W = $bits(pkt_end_t);
   localparam int unsigned HEAD_W = $bits(head_t);
+
+  // Packet start and end as the tables hold them: the start is written with the first beat and
+  // the end with the last row
+  typedef struct packed {
+    time_t      stamp;
+    logic [3:0] lead;
+  } pkt_start_t;
+
+  typedef struct packed {
+    beats_t     beats;
+    logic [4:0] last_bytes;
+    logic       aborted;
+  } pkt_tail_t;
+
+  localparam int unsigned START_W = $bits(pkt_start_t);
+  localparam int unsigned TAIL_W = $bits(pkt_tail_t);
 
   typedef logic [PORT_INDEX_W-1:0] port_index_t;
 
@@ -77,8 +92,8 @@ module hfh_arb_buffer #(
   endfunction
 
   // WRITERS
-  logic           [     PORTS-1:0] head_request;
-  logic           [     PORTS-1:0] head_grant;
+  logic           [     PORTS-1:0] start_request;
+  logic           [     PORTS-1:0] start_grant;
   logic           [     PORTS-1:0] writer_end_valid;
   end_req_t                        writer_end       [PORTS];
   logic           [     PORTS-1:0] page_request;
@@ -90,9 +105,10 @@ module hfh_arb_buffer #(
   logic           [ROW_ADDR_W-1:0] writer_addr      [PORTS];
   logic           [ROW_DATA_W-1:0] writer_wdata     [PORTS];
   logic           [     PORTS-1:0] end_write;
-  pkt_end_t                        end_entry        [PORTS];
+  pkt_tail_t                       end_entry        [PORTS];
   writer_status_t                  writer_status    [PORTS];
-  pkt_end_t                        writer_info      [PORTS];
+  logic           [           4:0] writer_last_bytes[PORTS];
+  logic           [     PORTS-1:0] writer_aborted;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_writer
     hfh_arb_writer u_writer (
@@ -101,8 +117,8 @@ module hfh_arb_buffer #(
         .store_valid    (store_valid[port]),
         .store_ready    (store_ready[port]),
         .store          (store[port]),
-        .head_request   (head_request[port]),
-        .head_grant     (head_grant[port]),
+        .start_request  (start_request[port]),
+        .start_grant    (start_grant[port]),
         .store_end_valid(writer_end_valid[port]),
         .store_end_ready(store_end_ready[port] && store_end_valid[port]),
         .store_end      (writer_end[port]),
@@ -119,17 +135,21 @@ module hfh_arb_buffer #(
         .ram_addr       (writer_addr[port]),
         .ram_wdata      (writer_wdata[port]),
         .end_write      (end_write[port]),
-        .end_entry      (end_entry[port]),
+        .end_beats      (end_entry[port].beats),
+        .end_last_bytes (end_entry[port].last_bytes),
+        .end_aborted    (end_entry[port].aborted),
         .status         (writer_status[port]),
-        .info           (writer_info[port])
+        .last_bytes     (writer_last_bytes[port]),
+        .aborted        (writer_aborted[port])
     );
   end
 
   // HEADS AND STORE ENDS
-  // A provisional store's head goes into a table by port with its first beat, and store ends are
-  // sent one at a time with the head read back, so no writer holds a head in flops.
-  port_index_t              head_last;
-  port_index_t              head_index;
+  // A packet's head, stamp and lead go into tables by first page with its first beat, one port a
+  // cycle, and store ends are sent one at a time with the head read back, so no writer holds them
+  // in flops.
+  port_index_t              start_last;
+  port_index_t              start_index;
   logic                     end_shown;
   port_index_t              end_port;
   port_index_t              end_last;
@@ -138,10 +158,10 @@ module hfh_arb_buffer #(
   logic        [ PORTS-1:0] end_pick;
   logic        [HEAD_W-1:0] head_data;
 
-  assign head_grant = pick(head_request, head_last);
-  assign head_index = index_of(head_grant);
+  assign start_grant = pick(start_request, start_last);
+  assign start_index = index_of(start_grant);
 
-  assign end_taken  = end_shown && store_end_ready[end_port];
+  assign end_taken   = end_shown && store_end_ready[end_port];
   always_comb begin
     end_waiting = writer_end_valid;
     if (end_shown) begin
@@ -151,28 +171,28 @@ module hfh_arb_buffer #(
   assign end_pick = (!end_shown || end_taken) ? pick(end_waiting, end_last) : '0;
 
   hfh_ram_rf #(
-      .DEPTH(PORTS),
+      .DEPTH(PAGES),
       .WIDTH(HEAD_W)
   ) u_heads (
       .write_clk (clk),
-      .write     (|head_grant),
-      .write_addr(head_index),
-      .wdata     (store[head_index].head),
+      .write     (|start_grant),
+      .write_addr(store[start_index].page),
+      .wdata     (store[start_index].head),
       .read_clk  (clk),
       .read      (|end_pick),
-      .read_addr (index_of(end_pick)),
+      .read_addr (writer_end[index_of(end_pick)].first_page),
       .rdata     (head_data)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_last <= '0;
-      end_shown <= 1'b0;
-      end_port  <= '0;
-      end_last  <= '0;
+      start_last <= '0;
+      end_shown  <= 1'b0;
+      end_port   <= '0;
+      end_last   <= '0;
     end else begin
-      if (|head_grant) begin
-        head_last <= head_index;
+      if (|start_grant) begin
+        start_last <= start_index;
       end
       if (|end_pick) begin
         end_shown <= 1'b1;
@@ -292,12 +312,14 @@ module hfh_arb_buffer #(
   // Packet ends are written with the writer's RAM grant, so one arrives a cycle at most. The end
   // of a packet whose first page was already read and is taken again, in this cycle or before,
   // is not written, because the entry then belongs to the page's new packet.
-  logic                  end_table_write;
-  logic  [    PAGES-1:0] ended;
-  logic                  table_read;
-  page_t                 table_page;
-  logic  [   KEEP_W-1:0] keep_data;
-  logic  [PKT_END_W-1:0] end_data;
+  logic                    end_table_write;
+  logic       [ PAGES-1:0] ended;
+  logic                    table_read;
+  page_t                   table_page;
+  logic       [KEEP_W-1:0] keep_data;
+  pkt_start_t              start_data;
+  pkt_start_t              start_entry;
+  pkt_tail_t               end_data;
 
   assign end_table_write = writer_granted && end_write[writer_index] &&
       writer_status[writer_index].active &&
@@ -317,9 +339,25 @@ module hfh_arb_buffer #(
       .rdata     (keep_data)
   );
 
+  assign start_entry = '{stamp: store[start_index].stamp, lead: store[start_index].lead};
+
   hfh_ram_rf #(
       .DEPTH(PAGES),
-      .WIDTH(PKT_END_W)
+      .WIDTH(START_W)
+  ) u_start (
+      .write_clk (clk),
+      .write     (|start_grant),
+      .write_addr(store[start_index].page),
+      .wdata     (start_entry),
+      .read_clk  (clk),
+      .read      (table_read),
+      .read_addr (table_page),
+      .rdata     (start_data)
+  );
+
+  hfh_ram_rf #(
+      .DEPTH(PAGES),
+      .WIDTH(TAIL_W)
   ) u_end (
       .write_clk (clk),
       .write     (end_table_write),
@@ -350,30 +388,35 @@ module hfh_arb_buffer #(
   hfh_arb_reader #(
       .PORTS(PORTS)
   ) u_reader (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .defer_push    (defer_push),
-      .defer_item    (defer_item),
-      .defer_free    (defer_free),
-      .writer_status (writer_status),
-      .writer_info   (writer_info),
-      .ended         (ended),
-      .table_read    (table_read),
-      .table_page    (table_page),
-      .keep_data     (keep_t'(keep_data)),
-      .end_data      (pkt_end_t'(end_data)),
-      .ram_request   (reader_request),
-      .ram_grant     (reader_grant),
-      .ram_addr      (reader_addr),
-      .ram_rdata     (ram_rdata),
-      .link_page     (reader_link_page),
-      .link_next     (reader_link_next),
-      .spent_valid   (reader_spent_valid),
-      .spent_page    (reader_spent_page),
-      .spent_ready   (!splice_valid),
-      .deferred_valid(deferred_valid),
-      .deferred_ready(deferred_ready),
-      .deferred      (deferred)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .defer_push       (defer_push),
+      .defer_item       (defer_item),
+      .defer_free       (defer_free),
+      .writer_status    (writer_status),
+      .writer_last_bytes(writer_last_bytes),
+      .writer_aborted   (writer_aborted),
+      .ended            (ended),
+      .table_read       (table_read),
+      .table_page       (table_page),
+      .keep_data        (keep_t'(keep_data)),
+      .stamp_data       (start_data.stamp),
+      .lead_data        (start_data.lead),
+      .end_beats        (end_data.beats),
+      .end_last_bytes   (end_data.last_bytes),
+      .end_aborted      (end_data.aborted),
+      .ram_request      (reader_request),
+      .ram_grant        (reader_grant),
+      .ram_addr         (reader_addr),
+      .ram_rdata        (ram_rdata),
+      .link_page        (reader_link_page),
+      .link_next        (reader_link_next),
+      .spent_valid      (reader_spent_valid),
+      .spent_page       (reader_spent_page),
+      .spent_ready      (!splice_valid),
+      .deferred_valid   (deferred_valid),
+      .deferred_ready   (deferred_ready),
+      .deferred         (deferred)
   );
 
   // ASSERTIONS

@@ -13,14 +13,19 @@ module hfh_arb_reader #(
 
     // Store writers
     input hfh_arb_pkg::writer_status_t writer_status[PORTS],
-    input hfh_arb_pkg::pkt_end_t writer_info[PORTS],
+    input logic [4:0] writer_last_bytes[PORTS],
+    input logic [PORTS-1:0] writer_aborted,
     input logic [hfh_arb_pkg::PAGES-1:0] ended,  // packet-end entry written
 
-    // Kept-range and packet-end tables, by first page
-    output logic                  table_read,
-    output hfh_arb_pkg::page_t    table_page,
-    input  hfh_arb_pkg::keep_t    keep_data,
-    input  hfh_arb_pkg::pkt_end_t end_data,
+    // Kept-range, packet-start and packet-end tables, by first page
+    output logic                      table_read,
+    output hfh_arb_pkg::page_t        table_page,
+    input  hfh_arb_pkg::keep_t        keep_data,
+    input  hfh_pkg::time_t            stamp_data,
+    input  logic                [3:0] lead_data,
+    input  hfh_arb_pkg::beats_t       end_beats,
+    input  logic                [4:0] end_last_bytes,
+    input  logic                      end_aborted,
 
     // Page RAM
     output logic                               ram_request,
@@ -137,8 +142,6 @@ module hfh_arb_reader #(
   logic                            final_beats;  // avail is the packet's length
   logic           [           4:0] last_bytes;
   logic                            aborted;
-  time_t                           stamp;
-  logic           [           3:0] lead;
   beats_t                          next_beat;  // first beat of the next row to read
   beats_t                          out_beat;  // next beat to send
   logic                            read_pending;
@@ -147,10 +150,6 @@ module hfh_arb_reader #(
   logic           [           1:0] row_valid;  // beats of row_data still to send, low half first
 
   writer_status_t                  status;
-  // The beat count of a followed packet comes with its status
-  /* verilator lint_off UNUSEDSIGNAL */
-  pkt_end_t                        status_info;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                            match;
   logic                            start;
   logic                            more_rows;
@@ -165,7 +164,6 @@ module hfh_arb_reader #(
   assign fetch = (state == READ_IDLE) && (defer_free != DEFER_FREE_W'(DEFER_DEPTH));
 
   assign status = writer_status[item_port];
-  assign status_info = writer_info[item_port];
   // A writer whose first page was taken again names an older packet. Once followed, a packet
   // keeps its writer until the end is seen, because the writer starts nothing new before that.
   assign match = (item_kind == DEFER_PACKET) && status.active && (status.first_page == first_page);
@@ -197,13 +195,13 @@ module hfh_arb_reader #(
   assign taken = take ? (row_valid[0] ? 2'b01 : 2'b10) : 2'b00;
   assign room = ((row_valid & ~taken) == 2'b00);
 
-  // The kept range is taken from the table's output, which holds until the next packet's read
+  // The descriptor is taken from the tables' outputs, which hold until the next packet's read
   always_comb begin
     deferred = '0;
     deferred.beat.first = (out_beat == '0);
     deferred.beat.last = is_last;
     deferred.beat.aborted = is_last && aborted;
-    deferred.beat.lead = (out_beat == '0) ? lead : 4'd0;
+    deferred.beat.lead = (out_beat == '0) ? lead_data : 4'd0;
     deferred.beat.bytes = is_last ? last_bytes : FULL_BEAT;
     deferred.beat.data          = row_valid[0] ? row_data[MRG_DATA_W-1:0] :
         row_data[ROW_DATA_W-1:MRG_DATA_W];
@@ -217,7 +215,7 @@ module hfh_arb_reader #(
     deferred.beat.desc.venue = keep_data.venue;
     deferred.beat.desc.key_kind = keep_data.key_kind;
     deferred.beat.desc.every_change = keep_data.every_change;
-    deferred.beat.desc.stamp = stamp;
+    deferred.beat.desc.stamp = stamp_data;
     deferred.ticketed = 1'b1;
     deferred.ticket = item_ticket;
     deferred.channel = item_channel;
@@ -242,7 +240,6 @@ module hfh_arb_reader #(
       final_beats  <= 1'b0;
       last_bytes   <= '0;
       aborted      <= 1'b0;
-      lead         <= '0;
       next_beat    <= '0;
       out_beat     <= '0;
       read_pending <= 1'b0;
@@ -260,8 +257,8 @@ module hfh_arb_reader #(
       if (follow || (state == READ_WAIT && match)) begin
         avail       <= status.beats;
         final_beats <= status.done;
-        last_bytes  <= status_info.last_bytes;
-        aborted     <= status_info.aborted;
+        last_bytes  <= writer_last_bytes[item_port];
+        aborted     <= writer_aborted[item_port];
       end
       if (follow && status.done) begin
         follow <= 1'b0;
@@ -288,18 +285,16 @@ module hfh_arb_reader #(
           if (start) begin
             follow    <= match && !status.done;
             use_table <= !match;
-            lead      <= status_info.lead;
             state     <= READ_DESC;
           end
         end
 
         READ_DESC: begin
           if (use_table) begin
-            avail       <= end_data.beats;
+            avail       <= end_beats;
             final_beats <= 1'b1;
-            last_bytes  <= end_data.last_bytes;
-            aborted     <= end_data.aborted;
-            lead        <= end_data.lead;
+            last_bytes  <= end_last_bytes;
+            aborted     <= end_aborted;
           end
           page      <= first_page;
           row       <= '0;
@@ -351,16 +346,10 @@ module hfh_arb_reader #(
     end
   end
 
-  // ROW DATA AND STAMP
+  // ROW DATA
   always_ff @(posedge clk) begin
     if (state == READ_ROWS && read_pending && room) begin
       row_data <= ram_rdata;
-    end
-    if (state == READ_WAIT && start) begin
-      stamp <= status_info.stamp;
-    end
-    if (state == READ_DESC && use_table) begin
-      stamp <= end_data.stamp;
     end
   end
 

@@ -8,9 +8,9 @@ module hfh_arb_writer (
     output logic                     store_ready,
     input  hfh_arb_pkg::store_beat_t store,
 
-    // Head of a provisional store, kept in a table by port until its end is sent
-    output logic head_request,
-    input  logic head_grant,
+    // First beat: head, stamp and lead go into tables by first page
+    output logic start_request,
+    input  logic start_grant,
 
     // End of a provisional store, sent with its head from the table
     output logic                  store_end_valid,
@@ -33,11 +33,14 @@ module hfh_arb_writer (
     output logic [hfh_arb_pkg::ROW_ADDR_W-1:0] ram_addr,
     output logic [hfh_arb_pkg::ROW_DATA_W-1:0] ram_wdata,
     output logic end_write,  // taken with the grant
-    output hfh_arb_pkg::pkt_end_t end_entry,
+    output hfh_arb_pkg::beats_t end_beats,
+    output logic [4:0] end_last_bytes,
+    output logic end_aborted,
 
     // Progress for the deferred reader
     output hfh_arb_pkg::writer_status_t status,
-    output hfh_arb_pkg::pkt_end_t       info
+    output logic [4:0] last_bytes,
+    output logic aborted
 );
 
   import hfh_pkg::*;
@@ -59,12 +62,8 @@ module hfh_arb_writer (
   page_t                   page;
   row_t                    row;
   pages_t                  pages;
-  logic                    aborted;
-  logic   [           4:0] last_bytes;
 
   logic   [MRG_DATA_W-1:0] held_data;
-  time_t                   stamp;
-  logic   [           3:0] lead;
 
   logic                    page_allowed;
   logic                    pairs;
@@ -80,8 +79,7 @@ module hfh_arb_writer (
 
   always_comb begin
     if (!open_packet) begin
-      store_ready = !held && !end_only && !end_pending &&
-          (head_grant || store.end_kind != END_PROVISIONAL);
+      store_ready = !held && !end_only && !end_pending && start_grant;
     end else if (dropping) begin
       store_ready = 1'b1;
     end else if (held) begin
@@ -94,8 +92,7 @@ module hfh_arb_writer (
   end
 
   assign accept = store_valid && store_ready;
-  assign head_request = store_valid && !open_packet && !held && !end_only && !end_pending &&
-      store.end_kind == END_PROVISIONAL;
+  assign start_request = store_valid && !open_packet && !held && !end_only && !end_pending;
   assign hold_beat    = accept && (!open_packet || (!dropping && !held && (!fresh_page || page_grant)));
   assign page_request = store_valid && open_packet && !dropping && !held && fresh_page && page_allowed;
   assign link_page = page;
@@ -114,28 +111,18 @@ module hfh_arb_writer (
 
   // A behind store refused a page ends on its last stored beat, a full one, marked aborted
   always_comb begin
-    end_entry.stamp = stamp;
-    end_entry.lead  = lead;
-    end_entry.beats = status.beats + write_beats;
+    end_beats = status.beats + write_beats;
     if (end_only) begin
-      end_entry.last_bytes = FULL_BEAT;
-      end_entry.aborted    = 1'b1;
+      end_last_bytes = FULL_BEAT;
+      end_aborted    = 1'b1;
     end else if (flush) begin
-      end_entry.last_bytes = last_bytes;
-      end_entry.aborted    = aborted;
+      end_last_bytes = last_bytes;
+      end_aborted    = aborted;
     end else begin
-      end_entry.last_bytes = store.bytes;
-      end_entry.aborted    = store.aborted;
+      end_last_bytes = store.bytes;
+      end_aborted    = store.aborted;
     end
   end
-
-  assign info = '{
-          stamp: stamp,
-          lead: lead,
-          beats: status.beats,
-          last_bytes: last_bytes,
-          aborted: aborted
-      };
 
   assign store_end_valid = end_pending;
   assign store_end = '{
@@ -266,10 +253,6 @@ module hfh_arb_writer (
     if (hold_beat) begin
       held_data <= store.data;
     end
-    if (accept && !open_packet) begin
-      stamp <= store.stamp;
-      lead  <= store.lead;
-    end
   end
 
   // ASSERTIONS
@@ -283,8 +266,8 @@ module hfh_arb_writer (
       store
   ))
   else $error("hfh_arb_writer: store beat changed while waiting");
-  assert property (@(posedge clk) disable iff (!rst_n) head_grant |-> head_request)
-  else $error("hfh_arb_writer: head table granted without a request");
+  assert property (@(posedge clk) disable iff (!rst_n) start_grant |-> start_request)
+  else $error("hfh_arb_writer: start tables granted without a request");
   assert property (@(posedge clk) disable iff (!rst_n) page_grant |-> page_request)
   else $error("hfh_arb_writer: page granted without a request");
   assert property (@(posedge clk) disable iff (!rst_n) ram_grant |-> ram_request)
