@@ -152,7 +152,6 @@ module hfh_arb_buffer #(
   port_index_t              start_index;
   logic                     end_shown;
   port_index_t              end_port;
-  port_index_t              end_last;
   logic                     end_taken;
   logic        [ PORTS-1:0] end_waiting;
   logic        [ PORTS-1:0] end_pick;
@@ -168,7 +167,7 @@ module hfh_arb_buffer #(
       end_waiting[end_port] = 1'b0;
     end
   end
-  assign end_pick = (!end_shown || end_taken) ? pick(end_waiting, end_last) : '0;
+  assign end_pick = (!end_shown || end_taken) ? pick(end_waiting, end_port) : '0;
 
   hfh_ram_rf #(
       .DEPTH(PAGES),
@@ -189,7 +188,6 @@ module hfh_arb_buffer #(
       start_last <= '0;
       end_shown  <= 1'b0;
       end_port   <= '0;
-      end_last   <= '0;
     end else begin
       if (|start_grant) begin
         start_last <= start_index;
@@ -197,7 +195,6 @@ module hfh_arb_buffer #(
       if (|end_pick) begin
         end_shown <= 1'b1;
         end_port  <= index_of(end_pick);
-        end_last  <= index_of(end_pick);
       end else if (end_taken) begin
         end_shown <= 1'b0;
       end
@@ -427,6 +424,13 @@ module hfh_arb_buffer #(
   else $error("hfh_arb_buffer: two pages taken in one cycle");
   assert property (@(posedge clk) disable iff (!rst_n) end_shown |-> writer_end_valid[end_port])
   else $error("hfh_arb_buffer: a store end shown for a writer with none");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_shown && !end_taken |=> end_shown && $stable(
+      end_port
+  ) && $stable(
+      head_data
+  ))
+  else $error("hfh_arb_buffer: store end changed before it was taken");
   assert property (@(posedge clk) disable iff (!rst_n) page_granted |-> free_valid)
   else $error("hfh_arb_buffer: a writer took a page from an empty free list");
   assert property (@(posedge clk) disable iff (!rst_n) keep_write |-> !free_valid ||

@@ -93,8 +93,10 @@ module hfh_arb_writer (
 
   assign accept = store_valid && store_ready;
   assign start_request = store_valid && !open_packet && !held && !end_only && !end_pending;
-  assign hold_beat    = accept && (!open_packet || (!dropping && !held && (!fresh_page || page_grant)));
-  assign page_request = store_valid && open_packet && !dropping && !held && fresh_page && page_allowed;
+  assign hold_beat = accept &&
+      (!open_packet || (!dropping && !held && (!fresh_page || page_grant)));
+  assign page_request = store_valid && open_packet && !dropping && !held && fresh_page &&
+      page_allowed;
   assign link_page = page;
 
   // ROW WRITES

@@ -314,7 +314,8 @@ module tb_hfh_arb_buffer;
 
     // New packets
     for (int p = 0; p < int'(PORTS); p++) begin
-      if (generate_on && p < int'(active_ports) && want[p] < 0 && taken_ids[p].size() < int'(in_flight) && chance(
+      if (generate_on && p < int'(active_ports) && want[p] < 0 &&
+          taken_ids[p].size() < int'(in_flight) && chance(
               new_percent
           ) != 0) begin
         packets.push_back(new_packet(p));
