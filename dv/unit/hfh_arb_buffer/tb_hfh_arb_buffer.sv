@@ -164,6 +164,7 @@ module tb_hfh_arb_buffer;
   int unsigned stat_released;
   int unsigned stat_double_push;
   int unsigned stat_packets;
+  int unsigned stat_resets;
   int unsigned stat_reused;  // and for the next packet of the same port
   int unsigned stat_retaken;  // first page taken again while its packet is still written
 
@@ -646,6 +647,43 @@ module tb_hfh_arb_buffer;
         !u_dut.u_reader.spent_valid;
   endfunction
 
+  // RESET IN TRAFFIC
+  // Everything in flight is lost with the reset, and the buffer comes back with every page free
+  // and takes a first beat in its first cycle.
+  task automatic reset_in_traffic();
+    @(negedge clk);
+    rst_n = 1'b0;
+    stat_resets++;
+    for (int p = 0; p < int'(PORTS); p++) begin
+      taken_ids[p].delete();
+      end_wait[p].delete();
+      want[p]        = -1;
+      sent_beat[p]   = 0;
+      store_valid[p] = 1'b0;
+    end
+    for (int run = 0; run < int'(RUNS); run++) run_ids[run].delete();
+    hogged.delete();
+    expected.delete();
+    check_beat      = 0;
+    page_take       = 1'b0;
+    keep_write      = 1'b0;
+    link_valid      = 1'b0;
+    splice_valid    = 1'b0;
+    defer_push      = '0;
+    store_end_ready = '0;
+    deferred_ready  = 1'b0;
+    repeat (3) @(negedge clk);
+    if (deferred_valid || store_ready != {PORTS{1'b0}} || store_end_valid != '0) begin
+      fail("an output is active during reset");
+    end
+    rst_n = 1'b1;
+    #0.1;
+    if (!free_valid || free_count != pages_t'(PAGES) || free_page != '0 ||
+        defer_free != DEFER_FREE_W'(DEFER_DEPTH) || deferred_valid) begin
+      fail("buffer not empty after reset");
+    end
+  endtask
+
   task automatic drain(input int unsigned percent);
     int timeout;
     generate_on = 1'b0;
@@ -792,6 +830,8 @@ module tb_hfh_arb_buffer;
       run_phase(PHASE_STARVE, 3000);
       run_phase(PHASE_FLOW, 6000);
       run_phase(PHASE_BEHIND, 20000);
+      run_phase(PHASE_FLOW, int'($urandom_range(100, 3000)));
+      reset_in_traffic();
     end
 
     drain(70);
@@ -818,8 +858,8 @@ module tb_hfh_arb_buffer;
              stat_beats, stat_items, stat_released, stat_spliced);
     $display("followed %0d, cut behind %0d, no page %0d, two pushes %0d, fewest free %0d",
              stat_followed, stat_truncated, stat_no_page, stat_double_push, min_free);
-    $display("first pages taken again while written %0d, by the same port %0d", stat_retaken,
-             stat_reused);
+    $display("first pages taken again while written %0d, by the same port %0d, resets %0d",
+             stat_retaken, stat_reused, stat_resets);
     if (stat_followed == 0 || stat_truncated == 0 || stat_no_page == 0 || stat_released == 0 ||
         stat_double_push == 0 || stat_retaken == 0 || stat_reused == 0) begin
       fail("a case was never reached");
