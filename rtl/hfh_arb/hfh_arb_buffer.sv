@@ -46,7 +46,23 @@ module hfh_arb_buffer #(
 
   localparam int unsigned PORT_INDEX_W = (PORTS > 1) ? $clog2(PORTS) : 1;
   localparam int unsigned KEEP_W = $bits(keep_t);
-  localparam int unsigned PKT_END_W = $bits(pkt_end_t);
+  localparam int unsigned HEAD_W = $bits(head_t);
+
+  // Packet start and end as the tables hold them: the start is written with the first beat and
+  // the end with the last row
+  typedef struct packed {
+    time_t      stamp;
+    logic [3:0] lead;
+  } pkt_start_t;
+
+  typedef struct packed {
+    beats_t     beats;
+    logic [4:0] last_bytes;
+    logic       aborted;
+  } pkt_tail_t;
+
+  localparam int unsigned START_W = $bits(pkt_start_t);
+  localparam int unsigned TAIL_W = $bits(pkt_tail_t);
 
   typedef logic [PORT_INDEX_W-1:0] port_index_t;
 
@@ -76,18 +92,23 @@ module hfh_arb_buffer #(
   endfunction
 
   // WRITERS
+  logic           [     PORTS-1:0] start_request;
+  logic           [     PORTS-1:0] start_grant;
+  logic           [     PORTS-1:0] writer_end_valid;
+  end_req_t                        writer_end       [PORTS];
   logic           [     PORTS-1:0] page_request;
   logic           [     PORTS-1:0] page_grant;
-  page_t                           link_page      [PORTS];
+  page_t                           link_page        [PORTS];
   logic           [     PORTS-1:0] writer_request;
   logic           [     PORTS-1:0] writer_grant;
   logic           [     PORTS-1:0] writer_write;
-  logic           [ROW_ADDR_W-1:0] writer_addr    [PORTS];
-  logic           [ROW_DATA_W-1:0] writer_wdata   [PORTS];
+  logic           [ROW_ADDR_W-1:0] writer_addr      [PORTS];
+  logic           [ROW_DATA_W-1:0] writer_wdata     [PORTS];
   logic           [     PORTS-1:0] end_write;
-  pkt_end_t                        end_entry      [PORTS];
-  writer_status_t                  writer_status  [PORTS];
-  pkt_end_t                        writer_info    [PORTS];
+  pkt_tail_t                       end_entry        [PORTS];
+  writer_status_t                  writer_status    [PORTS];
+  logic           [           4:0] writer_last_bytes[PORTS];
+  logic           [     PORTS-1:0] writer_aborted;
 
   for (genvar port = 0; port < PORTS; port++) begin : g_writer
     hfh_arb_writer u_writer (
@@ -96,9 +117,11 @@ module hfh_arb_buffer #(
         .store_valid    (store_valid[port]),
         .store_ready    (store_ready[port]),
         .store          (store[port]),
-        .store_end_valid(store_end_valid[port]),
-        .store_end_ready(store_end_ready[port]),
-        .store_end      (store_end[port]),
+        .start_request  (start_request[port]),
+        .start_grant    (start_grant[port]),
+        .store_end_valid(writer_end_valid[port]),
+        .store_end_ready(store_end_ready[port] && store_end_valid[port]),
+        .store_end      (writer_end[port]),
         .free_valid     (free_valid),
         .free_count     (free_count),
         .free_page      (free_page),
@@ -112,20 +135,89 @@ module hfh_arb_buffer #(
         .ram_addr       (writer_addr[port]),
         .ram_wdata      (writer_wdata[port]),
         .end_write      (end_write[port]),
-        .end_entry      (end_entry[port]),
+        .end_beats      (end_entry[port].beats),
+        .end_last_bytes (end_entry[port].last_bytes),
+        .end_aborted    (end_entry[port].aborted),
         .status         (writer_status[port]),
-        .info           (writer_info[port])
+        .last_bytes     (writer_last_bytes[port]),
+        .aborted        (writer_aborted[port])
     );
   end
 
+  // HEADS AND STORE ENDS
+  // A packet's head, stamp and lead go into tables by first page with its first beat, one port a
+  // cycle, and store ends are sent one at a time with the head read back, so no writer holds them
+  // in flops.
+  port_index_t              start_last;
+  port_index_t              start_index;
+  logic                     end_shown;
+  port_index_t              end_port;
+  logic                     end_taken;
+  logic        [ PORTS-1:0] end_waiting;
+  logic        [ PORTS-1:0] end_pick;
+  logic        [HEAD_W-1:0] head_data;
+
+  assign start_grant = pick(start_request, start_last);
+  assign start_index = index_of(start_grant);
+
+  assign end_taken   = end_shown && store_end_ready[end_port];
+  always_comb begin
+    end_waiting = writer_end_valid;
+    if (end_shown) begin
+      end_waiting[end_port] = 1'b0;
+    end
+  end
+  assign end_pick = (!end_shown || end_taken) ? pick(end_waiting, end_port) : '0;
+
+  hfh_ram_rf #(
+      .DEPTH(PAGES),
+      .WIDTH(HEAD_W)
+  ) u_heads (
+      .write_clk (clk),
+      .write     (|start_grant),
+      .write_addr(store[start_index].page),
+      .wdata     (store[start_index].head),
+      .read_clk  (clk),
+      .read      (|end_pick),
+      .read_addr (writer_end[index_of(end_pick)].first_page),
+      .rdata     (head_data)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_last <= '0;
+      end_shown  <= 1'b0;
+      end_port   <= '0;
+    end else begin
+      if (|start_grant) begin
+        start_last <= start_index;
+      end
+      if (|end_pick) begin
+        end_shown <= 1'b1;
+        end_port  <= index_of(end_pick);
+      end else if (end_taken) begin
+        end_shown <= 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < int'(PORTS); port++) begin
+      store_end_valid[port] = end_shown && end_port == port_index_t'(port);
+      store_end[port]       = writer_end[port];
+      store_end[port].head  = head_t'(head_data);
+    end
+  end
+
   // PAGE GRANTS
-  // The engine's take is a pulse and goes first. Writers take one page a cycle between them.
+  // The engine's take is a pulse and goes first. Writers take one page a cycle between them, and
+  // none while the engine writes a link, because the two share the link write port.
   port_index_t page_last;
   logic        page_granted;
   logic        take;
   port_index_t page_index;
 
-  assign page_grant   = page_take ? '0 : pick(page_request, page_last);
+  assign page_grant   = (page_take || link_valid) ? '0 : pick(page_request, page_last);
   assign page_granted = |page_grant;
   assign page_index   = index_of(page_grant);
   assign take         = page_take || page_granted;
@@ -214,15 +306,21 @@ module hfh_arb_buffer #(
   );
 
   // PACKET TABLES
-  // Packet ends are written with the writer's RAM grant, so one arrives a cycle at most.
-  logic                  end_table_write;
-  logic  [    PAGES-1:0] ended;
-  logic                  table_read;
-  page_t                 table_page;
-  logic  [   KEEP_W-1:0] keep_data;
-  logic  [PKT_END_W-1:0] end_data;
+  // Packet ends are written with the writer's RAM grant, so one arrives a cycle at most. The end
+  // of a packet whose first page was already read and is taken again, in this cycle or before,
+  // is not written, because the entry then belongs to the page's new packet.
+  logic                    end_table_write;
+  logic       [ PAGES-1:0] ended;
+  logic                    table_read;
+  page_t                   table_page;
+  logic       [KEEP_W-1:0] keep_data;
+  pkt_start_t              start_data;
+  pkt_start_t              start_entry;
+  pkt_tail_t               end_data;
 
-  assign end_table_write = writer_granted && end_write[writer_index];
+  assign end_table_write = writer_granted && end_write[writer_index] &&
+      writer_status[writer_index].active &&
+      !(page_take && free_page == writer_status[writer_index].first_page);
 
   hfh_ram_rf #(
       .DEPTH(PAGES),
@@ -238,9 +336,25 @@ module hfh_arb_buffer #(
       .rdata     (keep_data)
   );
 
+  assign start_entry = '{stamp: store[start_index].stamp, lead: store[start_index].lead};
+
   hfh_ram_rf #(
       .DEPTH(PAGES),
-      .WIDTH(PKT_END_W)
+      .WIDTH(START_W)
+  ) u_start (
+      .write_clk (clk),
+      .write     (|start_grant),
+      .write_addr(store[start_index].page),
+      .wdata     (start_entry),
+      .read_clk  (clk),
+      .read      (table_read),
+      .read_addr (table_page),
+      .rdata     (start_data)
+  );
+
+  hfh_ram_rf #(
+      .DEPTH(PAGES),
+      .WIDTH(TAIL_W)
   ) u_end (
       .write_clk (clk),
       .write     (end_table_write),
@@ -271,30 +385,35 @@ module hfh_arb_buffer #(
   hfh_arb_reader #(
       .PORTS(PORTS)
   ) u_reader (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .defer_push    (defer_push),
-      .defer_item    (defer_item),
-      .defer_free    (defer_free),
-      .writer_status (writer_status),
-      .writer_info   (writer_info),
-      .ended         (ended),
-      .table_read    (table_read),
-      .table_page    (table_page),
-      .keep_data     (keep_t'(keep_data)),
-      .end_data      (pkt_end_t'(end_data)),
-      .ram_request   (reader_request),
-      .ram_grant     (reader_grant),
-      .ram_addr      (reader_addr),
-      .ram_rdata     (ram_rdata),
-      .link_page     (reader_link_page),
-      .link_next     (reader_link_next),
-      .spent_valid   (reader_spent_valid),
-      .spent_page    (reader_spent_page),
-      .spent_ready   (!splice_valid),
-      .deferred_valid(deferred_valid),
-      .deferred_ready(deferred_ready),
-      .deferred      (deferred)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .defer_push       (defer_push),
+      .defer_item       (defer_item),
+      .defer_free       (defer_free),
+      .writer_status    (writer_status),
+      .writer_last_bytes(writer_last_bytes),
+      .writer_aborted   (writer_aborted),
+      .ended            (ended),
+      .table_read       (table_read),
+      .table_page       (table_page),
+      .keep_data        (keep_t'(keep_data)),
+      .stamp_data       (start_data.stamp),
+      .lead_data        (start_data.lead),
+      .end_beats        (end_data.beats),
+      .end_last_bytes   (end_data.last_bytes),
+      .end_aborted      (end_data.aborted),
+      .ram_request      (reader_request),
+      .ram_grant        (reader_grant),
+      .ram_addr         (reader_addr),
+      .ram_rdata        (ram_rdata),
+      .link_page        (reader_link_page),
+      .link_next        (reader_link_next),
+      .spent_valid      (reader_spent_valid),
+      .spent_page       (reader_spent_page),
+      .spent_ready      (!splice_valid),
+      .deferred_valid   (deferred_valid),
+      .deferred_ready   (deferred_ready),
+      .deferred         (deferred)
   );
 
   // ASSERTIONS
@@ -303,11 +422,17 @@ module hfh_arb_buffer #(
   else $error("hfh_arb_buffer: two RAM grants in one cycle");
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({page_take, page_grant}))
   else $error("hfh_arb_buffer: two pages taken in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) end_shown |-> writer_end_valid[end_port])
+  else $error("hfh_arb_buffer: a store end shown for a writer with none");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_shown && !end_taken |=> end_shown && $stable(
+      end_port
+  ) && $stable(
+      head_data
+  ))
+  else $error("hfh_arb_buffer: store end changed before it was taken");
   assert property (@(posedge clk) disable iff (!rst_n) page_granted |-> free_valid)
   else $error("hfh_arb_buffer: a writer took a page from an empty free list");
-  assert property (@(posedge clk) disable iff (!rst_n) end_table_write && free_valid |->
-      writer_status[writer_index].first_page != free_page)
-  else $error("hfh_arb_buffer: a packet end written to a free page");
   assert property (@(posedge clk) disable iff (!rst_n) keep_write |-> !free_valid ||
       keep_page != free_page || page_take)
   else $error("hfh_arb_buffer: kept range written for a free page");
