@@ -440,7 +440,8 @@ When a provisional ahead packet takes effect:
 * With a hole open and no run (the hole came from a late abort or a full buffer), it becomes the run.
 * A packet that extends the run (``run_lo <= s <= run_hi < e``) is appended to it, trimmed at the run's end.
 * A packet that starts inside the hole above ``next``, or beyond a second break past the run, is dropped and only raises ``high``.
-* A packet that ``next`` has reached by the time it ends is dropped, and its part above ``next`` becomes a hole for the other line to fill.
+* A packet that ``next`` has reached by the time it ends is released in sequence as ``[next, e)`` when no hole is open. With a hole open it is dropped, and its part above ``next`` becomes a hole for the other line to fill.
+* A packet whose session has become the previous one by the time it ends is a previous-session packet, and its sequences beyond the reported end are reported as for any such packet (`Sessions`_).
 * A packet 2^31 or more sequences beyond ``next`` declares ``[next, s)`` at once (``HOLE_DECLARED``, ``TOKEN_GAP``), because no buffer could hold what would fill it, and is then released in sequence.
 
 Whenever a hole fills or is declared and ``high`` is still above the new ``next``, the range seen but not buffered opens at once as the next hole with a fresh window (``HOLE_OPEN``), so the other line or replay can still supply it.
@@ -489,9 +490,9 @@ A channel that has no session starts one from its first packet with a count, cut
 
 While the session is unconfirmed, the following rules apply.
 
-* If the first packet aborts before delivering anything while nothing else of the session has been seen (``next`` and ``high`` still equal its ``e``), the channel returns to having no session, and nothing is reported or counted.
+* If the first packet aborts before delivering anything while no other packet of the session has been decided, the channel returns to having no session, and nothing is reported or counted.
 * If it delivered messages, the session stays current and unconfirmed, and ``next`` follows the late-abort rule (`Late aborts`_).
-* A packet of another session, or of the same session lying wholly at or below the first packet's ``s``, is taken as a new first start, cut-through, with a ``TOKEN_SESSION`` ahead of it. A bit error in the first packet's sequence or session field, which only an FCS error can carry, therefore never leaves the channel treating every real packet as a duplicate. A packet of another session reports and keeps the old session exactly as in steps 1 to 4 below.
+* A packet of another session, or of the same session lying wholly at or below the first packet's ``s``, is taken as a new first start, cut-through, with a ``TOKEN_SESSION`` ahead of it. A restart in the same session keeps the session generation, so the earlier packet's report is judged in the current session. A bit error in the first packet's sequence or session field, which only an FCS error can carry, therefore never leaves the channel treating every real packet as a duplicate. A packet of another session reports and keeps the old session exactly as in steps 1 to 4 below.
 
 A heartbeat of a channel with no session, and a packet of another session while the current one is confirmed, are provisional (`Provisional packets`_). A change from one running session to another is therefore stored whole and decided at its last beat, so a corrupt session field cannot reset a running channel. When it takes effect, the channel resets:
 
@@ -510,7 +511,8 @@ A cut-through packet can abort after some of its messages were decoded, because 
 * If the packet is the first packet of an unconfirmed session and it delivered nothing while nothing else of the session was seen, the start is undone (`Sessions`_). Any other abort in an unconfirmed session that has not yet been reported first makes the session take hold, and the rules below apply.
 * If the packet was decided in a session that is no longer current, ``[k, e)`` is reported at once in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION``. The session token that follows the packet covers what it delivered.
 * Otherwise, if ``next == e``, nothing after the packet has been admitted. ``next`` returns to ``k`` and ``[k, e)`` becomes the channel's hole with a fresh wait window, so the other line can fill it.
-* Otherwise ``next > e``, and ``[k, e)`` is declared at once because it can no longer be filled in order.
+* If ``next > e``, ``[k, e)`` is declared at once because it can no longer be filled in order.
+* If ``next < e``, which only a restart below the first packet's start leads to, the rest of the range comes again in sequence and nothing is declared.
 * If any message was delivered, a ``TOKEN_ABORT`` goes into the stream at once, ``STAT_CHAN_ABORTS`` counts it, and an ``EVENT_LATE_ABORT`` reports ``[k, e)``. When nothing was delivered and the range is declared at once, the token is a ``TOKEN_GAP``.
 
 The other line's copy of a cut-through packet is dropped at its header as a duplicate, so it can repair a late abort only if its header is decided after the report. The report is handled about 16 core cycles after the aborted packet's last word enters ``hfh_arb``. Measured between the first words of the two copies at their ports, a trailing copy that lags by less than the leading frame's duration plus 16 core cycles is therefore a duplicate, and ``[k, e)`` is declared and recovered by replay. A copy that lags by more fills the reopened hole within the window. Store-and-forward would avoid this at the cost of a frame time on every message but the last, which the latency target rules out.
