@@ -56,24 +56,28 @@ module hfh_sweep #(
   logic   [  GROUP_PTR_W-1:0] group_write_ptr;
   logic   [  GROUP_PTR_W-1:0] group_read_ptr;
   logic   [GROUP_COUNT_W-1:0] group_count;  // queued behind the head
+  logic                       initializing_next;
+  logic   [     CHANNELS-1:0] sweeping_next;
+  logic   [     CHANNELS-1:0] ending_next;
   chan_t                      lowest_ending;
-  logic                       end_held;
-  chan_t                      end_channel;
 
   // STEP
-  assign sweep_valid = initializing || (sweeping != '0);
+  // The step valid is a register loaded with the next state of its terms.
   assign sweep = '{init: initializing, instrument: pointer, channels: sweeping};
   assign step = sweep_valid && sweep_ready;
   assign pointer_next = (pointer == LAST_INSTRUMENT) ? '0 : pointer + 1'b1;
+  assign initializing_next = initializing && !(step && (pointer == LAST_INSTRUMENT));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       initializing <= 1'b1;
       pointer      <= '0;
-    end else if (step) begin
-      pointer <= pointer_next;
-      if (pointer == LAST_INSTRUMENT) begin
-        initializing <= 1'b0;
+      sweep_valid  <= 1'b1;
+    end else begin
+      initializing <= initializing_next;
+      sweep_valid  <= initializing_next || (sweeping_next != '0);
+      if (step) begin
+        pointer <= pointer_next;
       end
     end
   end
@@ -142,24 +146,26 @@ module hfh_sweep #(
   end
 
   // CHANNEL FLAGS
+  assign sweeping_next = (sweeping & ~finishing) | starting;
+  assign ending_next   = (ending & ~end_taken) | finishing;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweeping <= '0;
       ending   <= '0;
     end else begin
-      sweeping <= (sweeping & ~finishing) | starting;
-      ending   <= (ending & ~end_taken) | finishing;
+      sweeping <= sweeping_next;
+      ending   <= ending_next;
     end
   end
 
   // PASS END
-  // The lowest ending channel is offered, and held until taken so the offer stays stable.
-  assign pass_end_valid = (ending != '0);
-
+  // The lowest ending channel is offered, and held until taken so the offer stays stable. Both
+  // outputs are registers loaded from the next ending flags.
   always_comb begin
     lowest_ending = '0;
     for (int channel = CHANNELS - 1; channel >= 0; channel--) begin
-      if (ending[channel]) begin
+      if (ending_next[channel]) begin
         lowest_ending = chan_t'(channel);
       end
     end
@@ -167,15 +173,15 @@ module hfh_sweep #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      end_held    <= 1'b0;
-      end_channel <= '0;
+      pass_end_valid <= 1'b0;
+      pass_end       <= '0;
     end else begin
-      end_held    <= pass_end_valid && !pass_end_ready;
-      end_channel <= pass_end;
+      pass_end_valid <= (ending_next != '0);
+      if (!(pass_end_valid && !pass_end_ready)) begin
+        pass_end <= lowest_ending;
+      end
     end
   end
-
-  assign pass_end = end_held ? end_channel : lowest_ending;
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
