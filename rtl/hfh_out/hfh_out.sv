@@ -196,9 +196,22 @@ module hfh_out #(
   logic [$clog2(CFG.instruments+1)-1:0] dirty_fifo_count;
   logic                                 reissue_room;
   logic                                 reissue_offer;
+  logic [                     SLOT_W:0] slots_held_next;
 
-  assign reissue_room = (SLOT_W + 1)'(records_held) + (SLOT_W + 1)'(reissues_open) + 2
-      <= (SLOT_W + 1)'(RECORD_SLOTS);
+  // The room test is a register loaded with the next slot count, so that the offer to the book
+  // is no deeper than the FIFO head and two gates.
+  assign slots_held_next = (SLOT_W + 1)'(records_held) + (SLOT_W + 1)'(reissues_open)
+      + (SLOT_W + 1)'(record_in) - (SLOT_W + 1)'(record_out)
+      + (SLOT_W + 1)'(reissue_issue) - (SLOT_W + 1)'(reissue_answer);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reissue_room <= RECORD_SLOTS >= 2;
+    end else begin
+      reissue_room <= slots_held_next + 2 <= (SLOT_W + 1)'(RECORD_SLOTS);
+    end
+  end
+
   assign reissue_offer = reissue_held || reissue_room;
 
   hfh_out_dirty #(
@@ -269,10 +282,20 @@ module hfh_out #(
   end
 
   // STATISTICS
-  assign stat_record.valid    = record_out;
-  assign stat_record.id       = STAT_ID_W'(GLOBAL_STAT_BASE + STAT_RECORDS);
-  assign stat_conflated.valid = conflate_valid;
-  assign stat_conflated.id    = STAT_ID_W'(GLOBAL_STAT_BASE + STAT_CONFLATED);
+  // Increments leave a cycle late from registers, so that the sink ready does not run on into
+  // the statistics queue.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stat_record.valid    <= 1'b0;
+      stat_conflated.valid <= 1'b0;
+    end else begin
+      stat_record.valid    <= record_out;
+      stat_conflated.valid <= conflate_valid;
+    end
+  end
+
+  assign stat_record.id    = STAT_ID_W'(GLOBAL_STAT_BASE + STAT_RECORDS);
+  assign stat_conflated.id = STAT_ID_W'(GLOBAL_STAT_BASE + STAT_CONFLATED);
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
