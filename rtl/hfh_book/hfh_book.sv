@@ -89,6 +89,8 @@ module hfh_book #(
   logic                        take_read;
   logic                        take_reissue;
   logic                        take_sweep;
+  logic                        read_wants;
+  logic                        reissue_wants;
   logic                        granted_valid;
   logic                        granted_has_instrument;
   op_t                         granted;
@@ -197,13 +199,17 @@ module hfh_book #(
   assign pass_end_ready = read_cycle;
   assign pass_end_taken = pass_end_valid && pass_end_ready;
 
+  // Each ready is written against the requests above it rather than against their grants, so
+  // that the readies are two gates past the update grant instead of a chain through every grant.
+  assign read_wants = init_done && !read_busy && book_read_valid;
+  assign reissue_wants = init_done && reissue_valid;
   assign upd_ready = read_cycle && init_done && !token_blocked;
   assign take_update = upd_valid && upd_ready;
   assign book_read_ready = read_cycle && init_done && !read_busy && !take_update;
   assign take_read = book_read_valid && book_read_ready;
-  assign reissue_ready = read_cycle && init_done && !take_update && !take_read;
+  assign reissue_ready = read_cycle && init_done && !take_update && !read_wants;
   assign take_reissue = reissue_valid && reissue_ready;
-  assign sweep_ready = read_cycle && !take_update && !take_read && !take_reissue;
+  assign sweep_ready = read_cycle && !take_update && !read_wants && !reissue_wants;
   assign take_sweep = sweep_valid && sweep_ready;
   assign granted_valid = take_update || take_read || take_reissue || take_sweep;
 
