@@ -49,7 +49,7 @@ Parameters are ``CFG``, the five types and ``PORT``. ``beat_ready`` stays low un
 Pipeline
 ========
 
-The unit has two registers on the data path. The item register holds one input beat, and bytes 2 to 7 of the beat before it are kept beside it. From these two the unit forms one view, shifted by 2 bytes or by 6. The IPv4 header starts at frame byte 14, or 18 behind a tag, and the view is shifted to give the IPv4 header 8 bytes at a time with its byte 0 in byte 0 while header items are parsed. The payload starts at frame byte 42, plus 4 for a tag and 4 for each option word, so it always begins at byte 2 or 6 of a beat, and from the first payload item on the view is shifted to give the realigned payload. The output register holds the beat offered to ``hfh_arb``. A beat that ``hfh_arb`` does not take at once moves into a skid register, so ``pay_ready`` drives only the skid and the input ready register. The skid adds no latency.
+The unit has two registers on the data path. The item register holds one input beat, and bytes 2 to 7 of the beat before it are kept beside it. From these two the unit forms one view, shifted by 2 bytes or by 6. The IPv4 header starts at frame byte 14, or 18 behind a tag, and the view is shifted to give the IPv4 header 8 bytes at a time with its byte 0 in byte 0 while header items are parsed. The payload starts at frame byte 42, plus 4 for a tag and 4 for each option word, so it always begins at byte 2 or 6 of a beat, and from the first payload item on the view is shifted to give the realigned payload. The head register holds the beat offered to ``hfh_arb`` and drives ``pay`` and ``pay_valid`` with no logic after it. A beat sent while the head waits goes into a hold register behind it and moves to the head when the head is taken, so ``pay_ready`` drives only these two registers and the input ready register. The queue adds no latency. A parked last beat stays in the register it entered until the frame end releases or drops it.
 
 ``beat_ready`` is a register. An item can wait for only three things: for its lookup to be sent while an earlier one is outstanding, for the decision at the first payload beat, and for room at the output. The unit works out from the next state of its registers whether the item register will hold a waiting item in the next cycle, and raises ``beat_ready`` only when it will not, so every beat taken goes straight into the item register. No path runs from ``pay_ready`` or from the parser to ``hfh_rx``.
 

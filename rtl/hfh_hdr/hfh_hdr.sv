@@ -279,11 +279,13 @@ module hfh_hdr #(
   logic        issue_now;
   logic        out_free;
   logic        parked;
-  logic        stage_valid;  // payload beat ready to leave, or parked
-  logic        stage_ready;
-  pay_t        stage;
-  logic        skid_valid;
-  pay_t        skid;
+  logic        parked_first;
+  logic        head_valid;
+  logic        head_parked;
+  pay_t        head;
+  logic        hold_valid;  // second beat, behind the head
+  logic        hold_parked;
+  pay_t        hold;
   logic  [3:0] shift_bytes;
   logic  [3:0] low_bytes;
   logic  [3:0] high_bytes;
@@ -306,7 +308,7 @@ module hfh_hdr #(
   assign first_payload = (state == HEADER) && at_payload_start;
   assign parse_item = (state == HEADER) && !first_payload;
   assign view_shift6 = parse_item ? !vlan : shift6;
-  assign out_free = !parked && (!stage_valid || stage_ready);
+  assign out_free = !parked && !(head_valid && hold_valid);
 
   assign fail_now = parse_item && !(item_last && item_aborted) &&
       (((beat_index == 4'd1) && (outer_type != ETHERTYPE_IPV4) && (outer_type != ETHERTYPE_VLAN)) ||
@@ -413,7 +415,7 @@ module hfh_hdr #(
           consume = 1'b1;
           if (item_last) begin
             frame_end      = 1'b1;
-            cancel_parked  = item_aborted && stage.first;
+            cancel_parked  = item_aborted && parked_first;
             release_parked = !cancel_parked;
           end
         end
@@ -586,73 +588,133 @@ module hfh_hdr #(
     end
   end
 
-  // OUTPUT
-  logic stage_valid_next;
+  // OUTPUT QUEUE
+  // The head register drives pay, and a beat that meets a stalled head waits in the hold
+  // register behind it, so pay_ready reaches no further than the queue and the ready register of
+  // the input. A parked last beat stays in the register it entered until it is released or
+  // dropped, and moves to the head with its parked mark.
+  logic head_free;
+  logic head_valid_now;
+  logic head_parked_now;
+  pay_t head_now;
+  logic hold_valid_now;
+  logic hold_parked_now;
+  pay_t hold_now;
+  logic head_valid_next;
+  logic head_parked_next;
+  logic hold_valid_next;
+  logic hold_parked_next;
   logic parked_next;
-  logic skid_valid_next;
+  pay_t sent;
 
+  assign pay_valid = head_valid;
+  assign pay = head;
+  assign parked = head_parked || hold_parked;
+  assign parked_first = head_parked ? head.first : hold.first;
+  assign head_free = (head_valid && pay_ready) || (!head_valid && !head_parked);
+
+  // Bytes outside keep are left as they are, an abort beat's data included
   always_comb begin
-    stage_valid_next = stage_valid;
-    parked_next      = parked;
-    if (send != SEND_NONE) begin
-      stage_valid_next = (send != SEND_PARK);
-      parked_next      = (send == SEND_PARK);
-    end else if (release_parked) begin
-      stage_valid_next = 1'b1;
-      parked_next      = 1'b0;
-    end else if (cancel_parked) begin
-      parked_next = 1'b0;
-    end else if (stage_ready) begin
-      stage_valid_next = 1'b0;
+    sent         = '0;
+    sent.data    = view;
+    sent.keep    = (send == SEND_FULL) ? 8'hff : 8'((9'd1 << final_bytes) - 1'b1);
+    sent.first   = !started;
+    sent.last    = (send != SEND_FULL);
+    sent.aborted = (send == SEND_ABORT);
+    if (send == SEND_ABORT) begin
+      sent.keep = '0;
     end
-    skid_valid_next = skid_valid ? !pay_ready : (stage_valid && !pay_ready);
   end
+
+  // Release or drop of the parked beat
+  always_comb begin
+    head_valid_now  = head_valid;
+    head_parked_now = head_parked;
+    head_now        = head;
+    hold_valid_now  = hold_valid;
+    hold_parked_now = hold_parked;
+    hold_now        = hold;
+    if (send == SEND_NONE && release_parked) begin
+      if (head_parked) begin
+        head_valid_now  = 1'b1;
+        head_parked_now = 1'b0;
+        if (item_aborted) begin
+          head_now.keep    = '0;
+          head_now.aborted = 1'b1;
+        end
+      end else begin
+        hold_valid_now  = 1'b1;
+        hold_parked_now = 1'b0;
+        if (item_aborted) begin
+          hold_now.keep    = '0;
+          hold_now.aborted = 1'b1;
+        end
+      end
+    end else if (send == SEND_NONE && cancel_parked) begin
+      head_parked_now = 1'b0;
+      hold_parked_now = 1'b0;
+    end
+  end
+
+  // A send meets at most one occupied register, because out_free asks for a free one
+  always_comb begin
+    head_valid_next  = head_valid_now;
+    head_parked_next = head_parked_now;
+    hold_valid_next  = hold_valid_now;
+    hold_parked_next = hold_parked_now;
+    if (head_free) begin
+      if (hold_valid_now || hold_parked_now) begin
+        head_valid_next  = hold_valid_now;
+        head_parked_next = hold_parked_now;
+        hold_valid_next  = 1'b0;
+        hold_parked_next = 1'b0;
+      end else begin
+        head_valid_next  = (send != SEND_NONE) && (send != SEND_PARK);
+        head_parked_next = (send == SEND_PARK);
+      end
+    end else if (send != SEND_NONE) begin
+      hold_valid_next  = (send != SEND_PARK);
+      hold_parked_next = (send == SEND_PARK);
+    end
+  end
+
+  assign parked_next = head_parked_next || hold_parked_next;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage_valid <= 1'b0;
-      parked      <= 1'b0;
-      skid_valid  <= 1'b0;
+      head_valid  <= 1'b0;
+      head_parked <= 1'b0;
+      hold_valid  <= 1'b0;
+      hold_parked <= 1'b0;
     end else begin
-      stage_valid <= stage_valid_next;
-      parked      <= parked_next;
-      skid_valid  <= skid_valid_next;
+      head_valid  <= head_valid_next;
+      head_parked <= head_parked_next;
+      hold_valid  <= hold_valid_next;
+      hold_parked <= hold_parked_next;
     end
   end
 
-  // Bytes outside keep are left as they are, an abort beat's data included
   always_ff @(posedge clk) begin
-    if (send != SEND_NONE) begin
-      stage.data    <= view;
-      stage.keep    <= (send == SEND_FULL) ? 8'hff : 8'((9'd1 << final_bytes) - 1'b1);
-      stage.first   <= !started;
-      stage.last    <= (send != SEND_FULL);
-      stage.aborted <= (send == SEND_ABORT);
-      if (send == SEND_ABORT) begin
-        stage.keep <= '0;
+    if (head_free) begin
+      if (hold_valid_now || hold_parked_now) begin
+        head <= hold_now;
+      end else if (send != SEND_NONE) begin
+        head <= sent;
       end
-    end else if (release_parked && item_aborted) begin
-      stage.keep    <= '0;
-      stage.aborted <= 1'b1;
+    end else begin
+      head <= head_now;
+      if (send != SEND_NONE) begin
+        hold <= sent;
+      end
     end
-  end
-
-  // OUTPUT SKID
-  // A beat the consumer does not take at once waits in the skid register, so that pay_ready
-  // reaches no further than the skid and the ready register of the input.
-  assign stage_ready = !skid_valid;
-  assign pay_valid   = stage_valid || skid_valid;
-  assign pay         = skid_valid ? skid : stage;
-
-  always_ff @(posedge clk) begin
-    if (!skid_valid && stage_valid && !pay_ready) begin
-      skid <= stage;
+    if (!(send != SEND_NONE && !head_free)) begin
+      hold <= hold_now;
     end
   end
 
   // FRAME CLOSE
-  assign unit_empty_next = !item_valid_next && !stage_valid_next &&
-      !parked_next && !skid_valid_next && !chan_req_valid_next;
+  assign unit_empty_next = !item_valid_next && !head_valid_next && !hold_valid_next &&
+      !parked_next && !chan_req_valid_next;
   assign closing_next = (beat_take && beat.last) || (closing && !unit_empty_next);
 
   // INPUT READY
@@ -676,7 +738,7 @@ module hfh_hdr #(
   assign udp_wait_next = (state_next == HEADER) && at_udp_next && lookup_busy_next;
   assign decision_wait_next = (state_next == HEADER) && at_payload_start_next &&
       !(issued_next && answered_next && checksum_done_next);
-  assign out_free_next = !parked_next && (!stage_valid_next || !skid_valid_next);
+  assign out_free_next = !parked_next && !(head_valid_next && hold_valid_next);
   assign item_stall_next = item_valid_next && (udp_wait_next || decision_wait_next ||
       !out_free_next);
 
@@ -722,13 +784,11 @@ module hfh_hdr #(
   assert property (@(posedge clk) disable iff (!rst_n) chan_rsp_valid |-> waiting)
   else $error("hfh_hdr: lookup response without a request");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      stage_valid && !stage_ready |=> stage_valid && $stable(
-      stage
-  ))
-  else $error("hfh_hdr: staged beat changed while the skid was full");
+  assert property (@(posedge clk) disable iff (!rst_n) (hold_valid || hold_parked) |-> head_valid)
+  else $error("hfh_hdr: beat held behind an empty head");
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(stage_valid && parked))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(head_valid && head_parked) && !(hold_valid && hold_parked) && !(head_parked && hold_parked))
   else $error("hfh_hdr: parked beat also valid");
 
   assert property (@(posedge clk) disable iff (!rst_n) pay_valid && pay.aborted |-> pay.last)
