@@ -127,7 +127,7 @@ Within a frame the unit takes and sends one beat a cycle. Between frames it lose
 Size and timing
 ===============
 
-``make timing-hfh_hdr`` synthesizes one port alone at full size. It gives 2,991 ASAP7 cells against a budget of 3,000, and a worst setup slack of +603 ps at the slow corner, on the path from the frame registers to the ``beat_ready`` register. Most of the cells are the registered stages of the data path (item, previous beat, output, skid and ``info``), because every flop that holds its value maps to a flop and a multiplexer. The two largest blocks are the output skid with the look-ahead of the input ready, and the checksum. Synthesized without one or the other, the unit came to about 470 and 460 cells less. The skid stays, because with a registered ready on the input and a ready on the output that is not known a cycle ahead the unit needs a second output entry to take a beat a cycle. The checksum was rebuilt. Summed per beat and accumulated with two carry-propagate adders it was the larger block of arithmetic, and the carry-save pair with its adder-free check saved 139 cells.
+``make timing-hfh_hdr`` synthesizes one port alone at full size. It gives 3,078 ASAP7 cells against a budget of 3,000, and a worst setup slack of +554 ps at the slow corner, on the path from the frame registers to the ``beat_ready`` register. The output queue that drives ``pay`` from its head register cost 87 cells and 49 ps of slack over the skid select it replaced (2,991 cells and +603 ps), so the unit is now 78 cells over its line. Most of the cells are the registered stages of the data path (item, previous beat, head, hold and ``info``), because every flop that holds its value maps to a flop and a multiplexer. The two largest blocks are the output queue with the look-ahead of the input ready, and the checksum. Synthesized without one or the other, the unit came to about 470 and 460 cells less. The second output register stays, because with a registered ready on the input and a ready on the output that is not known a cycle ahead the unit needs a second output entry to take a beat a cycle. The checksum was rebuilt. Summed per beat and accumulated with two carry-propagate adders it was the larger block of arithmetic, and the carry-save pair with its adder-free check saved 139 cells.
 
 Verification
 ============

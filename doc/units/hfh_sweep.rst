@@ -50,7 +50,7 @@ State
 
 The queue holds one group for each channel at most, because a channel is in one pass at a time. Channels past ``CFG.channels`` have no state.
 
-``make timing-hfh_sweep`` gives 1,264 cells outside the two register files and a worst setup slack of 888.8 ps at 600 MHz, against a line of 2,000 cells.
+``make timing-hfh_sweep`` gives 1,379 cells outside the two register files and a worst setup slack of 774.1 ps at 600 MHz, against a line of 2,000 cells. Every output leaves a register. ``sweep_valid``, ``pass_end_valid`` and ``pass_end`` are loaded from the next state of the channel flags, which cost 115 cells over deriving them from the flags after the registers (1,264 cells, 888.8 ps), and the worst path now runs from ``pass_end_ready`` through the next ending flags into the ``pass_end`` register.
 
 Ports
 =====
