@@ -110,7 +110,6 @@ module hfh_csr #(
   logic         [   TEMPLATE_W-1:0] tmpl_bits       [MAX_TEMPLATES];
   logic                             cfg_write_busy;
 
-  assign accept = ctrl_accept && init_done;
 
   for (genvar index = 0; index < MAX_TEMPLATES; index++) begin : g_tmpl_out
     assign templates[index] = template_t'(tmpl_bits[index]);
@@ -203,6 +202,23 @@ module hfh_csr #(
   assign s_axil_wready = write_fire;
   assign write_addr = s_axil_awaddr;
   assign write_space = decode(write_addr);
+
+  // ACCEPT
+  // The enable crosses into every receive clock, so it leaves a register of this clock. The
+  // register takes the next value of the control bit, so a write reaches it in the same cycle.
+  logic ctrl_accept_next;
+
+  assign ctrl_accept_next = (write_fire && write_space == SPACE_GLOBAL && write_addr == REG_CTRL &&
+      s_axil_wstrb[0]) ? s_axil_wdata[0] : ctrl_accept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept <= 1'b0;
+    end else begin
+      accept <= ctrl_accept_next && init_done;
+    end
+  end
+
   assign write_channel = CFG_ADDR_W'((write_addr - CHAN_BASE) >> 5);
   assign write_template = TMPL_W'((write_addr - TMPL_BASE) >> 6);
   assign write_word = write_addr[4:2];
@@ -562,17 +578,15 @@ module hfh_csr #(
     endcase
   endfunction
 
-  assign host_req.op                = table_op;
-  assign host_req.addr              = table_addr;
-  assign host_req.data              = table_data;
+  assign host_req.op = table_op;
+  assign host_req.addr = table_addr;
+  assign host_req.data = table_data;
 
-  assign chan_host_valid            = request_pending && target == TARGET_CHAN;
-  assign fld_host_valid             = request_pending && target == TARGET_FLD;
-  assign sym_host_valid             = request_pending && target == TARGET_SYM;
-  assign book_read_valid            = request_pending && target == TARGET_BOOK;
+  // Each target has a valid register of its own, set with the command and cleared when taken
+  assign request_pending = chan_host_valid || fld_host_valid || sym_host_valid || book_read_valid;
 
-  assign book_read_req.instrument   = INST_W'(table_addr);
-  assign book_read_req.venue        = table_addr[INST_W+:VENUE_W];
+  assign book_read_req.instrument = INST_W'(table_addr);
+  assign book_read_req.venue = table_addr[INST_W+:VENUE_W];
   assign book_read_req.consolidated = table_addr[INST_W+VENUE_W];
 
   always_comb begin
@@ -607,7 +621,10 @@ module hfh_csr #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       target          <= TARGET_NONE;
-      request_pending <= 1'b0;
+      chan_host_valid <= 1'b0;
+      fld_host_valid  <= 1'b0;
+      sym_host_valid  <= 1'b0;
+      book_read_valid <= 1'b0;
       table_busy      <= 1'b0;
       table_status    <= HOST_OK;
       table_op        <= host_op_e'(4'd0);
@@ -617,12 +634,18 @@ module hfh_csr #(
         table_op        <= command_op;
         target          <= route(command_op);
         table_busy      <= (route(command_op) != TARGET_NONE);
-        request_pending <= (route(command_op) != TARGET_NONE);
+        chan_host_valid <= (route(command_op) == TARGET_CHAN);
+        fld_host_valid  <= (route(command_op) == TARGET_FLD);
+        sym_host_valid  <= (route(command_op) == TARGET_SYM);
+        book_read_valid <= (route(command_op) == TARGET_BOOK);
         table_status    <= (route(command_op) == TARGET_NONE) ? HOST_ERROR : HOST_OK;
       end
       if ((chan_host_valid && chan_host_ready) || (fld_host_valid && fld_host_ready)
           || (sym_host_valid && sym_host_ready) || (book_read_valid && book_read_ready)) begin
-        request_pending <= 1'b0;
+        chan_host_valid <= 1'b0;
+        fld_host_valid  <= 1'b0;
+        sym_host_valid  <= 1'b0;
+        book_read_valid <= 1'b0;
       end
       if (table_busy && table_done_any) begin
         table_busy   <= 1'b0;
