@@ -269,14 +269,16 @@ Size and timing
      - Measured
      - Plan
    * - cells outside the macros
-     - 27,762
+     - 27,550
      - 20,000
    * - worst setup slack at 600 MHz
-     - 203.0 ps, ``write_cycle`` to the address of a venue bank macro
+     - 224.0 ps, ``write_cycle`` to the address of a venue bank macro
      - 0 or more
    * - macros
      - 140 ``fakeram7_2048x39`` and 32 ``fakeram_512x8``
      -
+
+The port readies follow the requests of higher priority in the same read cycle, so each of ``book_read_ready``, ``reissue_ready`` and ``sweep_ready`` depends on the valid inputs above it and on ``marker_credit``. This is the priority of the grant and cannot leave a register without moving a grant to the write cycle before, which would make an update that arrives in a read cycle lose that slot to a sweep step. The readies are written against the requests above them rather than through each grant, which took the deepest path from ``marker_credit`` to a ready from 466 ps (eleven cells, to ``sweep_ready``) to 338 ps (six cells, to ``book_read_ready``).
 
 The unit is still 1.4 times its line. A synthesis with the hierarchy kept (``read_slang --best-effort-hierarchy``, ``synth -run :fine`` and ``fine:check``, then the same mapping to ASAP7 as ``make timing-hfh_book``) shows where the cells go. Its total is 31,609, above the flat figure, because nothing is optimized across module boundaries. The hazard table also keeps a port for the whole forwarded row, which only the checks read and which the flat synthesis removes (about 1,800 cells).
 
