@@ -453,7 +453,9 @@ module hfh_gap_replay #(
   assign req.stop            = stop;
 
   // FORWARDING
-  assign replay_beat_valid   = (state == PORT_SEND) && out_valid;
+  // A forwarded beat is fetched only while sending, and the state leaves PORT_SEND only as the
+  // last beat is taken, so the valid is the read data flag alone.
+  assign replay_beat_valid   = out_valid;
   assign replay_beat.data    = hold_out.data;
   assign replay_beat.keep    = hold_out.keep;
   assign replay_beat.last    = hold_out.last;
@@ -470,6 +472,8 @@ module hfh_gap_replay #(
       replay_beat
   ))
   else $error("hfh_gap_replay: forwarded beat changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> state == PORT_SEND)
+  else $error("hfh_gap_replay: forwarded beat outside a send");
   assert property (@(posedge clk) disable iff (!rst_n) req_valid && !req_ready |=> $stable(req))
   else $error("hfh_gap_replay: admission request changed while waiting");
 `endif
