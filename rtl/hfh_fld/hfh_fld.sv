@@ -389,7 +389,26 @@ module hfh_fld #(
   logic    take_to_a;
   logic    skid_to_a;
 
-  assign msg_ready   = !skid_valid && !init_busy && !host_force;
+  logic skid_valid_next;
+  logic init_busy_next;
+  logic host_force_next;
+
+  // msg_ready is a register loaded with the next value of its terms. A host access forces its
+  // way only after waiting in HOST_READ or HOST_WRITE, and a wait starts from zero, so the force
+  // comes exactly one cycle after a refused access at HOST_WAIT_LIMIT - 1.
+  assign skid_valid_next = (take && !a_free) || (skid_valid && !skid_to_a);
+  assign init_busy_next = init_busy && (init_row != row_addr_t'(ROWS - 1));
+  assign host_force_next = host_want && !host_access &&
+      (host_wait == HOST_WAIT_W'(HOST_WAIT_LIMIT - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msg_ready <= 1'b0;
+    end else begin
+      msg_ready <= !skid_valid_next && !init_busy_next && !host_force_next;
+    end
+  end
+
   assign take        = msg_valid && msg_ready;
   assign take_to_a   = take && a_free;
   assign skid_to_a   = skid_valid && a_free;
@@ -533,6 +552,9 @@ module hfh_fld #(
   else $error("hfh_fld: key changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) msg_valid && !msg_ready |=> msg_valid)
   else $error("hfh_fld: message withdrawn before it was taken");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   msg_ready == (!skid_valid && !init_busy && !host_force))
+  else $error("hfh_fld: message ready register disagrees with its terms");
   assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !msg_ready && !host_req_ready)
   else $error("hfh_fld: transfer accepted during initialization");
   assert property (@(posedge clk) disable iff (!rst_n) !(type_read && host_access))
