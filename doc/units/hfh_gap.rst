@@ -243,7 +243,9 @@ Seven one-line faults were tried by hand on copies of the RTL before this rebuil
 
 Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the unit with no latch, loop or multiple driver.
 
-Synthesized alone at full size (``make timing-hfh_gap``), the unit has 14,144 cells outside 23 macros and a worst setup slack of +377.6 ps at 600 MHz. The worst path runs from the template inputs into the replay port's header end.
+Synthesized alone at full size (``make timing-hfh_gap``), the unit has 14,048 cells outside 23 macros and a worst setup slack of +354.9 ps at 600 MHz. The worst path runs from the template inputs into the replay port's header end.
+
+Two readies of the unit depend on the transfer they answer. ``hole_evt_ready`` depends on the kind of the hole event, because a token event is taken only with a free token slot and a rewind is held on the port until the record has been rewound. ``replay_tready`` depends on ``replay_tdest``, because a packet of a channel with a token outstanding waits at the port. A skid register would take the event or the first beat before the engine has decided, so both stay as they are.
 
 A generic synthesis with the hierarchy kept (before mapping) puts the cells as follows.
 

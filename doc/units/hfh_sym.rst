@@ -156,12 +156,16 @@ RAMs
      - 16,114
      - 28
      - +357.2 ps
-   * - now, tables read from the lookup port, one pair of hash units
+   * - tables read from the lookup port, one pair of hash units
      - 15,194
      - 28
      - +278.2 ps
+   * - now, registered room test in ``lookup_ready``
+     - 15,140
+     - 28
+     - +107.7 ps
 
-The budget in the architecture's area plan is 6,000 cells, which this unit still misses. About 2,100 of the cells are flops: the stash (8 × 78 bits), the engine's row and victim registers, and the map row kept for a host write. The worst path runs from the lookup register of ``hfh_fld`` through the hash to the address of a ticker table.
+The budget in the architecture's area plan is 6,000 cells, which this unit still misses. About 2,100 of the cells are flops: the stash (8 × 78 bits), the engine's row and victim registers, and the map row kept for a host write. The worst path runs from the lookup register of ``hfh_fld`` through the hash to the address of a ticker table. The room test is not on it, and the same tree gave +189.1 ps on this path just before the change, so the loss of slack is a different mapping of the hash rather than the change itself.
 
 Verification
 ============
