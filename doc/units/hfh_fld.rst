@@ -133,11 +133,17 @@ Area and timing
    * - shared gathers and normalizer, with the skid register
      - 21,354
      - +321.5 ps
-   * - now, every field gathered on the input, one carry-save cycle and one add
+   * - every field gathered on the input, one carry-save cycle and one add
      - 23,002
      - +114.6 ps
+   * - the same, measured again before the next change
+     - 23,277
+     - -23.2 ps
+   * - now, ``msg_ready`` loaded into a register
+     - 23,626
+     - +28.9 ps
 
-The budget in the architecture's area plan is 10,000 cells, which this unit still misses. The present layout trades about 1,650 cells for two cycles of latency. Gathering every field on the input takes eight byte gathers instead of four, which are now the largest logic, but the window is no longer held in stage A and in the skid register, and a message's sequence, stamp and channel ride in four registers instead of six. The skid register is kept because without it a message behind a book-bound one waited a cycle in ``hfh_split``, which slowed the credit loop of the deferred source. The worst path runs from the input message through the template select, a byte gather and the byte-order shift into stage A.
+The budget in the architecture's area plan is 10,000 cells, which this unit still misses. The present layout trades about 1,650 cells for two cycles of latency. Gathering every field on the input takes eight byte gathers instead of four, which are now the largest logic, but the window is no longer held in stage A and in the skid register, and a message's sequence, stamp and channel ride in four registers instead of six. The skid register is kept because without it a message behind a book-bound one waited a cycle in ``hfh_split``, which slowed the credit loop of the deferred source. The worst path runs from the input message through the template select, a byte gather and the byte-order shift into stage A. Its slack moves by more than 100 ps between syntheses of nearly the same logic, and the register for ``msg_ready`` is not on it.
 
 Verification
 ============
