@@ -24,7 +24,7 @@ Keys and prices take separate paths that meet at the output register.
 
 The table address comes straight from the lookup register of ``hfh_fld`` through the hash, so no stage holds a key before its read. A key is taken only while the result queue has room for it and for the key in stage 1. The queue holds eight results, so keys can run ahead of the prices while the book holds off updates. A key without ``lookup`` set, a token's for example, passes the stages without a table read.
 
-``dec_ready`` is high when a result is waiting and the output register is free, so a set of prices is taken in the cycle it arrives if its lookup is done. It follows ``upd_ready`` through one gate. A skid register behind the output would stop ``upd_ready`` here, but it cost 2,096 cells in ``make timing-hfh_sym`` (15,163 to 17,259) for a path of four gates from the book's registers to those of ``hfh_fld``, so we left it out. ``lookup_ready`` is a registered room test together with the force terms of the host and the ticker engine. From ``hfh_fld`` taking a message to ``upd_valid`` there are 5 cycles for every message, against 7 for a book-bound message when each key spent a cycle in a stage register before its read. The key reaches this unit 2 cycles after ``hfh_fld`` takes the message, and its result is ready 2 cycles later, in the cycle the prices of a book-bound message arrive. The prices of a token or an ignored message arrive one cycle earlier and wait that cycle for their result.
+``dec_ready`` is high when a result is waiting and the output register is free, so a set of prices is taken in the cycle it arrives if its lookup is done. It follows ``upd_ready`` through one gate. A skid register behind the output would stop ``upd_ready`` here, but it cost 2,096 cells in ``make timing-hfh_sym`` (15,163 to 17,259) for a path of four gates from the book's registers to those of ``hfh_fld``, so we left it out. ``lookup_ready`` is a register, loaded with the next value of the room test, the initialization walks and the force terms of the host and the ticker engine. From ``hfh_fld`` taking a message to ``upd_valid`` there are 5 cycles for every message, against 7 for a book-bound message when each key spent a cycle in a stage register before its read. The key reaches this unit 2 cycles after ``hfh_fld`` takes the message, and its result is ready 2 cycles later, in the cycle the prices of a book-bound message arrive. The prices of a token or an ignored message arrive one cycle earlier and wait that cycle for their result.
 
 A message needs an instrument when its prices are not a token and not ``ACT_IGNORE``. If it does not get one, it leaves as ``ACT_IGNORE`` with instrument 0, and ``stat_inc`` pulses ``STAT_CHAN_SKIPPED`` of its channel in the cycle after it leaves. This covers an entry whose valid bit is clear, a locate at or above the instrument count, a venue outside the build and a ticker that is not in the map. The other fields are passed on unchanged. The book counts such an update as applied, clears ``fresh[c]`` and sends no record for it. Tokens and ``ACT_IGNORE`` messages also leave with instrument 0 and are not counted here, even when their key was looked up (a price overflow found by ``hfh_fld`` after the key was sent).
 
@@ -160,7 +160,7 @@ RAMs
      - 15,194
      - 28
      - +278.2 ps
-   * - now, registered room test in ``lookup_ready``
+   * - registered room test in ``lookup_ready``
      - 15,140
      - 28
      - +107.7 ps

@@ -124,24 +124,12 @@ module hfh_sym #(
   logic                      ticker_read;
   logic                      map_force;
   logic                      ticker_force;
-
-  logic                      result_room;  // the queue has room for a key taken now
   logic                      joined;
+  logic                      map_init_busy_next;
+  logic                      ticker_init_busy_next;
+  logic                      map_force_next;
+  logic                      ticker_force_next;
 
-  // The room test is a register loaded with the next count, and only the force terms of the
-  // host and the ticker engine are left in front of lookup_ready.
-  assign in_flight = RESULT_COUNT_W'(lookup_take) + result_count + RESULT_COUNT_W'(s2_valid) -
-      RESULT_COUNT_W'(joined);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      result_room <= 1'b1;
-    end else begin
-      result_room <= in_flight < RESULT_COUNT_W'(RESULTS);
-    end
-  end
-
-  assign lookup_ready = !init_busy && !map_force && !ticker_force && result_room;
   assign lookup_take = lookup_valid && lookup_ready;
   assign map_read = lookup_take && (in_kind == LOOKUP_MAP);
   assign ticker_read = lookup_take && (in_kind == LOOKUP_TICKER);
@@ -171,13 +159,31 @@ module hfh_sym #(
   map_row_t                        map_rdata;
 
   // A waiting host access takes the port after HOST_WAIT_LIMIT cycles, holding off one lookup
-  assign host_want   = (host_state == HOST_MAP_READ_ROW) || (host_state == HOST_MAP_WRITE_ROW);
-  assign map_force   = host_want && (host_wait == HOST_WAIT_W'(HOST_WAIT_LIMIT));
+  assign host_want = (host_state == HOST_MAP_READ_ROW) || (host_state == HOST_MAP_WRITE_ROW);
+  assign map_force = host_want && (host_wait == HOST_WAIT_W'(HOST_WAIT_LIMIT));
   assign host_access = host_want && !map_read;
 
-  assign map_enable  = map_init_busy || map_read || host_access;
-  assign map_write   = map_init_busy || (host_access && (host_state == HOST_MAP_WRITE_ROW));
-  assign map_wdata   = map_init_busy ? '0 : host_row;
+  // lookup_ready is a register loaded with the next value of its terms. A host map access forces
+  // its way only after waiting in HOST_MAP_READ_ROW or HOST_MAP_WRITE_ROW, and a wait starts from
+  // zero, so the force follows one refused cycle at HOST_WAIT_LIMIT - 1.
+  assign in_flight = RESULT_COUNT_W'(lookup_take) + result_count + RESULT_COUNT_W'(s2_valid) -
+      RESULT_COUNT_W'(joined);
+  assign map_init_busy_next = map_init_busy && (map_init_row != map_row_addr_t'(MAP_ROWS - 1));
+  assign map_force_next = host_want && !host_access &&
+      (host_wait == HOST_WAIT_W'(HOST_WAIT_LIMIT - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_ready <= 1'b0;
+    end else begin
+      lookup_ready <= !map_init_busy_next && !ticker_init_busy_next && !map_force_next &&
+          !ticker_force_next && (in_flight < RESULT_COUNT_W'(RESULTS));
+    end
+  end
+
+  assign map_enable = map_init_busy || map_read || host_access;
+  assign map_write  = map_init_busy || (host_access && (host_state == HOST_MAP_WRITE_ROW));
+  assign map_wdata  = map_init_busy ? '0 : host_row;
 
   always_comb begin
     if (map_init_busy) begin
@@ -215,9 +221,11 @@ module hfh_sym #(
       .clk              (clk),
       .rst_n            (rst_n),
       .init_busy        (ticker_init_busy),
+      .init_busy_next   (ticker_init_busy_next),
       .lookup_read      (ticker_read),
       .lookup_key       (lookup.key),
       .engine_force     (ticker_force),
+      .engine_force_next(ticker_force_next),
       .result_hit       (ticker_hit),
       .result_instrument(ticker_instrument),
       .op_valid         (ticker_op_valid),
@@ -452,6 +460,9 @@ module hfh_sym #(
   else $error("hfh_sym: output changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) dec_valid && !dec_ready |=> dec_valid)
   else $error("hfh_sym: message withdrawn before it was taken");
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_ready == (!init_busy && !map_force &&
+                   !ticker_force && (RESULT_COUNT_W'(s2_valid) + result_count < RESULT_COUNT_W'(RESULTS))))
+  else $error("hfh_sym: lookup ready register disagrees with its terms");
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid && !lookup_ready |=> lookup_valid)
   else $error("hfh_sym: key withdrawn before it was taken");
   assert property (@(posedge clk) disable iff (!rst_n) s2_valid |-> result_ready)

@@ -8,10 +8,12 @@ module hfh_sym_ticker #(
     input  logic clk,
     input  logic rst_n,
     output logic init_busy,
+    output logic init_busy_next,
 
     input  logic           lookup_read,
     input  hfh_pkg::key_t  lookup_key,
     output logic           engine_force,
+    output logic           engine_force_next,
     output logic           result_hit,
     output hfh_pkg::inst_t result_instrument,
 
@@ -48,6 +50,8 @@ module hfh_sym_ticker #(
 
   // RESET INITIALIZATION
   bucket_t init_bucket;
+
+  assign init_busy_next = init_busy && (init_bucket != bucket_t'(BUCKETS - 1));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -115,6 +119,11 @@ module hfh_sym_ticker #(
   assign engine_want  = (engine_state == ENGINE_PROBE) || (engine_state == ENGINE_MOVE_READ) ||
       (engine_state == ENGINE_WRITE);
   assign engine_force = engine_want && (engine_wait == ENGINE_WAIT_W'(ENGINE_WAIT_LIMIT));
+
+  // The engine leaves a state that wants the table only when granted, and the grant clears the
+  // wait, so the force follows one refused cycle at ENGINE_WAIT_LIMIT - 1.
+  assign engine_force_next = engine_want && !engine_grant &&
+      (engine_wait == ENGINE_WAIT_W'(ENGINE_WAIT_LIMIT - 1));
   assign engine_grant = engine_want && !lookup_read;
   assign engine_key   = ((engine_state == ENGINE_PROBE) || (engine_state == ENGINE_PROBE_CAPTURE)) ?
       op_key_held : motion_key;
