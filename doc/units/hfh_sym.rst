@@ -164,8 +164,12 @@ RAMs
      - 15,140
      - 28
      - +107.7 ps
+   * - now, ``lookup_ready`` loaded into a register
+     - 14,733
+     - 28
+     - +226.9 ps
 
-The budget in the architecture's area plan is 6,000 cells, which this unit still misses. About 2,100 of the cells are flops: the stash (8 × 78 bits), the engine's row and victim registers, and the map row kept for a host write. The worst path runs from the lookup register of ``hfh_fld`` through the hash to the address of a ticker table. The room test is not on it, and the same tree gave +189.1 ps on this path just before the change, so the loss of slack is a different mapping of the hash rather than the change itself.
+The budget in the architecture's area plan is 6,000 cells, which this unit still misses. About 2,100 of the cells are flops: the stash (8 × 78 bits), the engine's row and victim registers, and the map row kept for a host write. The worst path runs from the lookup register of ``hfh_fld`` through the hash to the address of a ticker table. The ready register is not on it, and the tree just before these two changes gave 15,163 cells and +189.1 ps, so the figures of the last rows move mostly with the mapping of the hash.
 
 Verification
 ============
