@@ -150,15 +150,15 @@ The second full measurement (about 457,000 cells, ``hfh_arb`` 279,035 at -2,389 
    * - A channel at line rate stayed store-and-forward after a hole. A loses [100,140) and B fills it, every later A packet is decided while the release is pending and is stored behind it, and the reader took a packet only after its last beat, so first messages were about 180 cycles late for good.
      - high
      - A packet stored behind a release in sequence has its kept range fixed at its header, the reader follows it while it is written, and the release ends when the reader catches up at a packet end.
-     - none in this tree (the rebuilt ``hfh_arb`` is not built).
+     - top test ``top_review_25``.
    * - A live packet waited in its receive FIFO for a token queued behind another channel's release, about 1,800 cycles at full load, and the port overflowed.
      - high
      - Tokens have their own queue at the merge, and a packet decided while its channel has any deferred item outstanding is stored behind it.
-     - none in this tree.
+     - top test ``top_review_26``.
    * - A corrupt first packet silenced its channel. The bit error that fails the FCS turns sequence 100 into 100 + 2^40, the channel takes its base from it, and every real packet is a duplicate.
      - high
      - A first start stays unconfirmed until a clean packet, and while unconfirmed a packet of another session or far below the first start is a new first start. The line skew below which a leading copy's late abort is declared rather than filled is to be stated with the rebuilt unit.
-     - none in this tree.
+     - top test ``top_review_27`` for the line skew.
    * - A replay record closed as recovered before ``hfh_split`` had checked its packets. Three back-to-back replay packets of [100,130) are admitted, the record closes, then message 105 is found malformed.
      - high
      - A record closes as recovered only when its frontier reached ``hi`` and every packet admitted to it was reported.
@@ -166,4 +166,4 @@ The second full measurement (about 457,000 cells, ``hfh_arb`` 279,035 at -2,389 
    * - Four coincident headers could not be decided before the first message's last word. ``hfh_chan`` took two reads per lookup and the engine one operation every two cycles, so the fourth header waited 6 to 8 cycles.
      - medium
      - ``hfh_chan`` reads its two hash banks in the same cycle, and the engine takes one operation a cycle with header decisions first.
-     - ``hfh_chan`` unit test of four lookups answered in four consecutive cycles; the engine half is not built in this tree.
+     - ``hfh_chan`` unit test of four lookups answered in four consecutive cycles, and top test ``top_review_29``.

@@ -75,7 +75,7 @@ The table follows the interface specification from the ports inward. A unit test
    * - Late aborts, both branches
      - Late aborts
      - ``arb_late_abort_rehole``, ``arb_late_abort_expiry``, ``arb_late_abort_overtaken``, hfh_split ``test_directed``
-     - ``top_fcs_early``, ``top_fcs_mid``, ``top_fcs_last``
+     - ``top_fcs_early``, ``top_fcs_mid``, ``top_fcs_last``, ``top_review_27``
    * - Message framing and malformed packets
      - Message framing
      - hfh_split ``test_directed``, ``test_full_rate``, ``test_random``
@@ -127,7 +127,7 @@ The table follows the interface specification from the ports inward. A unit test
    * - Throughput, latency and recovery targets
      - Performance targets
      - hfh_hdr latency histogram, hfh_split ``test_latency``
-     - ``top_throughput``, ``top_throughput_offsets``, ``top_latency``, ``top_latency_release``, ``top_latency_replay``, ``top_recovery``
+     - ``top_throughput``, ``top_throughput_offsets``, ``top_packetized_rate``, ``top_latency``, ``top_latency_release``, ``top_latency_replay``, ``top_review_25``, ``top_review_29``, ``top_recovery``
 
 Run-time modes and tables
 -------------------------
@@ -146,7 +146,7 @@ These top-level tests run several modes, templates and table commands at once un
 Session starts, skew, settings and latency under load
 -----------------------------------------------------
 
-These tests load every port and measure what the targets leave open: session starts at line rate, lines skewed and packetized differently, message starts that are not 16-byte aligned, settings written while traffic runs, and latency while the deferred source is busy. The latency tests print the distribution of all messages and of first messages separately, and check the 40-cycle target on every message inside it, which excludes messages held in the ahead buffer during a hole and replayed messages. They also print, for the ten slowest messages, the cycle at which each unit boundary of hfh_top took them (payload into hfh_arb, merged stream into hfh_split, messages into hfh_fld, decodes into hfh_sym and updates into hfh_book), counted from the message's last word, with the merge stalls, the merged beats by source and the book update stalls during its wait.
+These tests load every port and measure what the targets leave open: session starts at line rate, lines skewed and packetized differently, message starts that are not 16-byte aligned, settings written while traffic runs, and latency while the deferred source is busy. The latency tests print the distribution of all messages and of first messages separately, and check the 40-cycle target on every message inside it. Replayed messages are outside it, and so are messages of packets decided while an earlier sequence of their channel was still owed, which the model takes to be a sequence that no decided packet covered yet (a hole) or one that arrived more than 40 cycles before the packet's header word and was not yet applied (a release, a packet stored behind a deferred item or a token). Those are printed as a distribution of their own. They also print, for the ten slowest messages, the cycle at which each unit boundary of hfh_top took them (payload into hfh_arb, merged stream into hfh_split, messages into hfh_fld, decodes into hfh_sym and updates into hfh_book), counted from the message's last word, with the merge stalls, the merged beats by source and the book update stalls during its wait.
 
 ============================  ==============================================================================================================================================
 Test                          Stimulus and checks
@@ -159,7 +159,7 @@ Test                          Stimulus and checks
 ``top_cfg_change``            arbitration mode, template and key kind, wait window, replay and output mode of five channels written between phases of their traffic, with 2,000 quiet cycles around each write and eight channels loading every port; the gaps each new setting causes, replay requested only with replay on, one record per message in every-change phases and fewer in consolidated ones
 ``top_latency_release``       load at about 70% of the book's rate (15% idle beats after each frame) after a warm-up, with holes on six channels filled by a B copy about 3 µs late, so their buffered runs are released while the other channels run
 ``top_latency_replay``        the same load with a packet lost on both lines of four channels with replay on, each request answered within 800 cycles, so replay and buffer releases share the merge with live traffic
-``top_packetized_rate``       16 channels with A in packets of 6 messages and B in packets of 4 shifted by 2, A on ports 0 and 2 and B on ports 1 and 3, B's frames back to back at line rate and A at about 84% of it; no ingress drop, exactly-once in the model, trims seen, wire use per port printed
+``top_packetized_rate``       16 channels with A and B in packets of 9 messages, B's shifted by 4, so every packet crosses the merge whole, A on ports 0 and 2 and B on ports 1 and 3 at 19.3 Gb/s of UDP payload a port; no ingress drop, exactly-once in the model, trims seen, at least 19.2 Gb/s a port between 5% and 95% of the run
 ============================  ==============================================================================================================================================
 
 The reference model starts a channel's first session cut-through from its first packet, as the interface specification states, so in ``top_first_abort_after`` a cut after delivery keeps the session with ``[k, e)`` reported by a late abort. The plusarg ``+first_start_provisional`` selects the earlier rule, in which the first packet was a provisional session change that a cut left without effect.
@@ -194,6 +194,20 @@ Test                            Stimulus and checks
 ``top_random_recovery``         three fixed random cases of eight channels with losses, replay answers of every kind, FCS errors, sink stalls and session changes; every range closed at the end
 ``top_replay_cut_record_28``    a record of 30 sequences answered by three back-to-back packets of 10, the first with a zero length at its sixth message; no recovery before split framed the last of them, and the cut part is asked for again and sent, or abandoned with ``REPLAY_CUT``
 ==============================  =================================================================================================================================================
+
+Review cases of the rebuilt arbitration unit
+--------------------------------------------
+
+Each case of the review of the rebuilt ``hfh_arb`` plan that shows at the ports has a top-level test of its own. The record sink stays ready in the latency tests, and the reference model checks every record and event.
+
+=================  ======================================================================================================================================================
+Test               Stimulus and checks
+=================  ======================================================================================================================================================
+``top_review_25``  one channel alone on each pair of ports, A and B back to back at line rate with B about two and four packets behind, and three packets lost on A; every hole filled by B, and from the fifth A packet after each fill every message within 40 cycles, with the distribution printed
+``top_review_26``  full load on all four ports, B of channel 3 five rounds behind A so that B's fill releases a run of about four packets, and the leading copies of two other channels of the same ports cut by an FCS error during that release; no receive FIFO overflow, MAC stall or full buffer, every record checked by the model, one late abort per cut and gaps only of their undelivered rest
+``top_review_27``  eight channels whose long packet on A is cut by an FCS error, with B behind by 60 ns to 2.5 µs; a lag below the leading frame's duration plus 16 cycles must declare the rest and recover it by replay, and a longer one must fill it live with no gap
+``top_review_29``  A and B copies of two streams in lockstep, so each slot brings a header on all four ports within two core cycles, at about 67% of line rate; every message and every first message of a packet within 40 cycles, printed separately
+=================  ======================================================================================================================================================
 
 Protocol-model counterexamples
 ------------------------------

@@ -1238,6 +1238,8 @@ package tb_model_pkg;
         message_list[i].offered = 0;
         message_list[i].ingress = -1;
         message_list[i].first_in_packet = 0;
+        message_list[i].ingress_header = -1;
+        message_list[i].first_header = -1;
         message_list[i].frame_starts.delete();
         message_list[i].live_records   = 0;
         message_list[i].replay_records = 0;
@@ -1250,6 +1252,7 @@ package tb_model_pkg;
         foreach (port_frames[port][index]) begin
           tb_frame frame = port_frames[port][index];
           int cut;
+          int header;
           bit complete;
           string session_name;
           if (!frame.started || frame.beats_sent == 0) continue;
@@ -1278,14 +1281,20 @@ package tb_model_pkg;
             if (!session_end.exists(session_name) || last > session_end[session_name])
               session_end[session_name] = last;
           end
+          header = (frame.payload_offset + layouts[channels[frame.channel].template_id].count_offset +
+                    layouts[channels[frame.channel].template_id].count_bytes - 1) / 8;
           foreach (frame.message_offset[k]) begin
             tb_message message = messages[message_name(frame.channel, frame.session, frame.seq+k)];
             int last_beat = (frame.message_offset[k] + frame.message_bytes[k] - 1) / 8;
+            if (header < frame.beats_sent && header < cut && frame.beat_cycle[header] < era_end &&
+                (message.first_header < 0 || frame.beat_cycle[header] < message.first_header))
+              message.first_header = frame.beat_cycle[header];
             if (last_beat >= cut || last_beat >= frame.beats_sent) continue;
             message.offered = 1;
             message.frame_starts.push_back(frame.beat_cycle[0]);
             if (message.ingress < 0 || frame.beat_cycle[last_beat] < message.ingress) begin
               message.ingress = frame.beat_cycle[last_beat];
+              message.ingress_header = frame.beat_cycle[header];
               message.first_in_packet = k == 0;
             end
           end
@@ -2437,6 +2446,36 @@ package tb_model_pkg;
     int over_latency[$];
     tb_message measured[$];  // every measured message, for the stage trace
     int measured_latency[$];
+    int waited_latency[$];  // live messages of packets decided while an earlier one was owed
+
+    // A packet waits for earlier sequences of its channel when its header word comes while one
+    // of them is still owed: no frame covering it had been decided (a hole), or it arrived more
+    // than the latency target earlier and is not applied yet (a release, a packet stored behind a
+    // deferred item or a token). A declared sequence is owed until its declaration.
+    localparam longint DECISION_TIE = 4;  // headers this close may be decided in either order
+    localparam int OWED_SCAN = 1024;
+
+    function bit decided_while_owed(const ref tb_message ordered[$], input int base,
+                                    input int position, input longint header);
+      for (int earlier = position - 1; earlier >= base && earlier >= position - OWED_SCAN;
+           earlier--) begin
+        tb_message message = ordered[earlier];
+        longint covered = message.first_header;
+        longint done = -1;
+        foreach (ranges[r]) begin
+          if (ranges[r].session_range || ranges[r].channel != message.channel ||
+              ranges[r].session_index != message.session_index ||
+              longint'(message.seq) < ranges[r].lo || longint'(message.seq) >= ranges[r].hi)
+            continue;
+          if (covered < 0 || ranges[r].open_cycle < covered) covered = ranges[r].open_cycle;
+          done = ranges[r].open_cycle;
+        end
+        if (message.live_record >= 0) done = records[message.live_record].valid_cycle;
+        if (covered < 0 || covered > header - DECISION_TIE) return 1;
+        if (message.ingress >= 0 && message.ingress < header - 40 && done > header) return 1;
+      end
+      return 0;
+    endfunction
 
     function void latencies(ref int all[$], ref int first[$]);
       tb_message ordered[string][$];
@@ -2450,12 +2489,30 @@ package tb_model_pkg;
         string name = $sformatf("%0d/%0d", message_list[m].channel, message_list[m].session_index);
         ordered[name].push_back(message_list[m]);
       end
+      waited_latency.delete();
       foreach (ordered[name]) begin
         longint latest = -1;
         ordered[name].sort() with (item.seq);
         foreach (ordered[name][k]) begin
           ordered[name][k].latest_before = latest;
           if (ordered[name][k].ingress > latest) latest = ordered[name][k].ingress;
+        end
+      end
+
+      // Packets of each channel decided while an earlier sequence was owed, by header word
+      foreach (ordered[name]) begin
+        bit waited[longint];
+        tb_message list[$] = ordered[name];
+        int base = 0;
+        foreach (list[k]) begin
+          if (session_base.exists(name) && list[k].seq < session_base[name]) base = k + 1;
+        end
+        foreach (list[k]) begin
+          longint header = list[k].ingress_header;
+          list[k].decided_owed = 0;
+          if (header < 0 || k < base) continue;
+          if (!waited.exists(header)) waited[header] = decided_while_owed(list, base, k, header);
+          list[k].decided_owed = waited[header];
         end
       end
       foreach (records[i]) begin
@@ -2467,6 +2524,10 @@ package tb_model_pkg;
         name = $sformatf("%0d/%0d", message.channel, message.session_index);
         if (!message.every || message.ingress < 0) continue;
         if (message.latest_before > message.ingress || held_by_hole(message)) continue;
+        if (message.decided_owed) begin
+          waited_latency.push_back(int'(records[i].valid_cycle - message.ingress + 1));
+          continue;
+        end
         all.push_back(int'(records[i].valid_cycle - message.ingress + 1));
         measured.push_back(message);
         measured_latency.push_back(int'(records[i].valid_cycle - message.ingress + 1));

@@ -752,6 +752,7 @@ module tb_top;
   `include "tb_top_tests_ce.svh"
   `include "tb_top_tests_load.svh"
   `include "tb_top_tests_book.svh"
+  `include "tb_top_tests_review.svh"
 
   // TEST SELECTION
   // Every group of tests runs from an initial block of its own. Verilator then emits each group
@@ -776,6 +777,7 @@ module tb_top;
     else if (ce_test_exists(test_name)) test_group = 6;
     else if (load_test_exists(test_name)) test_group = 7;
     else if (book_test_exists(test_name)) test_group = 8;
+    else if (review_test_exists(test_name)) test_group = 9;
     else test_group = 0;
   end
 
@@ -839,6 +841,13 @@ module tb_top;
     wait (test_group == 8);
     void'($urandom(seed));
     run_book_test(test_name);
+    finish();
+  end
+
+  initial begin
+    wait (test_group == 9);
+    void'($urandom(seed));
+    run_review_test(test_name);
     finish();
   end
 

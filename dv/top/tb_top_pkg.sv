@@ -173,6 +173,9 @@ package tb_top_pkg;
     longint replay_cycles[$];  // every replay packet that delivered it
     longint unsigned replay_stamps[$];
     longint latest_before = -1;  // latest ingress of an earlier sequence of its session
+    longint ingress_header = -1;  // header word of the frame that gave the ingress
+    longint first_header = -1;  // earliest header word of any frame covering it
+    bit decided_owed;  // its packet was decided while an earlier sequence was owed
   endclass
 
   class tb_op;

@@ -745,6 +745,7 @@ task automatic test_latency();
   model.latencies(latency, first_latency);
   print_distribution("all messages", latency);
   print_distribution("first of a packet", first_latency);
+  print_distribution("packets decided while an earlier sequence was owed", model.waited_latency);
   print_late_spread();
   print_stage_trace(model.measured, model.measured_latency, 10);
   if (latency.size() == 0) error("no latency sample");

@@ -469,6 +469,7 @@ task automatic latency_report(output int latency[$], output int first_latency[$]
   model.latencies(latency, first_latency);
   print_distribution("all messages", latency);
   print_distribution("first of a packet", first_latency);
+  print_distribution("packets decided while an earlier sequence was owed", model.waited_latency);
   if (latency.size() == 0) error("no latency sample");
   else if (largest(latency) > 40)
     error($sformatf("latency %0d cycles exceeds 40", largest(latency)));
@@ -527,9 +528,11 @@ task automatic test_latency_replay();
 endtask
 
 // LINES PACKETIZED DIFFERENTLY AT RATE
-// A in packets of 6 messages and B in packets of 4, shifted by 2, on all four ports. B's frames
-// run back to back at the line rate and A carries the same messages at about 84% of it, which
-// keeps the payload reaching the merge, in whole beats per packet, under 16 bytes a core cycle.
+// A and B in packets of 9 messages, B's shifted by 4, on all four ports at 19.3 Gb/s of UDP
+// payload a port. Every packet overlaps the head of the other line's packet before it and
+// extends past it, so every unique byte crosses the merge twice.
+
+localparam real PACKETIZED_GBPS = 19.2;  // sustained UDP payload a port, from the specification
 
 // Wire use and UDP payload rate of a port's data frames, from the beats the MAC model sent
 function automatic void port_rate(int port, output real utilization, output real payload_gbps);
@@ -552,10 +555,28 @@ function automatic void port_rate(int port, output real utilization, output real
   payload_gbps = real'(payload) * 8.0 / (real'(last_cycle - first_cycle) * 1000.0 / 600.0);
 endfunction
 
+// UDP payload rate of a port between its data frames at 5% and 95% of the run, so that the
+// short packets at the ends of each channel do not count
+function automatic real steady_rate(int port);
+  tb_frame frames[$];
+  longint payload = 0;
+  int first, last;
+  foreach (port_frames[port][index])
+  if (port_frames[port][index].finished && port_frames[port][index].payload_bytes > 20)
+    frames.push_back(port_frames[port][index]);
+  first = frames.size() / 20;
+  last = frames.size() - 1 - frames.size() / 20;
+  if (last <= first) return 0;
+  for (int f = first; f < last; f++) payload += frames[f].payload_bytes;
+  return real'(payload) * 8.0 /
+      (real'(frames[last].beat_cycle[0] - frames[first].beat_cycle[0]) * 1000.0 / 600.0);
+endfunction
+
 task automatic test_packetized_rate();
   longint drops;
   string text;
   string rates;
+  string steady_text;
   int messages;
   longint unsigned trimmed = 0;
   watchdog_limit = 2_000_000;
@@ -583,8 +604,16 @@ task automatic test_packetized_rate();
                               100.0 * utilization, payload_gbps)};
   end
   $display("%s: wire use %s", test_name, rates);
-  figure = $sformatf("%0d ingress drops over %0d messages, %0d packets trimmed, %s", drops,
-                     messages, trimmed, rates);
+  for (int port = 0; port < PORTS; port++) begin
+    real steady = steady_rate(port);
+    steady_text = {steady_text, $sformatf(" %.2f", steady)};
+    if (steady < PACKETIZED_GBPS)
+      error($sformatf("port %0d carried %.2f Gb/s of UDP payload, below the stated %.1f", port,
+                      steady, PACKETIZED_GBPS));
+  end
+  $display("%s: steady UDP payload per port%s Gb/s", test_name, steady_text);
+  figure = $sformatf("%0d ingress drops over %0d messages, %0d packets trimmed, %s, steady%s Gb/s",
+                     drops, messages, trimmed, rates, steady_text);
 endtask
 
 // TEST SELECTION

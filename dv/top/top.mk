@@ -29,6 +29,7 @@ TOP_TESTS += top_ce_reuse_extends_record top_ce_recovered_then_merge top_ce_repl
 TOP_TESTS += top_session_start_all top_first_abort_before top_first_abort_after \
   top_skew_packetized top_throughput_offsets top_cfg_change top_latency_release top_latency_replay
 TOP_TESTS += top_ticker_hitless top_venue_burst top_replay_cut_record_28 top_packetized_rate
+TOP_TESTS += top_review_25 top_review_26 top_review_27 top_review_29
 
 CASES_DIR := dv/tests/cases
 LOAD_DIR = $(TOP_BUILD)/cases/seed$(1)
@@ -88,7 +89,9 @@ top-cases:
 	      load_held:$(LOAD_MESSAGES) load_gap_held:$(LOAD_MESSAGES) \
 	      load_half:$(RECOVERY_MESSAGES) load_offsets:$(THROUGHPUT_MESSAGES) \
 	      load_start_all:$(START_MESSAGES) load_release:$(LOAD_MESSAGES) \
-	      load_replay:$(LOAD_MESSAGES) load_packetized:$(LOAD_MESSAGES); do \
+	      load_replay:$(LOAD_MESSAGES) load_packetized:$(LOAD_MESSAGES) \
+	      load_refill:$(LOAD_MESSAGES) load_abort_release:$(LOAD_MESSAGES) \
+	      load_lockstep:$(LOAD_MESSAGES); do \
 	    name=$${item%%:*}; count=$${item##*:}; stamp=$$dir/$$name.$$count.stamp; \
 	    if [ ! -f $$stamp ] || [ dv/tests/gen/gen_feed.py -nt $$stamp ]; then \
 	      $(PYTHON) dv/tests/gen/gen_feed.py --out $$dir --seed $$seed --messages $$count $$name \

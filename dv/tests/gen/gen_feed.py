@@ -1536,15 +1536,16 @@ RECOVERY_CASES = {
 # LOAD CASES, GENERATED AT TEST TIME
 
 def case_load(out, seed, name, messages, gap_ratio=0, gap_channel=-1, lag_channel=-1,
-              mixed_split=False, warm=False, template=MOLD):
+              mixed_split=False, warm=False, template=MOLD, lag_ns=3000, lag_window=4000):
     case = Case(name, out)
     rng = random.Random(seed)
     per_channel = messages // 16
     origin = WARMUP_NS if warm else 0
     for number in range(16):
         group = number // 8
+        window = lag_window if number == lag_channel else 4000
         channel = case.channel(number, template=template,
-                               keys=range(128 * group, 128 * group + 128), window=4000, cap=56,
+                               keys=range(128 * group, 128 * group + 128), window=window, cap=56,
                                seed=seed)
         end = channel.add_random(per_channel, "quotes")
         a_ranges = split_range(1, end, rng, 24, 40) + [(end, end)]
@@ -1567,7 +1568,7 @@ def case_load(out, seed, name, messages, gap_ratio=0, gap_channel=-1, lag_channe
             warmup(case, channel, a_port, b_port)
         # packets of one port interleave by channel, and the schedule packs them back to back
         for line, port, ranges in ((0, a_port, a_kept), (1, b_port, b_kept)):
-            lag = 3000 if (number == lag_channel and line == 1) else 0
+            lag = lag_ns if (number == lag_channel and line == 1) else 0
             for index, (lo, hi) in enumerate(ranges):
                 case.send(port, channel, line, lo, hi, origin + index * 16 + (number % 8) + lag)
     case.write(Decimal(gap_ratio))
@@ -1608,32 +1609,84 @@ def case_load_holes(out, seed, name, messages, lag_channels=(), gap_channels=(),
 
 
 def case_load_packetized(out, seed, name, messages):
-    # A in packets of 6 messages and B in packets of 4, shifted by 2, carrying the same messages at
-    # the rate of B's frames back to back at 25 Gb/s with 20 bytes of preamble and gap each. A
-    # then runs at about 84% of the line rate. Both lines of a channel cross the merge whenever
-    # their packets overlap, which lands on every third B packet.
+    # A and B both in packets of 9 messages, B's boundaries shifted by 4, so every packet decided
+    # after the other line's overlaps its head and extends past it. Each packet then crosses the
+    # merge whole and every unique byte crosses twice. Frames of a port are due one slot apart,
+    # 236 bytes of UDP payload at 19.3 Gb/s, just above the specification's 19.2.
     case = Case(name, out)
     per_channel = messages // 16
     skews = (-150, -90, -40, 0, 20, 60, 110, 170)
-    b_frame_ns = Decimal(len(udp_frame(0, 1, MOLD.header_bytes(1, 1, 4) + bytes(96))) + 24) * 8 / 25
+    size = 9
+    shift = 4
+    payload_bytes = len(MOLD.header_bytes(1, 1, size)) + size * MOLD.msg_bytes
+    slot_ns = Decimal(payload_bytes * 8) / Decimal("19.3")
     for number in range(16):
         group = number // 8
         channel = case.channel(number, keys=range(128 * group, 128 * group + 128), window=4000,
                                cap=56, seed=seed)
         end = channel.add_random(per_channel, "quotes")
-        a_ranges = [(lo, min(lo + 6, end)) for lo in range(1, end, 6)]
-        b_ranges = [(1, 3)] + [(lo, min(lo + 4, end)) for lo in range(3, end, 4)]
+        a_ranges = [(lo, min(lo + size, end)) for lo in range(1, end, size)]
+        b_ranges = [(1, 1 + shift)] + [(lo, min(lo + size, end)) for lo in range(1 + shift, end, size)]
         a_port, b_port = 2 * group, 2 * group + 1
         warmup(case, channel, a_port, b_port)
 
-        # message m is due when B's frame of it would start
+        # message m is due when its line's frame of it would start
         def due(seq):
-            return WARMUP_NS + (Decimal(seq - 1) / 4 * 8 + number % 8) * b_frame_ns
+            return WARMUP_NS + (Decimal(seq - 1) / size * 8 + number % 8) * slot_ns
         for lo, hi in a_ranges:
             case.send(a_port, channel, 0, lo, hi, due(lo) + skews[number % 8])
         for lo, hi in b_ranges:
             case.send(b_port, channel, 1, lo, hi, due(lo))
     case.write()
+
+
+def case_load_refill(out, seed, name, messages):
+    # One channel alone on each pair of ports, A and B back to back at line rate with B lagging
+    # by about two packets on channel 0 and four on channel 1. A loses three packets, and each
+    # hole is filled by B's copy while A's later packets keep arriving at line rate.
+    case = Case(name, out)
+    rng = random.Random(seed)
+    per_channel = messages // 2
+    lags = (600, 1200)
+    for number in range(2):
+        channel = case.channel(number, keys=range(64 * number, 64 * number + 64), window=4000,
+                               cap=56, seed=seed)
+        end = channel.add_random(per_channel, "quotes")
+        ranges = split_range(1, end, rng, 24, 40) + [(end, end)]
+        lost = {len(ranges) * part // 4 + number for part in (1, 2, 3)}
+        a_port, b_port = 2 * number, 2 * number + 1
+
+        # both lines keep one timeline of frames back to back, so a lost packet leaves A idle
+        at = Decimal(0)
+        for index, (lo, hi) in enumerate(ranges):
+            if index not in lost:
+                case.send(a_port, channel, 0, lo, hi, at)
+            case.send(b_port, channel, 1, lo, hi, at + lags[number])
+            at += Decimal(len(channel.payload(lo, hi)) + 42 + 24) * 8 / 25
+    case.write()
+
+
+def case_load_lockstep(out, seed, name, messages):
+    # A and B copies of two streams in lockstep on all four ports: channels 0 to 3 on ports 0 and
+    # 1, channels 4 to 7 on ports 2 and 3, and every frame of one slot has the same length on
+    # every port, so the four headers arrive together. Idle beats after each frame, half its
+    # length, keep the book at about 60% of its rate.
+    case = Case(name, out)
+    rng = random.Random(seed)
+    per_channel = messages // 8
+    ranges = split_range(1, per_channel + 1, rng, 8, 30)
+    ranges.append((ranges[-1][1], ranges[-1][1]))
+    for number in range(8):
+        channel = case.channel(number, keys=range(32 * number, 32 * number + 32), window=4000,
+                               seed=seed)
+        channel.add_random(per_channel, "quotes")
+    for index, (lo, hi) in enumerate(ranges):
+        for pair in range(4):
+            for group in range(2):
+                channel = case.channels[pair + 4 * group]
+                for line in range(2):
+                    case.send(2 * group + line, channel, line, lo, hi, 4 * index + pair)
+    case.write(Decimal("0.5"))
 
 
 def case_start_all(out, seed, name, messages):
@@ -1714,6 +1767,30 @@ def case_skew_packetized(out, seed):
                 else:
                     at += 2 * skew + (skew if line == 0 else 0)
                 case.send(port, channel, line, lo, hi, at)
+    case.write()
+
+
+def case_late_abort_skew(out, seed):
+    # Each channel's long packet on A is cut by the test, and B carries the same packets with a
+    # lag of its own, from 60 ns to 2.5 us. Channels 0 to 3 share ports 0 and 1 one after another,
+    # and channels 4 to 7 ports 2 and 3. A leaves 3 us after the long packet, so the abort is
+    # reported before A's next packet of the channel is decided.
+    case = Case("late_abort_skew", out)
+    lags = (60, 200, 520, 1000, 300, 340, 2500, 700)
+    for number in range(8):
+        channel = case.channel(number, keys=range(16 * number, 16 * number + 16), window=6000,
+                               replay=1, seed=seed)
+        end = channel.add_random(100, "quotes")
+        plan = [(1, 11, 1500), (11, 21, 1500), (21, 71, 3000), (71, 81, 1500), (81, end, 1500),
+                (end, end, 0)]
+        a_port = 2 * (number // 4)
+        at = Decimal(1000 + 16000 * (number % 4))
+        for lo, hi, step in plan:
+            if lo == 21:
+                case.mark(a_port, "long", number)
+            case.send(a_port, channel, 0, lo, hi, at)
+            case.send(a_port + 1, channel, 1, lo, hi, at + lags[number])
+            at += step
     case.write()
 
 
@@ -1981,6 +2058,7 @@ CASES = {
     "cfg_change": case_cfg_change,
     "ticker_hitless": case_ticker_hitless,
     "venue_burst": case_venue_burst,
+    "late_abort_skew": case_late_abort_skew,
 }
 CASES.update(RECOVERY_CASES)
 
@@ -1991,6 +2069,7 @@ LOADS = {
     "load_gap_held": dict(gap_channel=0, warm=True),
     "load_half": dict(gap_ratio=1, gap_channel=0, warm=True),
     "load_offsets": dict(mixed_split=True, warm=True, template=OFFSET),
+    "load_abort_release": dict(lag_channel=3, lag_ns=88, lag_window=8000),
 }
 HOLE_LOADS = {
     "load_release": dict(lag_channels=(1, 4, 6, 9, 11, 14)),
@@ -2017,6 +2096,10 @@ def main():
             case_start_all(args.out, args.seed, name, args.messages)
         elif name == "load_packetized":
             case_load_packetized(args.out, args.seed, name, args.messages)
+        elif name == "load_refill":
+            case_load_refill(args.out, args.seed, name, args.messages)
+        elif name == "load_lockstep":
+            case_load_lockstep(args.out, args.seed, name, args.messages)
         else:
             sys.exit(f"unknown case {name}")
 

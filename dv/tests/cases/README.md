@@ -66,3 +66,4 @@ Template 5 puts template 0's messages behind a 12-byte header, so that they star
 | `cfg_change` | channels 0 to 4 in three phases 16 us apart with new settings in each (arbitration mode, template and key kind through template 6, wait window, replay and output mode), while channels 5 to 12 keep every port loaded |
 | `ticker_hitless` | eight ticker channels (template 6) at line rate on A and B of all four ports, quoting three tickers that the test inserts, deletes and moves, eight tickers that fill both candidate buckets of the inserted one, their fillers and eight plain tickers |
 | `venue_burst` | eight A-only venues, two a port, each sending a 12-update packet on one instrument in every one of 40 rounds, with the best bid and best ask venues clearing their side and venue 6 halting in alternate rounds |
+| `late_abort_skew` | eight channels, each with a 50-message packet on A that the test cuts, B carrying the same packets from 60 ns to 2.5 µs behind, and A's next packet 3 µs later; channels 0 to 3 on ports 0 and 1 one after another, 4 to 7 on ports 2 and 3, replay on |
