@@ -34,6 +34,15 @@ function automatic tb_frame copy_of(tb_frame frame);
   return null;
 endfunction
 
+// Cycle at which a frame's last word of its k-th message was written, or the end of time
+function automatic longint line_ingress(tb_frame frame, int k);
+  int beat;
+  if (frame == null || k >= frame.message_offset.size()) return 64'h7FFF_FFFF_FFFF_FFFF;
+  beat = (frame.message_offset[k] + frame.message_bytes[k] - 1) / 8;
+  if (!frame.started || beat >= frame.beats_sent) return 64'h7FFF_FFFF_FFFF_FFFF;
+  return frame.beat_cycle[beat];
+endfunction
+
 // First sequence a cut frame does not deliver
 function automatic longint unsigned cut_sequence(tb_frame frame);
   foreach (frame.message_offset[k]) begin
@@ -66,6 +75,7 @@ task automatic test_review_25();
   int first_latency[$];
   int fills = 0;
   int over = 0;
+  int after_b = 0;
   string first_over;
   watchdog_limit = 2_000_000;
   trace_clear();
@@ -93,6 +103,7 @@ task automatic test_review_25();
       fills++;
       foreach (a_frames[a]) begin
         tb_frame frame = a_frames[a];
+        tb_frame frame_copy = copy_of(frame);
         int slowest = -1;
         if (header_cycle(frame) <= header_cycle(fill) || frame.seq >= stop) continue;
         for (int k = 0; k < frame.count; k++) begin
@@ -100,13 +111,17 @@ task automatic test_review_25();
           int cycles = live_latency(message);
           if (message == null || !message.effect) continue;
           if (cycles < 0) begin
-            error($sformatf("channel %0d sequence %0d has no live record", channel,
-                            frame.seq + longint'(k)));
+            error($sformatf(
+                  "channel %0d sequence %0d has no live record", channel, frame.seq + longint'(k)));
             continue;
           end
           if (cycles > slowest) slowest = cycles;
           if (packet < SETTLE_PACKETS) continue;
           settled.push_back(cycles);
+          if (cycles > 40 && model.records[message.live_record].valid_cycle > line_ingress(
+                  frame_copy, k
+              ))
+            after_b++;
           if (cycles > 40 && over++ == 0)
             first_over = $sformatf(
                 "channel %0d, packet %0d after the fill of %0d, sequence %0d took %0d cycles",
@@ -120,12 +135,13 @@ task automatic test_review_25();
         if (packet < SHOWN_PACKETS) shown = {shown, $sformatf(" %0d", slowest)};
         packet++;
       end
-      $display("%s: channel %0d fill of [%0d, %0d) at cycle %0d, slowest message of the next %0d A packets:%s",
-               test_name, channel, fill.seq, fill.seq + longint'(fill.count), header_cycle(fill),
-               SHOWN_PACKETS, shown);
+      $display(
+          "%s: channel %0d fill of [%0d, %0d) at cycle %0d, slowest message of the next %0d A packets:%s",
+          test_name, channel, fill.seq, fill.seq + longint'(fill.count), header_cycle(fill),
+          SHOWN_PACKETS, shown);
       if (packet <= SETTLE_PACKETS)
-        error($sformatf("channel %0d: only %0d A packets follow the fill of %0d", channel, packet,
-                        fill.seq));
+        error($sformatf(
+              "channel %0d: only %0d A packets follow the fill of %0d", channel, packet, fill.seq));
     end
   end
   if (fills != 6) error($sformatf("%0d holes filled by B, expected 6", fills));
@@ -134,20 +150,26 @@ task automatic test_review_25();
   print_distribution("all messages outside holes", latency);
   print_distribution("first of a packet", first_latency);
   print_distribution("packets decided while an earlier sequence was owed", model.waited_latency);
-  print_distribution($sformatf("packets from the %0dth after a fill", SETTLE_PACKETS + 1),
-                     settled);
+  print_distribution($sformatf("packets from the %0dth after a fill", SETTLE_PACKETS + 1), settled);
   print_stage_trace(model.measured, model.measured_latency, 10);
   if (settled.size() == 0) error("no message after a fill was measured");
   if (over > 0)
-    error($sformatf("%0d messages from the %0dth packet after a fill exceed 40 cycles, first %s",
-                    over, SETTLE_PACKETS + 1, first_over));
+    error($sformatf(
+          "%0d messages from the %0dth packet after a fill exceed 40 cycles, %0d of them applied after B's copy arrived, first %s",
+          over,
+          SETTLE_PACKETS + 1,
+          after_b,
+          first_over
+          ));
   if (mac_stalls() != 0) error($sformatf("%0d MAC stall cycles in mid-frame", mac_stalls()));
   figure = $sformatf(
       "%0d fills, from the %0dth packet after each %0d messages max %0d cycles (target 40)",
       fills,
       SETTLE_PACKETS + 1,
       settled.size(),
-      largest(settled)
+      largest(
+          settled
+      )
   );
 endtask
 
@@ -194,9 +216,16 @@ task automatic test_review_26();
       frame.cut_beat = frame.beats() / 2;
       cut.push_back(frame);
       cut_k.push_back(cut_sequence(frame));
-      note($sformatf("channel %0d: frame %0d of port %0d [%0d, %0d) cut at beat %0d of %0d",
-                     frame.channel, index, port, frame.seq, frame.seq + longint'(frame.count),
-                     frame.cut_beat, frame.beats()));
+      note($sformatf(
+           "channel %0d: frame %0d of port %0d [%0d, %0d) cut at beat %0d of %0d",
+           frame.channel,
+           index,
+           port,
+           frame.seq,
+           frame.seq + longint'(frame.count),
+           frame.cut_beat,
+           frame.beats()
+           ));
     end
   end
   if (cut.size() != 2) error($sformatf("%0d leading copies found to cut, expected 2", cut.size()));
@@ -239,9 +268,16 @@ task automatic test_review_26();
         release_end = model.records[message.live_record].valid_cycle;
     end
   end
-  note($sformatf("fill of [%0d, %0d) decided near cycle %0d, %0d buffered messages released by cycle %0d",
-                 fill.seq, fill.seq + longint'(fill.count), header_cycle(fill), released,
-                 release_end));
+  note($sformatf(
+       "fill of [%0d, %0d) decided near cycle %0d, %0d buffered messages released by cycle %0d",
+       fill.seq,
+       fill.seq + longint'(fill.count),
+       header_cycle(
+           fill
+       ),
+       released,
+       release_end
+       ));
   if (released < 80) error($sformatf("the release carries %0d messages, fewer than 80", released));
   if (count_channel_events(RELEASE_CHANNEL, EVENT_DECLARED) != 0)
     error($sformatf("channel %0d declared a gap, so B did not fill its hole", RELEASE_CHANNEL));
@@ -251,12 +287,20 @@ task automatic test_review_26();
     longint cut_end = frame.beat_cycle[frame.last_beat()];
     longint unsigned end_seq = frame.seq + longint'(frame.count);
     if (cut_end < header_cycle(fill) || cut_end > release_end)
-      error($sformatf("channel %0d: the cut frame ended at cycle %0d, outside the release",
-                      frame.channel, cut_end));
+      error($sformatf(
+            "channel %0d: the cut frame ended at cycle %0d, outside the release",
+            frame.channel,
+            cut_end
+            ));
     channel_events(frame.channel, EVENT_LATE_ABORT, 0, aborts);
     if (aborts.size() != 1 || !abort_range_fits(event_at(aborts[0]), cut_k[c], end_seq))
-      error($sformatf("channel %0d: %0d late aborts, expected one of [%0d, %0d)", frame.channel,
-                      aborts.size(), cut_k[c], end_seq));
+      error($sformatf(
+            "channel %0d: %0d late aborts, expected one of [%0d, %0d)",
+            frame.channel,
+            aborts.size(),
+            cut_k[c],
+            end_seq
+            ));
     else cut_k[c] = event_at(aborts[0]).lo;
   end
 
@@ -271,9 +315,15 @@ task automatic test_review_26();
       explained = 1;
     if (!explained) error({"a gap no cut explains: ", event_line(i)});
   end
-  figure = $sformatf("%0d overflows (target 0), release of %0d messages, %0d late aborts, %0d records",
-                     overflow, released, model.event_count(EVENT_LATE_ABORT),
-                     record_sink.beats.size());
+  figure = $sformatf(
+      "%0d overflows (target 0), release of %0d messages, %0d late aborts, %0d records",
+      overflow,
+      released,
+      model.event_count(
+          EVENT_LATE_ABORT
+      ),
+      record_sink.beats.size()
+  );
 endtask
 
 // LEADING COPY'S FCS ERROR, OTHER LINE BELOW AND ABOVE THE SKEW
@@ -299,7 +349,7 @@ task automatic test_review_27();
       3, 5: frame.cut_beat = frame.beats() - 12;
       default: frame.cut_beat = frame.beats() - 1;
     endcase
-    lead[channel] = frame;
+    lead[channel]   = frame;
     lead_k[channel] = cut_sequence(frame);
   end
   answer_policy.delete();
@@ -326,24 +376,29 @@ task automatic test_review_27();
     $display("%s: channel %0d lag %0d cycles, skew %0d cycles, [%0d, %0d) cut, %s", test_name,
              channel, lag, skew, k, e, is_below ? "declared and replayed" : "filled by B");
     if (lag > skew - MARGIN && lag < skew + MARGIN) begin
-      error($sformatf("channel %0d: lag %0d is within %0d cycles of the skew %0d", channel, lag,
-                      MARGIN, skew));
+      error($sformatf(
+            "channel %0d: lag %0d is within %0d cycles of the skew %0d", channel, lag, MARGIN, skew
+            ));
       continue;
     end
     channel_events(channel, EVENT_LATE_ABORT, 0, aborts);
     if (aborts.size() != 1 || !abort_range_fits(event_at(aborts[0]), k, e))
-      error($sformatf("channel %0d: %0d late aborts, expected one of [%0d, %0d)", channel,
-                      aborts.size(), k, e));
+      error($sformatf(
+            "channel %0d: %0d late aborts, expected one of [%0d, %0d)", channel, aborts.size(), k, e
+            ));
     else k = event_at(aborts[0]).lo;
     if (is_below) begin
       int declared[$];
       below++;
-      expect_sequence(channel, '{EVENT_SESSION, EVENT_LATE_ABORT, EVENT_DECLARED, EVENT_REQUEST,
-                                 EVENT_RECOVERED});
+      expect_sequence(
+          channel,
+          '{EVENT_SESSION, EVENT_LATE_ABORT, EVENT_DECLARED, EVENT_REQUEST, EVENT_RECOVERED});
       channel_events(channel, EVENT_DECLARED, 0, declared);
       if (declared.size() == 1 && (event_at(declared[0]).lo != k || event_at(declared[0]).hi != e))
-        error({$sformatf("channel %0d: declared range is not [%0d, %0d): ", channel, k, e),
-               event_line(declared[0])});
+        error({
+              $sformatf("channel %0d: declared range is not [%0d, %0d): ", channel, k, e),
+              event_line(declared[0])
+              });
     end else begin
       above++;
       expect_sequence(channel, '{EVENT_SESSION, EVENT_LATE_ABORT});
@@ -354,13 +409,12 @@ task automatic test_review_27();
       if (is_below && message.live_records != 0)
         error($sformatf("channel %0d: sequence %0d applied live below the skew", channel, seq));
       if (!is_below && message.live_records != 1)
-        error($sformatf("channel %0d: sequence %0d not applied live above the skew", channel,
-                        seq));
+        error($sformatf("channel %0d: sequence %0d not applied live above the skew", channel, seq));
     end
   end
   if (below == 0 || above == 0)
-    error($sformatf("%0d channels below the skew and %0d above, expected some of each", below,
-                    above));
+    error($sformatf("%0d channels below the skew and %0d above, expected some of each", below, above
+          ));
   if (model.open_ranges() != 0) error($sformatf("%0d ranges never closed", model.open_ranges()));
   figure = $sformatf("%0d channels below the skew declared and replayed, %0d above filled by B",
                      below, above);
@@ -412,8 +466,9 @@ task automatic test_review_29();
   end
   if (spread.size() == 0) error("no slot with a header on all four ports");
   else if (largest(spread) > 2)
-    error($sformatf("headers of one slot spread over %0d cycles, so the ports left lockstep",
-                    largest(spread)));
+    error($sformatf(
+          "headers of one slot spread over %0d cycles, so the ports left lockstep", largest(spread)
+          ));
 
   model.latencies(latency, first_latency);
   print_distribution("all messages", latency);
@@ -428,9 +483,15 @@ task automatic test_review_29();
   figure = $sformatf(
       "%0d slots with four headers within %0d cycles, first messages max %0d, all max %0d (target 40)",
       spread.size(),
-      largest(spread),
-      largest(first_latency),
-      largest(latency)
+      largest(
+          spread
+      ),
+      largest(
+          first_latency
+      ),
+      largest(
+          latency
+      )
   );
 endtask
 
