@@ -29,6 +29,7 @@ module arb_port_bfm #(
   int idle_percent;  // free mode: chance of an idle cycle on the port
   int empty_close;  // 1: an aborted frame ends with an empty beat, as hfh_hdr sends it
   int overflows;
+  int fifo_peak;  // deepest the FIFO has been at line rate
   int beats_sent;
   int frames_sent;
   longint cycle;
@@ -41,10 +42,12 @@ module arb_port_bfm #(
   int unsigned seed;
 
   initial begin
+    cycle        = 0;
     line_rate    = 0;
     idle_percent = 0;
     empty_close  = 0;
     overflows    = 0;
+    fifo_peak    = 0;
     beats_sent   = 0;
     frames_sent  = 0;
     in_frame     = 0;
@@ -69,7 +72,9 @@ module arb_port_bfm #(
     frames.delete();
     descs.delete();
     fifo.delete();
-    in_frame = 0;
+    in_frame  = 0;
+    overflows = 0;
+    fifo_peak = 0;
   endfunction
 
   // One beat of the frame in progress enters the FIFO
@@ -118,6 +123,9 @@ module arb_port_bfm #(
       q = close_beat(q);
     end
     fifo.push_back(q);
+    if (fifo.size() > fifo_peak) begin
+      fifo_peak = fifo.size();
+    end
     if (q.beat.last) begin
       in_frame = 0;
       frames_sent++;

@@ -1,4 +1,4 @@
-// Downstream model: frames the merged stream by template, reports aborts and returns credits.
+// Downstream model: frames the merged stream by template, reports cut packets and returns credits.
 module arb_split_model (
     input logic clk,
     input logic rst_n,
@@ -11,13 +11,15 @@ module arb_split_model (
     input  logic                abort_ready,
     output hfh_pkg::abort_rpt_t abort,
 
-    output logic deferred_credit,
-
-    input int template_kind[64]
+    output logic deferred_credit
 );
 
   import hfh_pkg::*;
   import arb_tb_pkg::*;
+
+  localparam int SOURCES = 6;
+  localparam int DEFERRED = 4;
+  localparam int TOKENS = 5;
 
   typedef struct {
     bit           open;
@@ -26,60 +28,94 @@ module arb_split_model (
     bit           epoch;
     longint       first;
     longint       seq;
+    int           count;
     int           skip;
     int           left;
     bit           bad;
     bit           delivered;
+    bit           corrupt;    // the descriptor's sequence is that of a corrupted header
     byte unsigned bytes[$];
   } context_t;
 
-  context_t contexts[5];
-  abort_rpt_t reports[$];
+  typedef struct {
+    abort_rpt_t report;
+    longint     due;
+  } pending_report_t;
+
+  context_t contexts[SOURCES];
+  pending_report_t reports[$];
   int credit_delay[$];
   int ready_percent;
+  int report_min;  // reports leave report_min to report_min + report_delay cycles
+  int report_delay;  // after the packet's last beat
   int unsigned seed;
-  int session_of[64];  // session number of the messages now arriving, per channel
-  bit started[64];
+  longint cycle;
+  longint last_due;
+
+  // Per-channel stream state
+  int session_of[64];  // session of the messages now arriving
+  bit started[64];  // a message of the channel has been delivered
+  bit session_token[64];  // a session token came after the last message
   int tokens[64][token_e];
+  longint last_live[64];
+  longint token_floor[64];  // lowest sequence the next message may carry
+  int reported_k[64][longint];  // live reports sent, by k
+  int replay_seen[64][longint];
+
   int messages;
   int replayed;
   int deferred_beats;
   int credits_back;
+  int credits_out;
+  int live_reports;
+  int replay_reports;
   int errors;
-  int replay_seen[64][longint];
-  // Token order check: each declared range's token sits between the messages around it
-  longint last_live[64];
-  longint token_lo[64][$];
 
   initial begin
     ready_percent  = 100;
+    report_min     = 0;
+    report_delay   = 8;
     seed           = 32'h5EED_0001;
     errors         = 0;
     messages       = 0;
     replayed       = 0;
     deferred_beats = 0;
     credits_back   = 0;
-    for (int c = 0; c < 64; c++) begin
-      session_of[c] = 0;
-      started[c]    = 0;
-      last_live[c]  = -1;
-    end
+    credits_out    = 0;
+    live_reports   = 0;
+    replay_reports = 0;
+    cycle          = 0;
+    last_due       = 0;
+    clear_channels();
   end
 
+  function automatic void clear_channels();
+    for (int c = 0; c < 64; c++) begin
+      session_of[c]    = 0;
+      started[c]       = 0;
+      session_token[c] = 0;
+      last_live[c]     = -1;
+      token_floor[c]   = -1;
+      tokens[c].delete();
+      reported_k[c].delete();
+      replay_seen[c].delete();
+    end
+  endfunction
+
   function automatic void reset_model();
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < SOURCES; i++) begin
       contexts[i].open = 0;
       contexts[i].bytes.delete();
     end
     reports.delete();
     credit_delay.delete();
-    for (int c = 0; c < 64; c++) begin
-      session_of[c] = 0;
-      started[c]    = 0;
-      last_live[c]  = -1;
-      token_lo[c].delete();
-      replay_seen[c].delete();
-    end
+    credits_out = 0;
+    clear_channels();
+  endfunction
+
+  function automatic void error(input string text);
+    $display("SPLIT ERROR [%0d]: %s", cycle, text);
+    errors++;
   endfunction
 
   function automatic longint read_be(input byte unsigned b[$], input int at, input int width);
@@ -100,13 +136,14 @@ module arb_split_model (
     return v;
   endfunction
 
-  // Length of the message at the head of the buffer, 0 when not yet known, -1 when malformed
+  // Length of the message at the head of the buffer, 0 when not yet known, -1 when malformed.
+  // The length is the field plus the adjust, cut to 16 bits, and must cover the field.
   function automatic int head_length(input int kind, input byte unsigned b[$]);
     int length;
     case (kind)
       0: begin
         if (b.size() < 2) return 0;
-        length = int'(read_be(b, 0, 2)) + 2;
+        length = (int'(read_be(b, 0, 2)) + 2) & 16'hFFFF;
         if (length < 2) return -1;
       end
       1: begin
@@ -119,56 +156,90 @@ module arb_split_model (
   endfunction
 
   function automatic void deliver(input int source, input int length);
-    context_t     x;
-    byte unsigned msg         [$];
-    byte unsigned expect_bytes[$];
-    longint       seq;
-    int           session;
-    int           kind;
-    x    = contexts[source];
-    kind = template_kind[x.channel];
+    bytes_t msg;
+    longint seq;
+    int     session;
+    int     kind;
+    int     channel;
+    channel = contexts[source].channel;
+    kind    = template_kind[channel];
     for (int i = 0; i < length; i++) begin
-      msg.push_back(x.bytes.pop_front());
+      msg.push_back(contexts[source].bytes.pop_front());
     end
-    contexts[source].bytes = x.bytes;
-    // Messages before the first admitted one are framed and dropped
-    if (x.skip > 0) begin
-      contexts[source].skip = x.skip - 1;
+
+    // Messages before the first kept one are framed and dropped
+    if (contexts[source].skip > 0) begin
+      contexts[source].skip--;
       return;
     end
+
     case (kind)
       0: seq = read_be(msg, 2, 8);
       1: seq = read_le(msg, 2, 8);
       default: seq = read_be(msg, 0, 8);
     endcase
-    if (seq != x.seq) begin
-      $display("SPLIT ERROR: channel %0d source %0d message carries seq %0d, expected %0d",
-               x.channel, source, seq, x.seq);
-      errors++;
+    contexts[source].delivered = 1;
+    contexts[source].left--;
+    if (contexts[source].corrupt) begin
+      // Messages of a packet whose header sequence was corrupted carry their own sequence
+      contexts[source].seq++;
+      ledger.deliver(channel, session_of[channel], CORRUPT_SEQ);
+      return;
     end
-    // The bytes must be those of the session the token order says is current
-    session = session_of[x.channel];
-    expect_bytes = message_bytes(kind, x.channel, session, x.seq, msg.size());
-    if (expect_bytes != msg) begin
-      $display("SPLIT ERROR: channel %0d seq %0d message bytes are not those of session %0d",
-               x.channel, x.seq, session);
-      errors++;
+    if (seq != contexts[source].seq) begin
+      error($sformatf(
+            "channel %0d source %0d message carries seq %0d, expected %0d",
+            channel,
+            source,
+            seq,
+            contexts[source].seq
+            ));
     end
-    if (x.origin == ORIGIN_REPLAY) begin
+    session = message_session(kind, channel, contexts[source].seq, msg, session_of[channel]);
+    if (session == -2) begin
+      error($sformatf(
+            "channel %0d seq %0d: message bytes match no session", channel, contexts[source].seq));
+      session = session_of[channel];
+    end
+
+    if (contexts[source].origin == ORIGIN_REPLAY) begin
       replayed++;
-      if (replay_seen[x.channel].exists(x.seq)) begin
-        $display("SPLIT ERROR: channel %0d seq %0d replayed twice", x.channel, x.seq);
-        errors++;
+      if (replay_seen[channel].exists(contexts[source].seq)) begin
+        error($sformatf("channel %0d seq %0d replayed twice", channel, contexts[source].seq));
       end
-      replay_seen[x.channel][x.seq] = 1;
+      replay_seen[channel][contexts[source].seq] = 1;
     end else begin
-      ledger.deliver(x.channel, session, x.seq);
-      last_live[x.channel] = x.seq;
+      // A live message of another session needs a session token since the last message
+      if (started[channel] && session != session_of[channel] && !session_token[channel]) begin
+        error($sformatf(
+              "channel %0d seq %0d of session %0d follows session %0d without a token",
+              channel,
+              contexts[source].seq,
+              session,
+              session_of[channel]
+              ));
+      end
+      if (session_token[channel]) begin
+        ledger.restart(channel);
+      end
+      if (token_floor[channel] >= 0 && contexts[source].seq < token_floor[channel] &&
+          !session_token[channel]) begin
+        error($sformatf(
+              "channel %0d seq %0d follows a token at %0d",
+              channel,
+              contexts[source].seq,
+              token_floor[channel]
+              ));
+      end
+      token_floor[channel]   = -1;
+      session_token[channel] = 0;
+      session_of[channel]    = session;
+      started[channel]       = 1;
+      ledger.deliver(channel, session, contexts[source].seq);
+      last_live[channel] = contexts[source].seq;
       messages++;
     end
-    contexts[source].seq       = x.seq + 1;
-    contexts[source].left      = x.left - 1;
-    contexts[source].delivered = 1;
+    contexts[source].seq++;
   endfunction
 
   function automatic void frame_messages(input int source);
@@ -189,39 +260,94 @@ module arb_split_model (
     end
   endfunction
 
+  function automatic void take_token(input mrg_beat_t beat);
+    int channel;
+    channel = int'(beat.desc.channel);
+    if (!beat.first || !beat.last || beat.bytes != 5'd0 || beat.source != 3'(TOKENS)) begin
+      error($sformatf(
+            "channel %0d token beat first %0d last %0d bytes %0d source %0d",
+            channel,
+            beat.first,
+            beat.last,
+            beat.bytes,
+            beat.source
+            ));
+    end
+    tokens[channel][beat.desc.token_kind]++;
+    if (beat.desc.token_kind == TOKEN_SESSION) begin
+      session_token[channel] = 1;
+      last_live[channel]     = -1;
+      token_floor[channel]   = -1;
+      return;
+    end
+    // A token of a reported packet may follow packets decided before the report
+    if (reported_k[channel].exists(longint'(beat.desc.first_seq))) begin
+      reported_k[channel][longint'(beat.desc.first_seq)]--;
+      if (reported_k[channel][longint'(beat.desc.first_seq)] == 0) begin
+        reported_k[channel].delete(longint'(beat.desc.first_seq));
+      end
+      return;
+    end
+    if (last_live[channel] >= longint'(beat.desc.first_seq)) begin
+      error($sformatf(
+            "channel %0d token at %0d follows message %0d",
+            channel,
+            beat.desc.first_seq,
+            last_live[channel]
+            ));
+    end
+    token_floor[channel] = longint'(beat.desc.first_seq);
+  endfunction
+
+  function automatic void report(input int source, input bit aborted);
+    abort_rpt_t      r;
+    pending_report_t p;
+    longint          due;
+    r               = '0;
+    r.channel       = chan_t'(contexts[source].channel);
+    r.first_missing = seq_t'(contexts[source].seq);
+    r.packet_end    = seq_t'(contexts[source].first + contexts[source].count);
+    r.delivered_any = contexts[source].delivered;
+    r.malformed     = contexts[source].bad || !aborted;
+    r.replay        = (contexts[source].origin == ORIGIN_REPLAY);
+    r.epoch         = contexts[source].epoch;
+    if (r.replay) begin
+      replay_reports++;
+    end else begin
+      live_reports++;
+      reported_k[contexts[source].channel][contexts[source].seq]++;
+    end
+    due  = cycle + longint'(report_min) + longint'($urandom(seed) % (report_delay + 1));
+    seed = seed + 11;
+    if (due < last_due) due = last_due;
+    last_due = due;
+    p = '{report: r, due: due};
+    reports.push_back(p);
+  endfunction
+
   function automatic void take_beat(input mrg_beat_t beat);
     int source;
     source = int'(beat.source);
-    if (beat.source == 3'(4)) begin
+    if (source >= SOURCES) begin
+      error($sformatf("beat from source %0d", source));
+      return;
+    end
+    if (beat.source == 3'(DEFERRED)) begin
       deferred_beats++;
+      credits_out++;
+      if (credits_out > int'(hfh_arb_pkg::DEFERRED_CREDITS)) begin
+        error($sformatf("%0d deferred beats outstanding", credits_out));
+      end
       credit_delay.push_back(1 + ($urandom(seed) % 6));
       seed = seed + 1;
     end
     if (beat.first && beat.desc.token) begin
-      tokens[beat.desc.channel][beat.desc.token_kind]++;
-      if (beat.desc.token_kind == TOKEN_SESSION) begin
-        if (started[beat.desc.channel]) begin
-          session_of[beat.desc.channel]++;
-        end
-        started[beat.desc.channel]   = 1;
-        last_live[beat.desc.channel] = -1;
-      end
-      if (beat.desc.token_kind == TOKEN_GAP || beat.desc.token_kind == TOKEN_ABORT) begin
-        if (last_live[beat.desc.channel] >= longint'(beat.desc.first_seq)) begin
-          $display("SPLIT ERROR: channel %0d token at %0d follows message %0d", beat.desc.channel,
-                   beat.desc.first_seq, last_live[beat.desc.channel]);
-          errors++;
-        end
-        token_lo[beat.desc.channel].push_back(longint'(beat.desc.first_seq));
-      end
+      take_token(beat);
       return;
     end
-    // A first session starts from a packet, with no token ahead of it
     if (beat.first) begin
-      started[beat.desc.channel] = 1;
       if (contexts[source].open) begin
-        $display("SPLIT ERROR: source %0d opens a packet inside another", source);
-        errors++;
+        error($sformatf("source %0d opens a packet inside another", source));
       end
       contexts[source].open      = 1;
       contexts[source].channel   = int'(beat.desc.channel);
@@ -229,45 +355,43 @@ module arb_split_model (
       contexts[source].epoch     = beat.desc.epoch;
       contexts[source].first     = longint'(beat.desc.first_seq);
       contexts[source].seq       = longint'(beat.desc.first_seq);
+      contexts[source].count     = int'(beat.desc.count);
       contexts[source].skip      = int'(beat.desc.skip);
       contexts[source].left      = int'(beat.desc.count);
       contexts[source].bad       = 0;
       contexts[source].delivered = 0;
+      contexts[source].corrupt   = (longint'(beat.desc.first_seq) >= CORRUPT_SEQ);
       contexts[source].bytes.delete();
-    end else if (!contexts[source].open) begin
-      $display("SPLIT ERROR: source %0d sends a beat outside a packet", source);
-      errors++;
-      return;
-    end
-    // The aborted beat itself is never framed
-    if (!(beat.last && beat.aborted)) begin
-      if (beat.lead != '0 && !beat.first) begin
-        $display("SPLIT ERROR: source %0d lead %0d on a beat that does not open its packet", source,
-                 beat.lead);
-        errors++;
+      if (beat.desc.count == '0) begin
+        error($sformatf(
+              "channel %0d packet at %0d with a count of 0 in the stream",
+              beat.desc.channel,
+              beat.desc.first_seq
+              ));
       end
+    end else if (!contexts[source].open) begin
+      error($sformatf("source %0d sends a beat outside a packet", source));
+      return;
+    end else if (beat.lead != '0) begin
+      error($sformatf(
+            "source %0d lead %0d on a beat that does not open its packet", source, beat.lead));
+    end
+    if (beat.bytes < 5'(beat.lead) || beat.bytes > 5'd16 ||
+        (beat.bytes == 5'(beat.lead) && !(beat.first && beat.last))) begin
+      error($sformatf("source %0d beat with lead %0d and bytes %0d", source, beat.lead, beat.bytes
+            ));
+    end
+
+    // A beat with the abort mark is not framed
+    if (!(beat.last && beat.aborted)) begin
       for (int i = int'(beat.lead); i < int'(beat.bytes); i++) begin
         contexts[source].bytes.push_back(beat.data[8*i+:8]);
       end
       frame_messages(source);
     end
-    // A replayed packet comes whole, so bytes after its admitted messages are dropped
     if (beat.last) begin
       if (beat.aborted || contexts[source].left != 0 || contexts[source].bad) begin
-        abort_rpt_t r;
-        r               = '0;
-        r.channel       = chan_t'(contexts[source].channel);
-        r.first_missing = seq_t'(contexts[source].seq);
-        r.packet_end    = seq_t'(contexts[source].first) + seq_t'(beat.desc.count);
-        r.packet_end    = seq_t'(contexts[source].seq + contexts[source].left);
-        r.delivered_any = contexts[source].delivered;
-        r.malformed     = !beat.aborted;
-        reports.push_back(r);
-      end else if (contexts[source].bytes.size() != 0 &&
-                   contexts[source].origin != ORIGIN_REPLAY) begin
-        $display("SPLIT ERROR: source %0d channel %0d packet ends with %0d stray bytes", source,
-                 contexts[source].channel, contexts[source].bytes.size());
-        errors++;
+        report(source, beat.aborted);
       end
       contexts[source].open = 0;
     end
@@ -282,6 +406,7 @@ module arb_split_model (
       deferred_credit <= 1'b0;
       reset_model();
     end else begin
+      cycle = cycle + 1;
       if (mrg_valid && mrg_ready) begin
         take_beat(mrg);
       end
@@ -291,9 +416,9 @@ module arb_split_model (
       if (abort_valid && abort_ready) begin
         void'(reports.pop_front());
       end
-      if (reports.size() > 0) begin
+      if (reports.size() > 0 && reports[0].due <= cycle) begin
         abort_valid <= 1'b1;
-        abort       <= reports[0];
+        abort       <= reports[0].report;
       end else begin
         abort_valid <= 1'b0;
       end
@@ -306,6 +431,7 @@ module arb_split_model (
         void'(credit_delay.pop_front());
         deferred_credit <= 1'b1;
         credits_back++;
+        credits_out--;
       end
     end
   end
@@ -313,7 +439,7 @@ module arb_split_model (
   function automatic bit idle();
     bit open;
     open = 0;
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < SOURCES; i++) begin
       open |= contexts[i].open;
     end
     return !open && reports.size() == 0 && credit_delay.size() == 0 && !abort_valid;

@@ -2,8 +2,15 @@
 package arb_tb_pkg;
 
   import hfh_pkg::*;
+  import hfh_arb_pkg::head_t;
+  import hfh_arb_pkg::decision_t;
+  import hfh_arb_pkg::end_req_t;
 
   localparam int unsigned CHANNELS = 64;
+
+  // Configuration the testbench has given each channel, read by the models
+  chan_cfg_t chan_cfg[CHANNELS];
+  int template_kind[CHANNELS];
   localparam longint unsigned SESSION_BASE = 64'h5345_5353_0000_0100;
 
   // TEMPLATES
@@ -152,6 +159,71 @@ package arb_tb_pkg;
     return b;
   endfunction
 
+  // Session whose bytes a message carries: the expected one first, then every session a test
+  // uses, -1 standing for a corrupt session field. Returns -2 when none matches.
+  function automatic int message_session(input int kind, input int channel, input longint seq,
+                                         input bytes_t msg, input int expected);
+    if (message_bytes(kind, channel, expected, seq, msg.size()) == msg) begin
+      return expected;
+    end
+    for (int session = -1; session < 8; session++) begin
+      if (session != expected && message_bytes(
+              kind, channel, session, seq, msg.size()
+          ) == msg) begin
+        return session;
+      end
+    end
+    return -2;
+  endfunction
+
+  // PORT PROBES
+  // Handshakes seen at each payload port's engine side, written by the probe bound into the port
+  // and stamped with the testbench cycle.
+  typedef struct {
+    int     port;
+    longint cycle;
+    int     waited;  // cycles the header was offered before the engine took it
+    head_t  head;
+  } head_rec_t;
+
+  typedef struct {
+    int        port;
+    longint    cycle;
+    decision_t decision;
+  } decision_rec_t;
+
+  typedef struct {
+    int       port;
+    longint   cycle;
+    end_req_t req;
+  } end_rec_t;
+
+  longint now_cycle;
+  head_rec_t head_log[$];
+  decision_rec_t decision_log[$];
+  end_rec_t end_log[$];
+  int probes_bound;
+
+  function automatic void clear_probes();
+    head_log.delete();
+    decision_log.delete();
+    end_log.delete();
+  endfunction
+
+  // Cycle in which the engine took a header of a port and channel, the n-th one with that first
+  // sequence, or -1
+  function automatic longint head_taken(input int port, input int channel, input longint first,
+                                        input int n = 0);
+    foreach (head_log[i]) begin
+      if (head_log[i].port == port && int'(head_log[i].head.channel) == channel &&
+          longint'(head_log[i].head.first) == first) begin
+        if (n == 0) return head_log[i].cycle;
+        n--;
+      end
+    end
+    return -1;
+  endfunction
+
   // FRAMES
   class Frame;
     int           channel;
@@ -167,16 +239,26 @@ package arb_tb_pkg;
 
   // LEDGER
   // Every sequence of every session is delivered at most once, in order, and every one that is
-  // not delivered lies in exactly one declared range.
+  // not delivered lies in exactly one declared range. Sent and declared sequences are kept as
+  // ranges, because a declaration can cover 2^31 sequences.
+  typedef struct {
+    int     session;
+    longint lo;
+    longint hi;
+  } range_t;
+
+  // Sequences at or above this are those of a corrupted header and stay out of the ledger
+  localparam longint CORRUPT_SEQ = 64'h0000_0080_0000_0000;
+
   class Ledger;
-    int unsigned delivered       [CHANNELS][longint];
-    int unsigned declared        [CHANNELS][longint];
-    longint      last_key        [CHANNELS];
-    longint      sent_lo         [CHANNELS][int];  // session number: lowest sequence sent
-    longint      sent_hi         [CHANNELS][int];  // session number: end of what was sent
+    int unsigned delivered         [CHANNELS][longint];
+    range_t      declared          [CHANNELS]          [$];
+    range_t      sent              [CHANNELS]          [$];
+    longint      last_key          [CHANNELS];
     int          errors;
     int          delivered_total;
-    int          declared_total;
+    longint      declared_total;
+    int          corrupt_delivered;
 
     function new();
       clear();
@@ -186,13 +268,13 @@ package arb_tb_pkg;
       for (int c = 0; c < CHANNELS; c++) begin
         delivered[c].delete();
         declared[c].delete();
-        sent_lo[c].delete();
-        sent_hi[c].delete();
+        sent[c].delete();
         last_key[c] = -1;
       end
       errors = 0;
       delivered_total = 0;
       declared_total = 0;
+      corrupt_delivered = 0;
     endfunction
 
     static function longint key(input int session, input longint seq);
@@ -201,16 +283,20 @@ package arb_tb_pkg;
 
     function void note_sent(input int channel, input int session, input longint lo,
                             input longint hi);
-      if (!sent_lo[channel].exists(session) || lo < sent_lo[channel][session]) begin
-        sent_lo[channel][session] = lo;
-      end
-      if (!sent_hi[channel].exists(session) || hi > sent_hi[channel][session]) begin
-        sent_hi[channel][session] = hi;
-      end
+      sent[channel].push_back('{session: session, lo: lo, hi: hi});
+    endfunction
+
+    // A session token lets the next session start at any sequence
+    function void restart(input int channel);
+      last_key[channel] = -1;
     endfunction
 
     function void deliver(input int channel, input int session, input longint seq);
       longint k;
+      if (seq >= CORRUPT_SEQ || seq < 0) begin
+        corrupt_delivered++;
+        return;
+      end
       k = key(session, seq);
       if (k <= last_key[channel]) begin
         $display(
@@ -232,69 +318,108 @@ package arb_tb_pkg;
 
     function void declare_range(input int channel, input int session, input longint lo,
                                 input longint hi);
-      for (longint seq = lo; seq < hi; seq++) begin
-        longint k;
-        k = key(session, seq);
-        if (declared[channel].exists(k)) begin
-          $display("LEDGER ERROR: channel %0d session %0d seq %0d declared twice", channel,
-                   session, seq);
-          errors++;
-          declared[channel][k]++;
-        end else begin
-          declared[channel][k] = 1;
-        end
-        declared_total++;
+      if (hi <= lo) begin
+        return;
       end
+      declared[channel].push_back('{session: session, lo: lo, hi: hi});
+      declared_total += hi - lo;
+    endfunction
+
+    function int declared_cover(input int channel, input int session, input longint seq);
+      int n;
+      n = 0;
+      foreach (declared[channel][i]) begin
+        if (declared[channel][i].session == session && declared[channel][i].lo <= seq &&
+            seq < declared[channel][i].hi) begin
+          n++;
+        end
+      end
+      return n;
+    endfunction
+
+    function bit is_sent(input int channel, input int session, input longint seq);
+      foreach (sent[channel][i]) begin
+        if (sent[channel][i].session == session && sent[channel][i].lo <= seq &&
+            seq < sent[channel][i].hi) begin
+          return 1;
+        end
+      end
+      return 0;
     endfunction
 
     // Accounting of a session starts at the lowest sequence the block delivered or declared in it
     function int check(input int channel, input bit quiet);
       int failures;
+      int sessions [int];
       failures = 0;
-      foreach (sent_hi[channel][session]) begin
+      foreach (declared[channel][i]) begin
+        for (int j = i + 1; j < declared[channel].size(); j++) begin
+          if (declared[channel][i].session == declared[channel][j].session &&
+              declared[channel][i].lo < declared[channel][j].hi &&
+              declared[channel][j].lo < declared[channel][i].hi) begin
+            if (!quiet) begin
+              $display("LEDGER ERROR: channel %0d session %0d declared [%0d, %0d) and [%0d, %0d)",
+                       channel, declared[channel][i].session, declared[channel][i].lo,
+                       declared[channel][i].hi, declared[channel][j].lo, declared[channel][j].hi);
+            end
+            failures++;
+          end
+        end
+      end
+      foreach (sent[channel][i]) sessions[sent[channel][i].session] = 1;
+      foreach (sessions[session]) begin
         longint lo;
-        longint hi;
         bit     found;
-        hi    = sent_hi[channel][session];
-        lo    = hi;
         found = 0;
+        lo    = 0;
         foreach (delivered[channel][k]) begin
-          if ((k >> 40) == session && (k & 40'hFF_FFFF_FFFF) < lo) begin
+          if ((k >> 40) == session && (!found || (k & 40'hFF_FFFF_FFFF) < lo)) begin
             lo = k & 40'hFF_FFFF_FFFF;
             found = 1;
           end
         end
-        foreach (declared[channel][k]) begin
-          if ((k >> 40) == session && (k & 40'hFF_FFFF_FFFF) < lo) begin
-            lo = k & 40'hFF_FFFF_FFFF;
+        foreach (declared[channel][i]) begin
+          if (declared[channel][i].session == session && (!found || declared[channel][i].lo < lo))
+          begin
+            lo = declared[channel][i].lo;
             found = 1;
           end
         end
         if (!found) begin
           continue;
         end
-        for (longint seq = lo; seq < hi; seq++) begin
-          longint k;
-          int d;
-          int g;
-          k = key(session, seq);
-          d = delivered[channel].exists(k) ? delivered[channel][k] : 0;
-          g = declared[channel].exists(k) ? declared[channel][k] : 0;
-          if (d + g != 1) begin
-            if (failures < 8 && !quiet) begin
-              $display("LEDGER ERROR: channel %0d session %0d seq %0d delivered %0d declared %0d",
-                       channel, session, seq, d, g);
+        foreach (sent[channel][i]) begin
+          longint from;
+          if (sent[channel][i].session != session) continue;
+          from = (sent[channel][i].lo > lo) ? sent[channel][i].lo : lo;
+          for (longint seq = from; seq < sent[channel][i].hi; seq++) begin
+            int d;
+            int g;
+            bit earlier;
+            // A sequence inside an earlier sent range of the session was counted there
+            earlier = 0;
+            for (int j = 0; j < i; j++) begin
+              if (sent[channel][j].session == session && sent[channel][j].lo <= seq &&
+                  seq < sent[channel][j].hi) begin
+                earlier = 1;
+              end
             end
-            failures++;
+            if (earlier) continue;
+            d = delivered[channel].exists(key(session, seq)) ?
+                delivered[channel][key(session, seq)] : 0;
+            g = declared_cover(channel, session, seq);
+            if (d + g != 1) begin
+              if (failures < 8 && !quiet) begin
+                $display("LEDGER ERROR: channel %0d session %0d seq %0d delivered %0d declared %0d",
+                         channel, session, seq, d, g);
+              end
+              failures++;
+            end
           end
         end
       end
       foreach (delivered[channel][k]) begin
-        int session;
-        session = int'(k >> 40);
-        if (!sent_hi[channel].exists(
-                session
-            ) || (k & 40'hFF_FFFF_FFFF) >= sent_hi[channel][session]) begin
+        if (!is_sent(channel, int'(k >> 40), k & 40'hFF_FFFF_FFFF)) begin
           if (!quiet) begin
             $display("LEDGER ERROR: channel %0d delivered a sequence never sent (key %0h)",
                      channel, k);

@@ -278,13 +278,18 @@ task automatic arb_first_start_abort();
   for (int c = 36; c <= 38; c++) begin
     int aborts;
     aborts = (c == 36) ? 0 : 1;
-    if (chan_stat(c, STAT_CHAN_SESSIONS) != 2 || chan_stat(c, STAT_CHAN_ABORTS) != aborts ||
-        u_split.tokens[c][TOKEN_SESSION] != 1 || u_split.tokens[c][TOKEN_ABORT] != aborts ||
-        chan_stat(c, STAT_CHAN_GAPS) != 0) begin
+    if (chan_stat(
+            c, STAT_CHAN_SESSIONS
+        ) != 2 || chan_stat(
+            c, STAT_CHAN_ABORTS
+        ) != aborts || u_split.tokens[c][TOKEN_SESSION] != 1 ||
+            u_split.tokens[c][TOKEN_ABORT] != aborts || chan_stat(
+            c, STAT_CHAN_GAPS
+        ) != 0) begin
       $display("arb_first_start_abort: channel %0d sessions %0d aborts %0d tokens %0d %0d gaps %0d",
                c, chan_stat(c, STAT_CHAN_SESSIONS), chan_stat(c, STAT_CHAN_ABORTS),
-               u_split.tokens[c][TOKEN_SESSION], u_split.tokens[c][TOKEN_ABORT],
-               chan_stat(c, STAT_CHAN_GAPS));
+               u_split.tokens[c][TOKEN_SESSION], u_split.tokens[c][TOKEN_ABORT], chan_stat(
+               c, STAT_CHAN_GAPS));
       ledger.errors++;
     end
   end
@@ -320,77 +325,6 @@ task automatic arb_modes();
     ledger.errors++;
   end
   finish_test("arb_modes", channels);
-endtask
-
-// P12: a hole opened in cycle t0 with window W. A fill taking effect in t0 + W - 1 fills
-// silently, one taking effect in t0 + W finds the hole declared.
-task automatic arb_window_edge();
-  int     channels[$] = '{25};
-  int     window;
-  longint t0;
-  longint target;
-  longint landed;
-  int     latency;
-  int     errors;
-  window  = 301;
-  errors  = 0;
-  latency = -1;
-  for (int trial = 0; trial < 3; trial++) begin
-    int offset;
-    offset = (trial == 2) ? window : window - 1;
-    reset_dut();
-    configure(25, 0, ARB_FIRST, window, 56);
-    ledger.note_sent(25, 0, 100, 130);
-    send(0, 25, 1'b0, 0, 100, 10);
-    send(0, 25, 1'b0, 0, 120, 10, 3);
-    t0 = -1;
-    while (t0 < 0) begin
-      @(posedge clk);
-      foreach (u_gap.history[i]) begin
-        if (u_gap.history[i].kind == HOLE_OPEN && u_gap.history[i].channel == 25) begin
-          t0 = u_gap.history[i].t0;
-        end
-      end
-    end
-    // The first trial measures the decision latency of an idle engine and aims with it
-    target = (latency < 0) ? t0 + 20 : t0 + offset - latency;
-    while (cycle < target) @(posedge clk);
-    decide_seq = 110;
-    decide_at  = -1;
-    send(2, 25, 1'b1, 0, 110, 10);
-    target = cycle;
-    while (decide_at < 0) @(posedge clk);
-    landed = decide_at;
-    if (latency < 0) begin
-      latency = int'(landed - target);
-      drain();
-      void'(ledger.check(25, 1));
-      ledger.errors = 0;
-      continue;
-    end
-    drain();
-    if (landed != t0 + offset) begin
-      $display("arb_window_edge: fill took effect at t0 + %0d, aimed at t0 + %0d", landed - t0,
-               offset);
-      errors++;
-    end
-    if (offset < window && (u_gap.events_seen[HOLE_FILLED] != 1 || u_gap.events_seen.exists(
-            HOLE_DECLARED
-        ))) begin
-      $display("arb_window_edge: fill at t0 + W - 1 did not fill silently");
-      errors++;
-    end
-    if (offset >= window && (u_gap.events_seen[HOLE_DECLARED] != 1 || u_gap.events_seen.exists(
-            HOLE_FILLED
-        ))) begin
-      $display("arb_window_edge: fill at t0 + W did not find the hole declared");
-      errors++;
-    end
-    if (trial == 1) begin
-      errors += ledger.check(25, 0);
-    end
-  end
-  finish_test("arb_window_edge", channels, errors);
 endtask
 
 // Review finding 13: channel 40 is held in a hole at line rate on ports 0 and 2 and reaches
@@ -518,9 +452,10 @@ task automatic line_rate_pair(input int first, input int second, input bit lead_
       errors++;
     end
   end
-  $display("%s: %0d packets, %0d staging rows spilled, %0d released beats, cycles %0d", name,
-           chan_stat(first, STAT_CHAN_PACKETS) + chan_stat(second, STAT_CHAN_PACKETS), spills,
-           u_split.deferred_beats, cycle);
+  $display("%s: %0d packets, %0d of them stored, %0d released beats, deepest FIFO %0d, cycles %0d",
+           name, chan_stat(first, STAT_CHAN_PACKETS) + chan_stat(second, STAT_CHAN_PACKETS),
+           stored_packets(first) + stored_packets(second), u_split.deferred_beats, fifo_peak(),
+           cycle);
   print_latency(name);
   for (int p = 0; p < 4; p++) begin
     set_port_mode(p, 0, 0);
@@ -545,15 +480,31 @@ task automatic arb_replay();
   end
   drain();
   f = make_frame(26, 1'b0, 0, 45, 20);
-  d = '{channel: chan_t'(26), epoch: 1'b1, first_seq: 64'd50, skip: 16'd5, count: 16'd10,
-        stamp: 64'd0, key_kind: KEY_LOCATE, default: '0};
+  d = '{
+      channel: chan_t'(26),
+      epoch: 1'b1,
+      first_seq: 64'd50,
+      skip: 16'd5,
+      count: 16'd10,
+      stamp: 64'd0,
+      key_kind: KEY_LOCATE,
+      default: '0
+  };
   u_replay_bfm.push_replay(f, d);
   drain();
 
   // A packet of 1,100 bytes, well past the 63 words a header can span
   f = make_frame(26, 1'b0, 0, 0, 45);
-  d = '{channel: chan_t'(26), epoch: 1'b1, first_seq: 64'd20, skip: 16'd20, count: 16'd20,
-        stamp: 64'd0, key_kind: KEY_LOCATE, default: '0};
+  d = '{
+      channel: chan_t'(26),
+      epoch: 1'b1,
+      first_seq: 64'd20,
+      skip: 16'd20,
+      count: 16'd20,
+      stamp: 64'd0,
+      key_kind: KEY_LOCATE,
+      default: '0
+  };
   u_replay_bfm.push_replay(f, d);
   drain();
   for (longint s = 0; s < 65; s++) begin
@@ -674,10 +625,10 @@ task automatic arb_short_messages();
   finish_test("arb_short_messages", channels);
 endtask
 
-// Model counterexample: B's old-session packet aborts after the session changed. With an
-// old-session packet admitted behind it, the rest is declared in the old session with a token
-// ahead of that packet (channel 30). With nothing behind it, the rest is reported at once and
-// the session token follows (channel 31).
+// Model counterexample: B's packet aborts after A has changed the session. Its report carries the
+// old session generation, so [k, e) is reported at once in the old session and no abort token is
+// sent, because the session token behind the packet covers what it delivered. On channel 30 an
+// old-session packet is admitted behind the aborted one, on channel 31 nothing is.
 task automatic arb_ce_abort_old_session();
   int channels[$] = '{30, 31};
   reset_dut();
@@ -697,7 +648,7 @@ task automatic arb_ce_abort_old_session();
   end
   length_min = 24;
   length_max = 24;
-  if (u_split.tokens[30][TOKEN_ABORT] != 1 || u_split.tokens[31][TOKEN_ABORT] != 0 ||
+  if (u_split.tokens[30][TOKEN_ABORT] != 0 || u_split.tokens[31][TOKEN_ABORT] != 0 ||
         u_split.tokens[30][TOKEN_SESSION] != 1 || u_split.tokens[31][TOKEN_SESSION] != 1) begin
     $display("arb_ce_abort_old_session: abort tokens %0d %0d, session tokens %0d %0d",
              u_split.tokens[30][TOKEN_ABORT], u_split.tokens[31][TOKEN_ABORT],
@@ -728,8 +679,9 @@ task automatic arb_ce_prev_session_tail();
   finish_test("arb_ce_prev_session_tail", channels);
 endtask
 
-// Model decision: a packet whose FCS error comes on its last beat holds its channel until
-// then, so B's later packet, decided meanwhile, enters the stream after the abort token.
+// Model decision: a packet whose FCS error comes on its last beat is reported only after B's
+// next packet has been decided behind it, so [k, e) is declared at once and the abort token
+// follows B's packet in the stream.
 task automatic arb_ce_fcs_after_last_message();
   int channels[$] = '{33};
   reset_dut();
@@ -764,7 +716,7 @@ task automatic arb_header_collision();
   end
   drain();
   latencies.delete();
-  head_waits.delete();
+  clear_probes();
   for (int p = 0; p < 4; p++) begin
     set_port_mode(p, 1, 0);
   end
@@ -806,8 +758,9 @@ task automatic arb_abort_line_rate();
   send(2, 54, 1'b1, 0, 11, 10, 1);
   send(1, 55, 1'b0, 0, 1, 20);
   drain();
-  if (u_gap.events_seen[HOLE_ABORT] != 1 || u_split.tokens[54][TOKEN_ABORT] != 1 ||
-      chan_stat(54, STAT_CHAN_GAPS) != 0) begin
+  if (u_gap.events_seen[HOLE_ABORT] != 1 || u_split.tokens[54][TOKEN_ABORT] != 1 || chan_stat(
+          54, STAT_CHAN_GAPS
+      ) != 0) begin
     $display("arb_abort_line_rate: aborts %0d tokens %0d gaps %0d", u_gap.events_seen[HOLE_ABORT],
              u_split.tokens[54][TOKEN_ABORT], chan_stat(54, STAT_CHAN_GAPS));
     errors++;
@@ -837,8 +790,8 @@ task automatic arb_abort_line_rate();
   end
   $display("arb_abort_line_rate: %0d abort events, %0d abort tokens, %0d gaps, cycles %0d",
            u_gap.events_seen[HOLE_ABORT],
-           u_split.tokens[54][TOKEN_ABORT] + u_split.tokens[55][TOKEN_ABORT],
-           chan_stat(54, STAT_CHAN_GAPS) + chan_stat(55, STAT_CHAN_GAPS), cycle);
+           u_split.tokens[54][TOKEN_ABORT] + u_split.tokens[55][TOKEN_ABORT], chan_stat(
+           54, STAT_CHAN_GAPS) + chan_stat(55, STAT_CHAN_GAPS), cycle);
   for (int p = 0; p < 4; p++) begin
     set_port_mode(p, 0, 0);
   end
@@ -872,11 +825,16 @@ task automatic arb_stat_counts();
   send(2, 14, 1'b1, 0, 130, 10);
   send(2, 14, 1'b1, 0, 140, 0);
   drain();
-  if (chan_stat(14, STAT_CHAN_DUPLICATE) != 3 || chan_stat(14, STAT_CHAN_TRIMMED) != 0 ||
-      chan_stat(14, STAT_CHAN_GAPS) != 0) begin
-    $display("arb_stat_counts: duplicates %0d trims %0d gaps %0d, expected 3, 0 and 0",
-             chan_stat(14, STAT_CHAN_DUPLICATE), chan_stat(14, STAT_CHAN_TRIMMED),
-             chan_stat(14, STAT_CHAN_GAPS));
+  if (chan_stat(
+          14, STAT_CHAN_DUPLICATE
+      ) != 3 || chan_stat(
+          14, STAT_CHAN_TRIMMED
+      ) != 0 || chan_stat(
+          14, STAT_CHAN_GAPS
+      ) != 0) begin
+    $display("arb_stat_counts: duplicates %0d trims %0d gaps %0d, expected 3, 0 and 0", chan_stat(
+             14, STAT_CHAN_DUPLICATE), chan_stat(14, STAT_CHAN_TRIMMED), chan_stat(
+             14, STAT_CHAN_GAPS));
     ledger.errors++;
   end
   finish_test("arb_stat_counts", channels);

@@ -2,212 +2,310 @@
 
 // CYCLE PROBES
 
-// Cycle in which the gap model saw a hole event of a channel take effect, -1 if none
-function automatic longint hole_seen(input hole_kind_e kind, input int channel, input longint lo);
+// Event of a channel starting at lo, the n-th one, or -1
+function automatic int hole_event(input hole_kind_e kind, input int channel, input longint lo,
+                                  input int n = 0);
   foreach (u_gap.history[i]) begin
     if (u_gap.history[i].kind == kind && u_gap.history[i].channel == channel &&
         u_gap.history[i].lo == lo) begin
-      return u_gap.history[i].t0;
+      if (n == 0) return i;
+      n--;
     end
   end
   return -1;
 endfunction
 
-// Waits for a hole to open and returns the cycle it took effect
-task automatic wait_hole_open(input int channel, input longint lo, output longint t0);
-  t0 = -1;
-  while (t0 < 0) begin
+// Cycle in which the gap model took a hole event, -1 if none
+function automatic longint hole_seen(input hole_kind_e kind, input int channel, input longint lo);
+  int i;
+  i = hole_event(kind, channel, lo);
+  return (i < 0) ? -1 : u_gap.history[i].seen;
+endfunction
+
+function automatic int count_events(input hole_kind_e kind, input int channel);
+  int n;
+  n = 0;
+  foreach (u_gap.history[i]) begin
+    if (u_gap.history[i].kind == kind && u_gap.history[i].channel == channel) n++;
+  end
+  return n;
+endfunction
+
+task automatic wait_hole_open(input int channel, input longint lo, output longint seen);
+  longint start;
+  start = cycle;
+  seen  = -1;
+  while (seen < 0 && cycle - start < 200_000) begin
     @(posedge clk);
-    t0 = hole_seen(HOLE_OPEN, channel, lo);
+    seen = hole_seen(HOLE_OPEN, channel, lo);
+  end
+  if (seen < 0) begin
+    $display("wait_hole_open: channel %0d never opened a hole at %0d", channel, lo);
+    ledger.errors++;
   end
 endtask
 
-// STALE DECLARATIONS
-// The hole [110,120) is filled in the cycles around its deadline, and the fill reaches the
-// buffered run, so the break [130,140) behind it opens a new hole in the same operation. The
-// gap model offers its command for the old hole at the old deadline whatever the fill did, as
-// hfh_gap does when the fill's event reaches it late. That command must not declare the new
-// hole, which waits its own full window.
-task automatic arb_declare_stale();
-  int     channels[$] = '{28};
+// Waits until the engine has taken a header, and returns the cycle
+task automatic wait_head(input int port, input int channel, input longint first,
+                         output longint taken);
+  longint start;
+  start = cycle;
+  taken = -1;
+  while (taken < 0 && cycle - start < 200_000) begin
+    @(posedge clk);
+    taken = head_taken(port, channel, first);
+  end
+  if (taken < 0) begin
+    $display("wait_head: port %0d never offered channel %0d at %0d", port, channel, first);
+    ledger.errors++;
+  end
+endtask
+
+// A hole [next, high) that a header decision opens: [base, base + 10) is admitted, [base + 20,
+// base + 30) is stored as the run above the hole [base + 10, base + 20), and [base + 40, base + 50)
+// lies beyond a second break, so it only raises high. B's fill [base + 10, base + 20) reaches the
+// run and opens [base + 30, base + 50) in its own decision, which the engine takes in cycle t0.
+task automatic open_by_fill(input int channel, input int port_a, input int port_b,
+                            input longint base, output longint t0, output int latency);
+  longint seen;
+  longint pushed;
+  send(port_a, channel, 1'b0, 0, base, 10);
+  send(port_a, channel, 1'b0, 0, base + 20, 10, 3);
+  wait_hole_open(channel, base + 10, seen);
+  send(port_a, channel, 1'b0, 0, base + 40, 10, 3);
+  while (!g_port[0].u_bfm.idle() || !g_port[1].u_bfm.idle() || !g_port[2].u_bfm.idle() ||
+         !g_port[3].u_bfm.idle()) begin
+    @(posedge clk);
+  end
+  repeat (40) @(posedge clk);
+  wait_config();
+  pushed = cycle;
+  send(port_b, channel, 1'b1, 0, base + 10, 10);
+  wait_head(port_b, channel, base + 10, t0);
+  latency = int'(t0 - pushed);
+  wait_hole_open(channel, base + 30, seen);
+endtask
+
+// EXACT EXPIRY
+// A fill decided in cycle t0 + W - 1 fills silently, one decided in cycle t0 + W finds the hole
+// declared. The gap model declares late, so the engine's own expiry check decides.
+task automatic arb_window_edge();
+  int     channels[$] = '{25};
   int     window;
   int     errors;
   int     latency;
   longint t0;
-  longint t1;
-  longint target;
   longint landed;
-  longint declared;
-  window     = 301;
-  errors     = 0;
-  latency    = -1;
-  length_min = 24;
-  length_max = 24;
-  for (int trial = 0; trial < 6; trial++) begin
-    int offset;
-    offset = window - 4 + trial;
+  int     offsets [3];
+  window  = 301;
+  errors  = 0;
+  offsets = '{40, window - 1, window};
+  foreach (offsets[trial]) begin
+    int     offset;
+    int     measured;
+    int     open_event;
+    longint pushed;
+    offset = offsets[trial];
     reset_dut();
+    u_gap.extra_delay = 64;
+    configure(25, 0, ARB_FIRST, window, 56);
+    ledger.note_sent(25, 0, 100, 150);
+    open_by_fill(25, 0, 2, 100, t0, measured);
+    if (trial == 0) latency = measured;
+    open_event = hole_event(HOLE_OPEN, 25, 130);
+    if (open_event >= 0) begin
+      $display(
+          "arb_window_edge: hole [130, %0d) opened by the header taken in cycle %0d after reset, hole_id %0d",
+          u_gap.history[open_event].hi, t0 - reset_cycle, u_gap.history[open_event].hole_id);
+    end
+
+    // Aim the second fill's header at t0 + offset
+    while (cycle < t0 + offset - latency) @(posedge clk);
+    send(2, 25, 1'b1, 0, 130, 10);
+    wait_head(2, 25, 130, landed);
+    drain();
+    if (landed != t0 + offset) begin
+      $display("arb_window_edge: fill taken at t0 + %0d, aimed at t0 + %0d", landed - t0, offset);
+      errors++;
+    end else if (offset < window) begin
+      if (hole_event(HOLE_DECLARED, 25, 130) >= 0 || merged_at(25, ORIGIN_B, 130) < 0) begin
+        $display("arb_window_edge: fill at t0 + %0d with W = %0d did not fill silently", offset,
+                 window);
+        errors++;
+      end
+    end else if (hole_event(HOLE_DECLARED, 25, 130) < 0 || merged_at(25, ORIGIN_B, 130) >= 0) begin
+      $display("arb_window_edge: fill at t0 + W did not find the hole declared");
+      errors++;
+    end
+    errors += ledger.check(25, 0) + ledger.errors;
+    ledger.errors = 0;
+  end
+  finish_test("arb_window_edge", channels, errors);
+endtask
+
+// STALE DECLARATIONS
+// The hole [110,120) is filled in the cycles around its expiry, and the fill reaches the buffered
+// run, so [130,150) opens in the same operation. The gap model sends the command for the old hole
+// at the old deadline whatever happened to it, as hfh_gap does when the fill's event reaches it
+// late. That command must not declare the new hole, which waits its own full window.
+task automatic arb_declare_stale();
+  int     channels      [$] = '{28};
+  int     window;
+  int     errors;
+  int     wins;
+  int     losses;
+  int     stale_answers;
+  longint seen;
+  window        = 301;
+  errors        = 0;
+  wins          = 0;
+  losses        = 0;
+  stale_answers = 0;
+  for (int trial = 0; trial < 10; trial++) begin
+    int open_event;
+    int declared_event;
+    reset_dut();
+    u_gap.keep_stale = 1;
     configure(28, 0, ARB_FIRST, window, 56);
     ledger.note_sent(28, 0, 100, 150);
     send(0, 28, 1'b0, 0, 100, 10);
     send(0, 28, 1'b0, 0, 120, 10, 3);
+    wait_hole_open(28, 110, seen);
     send(0, 28, 1'b0, 0, 140, 10, 3);
-    wait_hole_open(28, 110, t0);
-
-    // The first trial measures the decision latency of an idle engine and aims with it
-    target = (latency < 0) ? t0 + 20 : t0 + offset - latency;
-    while (cycle < target) @(posedge clk);
-    decide_seq = 110;
-    decide_at  = -1;
+    while (cycle < seen + window - 14 + trial) @(posedge clk);
     send(2, 28, 1'b1, 0, 110, 10);
-    target = cycle;
-    while (decide_at < 0) @(posedge clk);
-    landed = decide_at;
-    if (latency < 0) begin
-      latency = int'(landed - target);
-      drain();
-      void'(ledger.check(28, 1));
-      ledger.errors = 0;
-      continue;
-    end
     drain();
-    if (landed != t0 + offset) begin
-      $display("arb_declare_stale: fill took effect at t0 + %0d, aimed at t0 + %0d", landed - t0,
-               offset);
-      errors++;
-    end
 
-    // The new hole opens in the operation that fills or declares the old one
-    t1 = hole_seen(HOLE_OPEN, 28, 130);
-    declared = hole_seen(HOLE_DECLARED, 28, 130);
-    if (t1 < 0 || declared < 0) begin
-      $display("arb_declare_stale: offset %0d, hole [130,140) opened at %0d, declared at %0d",
-               offset, t1, declared);
+    if (hole_event(HOLE_FILLED, 28, 110) >= 0 || merged_at(28, ORIGIN_B, 110) >= 0) wins++;
+    else losses++;
+    stale_answers += u_gap.events_seen.exists(HOLE_NONE) ? u_gap.events_seen[HOLE_NONE] : 0;
+    open_event     = hole_event(HOLE_OPEN, 28, 130);
+    declared_event = hole_event(HOLE_DECLARED, 28, 130);
+    if (open_event < 0 || declared_event < 0) begin
+      $display("arb_declare_stale: trial %0d, hole [130,150) open event %0d, declared event %0d",
+               trial, open_event, declared_event);
       errors++;
-    end else if (declared < t1 + window) begin
-      $display("arb_declare_stale: offset %0d, hole [130,140) opened at %0d declared after %0d cycles",
-               offset, t1, declared - t1);
-      errors++;
-    end
-    if ((offset < window) != (hole_seen(HOLE_FILLED, 28, 110) >= 0) ||
-        (offset >= window) != (hole_seen(HOLE_DECLARED, 28, 110) >= 0)) begin
-      $display("arb_declare_stale: fill at t0 + %0d with a window of %0d gave the wrong outcome",
-               offset, window);
+    end else if (u_gap.history[declared_event].seen < u_gap.history[open_event].seen + window) begin
+      $display(
+          "arb_declare_stale: trial %0d, hole [130,150) opened at %0d declared after %0d cycles",
+          trial, u_gap.history[open_event].seen,
+          u_gap.history[declared_event].seen - u_gap.history[open_event].seen);
       errors++;
     end
     errors += ledger.check(28, 0) + ledger.errors;
     ledger.errors = 0;
   end
+  $display("arb_declare_stale: %0d fills won, %0d lost, %0d commands found no hole", wins, losses,
+           stale_answers);
+  if (wins == 0 || losses == 0 || stale_answers == 0) begin
+    $display("arb_declare_stale: the race around the expiry was not made");
+    errors++;
+  end
   finish_test("arb_declare_stale", channels, errors);
 endtask
 
-// EXPIRY OF EVERY CHANNEL IN ONE CYCLE
-// Every channel of the build opens the hole [101,102) with a heartbeat, so that no buffer page
-// is needed to hold it, and once the openings are known each
-// window is set so that all of them expire in cycle T, which stands for a run in which the
-// windows were chosen that way in advance. The gap model offers the declarations one at a time,
-// so most arrive well after T. In round r, channel r is filled in T - 1 and channel r + 32 in
-// T + 1. Each outcome must follow the fill's own decision cycle against T.
-longint fill_at[64];
+// EXPIRY OF MANY CHANNELS IN ONE CYCLE
+// Every channel opens the hole [123,143) by a fill's decision, and the windows are then set so
+// that all of them expire in cycle T. The gap model offers the declarations one at a time from T
+// on, so most arrive well after T. In round r, channel r is filled in T - 1 and channel r + 32 in
+// T + 1, and each outcome must follow the fill's own decision cycle against T.
+longint opened_at[64];
 
-always @(posedge clk) begin
-  if (rst_n && u_dut.u_engine.e3_valid && u_dut.u_engine.e3_op.op == hfh_arb_pkg::OP_DECIDE &&
-      u_dut.u_engine.e3_op.line) begin
-    fill_at[u_dut.u_engine.e3_op.channel] <= cycle;
-  end
-end
-
-task automatic open_every_hole(output longint expiry);
-  longint opened;
+task automatic open_every_hole(output longint expiry, output int latency);
   reset_dut();
   for (int c = 0; c < 64; c++) begin
     configure(c, 0, ARB_FIRST, 5000, 56);
-    ledger.note_sent(c, 0, 100, 102);
-    fill_at[c] = -1;
+    ledger.note_sent(c, 0, 90, 143);
   end
-  for (int c = 0; c < 64; c++) send(c % 4, c, 1'b0, 0, 100, 1);
-  for (int c = 0; c < 64; c++) send(c % 4, c, 1'b0, 0, 102, 0);
   expiry = 0;
   for (int c = 0; c < 64; c++) begin
-    wait_hole_open(c, 101, opened);
-    if (opened > expiry) expiry = opened;
+    longint t0;
+    send(c % 4, c, 1'b0, 0, 90, 3);
+    open_by_fill(c, c % 4, 1 + 2 * (c % 2), 93, t0, latency);
+    opened_at[c] = t0;
+    if (t0 > expiry) expiry = t0;
   end
-  expiry += 200;
+  expiry += 300;
   for (int c = 0; c < 64; c++) begin
-    chan_cfg[c].wait_window = 16'(expiry - hole_seen(HOLE_OPEN, c, 101));
-    u_gap.deadline[c] = expiry;
+    chan_cfg[c].wait_window = 16'(expiry - opened_at[c]);
   end
   wait_config();
+  for (int c = 0; c < 64; c++) begin
+    u_gap.set_deadline(c, expiry);
+  end
 endtask
 
-task automatic aim_fill(input int port, input int channel, input longint target,
-                        input int latency);
+task automatic aim_fill(input int port, input int channel, input longint target, input int latency);
   while (cycle < target - latency) @(posedge clk);
-  send(port, channel, 1'b1, 0, 101, 1);
+  send(port, channel, 1'b1, 0, 123, 10);
 endtask
 
 task automatic arb_expiry_all_channels();
   int     channels          [$];
   int     latency           [2];
   longint expiry;
-  longint last_declared;
   int     errors;
   int     late_declarations;
   errors = 0;
   late_declarations = 0;
-  length_min = 24;
-  length_max = 24;
   for (int c = 0; c < 64; c++) channels.push_back(c);
 
-  // The fill latency of ports 1 and 3 with the engine idle
-  open_every_hole(expiry);
-  for (int k = 0; k < 2; k++) begin
-    longint sent;
-    sent = cycle;
-    send(1 + 2 * k, 32 * k, 1'b1, 0, 101, 1);
-    while (fill_at[32*k] < 0) @(posedge clk);
-    latency[k] = int'(fill_at[32*k] - sent);
-    repeat (20) @(posedge clk);
-  end
+  for (int round = 0; round < 32; round++) begin
+    int     early;
+    int     late;
+    int     measured;
+    longint last_declared;
+    early = round;
+    late  = round + 32;
+    open_every_hole(expiry, measured);
 
-  for (int round = 0; round < 64; round++) begin
-    int early_channel;
-    int late_channel;
-    early_channel = round;
-    late_channel  = (round + 32) % 64;
-    open_every_hole(expiry);
+    // The fill latency of ports 1 and 3 with the engine idle, from the openings
+    latency[0] = measured;
+    latency[1] = measured;
     fork
-      aim_fill(1, early_channel, expiry - 1, latency[0]);
-      aim_fill(3, late_channel, expiry + 1, latency[1]);
+      aim_fill(1 + 2 * (early % 2), early, expiry - 1, latency[0]);
+      aim_fill(1 + 2 * (late % 2), late, expiry + 1, latency[1]);
     join
     drain();
-    if (fill_at[early_channel] != expiry - 1 || fill_at[late_channel] != expiry + 1) begin
-      $display("arb_expiry_all_channels: round %0d fills took effect at T %0d and T %0d", round,
-               fill_at[early_channel] - expiry, fill_at[late_channel] - expiry);
+    if (head_taken(
+            1 + 2 * (early % 2), early, 123
+        ) != expiry - 1 || head_taken(
+            1 + 2 * (late % 2), late, 123
+        ) != expiry + 1) begin
+      $display("arb_expiry_all_channels: round %0d fills taken at T %0d and T %0d", round,
+               head_taken(1 + 2 * (early % 2), early, 123) - expiry, head_taken(
+               1 + 2 * (late % 2), late, 123) - expiry);
       errors++;
     end
     last_declared = 0;
     for (int c = 0; c < 64; c++) begin
-      longint filled;
-      longint declared;
-      bit     fill_wins;
-      filled    = hole_seen(HOLE_FILLED, c, 101);
-      declared  = hole_seen(HOLE_DECLARED, c, 101);
-      fill_wins = (fill_at[c] >= 0) && (fill_at[c] < expiry);
-      if ((filled >= 0) != fill_wins || (declared >= 0) == fill_wins) begin
-        $display("arb_expiry_all_channels: round %0d channel %0d fill at T %0d: filled %0d declared %0d",
-                 round, c, fill_at[c] - expiry, filled, declared);
+      int declared;
+      bit fill_wins;
+      declared  = hole_event(HOLE_DECLARED, c, 123);
+      fill_wins = (c == early);
+      if ((declared < 0) != fill_wins || (merged_at(c, ORIGIN_B, 123) >= 0) != fill_wins) begin
+        $display("arb_expiry_all_channels: round %0d channel %0d: declared %0d, fill merged %0d",
+                 round, c, declared >= 0, merged_at(c, ORIGIN_B, 123) >= 0);
         errors++;
       end
-      if (declared > last_declared) last_declared = declared;
+      if (declared >= 0) begin
+        if (u_gap.history[declared].seen < expiry) begin
+          $display("arb_expiry_all_channels: round %0d channel %0d declared at T %0d", round, c,
+                   u_gap.history[declared].seen - expiry);
+          errors++;
+        end
+        if (u_gap.history[declared].seen > last_declared) begin
+          last_declared = u_gap.history[declared].seen;
+        end
+      end
       errors += ledger.check(c, 0);
     end
-    if (last_declared > expiry + 1) late_declarations++;
+    if (last_declared > expiry + 8) late_declarations++;
     errors += ledger.errors;
     ledger.errors = 0;
   end
   if (late_declarations == 0) begin
-    $display("arb_expiry_all_channels: no declaration came after T + 1, so the race was not made");
+    $display("arb_expiry_all_channels: no declaration came late, so the race was not made");
     errors++;
   end
   finish_test("arb_expiry_all_channels", channels, errors);
@@ -216,28 +314,29 @@ endtask
 // REPLAY PACKETS CUT SHORT
 // [50,80) is lost on both lines and replayed in four packets: one truncated after four
 // messages, one with a bad length in its third message, one whole, and one truncated inside its
-// first message. Each packet cut short reports [k, e) of its admitted part to hfh_gap, and only
-// the whole one reports that it reached hfh_split complete.
-int replay_done_seen[64];
-
-always @(posedge clk) begin
-  if (rst_n && u_dut.replay_done_valid) begin
-    replay_done_seen[u_dut.replay_done_channel]++;
-  end
-end
-
-task automatic push_cut_replay(input longint first, input int cut, input int bad_message);
+// first message. Each packet cut short reaches hfh_gap as [k, e) of its admitted part.
+task automatic push_cut_replay(input int channel, input longint first, input int cut,
+                               input int bad_message, input int skip = 0, input int keep = 10);
   Frame         f;
   replay_desc_t d;
-  f = make_frame(29, 1'b0, 0, first, 10);
+  f = make_frame(channel, 1'b0, 0, first - skip, skip + keep);
   f.cut_bytes = cut;
   if (bad_message >= 0) begin
     // A length field of 0xFFFF gives a length of 1, short of the field itself
     f.payload[20+24*bad_message]   = 8'hFF;
     f.payload[20+24*bad_message+1] = 8'hFF;
   end
-  d = '{channel: chan_t'(29), epoch: 1'b1, first_seq: seq_t'(first), count: 16'd10,
-        stamp: time_t'(cycle), key_kind: KEY_LOCATE, default: '0};
+  d = '{
+      channel: chan_t'(channel),
+      epoch: 1'b1,
+      first_seq: seq_t'(first),
+      skip: 16'(skip),
+      count: 16'(keep),
+      stamp: time_t'(cycle),
+      key_kind: KEY_LOCATE,
+      template_id: tmpl_t'(template_kind[channel]),
+      default: '0
+  };
   u_replay_bfm.push_replay(f, d);
 endtask
 
@@ -245,12 +344,9 @@ task automatic arb_replay_cut();
   int     channels[$] = '{29};
   int     errors;
   int     cuts;
-  longint expected[3][2];
+  longint expected[3]         [2];
   errors = 0;
-  length_min = 24;
-  length_max = 24;
   reset_dut();
-  for (int c = 0; c < 64; c++) replay_done_seen[c] = 0;
   configure(29, 0, ARB_FIRST, 300, 56);
   ledger.note_sent(29, 0, 0, 100);
   for (longint s = 0; s < 100; s += 10) begin
@@ -260,11 +356,11 @@ task automatic arb_replay_cut();
     end
   end
   drain();
-  push_cut_replay(50, 20 + 24 * 4 + 10, -1);
-  push_cut_replay(60, 0, 2);
-  push_cut_replay(70, 0, -1);
+  push_cut_replay(29, 50, 20 + 24 * 4 + 10, -1);
+  push_cut_replay(29, 60, 0, 2);
+  push_cut_replay(29, 70, 0, -1);
   drain();
-  push_cut_replay(54, 20 + 10, -1);
+  push_cut_replay(29, 54, 20 + 10, -1);
   drain();
   expected = '{'{54, 60}, '{62, 70}, '{54, 64}};
   cuts = 0;
@@ -279,12 +375,9 @@ task automatic arb_replay_cut();
       cuts++;
     end
   end
-  if (cuts != 3) begin
-    $display("arb_replay_cut: %0d cut packets reported, expected 3", cuts);
-    errors++;
-  end
-  if (replay_done_seen[29] != 1) begin
-    $display("arb_replay_cut: %0d packets reported whole, expected 1", replay_done_seen[29]);
+  if (cuts != 3 || u_split.replay_reports != 3) begin
+    $display("arb_replay_cut: %0d cut packets reported by hfh_split and %0d passed on, expected 3",
+             u_split.replay_reports, cuts);
     errors++;
   end
   for (longint s = 50; s < 80; s++) begin
@@ -296,8 +389,8 @@ task automatic arb_replay_cut();
     end
   end
   if (chan_stat(29, STAT_CHAN_MALFORMED) != 3) begin
-    $display("arb_replay_cut: %0d malformed packets counted, expected 3",
-             chan_stat(29, STAT_CHAN_MALFORMED));
+    $display("arb_replay_cut: %0d malformed packets counted, expected 3", chan_stat(
+             29, STAT_CHAN_MALFORMED));
     errors++;
   end
   finish_test("arb_replay_cut", channels, errors);

@@ -32,9 +32,7 @@ module tb_hfh_arb;
   pay_beat_t                pay_beat          [                    PORTS];
   pkt_info_t                pkt_info          [                    PORTS];
   replay_desc_t             unused_replay     [                    PORTS];
-  chan_cfg_t                chan_cfg          [             MAX_CHANNELS];
   template_t                templates         [            MAX_TEMPLATES];
-  int                       template_kind     [                       64];
   logic                     replay_beat_valid;
   logic                     replay_beat_ready;
   pay_beat_t                replay_beat;
@@ -54,7 +52,6 @@ module tb_hfh_arb;
   abort_rpt_t               abort_rpt;
   logic                     deferred_credit;
   stat_inc_t                stat_inc          [hfh_arb_pkg::ENGINE_STATS];
-  logic         [      1:0] event_push;
   logic                     chan_cfg_wr_valid;
   chan_cfg_wr_t             chan_cfg_wr;
 
@@ -176,12 +173,8 @@ module tb_hfh_arb;
       .abort_valid    (abort_rpt_valid),
       .abort_ready    (abort_rpt_ready),
       .abort          (abort_rpt),
-      .deferred_credit(deferred_credit),
-      .template_kind  (template_kind)
+      .deferred_credit(deferred_credit)
   );
-
-  // The gap model stamps each event with the cycle it was made, read from the engine
-  assign event_push = u_dut.u_engine.event_push;
 
   arb_gap_model u_gap (
       .clk          (clk),
@@ -192,10 +185,7 @@ module tb_hfh_arb;
       .declare_valid(declare_cmd_valid),
       .declare_ready(declare_cmd_ready),
       .declare      (declare_cmd),
-      .event_push   (event_push),
-      .now          (cycle),
-      .chan_cfg     (chan_cfg[0:63]),
-      .template_kind(template_kind)
+      .now          (cycle)
   );
 
   // TRACE
@@ -215,41 +205,6 @@ module tb_hfh_arb;
     end
   end
   always @(negedge clk) begin
-    if (trace && rst_n && u_dut.u_engine.e3_valid) begin
-      $display(
-          "[%0d] op %s ch %0d a %0d b %0d c %0d kind %0d ab %0d full %0d | next %0d high %0d F %0d[%0d,%0d) S %0d[%0d,%0d) iss %0d -> next %0d high %0d F %0d[%0d,%0d) S %0d[%0d,%0d) plan %0d keep %0d+%0d t %0d ev %b/%0d,%0d parks %b",
-          cycle, u_dut.u_engine.e3_op.op.name(), u_dut.u_engine.e3_op.channel,
-          u_dut.u_engine.e3_op.a, u_dut.u_engine.e3_op.b, u_dut.u_engine.e3_op.c,
-          u_dut.u_engine.e3_op.kind, u_dut.u_engine.e3_op.aborted, u_dut.u_engine.e3_op.full,
-          u_dut.u_engine.e3_state.next, u_dut.u_engine.e3_state.high,
-          u_dut.u_engine.e3_state.first.valid, u_dut.u_engine.e3_state.first.lo,
-          u_dut.u_engine.e3_state.first.hi, u_dut.u_engine.e3_state.second.valid,
-          u_dut.u_engine.e3_state.second.lo, u_dut.u_engine.e3_state.second.hi,
-          u_dut.u_engine.e3_state.issue, u_dut.u_engine.rule_state.next,
-          u_dut.u_engine.rule_state.high, u_dut.u_engine.rule_state.first.valid,
-          u_dut.u_engine.rule_state.first.lo, u_dut.u_engine.rule_state.first.hi,
-          u_dut.u_engine.rule_state.second.valid, u_dut.u_engine.rule_state.second.lo,
-          u_dut.u_engine.rule_state.second.hi, u_dut.u_engine.rule_decision.plan,
-          u_dut.u_engine.rule_decision.keep_first, u_dut.u_engine.rule_decision.keep_count,
-          u_dut.u_engine.rule_decision.ticket, u_dut.u_engine.rule_event_valid,
-          u_dut.u_engine.rule_events[0].kind, u_dut.u_engine.rule_events[1].kind,
-          u_dut.u_engine.rule_park_valid);
-    end
-    if (trace && rst_n && u_dut.u_buffer.u_release.take_item) begin
-      $display("[%0d]   release slot %0d kind %0d ch %0d ticket %0d page %0d packets %0d seq %0d",
-               cycle, u_dut.u_buffer.u_release.pick, u_dut.u_buffer.u_release.item.kind,
-               u_dut.u_buffer.u_release.item.channel, u_dut.u_buffer.u_release.item.ticket,
-               u_dut.u_buffer.u_release.item.page, u_dut.u_buffer.u_release.item.packets,
-               u_dut.u_buffer.u_release.item.seq);
-    end
-    for (int i = 0; i < 2; i++) begin
-      if (trace && rst_n && u_dut.u_buffer.park_valid[i]) begin
-        $display("[%0d]   park kind %0d ch %0d ticket %0d page %0d packets %0d seq %0d", cycle,
-                 u_dut.u_buffer.parks[i].kind, u_dut.u_buffer.parks[i].channel,
-                 u_dut.u_buffer.parks[i].ticket, u_dut.u_buffer.parks[i].page,
-                 u_dut.u_buffer.parks[i].packets, u_dut.u_buffer.parks[i].seq);
-      end
-    end
     if (trace && rst_n && mrg_beat_valid && mrg_beat_ready && mrg_beat.first) begin
       $display(
           "[%0d]   merge src %0d ch %0d token %0d/%0d first %0d count %0d origin %0d last %0d ab %0d",
@@ -259,38 +214,69 @@ module tb_hfh_arb;
     end
   end
 
-  // LATENCY PROBE
-  // Cycles from a live packet's first payload beat at its port to its first merged beat.
-  int latencies[$];
-  always @(posedge clk) begin
-    if (rst_n && mrg_beat_valid && mrg_beat_ready && mrg_beat.first && !mrg_beat.desc.token &&
-        mrg_beat.source < 3'(4)) begin
-      latencies.push_back(int'(g_port[0].u_bfm.cycle - longint'(mrg_beat.desc.stamp)));
-    end
-  end
+  // MERGED PACKETS
+  // The first beat of every packet in the merged stream, with the cycles from the packet's first
+  // payload word at its port to that beat.
+  typedef struct {
+    int      channel;
+    int      source;
+    origin_e origin;
+    longint  first_seq;
+    int      skip;
+    int      count;
+    int      latency;
+    longint  cycle;
+  } merged_t;
 
-  // HEADER WAIT PROBE
-  // Cycles a header offered to the engine waits for it
-  int head_waits[$];
-  int head_wait_now[4];
+  merged_t merged   [$];
+  int      latencies[$];
+
   always @(posedge clk) begin
-    for (int p = 0; p < 4; p++) begin
-      if (!rst_n) begin
-        head_wait_now[p] = 0;
-      end else if (u_dut.head_valid[p]) begin
-        if (u_dut.head_ready[p]) begin
-          head_waits.push_back(head_wait_now[p]);
-          head_wait_now[p] = 0;
-        end else begin
-          head_wait_now[p]++;
-        end
+    if (rst_n && mrg_beat_valid && mrg_beat_ready && mrg_beat.first && !mrg_beat.desc.token) begin
+      merged_t m;
+      m.channel   = int'(mrg_beat.desc.channel);
+      m.source    = int'(mrg_beat.source);
+      m.origin    = mrg_beat.desc.origin;
+      m.first_seq = longint'(mrg_beat.desc.first_seq);
+      m.skip      = int'(mrg_beat.desc.skip);
+      m.count     = int'(mrg_beat.desc.count);
+      m.latency   = int'(g_port[0].u_bfm.cycle - longint'(mrg_beat.desc.stamp));
+      m.cycle     = cycle;
+      merged.push_back(m);
+      if (mrg_beat.source < 3'(4)) begin
+        latencies.push_back(m.latency);
       end
     end
   end
 
+  // The merged packet of a channel and origin that starts at a sequence, -1 if none
+  function automatic int merged_at(input int channel, input origin_e origin, input longint first);
+    foreach (merged[i]) begin
+      if (merged[i].channel == channel && merged[i].origin == origin &&
+          merged[i].first_seq == first) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // PORT PROBES
+  // The probe bound into each payload port stamps handshakes with the cycle set here.
+  always @(negedge clk) begin
+    now_cycle = cycle;
+  end
+
+  int head_waits[$];
+
+  function automatic void collect_head_waits();
+    head_waits.delete();
+    foreach (head_log[i]) head_waits.push_back(head_log[i].waited);
+  endfunction
+
   function automatic int max_head_wait();
     int worst;
     worst = 0;
+    collect_head_waits();
     foreach (head_waits[i]) begin
       if (head_waits[i] > worst) worst = head_waits[i];
     end
@@ -301,6 +287,7 @@ module tb_hfh_arb;
     int waits [8];
     int sorted[$];
     int n;
+    collect_head_waits();
     foreach (waits[i]) waits[i] = 0;
     foreach (head_waits[i]) begin
       waits[(head_waits[i]>7)?7 : head_waits[i]]++;
@@ -332,23 +319,6 @@ module tb_hfh_arb;
           $display("[%0d] OVERFLOW port %0d", cycle, p);
           overflow_seen[p] = now_overflows[p];
         end
-      end
-    end
-  end
-
-  // DECISION PROBE
-  // The exact expiry test needs the cycle in which a fill's decision takes effect.
-  longint decide_seq;
-  longint decide_at;
-  int     spills;
-  always @(posedge clk) begin
-    if (rst_n && u_dut.u_engine.e3_valid && u_dut.u_engine.e3_op.op == hfh_arb_pkg::OP_DECIDE &&
-        u_dut.u_engine.e3_op.a == seq_t'(decide_seq)) begin
-      decide_at <= cycle;
-    end
-    if (rst_n) begin
-      for (int i = 0; i < 4; i++) begin
-        if (u_dut.u_buffer.spill_take[i]) spills <= spills + 1;
       end
     end
   end
@@ -428,11 +398,15 @@ module tb_hfh_arb;
     f.gap       = gap;
     f.aborted   = aborted;
     f.cut_bytes = cut;
+    push_frame(port, f);
+  endtask
+
+  function automatic void push_frame(input int port, input Frame f);
     if (port == 0) g_port[0].u_bfm.push(f);
     else if (port == 1) g_port[1].u_bfm.push(f);
     else if (port == 2) g_port[2].u_bfm.push(f);
     else g_port[3].u_bfm.push(f);
-  endtask
+  endfunction
 
   // A line sends [lo, hi) in packets of min_count to max_count messages. Lost packets never
   // reach the port; an aborted one is cut at a random byte.
@@ -481,14 +455,15 @@ module tb_hfh_arb;
       end
       if (cycle - start > limit) begin
         $display(
-            "drain: still busy after %0d cycles (ports idle %0b, split idle %0b, gap idle %0b, owed %0d %0d %0d %0d)",
-            limit, ports_idle(), u_split.idle(), u_gap.idle(), u_dut.g_port[0].u_port.owed,
-            u_dut.g_port[1].u_port.owed, u_dut.g_port[2].u_port.owed, u_dut.g_port[3].u_port.owed);
+            "drain: still busy after %0d cycles (ports idle %0b, split idle %0b, gap idle %0b)",
+            limit, ports_idle(), u_split.idle(), u_gap.idle());
         ledger.errors++;
         break;
       end
     end
   endtask
+
+  longint reset_cycle;
 
   task automatic reset_dut(input int cycles = 5);
     rst_n = 1'b0;
@@ -497,9 +472,9 @@ module tb_hfh_arb;
     for (int i = 0; i < 2048; i++) begin
       stat_count[i] = 0;
     end
-    spills = 0;
     latencies.delete();
-    head_waits.delete();
+    merged.delete();
+    clear_probes();
     g_port[0].u_bfm.flush();
     g_port[1].u_bfm.flush();
     g_port[2].u_bfm.flush();
@@ -507,10 +482,12 @@ module tb_hfh_arb;
     u_replay_bfm.flush();
     u_gap.events_seen.delete();
     u_gap.history.delete();
-    for (int c = 0; c < 64; c++) begin
-      u_split.tokens[c].delete();
-    end
+    u_gap.keep_stale = 0;
+    u_gap.extra_delay = 0;
+    u_split.report_min = 0;
+    u_split.report_delay = 8;
     #0.5 rst_n = 1'b1;
+    reset_cycle = cycle;
   endtask
 
   function automatic void setup_defaults();
@@ -549,6 +526,26 @@ module tb_hfh_arb;
   function automatic int overflows();
     return g_port[0].u_bfm.overflows + g_port[1].u_bfm.overflows + g_port[2].u_bfm.overflows +
         g_port[3].u_bfm.overflows;
+  endfunction
+
+  function automatic int fifo_peak();
+    int peak;
+    peak = g_port[0].u_bfm.fifo_peak;
+    if (g_port[1].u_bfm.fifo_peak > peak) peak = g_port[1].u_bfm.fifo_peak;
+    if (g_port[2].u_bfm.fifo_peak > peak) peak = g_port[2].u_bfm.fifo_peak;
+    if (g_port[3].u_bfm.fifo_peak > peak) peak = g_port[3].u_bfm.fifo_peak;
+    return peak;
+  endfunction
+
+  // Live packets of a channel that reached the merged stream from the ahead buffer
+  function automatic int stored_packets(input int channel);
+    int n;
+    n = 0;
+    foreach (merged[i]) begin
+      if (merged[i].channel == channel && merged[i].source == 4 && merged[i].origin != ORIGIN_REPLAY)
+        n++;
+    end
+    return n;
   endfunction
 
   // Tests listed in +known_failures=a,b fail without failing the run; they are the README's known issues
@@ -593,6 +590,7 @@ module tb_hfh_arb;
 
   `include "arb_tests.svh"
   `include "arb_tests_seq.svh"
+  `include "arb_tests_rules.svh"
 
   // MAIN
   initial begin
@@ -611,6 +609,7 @@ module tb_hfh_arb;
     end
     run_tests(only);
     run_seq_tests(only);
+    run_rule_tests(only);
     $display("hfh_arb unit results:");
     foreach (results[i]) begin
       $display("%s", results[i]);
