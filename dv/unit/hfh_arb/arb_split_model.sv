@@ -274,6 +274,8 @@ module arb_split_model (
             ));
     end
     tokens[channel][beat.desc.token_kind]++;
+    token_log.push_back('{channel: channel, kind: beat.desc.token_kind,
+                        first: longint'(beat.desc.first_seq)});
     if (beat.desc.token_kind == TOKEN_SESSION) begin
       session_token[channel] = 1;
       last_live[channel]     = -1;

@@ -198,6 +198,14 @@ package arb_tb_pkg;
     end_req_t req;
   } end_rec_t;
 
+  // Tokens in the merged stream, in order
+  typedef struct {
+    int     channel;
+    token_e kind;
+    longint first;
+  } token_rec_t;
+
+  token_rec_t token_log[$];
   longint now_cycle;
   head_rec_t head_log[$];
   decision_rec_t decision_log[$];
@@ -208,6 +216,7 @@ package arb_tb_pkg;
     head_log.delete();
     decision_log.delete();
     end_log.delete();
+    token_log.delete();
   endfunction
 
   // Cycle in which the engine took a header of a port and channel, the n-th one with that first

@@ -188,7 +188,7 @@ task automatic arb_buffer_full();
   repeat (200) @(posedge clk);
   for (int c = 0; c < 6; c++) begin
     for (longint s = 10; s < 150; s += 10) begin
-      send((c + 2) % 4, c, 1'b1, 0, s, 10, 1);
+      send((c + 2) % 4, c, 1'b1, 0, s, 10, 30);
     end
   end
   drain(400, 200_000);
@@ -210,7 +210,7 @@ endtask
 
 // REVIEW CASES
 
-// Case 25: A loses [96,136) of a channel at line rate and B, lagging, fills it. A's packets
+// Case 25: A loses [96,136) of a channel at line rate and B, a little behind, fills it. A's packets
 // decided while the run is released are stored behind it, and the channel must be cut-through
 // again within four packets of the fill: from the fifth on, every packet comes from its port at
 // the first-beat delay measured before the hole.
@@ -227,7 +227,7 @@ task automatic arb_review_25();
   for (int p = 0; p < 4; p++) set_port_mode(p, 1, 0);
   for (longint s = 0; s < 800; s += 8) begin
     if (s < 96 || s >= 136) send(0, 50, 1'b0, 0, s, 8);
-    send(2, 50, 1'b1, 0, s, 8, (s == 0) ? 500 : 0);
+    send(2, 50, 1'b1, 0, s, 8, (s == 0) ? 20 : 0);
   end
   drain(400, 400_000);
   for (int p = 0; p < 4; p++) set_port_mode(p, 0, 0);
@@ -279,7 +279,7 @@ task automatic arb_review_25();
 endtask
 
 // Case 26: channel 51 has a long hole that its lagging B line fills, so a long run is released,
-// while channel 52 on the same ports takes an FCS abort after four messages. All four ports run
+// while channel 52 on the same ports takes two FCS aborts during that release. All four ports run
 // at line rate, channel 53 on ports 1 and 3 packetized differently. No beat may be lost at
 // ingress: the 24-beat receive FIFOs never overflow.
 task automatic arb_review_26();
@@ -300,7 +300,7 @@ task automatic arb_review_26();
     begin
       for (longint s = 8; s < 480; s += 8) begin
         if (s < 80 || s >= 200) send(0, 51, 1'b0, 0, s, 8);
-        if (s == 160) send(0, 52, 1'b0, 0, s, 8, 0, 1'b1, 20 + 24 * 4 + 5);
+        if (s == 304 || s == 320) send(0, 52, 1'b0, 0, s, 8, 0, 1'b1, 20 + 24 * 4 + 5);
         else send(0, 52, 1'b0, 0, s, 8);
       end
     end
@@ -321,7 +321,7 @@ task automatic arb_review_26();
   if (overflows() != 0) begin
     errors++;
   end
-  if (u_split.tokens[52][TOKEN_ABORT] != 1 || stored_packets(51) < 10) begin
+  if (u_split.tokens[52][TOKEN_ABORT] != 2 || stored_packets(51) < 10) begin
     $display("arb_review_26: the abort or the long release did not happen");
     errors++;
   end

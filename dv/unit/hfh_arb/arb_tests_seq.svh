@@ -155,13 +155,15 @@ task automatic arb_declare_stale();
   int     wins;
   int     losses;
   int     stale_answers;
+  int     latency;
   longint seen;
   window        = 301;
   errors        = 0;
   wins          = 0;
   losses        = 0;
   stale_answers = 0;
-  for (int trial = 0; trial < 10; trial++) begin
+  latency       = 0;
+  for (int trial = 0; trial < 11; trial++) begin
     int open_event;
     int declared_event;
     reset_dut();
@@ -172,7 +174,21 @@ task automatic arb_declare_stale();
     send(0, 28, 1'b0, 0, 120, 10, 3);
     wait_hole_open(28, 110, seen);
     send(0, 28, 1'b0, 0, 140, 10, 3);
-    while (cycle < seen + window - 14 + trial) @(posedge clk);
+
+    // The first trial measures port 2's header latency with a fill well inside the window
+    while (cycle < seen + ((trial == 0) ? 100 : window - latency - 6 + trial)) @(posedge clk);
+    if (trial == 0) begin
+      longint pushed;
+      longint taken;
+      pushed = cycle;
+      send(2, 28, 1'b1, 0, 110, 10);
+      wait_head(2, 28, 110, taken);
+      latency = int'(taken - pushed);
+      drain();
+      void'(ledger.check(28, 1));
+      ledger.errors = 0;
+      continue;
+    end
     send(2, 28, 1'b1, 0, 110, 10);
     drain();
 
@@ -263,18 +279,13 @@ task automatic arb_expiry_all_channels();
     latency[0] = measured;
     latency[1] = measured;
     fork
-      aim_fill(1 + 2 * (early % 2), early, expiry - 1, latency[0]);
-      aim_fill(1 + 2 * (late % 2), late, expiry + 1, latency[1]);
+      aim_fill(1, early, expiry - 1, latency[0]);
+      aim_fill(3, late, expiry + 1, latency[1]);
     join
     drain();
-    if (head_taken(
-            1 + 2 * (early % 2), early, 123
-        ) != expiry - 1 || head_taken(
-            1 + 2 * (late % 2), late, 123
-        ) != expiry + 1) begin
+    if (head_taken(1, early, 123) != expiry - 1 || head_taken(3, late, 123) != expiry + 1) begin
       $display("arb_expiry_all_channels: round %0d fills taken at T %0d and T %0d", round,
-               head_taken(1 + 2 * (early % 2), early, 123) - expiry, head_taken(
-               1 + 2 * (late % 2), late, 123) - expiry);
+               head_taken(1, early, 123) - expiry, head_taken(3, late, 123) - expiry);
       errors++;
     end
     last_declared = 0;

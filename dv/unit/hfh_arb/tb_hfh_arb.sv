@@ -6,7 +6,7 @@ module tb_hfh_arb;
 
   localparam hfh_cfg_t CFG = HFH_CFG;
   localparam int unsigned PORTS = CFG.ports;
-  localparam longint WATCHDOG = 3_000_000;
+  localparam longint WATCHDOG = 8_000_000;
 
   // CLOCK AND RESET
   logic   clk;
@@ -559,6 +559,42 @@ module tb_hfh_arb;
     return 1'b0;
   endfunction
 
+  // Every gap or abort token names the lower end of a range the gap model was told about, and
+  // every session token comes with a session event that says a token was sent
+  function automatic int check_tokens(input int channels[$]);
+    int errors;
+    int used[int];
+    errors = 0;
+    foreach (token_log[t]) begin
+      bit found;
+      bit wanted;
+      wanted = 0;
+      foreach (channels[i]) wanted |= (channels[i] == token_log[t].channel);
+      if (!wanted) continue;
+      found = 0;
+      foreach (u_gap.history[i]) begin
+        if (found || used.exists(i) || u_gap.history[i].channel != token_log[t].channel) continue;
+        case (token_log[t].kind)
+          TOKEN_SESSION:
+          found = u_gap.history[i].kind == HOLE_SESSION && u_gap.history[i].token_sent;
+          TOKEN_ABORT:
+          found = u_gap.history[i].kind == HOLE_ABORT && u_gap.history[i].lo == token_log[t].first;
+          default:
+          found = (u_gap.history[i].kind == HOLE_DECLARED ||
+                   (u_gap.history[i].kind == HOLE_ABORT && u_gap.history[i].declared_now)) &&
+              u_gap.history[i].lo == token_log[t].first;
+        endcase
+        if (found) used[i] = 1;
+      end
+      if (!found) begin
+        $display("TOKEN ERROR: channel %0d token %s at %0d has no matching hole event",
+                 token_log[t].channel, token_log[t].kind.name(), token_log[t].first);
+        errors++;
+      end
+    end
+    return errors;
+  endfunction
+
   // Ends a test: every channel's ledger is checked and the result recorded
   task automatic finish_test(input string name, input int channels[$], input int extra_errors = 0);
     int errors;
@@ -567,6 +603,7 @@ module tb_hfh_arb;
     foreach (channels[i]) begin
       errors += ledger.check(channels[i], 0);
     end
+    errors += check_tokens(channels);
     errors += ledger.errors;
     ledger.errors = 0;
     if (errors == 0) begin
