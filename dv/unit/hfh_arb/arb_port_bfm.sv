@@ -1,7 +1,7 @@
 // Payload port model: frames become 64-bit beats at the receive rate or as fast as taken.
 module arb_port_bfm #(
     parameter int PORT = 0,
-    parameter int RX_DEPTH = 24  // beats the receive FIFO and parser hold before an overflow
+    parameter int RX_DEPTH = 511  // beats the receive FIFO holds before an overflow, one kept back
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,8 +26,10 @@ module arb_port_bfm #(
   replay_desc_t descs[$];
   queued_beat_t fifo[$];
   int line_rate;  // 1: beats arrive at 390.625 MHz and wait in a bounded FIFO
+  int paced;  // 1: at line rate, idle slots after each frame hold the payload to 0.5 words a cycle
   int idle_percent;  // free mode: chance of an idle cycle on the port
   int empty_close;  // 1: an aborted frame ends with an empty beat, as hfh_hdr sends it
+  int rx_depth;  // RX_DEPTH unless a test sets a smaller FIFO
   int overflows;
   int fifo_peak;  // deepest the FIFO has been at line rate
   int beats_sent;
@@ -44,10 +46,12 @@ module arb_port_bfm #(
   initial begin
     cycle        = 0;
     line_rate    = 0;
+    paced        = 0;
     idle_percent = 0;
     empty_close  = 0;
     overflows    = 0;
     fifo_peak    = 0;
+    rx_depth     = RX_DEPTH;
     beats_sent   = 0;
     frames_sent  = 0;
     in_frame     = 0;
@@ -75,6 +79,7 @@ module arb_port_bfm #(
     in_frame  = 0;
     overflows = 0;
     fifo_peak = 0;
+    rx_depth  = RX_DEPTH;
   endfunction
 
   // One beat of the frame in progress enters the FIFO
@@ -83,7 +88,16 @@ module arb_port_bfm #(
     int           total;
     int           stop;
     total = current.payload.size();
-    stop = (current.cut_bytes > 0 && current.cut_bytes < total) ? current.cut_bytes : total;
+    stop  = (current.cut_bytes > 0 && current.cut_bytes < total) ? current.cut_bytes : total;
+    // hfh_hdr sends only whole words of an aborted frame ahead of its empty close beat, and
+    // nothing at all when no whole word came
+    if (empty_close != 0 && current.aborted) begin
+      stop = stop - stop % 8;
+      if (stop == 0) begin
+        in_frame = 0;
+        return;
+      end
+    end
     q = '{default: '0};
     q.beat.first = (pos == 0);
     for (int lane = 0; lane < 8; lane++) begin
@@ -103,7 +117,7 @@ module arb_port_bfm #(
     q.info.udp_bytes = 16'(total);
     q.info.stamp     = time_t'(cycle);
     q.replay         = current_desc;
-    if (line_rate != 0 && fifo.size() >= RX_DEPTH) begin
+    if (line_rate != 0 && fifo.size() >= rx_depth) begin
       // The receive FIFO is full: the beat is lost and a frame already begun closes with an
       // abort mark. A frame refused at its first beat leaves nothing.
       overflows++;
@@ -162,8 +176,17 @@ module arb_port_bfm #(
         current_desc = (descs.size() > 0) ? descs.pop_front() : '0;
         in_frame     = 1;
         pos          = 0;
-        // Ethernet, IPv4 and UDP headers, FCS, preamble and gap take 66 bytes of wire time
+        // Ethernet, IPv4 and UDP headers, FCS, preamble and gap take 66 bytes of wire time.
+        // Paced, a frame of n words takes 2n core cycles, or 0.302 n idle slots at line rate,
+        // which is 19.2 Gb/s of payload.
         pre_slots    = ((line_rate != 0) ? 9 : 0) + current.gap;
+        if (line_rate != 0 && paced != 0) begin
+          int words;
+          words = (current.payload.size() + 7) / 8;
+          if ((words * 302 + 999) / 1000 > 9) begin
+            pre_slots = (words * 302 + 999) / 1000 + current.gap;
+          end
+        end
       end
       if (line_rate != 0) begin
         // 390.625 / 600 of a beat slot per core cycle

@@ -402,8 +402,8 @@ task automatic arb_trim_line_rate();
   finish_test("arb_trim_line_rate", channels, errors);
 endtask
 
-// The same traffic from the first packet on: both lines' first packets are stored until they
-// end, and the channels' later packets queue behind their release.
+// The same traffic from the first packet on: the two lines' first packets meet at a channel
+// with no session, and one of them starts it cut-through.
 task automatic arb_session_start_line_rate();
   int channels[$] = '{52, 53};
   int errors;
@@ -414,11 +414,11 @@ task automatic arb_session_start_line_rate();
 endtask
 
 task automatic line_rate_pair(input int first, input int second, input bit lead_in,
-                              inout int errors);
+                              inout int errors, input bit paced = 0);
   int     total;
   longint start;
   string  name;
-  name = lead_in ? "arb_trim_line_rate" : "arb_session_start_line_rate";
+  name = paced ? "arb_trim_paced" : lead_in ? "arb_trim_line_rate" : "arb_session_start_line_rate";
   configure(first, 0, ARB_FIRST, 4000, 56);
   configure(second, 2, ARB_FIRST, 4000, 56);
   total = 4000;
@@ -435,6 +435,7 @@ task automatic line_rate_pair(input int first, input int second, input bit lead_
   for (int p = 0; p < 4; p++) begin
     set_port_mode(p, 1, 0);
   end
+  set_paced(paced);
   fork
     send_stream(0, first, 1'b0, 0, start, 1 + total, 5, 40);
     send_stream(2, first, 1'b1, 0, start, 1 + total, 3, 50);
@@ -460,6 +461,18 @@ task automatic line_rate_pair(input int first, input int second, input bit lead_
   for (int p = 0; p < 4; p++) begin
     set_port_mode(p, 0, 0);
   end
+  set_paced(0);
+endtask
+
+// The same traffic with the payload of every port held to 19.2 Gb/s, the rate the specification
+// states for lines packetized differently
+task automatic arb_trim_paced();
+  int channels[$] = '{48, 49};
+  int errors;
+  errors = 0;
+  reset_dut();
+  line_rate_pair(48, 49, 1'b1, errors, 1'b1);
+  finish_test("arb_trim_paced", channels, errors);
 endtask
 
 // A declared range is replayed: the admitted part comes out once, marked as replay
@@ -864,6 +877,7 @@ task automatic run_tests(input string only);
   if (only == "" || only == "arb_replay") arb_replay();
   if (only == "" || only == "arb_cap_starvation") arb_cap_starvation();
   if (only == "" || only == "arb_trim_line_rate") arb_trim_line_rate();
+  if (only == "" || only == "arb_trim_paced") arb_trim_paced();
   if (only == "" || only == "arb_session_start_line_rate") arb_session_start_line_rate();
   if (only == "" || only == "arb_abort_line_rate") arb_abort_line_rate();
   if (only == "" || only == "arb_random") arb_random();

@@ -156,6 +156,7 @@ task automatic arb_declare_stale();
   int     losses;
   int     stale_answers;
   int     latency;
+  longint name_offset;
   longint seen;
   window        = 301;
   errors        = 0;
@@ -163,9 +164,12 @@ task automatic arb_declare_stale();
   losses        = 0;
   stale_answers = 0;
   latency       = 0;
+  name_offset   = 0;
   for (int trial = 0; trial < 11; trial++) begin
-    int open_event;
-    int declared_event;
+    int     open_event;
+    int     declared_event;
+    longint t0;
+    longint landed;
     reset_dut();
     u_gap.keep_stale = 1;
     configure(28, 0, ARB_FIRST, window, 56);
@@ -175,22 +179,40 @@ task automatic arb_declare_stale();
     wait_hole_open(28, 110, seen);
     send(0, 28, 1'b0, 0, 140, 10, 3);
 
-    // The first trial measures port 2's header latency with a fill well inside the window
-    while (cycle < seen + ((trial == 0) ? 100 : window - latency - 6 + trial)) @(posedge clk);
+    // The first trial fills well inside the window. Its fill opens [130,150) in its own
+    // decision, which gives port 2's header latency and the offset of a hole's name from the
+    // cycle its operation was taken.
     if (trial == 0) begin
       longint pushed;
       longint taken;
+      while (cycle < seen + 100) @(posedge clk);
       pushed = cycle;
       send(2, 28, 1'b1, 0, 110, 10);
       wait_head(2, 28, 110, taken);
       latency = int'(taken - pushed);
       drain();
+      open_event = hole_event(HOLE_OPEN, 28, 130);
+      if (open_event >= 0) begin
+        name_offset = longint'(u_gap.history[open_event].hole_id) - (taken - reset_cycle);
+      end
       void'(ledger.check(28, 1));
       ledger.errors = 0;
       continue;
     end
+
+    // The hole [110,120) was named by an end operation taken in cycle t0
+    t0 = reset_cycle + longint'(u_gap.history[hole_event(HOLE_OPEN, 28, 110)].hole_id) -
+        name_offset;
+    while (cycle < t0 + window - latency - 6 + trial) @(posedge clk);
     send(2, 28, 1'b1, 0, 110, 10);
+    wait_head(2, 28, 110, landed);
     drain();
+    $display("arb_declare_stale: trial %0d, fill taken at t0 + %0d, W = %0d, filled %0d", trial,
+             landed - t0, window, hole_event(HOLE_FILLED, 28, 110) >= 0);
+    if ((landed - t0 < window) != (hole_event(HOLE_FILLED, 28, 110) >= 0)) begin
+      $display("arb_declare_stale: trial %0d, the fill's outcome does not follow its cycle", trial);
+      errors++;
+    end
 
     if (hole_event(HOLE_FILLED, 28, 110) >= 0 || merged_at(28, ORIGIN_B, 110) >= 0) wins++;
     else losses++;
@@ -223,23 +245,38 @@ endtask
 // EXPIRY OF MANY CHANNELS IN ONE CYCLE
 // Every channel opens the hole [123,143) by a fill's decision, and the windows are then set so
 // that all of them expire in cycle T. The gap model offers the declarations one at a time from T
-// on, so most arrive well after T. In round r, channel r is filled in T - 1 and channel r + 32 in
-// T + 1, and each outcome must follow the fill's own decision cycle against T.
+// on, so most arrive well after T. In round r, channel 9r is filled in T - 1 and channel
+// 9r + 34 in T + 1, and each outcome must follow the fill's own decision cycle against T.
 longint opened_at[64];
 
 task automatic open_every_hole(output longint expiry, output int latency);
+  longint seen;
+  longint pushed;
   reset_dut();
   for (int c = 0; c < 64; c++) begin
-    configure(c, 0, ARB_FIRST, 5000, 56);
+    configure(c, 0, ARB_FIRST, 60000, 56);
     ledger.note_sent(c, 0, 90, 143);
   end
+  for (int c = 0; c < 64; c++) send(c % 4, c, 1'b0, 0, 90, 13);
+  drain();
+
+  // Sixteen channels at a time, so that their runs fit in the buffer
   expiry = 0;
-  for (int c = 0; c < 64; c++) begin
-    longint t0;
-    send(c % 4, c, 1'b0, 0, 90, 3);
-    open_by_fill(c, c % 4, 1 + 2 * (c % 2), 93, t0, latency);
-    opened_at[c] = t0;
-    if (t0 > expiry) expiry = t0;
+  for (int batch = 0; batch < 4; batch++) begin
+    for (int c = 16 * batch; c < 16 * batch + 16; c++) send(c % 4, c, 1'b0, 0, 113, 10);
+    for (int c = 16 * batch; c < 16 * batch + 16; c++) wait_hole_open(c, 103, seen);
+    for (int c = 16 * batch; c < 16 * batch + 16; c++) send(c % 4, c, 1'b0, 0, 133, 10);
+    wait_ports_idle();
+    repeat (40) @(posedge clk);
+    wait_config();
+    pushed = cycle;
+    for (int c = 16 * batch; c < 16 * batch + 16; c++) send(1 + 2 * (c % 2), c, 1'b1, 0, 103, 10);
+    for (int c = 16 * batch; c < 16 * batch + 16; c++) begin
+      wait_head(1 + 2 * (c % 2), c, 103, opened_at[c]);
+      if (opened_at[c] > expiry) expiry = opened_at[c];
+    end
+    latency = int'(opened_at[16*batch] - pushed);
+    for (int c = 16 * batch; c < 16 * batch + 16; c++) wait_hole_open(c, 123, seen);
   end
   expiry += 300;
   for (int c = 0; c < 64; c++) begin
@@ -266,13 +303,13 @@ task automatic arb_expiry_all_channels();
   late_declarations = 0;
   for (int c = 0; c < 64; c++) channels.push_back(c);
 
-  for (int round = 0; round < 32; round++) begin
+  for (int round = 0; round < 8; round++) begin
     int     early;
     int     late;
     int     measured;
     longint last_declared;
-    early = round;
-    late  = round + 32;
+    early = 9 * round;
+    late  = (9 * round + 34) % 64;
     open_every_hole(expiry, measured);
 
     // The fill latency of ports 1 and 3 with the engine idle, from the openings

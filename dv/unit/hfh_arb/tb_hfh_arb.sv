@@ -204,7 +204,24 @@ module tb_hfh_arb;
       trace = 1'b1;
     end
   end
+  int decisions_traced;
   always @(negedge clk) begin
+    if (!rst_n) decisions_traced = decision_log.size();
+    while (trace && decisions_traced < decision_log.size()) begin
+      decision_rec_t d;
+      d = decision_log[decisions_traced];
+      $display(
+          "[%0d]   decision port %0d %s %s behind %0d ticket %0d page %0d keep %0d+%0d skip %0d",
+          d.cycle, d.port, d.decision.action.name(), d.decision.end_kind.name(), d.decision.behind,
+          d.decision.ticket, d.decision.page, d.decision.first_seq, d.decision.count,
+          d.decision.skip);
+      decisions_traced++;
+    end
+    if (trace && rst_n && hole_evt_valid && hole_evt_ready) begin
+      $display("[%0d]   hole %s ch %0d [%0d, %0d) id %0d token %0d now %0d", cycle,
+               hole_evt.kind.name(), hole_evt.channel, hole_evt.lo, hole_evt.hi, hole_evt.hole_id,
+               hole_evt.token_sent, hole_evt.declared_now);
+    end
     if (trace && rst_n && mrg_beat_valid && mrg_beat_ready && mrg_beat.first) begin
       $display(
           "[%0d]   merge src %0d ch %0d token %0d/%0d first %0d count %0d origin %0d last %0d ab %0d",
@@ -526,6 +543,20 @@ module tb_hfh_arb;
   function automatic int overflows();
     return g_port[0].u_bfm.overflows + g_port[1].u_bfm.overflows + g_port[2].u_bfm.overflows +
         g_port[3].u_bfm.overflows;
+  endfunction
+
+  function automatic void set_paced(input int on);
+    g_port[0].u_bfm.paced = on;
+    g_port[1].u_bfm.paced = on;
+    g_port[2].u_bfm.paced = on;
+    g_port[3].u_bfm.paced = on;
+  endfunction
+
+  function automatic void set_rx_depth(input int depth);
+    g_port[0].u_bfm.rx_depth = depth;
+    g_port[1].u_bfm.rx_depth = depth;
+    g_port[2].u_bfm.rx_depth = depth;
+    g_port[3].u_bfm.rx_depth = depth;
   endfunction
 
   function automatic int fifo_peak();
