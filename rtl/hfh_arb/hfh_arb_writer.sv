@@ -8,10 +8,14 @@ module hfh_arb_writer (
     output logic                     store_ready,
     input  hfh_arb_pkg::store_beat_t store,
 
-    // End of a provisional store
+    // First beat: head, stamp and lead go into tables by first page
+    output logic start_request,
+    input  logic start_grant,
+
+    // End of a provisional store, sent with its head from the table
     output logic                  store_end_valid,
     input  logic                  store_end_ready,
-    output hfh_arb_pkg::end_req_t store_end,
+    output hfh_arb_pkg::end_req_t store_end,        // without the head
 
     // Free list
     input  logic                free_valid,
@@ -29,11 +33,14 @@ module hfh_arb_writer (
     output logic [hfh_arb_pkg::ROW_ADDR_W-1:0] ram_addr,
     output logic [hfh_arb_pkg::ROW_DATA_W-1:0] ram_wdata,
     output logic end_write,  // taken with the grant
-    output hfh_arb_pkg::pkt_end_t end_entry,
+    output hfh_arb_pkg::beats_t end_beats,
+    output logic [4:0] end_last_bytes,
+    output logic end_aborted,
 
     // Progress for the deferred reader
     output hfh_arb_pkg::writer_status_t status,
-    output hfh_arb_pkg::pkt_end_t       info
+    output logic [4:0] last_bytes,
+    output logic aborted
 );
 
   import hfh_pkg::*;
@@ -55,13 +62,8 @@ module hfh_arb_writer (
   page_t                   page;
   row_t                    row;
   pages_t                  pages;
-  logic                    aborted;
-  logic   [           4:0] last_bytes;
 
   logic   [MRG_DATA_W-1:0] held_data;
-  head_t                   head;
-  time_t                   stamp;
-  logic   [           3:0] lead;
 
   logic                    page_allowed;
   logic                    pairs;
@@ -77,7 +79,7 @@ module hfh_arb_writer (
 
   always_comb begin
     if (!open_packet) begin
-      store_ready = !held && !end_only && !end_pending;
+      store_ready = !held && !end_only && !end_pending && start_grant;
     end else if (dropping) begin
       store_ready = 1'b1;
     end else if (held) begin
@@ -90,8 +92,11 @@ module hfh_arb_writer (
   end
 
   assign accept = store_valid && store_ready;
-  assign hold_beat    = accept && (!open_packet || (!dropping && !held && (!fresh_page || page_grant)));
-  assign page_request = store_valid && open_packet && !dropping && !held && fresh_page && page_allowed;
+  assign start_request = store_valid && !open_packet && !held && !end_only && !end_pending;
+  assign hold_beat = accept &&
+      (!open_packet || (!dropping && !held && (!fresh_page || page_grant)));
+  assign page_request = store_valid && open_packet && !dropping && !held && fresh_page &&
+      page_allowed;
   assign link_page = page;
 
   // ROW WRITES
@@ -108,33 +113,23 @@ module hfh_arb_writer (
 
   // A behind store refused a page ends on its last stored beat, a full one, marked aborted
   always_comb begin
-    end_entry.stamp = stamp;
-    end_entry.lead  = lead;
-    end_entry.beats = status.beats + write_beats;
+    end_beats = status.beats + write_beats;
     if (end_only) begin
-      end_entry.last_bytes = FULL_BEAT;
-      end_entry.aborted    = 1'b1;
+      end_last_bytes = FULL_BEAT;
+      end_aborted    = 1'b1;
     end else if (flush) begin
-      end_entry.last_bytes = last_bytes;
-      end_entry.aborted    = aborted;
+      end_last_bytes = last_bytes;
+      end_aborted    = aborted;
     end else begin
-      end_entry.last_bytes = store.bytes;
-      end_entry.aborted    = store.aborted;
+      end_last_bytes = store.bytes;
+      end_aborted    = store.aborted;
     end
   end
-
-  assign info = '{
-          stamp: stamp,
-          lead: lead,
-          beats: status.beats,
-          last_bytes: last_bytes,
-          aborted: aborted
-      };
 
   assign store_end_valid = end_pending;
   assign store_end = '{
           kind: END_PROVISIONAL,
-          head: head,
+          head: '0,
           aborted: aborted,
           first_page: status.first_page,
           last_page: page,
@@ -166,8 +161,9 @@ module hfh_arb_writer (
         end_pending <= 1'b0;
       end
 
-      // A page taken again by the engine no longer names this writer's packet
-      if (page_take && status.done && free_page == status.first_page) begin
+      // The reader may give back the first page of a packet still being written. Once the engine
+      // takes that page again, the status and the packet end no longer name this packet.
+      if (page_take && free_page == status.first_page) begin
         status.active <= 1'b0;
       end
 
@@ -233,6 +229,7 @@ module hfh_arb_writer (
           dropping    <= !store.last;
           no_page     <= 1'b1;
           end_only    <= behind;
+          status.done <= !behind;
           if (store.last && provisional) begin
             aborted     <= store.aborted;
             end_pending <= 1'b1;
@@ -258,11 +255,6 @@ module hfh_arb_writer (
     if (hold_beat) begin
       held_data <= store.data;
     end
-    if (accept && !open_packet) begin
-      head  <= store.head;
-      stamp <= store.stamp;
-      lead  <= store.lead;
-    end
   end
 
   // ASSERTIONS
@@ -276,6 +268,8 @@ module hfh_arb_writer (
       store
   ))
   else $error("hfh_arb_writer: store beat changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n) start_grant |-> start_request)
+  else $error("hfh_arb_writer: start tables granted without a request");
   assert property (@(posedge clk) disable iff (!rst_n) page_grant |-> page_request)
   else $error("hfh_arb_writer: page granted without a request");
   assert property (@(posedge clk) disable iff (!rst_n) ram_grant |-> ram_request)
@@ -289,8 +283,8 @@ module hfh_arb_writer (
   ))
   else $error("hfh_arb_writer: store end changed before it was taken");
   assert property (@(posedge clk) disable iff (!rst_n)
-      page_take && !status.done && status.active && open_packet |-> free_page != page)
-  else $error("hfh_arb_writer: the engine took a page this writer owns");
+      page_take && !dropping && (open_packet || held) |-> free_page != page)
+  else $error("hfh_arb_writer: the engine took a page this writer is filling");
 `endif
 
 endmodule
