@@ -140,9 +140,8 @@ mutants:
 # reason; every run is reported either way.
 FORMAL_SEEDS ?= 1 2 3
 FORMAL_EPISODES ?= 2000
-FORMAL_SVA_F := -f $(LIB_F) -f $(MACRO_F) rtl/hfh_arb/hfh_arb_pkg.sv rtl/hfh_arb/hfh_arb_rules_decide.sv \
-  rtl/hfh_arb/hfh_arb_rules_end.sv rtl/hfh_arb/hfh_arb_rules.sv rtl/hfh_arb/hfh_arb_engine.sv rtl/hfh_gap/hfh_gap_timer.sv \
-  -f dv/formal_sva/files.f
+FORMAL_SVA_F := -f $(LIB_F) -f $(MACRO_F) rtl/hfh_arb/hfh_arb_pkg.sv rtl/hfh_arb/hfh_arb_rules.sv \
+  rtl/hfh_arb/hfh_arb_engine.sv -f dv/formal_sva/files.f
 
 .PHONY: formal-sva
 

@@ -1,6 +1,6 @@
-// Exactly-once sequencing through the arbitration engine pipeline and the gap timers, for one tracked sequence.
+// Exactly-once sequencing through the arbitration decision engine, for one tracked sequence.
 module seq_once_engine #(
-    parameter int unsigned QUIET_BOUND = 40  // cycles after the last header until every check holds
+    parameter int unsigned QUIET_BOUND = 40  // cycles after stop until every check holds
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,20 +22,24 @@ module seq_once_engine #(
     input logic [1:0]      offer_session_up,
     input logic [1:0][7:0] offer_seq,
     input logic [1:0][1:0] offer_count,
-    input logic [1:0]      offer_runt,
+    input logic [1:0]      offer_short,
     input logic [1:0]      finish,
     input logic [1:0]      aborted,
+    input logic [1:0]      malformed,
     input logic [1:0][1:0] abort_at,
-    input logic [1:0]      report_empty,
-    input logic [1:0]      full,
+    input logic [1:0]      no_page,
     input logic [1:0][1:0] pages,
 
-    // Backpressure and buffer feedback
+    // Split reports, declare commands, hole event sink, merge and buffer
+    input logic       report_go,
+    input logic       report_pick,
+    input logic       declare_go,
+    input logic       declare_pick,
     input logic       hole_ready,
-    input logic       room,
-    input logic [4:0] park_room,
-    input logic       page_freed,
-    input logic       page_freed_chan
+    input logic       done_go,
+    input logic       done_pick,
+    input logic       free_low,
+    input logic [6:0] free_pick
 );
 
   import hfh_pkg::*;
@@ -56,24 +60,46 @@ module seq_once_engine #(
       stash_entries: 8,
       skid_records: 4
   };
-  localparam int unsigned SLOTS = 4;
-  localparam int unsigned QUIET_W = $clog2(
-      QUIET_BOUND + 1
-  );  // writer tags, and ahead runs of the two channels
+  localparam int unsigned QUIET_W = $clog2(QUIET_BOUND + 1);
+  localparam int unsigned DEFER_FREE_W = $clog2(DEFER_DEPTH + 1);
+  localparam int unsigned TOKEN_FREE_W = $clog2(TOKEN_DEPTH + 1);
+  localparam int unsigned STAGES = 4;  // issue to S4
 
-  typedef enum logic [2:0] {
-    PORT_IDLE   = 3'd0,
-    PORT_HEAD   = 3'd1,  // header offered to the engine
-    PORT_DECIDE = 3'd2,  // waiting for the decision
-    PORT_END    = 3'd3,  // end operation owed
-    PORT_REPORT = 3'd4   // late abort report owed
+  typedef enum logic [1:0] {
+    PORT_IDLE   = 2'd0,
+    PORT_HEAD   = 2'd1,  // header offered to the engine
+    PORT_DECIDE = 2'd2,  // waiting for the decision
+    PORT_END    = 2'd3   // end request owed
   } port_state_e;
+
+  typedef enum logic [1:0] {
+    ISSUED_HEAD    = 2'd0,
+    ISSUED_END     = 2'd1,
+    ISSUED_REPORT  = 2'd2,
+    ISSUED_DECLARE = 2'd3
+  } issued_e;
+
+  // An operation as the harness follows it from issue to S4
+  typedef struct packed {
+    logic       valid;
+    issued_e    kind;
+    logic       port;
+    logic       channel;
+    logic       session;
+    logic [7:0] first;
+    logic       store;     // an end request of a store writer
+    logic       copy;      // the stored packet holds the tracked sequence
+    page_t      page;      // its first page
+    logic       clean;     // the end carries no abort mark
+    logic       heartbeat;
+    logic       reveal;    // obliges an account of the tracked sequence
+    logic       undo;      // a report that may undo a first start
+  } issued_t;
 
   // CONFIGURATION AND TRACKED SEQUENCE
   logic                                track_channel;
   logic                                track_session;
   logic      [               7:0]      track_seq;
-  chan_cfg_t                           chan_cfg      [MAX_CHANNELS];
   arb_mode_e [MODEL_CHANNELS-1:0]      mode;
   logic      [MODEL_CHANNELS-1:0]      enable;
   logic      [MODEL_CHANNELS-1:0][1:0] window;
@@ -93,192 +119,178 @@ module seq_once_engine #(
     end
   end
 
-  always_comb begin
-    for (int channel = 0; channel < MAX_CHANNELS; channel++) begin
-      chan_cfg[channel] = '0;
-    end
-    for (int channel = 0; channel < MODEL_CHANNELS; channel++) begin
-      chan_cfg[channel].enable      = enable[channel];
-      chan_cfg[channel].arb_mode    = mode[channel];
-      chan_cfg[channel].wait_window = 16'(window[channel]);
-      chan_cfg[channel].ahead_cap   = 16'(cap[channel]);
-    end
-  end
-
   function automatic logic line_enabled(input logic channel, input logic line);
     return enable[channel] && (mode[channel] == ARB_FIRST ||
                                (mode[channel] == ARB_A_ONLY && !line) ||
                                (mode[channel] == ARB_B_ONLY && line));
   endfunction
 
+  function automatic logic covers(input seq_t lo, input seq_t hi, input logic [7:0] seq);
+    return (lo <= seq_t'(seq)) && (seq_t'(seq) < hi);
+  endfunction
+
+  function automatic logic [1:0] saturate(input logic [3:0] value);
+    return (value > 4'd3) ? 2'd3 : value[1:0];
+  endfunction
+
+  // Configuration writes, one channel a cycle after reset
+  logic [1:0] cfg_phase;
+  logic       configured;
+  logic       cfg_write;
+  cfg_word_t  cfg_word;
+
+  assign configured = (cfg_phase == 2'd2);
+  assign cfg_write  = !configured;
+
+  always_comb begin
+    cfg_word             = '0;
+    cfg_word.enable      = enable[cfg_phase[0]];
+    cfg_word.arb_mode    = mode[cfg_phase[0]];
+    cfg_word.wait_window = 16'(window[cfg_phase[0]]);
+    cfg_word.ahead_cap   = 16'(cap[cfg_phase[0]]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_phase <= '0;
+    end else if (!configured) begin
+      cfg_phase <= cfg_phase + 1'b1;
+    end
+  end
+
   // ENVIRONMENT STATE
   logic                                   stopped;
-  logic                                   quiet;
   logic         [       QUIET_W-1:0]      quiet_cycles;
-  port_state_e                            port_state        [ MODEL_PORTS];
+  port_state_e                            port_state     [MODEL_PORTS];
   logic         [   MODEL_PORTS-1:0]      pkt_channel;
   logic         [   MODEL_PORTS-1:0]      pkt_line;
   logic         [   MODEL_PORTS-1:0]      pkt_session;
-  logic         [   MODEL_PORTS-1:0]      pkt_runt;
-  logic         [   MODEL_PORTS-1:0][7:0] pkt_seq;
+  logic         [   MODEL_PORTS-1:0]      pkt_short;
+  logic         [   MODEL_PORTS-1:0][7:0] pkt_first;
   logic         [   MODEL_PORTS-1:0][1:0] pkt_count;
-  decision_t                              pkt_decision      [ MODEL_PORTS];
-  end_kind_e                              pkt_end_kind      [ MODEL_PORTS];
+  end_kind_e                              pkt_end_kind   [MODEL_PORTS];
+  logic         [   MODEL_PORTS-1:0]      pkt_store;
   logic         [   MODEL_PORTS-1:0]      pkt_aborted;
-  logic         [   MODEL_PORTS-1:0]      pkt_full;
-  logic         [   MODEL_PORTS-1:0]      pkt_kept;  // END_CONFIRM: a kept byte reached the merge
-  logic         [   MODEL_PORTS-1:0]      pkt_report;  // END_CONFIRM: a report follows the end
+  logic         [   MODEL_PORTS-1:0]      pkt_no_page;
   logic         [   MODEL_PORTS-1:0][1:0] pkt_pages;
-  seq_t                                   pkt_missing       [ MODEL_PORTS];  // k of a late abort
-  logic         [   MODEL_PORTS-1:0]      generation;
+  page_t                                  pkt_page       [MODEL_PORTS];
+  logic         [   MODEL_PORTS-1:0]      pkt_copy;
   logic         [   MODEL_PORTS-1:0]      end_held;
   logic         [MODEL_CHANNELS-1:0][1:0] line_session;
-  logic         [   MODEL_PORTS-1:0]      report_ready;
-  logic                                   report_pick;
-  logic                                   report_held;
-  logic                                   report_port;
-  logic                                   active_port;
+
+  // Split reports owed, one per port
+  logic         [   MODEL_PORTS-1:0]      slot_valid;
+  logic         [   MODEL_PORTS-1:0]      slot_later;  // an earlier report of its channel waits
+  logic         [   MODEL_PORTS-1:0]      slot_channel;
+  seq_t                                   slot_first    [MODEL_PORTS];
+  seq_t                                   slot_end      [MODEL_PORTS];
+  logic         [   MODEL_PORTS-1:0]      slot_delivered;
+  logic         [   MODEL_PORTS-1:0]      slot_malformed;
+  logic         [   MODEL_PORTS-1:0]      slot_epoch;
+  logic         [   MODEL_PORTS-1:0]      slot_start;
+  logic         [   MODEL_PORTS-1:0]      slot_reveal;
 
   // DESIGN
   logic         [   MODEL_PORTS-1:0]      head_valid;
   logic         [   MODEL_PORTS-1:0]      head_ready;
-  head_t                                  head              [ MODEL_PORTS];
+  head_t                                  head           [MODEL_PORTS];
   logic         [   MODEL_PORTS-1:0]      decision_valid;
   decision_t                              decision;
   logic         [   MODEL_PORTS-1:0]      end_valid;
   logic         [   MODEL_PORTS-1:0]      end_ready;
-  end_req_t                               end_req           [ MODEL_PORTS];
+  end_req_t                               end_req        [MODEL_PORTS];
+  logic         [   MODEL_PORTS-1:0]      store_end_valid;
+  logic         [   MODEL_PORTS-1:0]      store_end_ready;
+  end_req_t                               store_end      [MODEL_PORTS];
+  logic                                   abort_rpt_valid;
+  logic                                   abort_rpt_ready;
+  abort_rpt_t                             abort_rpt;
   logic                                   declare_cmd_valid;
   logic                                   declare_cmd_ready;
   declare_cmd_t                           declare_cmd;
   logic                                   hole_evt_valid;
   logic                                   hole_evt_ready;
-  /* verilator lint_off UNUSEDSIGNAL */
   hole_evt_t                              hole_evt;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                   abort_rpt_valid;
-  logic                                   abort_rpt_ready;
-  abort_rpt_t                             abort_rpt;
-  expect_t                                expect_head;
+  logic                                   free_valid;
+  page_t                                  free_page;
+  pages_t                                 free_count;
+  logic                                   keep_write;
+  page_t                                  keep_page;
+  keep_t                                  keep;
+  logic                                   link_valid;
+  link_t                                  link;
+  logic                                   splice_valid;
+  splice_t                                splice;
+  logic         [               1:0]      defer_push;
+  defer_item_t                            defer_item     [2];
+  logic         [  DEFER_FREE_W-1:0]      defer_free;
+  logic                                   token_push;
+  token_item_t                            token;
+  logic         [  TOKEN_FREE_W-1:0]      token_free;
+  logic                                   item_done_valid;
+  item_done_t                             item_done;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                   expect_pop;
-  logic         [               1:0]      park_valid;
-  park_t                                  parks             [           2];
-  logic         [               1:0]      link_valid;
-  link_t                                  links             [           2];
-  stat_inc_t                              stat_inc          [ENGINE_STATS];
-  logic                                   replay_end_ready;
+  logic                                   page_take;
   logic                                   chan_read_ready;
   logic                                   chan_read_done;
   chan_read_rsp_t                         chan_read_rsp;
+  stat_inc_t                              stat_inc       [ENGINE_STATS];
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         [               2:0]      relabel_valid;
-  relabel_t                               relabels          [           3];
-  logic         [               4:0]      park_free;
-  logic                                   hole_take;
-  logic                                   hole_arms;
-  logic                                   hole_stops;
-  logic         [              15:0]      window_late;
 
-  // The configuration is fixed after reset, so its register file is a lookup one cycle late
-  logic      cfg_read;
-  chan_t     cfg_read_channel;
-  chan_cfg_t cfg_rdata;
-
-  always_ff @(posedge clk) begin
-    if (cfg_read) begin
-      cfg_rdata <= chan_cfg[cfg_read_channel];
-    end
-  end
-
-  // Session tokens are never reported sent. A packet ticketed before a session token holds its
-  // channel until its abort is handled, so the token cannot have left when that report is judged.
   hfh_arb_engine #(
       .CFG(CFG)
   ) u_engine (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg_read          (cfg_read),
-      .cfg_read_channel  (cfg_read_channel),
-      .cfg_rdata         (cfg_rdata),
-      .head_valid        (head_valid),
-      .head_ready        (head_ready),
-      .head              (head),
-      .decision_valid    (decision_valid),
-      .decision          (decision),
-      .end_valid         (end_valid),
-      .end_ready         (end_ready),
-      .end_req           (end_req),
-      .declare_cmd_valid (declare_cmd_valid),
-      .declare_cmd_ready (declare_cmd_ready),
-      .declare_cmd       (declare_cmd),
-      .hole_evt_valid    (hole_evt_valid),
-      .hole_evt_ready    (hole_evt_ready),
-      .hole_evt          (hole_evt),
-      .abort_rpt_valid   (abort_rpt_valid),
-      .abort_rpt_ready   (abort_rpt_ready),
-      .abort_rpt         (abort_rpt),
-      .expect_valid      (abort_rpt_valid),
-      .expect_head       (expect_head),
-      .expect_pop        (expect_pop),
-      .replay_end_valid  (1'b0),
-      .replay_end_ready  (replay_end_ready),
-      .replay_end        ('0),
-      .park_free         (park_free),
-      .park_valid        (park_valid),
-      .parks             (parks),
-      .relabel_valid     (relabel_valid),
-      .relabels          (relabels),
-      .link_valid        (link_valid),
-      .links             (links),
-      .session_sent_valid(1'b0),
-      .session_sent      ('0),
-      .page_freed_valid  (page_freed),
-      .page_freed_channel(chan_t'(page_freed_chan)),
-      .chan_read_valid   (1'b0),
-      .chan_read_ready   (chan_read_ready),
-      .chan_read_channel ('0),
-      .chan_read_done    (chan_read_done),
-      .chan_read_rsp     (chan_read_rsp),
-      .stat_inc          (stat_inc)
-  );
-
-  // The same arm and stop terms as the gap unit puts in front of its timers
-  assign hole_take = hole_evt_valid && hole_evt_ready;
-  assign hole_arms = hole_take && ((hole_evt.kind == HOLE_OPEN) ||
-      (hole_evt.kind == HOLE_ABORT && !hole_evt.declared_now && hole_evt.lo != hole_evt.hi));
-  assign hole_stops = hole_take && ((hole_evt.kind == HOLE_FILLED) ||
-      (hole_evt.kind == HOLE_DECLARED) || (hole_evt.kind == HOLE_SESSION && hole_evt.token_sent));
-
-  // The timer takes the window a cycle after the arm, as from the gap unit's register file
-  always_ff @(posedge clk) begin
-    window_late <= chan_cfg[hole_evt.channel].wait_window;
-  end
-
-  hfh_gap_timer #(
-      .CFG(CFG)
-  ) u_timer (
       .clk              (clk),
       .rst_n            (rst_n),
-      .hole_arms        (hole_arms),
-      .hole_stops       (hole_stops),
-      .hole_channel_id  (hole_evt.channel[0]),
-      .hole_short       (chan_cfg[hole_evt.channel].wait_window <= 16'd1),
-      .hole_two         (chan_cfg[hole_evt.channel].wait_window == 16'd2),
-      .hole_id          (hole_evt.hole_id),
-      .window_late      (window_late),
-      .declare_room     (room || quiet),
+      .cfg_write        (cfg_write),
+      .cfg_write_channel(chan_t'(cfg_phase[0])),
+      .cfg_write_word   (cfg_word),
+      .head_valid       (head_valid),
+      .head_ready       (head_ready),
+      .head             (head),
+      .decision_valid   (decision_valid),
+      .decision         (decision),
+      .end_valid        (end_valid),
+      .end_ready        (end_ready),
+      .end_req          (end_req),
+      .store_end_valid  (store_end_valid),
+      .store_end_ready  (store_end_ready),
+      .store_end        (store_end),
+      .abort_rpt_valid  (abort_rpt_valid),
+      .abort_rpt_ready  (abort_rpt_ready),
+      .abort_rpt        (abort_rpt),
       .declare_cmd_valid(declare_cmd_valid),
       .declare_cmd_ready(declare_cmd_ready),
-      .declare_cmd      (declare_cmd)
+      .declare_cmd      (declare_cmd),
+      .hole_evt_valid   (hole_evt_valid),
+      .hole_evt_ready   (hole_evt_ready),
+      .hole_evt         (hole_evt),
+      .chan_read_valid  (1'b0),
+      .chan_read_ready  (chan_read_ready),
+      .chan_read_channel('0),
+      .chan_read_done   (chan_read_done),
+      .chan_read_rsp    (chan_read_rsp),
+      .free_valid       (free_valid),
+      .free_page        (free_page),
+      .free_count       (free_count),
+      .page_take        (page_take),
+      .keep_write       (keep_write),
+      .keep_page        (keep_page),
+      .keep             (keep),
+      .link_valid       (link_valid),
+      .link             (link),
+      .splice_valid     (splice_valid),
+      .splice           (splice),
+      .defer_push       (defer_push),
+      .defer_item       (defer_item),
+      .defer_free       (defer_free),
+      .token_push       (token_push),
+      .token            (token),
+      .token_free       (token_free),
+      .item_done_valid  (item_done_valid),
+      .item_done        (item_done),
+      .stat_inc         (stat_inc)
   );
-
-  // ENVIRONMENT
-  // After stop no header is offered, every owed end and report goes out at once and the
-  // consumers never stall.
-  assign quiet = stopped;
-  assign hole_evt_ready = hole_ready || quiet;
-  assign park_free = quiet ? 5'd16 : ((park_room > 5'd16) ? 5'd16 : park_room);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,97 +306,266 @@ module seq_once_engine #(
     end
   end
 
-  // Headers
-  always_comb begin
-    for (int port = 0; port < MODEL_PORTS; port++) begin
-      head_valid[port]   = (port_state[port] == PORT_HEAD);
-      head[port]         = '0;
-      head[port].channel = chan_t'(pkt_channel[port]);
-      head[port].line    = pkt_line[port];
-      head[port].runt    = pkt_runt[port];
-      head[port].seq     = seq_t'(pkt_seq[port]);
-      head[port].count   = count_t'(pkt_count[port]);
-      head[port].session = session_t'(pkt_session[port]);
-    end
-  end
+  // OPERATIONS FROM ISSUE TO S4
+  // The engine never stalls an issued operation, so its results appear exactly four cycles later.
+  issued_t issued;
+  issued_t pipe   [STAGES];
+  issued_t at_s4;
+  logic    report_port;
 
-  // Packet ends, as the trim builds them
+  assign at_s4 = pipe[STAGES-1];
+
   always_comb begin
+    issued = '0;
     for (int port = 0; port < MODEL_PORTS; port++) begin
-      end_valid[port] = (port_state[port] == PORT_END) && (end_held[port] || finish[port] || quiet);
-      end_req[port] = '0;
-      end_req[port].kind = pkt_end_kind[port];
-      end_req[port].channel = chan_t'(pkt_channel[port]);
-      end_req[port].lo = pkt_decision[port].first_seq;
-      end_req[port].hi = pkt_decision[port].first_seq + seq_t'(pkt_decision[port].keep_count);
-      end_req[port].seq_end = seq_t'(pkt_seq[port]) + seq_t'(pkt_count[port]);
-      end_req[port].session = session_t'(pkt_session[port]);
-      end_req[port].ticket = pkt_decision[port].ticket;
-      end_req[port].aborted = pkt_aborted[port];
-      end_req[port].trimmed = pkt_decision[port].trimmed;
-      end_req[port].kept = pkt_kept[port];
-      if (pkt_end_kind[port] == END_HEARTBEAT) begin
-        end_req[port].lo = seq_t'(pkt_seq[port]);
-        end_req[port].hi = seq_t'(pkt_seq[port]);
-      end
-      if (pkt_decision[port].plan == PLAN_STORE) begin
-        end_req[port].full        = pkt_full[port];
-        end_req[port].chain.tag   = {2'b00, generation[port], 1'(port)};
-        end_req[port].chain.pages = pages_t'(pkt_pages[port]);
+      if (head_ready[port] || end_ready[port] || store_end_ready[port]) begin
+        issued.valid     = 1'b1;
+        issued.kind      = head_ready[port] ? ISSUED_HEAD : ISSUED_END;
+        issued.port      = 1'(port);
+        issued.channel   = pkt_channel[port];
+        issued.session   = pkt_session[port];
+        issued.first     = pkt_first[port];
+        issued.store     = store_end_ready[port];
+        issued.copy      = store_end_ready[port] && pkt_copy[port];
+        issued.page      = pkt_page[port];
+        issued.clean     = !pkt_aborted[port];
+        issued.heartbeat = (pkt_count[port] == '0);
+        issued.reveal    = !head_ready[port] && !pkt_aborted[port] &&
+            pkt_channel[port] == track_channel && pkt_session[port] == track_session &&
+            line_enabled(pkt_channel[port], pkt_line[port]) &&
+            ({1'b0, track_seq} < {1'b0, pkt_first[port]} + 9'(pkt_count[port]));
       end
     end
-  end
-
-  // Late abort reports. Reports of one channel come in ticket order, as the merge sent them.
-  always_comb begin
-    for (int port = 0; port < MODEL_PORTS; port++) begin
-      logic behind_other;
-      behind_other = (port_state[1-port] == PORT_REPORT) &&
-          (pkt_channel[1-port] == pkt_channel[port]) &&
-          (pkt_decision[1-port].ticket < pkt_decision[port].ticket);
-      report_ready[port] = (port_state[port] == PORT_REPORT) && !behind_other &&
-          (finish[port] || quiet);
+    if (abort_rpt_ready) begin
+      issued.valid   = 1'b1;
+      issued.kind    = ISSUED_REPORT;
+      issued.port    = report_port;
+      issued.channel = slot_channel[report_port];
+      issued.reveal  = slot_reveal[report_port] && abort_rpt.delivered_any;
+      issued.undo    = slot_start[report_port] && !abort_rpt.delivered_any;
     end
-    report_pick = report_ready[0] ? 1'b0 : 1'b1;
-  end
-
-  assign active_port = report_held ? report_port : report_pick;
-
-  assign abort_rpt_valid = report_held || (report_ready != '0);
-  always_comb begin
-    abort_rpt = '0;
-    abort_rpt.channel = chan_t'(pkt_channel[active_port]);
-    abort_rpt.first_missing = pkt_missing[active_port];
-    abort_rpt.packet_end    = pkt_decision[active_port].first_seq +
-        seq_t'(pkt_decision[active_port].keep_count);
-    abort_rpt.delivered_any = (pkt_missing[active_port] != pkt_decision[active_port].first_seq);
-    expect_head = '0;
-    expect_head.channel = chan_t'(pkt_channel[active_port]);
-    expect_head.ticket = pkt_decision[active_port].ticket;
+    if (declare_cmd_ready) begin
+      issued.valid   = 1'b1;
+      issued.kind    = ISSUED_DECLARE;
+      issued.channel = declare_cmd.channel[0];
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      report_held <= 1'b0;
-      report_port <= 1'b0;
-    end else if (abort_rpt_valid && abort_rpt_ready) begin
-      report_held <= 1'b0;
-    end else if (abort_rpt_valid) begin
-      report_held <= 1'b1;
-      report_port <= active_port;
+      for (int stage = 0; stage < STAGES; stage++) begin
+        pipe[stage] <= '0;
+      end
+    end else begin
+      pipe[0] <= issued;
+      for (int stage = 1; stage < STAGES; stage++) begin
+        pipe[stage] <= pipe[stage-1];
+      end
     end
   end
 
-  // Port sequence: header, decision, then the end operation or report the decision owes
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [1:0] kept_before_abort(input decision_t taken, input logic [1:0] at);
-    return (taken.keep_count > count_t'(at)) ? at : 2'(taken.keep_count);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  // BUFFER
+  // Pages are handed out per port from a count, skipping the first page of either channel's
+  // run, so the first page of every chain the ledger follows names it alone.
+  logic   [MODEL_CHANNELS-1:0] run_live;
+  page_t                       run_first [MODEL_CHANNELS];
+  logic   [MODEL_PORTS-1:0][4:0] page_count;
+  logic   [1:0]                page_step;
 
-  function automatic logic offer_session(input logic [MODEL_CHANNELS-1:0][1:0] sessions,
-                                         input logic channel, input logic line, input logic up);
-    return sessions[channel][line] || up;
+  function automatic page_t page_of(input logic [4:0] count, input logic port);
+    return {count, port};
+  endfunction
+
+  function automatic logic page_busy(input page_t page, input logic [MODEL_CHANNELS-1:0] live,
+                                     input page_t first0, input page_t first1);
+    return (live[0] && page == first0) || (live[1] && page == first1);
+  endfunction
+
+  always_comb begin
+    logic [4:0] count;
+    count = page_count[at_s4.port];
+    page_step = 2'd0;
+    if (page_busy(page_of(count, at_s4.port), run_live, run_first[0], run_first[1])) begin
+      page_step = 2'd1;
+      if (page_busy(page_of(count + 5'd1, at_s4.port), run_live, run_first[0], run_first[1])) begin
+        page_step = 2'd2;
+      end
+    end
+    free_page = page_of(count + 5'(page_step), at_s4.port);
+  end
+
+  assign free_valid = 1'b1;
+  assign free_count = free_low ? ((free_pick > 7'd64) ? pages_t'(64) : pages_t'(free_pick)) :
+      pages_t'(64);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      page_count <= '0;
+    end else if (page_take) begin
+      page_count[at_s4.port] <= page_count[at_s4.port] + 5'(page_step) + 5'd1;
+    end
+  end
+
+  // MERGE
+  // Tokens and deferred items of each channel leave in order, and one completion a cycle is
+  // reported. Both queues are shown as full as all items outstanding together.
+  logic [MODEL_CHANNELS-1:0][5:0] outstanding;
+  logic [5:0] outstanding_all;
+  logic done_channel;
+  logic [1:0] pushed;
+
+  assign outstanding_all = outstanding[0] + outstanding[1];
+  assign token_free = (outstanding_all >= 6'(TOKEN_DEPTH)) ? '0 :
+      TOKEN_FREE_W'(6'(TOKEN_DEPTH) - outstanding_all);
+  assign defer_free = (outstanding_all >= 6'(DEFER_DEPTH)) ? '0 :
+      DEFER_FREE_W'(6'(DEFER_DEPTH) - outstanding_all);
+  assign done_channel = (outstanding[done_pick] != '0) ? done_pick : !done_pick;
+  assign item_done_valid = (done_go || stopped) && (outstanding[done_channel] != '0);
+  assign item_done.channel = chan_t'(done_channel);
+  assign pushed = 2'(token_push) + 2'(defer_push[0]) + 2'(defer_push[1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      for (int channel = 0; channel < MODEL_CHANNELS; channel++) begin
+        outstanding[channel] <= outstanding[channel] +
+            ((at_s4.valid && at_s4.channel == 1'(channel)) ? 6'(pushed) : 6'd0) -
+            6'(item_done_valid && done_channel == 1'(channel));
+      end
+    end
+  end
+
+  // GAP UNIT
+  // A declare command may name a hole any time after its opening event, as the expiry of any
+  // window would.
+  logic                      hole_take;
+  logic                      hole_arms;
+  logic [MODEL_CHANNELS-1:0] armed;
+  hole_id_t                  armed_id        [MODEL_CHANNELS];
+  logic                      declare_held;
+  logic                      declare_channel;
+  hole_id_t                  declare_id;
+
+  assign hole_evt_ready = hole_ready || stopped;
+  assign hole_take = hole_evt_valid && hole_evt_ready;
+  assign hole_arms = hole_take && (hole_evt.kind == HOLE_OPEN || (hole_evt.kind == HOLE_ABORT &&
+      !hole_evt.declared_now && hole_evt.lo != hole_evt.hi));
+
+  always_comb begin
+    logic channel;
+    channel = declare_held ? declare_channel : (armed[declare_pick] ? declare_pick : !declare_pick);
+    declare_cmd_valid   = declare_held || ((declare_go || stopped) && armed[channel]);
+    declare_cmd.channel = chan_t'(channel);
+    declare_cmd.hole_id = declare_held ? declare_id : armed_id[channel];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      armed        <= '0;
+      declare_held <= 1'b0;
+    end else begin
+      if (declare_cmd_valid && declare_cmd_ready) begin
+        declare_held <= 1'b0;
+        if (armed_id[declare_cmd.channel[0]] == declare_cmd.hole_id) begin
+          armed[declare_cmd.channel[0]] <= 1'b0;
+        end
+      end else if (declare_cmd_valid) begin
+        declare_held <= 1'b1;
+      end
+      if (hole_arms) begin
+        armed[hole_evt.channel[0]] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (declare_cmd_valid && !declare_held) begin
+      declare_channel <= declare_cmd.channel[0];
+      declare_id      <= declare_cmd.hole_id;
+    end
+    if (hole_arms) begin
+      armed_id[hole_evt.channel[0]] <= hole_evt.hole_id;
+    end
+  end
+
+  // SPLIT REPORTS
+  // Reports of one channel come in decision order. A port takes no new packet while its report
+  // is owed.
+  logic [MODEL_PORTS-1:0] slot_ready;
+  logic                   report_held;
+  logic                   report_held_port;
+
+  always_comb begin
+    for (int port = 0; port < MODEL_PORTS; port++) begin
+      slot_ready[port] = slot_valid[port] && !slot_later[port];
+    end
+    report_port = report_held ? report_held_port :
+        (slot_ready[report_pick] ? report_pick : !report_pick);
+    abort_rpt_valid = report_held || ((report_go || stopped) && slot_ready[report_port]);
+    abort_rpt = '0;
+    abort_rpt.channel = chan_t'(slot_channel[report_port]);
+    abort_rpt.first_missing = slot_first[report_port];
+    abort_rpt.packet_end = slot_end[report_port];
+    abort_rpt.delivered_any = slot_delivered[report_port];
+    abort_rpt.malformed = slot_malformed[report_port];
+    abort_rpt.epoch = slot_epoch[report_port];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_held      <= 1'b0;
+      report_held_port <= 1'b0;
+    end else if (abort_rpt_valid && abort_rpt_ready) begin
+      report_held <= 1'b0;
+    end else if (abort_rpt_valid) begin
+      report_held      <= 1'b1;
+      report_held_port <= report_port;
+    end
+  end
+
+  // HEADERS AND PACKET ENDS
+  always_comb begin
+    for (int port = 0; port < MODEL_PORTS; port++) begin
+      head_valid[port]        = (port_state[port] == PORT_HEAD);
+      head[port]              = '0;
+      head[port].channel      = chan_t'(pkt_channel[port]);
+      head[port].line         = pkt_line[port];
+      head[port].short_packet = pkt_short[port];
+      head[port].first        = seq_t'(pkt_first[port]);
+      head[port].last         = seq_t'(pkt_first[port]) + seq_t'(pkt_count[port]);
+      head[port].count        = count_t'(pkt_count[port]);
+      head[port].session      = session_t'(pkt_session[port]);
+
+      end_valid[port] = (port_state[port] == PORT_END) && !pkt_store[port] &&
+          (end_held[port] || finish[port] || stopped);
+      store_end_valid[port] = (port_state[port] == PORT_END) && pkt_store[port] &&
+          (end_held[port] || finish[port] || stopped);
+      end_req[port] = '0;
+      end_req[port].kind = pkt_end_kind[port];
+      end_req[port].head = head[port];
+      end_req[port].aborted = pkt_aborted[port];
+      store_end[port] = end_req[port];
+      store_end[port].first_page = pkt_page[port];
+      store_end[port].last_page = pkt_page[port];
+      store_end[port].pages = pages_t'(pkt_pages[port]);
+      store_end[port].no_page = pkt_no_page[port];
+    end
+  end
+
+  // PORTS
+  // Header, decision, then the end request the decision owes. The split report of a cut packet
+  // is owed from its decision on.
+  function automatic logic [1:0] kept_before_cut(input decision_t taken, input logic [1:0] at);
+    return (taken.count > count_t'(at)) ? at : 2'(taken.count);
+  endfunction
+
+  function automatic logic other(input int port);
+    return !1'(port);
+  endfunction
+
+  function automatic logic [1:0] legal_count(input logic [7:0] first, input logic [1:0] count);
+    return ({1'b0, first} + 9'(count) > 9'd255) ? 2'(8'd255 - first) : count;
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -392,17 +573,17 @@ module seq_once_engine #(
       for (int port = 0; port < MODEL_PORTS; port++) begin
         port_state[port] <= PORT_IDLE;
       end
-      generation   <= '0;
       end_held     <= '0;
       line_session <= '0;
+      slot_valid   <= '0;
+      slot_later   <= '0;
     end else begin
       for (int port = 0; port < MODEL_PORTS; port++) begin
         unique case (port_state[port])
           PORT_IDLE: begin
-            if (offer[port] && !stopped && !stop) begin
-              line_session[offer_channel[port]][offer_line[port]] <= offer_session(
-                  line_session, offer_channel[port], offer_line[port], offer_session_up[port]
-              );
+            if (offer[port] && configured && !stopped && !stop && !slot_valid[port]) begin
+              line_session[offer_channel[port]][offer_line[port]] <=
+                  line_session[offer_channel[port]][offer_line[port]] || offer_session_up[port];
               port_state[port] <= PORT_HEAD;
             end
           end
@@ -415,44 +596,41 @@ module seq_once_engine #(
 
           PORT_DECIDE: begin
             if (decision_valid[port]) begin
-              if (decision.plan == PLAN_LIVE && decision.end_kind == END_NONE) begin
-                if (decision.keep_count == '0 || (aborted[port] && report_empty[port] &&
-                    kept_before_abort(
-                        decision, abort_at[port]
-                    ) == '0)) begin
-                  port_state[port] <= PORT_END;
-                end else if (aborted[port]) begin
-                  port_state[port] <= PORT_REPORT;
-                end else begin
-                  port_state[port] <= PORT_IDLE;
-                end
-              end else if (decision.end_kind != END_NONE) begin
-                port_state[port] <= PORT_END;
-              end else begin
-                port_state[port] <= PORT_IDLE;
-              end
+              unique case (decision.action)
+                DECIDE_RETRY: port_state[port] <= PORT_HEAD;
+                DECIDE_FORWARD:
+                port_state[port] <= (decision.end_kind == END_CONFIRM) ? PORT_END : PORT_IDLE;
+                DECIDE_STORE: port_state[port] <= decision.behind ? PORT_IDLE : PORT_END;
+                default: port_state[port] <= (decision.end_kind != END_NONE) ? PORT_END : PORT_IDLE;
+              endcase
             end
           end
 
           PORT_END: begin
-            end_held[port] <= end_valid[port] && !end_ready[port];
-            if (end_valid[port] && end_ready[port]) begin
-              // A packet of an unconfirmed session that kept bytes before its abort is reported too
-              port_state[port] <= pkt_report[port] ? PORT_REPORT : PORT_IDLE;
-              if (pkt_decision[port].plan == PLAN_STORE) begin
-                generation[port] <= !generation[port];
-              end
-            end
-          end
-
-          PORT_REPORT: begin
-            if (abort_rpt_valid && abort_rpt_ready && active_port == 1'(port)) begin
+            end_held[port] <= (end_valid[port] && !end_ready[port]) ||
+                (store_end_valid[port] && !store_end_ready[port]);
+            if ((end_valid[port] && end_ready[port]) ||
+                (store_end_valid[port] && store_end_ready[port])) begin
               port_state[port] <= PORT_IDLE;
             end
           end
 
           default: port_state[port] <= PORT_IDLE;
         endcase
+
+        // Report slots
+        if (abort_rpt_valid && abort_rpt_ready && report_port == 1'(port)) begin
+          slot_valid[port] <= 1'b0;
+          slot_later[other(port)] <= 1'b0;
+        end
+        if (port_state[port] == PORT_DECIDE && decision_valid[port] &&
+            (decision.action == DECIDE_FORWARD || (decision.action == DECIDE_STORE &&
+             decision.behind)) && (aborted[port] || malformed[port])) begin
+          slot_valid[port] <= 1'b1;
+          slot_later[port] <= slot_valid[other(port)] &&
+              slot_channel[other(port)] == pkt_channel[port] &&
+              !(abort_rpt_valid && abort_rpt_ready && report_port == other(port));
+        end
       end
     end
   end
@@ -463,234 +641,241 @@ module seq_once_engine #(
       if (port_state[port] == PORT_IDLE) begin
         pkt_channel[port] <= offer_channel[port];
         pkt_line[port] <= offer_line[port];
-        pkt_session[port] <= offer_session(
-            line_session, offer_channel[port], offer_line[port], offer_session_up[port]
-        );
-        pkt_seq[port] <= offer_seq[port];
-        pkt_count[port] <= offer_count[port];
-        pkt_runt[port] <= offer_runt[port];
+        pkt_session[port] <= line_session[offer_channel[port]][offer_line[port]] ||
+            offer_session_up[port];
+        pkt_short[port] <= offer_short[port];
+        pkt_first[port] <= offer_seq[port];
+        pkt_count[port] <= legal_count(offer_seq[port], offer_count[port]);
       end
       if (port_state[port] == PORT_DECIDE && decision_valid[port]) begin
-        pkt_decision[port] <= decision;
+        logic ahead_store;
+        ahead_store = (decision.action == DECIDE_STORE) && !decision.behind;
+        pkt_end_kind[port] <= ahead_store ? END_PROVISIONAL : decision.end_kind;
+        pkt_store[port] <= ahead_store;
         pkt_aborted[port] <= aborted[port];
-        pkt_full[port] <= full[port];
-        pkt_pages[port] <= (pages[port] == 2'd0 && !full[port]) ? 2'd1 : pages[port];
-        pkt_missing[port] <= decision.first_seq + seq_t'(kept_before_abort(
-            decision, abort_at[port]
-        ));
-        pkt_end_kind[port] <= decision.end_kind;
-        pkt_kept[port] <= !(decision.keep_count == '0 || (aborted[port] && report_empty[port] &&
-            kept_before_abort(
-            decision, abort_at[port]
-        ) == '0));
-        pkt_report[port] <= decision.end_kind == END_CONFIRM && aborted[port] &&
-            !(decision.keep_count == '0 || (report_empty[port] && kept_before_abort(
-            decision, abort_at[port]
-        ) == '0));
-        if (decision.end_kind == END_CONFIRM && (decision.keep_count == '0 ||
-            (aborted[port] && report_empty[port] && kept_before_abort(
-            decision, abort_at[port]
-        ) == '0))) begin
-          pkt_aborted[port] <= 1'b1;
-        end
-        if (decision.plan == PLAN_LIVE && decision.end_kind == END_NONE &&
-            (decision.keep_count == '0 || (aborted[port] && report_empty[port] &&
-             kept_before_abort(
-                decision, abort_at[port]
-            ) == '0))) begin
-          // Nothing kept: the trim ends the packet itself
-          pkt_aborted[port]  <= 1'b1;
-          pkt_end_kind[port] <= END_ABORT;
-        end
+        pkt_no_page[port] <= no_page[port];
+        pkt_pages[port] <= (pages[port] == 2'd0) ? 2'd1 : pages[port];
+        pkt_page[port] <= decision.page;
+        pkt_copy[port] <= ahead_store && pkt_channel[port] == track_channel &&
+            pkt_session[port] == track_session && covers(
+            seq_t'(pkt_first[port]), seq_t'(pkt_first[port]) + seq_t'(pkt_count[port]), track_seq
+        );
+
+        slot_channel[port] <= pkt_channel[port];
+        slot_first[port] <= decision.first_seq + seq_t'(kept_before_cut(decision, abort_at[port]));
+        slot_end[port] <= decision.first_seq + seq_t'(decision.count);
+        slot_delivered[port] <= kept_before_cut(decision, abort_at[port]) != '0;
+        slot_malformed[port] <= malformed[port] && !aborted[port];
+        slot_epoch[port] <= decision.epoch;
+        slot_start[port] <= decision.action == DECIDE_FORWARD && decision.end_kind == END_CONFIRM &&
+            decision.skip == '0 && decision.first_seq == seq_t'(pkt_first[port]);
+        slot_reveal[port] <= decision.end_kind == END_CONFIRM &&
+            pkt_channel[port] == track_channel && pkt_session[port] == track_session &&
+            line_enabled(pkt_channel[port], pkt_line[port]) &&
+            ({1'b0, track_seq} < {1'b0, pkt_first[port]} + 9'(pkt_count[port]));
       end
     end
   end
 
   // LEDGER
-  // Copies of the tracked sequence held in buffer chains, by owner. A stored packet goes to its
-  // writer tag at its end operation, and relabels move whole chains. A move to the release queue
-  // is a delivery, a move to the free list drops the copy.
-  logic [SLOTS-1:0][1:0] writer_copies;
-  logic [SLOTS-1:0][1:0] ahead_copies;
-  logic [      1:0]      delivered;
-  logic [      1:0]      declared;
-  logic [      2:0]      delivered_add;
-  logic [      2:0]      live_add;  // cut-through packets
-  logic [      2:0]      release_add;  // chains moved to the release queue
-  logic [      2:0]      declared_add;
-  logic                  revealed;
-  logic                  session_begun;
-  logic [      7:0]      session_first;
-  logic [SLOTS-1:0][1:0] writer_next;
-  logic [SLOTS-1:0][1:0] ahead_next;
-
-  function automatic logic [1:0] saturate(input logic [3:0] value);
-    return (value > 4'd3) ? 2'd3 : value[1:0];
-  endfunction
-
-  function automatic logic covers(input seq_t lo, input seq_t hi, input logic [7:0] seq);
-    return (lo <= seq_t'(seq)) && (seq_t'(seq) < hi);
-  endfunction
-
-  assign delivered_add = live_add + release_add;
+  // Deliveries are counted where the engine sends a kept range on: a cut-through decision up to
+  // its cut, a packet stored behind as it is queued, and a buffered packet as the chain holding
+  // it is queued for release. Copies of the tracked sequence in stored packets and in the
+  // tracked channel's run are followed by their first pages until a release or a splice.
+  logic [1:0] delivered;
+  logic [1:0] declared;
+  logic [2:0] delivered_add;
+  logic [2:0] live_add;
+  logic [2:0] behind_add;
+  logic [2:0] release_add;
+  logic [2:0] declared_add;
+  logic [1:0] run_copies;
+  logic [1:0] run_copies_next;
+  logic [MODEL_CHANNELS-1:0] run_live_next;
+  page_t run_first_next[MODEL_CHANNELS];
+  logic restart;  // a session token starts the tracked session again
+  logic [1:0] old_events;  // its events still ahead in the event FIFO
+  logic boundary;
+  logic started_now;
+  logic reveal_now;
+  logic revealed;
+  logic gen_active;
+  logic maybe_unstarted;  // the tracked channel may have no session
+  logic [7:0] gen_first;
 
   always_comb begin
-    seq_t         stop_at;
-    logic   [1:0] moved;
-    owner_t       from;
-    owner_t       to;
-    live_add     = '0;
-    release_add  = '0;
-    declared_add = '0;
-    stop_at      = '0;
-    moved        = '0;
-    from         = '0;
-    to           = '0;
-    writer_next  = writer_copies;
-    ahead_next   = ahead_copies;
+    logic       port;
+    logic       mine;
+    logic       head_op;
+    logic       end_op;
+    logic       cut;
+    logic [1:0] kept;
+    seq_t       stop_at;
+    seq_t       keep_end;
+    logic       alive;
+    logic       released_packet;
+    logic       joined;
+    logic       run_released;
+    logic       run_spliced;
+    logic       own_release;
 
-    // Live packets deliver up to their abort point
-    for (int port = 0; port < MODEL_PORTS; port++) begin
-      if (port_state[port] == PORT_DECIDE && decision_valid[port] &&
-          decision.plan == PLAN_LIVE && pkt_channel[port] == track_channel &&
-          pkt_session[port] == track_session) begin
-        stop_at = aborted[port] ?
-            decision.first_seq + seq_t'(kept_before_abort(decision, abort_at[port])) :
-            decision.first_seq + seq_t'(decision.keep_count);
-        if (covers(decision.first_seq, stop_at, track_seq)) begin
-          live_add = live_add + 1'b1;
-        end
+    port            = at_s4.port;
+    mine            = at_s4.channel == track_channel && at_s4.session == track_session;
+    head_op         = at_s4.valid && at_s4.kind == ISSUED_HEAD;
+    end_op          = at_s4.valid && at_s4.kind == ISSUED_END;
+    cut             = aborted[port] || malformed[port];
+    kept            = kept_before_cut(decision, abort_at[port]);
+    stop_at         = decision.first_seq + (cut ? seq_t'(kept) : seq_t'(decision.count));
+    keep_end        = keep.first_seq + seq_t'(keep.count);
+    live_add        = '0;
+    behind_add      = '0;
+    release_add     = '0;
+    declared_add    = '0;
+    alive           = 1'b0;
+    released_packet = 1'b0;
+    joined          = 1'b0;
+    run_released    = 1'b0;
+    run_spliced     = 1'b0;
+    own_release     = 1'b0;
+    restart         = at_s4.valid && mine && token_push && token.desc.token_kind == TOKEN_SESSION;
+    run_live_next   = run_live;
+    run_first_next  = run_first;
+
+    // Cut-through and stored-behind decisions
+    if (head_op && mine && decision.action == DECIDE_FORWARD &&
+        covers(decision.first_seq, stop_at, track_seq)) begin
+      live_add = 3'd1;
+    end
+    for (int i = 0; i < 2; i++) begin
+      if (head_op && mine && defer_push[i] && defer_item[i].kind == DEFER_PACKET &&
+          keep_write && keep_page == defer_item[i].first_page &&
+          covers(keep.first_seq, (keep_end < stop_at) ? keep_end : stop_at, track_seq)) begin
+        behind_add = behind_add + 3'd1;
       end
     end
 
-    // Relabels, in list order
-    for (int i = 0; i < 3; i++) begin
-      if (relabel_valid[i]) begin
-        from  = relabels[i].from;
-        to    = relabels[i].to;
-        moved = '0;
-        if (from.kind == OWN_WRITER && from.id[6:2] == '0) begin
-          moved = writer_next[from.id[1:0]];
-          writer_next[from.id[1:0]] = '0;
-        end else if (from.kind == OWN_AHEAD && from.id[5:1] == '0) begin
-          moved = ahead_next[{from.id[6], from.id[0]}];
-          ahead_next[{from.id[6], from.id[0]}] = '0;
-        end
-        if (to.kind == OWN_QUEUED) begin
-          release_add = release_add + 3'(moved);
-        end else if (to.kind == OWN_WRITER && to.id[6:2] == '0) begin
-          writer_next[to.id[1:0]] = saturate(4'(writer_next[to.id[1:0]]) + 4'(moved));
-        end else if (to.kind == OWN_AHEAD && to.id[5:1] == '0) begin
-          ahead_next[{to.id[6], to.id[0]}] =
-              saturate(4'(ahead_next[{to.id[6], to.id[0]}]) + 4'(moved));
+    // A stored packet at its end operation stays alive in the range the engine keeps of it
+    for (int i = 0; i < 2; i++) begin
+      if (end_op && defer_push[i] && defer_item[i].kind == DEFER_RELEASE &&
+          defer_item[i].first_page == at_s4.page) begin
+        own_release = 1'b1;
+      end
+    end
+    alive = end_op && at_s4.copy && keep_write && keep_page == at_s4.page &&
+        keep.channel == chan_t'(track_channel) && covers(keep.first_seq, keep_end, track_seq);
+    released_packet = alive && own_release;
+    joined = alive && !own_release;
+
+    // Runs start at an end operation that keeps a packet and neither links nor releases it
+    if (end_op && keep_write && !link_valid && defer_push == '0) begin
+      run_live_next[at_s4.channel] = 1'b1;
+      run_first_next[at_s4.channel] = keep_page;
+    end
+    for (int i = 0; i < 2; i++) begin
+      if (defer_push[i] && defer_item[i].kind == DEFER_RELEASE &&
+          run_live[defer_item[i].channel[0]] &&
+          defer_item[i].first_page == run_first[defer_item[i].channel[0]]) begin
+        run_live_next[defer_item[i].channel[0]] = 1'b0;
+        if (defer_item[i].channel[0] == track_channel) begin
+          run_released = 1'b1;
         end
       end
     end
-
-    // Stored packets enter their writer's chain at their end operation
-    for (int port = 0; port < MODEL_PORTS; port++) begin
-      if (end_valid[port] && end_ready[port] && pkt_decision[port].plan == PLAN_STORE &&
-          !pkt_full[port] && pkt_channel[port] == track_channel &&
-          pkt_session[port] == track_session &&
-          covers(
-              end_req[port].lo, end_req[port].hi, track_seq
-          )) begin
-        writer_next[{generation[port], 1'(port)}] =
-            saturate(4'(writer_next[{generation[port], 1'(port)}]) + 4'd1);
-      end
+    if (at_s4.valid && splice_valid && run_live[at_s4.channel] &&
+        splice.first_page == run_first[at_s4.channel]) begin
+      run_live_next[at_s4.channel] = 1'b0;
+      run_spliced = (at_s4.channel == track_channel);
     end
 
-    // Declared and abandoned ranges
-    if (hole_take && hole_evt.channel == chan_t'(track_channel) &&
+    run_copies_next = run_copies;
+    if (end_op && at_s4.channel == track_channel && keep_write && !link_valid && defer_push == '0)
+    begin
+      // A new run replaces whatever the channel held
+      run_copies_next = '0;
+    end
+    run_copies_next = saturate(4'(run_copies_next) + 4'(joined));
+    if (run_released) begin
+      release_add = 3'(run_copies_next);
+      run_copies_next = '0;
+    end
+    if (run_spliced) begin
+      run_copies_next = '0;
+    end
+    release_add = release_add + 3'(released_packet);
+
+    // Declared and abandoned ranges, counted once the events of an earlier start have gone
+    boundary = hole_take && hole_evt.kind == HOLE_SESSION && hole_evt.token_sent &&
+        hole_evt.channel == chan_t'(track_channel) &&
+        hole_evt.new_session == session_t'(track_session);
+    if (hole_take && old_events == '0 && !restart && hole_evt.channel == chan_t'(track_channel) &&
         hole_evt.session == session_t'(track_session) &&
-        covers(
-            hole_evt.lo, hole_evt.hi, track_seq
-        ) && (hole_evt.kind == HOLE_DECLARED || hole_evt.kind == HOLE_SESSION ||
-              (hole_evt.kind == HOLE_ABORT && hole_evt.declared_now))) begin
+        covers(hole_evt.lo, hole_evt.hi, track_seq) &&
+        (hole_evt.kind == HOLE_DECLARED || hole_evt.kind == HOLE_SESSION ||
+         (hole_evt.kind == HOLE_ABORT && hole_evt.declared_now))) begin
       declared_add = 3'd1;
     end
-  end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      writer_copies <= '0;
-      ahead_copies  <= '0;
-      delivered     <= '0;
-      declared      <= '0;
-    end else begin
-      writer_copies <= writer_next;
-      ahead_copies  <= ahead_next;
-      delivered     <= saturate(4'(delivered) + 4'(delivered_add));
-      declared      <= saturate(4'(declared) + 4'(declared_add));
+    // Session starts of the tracked channel
+    started_now = at_s4.valid && at_s4.channel == track_channel && (
+        (token_push && token.desc.token_kind == TOKEN_SESSION) ||
+        (maybe_unstarted && head_op && decision.action == DECIDE_FORWARD &&
+         decision.end_kind == END_CONFIRM && decision.skip == '0 &&
+         decision.first_seq == seq_t'(at_s4.first)) ||
+        (maybe_unstarted && end_op && at_s4.clean && !token_push &&
+         (at_s4.heartbeat || own_release)));
+
+    // What obliges an account: a packet of the tracked session on an enabled line, admitted at
+    // its header, ended without an abort mark, or cut after delivering, that covers or passes it
+    reveal_now = at_s4.valid && at_s4.kind != ISSUED_HEAD && at_s4.reveal;
+    if (head_op && mine && line_enabled(pkt_channel[port], pkt_line[port]) && !pkt_short[port] &&
+        ({1'b0, track_seq} < {1'b0, pkt_first[port]} + 9'(pkt_count[port])) &&
+        ((((decision.action == DECIDE_FORWARD) || (decision.action == DECIDE_STORE &&
+        decision.behind)) && decision.end_kind != END_CONFIRM) ||
+         (decision.action == DECIDE_DROP && decision.end_kind == END_NONE && !aborted[port]))) begin
+      reveal_now = 1'b1;
     end
   end
 
-  // What obliges the design to account for the tracked sequence: a packet of its session on an
-  // enabled line has ended clean past it, or was admitted at its header, and the session began
-  // at or below it.
-  logic       reveal_now;
-  logic       begin_now;
-  logic [7:0] begin_seq;
+  assign delivered_add = live_add + behind_add + release_add;
 
-  always_comb begin
-    reveal_now = 1'b0;
-    begin_now  = 1'b0;
-    begin_seq  = '0;
-    for (int port = 0; port < MODEL_PORTS; port++) begin
-      logic mine;
-      logic past;
-      logic admitted;
-      logic clean_end;
-      logic clean_drop;
-      mine = pkt_channel[port] == track_channel && pkt_session[port] == track_session;
-      past = {1'b0, track_seq} < {1'b0, pkt_seq[port]} + 9'(pkt_count[port]);
-      // A packet of an unconfirmed session may be a first start that is undone, so it reveals
-      // its range only by a clean end or a delivering abort
-      admitted = port_state[port] == PORT_DECIDE && decision_valid[port] &&
-          (decision.plan == PLAN_LIVE || decision.end_kind == END_QUEUED) &&
-          decision.end_kind != END_CONFIRM;
-      clean_drop = port_state[port] == PORT_DECIDE && decision_valid[port] &&
-          decision.plan != PLAN_LIVE && decision.end_kind == END_NONE && !aborted[port];
-      clean_end = (end_valid[port] && end_ready[port] && !pkt_aborted[port]) ||
-          (abort_rpt_valid && abort_rpt_ready && active_port == 1'(port) &&
-           abort_rpt.delivered_any);
-      if (mine && past && line_enabled(
-              pkt_channel[port], pkt_line[port]
-          ) && !pkt_runt[port] && (admitted || clean_drop || clean_end)) begin
-        reveal_now = 1'b1;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delivered       <= '0;
+      declared        <= '0;
+      run_copies      <= '0;
+      run_live        <= '0;
+      old_events      <= '0;
+      revealed        <= 1'b0;
+      gen_active      <= 1'b0;
+      maybe_unstarted <= 1'b1;
+    end else begin
+      delivered  <= saturate(4'(restart ? 2'd0 : delivered) + 4'(delivered_add));
+      declared   <= saturate(4'(restart ? 2'd0 : declared) + 4'(declared_add));
+      run_copies <= run_copies_next;
+      run_live   <= run_live_next;
+      old_events <= old_events + 2'(restart) - 2'(boundary && old_events != '0);
+      revealed   <= (revealed && !restart) || reveal_now;
+      if (started_now && at_s4.session == track_session) begin
+        gen_active <= 1'b1;
       end
-    end
-
-    // A session begins where its report to hfh_gap says: a session token, or a first start
-    // without one, reported with an empty range when it takes hold
-    if (hole_take && hole_evt.kind == HOLE_SESSION && hole_evt.channel == chan_t'(track_channel) &&
-        hole_evt.new_session == session_t'(track_session) &&
-        (hole_evt.token_sent || hole_evt.lo == hole_evt.hi)) begin
-      begin_now = 1'b1;
-      begin_seq = 8'(hole_evt.new_first);
-    end
-  end
-
-  // A packet seen before its session is reported obliges nothing, because a first start may
-  // still be undone and the session may then begin below that packet
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      revealed      <= 1'b0;
-      session_begun <= 1'b0;
-    end else begin
-      revealed      <= revealed || (reveal_now && (session_begun || begin_now));
-      session_begun <= session_begun || begin_now;
+      if (started_now) begin
+        maybe_unstarted <= 1'b0;
+      end else if (at_s4.valid && at_s4.kind == ISSUED_REPORT && at_s4.channel == track_channel &&
+                   at_s4.undo) begin
+        maybe_unstarted <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (begin_now && !session_begun) begin
-      session_first <= begin_seq;
+    run_first <= run_first_next;
+    if (started_now && at_s4.session == track_session) begin
+      gen_first <= at_s4.first;
     end
   end
 
   logic owed;
-  assign owed = revealed && session_begun && (track_seq >= session_first);
+  assign owed = gen_active && revealed && (track_seq >= gen_first);
 
   // PROPERTIES
   // Yosys takes one clocked expression per property. The testbench under dv/formal_sva binds the
@@ -703,10 +888,10 @@ module seq_once_engine #(
 
 `ifdef FORMAL
   // Reset in the first cycle only
-  logic started = 1'b0;
-  always_ff @(posedge clk) started <= 1'b1;
+  logic init = 1'b0;
+  always_ff @(posedge clk) init <= 1'b1;
   always_comb begin
-    if (!started) begin
+    if (!init) begin
       assume (!rst_n);
     end else begin
       assume (rst_n);
@@ -715,13 +900,15 @@ module seq_once_engine #(
 
   // Each way of settling the tracked sequence is reached
   cover property (@(posedge clk) disable iff (!rst_n) live_add != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) behind_add != '0);
   cover property (@(posedge clk) disable iff (!rst_n) release_add != '0);
   cover property (@(posedge clk) disable iff (!rst_n)
-      hole_take && declared_add != '0 && hole_evt.kind == HOLE_DECLARED);
+      declared_add != '0 && hole_evt.kind == HOLE_DECLARED);
   cover property (@(posedge clk) disable iff (!rst_n)
-      hole_take && declared_add != '0 && hole_evt.kind == HOLE_SESSION);
+      declared_add != '0 && hole_evt.kind == HOLE_SESSION);
   cover property (@(posedge clk) disable iff (!rst_n)
-      hole_take && declared_add != '0 && hole_evt.kind == HOLE_ABORT);
+      declared_add != '0 && hole_evt.kind == HOLE_ABORT);
+  cover property (@(posedge clk) disable iff (!rst_n) restart);
   cover property (@(posedge clk) disable iff (!rst_n)
       quiet_cycles == QUIET_W'(QUIET_BOUND) && owed && delivered != '0);
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -1,4 +1,4 @@
-// Exactly-once checks of the sequencing proofs as concurrent assertions, bound into each harness.
+// Exactly-once checks of the sequencing proof as concurrent assertions, bound into its harness.
 module seq_once_sva #(
     parameter int unsigned QUIET_BOUND = 12
 ) (
@@ -9,11 +9,13 @@ module seq_once_sva #(
     input logic [1:0] declared,
     input logic [2:0] delivered_add,
     input logic [2:0] declared_add,
+    input logic       restart,
     input logic       owed
 );
 
   // Never delivered twice
-  assert property (@(posedge clk) disable iff (!rst_n) delivered != '0 |-> delivered_add == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) delivered != '0 && !restart |->
+                   delivered_add == '0)
   else $error("seq_once: tracked sequence delivered again");
   assert property (@(posedge clk) disable iff (!rst_n) delivered_add <= 3'd1)
   else $error("seq_once: tracked sequence delivered twice in one cycle");
@@ -27,7 +29,8 @@ module seq_once_sva #(
   // Never both
   assert property (@(posedge clk) disable iff (!rst_n) delivered != '0 |-> declared_add == '0)
   else $error("seq_once: delivered sequence declared");
-  assert property (@(posedge clk) disable iff (!rst_n) declared != '0 |-> delivered_add == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) declared != '0 && !restart |->
+                   delivered_add == '0)
   else $error("seq_once: declared sequence delivered");
   assert property (@(posedge clk) disable iff (!rst_n) !(delivered_add != '0 && declared_add != '0))
   else $error("seq_once: sequence delivered and declared together");

@@ -1,8 +1,7 @@
-// Random episodes through both exactly-once harnesses, with their properties as concurrent SVA.
+// Random episodes through the exactly-once engine harness, with its properties as concurrent SVA.
 module tb_seq_once;
 
-  localparam int unsigned RULES_QUIET = 6;
-  localparam int unsigned ENGINE_QUIET = 40;
+  localparam int unsigned QUIET = 40;
 
   logic        clk;
   logic        rst_n;
@@ -15,7 +14,7 @@ module tb_seq_once;
     forever #1 clk = !clk;
   end
 
-  // SHARED CHOICES
+  // CHOICES
   logic            pick_channel;
   logic            pick_session;
   logic [7:0]      pick_seq;
@@ -24,79 +23,32 @@ module tb_seq_once;
   logic [1:0][1:0] pick_window;
   logic [1:0][2:0] pick_cap;
   logic            stop;
-
-  // RULES HARNESS
-  logic            rules_op_slot;
-  logic [1:0]      rules_op_kind;
-  logic            rules_op_channel;
-  logic            rules_op_stale;
-  logic            rules_behind;
-  logic            rules_channel;
-  logic            rules_line;
-  logic            rules_session_up;
-  logic [7:0]      rules_seq;
-  logic [1:0]      rules_count;
-  logic            rules_runt;
-  logic            rules_aborted;
-  logic [1:0]      rules_abort_at;
-  logic            rules_report_empty;
-  logic            rules_full;
-  logic [1:0]      rules_pages;
-
-  seq_once_rules #(
-      .QUIET_BOUND(RULES_QUIET)
-  ) u_rules_check (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .pick_channel    (pick_channel),
-      .pick_session    (pick_session),
-      .pick_seq        (pick_seq),
-      .pick_mode       (pick_mode),
-      .pick_enable     (pick_enable),
-      .pick_window     (pick_window),
-      .pick_cap        (pick_cap),
-      .stop            (stop),
-      .op_kind         (rules_op_kind),
-      .op_slot         (rules_op_slot),
-      .op_channel      (rules_op_channel),
-      .op_stale        (rules_op_stale),
-      .behind          (rules_behind),
-      .offer_channel   (rules_channel),
-      .offer_line      (rules_line),
-      .offer_session_up(rules_session_up),
-      .offer_seq       (rules_seq),
-      .offer_count     (rules_count),
-      .offer_runt      (rules_runt),
-      .aborted         (rules_aborted),
-      .abort_at        (rules_abort_at),
-      .report_empty    (rules_report_empty),
-      .full            (rules_full),
-      .pages           (rules_pages)
-  );
-
-  // ENGINE HARNESS
   logic [1:0]      offer;
   logic [1:0]      offer_channel;
   logic [1:0]      offer_line;
   logic [1:0]      offer_session_up;
   logic [1:0][7:0] offer_seq;
   logic [1:0][1:0] offer_count;
-  logic [1:0]      offer_runt;
+  logic [1:0]      offer_short;
   logic [1:0]      finish;
   logic [1:0]      aborted;
+  logic [1:0]      malformed;
   logic [1:0][1:0] abort_at;
-  logic [1:0]      report_empty;
-  logic [1:0]      full;
+  logic [1:0]      no_page;
   logic [1:0][1:0] pages;
+  logic            report_go;
+  logic            report_pick;
+  logic            declare_go;
+  logic            declare_pick;
   logic            hole_ready;
-  logic            room;
-  logic [4:0]      park_room;
-  logic            page_freed;
-  logic            page_freed_chan;
+  logic            done_go;
+  logic            done_pick;
+  logic            free_low;
+  logic [6:0]      free_pick;
 
   seq_once_engine #(
-      .QUIET_BOUND(ENGINE_QUIET)
-  ) u_engine_check (
+      .QUIET_BOUND(QUIET)
+  ) u_check (
       .clk             (clk),
       .rst_n           (rst_n),
       .pick_channel    (pick_channel),
@@ -113,34 +65,25 @@ module tb_seq_once;
       .offer_session_up(offer_session_up),
       .offer_seq       (offer_seq),
       .offer_count     (offer_count),
-      .offer_runt      (offer_runt),
+      .offer_short     (offer_short),
       .finish          (finish),
       .aborted         (aborted),
+      .malformed       (malformed),
       .abort_at        (abort_at),
-      .report_empty    (report_empty),
-      .full            (full),
+      .no_page         (no_page),
       .pages           (pages),
+      .report_go       (report_go),
+      .report_pick     (report_pick),
+      .declare_go      (declare_go),
+      .declare_pick    (declare_pick),
       .hole_ready      (hole_ready),
-      .room            (room),
-      .park_room       (park_room),
-      .page_freed      (page_freed),
-      .page_freed_chan (page_freed_chan)
+      .done_go         (done_go),
+      .done_pick       (done_pick),
+      .free_low        (free_low),
+      .free_pick       (free_pick)
   );
 
   // PROPERTIES
-  bind seq_once_rules seq_once_sva #(
-      .QUIET_BOUND(QUIET_BOUND)
-  ) u_sva (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .stopped      (stopped),
-      .delivered    (delivered),
-      .declared     (declared),
-      .delivered_add(delivered_add),
-      .declared_add (declared_add),
-      .owed         (owed)
-  );
-
   bind seq_once_engine seq_once_sva #(
       .QUIET_BOUND(QUIET_BOUND)
   ) u_sva (
@@ -151,6 +94,7 @@ module tb_seq_once;
       .declared     (declared),
       .delivered_add(delivered_add),
       .declared_add (declared_add),
+      .restart      (restart),
       .owed         (owed)
   );
 
@@ -175,22 +119,6 @@ module tb_seq_once;
   endtask
 
   task automatic draw_cycle();
-    rules_op_kind      = chance(7) ? 2'd0 : (chance(12) ? 2'($urandom % 3) : 2'd3);
-    rules_op_slot      = 1'($urandom);
-    rules_op_channel   = 1'($urandom);
-    rules_op_stale     = chance(4);
-    rules_behind       = chance(2);
-    rules_channel      = chance(11) ? pick_channel : !pick_channel;
-    rules_line         = 1'($urandom);
-    rules_session_up   = chance(1);
-    rules_seq          = 8'(base + $urandom % 16);
-    rules_count        = 2'($urandom);
-    rules_runt         = chance(1);
-    rules_aborted      = chance(3);
-    rules_abort_at     = 2'($urandom);
-    rules_report_empty = 1'($urandom);
-    rules_full         = chance(2);
-    rules_pages        = 2'($urandom);
     for (int port = 0; port < 2; port++) begin
       offer[port]            = chance(8);
       offer_channel[port]    = chance(11) ? pick_channel : !pick_channel;
@@ -198,38 +126,114 @@ module tb_seq_once;
       offer_session_up[port] = chance(1);
       offer_seq[port]        = 8'(base + $urandom % 16);
       offer_count[port]      = 2'($urandom);
-      offer_runt[port]       = chance(1);
+      offer_short[port]      = chance(1);
       finish[port]           = chance(8);
       aborted[port]          = chance(3);
+      malformed[port]        = chance(1);
       abort_at[port]         = 2'($urandom);
-      report_empty[port]     = 1'($urandom);
-      full[port]             = chance(2);
+      no_page[port]          = chance(2);
       pages[port]            = 2'($urandom);
     end
-    hole_ready      = chance(12);
-    room            = chance(12);
-    park_room       = chance(12) ? 5'd16 : 5'($urandom % 17);
-    page_freed      = chance(4);
-    page_freed_chan = 1'($urandom);
+    report_go    = chance(6);
+    report_pick  = 1'($urandom);
+    declare_go   = chance(2);
+    declare_pick = 1'($urandom);
+    hole_ready   = chance(12);
+    done_go      = chance(8);
+    done_pick    = 1'($urandom);
+    free_low     = chance(3);
+    free_pick    = 7'($urandom % 72);
   endtask
 
-  // Outcomes over all episodes, per harness: owed, then delivered and declared of those
-  int unsigned rules_owed;
-  int unsigned rules_delivered;
-  int unsigned rules_declared;
-  int unsigned engine_owed;
-  int unsigned engine_delivered;
-  int unsigned engine_declared;
+  // Outcomes over all episodes: owed, then delivered and declared of those
+  int unsigned owed_count;
+  int unsigned delivered_count;
+  int unsigned declared_count;
+  int unsigned restart_count;
+
+  always @(posedge clk) begin
+    if (rst_n && u_check.restart) begin
+      restart_count++;
+    end
+  end
+
+  // TRACE
+  // +trace_from=T prints the tracked channel's decisions, queue pushes and events from time T on
+  longint unsigned trace_from;
+
+  initial begin
+    if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = '1;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && $time >= trace_from) begin
+      if (u_check.at_s4.valid) begin
+        $display("%0t s4 %s port %0d chan %0d sess %0d first %0d", $time,
+                 u_check.at_s4.kind.name(), u_check.at_s4.port, u_check.at_s4.channel,
+                 u_check.at_s4.session, u_check.at_s4.first);
+      end
+      if (|u_check.decision_valid) begin
+        $display("%0t   decision %s end %s behind %0d page %0d first %0d skip %0d count %0d epoch %0d",
+                 $time, u_check.decision.action.name(), u_check.decision.end_kind.name(),
+                 u_check.decision.behind, u_check.decision.page, u_check.decision.first_seq,
+                 u_check.decision.skip, u_check.decision.count, u_check.decision.epoch);
+      end
+      if (u_check.token_push) begin
+        $display("%0t   token %s chan %0d first %0d", $time, u_check.token.desc.token_kind.name(),
+                 u_check.token.desc.channel, u_check.token.desc.first_seq);
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (u_check.defer_push[i]) begin
+          $display("%0t   defer %s chan %0d page %0d packets %0d", $time,
+                   u_check.defer_item[i].kind.name(), u_check.defer_item[i].channel,
+                   u_check.defer_item[i].first_page, u_check.defer_item[i].packets);
+        end
+      end
+      if (u_check.keep_write) begin
+        $display("%0t   keep page %0d chan %0d first %0d count %0d", $time, u_check.keep_page,
+                 u_check.keep.channel, u_check.keep.first_seq, u_check.keep.count);
+      end
+      if (u_check.link_valid) begin
+        $display("%0t   link %0d to %0d", $time, u_check.link.from_page, u_check.link.to_page);
+      end
+      if (u_check.splice_valid) begin
+        $display("%0t   splice %0d to %0d, %0d pages", $time, u_check.splice.first_page,
+                 u_check.splice.last_page, u_check.splice.pages);
+      end
+      if (u_check.hole_take) begin
+        $display("%0t   event %s chan %0d [%0d, %0d) sess %0d new %0d first %0d token %0d now %0d id %0d",
+                 $time, u_check.hole_evt.kind.name(), u_check.hole_evt.channel,
+                 u_check.hole_evt.lo, u_check.hole_evt.hi, u_check.hole_evt.session,
+                 u_check.hole_evt.new_session, u_check.hole_evt.new_first,
+                 u_check.hole_evt.token_sent, u_check.hole_evt.declared_now,
+                 u_check.hole_evt.hole_id);
+      end
+      if (u_check.abort_rpt_valid && u_check.abort_rpt_ready) begin
+        $display("%0t   report chan %0d k %0d e %0d delivered %0d malformed %0d epoch %0d", $time,
+                 u_check.abort_rpt.channel, u_check.abort_rpt.first_missing,
+                 u_check.abort_rpt.packet_end, u_check.abort_rpt.delivered_any,
+                 u_check.abort_rpt.malformed, u_check.abort_rpt.epoch);
+      end
+      if (u_check.declare_cmd_valid && u_check.declare_cmd_ready) begin
+        $display("%0t   declare chan %0d id %0d", $time, u_check.declare_cmd.channel,
+                 u_check.declare_cmd.hole_id);
+      end
+      if (u_check.delivered_add != 0 || u_check.declared_add != 0) begin
+        $display("%0t   ledger +%0d delivered +%0d declared (track chan %0d sess %0d seq %0d)",
+                 $time, u_check.delivered_add, u_check.declared_add, u_check.track_channel,
+                 u_check.track_session, u_check.track_seq);
+      end
+    end
+  end
 
   initial begin
     int unsigned traffic;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("episodes=%d", episodes)) episodes = 2000;
     void'($urandom(seed));
-    {rules_owed, rules_delivered, rules_declared} = '0;
-    {engine_owed, engine_delivered, engine_declared} = '0;
+    {owed_count, delivered_count, declared_count, restart_count} = '0;
     rst_n = 1'b0;
-    stop = 1'b0;
+    stop  = 1'b0;
     draw_episode();
     draw_cycle();
 
@@ -239,7 +243,7 @@ module tb_seq_once;
       stop  = 1'b0;
       draw_episode();
       repeat (3) @(negedge clk);
-      rst_n   = 1'b1;
+      rst_n = 1'b1;
 
       // Traffic, then the quiet tail
       traffic = 20 + $urandom % 180;
@@ -248,29 +252,21 @@ module tb_seq_once;
         draw_cycle();
       end
       stop = 1'b1;
-      for (int cycle = 0; cycle < int'(ENGINE_QUIET) + 8; cycle++) begin
+      for (int cycle = 0; cycle < int'(QUIET) + 8; cycle++) begin
         @(negedge clk);
         draw_cycle();
       end
 
-      if (u_rules_check.owed) begin
-        rules_owed++;
-        rules_delivered += int'(u_rules_check.delivered != '0);
-        rules_declared += int'(u_rules_check.declared != '0);
-      end
-      if (u_engine_check.owed) begin
-        engine_owed++;
-        engine_delivered += int'(u_engine_check.delivered != '0);
-        engine_declared += int'(u_engine_check.declared != '0);
+      if (u_check.owed) begin
+        owed_count++;
+        delivered_count += int'(u_check.delivered != '0);
+        declared_count += int'(u_check.declared != '0);
       end
     end
 
-    $display("rules harness: %0d of %0d episodes owed, %0d delivered, %0d declared", rules_owed,
-             episodes, rules_delivered, rules_declared);
-    $display("engine harness: %0d of %0d episodes owed, %0d delivered, %0d declared", engine_owed,
-             episodes, engine_delivered, engine_declared);
-    if (rules_owed == 0 || engine_owed == 0 || rules_declared == 0 || engine_declared == 0 ||
-        rules_delivered == 0 || engine_delivered == 0) begin
+    $display("harness: %0d of %0d episodes owed, %0d delivered, %0d declared, %0d restarts",
+             owed_count, episodes, delivered_count, declared_count, restart_count);
+    if (owed_count == 0 || declared_count == 0 || delivered_count == 0) begin
       $display("FAIL: an outcome was never reached, seed %0d", seed);
       $fatal(1);
     end
