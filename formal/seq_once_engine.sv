@@ -94,6 +94,10 @@ module seq_once_engine #(
     logic       heartbeat;
     logic       reveal;    // obliges an account of the tracked sequence
     logic       undo;      // a report that may undo a first start
+    logic       forwarded;  // the end or report of a packet forwarded in an unconfirmed session
+    logic       mine;       // a report of a packet of the tracked channel and session
+    logic       provisional;  // an end decided again against the state
+    logic [1:0] generation;  // of the tracked session when that packet was decided
   } issued_t;
 
   // CONFIGURATION AND TRACKED SEQUENCE
@@ -175,8 +179,13 @@ module seq_once_engine #(
   logic         [   MODEL_PORTS-1:0][1:0] pkt_pages;
   page_t                                  pkt_page       [MODEL_PORTS];
   logic         [   MODEL_PORTS-1:0]      pkt_copy;
+  logic         [   MODEL_PORTS-1:0][1:0] pkt_generation;
+  logic         [   MODEL_PORTS-1:0]      pkt_undone;  // its report may have undone its start
   logic         [   MODEL_PORTS-1:0]      end_held;
   logic         [MODEL_CHANNELS-1:0][1:0] line_session;
+  logic         [               1:0]      generation;  // starts of the tracked session by a token
+  logic         [               1:0]      generation_next;
+  logic                                   restart;  // a session token starts it again
 
   // Split reports owed, one per port
   logic         [   MODEL_PORTS-1:0]      slot_valid;
@@ -189,6 +198,7 @@ module seq_once_engine #(
   logic         [   MODEL_PORTS-1:0]      slot_epoch;
   logic         [   MODEL_PORTS-1:0]      slot_start;
   logic         [   MODEL_PORTS-1:0]      slot_reveal;
+  logic         [   MODEL_PORTS-1:0]      slot_mine;  // of the tracked channel and session
 
   // DESIGN
   logic         [   MODEL_PORTS-1:0]      head_valid;
@@ -330,7 +340,10 @@ module seq_once_engine #(
         issued.page      = pkt_page[port];
         issued.clean     = !pkt_aborted[port];
         issued.heartbeat = (pkt_count[port] == '0);
-        issued.reveal    = !head_ready[port] && !pkt_aborted[port] &&
+        issued.forwarded = (pkt_end_kind[port] == END_CONFIRM);
+        issued.provisional = (pkt_end_kind[port] == END_PROVISIONAL);
+        issued.generation = pkt_generation[port];
+        issued.reveal    = !head_ready[port] && !pkt_aborted[port] && !pkt_undone[port] &&
             pkt_channel[port] == track_channel && pkt_session[port] == track_session &&
             line_enabled(pkt_channel[port], pkt_line[port]) &&
             ({1'b0, track_seq} < {1'b0, pkt_first[port]} + 9'(pkt_count[port]));
@@ -342,6 +355,9 @@ module seq_once_engine #(
       issued.port    = report_port;
       issued.channel = slot_channel[report_port];
       issued.reveal  = slot_reveal[report_port] && abort_rpt.delivered_any;
+      issued.forwarded = 1'b1;
+      issued.mine = slot_mine[report_port];
+      issued.generation = pkt_generation[report_port];
       issued.undo    = slot_start[report_port] && !abort_rpt.delivered_any;
     end
     if (declare_cmd_ready) begin
@@ -638,6 +654,10 @@ module seq_once_engine #(
   // Packet fields, taken with the offer and the decision
   always_ff @(posedge clk) begin
     for (int port = 0; port < MODEL_PORTS; port++) begin
+      if (abort_rpt_valid && abort_rpt_ready && report_port == 1'(port) && slot_start[port] &&
+          !slot_delivered[port]) begin
+        pkt_undone[port] <= 1'b1;
+      end
       if (port_state[port] == PORT_IDLE) begin
         pkt_channel[port] <= offer_channel[port];
         pkt_line[port] <= offer_line[port];
@@ -656,6 +676,8 @@ module seq_once_engine #(
         pkt_no_page[port] <= no_page[port];
         pkt_pages[port] <= (pages[port] == 2'd0) ? 2'd1 : pages[port];
         pkt_page[port] <= decision.page;
+        pkt_generation[port] <= generation_next;
+        pkt_undone[port] <= 1'b0;
         pkt_copy[port] <= ahead_store && pkt_channel[port] == track_channel &&
             pkt_session[port] == track_session && covers(
             seq_t'(pkt_first[port]), seq_t'(pkt_first[port]) + seq_t'(pkt_count[port]), track_seq
@@ -669,11 +691,60 @@ module seq_once_engine #(
         slot_epoch[port] <= decision.epoch;
         slot_start[port] <= decision.action == DECIDE_FORWARD && decision.end_kind == END_CONFIRM &&
             decision.skip == '0 && decision.first_seq == seq_t'(pkt_first[port]);
+        slot_mine[port] <= pkt_channel[port] == track_channel && pkt_session[port] == track_session;
         slot_reveal[port] <= decision.end_kind == END_CONFIRM &&
             pkt_channel[port] == track_channel && pkt_session[port] == track_session &&
             line_enabled(pkt_channel[port], pkt_line[port]) &&
             ({1'b0, track_seq} < {1'b0, pkt_first[port]} + 9'(pkt_count[port]));
       end
+    end
+  end
+
+  // EVENT TAGS
+  // Each hole event is tagged with the start of the tracked session it belongs to, read where the
+  // engine writes the event pair in S3. A report belongs to the start its packet was decided in,
+  // and any other operation to the start in effect when it reaches S3.
+  typedef struct packed {
+    logic [1:0] generation;
+    logic       mine;
+  } event_tag_t;
+
+  localparam int unsigned TAG_DEPTH = 2 * EVENT_DEPTH;
+  localparam int unsigned TAG_PTR_W = $clog2(TAG_DEPTH);
+
+  event_tag_t                 event_tags    [TAG_DEPTH];
+  logic       [TAG_PTR_W-1:0] tag_write;
+  logic       [TAG_PTR_W-1:0] tag_read;
+  event_tag_t                 event_tag_in;
+  event_tag_t                 event_tag_out;
+  logic       [          1:0] tag_valid;
+
+  assign tag_valid = u_engine.event_push ? u_engine.rule_event_valid : 2'b00;
+  assign event_tag_out = event_tags[tag_read];
+
+  always_comb begin
+    event_tag_in = '{generation: generation_next, mine: 1'b0};
+    if (pipe[2].valid && pipe[2].kind == ISSUED_REPORT) begin
+      event_tag_in = '{generation: pipe[2].generation, mine: pipe[2].mine};
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_write <= '0;
+      tag_read  <= '0;
+    end else begin
+      tag_write <= tag_write + TAG_PTR_W'(tag_valid[0]) + TAG_PTR_W'(tag_valid[1]);
+      tag_read  <= tag_read + TAG_PTR_W'(hole_take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tag_valid != '0) begin
+      event_tags[tag_write] <= event_tag_in;
+    end
+    if (tag_valid == 2'b11) begin
+      event_tags[tag_write+1'b1] <= event_tag_in;
     end
   end
 
@@ -693,15 +764,16 @@ module seq_once_engine #(
   logic [1:0] run_copies_next;
   logic [MODEL_CHANNELS-1:0] run_live_next;
   page_t run_first_next[MODEL_CHANNELS];
-  logic restart;  // a session token starts the tracked session again
-  logic [1:0] old_events;  // its events still ahead in the event FIFO
-  logic boundary;
+  logic stale_range;  // a report of an earlier start declares the tracked sequence
   logic started_now;
   logic reveal_now;
   logic revealed;
   logic gen_active;
   logic maybe_unstarted;  // the tracked channel may have no session
   logic [7:0] gen_first;
+  logic track_current;  // the tracked session is the channel's current one
+
+  assign generation_next = generation + 2'(restart);
 
   always_comb begin
     logic       port;
@@ -803,16 +875,20 @@ module seq_once_engine #(
     end
     release_add = release_add + 3'(released_packet);
 
-    // Declared and abandoned ranges, counted once the events of an earlier start have gone
-    boundary = hole_take && hole_evt.kind == HOLE_SESSION && hole_evt.token_sent &&
-        hole_evt.channel == chan_t'(track_channel) &&
-        hole_evt.new_session == session_t'(track_session);
-    if (hole_take && old_events == '0 && !restart && hole_evt.channel == chan_t'(track_channel) &&
-        hole_evt.session == session_t'(track_session) &&
-        covers(hole_evt.lo, hole_evt.hi, track_seq) &&
-        (hole_evt.kind == HOLE_DECLARED || hole_evt.kind == HOLE_SESSION ||
-         (hole_evt.kind == HOLE_ABORT && hole_evt.declared_now))) begin
-      declared_add = 3'd1;
+    // Declared and abandoned ranges, counted in the start whose operation raised them
+    stale_range = 1'b0;
+    if (hole_take && hole_evt.channel == chan_t'(track_channel) &&
+        covers(hole_evt.lo, hole_evt.hi, track_seq)) begin
+      if (event_tag_out.generation == generation && hole_evt.session == session_t'(track_session) &&
+          (hole_evt.kind == HOLE_DECLARED || hole_evt.kind == HOLE_SESSION ||
+           (hole_evt.kind == HOLE_ABORT && hole_evt.declared_now))) begin
+        declared_add = 3'd1;
+      end
+      if (event_tag_out.generation != generation && event_tag_out.mine &&
+          (hole_evt.kind == HOLE_DECLARED || hole_evt.kind == HOLE_SESSION ||
+           (hole_evt.kind == HOLE_ABORT && hole_evt.declared_now))) begin
+        stale_range = 1'b1;
+      end
     end
 
     // Session starts of the tracked channel
@@ -826,7 +902,16 @@ module seq_once_engine #(
 
     // What obliges an account: a packet of the tracked session on an enabled line, admitted at
     // its header, ended without an abort mark, or cut after delivering, that covers or passes it
-    reveal_now = at_s4.valid && at_s4.kind != ISSUED_HEAD && at_s4.reveal;
+    // The end or report of a packet forwarded before the tracked session started again obliges
+    // nothing, because the session token voids what it delivered
+    reveal_now = at_s4.valid && at_s4.kind != ISSUED_HEAD && at_s4.reveal &&
+        !(at_s4.forwarded && at_s4.generation != generation);
+`ifdef SEQ_ONCE_PREVIOUS_TAIL
+    // A provisional packet whose session has become the previous one obliges nothing here
+    if (at_s4.provisional && !track_current) begin
+      reveal_now = 1'b0;
+    end
+`endif
     if (head_op && mine && line_enabled(pkt_channel[port], pkt_line[port]) && !pkt_short[port] &&
         ({1'b0, track_seq} < {1'b0, pkt_first[port]} + 9'(pkt_count[port])) &&
         ((((decision.action == DECIDE_FORWARD) || (decision.action == DECIDE_STORE &&
@@ -844,19 +929,23 @@ module seq_once_engine #(
       declared        <= '0;
       run_copies      <= '0;
       run_live        <= '0;
-      old_events      <= '0;
       revealed        <= 1'b0;
+      generation      <= '0;
       gen_active      <= 1'b0;
+      track_current   <= 1'b0;
       maybe_unstarted <= 1'b1;
     end else begin
       delivered  <= saturate(4'(restart ? 2'd0 : delivered) + 4'(delivered_add));
       declared   <= saturate(4'(restart ? 2'd0 : declared) + 4'(declared_add));
       run_copies <= run_copies_next;
       run_live   <= run_live_next;
-      old_events <= old_events + 2'(restart) - 2'(boundary && old_events != '0);
       revealed   <= (revealed && !restart) || reveal_now;
+      generation <= generation_next;
       if (started_now && at_s4.session == track_session) begin
         gen_active <= 1'b1;
+      end
+      if (started_now) begin
+        track_current <= (at_s4.session == track_session);
       end
       if (started_now) begin
         maybe_unstarted <= 1'b0;
@@ -885,6 +974,9 @@ module seq_once_engine #(
   assert property (@(posedge clk) disable iff (!rst_n) !(delivered != '0 && declared != '0));
   assert property (@(posedge clk) disable iff (!rst_n)
       quiet_cycles != QUIET_W'(QUIET_BOUND) || !owed || (delivered != '0) || (declared != '0));
+`ifndef SEQ_ONCE_STALE_RANGES
+  assert property (@(posedge clk) disable iff (!rst_n) !stale_range);
+`endif
 
 `ifdef FORMAL
   // Reset in the first cycle only

@@ -150,10 +150,19 @@ module tb_seq_once;
   int unsigned delivered_count;
   int unsigned declared_count;
   int unsigned restart_count;
+  int unsigned settle_cycles;  // after stop, until the episode's last unsettled cycle
+  int unsigned settle_max;
+  int unsigned stop_cycles;
 
   always @(posedge clk) begin
     if (rst_n && u_check.restart) begin
       restart_count++;
+    end
+    if (rst_n && stop) begin
+      stop_cycles++;
+      if (u_check.owed && u_check.delivered == '0 && u_check.declared == '0) begin
+        settle_cycles = stop_cycles;
+      end
     end
   end
 
@@ -231,7 +240,7 @@ module tb_seq_once;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("episodes=%d", episodes)) episodes = 2000;
     void'($urandom(seed));
-    {owed_count, delivered_count, declared_count, restart_count} = '0;
+    {owed_count, delivered_count, declared_count, restart_count, settle_max} = '0;
     rst_n = 1'b0;
     stop  = 1'b0;
     draw_episode();
@@ -244,6 +253,10 @@ module tb_seq_once;
       draw_episode();
       repeat (3) @(negedge clk);
       rst_n = 1'b1;
+      if ($time >= trace_from) begin
+        $display("%0t episode %0d tracks channel %0d session %0d sequence %0d", $time, episode,
+                 pick_channel, pick_session, pick_seq);
+      end
 
       // Traffic, then the quiet tail
       traffic = 20 + $urandom % 180;
@@ -252,11 +265,16 @@ module tb_seq_once;
         draw_cycle();
       end
       stop = 1'b1;
+      stop_cycles = 0;
+      settle_cycles = 0;
       for (int cycle = 0; cycle < int'(QUIET) + 8; cycle++) begin
         @(negedge clk);
         draw_cycle();
       end
 
+      if (settle_cycles > settle_max) begin
+        settle_max = settle_cycles;
+      end
       if (u_check.owed) begin
         owed_count++;
         delivered_count += int'(u_check.delivered != '0);
@@ -266,6 +284,7 @@ module tb_seq_once;
 
     $display("harness: %0d of %0d episodes owed, %0d delivered, %0d declared, %0d restarts",
              owed_count, episodes, delivered_count, declared_count, restart_count);
+    $display("harness: settled at most %0d cycles after stop", settle_max);
     if (owed_count == 0 || declared_count == 0 || delivered_count == 0) begin
       $display("FAIL: an outcome was never reached, seed %0d", seed);
       $fatal(1);
