@@ -706,7 +706,7 @@ module seq_once_engine #(
   // and any other operation to the start in effect when it reaches S3.
   typedef struct packed {
     logic [1:0] generation;
-    logic       mine;
+    logic       stale;  // a report of the tracked session handled after it started again
   } event_tag_t;
 
   localparam int unsigned TAG_DEPTH = 2 * EVENT_DEPTH;
@@ -723,9 +723,12 @@ module seq_once_engine #(
   assign event_tag_out = event_tags[tag_read];
 
   always_comb begin
-    event_tag_in = '{generation: generation_next, mine: 1'b0};
+    event_tag_in = '{generation: generation_next, stale: 1'b0};
     if (pipe[2].valid && pipe[2].kind == ISSUED_REPORT) begin
-      event_tag_in = '{generation: pipe[2].generation, mine: pipe[2].mine};
+      event_tag_in = '{
+          generation: pipe[2].generation,
+          stale: pipe[2].mine && pipe[2].generation != generation_next
+      };
     end
   end
 
@@ -879,12 +882,13 @@ module seq_once_engine #(
     stale_range = 1'b0;
     if (hole_take && hole_evt.channel == chan_t'(track_channel) &&
         covers(hole_evt.lo, hole_evt.hi, track_seq)) begin
-      if (event_tag_out.generation == generation && hole_evt.session == session_t'(track_session) &&
+      if (event_tag_out.generation == generation_next &&
+          hole_evt.session == session_t'(track_session) &&
           (hole_evt.kind == HOLE_DECLARED || hole_evt.kind == HOLE_SESSION ||
            (hole_evt.kind == HOLE_ABORT && hole_evt.declared_now))) begin
         declared_add = 3'd1;
       end
-      if (event_tag_out.generation != generation && event_tag_out.mine &&
+      if (event_tag_out.stale &&
           (hole_evt.kind == HOLE_DECLARED || hole_evt.kind == HOLE_SESSION ||
            (hole_evt.kind == HOLE_ABORT && hole_evt.declared_now))) begin
         stale_range = 1'b1;
@@ -958,8 +962,10 @@ module seq_once_engine #(
 
   always_ff @(posedge clk) begin
     run_first <= run_first_next;
+    // A start seen without a token may be an admitted packet or a heartbeat of a session that
+    // still stands, so it only ever raises the first owed sequence
     if (started_now && at_s4.session == track_session) begin
-      gen_first <= at_s4.first;
+      gen_first <= (restart || !gen_active || at_s4.first > gen_first) ? at_s4.first : gen_first;
     end
   end
 
