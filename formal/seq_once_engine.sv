@@ -775,6 +775,10 @@ module seq_once_engine #(
   logic maybe_unstarted;  // the tracked channel may have no session
   logic [7:0] gen_first;
   logic track_current;  // the tracked session is the channel's current one
+  logic start_pending;  // a first start without a token may still be undone
+  logic start_port;
+  logic first_start;
+  logic end_op_s4;
 
   assign generation_next = generation + 2'(restart);
 
@@ -896,11 +900,11 @@ module seq_once_engine #(
     end
 
     // Session starts of the tracked channel
+    first_start = at_s4.valid && at_s4.channel == track_channel && maybe_unstarted && head_op &&
+        decision.action == DECIDE_FORWARD && decision.end_kind == END_CONFIRM &&
+        decision.skip == '0 && decision.first_seq == seq_t'(at_s4.first) && !token_push;
     started_now = at_s4.valid && at_s4.channel == track_channel && (
-        (token_push && token.desc.token_kind == TOKEN_SESSION) ||
-        (maybe_unstarted && head_op && decision.action == DECIDE_FORWARD &&
-         decision.end_kind == END_CONFIRM && decision.skip == '0 &&
-         decision.first_seq == seq_t'(at_s4.first)) ||
+        (token_push && token.desc.token_kind == TOKEN_SESSION) || first_start ||
         (maybe_unstarted && end_op && at_s4.clean && !token_push &&
          (at_s4.heartbeat || own_release)));
 
@@ -922,10 +926,17 @@ module seq_once_engine #(
         decision.behind)) && decision.end_kind != END_CONFIRM) ||
          (decision.action == DECIDE_DROP && decision.end_kind == END_NONE && !aborted[port]))) begin
       reveal_now = 1'b1;
+`ifdef SEQ_ONCE_UNDONE_START
+      // A copy dropped while the first start may still be undone obliges nothing here
+      if (start_pending && decision.action == DECIDE_DROP) begin
+        reveal_now = 1'b0;
+      end
+`endif
     end
   end
 
   assign delivered_add = live_add + behind_add + release_add;
+  assign end_op_s4 = at_s4.valid && at_s4.kind == ISSUED_END;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -937,6 +948,8 @@ module seq_once_engine #(
       generation      <= '0;
       gen_active      <= 1'b0;
       track_current   <= 1'b0;
+      start_pending   <= 1'b0;
+      start_port      <= 1'b0;
       maybe_unstarted <= 1'b1;
     end else begin
       delivered  <= saturate(4'(restart ? 2'd0 : delivered) + 4'(delivered_add));
@@ -950,6 +963,14 @@ module seq_once_engine #(
       end
       if (started_now) begin
         track_current <= (at_s4.session == track_session);
+      end
+      if (first_start) begin
+        start_pending <= 1'b1;
+        start_port    <= at_s4.port;
+      end else if (started_now || (at_s4.valid && at_s4.port == start_port &&
+                                   at_s4.channel == track_channel &&
+                                   ((end_op_s4 && at_s4.clean) || at_s4.kind == ISSUED_REPORT))) begin
+        start_pending <= 1'b0;
       end
       if (started_now) begin
         maybe_unstarted <= 1'b0;
