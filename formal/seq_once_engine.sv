@@ -914,6 +914,12 @@ module seq_once_engine #(
     // nothing, because the session token voids what it delivered
     reveal_now = at_s4.valid && at_s4.kind != ISSUED_HEAD && at_s4.reveal &&
         !(at_s4.forwarded && at_s4.generation != generation);
+
+    // A packet that ends while its channel may have no session obliges nothing unless it starts
+    // one, because a later first start may begin below it
+    if (at_s4.kind == ISSUED_END && maybe_unstarted && !started_now) begin
+      reveal_now = 1'b0;
+    end
 `ifdef SEQ_ONCE_PREVIOUS_TAIL
     // A provisional packet whose session has become the previous one obliges nothing here
     if (at_s4.provisional && !track_current) begin
