@@ -140,6 +140,8 @@ mutants:
 # reason; every run is reported either way.
 FORMAL_SEEDS ?= 1 2 3
 FORMAL_EPISODES ?= 2000
+# Waivers of open exactly-once findings, for example +define+SEQ_ONCE_STALE_RANGES (doc/formal.rst)
+FORMAL_SVA_DEFINES ?=
 FORMAL_SVA_F := -f $(LIB_F) -f $(MACRO_F) rtl/hfh_arb/hfh_arb_pkg.sv rtl/hfh_arb/hfh_arb_rules.sv \
   rtl/hfh_arb/hfh_arb_engine.sv -f dv/formal_sva/files.f
 
@@ -163,7 +165,7 @@ formal:
 
 formal-sva:
 	@mkdir -p $(BUILD)/formal_sva
-	@$(VERILATOR) $(VFLAGS) $(VSIM_FLAGS) $(FORMAL_SVA_F) --top-module tb_seq_once \
+	@$(VERILATOR) $(VFLAGS) $(VSIM_FLAGS) $(FORMAL_SVA_DEFINES) $(FORMAL_SVA_F) --top-module tb_seq_once \
 	  -Mdir $(BUILD)/formal_sva/obj -o ../sim > $(BUILD)/formal_sva/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/formal_sva/build.log; exit 1; }
 	@for seed in $(FORMAL_SEEDS); do \

@@ -87,17 +87,17 @@ module seq_once_engine #(
     logic       channel;
     logic       session;
     logic [7:0] first;
-    logic       store;     // an end request of a store writer
-    logic       copy;      // the stored packet holds the tracked sequence
-    page_t      page;      // its first page
-    logic       clean;     // the end carries no abort mark
+    logic       store;        // an end request of a store writer
+    logic       copy;         // the stored packet holds the tracked sequence
+    page_t      page;         // its first page
+    logic       clean;        // the end carries no abort mark
     logic       heartbeat;
-    logic       reveal;    // obliges an account of the tracked sequence
-    logic       undo;      // a report that may undo a first start
-    logic       forwarded;  // the end or report of a packet forwarded in an unconfirmed session
-    logic       mine;       // a report of a packet of the tracked channel and session
+    logic       reveal;       // obliges an account of the tracked sequence
+    logic       undo;         // a report that may undo a first start
+    logic       forwarded;    // the end or report of a packet forwarded in an unconfirmed session
+    logic       mine;         // a report of a packet of the tracked channel and session
     logic       provisional;  // an end decided again against the state
-    logic [1:0] generation;  // of the tracked session when that packet was decided
+    logic [1:0] generation;   // of the tracked session when that packet was decided
   } issued_t;
 
   // CONFIGURATION AND TRACKED SEQUENCE
@@ -138,10 +138,10 @@ module seq_once_engine #(
   endfunction
 
   // Configuration writes, one channel a cycle after reset
-  logic [1:0] cfg_phase;
-  logic       configured;
-  logic       cfg_write;
-  cfg_word_t  cfg_word;
+  logic      [1:0] cfg_phase;
+  logic            configured;
+  logic            cfg_write;
+  cfg_word_t       cfg_word;
 
   assign configured = (cfg_phase == 2'd2);
   assign cfg_write  = !configured;
@@ -163,88 +163,88 @@ module seq_once_engine #(
   end
 
   // ENVIRONMENT STATE
-  logic                                   stopped;
-  logic         [       QUIET_W-1:0]      quiet_cycles;
-  port_state_e                            port_state     [MODEL_PORTS];
-  logic         [   MODEL_PORTS-1:0]      pkt_channel;
-  logic         [   MODEL_PORTS-1:0]      pkt_line;
-  logic         [   MODEL_PORTS-1:0]      pkt_session;
-  logic         [   MODEL_PORTS-1:0]      pkt_short;
-  logic         [   MODEL_PORTS-1:0][7:0] pkt_first;
-  logic         [   MODEL_PORTS-1:0][1:0] pkt_count;
-  end_kind_e                              pkt_end_kind   [MODEL_PORTS];
-  logic         [   MODEL_PORTS-1:0]      pkt_store;
-  logic         [   MODEL_PORTS-1:0]      pkt_aborted;
-  logic         [   MODEL_PORTS-1:0]      pkt_no_page;
-  logic         [   MODEL_PORTS-1:0][1:0] pkt_pages;
-  page_t                                  pkt_page       [MODEL_PORTS];
-  logic         [   MODEL_PORTS-1:0]      pkt_copy;
-  logic         [   MODEL_PORTS-1:0][1:0] pkt_generation;
-  logic         [   MODEL_PORTS-1:0]      pkt_undone;  // its report may have undone its start
-  logic         [   MODEL_PORTS-1:0]      end_held;
-  logic         [MODEL_CHANNELS-1:0][1:0] line_session;
-  logic         [               1:0]      generation;  // starts of the tracked session by a token
-  logic         [               1:0]      generation_next;
-  logic                                   restart;  // a session token starts it again
+  logic stopped;
+  logic [QUIET_W-1:0] quiet_cycles;
+  port_state_e port_state[MODEL_PORTS];
+  logic [MODEL_PORTS-1:0] pkt_channel;
+  logic [MODEL_PORTS-1:0] pkt_line;
+  logic [MODEL_PORTS-1:0] pkt_session;
+  logic [MODEL_PORTS-1:0] pkt_short;
+  logic [MODEL_PORTS-1:0][7:0] pkt_first;
+  logic [MODEL_PORTS-1:0][1:0] pkt_count;
+  end_kind_e pkt_end_kind[MODEL_PORTS];
+  logic [MODEL_PORTS-1:0] pkt_store;
+  logic [MODEL_PORTS-1:0] pkt_aborted;
+  logic [MODEL_PORTS-1:0] pkt_no_page;
+  logic [MODEL_PORTS-1:0][1:0] pkt_pages;
+  page_t pkt_page[MODEL_PORTS];
+  logic [MODEL_PORTS-1:0] pkt_copy;
+  logic [MODEL_PORTS-1:0][1:0] pkt_generation;
+  logic [MODEL_PORTS-1:0] pkt_undone;  // its report may have undone its start
+  logic [MODEL_PORTS-1:0] end_held;
+  logic [MODEL_CHANNELS-1:0][1:0] line_session;
+  logic [1:0] generation;  // starts of the tracked session by a token
+  logic [1:0] generation_next;
+  logic restart;  // a session token starts it again
 
   // Split reports owed, one per port
-  logic         [   MODEL_PORTS-1:0]      slot_valid;
-  logic         [   MODEL_PORTS-1:0]      slot_later;  // an earlier report of its channel waits
-  logic         [   MODEL_PORTS-1:0]      slot_channel;
-  seq_t                                   slot_first    [MODEL_PORTS];
-  seq_t                                   slot_end      [MODEL_PORTS];
-  logic         [   MODEL_PORTS-1:0]      slot_delivered;
-  logic         [   MODEL_PORTS-1:0]      slot_malformed;
-  logic         [   MODEL_PORTS-1:0]      slot_epoch;
-  logic         [   MODEL_PORTS-1:0]      slot_start;
-  logic         [   MODEL_PORTS-1:0]      slot_reveal;
-  logic         [   MODEL_PORTS-1:0]      slot_mine;  // of the tracked channel and session
+  logic [MODEL_PORTS-1:0] slot_valid;
+  logic [MODEL_PORTS-1:0] slot_later;  // an earlier report of its channel waits
+  logic [MODEL_PORTS-1:0] slot_channel;
+  seq_t slot_first[MODEL_PORTS];
+  seq_t slot_end[MODEL_PORTS];
+  logic [MODEL_PORTS-1:0] slot_delivered;
+  logic [MODEL_PORTS-1:0] slot_malformed;
+  logic [MODEL_PORTS-1:0] slot_epoch;
+  logic [MODEL_PORTS-1:0] slot_start;
+  logic [MODEL_PORTS-1:0] slot_reveal;
+  logic [MODEL_PORTS-1:0] slot_mine;  // of the tracked channel and session
 
   // DESIGN
-  logic         [   MODEL_PORTS-1:0]      head_valid;
-  logic         [   MODEL_PORTS-1:0]      head_ready;
-  head_t                                  head           [MODEL_PORTS];
-  logic         [   MODEL_PORTS-1:0]      decision_valid;
-  decision_t                              decision;
-  logic         [   MODEL_PORTS-1:0]      end_valid;
-  logic         [   MODEL_PORTS-1:0]      end_ready;
-  end_req_t                               end_req        [MODEL_PORTS];
-  logic         [   MODEL_PORTS-1:0]      store_end_valid;
-  logic         [   MODEL_PORTS-1:0]      store_end_ready;
-  end_req_t                               store_end      [MODEL_PORTS];
-  logic                                   abort_rpt_valid;
-  logic                                   abort_rpt_ready;
-  abort_rpt_t                             abort_rpt;
-  logic                                   declare_cmd_valid;
-  logic                                   declare_cmd_ready;
-  declare_cmd_t                           declare_cmd;
-  logic                                   hole_evt_valid;
-  logic                                   hole_evt_ready;
-  hole_evt_t                              hole_evt;
-  logic                                   free_valid;
-  page_t                                  free_page;
-  pages_t                                 free_count;
-  logic                                   keep_write;
-  page_t                                  keep_page;
-  keep_t                                  keep;
-  logic                                   link_valid;
-  link_t                                  link;
-  logic                                   splice_valid;
-  splice_t                                splice;
-  logic         [               1:0]      defer_push;
-  defer_item_t                            defer_item     [2];
-  logic         [  DEFER_FREE_W-1:0]      defer_free;
-  logic                                   token_push;
-  token_item_t                            token;
-  logic         [  TOKEN_FREE_W-1:0]      token_free;
-  logic                                   item_done_valid;
-  item_done_t                             item_done;
+  logic [MODEL_PORTS-1:0] head_valid;
+  logic [MODEL_PORTS-1:0] head_ready;
+  head_t head[MODEL_PORTS];
+  logic [MODEL_PORTS-1:0] decision_valid;
+  decision_t decision;
+  logic [MODEL_PORTS-1:0] end_valid;
+  logic [MODEL_PORTS-1:0] end_ready;
+  end_req_t end_req[MODEL_PORTS];
+  logic [MODEL_PORTS-1:0] store_end_valid;
+  logic [MODEL_PORTS-1:0] store_end_ready;
+  end_req_t store_end[MODEL_PORTS];
+  logic abort_rpt_valid;
+  logic abort_rpt_ready;
+  abort_rpt_t abort_rpt;
+  logic declare_cmd_valid;
+  logic declare_cmd_ready;
+  declare_cmd_t declare_cmd;
+  logic hole_evt_valid;
+  logic hole_evt_ready;
+  hole_evt_t hole_evt;
+  logic free_valid;
+  page_t free_page;
+  pages_t free_count;
+  logic keep_write;
+  page_t keep_page;
+  keep_t keep;
+  logic link_valid;
+  link_t link;
+  logic splice_valid;
+  splice_t splice;
+  logic [1:0] defer_push;
+  defer_item_t defer_item[2];
+  logic [DEFER_FREE_W-1:0] defer_free;
+  logic token_push;
+  token_item_t token;
+  logic [TOKEN_FREE_W-1:0] token_free;
+  logic item_done_valid;
+  item_done_t item_done;
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                   page_take;
-  logic                                   chan_read_ready;
-  logic                                   chan_read_done;
-  chan_read_rsp_t                         chan_read_rsp;
-  stat_inc_t                              stat_inc       [ENGINE_STATS];
+  logic page_take;
+  logic chan_read_ready;
+  logic chan_read_done;
+  chan_read_rsp_t chan_read_rsp;
+  stat_inc_t stat_inc[ENGINE_STATS];
   /* verilator lint_on UNUSEDSIGNAL */
 
   hfh_arb_engine #(
@@ -329,16 +329,16 @@ module seq_once_engine #(
     issued = '0;
     for (int port = 0; port < MODEL_PORTS; port++) begin
       if (head_ready[port] || end_ready[port] || store_end_ready[port]) begin
-        issued.valid     = 1'b1;
-        issued.kind      = head_ready[port] ? ISSUED_HEAD : ISSUED_END;
-        issued.port      = 1'(port);
-        issued.channel   = pkt_channel[port];
-        issued.session   = pkt_session[port];
-        issued.first     = pkt_first[port];
-        issued.store     = store_end_ready[port];
-        issued.copy      = store_end_ready[port] && pkt_copy[port];
-        issued.page      = pkt_page[port];
-        issued.clean     = !pkt_aborted[port];
+        issued.valid = 1'b1;
+        issued.kind = head_ready[port] ? ISSUED_HEAD : ISSUED_END;
+        issued.port = 1'(port);
+        issued.channel = pkt_channel[port];
+        issued.session = pkt_session[port];
+        issued.first = pkt_first[port];
+        issued.store = store_end_ready[port];
+        issued.copy = store_end_ready[port] && pkt_copy[port];
+        issued.page = pkt_page[port];
+        issued.clean = !pkt_aborted[port];
         issued.heartbeat = (pkt_count[port] == '0);
         issued.forwarded = (pkt_end_kind[port] == END_CONFIRM);
         issued.provisional = (pkt_end_kind[port] == END_PROVISIONAL);
@@ -383,10 +383,10 @@ module seq_once_engine #(
   // BUFFER
   // Pages are handed out per port from a count, skipping the first page of either channel's
   // run, so the first page of every chain the ledger follows names it alone.
-  logic   [MODEL_CHANNELS-1:0] run_live;
-  page_t                       run_first [MODEL_CHANNELS];
-  logic   [MODEL_PORTS-1:0][4:0] page_count;
-  logic   [1:0]                page_step;
+  logic  [MODEL_CHANNELS-1:0]      run_live;
+  page_t                           run_first  [MODEL_CHANNELS];
+  logic  [   MODEL_PORTS-1:0][4:0] page_count;
+  logic  [               1:0]      page_step;
 
   function automatic page_t page_of(input logic [4:0] count, input logic port);
     return {count, port};
@@ -455,13 +455,13 @@ module seq_once_engine #(
   // GAP UNIT
   // A declare command may name a hole any time after its opening event, as the expiry of any
   // window would.
-  logic                      hole_take;
-  logic                      hole_arms;
-  logic [MODEL_CHANNELS-1:0] armed;
-  hole_id_t                  armed_id        [MODEL_CHANNELS];
-  logic                      declare_held;
-  logic                      declare_channel;
-  hole_id_t                  declare_id;
+  logic                          hole_take;
+  logic                          hole_arms;
+  logic     [MODEL_CHANNELS-1:0] armed;
+  hole_id_t                      armed_id        [MODEL_CHANNELS];
+  logic                          declare_held;
+  logic                          declare_channel;
+  hole_id_t                      declare_id;
 
   assign hole_evt_ready = hole_ready || stopped;
   assign hole_take = hole_evt_valid && hole_evt_ready;
@@ -471,7 +471,7 @@ module seq_once_engine #(
   always_comb begin
     logic channel;
     channel = declare_held ? declare_channel : (armed[declare_pick] ? declare_pick : !declare_pick);
-    declare_cmd_valid   = declare_held || ((declare_go || stopped) && armed[channel]);
+    declare_cmd_valid = declare_held || ((declare_go || stopped) && armed[channel]);
     declare_cmd.channel = chan_t'(channel);
     declare_cmd.hole_id = declare_held ? declare_id : armed_id[channel];
   end
@@ -543,15 +543,15 @@ module seq_once_engine #(
   // HEADERS AND PACKET ENDS
   always_comb begin
     for (int port = 0; port < MODEL_PORTS; port++) begin
-      head_valid[port]        = (port_state[port] == PORT_HEAD);
-      head[port]              = '0;
-      head[port].channel      = chan_t'(pkt_channel[port]);
-      head[port].line         = pkt_line[port];
+      head_valid[port] = (port_state[port] == PORT_HEAD);
+      head[port] = '0;
+      head[port].channel = chan_t'(pkt_channel[port]);
+      head[port].line = pkt_line[port];
       head[port].short_packet = pkt_short[port];
-      head[port].first        = seq_t'(pkt_first[port]);
-      head[port].last         = seq_t'(pkt_first[port]) + seq_t'(pkt_count[port]);
-      head[port].count        = count_t'(pkt_count[port]);
-      head[port].session      = session_t'(pkt_session[port]);
+      head[port].first = seq_t'(pkt_first[port]);
+      head[port].last = seq_t'(pkt_first[port]) + seq_t'(pkt_count[port]);
+      head[port].count = count_t'(pkt_count[port]);
+      head[port].session = session_t'(pkt_session[port]);
 
       end_valid[port] = (port_state[port] == PORT_END) && !pkt_store[port] &&
           (end_held[port] || finish[port] || stopped);
@@ -643,9 +643,13 @@ module seq_once_engine #(
             (decision.action == DECIDE_FORWARD || (decision.action == DECIDE_STORE &&
              decision.behind)) && (aborted[port] || malformed[port])) begin
           slot_valid[port] <= 1'b1;
-          slot_later[port] <= slot_valid[other(port)] &&
-              slot_channel[other(port)] == pkt_channel[port] &&
-              !(abort_rpt_valid && abort_rpt_ready && report_port == other(port));
+          slot_later[port] <= slot_valid[other(
+              port
+          )] && slot_channel[other(
+              port
+          )] == pkt_channel[port] && !(abort_rpt_valid && abort_rpt_ready && report_port == other(
+              port
+          ));
         end
       end
     end
@@ -694,8 +698,9 @@ module seq_once_engine #(
         slot_mine[port] <= pkt_channel[port] == track_channel && pkt_session[port] == track_session;
         slot_reveal[port] <= decision.end_kind == END_CONFIRM &&
             pkt_channel[port] == track_channel && pkt_session[port] == track_session &&
-            line_enabled(pkt_channel[port], pkt_line[port]) &&
-            ({1'b0, track_seq} < {1'b0, pkt_first[port]} + 9'(pkt_count[port]));
+            line_enabled(
+            pkt_channel[port], pkt_line[port]
+        ) && ({1'b0, track_seq} < {1'b0, pkt_first[port]} + 9'(pkt_count[port]));
       end
     end
   end
@@ -706,7 +711,7 @@ module seq_once_engine #(
   // and any other operation to the start in effect when it reaches S3.
   typedef struct packed {
     logic [1:0] generation;
-    logic       stale;  // a report of the tracked session handled after it started again
+    logic       stale;       // a report of the tracked session handled after it started again
   } event_tag_t;
 
   localparam int unsigned TAG_DEPTH = 2 * EVENT_DEPTH;
@@ -797,6 +802,9 @@ module seq_once_engine #(
     logic       run_released;
     logic       run_spliced;
     logic       own_release;
+    logic       admitted;
+    logic       dropped;
+    logic       passed;
 
     port            = at_s4.port;
     mine            = at_s4.channel == track_channel && at_s4.session == track_session;
@@ -821,14 +829,17 @@ module seq_once_engine #(
     run_first_next  = run_first;
 
     // Cut-through and stored-behind decisions
-    if (head_op && mine && decision.action == DECIDE_FORWARD &&
-        covers(decision.first_seq, stop_at, track_seq)) begin
+    if (head_op && mine && decision.action == DECIDE_FORWARD && covers(
+            decision.first_seq, stop_at, track_seq
+        )) begin
       live_add = 3'd1;
     end
     for (int i = 0; i < 2; i++) begin
       if (head_op && mine && defer_push[i] && defer_item[i].kind == DEFER_PACKET &&
           keep_write && keep_page == defer_item[i].first_page &&
-          covers(keep.first_seq, (keep_end < stop_at) ? keep_end : stop_at, track_seq)) begin
+          covers(
+              keep.first_seq, (keep_end < stop_at) ? keep_end : stop_at, track_seq
+          )) begin
         behind_add = behind_add + 3'd1;
       end
     end
@@ -847,7 +858,7 @@ module seq_once_engine #(
 
     // Runs start at an end operation that keeps a packet and neither links nor releases it
     if (end_op && keep_write && !link_valid && defer_push == '0) begin
-      run_live_next[at_s4.channel] = 1'b1;
+      run_live_next[at_s4.channel]  = 1'b1;
       run_first_next[at_s4.channel] = keep_page;
     end
     for (int i = 0; i < 2; i++) begin
@@ -884,8 +895,9 @@ module seq_once_engine #(
 
     // Declared and abandoned ranges, counted in the start whose operation raised them
     stale_range = 1'b0;
-    if (hole_take && hole_evt.channel == chan_t'(track_channel) &&
-        covers(hole_evt.lo, hole_evt.hi, track_seq)) begin
+    if (hole_take && hole_evt.channel == chan_t'(track_channel) && covers(
+            hole_evt.lo, hole_evt.hi, track_seq
+        )) begin
       if (event_tag_out.generation == generation_next &&
           hole_evt.session == session_t'(track_session) &&
           (hole_evt.kind == HOLE_DECLARED || hole_evt.kind == HOLE_SESSION ||
@@ -926,11 +938,14 @@ module seq_once_engine #(
       reveal_now = 1'b0;
     end
 `endif
-    if (head_op && mine && line_enabled(pkt_channel[port], pkt_line[port]) && !pkt_short[port] &&
-        ({1'b0, track_seq} < {1'b0, pkt_first[port]} + 9'(pkt_count[port])) &&
-        ((((decision.action == DECIDE_FORWARD) || (decision.action == DECIDE_STORE &&
-        decision.behind)) && decision.end_kind != END_CONFIRM) ||
-         (decision.action == DECIDE_DROP && decision.end_kind == END_NONE && !aborted[port]))) begin
+    admitted = ((decision.action == DECIDE_FORWARD) ||
+                (decision.action == DECIDE_STORE && decision.behind)) &&
+        decision.end_kind != END_CONFIRM;
+    dropped = decision.action == DECIDE_DROP && decision.end_kind == END_NONE && !aborted[port];
+    passed = {1'b0, track_seq} < {1'b0, pkt_first[port]} + 9'(pkt_count[port]);
+    if (head_op && mine && line_enabled(
+            pkt_channel[port], pkt_line[port]
+        ) && !pkt_short[port] && passed && (admitted || dropped)) begin
       reveal_now = 1'b1;
 `ifdef SEQ_ONCE_UNDONE_START
       // A copy dropped while the first start may still be undone obliges nothing here

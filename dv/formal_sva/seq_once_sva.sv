@@ -10,6 +10,7 @@ module seq_once_sva #(
     input logic [2:0] delivered_add,
     input logic [2:0] declared_add,
     input logic       restart,
+    input logic       stale_range,
     input logic       owed
 );
 
@@ -34,6 +35,12 @@ module seq_once_sva #(
   else $error("seq_once: declared sequence delivered");
   assert property (@(posedge clk) disable iff (!rst_n) !(delivered_add != '0 && declared_add != '0))
   else $error("seq_once: sequence delivered and declared together");
+
+  // No range of an earlier start
+`ifndef SEQ_ONCE_STALE_RANGES
+  assert property (@(posedge clk) disable iff (!rst_n) stale_range |-> 1'b0)
+  else $error("seq_once: a report of an earlier start declares the tracked sequence");
+`endif
 
   // Settled within the bound once the input stops
   assert property (@(posedge clk) disable iff (!rst_n) $rose(

@@ -95,6 +95,7 @@ module tb_seq_once;
       .delivered_add(delivered_add),
       .declared_add (declared_add),
       .restart      (restart),
+      .stale_range  (stale_range),
       .owed         (owed)
   );
 
@@ -182,10 +183,11 @@ module tb_seq_once;
                  u_check.at_s4.session, u_check.at_s4.first);
       end
       if (|u_check.decision_valid) begin
-        $display("%0t   decision %s end %s behind %0d page %0d first %0d skip %0d count %0d epoch %0d",
-                 $time, u_check.decision.action.name(), u_check.decision.end_kind.name(),
-                 u_check.decision.behind, u_check.decision.page, u_check.decision.first_seq,
-                 u_check.decision.skip, u_check.decision.count, u_check.decision.epoch);
+        $display(
+            "%0t   decision %s end %s behind %0d page %0d first %0d skip %0d count %0d epoch %0d",
+            $time, u_check.decision.action.name(), u_check.decision.end_kind.name(),
+            u_check.decision.behind, u_check.decision.page, u_check.decision.first_seq,
+            u_check.decision.skip, u_check.decision.count, u_check.decision.epoch);
       end
       if (u_check.token_push) begin
         $display("%0t   token %s chan %0d first %0d", $time, u_check.token.desc.token_kind.name(),
@@ -210,12 +212,12 @@ module tb_seq_once;
                  u_check.splice.last_page, u_check.splice.pages);
       end
       if (u_check.hole_take) begin
-        $display("%0t   event %s chan %0d [%0d, %0d) sess %0d new %0d first %0d token %0d now %0d id %0d",
-                 $time, u_check.hole_evt.kind.name(), u_check.hole_evt.channel,
-                 u_check.hole_evt.lo, u_check.hole_evt.hi, u_check.hole_evt.session,
-                 u_check.hole_evt.new_session, u_check.hole_evt.new_first,
-                 u_check.hole_evt.token_sent, u_check.hole_evt.declared_now,
-                 u_check.hole_evt.hole_id);
+        $display(
+            "%0t   event %s chan %0d [%0d, %0d) sess %0d new %0d first %0d token %0d now %0d id %0d",
+            $time, u_check.hole_evt.kind.name(), u_check.hole_evt.channel, u_check.hole_evt.lo,
+            u_check.hole_evt.hi, u_check.hole_evt.session, u_check.hole_evt.new_session,
+            u_check.hole_evt.new_first, u_check.hole_evt.token_sent, u_check.hole_evt.declared_now,
+            u_check.hole_evt.hole_id);
       end
       if (u_check.abort_rpt_valid && u_check.abort_rpt_ready) begin
         $display("%0t   report chan %0d k %0d e %0d delivered %0d malformed %0d epoch %0d", $time,
@@ -242,7 +244,7 @@ module tb_seq_once;
     void'($urandom(seed));
     {owed_count, delivered_count, declared_count, restart_count, settle_max} = '0;
     rst_n = 1'b0;
-    stop  = 1'b0;
+    stop = 1'b0;
     draw_episode();
     draw_cycle();
 
