@@ -88,13 +88,8 @@ module hfh_arb_engine #(
   import hfh_arb_pkg::*;
 
   localparam int unsigned CHAN_IDX_W = clog2_min1(CHANNELS);
-  localparam int unsigned PORT_IDX_W = clog2_min1(PORTS);
-  localparam int unsigned ENDS = 2 * PORTS;
-  localparam int unsigned END_IDX_W = clog2_min1(ENDS);
   localparam int unsigned STATE_W = $bits(chan_state_t);
   localparam int unsigned CFG_W = $bits(cfg_word_t);
-  localparam int unsigned EVENT_ENTRY_W = $bits(hole_evt_t) + 1;
-  localparam int unsigned EVENT_PTR_W = clog2_min1(EVENT_DEPTH);
   localparam int unsigned EVENT_COUNT_W = $clog2(EVENT_DEPTH + 1);
 
   // Four writers may take a page in the cycle between the page check in S3 and the take in S4, so
@@ -122,17 +117,35 @@ module hfh_arb_engine #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function automatic logic [CHANNELS-1:0] channel_bit(input chan_t channel);
+    return CHANNELS'(1) << index_of(channel);
+  endfunction
+
+  // s + count as a short sum and an increment of the upper bits, which maps to fewer cells than
+  // the adder library's 64-bit adder
+  function automatic seq_t packet_end(input seq_t first, input count_t count);
+    seq_t result;
+    logic carry;
+    carry = 1'b0;
+    for (int i = 0; i < int'(COUNT_W); i++) begin
+      result[i] = first[i] ^ count[i] ^ carry;
+      carry     = (first[i] && count[i]) || (carry && (first[i] ^ count[i]));
+    end
+    for (int i = COUNT_W; i < int'(SEQ_W); i++) begin
+      result[i] = first[i] ^ carry;
+      carry     = carry && first[i];
+    end
+    return result;
+  endfunction
+
   // PIPELINE REGISTERS
   logic s1_valid;
   engine_op_t s1_op;
   logic s2_valid;
   engine_op_t s2_op;
-  chan_state_t s2_state;
+  logic s2_known;  // the state word was written since reset
+  logic s2_cfg_known;
   logic s2_take_s4;  // the op ahead of this one, same channel, is in S4 now
-  logic s2_line_ok;
-  hole_id_t s2_limit;  // now at S3 less the wait window
-  logic [6:0] s2_cap;
-  out_cfg_t s2_cfg;
   logic s3_valid;
   engine_op_t s3_op;
   chan_state_t s3_state;
@@ -182,18 +195,18 @@ module hfh_arb_engine #(
   logic [STAT_ID_W-1:0] s4_stat_id[4];
 
   // CYCLE COUNT
-  // Holes are named by the count in S3 of the operation that opens them. The copy two ahead gives
-  // S1 the count that its operation will see in S3.
+  // Holes are named by the count in S3 of the operation that opens them. The copy three ahead
+  // lets S2 form the count in S3 less a hole's name and window with one carry chain.
   hole_id_t now;
-  hole_id_t now_ahead;
+  hole_id_t now_late;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      now       <= '0;
-      now_ahead <= hole_id_t'(2);
+      now      <= '0;
+      now_late <= hole_id_t'(3);
     end else begin
-      now       <= now + 1'b1;
-      now_ahead <= now_ahead + 1'b1;
+      now      <= now + 1'b1;
+      now_late <= now_late + 1'b1;
     end
   end
 
@@ -204,160 +217,53 @@ module hfh_arb_engine #(
   logic room;
 
   always_comb begin
-    int unsigned ahead;
-    int unsigned s4_defers;
-    ahead = 32'(s1_valid) + 32'(s2_valid) + 32'(s3_valid);
-    s4_defers = s4_valid ? 32'(s4_defer_push[0]) + 32'(s4_defer_push[1]) : 0;
-    room = (32'(event_used) + ahead + 1 <= EVENT_DEPTH) &&
-        (32'(token_free) >= ahead + 32'(s4_valid && s4_token_push) + 1) &&
-        (32'(defer_free) >= 2 * ahead + s4_defers + 2);
+    logic [5:0] ahead;
+    logic [5:0] s4_defers;
+    ahead = 6'(s1_valid) + 6'(s2_valid) + 6'(s3_valid);
+    s4_defers = s4_valid ? 6'(s4_defer_push[0]) + 6'(s4_defer_push[1]) : 6'd0;
+    room = (6'(event_used) + ahead < 6'(EVENT_DEPTH)) &&
+        (6'(token_free) > ahead + 6'(s4_valid && s4_token_push)) &&
+        (6'(defer_free) >= 6'(2) * ahead + s4_defers + 6'd2);
   end
 
-  // ISSUE
-  // An operation never names the channel of the one issued in the cycle before, so same-channel
-  // operations are at least two cycles apart and every bypass comes from a register.
-  logic [PORTS-1:0] head_ok;
-  logic [ENDS-1:0] end_ok;
-  logic report_ok;
-  logic declare_ok;
-  logic read_ok;
-  logic [PORT_IDX_W-1:0] head_rr;
-  logic [END_IDX_W-1:0] end_rr;
-  logic [PORT_IDX_W-1:0] head_pick;
-  logic [END_IDX_W-1:0] end_pick;
-  logic any_head;
-  logic any_end;
-  logic take_head;
-  logic take_end;
-  logic take_report;
-  logic take_declare;
-  logic take_read;
-  logic issue;
-  end_req_t picked_end;
+  // S0: ISSUE
+  logic       issue;
   engine_op_t op_in;
 
-  function automatic logic clash(input logic valid, input chan_t channel, input chan_t ahead);
-    return valid && (index_of(channel) == index_of(ahead));
-  endfunction
+  hfh_arb_engine_issue #(
+      .CFG          (CFG),
+      .declare_cmd_t(declare_cmd_t),
+      .abort_rpt_t  (abort_rpt_t)
+  ) u_issue (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .room             (room),
+      .ahead_valid      (s1_valid),
+      .ahead_channel    (s1_op.channel),
+      .head_valid       (head_valid),
+      .head_ready       (head_ready),
+      .head             (head),
+      .end_req          (end_req),
+      .store_end        (store_end),
+      .end_valid        (end_valid),
+      .end_ready        (end_ready),
+      .store_end_valid  (store_end_valid),
+      .store_end_ready  (store_end_ready),
+      .abort_rpt_valid  (abort_rpt_valid),
+      .abort_rpt_ready  (abort_rpt_ready),
+      .abort_rpt        (abort_rpt),
+      .declare_cmd_valid(declare_cmd_valid),
+      .declare_cmd_ready(declare_cmd_ready),
+      .declare_cmd      (declare_cmd),
+      .chan_read_valid  (chan_read_valid),
+      .chan_read_ready  (chan_read_ready),
+      .chan_read_channel(chan_read_channel),
+      .issue            (issue),
+      .op               (op_in)
+  );
 
-  always_comb begin
-    for (int p = 0; p < int'(PORTS); p++) begin
-      head_ok[p] = head_valid[p] && !clash(s1_valid, head[p].channel, s1_op.channel);
-      end_ok[p] = end_valid[p] && !clash(s1_valid, end_req[p].head.channel, s1_op.channel);
-      end_ok[PORTS+p] = store_end_valid[p] &&
-          !clash(s1_valid, store_end[p].head.channel, s1_op.channel);
-    end
-    report_ok  = abort_rpt_valid && !clash(s1_valid, abort_rpt.channel, s1_op.channel);
-    declare_ok = declare_cmd_valid && !clash(s1_valid, declare_cmd.channel, s1_op.channel);
-    read_ok    = chan_read_valid && !clash(s1_valid, chan_read_channel, s1_op.channel);
-
-    any_head  = 1'b0;
-    head_pick = head_rr;
-    for (int offset = int'(PORTS) - 1; offset >= 0; offset--) begin
-      if (head_ok[PORT_IDX_W'(unsigned'(int'(head_rr)+offset))]) begin
-        any_head  = 1'b1;
-        head_pick = PORT_IDX_W'(unsigned'(int'(head_rr) + offset));
-      end
-    end
-    any_end  = 1'b0;
-    end_pick = end_rr;
-    for (int offset = int'(ENDS) - 1; offset >= 0; offset--) begin
-      if (end_ok[END_IDX_W'(unsigned'(int'(end_rr)+offset))]) begin
-        any_end  = 1'b1;
-        end_pick = END_IDX_W'(unsigned'(int'(end_rr) + offset));
-      end
-    end
-
-    take_head    = room && any_head;
-    take_end     = room && !any_head && any_end;
-    take_report  = room && !any_head && !any_end && report_ok;
-    take_declare = room && !any_head && !any_end && !report_ok && declare_ok;
-    take_read    = room && !any_head && !any_end && !report_ok && !declare_ok && read_ok;
-    issue        = take_head || take_end || take_report || take_declare || take_read;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_rr <= '0;
-      end_rr  <= '0;
-    end else begin
-      if (take_head) begin
-        head_rr <= head_pick + 1'b1;
-      end
-      if (take_end) begin
-        end_rr <= end_pick + 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    head_ready      = '0;
-    end_ready       = '0;
-    store_end_ready = '0;
-    for (int p = 0; p < int'(PORTS); p++) begin
-      head_ready[p]      = take_head && (head_pick == PORT_IDX_W'(p));
-      end_ready[p]       = take_end && (end_pick == END_IDX_W'(p));
-      store_end_ready[p] = take_end && (end_pick == END_IDX_W'(PORTS + p));
-    end
-  end
-
-  assign abort_rpt_ready   = take_report;
-  assign declare_cmd_ready = take_declare;
-  assign chan_read_ready   = take_read;
-
-  always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */
-    head_t picked_head;
-    /* verilator lint_on UNUSEDSIGNAL */
-    picked_head = head[head_pick];
-    picked_end  = (end_pick < END_IDX_W'(PORTS)) ? end_req[PORT_IDX_W'(end_pick)] :
-        store_end[PORT_IDX_W'(end_pick - END_IDX_W'(PORTS))];
-    op_in = '0;
-    if (take_head) begin
-      op_in.kind         = OP_HEAD;
-      op_in.port         = port_t'(head_pick);
-      op_in.channel      = picked_head.channel;
-      op_in.line         = picked_head.line;
-      op_in.template_id  = picked_head.template_id;
-      op_in.short_packet = picked_head.short_packet;
-      op_in.first        = picked_head.first;
-      op_in.count        = picked_head.count;
-      op_in.session      = picked_head.session;
-    end else if (take_end) begin
-      op_in.kind        = OP_END;
-      op_in.port        = port_t'(PORT_IDX_W'(end_pick));
-      op_in.channel     = picked_end.head.channel;
-      op_in.line        = picked_end.head.line;
-      op_in.template_id = picked_end.head.template_id;
-      op_in.first       = picked_end.head.first;
-      op_in.count       = picked_end.head.count;
-      op_in.session     = picked_end.head.session;
-      op_in.end_kind    = picked_end.kind;
-      op_in.aborted     = picked_end.aborted;
-      op_in.no_page     = picked_end.no_page;
-      op_in.first_page  = picked_end.first_page;
-      op_in.last_page   = picked_end.last_page;
-      op_in.pages       = picked_end.pages;
-    end else if (take_report) begin
-      op_in.kind          = OP_REPORT;
-      op_in.channel       = abort_rpt.channel;
-      op_in.first         = abort_rpt.first_missing;
-      op_in.last          = abort_rpt.packet_end;
-      op_in.delivered_any = abort_rpt.delivered_any;
-      op_in.malformed     = abort_rpt.malformed;
-      op_in.replay        = abort_rpt.replay;
-      op_in.epoch         = abort_rpt.epoch;
-    end else if (take_declare) begin
-      op_in.kind    = OP_DECLARE;
-      op_in.channel = declare_cmd.channel;
-      op_in.hole_id = declare_cmd.hole_id;
-    end else begin
-      op_in.kind    = OP_READ;
-      op_in.channel = chan_read_channel;
-    end
-  end
-
-  // S0: REGISTER FILE READS
+  // S1: REGISTER FILE READS
+  // The files are read from the S1 register, and their outputs hold the words through S2.
   logic [CHANNELS-1:0] state_known;  // written since reset
   logic [CHANNELS-1:0] cfg_known;
   logic state_write;
@@ -374,8 +280,8 @@ module hfh_arb_engine #(
       .write_addr(index_of(s3_op.channel)),
       .wdata     (state_next),
       .read_clk  (clk),
-      .read      (issue),
-      .read_addr (index_of(op_in.channel)),
+      .read      (s1_valid),
+      .read_addr (index_of(s1_op.channel)),
       .rdata     (state_rdata)
   );
 
@@ -388,24 +294,18 @@ module hfh_arb_engine #(
       .write_addr(index_of(cfg_write_channel)),
       .wdata     (cfg_write_word),
       .read_clk  (clk),
-      .read      (issue),
-      .read_addr (index_of(op_in.channel)),
+      .read      (s1_valid),
+      .read_addr (index_of(s1_op.channel)),
       .rdata     (cfg_rdata)
   );
 
-  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_known
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        state_known[channel] <= 1'b0;
-        cfg_known[channel]   <= 1'b0;
-      end else begin
-        if (state_write && index_of(s3_op.channel) == index_t'(channel)) begin
-          state_known[channel] <= 1'b1;
-        end
-        if (cfg_write && index_of(cfg_write_channel) == index_t'(channel)) begin
-          cfg_known[channel] <= 1'b1;
-        end
-      end
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_known <= '0;
+      cfg_known   <= '0;
+    end else begin
+      state_known <= state_known | (state_write ? channel_bit(s3_op.channel) : '0);
+      cfg_known   <= cfg_known | (cfg_write ? channel_bit(cfg_write_channel) : '0);
     end
   end
 
@@ -427,95 +327,65 @@ module hfh_arb_engine #(
     s1_op <= op_in;
   end
 
-  // S1: READ DATA AND BYPASS
-  // An operation two behind its channel's last one meets it in S3 and takes its state from S4 in
-  // S2. Three behind, it meets it in S4 now. Four behind, the register file has the write.
+  // An operation two behind its channel's last one reads the register file in the cycle that
+  // one's state is written, and takes the state from S4 in S2 instead. Three or more behind, it
+  // reads the new word.
   always_ff @(posedge clk) begin
-    cfg_word_t cfg;
-    cfg = cfg_known[index_of(s1_op.channel)] ? cfg_word_t'(cfg_rdata) : '0;
     s2_op <= s1_op;
     if (s1_op.kind != OP_REPORT) begin
-      s2_op.last <= s1_op.first + seq_t'(s1_op.count);
+      s2_op.last <= packet_end(s1_op.first, s1_op.count);
     end
-    s2_take_s4 <= s3_valid && (index_of(s3_op.channel) == index_of(s1_op.channel));
-    if (s4_valid && index_of(s4_channel) == index_of(s1_op.channel)) begin
-      s2_state <= s4_state;
-    end else if (state_known[index_of(s1_op.channel)]) begin
-      s2_state <= chan_state_t'(state_rdata);
-    end else begin
-      s2_state <= '0;
-    end
-    s2_cfg <= '{
-        template_id: cfg.template_id,
-        venue: cfg.venue,
-        key_kind: cfg.key_kind,
-        every_change: cfg.every_change
-    };
-    s2_line_ok <= cfg.enable && ((cfg.arb_mode == ARB_FIRST) ||
-                                 (cfg.arb_mode == ARB_A_ONLY && !s1_op.line) ||
-                                 (cfg.arb_mode == ARB_B_ONLY && s1_op.line));
-    s2_limit <= now_ahead - hole_id_t'(cfg.wait_window);
-    s2_cap <= (cfg.ahead_cap > 16'(AHEAD_SHARE)) ? 7'(AHEAD_SHARE) : cfg.ahead_cap[6:0];
+    s2_take_s4   <= s3_valid && (index_of(s3_op.channel) == index_of(s1_op.channel));
+    s2_known     <= state_known[index_of(s1_op.channel)];
+    s2_cfg_known <= cfg_known[index_of(s1_op.channel)];
   end
 
   // S2: COMPARES
+  // Words never written since reset read as a channel with no session and no items.
   chan_state_t   s2_used;
   engine_flags_t s2_flags;
+  cfg_word_t     s2_cfg;
+  logic          s2_line_ok;
 
   always_comb begin
-    seq_t     s;
-    seq_t     e;
-    /* verilator lint_off UNUSEDSIGNAL */
-    seq_t     distance;  // only its upper bits matter
-    /* verilator lint_on UNUSEDSIGNAL */
-    hole_id_t margin;
-    s                          = s2_op.first;
-    e                          = s2_op.last;
-    s2_used                    = s2_take_s4 ? s4_state : s2_state;
-    distance                   = s - s2_used.next;
-    margin                     = s2_limit - s2_used.hole_id;
-
-    s2_flags                   = '0;
-    s2_flags.s_lt_next         = s < s2_used.next;
-    s2_flags.s_eq_next         = s == s2_used.next;
-    s2_flags.e_lt_next         = e < s2_used.next;
-    s2_flags.e_eq_next         = e == s2_used.next;
-    s2_flags.e_lt_high         = e < s2_used.high;
-    s2_flags.e_eq_high         = e == s2_used.high;
-    s2_flags.s_gt_high         = s > s2_used.high;
-    s2_flags.hole              = s2_used.next < s2_used.high;
-    s2_flags.e_lt_run_lo       = e < s2_used.run_lo;
-    s2_flags.e_eq_run_lo       = e == s2_used.run_lo;
-    s2_flags.s_lt_run_lo       = s < s2_used.run_lo;
-    s2_flags.s_gt_run_hi       = s > s2_used.run_hi;
-    s2_flags.e_gt_run_hi       = e > s2_used.run_hi;
-    s2_flags.high_gt_run_hi    = s2_used.high > s2_used.run_hi;
-    s2_flags.e_le_base         = e <= s2_used.base;
-    s2_flags.s_eq_base         = s == s2_used.base;
-    s2_flags.s_eq_e            = s == e;
-    s2_flags.e_gt_prev_end     = e > s2_used.prev_end;
-    s2_flags.current           = s2_used.started && (s2_op.session == s2_used.session);
-    s2_flags.previous          = s2_used.prev_valid && (s2_op.session == s2_used.prev_session);
-    s2_flags.far_ahead         = (distance[SEQ_W-1:31] != '0);
-    // Ages past 2^23 cycles read as not late, long after hfh_gap has declared such a hole
-    s2_flags.late              = !margin[HOLE_ID_W-1];
-    s2_flags.hole_match        = (s2_op.hole_id == s2_used.hole_id);
-    s2_flags.run_pages_sum     = s2_used.run_pages + s2_op.pages;
-    s2_flags.cap_new           = (7'(s2_op.pages) >= s2_cap);
-    s2_flags.cap_ext           = (7'(s2_flags.run_pages_sum) >= s2_cap);
-    s2_flags.next_minus_s      = count_t'(s2_used.next[COUNT_W-1:0] - s[COUNT_W-1:0]);
-    s2_flags.e_minus_next      = count_t'(e[COUNT_W-1:0] - s2_used.next[COUNT_W-1:0]);
-    s2_flags.run_lo_minus_next = count_t'(s2_used.run_lo[COUNT_W-1:0] - s2_used.next[COUNT_W-1:0]);
-    s2_flags.run_hi_minus_s    = count_t'(s2_used.run_hi[COUNT_W-1:0] - s[COUNT_W-1:0]);
-    s2_flags.e_minus_run_hi    = count_t'(e[COUNT_W-1:0] - s2_used.run_hi[COUNT_W-1:0]);
+    s2_used = chan_state_t'(state_rdata);
+    if (!s2_known) begin
+      s2_used.started    = 1'b0;
+      s2_used.confirmed  = 1'b0;
+      s2_used.announced  = 1'b0;
+      s2_used.prev_valid = 1'b0;
+      s2_used.epoch      = 1'b0;
+      s2_used.next       = '0;
+      s2_used.high       = '0;
+      s2_used.run_valid  = 1'b0;
+      s2_used.ticket     = '0;
+    end
+    if (s2_take_s4) begin
+      s2_used = s4_state;
+    end
+    s2_cfg = s2_cfg_known ? cfg_word_t'(cfg_rdata) : '0;
   end
 
+  hfh_arb_engine_compare u_compare (
+      .op      (s2_op),
+      .cfg     (s2_cfg),
+      .state   (s2_used),
+      .now_late(now_late),
+      .flags   (s2_flags),
+      .line_ok (s2_line_ok)
+  );
+
   always_ff @(posedge clk) begin
-    s3_op      <= s2_op;
-    s3_state   <= s2_used;
-    s3_flags   <= s2_flags;
+    s3_op <= s2_op;
+    s3_state <= s2_used;
+    s3_flags <= s2_flags;
     s3_line_ok <= s2_line_ok;
-    s3_cfg     <= s2_cfg;
+    s3_cfg <= '{
+        template_id: s2_cfg.template_id,
+        venue: s2_cfg.venue,
+        key_kind: s2_cfg.key_kind,
+        every_change: s2_cfg.every_change
+    };
   end
 
   // S3: RULES
@@ -764,123 +634,81 @@ module hfh_arb_engine #(
     end
   end
 
-  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_pending
-    logic [1:0] added;
-    logic       done;
-    assign added = (s4_valid && index_of(
-        s4_channel
-    ) == index_t'(channel)) ? 2'(s4_token_push) + 2'(s4_defer_push[0]) + 2'(s4_defer_push[1]) :
-        2'd0;
-    assign done = item_done_valid && (index_of(item_done.channel) == index_t'(channel));
+  // One adder serves the pushes of S4 and one the merge's completion. When both name one
+  // channel, the first takes the completion as well.
+  logic [1:0] pending_added;
+  logic pending_same;
+  logic [PENDING_W-1:0] pending_pushed;
+  logic [PENDING_W-1:0] pending_done;
 
+  assign pending_added = 2'(s4_token_push) + 2'(s4_defer_push[0]) + 2'(s4_defer_push[1]);
+  assign pending_same = item_done_valid && (index_of(item_done.channel) == index_of(s4_channel));
+  assign pending_pushed = pending[index_of(
+      s4_channel
+  )] + PENDING_W'(pending_added) - PENDING_W'(pending_same);
+  assign pending_done = pending[index_of(item_done.channel)] - 1'b1;
+
+  logic [CHANNELS-1:0] pushed_bit;
+  logic [CHANNELS-1:0] done_bit;
+
+  assign pushed_bit = s4_valid ? channel_bit(s4_channel) : '0;
+  assign done_bit   = item_done_valid ? channel_bit(item_done.channel) : '0;
+
+  for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_pending
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pending[channel] <= '0;
-      end else begin
-        pending[channel] <= pending[channel] + PENDING_W'(added) - PENDING_W'(done);
+      end else if (pushed_bit[channel]) begin
+        pending[channel] <= pending_pushed;
+      end else if (done_bit[channel]) begin
+        pending[channel] <= pending_done;
       end
     end
   end
 
   // HOLE EVENT FIFO
-  // The events of an operation are written as a pair, one per bank, in the cycle S4 is loaded.
-  // Each entry holds a valid bit per event, and the output shows the pair's events in turn.
-  logic [EVENT_PTR_W-1:0] event_write;
-  logic [EVENT_PTR_W-1:0] event_read;
-  logic [EVENT_COUNT_W-1:0] event_stored;  // pairs in the banks not yet read out
-  logic event_shown;  // a pair sits at the bank outputs
-  logic event_second;  // its first event has gone
-  logic event_push;
-  logic event_load;
-  logic event_pop;
-  logic event_pair_done;
-  logic show_first;
-  logic [EVENT_ENTRY_W-1:0] bank_rdata[2];
-  hole_evt_t bank_event[2];
-  logic bank_valid[2];
-
-  assign event_push = s3_valid && (rule_event_valid != '0);
-
-  for (genvar bank = 0; bank < 2; bank++) begin : g_event_bank
-    hfh_ram_rf #(
-        .DEPTH(EVENT_DEPTH),
-        .WIDTH(EVENT_ENTRY_W)
-    ) u_bank (
-        .write_clk (clk),
-        .write     (event_push),
-        .write_addr(event_write),
-        .wdata     ({rule_event_valid[bank], rule_events[bank]}),
-        .read_clk  (clk),
-        .read      (event_load),
-        .read_addr (event_read),
-        .rdata     (bank_rdata[bank])
-    );
-    assign bank_valid[bank] = bank_rdata[bank][EVENT_ENTRY_W-1];
-    assign bank_event[bank] = hole_evt_t'(bank_rdata[bank][EVENT_ENTRY_W-2:0]);
-  end
-
-  assign show_first      = !event_second && bank_valid[0];
-  assign hole_evt_valid  = event_shown;
-  assign hole_evt        = show_first ? bank_event[0] : bank_event[1];
-  assign event_pop       = event_shown && hole_evt_ready;
-  assign event_pair_done = event_pop && (!show_first || !bank_valid[1]);
-  assign event_load      = (event_stored != '0) && (!event_shown || event_pair_done);
-  assign event_used      = event_stored + EVENT_COUNT_W'(event_shown);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      event_write  <= '0;
-      event_read   <= '0;
-      event_stored <= '0;
-      event_shown  <= 1'b0;
-      event_second <= 1'b0;
-    end else begin
-      event_write  <= event_write + EVENT_PTR_W'(event_push);
-      event_read   <= event_read + EVENT_PTR_W'(event_load);
-      event_stored <= event_stored + EVENT_COUNT_W'(event_push) - EVENT_COUNT_W'(event_load);
-      if (event_load) begin
-        event_shown  <= 1'b1;
-        event_second <= 1'b0;
-      end else if (event_pair_done) begin
-        event_shown <= 1'b0;
-      end else if (event_pop) begin
-        event_second <= 1'b1;
-      end
-    end
-  end
+  // The events of an operation enter as S4 is loaded.
+  hfh_arb_engine_events #(
+      .hole_evt_t(hole_evt_t)
+  ) u_events (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push          (s3_valid && (rule_event_valid != '0)),
+      .push_valid    (rule_event_valid),
+      .push_events   (rule_events),
+      .hole_evt_valid(hole_evt_valid),
+      .hole_evt_ready(hole_evt_ready),
+      .hole_evt      (hole_evt),
+      .used          (event_used)
+  );
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
+  logic [CHAN_IDX_W-1:0] s3_index;
+  logic [CHAN_IDX_W-1:0] s4_index;
+  logic [CHAN_IDX_W-1:0] done_index;
+  logic [1:0] defers;
+
+  assign s3_index   = index_of(s3_op.channel);
+  assign s4_index   = index_of(s4_channel);
+  assign done_index = index_of(item_done.channel);
+  assign defers     = 2'(defer_push[0]) + 2'(defer_push[1]);
+
   assert property (@(posedge clk) disable iff (!rst_n) event_used <= EVENT_COUNT_W'(EVENT_DEPTH))
   else $error("hfh_arb_engine: hole event FIFO overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {take_head, take_end, take_report, take_declare, take_read}
-  ))
-  else $error("hfh_arb_engine: two operations issued in one cycle");
-  assert property (@(posedge clk) disable iff (!rst_n) issue && s1_valid |-> index_of(
-      op_in.channel
-  ) != index_of(
-      s1_op.channel
-  ))
-  else $error("hfh_arb_engine: an operation issued behind one of its channel");
-  assert property (@(posedge clk) disable iff (!rst_n) s3_valid && s4_valid |-> index_of(
-      s3_op.channel
-  ) != index_of(
-      s4_channel
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s3_valid && s4_valid |-> s3_index != s4_index)
   else $error("hfh_arb_engine: S3 and S4 hold one channel");
   assert property (@(posedge clk) disable iff (!rst_n) page_take |-> free_valid)
   else $error("hfh_arb_engine: page taken from an empty free list");
   assert property (@(posedge clk) disable iff (!rst_n) token_push |-> token_free != '0)
   else $error("hfh_arb_engine: token pushed into a full queue");
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   32'(defer_push[0]) + 32'(defer_push[1]) <= 32'(defer_free))
+  assert property (@(posedge clk) disable iff (!rst_n) 5'(defers) <= 5'(defer_free))
   else $error("hfh_arb_engine: deferred item pushed into a full queue");
   assert property (@(posedge clk) disable iff (!rst_n) defer_push[1] |-> defer_push[0])
   else $error("hfh_arb_engine: deferred items out of order");
-  assert property (@(posedge clk) disable iff (!rst_n) item_done_valid |-> pending[index_of(
-      item_done.channel
-  )] != '0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   item_done_valid |-> pending[done_index] != '0)
   else $error("hfh_arb_engine: item done for a channel with nothing pending");
   assert property (@(posedge clk) disable iff (!rst_n)
                    s4_valid && s4_state.started |-> !(s4_state.high < s4_state.next))
@@ -890,11 +718,6 @@ module hfh_arb_engine #(
                    s4_state.next < s4_state.run_lo && s4_state.run_lo < s4_state.run_hi &&
                    !(s4_state.high < s4_state.run_hi))
   else $error("hfh_arb_engine: buffered run outside (next, high]");
-  assert property (@(posedge clk) disable iff (!rst_n) hole_evt_valid && !hole_evt_ready |=>
-                   hole_evt_valid && $stable(
-      hole_evt
-  ))
-  else $error("hfh_arb_engine: hole event withdrawn");
 `endif
 
 endmodule
