@@ -143,7 +143,8 @@ FORMAL_EPISODES ?= 2000
 # Waivers of open exactly-once findings, for example +define+SEQ_ONCE_STALE_RANGES (doc/formal.rst)
 FORMAL_SVA_DEFINES ?=
 FORMAL_SVA_F := -f $(LIB_F) -f $(MACRO_F) rtl/hfh_arb/hfh_arb_pkg.sv rtl/hfh_arb/hfh_arb_rules.sv \
-  rtl/hfh_arb/hfh_arb_engine.sv -f dv/formal_sva/files.f
+  rtl/hfh_arb/hfh_arb_engine_issue.sv rtl/hfh_arb/hfh_arb_engine_compare.sv \
+  rtl/hfh_arb/hfh_arb_engine_events.sv rtl/hfh_arb/hfh_arb_engine.sv -f dv/formal_sva/files.f
 
 .PHONY: formal-sva
 

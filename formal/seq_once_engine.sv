@@ -724,7 +724,7 @@ module seq_once_engine #(
   event_tag_t                 event_tag_out;
   logic       [          1:0] tag_valid;
 
-  assign tag_valid = u_engine.event_push ? u_engine.rule_event_valid : 2'b00;
+  assign tag_valid = u_engine.u_events.push ? u_engine.u_events.push_valid : 2'b00;
   assign event_tag_out = event_tags[tag_read];
 
   always_comb begin
