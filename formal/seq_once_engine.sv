@@ -87,7 +87,6 @@ module seq_once_engine #(
     logic       channel;
     logic       session;
     logic [7:0] first;
-    logic       store;        // an end request of a store writer
     logic       copy;         // the stored packet holds the tracked sequence
     page_t      page;         // its first page
     logic       clean;        // the end carries no abort mark
@@ -335,7 +334,6 @@ module seq_once_engine #(
         issued.channel = pkt_channel[port];
         issued.session = pkt_session[port];
         issued.first = pkt_first[port];
-        issued.store = store_end_ready[port];
         issued.copy = store_end_ready[port] && pkt_copy[port];
         issued.page = pkt_page[port];
         issued.clean = !pkt_aborted[port];
