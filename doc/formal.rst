@@ -136,11 +136,11 @@ Measured on the shared 8-core machine under load (load average 8 to 25), one cor
    * - ``formal-sva``, seeds 1 to 3
      - Verilator, 2,000 episodes a seed
      - under 60 s a seed
-     - FAIL on seed 1: the no-stale-range check (cycles 105531 and 117033) and the settled check (cycle 308407). Seeds 4 to 6, run alone, fail the same checks
+     - FAIL on seed 1: the no-stale-range check (cycles 105531 and 117033) and the settled check (cycle 308407). Seeds 2 to 6, run alone, each fail one of the two
    * - ``formal-sva`` with the three waivers, seeds 1 to 3
      - Verilator, 2,000 episodes a seed
      - under 60 s a seed
-     - PASS. About 38 % of the episodes owe the tracked sequence, and every one settles. Seeds 4 to 20 at 3,000 to 5,000 episodes also pass
+     - PASS. About 38 % of the episodes owe the tracked sequence, and every one settles. Seeds 4 to 12 at 3,000 episodes also pass
 
 A depth of 18 is about three packets per port after the configuration writes. It is enough for a first start, its replacement, an ahead store and its fill, a late abort and a declaration, which the cover run reaches by step 17. The settled check waits 40 cycles after stop, so in the BMC runs it is vacuous and only ``formal-sva`` exercises it. In the Verilator runs a sequence that settles does so at most 21 cycles after stop.
 
@@ -162,13 +162,13 @@ The three RTL findings are open. The proof and runs above are on the RTL with th
      - Found by
    * - Report of an earlier start declares a range of the current session
      - S0 has no session. ``[179, 182)`` of S0 starts it cut-through and is cut at ``k = 179``. Before its report is handled, the other line's ``[173, 174)`` of S0 is a first start again (``e`` at or below ``base``), with a ``TOKEN_SESSION`` and ``next = high = 174``. The report then carries the old epoch and is taken as a packet of an old session. Expected: nothing declared, because S0 is still current and the restarted start admits 179 to 181 in order. Seen: ``HOLE_ABORT`` with ``declared_now`` for ``[179, 182)`` naming ``prev_session`` (0, with ``prev_valid`` clear), and 180 later delivered in the restarted start. The epoch test cannot tell a session change from a restart in the same session, and the specification covers neither ``next < e`` nor this case.
-     - ``seq_once_stale`` (step 15), ``formal-sva``
+     - ``seq_once_stale`` (step 15), ``formal-sva`` seed 1
    * - Tail of a provisional packet lost when its session becomes the previous one
      - S0 is confirmed with ``next = high = 184``. An ahead packet ``[185, 188)`` of S0 is stored. Before it ends, an S1 packet ends clean and changes the session, so S0 becomes the previous session with ``prev_end = 184``. ``[185, 188)`` then ends clean. Expected: ``[184, 188)`` of S0 reported abandoned and ``prev_end = 188``, as for any clean previous-session packet past the reported end. Seen: the packet is spliced as a duplicate, and 184 to 187 of S0 are neither applied nor reported. A heartbeat of S0 past ``prev_end`` that ends after the change is dropped the same way.
-     - ``formal-sva``
+     - ``formal-sva`` seed 1, and seed 2 with the first waiver
    * - Undone first start loses the copy dropped as its duplicate
      - S0 has no session. ``[39, 41)`` of S0 starts it cut-through on one port. The other line's ``[38, 41)`` is decided next and dropped as a duplicate (``e <= next``). The first packet then aborts before its first message (``k = 39``). ``next`` and ``high`` still equal its ``e``, so the start is undone. Expected: 38 to 40 applied or declared, because a clean packet of the session carried them. Seen: the channel has no session and forgets ``[38, 41)``. In the run a later first start at 32 left ``next = 34`` with no hole, so after the input stopped 39 was neither applied nor reported. A later first start above 40 would lose 38 to 40 for good. The check ``next == high == e`` misses a copy dropped as a duplicate.
-     - ``formal-sva``
+     - ``formal-sva`` seed 5 at 3,000 episodes, with the other two waivers
 
 
 Book hazard forwarding
