@@ -165,7 +165,7 @@ The three RTL findings are open. The proof and runs above are on the RTL with th
      - ``seq_once_stale`` (step 15), ``formal-sva`` seed 1
    * - Tail of a provisional packet lost when its session becomes the previous one
      - S0 is confirmed with ``next = high = 184``. An ahead packet ``[185, 188)`` of S0 is stored. Before it ends, an S1 packet ends clean and changes the session, so S0 becomes the previous session with ``prev_end = 184``. ``[185, 188)`` then ends clean. Expected: ``[184, 188)`` of S0 reported abandoned and ``prev_end = 188``, as for any clean previous-session packet past the reported end. Seen: the packet is spliced as a duplicate, and 184 to 187 of S0 are neither applied nor reported. A heartbeat of S0 past ``prev_end`` that ends after the change is dropped the same way.
-     - ``formal-sva`` seed 1, and seed 2 with the first waiver
+     - ``formal-sva`` seeds 1 and 2
    * - Undone first start loses the copy dropped as its duplicate
      - S0 has no session. ``[39, 41)`` of S0 starts it cut-through on one port. The other line's ``[38, 41)`` is decided next and dropped as a duplicate (``e <= next``). The first packet then aborts before its first message (``k = 39``). ``next`` and ``high`` still equal its ``e``, so the start is undone. Expected: 38 to 40 applied or declared, because a clean packet of the session carried them. Seen: the channel has no session and forgets ``[38, 41)``. In the run a later first start at 32 left ``next = 34`` with no hole, so after the input stopped 39 was neither applied nor reported. A later first start above 40 would lose 38 to 40 for good. The check ``next == high == e`` misses a copy dropped as a duplicate.
      - ``formal-sva`` seed 5 at 3,000 episodes, with the other two waivers
