@@ -1083,6 +1083,7 @@ module tb_hfh_arb_engine;
   bit            event_stall;  // hold hole events back
   bit            random_ready;
   int            item_delay;  // extra cycles before the merge sends an item
+  int            last_issue                                                 [CHANNELS];
   bit            trace;
 
   function automatic head_t head_of(input pkt_t p);
@@ -1371,6 +1372,27 @@ module tb_hfh_arb_engine;
       end
 
       // OPERATIONS TAKEN, IN ISSUE ORDER
+      // Two operations of one channel two or three cycles apart meet in the pipeline.
+      begin
+        int taken_channel;
+        taken_channel = -1;
+        for (int p = 0; p < NPORTS; p++) begin
+          if (head_ready[p]) taken_channel = int'(head[p].channel);
+          if (end_ready[p]) taken_channel = int'(end_req[p].head.channel);
+          if (store_end_ready[p]) taken_channel = int'(store_end[p].head.channel);
+        end
+        if (abort_rpt_ready) taken_channel = int'(abort_rpt.channel);
+        if (declare_cmd_ready) taken_channel = int'(declare_cmd.channel);
+        if (chan_read_ready) taken_channel = int'(chan_read_channel);
+        if (taken_channel >= 0) begin
+          int gap;
+          gap = int'(now) - last_issue[taken_channel];
+          if (gap == 1) fail("two operations of one channel in consecutive cycles");
+          if (gap == 2) cover_rule("same_channel_two_apart");
+          if (gap == 3) cover_rule("same_channel_three_apart");
+          last_issue[taken_channel] = int'(now);
+        end
+      end
       if (trace) begin
         for (int p = 0; p < NPORTS; p++) begin
           if (head_ready[p])
@@ -2102,7 +2124,9 @@ module tb_hfh_arb_engine;
                      "report_reopen_delivered",
                      "report_declared_delivered",
                      "declare",
-                     "declare_none"};
+                     "declare_none",
+                     "same_channel_two_apart",
+                     "same_channel_three_apart"};
 
   initial begin
     int unsigned seed;
@@ -2119,6 +2143,7 @@ module tb_hfh_arb_engine;
       mcfg[c] = '0;
       pushed_items[c] = 0;
       last_hole_id[c] = '0;
+      last_issue[c] = -100;
     end
     for (int p = 0; p < NPORTS; p++) begin
       port_state[p] = PORT_IDLE;
