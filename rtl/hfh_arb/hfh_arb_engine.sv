@@ -212,16 +212,26 @@ module hfh_arb_engine #(
 
   // ROOM FOR RESULTS
   // Every operation in S1 to S3 may still push two hole events, one token and two deferred items.
-  // Pushes of S4 are known exactly, and the event FIFO already counts what S3 wrote before.
+  // Pushes of S4 are known exactly, and the event FIFO already counts what S3 wrote before. No
+  // operation is taken in reset or in the first cycle after it.
   logic [EVENT_COUNT_W-1:0] event_used;
   logic room;
+  logic alive;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive <= 1'b0;
+    end else begin
+      alive <= 1'b1;
+    end
+  end
 
   always_comb begin
     logic [5:0] ahead;
     logic [5:0] s4_defers;
     ahead = 6'(s1_valid) + 6'(s2_valid) + 6'(s3_valid);
     s4_defers = s4_valid ? 6'(s4_defer_push[0]) + 6'(s4_defer_push[1]) : 6'd0;
-    room = (6'(event_used) + ahead < 6'(EVENT_DEPTH)) &&
+    room = alive && (6'(event_used) + ahead < 6'(EVENT_DEPTH)) &&
         (6'(token_free) > ahead + 6'(s4_valid && s4_token_push)) &&
         (6'(defer_free) >= 6'(2) * ahead + s4_defers + 6'd2);
   end

@@ -1083,6 +1083,7 @@ module tb_hfh_arb_engine;
   bit            event_stall;  // hold hole events back
   bit            random_ready;
   int            item_delay;  // extra cycles before the merge sends an item
+  int            since_reset;  // cycles since reset ended
   int            last_issue                                                 [CHANNELS];
   bit            trace;
 
@@ -1217,6 +1218,7 @@ module tb_hfh_arb_engine;
   // unit later, which is what the next rising edge takes.
   always @(negedge clk) begin
     if (!rst_n) begin
+      since_reset       = 0;
       head_valid        = '0;
       end_valid         = '0;
       store_end_valid   = '0;
@@ -1259,6 +1261,14 @@ module tb_hfh_arb_engine;
       defer_free = DEFER_FREE_W'(int'(DEFER_DEPTH) - defer_queue);
 
       #1;
+
+      // Nothing is taken in the first cycle after a reset
+      if (since_reset == 0 && (head_ready != '0 || end_ready != '0 || store_end_ready != '0 ||
+                               abort_rpt_ready || declare_cmd_ready || chan_read_ready)) begin
+        fail("an operation taken in the first cycle after reset");
+      end
+      if (since_reset == 0 && head_valid != '0) cover_rule("access_after_reset");
+      since_reset++;
 
       // ENGINE RESULTS
       if (decision_valid != '0) begin
@@ -2042,6 +2052,81 @@ module tb_hfh_arb_engine;
     drain_items();
   endtask
 
+  // Reset in mid-traffic: everything the engine held is gone, and the first cycle after the
+  // reset takes nothing
+  task automatic test_reset();
+    pkt_t p;
+    configure(28, cfg_of(1, ARB_FIRST, 300, 20));
+    start_channel(28, S1, 0);
+    for (int i = 0; i < 6; i++) begin
+      p = packet(28, i % 2, u64'(20 + 10 * i), 10, S1);
+      p.body = 8;
+      send(i % NPORTS, p);
+    end
+    report_q.push_back('{
+                       r: '{
+                           channel: chan_t'(28),
+                           first_missing: 64'd3,
+                           packet_end: 64'd7,
+                           delivered_any: 1'b1,
+                           malformed: 1'b0,
+                           replay: 1'b0,
+                           epoch: 1'b0
+                       },
+                       due: now});
+    repeat (9) @(negedge clk);
+    rst_n = 1'b0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      ms[c] = '{default: '0};
+      mcfg[c] = '0;
+      pushed_items[c] = 0;
+      last_issue[c] = -100;
+    end
+    for (int q = 0; q < NPORTS; q++) begin
+      port_q[q].delete();
+      writer_q[q].delete();
+      port_state[q] = PORT_IDLE;
+    end
+    exp_dec.delete();
+    exp_evt.delete();
+    exp_tok.delete();
+    exp_def.delete();
+    exp_keep.delete();
+    exp_link.delete();
+    exp_splice.delete();
+    exp_read.delete();
+    report_q.delete();
+    declare_q.delete();
+    read_q.delete();
+    merge_items.delete();
+    done_plan.delete();
+    hoard.delete();
+    free_list.delete();
+    for (int page = 0; page < 64; page++) begin
+      free_list.push_back(page);
+      chain_next[page] = page;
+    end
+    exp_takes = 0;
+    token_queue = 0;
+    defer_queue = 0;
+    stat_exp = stat_seen;
+    repeat (3) @(negedge clk);
+    // An unconfigured channel's header waits at the port as the reset ends
+    send(0, packet(29, 0, 5, 5, S1));
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    settle();
+    read_check(28);
+    configure(28, cfg_of(1, ARB_FIRST, 300, 20));
+    start_channel(28, S2, 500);
+    send(1, packet(28, 1, 520, 10, S2));
+    settle();
+    send(2, packet(28, 0, 510, 10, S2));
+    settle();
+    read_check(28);
+    drain_items();
+  endtask
+
   // CHECKS AT THE END
   task automatic final_checks();
     foreach (stat_exp[id]) begin
@@ -2126,7 +2211,8 @@ module tb_hfh_arb_engine;
                      "declare",
                      "declare_none",
                      "same_channel_two_apart",
-                     "same_channel_three_apart"};
+                     "same_channel_three_apart",
+                     "access_after_reset"};
 
   initial begin
     int unsigned seed;
@@ -2183,6 +2269,7 @@ module tb_hfh_arb_engine;
         test_sessions();
         test_back_to_back();
         test_event_stall();
+        test_reset();
         test_random(3000);
       end
       begin
