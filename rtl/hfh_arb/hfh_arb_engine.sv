@@ -644,34 +644,21 @@ module hfh_arb_engine #(
     end
   end
 
-  // One adder serves the pushes of S4 and one the merge's completion. When both name one
-  // channel, the first takes the completion as well.
   logic [1:0] pending_added;
-  logic pending_same;
-  logic [PENDING_W-1:0] pending_pushed;
-  logic [PENDING_W-1:0] pending_done;
-
-  assign pending_added = 2'(s4_token_push) + 2'(s4_defer_push[0]) + 2'(s4_defer_push[1]);
-  assign pending_same = item_done_valid && (index_of(item_done.channel) == index_of(s4_channel));
-  assign pending_pushed = pending[index_of(
-      s4_channel
-  )] + PENDING_W'(pending_added) - PENDING_W'(pending_same);
-  assign pending_done = pending[index_of(item_done.channel)] - 1'b1;
-
   logic [CHANNELS-1:0] pushed_bit;
   logic [CHANNELS-1:0] done_bit;
 
+  assign pending_added = 2'(s4_token_push) + 2'(s4_defer_push[0]) + 2'(s4_defer_push[1]);
   assign pushed_bit = s4_valid ? channel_bit(s4_channel) : '0;
-  assign done_bit   = item_done_valid ? channel_bit(item_done.channel) : '0;
+  assign done_bit = item_done_valid ? channel_bit(item_done.channel) : '0;
 
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_pending
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pending[channel] <= '0;
-      end else if (pushed_bit[channel]) begin
-        pending[channel] <= pending_pushed;
-      end else if (done_bit[channel]) begin
-        pending[channel] <= pending_done;
+      end else begin
+        pending[channel] <= pending[channel] +
+            (pushed_bit[channel] ? PENDING_W'(pending_added) : '0) - PENDING_W'(done_bit[channel]);
       end
     end
   end
