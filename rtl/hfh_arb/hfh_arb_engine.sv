@@ -145,7 +145,7 @@ module hfh_arb_engine #(
   engine_op_t s2_op;
   logic s2_known;  // the state word was written since reset
   logic s2_cfg_known;
-  logic s2_take_s4;  // the op ahead of this one, same channel, is in S4 now
+  logic s2_take_s4;  // the channel's operation two ahead is in S4 during this one's S2
   logic s3_valid;
   engine_op_t s3_op;
   chan_state_t s3_state;
