@@ -145,7 +145,7 @@ module hfh_arb_engine #(
   engine_op_t s2_op;
   logic s2_known;  // the state word was written since reset
   logic s2_cfg_known;
-  logic s2_take_s4;  // the op ahead of this one, same channel, is in S4 now
+  logic s2_take_s4;  // the channel's operation two ahead is in S4 during this one's S2
   logic s3_valid;
   engine_op_t s3_op;
   chan_state_t s3_state;
@@ -212,16 +212,26 @@ module hfh_arb_engine #(
 
   // ROOM FOR RESULTS
   // Every operation in S1 to S3 may still push two hole events, one token and two deferred items.
-  // Pushes of S4 are known exactly, and the event FIFO already counts what S3 wrote before.
+  // Pushes of S4 are known exactly, and the event FIFO already counts what S3 wrote before. No
+  // operation is taken in reset or in the first cycle after it.
   logic [EVENT_COUNT_W-1:0] event_used;
   logic room;
+  logic alive;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alive <= 1'b0;
+    end else begin
+      alive <= 1'b1;
+    end
+  end
 
   always_comb begin
     logic [5:0] ahead;
     logic [5:0] s4_defers;
     ahead = 6'(s1_valid) + 6'(s2_valid) + 6'(s3_valid);
     s4_defers = s4_valid ? 6'(s4_defer_push[0]) + 6'(s4_defer_push[1]) : 6'd0;
-    room = (6'(event_used) + ahead < 6'(EVENT_DEPTH)) &&
+    room = alive && (6'(event_used) + ahead < 6'(EVENT_DEPTH)) &&
         (6'(token_free) > ahead + 6'(s4_valid && s4_token_push)) &&
         (6'(defer_free) >= 6'(2) * ahead + s4_defers + 6'd2);
   end
@@ -634,34 +644,21 @@ module hfh_arb_engine #(
     end
   end
 
-  // One adder serves the pushes of S4 and one the merge's completion. When both name one
-  // channel, the first takes the completion as well.
   logic [1:0] pending_added;
-  logic pending_same;
-  logic [PENDING_W-1:0] pending_pushed;
-  logic [PENDING_W-1:0] pending_done;
-
-  assign pending_added = 2'(s4_token_push) + 2'(s4_defer_push[0]) + 2'(s4_defer_push[1]);
-  assign pending_same = item_done_valid && (index_of(item_done.channel) == index_of(s4_channel));
-  assign pending_pushed = pending[index_of(
-      s4_channel
-  )] + PENDING_W'(pending_added) - PENDING_W'(pending_same);
-  assign pending_done = pending[index_of(item_done.channel)] - 1'b1;
-
   logic [CHANNELS-1:0] pushed_bit;
   logic [CHANNELS-1:0] done_bit;
 
+  assign pending_added = 2'(s4_token_push) + 2'(s4_defer_push[0]) + 2'(s4_defer_push[1]);
   assign pushed_bit = s4_valid ? channel_bit(s4_channel) : '0;
-  assign done_bit   = item_done_valid ? channel_bit(item_done.channel) : '0;
+  assign done_bit = item_done_valid ? channel_bit(item_done.channel) : '0;
 
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_pending
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         pending[channel] <= '0;
-      end else if (pushed_bit[channel]) begin
-        pending[channel] <= pending_pushed;
-      end else if (done_bit[channel]) begin
-        pending[channel] <= pending_done;
+      end else begin
+        pending[channel] <= pending[channel] +
+            (pushed_bit[channel] ? PENDING_W'(pending_added) : '0) - PENDING_W'(done_bit[channel]);
       end
     end
   end
