@@ -39,7 +39,7 @@ A range is counted when the event sink takes a ``HOLE_DECLARED``, a ``HOLE_SESSI
 Starts of a session
 -------------------
 
-A first start that replaces an unconfirmed start of the same session (rule 6 of the engine) sends a ``TOKEN_SESSION`` and begins the session again below its earlier start. The token voids what the earlier start delivered, and the restarted session delivers those sequences again. We therefore count deliveries and ranges per start of the tracked session. Every ``TOKEN_SESSION`` whose packet carries the tracked session begins a new start and clears both counts.
+A first start that replaces an unconfirmed start of the same session (header rule 6 of ``hfh_arb``, section Rules) sends a ``TOKEN_SESSION`` and begins the session again below its earlier start. The token voids what the earlier start delivered, and the restarted session delivers those sequences again. We therefore count deliveries and ranges per start of the tracked session. Every ``TOKEN_SESSION`` whose packet carries the tracked session begins a new start and clears both counts.
 
 Each hole event is tagged with the start it belongs to, where the engine writes the event pair in S3. A report belongs to the start its packet was decided in, and every other operation to the start in effect when it reaches S3. A range is counted only in its own start.
 
@@ -48,7 +48,7 @@ Obligation
 
 The sequence is owed once the tracked session has started at or below it and a packet of that session on an enabled line, not short, has covered or passed it in one of these ways:
 
-* admitted at its header (forwarded or stored behind outside an unconfirmed session), or dropped at its header with no end operation and no abort mark,
+* admitted at its header without ``END_CONFIRM`` (forwarded or stored behind), or dropped at its header with no end operation and no abort mark,
 * ended without an abort mark,
 * cut by a report after delivering at least one message.
 
@@ -106,7 +106,7 @@ The harnesses of the old rules (``seq_once_rules`` and its cover run) and the ol
 Waivers
 -------
 
-Three open RTL findings (below) make the settled and no-stale-range checks fail. Each has a define that leaves its case out, so that the rest can still be run. ``SEQ_ONCE_STALE_RANGES`` drops the no-stale-range check. ``SEQ_ONCE_PREVIOUS_TAIL`` takes no obligation from a provisional packet that ends after its session became the previous one. ``SEQ_ONCE_UNDONE_START`` takes no obligation from a copy dropped at its header while the first start of its session can still be undone. None of them is used by ``make formal`` or by ``make formal-sva`` unless ``FORMAL_SVA_DEFINES`` names it.
+Three open RTL findings (below) make the settled and no-stale-range checks fail. Each has a define that leaves its case out, so that the rest can still be run. ``SEQ_ONCE_STALE_RANGES`` drops the no-stale-range check. ``SEQ_ONCE_PREVIOUS_TAIL`` takes no obligation from a provisional packet that ends after its session became the previous one. ``SEQ_ONCE_UNDONE_START`` takes no obligation from a copy dropped at its header while the first start of its session can still be undone. ``seq_once_engine`` is built with ``SEQ_ONCE_STALE_RANGES`` and leaves that check to ``seq_once_stale``. The other two change only the settled check, which is vacuous at the BMC depth. ``make formal-sva`` uses none of them unless ``FORMAL_SVA_DEFINES`` names them.
 
 Results
 -------
