@@ -138,6 +138,7 @@ module hfh_arb_rules #(
   // END CLASSES
   logic e_confirm;  // a clean end that confirms the current session
   logic e_tail;  // the previous session's reported end moves up
+  logic e_old_tail;  // a provisional packet of the previous session ends past it
   logic e_aborted;
   logic e_quiet_start;  // heartbeat starting a channel with no session
   logic e_quiet_change;  // heartbeat changing the session
@@ -169,6 +170,7 @@ module hfh_arb_rules #(
     e_confirm = is_end && (op.end_kind == END_CONFIRM) && !op.aborted && current;
     e_tail          = is_end && (op.end_kind == END_PREV_TAIL) && !op.aborted && state.started &&
         flags.previous && flags.e_gt_prev_end;
+    e_old_tail = clean && state.started && flags.previous && flags.e_gt_prev_end;
     e_aborted = provisional && op.aborted;
     e_quiet_start = clean && heartbeat && !state.started;
     e_quiet_change = clean && heartbeat && other;
@@ -406,7 +408,7 @@ module hfh_arb_rules #(
     logic      prev_note;
     logic      filled;
 
-    prev_note               = e_tail;
+    prev_note               = e_tail || e_old_tail;
     filled                  = h_admit && reached || h_fill_close;
 
     first_event             = '0;
@@ -516,7 +518,7 @@ module hfh_arb_rules #(
 
     if (session_token && !h_restart) begin
       st.prev_end = state.high;
-    end else if (e_tail) begin
+    end else if (e_tail || e_old_tail) begin
       st.prev_end = op.last;
     end
 

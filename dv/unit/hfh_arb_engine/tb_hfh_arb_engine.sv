@@ -690,6 +690,7 @@ module tb_hfh_arb_engine;
         model_start(ch, st, h, r, 0, port);
         cover_rule("end_heartbeat_starts");
       end else if (previous) begin
+        model_old_tail(ch, st, e_seq);
         cover_rule("end_heartbeat_previous");
       end else if (!current) begin
         model_change(ch, st, h, r, 0, port);
@@ -720,6 +721,8 @@ module tb_hfh_arb_engine;
       end else if (!previous) begin
         expect_stat(ch, STAT_CHAN_BUFFER_FULL);
         cover_rule("end_no_page_other_session");
+      end else begin
+        model_old_tail(ch, st, e_seq);
       end
     end else if (!st.started) begin
       model_start(ch, st, h, r, 1, port);
@@ -727,6 +730,7 @@ module tb_hfh_arb_engine;
     end else if (previous) begin
       expect_splice(r.first_page, r.last_page, r.pages);
       expect_stat(ch, STAT_CHAN_DUPLICATE);
+      model_old_tail(ch, st, e_seq);
       cover_rule("end_previous_session");
     end else if (!current) begin
       model_change(ch, st, h, r, 1, port);
@@ -810,6 +814,18 @@ module tb_hfh_arb_engine;
 
     close_marks(st.epoch);
     ms[ch] = st;
+  endfunction
+
+  // A clean packet of the previous session past its reported end moves the end up
+  function automatic void model_old_tail(input int ch, inout mstate_t st, input u64 e_seq);
+    hole_evt_t ev;
+    if (e_seq > st.prev_end) begin
+      ev             = event_of(ch, HOLE_SESSION, st.prev_end, e_seq, st.prev_session);
+      ev.new_session = st.session;
+      exp_evt.push_back(ev);
+      st.prev_end = e_seq;
+      cover_rule("end_provisional_old_tail");
+    end
   endfunction
 
   function automatic int cap_of(input int ch);
@@ -1947,6 +1963,26 @@ module tb_hfh_arb_engine;
     settle();
   endtask
 
+  // Cases the proofs found: each is set up so that its operations meet in the stated order
+  task automatic test_proof_cases();
+    pkt_t p;
+    // A stored ahead packet and a heartbeat of S1 end after S2 has taken over: [184, 190) of S1
+    // is reported
+    configure(30, cfg_of(1, ARB_FIRST, 4000, 20));
+    start_channel(30, S1, 174);
+    p = packet(30, 0, 185, 3, S1);
+    p.body = 40;
+    send(0, p);
+    p = packet(30, 1, 190, 0, S1);
+    p.body = 60;
+    send(1, p);
+    p = packet(30, 0, 7, 5, S2);
+    p.at = now + 4;
+    send(2, p);
+    settle();
+    drain_items();
+  endtask
+
   // Same-channel operations back to back, and four ports at once
   task automatic test_back_to_back();
     configure(13, cfg_of(1, ARB_FIRST, 300, 20));
@@ -2191,6 +2227,7 @@ module tb_hfh_arb_engine;
                      "end_buffer_full",
                      "end_dropped_raises_high",
                      "end_previous_session",
+                     "end_provisional_old_tail",
                      "end_session_change",
                      "end_overtaken",
                      "end_far_declared",
@@ -2267,6 +2304,7 @@ module tb_hfh_arb_engine;
         test_behind();
         test_provisional();
         test_sessions();
+        test_proof_cases();
         test_back_to_back();
         test_event_stall();
         test_reset();
