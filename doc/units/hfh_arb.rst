@@ -93,9 +93,9 @@ The state sits in a 1R1W register file of 64 words (``hfh_ram_rf``). A flop per 
    * - Field
      - Bits
      - Use
-   * - ``started``, ``confirmed``, ``announced``, ``prev_valid``
-     - 4
-     - a session exists, a clean packet of it has ended, it has been reported to ``hfh_gap``, a previous session exists
+   * - ``started``, ``confirmed``, ``announced``, ``prev_valid``, ``lone_start``
+     - 5
+     - a session exists, a clean packet of it has ended, it has been reported to ``hfh_gap``, a previous session exists, no header of the session has been decided since its first start
    * - ``epoch``
      - 1
      - session generation, toggled at every session change and first start that replaces another
@@ -155,7 +155,7 @@ End:
 Report (``abort_rpt`` of a live packet):
 
 * ``epoch`` differs from the channel's: the packet belongs to an old session. ``HOLE_ABORT`` with ``declared_now`` and the previous session, no token.
-* The session is unconfirmed and unannounced, nothing was delivered, ``k = base`` and ``next = high = e``: the start is undone (``started = 0``), nothing is sent.
+* The session is unconfirmed and unannounced, no other header of it has been decided since the first start (``lone_start``), nothing was delivered, ``k = base`` and ``next = high = e``: the start is undone (``started = 0``), nothing is sent. A duplicate dropped after the start clears ``lone_start``, because the start must then stay for the range that copy carried.
 * An unannounced session is announced first (``HOLE_SESSION`` without a token), then:
 * ``next == e``: ``next = k``, ``HOLE_ABORT`` with a new ``hole_id`` reopens ``[k, e)`` with a fresh window.
 * ``next > e``: ``HOLE_ABORT`` with ``declared_now``.

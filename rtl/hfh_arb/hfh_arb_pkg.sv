@@ -247,6 +247,7 @@ package hfh_arb_pkg;
     logic            confirmed;
     logic            announced;
     logic            prev_valid;
+    logic            lone_start;    // nothing else of the first start's session decided yet
     logic            epoch;
     session_t        session;
     session_t        prev_session;

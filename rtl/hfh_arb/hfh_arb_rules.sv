@@ -203,8 +203,8 @@ module hfh_arb_rules #(
   assign r_replay = is_report && op.replay;
   assign r_old = is_report && !op.replay && (op.epoch != state.epoch);
   assign r_undo = is_report && !op.replay && (op.epoch == state.epoch) && state.started &&
-      !state.confirmed && !state.announced && !op.delivered_any && flags.s_eq_base &&
-      flags.e_eq_next && flags.e_eq_high;
+      !state.confirmed && !state.announced && state.lone_start && !op.delivered_any &&
+      flags.s_eq_base && flags.e_eq_next && flags.e_eq_high;
   assign r_abort = is_report && !op.replay && (op.epoch == state.epoch) && !r_undo;
   assign r_reopen = r_abort && flags.e_eq_next;
   assign r_token = r_abort && (op.delivered_any || !flags.e_eq_next);
@@ -508,6 +508,11 @@ module hfh_arb_rules #(
       st.confirmed = state.confirmed || e_confirm;
       st.announced = 1'b1;
     end
+    // Any header of the session decided after its first start, even a duplicate, keeps the
+    // start from being undone, because that packet may carry what the start covered.
+    st.lone_start = h_first || state.lone_start && !new_session &&
+        !(h_valid && state.started && flags.current);
+
     if (session_token) begin
       st.epoch = !state.epoch;
     end

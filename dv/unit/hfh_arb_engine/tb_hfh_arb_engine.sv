@@ -153,6 +153,7 @@ module tb_hfh_arb_engine;
     bit       confirmed;
     bit       announced;
     bit       prev_valid;
+    bit       lone_start;    // only the first start of the session has been decided
     bit       epoch;
     u64       session;
     u64       prev_session;
@@ -430,14 +431,15 @@ module tb_hfh_arb_engine;
       st.prev_session = st.session;
       st.prev_end     = st.high;
     end
-    st.session   = h.session;
-    st.base      = h.first;
-    st.next      = e_seq;
-    st.high      = e_seq;
-    st.confirmed = 0;
-    st.announced = 1;
-    st.epoch     = !st.epoch;
-    st.run_valid = 0;
+    st.session    = h.session;
+    st.lone_start = 0;
+    st.base       = h.first;
+    st.next       = e_seq;
+    st.high       = e_seq;
+    st.confirmed  = 0;
+    st.announced  = 1;
+    st.epoch      = !st.epoch;
+    st.run_valid  = 0;
     expect_stat(ch, STAT_CHAN_PACKETS);
     expect_stat(ch, STAT_CHAN_SESSIONS);
     cover_rule(same ? "head_restart_below_base" : "head_replace_unconfirmed");
@@ -483,6 +485,8 @@ module tb_hfh_arb_engine;
     d.key_kind     = cfg.key_kind;
     d.every_change = cfg.every_change;
 
+    if (!h.short_packet && line_ok && current) st.lone_start = 0;
+
     if (h.short_packet) begin
       expect_stat(ch, STAT_CHAN_MALFORMED);
       cover_rule("head_short");
@@ -496,14 +500,15 @@ module tb_hfh_arb_engine;
         d.end_kind = END_CONFIRM;
         d.ticket   = st.ticket;
         st.ticket++;
-        st.started   = 1;
-        st.confirmed = 0;
-        st.announced = 0;
-        st.session   = h.session;
-        st.base      = s;
-        st.next      = e_seq;
-        st.high      = e_seq;
-        st.run_valid = 0;
+        st.started    = 1;
+        st.lone_start = 1;
+        st.confirmed  = 0;
+        st.announced  = 0;
+        st.session    = h.session;
+        st.base       = s;
+        st.next       = e_seq;
+        st.high       = e_seq;
+        st.run_valid  = 0;
         expect_stat(ch, STAT_CHAN_PACKETS);
         cover_rule("head_first_start");
       end else begin
@@ -921,12 +926,16 @@ module tb_hfh_arb_engine;
       exp_evt.push_back(ev);
       if (r.delivered_any) expect_stat(ch, STAT_CHAN_ABORTS);
       cover_rule("report_old_session");
-    end else if (st.started && !st.confirmed && !st.announced && !r.delivered_any &&
+    end else if (st.started && !st.confirmed && !st.announced && st.lone_start && !r.delivered_any &&
                  r.first_missing == st.base && r.packet_end == st.next &&
                  r.packet_end == st.high) begin
       st.started = 0;
       cover_rule("report_undo_first_start");
     end else begin
+      if (st.started && !st.confirmed && !st.announced && !r.delivered_any &&
+          r.first_missing == st.base && r.packet_end == st.next && r.packet_end == st.high) begin
+        cover_rule("report_start_kept");
+      end
       if (st.started && !st.announced) begin
         exp_evt.push_back(announce_of(ch, st.session, st.base));
         st.announced = 1;
@@ -1981,6 +1990,21 @@ module tb_hfh_arb_engine;
     send(2, p);
     settle();
     drain_items();
+    // A first start aborts with nothing delivered after the other line's copy was dropped as its
+    // duplicate: the start stays and [39, 41) reopens for the copy that follows
+    configure(31, cfg_of(1, ARB_FIRST, 4000, 20));
+    p = packet(31, 0, 39, 2, S1);
+    p.aborted = 1;
+    p.report = 1;
+    p.body = 40;
+    send(0, p);
+    p = packet(31, 1, 38, 3, S1);
+    p.at = now + 4;
+    send(1, p);
+    settle();
+    send(2, packet(31, 0, 38, 3, S1));
+    settle();
+    read_check(31);
   endtask
 
   // Same-channel operations back to back, and four ports at once
@@ -2241,6 +2265,7 @@ module tb_hfh_arb_engine;
                      "report_replay",
                      "report_old_session",
                      "report_undo_first_start",
+                     "report_start_kept",
                      "report_announces",
                      "report_reopen",
                      "report_reopen_delivered",
