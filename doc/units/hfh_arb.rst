@@ -98,7 +98,7 @@ The state sits in a 1R1W register file of 64 words (``hfh_ram_rf``). A flop per 
      - a session exists, a clean packet of it has ended, it has been reported to ``hfh_gap``, a previous session exists, no header of the session has been decided since its first start
    * - ``epoch``
      - 1
-     - session generation, toggled at every session change and first start that replaces another
+     - session generation, toggled at every session change and at a first start that replaces another session
    * - ``session``, ``prev_session``
      - 128
      - current and previous session
@@ -136,7 +136,7 @@ Header, for ``[s, e)`` of session ``S`` with ``count`` messages on line ``L``:
 3. No session: with ``count > 0`` a first start, forwarded whole with ``END_CONFIRM``. ``session = S``, ``base = s``, ``next = high = e``, unconfirmed and unannounced. A heartbeat is dropped with ``END_PROVISIONAL``.
 4. ``S`` is the previous session: duplicate. ``END_PREV_TAIL`` when ``e > prev_end``.
 5. ``S`` is another session: while unconfirmed and ``count > 0``, a first start that replaces the current one, with a ``TOKEN_SESSION`` ahead of it and ``HOLE_SESSION`` (token sent) for the old ``[next, high)``. Otherwise provisional (stored, ``END_PROVISIONAL``; a heartbeat is dropped with ``END_PROVISIONAL``).
-6. ``S`` current, unconfirmed, ``e <= base``: a first start again, as in 5 with the same session, ``HOLE_SESSION`` with an empty old range.
+6. ``S`` current, unconfirmed, ``e <= base``: a first start again, as in 5 with the same session, ``HOLE_SESSION`` with an empty old range. ``epoch`` is kept, because the session has not changed.
 7. ``S`` current, ``e <= next``: duplicate (a heartbeat is not counted).
 8. ``S`` current, ``s <= next < e``: admitted as ``[next, k)`` with ``k = run_lo`` when a run is buffered and ``e > run_lo``, otherwise ``k = e``. If a hole is open and its age has reached the wait window, the operation declares the hole instead and answers ``DECIDE_RETRY``. A run reached closes the hole (``HOLE_FILLED``), ``next = run_hi``, and the run is released after the packet. If ``high`` is then above ``next``, ``[next, high)`` opens as a new hole (``HOLE_OPEN``). Without a run, ``next = e`` and the hole closes when ``e >= high``. The packet is forwarded, or stored behind with its kept range fixed now when ``pending > 0``. Stored behind with no free page at all, it is dropped and ``[next, e)`` opens as a hole (``STAT_CHAN_BUFFER_FULL``).
 9. ``S`` current, ``s > next``: a heartbeat is dropped with ``END_PROVISIONAL``. A copy of the buffered run (``run_lo <= s`` and ``e <= run_hi``) is a duplicate. Everything else is provisional: stored with ``END_PROVISIONAL`` when no hole is open, when the hole has no run, or when the packet extends the run (``run_lo <= s <= run_hi < e``), and dropped with ``END_PROVISIONAL`` when it lies inside the hole or beyond a second break. An ahead store takes a page only while more than ``RESERVE_PAGES`` are free, and is otherwise dropped with ``END_PROVISIONAL``.
@@ -156,6 +156,7 @@ Report (``abort_rpt`` of a live packet):
 
 * ``epoch`` differs from the channel's: the packet belongs to an old session. ``HOLE_ABORT`` with ``declared_now`` and the previous session, no token.
 * The session is unconfirmed and unannounced, no other header of it has been decided since the first start (``lone_start``), nothing was delivered, ``k = base`` and ``next = high = e``: the start is undone (``started = 0``), nothing is sent. A duplicate dropped after the start clears ``lone_start``, because the start must then stay for the range that copy carried.
+* ``next < e``, which only a first start again below the reported packet leaves: no range changes and nothing is declared. When anything was delivered, ``TOKEN_ABORT`` and ``HOLE_ABORT`` with ``lo = hi = k`` (token sent) go out and ``STAT_CHAN_ABORTS`` counts it.
 * An unannounced session is announced first (``HOLE_SESSION`` without a token), then:
 * ``next == e``: ``next = k``, ``HOLE_ABORT`` with a new ``hole_id`` reopens ``[k, e)`` with a fresh window.
 * ``next > e``: ``HOLE_ABORT`` with ``declared_now``.

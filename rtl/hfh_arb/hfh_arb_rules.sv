@@ -194,6 +194,7 @@ module hfh_arb_rules #(
   logic r_replay;
   logic r_old;  // a packet of a replaced session
   logic r_undo;
+  logic r_ahead;  // e above next, left by a restart below the first start
   logic r_abort;
   logic r_reopen;  // nothing after the packet was admitted
   logic r_token;
@@ -205,9 +206,11 @@ module hfh_arb_rules #(
   assign r_undo = is_report && !op.replay && (op.epoch == state.epoch) && state.started &&
       !state.confirmed && !state.announced && state.lone_start && !op.delivered_any &&
       flags.s_eq_base && flags.e_eq_next && flags.e_eq_high;
-  assign r_abort = is_report && !op.replay && (op.epoch == state.epoch) && !r_undo;
+  assign r_ahead = is_report && !op.replay && (op.epoch == state.epoch) && !flags.e_lt_next &&
+      !flags.e_eq_next;
+  assign r_abort = is_report && !op.replay && (op.epoch == state.epoch) && !r_undo && !r_ahead;
   assign r_reopen = r_abort && flags.e_eq_next;
-  assign r_token = r_abort && (op.delivered_any || !flags.e_eq_next);
+  assign r_token = r_abort && (op.delivered_any || !flags.e_eq_next) || r_ahead && op.delivered_any;
   assign d_declare = is_declare && hole && flags.hole_match;
   assign d_none = is_declare && !(hole && flags.hole_match);
 
@@ -314,8 +317,8 @@ module hfh_arb_rules #(
   // TOKEN
   assign token_push = session_token || declare || e_far || r_token;
   assign token_kind   = session_token ? TOKEN_SESSION :
-      ((r_abort && op.delivered_any) ? TOKEN_ABORT : TOKEN_GAP);
-  assign token_first = r_abort ? op.first : state.next;
+      ((is_report && op.delivered_any) ? TOKEN_ABORT : TOKEN_GAP);
+  assign token_first = is_report ? op.first : state.next;
   assign token_ticket = state.ticket;
 
   // DEFERRED ITEMS
@@ -370,7 +373,7 @@ module hfh_arb_rules #(
     duplicate   = (h_previous || h_duplicate) && !heartbeat || h_copy || e_previous ||
         e_overtaken && e_le_next || e_inside && copy;
     buffer_full = h_full || e_no_page && (op.no_page || !s_le_next && keepable) || e_no_page_other;
-    aborts = (r_old || r_abort) && op.delivered_any;
+    aborts = (r_old || r_abort || r_ahead) && op.delivered_any;
 
     stat_valid[0] = packets || duplicate || buffer_full || aborts || h_short || h_disabled;
     if (packets) begin
@@ -470,6 +473,7 @@ module hfh_arb_rules #(
     end else if (is_report) begin
       second_event.kind         = r_replay ? HOLE_REPLAY : HOLE_ABORT;
       second_event.lo           = op.first;
+      second_event.hi           = r_ahead ? op.first : op.last;
       second_event.declared_now = r_old || r_abort && !flags.e_eq_next;
       second_event.token_sent   = r_token;
     end else if (open_above) begin
@@ -484,7 +488,8 @@ module hfh_arb_rules #(
       second_event.kind = HOLE_OPEN;
       second_event.hi   = open_ahead ? op.first : op.last;
     end
-    event_valid[1] = session_token || r_replay || r_old || r_abort || open_above || open_far ||
+    event_valid[1] = session_token || r_replay || r_old || r_abort || r_ahead && op.delivered_any ||
+        open_above || open_far ||
         open_missing || open_ahead;
 
     events[0] = first_event;
@@ -513,7 +518,9 @@ module hfh_arb_rules #(
     st.lone_start = h_first || state.lone_start && !new_session &&
         !(h_valid && state.started && flags.current);
 
-    if (session_token) begin
+    // A restart in the same session keeps the generation, so a report of a packet decided before
+    // it is still taken as one of the current session.
+    if (session_token && !h_restart) begin
       st.epoch = !state.epoch;
     end
     if (session_token && !h_restart) begin

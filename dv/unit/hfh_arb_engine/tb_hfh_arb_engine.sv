@@ -438,8 +438,8 @@ module tb_hfh_arb_engine;
     st.high       = e_seq;
     st.confirmed  = 0;
     st.announced  = 1;
-    st.epoch      = !st.epoch;
-    st.run_valid  = 0;
+    if (!same) st.epoch = !st.epoch;
+    st.run_valid = 0;
     expect_stat(ch, STAT_CHAN_PACKETS);
     expect_stat(ch, STAT_CHAN_SESSIONS);
     cover_rule(same ? "head_restart_below_base" : "head_replace_unconfirmed");
@@ -931,6 +931,16 @@ module tb_hfh_arb_engine;
                  r.packet_end == st.high) begin
       st.started = 0;
       cover_rule("report_undo_first_start");
+    end else if (r.packet_end > st.next) begin
+      if (r.delivered_any) begin
+        ev = event_of(ch, HOLE_ABORT, r.first_missing, r.first_missing, st.session);
+        ev.delivered_any = 1'b1;
+        ev.token_sent = 1'b1;
+        exp_evt.push_back(ev);
+        expect_token(ch, st, TOKEN_ABORT, r.first_missing);
+        expect_stat(ch, STAT_CHAN_ABORTS);
+      end
+      cover_rule(r.delivered_any ? "report_ahead_delivered" : "report_ahead");
     end else begin
       if (st.started && !st.confirmed && !st.announced && !r.delivered_any &&
           r.first_missing == st.base && r.packet_end == st.next && r.packet_end == st.high) begin
@@ -2005,6 +2015,28 @@ module tb_hfh_arb_engine;
     send(2, packet(31, 0, 38, 3, S1));
     settle();
     read_check(31);
+    // A first start is cut at k = 179, and before its report the other line restarts the session
+    // below it at [173, 174): the report declares nothing and the restart admits 179 in order.
+    // The second round delivers two messages before the cut, so a TOKEN_ABORT still goes out.
+    for (int round = 0; round < 2; round++) begin
+      int ch;
+      ch = 32 + round;
+      configure(ch, cfg_of(1, ARB_FIRST, 4000, 20));
+      p = packet(ch, 0, u64'(179 - 2 * round), 3 + 2 * round, S1);
+      p.aborted = 1;
+      p.report = 1;
+      p.delivered = 2 * round;
+      p.body = 40;
+      send(0, p);
+      p = packet(ch, 1, 173, 1, S1);
+      p.at = now + 4;
+      send(1, p);
+      settle();
+      send(2, packet(ch, 1, 174, 10, S1));
+      settle();
+      read_check(ch);
+      drain_items();
+    end
   endtask
 
   // Same-channel operations back to back, and four ports at once
@@ -2266,6 +2298,8 @@ module tb_hfh_arb_engine;
                      "report_old_session",
                      "report_undo_first_start",
                      "report_start_kept",
+                     "report_ahead",
+                     "report_ahead_delivered",
                      "report_announces",
                      "report_reopen",
                      "report_reopen_delivered",
