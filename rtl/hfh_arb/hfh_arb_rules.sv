@@ -149,7 +149,8 @@ module hfh_arb_rules #(
   logic e_start;
   logic e_previous;
   logic e_change;
-  logic e_overtaken;  // next has moved to or past s
+  logic e_in_order;  // next has moved into the packet and no hole is open
+  logic e_overtaken;  // next has moved to or past s otherwise
   logic e_far;  // 2^31 or more ahead with no run
   logic e_new_run;
   logic e_append;
@@ -181,7 +182,8 @@ module hfh_arb_rules #(
     e_start = stored && !state.started;
     e_previous = stored && state.started && flags.previous;
     e_change = stored && other;
-    e_overtaken = stored && current && s_le_next;
+    e_in_order = stored && current && s_le_next && !e_le_next && !hole;
+    e_overtaken = stored && current && s_le_next && (e_le_next || hole);
     e_far = stored && current && !s_le_next && flags.far_ahead && !state.run_valid;
     e_new_run       = stored && current && !s_le_next && !(flags.far_ahead && !state.run_valid) &&
         (!hole || !state.run_valid);
@@ -241,18 +243,18 @@ module hfh_arb_rules #(
     start_note = e_start || e_quiet_start;
     declare = h_late || d_declare || e_cap;
     run_release = h_admit && reached || (h_late || d_declare) && state.run_valid || e_cap;
-    packet_release = e_start || e_change || e_far;
+    packet_release = e_start || e_change || e_far || e_in_order;
     ticketed = h_first || h_admit || h_replace || h_restart;
     raise_high     = h_admit || h_full || e_no_page || e_overtaken || e_far || e_new_run ||
-        e_append || e_inside;
+        e_append || e_inside || e_in_order;
     raise_start = e_quiet_hole && flags.s_gt_high;
-    open_missing = (h_full || e_no_page || e_overtaken) && !hole && !e_le_next;
+    open_missing = (h_full || e_no_page) && !hole && !e_le_next;
     open_ahead = (e_quiet_hole || e_new_run && !flags.cap_new) && !hole;
     open_above     = (h_admit && reached) && (flags.high_gt_run_hi || flags.e_gt_run_hi) ||
         (h_late || d_declare) && state.run_valid && flags.high_gt_run_hi ||
         e_cap && flags.e_lt_high;
     open_far = e_far && flags.e_lt_high;
-    move_e = new_session || h_admit && !reached || e_far || e_cap;
+    move_e = new_session || h_admit && !reached || e_far || e_cap || e_in_order;
     move_run = h_admit && reached || (h_late || d_declare) && state.run_valid;
     move_high = (h_late || d_declare) && !state.run_valid;
     run_gone = new_session || run_release;
@@ -300,10 +302,10 @@ module hfh_arb_rules #(
     kept_first = op.first;
     kept_skip  = '0;
     kept_count = op.count;
-    if (h_admit) begin
+    if (h_admit || e_in_order) begin
       kept_first = state.next;
       kept_skip  = flags.next_minus_s;
-      kept_count = reached ? flags.run_lo_minus_next : flags.e_minus_next;
+      kept_count = (h_admit && reached) ? flags.run_lo_minus_next : flags.e_minus_next;
     end else if (e_append) begin
       kept_first = state.run_hi;
       kept_skip  = flags.run_hi_minus_s;
@@ -312,6 +314,7 @@ module hfh_arb_rules #(
   end
 
   assign trimmed = h_admit && (flags.s_lt_next || reached && !flags.e_eq_run_lo) ||
+      e_in_order && flags.s_lt_next ||
       e_append && (flags.run_hi_minus_s != '0);
 
   // TOKEN

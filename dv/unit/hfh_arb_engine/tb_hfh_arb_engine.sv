@@ -740,6 +740,19 @@ module tb_hfh_arb_engine;
     end else if (!current) begin
       model_change(ch, st, h, r, 1, port);
       cover_rule("end_session_change");
+    end else if (s <= st.next && e_seq > st.next && !hole) begin
+      expect_keep(ch, r.first_page, 0, h.line, h.template_id, st.next, int'(st.next - s),
+                  int'(e_seq - st.next));
+      packet_pages[r.first_page] = r.pages;
+      expect_release(ch, st, r.first_page, 1, port);
+      expect_stat(ch, STAT_CHAN_PACKETS);
+      if (s < st.next) begin
+        expect_stat(ch, STAT_CHAN_TRIMMED);
+        cover_rule("end_in_order_trimmed");
+      end
+      st.next = e_seq;
+      st.high = e_seq;
+      cover_rule("end_in_order");
     end else if (s <= st.next) begin
       expect_splice(r.first_page, r.last_page, r.pages);
       if (e_seq <= st.next) expect_stat(ch, STAT_CHAN_DUPLICATE);
@@ -2037,6 +2050,37 @@ module tb_hfh_arb_engine;
       read_check(ch);
       drain_items();
     end
+    // Ahead packets that next reaches before they end, with no hole open: released in order from
+    // next, the first one trimmed. A third one ends while a hole is open and is spliced back.
+    configure(34, cfg_of(1, ARB_FIRST, 4000, 20));
+    start_channel(34, S1, 100);
+    p = packet(34, 0, 112, 8, S1);
+    p.body = 40;
+    send(0, p);
+    p = packet(34, 1, 110, 4, S1);
+    p.at = now + 4;
+    send(1, p);
+    settle();
+    drain_items();
+    p = packet(34, 0, 121, 4, S1);
+    p.body = 40;
+    send(0, p);
+    p = packet(34, 1, 120, 1, S1);
+    p.at = now + 4;
+    send(1, p);
+    settle();
+    drain_items();
+    p = packet(34, 0, 126, 4, S1);
+    p.body = 40;
+    send(0, p);
+    p = packet(34, 1, 125, 2, S1);
+    p.at = now + 4;
+    send(1, p);
+    p = packet(34, 0, 140, 0, S1);
+    p.at = now + 8;
+    send(2, p);
+    settle();
+    drain_items();
   endtask
 
   // Same-channel operations back to back, and four ports at once
@@ -2286,6 +2330,8 @@ module tb_hfh_arb_engine;
                      "end_provisional_old_tail",
                      "end_session_change",
                      "end_overtaken",
+                     "end_in_order",
+                     "end_in_order_trimmed",
                      "end_far_declared",
                      "end_new_run_at_cap",
                      "end_opens_hole",
