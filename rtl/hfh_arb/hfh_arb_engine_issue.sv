@@ -61,6 +61,64 @@ module hfh_arb_engine_issue #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // INPUTS FROM OTHER UNITS
+  // A report, declaration or host read that is not issued in the cycle it arrives waits in a
+  // one-entry register, and each ready is a flop that is set while that register is empty. No
+  // ready path then runs from the engine's choice back into hfh_split, hfh_gap or hfh_csr, and an
+  // input that is issued at once loses no cycle.
+  logic         report_held;
+  logic         declare_held;
+  logic         read_held;
+  abort_rpt_t   report_hold;
+  declare_cmd_t declare_hold;
+  chan_t        read_hold;
+  logic         report_valid;
+  logic         declare_valid;
+  logic         read_valid;
+  abort_rpt_t   report;
+  declare_cmd_t declare;
+  chan_t        read_channel;
+  logic         report_take;
+  logic         declare_take;
+  logic         read_take;
+
+  assign report_valid  = report_held || abort_rpt_valid && abort_rpt_ready;
+  assign declare_valid = declare_held || declare_cmd_valid && declare_cmd_ready;
+  assign read_valid    = read_held || chan_read_valid && chan_read_ready;
+  assign report        = report_held ? report_hold : abort_rpt;
+  assign declare       = declare_held ? declare_hold : declare_cmd;
+  assign read_channel  = read_held ? read_hold : chan_read_channel;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_held       <= 1'b0;
+      declare_held      <= 1'b0;
+      read_held         <= 1'b0;
+      abort_rpt_ready   <= 1'b0;
+      declare_cmd_ready <= 1'b0;
+      chan_read_ready   <= 1'b0;
+    end else begin
+      report_held       <= report_valid && !report_take;
+      declare_held      <= declare_valid && !declare_take;
+      read_held         <= read_valid && !read_take;
+      abort_rpt_ready   <= !(report_valid && !report_take);
+      declare_cmd_ready <= !(declare_valid && !declare_take);
+      chan_read_ready   <= !(read_valid && !read_take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!report_held) begin
+      report_hold <= abort_rpt;
+    end
+    if (!declare_held) begin
+      declare_hold <= declare_cmd;
+    end
+    if (!read_held) begin
+      read_hold <= chan_read_channel;
+    end
+  end
+
   // CHOICE
   // Headers first, round robin among the ports, then port and writer ends, round robin, then
   // reports, declarations and host reads.
@@ -84,9 +142,9 @@ module hfh_arb_engine_issue #(
       end_ok[p]       = end_valid[p] && !clash(end_req[p].head.channel);
       end_ok[PORTS+p] = store_end_valid[p] && !clash(store_end[p].head.channel);
     end
-    report_ok  = abort_rpt_valid && !clash(abort_rpt.channel);
-    declare_ok = declare_cmd_valid && !clash(declare_cmd.channel);
-    read_ok    = chan_read_valid && !clash(chan_read_channel);
+    report_ok  = report_valid && !clash(report.channel);
+    declare_ok = declare_valid && !clash(declare.channel);
+    read_ok    = read_valid && !clash(read_channel);
 
     any_head   = 1'b0;
     head_pick  = head_rr;
@@ -107,10 +165,10 @@ module hfh_arb_engine_issue #(
 
     take_head = room && any_head;
     take_end = room && !any_head && any_end;
-    abort_rpt_ready = room && !any_head && !any_end && report_ok;
-    declare_cmd_ready = room && !any_head && !any_end && !report_ok && declare_ok;
-    chan_read_ready = room && !any_head && !any_end && !report_ok && !declare_ok && read_ok;
-    issue = take_head || take_end || abort_rpt_ready || declare_cmd_ready || chan_read_ready;
+    report_take = room && !any_head && !any_end && report_ok;
+    declare_take = room && !any_head && !any_end && !report_ok && declare_ok;
+    read_take = room && !any_head && !any_end && !report_ok && !declare_ok && read_ok;
+    issue = take_head || take_end || report_take || declare_take || read_take;
 
     for (int p = 0; p < int'(PORTS); p++) begin
       head_ready[p]      = take_head && (head_pick == PORT_IDX_W'(p));
@@ -180,23 +238,23 @@ module hfh_arb_engine_issue #(
     engine_op_t read_op;
     report_op = '0;
     report_op.kind = OP_REPORT;
-    report_op.channel = abort_rpt.channel;
-    report_op.first = abort_rpt.first_missing;
-    report_op.last = abort_rpt.packet_end;
-    report_op.delivered_any = abort_rpt.delivered_any;
-    report_op.malformed = abort_rpt.malformed;
-    report_op.replay = abort_rpt.replay;
-    report_op.epoch = abort_rpt.epoch;
+    report_op.channel = report.channel;
+    report_op.first = report.first_missing;
+    report_op.last = report.packet_end;
+    report_op.delivered_any = report.delivered_any;
+    report_op.malformed = report.malformed;
+    report_op.replay = report.replay;
+    report_op.epoch = report.epoch;
     declare_op = '0;
     declare_op.kind = OP_DECLARE;
-    declare_op.channel = declare_cmd.channel;
-    declare_op.hole_id = declare_cmd.hole_id;
+    declare_op.channel = declare.channel;
+    declare_op.hole_id = declare.hole_id;
     read_op = '0;
     read_op.kind = OP_READ;
-    read_op.channel = chan_read_channel;
+    read_op.channel = read_channel;
 
-    op = (report_op & {OP_W{abort_rpt_ready}}) | (declare_op & {OP_W{declare_cmd_ready}}) |
-        (read_op & {OP_W{chan_read_ready}});
+    op = (report_op & {OP_W{report_take}}) | (declare_op & {OP_W{declare_take}}) |
+        (read_op & {OP_W{read_take}});
     for (int p = 0; p < int'(PORTS); p++) begin
       op = op | (head_op(head[p], port_t'(p)) & {OP_W{head_ready[p]}}) |
           (end_op(end_req[p], port_t'(p)) & {OP_W{end_ready[p]}}) |
@@ -207,9 +265,13 @@ module hfh_arb_engine_issue #(
   // ASSERTIONS
 `ifdef HFH_ASSERT
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {head_ready, end_ready, store_end_ready, abort_rpt_ready, declare_cmd_ready, chan_read_ready}
+      {head_ready, end_ready, store_end_ready, report_take, declare_take, read_take}
   ))
   else $error("hfh_arb_engine_issue: two operations issued in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !(report_held && abort_rpt_ready) && !(declare_held && declare_cmd_ready) &&
+                   !(read_held && chan_read_ready))
+  else $error("hfh_arb_engine_issue: an input taken while its register is full");
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> !clash(op.channel))
   else $error("hfh_arb_engine_issue: an operation issued behind one of its channel");
 `endif

@@ -1113,27 +1113,34 @@ module tb_hfh_arb_engine;
     int         due;
   } timed_report_t;
 
-  pkt_t          port_q                                                     [  NPORTS] [$];
-  port_state_e   port_state                                                 [  NPORTS];
-  pkt_t          port_pkt                                                   [  NPORTS];
-  decision_t     port_dec                                                   [  NPORTS];
-  int            port_left                                                  [  NPORTS];
-  timed_end_t    writer_q                                                   [  NPORTS] [$];
-  timed_report_t report_q                                                   [       $];
-  declare_cmd_t  declare_q                                                  [       $];
-  int            read_q                                                     [       $];
-  hole_id_t      last_hole_id                                               [CHANNELS];
-  int            decisions_seen                                             [  NPORTS];
-  decide_e       last_action                                                [  NPORTS];
-  int            token_queue;  // tokens in the merge's queue
-  int            defer_queue;  // items in the deferred queue
-  int            last_done;  // cycle of the latest planned item_done
-  bit            event_stall;  // hold hole events back
-  bit            random_ready;
-  int            item_delay;  // extra cycles before the merge sends an item
-  int            since_reset;  // cycles since reset ended
-  int            last_issue                                                 [CHANNELS];
-  bit            trace;
+  pkt_t port_q[NPORTS][$];
+  port_state_e port_state[NPORTS];
+  pkt_t port_pkt[NPORTS];
+  decision_t port_dec[NPORTS];
+  int port_left[NPORTS];
+  timed_end_t writer_q[NPORTS][$];
+  timed_report_t report_q[$];
+  declare_cmd_t declare_q[$];
+  int read_q[$];
+  // Taken by the engine's input registers and not yet issued
+  abort_rpt_t report_in[$];
+  declare_cmd_t declare_in[$];
+  int read_in[$];
+  hole_id_t last_hole_id[CHANNELS];
+  int decisions_seen[NPORTS];
+  decide_e last_action[NPORTS];
+  int token_queue;  // tokens in the merge's queue
+  int defer_queue;  // items in the deferred queue
+  int last_done;  // cycle of the latest planned item_done
+  bit event_stall;  // hold hole events back
+  bit random_ready;
+  int item_delay;  // extra cycles before the merge sends an item
+  int since_reset;  // cycles since reset ended
+  int last_issue[CHANNELS];
+  bit trace;
+  bit report_issued;  // the engine issues a report, declaration or read this cycle
+  bit declare_issued;
+  bit read_issued;
 
   function automatic head_t head_of(input pkt_t p);
     head_t h;
@@ -1310,9 +1317,24 @@ module tb_hfh_arb_engine;
 
       #1;
 
+      // Reports, declarations and reads are issued from the engine's input registers, so the
+      // model follows the issue inside the engine rather than the handshake
+      if (abort_rpt_valid && abort_rpt_ready) report_in.push_back(report_q.pop_front().r);
+      if (declare_cmd_valid && declare_cmd_ready) declare_in.push_back(declare_q.pop_front());
+      if (chan_read_valid && chan_read_ready) read_in.push_back(read_q.pop_front());
+      report_issued  = u_dut.u_issue.report_take;
+      declare_issued = u_dut.u_issue.declare_take;
+      read_issued    = u_dut.u_issue.read_take;
+      if (report_issued && !(abort_rpt_valid && abort_rpt_ready)) cover_rule("report_held");
+      if (declare_issued && !(declare_cmd_valid && declare_cmd_ready)) cover_rule("declare_held");
+      if (report_issued && report_in.size() == 0) fail("report issued that was never taken");
+      if (declare_issued && declare_in.size() == 0) fail("declaration issued that was never taken");
+      if (read_issued && read_in.size() == 0) fail("read issued that was never taken");
+
       // Nothing is taken in the first cycle after a reset
       if (since_reset == 0 && (head_ready != '0 || end_ready != '0 || store_end_ready != '0 ||
-                               abort_rpt_ready || declare_cmd_ready || chan_read_ready)) begin
+                               abort_rpt_ready || declare_cmd_ready || chan_read_ready ||
+                               report_issued || declare_issued || read_issued)) begin
         fail("an operation taken in the first cycle after reset");
       end
       if (since_reset == 0 && head_valid != '0) cover_rule("access_after_reset");
@@ -1439,9 +1461,9 @@ module tb_hfh_arb_engine;
           if (end_ready[p]) taken_channel = int'(end_req[p].head.channel);
           if (store_end_ready[p]) taken_channel = int'(store_end[p].head.channel);
         end
-        if (abort_rpt_ready) taken_channel = int'(abort_rpt.channel);
-        if (declare_cmd_ready) taken_channel = int'(declare_cmd.channel);
-        if (chan_read_ready) taken_channel = int'(chan_read_channel);
+        if (report_issued) taken_channel = int'(report_in[0].channel);
+        if (declare_issued) taken_channel = int'(declare_in[0].channel);
+        if (read_issued) taken_channel = read_in[0];
         if (taken_channel >= 0) begin
           int gap;
           gap = int'(now) - last_issue[taken_channel];
@@ -1497,28 +1519,28 @@ module tb_hfh_arb_engine;
                 )
             );
         end
-        if (abort_rpt_ready)
+        if (report_issued)
           $display(
               "%0d report ch%0d k%0d e%0d d%0d r%0d ep%0d %s",
               now,
-              abort_rpt.channel,
-              abort_rpt.first_missing,
-              abort_rpt.packet_end,
-              abort_rpt.delivered_any,
-              abort_rpt.replay,
-              abort_rpt.epoch,
+              report_in[0].channel,
+              report_in[0].first_missing,
+              report_in[0].packet_end,
+              report_in[0].delivered_any,
+              report_in[0].replay,
+              report_in[0].epoch,
               state_text(
-                  int'(abort_rpt.channel)
+                  int'(report_in[0].channel)
               )
           );
-        if (declare_cmd_ready)
+        if (declare_issued)
           $display(
               "%0d declare ch%0d id%0d %s",
               now,
-              declare_cmd.channel,
-              declare_cmd.hole_id,
+              declare_in[0].channel,
+              declare_in[0].hole_id,
               state_text(
-                  int'(declare_cmd.channel)
+                  int'(declare_in[0].channel)
               )
           );
       end
@@ -1537,18 +1559,9 @@ module tb_hfh_arb_engine;
           void'(writer_q[p].pop_front());
         end
       end
-      if (abort_rpt_ready) begin
-        model_report(abort_rpt, now);
-        void'(report_q.pop_front());
-      end
-      if (declare_cmd_ready) begin
-        model_declare_cmd(declare_cmd, now);
-        void'(declare_q.pop_front());
-      end
-      if (chan_read_ready) begin
-        model_read(int'(chan_read_channel));
-        void'(read_q.pop_front());
-      end
+      if (report_issued) model_report(report_in.pop_front(), now);
+      if (declare_issued) model_declare_cmd(declare_in.pop_front(), now);
+      if (read_issued) model_read(read_in.pop_front());
 
       // HOLE EVENTS
       if (hole_evt_valid && hole_evt_ready) begin
@@ -1622,7 +1635,8 @@ module tb_hfh_arb_engine;
     busy = (exp_dec.size() != 0) || (exp_evt.size() != 0) || (exp_tok.size() != 0) ||
         (exp_def.size() != 0) || (exp_keep.size() != 0) || (exp_link.size() != 0) ||
         (exp_splice.size() != 0) || (exp_read.size() != 0) || (report_q.size() != 0) ||
-        (declare_q.size() != 0) || (read_q.size() != 0);
+        (declare_q.size() != 0) || (read_q.size() != 0) || (report_in.size() != 0) ||
+        (declare_in.size() != 0) || (read_in.size() != 0);
     for (int p = 0; p < NPORTS; p++) begin
       busy |= (port_q[p].size() != 0) || (port_state[p] != PORT_IDLE) || (writer_q[p].size() != 0);
     end
@@ -2234,6 +2248,9 @@ module tb_hfh_arb_engine;
     report_q.delete();
     declare_q.delete();
     read_q.delete();
+    report_in.delete();
+    declare_in.delete();
+    read_in.delete();
     merge_items.delete();
     done_plan.delete();
     hoard.delete();
@@ -2352,6 +2369,8 @@ module tb_hfh_arb_engine;
                      "report_declared_delivered",
                      "declare",
                      "declare_none",
+                     "report_held",
+                     "declare_held",
                      "same_channel_two_apart",
                      "same_channel_three_apart",
                      "access_after_reset"};
