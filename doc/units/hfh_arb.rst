@@ -63,7 +63,7 @@ The engine takes one operation a cycle.
    * - read
      - host read of a channel's state from ``hfh_csr``
 
-Reports, declarations and host reads come from other units. One that is not issued in the cycle it arrives waits in a one-entry register, and its ready is a flop that is set while the register is empty, so no ready path runs from the engine's choice back into ``hfh_split``, ``hfh_gap`` or ``hfh_csr``. An input issued in the cycle it arrives loses no cycle, and one that waits is taken again after one cycle of ready low. The ready of a header or end is combinational, because it stays inside ``hfh_arb`` and the port's own ready toward ``hfh_hdr`` is a register.
+Reports, declarations and host reads come from other units. One that is not issued in the cycle it arrives waits in a one-entry register, and its ready is a flop that is set while the register is empty, so no ready path runs from the engine's choice back into ``hfh_split``, ``hfh_gap`` or ``hfh_csr``. An input issued in the cycle it arrives loses no cycle, and the ready is low only while the register is full. The ready of a header or end is combinational, because it stays inside ``hfh_arb`` and the port's own ready toward ``hfh_hdr`` is a register.
 
 Other operations take the cycles that no header wants. An operation is issued only when the hole event FIFO, the token queue and the deferred queue each have room for two entries for every operation in flight, and when it does not name the channel of the operation issued in the previous cycle. Two operations on one channel are therefore at least two cycles apart, and A and B copies of one channel are decided in consecutive free cycles.
 
