@@ -129,7 +129,6 @@ module hfh_arb_engine_compare (
     flags.high_gt_run_hi = !high_run_hi[1] && !high_run_hi[0];
     flags.e_le_base = e_base[1] || e_base[0];
     flags.s_eq_base = (s == state.base);
-    flags.s_eq_e = (s == e);
     flags.e_gt_prev_end = !e_prev_end[1] && !e_prev_end[0];
     flags.current = state.started && (op.session == state.session);
     flags.previous = state.prev_valid && (op.session == state.prev_session);

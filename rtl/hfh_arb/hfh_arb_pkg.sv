@@ -284,7 +284,6 @@ package hfh_arb_pkg;
     logic   high_gt_run_hi;
     logic   e_le_base;
     logic   s_eq_base;
-    logic   s_eq_e;
     logic   e_gt_prev_end;
     logic   current;
     logic   previous;

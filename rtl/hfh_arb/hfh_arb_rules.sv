@@ -553,7 +553,8 @@ module hfh_arb_rules #(
       st.high = op.first;
     end
 
-    if (open_missing || open_ahead || open_above || open_far || r_reopen && !flags.s_eq_e) begin
+    // A reopened report has e == next, so k == e reads from k against next
+    if (open_missing || open_ahead || open_above || open_far || r_reopen && !flags.s_eq_next) begin
       st.hole_id = now;
     end
 
