@@ -149,8 +149,10 @@ module hfh_arb_rules #(
   logic e_start;
   logic e_previous;
   logic e_change;
-  logic e_in_order;  // next has moved into the packet and no hole is open
-  logic e_overtaken;  // next has moved to or past s otherwise
+  logic e_fill;  // next has moved into the packet
+  logic e_fill_close;
+  logic e_late;  // a fill after the window ran out
+  logic e_overtaken;  // next has moved to or past e
   logic e_far;  // 2^31 or more ahead with no run
   logic e_new_run;
   logic e_append;
@@ -182,8 +184,10 @@ module hfh_arb_rules #(
     e_start = stored && !state.started;
     e_previous = stored && state.started && flags.previous;
     e_change = stored && other;
-    e_in_order = stored && current && s_le_next && !e_le_next && !hole;
-    e_overtaken = stored && current && s_le_next && (e_le_next || hole);
+    e_fill = stored && current && s_le_next && !e_le_next && !(hole && flags.late);
+    e_fill_close = e_fill && !reached && hole && !flags.e_lt_high;
+    e_late = stored && current && s_le_next && !e_le_next && hole && flags.late;
+    e_overtaken = stored && current && s_le_next && e_le_next;
     e_far = stored && current && !s_le_next && flags.far_ahead && !state.run_valid;
     e_new_run       = stored && current && !s_le_next && !(flags.far_ahead && !state.run_valid) &&
         (!hole || !state.run_valid);
@@ -229,6 +233,7 @@ module hfh_arb_rules #(
   logic open_ahead;  // [next, s) opens as a hole
   logic open_above;  // what lies past the released run opens again
   logic open_far;  // [e, high) stays open after a far packet
+  logic open_late;  // [high, e) opens after a late fill with no run
   logic raise_high;  // high = max(high, e)
   logic raise_start;  // high = max(high, s)
   logic move_e;  // next = e
@@ -241,22 +246,25 @@ module hfh_arb_rules #(
     new_session = h_first || session_token || e_start || e_quiet_start;
     announce = state.started && !state.announced && (e_confirm || r_abort || session_token);
     start_note = e_start || e_quiet_start;
-    declare = h_late || d_declare || e_cap;
-    run_release = h_admit && reached || (h_late || d_declare) && state.run_valid || e_cap;
-    packet_release = e_start || e_change || e_far || e_in_order;
+    declare = h_late || e_late || d_declare || e_cap;
+    run_release     = (h_admit || e_fill) && reached ||
+        (h_late || e_late || d_declare) && state.run_valid || e_cap;
+    packet_release = e_start || e_change || e_far || e_fill;
     ticketed = h_first || h_admit || h_replace || h_restart;
     raise_high     = h_admit || h_full || e_no_page || e_overtaken || e_far || e_new_run ||
-        e_append || e_inside || e_in_order;
+        e_append || e_inside || e_fill || e_late;
     raise_start = e_quiet_hole && flags.s_gt_high;
     open_missing = (h_full || e_no_page) && !hole && !e_le_next;
     open_ahead = (e_quiet_hole || e_new_run && !flags.cap_new) && !hole;
-    open_above     = (h_admit && reached) && (flags.high_gt_run_hi || flags.e_gt_run_hi) ||
+    open_above     = ((h_admit || e_fill) && reached || e_late && state.run_valid) &&
+        (flags.high_gt_run_hi || flags.e_gt_run_hi) ||
         (h_late || d_declare) && state.run_valid && flags.high_gt_run_hi ||
         e_cap && flags.e_lt_high;
     open_far = e_far && flags.e_lt_high;
-    move_e = new_session || h_admit && !reached || e_far || e_cap || e_in_order;
-    move_run = h_admit && reached || (h_late || d_declare) && state.run_valid;
-    move_high = (h_late || d_declare) && !state.run_valid;
+    open_late = e_late && !state.run_valid && !flags.e_lt_high && !flags.e_eq_high;
+    move_e = new_session || (h_admit || e_fill) && !reached || e_far || e_cap;
+    move_run = (h_admit || e_fill) && reached || (h_late || e_late || d_declare) && state.run_valid;
+    move_high = (h_late || e_late || d_declare) && !state.run_valid;
     run_gone = new_session || run_release;
   end
 
@@ -302,10 +310,10 @@ module hfh_arb_rules #(
     kept_first = op.first;
     kept_skip  = '0;
     kept_count = op.count;
-    if (h_admit || e_in_order) begin
+    if (h_admit || e_fill) begin
       kept_first = state.next;
       kept_skip  = flags.next_minus_s;
-      kept_count = (h_admit && reached) ? flags.run_lo_minus_next : flags.e_minus_next;
+      kept_count = reached ? flags.run_lo_minus_next : flags.e_minus_next;
     end else if (e_append) begin
       kept_first = state.run_hi;
       kept_skip  = flags.run_hi_minus_s;
@@ -313,8 +321,7 @@ module hfh_arb_rules #(
     end
   end
 
-  assign trimmed = h_admit && (flags.s_lt_next || reached && !flags.e_eq_run_lo) ||
-      e_in_order && flags.s_lt_next ||
+  assign trimmed = (h_admit || e_fill) && (flags.s_lt_next || reached && !flags.e_eq_run_lo) ||
       e_append && (flags.run_hi_minus_s != '0);
 
   // TOKEN
@@ -325,7 +332,7 @@ module hfh_arb_rules #(
   assign token_ticket = state.ticket;
 
   // DEFERRED ITEMS
-  // A packet stored behind goes first under its own ticket, and the run it reaches follows it.
+  // A packet stored behind or released at its end goes first, and the run it reaches follows it.
   // A new run or an appended one that reached the cap is released from the packet's pages.
   always_comb begin
     page_t            run_page;
@@ -334,7 +341,7 @@ module hfh_arb_rules #(
     run_count        = e_new_run ? 7'd1 : (e_append ? state.run_packets + 1'b1 : state.run_packets);
 
     defer_push[0]    = h_behind || run_release || packet_release;
-    defer_push[1]    = h_behind && run_release;
+    defer_push[1]    = (h_behind || packet_release) && run_release;
     defer_kind[0]    = h_behind ? DEFER_PACKET : DEFER_RELEASE;
     defer_kind[1]    = DEFER_RELEASE;
     defer_ticket[0]  = h_behind ? ticket_first : ticket_first + ticket_t'(h_admit);
@@ -357,7 +364,7 @@ module hfh_arb_rules #(
     logic splice_run;
     splice_run = session_token && state.run_valid;
     splice_valid = splice_run || (op.pages != '0) &&
-        (e_aborted || e_pageless || e_previous || e_overtaken || e_inside);
+        (e_aborted || e_pageless || e_previous || e_overtaken || e_late || e_inside);
     splice = splice_run ?
     '{first_page: state.run_first, last_page: state.run_last, pages: state.run_pages}
     :
@@ -415,7 +422,7 @@ module hfh_arb_rules #(
     logic      filled;
 
     prev_note               = e_tail || e_old_tail;
-    filled                  = h_admit && reached || h_fill_close;
+    filled                  = (h_admit || e_fill) && reached || h_fill_close || e_fill_close;
 
     first_event             = '0;
     first_event.channel     = op.channel;
@@ -481,18 +488,22 @@ module hfh_arb_rules #(
       second_event.token_sent   = r_token;
     end else if (open_above) begin
       second_event.kind = HOLE_OPEN;
-      second_event.lo   = e_cap ? op.last : state.run_hi;
-      second_event.hi   = (h_admit && flags.e_gt_run_hi && !flags.e_lt_high) ? op.last : state.high;
+      second_event.lo = e_cap ? op.last : state.run_hi;
+      second_event.hi   = ((h_admit || e_fill || e_late) && flags.e_gt_run_hi && !flags.e_lt_high) ?
+          op.last : state.high;
     end else if (open_far) begin
       second_event.kind = HOLE_OPEN;
       second_event.lo   = op.last;
       second_event.hi   = state.high;
+    end else if (open_late) begin
+      second_event.kind = HOLE_OPEN;
+      second_event.lo   = state.high;
     end else begin
       second_event.kind = HOLE_OPEN;
       second_event.hi   = open_ahead ? op.first : op.last;
     end
     event_valid[1] = session_token || r_replay || r_old || r_abort || r_ahead && op.delivered_any ||
-        open_above || open_far ||
+        open_above || open_far || open_late ||
         open_missing || open_ahead;
 
     events[0] = first_event;
@@ -554,7 +565,8 @@ module hfh_arb_rules #(
     end
 
     // A reopened report has e == next, so k == e reads from k against next
-    if (open_missing || open_ahead || open_above || open_far || r_reopen && !flags.s_eq_next) begin
+    if (open_missing || open_ahead || open_above || open_far || open_late ||
+        r_reopen && !flags.s_eq_next) begin
       st.hole_id = now;
     end
 

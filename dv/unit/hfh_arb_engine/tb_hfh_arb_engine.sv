@@ -740,19 +740,54 @@ module tb_hfh_arb_engine;
     end else if (!current) begin
       model_change(ch, st, h, r, 1, port);
       cover_rule("end_session_change");
-    end else if (s <= st.next && e_seq > st.next && !hole) begin
+    end else if (s <= st.next && e_seq > st.next && hole && is_late(st, now3, ch)) begin
+      // A late fill declares the hole, then the packet is spliced back and raises high
+      expect_splice(r.first_page, r.last_page, r.pages);
+      if (st.run_valid && e_seq > st.high) st.high = e_seq;
+      model_declare(ch, st, 0, now3, port);
+      model_raise(ch, st, e_seq, 1, now3);
+      cover_rule(st.high > st.next ? "end_late_fill_reopens" : "end_late_fill_declared");
+    end else if (s <= st.next && e_seq > st.next) begin
+      bit reached;
+      u64 k;
+      reached = st.run_valid && e_seq >= st.run_lo;
+      k       = reached ? st.run_lo : e_seq;
       expect_keep(ch, r.first_page, 0, h.line, h.template_id, st.next, int'(st.next - s),
-                  int'(e_seq - st.next));
+                  int'(k - st.next));
       packet_pages[r.first_page] = r.pages;
       expect_release(ch, st, r.first_page, 1, port);
       expect_stat(ch, STAT_CHAN_PACKETS);
-      if (s < st.next) begin
+      if (s < st.next || k < e_seq) begin
         expect_stat(ch, STAT_CHAN_TRIMMED);
-        cover_rule("end_in_order_trimmed");
+        cover_rule("end_fill_trimmed");
       end
-      st.next = e_seq;
-      st.high = e_seq;
-      cover_rule("end_in_order");
+      if (reached) begin
+        if (e_seq > st.high) st.high = e_seq;
+        exp_evt.push_back(event_of(ch, HOLE_FILLED, st.next, st.run_lo, st.session));
+        expect_release(ch, st, st.run_first, st.run_packets, port);
+        st.next      = st.run_hi;
+        st.run_valid = 0;
+        if (st.high > st.next) begin
+          ev         = event_of(ch, HOLE_OPEN, st.next, st.high, st.session);
+          ev.hole_id = now3;
+          exp_evt.push_back(ev);
+          st.hole_id = now3;
+          cover_rule("end_fill_reopens");
+        end
+        cover_rule("end_fill_reaches_run");
+      end else begin
+        if (e_seq >= st.high) begin
+          if (hole) begin
+            exp_evt.push_back(event_of(ch, HOLE_FILLED, st.next, st.high, st.session));
+            cover_rule("end_fill_closes");
+          end
+          st.high = e_seq;
+        end else begin
+          cover_rule("end_fill_partial");
+        end
+        st.next = e_seq;
+      end
+      cover_rule("end_fill");
     end else if (s <= st.next) begin
       expect_splice(r.first_page, r.last_page, r.pages);
       if (e_seq <= st.next) expect_stat(ch, STAT_CHAN_DUPLICATE);
@@ -2065,7 +2100,7 @@ module tb_hfh_arb_engine;
       drain_items();
     end
     // Ahead packets that next reaches before they end, with no hole open: released in order from
-    // next, the first one trimmed. A third one ends while a hole is open and is spliced back.
+    // next, the first one trimmed. A third one ends while a hole is open and fills part of it.
     configure(34, cfg_of(1, ARB_FIRST, 4000, 20));
     start_channel(34, S1, 100);
     p = packet(34, 0, 112, 8, S1);
@@ -2095,6 +2130,52 @@ module tb_hfh_arb_engine;
     send(2, p);
     settle();
     drain_items();
+    // Stored packets that end covering next while a hole is open are fills. The first reaches
+    // the run [140, 150) and reopens [150, 170), the second closes a hole with no run.
+    configure(35, cfg_of(1, ARB_FIRST, 4000, 20));
+    start_channel(35, S1, 100);
+    fill_at_end(35, 25, 60, 1);
+    read_check(35);
+    drain_items();
+    configure(36, cfg_of(1, ARB_FIRST, 4000, 20));
+    start_channel(36, S1, 100);
+    fill_at_end(36, 10, 40, 0);
+    read_check(36);
+    drain_items();
+    // The same two after the window has run out: the hole is declared and the packet spliced
+    // back, and the second one leaves [128, 130) open
+    configure(37, cfg_of(1, ARB_FIRST, 12, 20));
+    start_channel(37, S1, 100);
+    fill_at_end(37, 25, 60, 0);
+    read_check(37);
+    drain_items();
+    configure(38, cfg_of(1, ARB_FIRST, 12, 20));
+    start_channel(38, S1, 100);
+    fill_at_end(38, 10, 60, 0);
+    read_check(38);
+    drain_items();
+  endtask
+
+  // From next = 110, [120, 120 + count) is stored ahead with a long body and a header fill moves
+  // next to 125. A count above 20 ends past a run [140, 150), otherwise a heartbeat at 128 opens
+  // the hole. With above set, a dropped packet raises high to 170.
+  task automatic fill_at_end(input int ch, input int count, input int body, input bit above);
+    pkt_t p;
+    p = packet(ch, 0, 120, count, S1);
+    p.body = body;
+    send(0, p);
+    p = packet(ch, 1, 110, 15, S1);
+    p.at = now + 4;
+    send(1, p);
+    p = packet(ch, 0, (count > 20) ? 140 : 128, (count > 20) ? 10 : 0, S1);
+    p.at = now + 8;
+    send(2, p);
+    if (above) begin
+      p = packet(ch, 1, 160, 10, S1);
+      p.at = now + 16;
+      send(3, p);
+    end
+    settle();
   endtask
 
   // Same-channel operations back to back, and four ports at once
@@ -2347,8 +2428,14 @@ module tb_hfh_arb_engine;
                      "end_provisional_old_tail",
                      "end_session_change",
                      "end_overtaken",
-                     "end_in_order",
-                     "end_in_order_trimmed",
+                     "end_fill",
+                     "end_fill_trimmed",
+                     "end_fill_reaches_run",
+                     "end_fill_reopens",
+                     "end_fill_closes",
+                     "end_fill_partial",
+                     "end_late_fill_declared",
+                     "end_late_fill_reopens",
                      "end_far_declared",
                      "end_new_run_at_cap",
                      "end_opens_hole",
