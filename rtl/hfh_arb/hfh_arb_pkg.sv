@@ -244,6 +244,7 @@ package hfh_arb_pkg;
     logic            confirmed;
     logic            announced;
     logic            prev_valid;
+    logic            lone_start;    // nothing else of the first start's session decided yet
     logic            epoch;
     session_t        session;
     session_t        prev_session;
@@ -280,7 +281,6 @@ package hfh_arb_pkg;
     logic   high_gt_run_hi;
     logic   e_le_base;
     logic   s_eq_base;
-    logic   s_eq_e;
     logic   e_gt_prev_end;
     logic   current;
     logic   previous;
