@@ -149,14 +149,16 @@ module hfh_arb_port #(
 
   // PACKET SEQUENCE
   logic                       expect_first;  // the next word taken opens a packet
-  logic                       busy;  // a packet holds the port, from its first word to its end
-  logic                       busy_next;
   logic                       expect_first_next;
+  logic                       next_valid;  // first word taken, packet not yet current
+  logic                       next_valid_next;
+  logic                       next_planned;
+  logic                       advance;
   logic                       map_store;
   logic                       read_map;
   logic      [CHAN_IDX_W-1:0] read_channel;
   logic                       map_reading;
-  logic                       plan_valid;
+  logic                       plan_valid;  // the packet registers hold the current packet
   logic                       start;
   logic                       open;  // words of the packet are being consumed
   logic                       active;
@@ -170,6 +172,11 @@ module hfh_arb_port #(
   tmpl_t                      map_rdata;
   plan_t                      plan_q;
   plan_t                      plan_new;
+  chan_t                      next_channel_q;
+  logic                       next_line_q;
+  time_t                      next_stamp_q;
+  tmpl_t                      next_template_q;
+  plan_t                      next_plan_q;
   decision_t                  decision_q;
   logic                       aborted_q;
 
@@ -216,8 +223,9 @@ module hfh_arb_port #(
 
   // SKID
   // Ready is a register, so a word can arrive in the cycle after the skid fills its first entry.
-  // The second entry takes it. Once a packet's last word is in, the next packet waits outside
-  // until this one has ended, because the packet registers hold only one packet.
+  // The second entry takes it. The next packet's first word is taken while the current packet
+  // drains, and its template is read into the next-packet registers. A third packet waits
+  // outside until the current one has ended and the next one has moved up.
   assign beat_ready = ready_q;
   assign push       = beat_valid && ready_q;
 
@@ -239,7 +247,7 @@ module hfh_arb_port #(
   assign word_valid_next   = load_word ? (spare_valid || push) : 1'b1;
   assign spare_valid_next  = load_word ? (spare_valid && push) : (spare_valid || push);
   assign expect_first_next = push ? beat.last : expect_first;
-  assign busy_next         = (push && beat.first) || (busy && !done);
+  assign next_valid_next   = (push && beat.first) || (next_valid && !advance);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,13 +255,13 @@ module hfh_arb_port #(
       word_valid   <= 1'b0;
       spare_valid  <= 1'b0;
       expect_first <= 1'b1;
-      busy         <= 1'b0;
+      next_valid   <= 1'b0;
     end else begin
-      ready_q      <= !spare_valid_next && !(expect_first_next && busy_next);
+      ready_q      <= !spare_valid_next && !(expect_first_next && next_valid_next);
       word_valid   <= word_valid_next;
       spare_valid  <= spare_valid_next;
       expect_first <= expect_first_next;
-      busy         <= busy_next;
+      next_valid   <= next_valid_next;
     end
   end
 
@@ -271,9 +279,10 @@ module hfh_arb_port #(
   // made from the captured channel in a later cycle. Writes to channels outside the build are
   // dropped rather than folded onto a lower channel.
   assign map_store = map_write && (32'(map_channel) < CHANNELS);
-  assign read_map = !map_store && ((push && beat.first) || (busy && !plan_valid && !map_reading));
+  assign read_map = !map_store && ((push && beat.first) ||
+                                   (next_valid && !next_planned && !map_reading));
   assign read_channel = (push && beat.first) ? info.channel[CHAN_IDX_W-1:0] :
-      channel_q[CHAN_IDX_W-1:0];
+      next_channel_q[CHAN_IDX_W-1:0];
 
   hfh_ram_sp #(
       .DEPTH(CHANNELS),
@@ -307,30 +316,44 @@ module hfh_arb_port #(
     plan_new.lead = templates[map_rdata].header_bytes[3:0];
   end
 
+  // NEXT PACKET
+  // The next packet becomes current in the cycle the current one ends, straight from the map
+  // read when that lands in the same cycle.
+  assign advance = (next_planned || map_reading) && (!plan_valid || done);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      map_reading <= 1'b0;
-      plan_valid  <= 1'b0;
+      map_reading  <= 1'b0;
+      next_planned <= 1'b0;
+      plan_valid   <= 1'b0;
     end else begin
-      map_reading <= read_map;
-      plan_valid  <= (plan_valid || map_reading) && !done;
+      map_reading  <= read_map;
+      next_planned <= (next_planned || map_reading) && !advance;
+      plan_valid   <= advance || (plan_valid && !done);
     end
   end
 
   always_ff @(posedge clk) begin
     if (push && beat.first) begin
-      channel_q <= info.channel;
-      line_q    <= info.line;
-      stamp_q   <= info.stamp;
+      next_channel_q <= info.channel;
+      next_line_q    <= info.line;
+      next_stamp_q   <= info.stamp;
     end
-    if (map_reading) begin
-      template_q <= map_rdata;
-      plan_q     <= plan_new;
+    if (map_reading && !advance) begin
+      next_template_q <= map_rdata;
+      next_plan_q     <= plan_new;
+    end
+    if (advance) begin
+      channel_q  <= next_channel_q;
+      line_q     <= next_line_q;
+      stamp_q    <= next_stamp_q;
+      template_q <= next_planned ? next_template_q : map_rdata;
+      plan_q     <= next_planned ? next_plan_q : plan_new;
     end
   end
 
   // WORD POSITION
-  assign start    = word_valid && word_q.first && busy && plan_valid && !open;
+  assign start    = word_valid && word_q.first && plan_valid && !open && !end_valid_q;
   assign active   = open || start;
   assign word_idx = start ? '0 : word_idx_q;
   assign odd      = word_idx[0];
@@ -576,6 +599,8 @@ module hfh_arb_port #(
   else $error("hfh_arb_port: word taken with the skid full");
   assert property (@(posedge clk) disable iff (!rst_n) push |-> beat.first == expect_first)
   else $error("hfh_arb_port: packet framing broken");
+  assert property (@(posedge clk) disable iff (!rst_n) push && beat.first |-> !next_valid)
+  else $error("hfh_arb_port: first word taken with the next-packet registers full");
   assert property (@(posedge clk) disable iff (!rst_n) push && !beat.last |-> &beat.keep)
   else $error("hfh_arb_port: partial word inside a packet");
   assert property (@(posedge clk) disable iff (!rst_n) word_valid && !open |-> word_q.first)

@@ -111,6 +111,7 @@ module tb_hfh_arb_port;
   int          sent_frames;
   int          errors;
   bit          in_reset;
+  int          resets;
   int unsigned map_table                                              [CHANNELS];
 
   // Test knobs
@@ -377,10 +378,13 @@ module tb_hfh_arb_port;
   endfunction
 
   // Words are driven at the falling edge and taken at the next rising edge when ready is high
+  // A frame that a reset has cut is never resumed, even when the reset began and ended within a gap
   task automatic send_frame(input frame_c frame);
     int words;
     int length;
-    words  = word_count(frame);
+    int generation;
+    generation = resets;
+    words = word_count(frame);
     length = frame.payload.size();
     for (int w = 0; w < words; w++) begin
       @(negedge clk);
@@ -391,7 +395,7 @@ module tb_hfh_arb_port;
         beat       = pay_beat_t'({$urandom(), $urandom(), $urandom()});
         @(negedge clk);
       end
-      if (in_reset) begin
+      if (in_reset || resets != generation) begin
         beat_valid = 1'b0;
         return;
       end
@@ -432,9 +436,11 @@ module tb_hfh_arb_port;
     info       = '0;
     wait (rst_n);
     forever begin
+      int generation;
       wait (sent_frames < frames.size());
+      generation = resets;
       send_frame(frames[sent_frames]);
-      if (in_reset) begin
+      if (in_reset || resets != generation) begin
         wait (!in_reset);
       end else begin
         sent_frames++;
@@ -746,6 +752,7 @@ module tb_hfh_arb_port;
     #2;
     in_reset = 1'b1;
     rst_n    = 1'b0;
+    resets++;
     repeat (4) @(negedge clk);
     sent_frames  = frames.size();
     decide_index = frames.size();
@@ -763,6 +770,7 @@ module tb_hfh_arb_port;
     void'($urandom(seed));
     errors = 0;
     in_reset = 1'b0;
+    resets = 0;
     decide_index = 0;
     sent_frames = 0;
     words_pushed = 0;
