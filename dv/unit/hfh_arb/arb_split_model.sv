@@ -109,7 +109,13 @@ module arb_split_model (
     end
     reports.delete();
     credit_delay.delete();
-    credits_out = 0;
+    credits_out    = 0;
+    messages       = 0;
+    replayed       = 0;
+    deferred_beats = 0;
+    credits_back   = 0;
+    live_reports   = 0;
+    replay_reports = 0;
     clear_channels();
   endfunction
 

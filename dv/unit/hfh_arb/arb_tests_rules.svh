@@ -208,6 +208,62 @@ task automatic arb_buffer_full();
   finish_test("arb_buffer_full", channels, errors);
 endtask
 
+// B's packet [95,115) is admitted as [110,115) behind A's [100,110), and ends after five messages,
+// before its first kept byte: cleanly on channel 20, with an abort mark on channel 39. The port
+// still sends one beat, hfh_split reports [110,115) with nothing delivered, and the range becomes
+// the hole again for A's [110,120) to fill.
+task automatic arb_cut_before_kept();
+  int channels[$] = '{20, 39};
+  int errors;
+  errors = 0;
+  reset_dut();
+  for (int c = 20; c <= 39; c += 19) begin
+    configure(c, 0, ARB_FIRST, 4000, 56);
+    ledger.note_sent(c, 0, 100, 120);
+    send((c == 20) ? 0 : 1, c, 1'b0, 0, 100, 10);
+    send((c == 20) ? 2 : 3, c, 1'b1, 0, 95, 20, 200, (c == 39), 20 + 24 * 5 + ((c == 39) ? 3 : 0));
+    send((c == 20) ? 0 : 1, c, 1'b0, 0, 110, 10, 800);
+  end
+  drain();
+  for (int c = 20; c <= 39; c += 19) begin
+    int cut;
+    int reopened;
+    cut      = merged_at(c, ORIGIN_B, 110);
+    reopened = hole_event(HOLE_ABORT, c, 110);
+    if (cut < 0 || merged[cut].count != 5 || merged[cut].skip != 15) begin
+      $display("arb_cut_before_kept: channel %0d sent no beat for B's cut packet", c);
+      errors++;
+    end
+    if (reopened < 0 || u_gap.history[reopened].hi != 115 || u_gap.history[reopened].declared_now ||
+        u_gap.history[reopened].delivered_any) begin
+      $display("arb_cut_before_kept: channel %0d did not reopen [110, 115) with nothing delivered",
+               c);
+      errors++;
+    end
+    if (u_split.tokens[c][TOKEN_ABORT] != 0 || u_split.tokens[c][TOKEN_GAP] != 0 || chan_stat(
+            c, STAT_CHAN_GAPS
+        ) != 0 || merged_at(
+            c, ORIGIN_A, 110
+        ) < 0) begin
+      $display("arb_cut_before_kept: channel %0d tokens %0d %0d, gaps %0d, A's fill merged %0d", c,
+               u_split.tokens[c][TOKEN_ABORT], u_split.tokens[c][TOKEN_GAP], chan_stat(
+               c, STAT_CHAN_GAPS), merged_at(c, ORIGIN_A, 110) >= 0);
+      errors++;
+    end
+  end
+  if (u_split.live_reports != 2 || chan_stat(
+          20, STAT_CHAN_MALFORMED
+      ) != 1 || chan_stat(
+          39, STAT_CHAN_MALFORMED
+      ) != 0) begin
+    $display("arb_cut_before_kept: %0d reports, malformed counts %0d and %0d, expected 2, 1 and 0",
+             u_split.live_reports, chan_stat(20, STAT_CHAN_MALFORMED), chan_stat(
+             39, STAT_CHAN_MALFORMED));
+    errors++;
+  end
+  finish_test("arb_cut_before_kept", channels, errors);
+endtask
+
 // REVIEW CASES
 
 // Case 25: A loses [96,136) of a channel at line rate and B, a little behind, fills it. A's packets
@@ -390,6 +446,52 @@ task automatic arb_review_27();
   finish_test("arb_review_27", channels, errors);
 endtask
 
+// Case 27 with the report late: B's clean [100,110) restarts the session below the corrupted
+// first packet before that packet's report comes back. The restart keeps the session generation,
+// so the report is judged in the current session, where next is below its e, and nothing is
+// declared.
+task automatic arb_review_27_late();
+  int   channels[$] = '{53};
+  int   errors;
+  Frame f;
+  errors = 0;
+  reset_dut();
+  u_split.report_min = 300;
+  configure(53, 0, ARB_FIRST, 4000, 56);
+  ledger.note_sent(53, 0, 100, 200);
+  wait_config();
+  f = make_frame(53, 1'b0, 0, 100, 10);
+  f.payload[10] = f.payload[10] ^ 8'h01;
+  f.aborted = 1'b1;
+  push_frame(0, f);
+  send(2, 53, 1'b1, 0, 100, 10, 50);
+  for (longint s = 110; s < 200; s += 10) send(0, 53, 1'b0, 0, s, 10, (s == 110) ? 600 : 2);
+  drain();
+  foreach (u_gap.history[i]) begin
+    if (u_gap.history[i].channel == 53 && (u_gap.history[i].kind == HOLE_DECLARED ||
+        (u_gap.history[i].kind == HOLE_ABORT && u_gap.history[i].declared_now))) begin
+      $display("arb_review_27_late: %s [%0d, %0d) after the restart", u_gap.history[i].kind.name(),
+               u_gap.history[i].lo, u_gap.history[i].hi);
+      errors++;
+    end
+  end
+  if (chan_stat(
+          53, STAT_CHAN_DUPLICATE
+      ) != 0 || u_split.tokens[53][TOKEN_SESSION] != 1 || u_split.live_reports != 1) begin
+    $display("arb_review_27_late: %0d duplicates, %0d session tokens, %0d reports", chan_stat(
+             53, STAT_CHAN_DUPLICATE), u_split.tokens[53][TOKEN_SESSION], u_split.live_reports);
+    errors++;
+  end
+  for (longint s = 100; s < 200; s++) begin
+    if (!ledger.delivered[53].exists(Ledger::key(0, s))) begin
+      $display("arb_review_27_late: sequence %0d was not delivered", s);
+      errors++;
+      break;
+    end
+  end
+  finish_test("arb_review_27_late", channels, errors);
+endtask
+
 // Case 28, the part seen at this unit: three replay packets of one record back to back, the
 // first with a malformed message at 55. The three reach hfh_split in order, and the report of the
 // first, which comes back only after the others have been sent, reaches hfh_gap as [55, 60).
@@ -488,9 +590,11 @@ task automatic run_rule_tests(input string only);
   if (only == "" || only == "arb_declare_reopens") arb_declare_reopens();
   if (only == "" || only == "arb_far_ahead") arb_far_ahead();
   if (only == "" || only == "arb_buffer_full") arb_buffer_full();
+  if (only == "" || only == "arb_cut_before_kept") arb_cut_before_kept();
   if (only == "" || only == "arb_review_25") arb_review_25();
   if (only == "" || only == "arb_review_26") arb_review_26();
   if (only == "" || only == "arb_review_27") arb_review_27();
+  if (only == "" || only == "arb_review_27_late") arb_review_27_late();
   if (only == "" || only == "arb_review_28") arb_review_28();
   if (only == "" || only == "arb_review_29") arb_review_29();
 endtask

@@ -499,6 +499,14 @@ module tb_hfh_arb;
     u_replay_bfm.flush();
     u_gap.events_seen.delete();
     u_gap.history.delete();
+    // Every test starts from the default stimulus and sink settings
+    length_min = 24;
+    length_max = 24;
+    u_split.ready_percent = 100;
+    u_gap.ready_percent = 100;
+    for (int p = 0; p < 4; p++) set_port_mode(p, 0, 0);
+    set_empty_close(0);
+    set_paced(0);
     u_gap.keep_stale = 0;
     u_gap.extra_delay = 0;
     u_split.report_min = 0;
