@@ -328,8 +328,8 @@ task automatic arb_modes();
 endtask
 
 // Review finding 13: channel 40 is held in a hole at line rate on ports 0 and 2 and reaches
-// its ahead cap, while channels 41 to 44 keep flowing and 41 and 42 wait and spill. No packet
-// of the other channels may be dropped for lack of pages. Sessions are started first.
+// its ahead cap, while channels 41 to 44 keep flowing. No packet of the other channels may be
+// dropped for lack of pages. Sessions are started first.
 task automatic arb_cap_starvation();
   int channels[$] = '{40, 41, 42, 43, 44};
   int errors;
@@ -350,8 +350,8 @@ task automatic arb_cap_starvation();
   for (int p = 0; p < 4; p++) begin
     set_port_mode(p, 1, 0);
   end
-  // Channels 41 and 42 are packetized differently on their two lines, so their packets wait
-  // in staging and spill while channel 40 holds its pages
+  // Channels 41 and 42 are packetized differently on their two lines, so their packets wait for
+  // the other line's while channel 40 holds its pages
   for (longint s = 10; s < 600; s += 10) begin
     if (s != 100) begin
       send(0, 40, 1'b0, 0, s, 10);
