@@ -159,7 +159,7 @@ Test                          Stimulus and checks
 ``top_cfg_change``            arbitration mode, template and key kind, wait window, replay and output mode of five channels written between phases of their traffic, with 2,000 quiet cycles around each write and eight channels loading every port; the gaps each new setting causes, replay requested only with replay on, one record per message in every-change phases and fewer in consolidated ones
 ``top_latency_release``       load at about 70% of the book's rate (15% idle beats after each frame) after a warm-up, with holes on six channels filled by a B copy about 3 µs late, so their buffered runs are released while the other channels run
 ``top_latency_replay``        the same load with a packet lost on both lines of four channels with replay on, each request answered within 800 cycles, so replay and buffer releases share the merge with live traffic
-``top_packetized_rate``       16 channels with A and B in packets of 9 messages, B's shifted by 4, so every packet crosses the merge whole, A on ports 0 and 2 and B on ports 1 and 3 at 19.3 Gb/s of UDP payload a port; no ingress drop, exactly-once in the model, trims seen, at least 19.2 Gb/s a port between 5% and 95% of the run
+``top_packetized_rate``       16 channels with A and B in packets of 9 messages, B's shifted by 4, so every packet crosses the merge whole, A on ports 0 and 2 and B on ports 1 and 3 at 19.25 Gb/s of UDP payload a port; no ingress drop, exactly-once in the model, trims seen, at least 19.2 Gb/s a port between 5% and 95% of the run
 ============================  ==============================================================================================================================================
 
 The reference model starts a channel's first session cut-through from its first packet, as the interface specification states, so in ``top_first_abort_after`` a cut after delivery keeps the session with ``[k, e)`` reported by a late abort. The plusarg ``+first_start_provisional`` selects the earlier rule, in which the first packet was a provisional session change that a cut left without effect.

@@ -528,7 +528,7 @@ task automatic test_latency_replay();
 endtask
 
 // LINES PACKETIZED DIFFERENTLY AT RATE
-// A and B in packets of 9 messages, B's shifted by 4, on all four ports at 19.3 Gb/s of UDP
+// A and B in packets of 9 messages, B's shifted by 4, on all four ports at 19.25 Gb/s of UDP
 // payload a port. Every packet overlaps the head of the other line's packet before it and
 // extends past it, so every unique byte crosses the merge twice.
 

@@ -1612,14 +1612,14 @@ def case_load_packetized(out, seed, name, messages):
     # A and B both in packets of 9 messages, B's boundaries shifted by 4, so every packet decided
     # after the other line's overlaps its head and extends past it. Each packet then crosses the
     # merge whole and every unique byte crosses twice. Frames of a port are due one slot apart,
-    # 236 bytes of UDP payload at 19.3 Gb/s, just above the specification's 19.2.
+    # 236 bytes of UDP payload at 19.25 Gb/s, just above the specification's 19.2.
     case = Case(name, out)
     per_channel = messages // 16
     skews = (-150, -90, -40, 0, 20, 60, 110, 170)
     size = 9
     shift = 4
     payload_bytes = len(MOLD.header_bytes(1, 1, size)) + size * MOLD.msg_bytes
-    slot_ns = Decimal(payload_bytes * 8) / Decimal("19.3")
+    slot_ns = Decimal(payload_bytes * 8) / Decimal("19.25")
     for number in range(16):
         group = number // 8
         channel = case.channel(number, keys=range(128 * group, 128 * group + 128), window=4000,
