@@ -138,6 +138,7 @@ module hfh_arb_rules #(
   // END CLASSES
   logic e_confirm;  // a clean end that confirms the current session
   logic e_tail;  // the previous session's reported end moves up
+  logic e_old_tail;  // a provisional packet of the previous session ends past it
   logic e_aborted;
   logic e_quiet_start;  // heartbeat starting a channel with no session
   logic e_quiet_change;  // heartbeat changing the session
@@ -148,7 +149,8 @@ module hfh_arb_rules #(
   logic e_start;
   logic e_previous;
   logic e_change;
-  logic e_overtaken;  // next has moved to or past s
+  logic e_in_order;  // next has moved into the packet and no hole is open
+  logic e_overtaken;  // next has moved to or past s otherwise
   logic e_far;  // 2^31 or more ahead with no run
   logic e_new_run;
   logic e_append;
@@ -169,6 +171,7 @@ module hfh_arb_rules #(
     e_confirm = is_end && (op.end_kind == END_CONFIRM) && !op.aborted && current;
     e_tail          = is_end && (op.end_kind == END_PREV_TAIL) && !op.aborted && state.started &&
         flags.previous && flags.e_gt_prev_end;
+    e_old_tail = clean && state.started && flags.previous && flags.e_gt_prev_end;
     e_aborted = provisional && op.aborted;
     e_quiet_start = clean && heartbeat && !state.started;
     e_quiet_change = clean && heartbeat && other;
@@ -179,7 +182,8 @@ module hfh_arb_rules #(
     e_start = stored && !state.started;
     e_previous = stored && state.started && flags.previous;
     e_change = stored && other;
-    e_overtaken = stored && current && s_le_next;
+    e_in_order = stored && current && s_le_next && !e_le_next && !hole;
+    e_overtaken = stored && current && s_le_next && (e_le_next || hole);
     e_far = stored && current && !s_le_next && flags.far_ahead && !state.run_valid;
     e_new_run       = stored && current && !s_le_next && !(flags.far_ahead && !state.run_valid) &&
         (!hole || !state.run_valid);
@@ -192,6 +196,7 @@ module hfh_arb_rules #(
   logic r_replay;
   logic r_old;  // a packet of a replaced session
   logic r_undo;
+  logic r_ahead;  // e above next, left by a restart below the first start
   logic r_abort;
   logic r_reopen;  // nothing after the packet was admitted
   logic r_token;
@@ -201,11 +206,13 @@ module hfh_arb_rules #(
   assign r_replay = is_report && op.replay;
   assign r_old = is_report && !op.replay && (op.epoch != state.epoch);
   assign r_undo = is_report && !op.replay && (op.epoch == state.epoch) && state.started &&
-      !state.confirmed && !state.announced && !op.delivered_any && flags.s_eq_base &&
-      flags.e_eq_next && flags.e_eq_high;
-  assign r_abort = is_report && !op.replay && (op.epoch == state.epoch) && !r_undo;
+      !state.confirmed && !state.announced && state.lone_start && !op.delivered_any &&
+      flags.s_eq_base && flags.e_eq_next && flags.e_eq_high;
+  assign r_ahead = is_report && !op.replay && (op.epoch == state.epoch) && !flags.e_lt_next &&
+      !flags.e_eq_next;
+  assign r_abort = is_report && !op.replay && (op.epoch == state.epoch) && !r_undo && !r_ahead;
   assign r_reopen = r_abort && flags.e_eq_next;
-  assign r_token = r_abort && (op.delivered_any || !flags.e_eq_next);
+  assign r_token = r_abort && (op.delivered_any || !flags.e_eq_next) || r_ahead && op.delivered_any;
   assign d_declare = is_declare && hole && flags.hole_match;
   assign d_none = is_declare && !(hole && flags.hole_match);
 
@@ -236,18 +243,18 @@ module hfh_arb_rules #(
     start_note = e_start || e_quiet_start;
     declare = h_late || d_declare || e_cap;
     run_release = h_admit && reached || (h_late || d_declare) && state.run_valid || e_cap;
-    packet_release = e_start || e_change || e_far;
+    packet_release = e_start || e_change || e_far || e_in_order;
     ticketed = h_first || h_admit || h_replace || h_restart;
     raise_high     = h_admit || h_full || e_no_page || e_overtaken || e_far || e_new_run ||
-        e_append || e_inside;
+        e_append || e_inside || e_in_order;
     raise_start = e_quiet_hole && flags.s_gt_high;
-    open_missing = (h_full || e_no_page || e_overtaken) && !hole && !e_le_next;
+    open_missing = (h_full || e_no_page) && !hole && !e_le_next;
     open_ahead = (e_quiet_hole || e_new_run && !flags.cap_new) && !hole;
     open_above     = (h_admit && reached) && (flags.high_gt_run_hi || flags.e_gt_run_hi) ||
         (h_late || d_declare) && state.run_valid && flags.high_gt_run_hi ||
         e_cap && flags.e_lt_high;
     open_far = e_far && flags.e_lt_high;
-    move_e = new_session || h_admit && !reached || e_far || e_cap;
+    move_e = new_session || h_admit && !reached || e_far || e_cap || e_in_order;
     move_run = h_admit && reached || (h_late || d_declare) && state.run_valid;
     move_high = (h_late || d_declare) && !state.run_valid;
     run_gone = new_session || run_release;
@@ -295,10 +302,10 @@ module hfh_arb_rules #(
     kept_first = op.first;
     kept_skip  = '0;
     kept_count = op.count;
-    if (h_admit) begin
+    if (h_admit || e_in_order) begin
       kept_first = state.next;
       kept_skip  = flags.next_minus_s;
-      kept_count = reached ? flags.run_lo_minus_next : flags.e_minus_next;
+      kept_count = (h_admit && reached) ? flags.run_lo_minus_next : flags.e_minus_next;
     end else if (e_append) begin
       kept_first = state.run_hi;
       kept_skip  = flags.run_hi_minus_s;
@@ -307,13 +314,14 @@ module hfh_arb_rules #(
   end
 
   assign trimmed = h_admit && (flags.s_lt_next || reached && !flags.e_eq_run_lo) ||
+      e_in_order && flags.s_lt_next ||
       e_append && (flags.run_hi_minus_s != '0);
 
   // TOKEN
   assign token_push = session_token || declare || e_far || r_token;
   assign token_kind   = session_token ? TOKEN_SESSION :
-      ((r_abort && op.delivered_any) ? TOKEN_ABORT : TOKEN_GAP);
-  assign token_first = r_abort ? op.first : state.next;
+      ((is_report && op.delivered_any) ? TOKEN_ABORT : TOKEN_GAP);
+  assign token_first = is_report ? op.first : state.next;
   assign token_ticket = state.ticket;
 
   // DEFERRED ITEMS
@@ -368,7 +376,7 @@ module hfh_arb_rules #(
     duplicate   = (h_previous || h_duplicate) && !heartbeat || h_copy || e_previous ||
         e_overtaken && e_le_next || e_inside && copy;
     buffer_full = h_full || e_no_page && (op.no_page || !s_le_next && keepable) || e_no_page_other;
-    aborts = (r_old || r_abort) && op.delivered_any;
+    aborts = (r_old || r_abort || r_ahead) && op.delivered_any;
 
     stat_valid[0] = packets || duplicate || buffer_full || aborts || h_short || h_disabled;
     if (packets) begin
@@ -406,7 +414,7 @@ module hfh_arb_rules #(
     logic      prev_note;
     logic      filled;
 
-    prev_note               = e_tail;
+    prev_note               = e_tail || e_old_tail;
     filled                  = h_admit && reached || h_fill_close;
 
     first_event             = '0;
@@ -468,6 +476,7 @@ module hfh_arb_rules #(
     end else if (is_report) begin
       second_event.kind         = r_replay ? HOLE_REPLAY : HOLE_ABORT;
       second_event.lo           = op.first;
+      second_event.hi           = r_ahead ? op.first : op.last;
       second_event.declared_now = r_old || r_abort && !flags.e_eq_next;
       second_event.token_sent   = r_token;
     end else if (open_above) begin
@@ -482,7 +491,8 @@ module hfh_arb_rules #(
       second_event.kind = HOLE_OPEN;
       second_event.hi   = open_ahead ? op.first : op.last;
     end
-    event_valid[1] = session_token || r_replay || r_old || r_abort || open_above || open_far ||
+    event_valid[1] = session_token || r_replay || r_old || r_abort || r_ahead && op.delivered_any ||
+        open_above || open_far ||
         open_missing || open_ahead;
 
     events[0] = first_event;
@@ -506,7 +516,14 @@ module hfh_arb_rules #(
       st.confirmed = state.confirmed || e_confirm;
       st.announced = 1'b1;
     end
-    if (session_token) begin
+    // Any header of the session decided after its first start, even a duplicate, keeps the
+    // start from being undone, because that packet may carry what the start covered.
+    st.lone_start = h_first || state.lone_start && !new_session &&
+        !(h_valid && state.started && flags.current);
+
+    // A restart in the same session keeps the generation, so a report of a packet decided before
+    // it is still taken as one of the current session.
+    if (session_token && !h_restart) begin
       st.epoch = !state.epoch;
     end
     if (session_token && !h_restart) begin
@@ -516,7 +533,7 @@ module hfh_arb_rules #(
 
     if (session_token && !h_restart) begin
       st.prev_end = state.high;
-    end else if (e_tail) begin
+    end else if (e_tail || e_old_tail) begin
       st.prev_end = op.last;
     end
 
@@ -536,7 +553,8 @@ module hfh_arb_rules #(
       st.high = op.first;
     end
 
-    if (open_missing || open_ahead || open_above || open_far || r_reopen && !flags.s_eq_e) begin
+    // A reopened report has e == next, so k == e reads from k against next
+    if (open_missing || open_ahead || open_above || open_far || r_reopen && !flags.s_eq_next) begin
       st.hole_id = now;
     end
 

@@ -153,6 +153,7 @@ module tb_hfh_arb_engine;
     bit       confirmed;
     bit       announced;
     bit       prev_valid;
+    bit       lone_start;    // only the first start of the session has been decided
     bit       epoch;
     u64       session;
     u64       prev_session;
@@ -430,13 +431,14 @@ module tb_hfh_arb_engine;
       st.prev_session = st.session;
       st.prev_end     = st.high;
     end
-    st.session   = h.session;
-    st.base      = h.first;
-    st.next      = e_seq;
-    st.high      = e_seq;
-    st.confirmed = 0;
-    st.announced = 1;
-    st.epoch     = !st.epoch;
+    st.session    = h.session;
+    st.lone_start = 0;
+    st.base       = h.first;
+    st.next       = e_seq;
+    st.high       = e_seq;
+    st.confirmed  = 0;
+    st.announced  = 1;
+    if (!same) st.epoch = !st.epoch;
     st.run_valid = 0;
     expect_stat(ch, STAT_CHAN_PACKETS);
     expect_stat(ch, STAT_CHAN_SESSIONS);
@@ -483,6 +485,8 @@ module tb_hfh_arb_engine;
     d.key_kind     = cfg.key_kind;
     d.every_change = cfg.every_change;
 
+    if (!h.short_packet && line_ok && current) st.lone_start = 0;
+
     if (h.short_packet) begin
       expect_stat(ch, STAT_CHAN_MALFORMED);
       cover_rule("head_short");
@@ -496,14 +500,15 @@ module tb_hfh_arb_engine;
         d.end_kind = END_CONFIRM;
         d.ticket   = st.ticket;
         st.ticket++;
-        st.started   = 1;
-        st.confirmed = 0;
-        st.announced = 0;
-        st.session   = h.session;
-        st.base      = s;
-        st.next      = e_seq;
-        st.high      = e_seq;
-        st.run_valid = 0;
+        st.started    = 1;
+        st.lone_start = 1;
+        st.confirmed  = 0;
+        st.announced  = 0;
+        st.session    = h.session;
+        st.base       = s;
+        st.next       = e_seq;
+        st.high       = e_seq;
+        st.run_valid  = 0;
         expect_stat(ch, STAT_CHAN_PACKETS);
         cover_rule("head_first_start");
       end else begin
@@ -690,6 +695,7 @@ module tb_hfh_arb_engine;
         model_start(ch, st, h, r, 0, port);
         cover_rule("end_heartbeat_starts");
       end else if (previous) begin
+        model_old_tail(ch, st, e_seq);
         cover_rule("end_heartbeat_previous");
       end else if (!current) begin
         model_change(ch, st, h, r, 0, port);
@@ -720,6 +726,8 @@ module tb_hfh_arb_engine;
       end else if (!previous) begin
         expect_stat(ch, STAT_CHAN_BUFFER_FULL);
         cover_rule("end_no_page_other_session");
+      end else begin
+        model_old_tail(ch, st, e_seq);
       end
     end else if (!st.started) begin
       model_start(ch, st, h, r, 1, port);
@@ -727,10 +735,24 @@ module tb_hfh_arb_engine;
     end else if (previous) begin
       expect_splice(r.first_page, r.last_page, r.pages);
       expect_stat(ch, STAT_CHAN_DUPLICATE);
+      model_old_tail(ch, st, e_seq);
       cover_rule("end_previous_session");
     end else if (!current) begin
       model_change(ch, st, h, r, 1, port);
       cover_rule("end_session_change");
+    end else if (s <= st.next && e_seq > st.next && !hole) begin
+      expect_keep(ch, r.first_page, 0, h.line, h.template_id, st.next, int'(st.next - s),
+                  int'(e_seq - st.next));
+      packet_pages[r.first_page] = r.pages;
+      expect_release(ch, st, r.first_page, 1, port);
+      expect_stat(ch, STAT_CHAN_PACKETS);
+      if (s < st.next) begin
+        expect_stat(ch, STAT_CHAN_TRIMMED);
+        cover_rule("end_in_order_trimmed");
+      end
+      st.next = e_seq;
+      st.high = e_seq;
+      cover_rule("end_in_order");
     end else if (s <= st.next) begin
       expect_splice(r.first_page, r.last_page, r.pages);
       if (e_seq <= st.next) expect_stat(ch, STAT_CHAN_DUPLICATE);
@@ -810,6 +832,18 @@ module tb_hfh_arb_engine;
 
     close_marks(st.epoch);
     ms[ch] = st;
+  endfunction
+
+  // A clean packet of the previous session past its reported end moves the end up
+  function automatic void model_old_tail(input int ch, inout mstate_t st, input u64 e_seq);
+    hole_evt_t ev;
+    if (e_seq > st.prev_end) begin
+      ev             = event_of(ch, HOLE_SESSION, st.prev_end, e_seq, st.prev_session);
+      ev.new_session = st.session;
+      exp_evt.push_back(ev);
+      st.prev_end = e_seq;
+      cover_rule("end_provisional_old_tail");
+    end
   endfunction
 
   function automatic int cap_of(input int ch);
@@ -905,12 +939,26 @@ module tb_hfh_arb_engine;
       exp_evt.push_back(ev);
       if (r.delivered_any) expect_stat(ch, STAT_CHAN_ABORTS);
       cover_rule("report_old_session");
-    end else if (st.started && !st.confirmed && !st.announced && !r.delivered_any &&
+    end else if (st.started && !st.confirmed && !st.announced && st.lone_start && !r.delivered_any &&
                  r.first_missing == st.base && r.packet_end == st.next &&
                  r.packet_end == st.high) begin
       st.started = 0;
       cover_rule("report_undo_first_start");
+    end else if (r.packet_end > st.next) begin
+      if (r.delivered_any) begin
+        ev = event_of(ch, HOLE_ABORT, r.first_missing, r.first_missing, st.session);
+        ev.delivered_any = 1'b1;
+        ev.token_sent = 1'b1;
+        exp_evt.push_back(ev);
+        expect_token(ch, st, TOKEN_ABORT, r.first_missing);
+        expect_stat(ch, STAT_CHAN_ABORTS);
+      end
+      cover_rule(r.delivered_any ? "report_ahead_delivered" : "report_ahead");
     end else begin
+      if (st.started && !st.confirmed && !st.announced && !r.delivered_any &&
+          r.first_missing == st.base && r.packet_end == st.next && r.packet_end == st.high) begin
+        cover_rule("report_start_kept");
+      end
       if (st.started && !st.announced) begin
         exp_evt.push_back(announce_of(ch, st.session, st.base));
         st.announced = 1;
@@ -1065,25 +1113,34 @@ module tb_hfh_arb_engine;
     int         due;
   } timed_report_t;
 
-  pkt_t          port_q                                                     [  NPORTS] [$];
-  port_state_e   port_state                                                 [  NPORTS];
-  pkt_t          port_pkt                                                   [  NPORTS];
-  decision_t     port_dec                                                   [  NPORTS];
-  int            port_left                                                  [  NPORTS];
-  timed_end_t    writer_q                                                   [  NPORTS] [$];
-  timed_report_t report_q                                                   [       $];
-  declare_cmd_t  declare_q                                                  [       $];
-  int            read_q                                                     [       $];
-  hole_id_t      last_hole_id                                               [CHANNELS];
-  int            decisions_seen                                             [  NPORTS];
-  decide_e       last_action                                                [  NPORTS];
-  int            token_queue;  // tokens in the merge's queue
-  int            defer_queue;  // items in the deferred queue
-  int            last_done;  // cycle of the latest planned item_done
-  bit            event_stall;  // hold hole events back
-  bit            random_ready;
-  int            item_delay;  // extra cycles before the merge sends an item
-  bit            trace;
+  pkt_t port_q[NPORTS][$];
+  port_state_e port_state[NPORTS];
+  pkt_t port_pkt[NPORTS];
+  decision_t port_dec[NPORTS];
+  int port_left[NPORTS];
+  timed_end_t writer_q[NPORTS][$];
+  timed_report_t report_q[$];
+  declare_cmd_t declare_q[$];
+  int read_q[$];
+  // Taken by the engine's input registers and not yet issued
+  abort_rpt_t report_in[$];
+  declare_cmd_t declare_in[$];
+  int read_in[$];
+  hole_id_t last_hole_id[CHANNELS];
+  int decisions_seen[NPORTS];
+  decide_e last_action[NPORTS];
+  int token_queue;  // tokens in the merge's queue
+  int defer_queue;  // items in the deferred queue
+  int last_done;  // cycle of the latest planned item_done
+  bit event_stall;  // hold hole events back
+  bit random_ready;
+  int item_delay;  // extra cycles before the merge sends an item
+  int since_reset;  // cycles since reset ended
+  int last_issue[CHANNELS];
+  bit trace;
+  bit report_issued;  // the engine issues a report, declaration or read this cycle
+  bit declare_issued;
+  bit read_issued;
 
   function automatic head_t head_of(input pkt_t p);
     head_t h;
@@ -1216,6 +1273,7 @@ module tb_hfh_arb_engine;
   // unit later, which is what the next rising edge takes.
   always @(negedge clk) begin
     if (!rst_n) begin
+      since_reset       = 0;
       head_valid        = '0;
       end_valid         = '0;
       store_end_valid   = '0;
@@ -1258,6 +1316,29 @@ module tb_hfh_arb_engine;
       defer_free = DEFER_FREE_W'(int'(DEFER_DEPTH) - defer_queue);
 
       #1;
+
+      // Reports, declarations and reads are issued from the engine's input registers, so the
+      // model follows the issue inside the engine rather than the handshake
+      if (abort_rpt_valid && abort_rpt_ready) report_in.push_back(report_q.pop_front().r);
+      if (declare_cmd_valid && declare_cmd_ready) declare_in.push_back(declare_q.pop_front());
+      if (chan_read_valid && chan_read_ready) read_in.push_back(read_q.pop_front());
+      report_issued  = u_dut.u_issue.report_take;
+      declare_issued = u_dut.u_issue.declare_take;
+      read_issued    = u_dut.u_issue.read_take;
+      if (report_issued && !(abort_rpt_valid && abort_rpt_ready)) cover_rule("report_held");
+      if (declare_issued && !(declare_cmd_valid && declare_cmd_ready)) cover_rule("declare_held");
+      if (report_issued && report_in.size() == 0) fail("report issued that was never taken");
+      if (declare_issued && declare_in.size() == 0) fail("declaration issued that was never taken");
+      if (read_issued && read_in.size() == 0) fail("read issued that was never taken");
+
+      // Nothing is taken in the first cycle after a reset
+      if (since_reset == 0 && (head_ready != '0 || end_ready != '0 || store_end_ready != '0 ||
+                               abort_rpt_ready || declare_cmd_ready || chan_read_ready ||
+                               report_issued || declare_issued || read_issued)) begin
+        fail("an operation taken in the first cycle after reset");
+      end
+      if (since_reset == 0 && head_valid != '0) cover_rule("access_after_reset");
+      since_reset++;
 
       // ENGINE RESULTS
       if (decision_valid != '0) begin
@@ -1371,6 +1452,27 @@ module tb_hfh_arb_engine;
       end
 
       // OPERATIONS TAKEN, IN ISSUE ORDER
+      // Two operations of one channel two or three cycles apart meet in the pipeline.
+      begin
+        int taken_channel;
+        taken_channel = -1;
+        for (int p = 0; p < NPORTS; p++) begin
+          if (head_ready[p]) taken_channel = int'(head[p].channel);
+          if (end_ready[p]) taken_channel = int'(end_req[p].head.channel);
+          if (store_end_ready[p]) taken_channel = int'(store_end[p].head.channel);
+        end
+        if (report_issued) taken_channel = int'(report_in[0].channel);
+        if (declare_issued) taken_channel = int'(declare_in[0].channel);
+        if (read_issued) taken_channel = read_in[0];
+        if (taken_channel >= 0) begin
+          int gap;
+          gap = int'(now) - last_issue[taken_channel];
+          if (gap == 1) fail("two operations of one channel in consecutive cycles");
+          if (gap == 2) cover_rule("same_channel_two_apart");
+          if (gap == 3) cover_rule("same_channel_three_apart");
+          last_issue[taken_channel] = int'(now);
+        end
+      end
       if (trace) begin
         for (int p = 0; p < NPORTS; p++) begin
           if (head_ready[p])
@@ -1417,28 +1519,28 @@ module tb_hfh_arb_engine;
                 )
             );
         end
-        if (abort_rpt_ready)
+        if (report_issued)
           $display(
               "%0d report ch%0d k%0d e%0d d%0d r%0d ep%0d %s",
               now,
-              abort_rpt.channel,
-              abort_rpt.first_missing,
-              abort_rpt.packet_end,
-              abort_rpt.delivered_any,
-              abort_rpt.replay,
-              abort_rpt.epoch,
+              report_in[0].channel,
+              report_in[0].first_missing,
+              report_in[0].packet_end,
+              report_in[0].delivered_any,
+              report_in[0].replay,
+              report_in[0].epoch,
               state_text(
-                  int'(abort_rpt.channel)
+                  int'(report_in[0].channel)
               )
           );
-        if (declare_cmd_ready)
+        if (declare_issued)
           $display(
               "%0d declare ch%0d id%0d %s",
               now,
-              declare_cmd.channel,
-              declare_cmd.hole_id,
+              declare_in[0].channel,
+              declare_in[0].hole_id,
               state_text(
-                  int'(declare_cmd.channel)
+                  int'(declare_in[0].channel)
               )
           );
       end
@@ -1457,18 +1559,9 @@ module tb_hfh_arb_engine;
           void'(writer_q[p].pop_front());
         end
       end
-      if (abort_rpt_ready) begin
-        model_report(abort_rpt, now);
-        void'(report_q.pop_front());
-      end
-      if (declare_cmd_ready) begin
-        model_declare_cmd(declare_cmd, now);
-        void'(declare_q.pop_front());
-      end
-      if (chan_read_ready) begin
-        model_read(int'(chan_read_channel));
-        void'(read_q.pop_front());
-      end
+      if (report_issued) model_report(report_in.pop_front(), now);
+      if (declare_issued) model_declare_cmd(declare_in.pop_front(), now);
+      if (read_issued) model_read(read_in.pop_front());
 
       // HOLE EVENTS
       if (hole_evt_valid && hole_evt_ready) begin
@@ -1542,7 +1635,8 @@ module tb_hfh_arb_engine;
     busy = (exp_dec.size() != 0) || (exp_evt.size() != 0) || (exp_tok.size() != 0) ||
         (exp_def.size() != 0) || (exp_keep.size() != 0) || (exp_link.size() != 0) ||
         (exp_splice.size() != 0) || (exp_read.size() != 0) || (report_q.size() != 0) ||
-        (declare_q.size() != 0) || (read_q.size() != 0);
+        (declare_q.size() != 0) || (read_q.size() != 0) || (report_in.size() != 0) ||
+        (declare_in.size() != 0) || (read_in.size() != 0);
     for (int p = 0; p < NPORTS; p++) begin
       busy |= (port_q[p].size() != 0) || (port_state[p] != PORT_IDLE) || (writer_q[p].size() != 0);
     end
@@ -1915,6 +2009,94 @@ module tb_hfh_arb_engine;
     settle();
   endtask
 
+  // Cases the proofs found: each is set up so that its operations meet in the stated order
+  task automatic test_proof_cases();
+    pkt_t p;
+    // A stored ahead packet and a heartbeat of S1 end after S2 has taken over: [184, 190) of S1
+    // is reported
+    configure(30, cfg_of(1, ARB_FIRST, 4000, 20));
+    start_channel(30, S1, 174);
+    p = packet(30, 0, 185, 3, S1);
+    p.body = 40;
+    send(0, p);
+    p = packet(30, 1, 190, 0, S1);
+    p.body = 60;
+    send(1, p);
+    p = packet(30, 0, 7, 5, S2);
+    p.at = now + 4;
+    send(2, p);
+    settle();
+    drain_items();
+    // A first start aborts with nothing delivered after the other line's copy was dropped as its
+    // duplicate: the start stays and [39, 41) reopens for the copy that follows
+    configure(31, cfg_of(1, ARB_FIRST, 4000, 20));
+    p = packet(31, 0, 39, 2, S1);
+    p.aborted = 1;
+    p.report = 1;
+    p.body = 40;
+    send(0, p);
+    p = packet(31, 1, 38, 3, S1);
+    p.at = now + 4;
+    send(1, p);
+    settle();
+    send(2, packet(31, 0, 38, 3, S1));
+    settle();
+    read_check(31);
+    // A first start is cut at k = 179, and before its report the other line restarts the session
+    // below it at [173, 174): the report declares nothing and the restart admits 179 in order.
+    // The second round delivers two messages before the cut, so a TOKEN_ABORT still goes out.
+    for (int round = 0; round < 2; round++) begin
+      int ch;
+      ch = 32 + round;
+      configure(ch, cfg_of(1, ARB_FIRST, 4000, 20));
+      p = packet(ch, 0, u64'(179 - 2 * round), 3 + 2 * round, S1);
+      p.aborted = 1;
+      p.report = 1;
+      p.delivered = 2 * round;
+      p.body = 40;
+      send(0, p);
+      p = packet(ch, 1, 173, 1, S1);
+      p.at = now + 4;
+      send(1, p);
+      settle();
+      send(2, packet(ch, 1, 174, 10, S1));
+      settle();
+      read_check(ch);
+      drain_items();
+    end
+    // Ahead packets that next reaches before they end, with no hole open: released in order from
+    // next, the first one trimmed. A third one ends while a hole is open and is spliced back.
+    configure(34, cfg_of(1, ARB_FIRST, 4000, 20));
+    start_channel(34, S1, 100);
+    p = packet(34, 0, 112, 8, S1);
+    p.body = 40;
+    send(0, p);
+    p = packet(34, 1, 110, 4, S1);
+    p.at = now + 4;
+    send(1, p);
+    settle();
+    drain_items();
+    p = packet(34, 0, 121, 4, S1);
+    p.body = 40;
+    send(0, p);
+    p = packet(34, 1, 120, 1, S1);
+    p.at = now + 4;
+    send(1, p);
+    settle();
+    drain_items();
+    p = packet(34, 0, 126, 4, S1);
+    p.body = 40;
+    send(0, p);
+    p = packet(34, 1, 125, 2, S1);
+    p.at = now + 4;
+    send(1, p);
+    p = packet(34, 0, 140, 0, S1);
+    p.at = now + 8;
+    send(2, p);
+    settle();
+    drain_items();
+  endtask
+
   // Same-channel operations back to back, and four ports at once
   task automatic test_back_to_back();
     configure(13, cfg_of(1, ARB_FIRST, 300, 20));
@@ -2020,6 +2202,84 @@ module tb_hfh_arb_engine;
     drain_items();
   endtask
 
+  // Reset in mid-traffic: everything the engine held is gone, and the first cycle after the
+  // reset takes nothing
+  task automatic test_reset();
+    pkt_t p;
+    configure(28, cfg_of(1, ARB_FIRST, 300, 20));
+    start_channel(28, S1, 0);
+    for (int i = 0; i < 6; i++) begin
+      p = packet(28, i % 2, u64'(20 + 10 * i), 10, S1);
+      p.body = 8;
+      send(i % NPORTS, p);
+    end
+    report_q.push_back('{
+                       r: '{
+                           channel: chan_t'(28),
+                           first_missing: 64'd3,
+                           packet_end: 64'd7,
+                           delivered_any: 1'b1,
+                           malformed: 1'b0,
+                           replay: 1'b0,
+                           epoch: 1'b0
+                       },
+                       due: now});
+    repeat (9) @(negedge clk);
+    rst_n = 1'b0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      ms[c] = '{default: '0};
+      mcfg[c] = '0;
+      pushed_items[c] = 0;
+      last_issue[c] = -100;
+    end
+    for (int q = 0; q < NPORTS; q++) begin
+      port_q[q].delete();
+      writer_q[q].delete();
+      port_state[q] = PORT_IDLE;
+    end
+    exp_dec.delete();
+    exp_evt.delete();
+    exp_tok.delete();
+    exp_def.delete();
+    exp_keep.delete();
+    exp_link.delete();
+    exp_splice.delete();
+    exp_read.delete();
+    report_q.delete();
+    declare_q.delete();
+    read_q.delete();
+    report_in.delete();
+    declare_in.delete();
+    read_in.delete();
+    merge_items.delete();
+    done_plan.delete();
+    hoard.delete();
+    free_list.delete();
+    for (int page = 0; page < 64; page++) begin
+      free_list.push_back(page);
+      chain_next[page] = page;
+    end
+    exp_takes = 0;
+    token_queue = 0;
+    defer_queue = 0;
+    stat_exp = stat_seen;
+    repeat (3) @(negedge clk);
+    // An unconfigured channel's header waits at the port as the reset ends
+    send(0, packet(29, 0, 5, 5, S1));
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    settle();
+    read_check(28);
+    configure(28, cfg_of(1, ARB_FIRST, 300, 20));
+    start_channel(28, S2, 500);
+    send(1, packet(28, 1, 520, 10, S2));
+    settle();
+    send(2, packet(28, 0, 510, 10, S2));
+    settle();
+    read_check(28);
+    drain_items();
+  endtask
+
   // CHECKS AT THE END
   task automatic final_checks();
     foreach (stat_exp[id]) begin
@@ -2084,8 +2344,11 @@ module tb_hfh_arb_engine;
                      "end_buffer_full",
                      "end_dropped_raises_high",
                      "end_previous_session",
+                     "end_provisional_old_tail",
                      "end_session_change",
                      "end_overtaken",
+                     "end_in_order",
+                     "end_in_order_trimmed",
                      "end_far_declared",
                      "end_new_run_at_cap",
                      "end_opens_hole",
@@ -2097,12 +2360,20 @@ module tb_hfh_arb_engine;
                      "report_replay",
                      "report_old_session",
                      "report_undo_first_start",
+                     "report_start_kept",
+                     "report_ahead",
+                     "report_ahead_delivered",
                      "report_announces",
                      "report_reopen",
                      "report_reopen_delivered",
                      "report_declared_delivered",
                      "declare",
-                     "declare_none"};
+                     "declare_none",
+                     "report_held",
+                     "declare_held",
+                     "same_channel_two_apart",
+                     "same_channel_three_apart",
+                     "access_after_reset"};
 
   initial begin
     int unsigned seed;
@@ -2119,6 +2390,7 @@ module tb_hfh_arb_engine;
       mcfg[c] = '0;
       pushed_items[c] = 0;
       last_hole_id[c] = '0;
+      last_issue[c] = -100;
     end
     for (int p = 0; p < NPORTS; p++) begin
       port_state[p] = PORT_IDLE;
@@ -2156,8 +2428,10 @@ module tb_hfh_arb_engine;
         test_behind();
         test_provisional();
         test_sessions();
+        test_proof_cases();
         test_back_to_back();
         test_event_stall();
+        test_reset();
         test_random(3000);
       end
       begin
