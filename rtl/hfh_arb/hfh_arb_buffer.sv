@@ -234,6 +234,7 @@ module hfh_arb_buffer #(
   logic  reader_spent_valid;
   page_t reader_spent_page;
   page_t reader_link_page;
+  logic  reader_link_ready;
   page_t reader_link_next;
 
   hfh_arb_pages u_pages (
@@ -252,6 +253,7 @@ module hfh_arb_buffer #(
       .link_valid       (link_valid),
       .link             (link),
       .read_page        (reader_link_page),
+      .read_ready       (reader_link_ready),
       .read_link        (reader_link_next)
   );
 
@@ -407,6 +409,7 @@ module hfh_arb_buffer #(
       .ram_addr         (reader_addr),
       .ram_rdata        (ram_rdata),
       .link_page        (reader_link_page),
+      .link_ready       (reader_link_ready),
       .link_next        (reader_link_next),
       .spent_valid      (reader_spent_valid),
       .spent_page       (reader_spent_page),

@@ -23,6 +23,7 @@ module hfh_arb_pages (
 
     // Link read for the reader
     input  hfh_arb_pkg::page_t read_page,
+    output logic               read_ready,  // the free list is not reading a link this cycle
     output hfh_arb_pkg::page_t read_link
 );
 
@@ -51,7 +52,9 @@ module hfh_arb_pages (
   assign emptied      = (free_count == '0) || (free_count == pages_t'(1) && take);
   assign count_next   = free_count - pages_t'(take) + (append ? append_pages : '0);
 
-  assign read_link    = links[read_page];
+  // One link read a cycle, the free list's own first
+  assign read_ready   = !take;
+  assign read_link    = links[take?free_page : read_page];
 
   // HEAD, TAIL AND COUNT
   always_ff @(posedge clk or negedge rst_n) begin
@@ -66,7 +69,7 @@ module hfh_arb_pages (
       if (append && emptied) begin
         free_page <= append_first;
       end else if (take) begin
-        free_page <= links[free_page];
+        free_page <= read_link;
       end
       if (append) begin
         tail <= append_last;

@@ -35,6 +35,7 @@ module hfh_arb_reader #(
 
     // Links and the free list
     output hfh_arb_pkg::page_t link_page,
+    input  logic               link_ready,
     input  hfh_arb_pkg::page_t link_next,
     output logic               spent_valid,
     output hfh_arb_pkg::page_t spent_page,
@@ -59,7 +60,8 @@ module hfh_arb_reader #(
     READ_FETCH = 3'd1,  // item on its way out of the queue
     READ_WAIT  = 3'd2,  // tables read, packet not yet started by its writer
     READ_DESC  = 3'd3,  // table words out
-    READ_ROWS  = 3'd4
+    READ_ROWS  = 3'd4,
+    READ_LINK  = 3'd5   // a release goes on along the last page's link
   } read_state_e;
 
   // ITEM QUEUE
@@ -173,7 +175,7 @@ module hfh_arb_reader #(
   assign table_page = first_page;
 
   assign more_rows = (next_beat < avail);
-  assign leave = (state == READ_ROWS) && page_done && more_rows && !spent_valid;
+  assign leave = (state == READ_ROWS) && page_done && more_rows && !spent_valid && link_ready;
   assign link_page = page;
 
   // ROW READS
@@ -304,6 +306,15 @@ module hfh_arb_reader #(
           state     <= READ_ROWS;
         end
 
+        READ_LINK: begin
+          if (link_ready && !spent_valid) begin
+            spent_valid <= 1'b1;
+            spent_page  <= page;
+            first_page  <= link_next;
+            state       <= READ_WAIT;
+          end
+        end
+
         default: begin
           if (read_pending) begin
             retry <= !room;
@@ -328,17 +339,16 @@ module hfh_arb_reader #(
             out_beat <= out_beat + 1'b1;
           end
 
-          // Packet end: its last page is given back, and a release goes on along the links
+          // Packet end: the last page is given back, in a release only once its link is read
           if (take && is_last) begin
-            spent_valid <= 1'b1;
-            spent_page  <= page;
-            follow      <= 1'b0;
+            follow <= 1'b0;
             if (packets_left == (PAGE_W + 1)'(1)) begin
-              state <= READ_IDLE;
+              spent_valid <= 1'b1;
+              spent_page  <= page;
+              state       <= READ_IDLE;
             end else begin
               packets_left <= packets_left - 1'b1;
-              first_page   <= link_next;
-              state        <= READ_WAIT;
+              state        <= READ_LINK;
             end
           end
         end
