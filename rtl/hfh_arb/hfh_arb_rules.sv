@@ -1,433 +1,581 @@
-// Sequencing rules of one engine operation: new channel state and everything it sends.
-module hfh_arb_rules (
-    input hfh_arb_pkg::op_t op,
-    input hfh_arb_pkg::chan_state_t state,
-    input hfh_arb_pkg::compare_t cmp,
+// Sequencing rules of one engine operation, written into fixed result slots.
+module hfh_arb_rules #(
+    parameter type hole_evt_t = hfh_pkg::hole_evt_t
+) (
+    // The rules read a few fields of each input struct
     /* verilator lint_off UNUSEDSIGNAL */
-    input hfh_pkg::chan_cfg_t cfg,
+    input hfh_arb_pkg::engine_op_t op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input hfh_arb_pkg::opened_t now,
-    input logic session_pending,
-    input hfh_arb_pkg::ticket_t session_ticket,
-    input logic behind,  // buffered data of the channel is still ahead in the stream
+    input hfh_arb_pkg::chan_state_t state,
+    input hfh_arb_pkg::engine_flags_t flags,
+    input logic line_ok,
+    input logic pending,  // tokens or deferred items still ahead in the merge
+    input logic page_any,  // a first page is free for any store
+    input logic page_ahead,  // and for an ahead store
+    input hfh_pkg::hole_id_t now,
 
     output hfh_arb_pkg::chan_state_t state_next,
-    output hfh_arb_pkg::decision_t   decision,
 
-    output logic                  [                   1:0] event_valid,
-    output hfh_pkg::hole_evt_t                             events       [2],
-    output logic                  [                   1:0] park_valid,
-    output hfh_arb_pkg::park_t                             parks        [2],
-    output logic                  [                   2:0] relabel_valid,
-    output hfh_arb_pkg::relabel_t                          relabels     [3],
-    output logic                  [                   1:0] link_valid,
-    output hfh_arb_pkg::link_t                             links        [2],
-    output logic                  [                   3:0] stat_valid,
-    output logic                  [hfh_pkg::STAT_ID_W-1:0] stat_ids     [4],
-    output logic                                           session_mark
+    output logic                   decide,
+    output hfh_arb_pkg::decide_e   action,
+    output hfh_arb_pkg::end_kind_e end_kind,
+    output logic                   behind,
+    output hfh_arb_pkg::ticket_t   decision_ticket,
+    output hfh_pkg::seq_t          kept_first,
+    output hfh_pkg::count_t        kept_skip,
+    output hfh_pkg::count_t        kept_count,
+    output logic                   page_take,
+
+    output logic      [1:0] event_valid,
+    output hole_evt_t       events     [2],
+
+    output logic                 token_push,
+    output hfh_pkg::token_e      token_kind,
+    output hfh_pkg::seq_t        token_first,
+    output hfh_arb_pkg::ticket_t token_ticket,
+
+    output logic [1:0] defer_push,
+    output hfh_arb_pkg::defer_kind_e defer_kind[2],
+    output hfh_arb_pkg::ticket_t defer_ticket[2],
+    output logic [1:0] defer_taken,  // first page is the page taken
+    output hfh_arb_pkg::page_t defer_page[2],
+    output logic [hfh_arb_pkg::PAGE_W:0] defer_packets[2],
+
+    output logic               keep_write,
+    output logic               keep_taken,  // keep_page is the page taken
+    output hfh_arb_pkg::page_t keep_page,
+
+    output logic               link_valid,
+    output hfh_arb_pkg::link_t link,
+
+    output logic                 splice_valid,
+    output hfh_arb_pkg::splice_t splice,
+
+    output logic [3:0] stat_valid,
+    output logic [3:0] stat_index[4],
+    output logic       stat_port       // slot 1 names the port counter
 );
 
   import hfh_pkg::*;
   import hfh_arb_pkg::*;
 
-  rule_step_t decide_step;
-  rule_step_t end_step;
-  rule_step_t step;
+  // OPERATION AND PACKET
+  logic is_head;
+  logic is_end;
+  logic is_report;
+  logic is_declare;
+  logic heartbeat;
+  logic hole;
+  logic s_le_next;
+  logic e_le_next;
+  logic reached;  // the packet reaches the buffered run
+  logic copy;  // the packet lies inside the buffered run
+  logic appends;  // it starts inside or at the end of the run and goes past it
+  logic keepable;  // an ahead packet that the rules at its end keep
+  logic trimmed;
 
-  // HEADER DECISION AND PACKET END
-  hfh_arb_rules_decide u_decide (
-      .op    (op),
-      .state (state),
-      .cmp   (cmp),
-      .cfg   (cfg),
-      .behind(behind),
-      .step  (decide_step)
-  );
+  assign is_head = (op.kind == OP_HEAD);
+  assign is_end = (op.kind == OP_END);
+  assign is_report = (op.kind == OP_REPORT);
+  assign is_declare = (op.kind == OP_DECLARE);
+  assign heartbeat = (op.count == '0);
+  assign hole = flags.hole;
+  assign s_le_next = flags.s_lt_next || flags.s_eq_next;
+  assign e_le_next = flags.e_lt_next || flags.e_eq_next;
+  assign reached = state.run_valid && !flags.e_lt_run_lo;
+  assign copy = state.run_valid && !flags.s_lt_run_lo && !flags.e_gt_run_hi;
+  assign appends = state.run_valid && !flags.s_lt_run_lo && !flags.s_gt_run_hi && flags.e_gt_run_hi;
+  assign keepable = !hole || !state.run_valid || appends;
 
-  hfh_arb_rules_end u_end (
-      .op   (op),
-      .state(state),
-      .cmp  (cmp),
-      .cfg  (cfg),
-      .step (end_step)
-  );
-
-  assign step = (op.op == OP_DECIDE) ? decide_step : end_step;
+  // HEADER CLASSES
+  logic h_valid;  // a header that gets past the malformed and disabled checks
+  logic h_short;
+  logic h_disabled;
+  logic h_first;  // first start of a channel with no session
+  logic h_quiet;  // heartbeat of a channel with no session
+  logic h_previous;
+  logic h_replace;  // another session while the start is unconfirmed
+  logic h_restart;  // the same session wholly below the start
+  logic h_change;  // provisional session change
+  logic h_duplicate;
+  logic h_late;  // a fill after the window ran out
+  logic h_full;  // behind the channel's items with no page
+  logic h_admit;
+  logic h_behind;
+  logic h_forward;
+  logic h_fill_close;
+  logic h_ahead;  // provisional ahead packet or heartbeat
+  logic h_copy;
 
   always_comb begin
+    logic current;
+    logic other;
+    logic covers;
+    current = state.started && flags.current;
+    other = state.started && !flags.current && !flags.previous;
+    covers = current && !(!state.confirmed && !heartbeat && flags.e_le_base) && !e_le_next;
+    h_short = is_head && op.short_packet;
+    h_disabled = is_head && !op.short_packet && !line_ok;
+    h_valid = is_head && !op.short_packet && line_ok;
+    h_first = h_valid && !state.started && !heartbeat;
+    h_quiet = h_valid && !state.started && heartbeat;
+    h_previous = h_valid && state.started && flags.previous;
+    h_replace = h_valid && other && !state.confirmed && !heartbeat;
+    h_change = h_valid && other && !(!state.confirmed && !heartbeat);
+    h_restart = h_valid && current && !state.confirmed && !heartbeat && flags.e_le_base;
+    h_duplicate  = h_valid && current && !(!state.confirmed && !heartbeat && flags.e_le_base) &&
+        e_le_next;
+    h_late = h_valid && covers && s_le_next && hole && flags.late;
+    h_full = h_valid && covers && s_le_next && !(hole && flags.late) && pending && !page_any;
+    h_admit = h_valid && covers && s_le_next && !(hole && flags.late) && !(pending && !page_any);
+    h_behind = h_admit && pending;
+    h_forward = h_admit && !pending;
+    h_fill_close = h_admit && !reached && hole && !flags.e_lt_high;
+    h_ahead = h_valid && covers && !s_le_next && (heartbeat || !copy);
+    h_copy = h_valid && covers && !s_le_next && !heartbeat && copy;
+  end
+
+  // END CLASSES
+  logic e_confirm;  // a clean end that confirms the current session
+  logic e_tail;  // the previous session's reported end moves up
+  logic e_old_tail;  // a provisional packet of the previous session ends past it
+  logic e_aborted;
+  logic e_quiet_start;  // heartbeat starting a channel with no session
+  logic e_quiet_change;  // heartbeat changing the session
+  logic e_quiet_hole;  // heartbeat ahead of next
+  logic e_no_page;  // no pages, current session
+  logic e_no_page_other;
+  logic e_pageless;  // no pages, any session
+  logic e_start;
+  logic e_previous;
+  logic e_change;
+  logic e_in_order;  // next has moved into the packet and no hole is open
+  logic e_overtaken;  // next has moved to or past s otherwise
+  logic e_far;  // 2^31 or more ahead with no run
+  logic e_new_run;
+  logic e_append;
+  logic e_inside;  // inside the hole or beyond a second break
+  logic e_cap;
+
+  always_comb begin
+    logic provisional;
+    logic clean;
+    logic stored;
+    logic current;
+    logic other;
+    provisional = is_end && (op.end_kind == END_PROVISIONAL);
+    clean = provisional && !op.aborted;
+    stored = clean && !heartbeat && !(op.no_page || op.pages == '0);
+    current = state.started && flags.current;
+    other = state.started && !flags.current && !flags.previous;
+    e_confirm = is_end && (op.end_kind == END_CONFIRM) && !op.aborted && current;
+    e_tail          = is_end && (op.end_kind == END_PREV_TAIL) && !op.aborted && state.started &&
+        flags.previous && flags.e_gt_prev_end;
+    e_old_tail = clean && state.started && flags.previous && flags.e_gt_prev_end;
+    e_aborted = provisional && op.aborted;
+    e_quiet_start = clean && heartbeat && !state.started;
+    e_quiet_change = clean && heartbeat && other;
+    e_quiet_hole = clean && heartbeat && current && !s_le_next;
+    e_pageless = clean && !heartbeat && (op.no_page || op.pages == '0);
+    e_no_page = e_pageless && current;
+    e_no_page_other = e_pageless && !current && !(state.started && flags.previous);
+    e_start = stored && !state.started;
+    e_previous = stored && state.started && flags.previous;
+    e_change = stored && other;
+    e_in_order = stored && current && s_le_next && !e_le_next && !hole;
+    e_overtaken = stored && current && s_le_next && (e_le_next || hole);
+    e_far = stored && current && !s_le_next && flags.far_ahead && !state.run_valid;
+    e_new_run       = stored && current && !s_le_next && !(flags.far_ahead && !state.run_valid) &&
+        (!hole || !state.run_valid);
+    e_append = stored && current && !s_le_next && hole && state.run_valid && appends;
+    e_inside = stored && current && !s_le_next && hole && state.run_valid && !appends;
+    e_cap = (e_new_run && flags.cap_new) || (e_append && flags.cap_ext);
+  end
+
+  // REPORT AND DECLARE CLASSES
+  logic r_replay;
+  logic r_old;  // a packet of a replaced session
+  logic r_undo;
+  logic r_ahead;  // e above next, left by a restart below the first start
+  logic r_abort;
+  logic r_reopen;  // nothing after the packet was admitted
+  logic r_token;
+  logic d_declare;
+  logic d_none;
+
+  assign r_replay = is_report && op.replay;
+  assign r_old = is_report && !op.replay && (op.epoch != state.epoch);
+  assign r_undo = is_report && !op.replay && (op.epoch == state.epoch) && state.started &&
+      !state.confirmed && !state.announced && state.lone_start && !op.delivered_any &&
+      flags.s_eq_base && flags.e_eq_next && flags.e_eq_high;
+  assign r_ahead = is_report && !op.replay && (op.epoch == state.epoch) && !flags.e_lt_next &&
+      !flags.e_eq_next;
+  assign r_abort = is_report && !op.replay && (op.epoch == state.epoch) && !r_undo && !r_ahead;
+  assign r_reopen = r_abort && flags.e_eq_next;
+  assign r_token = r_abort && (op.delivered_any || !flags.e_eq_next) || r_ahead && op.delivered_any;
+  assign d_declare = is_declare && hole && flags.hole_match;
+  assign d_none = is_declare && !(hole && flags.hole_match);
+
+  // STEPS SHARED BY THE CLASSES
+  logic session_token;  // a session token goes ahead of the new session
+  logic new_session;  // the channel takes the operation's session
+  logic announce;  // the current session is reported before anything else
+  logic start_note;  // a session started at a packet end is reported
+  logic declare;  // [next, run_lo or high) goes with a gap token
+  logic run_release;  // the run goes out as one release
+  logic packet_release;  // the stored packet goes out as a run of one
+  logic ticketed;  // the decision takes a ticket
+  logic open_missing;  // [next, e) opens as a hole
+  logic open_ahead;  // [next, s) opens as a hole
+  logic open_above;  // what lies past the released run opens again
+  logic open_far;  // [e, high) stays open after a far packet
+  logic raise_high;  // high = max(high, e)
+  logic raise_start;  // high = max(high, s)
+  logic move_e;  // next = e
+  logic move_run;  // next = run_hi
+  logic move_high;  // next = high
+  logic run_gone;
+
+  always_comb begin
+    session_token = h_replace || h_restart || e_change || e_quiet_change;
+    new_session = h_first || session_token || e_start || e_quiet_start;
+    announce = state.started && !state.announced && (e_confirm || r_abort || session_token);
+    start_note = e_start || e_quiet_start;
+    declare = h_late || d_declare || e_cap;
+    run_release = h_admit && reached || (h_late || d_declare) && state.run_valid || e_cap;
+    packet_release = e_start || e_change || e_far || e_in_order;
+    ticketed = h_first || h_admit || h_replace || h_restart;
+    raise_high     = h_admit || h_full || e_no_page || e_overtaken || e_far || e_new_run ||
+        e_append || e_inside || e_in_order;
+    raise_start = e_quiet_hole && flags.s_gt_high;
+    open_missing = (h_full || e_no_page) && !hole && !e_le_next;
+    open_ahead = (e_quiet_hole || e_new_run && !flags.cap_new) && !hole;
+    open_above     = (h_admit && reached) && (flags.high_gt_run_hi || flags.e_gt_run_hi) ||
+        (h_late || d_declare) && state.run_valid && flags.high_gt_run_hi ||
+        e_cap && flags.e_lt_high;
+    open_far = e_far && flags.e_lt_high;
+    move_e = new_session || h_admit && !reached || e_far || e_cap || e_in_order;
+    move_run = h_admit && reached || (h_late || d_declare) && state.run_valid;
+    move_high = (h_late || d_declare) && !state.run_valid;
+    run_gone = new_session || run_release;
+  end
+
+  // TICKETS
+  // A token always comes first, then the decided packet, then a release.
+  logic [1:0] releases;
+  ticket_t    ticket_first;  // after the token
+
+  assign releases = 2'(run_release) + 2'(packet_release);
+  assign ticket_first = state.ticket + ticket_t'(token_push);
+
+  // DECISION
+  assign decide = is_head;
+  assign behind = h_behind;
+  assign decision_ticket = ticket_first;
+  assign page_take = h_behind || (h_change && !heartbeat && page_any) ||
+      (h_ahead && !heartbeat && keepable && page_ahead);
+
+  always_comb begin
+    if (h_first || h_forward || h_replace || h_restart) begin
+      action = DECIDE_FORWARD;
+    end else if (page_take) begin
+      action = DECIDE_STORE;
+    end else if (h_late) begin
+      action = DECIDE_RETRY;
+    end else begin
+      action = DECIDE_DROP;
+    end
+    if (h_first || h_replace || h_restart || h_forward && !state.confirmed) begin
+      end_kind = END_CONFIRM;
+    end else if (h_previous && flags.e_gt_prev_end) begin
+      end_kind = END_PREV_TAIL;
+    end else if (h_quiet || h_change || h_ahead) begin
+      end_kind = END_PROVISIONAL;
+    end else begin
+      end_kind = END_NONE;
+    end
+  end
+
+  // KEPT RANGE
+  // Of an admitted packet, of a packet appended to the run, or the whole packet.
+  always_comb begin
+    kept_first = op.first;
+    kept_skip  = '0;
+    kept_count = op.count;
+    if (h_admit || e_in_order) begin
+      kept_first = state.next;
+      kept_skip  = flags.next_minus_s;
+      kept_count = (h_admit && reached) ? flags.run_lo_minus_next : flags.e_minus_next;
+    end else if (e_append) begin
+      kept_first = state.run_hi;
+      kept_skip  = flags.run_hi_minus_s;
+      kept_count = flags.e_minus_run_hi;
+    end
+  end
+
+  assign trimmed = h_admit && (flags.s_lt_next || reached && !flags.e_eq_run_lo) ||
+      e_in_order && flags.s_lt_next ||
+      e_append && (flags.run_hi_minus_s != '0);
+
+  // TOKEN
+  assign token_push = session_token || declare || e_far || r_token;
+  assign token_kind   = session_token ? TOKEN_SESSION :
+      ((is_report && op.delivered_any) ? TOKEN_ABORT : TOKEN_GAP);
+  assign token_first = is_report ? op.first : state.next;
+  assign token_ticket = state.ticket;
+
+  // DEFERRED ITEMS
+  // A packet stored behind goes first under its own ticket, and the run it reaches follows it.
+  // A new run or an appended one that reached the cap is released from the packet's pages.
+  always_comb begin
+    page_t            run_page;
+    logic  [PAGE_W:0] run_count;
+    run_page         = e_new_run ? op.first_page : state.run_first;
+    run_count        = e_new_run ? 7'd1 : (e_append ? state.run_packets + 1'b1 : state.run_packets);
+
+    defer_push[0]    = h_behind || run_release || packet_release;
+    defer_push[1]    = h_behind && run_release;
+    defer_kind[0]    = h_behind ? DEFER_PACKET : DEFER_RELEASE;
+    defer_kind[1]    = DEFER_RELEASE;
+    defer_ticket[0]  = h_behind ? ticket_first : ticket_first + ticket_t'(h_admit);
+    defer_ticket[1]  = ticket_first + 1'b1;
+    defer_taken      = {1'b0, h_behind};
+    defer_page[0]    = packet_release ? op.first_page : run_page;
+    defer_page[1]    = state.run_first;
+    defer_packets[0] = (h_behind || packet_release) ? 7'd1 : run_count;
+    defer_packets[1] = state.run_packets;
+  end
+
+  // BUFFER COMMANDS
+  assign keep_write = h_behind || e_new_run || e_append || packet_release;
+  assign keep_taken = h_behind;
+  assign keep_page  = op.first_page;
+  assign link_valid = e_append;
+  assign link       = '{from_page: state.run_last, to_page: op.first_page};
+
+  always_comb begin
+    logic splice_run;
+    splice_run = session_token && state.run_valid;
+    splice_valid = splice_run || (op.pages != '0) &&
+        (e_aborted || e_pageless || e_previous || e_overtaken || e_inside);
+    splice = splice_run ?
+    '{first_page: state.run_first, last_page: state.run_last, pages: state.run_pages}
+    :
+    '{first_page: op.first_page, last_page: op.last_page, pages: op.pages};
+  end
+
+  // STATISTICS
+  // Slot 0 carries the packet's own count, slot 1 trims, sessions and the port counter, slot 2
+  // declared ranges and slot 3 the cap and malformed reports.
+  always_comb begin
+    logic packets;
+    logic duplicate;
+    logic buffer_full;
+    logic aborts;
+    packets = ticketed || e_new_run || e_append || packet_release;
+    duplicate   = (h_previous || h_duplicate) && !heartbeat || h_copy || e_previous ||
+        e_overtaken && e_le_next || e_inside && copy;
+    buffer_full = h_full || e_no_page && (op.no_page || !s_le_next && keepable) || e_no_page_other;
+    aborts = (r_old || r_abort || r_ahead) && op.delivered_any;
+
+    stat_valid[0] = packets || duplicate || buffer_full || aborts || h_short || h_disabled;
+    if (packets) begin
+      stat_index[0] = 4'(STAT_CHAN_PACKETS);
+    end else if (duplicate) begin
+      stat_index[0] = 4'(STAT_CHAN_DUPLICATE);
+    end else if (buffer_full) begin
+      stat_index[0] = 4'(STAT_CHAN_BUFFER_FULL);
+    end else if (aborts) begin
+      stat_index[0] = 4'(STAT_CHAN_ABORTS);
+    end else if (h_short) begin
+      stat_index[0] = 4'(STAT_CHAN_MALFORMED);
+    end else begin
+      stat_index[0] = 4'(STAT_CHAN_DISABLED);
+    end
+
+    stat_port = h_disabled;
+    stat_valid[1] = trimmed || h_disabled || announce || session_token || start_note;
+    stat_index[1] = trimmed ? 4'(STAT_CHAN_TRIMMED) :
+        (h_disabled ? 4'(STAT_PORT_DISABLED) : 4'(STAT_CHAN_SESSIONS));
+
+    stat_valid[2] = declare || e_far || r_abort && !flags.e_eq_next;
+    stat_index[2] = 4'(STAT_CHAN_GAPS);
+
+    stat_valid[3] = e_cap || is_report && op.malformed;
+    stat_index[3] = e_cap ? 4'(STAT_CHAN_CAP) : 4'(STAT_CHAN_MALFORMED);
+  end
+
+  // HOLE EVENTS
+  // Slot 0 holds what comes first: the report of an unannounced session, a fill or a
+  // declaration. Slot 1 holds what follows: a new hole, a session token or a late abort.
+  always_comb begin
+    hole_evt_t first_event;
+    hole_evt_t second_event;
+    logic      prev_note;
+    logic      filled;
+
+    prev_note               = e_tail || e_old_tail;
+    filled                  = h_admit && reached || h_fill_close;
+
+    first_event             = '0;
+    first_event.channel     = op.channel;
+    first_event.hole_id     = now;
+    first_event.session     = state.session;
+    first_event.new_session = state.session;
+    first_event.lo          = state.next;
+    first_event.hi          = state.next;
+    if (announce) begin
+      first_event.kind = HOLE_SESSION;
+      first_event.lo   = state.base;
+      first_event.hi   = state.base;
+    end else if (start_note) begin
+      first_event.kind        = HOLE_SESSION;
+      first_event.session     = op.session;
+      first_event.new_session = op.session;
+      first_event.lo          = op.first;
+      first_event.hi          = op.first;
+    end else if (prev_note) begin
+      first_event.kind    = HOLE_SESSION;
+      first_event.session = state.prev_session;
+      first_event.lo      = state.prev_end;
+      first_event.hi      = op.last;
+    end else if (filled) begin
+      first_event.kind = HOLE_FILLED;
+      first_event.hi   = reached ? state.run_lo : state.high;
+    end else if (declare || e_far) begin
+      first_event.kind       = HOLE_DECLARED;
+      first_event.at_cap     = e_cap;
+      first_event.token_sent = 1'b1;
+      if (e_far || e_new_run) begin
+        first_event.hi = op.first;
+      end else if (state.run_valid) begin
+        first_event.hi = state.run_lo;
+      end else begin
+        first_event.hi = state.high;
+      end
+    end else begin
+      first_event.kind = HOLE_NONE;
+    end
+    first_event.new_first = first_event.lo;
+    event_valid[0] = announce || start_note || prev_note || filled || declare || e_far || d_none;
+
+    second_event = '0;
+    second_event.channel = op.channel;
+    second_event.hole_id = now;
+    second_event.session = r_old ? state.prev_session : state.session;
+    second_event.new_session = op.session;
+    second_event.new_first = op.first;
+    second_event.delivered_any = op.delivered_any;
+    second_event.lo = state.next;
+    second_event.hi = op.last;
+    if (session_token) begin
+      second_event.kind       = HOLE_SESSION;
+      second_event.hi         = h_restart ? state.next : state.high;
+      second_event.prev_valid = 1'b1;
+      second_event.token_sent = 1'b1;
+    end else if (is_report) begin
+      second_event.kind         = r_replay ? HOLE_REPLAY : HOLE_ABORT;
+      second_event.lo           = op.first;
+      second_event.hi           = r_ahead ? op.first : op.last;
+      second_event.declared_now = r_old || r_abort && !flags.e_eq_next;
+      second_event.token_sent   = r_token;
+    end else if (open_above) begin
+      second_event.kind = HOLE_OPEN;
+      second_event.lo   = e_cap ? op.last : state.run_hi;
+      second_event.hi   = (h_admit && flags.e_gt_run_hi && !flags.e_lt_high) ? op.last : state.high;
+    end else if (open_far) begin
+      second_event.kind = HOLE_OPEN;
+      second_event.lo   = op.last;
+      second_event.hi   = state.high;
+    end else begin
+      second_event.kind = HOLE_OPEN;
+      second_event.hi   = open_ahead ? op.first : op.last;
+    end
+    event_valid[1] = session_token || r_replay || r_old || r_abort || r_ahead && op.delivered_any ||
+        open_above || open_far ||
+        open_missing || open_ahead;
+
+    events[0] = first_event;
+    events[1] = second_event;
+  end
+
+  // NEW STATE
+  always_comb begin
     chan_state_t st;
-    ticket_t     issue;
-    int unsigned events_used;
-    int unsigned parks_used;
-    int unsigned relabels_used;
-    int unsigned stats_used;
-    chan_t       c;
-    seq_t        s;
-    logic        hole;
-    logic        above;  // sequences were seen past the run being admitted
-    logic        do_declare;
-    logic        declare_cap;
-    logic        do_fill;
-    logic        opened_now;
-    logic        third_break;
-    logic        drop_chain;
-    seq_t        hole_lo;
-    seq_t        hole_hi;
-    hole_evt_t   evt;
-    logic        expected;
-    logic        delivered;
-    logic        old;
-    logic        token;
-    logic        undo;
-    ticket_t     abort_ticket;
-    ticket_t     since;
-    park_t       pk;
+    st = state;
 
-    st            = state;
-    issue         = state.issue;
-    state_next    = state;
-    decision      = '0;
-    event_valid   = '0;
-    park_valid    = '0;
-    relabel_valid = '0;
-    link_valid    = '0;
-    stat_valid    = '0;
-    session_mark  = 1'b0;
-    for (int i = 0; i < 2; i++) begin
-      events[i] = '0;
-      parks[i]  = '0;
-      links[i]  = '0;
+    if (new_session) begin
+      st.started   = 1'b1;
+      st.session   = op.session;
+      st.base      = op.first;
+      st.confirmed = !(h_first || h_replace || h_restart);
+      st.announced = !h_first;
+    end else if (r_undo) begin
+      st.started = 1'b0;
+    end else if (e_confirm || announce) begin
+      st.confirmed = state.confirmed || e_confirm;
+      st.announced = 1'b1;
     end
-    for (int i = 0; i < 3; i++) begin
-      relabels[i] = '0;
+    // Any header of the session decided after its first start, even a duplicate, keeps the
+    // start from being undone, because that packet may carry what the start covered.
+    st.lone_start = h_first || state.lone_start && !new_session &&
+        !(h_valid && state.started && flags.current);
+
+    // A restart in the same session keeps the generation, so a report of a packet decided before
+    // it is still taken as one of the current session.
+    if (session_token && !h_restart) begin
+      st.epoch = !state.epoch;
     end
-    for (int i = 0; i < 4; i++) begin
-      stat_ids[i] = '0;
-    end
-    events_used = 0;
-    parks_used = 0;
-    relabels_used = 0;
-    stats_used = 0;
-
-    c = op.channel;
-    s = op.a;
-    hole = cmp.high_above_next;
-    do_declare = 1'b0;
-    declare_cap = 1'b0;
-    do_fill = 1'b0;
-    above = 1'b0;
-    opened_now = 1'b0;
-    third_break = 1'b0;
-    drop_chain = 1'b0;
-    hole_lo = state.next;
-    hole_hi = state.first.valid ? state.first.lo : state.high;
-
-
-    expected = 1'b0;
-    delivered = 1'b0;
-    old = 1'b0;
-    token = 1'b0;
-    undo = 1'b0;
-    abort_ticket = '0;
-    since = '0;
-
-    evt = '0;
-    pk = '0;
-    evt.channel = c;
-    evt.session = state.session;
-
-    decision.template_id = cfg.template_id;
-    decision.venue = cfg.venue;
-    decision.key_kind = cfg.key_kind;
-    decision.every_change = cfg.every_change;
-    decision.first_seq = s;
-    decision.ticket = issue;
-
-    if (op.op == OP_DECIDE || op.op == OP_END) begin
-      st            = step.st;
-      issue         = step.issue;
-      decision      = step.decision;
-      evt           = step.evt;
-      event_valid   = step.event_valid;
-      park_valid    = step.park_valid;
-      relabel_valid = step.relabel_valid;
-      link_valid    = step.link_valid;
-      stat_valid    = step.stat_valid;
-      events[0]     = step.events[0];
-      events[1]     = step.events[1];
-      parks[0]      = step.parks[0];
-      parks[1]      = step.parks[1];
-      links[0]      = step.links[0];
-      links[1]      = step.links[1];
-      relabels[0]   = step.relabels[0];
-      relabels[1]   = step.relabels[1];
-      relabels[2]   = step.relabels[2];
-      stat_ids[0]   = step.stat_ids[0];
-      stat_ids[1]   = step.stat_ids[1];
-      stat_ids[2]   = step.stat_ids[2];
-      stat_ids[3]   = step.stat_ids[3];
-      events_used   = int'(step.events_used);
-      parks_used    = int'(step.parks_used);
-      relabels_used = int'(step.relabels_used);
-      stats_used    = int'(step.stats_used);
-      session_mark  = step.session_mark;
-      do_declare    = step.do_declare;
-      declare_cap   = step.declare_cap;
-      do_fill       = step.do_fill;
-      above         = step.above;
-      opened_now    = step.opened_now;
-      third_break   = step.third_break;
-      drop_chain    = step.drop_chain;
-      hole_lo       = step.hole_lo;
-      hole_hi       = step.hole_hi;
-    end else if (op.op == OP_DECLARE) begin
-      // GAP DECLARATION
-      // A command armed for a hole that has since closed must not declare a newer one
-      if (hole && cmp.same_hole) begin
-        do_declare = 1'b1;
-        above      = cmp.high_above_first;
-      end else begin
-        evt.kind = HOLE_NONE;
-        evt.lo = state.next;
-        evt.hi = state.next;
-        events[events_used] = evt;
-        event_valid[events_used] = 1'b1;
-        events_used++;
-      end
+    if (session_token && !h_restart) begin
+      st.prev_valid   = 1'b1;
+      st.prev_session = state.session;
     end
 
-    // LATE ABORT
-    if (op.op == OP_ABORT || (op.op == OP_END && (op.kind == END_ABORT ||
-        (op.kind == END_QUEUED && (op.aborted || op.full)) ||
-        (op.kind == END_CONFIRM && op.aborted && !op.kept)))) begin
-      expected     = (op.op == OP_END) || op.expected;
-      delivered    = (op.op == OP_ABORT) && op.delivered;
-      since        = session_ticket - op.ticket;
-      old          = expected && session_pending && (since != '0) && !since[TICKET_W-1];
-      abort_ticket = expected ? op.ticket : issue;
-      token        = 1'b0;
-      if (op.op == OP_ABORT && op.replay) begin
-        // A replay packet cut short changes nothing here. hfh_gap moves its record back to k.
-        evt.kind                 = HOLE_REPLAY;
-        evt.lo                   = op.a;
-        evt.hi                   = op.b;
-        evt.delivered_any        = delivered;
-        events[events_used]      = evt;
-        event_valid[events_used] = 1'b1;
-        events_used++;
-        if (op.malformed) begin
-          stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_MALFORMED);
-          stat_valid[stats_used] = 1'b1;
-          stats_used++;
-        end
-      end else begin
-        // A first start that delivered nothing, while nothing else of its session was seen, is
-        // undone. Any other abort in an unannounced session makes it take hold first.
-        undo = !old && expected && !delivered && state.started && !state.announced &&
-            cmp.start_packet && cmp.eq[OPERAND_B][CMP_NEXT] && !cmp.high_above_next;
-        if (!old && state.started && !state.announced && !undo) begin
-          events[events_used]      = first_session_note(c, state.session, state.prev_end);
-          event_valid[events_used] = 1'b1;
-          events_used++;
-          st.announced           = 1'b1;
-          stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_SESSIONS);
-          stat_valid[stats_used] = 1'b1;
-          stats_used++;
-        end
-        evt.kind          = HOLE_ABORT;
-        evt.lo            = op.a;
-        evt.hi            = op.b;
-        evt.delivered_any = delivered;
-        if (undo) begin
-          st.started   = 1'b0;
-          st.confirmed = 1'b0;
-          st.next      = '0;
-          st.high      = '0;
-        end else if (old) begin
-          // Judged in the old session. Old-session packets admitted after this one come
-          // ahead of the session token, so the range needs its own token in front of them.
-          evt.session      = state.prev_session;
-          evt.declared_now = 1'b1;
-          if (since != ticket_t'(1)) begin
-            token = 1'b1;
-            stat_ids[stats_used] = chan_stat(c, STAT_CHAN_GAPS);
-            stat_valid[stats_used] = 1'b1;
-            stats_used++;
-          end
-        end else if (cmp.eq[OPERAND_B][CMP_NEXT] || cmp.a_eq_b) begin
-          // Nothing after the packet was admitted: its rest is a hole again
-          if (!cmp.eq[OPERAND_A][CMP_NEXT] && cmp.eq[OPERAND_B][CMP_NEXT]) begin
-            st.next     = op.a;
-            st.opened   = now;
-            evt.hole_id = now;
-          end
-          token = delivered;
-        end else begin
-          evt.declared_now = 1'b1;
-          token = 1'b1;
-          stat_ids[stats_used] = chan_stat(c, STAT_CHAN_GAPS);
-          stat_valid[stats_used] = 1'b1;
-          stats_used++;
-        end
-        evt.token_sent = token;
-        if (!undo) begin
-          events[events_used]      = evt;
-          event_valid[events_used] = 1'b1;
-          events_used++;
-        end
-
-        pk                     = '0;
-        pk.kind                = token ? PARK_TOKEN : PARK_NULL;
-        pk.channel             = c;
-        pk.ticket              = abort_ticket;
-        pk.token_kind          = delivered ? TOKEN_ABORT : TOKEN_GAP;
-        pk.seq                 = op.a;
-        parks[parks_used]      = pk;
-        park_valid[parks_used] = token || expected;
-        parks_used++;
-        if (!expected && token) begin
-          issue = issue + 1'b1;
-        end
-        if (delivered) begin
-          stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_ABORTS);
-          stat_valid[stats_used] = 1'b1;
-          stats_used++;
-        end
-        if (op.malformed) begin
-          stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_MALFORMED);
-          stat_valid[stats_used] = 1'b1;
-          stats_used++;
-        end
-      end
+    if (session_token && !h_restart) begin
+      st.prev_end = state.high;
+    end else if (e_tail || e_old_tail) begin
+      st.prev_end = op.last;
     end
 
-    // FILL OR DECLARATION OF THE HOLE
-    // A filling packet has taken its ticket already, so the buffered run follows it. A
-    // declaration puts the gap token first. Relabels are applied in list order in the buffer.
-    if (do_fill || do_declare) begin
-      if (do_declare) begin
-        hole_lo = state.next;
-        if (!declare_cap) begin
-          hole_hi = state.first.valid ? state.first.lo : state.high;
-        end
-        pk                     = '0;
-        pk.kind                = PARK_TOKEN;
-        pk.channel             = c;
-        pk.ticket              = issue;
-        pk.token_kind          = TOKEN_GAP;
-        pk.seq                 = hole_lo;
-        parks[parks_used]      = pk;
-        park_valid[parks_used] = 1'b1;
-        parks_used++;
-        issue                    = issue + 1'b1;
-        evt.kind                 = HOLE_DECLARED;
-        evt.lo                   = hole_lo;
-        evt.hi                   = hole_hi;
-        evt.at_cap               = declare_cap;
-        evt.token_sent           = 1'b1;
-        events[events_used]      = evt;
-        event_valid[events_used] = 1'b1;
-        events_used++;
-        stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_GAPS);
-        stat_valid[stats_used] = 1'b1;
-        stats_used++;
-        if (declare_cap) begin
-          stat_ids[stats_used]   = chan_stat(c, STAT_CHAN_CAP);
-          stat_valid[stats_used] = 1'b1;
-          stats_used++;
-        end
-      end else begin
-        evt.kind = HOLE_FILLED;
-        evt.lo = state.next;
-        evt.hi = state.first.lo;
-        events[events_used] = evt;
-        event_valid[events_used] = 1'b1;
-        events_used++;
-      end
-
-      opened_now = 1'b0;
-      if (st.first.valid) begin
-        // The first run is released next, as one item, unless it rides behind its filler
-        if (!(do_fill && op.op == OP_END)) begin
-          pk                     = '0;
-          pk.kind                = PARK_LIST;
-          pk.channel             = c;
-          pk.ticket              = issue;
-          pk.page                = st.first.head;
-          pk.packets             = st.first.packets;
-          pk.pages               = st.first.pages;
-          pk.seq                 = st.first.lo;
-          parks[parks_used]      = pk;
-          park_valid[parks_used] = 1'b1;
-          parks_used++;
-          issue = issue + 1'b1;
-        end
-        relabels[relabels_used] = '{from : ahead_owner(c, 1'b0), to: QUEUED};
-        relabel_valid[relabels_used] = 1'b1;
-        relabels_used++;
-        st.next = st.first.hi;
-        hole_lo = st.first.hi;
-        if (st.second.valid) begin
-          relabels[relabels_used] = '{from : ahead_owner(c, 1'b1), to: ahead_owner(c, 1'b0)};
-          relabel_valid[relabels_used] = 1'b1;
-          relabels_used++;
-          hole_hi    = st.second.lo;
-          opened_now = 1'b1;
-          st.first   = st.second;
-          st.second  = '0;
-        end else begin
-          hole_hi    = st.high;
-          opened_now = above;
-          st.first   = '0;
-        end
-      end else begin
-        // Nothing buffered: next moves to the highest end seen before this operation
-        st.next = state.high;
-        hole_lo = state.high;
-        hole_hi = st.high;
-        if (op.op == OP_DECIDE) begin
-          opened_now = !(cmp.lt[OPERAND_B][CMP_HIGH] || cmp.eq[OPERAND_B][CMP_HIGH]);
-        end else if (op.op == OP_END) begin
-          opened_now = !(cmp.lt[OPERAND_C][CMP_HIGH] || cmp.eq[OPERAND_C][CMP_HIGH]);
-        end
-      end
-      if (third_break) begin
-        st.second = '{
-            valid: 1'b1,
-            lo: op.a,
-            hi: op.b,
-            head: op.chain.first,
-            tail: op.chain.last,
-            packets: 7'd1,
-            pages: op.chain.pages
-        };
-        relabels[relabels_used] = '{from : writer_owner(op.chain.tag), to: ahead_owner(c, 1'b1)};
-        relabel_valid[relabels_used] = 1'b1;
-        relabels_used++;
-      end
+    if (move_e) begin
+      st.next = op.last;
+    end else if (move_run) begin
+      st.next = state.run_hi;
+    end else if (move_high) begin
+      st.next = state.high;
+    end else if (r_reopen) begin
+      st.next = op.first;
     end
 
-    if (drop_chain) begin
-      relabels[relabels_used] = '{from : writer_owner(op.chain.tag), to: FREE};
-      relabel_valid[relabels_used] = 1'b1;
-      relabels_used++;
+    if (new_session || raise_high && !flags.e_lt_high) begin
+      st.high = op.last;
+    end else if (raise_start) begin
+      st.high = op.first;
     end
 
-    // NEW HOLE
-    if (opened_now) begin
-      evt.kind                 = HOLE_OPEN;
-      evt.lo                   = (do_fill || do_declare) ? hole_lo : st.next;
-      evt.hi                   = hole_hi;
-      evt.at_cap               = 1'b0;
-      evt.token_sent           = 1'b0;
-      evt.hole_id              = now;
-      events[events_used]      = evt;
-      event_valid[events_used] = 1'b1;
-      events_used++;
-      st.opened = now;
+    // A reopened report has e == next, so k == e reads from k against next
+    if (open_missing || open_ahead || open_above || open_far || r_reopen && !flags.s_eq_next) begin
+      st.hole_id = now;
     end
 
-    st.issue   = issue;
+    if (e_new_run) begin
+      st.run_lo    = op.first;
+      st.run_first = op.first_page;
+    end
+    if (e_new_run || e_append) begin
+      st.run_hi   = op.last;
+      st.run_last = op.last_page;
+    end
+    if (e_new_run) begin
+      st.run_pages   = op.pages;
+      st.run_packets = 7'd1;
+    end else if (e_append) begin
+      st.run_pages   = flags.run_pages_sum;
+      st.run_packets = state.run_packets + 1'b1;
+    end
+    st.run_valid = e_new_run && !flags.cap_new || state.run_valid && !(run_gone || e_cap);
+
+    st.ticket = state.ticket + ticket_t'(token_push) + ticket_t'(ticketed) + ticket_t'(releases);
     state_next = st;
   end
 
