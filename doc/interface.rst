@@ -440,7 +440,7 @@ When a provisional ahead packet takes effect:
 * With a hole open and no run (the hole came from a late abort or a full buffer), it becomes the run.
 * A packet that extends the run (``run_lo <= s <= run_hi < e``) is appended to it, trimmed at the run's end.
 * A packet that starts inside the hole above ``next``, or beyond a second break past the run, is dropped and only raises ``high``.
-* A packet that ``next`` has reached by the time it ends is released in sequence as ``[next, e)`` when no hole is open. With a hole open it is dropped, and its part above ``next`` becomes a hole for the other line to fill.
+* A packet that ``next`` has reached by the time it ends, because the other line filled the hole meanwhile, is a fill. It is released in sequence from ``next`` on exactly as a packet that covers ``next`` at its header is admitted, trimmed at the run and releasing the run after it when it reaches it.
 * A packet whose session has become the previous one by the time it ends is a previous-session packet, and its sequences beyond the reported end are reported as for any such packet (`Sessions`_).
 * A packet 2^31 or more sequences beyond ``next`` declares ``[next, s)`` at once (``HOLE_DECLARED``, ``TOKEN_GAP``), because no buffer could hold what would fill it, and is then released in sequence.
 
