@@ -28,6 +28,13 @@ module hfh_arb_engine_events #(
   logic                    second;  // its first event has gone
   logic                    load;
   logic                    pop;
+  logic                    fifo_valid;
+  logic                    fifo_ready;
+  hole_evt_t               fifo_event;
+  logic                    take_in;
+  logic                    out_free;
+  logic                    spare_valid;
+  hole_evt_t               spare_event;
   logic                    pair_done;
   logic                    show_first;
   logic      [ENTRY_W-1:0] bank_rdata                                     [2];
@@ -57,13 +64,13 @@ module hfh_arb_engine_events #(
 
   // OUTPUT
   // A pair is read into the bank outputs, which hold it while its events leave in turn.
-  assign show_first     = !second && bank_valid[0];
-  assign hole_evt_valid = shown;
-  assign hole_evt       = show_first ? bank_event[0] : bank_event[1];
-  assign pop            = shown && hole_evt_ready;
-  assign pair_done      = pop && (!show_first || !bank_valid[1]);
-  assign load           = (stored != '0) && (!shown || pair_done);
-  assign used           = stored + COUNT_W'(shown);
+  assign show_first = !second && bank_valid[0];
+  assign fifo_valid = shown;
+  assign fifo_event = show_first ? bank_event[0] : bank_event[1];
+  assign pop        = shown && fifo_ready;
+  assign pair_done  = pop && (!show_first || !bank_valid[1]);
+  assign load       = (stored != '0) && (!shown || pair_done);
+  assign used       = stored + COUNT_W'(shown);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,6 +94,34 @@ module hfh_arb_engine_events #(
     end
   end
 
+  // OUTPUT REGISTER
+  // Events leave from flops with a spare entry behind them, so no path runs from the bank
+  // outputs into hfh_gap and the ready of hfh_gap only loads registers here.
+  assign fifo_ready = !spare_valid;
+  assign take_in    = fifo_valid && fifo_ready;
+  assign out_free   = !hole_evt_valid || hole_evt_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hole_evt_valid <= 1'b0;
+      spare_valid    <= 1'b0;
+    end else begin
+      if (out_free) begin
+        hole_evt_valid <= spare_valid || take_in;
+      end
+      spare_valid <= spare_valid ? !out_free : (take_in && !out_free);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_free) begin
+      hole_evt <= spare_valid ? spare_event : fifo_event;
+    end
+    if (take_in && !out_free) begin
+      spare_event <= fifo_event;
+    end
+  end
+
   // ASSERTIONS
 `ifdef HFH_ASSERT
   assert property (@(posedge clk) disable iff (!rst_n) used <= COUNT_W'(EVENT_DEPTH))
@@ -95,6 +130,8 @@ module hfh_arb_engine_events #(
   else $error("hfh_arb_engine_events: empty pair pushed");
   assert property (@(posedge clk) disable iff (!rst_n) shown |-> bank_valid[0] || bank_valid[1])
   else $error("hfh_arb_engine_events: empty pair shown");
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> hole_evt_valid)
+  else $error("hfh_arb_engine_events: spare event without an event shown");
   assert property (@(posedge clk) disable iff (!rst_n) hole_evt_valid && !hole_evt_ready |=>
                    hole_evt_valid && $stable(
       hole_evt
