@@ -151,7 +151,7 @@ To check that the harness can fail, we changed scratch copies of ``hfh_arb_rules
 Findings
 --------
 
-The three RTL findings are open. The proof and runs above are on the RTL with them.
+The proof and runs above are on the engine with the three findings below. The engine rules were then changed for each of them, with a directed case in the engine testbench, and the proofs and ``formal-sva`` were not run again on the changed engine, so ``formal/known_failures`` still lists the failing runs.
 
 .. list-table::
    :header-rows: 1

@@ -181,6 +181,15 @@ Two tables of 64 entries are indexed by a packet's first page: the kept range (`
 
 RAM cycles go to the reader and the four writers in turn. A writer holds one row and a port whose writer is full waits.
 
+The tables are register files, and a few details follow from that:
+
+* The kept range, the store head (the header fields of a provisional store), the packet start (stamp and lead, written with the first beat) and the packet end (beats, last bytes and abort mark, written with the last row) are four tables by first page.
+* First beats of several ports take the start table one port a cycle, so ``store_ready`` of a first beat can be low for a cycle when ports start together.
+* Store ends go to the engine one at a time, with the header fields read back from the store head table.
+* A writer takes no page in a cycle with ``link_valid``, because the engine and the writers share the link write port.
+* The engine writes a packet's kept range no later than the cycle it pushes the packet's deferred item.
+* The descriptor of a deferred packet leaves straight from the register-file outputs, which hold their data between reads in the simulation models. The macro behind ``hfh_ram_rf`` must hold its read data the same way.
+
 Deferred reader
 ---------------
 
@@ -191,9 +200,31 @@ Merge
 
 The merge takes one beat a cycle into its output register. Live ports come first, round robin among them, then the token queue, then the deferred reader and the replay source, which share the deferred credits. The first beat of a ticketed item is taken only when the channel's serve count equals its ticket, and the count advances after the item's last beat. A beat in progress of one item may be interleaved with beats of other sources. Replay packets carry no ticket. Each token or deferred item whose last beat leaves is reported to the engine (``item_done``).
 
+Each live port has its own serve check, so a live packet loses no cycle at the merge. Tokens and deferred items share one registered check, which costs each of them one cycle. The token queue keeps only the token fields, in a register file.
+
 Deferred beats need a credit. The merge holds ``DEFERRED_CREDITS`` after reset, gets one back on ``deferred_credit`` for each deferred beat ``hfh_split`` has taken, and keeps at most ``DEFERRED_LIVE_CREDITS`` outstanding while any port holds a forwarded packet.
 
 Replay source
 =============
 
 Admitted replay packets come from ``hfh_gap`` in 64-bit words with ``replay_desc`` on the first word. The replay source pairs the words into beats aligned to the UDP payload exactly as a port does and sends them, from the beat holding byte ``header_bytes`` on, with ``skip``, ``first_seq`` and ``count`` from ``replay_desc``. ``hfh_split`` reports every replay packet that ends short of its count, aborts or is malformed, and signals ``replay_done`` to ``hfh_gap`` for every other one.
+
+Results
+=======
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Command
+     - Result
+   * - ``make timing-hfh_arb``
+     - 68,341 cells outside the macros (41 macros), worst slack +174.4 ps at 600 MHz, against a line of 24,000 cells
+   * - ``make synth`` (whole block)
+     - ``u_arb`` 79,231 cells; worst core path -200.6 ps, inside a port from its word register to its merge beat register
+   * - ``make unit-hfh_arb_engine``, ``unit-hfh_arb_buffer``, ``unit-hfh_arb_port``
+     - the engine, buffer and port alone, each against a model of its own
+   * - ``make unit-hfh_arb``
+     - the whole unit against the rules of this document (``dv/unit/hfh_arb/known_failures`` lists the tests that fail)
+
+The engine is about 20,800 cells alone (the issue gather, the 64-bit compares and three copies of the 576-bit state word), the buffer about 11,300 (links in flops and the table write muxes), the merge about 11,300 (the serve counts and their checks) and each port about 7,000 (the template map, the header capture and the skid). A port at the line of the plan would need one template map and one capture plan shared by the four ports.
