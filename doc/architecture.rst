@@ -134,9 +134,9 @@ Every array goes through ``hfh_ram_sp``. Arrays of 4,096 bits or less are flops.
      - 512 × 256
      - 2 ``fakeram7_256x256``
    * - ``hfh_arb``
-     - channel state (planned)
-     - 64 × 320
-     - ``fakeram7_64x256`` and ``fakeram7_128x64``
+     - channel state and configuration, buffer tables, event FIFO, token queue and port template maps
+     - register files of 64 and 32 rows
+     - 19 ``fakeregfile_64x64`` and 20 ``fakeregfile_32x46`` in all, as counted by ``make synth``
    * - ``hfh_gap``
      - gap records (planned)
      - 256 × 256

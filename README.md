@@ -81,7 +81,22 @@ Cells and worst setup slack of each unit synthesized alone at full size (`make t
 | top | 1,000 | 227 | | |
 | total | 116,000 | 245,666 | | |
 
-Macros by unit are in `doc/architecture.rst`.
+Macros by unit and shape in the same `make synth` run:
+
+| Unit | Macros (`make synth`) |
+|---|---|
+| `hfh_arb` | 2 `fakeram7_256x256`, 20 `fakeregfile_32x46`, 19 `fakeregfile_64x64` |
+| `hfh_book` | 140 `fakeram7_2048x39`, 32 `fakeram_512x8` |
+| `hfh_chan` | 8 `fakeram7_64x28` |
+| `hfh_csr` | 2 `fakeram7_64x28`, 5 `fakeram_256x64`, 1 `fakeram_64x20`, 4 `fakeregfile_32x46`, 9 `fakeregfile_64x64` |
+| `hfh_fld` | 1 `fakeram7_256x32` |
+| `hfh_gap` | 1 `fakeram7_256x256`, 1 `fakeram7_256x34`, 16 `fakeregfile_32x46`, 5 `fakeregfile_64x64` |
+| `hfh_out` | 2 `fakeram7_2048x39`, 8 `fakeregfile_32x46` |
+| `hfh_rx` | 32 `fakeregfile_128x64`, 4 `fakeregfile_64x64` |
+| `hfh_split` | 19 `fakeregfile_32x46` |
+| `hfh_sweep` | 2 `fakeregfile_64x64` |
+| `hfh_sym` | 28 `fakeram7_2048x39` |
+| all | 170 `fakeram7_2048x39`, 3 `fakeram7_256x256`, 1 `fakeram7_256x32`, 1 `fakeram7_256x34`, 10 `fakeram7_64x28`, 5 `fakeram_256x64`, 32 `fakeram_512x8`, 1 `fakeram_64x20`, 32 `fakeregfile_128x64`, 67 `fakeregfile_32x46`, 39 `fakeregfile_64x64` |
 
 ## Known issues
 
