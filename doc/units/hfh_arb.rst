@@ -219,9 +219,9 @@ Results
    * - Command
      - Result
    * - ``make timing-hfh_arb``
-     - 68,341 cells outside the macros (41 macros), worst slack +174.4 ps at 600 MHz, against a line of 24,000 cells
+     - 68,341 cells outside the macros (41 macros), worst slack +174.4 ps at 600 MHz, against a line of 24,000 cells, before the last engine and port changes
    * - ``make synth`` (whole block)
-     - ``u_arb`` 79,231 cells; worst core path -200.6 ps, inside a port from its word register to its merge beat register
+     - ``u_arb`` 86,167 cells; worst core path -183.5 ps, from one port's packet state through the header choice of the engine into another port's next-packet template registers
    * - ``make unit-hfh_arb_engine``, ``unit-hfh_arb_buffer``, ``unit-hfh_arb_port``
      - the engine, buffer and port alone, each against a model of its own
    * - ``make unit-hfh_arb``

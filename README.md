@@ -53,39 +53,39 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: `top_latency` maximum 84 cycles over 7,226 messages on seed 1, first messages of a packet maximum 80; `top_latency_release` maximum 141; `top_latency_replay` maximum 39 (met); `top_review_29` (four headers within two cycles) first messages maximum 33, all messages maximum 35; the first packets of `top_session_start_all` median 27, maximum 33 | `make test` |
 | Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met on seed 1: 646 cycles from the gap event to the last of 76 sweep records | `make test` (`top_recovery`) |
 | Area per venue entry | at most 136 bits | met: 133.6 bits stored per venue entry in the book's macros | `make synth` |
-| Standard cells | under 120,000 outside the macros at full size | not met: 245,666 | `make synth` |
-| Core clock | 600 MHz at the slow corner | not met: worst setup slack -200.6 ps, on a path inside an `hfh_arb` port from its word register to its merge beat register. `hfh_arb` alone meets it (+174.4 ps) | `make synth`, `make timing-hfh_arb` |
-| Receive clocks | 390.625 MHz at the slow corner | met: +1,412.9 ps on each receive clock | `make synth` |
+| Standard cells | under 120,000 outside the macros at full size | not met: 252,337 | `make synth` |
+| Core clock | 600 MHz at the slow corner | not met: worst setup slack -183.5 ps, on a path from the packet state of one `hfh_arb` port through the engine's header choice into the next-packet template registers of another. `hfh_arb` alone met it (+174.4 ps) before the last port change | `make synth`, `make timing-hfh_arb` |
+| Receive clocks | 390.625 MHz at the slow corner | met: +1,370.1 ps on each receive clock | `make synth` |
 | Coverage | 90% of RTL lines and branches | not run on this tree | `make coverage` |
 | Mutants | 30 drawn, at most 2 survivors waived | 30 rows. The two `hfh_arb` rows whose walker lines are gone were replaced by two new draws in the store writer. The five `hfh_arb` rows were run on this tree and all were killed. The other 25 rows and the waiver (`hfh_csr`, equivalent by inspection, not proved with eqy) are as on the previous tree, where 29 were killed and 1 waived | `make mutants` |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not run | `make pnr` |
 
-`make synth` maps the full build module by module (`SYNTH_HIERARCHICAL`). It ran to its end in 21 minutes on two cores with 24 GiB, on this tree before the last changes to the `hfh_arb` engine rules, its port and its hole event register (the figures in this section come from that run). Its report gives the total, cells by unit against the area plan, macros by unit and shape, stored bits per venue entry and the worst slack of each clock, and it fails when a section is missing or a target is missed, as it did here for the cell total and the core clock.
+`make synth` maps the full build module by module (`SYNTH_HIERARCHICAL`). It ran to its end on this tree in 19 minutes on two cores with 24 GiB, beside other builds, and the figures in this section come from that run. A run on the tree before the last `hfh_arb` engine, port and hole event changes gave 245,666 cells and -200.6 ps in 21 minutes. Its report gives the total, cells by unit against the area plan, macros by unit and shape, stored bits per venue entry and the worst slack of each clock, and it fails when a section is missing or a target is missed, as it did here for the cell total and the core clock.
 
 Cells and worst setup slack of each unit synthesized alone at full size (`make timing-<unit>`, ASAP7 cells outside the macros, slow corner), and each unit's share of the whole-block `make synth`, against the lines of the area plan in `doc/architecture.rst`:
 
 | Unit | Line | `make synth`, whole block | `make timing-<unit>` | Worst slack alone (ps) |
 |---|---|---|---|---|
-| `hfh_rx`, each of 4 | 1,500 | 5,524 for four | 1,269 | +849 |
+| `hfh_rx`, each of 4 | 1,500 | 5,660 for four | 1,269 | +849 |
 | `hfh_hdr`, each of 4 | 3,000 | 12,061 for four | 3,078 | +554 |
 | `hfh_chan` | 4,000 | 3,513 | 3,486 | +471 |
-| `hfh_arb` | 24,000 | 79,231 | 68,341 | +174 |
-| `hfh_gap` | 9,000 | 15,503 | 14,048 | +355 |
-| `hfh_split` | 12,000 | 31,027 | 29,612 | +92 |
-| `hfh_fld` | 10,000 | 23,009 | 23,626 | +29 |
-| `hfh_sym` | 7,000 | 14,124 | 14,733 | +227 |
-| `hfh_book` | 20,000 | 32,109 | 27,550 | +224 |
+| `hfh_arb` | 24,000 | 86,167 | 68,341 | +174 |
+| `hfh_gap` | 9,000 | 15,106 | 14,048 | +355 |
+| `hfh_split` | 12,000 | 31,004 | 29,612 | +92 |
+| `hfh_fld` | 10,000 | 23,011 | 23,626 | +29 |
+| `hfh_sym` | 7,000 | 14,121 | 14,733 | +227 |
+| `hfh_book` | 20,000 | 32,130 | 27,550 | +224 |
 | `hfh_sweep` | 1,500 | 1,491 | 1,379 | +774 |
 | `hfh_out` | 3,500 | 3,533 | 3,647 | +845 |
 | `hfh_csr` | 6,000 | 24,314 | 23,458 | +320 |
-| top | 1,000 | 227 | | |
-| total | 116,000 | 245,666 | | |
+| top | 1,000 | 226 | | |
+| total | 116,000 | 252,337 | | |
 
 Macros by unit and shape in the same `make synth` run:
 
 | Unit | Macros (`make synth`) |
 |---|---|
-| `hfh_arb` | 2 `fakeram7_256x256`, 20 `fakeregfile_32x46`, 19 `fakeregfile_64x64` |
+| `hfh_arb` | 2 `fakeram7_256x256`, 20 `fakeregfile_32x46`, 20 `fakeregfile_64x64` |
 | `hfh_book` | 140 `fakeram7_2048x39`, 32 `fakeram_512x8` |
 | `hfh_chan` | 8 `fakeram7_64x28` |
 | `hfh_csr` | 2 `fakeram7_64x28`, 5 `fakeram_256x64`, 1 `fakeram_64x20`, 4 `fakeregfile_32x46`, 9 `fakeregfile_64x64` |
@@ -96,13 +96,13 @@ Macros by unit and shape in the same `make synth` run:
 | `hfh_split` | 19 `fakeregfile_32x46` |
 | `hfh_sweep` | 2 `fakeregfile_64x64` |
 | `hfh_sym` | 28 `fakeram7_2048x39` |
-| all | 170 `fakeram7_2048x39`, 3 `fakeram7_256x256`, 1 `fakeram7_256x32`, 1 `fakeram7_256x34`, 10 `fakeram7_64x28`, 5 `fakeram_256x64`, 32 `fakeram_512x8`, 1 `fakeram_64x20`, 32 `fakeregfile_128x64`, 67 `fakeregfile_32x46`, 39 `fakeregfile_64x64` |
+| all | 170 `fakeram7_2048x39`, 3 `fakeram7_256x256`, 1 `fakeram7_256x32`, 1 `fakeram7_256x34`, 10 `fakeram7_64x28`, 5 `fakeram_256x64`, 32 `fakeram_512x8`, 1 `fakeram_64x20`, 32 `fakeregfile_128x64`, 67 `fakeregfile_32x46`, 40 `fakeregfile_64x64` |
 
 ## Known issues
 
-- The block is about twice its cell budget (245,666 against 120,000 in `make synth`). `hfh_arb` is rebuilt to the plan of `doc/architecture.rst` (no message walkers, one hole and one run per channel, tickets checked at the merge, pages owned per packet) and is 68,341 cells alone against its line of 24,000: the engine is about 20,800 cells, the buffer and the merge about 11,300 each and each port about 7,000 (`doc/units/hfh_arb.rst`). This is the second attempt at that line, and the miss stays.
+- The block is about twice its cell budget (252,337 against 120,000 in `make synth`). `hfh_arb` is rebuilt to the plan of `doc/architecture.rst` (no message walkers, one hole and one run per channel, tickets checked at the merge, pages owned per packet) and is 68,341 cells alone against its line of 24,000 (`make timing-hfh_arb` on the tree before the last engine and port changes, 86,167 as its share of the whole-block `make synth` on this tree): the engine is about 20,800 cells, the buffer and the merge about 11,300 each and each port about 7,000 (`doc/units/hfh_arb.rst`). This is the second attempt at that line, and the miss stays.
 - `hfh_gap` (14,048 against 9,000), `hfh_split` (29,612 against 12,000), `hfh_fld` (23,626 against 10,000), `hfh_sym` (14,733 against 7,000), `hfh_book` (27,550 against 20,000), `hfh_csr` (23,458 against 6,000), `hfh_hdr` (3,078 against 3,000) and `hfh_out` (3,647 against 3,500) are over their lines.
-- The core clock misses 600 MHz in `make synth` by 200.6 ps, on a path inside an `hfh_arb` port (word register to merge beat register, 50 cells deep), and by 74.6 ps on the hole events from `hfh_arb` into the wait timers of `hfh_gap`. Those events now leave from an output register, which the `make synth` run above predates. `hfh_book` still has combinational readies from its slot grant, and `hfh_gap`, `hfh_out` and `hfh_sym` keep a few shallow ones (`doc/units` of each unit).
+- The core clock misses 600 MHz in `make synth` by 183.5 ps, on a path from one `hfh_arb` port's packet state through the engine's header choice into another port's next-packet template registers (49 cells deep), by 82.1 ps inside `hfh_fld` from the registered message of `hfh_split`, and by 32.5 ps inside `hfh_split`. The hole events from `hfh_arb` into the wait timers of `hfh_gap`, 74.6 ps short in the earlier run, now leave from an output register. This is the second attempt at the clock, and the miss stays. `hfh_book` still has combinational readies from its slot grant, and `hfh_gap`, `hfh_out` and `hfh_sym` keep a few shallow ones (`doc/units` of each unit).
 - With the A and B lines packetized differently, the later packet's overlapping head crosses the merge, and the two lines of one channel are served one packet at a time at one word a cycle. The specification states 19.2 Gb/s of UDP payload per port as the sustained rate for that case. `top_packetized_rate`, which runs every packet crossing twice at 19.25 Gb/s, drops frames (128 over 8,000 messages on seed 1), so the stated rate is not reached. `top_throughput_offsets`, which passed with the previous `hfh_arb`, drops one frame over 10,000 messages in its second half, where B is packetized differently at line rate. The `hfh_arb` tests `arb_trim_line_rate`, `arb_session_start_line_rate` and `arb_abort_line_rate`, which also passed before, overflow their receive FIFOs for the same reason.
 - `top_review_25`: after the other line fills a hole of a channel at line rate, the channel's packets are not cut-through again within four packets on every fill (up to 1,173 cycles on seed 1), against the review's fix.
 - `top_random_recovery`, which passed with the previous `hfh_arb`, fails on seed 1: in case `mixed_2`, after three merge tokens on channel 6, a record shows a quote of that channel live where the reference model finds none possible. The cause is not found, so a wrong record after repeated gaps on one channel is possible.
