@@ -529,6 +529,34 @@ task automatic arb_replay();
   finish_test("arb_replay", channels, errors);
 endtask
 
+// Split reports back to back: the four ports abort packets of their own channels in step, and
+// every report leaves a fixed number of cycles after its packet's last beat, so reports meet
+// headers and each other at the engine's input.
+task automatic arb_report_burst();
+  int channels[$] = '{40, 41, 42, 43};
+  reset_dut();
+  for (int c = 40; c <= 43; c++) begin
+    configure(c, 0, ARB_FIRST, 300, 56);
+    ledger.note_sent(c, 0, 1, 1201);
+  end
+  u_split.report_min   = 12;
+  u_split.report_delay = 0;
+  fork
+    send_stream(0, 40, 1'b0, 0, 1, 1201, 6, 6, 0, 40);
+    send_stream(1, 41, 1'b0, 0, 1, 1201, 6, 6, 0, 40);
+    send_stream(2, 42, 1'b0, 0, 1, 1201, 6, 6, 0, 40);
+    send_stream(3, 43, 1'b0, 0, 1, 1201, 6, 6, 0, 40);
+  join
+
+  // A heartbeat on every channel reveals an aborted tail, which then waits its window
+  for (int c = 40; c <= 43; c++) begin
+    send(c - 40, c, 1'b0, 0, 1201, 0, 1);
+  end
+  drain(1500, 2_000_000);
+  $display("arb_report_burst: %0d live reports", u_split.live_reports);
+  finish_test("arb_report_burst", channels);
+endtask
+
 // Random A/B traffic on six channels: packetization, losses on one line and both, aborts,
 // heartbeats, a session change, backpressure from both sinks, and a reset in mid-traffic.
 task automatic arb_random();
@@ -881,4 +909,5 @@ task automatic run_tests(input string only);
   if (only == "" || only == "arb_session_start_line_rate") arb_session_start_line_rate();
   if (only == "" || only == "arb_abort_line_rate") arb_abort_line_rate();
   if (only == "" || only == "arb_random") arb_random();
+  if (only == "" || only == "arb_report_burst") arb_report_burst();
 endtask
