@@ -51,7 +51,7 @@ opt -purge
 dfflibmap $liberty_args $dont_use
 opt
 setundef -zero
-abc -script $FLOW_HOME/scripts/abc_speed.script $liberty_args $dont_use -constr $out/abc.constr -D 1667
+abc -script $FLOW_HOME/scripts/abc_speed.script $liberty_args $dont_use -constr $out/abc.constr -D 1666
 splitnets
 opt_clean -purge
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L

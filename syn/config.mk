@@ -26,7 +26,7 @@ export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
 # The SDC sets its periods through variables, which the flow cannot read back for ABC.
-export ABC_CLOCK_PERIOD_IN_PS = 1667
+export ABC_CLOCK_PERIOD_IN_PS = 1666
 
 # MACROS
 HFH_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \

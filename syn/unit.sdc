@@ -1,4 +1,4 @@
-set core_period 1667
+set core_period 1666.667
 set rx_period 2560
 
 proc without {objects removed} {
