@@ -90,7 +90,7 @@ No port accepts a transfer while the logic behind it is in reset or initializing
 
 * ``rx_tready[p]`` is low while either reset of port p is asserted, and until both are released and the flush is complete. It also stays low until ``INIT_DONE`` and while ``REG_CTRL.ACCEPT`` is clear. It rises within 20 cycles of the slower of the two clocks after the last of these conditions ends, and from then on it stays high, because a MAC cannot be stalled. A MAC that cannot hold its frames while ``rx_tready`` is low drops them itself.
 * ``replay_tready`` is low from reset until ``INIT_DONE``.
-* ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low during reset and rise at the third clock edge after ``rst_n`` rises. The core reset leaves its two-stage synchronizer at the second edge, and the readies are registered behind it. A transfer offered as ``rst_n`` rises is therefore taken at the fourth edge, and from then on every register can be read and written. Channel and template registers answer once their reset walk has finished, 64 cycles after reset. Table commands issued before ``INIT_DONE`` stay busy until it.
+* ``s_axil_awready``, ``s_axil_wready`` and ``s_axil_arready`` are low during reset and rise at the third clock edge after ``rst_n`` rises. The core reset leaves its two-stage synchronizer at the second edge, and the readies are registered behind it. A transfer offered as ``rst_n`` rises is therefore taken at the fourth edge, and from then on every register can be read and written. Channel and template registers answer once their reset walk, one cycle per channel of the build, has finished. A table command issued before ``INIT_DONE`` stays busy until the table it names has been initialized.
 * ``rec_tvalid``, ``evt_tvalid`` and ``irq`` are low during reset and in the first cycle after it.
 
 A transfer offered in the first cycle after a reset therefore waits on its ready signal, as the AXI handshake requires, and completes once ready rises. A test offers a transfer in that cycle on every port and checks that it is neither lost nor taken early.
@@ -211,7 +211,7 @@ Ports
      - in
      - 4
      - ``clk``
-     - must be all ones
+     - byte strobes
    * - ``s_axil_wvalid``, ``s_axil_wready``
      - in, out
      - 1
@@ -596,7 +596,7 @@ Each admitted replay packet carries its record's epoch to the book. ``hfh_gap`` 
 
 A channel has at most one admitted replay packet in flight. The next replay packet of the channel waits at the port until the previous one has reached ``hfh_split`` whole or has been reported cut short. A replay packet is cut short when it turns out malformed or ends before its admitted part does, which includes a packet that ends inside its first admitted message. Its messages before the first one not delivered (``k``) count as applied, and ``STAT_CHAN_MALFORMED`` counts the packet. The record's frontier moves back to ``k``, and an ``EVENT_REQUEST`` asks for ``[k, hi)``. The record then stays open under the usual rules, so the rest is admitted when the host sends it again, or the record is abandoned by its timeout or a later token. A record is recovered only when its last admitted packet has reached ``hfh_split`` whole, so a record whose last packet is cut short is never reported as recovered. ``hfh_split`` tells ``hfh_gap`` the outcome of every admitted replay packet, whole or cut short, so nothing in the block predicts it.
 
-The book drops a replayed message whose epoch stamp differs from ``E[c]`` or whose channel is merge-stale (``STAT_CHAN_REPLAY_STALE``). Otherwise the replay rule applies. A replayed message is applied only if every side it writes passes it, and it is refused whole otherwise. A side passes unless it is live and was written live in this epoch, which is ``stale == 0 && tag == E[c] && replayed == 0``. A replayed write sets ``tag = E[c]``, ``replayed = 1`` and ``stale = 0``. A refused message still counts as applied.
+The book drops a replayed message whose epoch stamp differs from ``E[c]`` or whose channel is merge-stale (``STAT_CHAN_REPLAY_STALE``). Otherwise the replay rule applies. A replayed message is applied only if every side it writes passes it, and it is refused whole otherwise. A side passes unless ``stale == 0 && tag == E[c] && replayed == 0``, where ``c`` is the entry's channel, merge-stale or not. A replayed write sets ``tag = E[c]``, ``replayed = 1`` and ``stale = 0``. A refused message still counts as applied.
 
 Event order
 -----------
@@ -1469,7 +1469,7 @@ The zeroing walk after a core reset takes 1,152 cycles in the SRAM and, in paral
      - Counts
    * - 0
      - ``STAT_PORT_FRAMES``
-     - frames whose last beat the port accepted
+     - frames whose first beat reached the core side, cut frames included
    * - 1
      - ``STAT_PORT_FCS``
      - frames with ``tuser`` set on the last beat
@@ -1478,7 +1478,7 @@ The zeroing walk after a core reset takes 1,152 cycles in the SRAM and, in paral
      - frames cut by a full receive FIFO
    * - 3
      - ``STAT_PORT_RESET_ABORT``
-     - frames cut by a reset of either domain
+     - frames that a reset of either domain cut while the core side had them open
    * - 4
      - ``STAT_PORT_HDR_DROP``
      - frames failing a header check

@@ -115,7 +115,7 @@ A host read has only one request outstanding, so it cannot starve reissues. Unti
 
 A live write sets ``stale = 0``, ``tag = E[c]`` and ``replayed = 0`` on each side it writes. A side clear writes price 0 and size 0. A halt writes both sides with price 0 and size 0 and sets ``halted`` to the message's halt value. Any quote or clear that writes clears ``halted``. A write from a channel other than the entry's sets ``stale`` on every side it does not write and moves the entry to the writer.
 
-A replayed message is dropped when its epoch stamp differs from ``E[c]`` or ``merge_stale[c]`` is set, and ``STAT_CHAN_REPLAY_STALE`` is counted. Otherwise it is refused whole when any side it names is live and has ``replayed == 0``, where liveness uses the entry's own channel. A replayed write sets ``replayed = 1``. A refused replay counts as taken, so it still clears ``fresh[c]``, moves the trigger and can send a record.
+A replayed message is dropped when its epoch stamp differs from ``E[c]`` or ``merge_stale[c]`` is set, and ``STAT_CHAN_REPLAY_STALE`` is counted. Otherwise it is refused whole when any side it names has ``stale == 0``, ``tag == E[c]`` and ``replayed == 0``, where ``c`` is the entry's own channel, merge-stale or not. A replayed write sets ``replayed = 1``. A refused replay counts as taken, so it still clears ``fresh[c]``, moves the trigger and can send a record.
 
 Epochs and passes
 =================

@@ -147,7 +147,7 @@ A command is read from ``host_req`` while it runs, and ``host_req_ready`` is hig
 
 Because keys never move, a lookup that overlaps an insert or a delete of its own key finds either the old or the new state, and lookups of other keys are never affected. A stash entry is loaded at the end of a cycle in which a lookup may be comparing, and that lookup sees the old entry.
 
-After reset the rows of both banks are written to zero one a cycle, and ``init_done`` rises after 64 cycles. Neither interface takes a request before that.
+After reset the rows of both banks are written to zero one a cycle, and ``init_done`` rises after 64 cycles (16 in the reduced build). Neither interface takes a request before that.
 
 Size and timing
 ===============

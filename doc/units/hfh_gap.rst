@@ -97,7 +97,7 @@ Events wait in a 16-entry FIFO that stores 274 bits of each ``event_t`` and leav
 Reset
 =====
 
-``hole_evt_ready``, ``outcome_ready`` and ``replay_tready`` are low during reset and in the first cycle after it, and ``replay_tready`` stays low until ``init_done``. ``evt_tvalid``, ``declare_cmd_valid`` and ``replay_beat_valid`` are low in those cycles. Timers, tokens, outcomes, the replay port and the event FIFO are reset. The record flag words are cleared by the engine in the 64 cycles after reset, during which hole events without a token and outcomes are still taken but no engine operation starts. The record RAM is not reset, because a record is only read while its open flag is set.
+``hole_evt_ready``, ``outcome_ready`` and ``replay_tready`` are low during reset and in the first cycle after it, and ``replay_tready`` stays low until ``init_done``. ``evt_tvalid``, ``declare_cmd_valid`` and ``replay_beat_valid`` are low in those cycles. Timers, tokens, outcomes, the replay port and the event FIFO are reset. The engine clears the record flag words after reset, one channel a cycle. In those cycles hole events without a token and outcomes are still taken, but no engine operation starts. The record RAM is not reset, because a record is only read while its open flag is set.
 
 Storage
 =======
