@@ -62,12 +62,19 @@ enum hfh_host_status {
     HFH_HOST_ERROR     = 3
 };
 
-/* Match table: DATA0 address, DATA1 port, DATA2 channel and line */
-#define HFH_MATCH_DATA2(channel, line) \
-    (((uint32_t)(channel) & 0x3Fu) | (((uint32_t)(line) & 0x1u) << 8))
-#define HFH_MATCH_DATA2_CHANNEL(data2) ((data2) & 0x3Fu)
-#define HFH_MATCH_DATA2_LINE(data2)    (((data2) >> 8) & 0x1u)
-#define HFH_MATCH_DATA2_FOUND          (1u << 31)
+/* Match table: the IPv4 address has its first octet in bits 31:24 */
+#define HFH_MATCH_DATA0(address, port) \
+    ((((uint32_t)(address) & 0xFFFFu) << 16) | ((uint32_t)(port) & 0xFFFFu))
+#define HFH_MATCH_DATA1(address, channel, line) \
+    ((((uint32_t)(address) >> 16) & 0xFFFFu) | (((uint32_t)(channel) & 0x3Fu) << 16) | \
+     (((uint32_t)(line) & 0x1u) << 22))
+#define HFH_MATCH_PORT(data0)           ((data0) & 0xFFFFu)
+#define HFH_MATCH_ADDRESS(data0, data1) \
+    ((((uint32_t)(data1) & 0xFFFFu) << 16) | (((uint32_t)(data0) >> 16) & 0xFFFFu))
+#define HFH_MATCH_CHANNEL(data1)        (((data1) >> 16) & 0x3Fu)
+#define HFH_MATCH_LINE(data1)           (((data1) >> 22) & 0x1u)
+#define HFH_MATCH_FOUND                 (1u << 23) /* in DATA1 of a read */
+#define HFH_MATCH_SLOT(data0)           ((data0) & 0x1FFu)
 
 /* Type table */
 #define HFH_TYPE_ADDR(tmpl, code) \
