@@ -68,10 +68,12 @@ Clocks and resets
 
 Resets are active low and asynchronous. Each is released inside the block through a two-stage reset synchronizer, and each receive reset and the core reset are also carried into the other domain of that port.
 
+A receive clock may stop between frames after the power-up reset. Its port then takes no frames, and the other ports and the core are not affected. A clock that stops in mid-frame leaves that frame open, which holds up its channel, until the port's receive reset is asserted.
+
 Initialization
 --------------
 
-After the core reset is released, the block initializes its state. Every venue entry is written with its reset value (both sides empty and stale), every consolidated entry is cleared, the match, type, map and ticker tables are emptied, and every counter is zeroed. ``REG_STATUS.INIT_DONE`` then rises and ``IRQ_STATUS`` bit ``IRQ_INIT_DONE`` is set. Initialization takes at most 70,000 core cycles in the full build and 5,000 in the reduced build. The instrument map sets this bound, because it holds one entry per venue and locate.
+After the core reset is released, the block initializes its state. A venue entry resets to price and size 0 on both sides, both sides stale with tag 0 and replayed 0, halted 0 and channel 0. A consolidated entry resets to all zeros, ``stale_venues`` included. The match, type, map and ticker tables are emptied, and every counter is zeroed. ``REG_STATUS.INIT_DONE`` then rises and ``IRQ_STATUS`` bit ``IRQ_INIT_DONE`` is set. Initialization takes at most 70,000 core cycles in the full build and 5,000 in the reduced build. The instrument map sets this bound, because it holds one entry per venue and locate.
 
 Reset of one domain
 -------------------
@@ -355,7 +357,7 @@ Message fields are read from the specification's 64-byte field window, the first
 
 The channel's ``CHAN_CFG.KEY_KIND`` says whether the key is a locate or a ticker. The channel's ``CHAN_CFG.VENUE`` gives the venue.
 
-Prices are normalized to the block's 36-bit price as ``price36 = wire × 10**price_scale``, with ``price_scale`` from 0 to 7. A message whose price does not fit in 36 bits is skipped but counts as applied (``STAT_CHAN_SKIPPED``). Sizes saturate at 2**24 − 1.
+Prices are normalized to the block's 36-bit price as ``price36 = wire × 10**price_scale``, with ``price_scale`` from 0 to 7. A message whose price does not fit in 36 bits is skipped but counts as applied (``STAT_CHAN_SKIPPED``). Only the prices that the action writes are checked for overflow. Sizes saturate at 2**24 − 1.
 
 Type table
 ----------
@@ -473,7 +475,7 @@ Ahead buffer
 
 The ahead buffer is 16 KiB in 64 pages of 256 bytes. A stored packet starts on a page of its own and owns whole pages, so a provisional packet that aborts or turns out to be a duplicate gives its pages back at once. It takes its bytes from the first 16-byte beat that holds a message byte, rounded up to whole 32-byte rows.
 
-Pages are ahead pages while they hold a run above an open hole, and in-sequence pages otherwise. Eight pages are reserved for in-sequence data, so an ahead store takes a page only while more than eight are free. A provisional packet that cannot get its pages is dropped and its range becomes a hole (``STAT_CHAN_BUFFER_FULL``). A packet stored behind a deferred item that runs out of pages ends at its last stored beat with an abort mark, and the late-abort rules handle the rest.
+Pages are ahead pages while they hold a run above an open hole, and in-sequence pages otherwise. Eight pages are reserved for in-sequence data, so an ahead store takes a page only while more than eight are free. A provisional packet that cannot get its pages, or a packet decided behind a deferred item that finds no free page at its header, is dropped and its range becomes a hole (``STAT_CHAN_BUFFER_FULL``). A packet stored behind a deferred item that runs out of pages ends at its last stored beat with an abort mark, and the late-abort rules handle the rest.
 
 Each channel has a cap on its run's pages (``CHAN_WINDOW.AHEAD_CAP``). The cap is checked each time the run grows, so a cap of 0 declares the hole at the first ahead store. A cap above 56 acts as 56, the pages left by the reserve.
 
@@ -506,7 +508,7 @@ A packet of the previous session is a duplicate, so a lagging line cannot toggle
 Late aborts
 -----------
 
-A cut-through packet can abort after some of its messages were decoded, because of an FCS error, a FIFO overflow, a port reset or a malformed message. The abort mark leaves ``hfh_arb`` with the packet's last beat, and ``hfh_split`` reports the channel, the first sequence it did not deliver (``k``), the end of the kept range (``e``), whether any message was delivered and the session generation the packet was decided in. Delivered messages count as applied, and records already published for them cannot be recalled. The report is handled as follows.
+A cut-through packet can abort after some of its messages were decoded, because of an FCS error, a FIFO overflow, a port reset or a malformed message. The abort mark leaves ``hfh_arb`` with the packet's last beat, and ``hfh_split`` reports the channel, the first sequence it did not deliver (``k``), the end of the kept range (``e``), whether any message was delivered and the session generation the packet was decided in. An abort after the packet's last message was delivered reports the empty range ``[e, e)`` in the same way. Delivered messages count as applied, and records already published for them cannot be recalled. The report is handled as follows.
 
 * If the packet is the first packet of an unconfirmed session and it delivered nothing while nothing else of the session was seen, the start is undone (`Sessions`_). Any other abort in an unconfirmed session that has not yet been reported first makes the session take hold, and the rules below apply.
 * If the packet was decided in a session that is no longer current, ``[k, e)`` is reported at once in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION``. The session token that follows the packet covers what it delivered.
@@ -563,12 +565,12 @@ Tokens and outcomes
      - ``OUTCOME_MERGE``
      - ``merge_stale[c]`` is set
 
-``fresh[c]`` is cleared when the book takes a message of channel ``c``, live or replayed, that is not dropped by the replay epoch check. REUSE is safe because no side of the channel has been written since the flip. A flip cannot happen while the channel's pass runs.
+``fresh[c]`` is cleared when the book takes a message of channel ``c``, live or replayed, skipped and refused messages included. A replayed message dropped by the epoch check does not clear it. REUSE is safe because no side of the channel has been written since the flip. A flip cannot happen while the channel's pass runs.
 
 Sweep passes
 ------------
 
-``hfh_sweep`` keeps one walk pointer over the instruments and advances it in idle book slots while any pass runs. A pass for channel ``c`` starts at the pointer's position when ``E[c]`` flips and ends when the pointer wraps back to that position. A step at instrument ``i`` serves every channel whose pass is running. For each venue entry of ``i`` whose channel is in that set and each side whose ``tag`` differs from ``E[c]``, it sets ``stale``, ``tag = E[c]`` and ``replayed``. A step that changes any side sends a record with reason ``SWEEP``. After the pass every side of the channel is stale or was written in the current epoch, so the next flip cannot alias.
+``hfh_sweep`` keeps one walk pointer over the instruments and advances it in idle book slots while any pass runs. A pass for channel ``c`` starts at the pointer's position when ``E[c]`` flips and ends when the pointer wraps back to that position. A step at instrument ``i`` serves every channel whose pass is running. For each venue entry of ``i`` whose channel is in that set, it marks each side that is not stale and whose ``tag`` differs from ``E[c]`` by setting ``stale``, ``tag = E[c]`` and ``replayed``. A side that is already stale keeps its tag and replayed bit. A step that marks a side sends a record with reason ``SWEEP``, and a step that marks no side sends no record. After the pass every side of the channel is stale or was written in the current epoch, so the next flip cannot alias.
 
 When a pass ends with ``merge_stale[c]`` set, the book flips ``E[c]``, clears ``merge_stale[c]``, sets ``fresh[c]`` and starts a new pass. Live writes during the merge carry the old epoch and the follow-up flip makes them stale as well. Without the follow-up flip, sides refreshed between the two gaps would stay live after the second one.
 
@@ -590,7 +592,7 @@ An ``EVENT_ABANDONED`` for a record reports the record's whole range, although p
 Replay
 ------
 
-A replay packet is checked against the open records of the channel in ``tdest``, using the channel's template. It is admitted when its session matches a record's session and ``s <= f < e`` for that record's frontier ``f``. Its admitted part is ``[f, min(e, hi))`` and the frontier moves to the end of it. Other messages of the packet are dropped. A packet that matches no record, starts beyond the frontier or arrives while ``REPLAY_ON`` is clear is dropped whole (``STAT_CHAN_REPLAY_DROP``). A packet for a disabled channel or a channel beyond the build is dropped (``STAT_REPLAY_NO_CHAN``). Dropped packets are consumed at one beat a cycle.
+A replay packet is checked against the open records of the channel in ``tdest``, using the channel's template. It is admitted when its session matches a record's session and ``s <= f < e`` for that record's frontier ``f``. Its admitted part is ``[f, min(e, hi))`` and the frontier moves to the end of it. Other messages of the packet are dropped. A packet that matches no record, starts beyond the frontier or arrives while ``REPLAY_ON`` is clear is dropped whole (``STAT_CHAN_REPLAY_DROP``). A packet for a disabled channel or a channel beyond the build is dropped (``STAT_REPLAY_NO_CHAN``). The beats of a replay packet up to the end of its ``seq``, ``count`` and ``session`` fields are taken first, and ``replay_tready`` stays low while its admission is decided. A dropped packet is then consumed at one beat a cycle.
 
 Each admitted replay packet carries its record's epoch to the book. ``hfh_gap`` stops admitting replay for a channel in the cycle it takes the hole event of the channel's token, and admits it again only after it has processed the token's outcome, which closes or keeps the channel's records. In between, a replay packet of that channel waits at the port with ``replay_tready`` low. A replay packet admitted earlier can reach the book after the token. It keeps the epoch of its record, and if the token flipped or merged the channel the book drops its messages by the epoch check below.
 
@@ -940,7 +942,7 @@ Global registers
      - 0
      - bit 0 ``BUSY``, bits 2:1 ``RESULT`` (``host_status_e``)
 
-``STATS_CLEARING`` is set while the counters are zeroed after a core reset. Clearing ``ACCEPT`` stops the receive ports as described under `Reset of one domain`_, and a frame in progress when it is cleared is stalled until it is set again.
+Global offsets 0x20 to 0x3C hold no register and are unmapped. ``STATS_CLEARING`` is set while the counters are zeroed after a core reset. Clearing ``ACCEPT`` stops the receive ports as described under `Reset of one domain`_, and a frame in progress when it is cleared is stalled until it is set again.
 
 Interrupt
 ---------
@@ -955,7 +957,7 @@ Interrupt
      - Set when
    * - 0
      - ``IRQ_EVENT``
-     - in every cycle an event waits on the event stream
+     - in every cycle in which ``evt_tvalid`` is high
    * - 1
      - ``IRQ_TABLE_DONE``
      - a table command finishes
@@ -1148,7 +1150,7 @@ The ticker table has two tables of four-slot buckets with ``B = ticker_slots / 8
 Channel registers
 -----------------
 
-Channel ``c`` has its registers at ``CHAN_BASE + 32 × c`` (``CHAN_BASE`` is 0x01000). Offsets 0x0C and 0x1C are reserved and read zero. Channels beyond the build are unmapped.
+Channel ``c`` has its registers at ``CHAN_BASE + 32 × c`` (``CHAN_BASE`` is 0x01000). Offsets 0x0C and 0x1C are reserved and read zero. Writes to them are answered with SLVERR and have no effect. Channels beyond the build are unmapped.
 
 .. list-table::
    :header-rows: 1
@@ -1249,7 +1251,7 @@ Channel ``c`` has its registers at ``CHAN_BASE + 32 × c`` (``CHAN_BASE`` is 0x0
      - at least one gap record is open
    * - 7
      - ``TOKEN_WAIT``
-     - a token has been placed and its outcome is not yet reported
+     - ``hfh_gap`` has taken the hole event of a token of the channel and has not yet processed its outcome. The token's events can still wait on the event stream after the bit clears.
    * - 15:8
      - ``AHEAD_PAGES``
      - ahead pages held
@@ -1583,7 +1585,7 @@ Errors
      - insert refused with ``HOST_FULL``
      - ``STAT_MATCH_FULL``
    * - Malformed message length, count or early frame end
-     - rest of the packet handled as an abort
+     - rest of the packet handled as an abort. A frame cut by an abort mark (FCS error, FIFO overflow or reset) is counted by its port counters only, never in ``STAT_CHAN_MALFORMED``.
      - ``STAT_CHAN_MALFORMED``
    * - Ignore action, unmapped key, price overflow
      - message skipped, counts as applied
