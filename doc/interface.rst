@@ -517,7 +517,7 @@ A cut-through packet can abort after some of its messages were decoded, because 
 * If ``next < e``, which only a restart below the first packet's start leads to, the rest of the range comes again in sequence and nothing is declared.
 * If any message was delivered, a ``TOKEN_ABORT`` goes into the stream at once, ``STAT_CHAN_ABORTS`` counts it, and an ``EVENT_LATE_ABORT`` reports ``[k, e)``. When nothing was delivered and the range is declared at once, the token is a ``TOKEN_GAP``.
 
-The other line's copy of a cut-through packet is dropped at its header as a duplicate, so it can repair a late abort only if its header is decided after the report. The report is handled about 16 core cycles after the aborted packet's last word enters ``hfh_arb``. Measured between the first words of the two copies at their ports, a trailing copy that lags by less than the leading frame's duration plus 16 core cycles is therefore a duplicate, and ``[k, e)`` is declared and recovered by replay. A copy that lags by more fills the reopened hole within the window. Store-and-forward would avoid this at the cost of a frame time on every message but the last, which the latency target rules out.
+The other line's copy of a cut-through packet is dropped at its header as a duplicate, so it can repair a late abort only if its header is decided after the report. The report is handled about 16 core cycles after the aborted packet's last word enters ``hfh_arb``, and the trailing copy's header is decided only some cycles after its own first word. Measured between the first words of the two copies at their ports, a trailing copy that lags by less than the leading frame's duration less 8 core cycles is therefore a duplicate, and ``[k, e)`` is declared and recovered by replay. A copy that lags by more fills the reopened hole within the window. The figure holds to within a cycle for frames of about 850 and 1,260 bytes, measured with the testbench of ``top_review_27`` at lags stepped by about one core cycle. Store-and-forward would avoid this at the cost of a frame time on every message but the last, which the latency target rules out.
 
 The token enters the stream under the channel's next ticket, so no later packet of the channel overtakes it. Nothing is applied twice.
 

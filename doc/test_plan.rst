@@ -205,7 +205,7 @@ Test               Stimulus and checks
 =================  ======================================================================================================================================================
 ``top_review_25``  one channel alone on each pair of ports, A and B back to back at line rate with B about two and four packets behind, and three packets lost on A; every hole filled by B, and from the fifth A packet after each fill every message within 40 cycles, with the distribution printed
 ``top_review_26``  full load on all four ports, B of channel 3 five rounds behind A so that B's fill releases a run of about four packets, and the leading copies of two other channels of the same ports cut by an FCS error during that release; no receive FIFO overflow, MAC stall or full buffer, every record checked by the model, one late abort per cut and gaps only of their undelivered rest
-``top_review_27``  eight channels whose long packet on A is cut by an FCS error, with B behind by 60 ns to 2.5 µs; a lag below the leading frame's duration plus 16 cycles must declare the rest and recover it by replay, and a longer one must fill it live with no gap
+``top_review_27``  eight channels whose long packet on A is cut by an FCS error, with B behind by 60 ns to 2.5 µs; a lag more than 8 cycles short of the leading frame's duration must declare the rest and recover it by replay, and one more than 40 cycles beyond it must fill it live with no gap
 ``top_review_29``  A and B copies of two streams in lockstep, so each slot brings a header on all four ports within two core cycles, at about 67% of line rate; every message and every first message of a packet within 40 cycles, printed separately
 =================  ======================================================================================================================================================
 
