@@ -68,7 +68,7 @@ Clocks and resets
 
 Resets are active low and asynchronous. Each is released inside the block through a two-stage reset synchronizer, and each receive reset and the core reset are also carried into the other domain of that port.
 
-A receive clock may stop between frames after the power-up reset. Its port then takes no frames, and the other ports and the core are not affected. A clock that stops in mid-frame leaves that frame open, which holds up its channel, until the port's receive reset is asserted.
+A receive clock may stop between frames after the power-up reset. Its port then takes no frames, and the other ports and the core are not affected. A clock that stops in mid-frame leaves that frame open until the port's receive reset is asserted. Until then the next packet of its channel waits behind it, and so does all later traffic of the port that packet arrives on.
 
 Initialization
 --------------
