@@ -115,7 +115,7 @@ A host read has only one request outstanding, so it cannot starve reissues. Unti
 
 A live write sets ``stale = 0``, ``tag = E[c]`` and ``replayed = 0`` on each side it writes. A side clear writes price 0 and size 0. A halt writes both sides with price 0 and size 0 and sets ``halted`` to the message's halt value. Any quote or clear that writes clears ``halted``. A write from a channel other than the entry's sets ``stale`` on every side it does not write and moves the entry to the writer.
 
-A replayed message is dropped when its epoch stamp differs from ``E[c]`` or ``merge_stale[c]`` is set, and ``STAT_CHAN_REPLAY_STALE`` is counted. Otherwise it is refused whole when any side it names is live and has ``replayed == 0``, where liveness uses the entry's own channel. A replayed write sets ``replayed = 1``. A refused replay counts as taken, so it still clears ``fresh[c]``, moves the trigger and can send a record.
+A replayed message is dropped when its epoch stamp differs from ``E[c]`` or ``merge_stale[c]`` is set, and ``STAT_CHAN_REPLAY_STALE`` is counted. Otherwise it is refused whole when any side it names has ``stale == 0``, ``tag == E[c]`` and ``replayed == 0``, where ``c`` is the entry's own channel. This test has no merge-stale term, because a side that a merge-stale channel wrote live is still newer than any replay, even though it is not shown live. A replayed write sets ``replayed = 1``. A refused replay counts as taken, so it still clears ``fresh[c]``, moves the trigger and can send a record.
 
 Epochs and passes
 =================
@@ -346,6 +346,8 @@ The directed tests run first:
      - an instrument written while its channel is merge-stale must be swept by the follow-up pass, which takes one step per instrument
    * - ``book_shared_bank_burst``
      - every venue of one instrument quoted by its own channel, then six updates of it in back-to-back slots across venues while the best venue clears both its sides, with each venue entry and the view read back
+   * - ``book_replay_merge_stale_owner``
+     - channel b flips, merges and then quotes two instruments that channel a wrote, and a replays both after its own flip, one in the next slot (forwarded) and one from the bank. Both replays must be refused and leave the quotes of b in place
 
 Then come 60,000 random operations in every-change mode with a reset in each half, and 20,000 in consolidated-changes mode. Half of the instruments are drawn from three, and traffic alternates between bursts that fill every slot and quiet stretches for the sweep. After a reset an update and a host read are offered in the first cycle, and the test checks that neither is taken before ``init_done``. Every pass seen at the sweep ports must take exactly one step per instrument. The test ends by draining the dirty list and checking that every instrument's last record is its stored view.
 

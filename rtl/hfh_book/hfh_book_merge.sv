@@ -120,11 +120,11 @@ module hfh_book_merge #(
     assign owner_merge = |(owner & merge_stale);
     assign owner_sweep = |(owner & sweep_channels);
 
-    // A replay leaves a side alone if it is live and was written live in this epoch
-    assign keep_bid = !entry.bid.stale && entry.bid.tag == owner_epoch && !owner_merge &&
-        !entry.bid.replayed;
-    assign keep_ask = !entry.ask.stale && entry.ask.tag == owner_epoch && !owner_merge &&
-        !entry.ask.replayed;
+    // A replay leaves a side alone if it was written live in the epoch of the entry's channel.
+    // Merge-stale is left out on purpose, because the sides such a channel writes are still
+    // newer than the replay.
+    assign keep_bid = !entry.bid.stale && entry.bid.tag == owner_epoch && !entry.bid.replayed;
+    assign keep_ask = !entry.ask.stale && entry.ask.tag == owner_epoch && !entry.ask.replayed;
 
     // Message write, a replay all or nothing
     always_comb begin

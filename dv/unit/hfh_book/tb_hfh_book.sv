@@ -343,12 +343,15 @@ module tb_hfh_book;
       entry     = m_entry[instrument][venue];
       write_bid = want_bid;
       write_ask = want_ask;
-      // A replay is refused whole when any side it names was written live in this epoch
+      // A replay is refused whole when any side it names was written live in the epoch of the
+      // entry's channel. A merge-stale channel does not pass its own live writes.
       if (replay) begin
         bit refuse_bid;
         bit refuse_ask;
-        refuse_bid = side_live(entry, 1'b0) && !entry.bid.state.replayed;
-        refuse_ask = side_live(entry, 1'b1) && !entry.ask.state.replayed;
+        refuse_bid = !entry.bid.state.stale && entry.bid.state.tag == m_epoch[entry.channel] &&
+            !entry.bid.state.replayed;
+        refuse_ask = !entry.ask.state.stale && entry.ask.state.tag == m_epoch[entry.channel] &&
+            !entry.ask.state.replayed;
         if ((want_bid && refuse_bid) || (want_ask && refuse_ask)) begin
           write_bid = 1'b0;
           write_ask = 1'b0;
@@ -1195,6 +1198,60 @@ module tb_hfh_book;
     end
   endtask
 
+  // Channel b takes over two entries of a while b is merge-stale, and a then replays both. One
+  // replay follows b's write in the next slot and sees the forwarded row, the other reads the
+  // bank. The burst fills every slot, so b's pass cannot end before the replays arrive.
+  task automatic book_replay_merge_stale_owner();
+    book_read_rsp_t rsp;
+    chan_t          a;
+    chan_t          b;
+    bit             replay_epoch;
+    int             refused;
+    start_test("book_replay_merge_stale_owner");
+    a = 2;
+    b = 3;
+    credit_mode = 1;
+    wait_pass_idle(a);
+    wait_pass_idle(b);
+    for (int instrument = 14; instrument <= 15; instrument++) begin
+      send(make_message(a, instrument, 1, ACT_QUOTE2, SIDE_BID, 990, 5, 1110, 5));
+    end
+    send(make_message(b, 16, 1, ACT_QUOTE2, SIDE_BID, 1000, 3, 1100, 3));
+    settle();
+    replay_epoch = !m_epoch[int'(a)];
+    refused = refused_sides;
+
+    // Burst
+    update_queue.push_back(make_token(b, TOKEN_GAP));
+    update_queue.push_back(make_message(b, 16, 1, ACT_QUOTE2, SIDE_BID, 1001, 3, 1099, 3));
+    update_queue.push_back(make_token(b, TOKEN_GAP));
+    update_queue.push_back(make_token(a, TOKEN_GAP));
+    update_queue.push_back(make_message(b, 15, 1, ACT_QUOTE2, SIDE_BID, 1005, 7, 1095, 7));
+    update_queue.push_back(make_message(b, 14, 1, ACT_QUOTE2, SIDE_BID, 1005, 7, 1095, 7));
+    update_queue.push_back(make_message(a, 14, 1, ACT_QUOTE2, SIDE_BID, 990, 5, 1110, 5, 1'b1,
+                                        replay_epoch));
+    update_queue.push_back(make_message(a, 15, 1, ACT_QUOTE2, SIDE_BID, 990, 5, 1110, 5, 1'b1,
+                                        replay_epoch));
+    while (update_queue.size() != 0 || upd_valid) @(posedge clk);
+    settle(CREDIT_LAG + 1);
+    if (!m_merge[int'(b)]) fail("pass of b ended before the replays");
+    if (m_epoch[int'(a)] != replay_epoch) fail("token of a did not flip");
+    if (refused_sides != refused + 2) fail("model did not refuse both replays");
+
+    // Both entries keep the quote of b
+    for (int instrument = 14; instrument <= 15; instrument++) begin
+      host_read(instrument, 1, rsp);
+      if (rsp.entry.channel != b || rsp.entry.bid.price != price_t'(1005) ||
+          rsp.entry.ask.price != price_t'(1095) || rsp.entry.bid.state.replayed ||
+          rsp.entry.ask.state.replayed) begin
+        fail($sformatf("instrument %0d: replay of a overwrote the live quote of merge-stale b",
+                       instrument));
+      end
+    end
+    wait_pass_idle(a);
+    wait_pass_idle(b);
+  endtask
+
   // Back-to-back updates of one instrument across venues while the best venue clears its sides.
   // Every venue is written by its own channel, so the channel field, which the shared bank
   // holds, tells the venues apart. Clears and halts write price 0 and size 0.
@@ -1394,6 +1451,7 @@ module tb_hfh_book;
     book_ce_forward_after_write();
     book_ce_pass_wrap_in_flight();
     book_shared_bank_burst();
+    book_replay_merge_stale_owner();
 
     start_test("random");
     credit_mode = 0;
