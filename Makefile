@@ -77,9 +77,15 @@ test: test-unit test-top
 test-unit:
 	@set -e; for t in $(UNIT_TESTS); do $(MAKE) --no-print-directory unit-$$t; done
 
+# unit-reduced-<unit> runs the same testbench on the reduced build, in a build tree of its own
+UNIT_DEFINES ?=
+
+unit-reduced-%:
+	@$(MAKE) --no-print-directory unit-$* BUILD=$(BUILD)/reduced UNIT_DEFINES=+define+HFH_REDUCED
+
 unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	@$(VERILATOR) $(VFLAGS) $(VSIM_FLAGS) -f $(LIB_F) -f $(MACRO_F) \
+	@$(VERILATOR) $(VFLAGS) $(VSIM_FLAGS) $(UNIT_DEFINES) -f $(LIB_F) -f $(MACRO_F) \
 	  $(if $(wildcard rtl/$*/$*.f),-f rtl/$*/$*.f) -f dv/unit/$*/files.f \
 	  --top-module tb_$* -Mdir $(BUILD)/unit/$*/obj -o ../sim > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
