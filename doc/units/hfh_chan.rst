@@ -121,7 +121,7 @@ Host commands
      - Answer
    * - ``HOST_MATCH_INSERT``
      - ``data[47:0]`` key (address in 47:16, port in 15:0), ``data[53:48]`` channel, ``data[54]`` line
-     - ``HOST_OK`` with the slot index in ``data[8:0]``, or ``HOST_FULL``
+     - ``HOST_OK`` with the slot index in ``data[8:0]``, or ``HOST_FULL``. ``HOST_ERROR`` with slot 0 for a channel outside the build.
    * - ``HOST_MATCH_DELETE``
      - ``data[47:0]`` key
      - ``HOST_OK`` with the freed slot index, or ``HOST_NOT_FOUND``
@@ -141,9 +141,11 @@ An insert or a delete reads both candidate rows in one cycle, compares them and 
 * If both rows are full it takes the lowest free stash entry.
 * If the stash is full too, the insert is refused with ``HOST_FULL``.
 
+An insert whose channel is not in the build is answered with ``HOST_ERROR`` straight from the idle state. It reads no row and changes nothing.
+
 Keys never move once placed. A stash key stays in the stash until it is deleted, and software can delete and insert it again to bring it back into a row that has room.
 
-A command is read from ``host_req`` while it runs, and ``host_req_ready`` is high in the cycle before ``host_rsp_valid``. A host read or write takes a RAM cycle in which no lookup starts. If the host has waited a cycle, no new lookup starts until it is served, so every host access is served within 2 cycles. With no lookups running, ``host_rsp_valid`` rises 5 clock edges after the first edge that sees ``host_req_valid`` for an insert or delete that writes a row slot, 4 for one that finds nothing to do, and 3 for a read of a row slot. A command that writes a stash entry takes 5 to 12 edges and a read of a stash entry 2 to 9, because each waits for the entry to reach ring place 0.
+A command is read from ``host_req`` while it runs, and ``host_req_ready`` is high in the cycle before ``host_rsp_valid``. A host read or write takes a RAM cycle in which no lookup starts. If the host has waited a cycle, no new lookup starts until it is served, so every host access is served within 2 cycles. With no lookups running, ``host_rsp_valid`` rises 5 clock edges after the first edge that sees ``host_req_valid`` for an insert or delete that writes a row slot, 4 for one that finds nothing to do, 3 for a read of a row slot, and 2 for an insert refused for its channel. A command that writes a stash entry takes 5 to 12 edges and a read of a stash entry 2 to 9, because each waits for the entry to reach ring place 0.
 
 Because keys never move, a lookup that overlaps an insert or a delete of its own key finds either the old or the new state, and lookups of other keys are never affected. A stash entry is loaded at the end of a cycle in which a lookup may be comparing, and that lookup sees the old entry.
 
@@ -157,7 +159,7 @@ Size and timing
 Verification
 ============
 
-``make unit-hfh_chan`` runs ``tb_hfh_chan`` on seeds 1 to 3 from random initial state. The testbench keeps its own table and places keys by the rules above, so it predicts each slot index and each answer.
+``make unit-hfh_chan`` runs ``tb_hfh_chan`` on seeds 1 to 3 from random initial state, and ``make unit-reduced-hfh_chan`` runs it on the reduced build. The testbench keeps its own table and places keys by the rules above, so it predicts each slot index and each answer.
 
 .. list-table::
    :header-rows: 1
@@ -169,6 +171,8 @@ Verification
      - held through initialization, then answered as misses
    * - 128 random keys inserted and looked up from four ports at once
      - no refusal, every slot index as predicted, every answer, every slot read back (0 to 3 keys in the stash)
+   * - inserts of new and held keys naming channels outside the build (reduced build only)
+     - ``HOST_ERROR`` with slot 0, no slot changed, every lookup and slot read as before
    * - updates, deletes, repeated deletes
      - slot indices, ``HOST_NOT_FOUND``, misses after delete
    * - 6 rounds of lookups on all ports without gaps while 64 keys are inserted or deleted
@@ -186,4 +190,4 @@ Verification
    * - all tests
      - a port waits at most 24 cycles for its ready (5 measured), the unit's assertions
 
-All three seeds pass, and seeds 4 to 10 were also run and pass.
+Seeds 1 to 10 pass on both builds.

@@ -432,6 +432,10 @@ module hfh_chan #(
   end
 
   // COMMAND SEQUENCE
+  logic host_channel_legal;
+
+  assign host_channel_legal = (32'(host_channel) < CFG.channels);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       host_state     <= HOST_IDLE;
@@ -444,7 +448,9 @@ module hfh_chan #(
       unique case (host_state)
         HOST_IDLE: begin
           if (host_req_valid && init_done) begin
-            if (host_req.op == HOST_MATCH_INSERT || host_req.op == HOST_MATCH_DELETE) begin
+            if (host_req.op == HOST_MATCH_INSERT && !host_channel_legal) begin
+              host_state <= HOST_ANSWER;
+            end else if (host_req.op == HOST_MATCH_INSERT || host_req.op == HOST_MATCH_DELETE) begin
               host_state <= HOST_READ_KEY;
             end else if (host_req.op == HOST_MATCH_READ &&
                          host_req.addr[INDEX_W-1:0] < INDEX_W'(2 * ROWS)) begin
@@ -517,6 +523,11 @@ module hfh_chan #(
       stash_entry <= host_index[STASH_W-1:0];
     end else if (host_state == HOST_DECIDE) begin
       stash_entry <= plan_entry;
+    end
+    // An insert that skips the key read answers with this
+    if (host_state == HOST_IDLE) begin
+      decided_status <= HOST_ERROR;
+      decided_index  <= '0;
     end
     if (host_state == HOST_DECIDE) begin
       write_bank <= plan_bank;

@@ -7,6 +7,7 @@ module tb_hfh_chan;
   localparam int unsigned HALF = 833;
   localparam int unsigned WATCHDOG = 400_000;
   localparam int unsigned ROWS = HFH_CFG.match_entries;
+  localparam int unsigned CHANNELS = HFH_CFG.channels;
   localparam int unsigned HASH_W = $clog2(ROWS / 2);
   localparam int unsigned STASH = 8;
   localparam int unsigned SLOTS = 2 * ROWS + STASH;
@@ -161,7 +162,16 @@ module tb_hfh_chan;
 
   task automatic insert_key(logic [47:0] key, chan_t channel, logic line);
     host_rsp_t answer;
-    int place = model_insert(key, channel, line);
+    int place;
+    if (32'(channel) >= CHANNELS) begin
+      host_command(HOST_MATCH_INSERT, '0, {40'd0, 1'b0, line, channel, key}, answer);
+      if (answer.status != HOST_ERROR || answer.data[8:0] != '0) begin
+        fail($sformatf("insert %h with channel %0d outside the build: status %s slot %0d", key,
+                       channel, answer.status.name(), answer.data[8:0]));
+      end
+      return;
+    end
+    place = model_insert(key, channel, line);
     host_command(HOST_MATCH_INSERT, '0, {40'd0, 1'b0, line, channel, key}, answer);
     if (place < 0) begin
       if (answer.status != HOST_FULL) fail($sformatf("insert %h should be refused", key));
@@ -367,7 +377,7 @@ module tb_hfh_chan;
       logic [47:0] key;
       do key = random_key(); while (model_find(key) >= 0);
       keys.push_back(key);
-      insert_key(key, chan_t'($urandom), 1'($urandom));
+      insert_key(key, chan_t'($urandom_range(CHANNELS - 1)), 1'($urandom));
     end
     if (full_refusals != 0) fail($sformatf("%0d of %0d random keys refused", full_refusals, ROWS));
     knob_idle_pct = 0;
@@ -382,8 +392,24 @@ module tb_hfh_chan;
     end
 
     // Update in place
-    for (int i = 0; i < 16; i++) insert_key(keys[i], chan_t'($urandom), 1'($urandom));
+    for (int i = 0; i < 16; i++) insert_key(keys[i], chan_t'($urandom_range(CHANNELS - 1)), 1'($urandom));
     look_up(keys);
+
+    // Channels outside the build, on new keys and on keys already held
+    if (CHANNELS < 2 ** CHAN_W) begin
+      for (int i = 0; i < 8; i++) begin
+        logic [47:0] key;
+        do key = random_key(); while (model_find(key) >= 0);
+        absent.push_back(key);
+        insert_key(key, chan_t'(CHANNELS + $urandom_range(2 ** CHAN_W - CHANNELS - 1)), 1'b0);
+        insert_key(keys[i], chan_t'(2 ** CHAN_W - 1 - i), 1'b1);
+      end
+      insert_key(absent[$], chan_t'(CHANNELS), 1'b1);
+      look_up(keys);
+      look_up(absent);
+      read_all_slots();
+      $display("inserts naming channels %0d to %0d refused", CHANNELS, 2 ** CHAN_W - 1);
+    end
 
     // Delete half, delete again, look everything up
     for (int i = 0; i < ROWS; i += 2) delete_key(keys[i]);
@@ -400,7 +426,7 @@ module tb_hfh_chan;
         foreach (stable[i]) port_keys[$urandom_range(PORTS-1)].push_back(stable[i]);
       end
       for (int i = 0; i < ROWS; i += 2) begin
-        if ((i / 2 + round) % 2 == 0) insert_key(keys[i], chan_t'($urandom), 1'($urandom));
+        if ((i / 2 + round) % 2 == 0) insert_key(keys[i], chan_t'($urandom_range(CHANNELS - 1)), 1'($urandom));
         else delete_key(keys[i]);
       end
       lookups_done();
@@ -479,13 +505,13 @@ module tb_hfh_chan;
       end
     end
     for (int i = 0; i < 4 + STASH; i++) insert_key(colliding[i], chan_t'(i), 1'b0);
-    insert_key(colliding[4+STASH], 6'd63, 1'b1);
-    insert_key(colliding[4+STASH+1], 6'd62, 1'b1);
+    insert_key(colliding[4+STASH], chan_t'(63 % CHANNELS), 1'b1);
+    insert_key(colliding[4+STASH+1], chan_t'(62 % CHANNELS), 1'b1);
     if (full_refusals != 2) fail("full table not refused");
-    insert_key(colliding[3], 6'd40, 1'b1);
-    insert_key(random_key(), 6'd41, 1'b0);
+    insert_key(colliding[3], chan_t'(40 % CHANNELS), 1'b1);
+    insert_key(random_key(), chan_t'(41 % CHANNELS), 1'b0);
     delete_key(colliding[4]);
-    insert_key(colliding[4+STASH], 6'd63, 1'b1);
+    insert_key(colliding[4+STASH], chan_t'(63 % CHANNELS), 1'b1);
     look_up(colliding);
     read_all_slots();
 
