@@ -688,6 +688,9 @@ module hfh_book #(
       granted_has_instrument |-> 32'(granted.instrument) < CFG.instruments)
   else $error("hfh_book: instrument out of range");
   assert property (@(posedge clk) disable iff (!rst_n)
+      take_read |-> 32'(book_read_req.venue) < CFG.venues)
+  else $error("hfh_book: read venue out of range");
+  assert property (@(posedge clk) disable iff (!rst_n)
       take_update && !upd.token |-> 32'(upd.channel) < CFG.channels)
   else $error("hfh_book: message channel out of range");
   assert property (@(posedge clk) disable iff (!rst_n) take_sweep && !init_done |-> sweep.init)

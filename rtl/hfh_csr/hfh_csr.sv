@@ -125,6 +125,9 @@ module hfh_csr #(
   } target_e;
 
   target_e                        target;
+  target_e                        command_target;
+  logic                           book_addr_outside;  // registered compare of table_addr
+  logic                           table_refused;  // an unknown or outside command just finished
   logic                           request_pending;
   logic                           table_done_any;
   logic                           table_result_is_read;
@@ -589,6 +592,25 @@ module hfh_csr #(
   assign book_read_req.venue = table_addr[INST_W+:VENUE_W];
   assign book_read_req.consolidated = table_addr[INST_W+VENUE_W];
 
+  // BUILD RANGE
+  // The book read range is compared a cycle ahead of the command. table_addr cannot change in
+  // the cycle before a command write, because every table write holds bvalid for that cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      book_addr_outside <= 1'b0;
+    end else begin
+      book_addr_outside <= (32'(book_read_req.instrument) >= CFG.instruments) ||
+          (32'(book_read_req.venue) >= CFG.venues);
+    end
+  end
+
+  always_comb begin
+    command_target = route(command_op);
+    if (command_target == TARGET_BOOK && book_addr_outside) begin
+      command_target = TARGET_NONE;
+    end
+  end
+
   always_comb begin
     table_done_any = 1'b0;
     table_result_data = '0;
@@ -628,17 +650,19 @@ module hfh_csr #(
       table_busy      <= 1'b0;
       table_status    <= HOST_OK;
       table_op        <= host_op_e'(4'd0);
+      table_refused   <= 1'b0;
       book_window     <= '0;
     end else begin
+      table_refused <= command_start && (command_target == TARGET_NONE);
       if (command_start) begin
         table_op        <= command_op;
-        target          <= route(command_op);
-        table_busy      <= (route(command_op) != TARGET_NONE);
-        chan_host_valid <= (route(command_op) == TARGET_CHAN);
-        fld_host_valid  <= (route(command_op) == TARGET_FLD);
-        sym_host_valid  <= (route(command_op) == TARGET_SYM);
-        book_read_valid <= (route(command_op) == TARGET_BOOK);
-        table_status    <= (route(command_op) == TARGET_NONE) ? HOST_ERROR : HOST_OK;
+        target          <= command_target;
+        table_busy      <= (command_target != TARGET_NONE);
+        chan_host_valid <= (command_target == TARGET_CHAN);
+        fld_host_valid  <= (command_target == TARGET_FLD);
+        sym_host_valid  <= (command_target == TARGET_SYM);
+        book_read_valid <= (command_target == TARGET_BOOK);
+        table_status    <= (command_target == TARGET_NONE) ? HOST_ERROR : HOST_OK;
       end
       if ((chan_host_valid && chan_host_ready) || (fld_host_valid && fld_host_ready)
           || (sym_host_valid && sym_host_ready) || (book_read_valid && book_read_ready)) begin
@@ -913,7 +937,7 @@ module hfh_csr #(
   end
 
   assign irq_set[IRQ_EVENT] = event_pending;
-  assign irq_set[IRQ_TABLE_DONE] = table_busy && table_done_any;
+  assign irq_set[IRQ_TABLE_DONE] = (table_busy && table_done_any) || table_refused;
   assign irq_set[IRQ_INIT_DONE] = init_done && !init_done_q;
   assign irq_set[IRQ_DROP] = drop_seen;
   assign irq_clear = (write_fire && write_addr == REG_IRQ_STATUS && s_axil_wstrb[0]) ?
@@ -949,6 +973,8 @@ module hfh_csr #(
   else $error("hfh_csr: two table targets at once");
   assert property (@(posedge clk) disable iff (!rst_n) request_pending |-> table_busy)
   else $error("hfh_csr: request outside a command");
+  assert property (@(posedge clk) disable iff (!rst_n) command_start |-> $stable(table_addr))
+  else $error("hfh_csr: table address changed in the cycle before a command");
 `endif
 
 endmodule

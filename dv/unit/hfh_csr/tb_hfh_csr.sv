@@ -354,10 +354,13 @@ module tb_hfh_csr;
     end
   endtask
 
+  int unsigned book_reads = 0;
+
   task automatic serve_book();
     forever begin
       @(posedge clk);
       if (book_read_valid) begin
+        book_reads++;
         @(negedge clk);
         book_read_ready               = 1'b1;
         book_read_rsp                 = '0;
@@ -390,6 +393,28 @@ module tb_hfh_csr;
       logic [1:0] read_response;
       read32(REG_TABLE_STATUS, status, read_response);
     end while (status[0]);
+  endtask
+
+  // A command that finishes at once with HOST_ERROR, reaches no unit and raises IRQ_TABLE_DONE
+  task automatic expect_refused(input host_op_e op, input logic [23:0] address, input string what);
+    logic        [31:0] status;
+    logic        [31:0] value;
+    logic        [ 1:0] response;
+    int unsigned        reads;
+    host_req_t          last_req;
+    reads    = book_reads;
+    last_req = seen_req;
+    write_ok(REG_IRQ_STATUS, 32'hF);
+    run_command(op, address, 96'h0, status);
+    if (status[2:1] !== 2'(HOST_ERROR) || book_reads != reads || seen_req != last_req) begin
+      $error("%s: status %h, %0d book reads", what, status, book_reads - reads);
+      errors++;
+    end
+    read32(REG_IRQ_STATUS, value, response);
+    if (!value[IRQ_TABLE_DONE] || !irq) begin
+      $error("%s: IRQ_TABLE_DONE not raised (status %h, irq %0d)", what, value, irq);
+      errors++;
+    end
   endtask
 
   // STATISTICS MODEL
@@ -1080,11 +1105,11 @@ module tb_hfh_csr;
     end
 
     // Book read window
-    run_command(HOST_BOOK_READ, {10'd0, 1'b1, 3'd5, 13'd100}, 96'h0, status);
+    run_command(HOST_BOOK_READ, {10'd0, 1'b1, 3'(5 % CFG.venues), 13'd100}, 96'h0, status);
     begin
       book_read_rsp_t want = '0;
       want.entry.bid.price = 36'd300;
-      want.entry.channel = 6'd5;
+      want.entry.channel = 6'(5 % CFG.venues);
       want.cons.dirty = 1'b1;
       for (int word = 0; word < 14; word++) begin
         expect_read(BOOK_WINDOW_BASE + 20'(4 * word), 32'($bits(book_read_rsp_t
@@ -1193,6 +1218,40 @@ module tb_hfh_csr;
       $error("accept not cleared");
       errors++;
     end
+
+    // Unknown operations
+    write_ok(REG_IRQ_ENABLE, 32'h2);
+    expect_refused(host_op_e'(4'd0), 24'h0, "operation 0");
+    for (int code = 11; code < 16; code++) begin
+      expect_refused(host_op_e'(code), 24'h0, $sformatf("operation %0d", code));
+    end
+
+    // Book reads at the edge of the build and outside it
+    begin
+      int unsigned reads;
+      reads = book_reads;
+      write_ok(REG_IRQ_STATUS, 32'hF);
+      run_command(HOST_BOOK_READ, {8'd0, 3'(CFG.venues - 1), 13'(CFG.instruments - 1)}, 96'h0,
+                  status);
+      read32(REG_IRQ_STATUS, value, response);
+      if (status[2:1] !== 2'(HOST_OK) || book_reads != reads + 1 || !value[IRQ_TABLE_DONE]) begin
+        $error("book read of the last venue and instrument: status %h, irq status %h", status,
+               value);
+        errors++;
+      end
+    end
+    for (int venue = CFG.venues; venue < 2 ** VENUE_W; venue++) begin
+      expect_refused(HOST_BOOK_READ, {8'd0, 3'(venue), 13'd0}, $sformatf("book read venue %0d",
+                                                                          venue));
+    end
+    if (CFG.instruments < 2 ** INST_W) begin
+      expect_refused(HOST_BOOK_READ, {8'd0, 3'd0, 13'(CFG.instruments)},
+                     $sformatf("book read instrument %0d", CFG.instruments));
+      expect_refused(HOST_BOOK_READ, {8'd0, 3'd1, 13'd1500}, "book read instrument 1500");
+      expect_refused(HOST_BOOK_READ, {8'd0, 3'd0, 13'h1FFF}, "book read instrument 8191");
+    end
+    write_ok(REG_IRQ_STATUS, 32'hF);
+    write_ok(REG_IRQ_ENABLE, 32'h0);
 
     // Reset in mid-traffic, then an access in the first cycle after it
     fork
