@@ -289,7 +289,8 @@ specification must state them.
 * REUSE applies to SESSION tokens as well as GAP and ABORT tokens.
 * A replayed message that passes the stamp check clears ``fresh`` even when
   the replay rule refuses it.
-* The replay rule judges a side with the read-time liveness of P9, that is
-  with the epoch and merge-stale bit of the entry's channel.
+* The replay rule judges a side by the epoch of the entry's channel and not
+  by its merge-stale bit. A side written live while that channel merges is
+  not live, but it is newer than any replay.
 * A record closes as recovered when its last message is admitted. This is
   only safe with the token rule of the second counterexample.

@@ -117,7 +117,10 @@ begin
 
     case REPLAY:
       if o.stamp = c[o.chan].epoch & !c[o.chan].mstale then
-        ok := !(SideLive(e, o.side, c) & !e.side[o.side].replayed);
+        -- No merge-stale term: a side written live while its channel merges
+        -- is still newer than the replay.
+        ok := !(!e.side[o.side].stale & e.side[o.side].tag = c[e.chan].epoch &
+                !e.side[o.side].replayed);
         if ok then
           if e.chan != o.chan then
             OtherSideStale(e, o.side);
