@@ -74,8 +74,12 @@ elab:
 # Unit testbenches in dv/unit/<unit>/ build with the library, their own unit and what files.f adds.
 test: test-unit test-top
 
+# Testbenches that also check what the reduced build leaves out
+REDUCED_UNIT_TESTS := hfh_chan hfh_csr
+
 test-unit:
-	@set -e; for t in $(UNIT_TESTS); do $(MAKE) --no-print-directory unit-$$t; done
+	@set -e; for t in $(UNIT_TESTS); do $(MAKE) --no-print-directory unit-$$t; done; \
+	for t in $(REDUCED_UNIT_TESTS); do $(MAKE) --no-print-directory unit-reduced-$$t; done
 
 # unit-reduced-<unit> runs the same testbench on the reduced build, in a build tree of its own
 UNIT_DEFINES ?=
