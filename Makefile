@@ -74,12 +74,22 @@ elab:
 # Unit testbenches in dv/unit/<unit>/ build with the library, their own unit and what files.f adds.
 test: test-unit test-top
 
+# Testbenches that also check what the reduced build leaves out
+REDUCED_UNIT_TESTS := hfh_chan hfh_csr
+
 test-unit:
-	@set -e; for t in $(UNIT_TESTS); do $(MAKE) --no-print-directory unit-$$t; done
+	@set -e; for t in $(UNIT_TESTS); do $(MAKE) --no-print-directory unit-$$t; done; \
+	for t in $(REDUCED_UNIT_TESTS); do $(MAKE) --no-print-directory unit-reduced-$$t; done
+
+# unit-reduced-<unit> runs the same testbench on the reduced build, in a build tree of its own
+UNIT_DEFINES ?=
+
+unit-reduced-%:
+	@$(MAKE) --no-print-directory unit-$* BUILD=$(BUILD)/reduced UNIT_DEFINES=+define+HFH_REDUCED
 
 unit-%:
 	@mkdir -p $(BUILD)/unit/$*
-	@$(VERILATOR) $(VFLAGS) $(VSIM_FLAGS) -f $(LIB_F) -f $(MACRO_F) \
+	@$(VERILATOR) $(VFLAGS) $(VSIM_FLAGS) $(UNIT_DEFINES) -f $(LIB_F) -f $(MACRO_F) \
 	  $(if $(wildcard rtl/$*/$*.f),-f rtl/$*/$*.f) -f dv/unit/$*/files.f \
 	  --top-module tb_$* -Mdir $(BUILD)/unit/$*/obj -o ../sim > $(BUILD)/unit/$*/build.log 2>&1 \
 	  || { tail -40 $(BUILD)/unit/$*/build.log; exit 1; }
