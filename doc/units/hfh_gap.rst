@@ -217,7 +217,8 @@ Directed cases:
 * replay recovered in pieces with strays, copies, wrong sessions and overlaps dropped, a little-endian template without a session, a packet held at the port while its channel's token is out, and drops for a disabled channel, replay off and a header past 64 bytes,
 * windows of 2 and 3 offered in cycle ``t0 + W`` and windows of 4 and 5 within the scan bound, which covers the flag, the direct due path and the deadline scan,
 * two records abandoned by timeout, checked against their opening and the walk bound,
-* the event sink held off for 3,000 cycles across outcomes on 20 channels.
+* the event sink held off for 3,000 cycles across outcomes on 20 channels,
+* 16 outcomes of as many channels offered back to back with the event sink ready, as ``hfh_out`` offers a burst of due markers, so that the outcomes past the eighth token arrive ahead of their hole events.
 
 A random phase then runs four stories on every channel at once (declared gaps with random outcomes and replay, late aborts, sessions and timers filled or expiring) with backpressure on every port. Before it, tokens, outcomes and replay are left in flight and the unit is reset. After the run a replay packet and a hole event are offered in the first cycle after a reset.
 
@@ -227,9 +228,9 @@ A random phase then runs four stories on every channel at once (declared gaps wi
    * - Command
      - Result
    * - ``make unit-hfh_gap`` (seeds 1, 2, 3)
-     - PASS, 598 to 612 events, 316 to 364 forwarded and 154 to 171 dropped replay packets a seed
+     - PASS, 629 to 662 events, 308 to 382 forwarded and 144 to 202 dropped replay packets a seed
    * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
-     - PASS, 243 to 249 events a seed
+     - PASS, 268 to 285 events a seed
    * - ``make formal-sva`` (seeds 1, 2, 3), which uses ``hfh_gap_timer``
      - PASS
    * - the ``seq_once_engine`` proof of ``make formal``, which uses ``hfh_gap_timer``

@@ -43,15 +43,19 @@ module hfh_out #(
   import hfh_pkg::*;
 
   localparam int unsigned RECORD_SLOTS = CFG.skid_records + 1;
-  localparam int unsigned MARKER_SLOTS = 16;  // above the eight tokens hfh_gap can have placed
   localparam int unsigned SLOT_W = $clog2(RECORD_SLOTS + 1);
+
+  // At most 18 tokens are outstanding: 8 in the token table of hfh_gap and 10 whose hole events
+  // hfh_arb still holds (8 in its event FIFO, one in its output register and one in the spare).
+  // Two more slots cover the credit margin, so marker_credit never falls.
+  localparam int unsigned MARKER_SLOTS = 20;
   localparam int unsigned MARK_W = $clog2(MARKER_SLOTS + 1);
+  localparam int unsigned MARK_VALUES = 2 ** SLOT_W;
 
   // RECORD AND MARKER QUEUES
-  // Markers wait in a queue of their own, so records held at the sink never use up marker room
-  // and the book keeps taking tokens. Each marker notes how many records had entered before it
-  // and is offered once that many have left. Records behind an offered marker wait for it, which
-  // keeps the single order of the book.
+  // Records and markers are queued apart, and a record never waits for a marker. A marker is due
+  // once every record that entered before it has left, and hfh_gap takes due markers in book
+  // order from the head of the marker queue.
   typedef struct packed {
     inst_t    instrument;
     view_t    view;
@@ -60,9 +64,8 @@ module hfh_out #(
   } record_entry_t;
 
   typedef struct packed {
-    outcome_t          outcome;
-    logic              epoch;
-    logic [SLOT_W-1:0] mark;
+    outcome_t outcome;
+    logic     epoch;
   } marker_t;
 
   logic                       record_in;
@@ -79,7 +82,8 @@ module hfh_out #(
   logic                       marker_valid;
   logic          [MARK_W-1:0] marker_count;
   logic                       marker_room;
-  logic                       marker_due;
+  logic          [MARK_W-1:0] due_count;  // markers whose records have all left
+  logic          [MARK_W-1:0] due_next;
   logic          [SLOT_W-1:0] records_entered;  // wraps, at most RECORD_SLOTS ahead of records_left
   logic          [SLOT_W-1:0] records_left;
 
@@ -116,8 +120,7 @@ module hfh_out #(
               token_kind: rec.token_kind,
               outcome: rec.outcome
           },
-          epoch: rec_epoch,
-          mark: records_entered
+          epoch: rec_epoch
       };
 
   hfh_fifo #(
@@ -137,15 +140,36 @@ module hfh_out #(
       .count    (marker_count)
   );
 
-  assign marker_due = marker_valid && (marker_head.mark == records_left);
+  // DUE MARKERS
+  // The markers that wait are counted by their mark, and every cycle the count at records_left
+  // becomes due at once, so a marker is never passed over while others ahead of it are taken.
+  // Waiting marks lie between records_left and records_entered, fewer than MARK_VALUES apart.
+  logic [MARK_W-1:0] waiting[MARK_VALUES];
+
+  assign due_next = due_count + waiting[records_left] - MARK_W'(marker_out);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting <= '{default: '0};
+    end else begin
+      for (int mark = 0; mark < MARK_VALUES; mark++) begin
+        waiting[mark] <= (SLOT_W'(mark) == records_left ? '0 : waiting[mark])
+            + MARK_W'(marker_in && SLOT_W'(mark) == records_entered);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       records_entered <= '0;
       records_left    <= '0;
+      due_count       <= '0;
+      outcome_valid   <= 1'b0;
     end else begin
       records_entered <= records_entered + SLOT_W'(record_in);
       records_left    <= records_left + SLOT_W'(record_out);
+      due_count       <= due_next;
+      outcome_valid   <= (due_next != '0);
     end
   end
 
@@ -255,11 +279,9 @@ module hfh_out #(
 
   // OUTPUT STAGE
   // The heads drive the streams directly, so a record leaves the cycle after it is queued.
-  assign m_rec_tvalid  = head_valid && !marker_due;
-  assign m_rec_tdata   = record;
-
-  assign outcome_valid = marker_due;
-  assign outcome       = marker_head.outcome;
+  assign m_rec_tvalid = head_valid;
+  assign m_rec_tdata  = record;
+  assign outcome      = marker_head.outcome;
 
   // CHANNEL EPOCHS
   // The epoch of a channel follows its markers in record order. The marker on offer shows its own
@@ -303,9 +325,25 @@ module hfh_out #(
   else $error("hfh_out: record arrived with the record queue full");
   assert property (@(posedge clk) disable iff (!rst_n) marker_in |-> marker_room)
   else $error("hfh_out: marker arrived with the marker queue full");
+  logic [MARK_W+SLOT_W-1:0] waiting_total;
+
+  always_comb begin
+    waiting_total = '0;
+    for (int mark = 0; mark < MARK_VALUES; mark++) begin
+      waiting_total += (MARK_W + SLOT_W)'(waiting[mark]);
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
-                   marker_valid |-> SLOT_W'(marker_head.mark - records_left) <= record_count)
-  else $error("hfh_out: marker waits for more records than are queued");
+                   waiting_total + (MARK_W + SLOT_W)'(due_count) == (MARK_W + SLOT_W)'(marker_count))
+  else $error("hfh_out: waiting and due markers disagree with the marker queue");
+  for (genvar mark = 0; mark < MARK_VALUES; mark++) begin : g_waiting_checks
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     waiting[mark] != '0 |-> SLOT_W'(SLOT_W'(mark) - records_left) <= record_count)
+    else $error("hfh_out: marker waits for more records than are queued");
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) outcome_valid |-> marker_valid)
+  else $error("hfh_out: outcome offered with the marker queue empty");
   assert property (@(posedge clk) disable iff (!rst_n) records_held <= SLOT_W'(RECORD_SLOTS))
   else $error("hfh_out: record slots overrun");
   assert property (@(posedge clk) disable iff (!rst_n) markers_held <= MARK_W'(MARKER_SLOTS))

@@ -1348,6 +1348,36 @@ module tb_hfh_gap;
     $display("event hold: no event lost with the sink held off");
   endtask
 
+  // Outcomes of 16 channels offered back to back with the event sink ready, as hfh_out offers a
+  // burst of due markers. Past the eighth token the outcomes arrive ahead of their hole events.
+  task automatic test_outcome_burst();
+    hole_evt_t tokens[16];
+    for (int index = 0; index < 16; index++) begin
+      automatic int c = (40 + index) % CHANNELS;
+      tokens[index] = new_hole(HOLE_DECLARED, c, 3000, 3010 + index, channel_session(c));
+      tokens[index].token_sent = 1'b1;
+      queue_hole(tokens[index]);
+    end
+    for (int index = 0; index < 16; index++) begin
+      outcome_t item;
+      outcome_e result;
+      result = chance(50) ? OUTCOME_FLIP : OUTCOME_REUSE;
+      if (result == OUTCOME_FLIP)
+        chan_epoch[tokens[index].channel] = !chan_epoch[tokens[index].channel];
+      item.channel = tokens[index].channel;
+      item.token_kind = TOKEN_GAP;
+      item.outcome = result;
+      model.model_outcome(tokens[index], result, chan_epoch[tokens[index].channel],
+                          chan_cfg[tokens[index].channel].replay_on);
+      outcome_q.push_back(item);
+    end
+    while (outcome_q.size() != 0 || hole_q.size() != 0) @(posedge clk);
+    for (int index = 0; index < 16; index++) begin
+      wait_quiet(tokens[index].channel, "outcome burst");
+    end
+    $display("outcome burst: 16 outcomes back to back, each with its events");
+  endtask
+
   // RANDOM TRAFFIC
   task automatic random_story(int channel);
     int unsigned draw;
@@ -1554,6 +1584,7 @@ module tb_hfh_gap;
     test_replay_cut();
     test_timeout();
     test_event_hold();
+    test_outcome_burst();
     check_stats();
 
     // Random stories on every channel with backpressure everywhere

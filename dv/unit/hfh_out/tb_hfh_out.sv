@@ -15,7 +15,6 @@ module tb_hfh_out;
   book_rec_t                                 rec;
   logic                                      rec_epoch;
   logic      [             MAX_CHANNELS-1:0] chan_epoch;
-  bit                                        epoch_expected        [$];
   logic                                      rec_credit;
   logic                                      marker_credit;
   logic                                      dirty_push_valid;
@@ -63,8 +62,19 @@ module tb_hfh_out;
   );
 
   // SCOREBOARD
-  // Expected stream of records and markers in book order
-  book_rec_t   expected          [     $];
+  // Records are expected in book order, and each marker after every record the book sent before it
+  typedef struct {
+    book_rec_t item;
+    bit        epoch;
+    int        records_before;
+  } marker_note_t;
+
+  book_rec_t    expected          [     $];
+  marker_note_t markers_expected  [     $];
+  longint       record_sent       [     $];  // cycle each expected record left the book
+  int           records_sent = 0;
+  longint       cycle = 0;
+  bit           check_wait = 1'b0;  // a record must leave the cycle after the book sends it
   inst_t       dirty_expected    [     $];
   inst_t       reissue_pending   [     $];
   bit          dirty_set         [inst_t];
@@ -76,6 +86,7 @@ module tb_hfh_out;
   int          conflations_counted = 0;
   int unsigned seed;
   int unsigned sink_hold_percent;
+  int unsigned outcome_hold_percent = 20;
 
   function automatic record_t format(book_rec_t item);
     record_t record;
@@ -121,35 +132,58 @@ module tb_hfh_out;
     return item;
   endfunction
 
+  function automatic void expect_item(book_rec_t item, bit epoch = 1'b0);
+    if (item.marker) begin
+      markers_expected.push_back('{item: item, epoch: epoch, records_before: records_sent});
+    end else begin
+      expected.push_back(item);
+      records_sent++;
+    end
+  endfunction
+
   // SINKS
   always @(posedge clk) begin
+    int records_earlier;  // records taken in earlier cycles
+    records_earlier = records_seen;
+    cycle <= cycle + 1;
+    if (rst_n && rec_valid && !rec.marker) record_sent.push_back(cycle);
     if (rst_n && m_rec_tvalid && m_rec_tready) begin
       book_rec_t want;
       if (expected.size() == 0) begin
         $error("record with nothing expected");
         errors++;
       end else begin
+        longint sent;
+        sent = record_sent.pop_front();
         want = expected.pop_front();
-        if (want.marker) begin
-          $error("record leaves ahead of a marker");
-          errors++;
-        end else if (m_rec_tdata !== format(want)) begin
+        if (m_rec_tdata !== format(want)) begin
           $error("record mismatch: instrument %0d", want.instrument);
+          errors++;
+        end
+        if (check_wait && cycle != sent + 1) begin
+          $error("record of instrument %0d waited %0d cycles with the sink ready", want.instrument,
+                 cycle - sent - 1);
           errors++;
         end
         records_seen++;
       end
     end
     if (rst_n && outcome_valid && outcome_ready) begin
-      book_rec_t want;
-      if (expected.size() == 0 || !expected[0].marker) begin
-        $error("outcome out of order");
+      marker_note_t want;
+      if (markers_expected.size() == 0) begin
+        $error("outcome with nothing expected");
         errors++;
       end else begin
-        want = expected.pop_front();
-        if (outcome.channel != want.marker_channel || outcome.outcome != want.outcome
-            || chan_epoch[outcome.channel] != epoch_expected.pop_front()) begin
+        want = markers_expected.pop_front();
+        if (outcome.channel != want.item.marker_channel || outcome.outcome != want.item.outcome
+            || outcome.token_kind != want.item.token_kind
+            || chan_epoch[outcome.channel] != want.epoch) begin
           $error("outcome mismatch");
+          errors++;
+        end
+        if (records_earlier < want.records_before) begin
+          $error("outcome taken after %0d records, %0d were sent before its marker",
+                 records_earlier, want.records_before);
           errors++;
         end
         markers_seen++;
@@ -193,7 +227,7 @@ module tb_hfh_out;
 
   always @(negedge clk) begin
     m_rec_tready  <= ($urandom_range(99) >= sink_hold_percent);
-    outcome_ready <= ($urandom_range(99) >= 20);
+    outcome_ready <= ($urandom_range(99) >= outcome_hold_percent);
     reissue_ready <= ($urandom_range(99) >= 30);
   end
 
@@ -212,7 +246,7 @@ module tb_hfh_out;
         dirty_set.delete(item.instrument);
         rec       <= item;
         rec_valid <= 1'b1;
-        expected.push_back(item);
+        expect_item(item);
       end else if (sent < records_wanted) begin
         int unsigned pick = $urandom_range(99);
         inst_t instrument = inst_t'($urandom_range(span - 1));
@@ -221,19 +255,19 @@ module tb_hfh_out;
           item.marker         = 1'b1;
           item.marker_channel = 6'($urandom);
           item.outcome        = outcome_e'($urandom_range(2));
+          item.token_kind     = token_e'($urandom_range(2));
           rec       <= item;
           rec_valid <= 1'b1;
           begin
             bit epoch = 1'($urandom);
             rec_epoch <= epoch;
-            epoch_expected.push_back(epoch);
+            expect_item(item, epoch);
           end
-          expected.push_back(item);
         end else if (rec_credit && !dirty_set.exists(instrument)) begin
           book_rec_t item = random_record(instrument, REASON_UPDATE);
           rec       <= item;
           rec_valid <= 1'b1;
-          expected.push_back(item);
+          expect_item(item);
         end else if (!dirty_set.exists(instrument)) begin
           dirty_set[instrument] = 1'b1;
           dirty_push_valid      <= 1'b1;
@@ -256,8 +290,8 @@ module tb_hfh_out;
     end
   endtask
 
-  // Eight markers, as many tokens as hfh_gap can have placed, behind records held at the sink.
-  // The book must never find marker credit withheld here, because it would stop taking messages.
+  // As many markers as tokens can be outstanding, behind records held at the sink. The book must
+  // never find marker credit withheld here, because it would stop taking messages.
   task automatic held_markers(input int unsigned count);
     for (int unsigned index = 0; index < count; index++) begin
       book_rec_t item = '0;
@@ -273,8 +307,39 @@ module tb_hfh_out;
       rec       <= item;
       rec_valid <= 1'b1;
       rec_epoch <= epoch;
-      epoch_expected.push_back(epoch);
-      expected.push_back(item);
+      expect_item(item, epoch);
+      @(negedge clk);
+      rec_valid <= 1'b0;
+    end
+  endtask
+
+  // A marker and a record every four cycles with the sink ready and hfh_gap taking no outcome.
+  // Each record must leave the cycle after it is sent, and neither credit may fall.
+  task automatic marker_burst(input int unsigned count);
+    for (int unsigned index = 0; index < count; index++) begin
+      book_rec_t item = '0;
+      bit epoch = 1'($urandom);
+      @(negedge clk);
+      if (!marker_credit || !rec_credit) begin
+        $error("credit withheld in a marker burst: marker %0d, record %0d", marker_credit,
+               rec_credit);
+        errors++;
+      end
+      item.marker         = 1'b1;
+      item.marker_channel = 6'(index);
+      item.token_kind     = TOKEN_GAP;
+      item.outcome        = outcome_e'($urandom_range(2));
+      rec       <= item;
+      rec_valid <= 1'b1;
+      rec_epoch <= epoch;
+      expect_item(item, epoch);
+      @(negedge clk);
+      rec_valid <= 1'b0;
+      @(negedge clk);
+      item = random_record(inst_t'(index), REASON_UPDATE);
+      rec       <= item;
+      rec_valid <= 1'b1;
+      expect_item(item);
       @(negedge clk);
       rec_valid <= 1'b0;
     end
@@ -282,8 +347,8 @@ module tb_hfh_out;
 
   task automatic drain();
     int guard = 0;
-    while ((expected.size() != 0 || dirty_expected.size() != 0 || reissue_pending.size() != 0)
-           && guard < 100000) begin
+    while ((expected.size() != 0 || markers_expected.size() != 0 || dirty_expected.size() != 0
+            || reissue_pending.size() != 0) && guard < 100000) begin
       book_slot(0);
       @(negedge clk);
       guard++;
@@ -324,9 +389,21 @@ module tb_hfh_out;
     // Markers queued behind a stopped sink
     sink_hold_percent = 100;
     book_slot(40);
-    held_markers(8);
+    held_markers(18 - markers_expected.size());
     sink_hold_percent = 10;
     drain();
+
+    // Marker burst with the sink ready while hfh_gap takes nothing, then one outcome in eight
+    sink_hold_percent = 0;
+    outcome_hold_percent = 100;
+    repeat (4) @(negedge clk);
+    check_wait = 1'b1;
+    marker_burst(18);
+    outcome_hold_percent = 88;
+    drain();
+    check_wait = 1'b0;
+    outcome_hold_percent = 20;
+    sink_hold_percent = 10;
 
     // Wide spread with the sink stopped, so the dirty FIFO pointers wrap
     sink_hold_percent = 100;
@@ -360,7 +437,9 @@ module tb_hfh_out;
     dirty_push_valid = 1'b0;
     conflate_valid   = 1'b0;
     expected.delete();
-    epoch_expected.delete();
+    markers_expected.delete();
+    record_sent.delete();
+    records_sent = records_seen;
     dirty_expected.delete();
     reissue_pending.delete();
     dirty_set.delete();
@@ -375,8 +454,9 @@ module tb_hfh_out;
     book_slot(500);
     drain();
 
-    if (expected.size() != 0 || dirty_expected.size() != 0) begin
-      $error("left over: %0d expected, %0d dirty", expected.size(), dirty_expected.size());
+    if (expected.size() != 0 || markers_expected.size() != 0 || dirty_expected.size() != 0) begin
+      $error("left over: %0d records, %0d markers, %0d dirty", expected.size(),
+             markers_expected.size(), dirty_expected.size());
       errors++;
     end
     $display("records %0d markers %0d reissues %0d", records_seen, markers_seen, reissues_seen);
