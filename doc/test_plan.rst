@@ -110,12 +110,12 @@ The table follows the interface specification from the ports inward. A unit test
      - ``top_venue_clear``, ``top_venue_burst``
    * - Conflation and the dirty FIFO
      - Records
-     - hfh_out *sink held for long stretches*, ``book_dirty_push_once``
-     - ``top_sink_held``
+     - hfh_out *sink held for long stretches*, *marker burst with the sink ready*, ``book_dirty_push_once``
+     - ``top_sink_held``, ``top_hole_burst``
    * - Event order behind a held sink
      - Event order
-     - hfh_gap ``test_event_hold``, hfh_out *sink stopped then released*
-     - ``top_gap_sink_held``
+     - hfh_gap ``test_event_hold``, ``test_outcome_burst``, hfh_out *sink stopped then released*
+     - ``top_gap_sink_held``, ``top_hole_burst``
    * - Registers, strobes, SLVERR, statistics, interrupt
      - Registers
      - hfh_csr, every phase
@@ -193,7 +193,10 @@ Test                            Stimulus and checks
 ``top_host_regs``               templates and type table read back, reserved template bits, the interrupt causes raised and cleared, ``CHAN_NEXT`` and ``CHAN_STATE`` read while the channels run, statistics against the ledger
 ``top_random_recovery``         three fixed random cases of eight channels with losses, replay answers of every kind, FCS errors, sink stalls and session changes; every range closed at the end
 ``top_replay_cut_record_28``    a record of 30 sequences answered by three back-to-back packets of 10, the first with a zero length at its sixth message; no recovery before split framed the last of them, and the cut part is asked for again and sent, or abandoned with ``REPLAY_CUT``
+``top_hole_burst``              56 every-change channels each lose a packet on both lines with the next one-message packet stored ahead, the holes expiring within two cycles of each other and both sinks always ready; every released message has its own ``REASON_UPDATE`` record, ``STAT_CONFLATED`` stays 0, each record leaves the cycle after the book sends it, and each ``EVENT_DECLARED`` is offered only after every record the book sent ahead of its token's marker was taken
 ==============================  =================================================================================================================================================
+
+``top_hole_burst`` runs with replay off and keeps both sinks ready, so no host answers and nothing but a token can make a record wait. The book's output is followed through the wiring of ``hfh_top``, which gives the records the book sent before each token.
 
 Review cases of the rebuilt arbitration unit
 --------------------------------------------

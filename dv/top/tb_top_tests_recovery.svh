@@ -1411,11 +1411,155 @@ task automatic test_replay_cut_record_28();
   end
 endtask
 
+// HOLES EXPIRING TOGETHER
+// 56 every-change channels each lose a packet on both lines and store the next one-message packet
+// ahead, with windows that make the holes expire within two cycles of each other. Both sinks are
+// always ready, so no record may be conflated or wait in hfh_out. The book's output is followed
+// through its wiring, so that each token's events can be checked against every record the book
+// computed before the token.
+
+typedef struct {
+  int     channel;
+  token_e kind;
+  int     records_before;
+} marker_note_t;
+
+marker_note_t book_markers      [$];
+longint       book_record_cycles[$];  // cycle each record left the book, in stream order
+longint       hole_open_cycle   [int];
+
+always @(posedge clk) begin
+  if (dut.core_rst_n && dut.rec_valid) begin
+    if (dut.rec.marker)
+      book_markers.push_back('{channel: int'(dut.rec.marker_channel), kind: dut.rec.token_kind,
+                               records_before: book_record_cycles.size()});
+    else book_record_cycles.push_back(core_cycle);
+  end
+  if (dut.core_rst_n && dut.hole_evt_valid && dut.hole_evt_ready && dut.hole_evt.kind == HOLE_OPEN)
+    hole_open_cycle[int'(dut.hole_evt.channel)] = core_cycle;
+end
+
+task automatic test_hole_burst();
+  localparam int CHANNELS = 56;
+  longint unsigned conflated;
+  longint earliest = 64'h7FFF_FFFF_FFFF_FFFF;
+  longint latest = 0;
+  int released = 0;
+  int longest_wait = 0;
+  int gap_markers[int];
+  watchdog_limit = 400_000;
+  bring_up(case_directory, "hole_burst");
+  start_macs();
+  wait_traffic_done(300_000);
+  wait_passes_done();
+  wait_quiet(3000);
+  check_model(era_start, core_cycle + 1);
+  expect_events(EVENT_DECLARED, CHANNELS, "declared");
+  expect_events(EVENT_ABANDONED, CHANNELS, "abandoned");
+  if (model.records_skipped != 0)
+    error($sformatf("%0d records could not be checked by the model", model.records_skipped));
+
+  // Expiries of the holes
+  for (int channel = 0; channel < CHANNELS; channel++) begin
+    longint deadline;
+    if (!hole_open_cycle.exists(channel)) begin
+      error($sformatf("channel %0d opened no hole", channel));
+      continue;
+    end
+    deadline = hole_open_cycle[channel] + longint'(model.channels[channel].window);
+    if (deadline < earliest) earliest = deadline;
+    if (deadline > latest) latest = deadline;
+  end
+  if (latest - earliest > 2) begin
+    error($sformatf("the holes expire over %0d cycles, not within two", latest - earliest));
+    foreach (hole_open_cycle[channel])
+    note($sformatf("channel %0d: hole opened at %0d, window %0d", channel,
+                   hole_open_cycle[channel], model.channels[channel].window));
+  end
+
+  // Every message of an every-change channel has a record of its own
+  read_counter(STAT_CONFLATED, conflated);
+  if (conflated != 0) error($sformatf("STAT_CONFLATED counts %0d with the sink ready", conflated));
+  if (count_reason(REASON_CONFLATED) != 0)
+    error($sformatf("%0d conflated records with the sink ready", count_reason(REASON_CONFLATED)));
+  for (int channel = 0; channel < CHANNELS; channel++) begin
+    int found[$];
+    event_t declared;
+    tb_message message;
+    string name;
+    channel_events(channel, EVENT_DECLARED, era_start, found);
+    if (found.size() != 1) continue;
+    declared = event_at(found[0]);
+    name = model.message_name(channel, declared.session, declared.hi);
+    message = model.messages.exists(name) ? model.messages[name] : null;
+    if (message == null || !message.effect) begin
+      error($sformatf("channel %0d: no applied message follows the hole at %0d", channel,
+                      declared.hi));
+      continue;
+    end
+    if (message.live_records == 1 && message.live_record >= 0 &&
+        model.record_fields[message.live_record].reason == REASON_UPDATE)
+      released++;
+    else
+      error($sformatf("channel %0d sequence %0d released after the hole has %0d own records",
+                      channel, declared.hi, message.live_records));
+  end
+  foreach (model.message_list[m]) begin
+    tb_message message = model.message_list[m];
+    if (message.channel >= CHANNELS || !message.offered || !message.effect || !message.every)
+      continue;
+    if (message.live_records != 1)
+      error($sformatf("channel %0d sequence %0d has %0d own records", message.channel, message.seq,
+                      message.live_records));
+  end
+
+  // Each token's events follow every record the book computed before it
+  foreach (book_markers[k]) begin
+    marker_note_t marker = book_markers[k];
+    int found[$];
+    longint last_record;
+    if (marker.kind != TOKEN_GAP) continue;
+    gap_markers[marker.channel]++;
+    channel_events(marker.channel, EVENT_DECLARED, era_start, found);
+    if (found.size() != 1 || marker.records_before == 0) continue;
+    if (marker.records_before > record_sink.beats.size()) begin
+      error($sformatf("channel %0d: %0d records sent before the token, %0d reached the sink",
+                      marker.channel, marker.records_before, record_sink.beats.size()));
+      continue;
+    end
+    last_record = record_sink.beats[marker.records_before-1].accept_cycle;
+    if (event_sink.beats[found[0]].valid_cycle <= last_record)
+      error($sformatf("channel %0d: %s offered at %0d, before record %0d was taken at %0d",
+                      marker.channel, event_line(found[0]), event_sink.beats[found[0]].valid_cycle,
+                      marker.records_before - 1, last_record));
+  end
+  for (int channel = 0; channel < CHANNELS; channel++)
+  if (!gap_markers.exists(channel) || gap_markers[channel] != 1)
+    error($sformatf("channel %0d: %0d gap markers left the book, expected 1", channel,
+                    gap_markers.exists(channel) ? gap_markers[channel] : 0));
+
+  // With the sink ready, a record leaves the cycle after the book sends it
+  if (book_record_cycles.size() != record_sink.beats.size())
+    error($sformatf("the book sent %0d records and the sink took %0d", book_record_cycles.size(),
+                    record_sink.beats.size()));
+  foreach (record_sink.beats[i]) begin
+    int waited;
+    if (i >= book_record_cycles.size()) break;
+    waited = int'(record_sink.beats[i].accept_cycle - book_record_cycles[i]);
+    if (waited > longest_wait) longest_wait = waited;
+  end
+  if (longest_wait > 1)
+    error($sformatf("a record waited %0d cycles in hfh_out with the sink ready", longest_wait));
+  figure = $sformatf("%0d released messages with records of their own, expiries within %0d cycles, %0d conflated, records out after %0d cycles at most",
+                     released, latest - earliest, conflated, longest_wait);
+endtask
+
 // TEST SELECTION
 
 function automatic bit recovery_test_exists(string name);
   return name inside {"top_replay_on", "top_replay_timeout", "top_replay_refresh",
-                      "top_replay_truncated", "top_session_sweep", "top_replay_cut_record_28"};
+                      "top_replay_truncated", "top_session_sweep", "top_replay_cut_record_28",
+                      "top_hole_burst"};
 endfunction
 
 function automatic bit recovery_late_test_exists(string name);
@@ -1430,6 +1574,7 @@ task automatic run_recovery_test(string name);
     "top_replay_refresh": test_replay_refresh();
     "top_replay_truncated": test_replay_truncated();
     "top_replay_cut_record_28": test_replay_cut_record_28();
+    "top_hole_burst": test_hole_burst();
     default: test_session_sweep();
   endcase
 endtask

@@ -30,6 +30,7 @@ TOP_TESTS += top_session_start_all top_first_abort_before top_first_abort_after 
   top_skew_packetized top_throughput_offsets top_cfg_change top_latency_release top_latency_replay
 TOP_TESTS += top_ticker_hitless top_venue_burst top_replay_cut_record_28 top_packetized_rate
 TOP_TESTS += top_review_25 top_review_26 top_review_27 top_review_29
+TOP_TESTS += top_hole_burst
 
 CASES_DIR := dv/tests/cases
 LOAD_DIR = $(TOP_BUILD)/cases/seed$(1)

@@ -1514,6 +1514,48 @@ def case_ce_replay_two_flips(out, seed):
     replay_race(out, seed, "ce_replay_two_flips", 80000, third_loss=True)
 
 
+
+CORE_PS = 1666
+
+
+def case_hole_burst(out, seed):
+    # Every channel loses one packet on both lines and then sends a one-message packet, which is
+    # stored ahead. The first copies leave ports 0 and 2 one every 64 ns, a whole number of beats
+    # and nanoseconds, with port 2 half a slot behind, and each window is shortened by the core
+    # cycles its copy comes after the first one, so that the holes expire together. The B copies
+    # follow once every hole is open.
+    case = Case("hole_burst", out)
+    rng = random.Random(seed)
+    window = 3000
+    slot_ns = 64
+    burst_ns = WARMUP_NS + 12000
+    ahead = {}
+    for number in range(56):
+        channel = case.channel(number, keys=[256 + number], seed=seed)
+        snapshot(channel, channel.keys)
+        lost_lo = channel.add_random(3, "quotes")
+        lost_hi = channel.add_random(4, "quotes")
+        end = channel.add([quote2(256 + number, 3100 + number, 3120 + number, 20 + number)])
+        a_port, b_port = line_ports(number)
+        warmup(case, channel, a_port, b_port)
+        start = WARMUP_NS + 60 * number + rng.randint(0, 20)
+        send_lines(case, channel, [(1, lost_lo), (lost_lo, lost_hi)], start, 400, lost={1})
+        index = number // 4 * 2 + number % 2
+        at = burst_ns + slot_ns * index + (slot_ns // 2 if a_port == 2 else 0)
+        case.send(a_port, channel, 0, lost_hi, end, at)
+        ahead[number] = case.frames[a_port][-1]
+        case.send(b_port, channel, 1, lost_hi, end, at + 2000)
+        heartbeats(case, channel, ((0, a_port), (1, b_port)), end, burst_ns + 12000 + 20 * number)
+    for port in range(PORTS):
+        case.schedule(port)
+    first = min(frame.time_ns for frame in ahead.values())
+    for number, frame in ahead.items():
+        late = (Decimal(1000) * (frame.time_ns - first) / CORE_PS).to_integral_value(
+            rounding="ROUND_HALF_UP")
+        case.channels[number].window = window - int(late)
+    case.write()
+
+
 RECOVERY_CASES = {
     "replay_on": case_replay_on,
     "replay_timeout": case_replay_timeout,
@@ -2059,6 +2101,7 @@ CASES = {
     "ticker_hitless": case_ticker_hitless,
     "venue_burst": case_venue_burst,
     "late_abort_skew": case_late_abort_skew,
+    "hole_burst": case_hole_burst,
 }
 CASES.update(RECOVERY_CASES)
 

@@ -67,3 +67,4 @@ Template 5 puts template 0's messages behind a 12-byte header, so that they star
 | `ticker_hitless` | eight ticker channels (template 6) at line rate on A and B of all four ports, quoting three tickers that the test inserts, deletes and moves, eight tickers that fill both candidate buckets of the inserted one, their fillers and eight plain tickers |
 | `venue_burst` | eight A-only venues, two a port, each sending a 12-update packet on one instrument in every one of 40 rounds, with the best bid and best ask venues clearing their side and venue 6 halting in alternate rounds |
 | `late_abort_skew` | eight channels, each with a 50-message packet on A that the test cuts, B carrying the same packets from 60 ns to 2.5 µs behind, and A's next packet 3 µs later; channels 0 to 3 on ports 0 and 1 one after another, 4 to 7 on ports 2 and 3, replay on |
+| `hole_burst` | 56 every-change channels, each losing one packet on both lines before a one-message packet that is stored ahead; the first copies leave ports 0 and 2 every 64 ns, and each window is shortened by its copy's lateness so that all holes expire within two cycles |
