@@ -364,6 +364,7 @@ out_marker_behind_held_record       hfh_out    a token marker waits behind a hel
 out_reissue_taken                   hfh_out    a reissue is taken by the book
 out_reissue_waits_for_book          hfh_out    a reissue waits for a book slot
 out_outcome_held                    hfh_out    an outcome waits for ``hfh_gap``
+out_record_passes_due_marker        hfh_out    a record leaves while a due marker waits for ``hfh_gap``
 out_reset_in_traffic                hfh_out    core reset while a record is in flight
 csr_write_slverr                    hfh_csr    a write is answered with SLVERR
 csr_read_slverr                     hfh_csr    a read is answered with SLVERR

@@ -24,6 +24,9 @@ module hfh_out_cover (
   cover property (@(posedge clk) disable iff (!rst_n) reissue_valid && !reissue_ready);
   out_outcome_held :
   cover property (@(posedge clk) disable iff (!rst_n) outcome_valid && !outcome_ready);
+  out_record_passes_due_marker :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_rec_tvalid && m_rec_tready && outcome_valid && !outcome_ready);
   out_reset_in_traffic :
   cover property (@(posedge clk) !rst_n && $past(rst_n) && $past(rec_valid || m_rec_tvalid));
 
