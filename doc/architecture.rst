@@ -294,7 +294,7 @@ hfh_out
 
 It formats records, applies the per-channel change filter, holds four skid entries, runs the dirty FIFO and reports token outcomes to ``hfh_gap`` when their markers leave.
 
-Records and markers are queued apart. A marker is due once every record the book sent before it has completed its handshake, and ``hfh_gap`` takes due markers in book order from a 20-entry marker queue in a register file. A record never waits for a marker, so with the sink ready it leaves the cycle after the book sends it, and the book conflates only under the sink's backpressure. Markers that are not yet due are counted by the record count they wait for, in eight 5-bit counters, and every cycle the counter of the records that have left becomes due at once.
+Records and markers are queued apart. A marker is due once every record the book sent before it has completed its handshake, and ``hfh_gap`` takes due markers in book order from a 20-entry marker queue in a register file. A record never waits for a marker, so with the sink ready it leaves the cycle after the book sends it, and the book conflates only under the sink's backpressure. Markers that are not yet due are counted in eight 5-bit counters, one for each value of the wrapping count of records entered, and in every cycle the markers counted at the present count of records left become due at once.
 
 The marker queue is sized from the tokens that can be outstanding, because a channel can have several:
 

@@ -141,9 +141,10 @@ module hfh_out #(
   );
 
   // DUE MARKERS
-  // The markers that wait are counted by their mark, and every cycle the count at records_left
-  // becomes due at once, so a marker is never passed over while others ahead of it are taken.
-  // Waiting marks lie between records_left and records_entered, fewer than MARK_VALUES apart.
+  // A marker's mark is records_entered as it arrives. Waiting markers are counted by mark, and
+  // every cycle the whole count at records_left becomes due, so no marker is passed over while
+  // another ahead of it is taken. Waiting marks lie between records_left and records_entered,
+  // which are fewer than MARK_VALUES apart.
   logic [MARK_W-1:0] waiting[MARK_VALUES];
 
   assign due_next = due_count + waiting[records_left] - MARK_W'(marker_out);
