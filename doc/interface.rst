@@ -395,7 +395,7 @@ Sequencing and arbitration
 Channel state
 -------------
 
-In first-arrival mode both lines of a channel feed one sequence state and the first copy of each message wins. In A-only or B-only mode the other line is treated as disabled. Each channel keeps ``next`` (the first sequence not yet admitted), the highest end seen in the session (``high``), a current session, a previous session with the highest end reported for it, at most one hole and at most one buffered run above it. A hole is open while ``high`` is above ``next``, and its lower end is ``next``. A channel has no session after a core reset. Its first packet starts a session cut-through (`Sessions`_). Sequences of a session below the first one the block sees are outside its accounting.
+In first-arrival mode both lines of a channel feed one sequence state and the first copy of each message wins. In A-only or B-only mode the other line is treated as disabled. Each channel keeps ``next`` (the first sequence not yet admitted), the highest end seen in the session (``high``), a current session with the line whose packet started it, a previous session with the highest end reported for it and whether it ever took hold, at most one hole and at most one buffered run above it. A hole is open while ``high`` is above ``next``, and its lower end is ``next``. A channel has no session after a core reset. Its first packet starts a session cut-through (`Sessions`_). Sequences of a session below the first one the block sees are outside its accounting.
 
 Packet decision
 ---------------
@@ -410,11 +410,13 @@ Packet decision
      - Outcome
    * - The channel has no session, ``count > 0``
      - First start, admitted whole and cut-through (`Sessions`_).
-   * - ``S`` is the previous session
+   * - ``S`` is the previous session, which never took hold, ``count > 0``, the packet is on the line that started the current session and ``s`` is at or below the previous session's reported end
+     - The previous session resumes from its reported end, cut-through (`Sessions`_).
+   * - ``S`` is the previous session, in any other case
      - Duplicate, dropped (``STAT_CHAN_DUPLICATE``). If it carries no abort mark and ``e`` is beyond the end reported for the previous session, the sequences between are reported at its last beat (`Sessions`_).
    * - ``S`` is neither current nor previous, current session unconfirmed, ``count > 0``
      - First start that replaces the current session, cut-through (`Sessions`_).
-   * - ``S`` current, session unconfirmed, ``e`` at or below the first packet's ``s``
+   * - ``S`` current, session unconfirmed, ``e`` 2^31 or more sequences below the first packet's ``s``
      - First start again in the same session, cut-through (`Sessions`_).
    * - ``S`` is neither current nor previous, in any other case
      - Provisional session change (`Provisional packets`_).
@@ -441,7 +443,7 @@ When a provisional ahead packet takes effect:
 * A packet that extends the run (``run_lo <= s <= run_hi < e``) is appended to it, trimmed at the run's end.
 * A packet that starts inside the hole above ``next``, or beyond a second break past the run, is dropped and only raises ``high``.
 * A packet that ``next`` has reached by the time it ends, because the other line filled the hole meanwhile, is a fill. It is released in sequence from ``next`` on exactly as a packet that covers ``next`` at its header is admitted, trimmed at the run and releasing the run after it when it reaches it.
-* A packet whose session has become the previous one by the time it ends is a previous-session packet, and its sequences beyond the reported end are reported as for any such packet (`Sessions`_).
+* A packet whose session has become the previous one by the time it ends is a previous-session packet, and its sequences beyond the reported end are reported as for any such packet (`Sessions`_). It does not resume the previous session, which only a header does.
 * A packet 2^31 or more sequences beyond ``next`` declares ``[next, s)`` at once (``HOLE_DECLARED``, ``TOKEN_GAP``), because no buffer could hold what would fill it, and is then released in sequence.
 
 Whenever a hole fills or is declared and ``high`` is still above the new ``next``, the range seen but not buffered opens at once as the next hole with a fresh window (``HOLE_OPEN``), so the other line or replay can still supply it.
@@ -486,33 +488,51 @@ With the full share of 56 pages this is 2,180 core cycles (3.6 µs). A channel w
 Sessions
 --------
 
-A channel that has no session starts one from its first packet with a count, cut-through. The packet is admitted whole, ``next`` becomes its ``e``, and the new session is current but unconfirmed. No token goes into the stream, because no side of the channel has been written since the core reset. The start takes hold when a packet of the session ends without an abort mark, or when the first packet aborts after delivering messages. ``STAT_CHAN_SESSIONS`` then counts it, and an ``EVENT_SESSION`` names the session and the packet's ``s``.
+A channel that has no session starts one from its first packet with a count, cut-through. The packet is admitted whole, ``next`` becomes its ``e``, and the new session is current but unconfirmed. No token goes into the stream, because no side of the channel has been written since the core reset. The session is confirmed when a packet of it ends without an abort mark.
 
-While the session is unconfirmed, the following rules apply.
+The start takes hold once a packet of the session has ended without an abort mark and a header of the session other than the first packet's has been decided, in whichever operation makes the second of these true. The other header may be any packet or heartbeat of the session, a duplicate included. A late-abort report of the session that does not undo the start also makes it take hold (`Late aborts`_). ``STAT_CHAN_SESSIONS`` then counts the start, and an ``EVENT_SESSION`` names the session and the first packet's ``s``. A first packet that ends clean is therefore not reported until the next header of its session, because ``hfh_split`` may still find it malformed.
 
-* If the first packet aborts before delivering anything while no other packet of the session has been decided, the channel returns to having no session, and nothing is reported or counted.
-* If it delivered messages, the session stays current and unconfirmed, and ``next`` follows the late-abort rule (`Late aborts`_).
-* A packet of another session, or of the same session lying wholly at or below the first packet's ``s``, is taken as a new first start, cut-through, with a ``TOKEN_SESSION`` ahead of it. A restart in the same session keeps the session generation, so the earlier packet's report is judged in the current session. A bit error in the first packet's sequence or session field, which only an FCS error can carry, therefore never leaves the channel treating every real packet as a duplicate. A packet of another session reports and keeps the old session exactly as in steps 1 to 4 below.
+While the start has not taken hold or the session is unconfirmed, the following rules apply.
+
+* If the first packet is reported with a late abort that delivered nothing while no other header of the session has been decided, the channel returns to having no session, and nothing is reported or counted. This holds for a malformed first packet with a good FCS as well as for one cut by an FCS error.
+* If it delivered messages, the session stays current, it takes hold, and ``next`` follows the late-abort rule (`Late aborts`_).
+* While the session is unconfirmed, a packet of another session (other than a resumed previous session, below) is taken as a new first start, cut-through, with a ``TOKEN_SESSION`` ahead of it. It reports and keeps the old session exactly as in steps 1 to 4 below, and it has taken hold although it is unconfirmed.
+* While the session is unconfirmed, a packet of the same session whose ``e`` lies 2^31 or more sequences below the first packet's ``s`` is taken as a new first start in the same way. It keeps the session generation, so the earlier packet's report is judged in the current session. Nothing is reported abandoned, the ``EVENT_SESSION_END`` names the same session with end ``next``, and ``next`` and ``high`` become the packet's ``e``.
+
+A packet of the same session at or above that bound is decided against ``next`` like any other packet of the session, so a copy of the first packet, or a packet below it on the other line, is a duplicate. No decision moves ``next`` back below sequences that were delivered, except the restart 2^31 below. The restart covers a bit error that the FCS catches but that has already raised the first packet's ``seq`` by 2^31 or more (for example 100 becoming 100 + 2^40). The following weaknesses remain.
+
+* A bit error that raises the first packet's ``seq`` by less than 2^31 leaves the channel dropping every real packet as a duplicate until the session passes the corrupt value. Those sequences lie below the session's first start and are outside its accounting.
+* If a real packet of the session lies 2^31 or more below the first packet, the sequences the first packet delivered are admitted again when the session reaches them.
+
+A bit error in the first packet's session field, which only an FCS error can carry, is a packet of another session to the real packets that follow, so they replace it.
 
 A heartbeat of a channel with no session, and a packet of another session while the current one is confirmed, are provisional (`Provisional packets`_). A change from one running session to another is therefore stored whole and decided at its last beat, so a corrupt session field cannot reset a running channel. When it takes effect, the channel resets:
 
 1. The old session's sequences that were neither applied nor declared, ``[next, high)``, are reported in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` that names the old session. It leaves with the events of the session token, and nothing is reported if the range is empty.
 2. The old session's buffered run is given back to the free list. Packets of the old session already admitted, and its stored packets and releases, still go to decode ahead of the session token.
-3. A ``TOKEN_SESSION`` goes into the stream, the current session becomes the previous one with end ``high``, the packet that changed the session is released after the token, and ``next`` becomes its ``e``. A session that takes effect on a channel with no session has no old session to report or keep, and sends no token. A provisional session change confirms its session.
-4. ``STAT_CHAN_SESSIONS`` counts the reset, and an ``EVENT_SESSION`` names the new session and its first sequence once the token's outcome is known. Its second beat, ``EVENT_SESSION_END``, names the old session and its end.
+3. A ``TOKEN_SESSION`` goes into the stream, the current session becomes the previous one with end ``high``, the packet that changed the session is released after the token, and ``next`` becomes its ``e``. The previous session keeps a mark when it never took hold. A session that takes effect on a channel with no session has no old session to report or keep, and sends no token. A provisional session change confirms its session.
+4. ``STAT_CHAN_SESSIONS`` counts the reset, and an ``EVENT_SESSION`` names the new session and its first sequence once the token's outcome is known, and the new session has taken hold. Its second beat, ``EVENT_SESSION_END``, names the old session and its end. An old session that never took hold is named only there, and no ``EVENT_SESSION`` of its own is sent for it, before or after.
 
-A packet of the previous session is a duplicate, so a lagging line cannot toggle the session back. If such a packet arrives without an abort mark and ends beyond the end reported for the previous session, the sequences from that end to the packet's ``e`` are reported in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION``, and the reported end moves to ``e``.
+A packet of a previous session that has taken hold is a duplicate, so a lagging line cannot toggle the session back. If such a packet arrives without an abort mark and ends beyond the end reported for the previous session, the sequences from that end to the packet's ``e`` are reported in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION``, and the reported end moves to ``e``. The same holds for a packet of a previous session that never took hold, unless it resumes that session.
+
+A previous session that never took hold was replaced while it was starting, and it may be the newer of the two. This happens at start-up when the first packet comes from the leading line and the lagging line then sends a last packet of the old session. A line moves from an old session to a new one and never back, so a packet of the previous session on the line whose packet started the current session shows that the previous session is the newer one. Such a packet, with ``count > 0`` and ``s`` at or below the previous session's reported end ``p``, resumes the previous session at its header, cut-through:
+
+* The channel resets as in steps 1 to 4, with the resumed session as the new one. The session it replaces becomes the previous one, marked when it never took hold.
+* When ``e > p`` the packet is admitted as ``[p, e)``, and a head trim is counted in ``STAT_CHAN_TRIMMED``. Otherwise it is dropped as a duplicate. ``next`` and ``high`` become the larger of ``p`` and ``e``.
+* The resumed session is confirmed and has taken hold. ``STAT_CHAN_SESSIONS`` counts the reset, and its ``EVENT_SESSION`` names the session with first sequence ``p``.
+
+Every sequence of the resumed session below ``p`` was applied or reported before it was replaced, or after by the rule above, so nothing is admitted twice. A packet of the previous session on the other line, or one starting beyond ``p``, is handled as a previous-session packet as above. Its range is then reported and ``p`` moves up, so the next packet on the line that started the current session resumes the session from there.
 
 Late aborts
 -----------
 
 A cut-through packet can abort after some of its messages were decoded, because of an FCS error, a FIFO overflow, a port reset or a malformed message. The abort mark leaves ``hfh_arb`` with the packet's last beat, and ``hfh_split`` reports the channel, the first sequence it did not deliver (``k``), the end of the kept range (``e``), whether any message was delivered and the session generation the packet was decided in. Delivered messages count as applied, and records already published for them cannot be recalled. The report is handled as follows.
 
-* If the packet is the first packet of an unconfirmed session and it delivered nothing while nothing else of the session was seen, the start is undone (`Sessions`_). Any other abort in an unconfirmed session that has not yet been reported first makes the session take hold, and the rules below apply.
+* If the packet is the first packet of a session that has not taken hold and it delivered nothing while no other header of the session was decided, the start is undone (`Sessions`_). Any other abort in a session that has not taken hold first makes the session take hold, and the rules below apply.
 * If the packet was decided in a session that is no longer current, ``[k, e)`` is reported at once in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION``. The session token that follows the packet covers what it delivered.
 * Otherwise, if ``next == e``, nothing after the packet has been admitted. ``next`` returns to ``k`` and ``[k, e)`` becomes the channel's hole with a fresh wait window, so the other line can fill it.
 * If ``next > e``, ``[k, e)`` is declared at once because it can no longer be filled in order.
-* If ``next < e``, which only a restart below the first packet's start leads to, the rest of the range comes again in sequence and nothing is declared.
+* If ``next < e``, which only a restart 2^31 or more below the first packet's ``s`` leads to, nothing is declared. The range lies above ``next`` and is admitted in sequence when the session reaches it.
 * If any message was delivered, a ``TOKEN_ABORT`` goes into the stream at once, ``STAT_CHAN_ABORTS`` counts it, and an ``EVENT_LATE_ABORT`` reports ``[k, e)``. When nothing was delivered and the range is declared at once, the token is a ``TOKEN_GAP``.
 
 The other line's copy of a cut-through packet is dropped at its header as a duplicate, so it can repair a late abort only if its header is decided after the report. The report is handled about 16 core cycles after the aborted packet's last word enters ``hfh_arb``. Measured between the first words of the two copies at their ports, a trailing copy that lags by less than the leading frame's duration plus 16 core cycles is therefore a duplicate, and ``[k, e)`` is declared and recovered by replay. A copy that lags by more fills the reopened hole within the window. Store-and-forward would avoid this at the cost of a frame time on every message but the last, which the latency target rules out.
@@ -776,7 +796,7 @@ Event format
 
 Bits 23:17 are the ``flags`` field of ``hfh_pkg::event_t``. Flags not listed for a kind are zero.
 
-A session change is reported in two beats. The ``EVENT_SESSION`` beat names the new session and its first sequence, which is the ``s`` of the packet that started it. The ``EVENT_SESSION_END`` beat follows it directly on the stream and names the old session and its end ``h``, the highest end seen in that session when the change took effect. Sequences of the old session from ``h`` on that arrive later are reported by ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` (`Sessions`_). A channel's first session has no old session, so its ``EVENT_SESSION`` has no second beat. A first session that ``hfh_arb`` starts cut-through sends no token, and its ``EVENT_SESSION`` leaves as soon as the start takes hold, with the REUSE outcome and the channel's current epoch.
+A session change is reported in two beats. The ``EVENT_SESSION`` beat names the new session and its first sequence, which is the ``s`` of the packet that started it, or the reported end of a resumed session. The ``EVENT_SESSION_END`` beat follows it directly on the stream and names the old session and its end ``h``, the highest end seen in that session when the change took effect. Sequences of the old session from ``h`` on that arrive later are reported by ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` (`Sessions`_). A channel's first session has no old session, so its ``EVENT_SESSION`` has no second beat. A first session that ``hfh_arb`` starts cut-through sends no token, and its ``EVENT_SESSION`` leaves as soon as the start takes hold, with the REUSE outcome and the channel's current epoch.
 
 .. list-table::
    :header-rows: 1
