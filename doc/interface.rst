@@ -490,7 +490,7 @@ Sessions
 
 A channel that has no session starts one from its first packet with a count, cut-through. The packet is admitted whole, ``next`` becomes its ``e``, and the new session is current but unconfirmed. No token goes into the stream, because no side of the channel has been written since the core reset. The session is confirmed when a packet of it ends without an abort mark.
 
-The start takes hold once a packet of the session has ended without an abort mark and a header of the session other than the first packet's has been decided, in whichever operation makes the second of these true. The other header may be any packet or heartbeat of the session, a duplicate included. A late-abort report of the session that does not undo the start also makes it take hold (`Late aborts`_). ``STAT_CHAN_SESSIONS`` then counts the start, and an ``EVENT_SESSION`` names the session and the first packet's ``s``. A first packet that ends clean is therefore not reported until the next header of its session, because ``hfh_split`` may still find it malformed.
+The start takes hold when a packet of the session ends without an abort mark. The first packet is the exception when it ends clean while no other header of the session has been decided and no hole is open, because ``hfh_split`` may still find it malformed. The start then takes hold at the next header of the session that is decided (any packet or heartbeat, a duplicate included), or when a hole opens. A late-abort report of the session that does not undo the start also makes it take hold (`Late aborts`_). ``STAT_CHAN_SESSIONS`` then counts the start, and an ``EVENT_SESSION`` names the session and the first packet's ``s``.
 
 While the start has not taken hold or the session is unconfirmed, the following rules apply.
 
