@@ -585,6 +585,139 @@ task automatic arb_review_29();
   finish_test("arb_review_29", channels, errors);
 endtask
 
+// Line B's first packet [1,2) is cut by an FCS error and undone, and its [2,7) starts the session.
+// Line A's [1,2), decided while that start is still unconfirmed, lies below it by less than 2^31,
+// so it is a duplicate and never moves next back below what [2,7) delivered.
+task automatic arb_restart_below_start();
+  int channels[$] = '{25};
+  int errors;
+  errors = 0;
+  reset_dut();
+  length_min = 200;
+  length_max = 200;
+  configure(25, 0, ARB_FIRST, 3000, 56);
+  ledger.note_sent(25, 0, 1, 7);
+  send(0, 25, 1'b1, 0, 1, 1, 0, 1'b1, 20 + 5);
+  send(0, 25, 1'b1, 0, 2, 5, 40);
+  send(2, 25, 1'b0, 0, 1, 1, 52);
+  send(2, 25, 1'b0, 0, 2, 5, 0);
+  drain();
+  for (longint s = 2; s < 7; s++) begin
+    if (!ledger.delivered[25].exists(Ledger::key(0, s))) begin
+      $display("arb_restart_below_start: sequence %0d was not delivered", s);
+      errors++;
+    end
+  end
+  if (u_split.tokens[25][TOKEN_SESSION] != 0 || chan_stat(25, STAT_CHAN_SESSIONS) != 1) begin
+    $display("arb_restart_below_start: %0d session tokens and %0d sessions, expected 0 and 1",
+             u_split.tokens[25][TOKEN_SESSION], chan_stat(25, STAT_CHAN_SESSIONS));
+    errors++;
+  end
+  finish_test("arb_restart_below_start", channels, errors);
+endtask
+
+// Line A starts session 1 with [1,51). Line B, still on the old session 0, sends [7000,7002)
+// while that start is unconfirmed and replaces it, then moves to session 1 itself. Its copy of
+// [1,51) resumes session 1 from 51, and the live packets from 51 on are applied.
+task automatic arb_lagging_old_session();
+  int channels[$] = '{32};
+  int errors;
+  errors = 0;
+  reset_dut();
+  configure(32, 0, ARB_FIRST, 3000, 56);
+  ledger.note_sent(32, 1, 1, 69);
+  ledger.note_sent(32, 0, 7000, 7002);
+  send(0, 32, 1'b0, 1, 1, 50);
+  send(1, 32, 1'b1, 0, 7000, 2, 30);
+  send(1, 32, 1'b1, 1, 1, 50, 0);
+  for (longint s = 51; s < 69; s += 3) begin
+    send(0, 32, 1'b0, 1, s, 3, 2);
+    send(1, 32, 1'b1, 1, s, 3, 2);
+  end
+  drain();
+  for (longint s = 51; s < 69; s++) begin
+    if (!ledger.delivered[32].exists(Ledger::key(1, s))) begin
+      $display("arb_lagging_old_session: live sequence %0d of session 1 was not delivered", s);
+      errors++;
+    end
+  end
+  if (u_split.tokens[32][TOKEN_SESSION] != 2 || chan_stat(32, STAT_CHAN_SESSIONS) != 2) begin
+    $display("arb_lagging_old_session: %0d session tokens and %0d sessions, expected 2 and 2",
+             u_split.tokens[32][TOKEN_SESSION], chan_stat(32, STAT_CHAN_SESSIONS));
+    errors++;
+  end
+  finish_test("arb_lagging_old_session", channels, errors);
+endtask
+
+// A first packet whose message 0 has length zero ends with a good FCS. hfh_split reports it
+// malformed with nothing delivered, so the start is undone without an event or a count. A later
+// packet of another session then starts the channel afresh, with no token.
+task automatic arb_malformed_first();
+  int   channels[$] = '{44};
+  int   errors;
+  Frame f;
+  errors = 0;
+  reset_dut();
+  configure(44, 0, ARB_FIRST, 3000, 56);
+  wait_config();
+  f = make_frame(44, 1'b0, 2, 5000, 3);
+  f.payload[20] = 8'hFF;
+  f.payload[21] = 8'hFE;
+  push_frame(0, f);
+  drain();
+  if (chan_stat(44, STAT_CHAN_SESSIONS) != 0 || chan_stat(44, STAT_CHAN_MALFORMED) != 1 ||
+      chan_stat(44, STAT_CHAN_GAPS) != 0 || u_gap.history.size() != 0) begin
+    $display("arb_malformed_first: sessions %0d malformed %0d gaps %0d hole events %0d",
+             chan_stat(44, STAT_CHAN_SESSIONS), chan_stat(44, STAT_CHAN_MALFORMED),
+             chan_stat(44, STAT_CHAN_GAPS), u_gap.history.size());
+    errors++;
+  end
+  ledger.note_sent(44, 3, 6000, 6006);
+  send(0, 44, 1'b0, 3, 6000, 3, 10);
+  send(0, 44, 1'b0, 3, 6003, 3, 2);
+  drain();
+  if (u_split.tokens[44][TOKEN_SESSION] != 0 || chan_stat(44, STAT_CHAN_SESSIONS) != 1) begin
+    $display("arb_malformed_first: %0d session tokens and %0d sessions after the next start",
+             u_split.tokens[44][TOKEN_SESSION], chan_stat(44, STAT_CHAN_SESSIONS));
+    errors++;
+  end
+  finish_test("arb_malformed_first", channels, errors);
+endtask
+
+// Line A's first packet [900,950) of session 1 is still arriving when line B's [10,12) of
+// session 2 replaces the unconfirmed start. Session 1 never took hold, so the session token's
+// event is the only session event and STAT_CHAN_SESSIONS counts it once.
+task automatic arb_replaced_start();
+  int channels[$] = '{45};
+  int errors;
+  int session_events;
+  errors = 0;
+  reset_dut();
+  configure(45, 0, ARB_FIRST, 3000, 56);
+  ledger.note_sent(45, 1, 900, 950);
+  ledger.note_sent(45, 2, 10, 12);
+  send(0, 45, 1'b0, 1, 900, 50);
+  send(1, 45, 1'b1, 2, 10, 2, 46);
+  drain();
+  session_events = 0;
+  foreach (u_gap.history[i]) begin
+    if (u_gap.history[i].channel == 45 && u_gap.history[i].kind == HOLE_SESSION) begin
+      session_events++;
+      if (!u_gap.history[i].token_sent || u_gap.history[i].session != 1) begin
+        $display("arb_replaced_start: session event of session %0d, token sent %0d",
+                 u_gap.history[i].session, u_gap.history[i].token_sent);
+        errors++;
+      end
+    end
+  end
+  if (session_events != 1 || chan_stat(45, STAT_CHAN_SESSIONS) != 1) begin
+    $display("arb_replaced_start: %0d session events and %0d sessions, expected 1 and 1",
+             session_events, chan_stat(45, STAT_CHAN_SESSIONS));
+    errors++;
+  end
+  finish_test("arb_replaced_start", channels, errors);
+endtask
+
 task automatic run_rule_tests(input string only);
   if (only == "" || only == "arb_second_break") arb_second_break();
   if (only == "" || only == "arb_declare_reopens") arb_declare_reopens();
@@ -597,4 +730,8 @@ task automatic run_rule_tests(input string only);
   if (only == "" || only == "arb_review_27_late") arb_review_27_late();
   if (only == "" || only == "arb_review_28") arb_review_28();
   if (only == "" || only == "arb_review_29") arb_review_29();
+  if (only == "" || only == "arb_restart_below_start") arb_restart_below_start();
+  if (only == "" || only == "arb_lagging_old_session") arb_lagging_old_session();
+  if (only == "" || only == "arb_malformed_first") arb_malformed_first();
+  if (only == "" || only == "arb_replaced_start") arb_replaced_start();
 endtask
