@@ -33,8 +33,8 @@ First review
      - book test ``book_reissue_after_flip``, top test ``top_gap_sink_held``.
    * - A lagging line toggled the session. A moved to session S2 while B, 20 µs behind, still sent S1, and each packet reset the channel to its own session.
      - high
-     - Each channel keeps its current and previous session. A packet of the previous session is a duplicate and only a third session resets.
-     - arb test ``arb_session_skew``, top test ``top_session_skew``.
+     - Each channel keeps its current and previous session. A packet of a previous session that took hold is a duplicate and only a third session resets.
+     - arb tests ``arb_session_skew`` and ``arb_lagging_old_session`` (a start replaced by the lagging line), top test ``top_session_skew``.
    * - FCS error after messages were published. A 1,000-byte frame carries [100,140), a bit error hits message 101, and its record leaves about 150 cycles before the last beat brings the error.
      - high, resolved by definition
      - Cut-through stays, because the latency target needs it. Delivered messages stand, a token makes the channel's sides stale at once, and the rest becomes a hole. The specification states that published records cannot be recalled.
@@ -158,7 +158,7 @@ The second full measurement (about 457,000 cells, ``hfh_arb`` 279,035 at -2,389 
    * - A corrupt first packet silenced its channel. The bit error that fails the FCS turns sequence 100 into 100 + 2^40, the channel takes its base from it, and every real packet is a duplicate.
      - high
      - A first start stays unconfirmed until a clean packet, and while unconfirmed a packet of another session or far below the first start is a new first start. The line skew below which a leading copy's late abort is declared rather than filled is to be stated with the rebuilt unit.
-     - top test ``top_review_27`` for the line skew.
+     - top test ``top_review_27`` for the line skew, arb tests ``arb_review_27`` and ``arb_restart_below_start`` (a packet less than 2^31 below the start is a duplicate).
    * - A replay record closed as recovered before ``hfh_split`` had checked its packets. Three back-to-back replay packets of [100,130) are admitted, the record closes, then message 105 is found malformed.
      - high
      - A record closes as recovered only when its frontier reached ``hi`` and every packet admitted to it was reported.

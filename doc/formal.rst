@@ -39,7 +39,7 @@ A range is counted when the event sink takes a ``HOLE_DECLARED``, a ``HOLE_SESSI
 Starts of a session
 -------------------
 
-A first start that replaces an unconfirmed start of the same session (header rule 6 of ``hfh_arb``, section Rules) sends a ``TOKEN_SESSION`` and begins the session again below its earlier start. The token voids what the earlier start delivered, and the restarted session delivers those sequences again. We therefore count deliveries and ranges per start of the tracked session. Every ``TOKEN_SESSION`` whose packet carries the tracked session begins a new start and clears both counts.
+A ``TOKEN_SESSION`` whose packet carries the tracked session either starts it or resumes it. We count deliveries and ranges per start of the tracked session, so a token that starts it clears both counts. A resume (header rule 4 of ``hfh_arb``, section Rules) carries on from the previous session's reported end, and its counts carry on with it. With two sessions a channel, the harness takes a token of the tracked session as a resume when the tracked session was current and another session has since taken its place. A first start again 2^31 or more below an unconfirmed start (header rule 7) cannot occur with 8-bit sequences.
 
 Each hole event is tagged with the start it belongs to, where the engine writes the event pair in S3. A report belongs to the start its packet was decided in, and every other operation to the start in effect when it reaches S3. A range is counted only in its own start.
 
@@ -54,7 +54,7 @@ The sequence is owed once the tracked session has started at or below it and a p
 
 The start is taken from the packets themselves. A start with a token begins at the ``s`` of its packet. A start without a token (a forwarded ``END_CONFIRM`` decision that kept the whole packet, or a clean provisional end that released its own packet or was a heartbeat, while the channel may have no session) only ever raises the first owed sequence, because the harness cannot tell it from an admitted packet of a session that still stands.
 
-Packets that cannot oblige anything by design are left out. The end or report of a packet forwarded before the tracked session started again is covered by the token. A packet that ends while its channel may have no session obliges nothing unless it starts one, because a later first start can begin below it. The end of a first packet whose report may have undone its start obliges nothing.
+Packets that cannot oblige anything by design are left out. The end or report of a packet forwarded before the tracked session started again is covered by the token. A packet that ends while its channel may have no session obliges nothing unless it starts one, because a later first start can begin below it. The end of a first packet whose report may have undone its start obliges nothing, and neither does a clean end whose own report of a malformed message with nothing delivered is still owed, because that report undoes the start.
 
 Properties
 ----------

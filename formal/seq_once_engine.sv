@@ -185,6 +185,7 @@ module seq_once_engine #(
   logic [1:0] generation;  // starts of the tracked session by a token
   logic [1:0] generation_next;
   logic restart;  // a session token starts it again
+  logic resume;  // a session token brings it back from its previous end
 
   // Split reports owed, one per port
   logic [MODEL_PORTS-1:0] slot_valid;
@@ -341,7 +342,10 @@ module seq_once_engine #(
         issued.forwarded = (pkt_end_kind[port] == END_CONFIRM);
         issued.provisional = (pkt_end_kind[port] == END_PROVISIONAL);
         issued.generation = pkt_generation[port];
+        // A clean end whose own report is still owed and may undo its start obliges nothing,
+        // because a first packet found malformed after a clean end is undone
         issued.reveal    = !head_ready[port] && !pkt_aborted[port] && !pkt_undone[port] &&
+            !(slot_valid[port] && slot_start[port] && !slot_delivered[port]) &&
             pkt_channel[port] == track_channel && pkt_session[port] == track_session &&
             line_enabled(pkt_channel[port], pkt_line[port]) &&
             ({1'b0, track_seq} < {1'b0, pkt_first[port]} + 9'(pkt_count[port]));
@@ -778,11 +782,19 @@ module seq_once_engine #(
   logic maybe_unstarted;  // the tracked channel may have no session
   logic [7:0] gen_first;
   logic track_current;  // the tracked session is the channel's current one
+  logic track_replaced;  // it was current and another session took its place
   logic start_pending;  // a first start without a token may still be undone
   logic start_port;
   logic first_start;
   logic end_op_s4;
 
+  // With two sessions a channel, a token of the tracked session after another one took its place
+  // can only resume it, and its accounting then carries on
+  assign resume = at_s4.valid && at_s4.channel == track_channel && at_s4.session == track_session &&
+      token_push && token.desc.token_kind == TOKEN_SESSION && track_replaced;
+  assign restart = at_s4.valid && at_s4.channel == track_channel &&
+      at_s4.session == track_session && token_push && token.desc.token_kind == TOKEN_SESSION &&
+      !resume;
   assign generation_next = generation + 2'(restart);
 
   always_comb begin
@@ -822,7 +834,6 @@ module seq_once_engine #(
     run_released    = 1'b0;
     run_spliced     = 1'b0;
     own_release     = 1'b0;
-    restart         = at_s4.valid && mine && token_push && token.desc.token_kind == TOKEN_SESSION;
     run_live_next   = run_live;
     run_first_next  = run_first;
 
@@ -967,6 +978,7 @@ module seq_once_engine #(
       generation      <= '0;
       gen_active      <= 1'b0;
       track_current   <= 1'b0;
+      track_replaced  <= 1'b0;
       start_pending   <= 1'b0;
       start_port      <= 1'b0;
       maybe_unstarted <= 1'b1;
@@ -981,7 +993,8 @@ module seq_once_engine #(
         gen_active <= 1'b1;
       end
       if (started_now) begin
-        track_current <= (at_s4.session == track_session);
+        track_current  <= (at_s4.session == track_session);
+        track_replaced <= (at_s4.session != track_session) && track_current && !maybe_unstarted;
       end
       if (first_start) begin
         start_pending <= 1'b1;
@@ -1004,7 +1017,7 @@ module seq_once_engine #(
     run_first <= run_first_next;
     // A start seen without a token may be an admitted packet or a heartbeat of a session that
     // still stands, so it only ever raises the first owed sequence
-    if (started_now && at_s4.session == track_session) begin
+    if (started_now && at_s4.session == track_session && !resume) begin
       gen_first <= (restart || !gen_active || at_s4.first > gen_first) ? at_s4.first : gen_first;
     end
   end

@@ -78,7 +78,7 @@ Other operations take the cycles that no header wants. An operation is issued on
    * - S1
      - read data registered, state taken from S3 or S4 when either holds the same channel
    * - S2
-     - 64-bit compares of ``s`` and ``e`` against ``next``, ``high``, ``run_lo``, ``run_hi``, ``prev_end`` and ``base``, the session compares, ``s - next`` and the hole age ``now - hole_id``
+     - 64-bit compares of ``s`` and ``e`` against ``next``, ``high``, ``run_lo``, ``run_hi`` and ``prev_end``, of ``e`` against ``base - 2^31``, the session compares, ``s - next`` and the hole age ``now - hole_id``
    * - S3
      - rules: new state and the result slots (decision, up to two hole events, up to two queue pushes, one kept-range write, one link, one splice, one page take, up to two statistics increments)
    * - S4
@@ -97,7 +97,10 @@ The state sits in a 1R1W register file of 64 words (``hfh_ram_rf``). A flop per 
      - Use
    * - ``started``, ``confirmed``, ``announced``, ``prev_valid``, ``lone_start``
      - 5
-     - a session exists, a clean packet of it has ended, it has been reported to ``hfh_gap``, a previous session exists, no header of the session has been decided since its first start
+     - a session exists, a clean packet of it has ended, it has been reported to ``hfh_gap`` (it took hold), a previous session exists, no header of the session has been decided since its first start
+   * - ``prev_unheld``, ``start_line``
+     - 2
+     - the previous session was replaced before it took hold, line of the packet that started the current session
    * - ``epoch``
      - 1
      - session generation, toggled at every session change and at a first start that replaces another session
@@ -109,7 +112,7 @@ The state sits in a 1R1W register file of 64 words (``hfh_ram_rf``). A flop per 
      - highest end reported for the previous session
    * - ``base``
      - 64
-     - ``s`` of the packet that started an unconfirmed session
+     - ``s`` of the packet that started the session
    * - ``next``, ``high``
      - 128
      - first sequence not yet admitted, highest end seen; a hole is open when ``high > next``
@@ -136,29 +139,30 @@ Header, for ``[s, e)`` of session ``S`` with ``count`` messages on line ``L``:
 1. ``short_packet``: dropped, ``STAT_CHAN_MALFORMED``.
 2. Line disabled (channel disabled, or A-only with ``L = B``, or B-only with ``L = A``): dropped, ``STAT_PORT_DISABLED`` and ``STAT_CHAN_DISABLED``.
 3. No session: with ``count > 0`` a first start, forwarded whole with ``END_CONFIRM``. ``session = S``, ``base = s``, ``next = high = e``, unconfirmed and unannounced. A heartbeat is dropped with ``END_PROVISIONAL``.
-4. ``S`` is the previous session: duplicate. ``END_PREV_TAIL`` when ``e > prev_end``.
-5. ``S`` is another session: while unconfirmed and ``count > 0``, a first start that replaces the current one, with a ``TOKEN_SESSION`` ahead of it and ``HOLE_SESSION`` (token sent) for the old ``[next, high)``. Otherwise provisional (stored, ``END_PROVISIONAL``; a heartbeat is dropped with ``END_PROVISIONAL``).
-6. ``S`` current, unconfirmed, ``e <= base``: a first start again, as in 5 with the same session, ``HOLE_SESSION`` with an empty old range. ``epoch`` is kept, because the session has not changed.
-7. ``S`` current, ``e <= next``: duplicate (a heartbeat is not counted).
-8. ``S`` current, ``s <= next < e``: admitted as ``[next, k)`` with ``k = run_lo`` when a run is buffered and ``e > run_lo``, otherwise ``k = e``. If a hole is open and its age has reached the wait window, the operation declares the hole instead and answers ``DECIDE_RETRY``. A run reached closes the hole (``HOLE_FILLED``), ``next = run_hi``, and the run is released after the packet. If ``high`` is then above ``next``, ``[next, high)`` opens as a new hole (``HOLE_OPEN``). Without a run, ``next = e`` and the hole closes when ``e >= high``. The packet is forwarded, or stored behind with its kept range fixed now when ``pending > 0``. Stored behind with no free page at all, it is dropped and ``[next, e)`` opens as a hole (``STAT_CHAN_BUFFER_FULL``).
-9. ``S`` current, ``s > next``: a heartbeat is dropped with ``END_PROVISIONAL``. A copy of the buffered run (``run_lo <= s`` and ``e <= run_hi``) is a duplicate. Everything else is provisional: stored with ``END_PROVISIONAL`` when no hole is open, when the hole has no run, or when the packet extends the run (``run_lo <= s <= run_hi < e``), and dropped with ``END_PROVISIONAL`` when it lies inside the hole or beyond a second break. An ahead store takes a page only while more than ``RESERVE_PAGES`` are free, and is otherwise dropped with ``END_PROVISIONAL``.
+4. ``S`` is the previous session with ``prev_unheld``, ``L = start_line``, ``count > 0`` and ``s <= prev_end``: the previous session resumes. ``TOKEN_SESSION``, ``HOLE_SESSION`` (token sent) for the old ``[next, high)`` with ``new_first = prev_end``, the run spliced back, ``prev_session = session``, ``prev_end = high``, ``prev_unheld = !announced``, ``epoch`` toggled, confirmed and announced, ``STAT_CHAN_SESSIONS``. With ``e > prev_end`` the packet is forwarded as ``[prev_end, e)`` under the ticket after the token (``STAT_CHAN_TRIMMED`` when ``s < prev_end``) and ``next = high = e``. Otherwise it is dropped as a duplicate and ``next = high = prev_end``.
+5. ``S`` is the previous session otherwise: duplicate. ``END_PREV_TAIL`` when ``e > prev_end``.
+6. ``S`` is another session: while unconfirmed and ``count > 0``, a first start that replaces the current one, with a ``TOKEN_SESSION`` ahead of it and ``HOLE_SESSION`` (token sent) for the old ``[next, high)``. ``prev_unheld = !announced``, and an unannounced old session is never announced. Otherwise provisional (stored, ``END_PROVISIONAL``; a heartbeat is dropped with ``END_PROVISIONAL``).
+7. ``S`` current, unconfirmed, ``base - e >= 2^31``: a first start again, as in 6 with the same session, ``HOLE_SESSION`` with an empty old range. ``epoch`` is kept, because the session has not changed.
+8. ``S`` current, ``e <= next``: duplicate (a heartbeat is not counted).
+9. ``S`` current, ``s <= next < e``: admitted as ``[next, k)`` with ``k = run_lo`` when a run is buffered and ``e > run_lo``, otherwise ``k = e``. If a hole is open and its age has reached the wait window, the operation declares the hole instead and answers ``DECIDE_RETRY``. A run reached closes the hole (``HOLE_FILLED``), ``next = run_hi``, and the run is released after the packet. If ``high`` is then above ``next``, ``[next, high)`` opens as a new hole (``HOLE_OPEN``). Without a run, ``next = e`` and the hole closes when ``e >= high``. The packet is forwarded, or stored behind with its kept range fixed now when ``pending > 0``. Stored behind with no free page at all, it is dropped and ``[next, e)`` opens as a hole (``STAT_CHAN_BUFFER_FULL``).
+10. ``S`` current, ``s > next``: a heartbeat is dropped with ``END_PROVISIONAL``. A copy of the buffered run (``run_lo <= s`` and ``e <= run_hi``) is a duplicate. Everything else is provisional: stored with ``END_PROVISIONAL`` when no hole is open, when the hole has no run, or when the packet extends the run (``run_lo <= s <= run_hi < e``), and dropped with ``END_PROVISIONAL`` when it lies inside the hole or beyond a second break. An ahead store takes a page only while more than ``RESERVE_PAGES`` are free, and is otherwise dropped with ``END_PROVISIONAL``.
 
-A header of a channel with an unconfirmed session that is forwarded carries ``END_CONFIRM``.
+A header of a channel with an unconfirmed session that is forwarded carries ``END_CONFIRM``. Any valid header of the current session that finds it confirmed but unannounced announces it first (``HOLE_SESSION`` without a token, ``lo = hi = base``, ``STAT_CHAN_SESSIONS``).
 
 End:
 
-* ``END_CONFIRM``: a clean end confirms the session. If it is unannounced, ``HOLE_SESSION`` without a token and with ``lo = hi = base`` announces it and ``STAT_CHAN_SESSIONS`` counts it. An aborted end changes nothing, and the split report follows.
+* ``END_CONFIRM``: a clean end confirms the session. If it is unannounced, ``HOLE_SESSION`` without a token and with ``lo = hi = base`` announces it and ``STAT_CHAN_SESSIONS`` counts it, unless ``lone_start`` is set and no hole is open. The start then stays unannounced, so that a malformed report of its first packet can still undo it. An aborted end changes nothing, and the split report follows.
 * ``END_PREV_TAIL``: a clean end in the same previous session with ``e > prev_end`` sends ``HOLE_SESSION`` without a token for ``[prev_end, e)`` of the old session, and ``prev_end = e``.
 * ``END_PROVISIONAL`` clean of a packet whose session has become the previous one since its header (stored, dropped for lack of pages, or a heartbeat): its pages are spliced back, and with ``e > prev_end`` the range is reported as for ``END_PREV_TAIL``.
 * ``END_PROVISIONAL`` aborted: the packet's pages are spliced back, nothing else changes.
 * ``END_PROVISIONAL`` with ``no_page``, or dropped for lack of pages: pages spliced back, ``STAT_CHAN_BUFFER_FULL``, ``high = max(high, e)``, and ``HOLE_OPEN`` for ``[next, high)`` if no hole was open.
-* ``END_PROVISIONAL`` clean is decided again. No session: the session starts, confirmed and announced (``HOLE_SESSION`` without a token), ``next = e``, and the packet is released. Another session: a session change, ``TOKEN_SESSION``, ``HOLE_SESSION`` (token sent, old ``[next, high)``), the run spliced back, ``prev_session = session``, ``prev_end = high``, the packet released after the token, ``next = high = e``, ``epoch`` toggled, ``STAT_CHAN_SESSIONS``. Current session with ``e <= next``: a duplicate, pages spliced back. Current session with ``s <= next < e``: a fill whether or not a hole is open, released in sequence under the next ticket as ``[next, k)`` with ``k`` chosen as in header rule 8 (kept range ``skip = next - s``, ``count = k - next``, ``STAT_CHAN_TRIMMED`` when trimmed). A run reached closes the hole (``HOLE_FILLED``), ``next = run_hi``, the run is released after the packet, and ``[next, high)`` opens as a new hole if ``high`` is still above ``next``. Without a run, ``next = e`` and the hole closes when ``e >= high``. If a hole is open and its age has reached the wait window, the hole is declared first as by a declaration. The end cannot be retried, so the packet's pages are then spliced back, ``high = max(high, e)``, and ``[next, high)`` opens as a new hole if ``high`` is above the new ``next``. ``s - next >= 2^31``: ``[next, s)`` is declared at once (``HOLE_DECLARED``, ``TOKEN_GAP``) and the packet is released. No hole: ``HOLE_OPEN`` for ``[next, s)``, the packet becomes the run, ``high = e``. A hole with no run: the packet becomes the run, ``high = max(high, e)``. A packet that extends the run is appended with ``skip = run_hi - s`` and ``count = e - run_hi``. Anything else is spliced back and raises ``high``. A run that reaches ``ahead_cap`` pages (above 56 acts as 56) declares the hole at once (``HOLE_DECLARED`` with ``at_cap``, ``STAT_CHAN_CAP``). A heartbeat with ``s > next`` raises ``high`` to ``s``.
+* ``END_PROVISIONAL`` clean is decided again. No session: the session starts, confirmed and announced (``HOLE_SESSION`` without a token), ``next = e``, and the packet is released. Another session: a session change, ``TOKEN_SESSION``, ``HOLE_SESSION`` (token sent, old ``[next, high)``), the run spliced back, ``prev_session = session``, ``prev_end = high``, ``prev_unheld = !announced``, the packet released after the token, ``next = high = e``, ``epoch`` toggled, ``STAT_CHAN_SESSIONS``. Current session with ``e <= next``: a duplicate, pages spliced back. Current session with ``s <= next < e``: a fill whether or not a hole is open, released in sequence under the next ticket as ``[next, k)`` with ``k`` chosen as in header rule 9 (kept range ``skip = next - s``, ``count = k - next``, ``STAT_CHAN_TRIMMED`` when trimmed). A run reached closes the hole (``HOLE_FILLED``), ``next = run_hi``, the run is released after the packet, and ``[next, high)`` opens as a new hole if ``high`` is still above ``next``. Without a run, ``next = e`` and the hole closes when ``e >= high``. If a hole is open and its age has reached the wait window, the hole is declared first as by a declaration. The end cannot be retried, so the packet's pages are then spliced back, ``high = max(high, e)``, and ``[next, high)`` opens as a new hole if ``high`` is above the new ``next``. ``s - next >= 2^31``: ``[next, s)`` is declared at once (``HOLE_DECLARED``, ``TOKEN_GAP``) and the packet is released. No hole: ``HOLE_OPEN`` for ``[next, s)``, the packet becomes the run, ``high = e``. A hole with no run: the packet becomes the run, ``high = max(high, e)``. A packet that extends the run is appended with ``skip = run_hi - s`` and ``count = e - run_hi``. Anything else is spliced back and raises ``high``. A run that reaches ``ahead_cap`` pages (above 56 acts as 56) declares the hole at once (``HOLE_DECLARED`` with ``at_cap``, ``STAT_CHAN_CAP``). A heartbeat with ``s > next`` raises ``high`` to ``s``, and first announces a confirmed start that is still unannounced, because the hole it opens rules out the undo.
 
 Report (``abort_rpt`` of a live packet):
 
 * ``epoch`` differs from the channel's: the packet belongs to an old session. ``HOLE_ABORT`` with ``declared_now`` and the previous session, no token.
-* The session is unconfirmed and unannounced, no other header of it has been decided since the first start (``lone_start``), nothing was delivered, ``k = base`` and ``next = high = e``: the start is undone (``started = 0``), nothing is sent. A duplicate dropped after the start clears ``lone_start``, because the start must then stay for the range that copy carried.
-* ``next < e``, which only a first start again below the reported packet leaves: no range changes and nothing is declared. When anything was delivered, ``TOKEN_ABORT`` and ``HOLE_ABORT`` with ``lo = hi = k`` (token sent) go out and ``STAT_CHAN_ABORTS`` counts it.
+* The session is unannounced, no other header of it has been decided since the first start (``lone_start``), nothing was delivered, ``k = base`` and ``next = high = e``: the start is undone (``started = 0``, ``confirmed = 0``), nothing is sent. A duplicate dropped after the start clears ``lone_start``, because the start must then stay for the range that copy carried.
+* ``next < e``, which only a first start again 2^31 or more below the reported packet leaves: no range changes and nothing is declared. When anything was delivered, ``TOKEN_ABORT`` and ``HOLE_ABORT`` with ``lo = hi = k`` (token sent) go out and ``STAT_CHAN_ABORTS`` counts it.
 * An unannounced session is announced first (``HOLE_SESSION`` without a token), then:
 * ``next == e``: ``next = k``, ``HOLE_ABORT`` with a new ``hole_id`` reopens ``[k, e)`` with a fresh window.
 * ``next > e``: ``HOLE_ABORT`` with ``declared_now``.

@@ -57,6 +57,19 @@ module hfh_arb_engine_compare (
     return carry ? '1 : result;
   endfunction
 
+  // {base - 2^31 lies in the sequence space, base - 2^31}
+  function automatic logic [SEQ_W:0] far_below_mark(input seq_t base);
+    seq_t result;
+    logic borrow;
+    result = base;
+    borrow = 1'b1;
+    for (int i = 31; i < int'(SEQ_W); i++) begin
+      result[i] = base[i] ^ borrow;
+      borrow    = borrow && !base[i];
+    end
+    return {!borrow, result};
+  endfunction
+
   // CONFIGURATION
   logic [6:0] cap;
 
@@ -77,8 +90,10 @@ module hfh_arb_engine_compare (
     logic     [          1:0] s_run_hi;
     logic     [          1:0] e_run_hi;
     logic     [          1:0] high_run_hi;
-    logic     [          1:0] e_base;
+    logic     [          1:0] e_below;
+    logic     [      SEQ_W:0] below_mark;
     logic     [          1:0] e_prev_end;
+    logic     [          1:0] s_prev_end;
     // Only the less-than half of these is read
     /* verilator lint_off UNUSEDSIGNAL */
     logic     [          1:0] s_run_lo;
@@ -100,8 +115,10 @@ module hfh_arb_engine_compare (
     s_run_hi = order(s, state.run_hi);
     e_run_hi = order(e, state.run_hi);
     high_run_hi = order(state.high, state.run_hi);
-    e_base = order(e, state.base);
+    below_mark = far_below_mark(state.base);
+    e_below = order(e, below_mark[SEQ_W-1:0]);
     e_prev_end = order(e, state.prev_end);
+    s_prev_end = order(s, state.prev_end);
     s_far = order(s, far_mark(state.next));
     next_high = order(state.next, state.high);
 
@@ -127,9 +144,11 @@ module hfh_arb_engine_compare (
     flags.s_gt_run_hi = !s_run_hi[1] && !s_run_hi[0];
     flags.e_gt_run_hi = !e_run_hi[1] && !e_run_hi[0];
     flags.high_gt_run_hi = !high_run_hi[1] && !high_run_hi[0];
-    flags.e_le_base = e_base[1] || e_base[0];
+    flags.e_far_below = below_mark[SEQ_W] && (e_below[1] || e_below[0]);
     flags.s_eq_base = (s == state.base);
     flags.e_gt_prev_end = !e_prev_end[1] && !e_prev_end[0];
+    flags.s_lt_prev_end = s_prev_end[1];
+    flags.s_gt_prev_end = !s_prev_end[1] && !s_prev_end[0];
     flags.current = state.started && (op.session == state.session);
     flags.previous = state.prev_valid && (op.session == state.prev_session);
     flags.far_ahead = !s_far[1];
@@ -144,6 +163,8 @@ module hfh_arb_engine_compare (
     flags.run_lo_minus_next = difference(state.run_lo[COUNT_W-1:0], state.next[COUNT_W-1:0]);
     flags.run_hi_minus_s = difference(state.run_hi[COUNT_W-1:0], s[COUNT_W-1:0]);
     flags.e_minus_run_hi = difference(e[COUNT_W-1:0], state.run_hi[COUNT_W-1:0]);
+    flags.prev_end_minus_s = difference(state.prev_end[COUNT_W-1:0], s[COUNT_W-1:0]);
+    flags.e_minus_prev_end = difference(e[COUNT_W-1:0], state.prev_end[COUNT_W-1:0]);
   end
 
 endmodule

@@ -245,6 +245,8 @@ package hfh_arb_pkg;
     logic            announced;
     logic            prev_valid;
     logic            lone_start;    // nothing else of the first start's session decided yet
+    logic            prev_unheld;   // the previous session was replaced before it took hold
+    logic            start_line;    // line of the packet that started the current session
     logic            epoch;
     session_t        session;
     session_t        prev_session;
@@ -279,9 +281,11 @@ package hfh_arb_pkg;
     logic   s_gt_run_hi;
     logic   e_gt_run_hi;
     logic   high_gt_run_hi;
-    logic   e_le_base;
+    logic   e_far_below;        // base - e >= 2^31
     logic   s_eq_base;
     logic   e_gt_prev_end;
+    logic   s_lt_prev_end;
+    logic   s_gt_prev_end;
     logic   current;
     logic   previous;
     logic   far_ahead;          // s - next >= 2^31
@@ -295,6 +299,8 @@ package hfh_arb_pkg;
     count_t run_lo_minus_next;
     count_t run_hi_minus_s;
     count_t e_minus_run_hi;
+    count_t prev_end_minus_s;
+    count_t e_minus_prev_end;
   } engine_flags_t;
 
   // STATISTICS IDS

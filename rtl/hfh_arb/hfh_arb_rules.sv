@@ -93,9 +93,11 @@ module hfh_arb_rules #(
   logic h_disabled;
   logic h_first;  // first start of a channel with no session
   logic h_quiet;  // heartbeat of a channel with no session
-  logic h_previous;
+  logic h_previous;  // dropped, a resume that keeps nothing included
+  logic h_resume;  // the replaced previous session on the line that started the current one
+  logic h_resume_drop;  // and it ends at or below the previous session's end
   logic h_replace;  // another session while the start is unconfirmed
-  logic h_restart;  // the same session wholly below the start
+  logic h_restart;  // the same session 2^31 or more below the start
   logic h_change;  // provisional session change
   logic h_duplicate;
   logic h_late;  // a fill after the window ran out
@@ -111,19 +113,24 @@ module hfh_arb_rules #(
     logic current;
     logic other;
     logic covers;
+    logic resumable;
     current = state.started && flags.current;
     other = state.started && !flags.current && !flags.previous;
-    covers = current && !(!state.confirmed && !heartbeat && flags.e_le_base) && !e_le_next;
+    covers = current && !(!state.confirmed && !heartbeat && flags.e_far_below) && !e_le_next;
     h_short = is_head && op.short_packet;
     h_disabled = is_head && !op.short_packet && !line_ok;
     h_valid = is_head && !op.short_packet && line_ok;
     h_first = h_valid && !state.started && !heartbeat;
     h_quiet = h_valid && !state.started && heartbeat;
-    h_previous = h_valid && state.started && flags.previous;
+    resumable = state.started && flags.previous && state.prev_unheld &&
+        (op.line == state.start_line) && !heartbeat && !flags.s_gt_prev_end;
+    h_previous = h_valid && state.started && flags.previous && !(resumable && flags.e_gt_prev_end);
+    h_resume = h_valid && resumable;
+    h_resume_drop = h_resume && !flags.e_gt_prev_end;
     h_replace = h_valid && other && !state.confirmed && !heartbeat;
     h_change = h_valid && other && !(!state.confirmed && !heartbeat);
-    h_restart = h_valid && current && !state.confirmed && !heartbeat && flags.e_le_base;
-    h_duplicate  = h_valid && current && !(!state.confirmed && !heartbeat && flags.e_le_base) &&
+    h_restart = h_valid && current && !state.confirmed && !heartbeat && flags.e_far_below;
+    h_duplicate  = h_valid && current && !(!state.confirmed && !heartbeat && flags.e_far_below) &&
         e_le_next;
     h_late = h_valid && covers && s_le_next && hole && flags.late;
     h_full = h_valid && covers && s_le_next && !(hole && flags.late) && pending && !page_any;
@@ -210,7 +217,7 @@ module hfh_arb_rules #(
   assign r_replay = is_report && op.replay;
   assign r_old = is_report && !op.replay && (op.epoch != state.epoch);
   assign r_undo = is_report && !op.replay && (op.epoch == state.epoch) && state.started &&
-      !state.confirmed && !state.announced && state.lone_start && !op.delivered_any &&
+      !state.announced && state.lone_start && !op.delivered_any &&
       flags.s_eq_base && flags.e_eq_next && flags.e_eq_high;
   assign r_ahead = is_report && !op.replay && (op.epoch == state.epoch) && !flags.e_lt_next &&
       !flags.e_eq_next;
@@ -224,6 +231,7 @@ module hfh_arb_rules #(
   logic session_token;  // a session token goes ahead of the new session
   logic new_session;  // the channel takes the operation's session
   logic announce;  // the current session is reported before anything else
+  logic hold_note;  // a header of a start whose first packet ended clean makes it take hold
   logic start_note;  // a session started at a packet end is reported
   logic declare;  // [next, run_lo or high) goes with a gap token
   logic run_release;  // the run goes out as one release
@@ -242,15 +250,20 @@ module hfh_arb_rules #(
   logic run_gone;
 
   always_comb begin
-    session_token = h_replace || h_restart || e_change || e_quiet_change;
+    session_token = h_replace || h_restart || h_resume || e_change || e_quiet_change;
     new_session = h_first || session_token || e_start || e_quiet_start;
-    announce = state.started && !state.announced && (e_confirm || r_abort || session_token);
+    // A first packet that ends clean alone is not reported yet, because hfh_split may still find
+    // it malformed, and the start must then be undone without a trace.
+    hold_note = h_valid && state.started && flags.current && state.confirmed && !state.announced;
+    announce = state.started && !state.announced &&
+        (e_confirm && !(state.lone_start && !hole) || e_quiet_hole && state.confirmed ||
+         r_abort || hold_note);
     start_note = e_start || e_quiet_start;
     declare = h_late || e_late || d_declare || e_cap;
     run_release     = (h_admit || e_fill) && reached ||
         (h_late || e_late || d_declare) && state.run_valid || e_cap;
     packet_release = e_start || e_change || e_far || e_fill;
-    ticketed = h_first || h_admit || h_replace || h_restart;
+    ticketed = h_first || h_admit || h_replace || h_restart || h_resume && !h_resume_drop;
     raise_high     = h_admit || h_full || e_no_page || e_overtaken || e_far || e_new_run ||
         e_append || e_inside || e_fill || e_late;
     raise_start = e_quiet_hole && flags.s_gt_high;
@@ -284,7 +297,7 @@ module hfh_arb_rules #(
       (h_ahead && !heartbeat && keepable && page_ahead);
 
   always_comb begin
-    if (h_first || h_forward || h_replace || h_restart) begin
+    if (h_first || h_forward || h_replace || h_restart || h_resume && !h_resume_drop) begin
       action = DECIDE_FORWARD;
     end else if (page_take) begin
       action = DECIDE_STORE;
@@ -318,11 +331,16 @@ module hfh_arb_rules #(
       kept_first = state.run_hi;
       kept_skip  = flags.run_hi_minus_s;
       kept_count = flags.e_minus_run_hi;
+    end else if (h_resume && !h_resume_drop) begin
+      kept_first = state.prev_end;
+      kept_skip  = flags.prev_end_minus_s;
+      kept_count = flags.e_minus_prev_end;
     end
   end
 
   assign trimmed = (h_admit || e_fill) && (flags.s_lt_next || reached && !flags.e_eq_run_lo) ||
-      e_append && (flags.run_hi_minus_s != '0);
+      e_append && (flags.run_hi_minus_s != '0) ||
+      h_resume && !h_resume_drop && flags.s_lt_prev_end;
 
   // TOKEN
   assign token_push = session_token || declare || e_far || r_token;
@@ -373,17 +391,19 @@ module hfh_arb_rules #(
 
   // STATISTICS
   // Slot 0 carries the packet's own count, slot 1 trims, sessions and the port counter, slot 2
-  // declared ranges and slot 3 the cap and malformed reports.
+  // declared ranges and a session count beside a trim, and slot 3 the cap and malformed reports.
   always_comb begin
     logic packets;
     logic duplicate;
     logic buffer_full;
     logic aborts;
+    logic session_moved;
     packets = ticketed || e_new_run || e_append || packet_release;
     duplicate   = (h_previous || h_duplicate) && !heartbeat || h_copy || e_previous ||
         e_overtaken && e_le_next || e_inside && copy;
     buffer_full = h_full || e_no_page && (op.no_page || !s_le_next && keepable) || e_no_page_other;
     aborts = (r_old || r_abort || r_ahead) && op.delivered_any;
+    session_moved = trimmed && (announce || session_token);
 
     stat_valid[0] = packets || duplicate || buffer_full || aborts || h_short || h_disabled;
     if (packets) begin
@@ -405,8 +425,9 @@ module hfh_arb_rules #(
     stat_index[1] = trimmed ? 4'(STAT_CHAN_TRIMMED) :
         (h_disabled ? 4'(STAT_PORT_DISABLED) : 4'(STAT_CHAN_SESSIONS));
 
-    stat_valid[2] = declare || e_far || r_abort && !flags.e_eq_next;
-    stat_index[2] = 4'(STAT_CHAN_GAPS);
+    // A trim meets a session count only at a header that declares nothing
+    stat_valid[2] = declare || e_far || r_abort && !flags.e_eq_next || session_moved;
+    stat_index[2] = session_moved ? 4'(STAT_CHAN_SESSIONS) : 4'(STAT_CHAN_GAPS);
 
     stat_valid[3] = e_cap || is_report && op.malformed;
     stat_index[3] = e_cap ? 4'(STAT_CHAN_CAP) : 4'(STAT_CHAN_MALFORMED);
@@ -471,7 +492,7 @@ module hfh_arb_rules #(
     second_event.hole_id = now;
     second_event.session = r_old ? state.prev_session : state.session;
     second_event.new_session = op.session;
-    second_event.new_first = op.first;
+    second_event.new_first = h_resume ? state.prev_end : op.first;
     second_event.delivered_any = op.delivered_any;
     second_event.lo = state.next;
     second_event.hi = op.last;
@@ -522,10 +543,11 @@ module hfh_arb_rules #(
       st.confirmed = !(h_first || h_replace || h_restart);
       st.announced = !h_first;
     end else if (r_undo) begin
-      st.started = 1'b0;
+      st.started   = 1'b0;
+      st.confirmed = 1'b0;
     end else if (e_confirm || announce) begin
       st.confirmed = state.confirmed || e_confirm;
-      st.announced = 1'b1;
+      st.announced = state.announced || announce;
     end
     // Any header of the session decided after its first start, even a duplicate, keeps the
     // start from being undone, because that packet may carry what the start covered.
@@ -540,6 +562,10 @@ module hfh_arb_rules #(
     if (session_token && !h_restart) begin
       st.prev_valid   = 1'b1;
       st.prev_session = state.session;
+      st.prev_unheld  = !state.announced;
+    end
+    if (new_session) begin
+      st.start_line = op.line;
     end
 
     if (session_token && !h_restart) begin
@@ -548,7 +574,9 @@ module hfh_arb_rules #(
       st.prev_end = op.last;
     end
 
-    if (move_e) begin
+    if (h_resume_drop) begin
+      st.next = state.prev_end;
+    end else if (move_e) begin
       st.next = op.last;
     end else if (move_run) begin
       st.next = state.run_hi;
@@ -558,7 +586,9 @@ module hfh_arb_rules #(
       st.next = op.first;
     end
 
-    if (new_session || raise_high && !flags.e_lt_high) begin
+    if (h_resume_drop) begin
+      st.high = state.prev_end;
+    end else if (new_session || raise_high && !flags.e_lt_high) begin
       st.high = op.last;
     end else if (raise_start) begin
       st.high = op.first;

@@ -249,9 +249,11 @@ endtask
 
 // Review finding 24: each channel's first packet starts its session cut-through and is cut by
 // an abort. On channel 36 it is cut inside its first message, so the start is undone and B's
-// overlapping packet starts the session at 10. On channel 37 it delivers [1, 13) first, so the
-// session stays and B's packet fills [13, 40) behind the late abort. Both then change to
-// session 1, which is provisional because B's clean packet confirmed session 0. On channel 38
+// overlapping packet starts the session at 10. No other header of session 0 follows that packet,
+// so session 0 never takes hold and only the change to session 1 is counted. On channel 37 it
+// delivers [1, 13) first, so the session stays and B's packet fills [13, 40) behind the late
+// abort. Both then change to session 1, which is provisional because B's clean packet confirmed
+// session 0. On channel 38
 // the cut packet delivers [1, 4) and session 1 follows before any clean packet, so it starts
 // cut-through with a token and reports [4, 10) as the old session's.
 task automatic arb_first_start_abort();
@@ -277,10 +279,12 @@ task automatic arb_first_start_abort();
   drain();
   for (int c = 36; c <= 38; c++) begin
     int aborts;
-    aborts = (c == 36) ? 0 : 1;
+    int sessions;
+    aborts   = (c == 36) ? 0 : 1;
+    sessions = (c == 36) ? 1 : 2;
     if (chan_stat(
             c, STAT_CHAN_SESSIONS
-        ) != 2 || chan_stat(
+        ) != sessions || chan_stat(
             c, STAT_CHAN_ABORTS
         ) != aborts || u_split.tokens[c][TOKEN_SESSION] != 1 ||
             u_split.tokens[c][TOKEN_ABORT] != aborts || chan_stat(

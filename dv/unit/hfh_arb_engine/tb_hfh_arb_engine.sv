@@ -154,6 +154,8 @@ module tb_hfh_arb_engine;
     bit       announced;
     bit       prev_valid;
     bit       lone_start;    // only the first start of the session has been decided
+    bit       prev_unheld;   // the previous session was replaced before it took hold
+    bit       start_line;
     bit       epoch;
     u64       session;
     u64       prev_session;
@@ -412,8 +414,7 @@ module tb_hfh_arb_engine;
                                         input bit same, inout decision_t d);
     hole_evt_t e;
     u64        e_seq;
-    e_seq = h.first + u64'(h.count);
-    if (!st.announced) exp_evt.push_back(announce_of(ch, st.session, st.base));
+    e_seq         = h.first + u64'(h.count);
     e             = event_of(ch, HOLE_SESSION, st.next, same ? st.next : st.high, st.session);
     e.new_session = h.session;
     e.new_first   = h.first;
@@ -430,8 +431,10 @@ module tb_hfh_arb_engine;
       st.prev_valid   = 1;
       st.prev_session = st.session;
       st.prev_end     = st.high;
+      st.prev_unheld  = !st.announced;
     end
     st.session    = h.session;
+    st.start_line = h.line;
     st.lone_start = 0;
     st.base       = h.first;
     st.next       = e_seq;
@@ -443,6 +446,52 @@ module tb_hfh_arb_engine;
     expect_stat(ch, STAT_CHAN_PACKETS);
     expect_stat(ch, STAT_CHAN_SESSIONS);
     cover_rule(same ? "head_restart_below_base" : "head_replace_unconfirmed");
+  endfunction
+
+  // A packet of the replaced previous session on the line that started the current one, at or
+  // below the previous end: the previous session comes back from that end
+  function automatic void model_resume(input int ch, inout mstate_t st, input head_t h,
+                                       inout decision_t d);
+    hole_evt_t e;
+    u64        e_seq;
+    u64        resume_at;
+    e_seq         = h.first + u64'(h.count);
+    resume_at     = st.prev_end;
+    e             = event_of(ch, HOLE_SESSION, st.next, st.high, st.session);
+    e.new_session = h.session;
+    e.new_first   = resume_at;
+    e.prev_valid  = 1'b1;
+    e.token_sent  = 1'b1;
+    exp_evt.push_back(e);
+    expect_token(ch, st, TOKEN_SESSION, st.next);
+    if (e_seq > resume_at) begin
+      d.action    = DECIDE_FORWARD;
+      d.ticket    = st.ticket;
+      d.first_seq = resume_at;
+      d.skip      = count_t'(resume_at - h.first);
+      d.count     = count_t'(e_seq - resume_at);
+      st.ticket++;
+      expect_stat(ch, STAT_CHAN_PACKETS);
+      if (h.first < resume_at) expect_stat(ch, STAT_CHAN_TRIMMED);
+    end else begin
+      expect_stat(ch, STAT_CHAN_DUPLICATE);
+    end
+    if (st.run_valid) expect_splice(st.run_first, st.run_last, st.run_pages);
+    st.prev_session = st.session;
+    st.prev_end     = st.high;
+    st.prev_unheld  = !st.announced;
+    st.session      = h.session;
+    st.start_line   = h.line;
+    st.lone_start   = 0;
+    st.base         = h.first;
+    st.next         = (e_seq > resume_at) ? e_seq : resume_at;
+    st.high         = st.next;
+    st.confirmed    = 1;
+    st.announced    = 1;
+    st.epoch        = !st.epoch;
+    st.run_valid    = 0;
+    expect_stat(ch, STAT_CHAN_SESSIONS);
+    cover_rule(e_seq > resume_at ? "head_resume" : "head_resume_drop");
   endfunction
 
   // HEADER
@@ -485,6 +534,13 @@ module tb_hfh_arb_engine;
     d.key_kind     = cfg.key_kind;
     d.every_change = cfg.every_change;
 
+    // A header of a start whose first packet ended clean alone makes it take hold
+    if (!h.short_packet && line_ok && current && st.confirmed && !st.announced) begin
+      exp_evt.push_back(announce_of(ch, st.session, st.base));
+      st.announced = 1;
+      expect_stat(ch, STAT_CHAN_SESSIONS);
+      cover_rule("head_start_takes_hold");
+    end
     if (!h.short_packet && line_ok && current) st.lone_start = 0;
 
     if (h.short_packet) begin
@@ -504,6 +560,7 @@ module tb_hfh_arb_engine;
         st.lone_start = 1;
         st.confirmed  = 0;
         st.announced  = 0;
+        st.start_line = h.line;
         st.session    = h.session;
         st.base       = s;
         st.next       = e_seq;
@@ -515,6 +572,9 @@ module tb_hfh_arb_engine;
         d.end_kind = END_PROVISIONAL;
         cover_rule("head_heartbeat_no_session");
       end
+    end else if (previous && st.prev_unheld && h.line == st.start_line && !heartbeat &&
+                 s <= st.prev_end) begin
+      model_resume(ch, st, h, d);
     end else if (previous) begin
       d.end_kind = (e_seq > st.prev_end) ? END_PREV_TAIL : END_NONE;
       if (!heartbeat) expect_stat(ch, STAT_CHAN_DUPLICATE);
@@ -531,7 +591,8 @@ module tb_hfh_arb_engine;
         d.end_kind = END_PROVISIONAL;
         cover_rule(heartbeat ? "head_session_change_heartbeat" : "head_session_change_no_page");
       end
-    end else if (!st.confirmed && !heartbeat && e_seq <= st.base) begin
+    end else if (!st.confirmed && !heartbeat && st.base >= 64'h8000_0000 &&
+                 e_seq <= st.base - 64'h8000_0000) begin
       model_replace(ch, st, h, 1, d);
     end else if (e_seq <= st.next) begin
       if (!heartbeat) expect_stat(ch, STAT_CHAN_DUPLICATE);
@@ -671,7 +732,10 @@ module tb_hfh_arb_engine;
     if (r.kind == END_CONFIRM) begin
       if (!r.aborted && current) begin
         st.confirmed = 1;
-        if (!st.announced) begin
+        // A first packet that ends clean alone waits for its split report or the next header
+        if (!st.announced && st.lone_start && !hole) begin
+          cover_rule("end_confirm_holds");
+        end else if (!st.announced) begin
           exp_evt.push_back(announce_of(ch, st.session, st.base));
           st.announced = 1;
           expect_stat(ch, STAT_CHAN_SESSIONS);
@@ -701,6 +765,12 @@ module tb_hfh_arb_engine;
         model_change(ch, st, h, r, 0, port);
         cover_rule("end_heartbeat_session_change");
       end else if (s > st.next) begin
+        if (st.confirmed && !st.announced) begin
+          exp_evt.push_back(announce_of(ch, st.session, st.base));
+          st.announced = 1;
+          expect_stat(ch, STAT_CHAN_SESSIONS);
+          cover_rule("end_heartbeat_hole_takes_hold");
+        end
         if (s > st.high) st.high = s;
         if (!hole) begin
           ev         = event_of(ch, HOLE_OPEN, st.next, s, st.session);
@@ -911,21 +981,21 @@ module tb_hfh_arb_engine;
                                       input end_req_t r, input bit with_packet, input int port);
     exp_evt.push_back(announce_of(ch, h.session, h.first));
     if (with_packet) model_release_packet(ch, st, h, r, port);
-    st.started   = 1;
-    st.confirmed = 1;
-    st.announced = 1;
-    st.session   = h.session;
-    st.base      = h.first;
-    st.next      = h.first + u64'(h.count);
-    st.high      = st.next;
-    st.run_valid = 0;
+    st.started    = 1;
+    st.confirmed  = 1;
+    st.announced  = 1;
+    st.start_line = h.line;
+    st.session    = h.session;
+    st.base       = h.first;
+    st.next       = h.first + u64'(h.count);
+    st.high       = st.next;
+    st.run_valid  = 0;
     expect_stat(ch, STAT_CHAN_SESSIONS);
   endfunction
 
   function automatic void model_change(input int ch, inout mstate_t st, input head_t h,
                                        input end_req_t r, input bit with_packet, input int port);
     hole_evt_t ev;
-    if (!st.announced) exp_evt.push_back(announce_of(ch, st.session, st.base));
     ev             = event_of(ch, HOLE_SESSION, st.next, st.high, st.session);
     ev.new_session = h.session;
     ev.new_first   = h.first;
@@ -937,16 +1007,18 @@ module tb_hfh_arb_engine;
     st.prev_valid   = 1;
     st.prev_session = st.session;
     st.prev_end     = st.high;
+    st.prev_unheld  = !st.announced;
     st.epoch        = !st.epoch;
     if (with_packet) model_release_packet(ch, st, h, r, port);
-    st.started   = 1;
-    st.confirmed = 1;
-    st.announced = 1;
-    st.session   = h.session;
-    st.base      = h.first;
-    st.next      = h.first + u64'(h.count);
-    st.high      = st.next;
-    st.run_valid = 0;
+    st.started    = 1;
+    st.confirmed  = 1;
+    st.announced  = 1;
+    st.start_line = h.line;
+    st.session    = h.session;
+    st.base       = h.first;
+    st.next       = h.first + u64'(h.count);
+    st.high       = st.next;
+    st.run_valid  = 0;
     expect_stat(ch, STAT_CHAN_SESSIONS);
   endfunction
 
@@ -974,10 +1046,11 @@ module tb_hfh_arb_engine;
       exp_evt.push_back(ev);
       if (r.delivered_any) expect_stat(ch, STAT_CHAN_ABORTS);
       cover_rule("report_old_session");
-    end else if (st.started && !st.confirmed && !st.announced && st.lone_start && !r.delivered_any &&
+    end else if (st.started && !st.announced && st.lone_start && !r.delivered_any &&
                  r.first_missing == st.base && r.packet_end == st.next &&
                  r.packet_end == st.high) begin
-      st.started = 0;
+      st.started   = 0;
+      st.confirmed = 0;
       cover_rule("report_undo_first_start");
     end else if (r.packet_end > st.next) begin
       if (r.delivered_any) begin
@@ -1971,6 +2044,25 @@ module tb_hfh_arb_engine;
     send(2, packet(11, 0, 120, 10, S2));
     settle();
     drain_items();
+    // A lagging line's old session replaces the start, then carries the new session itself: on
+    // channel 20 its copy of the first packet resumes the start with nothing kept, on channel 21
+    // a packet past the start's end resumes it trimmed
+    for (int c = 20; c <= 21; c++) begin
+      configure(c, cfg_of(1, ARB_FIRST, 300, 20));
+      p = packet(c, 0, 1, 10, S1);
+      p.body = 40;
+      send(0, p);
+      p = packet(c, 1, 7000, 2, S2);
+      p.at = now + 12;
+      send(1, p);
+      settle();
+      send(1, packet(c, 1, (c == 20) ? 1 : 5, 10, S1));
+      settle();
+      send(0, packet(c, 0, (c == 20) ? 11 : 15, 5, S1));
+      send(2, packet(c, 0, 7002, 3, S2));
+      settle();
+    end
+    drain_items();
     // A heartbeat before any session, an in-sequence packet while the start is unconfirmed, and
     // a late abort that makes the unannounced start take hold
     configure(25, cfg_of(1, ARB_FIRST, 300, 20));
@@ -2077,17 +2169,21 @@ module tb_hfh_arb_engine;
     send(2, packet(31, 0, 38, 3, S1));
     settle();
     read_check(31);
-    // A first start is cut at k = 179, and before its report the other line restarts the session
-    // below it at [173, 174): the report declares nothing and the restart admits 179 in order.
-    // The second round delivers two messages before the cut, so a TOKEN_ABORT still goes out.
-    for (int round = 0; round < 2; round++) begin
+    // A first start is cut at k = 179, and before its report the other line's [173, 174) is
+    // decided. On channels 32 and 33 it lies less than 2^31 below and is a duplicate, so the report
+    // reopens the rest. On channels 22 and 23 the first packet is 2^32 higher, the other line
+    // restarts the session below it, and the report declares nothing. The second round of each
+    // delivers two messages before the cut, so a TOKEN_ABORT still goes out.
+    for (int round = 0; round < 4; round++) begin
       int ch;
-      ch = 32 + round;
+      u64 above;
+      ch = (round < 2) ? 32 + round : 20 + round;
+      above = (round < 2) ? 0 : 64'h1_0000_0000;
       configure(ch, cfg_of(1, ARB_FIRST, 4000, 20));
-      p = packet(ch, 0, u64'(179 - 2 * round), 3 + 2 * round, S1);
+      p = packet(ch, 0, above + u64'(179 - 2 * (round % 2)), 3 + 2 * (round % 2), S1);
       p.aborted = 1;
       p.report = 1;
-      p.delivered = 2 * round;
+      p.delivered = 2 * (round % 2);
       p.body = 40;
       send(0, p);
       p = packet(ch, 1, 173, 1, S1);
@@ -2416,7 +2512,11 @@ module tb_hfh_arb_engine;
                      "head_ahead_inside_hole",
                      "head_ahead_reserve",
                      "head_session_change_no_page",
+                     "head_resume",
+                     "head_resume_drop",
+                     "head_start_takes_hold",
                      "end_confirm",
+                     "end_confirm_holds",
                      "end_confirm_announces",
                      "end_previous_tail",
                      "end_provisional_aborted",
