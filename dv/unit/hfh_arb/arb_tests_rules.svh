@@ -665,11 +665,16 @@ task automatic arb_malformed_first();
   f.payload[21] = 8'hFE;
   push_frame(0, f);
   drain();
-  if (chan_stat(44, STAT_CHAN_SESSIONS) != 0 || chan_stat(44, STAT_CHAN_MALFORMED) != 1 ||
-      chan_stat(44, STAT_CHAN_GAPS) != 0 || u_gap.history.size() != 0) begin
-    $display("arb_malformed_first: sessions %0d malformed %0d gaps %0d hole events %0d",
-             chan_stat(44, STAT_CHAN_SESSIONS), chan_stat(44, STAT_CHAN_MALFORMED),
-             chan_stat(44, STAT_CHAN_GAPS), u_gap.history.size());
+  if (chan_stat(
+          44, STAT_CHAN_SESSIONS
+      ) != 0 || chan_stat(
+          44, STAT_CHAN_MALFORMED
+      ) != 1 || chan_stat(
+          44, STAT_CHAN_GAPS
+      ) != 0 || u_gap.history.size() != 0) begin
+    $display("arb_malformed_first: sessions %0d malformed %0d gaps %0d hole events %0d", chan_stat(
+             44, STAT_CHAN_SESSIONS), chan_stat(44, STAT_CHAN_MALFORMED), chan_stat(
+             44, STAT_CHAN_GAPS), u_gap.history.size());
     errors++;
   end
   ledger.note_sent(44, 3, 6000, 6006);
