@@ -142,6 +142,35 @@ Measured on the shared 8-core machine under load (load average 8 to 25), one cor
      - under 60 s a seed
      - PASS. About 38 % of the episodes owe the tracked sequence, and every one settles. Seeds 4 to 12 at 3,000 episodes also pass
 
+The current engine, with the session rules of the interface specification, gives different results. We ran each once on seed 1 of the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 24 12 40
+
+   * - Run
+     - Kind
+     - Time
+     - Result
+   * - ``seq_once_engine``
+     - BMC, depth 18, yices, no-stale-range check off
+     - 18 s
+     - PASS
+   * - ``seq_once_stale``
+     - BMC, depth 18, yices, all five checks
+     - 22 s
+     - PASS
+   * - ``seq_once_engine_cover``
+     - cover, depth 22, yices, ``QUIET_BOUND`` 12
+     - 55 s
+     - FAIL. A restart at step 11 and ranges declared by a late abort, a window and a session change by step 18 are reached. Live delivery, delivery behind a deferred item, delivery by a release and both settled outcomes are not, so the two passes above do not exercise delivery
+   * - ``formal-sva`` with the three waivers, seed 1
+     - Verilator, 2,000 episodes
+     - under 60 s
+     - FAIL. The engine assertion that an ``item_done`` names a channel with nothing pending fires from cycle 209 on
+
+The engine before the session rules gives the same four results, so the harness is suspected, and the cause is not found.
+
 A depth of 18 is about three packets per port after the configuration writes. It is enough for a first start, its replacement, an ahead store and its fill, a late abort and a declaration, which the cover run reaches by step 17. The settled check waits 40 cycles after stop, so in the BMC runs it is vacuous and only ``formal-sva`` exercises it. In the Verilator runs a sequence that settles does so at most 21 cycles after stop.
 
 The same BMC at depth 26 reached step 19 in its 900 s limit without a counterexample and was stopped. Step 17 took about 2 minutes and step 18 about 9, so each step beyond 16 costs about four times the one before.
