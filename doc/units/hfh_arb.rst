@@ -223,7 +223,7 @@ Results
    * - Command
      - Result
    * - ``make timing-hfh_arb``
-     - 68,341 cells outside the macros (41 macros), worst slack +174.4 ps at 600 MHz, against a line of 24,000 cells, before the last engine and port changes
+     - 75,125 cells outside the macros (42 macros), worst slack +204.7 ps at 600 MHz, against a line of 24,000 cells
    * - ``make synth`` (whole block)
      - ``u_arb`` 86,167 cells; worst core path -183.5 ps, from one port's packet state through the header choice of the engine into another port's next-packet template registers
    * - ``make unit-hfh_arb_engine``, ``unit-hfh_arb_buffer``, ``unit-hfh_arb_port``
@@ -231,4 +231,4 @@ Results
    * - ``make unit-hfh_arb``
      - the whole unit against the rules of this document (``dv/unit/hfh_arb/known_failures`` lists the tests that fail)
 
-The engine is about 20,800 cells alone (the issue gather, the 64-bit compares and three copies of the 576-bit state word), the buffer about 11,300 (links in flops and the table write muxes), the merge about 11,300 (the serve counts and their checks) and each port about 7,000 (the template map, the header capture and the skid). A port at the line of the plan would need one template map and one capture plan shared by the four ports.
+The engine is about 20,800 cells alone (the issue gather, the 64-bit compares and three copies of the 578-bit state word), the buffer about 11,300 (links in flops and the table write muxes), the merge about 11,300 (the serve counts and their checks) and each port about 7,000 (the template map, the header capture and the skid). A port at the line of the plan would need one template map and one capture plan shared by the four ports.
