@@ -98,10 +98,13 @@ module hfh_rx #(
 
   // RESETS
   // The receive FIFO logic is held while either domain is in reset. The frame tracker sees only
-  // the port reset, so after a core reset it still knows whether the MAC is in mid-frame.
+  // the port reset, so after a core reset it still knows whether the MAC is in mid-frame. The
+  // write-side counts and their Gray copies take only the core reset, because the core side
+  // samples them, and a receive reset clears them later through the flush handshake.
   logic both_rst_n;
   logic rx_port_rst_n;
   logic rx_fifo_rst_n;
+  logic rx_count_rst_n;
 
   assign both_rst_n = rst_n & rx_rst_n;
 
@@ -115,6 +118,12 @@ module hfh_rx #(
       .clk      (rx_clk),
       .rst_n_in (both_rst_n),
       .rst_n_out(rx_fifo_rst_n)
+  );
+
+  hfh_reset_sync u_count_reset (
+      .clk      (rx_clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(rx_count_rst_n)
   );
 
   // STORAGE
@@ -168,7 +177,13 @@ module hfh_rx #(
   end
 
   // RECEIVE SIDE
-  logic               rx_live;  // FIFO logic out of reset, seen by the core side
+  logic               rx_live;  // receive side out of reset with its counts cleared
+  logic               rx_open;  // core side seen out of its flush, beats may be taken
+  logic               rx_read_rst_n;
+  logic               read_live_rx;
+  logic               counts_cleared;
+  logic               release_pending;
+  logic               clear_counts;
   logic               accept_rx;
   logic               mid_frame;
   logic               keeping;
@@ -185,6 +200,7 @@ module hfh_rx #(
   logic               orphan;
   logic [ DROP_W-1:0] orphan_tally;
   logic [ DROP_W-1:0] orphan_gray;
+  logic               read_rst_n;
   logic               transfer;
   logic               frame_start;
   logic               room_beat;
@@ -203,10 +219,27 @@ module hfh_rx #(
   );
 
   hfh_sync #(
+      .WIDTH(1)
+  ) u_read_live_sync (
+      .clk  (rx_clk),
+      .rst_n(rx_count_rst_n),
+      .d    (read_rst_n),
+      .q    (read_live_rx)
+  );
+
+  // The read pointers jump to zero when the core side flushes, so they are sampled only once the
+  // port has opened again, long after the jump
+  hfh_reset_sync u_read_reset_rx (
+      .clk      (rx_clk),
+      .rst_n_in (rx_open),
+      .rst_n_out(rx_read_rst_n)
+  );
+
+  hfh_sync #(
       .WIDTH(PTR_W)
   ) u_read_sync (
       .clk  (rx_clk),
-      .rst_n(rx_fifo_rst_n),
+      .rst_n(rx_read_rst_n),
       .d    (read_gray),
       .q    (read_gray_rx)
   );
@@ -215,12 +248,12 @@ module hfh_rx #(
       .WIDTH(TALLY_W)
   ) u_starts_read_sync (
       .clk  (rx_clk),
-      .rst_n(rx_fifo_rst_n),
+      .rst_n(rx_read_rst_n),
       .d    (starts_read_gray),
       .q    (starts_read_gray_rx)
   );
 
-  assign s_axis_tready = accept_rx;
+  assign s_axis_tready = accept_rx && rx_open;
   assign transfer = s_axis_tvalid && s_axis_tready;
   assign frame_start = !mid_frame;
   assign used_rx = write_ptr - from_gray(read_gray_rx);
@@ -259,47 +292,87 @@ module hfh_rx #(
     end
   end
 
+  // FLUSH HANDSHAKE
+  // After a reset the counts are cleared only once the core side is seen holding its read side,
+  // so it never samples them mid-clear. A hold still shown from the previous reset is not taken
+  // for this one, so a reset that closely follows another waits for a release and a new hold.
+  assign clear_counts = !read_live_rx && !release_pending && !counts_cleared;
+
   always_ff @(posedge rx_clk or negedge rx_fifo_rst_n) begin
     if (!rx_fifo_rst_n) begin
+      counts_cleared <= 1'b0;
       rx_live        <= 1'b0;
+      rx_open        <= 1'b0;
       keeping        <= 1'b0;
+      fresh          <= 1'b1;
+    end else begin
+      counts_cleared <= counts_cleared || clear_counts;
+      rx_live        <= counts_cleared;
+      rx_open        <= rx_open || (rx_live && read_live_rx);
+      if (transfer) begin
+        fresh   <= 1'b0;
+        keeping <= write_data && !s_axis_tlast;
+      end
+    end
+  end
+
+  always_ff @(posedge rx_clk or negedge rx_count_rst_n) begin
+    if (!rx_count_rst_n) begin
+      release_pending <= 1'b0;
+    end else begin
+      release_pending <= (release_pending && !read_live_rx) || (counts_cleared && !rx_live);
+    end
+  end
+
+  // WRITE-SIDE COUNTS
+  // The Gray copies follow the counts one edge late and hold while the port is not live. A beat
+  // taken at the edge where a receive reset lands can be counted without being written, and the
+  // late copy never shows it to the core side.
+  always_ff @(posedge rx_clk or negedge rx_count_rst_n) begin
+    if (!rx_count_rst_n) begin
       write_ptr      <= '0;
       write_gray     <= '0;
       starts_written <= '0;
       starts_gray    <= '0;
       drops_written  <= '0;
       drops_gray     <= '0;
-      fresh          <= 1'b1;
+      orphan_tally   <= '0;
+      orphan_gray    <= '0;
+    end else if (clear_counts) begin
+      write_ptr      <= '0;
+      write_gray     <= '0;
+      starts_written <= '0;
+      starts_gray    <= '0;
+      drops_written  <= '0;
+      drops_gray     <= '0;
       orphan_tally   <= '0;
       orphan_gray    <= '0;
     end else begin
-      rx_live <= 1'b1;
-      if (transfer) begin
-        fresh <= 1'b0;
-      end
-      if (orphan) begin
-        orphan_tally <= orphan_tally + 1'b1;
-        orphan_gray  <= drop_to_gray(orphan_tally + 1'b1);
-      end
-      if (transfer) begin
-        keeping <= write_data && !s_axis_tlast;
-      end
       if (write_enable) begin
-        write_ptr  <= write_ptr + 1'b1;
-        write_gray <= to_gray(write_ptr + 1'b1);
+        write_ptr <= write_ptr + 1'b1;
       end
       if (write_data && frame_start) begin
         starts_written <= starts_written + 1'b1;
-        starts_gray    <= tally_to_gray(starts_written + 1'b1);
       end
       if (write_close || refuse) begin
         drops_written <= drops_written + 1'b1;
-        drops_gray    <= drop_to_gray(drops_written + 1'b1);
+      end
+      if (orphan) begin
+        orphan_tally <= orphan_tally + 1'b1;
+      end
+      if (rx_live) begin
+        write_gray  <= to_gray(write_ptr);
+        starts_gray <= tally_to_gray(starts_written);
+        drops_gray  <= drop_to_gray(drops_written);
+        orphan_gray <= drop_to_gray(orphan_tally);
       end
     end
   end
 
   // CORE SIDE CROSSINGS
+  // The read side is held by a reset synchronizer on clk fed from the crossed live bit, so it
+  // asserts just after a clock edge and the output stage, which a receive reset leaves running,
+  // sees it like any other registered change.
   logic               rx_live_core;
   logic               flushing;
   logic [  PTR_W-1:0] write_gray_core;
@@ -316,11 +389,17 @@ module hfh_rx #(
       .q    (rx_live_core)
   );
 
+  hfh_reset_sync u_read_reset (
+      .clk      (clk),
+      .rst_n_in (rx_live_core),
+      .rst_n_out(read_rst_n)
+  );
+
   hfh_sync #(
       .WIDTH(PTR_W)
   ) u_write_sync (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(read_rst_n),
       .d    (write_gray),
       .q    (write_gray_core)
   );
@@ -329,7 +408,7 @@ module hfh_rx #(
       .WIDTH(TALLY_W)
   ) u_starts_sync (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(read_rst_n),
       .d    (starts_gray),
       .q    (starts_gray_core)
   );
@@ -338,7 +417,7 @@ module hfh_rx #(
       .WIDTH(DROP_W)
   ) u_drops_sync (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(read_rst_n),
       .d    (drops_gray),
       .q    (drops_gray_core)
   );
@@ -347,14 +426,15 @@ module hfh_rx #(
       .WIDTH(DROP_W)
   ) u_orphan_sync (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(read_rst_n),
       .d    (orphan_gray),
       .q    (orphan_gray_core)
   );
 
-  // The core side flushes synchronously while the receive side is held, so a receive reset never
-  // resets flops whose outputs the core side is sampling.
-  assign flushing = !rx_live_core;
+  // The core side stops reading before the receive side clears its counts, because the receive
+  // side waits for read_rst_n to cross before clearing them. The counts are cleared one receive
+  // edge before rx_live rises, so they are settled when read_rst_n releases.
+  assign flushing = !read_rst_n;
 
   // FRAME STAMPS
   // Stamps wait in a register file of their own. Its output is read when a frame's first word is
@@ -404,14 +484,8 @@ module hfh_rx #(
       (!next_first || stamp_ready);
   assign stamp_read = fetch && next_first;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_ptr         <= '0;
-      read_gray        <= '0;
-      starts_seen      <= '0;
-      starts_read      <= '0;
-      starts_read_gray <= '0;
-    end else if (flushing) begin
+  always_ff @(posedge clk or negedge read_rst_n) begin
+    if (!read_rst_n) begin
       read_ptr         <= '0;
       read_gray        <= '0;
       starts_seen      <= '0;
@@ -486,11 +560,8 @@ module hfh_rx #(
   assign drop_seen   = !flushing && (drops_seen != drop_from_gray(drops_gray_core));
   assign orphan_seen = !flushing && (orphan_tally_seen != drop_from_gray(orphan_gray_core));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drops_seen        <= '0;
-      orphan_tally_seen <= '0;
-    end else if (flushing) begin
+  always_ff @(posedge clk or negedge read_rst_n) begin
+    if (!read_rst_n) begin
       drops_seen        <= '0;
       orphan_tally_seen <= '0;
     end else begin
@@ -523,11 +594,13 @@ module hfh_rx #(
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
-  // The receive side checks also wait for both reset inputs, because a reset held from time zero
-  // reaches the synchronizer only at its first clock edge.
+  // The receive side checks apply while the port is open. They also wait for both reset inputs,
+  // because a reset held from time zero reaches the synchronizer only at its first clock edge.
   logic rx_checks_off;
+  logic core_checks_off;
 
-  assign rx_checks_off = !rx_fifo_rst_n || !rx_rst_n || !rst_n;
+  assign rx_checks_off   = !rx_open || !rx_rst_n || !rst_n;
+  assign core_checks_off = !read_rst_n || !rst_n;
 
   assert property (@(posedge rx_clk) disable iff (rx_checks_off) used_rx <= PTR_W'(DEPTH))
   else $error("hfh_rx: receive side sees more entries than the FIFO holds");
@@ -539,6 +612,11 @@ module hfh_rx #(
   assert property (@(posedge rx_clk) disable iff (rx_checks_off)
       keeping |-> used_rx < PTR_W'(DEPTH))
   else $error("hfh_rx: open frame without room for its close");
+
+  assert property (@(posedge clk) disable iff (core_checks_off) PTR_W'(from_gray(
+      write_gray_core
+  ) - read_ptr) <= PTR_W'(DEPTH))
+  else $error("hfh_rx: core side sees more entries than the FIFO holds");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       stamp_due |-> TALLY_W'(starts_seen - starts_read) < TALLY_W'(STAMPS))

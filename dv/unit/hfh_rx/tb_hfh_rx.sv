@@ -13,6 +13,9 @@ module tb_hfh_rx;
   localparam int unsigned SETTLE = 480;  // core cycles after which a sent frame must have arrived
   localparam int unsigned MAX_FRAME_BEATS = 190;  // 1,518 bytes
   localparam int unsigned MAX_FRAME_CYCLES = 292;  // core cycles for 190 beats at 25 Gb/s
+  localparam int unsigned FOUR_MESSAGE_BEATS = 20;  // headers and four 24-byte messages
+  localparam int unsigned LATE_LIVE_PS[2] = '{600, 1700};
+  localparam int unsigned RESET_AFTER_BEAT[6] = '{1, 3, 5, 8, 12, 15};
   localparam int unsigned WATCHDOG = 400_000;
   localparam int unsigned STAT_PORT = PORT_STAT_BASE + 16 * PORT;
 
@@ -191,6 +194,14 @@ module tb_hfh_rx;
       errors++;
     end
   end
+
+  // LATE LIVE CROSSING
+  // A delayed copy of rx_live is forced onto its synchronizer input. 600 ps is within the
+  // crossing constraint, and 1,700 ps stands for a synchronizer that resolves a cycle late.
+  int unsigned live_delay = 0;
+  logic live_route = 1'b0;
+
+  always @(dut.rx_live) live_route <= #(live_delay) dut.rx_live;
 
   // SINK AND CHECKER
   bit sink_open = 1'b0;
@@ -416,6 +427,20 @@ module tb_hfh_rx;
     rx_rst_n = 1'b1;
   endtask
 
+  // The reset falls in the cycle after the MAC's beat-th beat of a frame has been taken
+  task automatic receive_reset_after_beat(int unsigned beat, int unsigned hold);
+    check_settled("before receive reset");
+    do @(negedge rx_clk); while (!(mac_active && mac_beat == beat));
+    #($urandom_range(RX_HALF - 1, 1));
+    rx_rst_n = 1'b0;
+    epoch++;
+    if ($test$plusargs("trace"))
+      $display("%0d receive reset after beat %0d of frame %0d", core_cycle, beat, mac_id);
+    repeat (hold) @(posedge rx_clk);
+    #($urandom_range(RX_HALF, 1));
+    rx_rst_n = 1'b1;
+  endtask
+
   task automatic core_reset(int unsigned hold);
     check_settled("before core reset");
     @(posedge clk);
@@ -547,6 +572,37 @@ module tb_hfh_rx;
       errors++;
     end
     $display("receive resets: %0d open frames closed by the core side", closes_out);
+
+    // Receive resets at set beats of four-message frames, with the live bit crossing late and
+    // the next frame offered in the first cycle after release
+    knob_min_beats = FOUR_MESSAGE_BEATS;
+    knob_max_beats = FOUR_MESSAGE_BEATS;
+    knob_gap_max   = 0;
+    knob_hole_pct  = 0;
+    for (int late = 0; late < 2; late++) begin
+      live_delay = LATE_LIVE_PS[late];
+      force dut.u_live_sync.d = live_route;
+      clear_stats();
+      closes_out = 0;
+      for (int round = 0; round < 36; round++) begin
+        receive_reset_after_beat(RESET_AFTER_BEAT[round%6], $urandom_range(15, 4));
+        expect_first_transfer("after receive reset, live crossing late");
+        repeat (SETTLE + 2 * FOUR_MESSAGE_BEATS) @(posedge clk);
+      end
+      check_settled("receive resets, live crossing late");
+      if (stat_count[2] != 0 || stat_count[3] != closes_out || stat_count[4] != 0) begin
+        $error("live %0d ps late: %0d closed, %0d reset aborts, %0d overflows, %0d init drops",
+               live_delay, closes_out, stat_count[3], stat_count[2], stat_count[4]);
+        errors++;
+      end
+      $display("receive resets, live crossing %0d ps late: %0d open frames closed", live_delay,
+               closes_out);
+      release dut.u_live_sync.d;
+    end
+    knob_min_beats = 8;
+    knob_max_beats = 24;
+    knob_gap_max   = 2;
+    clear_stats();
 
     // Core resets alone in mid-traffic
     for (int round = 0; round < 24; round++) begin
