@@ -16,6 +16,9 @@ for {set port 0} {$port < $rx_ports} {incr port} {
 # crossed. These paths are bounded to one core period of data path rather than dropped by a clock
 # group, because Gray bits that arrive more than a period apart can be captured as a value that
 # was never written. Hold is not checked across a crossing, and the receive clocks never meet.
+# The flush after a receive reset needs no exception of its own. It is a handshake of two levels
+# (rx_live and the core side's read_rst_n), and each side clears or samples the counts only after
+# the other side's level has crossed, so no path relies on the skew between two crossings.
 set_clock_groups -asynchronous {*}$rx_groups
 for {set port 0} {$port < $rx_ports} {incr port} {
   foreach {launch capture} [list rx_clk$port core_clk core_clk rx_clk$port] {

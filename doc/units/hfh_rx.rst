@@ -2,7 +2,7 @@
 hfh_rx
 ======
 
-Each receive port has its own ``hfh_rx``. The receive side takes the MAC's AXI4-Stream on ``rx_clk`` and writes every beat it keeps into a 512-entry FIFO. The core side reads the FIFO on ``clk``, stamps each frame with ``time_now`` and hands the beats to ``hfh_hdr``. The MAC is never held off by the core side. ``s_axis_tready`` is low only while either domain is in reset and while ``accept_enable`` is low.
+Each receive port has its own ``hfh_rx``. The receive side takes the MAC's AXI4-Stream on ``rx_clk`` and writes every beat it keeps into a 512-entry FIFO. The core side reads the FIFO on ``clk``, stamps each frame with ``time_now`` and hands the beats to ``hfh_hdr``. The MAC is never held off by the core side. ``s_axis_tready`` is low only while either domain is in reset or the flush after a reset is in progress, and while ``accept_enable`` is low.
 
 The FIFO is the only place a port waits, for its header decision or for its channel's turn in ``hfh_arb``. A live packet waits at most for the other line's packet of its channel, one maximum frame, so the FIFO must hold one maximum frame of wait and the waiting frame itself. We size it as follows:
 
@@ -72,7 +72,7 @@ Parameters are ``CFG``, ``beat_t``, ``PORT`` (0 to 3) and ``DEPTH`` (512, a powe
 Crossing
 ========
 
-An entry is 75 bits: data, keep, last, an FCS error bit and an overflow bit. The write and read pointers are 10-bit Gray counters that cross through ``hfh_sync``. The storage is four banks of 128 words in two-clock register files (eight ``fakeregfile_128x64`` macros), written on ``rx_clk`` and read on ``clk`` at the read pointer. An entry is read only after its write pointer has crossed, so it is stable when read. The bank of the word shown is held one-hot, so the output mux is an and-or of the four banks.
+An entry is 75 bits: data, keep, last, an FCS error bit and an overflow bit. The write and read pointers are 10-bit Gray counters that cross through ``hfh_sync``. On the receive side every Gray copy is registered one receive edge after the binary count it follows, so a word is written a receive cycle before its pointer is shown. The reason is given under `Resets`_. The storage is four banks of 128 words in two-clock register files (eight ``fakeregfile_128x64`` macros), written on ``rx_clk`` and read on ``clk`` at the read pointer. An entry is read only after its write pointer has crossed, so it is stable when read. The bank of the word shown is held one-hot, so the output mux is an and-or of the four banks.
 
 The register file output is the output beat. A word is read when the FIFO holds one and the beat shown has been taken or none is shown, and the output holds until the next read. There are no head or output registers on the core side, and ``beat_ready`` reaches only the read enable and the read pointer.
 
@@ -82,9 +82,9 @@ Three Gray counters cross beside the pointers:
 * frame starts read (7 bits), returned to the receive side,
 * frames dropped or cut by overflow (4 bits), counted on the core side.
 
-When the crossed frame-start count moves, the core side writes ``time_now`` into a 64-entry stamp register file (one ``fakeregfile_64x64``), one stamp a cycle. The stamp is read together with the frame's first word, and its register file output then holds, so every beat of the frame carries the stamp, a close beat included. The count and the write pointer change on the same receive edge, so the stamp is taken at a fixed synchronizer delay after the first beat is written, whatever ``beat_ready`` does. In simulation the stamp is the core time two cycles after the write. The core clock must be at least as fast as the receive clock, because the counters are followed one step a cycle.
+When the crossed frame-start count moves, the core side writes ``time_now`` into a 64-entry stamp register file (one ``fakeregfile_64x64``), one stamp a cycle. The stamp is read together with the frame's first word, and its register file output then holds, so every beat of the frame carries the stamp, a close beat included. The count and the write pointer are shown on the same receive edge, so the stamp is taken at a fixed synchronizer delay after the first beat is written, whatever ``beat_ready`` does. In simulation the stamp is the core time three or four cycles after the write. The core clock must be at least as fast as the receive clock, because the counters are followed one step a cycle.
 
-With an empty FIFO and ``beat_ready`` high, ``beat_valid`` rises at the third core clock edge after the receive edge that writes a beat, and at the fourth for the first beat of a frame, which waits one cycle for its stamp to be written.
+With an empty FIFO and ``beat_ready`` high, ``beat_valid`` rises four or five core clock edges after the receive edge that writes a beat, and one edge later for the first beat of a frame, which waits one cycle for its stamp to be written.
 
 Overflow and FCS errors
 =======================
@@ -102,7 +102,40 @@ Each dropped or cut frame counts once as an overflow. The core side reads about 
 Resets
 ======
 
-Either reset holds the FIFO logic of both sides until both resets are released. The receive side is held through ``hfh_reset_sync`` on ``rst_n & rx_rst_n``, so a pulse of any length asserts it at once and it stays held for at least two receive edges after release. The core side does not take the receive reset as an asynchronous reset. It sees the receive side held through ``hfh_sync`` and flushes its pointers and counters synchronously, to avoid resetting flops whose outputs the core side is sampling.
+Either reset holds the receive-side FIFO logic until both are released. It is held through ``hfh_reset_sync`` on ``rst_n & rx_rst_n``, so a pulse of any length asserts it at once and it stays held for at least two receive edges after release. The write pointer, the frame-start, drop and orphan counts and their Gray copies take only the core reset, through a reset synchronizer of their own on ``rx_clk``. After a receive reset they are cleared in a handshake with the core side, because the core side samples them and a clear to zero is not a Gray step.
+
+The core side holds its read side with ``read_rst_n``, a reset synchronizer on ``clk`` fed from the crossed ``rx_live``. It covers the read pointers, the stamp and drop tallies and the synchronizers of the write-side counts, and while it is asserted no word is fetched, no stamp is written and no drop is counted. The output stage (the beat shown, the close beat and the statistics lanes) takes only ``rst_n``. It keeps running through a receive reset and sees ``read_rst_n`` change just after a core edge, like a registered signal.
+
+A receive reset runs through these steps:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 46 46
+
+   * - Step
+     - Receive side
+     - Core side
+   * - 1
+     - ``rx_rst_n`` falls. ``s_axis_tready`` and ``rx_live`` fall at once, and the Gray copies stop following the counts.
+     -
+   * - 2
+     -
+     - ``rx_live`` is seen low, and ``read_rst_n`` asserts. A frame begun at the output is closed.
+   * - 3
+     - ``read_rst_n`` is seen asserted. The counts and their Gray copies are cleared, and ``rx_live`` rises one edge after the clear once the receive reset is released.
+     -
+   * - 4
+     -
+     - ``rx_live`` is seen high, and ``read_rst_n`` releases two edges later. The synchronizers then sample counts that were cleared at least one receive period before ``rx_live`` rose.
+   * - 5
+     - The release of ``read_rst_n`` is seen, and ``s_axis_tready`` follows ``accept_enable`` again.
+     -
+
+Every step waits for the one before it to cross, so the order does not depend on the skew between two crossings or on how fast a synchronizer resolves. A few cases need care:
+
+* A beat taken at the receive edge where a reset lands can be counted without its register file write, because the reset reaches the write enable and the counter at slightly different times. The Gray copies follow one edge late and are frozen by then, so that beat is never shown to the core side. This costs one receive cycle of latency on every beat.
+* If a reset arrives while the core side still shows the hold of the previous one, the receive side does not clear on that old hold. It waits for the release and a new hold.
+* The read pointers cross back and jump to zero in step 2. The receive side holds its synchronizers of them in reset until step 5 and for two edges after, and meanwhile counts nothing as read, which can only overstate the fill level.
 
 .. list-table::
    :header-rows: 1
@@ -112,10 +145,10 @@ Either reset holds the FIFO logic of both sides until both resets are released. 
      - Receive side
      - Core side
    * - ``rx_rst_n`` low
-     - FIFO logic and frame tracker reset, ``s_axis_tready`` low. The MAC must share this reset, because the first beat after it is taken as a start of frame.
-     - flushes two to three cycles later and while the receive side is held. A frame already begun at the output is closed with an empty aborted beat before any new data, and counted as a reset abort. Beats read before the flush are genuine beats of that frame. The close beat shows the data of the word before it with keep 0.
+     - FIFO logic and frame tracker reset, ``s_axis_tready`` low until step 5. The MAC must share this reset, because the first beat after it is taken as a start of frame.
+     - read side held two to three cycles later until step 4. A frame already begun at the output is closed with an empty aborted beat before any new data, and counted as a reset abort. Beats read before the hold are genuine beats of that frame. The close beat shows the data of the word before it with keep 0.
    * - ``rst_n`` low
-     - FIFO logic reset and ``s_axis_tready`` low. The frame tracker keeps running, so the rest of a frame the MAC was sending is dropped and the next start of frame is taken.
+     - FIFO logic and counts reset and ``s_axis_tready`` low. The frame tracker keeps running, so the rest of a frame the MAC was sending is dropped and the next start of frame is taken. The handshake then runs from step 3.
      - everything reset. No close beat is sent, because ``hfh_hdr`` is reset with it.
    * - ``accept_enable`` low
      - ``s_axis_tready`` falls within three receive edges. The FIFO is kept and a frame in progress resumes when the MAC is let go.
@@ -149,7 +182,7 @@ Statistics
 Size and timing
 ===============
 
-``make timing-hfh_rx`` synthesizes one port alone at full size. It gives 1,269 ASAP7 cells outside the macros, against a budget of 1,500, with nine register file macros (eight for the FIFO and one for the stamps) and a worst setup slack of +849 ps at the slow corner. The worst path runs from a FIFO register file output through the frame-end test and the read enable to the frame-start counter returned to the receive side.
+``make timing-hfh_rx`` synthesizes one port alone at full size. It gives 1,357 ASAP7 cells outside the macros, against a budget of 1,500, with nine register file macros (eight for the FIFO and one for the stamps) and a worst setup slack of +849 ps at the slow corner. The worst path runs from a FIFO register file output through the frame-end test and the read enable to the frame-start counter returned to the receive side.
 
 Verification
 ============
@@ -170,11 +203,13 @@ Verification
      - every frame whole, cut by a close beat, or absent, and overflows counted equal cut plus absent (42 to 65 cut and 32 to 41 dropped a seed)
    * - 24 receive resets and 24 core resets in mid-traffic, 8 receive reset pulses shorter than a receive cycle
      - no stale beat, every frame begun after a reset arrives whole, reset aborts counted equal the close beats seen, the waiting beat moves in the first cycle ``s_axis_tready`` is high
+   * - 72 receive resets in 20-beat frames (four messages), from the cycle after beat 1, 3, 5, 8, 12 or 15, held 4 to 15 receive cycles, the next frame offered in the first cycle after release, with the route of ``rx_live`` into its synchronizer 600 ps late for 36 resets and 1,700 ps late for the other 36
+     - as above, with no overflow or initialization drop counted. The delay is a copy of ``rx_live`` forced onto the synchronizer input. 600 ps is within the crossing constraint, and 1,700 ps stands for a synchronizer that resolves a cycle late
    * - core resets at a frame boundary with the next beat waiting
      - that frame arrives whole
    * - ``accept_enable`` pulses
      - ``s_axis_tready`` low within three receive edges, no frame lost
    * - all phases
-     - stamp 1 to 5 core cycles after the first beat's write (2 in every case seen), ``s_axis_tready`` low in reset, the unit's assertions
+     - stamp 1 to 5 core cycles after the first beat's write (3 or 4 in every case seen), ``s_axis_tready`` low in reset and up within 20 receive edges of a release, the unit's assertions
 
-A frame must have arrived 480 core cycles after it was sent, once the sink is ready again. All three seeds pass.
+A frame must have arrived 480 core cycles after it was sent, once the sink is ready again. All three seeds pass. The late crossing phase closes 30 or 31 open frames at each delay, and ``s_axis_tready`` rises at most 11 receive edges after a reset is released.

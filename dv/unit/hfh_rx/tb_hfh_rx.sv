@@ -397,6 +397,8 @@ module tb_hfh_rx;
   endtask
 
   // First accepted beat after a reset: tready rises and the waiting beat moves at once
+  int unsigned ready_wait_max = 0;  // receive edges from the call to tready
+
   task automatic expect_first_transfer(string name);
     int unsigned waited = 0;
     while (!tready) begin
@@ -408,6 +410,7 @@ module tb_hfh_rx;
         return;
       end
     end
+    if (waited > ready_wait_max) ready_wait_max = waited;
     if (!tvalid) begin
       $error("%s: no beat waiting when tready rose", name);
       errors++;
@@ -678,6 +681,7 @@ module tb_hfh_rx;
     for (int i = 0; i < 8; i++) begin
       if (crossing_histogram[i] != 0) $display("  %0d: %0d", i, crossing_histogram[i]);
     end
+    $display("tready up at most %0d receive edges after a reset was released", ready_wait_max);
     $display("frames sent %0d, frames received %0d", mac_id, frames_out);
     if (errors != 0) $fatal(1, "FAIL: %0d errors", errors);
     $display("PASS tb_hfh_rx seed %0d", seed);
