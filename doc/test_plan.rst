@@ -122,7 +122,7 @@ The table follows the interface specification from the ports inward. A unit test
      - \-
    * - Reset of one domain, access in the first cycle after it
      - Reset of one domain
-     - hfh_rx *receive resets* and *core resets*, reset phases of hfh_hdr, hfh_chan, hfh_gap, hfh_split, hfh_fld, hfh_sym, hfh_book, hfh_sweep, hfh_csr and ``arb_random``
+     - hfh_rx *receive resets*, *receive resets, live crossing late* and *core resets*, reset phases of hfh_hdr, hfh_chan, hfh_gap, hfh_split, hfh_fld, hfh_sym, hfh_book, hfh_sweep, hfh_csr and ``arb_random``
      - ``top_rx_reset``, ``top_core_reset``
    * - Throughput, latency and recovery targets
      - Performance targets
