@@ -79,7 +79,7 @@ class Template:
     def message_bytes(self, message):
         total = message.get("bytes", self.msg_bytes)
         buffer = bytearray(total)
-        self.put(buffer, self.length, total - self.adjust)
+        self.put(buffer, self.length, message.get("length", total - self.adjust))
         buffer[self.msg_type[0]] = message["code"]
         key = message["key"]
         if isinstance(key, bytes):
@@ -2035,6 +2035,199 @@ def case_venue_burst(out, seed):
     case.write()
 
 
+# BOOK OWNERSHIP, PROVISIONAL PACKETS AND CUT HEADERS
+
+def quote_sized(key, bid, bid_size, ask, ask_size):
+    return {"code": CODE_QUOTE2, "key": key, "bid_price": bid, "bid_size": bid_size,
+            "ask_price": ask, "ask_size": ask_size}
+
+
+def case_replay_merge_owner(out, seed):
+    # Channels 7 and 15 both write venue 1, whose locates 0 to 2 are instruments 300 to 302.
+    # Channel 15 loses a packet, then a second one during its pass, so it is merge-stale when it
+    # quotes instrument 300 live after channel 7's own gap. The test replays channel 7's loss.
+    case = Case("replay_merge_owner", out)
+    owner = case.channel(7, venue=1, keys=(), replay=1, window=40, cap=56, seed=seed)
+    writer = case.channel(15, venue=1, keys=(), window=40, cap=56, seed=seed)
+    case.lines += [f"map 1 {locate} {300 + locate}" for locate in range(3)]
+    owner.add([quote2(0, 1000, 1100, 4), quote_sized(0, 990, 5, 1110, 5), quote2(2, 2000, 2100)])
+    writer.add([quote2(1, 1500, 1600), quote2(1, 1501, 1601), quote2(1, 1502, 1602),
+                quote2(1, 1503, 1603), quote2(1, 1504, 1604), quote_sized(0, 1005, 7, 1095, 7)])
+    plan = ((writer, (1, 2), 1100), (owner, (1, 2), 1000), (writer, (3, 4), 3000),
+            (writer, (5, 6), 5000), (owner, (3, 4), 7000), (writer, (6, 7), 9000))
+    for channel, (lo, hi), at in plan:
+        a_port = 0 if channel is owner else 2
+        if channel is writer and lo == 6:
+            case.mark(a_port, "refresh", channel.number)
+        case.send(a_port, channel, 0, lo, hi, at)
+        case.send(a_port + 1, channel, 1, lo, hi, at + 200)
+    for channel, lo in ((writer, 2), (writer, 4), (owner, 2)):
+        case.archive(channel, lo, lo + 1)
+    case.write()
+
+
+def case_provisional_filled(out, seed):
+    # Packets of two messages. A leaves [3, 5) open below the run [5, 7), then sends [9, 11)
+    # while B's [3, 5) follows 5 ns behind, so the hole is filled between the header and the
+    # end of A's packet.
+    case = Case("provisional_filled", out)
+    channel = case.channel(3, keys=range(8), window=6000, cap=4, seed=seed)
+    channel.add_random(18, "quotes")
+    packets = [(1 + 2 * index, 3 + 2 * index) for index in range(9)]
+    a_port, b_port = line_ports(3)
+    at = Decimal(1000)
+    steps = ((0, 0, 0), (1, 0, 200), (0, 2, 600), (0, 4, 600), (1, 1, 5), (0, 5, 595),
+             (1, 2, 200), (0, 6, 400), (1, 3, 200), (0, 7, 400), (0, 8, 600), (1, 5, 600),
+             (1, 6, 600), (1, 7, 600), (1, 8, 600))
+    for line, packet, delay in steps:
+        at += delay
+        lo, hi = packets[packet]
+        if packet == 4 or (line == 1 and packet == 1):
+            case.mark(b_port if line else a_port, "race", line)
+        case.send(b_port if line else a_port, channel, line, lo, hi, at)
+    case.write()
+
+
+def case_header_cut(out, seed):
+    # Channel 0 sends a heartbeat five sequences beyond next on A, which the test cuts with an
+    # FCS error. Channels 1 and 2 each send a four-message packet on A that the test cuts with a
+    # receive reset after its eighth beat, B trailing by 300 ns on channel 1 and by 5 ns on
+    # channel 2.
+    case = Case("header_cut", out)
+    for number in range(3):
+        channel = case.channel(number, keys=range(8 * number, 8 * number + 8), window=600,
+                               seed=seed)
+        channel.add_random(12, "quotes")
+        a_port, b_port = (0, 1) if number == 0 else (2, 3)
+        at = Decimal(1000 + 12000 * number)
+        lag = 5 if number == 2 else 300
+        for index, (lo, hi) in enumerate(((1, 5), (5, 9), (9, 13), (13, 13))):
+            if number == 0 and index == 2:
+                case.mark(a_port, "heartbeat", number)
+                case.send(a_port, channel, 0, 14, 14, at - 600)
+            if number > 0 and index == 1:
+                case.mark(a_port, "reset", number)
+            case.send(a_port, channel, 0, lo, hi, at)
+            case.send(b_port, channel, 1, lo, hi, at + (lag if index == 1 else 200))
+            at += 1200
+    case.write()
+
+
+def case_reduced_tables(out, seed):
+    # Four channels inside the reduced build, and a frame on port 0 to the A group of channel 20,
+    # which the reduced build does not have
+    case = Case("reduced_tables", out)
+    rng = random.Random(seed)
+    for number in range(4):
+        channel = case.channel(number, venue=number, keys=range(8 * number, 8 * number + 8),
+                               window=600, seed=seed)
+        end = channel.add_random(24, "quotes")
+        send_lines(case, channel, split_range(1, end, rng, 4, 8) + [(end, end)],
+                   1000 + 150 * number, 450)
+    outside = Channel(20, keys=range(4), seed=seed)
+    outside.add_random(4, "quotes")
+    case.mark(0, "outside", 20)
+    case.send(0, outside, 0, 1, 5, 6000)
+    case.write()
+
+
+# SESSIONS
+
+def use_session(channel, number, start_seq):
+    channel.session = number
+    channel.sessions.setdefault(number, {})
+    channel.next_seq.setdefault(number, start_seq)
+
+
+def case_restart_below_first(out, seed):
+    # B's one-message packet [1, 2) is cut by the test, and B's [2, 7) starts the session 35 ns
+    # behind it, once the cut has been reported. A's copies follow B's [2, 7) by 13 ns, [1, 2)
+    # first, so A's [1, 2) is decided before B's [2, 7) ends.
+    case = Case("restart_below_first", out)
+    channel = case.channel(25, template=OFFSET, keys=range(8), window=3000, seed=seed)
+    use_session(channel, 0x25, 1)
+    end = channel.add_random(12, "quotes")
+    b_port, a_port = 0, 2
+    case.mark(b_port, "first", 25)
+    case.send(b_port, channel, 1, 1, 2, 1000)
+    case.mark(b_port, "start", 25)
+    case.send(b_port, channel, 1, 2, 7, 1060)
+    case.mark(a_port, "below", 25)
+    case.send(a_port, channel, 0, 1, 2, 1073)
+    case.send(a_port, channel, 0, 2, 7, 1073)
+    at = Decimal(3000)
+    for lo, hi in ((7, 10), (10, end), (end, end)):
+        case.send(a_port, channel, 0, lo, hi, at)
+        case.send(b_port, channel, 1, lo, hi, at + 200)
+        at += 600
+    case.write()
+
+
+def case_lagging_session(out, seed):
+    # A starts session 0x51 with [1, 51) while B still carries session 0x50, whose [7000, 7002)
+    # starts 30 receive cycles after A's first beat. Both lines then carry session 0x51.
+    case = Case("lagging_session", out)
+    channel = case.channel(32, template=OFFSET, keys=range(8), window=3000, seed=seed)
+    use_session(channel, 0x50, 7000)
+    channel.add_random(2, "quotes")
+    use_session(channel, 0x51, 1)
+    end = channel.add_random(68, "quotes")
+    a_port, b_port = 0, 1
+    case.mark(a_port, "first", 32)
+    case.send(a_port, channel, 0, 1, 51, 1000, session=0x51)
+    case.mark(b_port, "old", 32)
+    case.send(b_port, channel, 1, 7000, 7002, Decimal(1000) + 30 * BEAT_NS, session=0x50)
+    case.send(b_port, channel, 1, 1, 51, 1100, session=0x51)
+    at = Decimal(2500)
+    for lo in range(51, end, 3):
+        case.send(a_port, channel, 0, lo, lo + 3, at, session=0x51)
+        case.send(b_port, channel, 1, lo, lo + 3, at + 200, session=0x51)
+        at += 600
+    case.write()
+
+
+def case_malformed_first(out, seed):
+    # The first packet of channel 40 has a zero-length first message and a good FCS. Both lines
+    # start the channel later from [5003, 5006).
+    case = Case("malformed_first", out)
+    channel = case.channel(40, template=OFFSET, keys=range(8), window=3000, seed=seed)
+    use_session(channel, 0x9999, 5000)
+    channel.add_random(9, "quotes")
+    channel.sessions[0x9999][5000]["length"] = (0x10000 - OFFSET.adjust) & 0xFFFF
+    a_port, b_port = 0, 1
+    case.mark(a_port, "first", 40)
+    case.send(a_port, channel, 0, 5000, 5003, 1000)
+    at = Decimal(9000)
+    for lo, hi in ((5003, 5006), (5006, 5009), (5009, 5009)):
+        case.send(a_port, channel, 0, lo, hi, at)
+        case.send(b_port, channel, 1, lo, hi, at + 200)
+        at += 600
+    case.write()
+
+
+def case_replaced_start(out, seed):
+    # A starts session 0x51 with [900, 950). B's [10, 12) of session 0x52 starts 46 core cycles
+    # after A's first beat and replaces the unconfirmed start. Both lines go on in 0x52.
+    case = Case("replaced_start", out)
+    channel = case.channel(41, template=OFFSET, keys=range(8), window=3000, seed=seed)
+    use_session(channel, 0x51, 900)
+    channel.add_random(50, "quotes")
+    use_session(channel, 0x52, 10)
+    end = channel.add_random(8, "quotes")
+    a_port, b_port = 2, 3
+    case.mark(a_port, "first", 41)
+    case.send(a_port, channel, 0, 900, 950, 1000, session=0x51)
+    case.mark(b_port, "replacing", 41)
+    case.send(b_port, channel, 1, 10, 12, Decimal(1000) + Decimal(46 * 5) / 3, session=0x52)
+    at = Decimal(2500)
+    for lo, hi in ((10, 12), (12, 15), (15, end), (end, end)):
+        if lo > 10:
+            case.send(b_port, channel, 1, lo, hi, at + 200, session=0x52)
+        case.send(a_port, channel, 0, lo, hi, at, session=0x52)
+        at += 600
+    case.write()
+
+
 CASES = {
     "one_port": case_one_port,
     "four_ports_ab": case_four_ports_ab,
@@ -2059,6 +2252,14 @@ CASES = {
     "ticker_hitless": case_ticker_hitless,
     "venue_burst": case_venue_burst,
     "late_abort_skew": case_late_abort_skew,
+    "replay_merge_owner": case_replay_merge_owner,
+    "provisional_filled": case_provisional_filled,
+    "header_cut": case_header_cut,
+    "reduced_tables": case_reduced_tables,
+    "restart_below_first": case_restart_below_first,
+    "lagging_session": case_lagging_session,
+    "malformed_first": case_malformed_first,
+    "replaced_start": case_replaced_start,
 }
 CASES.update(RECOVERY_CASES)
 

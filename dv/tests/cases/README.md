@@ -67,3 +67,11 @@ Template 5 puts template 0's messages behind a 12-byte header, so that they star
 | `ticker_hitless` | eight ticker channels (template 6) at line rate on A and B of all four ports, quoting three tickers that the test inserts, deletes and moves, eight tickers that fill both candidate buckets of the inserted one, their fillers and eight plain tickers |
 | `venue_burst` | eight A-only venues, two a port, each sending a 12-update packet on one instrument in every one of 40 rounds, with the best bid and best ask venues clearing their side and venue 6 halting in alternate rounds |
 | `late_abort_skew` | eight channels, each with a 50-message packet on A that the test cuts, B carrying the same packets from 60 ns to 2.5 µs behind, and A's next packet 3 µs later; channels 0 to 3 on ports 0 and 1 one after another, 4 to 7 on ports 2 and 3, replay on |
+| `replay_merge_owner` | channels 7 and 15 on venue 1 (locates 0 to 2 as instruments 300 to 302), 15 losing one packet and a second during its pass, 7 losing its quote of instrument 300 for the test to replay after 15 quotes it live |
+| `provisional_filled` | channel 3 in packets of two messages, A's [9, 11) sent while B's [3, 5) fills the hole 5 ns behind it |
+| `header_cut` | a heartbeat five beyond next on A of channel 0, and on channels 1 and 2 a four-message packet on A, B 300 ns and 5 ns behind, for an FCS error and receive resets placed by the tests |
+| `reduced_tables` | four channels inside the reduced build, and a frame to the A group of channel 20 |
+| `restart_below_first` | template 5, B's [1, 2) for the test to cut, B's [2, 7) 35 ns behind it and A's copies of both 13 ns behind that |
+| `lagging_session` | template 5, A's first packet [1, 51) of session 0x51, B's [7000, 7002) of 0x50 30 receive cycles later, then both lines in 0x51 |
+| `malformed_first` | template 5, a first packet of session 0x9999 [5000, 5003) whose first message has length zero, then both lines from 5003 |
+| `replaced_start` | template 5, A's first packet [900, 950) of session 0x51, B's [10, 12) of 0x52 46 core cycles later, then both lines in 0x52 |
