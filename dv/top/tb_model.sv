@@ -627,7 +627,6 @@ package tb_model_pkg;
       side.replayed = replayed;
     endfunction
 
-    // A replayed write is refused on a side that live traffic refreshed in this epoch
     // Slot of a channel's epoch state in an entry candidate
     function int writer_slot(ref entry_model_t entry, input int channel);
       for (int slot = 0; slot < entry.writers; slot++)
@@ -640,6 +639,7 @@ package tb_model_pkg;
       return entry.writers - 1;
     endfunction
 
+    // A replayed write is refused on a side that live traffic refreshed in this epoch
     function bit replay_may_write(side_model_t side, int generation);
       return !(!side.stale && side.generation == generation && !side.replayed);
     endfunction
@@ -662,8 +662,11 @@ package tb_model_pkg;
         default: ;
       endcase
       if (replayed) begin
-        bit bid_ok = !write_bid || replay_may_write(entry.bid, generation);
-        bit ask_ok = !write_ask || replay_may_write(entry.ask, generation);
+        // The sides carry the epoch of the entry's channel, merge-stale or not
+        int owner_generation = entry.channel < 0 ? generation :
+            entry.writer_generation[writer_slot(entry, entry.channel)];
+        bit bid_ok = !write_bid || replay_may_write(entry.bid, owner_generation);
+        bit ask_ok = !write_ask || replay_may_write(entry.ask, owner_generation);
         // A refused message is still taken, so it becomes the trigger
         if (!bid_ok || !ask_ok || (!write_bid && !write_ask)) begin
           entry.trigger = message;
@@ -777,9 +780,16 @@ package tb_model_pkg;
         bit   must_precede = anchor.position_max < floating.position_min;
         bit   must_follow = anchor.exact() && floating.position_max <= anchor.position_min;
         if (anchor.kind == OP_LIVE && anchor.channel == floating.channel) begin
-          if (anchor.session_index < floating.session_index) must_precede = 1;
-          if (anchor.session_index > floating.session_index && floating.before_seq >= 0)
-            must_follow = 1;
+          // A resumed session runs on both sides of the token that ended it
+          if (floating.old_session_index >= 0 &&
+              anchor.session_index == floating.old_session_index &&
+              anchor.session_index != floating.session_index) begin
+            if (anchor.message.seq < longint'(floating.old_end)) must_precede = 1;
+          end else begin
+            if (anchor.session_index < floating.session_index) must_precede = 1;
+            if (anchor.session_index > floating.session_index && floating.before_seq >= 0)
+              must_follow = 1;
+          end
           if (anchor.session_index == floating.session_index) begin
             if (floating.after_seq >= 0 && anchor.message.seq < longint'(floating.after_seq))
               must_precede = 1;
@@ -1337,30 +1347,68 @@ package tb_model_pkg;
     endfunction
 
     // A channel's first packet starts its session cut-through. When it aborts after its first
-    // message was delivered, the session stays and starts at the packet's first sequence.
+    // message was delivered, the session stays and starts at the packet's first sequence. When it
+    // delivers nothing and no other header of its session comes before the abort is reported,
+    // the start is undone and the next packet starts the session.
+    localparam longint REPORT_CYCLES = 16;
+
+    function bit frame_delivers_first(tb_frame frame);
+      int cut = frame.beats();
+      if (frame.message_offset.size() == 0) return 0;
+      if (frame.reset_cut) cut = frame.beats_sent - 1;
+      if (frame.cut_beat >= 0) cut = frame.cut_beat;
+      return (frame.message_offset[0] + frame.message_bytes[0] - 1) / 8 < cut &&
+          (frame.message_offset[0] + frame.message_bytes[0] - 1) / 8 < frame.beats_sent;
+    endfunction
+
+    function longint header_word_cycle(tb_frame frame);
+      layout_t layout = layouts[channels[frame.channel].template_id];
+      int beat = (frame.payload_offset + layout.count_offset + layout.count_bytes - 1) / 8;
+      return beat < frame.beats_sent ? frame.beat_cycle[beat] : -1;
+    endfunction
+
     function void first_packets_start(longint era_start, longint era_end);
-      tb_frame first[int];
+      tb_frame ordered[int][$];
       for (int port = 0; port < 4; port++) begin
         foreach (port_frames[port][index]) begin
           tb_frame frame = port_frames[port][index];
           if (!frame.started || frame.beats_sent == 0 || frame.channel < 0) continue;
           if (frame.beat_cycle[0] < era_start || frame.beat_cycle[0] >= era_end) continue;
           if (!line_admitted_at(frame.channel, frame.line, frame.beat_cycle[0])) continue;
-          if (!first.exists(frame.channel) || frame.beat_cycle[0] < first[frame.channel].beat_cycle[0])
-            first[frame.channel] = frame;
+          ordered[frame.channel].push_back(frame);
         end
       end
-      foreach (first[channel]) begin
-        tb_frame frame = first[channel];
-        string name = $sformatf("%0d/%0d", channel, session_index(channel, frame.session));
-        tb_message message;
-        if (frame.count == 0 || frame.message_offset.size() == 0) continue;
-        message = messages[message_name(channel, frame.session, frame.seq)];
-        if (message.frame_starts.size() == 0 || message.ingress < 0) continue;
-        session_base[name] = frame.seq;
-        session_first_end[name] = frame.seq + frame.count;
-        if (!session_end.exists(name) || session_end[name] < frame.seq + frame.count)
-          session_end[name] = frame.seq + frame.count;
+      foreach (ordered[channel]) begin
+        tb_frame start = null;
+        ordered[channel].sort() with (item.beat_cycle[0]);
+        foreach (ordered[channel][f]) begin
+          tb_frame frame = ordered[channel][f];
+          longint report;
+          bit undone = 1;
+          if (frame.count == 0) break;
+          if (frame_delivers_first(frame)) begin
+            start = frame;
+            break;
+          end
+          report = frame.beat_cycle[frame.beats_sent-1] + REPORT_CYCLES;
+          foreach (ordered[channel][g]) begin
+            tb_frame other = ordered[channel][g];
+            longint header = header_word_cycle(other);
+            if (g != f && other.session == frame.session && header >= 0 && header < report)
+              undone = 0;
+          end
+          if (!undone) begin
+            start = frame;
+            break;
+          end
+        end
+        if (start != null) begin
+          string name = $sformatf("%0d/%0d", channel, session_index(channel, start.session));
+          session_base[name] = start.seq;
+          session_first_end[name] = start.seq + start.count;
+          if (!session_end.exists(name) || session_end[name] < start.seq + start.count)
+            session_end[name] = start.seq + start.count;
+        end
       end
     endfunction
 
@@ -1411,6 +1459,7 @@ package tb_model_pkg;
     bit follow_pending[MAX_CASE_CHANNELS];
     tb_op follow_op[MAX_CASE_CHANNELS];
     tb_op last_flip[MAX_CASE_CHANNELS];
+    tb_op last_token;  // the token add_token made last
 
     // Event flags: cause, outcome, late and at-cap
     function int event_cause(event_t event_beat);
@@ -1436,6 +1485,7 @@ package tb_model_pkg;
       token.before_seq = int'(before_seq);
       token.position_min = 0;
       token.position_max = first_record_after(events[event_index].accept_cycle);
+      last_token = token;
       event_notes[event_index].outcome = outcome;
       if (follow_pending[channel] &&
           (outcome == int'(OUTCOME_FLIP) || int'(event_beat.epoch) != token_generation[channel] % 2)) begin
@@ -1491,8 +1541,11 @@ package tb_model_pkg;
              ));
     endfunction
 
+    longint unsigned reported_end[string];  // end reported for an ended session
+
     function void process_events();
       longint unsigned session_named[int];  // last session each channel's session event named
+      reported_end.delete();
       ranges.delete();
       event_notes.delete();
       foreach (floating_ops[c]) begin
@@ -1655,6 +1708,11 @@ package tb_model_pkg;
               range.close_cycle = events[i].accept_cycle;
               range.open_cycle = events[i].valid_cycle;
               ranges.push_back(range);
+              begin
+                string name = $sformatf("%0d/%0d", channel, index_of_session);
+                if (!reported_end.exists(name) || event_beat.hi > reported_end[name])
+                  reported_end[name] = event_beat.hi;
+              end
             end else begin
               foreach (ranges[r]) begin
                 if (ranges[r].channel == channel && !ranges[r].closed && !ranges[r].session_range &&
@@ -1695,20 +1753,33 @@ package tb_model_pkg;
                       declared_at_once ? -1 : longint'(event_beat.lo));
           end
           EVENT_SESSION: begin
-            // Earlier sessions precede the token and the new one follows it
+            // Earlier sessions precede the token and the new one follows it. A session that was
+            // ended before resumes from the end reported for it.
             string name = $sformatf("%0d/%0d", channel, index_of_session);
+            longint unsigned first = session_base.exists(name) ? session_base[name] : 0;
+            if (reported_end.exists(name)) first = reported_end[name];
             events_session++;
             if (event_beat.lo != event_beat.hi)
               fail({"session event with a range: ", event_text(event_beat)});
-            else if (session_base.exists(name) && event_beat.lo != session_base[name])
+            else if ((session_base.exists(name) || reported_end.exists(name)) &&
+                     event_beat.lo != first)
               fail($sformatf(
                    "session event does not give the first sequence %0d: %s",
-                   session_base[name],
+                   first,
                    event_text(
                        event_beat
                    )
                    ));
-            add_token(channel, i, event_beat, index_of_session, -1, 0);
+            last_token = null;
+            add_token(channel, i, event_beat, index_of_session, longint'(event_beat.lo),
+                      longint'(event_beat.lo));
+            if (last_token != null && i + 1 < events.size()) begin
+              event_t end_beat = event_t'(events[i+1].data);
+              if (end_beat.kind == EVENT_SESSION_END && end_beat.channel == event_beat.channel) begin
+                last_token.old_session_index = session_index(channel, end_beat.session);
+                last_token.old_end = int'(end_beat.lo);
+              end
+            end
 
             // A change from an older session is a two-beat event
             begin
@@ -1737,6 +1808,8 @@ package tb_model_pkg;
             else if (session_end.exists(name) &&
                      (event_beat.lo > session_end[name] || event_beat.lo < session_base[name]))
               fail({"session end outside the old session's sequences: ", event_text(event_beat)});
+            if (!reported_end.exists(name) || event_beat.lo > reported_end[name])
+              reported_end[name] = event_beat.lo;
           end
           default: fail({"unknown event kind: ", event_text(event_beat)});
         endcase

@@ -188,6 +188,8 @@ package tb_top_pkg;
     int before_seq = -1;  // token: live operations at or past this sequence follow it
     int after_seq = -1;  // token: live operations below this sequence precede it
     int session_index;
+    int old_session_index = -1;  // session token: the session it ends
+    int old_end = -1;  // session token: live operations of the old session below it precede it
     tb_op pass_flip;  // end-of-pass flip: the flip that started the pass
     function bit exact();
       return position_min == position_max;
