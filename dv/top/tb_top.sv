@@ -753,6 +753,7 @@ module tb_top;
   `include "tb_top_tests_load.svh"
   `include "tb_top_tests_book.svh"
   `include "tb_top_tests_review.svh"
+  `include "tb_top_tests_rules.svh"
 
   // TEST SELECTION
   // Every group of tests runs from an initial block of its own. Verilator then emits each group
@@ -778,6 +779,7 @@ module tb_top;
     else if (load_test_exists(test_name)) test_group = 7;
     else if (book_test_exists(test_name)) test_group = 8;
     else if (review_test_exists(test_name)) test_group = 9;
+    else if (rules_test_exists(test_name)) test_group = 10;
     else test_group = 0;
   end
 
@@ -848,6 +850,13 @@ module tb_top;
     wait (test_group == 9);
     void'($urandom(seed));
     run_review_test(test_name);
+    finish();
+  end
+
+  initial begin
+    wait (test_group == 10);
+    void'($urandom(seed));
+    run_rules_test(test_name);
     finish();
   end
 

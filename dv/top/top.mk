@@ -1,6 +1,7 @@
 SHELL := /bin/bash
 BUILD ?= build
-TOP_BUILD := $(BUILD)/top
+TOP_BUILD ?= $(BUILD)/top
+TOP_DEFINES ?=
 JOBS ?= $(shell nproc)
 TOP_JOBS ?= 2
 TOP_SEEDS ?= 1
@@ -30,6 +31,12 @@ TOP_TESTS += top_session_start_all top_first_abort_before top_first_abort_after 
   top_skew_packetized top_throughput_offsets top_cfg_change top_latency_release top_latency_replay
 TOP_TESTS += top_ticker_hitless top_venue_burst top_replay_cut_record_28 top_packetized_rate
 TOP_TESTS += top_review_25 top_review_26 top_review_27 top_review_29
+TOP_TESTS += top_replay_merge_owner top_provisional_filled top_table_unknown_op top_heartbeat_fcs \
+  top_reset_cut_header top_restart_below_first top_lagging_session top_malformed_first \
+  top_replaced_start
+
+# Tests of the reduced build run from a build of their own in $(TOP_BUILD)/reduced
+TOP_REDUCED_TESTS := top_reduced_book_read top_reduced_match_insert
 
 CASES_DIR := dv/tests/cases
 LOAD_DIR = $(TOP_BUILD)/cases/seed$(1)
@@ -42,14 +49,15 @@ TOP_NAMES := $(if $(wildcard rtl/hfh_top.sv),$(if $(shell grep -l 'm_rec_tdata' 
 
 TOP_VFLAGS := --binary --timing --assert +define+HFH_ASSERT --timescale 1ps/1ps -Wno-fatal -Wno-DECLFILENAME \
   rtl/lint.vlt -j $(JOBS) --x-assign unique --x-initial unique -O2 -CFLAGS -O1 \
-  -CFLAGS -march=x86-64 $(TOP_NAMES)
+  -CFLAGS -march=x86-64 $(TOP_NAMES) $(TOP_DEFINES)
 
 TOP_FILES ?= -f dv/top/files.f
 
 TOP_SOURCES := $(wildcard dv/top/*.sv dv/top/*.svh dv/top/files.f rtl/*.sv rtl/*.f rtl/*/*.sv \
   rtl/*/*.f rtl/macros/sim/*.sv rtl/macros/sim/*.f)
 
-.PHONY: top-tests top-run top-one top-build top-cases top-pcap-check measure top-list
+.PHONY: top-tests top-run top-one top-build top-cases top-pcap-check measure top-list \
+  top-reduced
 
 top-list:
 	@echo $(TOP_TESTS)
@@ -61,8 +69,15 @@ top-tests:
 	  echo "top-tests: rtl/hfh_top.f does not exist, so the top is not built and no top-level test ran"; \
 	  [ "$(TOP_REQUIRED)" != 1 ]; \
 	else \
-	  $(MAKE) --no-print-directory -f dv/top/top.mk top-run TESTS="$(TOP_TESTS)"; \
+	  $(MAKE) --no-print-directory -f dv/top/top.mk top-run TESTS="$(TOP_TESTS)"; status=$$?; \
+	  $(MAKE) --no-print-directory -f dv/top/top.mk top-reduced || status=1; \
+	  cat $(TOP_BUILD)/reduced/logs/failed >> $(TOP_BUILD)/logs/failed 2>/dev/null; \
+	  exit $$status; \
 	fi
+
+top-reduced:
+	@$(MAKE) --no-print-directory -f dv/top/top.mk top-run TESTS="$(TOP_REDUCED_TESTS)" \
+	  TOP_BUILD=$(TOP_BUILD)/reduced TOP_DEFINES=+define+HFH_REDUCED TOP_PCAP_CHECK=
 
 measure:
 	@$(MAKE) --no-print-directory -f dv/top/top.mk top-run TESTS="$(MEASURE_TESTS)" \
@@ -120,7 +135,10 @@ top-pcap-check: top-cases
 
 # RUNS
 
-top-run: top-build top-pcap-check
+# The reduced run uses the directed feeds only, which the full run has checked
+TOP_PCAP_CHECK ?= top-pcap-check
+
+top-run: top-build $(TOP_PCAP_CHECK)
 	@mkdir -p $(TOP_BUILD)/logs
 	@rm -f $(TOP_BUILD)/logs/failed
 	@printf '%s\n' $(foreach t,$(TESTS),$(foreach s,$(TOP_SEEDS),$(t):$(s))) | \

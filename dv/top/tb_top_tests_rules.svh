@@ -1,0 +1,630 @@
+// OWNERSHIP, PROVISIONAL PACKETS, TABLE COMMANDS AND CUT HEADERS
+
+// First record of a reason, channel and sequence, or -1 when none came within the limit
+task automatic wait_record(reason_e reason, int channel, longint unsigned seq, longint limit,
+                           output int found);
+  longint start = core_cycle;
+  int scan = 0;
+  found = -1;
+  while (found < 0 && core_cycle - start < limit) begin
+    while (found < 0 && scan < record_sink.beats.size()) begin
+      record_t record = record_t'(record_sink.beats[scan].data);
+      if (record.reason == reason && int'(record.channel) == channel && record.seq == seq)
+        found = scan;
+      scan++;
+    end
+    if (found < 0) wait_cycles(10);
+  end
+endtask
+
+// Receive reset of a port right after the frame's given number of beats was taken
+task automatic reset_after_beats(int port, tb_frame frame, int beats);
+  longint start = core_cycle;
+  while (frame.beats_sent < beats && !frame.finished && core_cycle - start < 200_000) begin
+    wait_rx_edge(port);
+    #1;
+  end
+  if (frame.beats_sent != beats) begin
+    error($sformatf("port %0d: the frame to cut had %0d beats taken, not %0d", port,
+                    frame.beats_sent, beats));
+    return;
+  end
+  #100;
+  rx_reset(port, 1);
+  repeat (12) wait_rx_edge(port);
+  #(RX_HALF_PS / 2);
+  rx_reset(port, 0);
+endtask
+
+task automatic expect_entry_side(string what, side_t side, tb_message message, bit ask);
+  longint unsigned price = ask ? message.ask_price : message.bid_price;
+  longint unsigned size = ask ? message.ask_size : message.bid_size;
+  if (side.price != price_t'(price) || side.size != size_t'(size))
+    error($sformatf("%s holds %0d x%0d, expected %0d x%0d from channel %0d sequence %0d", what,
+                    side.price, side.size, price, size, message.channel, message.seq));
+  if (side.state.stale || side.state.replayed)
+    error($sformatf("%s has stale %0d replayed %0d, expected the live write of sequence %0d",
+                    what, side.state.stale, side.state.replayed, message.seq));
+endtask
+
+// REPLAY AGAINST A MERGE-STALE OWNER
+// Channel 15 is merge-stale during its first pass when it quotes instrument 300 live after the
+// gap of channel 7. The replay of channel 7's lost quote must be refused whole, because the
+// entry's channel wrote both sides live in its current epoch.
+
+task automatic test_replay_merge_owner();
+  localparam int OWNER = 7;
+  localparam int WRITER = 15;
+  localparam int VENUE = 1;
+  localparam int INSTRUMENT = 300;
+  tb_message lost;
+  tb_message refresh;
+  book_read_rsp_t entry;
+  logic [31:0] state;
+  int declared[$];
+  int found;
+  watchdog_limit = 600_000;
+  bring_up(case_directory, "replay_merge_owner");
+  lost = message_for(OWNER, INSTRUMENT, 2, 3);
+  refresh = message_for(WRITER, INSTRUMENT, 6, 7);
+  start_macs();
+
+  // Live refresh by the merge-stale channel
+  wait_record(REASON_UPDATE, WRITER, 6, 100_000, found);
+  if (found < 0) error("channel 15 sequence 6 produced no record");
+  read_chan_state(WRITER, state);
+  note($sformatf("channel %0d CHAN_STATE %02h before the replay", WRITER, state[7:0]));
+  if (state[7:0] != 8'h17)
+    error($sformatf("channel %0d CHAN_STATE %02h, expected 17 (merge-stale in its pass)", WRITER,
+                    state[7:0]));
+  if (count_channel_events(OWNER, EVENT_REQUEST) != 1)
+    error($sformatf("channel %0d sent %0d requests before the replay, expected 1", OWNER,
+                    count_channel_events(OWNER, EVENT_REQUEST)));
+  book_read(INSTRUMENT, VENUE, entry);
+  if (int'(entry.entry.channel) != WRITER)
+    error($sformatf("entry %0d/%0d has channel %0d before the replay, expected %0d", INSTRUMENT,
+                    VENUE, entry.entry.channel, WRITER));
+
+  // Replay of the lost quote
+  send_replay(OWNER, 0, 2, 3);
+  wait_record(REASON_REPLAY, OWNER, 2, 20_000, found);
+  if (found < 0) error("the replayed message produced no REASON_REPLAY record");
+  book_read(INSTRUMENT, VENUE, entry);
+  note($sformatf("entry %0d/%0d after the replay: channel %0d, bid %0d x%0d replayed %0d, ask %0d x%0d replayed %0d",
+                 INSTRUMENT, VENUE, entry.entry.channel, entry.entry.bid.price,
+                 entry.entry.bid.size, entry.entry.bid.state.replayed, entry.entry.ask.price,
+                 entry.entry.ask.size, entry.entry.ask.state.replayed));
+  if (int'(entry.entry.channel) != WRITER)
+    error($sformatf("entry %0d/%0d has channel %0d after the replay, expected %0d", INSTRUMENT,
+                    VENUE, entry.entry.channel, WRITER));
+  expect_entry_side("bid after the replay", entry.entry.bid, refresh, 0);
+  expect_entry_side("ask after the replay", entry.entry.ask, refresh, 1);
+  read_chan_state(WRITER, state);
+  if (!state[1])
+    error($sformatf("channel %0d left its merge before the replay was read back", WRITER));
+
+  wait_traffic_done(200_000);
+  wait_passes_done();
+  wait_pass_bound();
+  wait_quiet(3000);
+  check_model(era_start, core_cycle + 1);
+  expect_sequence(OWNER, '{EVENT_SESSION, EVENT_DECLARED, EVENT_REQUEST, EVENT_RECOVERED});
+  channel_events(WRITER, EVENT_DECLARED, 0, declared);
+  if (declared.size() != 2 || outcome_of(event_at(declared[0])) != int'(OUTCOME_FLIP) ||
+      outcome_of(event_at(declared[1])) != int'(OUTCOME_MERGE))
+    error($sformatf("channel %0d declared %0d gaps, expected a flip and then a merge", WRITER,
+                    declared.size()));
+  expect_counter(OWNER, STAT_CHAN_REPLAY_STALE, 0, "STAT_CHAN_REPLAY_STALE");
+  if (lost == null || refresh == null) error("the case lacks the lost quote or the refresh");
+  figure = $sformatf("entry %0d/%0d kept channel %0d's quote", INSTRUMENT, VENUE,
+                     entry.entry.channel);
+endtask
+
+// PROVISIONAL PACKET WHOSE HOLE FILLED BEFORE ITS END
+// A's [9, 11) lies beyond a second break at its header, but B's [3, 5), decided three cycles
+// later, fills the hole and reaches the run, so at its last beat it opens the hole [7, 9).
+
+task automatic test_provisional_filled();
+  localparam int CHANNEL = 3;
+  tb_frame ahead;
+  tb_frame fill;
+  logic [31:0] status;
+  watchdog_limit = 400_000;
+  bring_up(case_directory, "provisional_filled");
+  ahead = port_frames[2][marked_frame(2, "race", 0)];
+  fill = port_frames[3][marked_frame(3, "race", 1)];
+  reg_write(REG_IRQ_STATUS, 32'hF);
+  start_macs();
+  wait_traffic_done(200_000);
+  wait_passes_done();
+  wait_quiet(3000);
+  note($sformatf("A [%0d, %0d) header at %0d and end at %0d, B [%0d, %0d) header at %0d",
+                 ahead.seq, ahead.seq + longint'(ahead.count), header_cycle(ahead),
+                 ahead.beat_cycle[ahead.last_beat()], fill.seq, fill.seq + longint'(fill.count),
+                 header_cycle(fill)));
+  if (header_cycle(fill) <= header_cycle(ahead) ||
+      header_cycle(fill) >= ahead.beat_cycle[ahead.last_beat()])
+    error("B's header word did not arrive between the header and the end of A's packet");
+  check_model(era_start, core_cycle + 1);
+  expect_events(EVENT_DECLARED, 0, "declared");
+  expect_counter(CHANNEL, STAT_CHAN_BUFFER_FULL, 0, "STAT_CHAN_BUFFER_FULL");
+  reg_read(REG_IRQ_STATUS, status);
+  if (status[IRQ_DROP]) error("IRQ_DROP is set");
+  for (int k = 0; k < ahead.count; k++) begin
+    tb_message message = frame_message(ahead, k);
+    if (message != null && message.effect && message.live_records != 1)
+      error($sformatf("sequence %0d has %0d live records, expected 1", ahead.seq + longint'(k),
+                      message.live_records));
+  end
+  figure = $sformatf("%0d gaps declared, %0d records", model.event_count(EVENT_DECLARED),
+                     record_sink.beats.size());
+endtask
+
+// UNKNOWN TABLE OPERATIONS
+// Every unknown code finishes with HOST_ERROR and sets IRQ_TABLE_DONE, and the case then runs as
+// if nothing had been written.
+
+task automatic test_table_unknown_op();
+  int codes[$] = '{0, 11, 15};
+  logic [31:0] status;
+  host_status_e result;
+  watchdog_limit = 500_000;
+  bring_up(case_directory, "ab_overlap");
+  reg_write(REG_IRQ_ENABLE, 0);
+  reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_TABLE_DONE));
+  reg_write(REG_IRQ_ENABLE, 32'(1 << IRQ_TABLE_DONE));
+  expect_irq(0, "with IRQ_TABLE_DONE cleared");
+
+  foreach (codes[i]) begin
+    int polls = 0;
+    reg_write(REG_TABLE_CMD, 32'(codes[i]));
+    do begin
+      reg_read(REG_TABLE_STATUS, status);
+      polls++;
+    end while (status[0] && polls < 1000);
+    if (status[0]) error($sformatf("operation %0d never finished", codes[i]));
+    if (status[2:1] != 2'(HOST_ERROR))
+      error($sformatf("operation %0d answered %0d, expected HOST_ERROR", codes[i], status[2:1]));
+    reg_read(REG_IRQ_STATUS, status);
+    if (!status[IRQ_TABLE_DONE])
+      error($sformatf("operation %0d finished without setting IRQ_TABLE_DONE", codes[i]));
+    expect_irq(1, $sformatf("after operation %0d", codes[i]));
+    reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_TABLE_DONE));
+    expect_irq(0, $sformatf("after operation %0d was acknowledged", codes[i]));
+  end
+
+  // A known operation beside them
+  table_command(HOST_TYPE_READ, 24'({3'd0, 8'h51}), 0, 0, 0, result);
+  reg_read(REG_IRQ_STATUS, status);
+  if (!status[IRQ_TABLE_DONE]) error("HOST_TYPE_READ finished without setting IRQ_TABLE_DONE");
+  reg_write(REG_IRQ_STATUS, 32'(1 << IRQ_TABLE_DONE));
+  reg_write(REG_IRQ_ENABLE, 0);
+
+  start_macs();
+  wait_traffic_done(300_000);
+  wait_quiet(3000);
+  check_model(era_start, core_cycle + 1);
+  expect_events(EVENT_DECLARED, 0, "declared");
+  figure = $sformatf("%0d unknown operations answered, %0d records", codes.size(),
+                     record_sink.beats.size());
+endtask
+
+// HEARTBEAT CUT ON ITS HEADER WORD
+// The FCS error comes on the word that completes the header of a heartbeat five beyond next.
+// The port counts it and nothing else changes.
+
+task automatic test_heartbeat_fcs();
+  tb_frame frame;
+  longint unsigned next;
+  watchdog_limit = 500_000;
+  bring_up(case_directory, "header_cut");
+  frame = port_frames[0][marked_frame(0, "heartbeat", 0)];
+  frame.cut_beat = frame.beats() - 1;
+  if (header_beat(frame) != frame.cut_beat)
+    error($sformatf("the heartbeat's header ends at beat %0d, not on its cut beat %0d",
+                    header_beat(frame), frame.cut_beat));
+  start_macs();
+  wait_traffic_done(300_000);
+  wait_passes_done();
+  wait_quiet(3000);
+  check_model(era_start, core_cycle + 1);
+  expect_events(EVENT_DECLARED, 0, "declared");
+  expect_port_counter(0, STAT_PORT_FCS, 1, "STAT_PORT_FCS");
+  expect_channel_counter(0, STAT_CHAN_MALFORMED, 0, "STAT_CHAN_MALFORMED");
+  read_chan_next(0, next);
+  if (next != 13) error($sformatf("channel 0 CHAN_NEXT %0d, expected 13", next));
+  figure = $sformatf("heartbeat [%0d] cut, %0d records", frame.seq, record_sink.beats.size());
+endtask
+
+// RECEIVE RESET AFTER THE HEADER FIELDS
+// A four-message packet on A is cut by a reset of port 2 after its eighth beat, which carries its
+// count. It is decided at its header and handled as a late abort that delivered nothing. B's copy
+// on channel 1 trails by 300 ns and fills the reopened hole. On channel 2 it trails by 5 ns, is
+// dropped as a duplicate before the report, and the range is declared.
+
+task automatic test_reset_cut_header();
+  localparam int HEADER_BEATS = 8;
+  localparam int REPORT_CYCLES = 16;
+  localparam int MARGIN = 10;
+  tb_frame cut[2];
+  tb_frame heartbeat;
+  watchdog_limit = 600_000;
+  bring_up(case_directory, "header_cut");
+  heartbeat = port_frames[0][marked_frame(0, "heartbeat", 0)];
+  heartbeat.cut_beat = heartbeat.beats() - 1;
+  foreach (cut[i]) begin
+    cut[i] = port_frames[2][marked_frame(2, "reset", i + 1)];
+    if (header_beat(cut[i]) != HEADER_BEATS - 1)
+      error($sformatf("channel %0d: the header ends at beat %0d, not in beat %0d", i + 1,
+                      header_beat(cut[i]), HEADER_BEATS - 1));
+  end
+  record_sink.set_ready(100);
+  event_sink.set_ready(100);
+  start_macs();
+  foreach (cut[i]) reset_after_beats(2, cut[i], HEADER_BEATS);
+  wait_traffic_done(400_000);
+  wait_passes_done();
+  wait_quiet(3000);
+  check_model(era_start, core_cycle + 1);
+  expect_port_counter(2, STAT_PORT_RESET_ABORT, 2, "STAT_PORT_RESET_ABORT");
+  expect_events(EVENT_LATE_ABORT, 0, "late abort");
+
+  foreach (cut[i]) begin
+    int channel = i + 1;
+    tb_frame copy = copy_of(cut[i]);
+    int declared[$];
+    longint lag, skew;
+    expect_channel_counter(channel, STAT_CHAN_MALFORMED, 0, "STAT_CHAN_MALFORMED");
+    if (copy == null || !copy.finished) begin
+      error($sformatf("channel %0d: B's copy was not sent", channel));
+      continue;
+    end
+    lag = copy.beat_cycle[0] - cut[i].beat_cycle[0];
+    skew = cut[i].beat_cycle[HEADER_BEATS-1] - cut[i].beat_cycle[0] + REPORT_CYCLES;
+    note($sformatf("channel %0d: B trails by %0d cycles against %0d", channel, lag, skew));
+    channel_events(channel, EVENT_DECLARED, 0, declared);
+    if (channel == 1) begin
+      if (lag < skew + MARGIN) error("channel 1: B's copy does not trail beyond the report");
+      if (declared.size() != 0)
+        error({"channel 1: B's copy did not fill the reopened hole: ", event_line(declared[0])});
+    end else begin
+      if (lag > skew - MARGIN) error("channel 2: B's copy does not arrive before the report");
+      if (declared.size() != 1 || event_at(declared[0]).lo != cut[i].seq ||
+          event_at(declared[0]).hi != cut[i].seq + longint'(cut[i].count))
+        error($sformatf("channel 2: %0d gaps declared, expected [%0d, %0d) alone",
+                        declared.size(), cut[i].seq, cut[i].seq + longint'(cut[i].count)));
+    end
+  end
+  figure = $sformatf("%0d gaps declared, %0d records", model.event_count(EVENT_DECLARED),
+                     record_sink.beats.size());
+endtask
+
+// COMMANDS OUTSIDE THE REDUCED BUILD
+// The reduced build has 4 venues, 1,024 instruments and 16 channels. A command that names a
+// code above them answers HOST_ERROR and changes nothing.
+
+function automatic bit reduced_build();
+  return HFH_CFG.instruments == 1024 && HFH_CFG.venues == 4 && HFH_CFG.channels == 16;
+endfunction
+
+task automatic read_book_window(output logic [31:0] words[14]);
+  foreach (words[w]) reg_read(BOOK_WINDOW_BASE + 20'(4 * w), words[w]);
+endtask
+
+task automatic test_reduced_book_read();
+  localparam int INSTRUMENT = 3;
+  int outside_venue[2] = '{5, 0};
+  int outside_instrument[2] = '{INSTRUMENT, 1500};
+  logic [31:0] loaded[14];
+  logic [31:0] reread[14];
+  host_status_e result;
+  watchdog_limit = 400_000;
+  if (!reduced_build()) begin
+    $display("FAIL %s: the test needs the reduced build (+define+HFH_REDUCED)", test_name);
+    $fatal(1, "build");
+  end
+  bring_up(case_directory, "reduced_tables");
+  start_macs();
+  wait_traffic_done(200_000);
+  wait_quiet(3000);
+
+  // A read inside the build loads the window that the refused reads must leave alone
+  table_command(HOST_BOOK_READ, 24'({3'd0, 13'(INSTRUMENT)}), 0, 0, 0, result);
+  if (result != HOST_OK) error($sformatf("book read of %0d/0 answered %s", INSTRUMENT,
+                                         result.name()));
+  read_book_window(loaded);
+  foreach (outside_venue[i]) begin
+    table_command(HOST_BOOK_READ, 24'({3'(outside_venue[i]), 13'(outside_instrument[i])}), 0, 0,
+                  0, result);
+    if (result != HOST_ERROR)
+      error($sformatf("book read of %0d/%0d answered %s, expected HOST_ERROR",
+                      outside_instrument[i], outside_venue[i], result.name()));
+    read_book_window(reread);
+    if (reread != loaded)
+      error($sformatf("book read of %0d/%0d changed the window", outside_instrument[i],
+                      outside_venue[i]));
+  end
+  check_model(era_start, core_cycle + 1);
+  figure = $sformatf("%0d reads outside the build refused", $size(outside_venue));
+endtask
+
+task automatic test_reduced_match_insert();
+  localparam int OUTSIDE_CHANNEL = 20;
+  tb_frame frame;
+  logic [47:0] key;
+  host_status_e result;
+  longint unsigned misses;
+  watchdog_limit = 400_000;
+  if (!reduced_build()) begin
+    $display("FAIL %s: the test needs the reduced build (+define+HFH_REDUCED)", test_name);
+    $fatal(1, "build");
+  end
+  bring_up(case_directory, "reduced_tables");
+  frame = port_frames[0][marked_frame(0, "outside", OUTSIDE_CHANNEL)];
+  key = {frame.address, 16'(frame.udp_port)};
+
+  // Insert of a new key naming channel 20
+  table_command(HOST_MATCH_INSERT, 0, {key[31:16], key[15:0]}, {9'd0, 1'b0, 6'(OUTSIDE_CHANNEL),
+                key[47:32]}, 0, result);
+  if (result != HOST_ERROR)
+    error($sformatf("match insert naming channel %0d answered %s, expected HOST_ERROR",
+                    OUTSIDE_CHANNEL, result.name()));
+
+  // A frame to the key is a match miss, and the key is not there to delete
+  start_macs();
+  wait_traffic_done(200_000);
+  wait_quiet(3000);
+  check_model(era_start, core_cycle + 1);
+  port_counter(0, STAT_PORT_MISS, misses);
+  if (misses != 1) error($sformatf("port 0 counted %0d match misses, expected 1", misses));
+  table_command(HOST_MATCH_DELETE, 0, {key[31:16], key[15:0]}, {9'd0, 1'b0, 6'(OUTSIDE_CHANNEL),
+                key[47:32]}, 0, result);
+  if (result != HOST_NOT_FOUND)
+    error($sformatf("delete of the key naming channel %0d answered %s, expected HOST_NOT_FOUND",
+                    OUTSIDE_CHANNEL, result.name()));
+  figure = $sformatf("%0d match misses, %0d records", misses, record_sink.beats.size());
+endtask
+
+// SESSION STARTS
+
+task automatic run_session_case(string name, longint limit);
+  record_sink.set_ready(100);
+  event_sink.set_ready(100);
+  start_macs();
+  wait_traffic_done(limit);
+  wait_passes_done();
+  wait_pass_bound();
+  wait_quiet(3000);
+  check_model(era_start, core_cycle + 1);
+endtask
+
+// Session events of a channel in stream order: the sessions named and their first sequences, and
+// the old sessions that the second beats name with their ends
+task automatic expect_sessions(int channel, longint unsigned named[$], longint unsigned first_seq[$],
+                               longint unsigned ended[$], longint unsigned end_seq[$]);
+  int starts[$];
+  int ends[$];
+  string seen = "";
+  bit same;
+  channel_events(channel, EVENT_SESSION, 0, starts);
+  channel_events(channel, EVENT_SESSION_END, 0, ends);
+  same = starts.size() == named.size() && ends.size() == ended.size();
+  foreach (starts[k]) begin
+    event_t beat = event_at(starts[k]);
+    seen = {seen, $sformatf(" start %0h [%0d]", beat.session, beat.lo)};
+    if (k < named.size() && (beat.session != named[k] || beat.lo != first_seq[k])) same = 0;
+  end
+  foreach (ends[k]) begin
+    event_t beat = event_at(ends[k]);
+    seen = {seen, $sformatf(" end %0h [%0d]", beat.session, beat.lo)};
+    if (k < ended.size() && (beat.session != ended[k] || beat.lo != end_seq[k])) same = 0;
+  end
+  if (!same) begin
+    string wanted = "";
+    foreach (named[k]) wanted = {wanted, $sformatf(" start %0h [%0d]", named[k], first_seq[k])};
+    foreach (ended[k]) wanted = {wanted, $sformatf(" end %0h [%0d]", ended[k], end_seq[k])};
+    error($sformatf("channel %0d session events:%s, expected%s", channel, seen, wanted));
+  end
+endtask
+
+// Live records of a channel's messages of one session in [lo, hi), each must be exactly one
+task automatic expect_applied_once(int channel, longint unsigned session, longint unsigned lo,
+                                   longint unsigned hi);
+  int wrong = 0;
+  string first_wrong;
+  for (longint unsigned seq = lo; seq < hi; seq++) begin
+    string name = model.message_name(channel, session, seq);
+    tb_message message = model.messages.exists(name) ? model.messages[name] : null;
+    if (message != null && !message.effect) continue;
+    if ((message == null || message.live_records != 1) && wrong++ == 0)
+      first_wrong = $sformatf("sequence %0d has %0d live records", seq,
+                              message == null ? 0 : message.live_records);
+  end
+  if (wrong > 0)
+    error($sformatf("channel %0d session %0h [%0d, %0d): %0d sequences not applied once, first %s",
+                    channel, session, lo, hi, wrong, first_wrong));
+endtask
+
+function automatic tb_frame marked(string label, int value);
+  for (int port = 0; port < PORTS; port++) begin
+    int index = marked_frame(port, label, value);
+    if (index >= 0) return port_frames[port][index];
+  end
+  $display("FAIL %s: no frame marked %s %0d", test_name, label, value);
+  $fatal(1, "case");
+  return null;
+endfunction
+
+// RESTART BELOW AN UNCONFIRMED FIRST START
+// B's [1, 2) is cut and undone, and B's [2, 7) starts the session. A's [1, 2) and [2, 7) arrive
+// while that start is unconfirmed and lie at or below it, so both are duplicates.
+
+task automatic test_restart_below_first();
+  localparam int CHANNEL = 25;
+  tb_frame cut;
+  tb_frame start;
+  tb_frame below;
+  longint unsigned next;
+  longint unsigned none[$];
+  watchdog_limit = 400_000;
+  bring_up(case_directory, "restart_below_first");
+  cut = marked("first", CHANNEL);
+  start = marked("start", CHANNEL);
+  below = marked("below", CHANNEL);
+  cut.cut_beat = cut.beats() - 1;
+  run_session_case("restart_below_first", 200_000);
+  if (header_cycle(start) <= cut.beat_cycle[cut.last_beat()] + 16)
+    error("B's [2, 7) was decided before the cut of [1, 2) could be reported");
+  if (header_cycle(below) >= start.beat_cycle[start.last_beat()])
+    error("A's [1, 2) was decided after B's [2, 7) ended");
+
+  expect_sessions(CHANNEL, '{64'h25}, '{64'd2}, none, none);
+  expect_sequence(CHANNEL, '{EVENT_SESSION});
+  expect_applied_once(CHANNEL, 64'h25, 2, 13);
+  if (frame_message(below, 0) != null && frame_message(below, 0).live_records != 0)
+    error($sformatf("sequence 1 has %0d live records, expected none",
+                    frame_message(below, 0).live_records));
+  expect_channel_counter(CHANNEL, STAT_CHAN_SESSIONS, 1, "STAT_CHAN_SESSIONS");
+  read_chan_next(CHANNEL, next);
+  if (next != 13) error($sformatf("channel %0d CHAN_NEXT %0d, expected 13", CHANNEL, next));
+  figure = $sformatf("%0d session events, %0d records", model.event_count(EVENT_SESSION),
+                     record_sink.beats.size());
+endtask
+
+// LAGGING LINE'S OLDER SESSION AT START-UP
+// A starts 0x51 with [1, 51), and B's [7000, 7002) of 0x50 replaces that start before it took
+// hold. B's next packet is of 0x51 on the line that started 0x50, so it resumes 0x51 from 51.
+
+task automatic test_lagging_session();
+  localparam int CHANNEL = 32;
+  tb_frame first_packet;
+  tb_frame old;
+  longint unsigned next;
+  watchdog_limit = 400_000;
+  bring_up(case_directory, "lagging_session");
+  first_packet = marked("first", CHANNEL);
+  old = marked("old", CHANNEL);
+  run_session_case("lagging_session", 200_000);
+  if (header_cycle(old) <= header_cycle(first_packet) ||
+      header_cycle(old) >= first_packet.beat_cycle[first_packet.last_beat()])
+    error("B's packet of 0x50 was not decided while A's first packet of 0x51 ran");
+
+  expect_sessions(CHANNEL, '{64'h50, 64'h51}, '{64'd7000, 64'd51}, '{64'h51, 64'h50},
+                  '{64'd51, 64'd7002});
+  expect_sequence(CHANNEL, '{EVENT_SESSION, EVENT_SESSION});
+  expect_applied_once(CHANNEL, 64'h51, 1, 69);
+  expect_applied_once(CHANNEL, 64'h50, 7000, 7002);
+  expect_channel_counter(CHANNEL, STAT_CHAN_SESSIONS, 2, "STAT_CHAN_SESSIONS");
+  read_chan_next(CHANNEL, next);
+  if (next != 69) error($sformatf("channel %0d CHAN_NEXT %0d, expected 69", CHANNEL, next));
+  figure = $sformatf("%0d session events, %0d records", model.event_count(EVENT_SESSION),
+                     record_sink.beats.size());
+endtask
+
+// MALFORMED FIRST PACKET WITH A GOOD FCS
+// The first packet's first message has length zero. The start is undone without a trace, and the
+// channel starts later from [5003, 5006).
+
+task automatic test_malformed_first();
+  localparam int CHANNEL = 40;
+  localparam int WINDOW = 3000;
+  tb_frame first_packet;
+  logic [31:0] state;
+  longint unsigned next;
+  longint unsigned none[$];
+  watchdog_limit = 400_000;
+  bring_up(case_directory, "malformed_first");
+  first_packet = marked("first", CHANNEL);
+  record_sink.set_ready(100);
+  event_sink.set_ready(100);
+  start_macs();
+
+  // Past the window of a hole the packet could have opened, before the next packet
+  while (!first_packet.finished) wait_cycles(10);
+  wait_cycles(WINDOW + 500);
+  if (port_frames[0].size() > 1 && port_frames[0][1].started)
+    error("the second packet started before the first one's window ended");
+  read_chan_state(CHANNEL, state);
+  note($sformatf("channel %0d CHAN_STATE %02h after the malformed first packet", CHANNEL,
+                 state[7:0]));
+  if (state[4] || state[5])
+    error($sformatf("channel %0d CHAN_STATE %02h, expected neither STARTED nor HOLE", CHANNEL,
+                    state[7:0]));
+  expect_channel_counter(CHANNEL, STAT_CHAN_SESSIONS, 0, "STAT_CHAN_SESSIONS after the packet");
+  if (count_channel_events(CHANNEL, -1) != 0)
+    error($sformatf("channel %0d sent %0d events for the malformed first packet", CHANNEL,
+                    count_channel_events(CHANNEL, -1)));
+
+  wait_traffic_done(200_000);
+  wait_passes_done();
+  wait_pass_bound();
+  wait_quiet(3000);
+  check_model(era_start, core_cycle + 1);
+  expect_sessions(CHANNEL, '{64'h9999}, '{64'd5003}, none, none);
+  expect_sequence(CHANNEL, '{EVENT_SESSION});
+  expect_applied_once(CHANNEL, 64'h9999, 5003, 5009);
+  expect_channel_counter(CHANNEL, STAT_CHAN_MALFORMED, 1, "STAT_CHAN_MALFORMED");
+  expect_channel_counter(CHANNEL, STAT_CHAN_SESSIONS, 1, "STAT_CHAN_SESSIONS");
+  read_chan_next(CHANNEL, next);
+  if (next != 5009) error($sformatf("channel %0d CHAN_NEXT %0d, expected 5009", CHANNEL, next));
+  figure = $sformatf("%0d session events, %0d records", model.event_count(EVENT_SESSION),
+                     record_sink.beats.size());
+endtask
+
+// FIRST START REPLACED BEFORE IT TOOK HOLD
+// B's [10, 12) of 0x52 replaces A's unconfirmed start of 0x51 [900, 950) 46 core cycles after A's
+// first beat. 0x51 never took hold, so it is named only as the old session.
+
+task automatic test_replaced_start();
+  localparam int CHANNEL = 41;
+  tb_frame first_packet;
+  tb_frame replacing;
+  longint unsigned next;
+  watchdog_limit = 400_000;
+  bring_up(case_directory, "replaced_start");
+  first_packet = marked("first", CHANNEL);
+  replacing = marked("replacing", CHANNEL);
+  run_session_case("replaced_start", 200_000);
+  if (header_cycle(replacing) <= header_cycle(first_packet) ||
+      header_cycle(replacing) >= first_packet.beat_cycle[first_packet.last_beat()])
+    error("B's packet of 0x52 was not decided while A's first packet of 0x51 ran");
+
+  expect_sessions(CHANNEL, '{64'h52}, '{64'd10}, '{64'h51}, '{64'd950});
+  expect_sequence(CHANNEL, '{EVENT_SESSION});
+  expect_applied_once(CHANNEL, 64'h51, 900, 950);
+  expect_applied_once(CHANNEL, 64'h52, 10, 18);
+  expect_channel_counter(CHANNEL, STAT_CHAN_SESSIONS, 1, "STAT_CHAN_SESSIONS");
+  read_chan_next(CHANNEL, next);
+  if (next != 18) error($sformatf("channel %0d CHAN_NEXT %0d, expected 18", CHANNEL, next));
+  figure = $sformatf("%0d session events, %0d records", model.event_count(EVENT_SESSION),
+                     record_sink.beats.size());
+endtask
+
+// TEST SELECTION
+
+function automatic bit rules_test_exists(string name);
+  return name inside {"top_replay_merge_owner", "top_provisional_filled", "top_table_unknown_op",
+                      "top_heartbeat_fcs", "top_reset_cut_header", "top_reduced_book_read",
+                      "top_reduced_match_insert", "top_restart_below_first",
+                      "top_lagging_session", "top_malformed_first", "top_replaced_start"};
+endfunction
+
+task automatic run_rules_test(string name);
+  case (name)
+    "top_replay_merge_owner": test_replay_merge_owner();
+    "top_provisional_filled": test_provisional_filled();
+    "top_table_unknown_op": test_table_unknown_op();
+    "top_heartbeat_fcs": test_heartbeat_fcs();
+    "top_reset_cut_header": test_reset_cut_header();
+    "top_reduced_book_read": test_reduced_book_read();
+    "top_reduced_match_insert": test_reduced_match_insert();
+    "top_restart_below_first": test_restart_below_first();
+    "top_lagging_session": test_lagging_session();
+    "top_malformed_first": test_malformed_first();
+    "top_replaced_start": test_replaced_start();
+    default: begin
+      $display("FAIL %s: unknown test", name);
+      $fatal(1, "unknown test");
+    end
+  endcase
+endtask
