@@ -222,6 +222,27 @@ Test                             Stimulus and checks
 ``top_ce_replay_two_flips``      as above with the second gap after the first pass, so it flips while the replay is on its way, then a live bid of instrument 12 and a third gap that merges; the follow-up flip restores the replay's epoch, and the book read window shows the live bid, never the replayed one
 ===============================  ==========================================================================================================================================
 
+Ownership, provisional packets, table commands and session starts
+------------------------------------------------------------------
+
+These directed tests each give one rule of the interface specification an input of its own, checked at the ports and registers as well as by the reference model. Two of them need the reduced build. The testbench builds it a second time with ``+define+HFH_REDUCED`` into ``build/top/reduced``, and ``top-tests`` runs them there after the full suite (``make -f dv/top/top.mk top-reduced`` runs them alone).
+
+=============================  ==================================================================================================================================================
+Test                           Stimulus and checks
+=============================  ==================================================================================================================================================
+``top_replay_merge_owner``     channels 7 and 15 share venue 1, and 15 is merge-stale in its pass when it quotes instrument 300 live after 7's gap; 7's replay of its lost quote must be refused whole, and the book read window must show 15's quote, not replayed
+``top_provisional_filled``     A's [9, 11) lies beyond a second break at its header, and B's [3, 5), decided three cycles later, fills the hole before A's packet ends; no gap, no full-buffer drop and no ``IRQ_DROP``, sequences 9 and 10 applied once
+``top_table_unknown_op``       operation codes 0, 11 and 15 each answer ``HOST_ERROR`` and set ``IRQ_TABLE_DONE`` and ``irq``, then the case runs unchanged
+``top_heartbeat_fcs``          a heartbeat five beyond ``next`` with an FCS error on the word that completes its header; only ``STAT_PORT_FCS`` counts it, no gap, ``STAT_CHAN_MALFORMED`` stays 0
+``top_reset_cut_header``       two four-message packets cut by a reset of port 2 after their eighth beat, which holds the count; no ``STAT_CHAN_MALFORMED``, B 300 ns behind fills the reopened hole, B 5 ns behind is a duplicate and the range is declared
+``top_reduced_book_read``      reduced build, ``HOST_BOOK_READ`` of venue 5 and of instrument 1500 answer ``HOST_ERROR`` and leave the window as the read before loaded it
+``top_reduced_match_insert``   reduced build, ``HOST_MATCH_INSERT`` of a new key naming channel 20 answers ``HOST_ERROR``, a frame to the key counts as a match miss, and a delete of the key finds nothing
+``top_restart_below_first``    B's [1, 2) cut and undone, B's [2, 7) starting the session, and A's [1, 2) and [2, 7) while that start is unconfirmed; one ``EVENT_SESSION`` [2], sequences 2 to 12 applied once, sequence 1 not applied
+``top_lagging_session``        A starts 0x51 with [1, 51), B's [7000, 7002) of 0x50 replaces the start, and B's copy of [1, 51) resumes 0x51 from 51; session events 0x50 [7000] and 0x51 [51] with their ends, every live message applied once, two sessions counted
+``top_malformed_first``        the first packet's first message has length zero and its FCS is good; no session, hole or event after its window, ``STAT_CHAN_MALFORMED`` 1, then a clean start at 5003
+``top_replaced_start``         B's [10, 12) of 0x52 replaces A's unconfirmed start of 0x51 [900, 950) 46 cycles after its first beat; one ``EVENT_SESSION`` (0x52 [10]) whose end beat names 0x51 [950], one session counted
+=============================  ==================================================================================================================================================
+
 Cover points
 ============
 
