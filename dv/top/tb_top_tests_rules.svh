@@ -236,16 +236,18 @@ task automatic test_heartbeat_fcs();
   figure = $sformatf("heartbeat [%0d] cut, %0d records", frame.seq, record_sink.beats.size());
 endtask
 
-// RECEIVE RESET AFTER THE HEADER FIELDS
-// A four-message packet on A is cut by a reset of port 2 after its eighth beat, which carries its
-// count. It is decided at its header and handled as a late abort that delivered nothing. B's copy
-// on channel 1 trails by 300 ns and fills the reopened hole. On channel 2 it trails by 5 ns, is
-// dropped as a duplicate before the report, and the range is declared.
+// RECEIVE RESETS AROUND THE HEADER WORD
+// Two four-message packets on A are cut by a reset of port 2 before their first message ends.
+// Channel 1's is cut after its eighth beat, so the abort mark comes on the word that completes its
+// header and only the port counts it. Channel 2's is cut two beats later, after its header fields
+// arrived, so it is decided and handled as a late abort that delivered nothing. B's copy trails by
+// 5 ns and is dropped as a duplicate before the report, so the range is declared.
 
 task automatic test_reset_cut_header();
-  localparam int HEADER_BEATS = 8;
+  localparam int HEADER_BEAT = 7;
   localparam int REPORT_CYCLES = 16;
   localparam int MARGIN = 10;
+  int cut_beats[2] = '{8, 10};
   tb_frame cut[2];
   tb_frame heartbeat;
   watchdog_limit = 600_000;
@@ -254,14 +256,16 @@ task automatic test_reset_cut_header();
   heartbeat.cut_beat = heartbeat.beats() - 1;
   foreach (cut[i]) begin
     cut[i] = port_frames[2][marked_frame(2, "reset", i + 1)];
-    if (header_beat(cut[i]) != HEADER_BEATS - 1)
+    if (header_beat(cut[i]) != HEADER_BEAT)
       error($sformatf("channel %0d: the header ends at beat %0d, not in beat %0d", i + 1,
-                      header_beat(cut[i]), HEADER_BEATS - 1));
+                      header_beat(cut[i]), HEADER_BEAT));
+    if ((cut[i].message_offset[0] + cut[i].message_bytes[0] - 1) / 8 < cut_beats[i])
+      error($sformatf("channel %0d: the first message ends before the cut", i + 1));
   end
   record_sink.set_ready(100);
   event_sink.set_ready(100);
   start_macs();
-  foreach (cut[i]) reset_after_beats(2, cut[i], HEADER_BEATS);
+  foreach (cut[i]) reset_after_beats(2, cut[i], cut_beats[i]);
   wait_traffic_done(400_000);
   wait_passes_done();
   wait_quiet(3000);
@@ -280,13 +284,13 @@ task automatic test_reset_cut_header();
       continue;
     end
     lag = copy.beat_cycle[0] - cut[i].beat_cycle[0];
-    skew = cut[i].beat_cycle[HEADER_BEATS-1] - cut[i].beat_cycle[0] + REPORT_CYCLES;
-    note($sformatf("channel %0d: B trails by %0d cycles against %0d", channel, lag, skew));
+    skew = cut[i].beat_cycle[cut_beats[i]-1] - cut[i].beat_cycle[0] + REPORT_CYCLES;
+    note($sformatf("channel %0d: cut after beat %0d, B trails by %0d cycles against %0d",
+                   channel, cut_beats[i], lag, skew));
     channel_events(channel, EVENT_DECLARED, 0, declared);
     if (channel == 1) begin
-      if (lag < skew + MARGIN) error("channel 1: B's copy does not trail beyond the report");
       if (declared.size() != 0)
-        error({"channel 1: B's copy did not fill the reopened hole: ", event_line(declared[0])});
+        error({"channel 1: a gap for a frame only its port may count: ", event_line(declared[0])});
     end else begin
       if (lag > skew - MARGIN) error("channel 2: B's copy does not arrive before the report");
       if (declared.size() != 1 || event_at(declared[0]).lo != cut[i].seq ||

@@ -2091,8 +2091,8 @@ def case_provisional_filled(out, seed):
 def case_header_cut(out, seed):
     # Channel 0 sends a heartbeat five sequences beyond next on A, which the test cuts with an
     # FCS error. Channels 1 and 2 each send a four-message packet on A that the test cuts with a
-    # receive reset after its eighth beat, B trailing by 300 ns on channel 1 and by 5 ns on
-    # channel 2.
+    # receive reset before its first message ends, B trailing by 300 ns on channel 1 and by 5 ns
+    # on channel 2.
     case = Case("header_cut", out)
     for number in range(3):
         channel = case.channel(number, keys=range(8 * number, 8 * number + 8), window=600,
