@@ -471,7 +471,7 @@ Replayed packets keep their order within a channel and have no order against liv
 Ahead buffer
 ------------
 
-The ahead buffer is 16 KiB in 64 pages of 256 bytes. A stored packet starts on a page of its own and owns whole pages, so a provisional packet that aborts or turns out to be a duplicate gives its pages back at once. It takes its bytes from the first 16-byte beat that holds a message byte, rounded up to whole 32-byte rows.
+The ahead buffer is 16 KiB in 64 pages of 256 bytes. A stored packet starts on a page of its own and owns whole pages, so a provisional packet that aborts, or that is dropped when it takes effect, gives its pages back at once. It takes its bytes from the first 16-byte beat that holds a message byte, rounded up to whole 32-byte rows.
 
 Pages are ahead pages while they hold a run above an open hole, and in-sequence pages otherwise. Eight pages are reserved for in-sequence data, so an ahead store takes a page only while more than eight are free. A provisional packet that cannot get its pages is dropped and its range becomes a hole (``STAT_CHAN_BUFFER_FULL``). A packet stored behind a deferred item that runs out of pages ends at its last stored beat with an abort mark, and the late-abort rules handle the rest.
 

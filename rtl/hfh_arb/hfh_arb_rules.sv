@@ -280,8 +280,10 @@ module hfh_arb_rules #(
   assign decide = is_head;
   assign behind = h_behind;
   assign decision_ticket = ticket_first;
+  // Every ahead packet is stored whatever the header-time state, because a fill or declaration
+  // before its last beat can change its class. One that is dropped at its end is spliced back.
   assign page_take = h_behind || (h_change && !heartbeat && page_any) ||
-      (h_ahead && !heartbeat && keepable && page_ahead);
+      (h_ahead && !heartbeat && page_ahead);
 
   always_comb begin
     if (h_first || h_forward || h_replace || h_restart) begin

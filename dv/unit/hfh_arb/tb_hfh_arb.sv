@@ -667,6 +667,7 @@ module tb_hfh_arb;
   `include "arb_tests.svh"
   `include "arb_tests_seq.svh"
   `include "arb_tests_rules.svh"
+  `include "arb_tests_ends.svh"
 
   // MAIN
   initial begin
@@ -686,6 +687,7 @@ module tb_hfh_arb;
     run_tests(only);
     run_seq_tests(only);
     run_rule_tests(only);
+    run_end_tests(only);
     $display("hfh_arb unit results:");
     foreach (results[i]) begin
       $display("%s", results[i]);

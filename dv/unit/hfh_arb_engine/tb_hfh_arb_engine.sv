@@ -627,12 +627,12 @@ module tb_hfh_arb_engine;
       bit keepable;
       keepable = !hole || !st.run_valid || (s >= st.run_lo && s <= st.run_hi && e_seq > st.run_hi);
       d.end_kind = END_PROVISIONAL;
-      if (keepable && page_ahead()) begin
+      if (page_ahead()) begin
         d.action = DECIDE_STORE;
         exp_takes++;
-        cover_rule("head_ahead_stored");
+        cover_rule(keepable ? "head_ahead_stored" : "head_ahead_stored_inside_hole");
       end else begin
-        cover_rule(keepable ? "head_ahead_reserve" : "head_ahead_inside_hole");
+        cover_rule("head_ahead_reserve");
       end
     end
 
@@ -1944,6 +1944,20 @@ module tb_hfh_arb_engine;
     send(2, packet(10, 0, 20, 0, S3));  // heartbeat of another session: change
     settle();
     drain_items();
+    // Beyond a second break with only the reserve free: no page, and still beyond it at its end,
+    // so it only raises high and no shortage is counted
+    configure(29, cfg_of(1, ARB_FIRST, 4000, 20));
+    start_channel(29, S1, 0);
+    send(0, packet(29, 0, 20, 10, S1));
+    settle();
+    hoard_pages(8);
+    send(1, packet(29, 1, 40, 10, S1));
+    settle();
+    expect_action(1, DECIDE_DROP, "second break into the reserve");
+    return_hoard();
+    send(1, packet(29, 1, 10, 10, S1));  // reaches the run, reopens [30, 50)
+    settle();
+    drain_items();
   endtask
 
   // Unconfirmed starts: undone, replaced, restarted below base; late aborts both ways
@@ -2413,7 +2427,7 @@ module tb_hfh_arb_engine;
                      "head_heartbeat_ahead",
                      "head_copy_of_run",
                      "head_ahead_stored",
-                     "head_ahead_inside_hole",
+                     "head_ahead_stored_inside_hole",
                      "head_ahead_reserve",
                      "head_session_change_no_page",
                      "end_confirm",

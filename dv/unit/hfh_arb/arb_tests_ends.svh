@@ -1,0 +1,96 @@
+// Tests of packet ends decided against the state of their own cycle, included in tb_hfh_arb.
+
+task automatic wait_taken(input int cycles = 50);
+  wait_ports_idle();
+  repeat (cycles) @(posedge clk);
+endtask
+
+// PROVISIONAL PACKETS
+// A's [9,11) is decided beyond a second break past the run [5,7), and B's [3,5), decided a few
+// cycles later, fills the hole before A's packet ends. Decided at its last beat, A's packet
+// opens [7,9) and becomes the run, B's [7,9) fills that hole, and nothing is declared.
+task automatic arb_provisional_refill();
+  int     channels   [$] = '{3};
+  int     errors;
+  int     opened;
+  longint ahead_head;
+  longint fill_head;
+  longint seen;
+  errors = 0;
+  reset_dut();
+  configure(3, 0, ARB_FIRST, 6000, 4);
+  ledger.note_sent(3, 0, 1, 19);
+
+  // Hole [3,5) below the run [5,7)
+  send(0, 3, 1'b0, 0, 1, 2);
+  wait_taken();
+  send(0, 3, 1'b0, 0, 5, 2);
+  wait_hole_open(3, 3, seen);
+  wait_taken();
+  send(2, 3, 1'b1, 0, 1, 2);
+  wait_taken();
+
+  // A long packet, so that its last beat comes well after B's fill is decided
+  length_min = 64;
+  length_max = 64;
+  send(0, 3, 1'b0, 0, 9, 2);
+  length_min = 24;
+  length_max = 24;
+  send(2, 3, 1'b1, 0, 3, 2, 3);
+  wait_taken();
+  ahead_head = head_taken(0, 3, 9);
+  fill_head  = head_taken(2, 3, 3);
+  $display("arb_provisional_refill: B's fill decided %0d cycles after A's [9,11)",
+           fill_head - ahead_head);
+  if (ahead_head < 0 || fill_head <= ahead_head || fill_head > ahead_head + 8) begin
+    $display("arb_provisional_refill: headers taken at %0d and %0d, not in the intended order",
+             ahead_head, fill_head);
+    errors++;
+  end
+
+  send(0, 3, 1'b0, 0, 11, 2);
+  send(2, 3, 1'b1, 0, 5, 2);
+  wait_taken();
+  send(0, 3, 1'b0, 0, 13, 2);
+  wait_taken();
+  send(2, 3, 1'b1, 0, 7, 2);
+  wait_taken();
+  send(0, 3, 1'b0, 0, 15, 2);
+  wait_taken();
+  send(0, 3, 1'b0, 0, 17, 2);
+  wait_taken();
+  for (longint s = 9; s < 19; s += 2) begin
+    send(2, 3, 1'b1, 0, s, 2);
+    wait_taken();
+  end
+  repeat (7000) @(posedge clk);
+  drain();
+
+  opened = hole_event(HOLE_OPEN, 3, 7);
+  if (opened < 0 || u_gap.history[opened].hi != 9) begin
+    $display("arb_provisional_refill: A's [9,11) opened [7, %0d) at its end, expected [7, 9)",
+             (opened < 0) ? -1 : u_gap.history[opened].hi);
+    errors++;
+  end
+  if (merged_at(3, ORIGIN_A, 9) < 0) begin
+    $display("arb_provisional_refill: A's [9,11) was not released from the buffer");
+    errors++;
+  end
+  if (chan_stat(
+          3, STAT_CHAN_BUFFER_FULL
+      ) != 0 || chan_stat(
+          3, STAT_CHAN_GAPS
+      ) != 0 || count_events(
+          HOLE_DECLARED, 3
+      ) != 0) begin
+    $display("arb_provisional_refill: %0d buffer shortages, %0d gaps, %0d declared, expected none",
+             chan_stat(3, STAT_CHAN_BUFFER_FULL), chan_stat(3, STAT_CHAN_GAPS), count_events(
+             HOLE_DECLARED, 3));
+    errors++;
+  end
+  finish_test("arb_provisional_refill", channels, errors);
+endtask
+
+task automatic run_end_tests(input string only);
+  if (only == "" || only == "arb_provisional_refill") arb_provisional_refill();
+endtask
