@@ -427,7 +427,7 @@ Packet decision
 
 While a hole waits, a packet that covers ``next`` fills it from the bottom and goes to decode ahead of the buffered run, trimmed at the run's start. If it reaches the run, the hole closes (``HOLE_FILLED``), ``next`` moves to the run's end and the run is released after the filling packet's last beat. A fill that stops short of the run leaves the rest of the hole open with its original expiry. A packet that copies buffered data is a duplicate.
 
-``STAT_CHAN_PACKETS`` counts every packet that is admitted or stored. Heartbeats (``count = 0``) are counted in neither ``STAT_CHAN_PACKETS`` nor ``STAT_CHAN_DUPLICATE``. A packet that ends before its header fields is dropped and counted in ``STAT_CHAN_MALFORMED``.
+``STAT_CHAN_PACKETS`` counts every packet that is admitted or stored. Heartbeats (``count = 0``) are counted in neither ``STAT_CHAN_PACKETS`` nor ``STAT_CHAN_DUPLICATE``. A packet that ends before its header fields without an abort mark is dropped and counted in ``STAT_CHAN_MALFORMED``. A frame whose abort mark comes before its header fields have arrived is dropped without a decision, and only the port counter of the abort records it.
 
 Provisional packets
 -------------------

@@ -187,6 +187,7 @@ module hfh_arb_port #(
   logic                       capturing;
   logic                       complete;
   logic                       truncated;
+  logic                       cut;  // abort mark before the header fields
   logic                       short_q;
   logic                       head_valid_q;
   logic                       waiting;
@@ -408,6 +409,7 @@ module hfh_arb_port #(
   assign complete  = capturing && (word_idx == plan_q.fields_word) &&
       (!word_q.last || word_q.bytes > 4'(plan_q.fields_lane));
   assign truncated = capturing && word_q.last && !complete;
+  assign cut = truncated && word_q.aborted;
 
   always_ff @(posedge clk) begin
     if (capturing) begin
@@ -428,7 +430,8 @@ module hfh_arb_port #(
       decided      <= 1'b0;
     end else begin
       fields_done <= (fields_done || complete || truncated) && !last_pop;
-      if (complete || truncated || (decision_valid && decision.action == DECIDE_RETRY)) begin
+      if (complete || (truncated && !cut) ||
+          (decision_valid && decision.action == DECIDE_RETRY)) begin
         head_valid_q <= 1'b1;
       end else if (head_ready) begin
         head_valid_q <= 1'b0;
@@ -438,7 +441,7 @@ module hfh_arb_port #(
       end else if (decision_valid) begin
         waiting <= 1'b0;
       end
-      if (decision_valid && decision.action != DECIDE_RETRY) begin
+      if ((decision_valid && decision.action != DECIDE_RETRY) || cut) begin
         decided <= 1'b1;
       end else if (last_pop) begin
         decided <= 1'b0;
@@ -446,8 +449,14 @@ module hfh_arb_port #(
     end
   end
 
+  // A frame cut before its fields carries nothing to decide on. The port drops it without a
+  // head, so only the receive counters that saw the abort count it.
   always_ff @(posedge clk) begin
-    if (decision_valid && decision.action != DECIDE_RETRY) begin
+    if (cut) begin
+      decision_q          <= '0;
+      decision_q.action   <= DECIDE_DROP;
+      decision_q.end_kind <= END_NONE;
+    end else if (decision_valid && decision.action != DECIDE_RETRY) begin
       decision_q <= decision;
     end
   end
@@ -627,6 +636,8 @@ module hfh_arb_port #(
       end_req
   ))
   else $error("hfh_arb_port: end request withdrawn or changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) cut |-> !waiting && !decided && !head_valid_q)
+  else $error("hfh_arb_port: frame cut before its fields while a head is out");
   assert property (@(posedge clk) disable iff (!rst_n) last_pop |-> decided)
   else $error("hfh_arb_port: packet ended before its decision");
 `endif

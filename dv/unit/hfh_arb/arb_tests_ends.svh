@@ -91,6 +91,81 @@ task automatic arb_provisional_refill();
   finish_test("arb_provisional_refill", channels, errors);
 endtask
 
+// FRAMES CUT AROUND THE HEADER FIELDS
+// Template 0 has its last field byte at 17. Channels 60 and 61 take a heartbeat five beyond
+// next with an FCS error, as hfh_hdr sends it (two whole words and an empty close) and with its
+// last bytes on the marked word. Channels 62 and 63 take a four-message packet whose abort mark
+// comes after the fields, so it is decided and reopens [10,14) for B. On channel 57 the mark
+// comes on the word that would have carried the count, and on channel 58 the frame ends there
+// with no mark, which alone counts STAT_CHAN_MALFORMED.
+task automatic arb_cut_header();
+  int channels[$] = '{57, 58, 60, 61, 62, 63};
+  int errors;
+  errors = 0;
+  reset_dut();
+  foreach (channels[i]) begin
+    configure(channels[i], 0, ARB_FIRST, 4000, 56);
+    ledger.note_sent(channels[i], 0, 0, 20);
+    send(i % 2, channels[i], 1'b0, 0, 0, 10);
+  end
+  wait_taken();
+
+  set_empty_close(1);
+  send(0, 60, 1'b0, 0, 15, 0, 0, 1'b1);
+  send(0, 62, 1'b0, 0, 10, 4, 0, 1'b1, 24);
+  send(1, 57, 1'b0, 0, 10, 4, 0, 1'b1, 22);
+  wait_taken();
+  set_empty_close(0);
+  send(1, 61, 1'b0, 0, 15, 0, 0, 1'b1);
+  send(1, 63, 1'b0, 0, 10, 4, 0, 1'b1, 22);
+  send(0, 58, 1'b0, 0, 10, 4, 0, 1'b0, 14);
+  wait_taken(200);
+
+  foreach (channels[i]) begin
+    send(2 + i % 2, channels[i], 1'b1, 0, 10, 4);
+    send(2 + i % 2, channels[i], 1'b1, 0, 14, 6);
+  end
+  drain();
+
+  foreach (channels[i]) begin
+    int channel;
+    int malformed;
+    channel   = channels[i];
+    malformed = (channel == 58) ? 1 : 0;
+    if (chan_stat(channel, STAT_CHAN_MALFORMED) != malformed) begin
+      $display("arb_cut_header: channel %0d counted %0d malformed packets, expected %0d", channel,
+               chan_stat(channel, STAT_CHAN_MALFORMED), malformed);
+      errors++;
+    end
+    if (chan_stat(channel, STAT_CHAN_GAPS) != 0 || count_events(HOLE_OPEN, channel) != 0) begin
+      $display("arb_cut_header: channel %0d declared %0d gaps and opened %0d holes", channel,
+               chan_stat(channel, STAT_CHAN_GAPS), count_events(HOLE_OPEN, channel));
+      errors++;
+    end
+  end
+  for (int channel = 62; channel <= 63; channel++) begin
+    int reopened;
+    reopened = hole_event(HOLE_ABORT, channel, 10);
+    if (head_taken(
+            channel % 2, channel, 10
+        ) < 0 || reopened < 0 || u_gap.history[reopened].hi != 14 ||
+            u_gap.history[reopened].declared_now) begin
+      $display("arb_cut_header: channel %0d did not decide A's cut [10,14) and reopen it", channel);
+      errors++;
+    end
+    if (merged_at(channel, ORIGIN_B, 10) < 0) begin
+      $display("arb_cut_header: channel %0d did not take B's [10,14) as the fill", channel);
+      errors++;
+    end
+  end
+  if (head_taken(1, 57, 10) >= 0 || count_events(HOLE_ABORT, 57) != 0) begin
+    $display("arb_cut_header: channel 57 decided a header whose fields never arrived");
+    errors++;
+  end
+  finish_test("arb_cut_header", channels, errors);
+endtask
+
 task automatic run_end_tests(input string only);
   if (only == "" || only == "arb_provisional_refill") arb_provisional_refill();
+  if (only == "" || only == "arb_cut_header") arb_cut_header();
 endtask

@@ -215,7 +215,7 @@ module tb_hfh_arb_port;
     expected.channel      = chan_t'(frame.channel);
     expected.line         = frame.line;
     expected.template_id  = tmpl_t'(frame.tmpl);
-    expected.short_packet = frame.payload.size() < fields_end(tmpl);
+    expected.short_packet = !frame.aborted && frame.payload.size() < fields_end(tmpl);
     if (!expected.short_packet) begin
       expected.first   = field_value(frame, tmpl.seq, 8, tmpl.little_endian);
       expected.count   = count_t'(field_value(frame, tmpl.count, 2, tmpl.little_endian));
@@ -223,6 +223,11 @@ module tb_hfh_arb_port;
       expected.last    = expected.first + seq_t'(expected.count);
     end
     return expected;
+  endfunction
+
+  // A frame whose abort mark comes before its header fields raises no head
+  function automatic bit cut_frame(input frame_c frame);
+    return frame.aborted && frame.payload.size() < fields_end(templates[frame.tmpl]);
   endfunction
 
   function automatic bit head_matches(input head_t actual, input head_t expected);
@@ -450,6 +455,7 @@ module tb_hfh_arb_port;
 
   // RESPONDERS AND CHECKS
   int     decide_wait;  // cycles until the next decision, -1 when none is due
+  int     cut_frames;
   int     script_step;
   bit     forward_open;
   int     live_frame;
@@ -531,6 +537,7 @@ module tb_hfh_arb_port;
     forward_open   = 1'b0;
     cycle          = 0;
     rate_gap_max   = 0;
+    cut_frames     = 0;
     wait (rst_n);
     forever begin
       @(negedge clk);
@@ -600,6 +607,12 @@ module tb_hfh_arb_port;
       end
 
       // HEAD
+      while (decide_wait < 0 && decide_index < sent_frames && cut_frame(
+          frames[decide_index]
+      )) begin
+        decide_index++;
+        cut_frames++;
+      end
       if (head_valid && head_ready) begin
         if (decide_wait >= 0 || decide_index >= frames.size()) begin
           fail("head taken while a decision is due");
@@ -853,9 +866,13 @@ module tb_hfh_arb_port;
     if (rate_gap_max > 2) begin
       fail("beats of a decided packet are more than two cycles apart");
     end
+    if (cut_frames == 0) begin
+      fail("no frame was cut before its header fields");
+    end
 
     if (errors == 0) begin
-      $display("PASS: %0d frames", frames.size());
+      $display("PASS: %0d frames, %0d of them cut before their header fields", frames.size(),
+               cut_frames);
     end else begin
       $display("FAIL: %0d errors", errors);
     end
