@@ -453,7 +453,6 @@ module hfh_arb_port #(
   // head, so only the receive counters that saw the abort count it.
   always_ff @(posedge clk) begin
     if (cut) begin
-      decision_q          <= '0;
       decision_q.action   <= DECIDE_DROP;
       decision_q.end_kind <= END_NONE;
     end else if (decision_valid && decision.action != DECIDE_RETRY) begin
