@@ -186,6 +186,7 @@ The tables are register files, and a few details follow from that:
 * The kept range, the store head (the header fields of a provisional store), the packet start (stamp and lead, written with the first beat) and the packet end (beats, last bytes and abort mark, written with the last row) are four tables by first page.
 * First beats of several ports take the start table one port a cycle, so ``store_ready`` of a first beat can be low for a cycle when ports start together.
 * Store ends go to the engine one at a time, with the header fields read back from the store head table.
+* A writer keeps its pending end in registers of its own. A packet stored behind may start while the end waits, and a provisional packet may not. The deferred reader can be waiting for the packet stored behind while the engine waits for room in the deferred queue, so holding it back would stop both.
 * A writer takes no page in a cycle with ``link_valid``, because the engine and the writers share the link write port.
 * The engine writes a packet's kept range no later than the cycle it pushes the packet's deferred item.
 * The descriptor of a deferred packet leaves straight from the register-file outputs, which hold their data between reads in the simulation models. The macro behind ``hfh_ram_rf`` must hold its read data the same way.

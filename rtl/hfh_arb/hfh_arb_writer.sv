@@ -59,6 +59,12 @@ module hfh_arb_writer (
   logic                    behind;
   logic                    no_page;
   logic                    end_pending;
+  logic                    end_blocked;  // a provisional packet waits for the pending end
+  page_t                   end_first;  // the pending end, kept while the next packet starts
+  page_t                   end_last;
+  pages_t                  end_pages;
+  logic                    end_no_page;
+  logic                    end_marked;
   page_t                   page;
   row_t                    row;
   pages_t                  pages;
@@ -72,6 +78,10 @@ module hfh_arb_writer (
   logic                    write_done;
   beats_t                  write_beats;
 
+  // A packet stored behind may start while the last packet's end waits for the engine. The
+  // deferred reader can be waiting for it, and the engine for room in the deferred queue.
+  assign end_blocked = end_pending && (store.end_kind == END_PROVISIONAL);
+
   // An ahead store leaves the reserve to in-sequence data
   assign page_allowed = behind ? free_valid : (free_count > pages_t'(RESERVE_PAGES));
 
@@ -79,7 +89,7 @@ module hfh_arb_writer (
 
   always_comb begin
     if (!open_packet) begin
-      store_ready = !held && !end_only && !end_pending && start_grant;
+      store_ready = !held && !end_only && !end_blocked && start_grant;
     end else if (dropping) begin
       store_ready = 1'b1;
     end else if (held) begin
@@ -92,7 +102,7 @@ module hfh_arb_writer (
   end
 
   assign accept = store_valid && store_ready;
-  assign start_request = store_valid && !open_packet && !held && !end_only && !end_pending;
+  assign start_request = store_valid && !open_packet && !held && !end_only && !end_blocked;
   assign hold_beat = accept &&
       (!open_packet || (!dropping && !held && (!fresh_page || page_grant)));
   assign page_request = store_valid && open_packet && !dropping && !held && fresh_page &&
@@ -130,11 +140,11 @@ module hfh_arb_writer (
   assign store_end = '{
           kind: END_PROVISIONAL,
           head: '0,
-          aborted: aborted,
-          first_page: status.first_page,
-          last_page: page,
-          pages: pages,
-          no_page: no_page
+          aborted: end_marked,
+          first_page: end_first,
+          last_page: end_last,
+          pages: end_pages,
+          no_page: end_no_page
       };
 
   // CONTROL
@@ -150,6 +160,11 @@ module hfh_arb_writer (
       behind      <= 1'b0;
       no_page     <= 1'b0;
       end_pending <= 1'b0;
+      end_first   <= '0;
+      end_last    <= '0;
+      end_pages   <= '0;
+      end_no_page <= 1'b0;
+      end_marked  <= 1'b0;
       page        <= '0;
       row         <= '0;
       pages       <= '0;
@@ -188,6 +203,11 @@ module hfh_arb_writer (
         end
         if (write_done && provisional && !end_only) begin
           end_pending <= 1'b1;
+          end_marked  <= end_aborted;
+          end_first   <= status.first_page;
+          end_last    <= page;
+          end_pages   <= pages;
+          end_no_page <= no_page;
         end
       end
 
@@ -215,6 +235,11 @@ module hfh_arb_writer (
             if (provisional) begin
               aborted     <= store.aborted;
               end_pending <= 1'b1;
+              end_marked  <= store.aborted;
+              end_first   <= status.first_page;
+              end_last    <= page;
+              end_pages   <= pages;
+              end_no_page <= 1'b1;
             end
           end
         end else if (held) begin
@@ -233,6 +258,11 @@ module hfh_arb_writer (
           if (store.last && provisional) begin
             aborted     <= store.aborted;
             end_pending <= 1'b1;
+            end_marked  <= store.aborted;
+            end_first   <= status.first_page;
+            end_last    <= page;
+            end_pages   <= pages;
+            end_no_page <= 1'b1;
           end
         end else begin
           if (fresh_page) begin
@@ -282,6 +312,9 @@ module hfh_arb_writer (
       store_end
   ))
   else $error("hfh_arb_writer: store end changed before it was taken");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      accept && !open_packet && end_pending && !store_end_ready |-> store.behind)
+  else $error("hfh_arb_writer: a provisional packet started while an end waits");
   assert property (@(posedge clk) disable iff (!rst_n)
       page_take && !dropping && (open_packet || held) |-> free_page != page)
   else $error("hfh_arb_writer: the engine took a page this writer is filling");
