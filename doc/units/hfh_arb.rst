@@ -220,7 +220,7 @@ Results
    * - Command
      - Result
    * - ``make timing-hfh_arb``
-     - 68,341 cells outside the macros (41 macros), worst slack +174.4 ps at 600 MHz, against a line of 24,000 cells, before the last engine and port changes
+     - 73,587 cells outside the macros (42 macros), worst slack +165.8 ps at 600 MHz, against a line of 24,000 cells
    * - ``make synth`` (whole block)
      - ``u_arb`` 86,167 cells; worst core path -183.5 ps, from one port's packet state through the header choice of the engine into another port's next-packet template registers
    * - ``make unit-hfh_arb_engine``, ``unit-hfh_arb_buffer``, ``unit-hfh_arb_port``
