@@ -431,7 +431,7 @@ Packet decision
 
 While a hole waits, a packet that covers ``next`` fills it from the bottom and goes to decode ahead of the buffered run, trimmed at the run's start. If it reaches the run, the hole closes (``HOLE_FILLED``), ``next`` moves to the run's end and the run is released after the filling packet's last beat. A fill that stops short of the run leaves the rest of the hole open with its original expiry. A packet that copies buffered data is a duplicate.
 
-``STAT_CHAN_PACKETS`` counts every packet that is admitted or stored. Heartbeats (``count = 0``) are counted in neither ``STAT_CHAN_PACKETS`` nor ``STAT_CHAN_DUPLICATE``. A packet that ends before its header fields is dropped and counted in ``STAT_CHAN_MALFORMED``.
+``STAT_CHAN_PACKETS`` counts every packet that is admitted or stored. Heartbeats (``count = 0``) are counted in neither ``STAT_CHAN_PACKETS`` nor ``STAT_CHAN_DUPLICATE``. A packet that ends before its header fields without an abort mark is dropped and counted in ``STAT_CHAN_MALFORMED``. A frame whose abort mark comes before its header fields have arrived is dropped without a decision, and only the port counter of the abort records it.
 
 Provisional packets
 -------------------
@@ -475,7 +475,7 @@ Replayed packets keep their order within a channel and have no order against liv
 Ahead buffer
 ------------
 
-The ahead buffer is 16 KiB in 64 pages of 256 bytes. A stored packet starts on a page of its own and owns whole pages, so a provisional packet that aborts or turns out to be a duplicate gives its pages back at once. It takes its bytes from the first 16-byte beat that holds a message byte, rounded up to whole 32-byte rows.
+The ahead buffer is 16 KiB in 64 pages of 256 bytes. A stored packet starts on a page of its own and owns whole pages, so a provisional packet that aborts, or that is dropped when it takes effect, gives its pages back at once. It takes its bytes from the first 16-byte beat that holds a message byte, rounded up to whole 32-byte rows.
 
 Pages are ahead pages while they hold a run above an open hole, and in-sequence pages otherwise. Eight pages are reserved for in-sequence data, so an ahead store takes a page only while more than eight are free. A provisional packet that cannot get its pages, or a packet decided behind a deferred item that finds no free page at its header, is dropped and its range becomes a hole (``STAT_CHAN_BUFFER_FULL``). A packet stored behind a deferred item that runs out of pages ends at its last stored beat with an abort mark, and the late-abort rules handle the rest.
 

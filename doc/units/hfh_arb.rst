@@ -30,7 +30,7 @@ Port front
 
 A port takes one 64-bit word a cycle from ``hfh_hdr``. Its ready is a register, and two words of skid sit behind it, so no combinational path runs from the engine or the merge back into ``hfh_hdr``. A waiting port simply stops taking words, and the receive FIFO of ``hfh_rx`` holds the frame.
 
-On a packet's first word the port reads the channel's template number from its own 64 × 3-bit map, written from the configuration broadcast, and takes the template's ``header_bytes``, ``seq``, ``count``, ``session`` and ``little_endian`` from the ``templates`` input. Each field byte is captured from the word that carries it. In the cycle after the word that carries the last byte of the three fields, the port raises ``head`` with ``s``, ``e = s + count``, the count and the session. A packet whose last word comes first raises ``head`` with ``short_packet`` at that word.
+On a packet's first word the port reads the channel's template number from its own 64 × 3-bit map, written from the configuration broadcast, and takes the template's ``header_bytes``, ``seq``, ``count``, ``session`` and ``little_endian`` from the ``templates`` input. Each field byte is captured from the word that carries it. In the cycle after the word that carries the last byte of the three fields, the port raises ``head`` with ``s``, ``e = s + count``, the count and the session. A packet whose last word comes first raises ``head`` with ``short_packet`` at that word. When that word carries the abort mark, the port raises no ``head`` and drops the frame itself, because nothing of its header is known and only the receive counter of its abort may count it.
 
 The port then waits for the decision. Words that arrive meanwhile stay in the skid or in the receive FIFO.
 
@@ -145,7 +145,7 @@ Header, for ``[s, e)`` of session ``S`` with ``count`` messages on line ``L``:
 7. ``S`` current, unconfirmed, ``base - e >= 2^31``: a first start again, as in 6 with the same session, ``HOLE_SESSION`` with an empty old range. ``epoch`` is kept, because the session has not changed.
 8. ``S`` current, ``e <= next``: duplicate (a heartbeat is not counted).
 9. ``S`` current, ``s <= next < e``: admitted as ``[next, k)`` with ``k = run_lo`` when a run is buffered and ``e > run_lo``, otherwise ``k = e``. If a hole is open and its age has reached the wait window, the operation declares the hole instead and answers ``DECIDE_RETRY``. A run reached closes the hole (``HOLE_FILLED``), ``next = run_hi``, and the run is released after the packet. If ``high`` is then above ``next``, ``[next, high)`` opens as a new hole (``HOLE_OPEN``). Without a run, ``next = e`` and the hole closes when ``e >= high``. The packet is forwarded, or stored behind with its kept range fixed now when ``pending > 0``. Stored behind with no free page at all, it is dropped and ``[next, e)`` opens as a hole (``STAT_CHAN_BUFFER_FULL``).
-10. ``S`` current, ``s > next``: a heartbeat is dropped with ``END_PROVISIONAL``. A copy of the buffered run (``run_lo <= s`` and ``e <= run_hi``) is a duplicate. Everything else is provisional: stored with ``END_PROVISIONAL`` when no hole is open, when the hole has no run, or when the packet extends the run (``run_lo <= s <= run_hi < e``), and dropped with ``END_PROVISIONAL`` when it lies inside the hole or beyond a second break. An ahead store takes a page only while more than ``RESERVE_PAGES`` are free, and is otherwise dropped with ``END_PROVISIONAL``.
+10. ``S`` current, ``s > next``: a heartbeat is dropped with ``END_PROVISIONAL``. A copy of the buffered run (``run_lo <= s`` and ``e <= run_hi``) is a duplicate. Everything else is provisional and stored with ``END_PROVISIONAL``, also when it lies inside the hole or beyond a second break, because a fill or a declaration before its last beat can change its class. It is decided at its end. An ahead store takes a page only while more than ``RESERVE_PAGES`` are free, and is otherwise dropped with ``END_PROVISIONAL``.
 
 A header of a channel with an unconfirmed session that is forwarded carries ``END_CONFIRM``. Any valid header of the current session that finds it confirmed but unannounced announces it first (``HOLE_SESSION`` without a token, ``lo = hi = base``, ``STAT_CHAN_SESSIONS``).
 
@@ -155,7 +155,7 @@ End:
 * ``END_PREV_TAIL``: a clean end in the same previous session with ``e > prev_end`` sends ``HOLE_SESSION`` without a token for ``[prev_end, e)`` of the old session, and ``prev_end = e``.
 * ``END_PROVISIONAL`` clean of a packet whose session has become the previous one since its header (stored, dropped for lack of pages, or a heartbeat): its pages are spliced back, and with ``e > prev_end`` the range is reported as for ``END_PREV_TAIL``.
 * ``END_PROVISIONAL`` aborted: the packet's pages are spliced back, nothing else changes.
-* ``END_PROVISIONAL`` with ``no_page``, or dropped for lack of pages: pages spliced back, ``STAT_CHAN_BUFFER_FULL``, ``high = max(high, e)``, and ``HOLE_OPEN`` for ``[next, high)`` if no hole was open.
+* ``END_PROVISIONAL`` with ``no_page``, or dropped for lack of pages: pages spliced back, ``high = max(high, e)``, and ``HOLE_OPEN`` for ``[next, high)`` if no hole was open. ``STAT_CHAN_BUFFER_FULL`` counts it when the writer was refused a page, or when the packet is still ahead of ``next`` and would be kept (no hole, a hole with no run, or an extension of the run).
 * ``END_PROVISIONAL`` clean is decided again. No session: the session starts, confirmed and announced (``HOLE_SESSION`` without a token), ``next = e``, and the packet is released. Another session: a session change, ``TOKEN_SESSION``, ``HOLE_SESSION`` (token sent, old ``[next, high)``), the run spliced back, ``prev_session = session``, ``prev_end = high``, ``prev_unheld = !announced``, the packet released after the token, ``next = high = e``, ``epoch`` toggled, ``STAT_CHAN_SESSIONS``. Current session with ``e <= next``: a duplicate, pages spliced back. Current session with ``s <= next < e``: a fill whether or not a hole is open, released in sequence under the next ticket as ``[next, k)`` with ``k`` chosen as in header rule 9 (kept range ``skip = next - s``, ``count = k - next``, ``STAT_CHAN_TRIMMED`` when trimmed). A run reached closes the hole (``HOLE_FILLED``), ``next = run_hi``, the run is released after the packet, and ``[next, high)`` opens as a new hole if ``high`` is still above ``next``. Without a run, ``next = e`` and the hole closes when ``e >= high``. If a hole is open and its age has reached the wait window, the hole is declared first as by a declaration. The end cannot be retried, so the packet's pages are then spliced back, ``high = max(high, e)``, and ``[next, high)`` opens as a new hole if ``high`` is above the new ``next``. ``s - next >= 2^31``: ``[next, s)`` is declared at once (``HOLE_DECLARED``, ``TOKEN_GAP``) and the packet is released. No hole: ``HOLE_OPEN`` for ``[next, s)``, the packet becomes the run, ``high = e``. A hole with no run: the packet becomes the run, ``high = max(high, e)``. A packet that extends the run is appended with ``skip = run_hi - s`` and ``count = e - run_hi``. Anything else is spliced back and raises ``high``. A run that reaches ``ahead_cap`` pages (above 56 acts as 56) declares the hole at once (``HOLE_DECLARED`` with ``at_cap``, ``STAT_CHAN_CAP``). A heartbeat with ``s > next`` raises ``high`` to ``s``, and first announces a confirmed start that is still unannounced, because the hole it opens rules out the undo.
 
 Report (``abort_rpt`` of a live packet):
@@ -190,6 +190,7 @@ The tables are register files, and a few details follow from that:
 * The kept range, the store head (the header fields of a provisional store), the packet start (stamp and lead, written with the first beat) and the packet end (beats, last bytes and abort mark, written with the last row) are four tables by first page.
 * First beats of several ports take the start table one port a cycle, so ``store_ready`` of a first beat can be low for a cycle when ports start together.
 * Store ends go to the engine one at a time, with the header fields read back from the store head table.
+* A writer keeps its pending end in registers of its own. A packet stored behind may start while the end waits, and a provisional packet may not. The deferred reader can be waiting for the packet stored behind while the engine waits for room in the deferred queue, so holding it back would stop both.
 * A writer takes no page in a cycle with ``link_valid``, because the engine and the writers share the link write port.
 * The engine writes a packet's kept range no later than the cycle it pushes the packet's deferred item.
 * The descriptor of a deferred packet leaves straight from the register-file outputs, which hold their data between reads in the simulation models. The macro behind ``hfh_ram_rf`` must hold its read data the same way.
@@ -223,7 +224,7 @@ Results
    * - Command
      - Result
    * - ``make timing-hfh_arb``
-     - 75,125 cells outside the macros (42 macros), worst slack +204.7 ps at 600 MHz, against a line of 24,000 cells
+     - 73,587 cells outside the macros (42 macros), worst slack +165.8 ps at 600 MHz, against a line of 24,000 cells
    * - ``make synth`` (whole block)
      - ``u_arb`` 86,167 cells; worst core path -183.5 ps, from one port's packet state through the header choice of the engine into another port's next-packet template registers
    * - ``make unit-hfh_arb_engine``, ``unit-hfh_arb_buffer``, ``unit-hfh_arb_port``
