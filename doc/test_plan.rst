@@ -237,7 +237,7 @@ Test                           Stimulus and checks
 ``top_provisional_filled``     A's [9, 11) lies beyond a second break at its header, and B's [3, 5), decided three cycles later, fills the hole before A's packet ends; no gap, no full-buffer drop and no ``IRQ_DROP``, sequences 9 and 10 applied once
 ``top_table_unknown_op``       operation codes 0, 11 and 15 each answer ``HOST_ERROR`` and set ``IRQ_TABLE_DONE`` and ``irq``, then the case runs unchanged
 ``top_heartbeat_fcs``          a heartbeat five beyond ``next`` with an FCS error on the word that completes its header; only ``STAT_PORT_FCS`` counts it, no gap, ``STAT_CHAN_MALFORMED`` stays 0
-``top_reset_cut_header``       two four-message packets cut by a reset of port 2 before their first message ends, one on the word that completes its header and one two beats later; no ``STAT_CHAN_MALFORMED``, the first is counted by its port alone, and the second is decided, so B's copy 5 ns behind is a duplicate and the range is declared
+``top_reset_cut_header``       two four-message packets cut by a reset of port 2, one on the word that completes its header and one six beats later, after its first message; no ``STAT_CHAN_MALFORMED``, the first is counted by its port alone, and the second is decided and reported as a late abort, so B's copy 5 ns behind is a duplicate and the rest of the range is declared
 ``top_reduced_book_read``      reduced build, ``HOST_BOOK_READ`` of venue 5 and of instrument 1500 answer ``HOST_ERROR`` and leave the window as the read before loaded it
 ``top_reduced_match_insert``   reduced build, ``HOST_MATCH_INSERT`` of a new key naming channel 20 answers ``HOST_ERROR``, a frame to the key counts as a match miss, and a delete of the key finds nothing
 ``top_restart_below_first``    B's [1, 2) cut and undone, B's [2, 7) starting the session, and A's [1, 2) and [2, 7) while that start is unconfirmed; one ``EVENT_SESSION`` [2], sequences 2 to 12 applied once, sequence 1 not applied

@@ -247,7 +247,10 @@ task automatic test_reset_cut_header();
   localparam int HEADER_BEAT = 7;
   localparam int REPORT_CYCLES = 16;
   localparam int MARGIN = 10;
-  int cut_beats[2] = '{8, 10};
+  // Channel 1 is cut right after the header word, so its port may drop it. A receive reset
+  // flushes words not yet read on the core side, so channel 2 is cut six beats after the header
+  // word, once its header and first message have surely crossed, and before its last message.
+  int cut_beats[2] = '{8, 14};
   tb_frame cut[2];
   tb_frame heartbeat;
   watchdog_limit = 600_000;
@@ -259,9 +262,13 @@ task automatic test_reset_cut_header();
     if (header_beat(cut[i]) != HEADER_BEAT)
       error($sformatf("channel %0d: the header ends at beat %0d, not in beat %0d", i + 1,
                       header_beat(cut[i]), HEADER_BEAT));
-    if ((cut[i].message_offset[0] + cut[i].message_bytes[0] - 1) / 8 < cut_beats[i])
-      error($sformatf("channel %0d: the first message ends before the cut", i + 1));
   end
+  if ((cut[0].message_offset[0] + cut[0].message_bytes[0] - 1) / 8 < cut_beats[0])
+    error("channel 1: the first message ends before the cut");
+  if ((cut[1].message_offset[0] + cut[1].message_bytes[0] - 1) / 8 + 2 >= cut_beats[1])
+    error("channel 2: the first message does not end two beats before the cut");
+  if ((cut[1].message_offset[3] + cut[1].message_bytes[3] - 1) / 8 < cut_beats[1])
+    error("channel 2: the last message ends before the cut");
   record_sink.set_ready(100);
   event_sink.set_ready(100);
   start_macs();
@@ -271,12 +278,13 @@ task automatic test_reset_cut_header();
   wait_quiet(3000);
   check_model(era_start, core_cycle + 1);
   expect_port_counter(2, STAT_PORT_RESET_ABORT, 2, "STAT_PORT_RESET_ABORT");
-  expect_events(EVENT_LATE_ABORT, 0, "late abort");
 
   foreach (cut[i]) begin
     int channel = i + 1;
+    longint packet_end = cut[i].seq + longint'(cut[i].count);
     tb_frame copy = copy_of(cut[i]);
     int declared[$];
+    int aborts[$];
     longint lag, skew;
     expect_channel_counter(channel, STAT_CHAN_MALFORMED, 0, "STAT_CHAN_MALFORMED");
     if (copy == null || !copy.finished) begin
@@ -288,18 +296,30 @@ task automatic test_reset_cut_header();
     note($sformatf("channel %0d: cut after beat %0d, B trails by %0d cycles against %0d",
                    channel, cut_beats[i], lag, skew));
     channel_events(channel, EVENT_DECLARED, 0, declared);
+    channel_events(channel, EVENT_LATE_ABORT, 0, aborts);
     if (channel == 1) begin
       if (declared.size() != 0)
         error({"channel 1: a gap for a frame only its port may count: ", event_line(declared[0])});
+      if (aborts.size() != 0)
+        error({"channel 1: a late abort for a frame only its port may count: ",
+               event_line(aborts[0])});
     end else begin
+      // The packet is decided, delivers its first messages, and its report finds B's copy
+      // already dropped as a duplicate, so the rest is declared after its fresh window
       if (lag > skew - MARGIN) error("channel 2: B's copy does not arrive before the report");
-      if (declared.size() != 1 || event_at(declared[0]).lo != cut[i].seq ||
-          event_at(declared[0]).hi != cut[i].seq + longint'(cut[i].count))
+      if (aborts.size() != 1 || event_at(aborts[0]).lo <= cut[i].seq ||
+          event_at(aborts[0]).lo >= packet_end || event_at(aborts[0]).hi != packet_end) begin
+        error($sformatf("channel 2: %0d late aborts, expected one [k, %0d) with %0d < k",
+                        aborts.size(), packet_end, cut[i].seq));
+      end else if (declared.size() != 1 || event_at(declared[0]).lo != event_at(aborts[0]).lo ||
+                   event_at(declared[0]).hi != packet_end) begin
         error($sformatf("channel 2: %0d gaps declared, expected [%0d, %0d) alone",
-                        declared.size(), cut[i].seq, cut[i].seq + longint'(cut[i].count)));
+                        declared.size(), event_at(aborts[0]).lo, packet_end));
+      end
     end
   end
-  figure = $sformatf("%0d gaps declared, %0d records", model.event_count(EVENT_DECLARED),
+  figure = $sformatf("%0d gaps declared, %0d late aborts, %0d records",
+                     model.event_count(EVENT_DECLARED), model.event_count(EVENT_LATE_ABORT),
                      record_sink.beats.size());
 endtask
 
