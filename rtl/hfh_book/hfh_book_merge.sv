@@ -165,6 +165,12 @@ module hfh_book_merge #(
       if (mark_ask) begin
         next.ask = '{stale: 1'b1, tag: owner_epoch, replayed: 1'b1};
       end
+
+      // The initialization word is selected last, so that the unknown word a macro returns
+      // before its first write never reaches it, also in a four-state netlist simulation
+      if (init) begin
+        next = '{bid: written_state, ask: written_state, halted: 1'b0, channel: '0};
+      end
     end
 
     assign states_next[venue] = next;
