@@ -384,7 +384,10 @@ Coverage measurement
 * Instances of one module and runs of one test add up.
 * A unit whose testbench is missing, does not build or fails on every seed is verilated alone and run for no cycles, so all of its lines and branches count as missed.
 
-``dv/cover/exclusions.txt`` removes lines and the branches that start on them, one range a line, as the file, the range and the reason. Two kinds are excluded. Verilator 5.052 never counts an arm that leaves its function by ``return``, and the default arm of a reset state register is unreachable.
+An exclusion is marked in the RTL beside the code it removes, between ``// verilator coverage_off`` and ``// verilator coverage_on``, with its reason in the comment right above. Verilator then creates no point there. ``scripts/coverage.py`` finds every such region by scanning ``rtl/`` and lists it with its reason in the report. It fails on a region without a reason or without its closing pragma, and on any point that still falls inside a region. Two kinds are excluded:
+
+* an ``if`` or case arm that leaves its function by ``return``, which Verilator 5.052 does not count even when it is taken, together with the decision it belongs to
+* the default arm of a state register that is reset and loaded only with named states, which cannot be reached
 
 The check passes when the RTL reaches 90% of its lines and 90% of its branches, every cover point above is hit, and every run passes.
 
@@ -453,5 +456,3 @@ We ran ``make coverage BUILD=build/cov SEEDS=1 JOBS=2 COV_TOP_JOBS=2`` on seed 1
      - 135 of 139 hit. Never hit: ``arb_replay_beside_live``, ``csr_irq_set_and_clear``, ``csr_read_meets_write`` and ``gap_event_declared_at_cap``
    * - Check
      - FAIL, because four cover points were missed, the top-level runs were incomplete and five runs fail
-
-Six ranges of ``dv/cover/exclusions.txt`` (four in ``hfh_csr`` and ``hfh_csr_stats``, one each in ``hfh_gap_replay`` and ``hfh_split_frame``) no longer match any coverage point after the area rework and should be redrawn.

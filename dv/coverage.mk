@@ -20,7 +20,7 @@ coverage:
 	@mkdir -p $(COV_DIR)/dat $(COV_DIR)/status
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) -j $(COV_PARALLEL) $(addprefix cov-unit-,$(UNITS)) cov-top
 	@python3 scripts/coverage.py --dir $(COV_DIR) --units "$(UNITS)" \
-	  --exclusions dv/cover/exclusions.txt --covers dv/cover
+	  --sources rtl --covers dv/cover
 
 # A unit with no testbench, or one that does not build, is verilated alone and run for no
 # cycles, so its lines still count, all of them missed.

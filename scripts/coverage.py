@@ -41,36 +41,49 @@ def lines_of(point):
 
 
 # EXCLUSIONS
+# Verilator drops every point between its coverage_off and coverage_on pragmas; the comment
+# lines right above coverage_off give the reason.
 
-def read_exclusions(path):
-    ranges = collections.defaultdict(list)
+PRAGMA_OFF = re.compile(r"^\s*//\s*verilator\s+coverage_off\b")
+PRAGMA_ON = re.compile(r"^\s*//\s*verilator\s+coverage_on\b")
+COMMENT = re.compile(r"^\s*//\s?(.*)$")
+
+
+def read_exclusions(root):
+    exclusions = []
     problems = []
-    if not os.path.exists(path):
-        return ranges, problems
-    with open(path) as table:
-        for number, text in enumerate(table, 1):
-            text = text.strip()
-            if not text or text.startswith("#"):
-                continue
-            parts = text.split(None, 2)
-            if len(parts) < 3 or not re.fullmatch(r"\d+(-\d+)?", parts[1]):
-                problems.append(f"{path}:{number}: expected file, line range and reason")
-                continue
-            if not os.path.exists(parts[0]):
-                problems.append(f"{path}:{number}: {parts[0]} does not exist")
-                continue
-            first, _, last = parts[1].partition("-")
-            ranges[parts[0]].append((int(first), int(last or first), parts[2]))
-    return ranges, problems
+    for path in sorted(glob.glob(os.path.join(root, "**", "*.sv"), recursive=True)):
+        with open(path) as source:
+            lines = source.read().splitlines()
+        start = None
+        reason = ""
+        for number, text in enumerate(lines, 1):
+            if PRAGMA_OFF.match(text):
+                if start is not None:
+                    problems.append(f"{path}:{number}: coverage_off inside the region from {start}")
+                start = number
+                above = []
+                for previous in reversed(lines[:number - 1]):
+                    comment = COMMENT.match(previous)
+                    if not comment or PRAGMA_ON.match(previous):
+                        break
+                    above.insert(0, comment.group(1).strip())
+                reason = " ".join(above)
+                if not reason:
+                    problems.append(f"{path}:{number}: coverage_off without a reason above it")
+            elif PRAGMA_ON.match(text):
+                if start is None:
+                    problems.append(f"{path}:{number}: coverage_on without coverage_off")
+                    continue
+                exclusions.append((path, start + 1, number - 1, reason))
+                start = None
+        if start is not None:
+            problems.append(f"{path}:{start}: coverage_off without coverage_on")
+    return exclusions, problems
 
 
-def excluded(ranges, source, line, used=None):
-    for first, last, reason in ranges.get(source, ()):
-        if first <= line <= last:
-            if used is not None:
-                used.add((source, first, last))
-            return True
-    return False
+def excluded(exclusions, source, line):
+    return any(path == source and first <= line <= last for path, first, last, _ in exclusions)
 
 
 # ATTRIBUTION
@@ -110,7 +123,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True)
     parser.add_argument("--units", required=True)
-    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--sources", required=True)
     parser.add_argument("--covers", required=True)
     args = parser.parse_args()
 
@@ -138,14 +151,14 @@ def main():
         for key in read_points(census):
             points[key] += 0
 
-    ranges, problems = read_exclusions(args.exclusions)
+    exclusions, problems = read_exclusions(args.sources)
     failures += problems
 
     # Lines and branch arms per file
     file_lines = collections.defaultdict(dict)
     branches = collections.defaultdict(lambda: [0, 0])
     missed_arms = []
-    used = set()
+    leaks = set()
     user = collections.Counter()
     for key, count in points.items():
         point = dict(key)
@@ -156,10 +169,13 @@ def main():
         unit = unit_of(source)
         if unit is None or point.get("t") not in ("line", "branch"):
             continue
+        if excluded(exclusions, source, int(point["l"])):
+            leaks.add((source, int(point["l"])))
+            continue
         for line in lines_of(point):
-            if not excluded(ranges, source, line, used):
+            if not excluded(exclusions, source, line):
                 file_lines[source][line] = file_lines[source].get(line, 0) + count
-        if point.get("o") != "block" and not excluded(ranges, source, int(point["l"])):
+        if point.get("o") != "block":
             branches[source][0] += 1
             branches[source][1] += count > 0
             if not count:
@@ -219,6 +235,12 @@ def main():
         state = "not built" if name not in user else f"{user[name]}"
         report.append(f"  {name:<40} {state}")
 
+    # Exclusions
+    report.append("")
+    report.append(f"exclusions ({len(exclusions)}):")
+    for path, first, last, reason in exclusions:
+        report.append(f"  {path}:{first}-{last} {reason}")
+
     # Uncovered areas, largest first
     areas = []
     for source, lines in sorted(file_lines.items()):
@@ -239,10 +261,8 @@ def main():
                 f"{source.split('/')[-1]}:{first}-{last}" for _, source, first, last in mine))
 
     # Verdict
-    for source, entries in ranges.items():
-        for first, last, _ in entries:
-            if (source, first, last) not in used:
-                failures.append(f"exclusion {source} {first}-{last} matches no coverage point")
+    for source, line in sorted(leaks):
+        failures.append(f"{source}:{line} has a coverage point inside a coverage_off region")
     if line_total < TARGET or branch_total < TARGET:
         failures.append(f"RTL coverage {line_total:.1f}% of lines and {branch_total:.1f}% of "
                         f"branches, target {TARGET:.0f}%")

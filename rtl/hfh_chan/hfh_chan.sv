@@ -492,7 +492,10 @@ module hfh_chan #(
           host_rsp_valid <= 1'b1;
         end
 
+        // Unreachable, because host_state is reset and takes named states only.
+        // verilator coverage_off
         default: host_state <= HOST_IDLE;
+        // verilator coverage_on
       endcase
     end
   end

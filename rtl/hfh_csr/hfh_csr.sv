@@ -144,6 +144,8 @@ module hfh_csr #(
   } space_e;
 
   function automatic space_e decode(input logic [AXIL_ADDR_W-1:0] address);
+    // Arms that leave the function by return are not counted by Verilator 5.052.
+    // verilator coverage_off
     if (address[1:0] != 2'b00) return SPACE_NONE;
     if (address >= STAT_BASE && address < STAT_BASE + AXIL_ADDR_W'(8 * STAT_COUNTERS))
       return SPACE_STAT;
@@ -158,6 +160,7 @@ module hfh_csr #(
     end
     if (address >= REG_TABLE_ADDR && address <= REG_TABLE_STATUS) return SPACE_TABLE;
     if (address <= REG_TIME_HI) return SPACE_GLOBAL;
+    // verilator coverage_on
     return SPACE_NONE;
   endfunction
 
@@ -464,7 +467,10 @@ module hfh_csr #(
             chan_cfg_wr       <= '{channel: chan_t'(cfg_write_channel), cfg: cfg_merged};
           end
         end
+        // Unreachable, because cfg_write_state is reset and takes named states only.
+        // verilator coverage_off
         default: cfg_write_state <= CFG_WRITE_IDLE;
+        // verilator coverage_on
       endcase
     end
   end
@@ -569,6 +575,8 @@ module hfh_csr #(
   // One command runs at a time; the owning unit applies it in its own spare cycles.
 
   function automatic target_e route(input host_op_e op);
+    // Arms that leave the function by return are not counted by Verilator 5.052.
+    // verilator coverage_off
     unique case (op)
       HOST_MATCH_INSERT, HOST_MATCH_DELETE, HOST_MATCH_READ: return TARGET_CHAN;
       HOST_TYPE_WRITE, HOST_TYPE_READ: return TARGET_FLD;
@@ -576,6 +584,7 @@ module hfh_csr #(
       HOST_BOOK_READ: return TARGET_BOOK;
       default: return TARGET_NONE;
     endcase
+    // verilator coverage_on
   endfunction
 
   assign host_req.op = table_op;
@@ -895,7 +904,10 @@ module hfh_csr #(
             stat_high_latch <= stat_read_data[63:32];
           end
         end
+        // Unreachable, because read_state is reset and takes named states only.
+        // verilator coverage_off
         default: read_state <= READ_IDLE;
+        // verilator coverage_on
       endcase
     end
   end

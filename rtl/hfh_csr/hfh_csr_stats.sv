@@ -575,7 +575,10 @@ module hfh_csr_stats #(
         ram_wdata  = ram_rdata + (update_carry ? 64'(update.amount) << BANK_LOW_W :
             64'(update.amount));
       end
+      // Unreachable, because phase is reset and takes named states only.
+      // verilator coverage_off
       default: ;
+      // verilator coverage_on
     endcase
   end
 
@@ -620,7 +623,10 @@ module hfh_csr_stats #(
           phase        <= PHASE_READ;
           update_valid <= 1'b0;
         end
+        // Unreachable, because phase is reset and takes named states only.
+        // verilator coverage_off
         default: phase <= PHASE_READ;
+        // verilator coverage_on
       endcase
     end
   end

@@ -97,9 +97,12 @@ module hfh_split_frame #(
   // Byte at a signed lane, where lanes -8 to -1 are the upper half of the previous beat
   function automatic logic [7:0] field_byte(input logic [MRG_DATA_W-1:0] data,
                                             input logic [63:0] carry, input field_pos_t position);
+    // Arms that leave the function by return are not counted by Verilator 5.052.
+    // verilator coverage_off
     if (position[FIELD_POS_W-1]) begin
       return carry[8*position[2:0]+:8];
     end
+    // verilator coverage_on
     return data[8*position[LANE_W-1:0]+:8];
   endfunction
 

@@ -14,6 +14,8 @@ module hfh_sym_hash #(
 
   typedef logic [HASH_W-1:0][KEY_W-1:0] masks_t;
 
+  // These constant functions run during elaboration only, to build MASKS.
+  // verilator coverage_off
   // Splitmix64 of the bit number gives a fixed random matrix per table
   function automatic logic [63:0] mix(input logic [63:0] value);
     logic [63:0] state;
@@ -30,6 +32,7 @@ module hfh_sym_hash #(
     end
     return masks;
   endfunction
+  // verilator coverage_on
 
   localparam masks_t MASKS = make_masks(WHICH);
 
