@@ -78,38 +78,42 @@ module hfh_arb_cover #(
 endmodule
 
 module hfh_arb_engine_cover (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           e3_valid,
-    input hfh_arb_pkg::op_t               e3_op,
-    input hfh_arb_pkg::chan_state_t       e3_state,
-    input hfh_arb_pkg::compare_t          e3_cmp,
-    input hfh_pkg::chan_cfg_t             e3_cfg,
-    input hfh_arb_pkg::opened_t           now,
-    input logic                     [1:0] rule_event_valid,
-    input hfh_pkg::hole_evt_t             rule_events     [2]
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             s3_valid,
+    input hfh_arb_pkg::engine_op_t          s3_op,
+    input hfh_arb_pkg::chan_state_t         s3_state,
+    input hfh_arb_pkg::engine_flags_t       s3_flags,
+    input hfh_arb_pkg::cfg_word_t           s2_cfg,
+    input hfh_pkg::hole_id_t                now,
+    input logic                       [1:0] rule_event_valid,
+    input hfh_pkg::hole_evt_t               rule_events     [2]
 );
 
   import hfh_pkg::*;
   import hfh_arb_pkg::*;
 
-  logic    decide;
-  logic    filled;
-  logic    declared;
-  opened_t age;
-  opened_t window;
+  cfg_word_t s3_cfg;
+  logic      decide;
+  logic      filled;
+  logic      declared;
+  hole_id_t  age;
+  hole_id_t  window;
 
-  assign decide = e3_valid && e3_op.op == OP_DECIDE;
-  assign filled = e3_valid &&
+  // The engine keeps only the output fields of the configuration in S3
+  always_ff @(posedge clk) s3_cfg <= s2_cfg;
+
+  assign decide = s3_valid && s3_op.kind == OP_HEAD;
+  assign filled = s3_valid &&
       ((rule_event_valid[0] && rule_events[0].kind == HOLE_FILLED) ||
        (rule_event_valid[1] && rule_events[1].kind == HOLE_FILLED));
-  assign declared = e3_valid &&
+  assign declared = s3_valid &&
       ((rule_event_valid[0] && rule_events[0].kind == HOLE_DECLARED) ||
        (rule_event_valid[1] && rule_events[1].kind == HOLE_DECLARED));
 
-  // An operation takes effect in E3, so the hole's age there is the count since it opened
-  assign age = now - e3_state.opened;
-  assign window = opened_t'(e3_cfg.wait_window);
+  // A hole is named by the count in S3 of the operation that opened it
+  assign age = now - s3_state.hole_id;
+  assign window = hole_id_t'(s3_cfg.wait_window);
 
   // EXACT EXPIRY
   arb_fill_last_cycle :
@@ -121,24 +125,24 @@ module hfh_arb_engine_cover (
   // LINE MODES
   arb_first_arrival_a :
   cover property (@(posedge clk) disable iff (!rst_n)
-      decide && e3_cfg.enable && e3_cfg.arb_mode == ARB_FIRST && !e3_op.line && e3_cmp.current);
+      decide && s3_cfg.enable && s3_cfg.arb_mode == ARB_FIRST && !s3_op.line && s3_flags.current);
   arb_first_arrival_b :
   cover property (@(posedge clk) disable iff (!rst_n)
-      decide && e3_cfg.enable && e3_cfg.arb_mode == ARB_FIRST && e3_op.line && e3_cmp.current);
+      decide && s3_cfg.enable && s3_cfg.arb_mode == ARB_FIRST && s3_op.line && s3_flags.current);
   arb_a_only_refuses_b :
   cover property (@(posedge clk) disable iff (!rst_n)
-      decide && e3_cfg.enable && e3_cfg.arb_mode == ARB_A_ONLY && e3_op.line);
+      decide && s3_cfg.enable && s3_cfg.arb_mode == ARB_A_ONLY && s3_op.line);
   arb_b_only_refuses_a :
   cover property (@(posedge clk) disable iff (!rst_n)
-      decide && e3_cfg.enable && e3_cfg.arb_mode == ARB_B_ONLY && !e3_op.line);
+      decide && s3_cfg.enable && s3_cfg.arb_mode == ARB_B_ONLY && !s3_op.line);
   arb_b_only_takes_b :
   cover property (@(posedge clk) disable iff (!rst_n)
-      decide && e3_cfg.enable && e3_cfg.arb_mode == ARB_B_ONLY && e3_op.line && e3_cmp.current);
+      decide && s3_cfg.enable && s3_cfg.arb_mode == ARB_B_ONLY && s3_op.line && s3_flags.current);
 
   // SESSION SKEW
   arb_previous_session_copy :
   cover property (@(posedge clk) disable iff (!rst_n)
-      decide && e3_op.count != '0 && e3_state.started && !e3_cmp.current && e3_cmp.previous);
+      decide && s3_op.count != '0 && s3_state.started && !s3_flags.current && s3_flags.previous);
 
 endmodule
 
@@ -160,11 +164,11 @@ bind hfh_arb hfh_arb_cover #(
 bind hfh_arb_engine hfh_arb_engine_cover u_cover (
     .clk             (clk),
     .rst_n           (rst_n),
-    .e3_valid        (e3_valid),
-    .e3_op           (e3_op),
-    .e3_state        (e3_state),
-    .e3_cmp          (e3_cmp),
-    .e3_cfg          (e3_cfg),
+    .s3_valid        (s3_valid),
+    .s3_op           (s3_op),
+    .s3_state        (s3_state),
+    .s3_flags        (s3_flags),
+    .s2_cfg          (s2_cfg),
     .now             (now),
     .rule_event_valid(rule_event_valid),
     .rule_events     (rule_events)

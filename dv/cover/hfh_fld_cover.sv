@@ -56,7 +56,7 @@ bind hfh_fld hfh_fld_cover u_cover (
     .dec_valid     (dec_valid),
     .dec_ready     (dec_ready),
     .dec           (dec),
-    .price_overflow(u_norm.out_load && u_norm.out_overflow && !u_norm.n3_item.meta.token),
+    .price_overflow(u_norm.out_load && u_norm.out_overflow && !u_norm.c_item.meta.token),
     .little_endian (a_emit && a_little_endian),
     .host_req_valid(host_req_valid),
     .host_req_ready(host_req_ready),
