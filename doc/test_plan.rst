@@ -18,6 +18,8 @@ Every test runs on the CI seeds 1, 2 and 3 with random initial state (``+verilat
      - every unit testbench, then the top-level suite (``dv/top/top.mk``, target ``top-tests``)
    * - ``make coverage``
      - both again with coverage counters, then the report and the check below
+   * - ``make gate-rtl``
+     - the gate-level test on the RTL of the reduced build
 
 Features and tests
 ==================
@@ -370,6 +372,21 @@ csr_read_meets_write                hfh_csr    a read and a write of one registe
 csr_irq_raised                      hfh_csr    ``irq`` rises
 csr_access_after_reset              hfh_csr    an access is offered at the first clock edge after ``rst_n`` rises
 ==================================  =========  ===============================================================
+
+Gate-level test
+===============
+
+``syn/gate_tb.v`` is a plain Verilog testbench that Icarus compiles against a netlist of the reduced build, with the ASAP7 cell models and the macro models of ``rtl/macros/sim``. ``scripts/pnr.sh`` runs it on the synthesized and on the routed netlist, and a run passes only when it prints its ``PASS gate_tb`` line and no ``FAIL`` line. ``make gate-rtl`` runs the same testbench on the RTL in Verilator through ``syn/gate_rtl_top.sv``, which flattens the receive port arrays as synthesis does.
+
+Every flop and macro starts at X. After both resets are released, the testbench does the following:
+
+* polls ``REG_STATUS`` until ``INIT_DONE``, and fails if a read taken more than 5,000 cycles after reset still shows it low or if a stream port was ready at such a read
+* loads template 3, one type table entry, a match key for channel 5 on line A and a map entry for venue 2, then enables the channel in A-only, every-change mode (the match insert must answer the lower slot of the key's ``h0`` row)
+* sends one frame with one two-sided quote on port 1 at that port's receive clock
+* compares every field of the record with a value computed from the frame and the specification, and the one event with the ``EVENT_SESSION`` of a first session
+* waits 200 more cycles, fails on any further record or event, and reads ``CHAN_NEXT`` back
+
+The record must carry the prices times 100, both venue masks set for venue 2, the other three venues stale and a stamp from 1 to 6 cycles after the first beat was written. In every cycle after reset the handshake outputs, both valids and ``irq`` must be known, and ``irq`` must stay low because no interrupt is enabled. Inputs change at the falling clock edge and outputs are read 50 ps before the rising edge, because a zero-delay netlist changes its outputs in the time step of the edge. The test takes about 2,400 core cycles, most of them initialization.
 
 Coverage measurement
 ====================

@@ -36,33 +36,37 @@ run_flow() {
   fi
 }
 
-# Simulates a netlist from X in Icarus and checks that the control outputs are known after reset.
+# The gate-level test starts the netlist from X in Icarus, initializes and configures it over
+# AXI4-Lite and sends one frame through to its record. It passes only on its own PASS line.
 gate_check() {
   local netlist=$1
   local name=$2
   local sim=$work/gate/$name
+  local start
   mkdir -p "$work/gate"
   if [ "$top" != hfh_top ]; then
-    echo "pnr: gate check of $name skipped, because the testbench drives hfh_top only"
+    echo "pnr: gate test of $name skipped, because the testbench drives hfh_top only"
     return 0
   fi
-  iverilog -g2012 -o "$sim" -s gate_tb "$src/syn/gate_tb.v" "$netlist" "$cells"/*RVT*.v \
-    "$cells/empty.v" -f <(sed "s|^|$src/|" "$src/rtl/macros/sim/macros.f") \
+  iverilog -g2012 -D HFH_REDUCED -o "$sim" -s gate_tb "$src/syn/gate_tb.v" "$netlist" \
+    "$cells"/*RVT*.v "$cells/empty.v" -f <(sed "s|^|$src/|" "$src/rtl/macros/sim/macros.f") \
     > "$sim.build.log" 2>&1 || { tail -20 "$sim.build.log" >&2; return 1; }
+  start=$SECONDS
   vvp -n "$sim" > "$sim.log" 2>&1 || true
-  if ! grep -q '^PASS' "$sim.log"; then
+  if ! grep -q '^PASS gate_tb' "$sim.log" || grep -q '^FAIL' "$sim.log"; then
     tail -20 "$sim.log" >&2
-    echo "pnr: gate check of $name failed, see $sim.log" >&2
+    echo "pnr: gate test of $name failed, see $sim.log" >&2
     return 1
   fi
-  echo "pnr: gate check of $name passed"
+  echo "pnr: gate test of $name passed in $((SECONDS - start)) s"
 }
 
 status=0
+gate_failures=""
 
 # SYNTHESIS
 run_flow synth
-gate_check "$results/1_2_yosys.v" synthesized || status=1
+gate_check "$results/1_2_yosys.v" synthesized || { status=1; gate_failures+=" synthesized"; }
 if [ "$mode" = gate ]; then
   exit $status
 fi
@@ -71,7 +75,7 @@ fi
 for stage in floorplan place cts route finish; do
   run_flow $stage
 done
-gate_check "$results/6_final.v" routed || status=1
+gate_check "$results/6_final.v" routed || { status=1; gate_failures+=" routed"; }
 
 # REPORT
 # The report script writes no report when a section cannot be produced.
@@ -82,6 +86,12 @@ if [ ! -s "$work/report.txt" ]; then
   tail -30 "$work/report.log" >&2
   echo "pnr: report incomplete, see $work/report.log" >&2
   exit 1
+fi
+# The report script times the layout only, so a failed gate test is added to its verdict here
+if [ -n "$gate_failures" ]; then
+  why="gate test failed on${gate_failures}"
+  sed -i -e "s/^Sign-off: not met (\(.*\))$/Sign-off: not met (\1, $why)/" \
+    -e "s/^Sign-off: met$/Sign-off: not met ($why)/" "$work/report.txt"
 fi
 cat "$work/report.txt"
 grep -q '^Sign-off: met' "$work/report.txt" || status=1

@@ -3,7 +3,7 @@
 FLOW_CORES ?= 4
 UNIT_TIMING := $(BUILD)/syn/unit
 
-.PHONY: synth pnr gate unit-timing
+.PHONY: synth pnr gate gate-rtl unit-timing
 
 synth:
 	@FLOW_CORES=$(FLOW_CORES) scripts/synth.sh
@@ -13,6 +13,21 @@ pnr:
 
 gate:
 	@FLOW_CORES=$(FLOW_CORES) scripts/pnr.sh gate
+
+# The gate-level test on the reduced RTL, through a wrapper that flattens the receive port arrays
+# as synthesis does
+GATE_RTL := $(BUILD)/gate_rtl
+
+gate-rtl:
+	@mkdir -p $(GATE_RTL)
+	@$(VERILATOR) +define+HFH_REDUCED +define+GATE_DUT=gate_rtl_top $(VFLAGS) $(VSIM_FLAGS) \
+	  --timescale 1ps/1ps $(unit_f) syn/gate_rtl_top.sv syn/gate_tb.v --top-module gate_tb \
+	  -Mdir $(GATE_RTL)/obj -o ../sim > $(GATE_RTL)/build.log 2>&1 \
+	  || { tail -40 $(GATE_RTL)/build.log; exit 1; }
+	@$(GATE_RTL)/sim +verilator+rand+reset+2 > $(GATE_RTL)/sim.log 2>&1; \
+	if ! grep -q '^PASS gate_tb' $(GATE_RTL)/sim.log || grep -q '^FAIL' $(GATE_RTL)/sim.log; then \
+	  tail -20 $(GATE_RTL)/sim.log; echo "gate-rtl: FAIL"; exit 1; fi; \
+	grep '^PASS' $(GATE_RTL)/sim.log
 
 # UNIT TIMING
 # A unit that does not synthesize is listed as such, and the target then fails after the table.
