@@ -457,6 +457,27 @@ Throughput and recovery meet their targets on every seed. Latency does not, sinc
    * - ``top_venue_burst``
      - 3,176 pairs of updates of one instrument from two venues in adjacent book slots, 30 right after a clear of the best bid and 30 after a clear of the best ask, longest run 96 records two cycles apart
 
+We ran the gate-level test on the RTL with ``make gate-rtl`` and on the synthesized netlist of the reduced build (``1_2_yosys.v``) in Icarus 13. The routed netlist was not tested, because no layout of this tree has been finished.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Design
+     - Result
+     - Run time
+   * - RTL, Verilator
+     - pass on six random initial states, 2,399 cycles, record 42 cycles after the first beat
+     - 1.6 s
+   * - Synthesized netlist, Icarus
+     - fail, ask side of the record unknown
+     - 330 s on an idle core, 733 s on a loaded machine
+   * - Routed netlist
+     - not run
+     -
+
+On the netlist, initialization, configuration, the event, ``CHAN_NEXT`` and every control output match the RTL run, and the record leaves 42 cycles after the first beat. Its bid side, instrument, channel, sequence and stamp are correct. Its ask price, ask size, ask venue mask, bit 2 of ``stale_venues`` and the flag and reason byte are X. The synthesized ``hfh_book_merge`` reads the old ``ask.tag`` of venue 2 on paths of both polarities that meet again. The initialization write, made from an SRAM word that is still X, therefore stores X in that bit, and the quote that later writes the side reads it back as X. The same netlist alone, given the state of that cycle with the old tag at 0 or at 1, computes the correct next state and ``ask_quoted``, so the X comes from the pessimism of four-state simulation and not from the logic. Selecting the initialization value of the whole venue state after the other merge logic would keep the old word out of the initialization write.
+
 We ran ``make coverage BUILD=build/cov SEEDS=1 JOBS=2 COV_TOP_JOBS=2`` on seed 1 only, because the suite under coverage takes over an hour a seed on a shared machine and seed 3 then stopped in initialization. The run had not finished by the time these figures were due, so we merged the counts present at that point with ``scripts/coverage.py``. They come from every unit testbench and from 26 of the 51 top-level tests. A test that fails stops before Verilator writes its counts, so the five known failures add nothing. The ``hfh_arb`` unit run was repeated with its known failures passed to it, which the coverage rules did not do before this change.
 
 .. list-table::
