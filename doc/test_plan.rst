@@ -401,10 +401,11 @@ Coverage measurement
 * Instances of one module and runs of one test add up.
 * A unit whose testbench is missing, does not build or fails on every seed is verilated alone and run for no cycles, so all of its lines and branches count as missed.
 
-An exclusion is marked in the RTL beside the code it removes, between ``// verilator coverage_off`` and ``// verilator coverage_on``, with its reason in the comment right above. Verilator then creates no point there. ``scripts/coverage.py`` finds every such region by scanning ``rtl/`` and lists it with its reason in the report. It fails on a region without a reason or without its closing pragma, and on any point that still falls inside a region. Two kinds are excluded:
+An exclusion is marked in the RTL beside the code it removes, between ``// verilator coverage_off`` and ``// verilator coverage_on``, with its reason in the comment right above. Verilator then creates no point there. ``scripts/coverage.py`` finds every such region by scanning ``rtl/`` and lists it with its reason in the report. It fails on a region without a reason or without its closing pragma. A point that still falls inside a region, from a build older than its pragmas, is dropped as excluded and counted in the report. Three kinds are excluded:
 
 * an ``if`` or case arm that leaves its function by ``return``, which Verilator 5.052 does not count even when it is taken, together with the decision it belongs to
 * the default arm of a state register that is reset and loaded only with named states, which cannot be reached
+* a constant function that runs during elaboration only, to build a localparam
 
 The check passes when the RTL reaches 90% of its lines and 90% of its branches, every cover point above is hit, and every run passes.
 

@@ -117,6 +117,8 @@ module hfh_csr_stats #(
     return count;
   endfunction
 
+  // These constant functions run during elaboration only, to give each bank field its INDEX.
+  // verilator coverage_off
   // Field of an index in a bank row, and the index of a field
   function automatic int unsigned field_of(input int unsigned bank, input int unsigned index);
     int unsigned count;
@@ -137,6 +139,7 @@ module hfh_csr_stats #(
     end
     return found;
   endfunction
+  // verilator coverage_on
 
   logic [     SOURCES-1:0] banked;
   logic [     SOURCES-1:0] fixed;

@@ -50,6 +50,8 @@ package hfh_stats_pkg;
       STAT_CHAN_SESSIONS
   };
 
+  // These constant functions run during elaboration only, to build TOP_BANKS and TOP_FIXED.
+  // verilator coverage_off
   function automatic lane_mask_t lane(input int unsigned source);
     return lane_mask_t'(1) << source;
   endfunction
@@ -83,6 +85,7 @@ package hfh_stats_pkg;
     map[8] = '{indices: index_bit(STAT_CHAN_MESSAGES), lanes: lane(book_message)};
     return map;
   endfunction
+  // verilator coverage_on
 
   // LANES OF HFH_TOP
   localparam int unsigned RX_LANES = 5;
@@ -107,6 +110,8 @@ package hfh_stats_pkg;
       ARB_BASE, ARB_LANES, GAP_LANE, FLD_LANE, SYM_LANE, STALE_LANE, MESSAGE_LANE
   );
 
+  // This constant function runs during elaboration only, to build TOP_FIXED.
+  // verilator coverage_off
   // Fixed counters of the top: one per lane of hfh_rx and hfh_hdr, one for the init drops of the
   // four ports, one per port for the STAT_PORT_DISABLED pulses of the lanes of hfh_arb, and one
   // per global counter of the other units.
@@ -153,6 +158,7 @@ package hfh_stats_pkg;
     map[slot+4] = '{id: STAT_ID_W'(GLOBAL_STAT_BASE + STAT_EVENTS), lanes: lane(EVENT_LANE)};
     return map;
   endfunction
+  // verilator coverage_on
 
   localparam fixed_map_t TOP_FIXED = fixed_counters();
 
