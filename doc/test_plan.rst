@@ -479,19 +479,75 @@ We ran the gate-level test on the RTL with ``make gate-rtl`` and on the synthesi
 
 On the netlist, initialization, configuration, the event, ``CHAN_NEXT`` and every control output match the RTL run, and the record leaves 42 cycles after the first beat. Its bid side, instrument, channel, sequence and stamp are correct. Its ask price, ask size, ask venue mask, bit 2 of ``stale_venues`` and the flag and reason byte are X. The synthesized ``hfh_book_merge`` reads the old ``ask.tag`` of venue 2 on paths of both polarities that meet again. The initialization write, made from an SRAM word that is still X, therefore stores X in that bit, and the quote that later writes the side reads it back as X. The same netlist alone, given the state of that cycle with the old tag at 0 or at 1, computes the correct next state and ``ask_quoted``, so the X comes from the pessimism of four-state simulation and not from the logic. Selecting the initialization value of the whole venue state after the other merge logic would keep the old word out of the initialization write.
 
-We ran ``make coverage BUILD=build/cov SEEDS=1 JOBS=2 COV_TOP_JOBS=2`` on seed 1 only, because the suite under coverage takes over an hour a seed on a shared machine and seed 3 then stopped in initialization. The run had not finished by the time these figures were due, so we merged the counts present at that point with ``scripts/coverage.py``. They come from every unit testbench and from 26 of the 51 top-level tests. A test that fails stops before Verilator writes its counts, so the five known failures add nothing. The ``hfh_arb`` unit run was repeated with its known failures passed to it, which the coverage rules did not do before this change.
+We ran ``make coverage JOBS=3`` on seeds 1, 2 and 3. Every unit testbench passed on all three seeds, and 152 of the 171 top-level runs passed. The 19 that failed wrote no counts: every seed of ``top_latency``, ``top_latency_release``, ``top_ce_reuse_extends_record``, ``top_packetized_rate`` and ``top_review_25``, seeds 1 and 2 of ``top_throughput_offsets``, seed 1 of ``top_random_recovery``, all listed in ``dv/known_failures.txt``, and seed 2 of ``top_throughput`` with 15 ingress drops over 10,000 messages, which is not listed. The build predates the marking of the statistics map functions, so their three regions were applied at the line numbers of that build.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 16 28 28 28
 
-   * - Measure
-     - Result
-   * - RTL lines
-     - 6,120 of 6,213 (98.5%); every unit at 94.6% or more, the library row at 88.6%
-   * - RTL branches
-     - 2,337 of 2,404 (97.2%)
-   * - Cover points
-     - 135 of 139 hit. Never hit: ``arb_replay_beside_live``, ``csr_irq_set_and_clear``, ``csr_read_meets_write`` and ``gap_event_declared_at_cap``
-   * - Check
-     - FAIL, because four cover points were missed, the top-level runs were incomplete and five runs fail
+   * - Unit
+     - Lines
+     - Branches
+     - Cover points
+   * - ``hfh_rx``
+     - 157 of 157 (100%)
+     - 47 of 47 (100%)
+     - 7 of 7
+   * - ``hfh_hdr``
+     - 317 of 322 (98.4%)
+     - 153 of 155 (98.7%)
+     - 7 of 7
+   * - ``hfh_chan``
+     - 209 of 209 (100%)
+     - 91 of 92 (98.9%)
+     - 6 of 7
+   * - ``hfh_arb``
+     - 1,557 of 1,568 (99.3%)
+     - 534 of 542 (98.5%)
+     - 24 of 24
+   * - ``hfh_gap``
+     - 748 of 752 (99.5%)
+     - 327 of 330 (99.1%)
+     - 24 of 24
+   * - ``hfh_split``
+     - 431 of 431 (100%)
+     - 137 of 138 (99.3%)
+     - 8 of 8
+   * - ``hfh_fld``
+     - 276 of 284 (97.2%)
+     - 138 of 138 (100%)
+     - 11 of 11
+   * - ``hfh_sym``
+     - 341 of 341 (100%)
+     - 159 of 159 (100%)
+     - 9 of 9
+   * - ``hfh_book``
+     - 318 of 318 (100%)
+     - 135 of 135 (100%)
+     - 22 of 24
+   * - ``hfh_sweep``
+     - 57 of 57 (100%)
+     - 34 of 34 (100%)
+     - 5 of 5
+   * - ``hfh_out``
+     - 123 of 124 (99.2%)
+     - 47 of 48 (97.9%)
+     - 6 of 6
+   * - ``hfh_csr``
+     - 683 of 689 (99.1%)
+     - 289 of 300 (96.3%)
+     - 6 of 7
+   * - library
+     - 75 of 84 (89.3%)
+     - 37 of 40 (92.5%)
+     -
+   * - ``hfh_top``
+     - 21 of 22 (95.5%)
+     - 14 of 16 (87.5%)
+     -
+   * - Total
+     - 5,313 of 5,358 (99.2%)
+     - 2,142 of 2,174 (98.5%)
+     - 135 of 139
+
+The cover points never hit are ``book_replay_epoch_drop``, ``book_replay_merge_stale_drop``, ``chan_lookup_stash_hit`` and ``csr_read_meets_write``. The check fails, because of those four and the 19 failed runs. The library row is below 90% of its lines (``hfh_fifo.sv`` 42, 62 to 63 and 140 to 145), and the ``hfh_top`` row below 90% of its branches.
