@@ -21,7 +21,7 @@ Every unit is built in RTL with its own unit testbench, and `hfh_top` connects t
 - `hfh_book`, `hfh_sweep` and `hfh_out`: the venue banks and shared bank of the book with the hazard table, epochs, merge and reuse, sweep passes, conflation and the record stream.
 - `hfh_csr`: registers, table commands, the book read window, statistics in SRAM and the interrupt.
 
-The `hfh_arb` engine, buffer and port have testbenches of their own beside the unit's. On this tree every unit testbench was run on seed 1 and passes, the `hfh_arb` one with the tests listed in `dv/unit/hfh_arb/known_failures` failing. The top-level suite runs 57 tests against a behavioral reference model on seed 1, and the tests listed in `dv/known_failures.txt` fail there.
+The `hfh_arb` engine, buffer and port have testbenches of their own beside the unit's, and the `hfh_chan` and `hfh_csr` testbenches also run on the reduced build. The top-level suite runs 67 tests on the full build and 2 on the reduced build against a behavioral reference model on seed 1, and the tests listed in `dv/known_failures.txt` fail there.
 
 ## Build and test
 
@@ -35,11 +35,13 @@ The `hfh_arb` engine, buffer and port have testbenches of their own beside the u
 | `make formal` | SymbiYosys proofs and the Verilator run of the same properties, outside CI (`doc/formal.rst`) |
 | `make coverage` | line, branch and cover-point coverage of the unit and top-level tests, outside CI |
 | `make synth` | synthesis at full size |
-| `make pnr` | OpenROAD flow on the reduced build (1,024 instruments, 4 venues, 16 channels) |
+| `make pnr` | OpenROAD flow on the reduced build (1,024 instruments, 4 venues, 16 channels), with the gate-level test on its synthesized and routed netlists |
+| `make gate` | synthesis of the reduced build and the gate-level test on its netlist in Icarus |
+| `make gate-rtl` | the same gate-level test on the RTL in Verilator |
 
-A single unit testbench runs with `make unit-<unit>`, for example `make unit-hfh_arb`.
+A single unit testbench runs with `make unit-<unit>`, for example `make unit-hfh_arb`, and on the reduced build with `make unit-reduced-<unit>`.
 
-CI (`.ci/run`, which calls `make ci`) runs lint, elab, every unit testbench on seed 1, the whole top-level suite on seed 1 and the mutants. `make test` runs the unit testbenches on seeds 1 to 3. The top-level suite generates its load feeds per seed at reduced message counts: 10,000 messages for `top_throughput` and `top_throughput_offsets`, 16,000 for `top_recovery`, 4,000 for `top_session_start_all` and 8,000 for the other load tests. `make -f dv/top/top.mk measure` runs `top_throughput`, `top_throughput_offsets`, `top_latency` and `top_recovery` on seeds 1 to 3 with 100,000 messages, and is not part of CI. Verilator models are compiled through ccache when it is installed, which `.ci/run` does, so each mutant copy recompiles only what its changed line touches.
+CI (`.ci/run`, which calls `make ci`) runs lint, elab, every unit testbench on seed 1 (`hfh_chan` and `hfh_csr` on both builds), the whole top-level suite on seed 1 (a second top build for the reduced-build tests) and the mutants. `make test` runs the unit testbenches on seeds 1 to 3. The top-level suite generates its load feeds per seed at reduced message counts: 10,000 messages for `top_throughput` and `top_throughput_offsets`, 16,000 for `top_recovery`, 4,000 for `top_session_start_all` and 8,000 for the other load tests. `make -f dv/top/top.mk measure` runs `top_throughput`, `top_throughput_offsets`, `top_latency` and `top_recovery` on seeds 1 to 3 with 100,000 messages, and is not part of CI. Verilator models are compiled through ccache when it is installed, which `.ci/run` does, so each mutant copy recompiles only what its changed line touches.
 
 `.ci/run` pinned to two cores (`taskset -c 0,1`) on a clean clone with an empty HOME took 70 minutes (4,211 s) on this tree before `arb_report_burst` was added, against 40 minutes before the `hfh_arb` rebuild. Lint, elab, the unit testbenches and the top-level suite took 29 minutes of it and the mutants the rest. The `hfh_arb` testbench takes about 8 minutes to build on six cores, most of it in Verilator's own passes, and five mutant rows rebuild it. That run failed only because mutant row 31 survived (below), which is now waived.
 
@@ -49,16 +51,17 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | not met: `top_throughput` had no drop over 10,000 messages on seed 1, and `top_throughput_offsets` dropped one frame over 10,000 messages on seed 1 (both feeds packetize B differently in their second half, beyond the requirement, and there the overlapping heads cross the merge). The 100,000-message runs were not made on this tree | `make test` (10,000 messages, seed 1), `make -f dv/top/top.mk measure` for 100,000 |
-| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: `top_latency` maximum 84 cycles over 7,226 messages on seed 1, first messages of a packet maximum 80; `top_latency_release` maximum 141; `top_latency_replay` maximum 39 (met); `top_review_29` (four headers within two cycles) first messages maximum 33, all messages maximum 35; the first packets of `top_session_start_all` median 27, maximum 33 | `make test` |
-| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met on seed 1: 646 cycles from the gap event to the last of 76 sweep records | `make test` (`top_recovery`) |
+| Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | not met: `top_throughput` had no drop over 10,000 messages on seeds 1 and 3 and dropped 8 frames on seed 2, and `top_throughput_offsets` dropped two frames over 10,000 messages on seed 1 (both feeds packetize B differently in their second half, beyond the requirement, and there the overlapping heads cross the merge). The 100,000-message runs were not made on this tree | `make test` (10,000 messages, seed 1), `make -f dv/top/top.mk measure` for 100,000 |
+| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: `top_latency` maximum 84 cycles over 7,226 messages on seed 1 (median 29), first messages of a packet maximum 82; `top_latency_release` maximum 143; `top_latency_replay` maximum 40 (met); `top_review_29` (four headers within two cycles) first messages maximum 35, all messages maximum 36; the first packets of `top_session_start_all` median 29, maximum 35 | `make test` |
+| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met on seed 1: 641 cycles from the gap event to the last of 76 sweep records | `make test` (`top_recovery`) |
 | Area per venue entry | at most 136 bits | met: 133.6 bits stored per venue entry in the book's macros | `make synth` |
 | Standard cells | under 120,000 outside the macros at full size | not met: 252,337 | `make synth` |
 | Core clock | 600 MHz at the slow corner | not met: worst setup slack -183.5 ps, on a path from the packet state of one `hfh_arb` port through the engine's header choice into the next-packet template registers of another. `hfh_arb` alone met it (+174.4 ps) before the last port change | `make synth`, `make timing-hfh_arb` |
 | Receive clocks | 390.625 MHz at the slow corner | met: +1,370.1 ps on each receive clock | `make synth` |
-| Coverage | 90% of RTL lines and branches | not run on this tree | `make coverage` |
+| Coverage | 90% of RTL lines and branches | 99.2% of lines (5,313 of 5,358) and 98.5% of branches (2,142 of 2,174) in total, 135 of 139 cover points, on seeds 1 to 3, measured on the tree before the `hfh_arb`, `hfh_book`, `hfh_csr`, `hfh_chan`, `hfh_rx` and `hfh_out` mends were merged. Every unit is above 90%, the shared library has 89.3% of its lines and `hfh_top` 87.5% of its branches, and four cover points were never hit (known issues). The target fails on those points and on 19 failed runs, 18 of them listed failures | `make coverage` |
 | Mutants | 30 drawn, at most 2 survivors waived | 30 rows. The two `hfh_arb` rows whose walker lines are gone were replaced by two new draws in the store writer. In the two-core `.ci/run` of this tree, 28 rows were killed, row 40 survived and is waived (`hfh_csr`, equivalent by inspection, not proved with eqy), and row 31 survived: it makes `abort_rpt_ready` of `hfh_arb` ignore the engine, which loses a report that arrives while the engine holds one, and no test without a listed failure sent reports back to back. `arb_report_burst`, added for it, sends reports in bursts but did not kill it, so row 31 is now the second waiver, with its reason in the table | `make mutants` |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not run | `make pnr` |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: the flow's synthesis of the reduced build gives 265,359 cells, and its layout was stopped in floorplan, because a block of that size cannot be placed and routed on this machine (about 30,000 cells route in an hour, and 60,000 take 18 GB) | `make pnr` |
+| Gate-level test | one top-level test on the synthesized netlist from X in Icarus, every control output known after reset | GATE_RESULT | `make gate`, `make gate-rtl` |
 
 `make synth` maps the full build module by module (`SYNTH_HIERARCHICAL`). It ran to its end on this tree in 19 minutes on two cores with 24 GiB, beside other builds, and the figures in this section come from that run. A run on the tree before the last `hfh_arb` engine, port and hole event changes gave 245,666 cells and -200.6 ps in 21 minutes. Its report gives the total, cells by unit against the area plan, macros by unit and shape, stored bits per venue entry and the worst slack of each clock, and it fails when a section is missing or a target is missed, as it did here for the cell total and the core clock.
 
@@ -100,22 +103,29 @@ Macros by unit and shape in the same `make synth` run:
 
 ## Known issues
 
-- The block is about twice its cell budget (252,337 against 120,000 in `make synth`). `hfh_arb` is rebuilt to the plan of `doc/architecture.rst` (no message walkers, one hole and one run per channel, tickets checked at the merge, pages owned per packet) and is 68,341 cells alone against its line of 24,000 (`make timing-hfh_arb` on the tree before the last engine and port changes, 86,167 as its share of the whole-block `make synth` on this tree): the engine is about 20,800 cells, the buffer and the merge about 11,300 each and each port about 7,000 (`doc/units/hfh_arb.rst`). This is the second attempt at that line, and the miss stays.
-- `hfh_gap` (14,048 against 9,000), `hfh_split` (29,612 against 12,000), `hfh_fld` (23,626 against 10,000), `hfh_sym` (14,733 against 7,000), `hfh_book` (27,550 against 20,000), `hfh_csr` (23,458 against 6,000), `hfh_hdr` (3,078 against 3,000) and `hfh_out` (3,647 against 3,500) are over their lines.
+- The block is about twice its cell budget (252,337 against 120,000 in `make synth`). `hfh_arb` is rebuilt to the plan of `doc/architecture.rst` (no message walkers, one hole and one run per channel, tickets checked at the merge, pages owned per packet) and is 74,962 cells alone against its line of 24,000 (`make timing-hfh_arb` on this tree, worst slack +74.8 ps): the engine is about 20,800 cells, the buffer and the merge about 11,300 each and each port about 7,000 (`doc/units/hfh_arb.rst`). This is the second attempt at that line, and the miss stays.
+- `hfh_gap` (14,048 against 9,000), `hfh_split` (29,612 against 12,000), `hfh_fld` (23,626 against 10,000), `hfh_sym` (14,733 against 7,000), `hfh_book` (27,550 against 20,000), `hfh_csr` (23,458 against 6,000), `hfh_hdr` (3,078 against 3,000) and `hfh_out` (3,881 against 3,500) are over their lines.
 - The core clock misses 600 MHz in `make synth` by 183.5 ps, on a path from one `hfh_arb` port's packet state through the engine's header choice into another port's next-packet template registers (49 cells deep), by 82.1 ps inside `hfh_fld` from the registered message of `hfh_split`, and by 32.5 ps inside `hfh_split`. The hole events from `hfh_arb` into the wait timers of `hfh_gap`, 74.6 ps short in the earlier run, now leave from an output register. This is the second attempt at the clock, and the miss stays. `hfh_book` still has combinational readies from its slot grant, and `hfh_gap`, `hfh_out` and `hfh_sym` keep a few shallow ones (`doc/units` of each unit).
-- With the A and B lines packetized differently, the later packet's overlapping head crosses the merge, and the two lines of one channel are served one packet at a time at one word a cycle. The specification states 19.2 Gb/s of UDP payload per port as the sustained rate for that case. `top_packetized_rate`, which runs every packet crossing twice at 19.25 Gb/s, drops frames (128 over 8,000 messages on seed 1), so the stated rate is not reached. `top_throughput_offsets`, which passed with the previous `hfh_arb`, drops one frame over 10,000 messages in its second half, where B is packetized differently at line rate. The `hfh_arb` tests `arb_trim_line_rate`, `arb_session_start_line_rate` and `arb_abort_line_rate`, which also passed before, overflow their receive FIFOs for the same reason.
-- `top_review_25`: after the other line fills a hole of a channel at line rate, the channel's packets are not cut-through again within four packets on every fill (up to 1,173 cycles on seed 1), against the review's fix.
+- With the A and B lines packetized differently, the later packet's overlapping head crosses the merge, and the two lines of one channel are served one packet at a time at one word a cycle. The specification states 19.2 Gb/s of UDP payload per port as the sustained rate for that case. `top_packetized_rate`, which runs every packet crossing twice at 19.25 Gb/s, drops frames (149 over 8,000 messages on seed 1), so the stated rate is not reached. `top_throughput_offsets`, which passed with the previous `hfh_arb`, drops two frames over 10,000 messages in its second half, where B is packetized differently at line rate. The `hfh_arb` tests `arb_trim_line_rate`, `arb_session_start_line_rate` and `arb_abort_line_rate`, which also passed before, overflow their receive FIFOs for the same reason.
+- `top_review_25`: after the other line fills a hole of a channel at line rate, the channel's packets are not cut-through again within four packets on every fill (up to 1,169 cycles on seed 1), against the review's fix.
 - `top_random_recovery`, which passed with the previous `hfh_arb`, fails on seed 1: in case `mixed_2`, after three merge tokens on channel 6, a record shows a quote of that channel live where the reference model finds none possible. The cause is not found, so a wrong record after repeated gaps on one channel is possible.
 - The `hfh_arb` testbench lists `arb_trim_line_rate`, `arb_session_start_line_rate` and `arb_abort_line_rate` as failing (above). Its review tests `arb_review_25` to `arb_review_29` pass at unit level, where the other line's packets are paced differently from the top-level feed of `top_review_25`.
-- The exactly-once proof of the `hfh_arb` engine passes at depth 18 only. The no-stale-range check and the Verilator run of the same properties fail on the engine the proofs were run on, on the three findings of `doc/formal.rst`; those findings were then fixed in the engine, and the proofs were not run again (`formal/known_failures`).
-- The latency target is not met: `top_latency` maximum 84 cycles, `top_latency_release` 141. The slowest messages wait ahead of `hfh_split` while the book takes an update every other cycle.
+- The exactly-once proofs of the `hfh_arb` engine pass at depth 18, but their cover run reaches no delivery of the tracked sequence, and the Verilator run of the same properties (`formal-sva`) stops on the engine's assertion that an item is done for a channel with nothing pending, so the harness does not check the current engine (`formal/known_failures`, `doc/formal.rst`).
+- The latency target is not met: `top_latency` maximum 84 cycles, `top_latency_release` 143. The slowest messages wait ahead of `hfh_split` while the book takes an update every other cycle.
 - `top_ce_reuse_extends_record` still fails: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole.
 - A message that ends in the first half of the 128-bit beat that carries an abort mark is lost with the rest of the frame, so a late abort's `k` can be one message lower than the last complete message received.
 - Replay packets are still admitted by `hfh_gap` at their header and streamed to `hfh_arb`, one packet at a time per channel, not stored whole and admitted at their last beat as the plan describes. `hfh_split` now reports the end of every replay packet, so nothing predicts a report.
 - `hfh_fld`, `hfh_arb` and `hfh_gap` still read the whole template array from `hfh_csr`, which keeps the templates in flops beside its template register file and its template broadcast.
 - Statistics from one queue per unit folded into the counter SRAM one read-modify-write at a time would lose increments, so `hfh_csr` keeps its per-channel banks.
-- At start-up a lagging line's older session can replace a new unconfirmed first start, which then becomes the previous session, and its packets are dropped as duplicates until a third session arrives.
-- A malformed first packet with a good FCS undoes its session start like an aborted one.
+- A first packet whose `seq` a bit error raised by less than 2^31, caught by its FCS, leaves the channel dropping every real packet of the session as a duplicate until the session passes the corrupt value. Only a restart 2^31 or more below the first start is taken, because a nearer one could apply delivered sequences twice (specification, Sessions).
+- A first packet that ends clean is reported only at the next header of its session or when a hole opens, so that a malformed report from `hfh_split` can still undo it. A copy on the other line whose header is decided before that report makes the start take hold.
+- The receive crossing shows each write one receive cycle after it, so that a beat taken at the edge where a receive reset lands is never shown to the core side. This adds about 1.5 core cycles to every message's latency.
+- A frame that a receive reset or an FCS error cuts after its header fields reached `hfh_hdr`, but before the payload word holding the last field is complete, reaches `hfh_arb` without that field, because `hfh_hdr` passes only whole words of an aborted frame. It is dropped in its port and counted only by its port counter, not handled as a late abort. The other line still supplies the range.
+- A provisional packet refused pages by the reserve that has become a fill by its end is dropped and opens `[next, e)` without a `STAT_CHAN_BUFFER_FULL` count.
+- The path in the `hfh_arb` store writer that takes a packet stored behind while a provisional end waits is reached only by `arb_random` on seed 3. No directed test drives it.
+- The late-abort lag boundary of the specification (the leading frame's duration less 8 core cycles) was measured by a lag sweep with the `top_review_27` testbench outside the suite. `top_review_27` itself checks only lags more than 8 cycles below and 40 cycles above it.
+- `top_throughput` drops 8 frames over 10,000 messages on seed 2 (seed 1 and seed 3 have none). CI runs seed 1.
+- The cover points `book_replay_epoch_drop`, `book_replay_merge_stale_drop`, `chan_lookup_stash_hit` and `csr_read_meets_write` are never hit in `make coverage`.
 - Mutant row 31 (`abort_rpt_ready` of `hfh_arb` ignoring the engine) survives and is waived although it is not equivalent: no `hfh_arb` test outside the listed failures makes the engine hold a report while the next one arrives.
 - `.ci/run` takes 70 minutes on two cores, over the 60 minutes it should take, most of it in the mutants that rebuild the `hfh_arb` testbench.
-- `make coverage`, `make pnr` and `make formal` are not part of CI, and coverage and layout were not run on this tree.
+- `make coverage`, `make pnr`, `make gate` and `make formal` are not part of CI. Coverage was measured on the tree before the last mends were merged, and the layout of the reduced build was not run to its end.
