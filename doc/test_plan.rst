@@ -407,11 +407,12 @@ Every flop and macro starts at X. After both resets are released, the testbench 
 
 * polls ``REG_STATUS`` until ``INIT_DONE``, and fails if a read taken more than 5,000 cycles after reset still shows it low or if a stream port was ready at such a read
 * loads template 3, one type table entry, a match key for channel 5 on line A and a map entry for venue 2, then enables the channel in A-only, every-change mode (the match insert must answer the lower slot of the key's ``h0`` row)
-* sends one frame with one two-sided quote on port 1 at that port's receive clock
-* compares every field of the record with a value computed from the frame and the specification, and the one event with the ``EVENT_SESSION`` of a first session
+* sends one frame with one two-sided quote on port 1 at that port's receive clock, and compares every field of its record with a value computed from the frame and the specification
+* checks that no event has been sent, because a first packet that ends clean alone takes hold only at the next header of its session
+* sends the next packet of the session with the same quote, compares its record in the same way, and compares the one event with the ``EVENT_SESSION`` of a first session
 * waits 200 more cycles, fails on any further record or event, and reads ``CHAN_NEXT`` back
 
-The record must carry the prices times 100, both venue masks set for venue 2, the other three venues stale and a stamp from 1 to 6 cycles after the first beat was written. In every cycle after reset the handshake outputs, both valids and ``irq`` must be known, and ``irq`` must stay low because no interrupt is enabled. Inputs change at the falling clock edge and outputs are read 50 ps before the rising edge, because a zero-delay netlist changes its outputs in the time step of the edge. The test takes about 2,400 core cycles, most of them initialization.
+The record must carry the prices times 100, both venue masks set for venue 2, the other three venues stale and a stamp from 1 to 6 cycles after the first beat was written. In every cycle after reset the handshake outputs, both valids and ``irq`` must be known, and ``irq`` must stay low because no interrupt is enabled. Inputs change at the falling clock edge and outputs are read 50 ps before the rising edge, because a zero-delay netlist changes its outputs in the time step of the edge. The test takes about 2,450 core cycles, most of them initialization.
 
 Coverage measurement
 ====================

@@ -253,6 +253,7 @@ module gate_tb;
   integer records = 0;
   integer events = 0;
   reg [319:0] record_seen;
+  reg [319:0] second_record_seen;
   reg [319:0] event_seen;
   reg [63:0] record_cycle;
   reg [63:0] event_cycle;
@@ -263,6 +264,7 @@ module gate_tb;
         record_seen  = m_rec_tdata;
         record_cycle = core_cycle;
       end
+      if (records == 1) second_record_seen = m_rec_tdata;
       records = records + 1;
     end
     if (checking && m_evt_tvalid === 1'b1) begin
@@ -404,7 +406,7 @@ module gate_tb;
     end
   endtask
 
-  task build_frame;
+  task build_frame(input [63:0] packet_seq);
     integer index;
     integer ip;
     integer udp;
@@ -445,7 +447,7 @@ module gate_tb;
       put(udp + 4, 2, frame_bytes - udp);
 
       // Packet header
-      put(payload, 8, SEQUENCE);
+      put(payload, 8, packet_seq);
       put(payload + 8, 2, 16'd1);
       put(payload + 10, 4, SESSION);
       put(payload + 14, 2, 16'hbeef);
@@ -463,6 +465,7 @@ module gate_tb;
   endtask
 
   reg [63:0] first_beat_cycle;
+  reg [63:0] first_frame_cycle;
 
   // Beats go out back to back, because a MAC cannot be stalled once rx_tready is high
   task send_frame;
@@ -553,7 +556,8 @@ module gate_tb;
       record_expected[2] = (bid > ask);
       record_expected[1:0] = REASON_UPDATE;
 
-      // A first session starts cut-through, so its only event is EVENT_SESSION with REUSE
+      // A first session starts cut-through and takes hold at the second packet's header, so its
+      // only event is EVENT_SESSION with REUSE, naming the first packet
       event_expected = 320'd0;
       event_expected[255:192] = SESSION;
       event_expected[191:128] = SEQUENCE;
@@ -619,19 +623,18 @@ module gate_tb;
     axil_write(CHAN_BASE + 32 * CHANNEL + CHAN_CFG, {
                17'd0, 1'b1, 1'b0, 1'b0, 1'b0, VENUE[2:0], 1'b0, TEMPLATE[2:0], 1'b0, 2'd1, 1'b1});
 
-    // One frame on one port
+    // Two frames on one port, the second the next packet of the session
     step = "frame";
-    build_frame;
+    build_frame(SEQUENCE);
     expect_outputs;
     @(negedge rx_clk[RX_SLICE]);
     if (rx_tready[RX_SLICE] !== 1'b1) fail("rx_tready low after INIT_DONE and configuration");
     cycle_mark = core_cycle;
     send_frame;
 
-    step = "record and event";
-    while ((records == 0 || events == 0) && core_cycle - cycle_mark < OUTPUT_LIMIT) @(posedge clk);
+    step = "record";
+    while (records == 0 && core_cycle - cycle_mark < OUTPUT_LIMIT) @(posedge clk);
     if (records == 0) fail("no record");
-    if (events == 0) fail("no event");
     if (records > 0) begin
       stamp = record_seen[319:256];
       if (stamp < ptp_at(first_beat_cycle) || stamp > ptp_at(first_beat_cycle + 5))
@@ -643,10 +646,33 @@ module gate_tb;
       end
       $display("gate_tb: record %0d cycles after the first beat", record_cycle - first_beat_cycle);
     end
+
+    // A first packet that ends clean alone is not reported yet
+    if (events != 0) fail("an event before the session's second header");
+
+    step = "second record and event";
+    first_frame_cycle = first_beat_cycle;
+    build_frame(SEQUENCE + 64'd1);
+    cycle_mark = core_cycle;
+    send_frame;
+    while ((records < 2 || events == 0) && core_cycle - cycle_mark < OUTPUT_LIMIT) @(posedge clk);
+    if (records < 2) fail("no second record");
+    if (events == 0) fail("no event");
+    if (records > 1) begin
+      record_expected[255:192] = SEQUENCE + 64'd1;
+      stamp = second_record_seen[319:256];
+      if (stamp < ptp_at(first_beat_cycle) || stamp > ptp_at(first_beat_cycle + 5))
+        fail("second record stamp is not the frame's ingress time");
+      if (second_record_seen[255:0] !== record_expected[255:0]) begin
+        $display("record   %h", second_record_seen[255:0]);
+        $display("expected %h", record_expected[255:0]);
+        fail("second record differs from its expected value");
+      end
+    end
     if (events > 0) begin
       stamp = event_seen[319:256];
-      if (stamp < ptp_at(first_beat_cycle) || stamp > ptp_at(event_cycle))
-        fail("event stamp is outside the frame's time");
+      if (stamp < ptp_at(first_frame_cycle) || stamp > ptp_at(event_cycle))
+        fail("event stamp is outside the frames' time");
       if (event_seen[255:0] !== event_expected[255:0]) begin
         $display("event    %h", event_seen[255:0]);
         $display("expected %h", event_expected[255:0]);
@@ -657,18 +683,18 @@ module gate_tb;
     // Nothing more may follow
     step = "quiet";
     repeat (QUIET_CYCLES) @(posedge clk);
-    if (records != 1) fail("more than one record");
-    if (events != 1) fail("more than one event");
-    next_expected = SEQUENCE + 64'd1;
+    if (records != 2) fail("other than two records");
+    if (events != 1) fail("other than one event");
+    next_expected = SEQUENCE + 64'd2;
     axil_read(CHAN_BASE + 32 * CHANNEL + CHAN_NEXT_LO, value);
-    if (value !== next_expected[31:0]) fail("CHAN_NEXT_LO is not the packet's end");
+    if (value !== next_expected[31:0]) fail("CHAN_NEXT_LO is not the second packet's end");
     axil_read(CHAN_BASE + 32 * CHANNEL + CHAN_NEXT_HI, value);
-    if (value !== next_expected[63:32]) fail("CHAN_NEXT_HI is not the packet's end");
+    if (value !== next_expected[63:32]) fail("CHAN_NEXT_HI is not the second packet's end");
 
     if (unknown_samples != 0) fail("control outputs unknown after reset");
     if (errors == 0) begin
       $display(
-          "PASS gate_tb: one frame to its record and event in %0d cycles, control outputs known",
+          "PASS gate_tb: two frames to their records and event in %0d cycles, control outputs known",
           core_cycle - RESET_CYCLES);
     end else begin
       $display("FAIL gate_tb: %0d errors, %0d unknown control output samples", errors,
