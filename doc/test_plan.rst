@@ -484,7 +484,7 @@ Throughput and recovery meet their targets on every seed. Latency does not, sinc
    * - ``top_venue_burst``
      - 3,176 pairs of updates of one instrument from two venues in adjacent book slots, 30 right after a clear of the best bid and 30 after a clear of the best ask, longest run 96 records two cycles apart
 
-We ran the gate-level test on the RTL with ``make gate-rtl`` and on the synthesized netlist of the reduced build (``1_2_yosys.v``) in Icarus 13. The routed netlist was not tested, because no layout of this tree has been finished.
+We ran the gate-level test on the RTL with ``make gate-rtl`` and on the synthesized netlist of the reduced build (``1_2_yosys.v`` of ``make gate``) in Icarus 13. The routed netlist was not tested, because no layout of this tree has been finished.
 
 .. list-table::
    :header-rows: 1
@@ -494,16 +494,16 @@ We ran the gate-level test on the RTL with ``make gate-rtl`` and on the synthesi
      - Result
      - Run time
    * - RTL, Verilator
-     - pass on six random initial states, 2,399 cycles, record 42 cycles after the first beat
-     - 1.6 s
+     - pass, 2,447 cycles
+     - 2 s
    * - Synthesized netlist, Icarus
-     - fail, ask side of the record unknown
-     - 330 s on an idle core, 733 s on a loaded machine
+     - pass, 2,447 cycles, every control output known in every cycle after reset
+     - 235 s
    * - Routed netlist
      - not run
      -
 
-On the netlist, initialization, configuration, the event, ``CHAN_NEXT`` and every control output match the RTL run, and the record leaves 42 cycles after the first beat. Its bid side, instrument, channel, sequence and stamp are correct. Its ask price, ask size, ask venue mask, bit 2 of ``stale_venues`` and the flag and reason byte are X. The synthesized ``hfh_book_merge`` reads the old ``ask.tag`` of venue 2 on paths of both polarities that meet again. The initialization write, made from an SRAM word that is still X, therefore stores X in that bit, and the quote that later writes the side reads it back as X. The same netlist alone, given the state of that cycle with the old tag at 0 or at 1, computes the correct next state and ``ask_quoted``, so the X comes from the pessimism of four-state simulation and not from the logic. Selecting the initialization value of the whole venue state after the other merge logic would keep the old word out of the initialization write.
+The initialization write of a venue entry selects its constant word after the rest of the merge logic. Otherwise the netlist carries the unknown word that a macro returns before its first write into the written tag through paths of both polarities, and the ask side of the record comes out unknown in a four-state simulation, although the logic is correct.
 
 We ran ``make coverage JOBS=3`` on seeds 1, 2 and 3. Every unit testbench passed on all three seeds, and 152 of the 171 top-level runs passed. The 19 that failed wrote no counts: every seed of ``top_latency``, ``top_latency_release``, ``top_ce_reuse_extends_record``, ``top_packetized_rate`` and ``top_review_25``, seeds 1 and 2 of ``top_throughput_offsets``, seed 1 of ``top_random_recovery``, all listed in ``dv/known_failures.txt``, and seed 2 of ``top_throughput`` with 15 ingress drops over 10,000 messages, which is not listed. The build predates the marking of the statistics map functions, so their three regions were applied at the line numbers of that build.
 

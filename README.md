@@ -105,7 +105,7 @@ Macros by unit and shape in the same `make synth` run:
 
 - The block is about twice its cell budget (254,322 against 120,000 in `make synth`). `hfh_arb` is rebuilt to the plan of `doc/architecture.rst` (no message walkers, one hole and one run per channel, tickets checked at the merge, pages owned per packet) and is 74,962 cells alone against its line of 24,000 (`make timing-hfh_arb` on this tree, worst slack +74.8 ps): the engine is about 20,800 cells, the buffer and the merge about 11,300 each and each port about 7,000 (`doc/units/hfh_arb.rst`). This is the second attempt at that line, and the miss stays.
 - `hfh_gap` (14,048 against 9,000), `hfh_split` (29,612 against 12,000), `hfh_fld` (23,626 against 10,000), `hfh_sym` (14,733 against 7,000), `hfh_book` (26,787 against 20,000), `hfh_csr` (23,753 against 6,000), `hfh_hdr` (3,078 against 3,000) and `hfh_out` (3,881 against 3,500) are over their lines.
-- The core clock misses 600 MHz (a period of 1,666.667 ps) in `make synth` by 277.7 ps, on a path from one `hfh_arb` port's word state through the engine's header choice into another port's next-packet plan registers (50 cells deep), by 156.0 ps inside `hfh_fld` from the registered message of `hfh_split`, and by 78.4 ps inside `hfh_split`. The session and provisional-store rules added to the engine lengthened the first of these from 183.5 ps at 1,667 ps. The hole events from `hfh_arb` into the wait timers of `hfh_gap`, 74.6 ps short in the earlier run, now leave from an output register. This is the second attempt at the clock, and the miss stays. `hfh_book` still has combinational readies from its slot grant, and `hfh_gap`, `hfh_out` and `hfh_sym` keep a few shallow ones (`doc/units` of each unit).
+- The core clock misses 600 MHz (a period of 1,666.667 ps) in `make synth` by 277.7 ps, on a path from one `hfh_arb` port's word state through the engine's header choice into another port's next-packet plan registers (50 cells deep), by 156.0 ps inside `hfh_fld` from the registered message of `hfh_split`, and by 78.4 ps inside `hfh_split`. The hole events from `hfh_arb` into the wait timers of `hfh_gap`, 74.6 ps short in the earlier run, now leave from an output register. This is the second attempt at the clock, and the miss stays. `hfh_book` still has combinational readies from its slot grant, and `hfh_gap`, `hfh_out` and `hfh_sym` keep a few shallow ones (`doc/units` of each unit).
 - With the A and B lines packetized differently, the later packet's overlapping head crosses the merge, and the two lines of one channel are served one packet at a time at one word a cycle. The specification states 19.2 Gb/s of UDP payload per port as the sustained rate for that case. `top_packetized_rate`, which runs every packet crossing twice at 19.25 Gb/s, drops frames (149 over 8,000 messages on seed 1), so the stated rate is not reached. `top_throughput_offsets`, which passed with the previous `hfh_arb`, drops two frames over 10,000 messages in its second half, where B is packetized differently at line rate. The `hfh_arb` tests `arb_trim_line_rate`, `arb_session_start_line_rate` and `arb_abort_line_rate`, which also passed before, overflow their receive FIFOs for the same reason.
 - `top_review_25`: after the other line fills a hole of a channel at line rate, the channel's packets are not cut-through again within four packets on every fill (up to 1,169 cycles on seed 1), against the review's fix.
 - `top_random_recovery`, which passed with the previous `hfh_arb`, fails on seed 1: in case `mixed_2`, after three merge tokens on channel 6, a record shows a quote of that channel live where the reference model finds none possible. The cause is not found, so a wrong record after repeated gaps on one channel is possible.
