@@ -43,7 +43,7 @@ A single unit testbench runs with `make unit-<unit>`, for example `make unit-hfh
 
 CI (`.ci/run`, which calls `make ci`) runs lint, elab, every unit testbench on seed 1 (`hfh_chan` and `hfh_csr` on both builds), the whole top-level suite on seed 1 (a second top build for the reduced-build tests) and the mutants. `make test` runs the unit testbenches on seeds 1 to 3. The top-level suite generates its load feeds per seed at reduced message counts: 10,000 messages for `top_throughput` and `top_throughput_offsets`, 16,000 for `top_recovery`, 4,000 for `top_session_start_all` and 8,000 for the other load tests. `make -f dv/top/top.mk measure` runs `top_throughput`, `top_throughput_offsets`, `top_latency` and `top_recovery` on seeds 1 to 3 with 100,000 messages, and is not part of CI. Verilator models are compiled through ccache when it is installed, which `.ci/run` does, so each mutant copy recompiles only what its changed line touches.
 
-`.ci/run` pinned to two cores (`taskset -c 0,1`) on a clean clone with an empty HOME took 70 minutes (4,211 s) on this tree before `arb_report_burst` was added, against 40 minutes before the `hfh_arb` rebuild. Lint, elab, the unit testbenches and the top-level suite took 29 minutes of it and the mutants the rest. The `hfh_arb` testbench takes about 8 minutes to build on six cores, most of it in Verilator's own passes, and five mutant rows rebuild it. That run failed only because mutant row 31 survived (below), which is now waived.
+`.ci/run` on a clean clone with an empty HOME passed on this tree in 34 minutes (2,056 s), unpinned on eight cores beside other builds. It was not timed pinned to two cores on this tree. The `hfh_arb` testbench takes about 8 minutes to build on six cores, most of it in Verilator's own passes, and five mutant rows rebuild it.
 
 The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus Verilog, Verible, SymbiYosys, rumur, Python 3 with scapy, and tshark. scapy comes from PyPI, and rumur and tshark are Debian packages.
 
@@ -59,7 +59,7 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Core clock | 600 MHz at the slow corner | not met: worst setup slack -277.7 ps at a period of 1,666.667 ps, on a path from the word state of one `hfh_arb` port through the engine's header choice into the next-packet plan registers of another. `hfh_arb` alone meets it (+74.8 ps) | `make synth`, `make timing-hfh_arb` |
 | Receive clocks | 390.625 MHz at the slow corner | met: +1,368.3 ps on each receive clock | `make synth` |
 | Coverage | 90% of RTL lines and branches | 99.2% of lines (5,313 of 5,358) and 98.5% of branches (2,142 of 2,174) in total, 135 of 139 cover points, on seeds 1 to 3, measured on the tree before the `hfh_arb`, `hfh_book`, `hfh_csr`, `hfh_chan`, `hfh_rx` and `hfh_out` mends were merged. Every unit is above 90%, the shared library has 89.3% of its lines and `hfh_top` 87.5% of its branches, and four cover points were never hit (known issues). The target fails on those points and on 19 failed runs, 18 of them listed failures | `make coverage` |
-| Mutants | 30 drawn, at most 2 survivors waived | 30 rows. The two `hfh_arb` rows whose walker lines are gone were replaced by two new draws in the store writer. In the two-core `.ci/run` of this tree, 28 rows were killed, row 40 survived and is waived (`hfh_csr`, equivalent by inspection, not proved with eqy), and row 31 survived: it makes `abort_rpt_ready` of `hfh_arb` ignore the engine, which loses a report that arrives while the engine holds one, and no test without a listed failure sent reports back to back. `arb_report_burst`, added for it, sends reports in bursts but did not kill it, so row 31 is now the second waiver, with its reason in the table | `make mutants` |
+| Mutants | 30 drawn, at most 2 survivors waived | 30 rows. In the `.ci/run` of this tree 28 rows were killed and two survived, both waived with their reasons in the table: row 40 (`hfh_csr`, equivalent by inspection, not proved with eqy) and row 31, which makes `abort_rpt_ready` of `hfh_arb` ignore the engine and loses a report that arrives while the engine holds one, a case that no test outside the listed failures drives (`arb_report_burst` sends reports in bursts and does not reach it) | `make mutants` |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: the flow's synthesis of the reduced build gives 265,359 cells, and its layout was stopped in floorplan, because a block of that size cannot be placed and routed on this machine (about 30,000 cells route in an hour, and 60,000 take 18 GB) | `make pnr` |
 | Gate-level test | one top-level test on the synthesized netlist from X in Icarus, every control output known after reset | met for the synthesized netlist: `syn/gate_tb.v` (initialization, configuration, two frames of one session through to their records and the session event, each compared with values computed from the frames) passes on the synthesized reduced netlist in Icarus in 235 s, with every control output known in every cycle after reset, and on the RTL. The routed netlist was not tested, because the layout was not run to its end | `make gate`, `make gate-rtl` |
 
@@ -127,5 +127,5 @@ Macros by unit and shape in the same `make synth` run:
 - `top_throughput` drops 8 frames over 10,000 messages on seed 2 (seed 1 and seed 3 have none). CI runs seed 1.
 - The cover points `book_replay_epoch_drop`, `book_replay_merge_stale_drop`, `chan_lookup_stash_hit` and `csr_read_meets_write` are never hit in `make coverage`.
 - Mutant row 31 (`abort_rpt_ready` of `hfh_arb` ignoring the engine) survives and is waived although it is not equivalent: no `hfh_arb` test outside the listed failures makes the engine hold a report while the next one arrives.
-- `.ci/run` takes 70 minutes on two cores, over the 60 minutes it should take, most of it in the mutants that rebuild the `hfh_arb` testbench.
+- `.ci/run` took 70 minutes pinned to two cores on an earlier tree, over the half hour that CI aims at, most of it in the mutants that rebuild the `hfh_arb` testbench. On this tree it was timed only on eight cores (34 minutes).
 - `make coverage`, `make pnr`, `make gate` and `make formal` are not part of CI. Coverage was measured on the tree before the last mends were merged, and the layout of the reduced build was not run to its end.
