@@ -2220,11 +2220,8 @@ def case_lagging_session(out, seed):
     case.mark(b_port, "old", 32)
     case.send(b_port, channel, 1, 7000, 7002, Decimal(1000) + 30 * BEAT_NS, session=0x50)
     case.send(b_port, channel, 1, 1, 51, 1100, session=0x51)
-    at = Decimal(2500)
-    for lo in range(51, end, 3):
-        case.send(a_port, channel, 0, lo, lo + 3, at, session=0x51)
-        case.send(b_port, channel, 1, lo, lo + 3, at + 200, session=0x51)
-        at += 600
+    send_lines(case, channel, [(lo, lo + 3) for lo in range(51, end, 3)], 2500, 600,
+               session=0x51)
     case.write()
 
 
@@ -2236,14 +2233,10 @@ def case_malformed_first(out, seed):
     use_session(channel, 0x9999, 5000)
     channel.add_random(9, "quotes")
     channel.sessions[0x9999][5000]["length"] = (0x10000 - OFFSET.adjust) & 0xFFFF
-    a_port, b_port = 0, 1
+    a_port = 0
     case.mark(a_port, "first", 40)
     case.send(a_port, channel, 0, 5000, 5003, 1000)
-    at = Decimal(9000)
-    for lo, hi in ((5003, 5006), (5006, 5009), (5009, 5009)):
-        case.send(a_port, channel, 0, lo, hi, at)
-        case.send(b_port, channel, 1, lo, hi, at + 200)
-        at += 600
+    send_lines(case, channel, [(5003, 5006), (5006, 5009), (5009, 5009)], 9000, 600)
     case.write()
 
 
