@@ -977,10 +977,8 @@ module tb_hfh_arb_engine;
     expect_stat(ch, STAT_CHAN_PACKETS);
   endfunction
 
-  function automatic void model_start(input int ch, inout mstate_t st, input head_t h,
-                                      input end_req_t r, input bit with_packet, input int port);
-    exp_evt.push_back(announce_of(ch, h.session, h.first));
-    if (with_packet) model_release_packet(ch, st, h, r, port);
+  // The channel takes the packet's session, confirmed and announced
+  function automatic void model_enter_session(input int ch, inout mstate_t st, input head_t h);
     st.started    = 1;
     st.confirmed  = 1;
     st.announced  = 1;
@@ -991,6 +989,13 @@ module tb_hfh_arb_engine;
     st.high       = st.next;
     st.run_valid  = 0;
     expect_stat(ch, STAT_CHAN_SESSIONS);
+  endfunction
+
+  function automatic void model_start(input int ch, inout mstate_t st, input head_t h,
+                                      input end_req_t r, input bit with_packet, input int port);
+    exp_evt.push_back(announce_of(ch, h.session, h.first));
+    if (with_packet) model_release_packet(ch, st, h, r, port);
+    model_enter_session(ch, st, h);
   endfunction
 
   function automatic void model_change(input int ch, inout mstate_t st, input head_t h,
@@ -1010,16 +1015,7 @@ module tb_hfh_arb_engine;
     st.prev_unheld  = !st.announced;
     st.epoch        = !st.epoch;
     if (with_packet) model_release_packet(ch, st, h, r, port);
-    st.started    = 1;
-    st.confirmed  = 1;
-    st.announced  = 1;
-    st.start_line = h.line;
-    st.session    = h.session;
-    st.base       = h.first;
-    st.next       = h.first + u64'(h.count);
-    st.high       = st.next;
-    st.run_valid  = 0;
-    expect_stat(ch, STAT_CHAN_SESSIONS);
+    model_enter_session(ch, st, h);
   endfunction
 
   // SPLIT REPORT
