@@ -2073,6 +2073,17 @@ module tb_hfh_arb_engine;
       settle();
     end
     drain_items();
+    // B's copy of the first packet is decided while A's is still arriving, so the start can no
+    // longer be undone and A's clean end reports it
+    configure(40, cfg_of(1, ARB_FIRST, 300, 20));
+    p = packet(40, 0, 1, 10, S1);
+    p.body = 40;
+    send(0, p);
+    p = packet(40, 1, 1, 10, S1);
+    p.at = now + 12;
+    send(1, p);
+    settle();
+    drain_items();
     // A heartbeat before any session, an in-sequence packet while the start is unconfirmed, and
     // a late abort that makes the unannounced start take hold
     configure(25, cfg_of(1, ARB_FIRST, 300, 20));
