@@ -577,6 +577,20 @@ module gate_tb;
   integer cycle_mark;
   integer word;
 
+  // A record against record_expected, stamped 1 to 6 cycles after its frame's first beat
+  task check_record(input [319:0] seen);
+    begin
+      stamp = seen[319:256];
+      if (stamp < ptp_at(first_beat_cycle) || stamp > ptp_at(first_beat_cycle + 5))
+        fail("record stamp is not the frame's ingress time");
+      if (seen[255:0] !== record_expected[255:0]) begin
+        $display("record   %h", seen[255:0]);
+        $display("expected %h", record_expected[255:0]);
+        fail("record differs from its expected value");
+      end
+    end
+  endtask
+
   // The resets fall after time 0, so that every asynchronous reset sees an edge
   initial begin
     #1;
@@ -636,14 +650,7 @@ module gate_tb;
     while (records == 0 && core_cycle - cycle_mark < OUTPUT_LIMIT) @(posedge clk);
     if (records == 0) fail("no record");
     if (records > 0) begin
-      stamp = record_seen[319:256];
-      if (stamp < ptp_at(first_beat_cycle) || stamp > ptp_at(first_beat_cycle + 5))
-        fail("record stamp is not the frame's ingress time");
-      if (record_seen[255:0] !== record_expected[255:0]) begin
-        $display("record   %h", record_seen[255:0]);
-        $display("expected %h", record_expected[255:0]);
-        fail("record differs from its expected value");
-      end
+      check_record(record_seen);
       $display("gate_tb: record %0d cycles after the first beat", record_cycle - first_beat_cycle);
     end
 
@@ -660,14 +667,7 @@ module gate_tb;
     if (events == 0) fail("no event");
     if (records > 1) begin
       record_expected[255:192] = SEQUENCE + 64'd1;
-      stamp = second_record_seen[319:256];
-      if (stamp < ptp_at(first_beat_cycle) || stamp > ptp_at(first_beat_cycle + 5))
-        fail("second record stamp is not the frame's ingress time");
-      if (second_record_seen[255:0] !== record_expected[255:0]) begin
-        $display("record   %h", second_record_seen[255:0]);
-        $display("expected %h", record_expected[255:0]);
-        fail("second record differs from its expected value");
-      end
+      check_record(second_record_seen);
     end
     if (events > 0) begin
       stamp = event_seen[319:256];
