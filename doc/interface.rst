@@ -496,7 +496,7 @@ The start takes hold when a packet of the session ends without an abort mark. Th
 
 While the start has not taken hold or the session is unconfirmed, the following rules apply.
 
-* If the first packet is reported with a late abort that delivered nothing while no other header of the session has been decided, the channel returns to having no session, and nothing is reported or counted. This holds for a malformed first packet with a good FCS as well as for one cut by an FCS error.
+* If the first packet is reported with a late abort that delivered nothing while no other header of the session has been decided, the channel returns to having no session, nothing is reported, and only ``STAT_CHAN_PACKETS`` and the counter of its abort count it. This holds for a malformed first packet with a good FCS as well as for one cut by an FCS error.
 * If it delivered messages, the session stays current, it takes hold, and ``next`` follows the late-abort rule (`Late aborts`_).
 * While the session is unconfirmed, a packet of another session (other than a resumed previous session, below) is taken as a new first start, cut-through, with a ``TOKEN_SESSION`` ahead of it. It reports and keeps the old session exactly as in steps 1 to 4 below, and it has taken hold although it is unconfirmed.
 * While the session is unconfirmed, a packet of the same session whose ``e`` lies 2^31 or more sequences below the first packet's ``s`` is taken as a new first start in the same way. It keeps the session generation, so the earlier packet's report is judged in the current session. Nothing is reported abandoned, the ``EVENT_SESSION_END`` names the same session with end ``next``, and ``next`` and ``high`` become the packet's ``e``.
