@@ -412,8 +412,8 @@ Packet decision
      - Outcome
    * - The channel has no session, ``count > 0``
      - First start, admitted whole and cut-through (`Sessions`_).
-   * - ``S`` is the previous session, which never took hold, ``count > 0``, the packet is on the line that started the current session and ``s`` is at or below the previous session's reported end
-     - The previous session resumes from its reported end, cut-through (`Sessions`_).
+   * - ``S`` is the previous session, ``count > 0``, the packet is on the line that started the current session and ``s`` is at or below the previous session's reported end
+     - The previous session resumes from its reported end (`Sessions`_), cut-through when it never took hold and as a provisional packet when it took hold.
    * - ``S`` is the previous session, in any other case
      - Duplicate, dropped (``STAT_CHAN_DUPLICATE``). If it carries no abort mark and ``e`` is beyond the end reported for the previous session, the sequences between are reported at its last beat (`Sessions`_).
    * - ``S`` is neither current nor previous, current session unconfirmed, ``count > 0``
@@ -445,7 +445,7 @@ When a provisional ahead packet takes effect:
 * A packet that extends the run (``run_lo <= s <= run_hi < e``) is appended to it, trimmed at the run's end.
 * A packet that starts inside the hole above ``next``, or beyond a second break past the run, is dropped and only raises ``high``.
 * A packet that ``next`` has reached by the time it ends, because the other line filled the hole meanwhile, is a fill. It is released in sequence from ``next`` on exactly as a packet that covers ``next`` at its header is admitted, trimmed at the run and releasing the run after it when it reaches it.
-* A packet whose session has become the previous one by the time it ends is a previous-session packet, and its sequences beyond the reported end are reported as for any such packet (`Sessions`_). It does not resume the previous session, which only a header does.
+* A packet whose session is the previous one when it ends resumes that session if the conditions of a resume hold in that cycle, and is otherwise a previous-session packet, whose sequences beyond the reported end are reported as for any such packet (`Sessions`_).
 * A packet 2^31 or more sequences beyond ``next`` declares ``[next, s)`` at once (``HOLE_DECLARED``, ``TOKEN_GAP``), because no buffer could hold what would fill it, and is then released in sequence.
 
 Whenever a hole fills or is declared and ``high`` is still above the new ``next``, the range seen but not buffered opens at once as the next hole with a fresh window (``HOLE_OPEN``), so the other line or replay can still supply it.
@@ -515,12 +515,12 @@ A heartbeat of a channel with no session, and a packet of another session while 
 3. A ``TOKEN_SESSION`` goes into the stream, the current session becomes the previous one with end ``high``, the packet that changed the session is released after the token, and ``next`` becomes its ``e``. The previous session keeps a mark when it never took hold. A session that takes effect on a channel with no session has no old session to report or keep, and sends no token. A provisional session change confirms its session.
 4. ``STAT_CHAN_SESSIONS`` counts the reset, and an ``EVENT_SESSION`` names the new session and its first sequence once the token's outcome is known, and the new session has taken hold. Its second beat, ``EVENT_SESSION_END``, names the old session and its end. An old session that never took hold is named only there, and no ``EVENT_SESSION`` of its own is sent for it, before or after.
 
-A packet of a previous session that has taken hold is a duplicate, so a lagging line cannot toggle the session back. If such a packet arrives without an abort mark and ends beyond the end reported for the previous session, the sequences from that end to the packet's ``e`` are reported in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION``, and the reported end moves to ``e``. The same holds for a packet of a previous session that never took hold, unless it resumes that session.
+A packet of a previous session that does not resume it (below) is a duplicate, so a lagging line cannot toggle the session back. If such a packet arrives without an abort mark and ends beyond the end reported for the previous session, the sequences from that end to the packet's ``e`` are reported in an ``EVENT_ABANDONED`` with cause ``OLD_SESSION``, and the reported end moves to ``e``.
 
-A previous session that never took hold was replaced while it was starting, and it may be the newer of the two. This happens at start-up when the first packet comes from the leading line and the lagging line then sends a last packet of the old session. A line moves from an old session to a new one and never back, so a packet of the previous session on the line whose packet started the current session shows that the previous session is the newer one. Such a packet, with ``count > 0`` and ``s`` at or below the previous session's reported end ``p``, resumes the previous session at its header, cut-through:
+A line moves from an old session to a new one and never back, so a packet of the previous session on the line whose packet started the current session shows that the previous session is the newer one. This happens at start-up when the first packets come from the leading line and the lagging line then sends a last packet of the old session, which replaces the start whether or not it had taken hold. Such a packet, with ``count > 0`` and ``s`` at or below the previous session's reported end ``p``, resumes the previous session. A previous session that never took hold resumes at the packet's header, cut-through. One that took hold resumes at the packet's last beat, if the packet arrives without an abort mark and the conditions of a resume still hold, because a corrupt session field must not reset a running channel. Such a packet is stored whole like any provisional packet, and one that cannot get its pages and has ``e > p`` is dropped (``STAT_CHAN_BUFFER_FULL``) without a resume. A resume proceeds as follows:
 
 * The channel resets as in steps 1 to 4, with the resumed session as the new one. The session it replaces becomes the previous one, marked when it never took hold.
-* When ``e > p`` the packet is admitted as ``[p, e)``, and a head trim is counted in ``STAT_CHAN_TRIMMED``. Otherwise it is dropped as a duplicate. ``next`` and ``high`` become the larger of ``p`` and ``e``.
+* When ``e > p`` the packet's ``[p, e)`` goes to decode after the token, and a head trim is counted in ``STAT_CHAN_TRIMMED``. Otherwise it is dropped as a duplicate. ``next`` and ``high`` become the larger of ``p`` and ``e``.
 * The resumed session is confirmed and has taken hold. ``STAT_CHAN_SESSIONS`` counts the reset, and its ``EVENT_SESSION`` names the session with first sequence ``p``.
 
 Every sequence of the resumed session below ``p`` was applied or reported before it was replaced, or after by the rule above, so nothing is admitted twice. A packet of the previous session on the other line, or one starting beyond ``p``, is handled as a previous-session packet as above. Its range is then reported and ``p`` moves up, so the next packet on the line that started the current session resumes the session from there.
