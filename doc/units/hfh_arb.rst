@@ -155,7 +155,7 @@ End:
 * ``END_PREV_TAIL``: a clean end in the same previous session with ``e > prev_end`` sends ``HOLE_SESSION`` without a token for ``[prev_end, e)`` of the old session, and ``prev_end = e``.
 * ``END_PROVISIONAL`` clean of a packet whose session has become the previous one since its header (stored, dropped for lack of pages, or a heartbeat): its pages are spliced back, and with ``e > prev_end`` the range is reported as for ``END_PREV_TAIL``.
 * ``END_PROVISIONAL`` aborted: the packet's pages are spliced back, nothing else changes.
-* ``END_PROVISIONAL`` with ``no_page``, or dropped for lack of pages: pages spliced back, ``high = max(high, e)``, and ``HOLE_OPEN`` for ``[next, high)`` if no hole was open. ``STAT_CHAN_BUFFER_FULL`` counts it when the writer was refused a page, or when the packet is still ahead of ``next`` and would be kept (no hole, a hole with no run, or an extension of the run).
+* ``END_PROVISIONAL`` with ``no_page``, or dropped for lack of pages: pages spliced back, ``high = max(high, e)``, and ``HOLE_OPEN`` for ``[next, high)`` if no hole was open. With ``e <= next`` it is a duplicate (``STAT_CHAN_DUPLICATE``). Otherwise ``STAT_CHAN_BUFFER_FULL`` counts it when the writer was refused a page, when the packet has become a fill (``s <= next``), or when it is still ahead of ``next`` and would be kept (no hole, a hole with no run, or an extension of the run).
 * ``END_PROVISIONAL`` clean is decided again. No session: the session starts, confirmed and announced (``HOLE_SESSION`` without a token), ``next = e``, and the packet is released. Another session: a session change, ``TOKEN_SESSION``, ``HOLE_SESSION`` (token sent, old ``[next, high)``), the run spliced back, ``prev_session = session``, ``prev_end = high``, ``prev_unheld = !announced``, the packet released after the token, ``next = high = e``, ``epoch`` toggled, ``STAT_CHAN_SESSIONS``. Current session with ``e <= next``: a duplicate, pages spliced back. Current session with ``s <= next < e``: a fill whether or not a hole is open, released in sequence under the next ticket as ``[next, k)`` with ``k`` chosen as in header rule 9 (kept range ``skip = next - s``, ``count = k - next``, ``STAT_CHAN_TRIMMED`` when trimmed). A run reached closes the hole (``HOLE_FILLED``), ``next = run_hi``, the run is released after the packet, and ``[next, high)`` opens as a new hole if ``high`` is still above ``next``. Without a run, ``next = e`` and the hole closes when ``e >= high``. If a hole is open and its age has reached the wait window, the hole is declared first as by a declaration. The end cannot be retried, so the packet's pages are then spliced back, ``high = max(high, e)``, and ``[next, high)`` opens as a new hole if ``high`` is above the new ``next``. ``s - next >= 2^31``: ``[next, s)`` is declared at once (``HOLE_DECLARED``, ``TOKEN_GAP``) and the packet is released. No hole: ``HOLE_OPEN`` for ``[next, s)``, the packet becomes the run, ``high = e``. A hole with no run: the packet becomes the run, ``high = max(high, e)``. A packet that extends the run is appended with ``skip = run_hi - s`` and ``count = e - run_hi``. Anything else is spliced back and raises ``high``. A run that reaches ``ahead_cap`` pages (above 56 acts as 56) declares the hole at once (``HOLE_DECLARED`` with ``at_cap``, ``STAT_CHAN_CAP``). A heartbeat with ``s > next`` raises ``high`` to ``s``, and first announces a confirmed start that is still unannounced, because the hole it opens rules out the undo.
 
 Report (``abort_rpt`` of a live packet):

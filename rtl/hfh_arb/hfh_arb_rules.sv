@@ -401,9 +401,12 @@ module hfh_arb_rules #(
     logic aborts;
     logic session_moved;
     packets = ticketed || e_new_run || e_append || packet_release;
+    // A packet with no pages is a duplicate once next has reached its end. Otherwise it counts a
+    // shortage when its writer was refused a page or when a stored copy would have been kept.
     duplicate   = (h_previous || h_duplicate) && !heartbeat || h_copy || e_previous ||
-        e_overtaken && e_le_next || e_inside && copy;
-    buffer_full = h_full || e_no_page && (op.no_page || !s_le_next && keepable) || e_no_page_other;
+        (e_overtaken || e_no_page) && e_le_next || e_inside && copy;
+    buffer_full = h_full || e_no_page && !e_le_next && (op.no_page || s_le_next || keepable) ||
+        e_no_page_other;
     aborts = (r_old || r_abort || r_ahead) && op.delivered_any;
     session_moved = trimmed && (announce || session_token);
 

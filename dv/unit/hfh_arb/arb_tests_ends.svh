@@ -5,6 +5,15 @@ task automatic wait_taken(input int cycles = 50);
   repeat (cycles) @(posedge clk);
 endtask
 
+// End request of a channel's packet with a first sequence, -1 if none
+function automatic int end_taken(input int channel, input longint first);
+  foreach (end_log[i]) begin
+    if (int'(end_log[i].req.head.channel) == channel && longint'(end_log[i].req.head.first) == first)
+      return i;
+  end
+  return -1;
+endfunction
+
 // PROVISIONAL PACKETS
 // A's [9,11) is decided beyond a second break past the run [5,7), and B's [3,5), decided a few
 // cycles later, fills the hole before A's packet ends. Decided at its last beat, A's packet
@@ -91,6 +100,85 @@ task automatic arb_provisional_refill();
   finish_test("arb_provisional_refill", channels, errors);
 endtask
 
+// Channels 6 and 7 hold 48 and 8 ahead pages, so only the reserve is free when A's [20,60) of
+// channel 5 arrives with [10,20) missing. It gets no page, and B's [10,20), decided a few cycles
+// later, turns it into a fill long before its last beat. Dropped at its end for lack of pages, it
+// counts STAT_CHAN_BUFFER_FULL once and opens [20,60), which B's copy then fills.
+task automatic arb_reserve_fill();
+  int     channels  [$] = '{5, 6, 7};
+  int     errors;
+  int     ended;
+  int     opened;
+  longint fill_head;
+  errors = 0;
+  reset_dut();
+  configure(5, 0, ARB_FIRST, 60000, 56);
+  configure(6, 0, ARB_FIRST, 60000, 56);
+  configure(7, 0, ARB_FIRST, 60000, 56);
+  ledger.note_sent(5, 0, 0, 60);
+  ledger.note_sent(6, 0, 0, 530);
+  ledger.note_sent(7, 0, 0, 130);
+
+  // Runs of 48 and 8 pages above lost [10,50)
+  for (int c = 5; c <= 7; c++) begin
+    send(0, c, 1'b0, 0, 0, 10);
+    send(2, c, 1'b1, 0, 0, 10);
+  end
+  wait_taken();
+  for (longint s = 50; s < 530; s += 40) begin
+    send(0, 6, 1'b0, 0, s, 40);
+    if (s < 130) send(1, 7, 1'b0, 0, s, 40);
+  end
+  wait_taken();
+  if (u_dut.u_buffer.u_pages.free_count != 8) begin
+    $display("arb_reserve_fill: %0d pages free before channel 5's packet, expected 8",
+             u_dut.u_buffer.u_pages.free_count);
+    errors++;
+  end
+
+  // Pageless [20,60) filled under it
+  send(1, 5, 1'b0, 0, 20, 40);
+  send(3, 5, 1'b1, 0, 10, 10, 12);
+  wait_taken();
+  ended     = end_taken(5, 20);
+  fill_head = head_taken(3, 5, 10);
+  if (ended < 0 || end_log[ended].req.pages != 0 || fill_head < 0 ||
+      fill_head + 50 > end_log[ended].cycle) begin
+    $display("arb_reserve_fill: A's [20,60) ended with %0d pages at %0d, B's fill taken at %0d",
+             (ended < 0) ? -1 : int'(end_log[ended].req.pages),
+             (ended < 0) ? -1 : end_log[ended].cycle, fill_head);
+    errors++;
+  end
+
+  // Refills from B
+  send(3, 5, 1'b1, 0, 20, 40);
+  send(2, 6, 1'b1, 0, 10, 40);
+  send(2, 7, 1'b1, 0, 10, 40);
+  drain(400, 200_000);
+
+  opened = hole_event(HOLE_OPEN, 5, 20);
+  if (opened < 0 || u_gap.history[opened].hi != 60 || count_events(HOLE_OPEN, 5) != 1) begin
+    $display("arb_reserve_fill: opened %0d holes, [20, %0d) at A's end, expected [20, 60)",
+             count_events(HOLE_OPEN, 5), (opened < 0) ? -1 : u_gap.history[opened].hi);
+    errors++;
+  end
+  if (merged_at(5, ORIGIN_A, 20) >= 0 || merged_at(5, ORIGIN_B, 20) < 0) begin
+    $display("arb_reserve_fill: [20,60) was not dropped on A and released from B");
+    errors++;
+  end
+  for (int c = 5; c <= 7; c++) begin
+    int full;
+    full = (c == 5) ? 1 : 0;
+    if (chan_stat(c, STAT_CHAN_BUFFER_FULL) != full || chan_stat(c, STAT_CHAN_GAPS) != 0) begin
+      $display(
+          "arb_reserve_fill: channel %0d counted %0d shortages and %0d gaps, expected %0d and 0",
+          c, chan_stat(c, STAT_CHAN_BUFFER_FULL), chan_stat(c, STAT_CHAN_GAPS), full);
+      errors++;
+    end
+  end
+  finish_test("arb_reserve_fill", channels, errors);
+endtask
+
 // FRAMES CUT AROUND THE HEADER FIELDS
 // Template 0 has its last field byte at 17. Channels 60 and 61 take a heartbeat five beyond
 // next with an FCS error, as hfh_hdr sends it (two whole words and an empty close) and with its
@@ -167,5 +255,6 @@ endtask
 
 task automatic run_end_tests(input string only);
   if (only == "" || only == "arb_provisional_refill") arb_provisional_refill();
+  if (only == "" || only == "arb_reserve_fill") arb_reserve_fill();
   if (only == "" || only == "arb_cut_header") arb_cut_header();
 endtask

@@ -786,9 +786,12 @@ module tb_hfh_arb_engine;
         bit keepable;
         keepable = !hole || !st.run_valid ||
             (s >= st.run_lo && s <= st.run_hi && e_seq > st.run_hi);
-        if (r.no_page || (s > st.next && keepable)) begin
+        if (e_seq <= st.next) begin
+          expect_stat(ch, STAT_CHAN_DUPLICATE);
+          cover_rule("end_no_page_duplicate");
+        end else if (r.no_page || s <= st.next || keepable) begin
           expect_stat(ch, STAT_CHAN_BUFFER_FULL);
-          cover_rule("end_buffer_full");
+          cover_rule(s <= st.next ? "end_no_page_fill" : "end_buffer_full");
         end else begin
           cover_rule("end_dropped_raises_high");
         end
@@ -2544,6 +2547,8 @@ module tb_hfh_arb_engine;
                      "end_heartbeat_session_change",
                      "end_heartbeat_reveals_hole",
                      "end_buffer_full",
+                     "end_no_page_fill",
+                     "end_no_page_duplicate",
                      "end_dropped_raises_high",
                      "end_previous_session",
                      "end_provisional_old_tail",

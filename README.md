@@ -121,7 +121,6 @@ Macros by unit and shape in the same `make synth` run:
 - A first packet that ends clean is reported only at the next header of its session or when a hole opens, so that a malformed report from `hfh_split` can still undo it. A copy on the other line whose header is decided before that report makes the start take hold.
 - The receive crossing shows each write one receive cycle after it, so that a beat taken at the edge where a receive reset lands is never shown to the core side. This adds about 1.5 core cycles to every message's latency.
 - A frame that a receive reset or an FCS error cuts after its header fields reached `hfh_hdr`, but before the payload word holding the last field is complete, reaches `hfh_arb` without that field, because `hfh_hdr` passes only whole words of an aborted frame. It is dropped in its port and counted only by its port counter, not handled as a late abort. The other line still supplies the range.
-- A provisional packet refused pages by the reserve that has become a fill by its end is dropped and opens `[next, e)` without a `STAT_CHAN_BUFFER_FULL` count.
 - The path in the `hfh_arb` store writer that takes a packet stored behind while a provisional end waits is reached only by `arb_random` on seed 3. No directed test drives it.
 - The late-abort lag boundary of the specification (the leading frame's duration less 8 core cycles) was measured by a lag sweep with the `top_review_27` testbench outside the suite. `top_review_27` itself checks only lags more than 8 cycles below and 40 cycles above it.
 - `top_throughput` drops 8 frames over 10,000 messages on seed 2 (seed 1 and seed 3 have none). CI runs seed 1.
