@@ -69,7 +69,7 @@ The table follows the interface specification from the ports inward. A unit test
    * - Ahead cap and page reserve
      - Ahead buffer
      - ``arb_cap_starvation``
-     - \-
+     - ``top_reserve_fill_count``
    * - Sessions, lagging line, provisional packets
      - Sessions, Provisional packets
      - ``arb_session_skew``, ``arb_corrupt_session``
@@ -237,6 +237,7 @@ Test                           Stimulus and checks
 =============================  ==================================================================================================================================================
 ``top_replay_merge_owner``     channels 7 and 15 share venue 1, and 15 is merge-stale in its pass when it quotes instrument 300 live after 7's gap; 7's replay of its lost quote must be refused whole, and the book read window must show 15's quote, not replayed
 ``top_provisional_filled``     A's [9, 11) lies beyond a second break at its header, and B's [3, 5), decided three cycles later, fills the hole before A's packet ends; no gap, no full-buffer drop and no ``IRQ_DROP``, sequences 9 and 10 applied once
+``top_reserve_fill_count``     channels 6 and 7 hold 48 and 8 ahead pages, so channel 5's 40-message [9, 49) on A gets no page, and B's [5, 9) starts 12 receive cycles behind it and fills the hole below it; the packet is dropped at its end with ``STAT_CHAN_BUFFER_FULL`` 1 and ``IRQ_DROP`` set, B's held copy fills the hole [9, 49) with no gap, no other drop is counted, and channels 6 and 7 declare only after their 60,000-cycle windows
 ``top_table_unknown_op``       operation codes 0, 11 and 15 each answer ``HOST_ERROR`` and set ``IRQ_TABLE_DONE`` and ``irq``, then the case runs unchanged
 ``top_heartbeat_fcs``          a heartbeat five beyond ``next`` with an FCS error on the word that completes its header; only ``STAT_PORT_FCS`` counts it, no gap, ``STAT_CHAN_MALFORMED`` stays 0
 ``top_reset_cut_header``       two four-message packets cut by a reset of port 2, one on the word that completes its header and one six beats later, after its first message; no ``STAT_CHAN_MALFORMED``, the first is counted by its port alone, and the second is decided and reported as a late abort, so B's copy 5 ns behind is a duplicate and the rest of the range is declared

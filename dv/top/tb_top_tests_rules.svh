@@ -160,6 +160,178 @@ task automatic test_provisional_filled();
                      record_sink.beats.size());
 endtask
 
+// FULL-BUFFER DROP OF A PROVISIONAL PACKET FILLED UNDER IT
+// Channels 6 and 7 hold every page above the reserve, so A's [9, 49) of channel 5 gets none at
+// its header. B's [5, 9) fills the hole below it before it ends, and at its end the packet is
+// dropped for lack of pages and [9, 49) opens as a hole, which B's held copy then fills.
+
+// Pages of a stored packet, counted in whole 32-byte rows from its first 16-byte beat with a
+// message byte
+function automatic int stored_pages(tb_frame frame);
+  int first = (frame.message_offset[0] - frame.payload_offset) / 16 * 16;
+  int last = frame.message_offset[$] + frame.message_bytes[$] - frame.payload_offset;
+  int rows = (last - first + 31) / 32;
+  return (32 * rows + 255) / 256;
+endfunction
+
+// A line's frame of a channel that starts at seq
+function automatic tb_frame line_frame(int channel, int line, longint unsigned seq);
+  for (int port = 0; port < PORTS; port++)
+  foreach (port_frames[port][index]) begin
+    tb_frame frame = port_frames[port][index];
+    if (frame.channel == channel && frame.line == line && frame.seq == seq) return frame;
+  end
+  return null;
+endfunction
+
+task automatic test_reserve_fill_count();
+  localparam int FILLED = 5;
+  localparam int BUFFER_PAGES = 64;
+  localparam int RESERVE = 8;
+  localparam longint unsigned LOST_END = 9;
+  int holders[2] = '{6, 7};
+  int held[2] = '{48, 8};
+  int pages[2] = '{0, 0};
+  longint declared_at[2];
+  tb_frame ahead;
+  tb_frame fill;
+  tb_frame copy;
+  tb_frame first_stored;
+  logic [31:0] status;
+  logic [31:0] state;
+  longint unsigned next;
+  int free_pages = BUFFER_PAGES;
+  int window;
+  watchdog_limit = 600_000;
+  bring_up(case_directory, "reserve_fill_count");
+  ahead = marked("race", 0);
+  fill = marked("race", 1);
+  copy = marked("fill", FILLED);
+  window = model.channels[FILLED].window;
+  reg_read(REG_IRQ_STATUS, status);
+  if (status[IRQ_DROP]) error("IRQ_DROP is set before any traffic");
+
+  // Pages the A packets of channels 6 and 7 take
+  for (int port = 0; port < PORTS; port++)
+  foreach (port_frames[port][index]) begin
+    tb_frame frame = port_frames[port][index];
+    foreach (holders[i])
+    if (frame.channel == holders[i] && frame.line == 0 && frame.seq >= LOST_END)
+      pages[i] += stored_pages(frame);
+  end
+  foreach (holders[i])
+  if (pages[i] != held[i])
+    error($sformatf("channel %0d stores %0d pages on A, the case needs %0d", holders[i],
+                    pages[i], held[i]));
+  start_macs();
+
+  // Only the reserve left
+  foreach (holders[i]) begin
+    tb_frame last = marked("stored", holders[i]);
+    while (!last.finished) wait_cycles(10);
+  end
+  wait_cycles(300);
+  read_chan_state(FILLED, state);
+  note($sformatf("channel %0d CHAN_STATE %06h before the race", FILLED, state[23:0]));
+  free_pages -= int'(state[23:16]);
+  if (state[23:8] != 0 || state[5] || !state[4])
+    error($sformatf("channel %0d CHAN_STATE %06h, expected STARTED with no hole or page", FILLED,
+                    state[23:0]));
+  foreach (holders[i]) begin
+    read_chan_state(holders[i], state);
+    note($sformatf("channel %0d CHAN_STATE %06h before the race", holders[i], state[23:0]));
+    free_pages -= int'(state[23:16]);
+    if (int'(state[15:8]) != pages[i] || int'(state[23:16]) != pages[i] || !state[5])
+      error($sformatf("channel %0d CHAN_STATE %06h, expected HOLE and %0d ahead and buffer pages",
+                      holders[i], state[23:0], pages[i]));
+  end
+  if (free_pages != RESERVE)
+    error($sformatf("%0d pages free before the race, expected the reserve of %0d", free_pages,
+                    RESERVE));
+  if (ahead.started) error("A's [9, 49) started before the free pages were read");
+
+  // B's [5, 9) fills while A's [9, 49) still arrives
+  while (!fill.finished) wait_cycles(1);
+  read_chan_next(FILLED, next);
+  if (next != LOST_END)
+    error($sformatf("channel %0d CHAN_NEXT %0d after B's [5, 9), expected %0d", FILLED, next,
+                    LOST_END));
+  if (ahead.finished) error("A's [9, 49) ended before CHAN_NEXT showed the fill");
+  while (!ahead.finished) wait_cycles(10);
+  note($sformatf("A [%0d, %0d) header at %0d and end at %0d, B [%0d, %0d) header at %0d",
+                 ahead.seq, ahead.seq + longint'(ahead.count), header_cycle(ahead),
+                 ahead.beat_cycle[ahead.last_beat()], fill.seq, fill.seq + longint'(fill.count),
+                 header_cycle(fill)));
+  if (header_cycle(fill) <= header_cycle(ahead) ||
+      header_cycle(fill) >= ahead.beat_cycle[ahead.last_beat()])
+    error("B's header word did not arrive between the header and the end of A's packet");
+
+  // A's [9, 49) dropped at its end, its range a hole
+  wait_cycles(300);
+  reg_read(REG_IRQ_STATUS, status);
+  note($sformatf("IRQ_STATUS %02h after A's packet ended", status[7:0]));
+  if (!status[IRQ_DROP]) error("IRQ_DROP is not set after the full-buffer drop");
+  expect_counter(FILLED, STAT_CHAN_BUFFER_FULL, 1, "STAT_CHAN_BUFFER_FULL");
+  read_chan_next(FILLED, next);
+  read_chan_state(FILLED, state);
+  if (next != LOST_END || !state[5] || state[23:8] != 0)
+    error($sformatf("channel %0d CHAN_NEXT %0d CHAN_STATE %06h, expected %0d, HOLE, no page",
+                    FILLED, next, state[23:0], LOST_END));
+  foreach (holders[i]) begin
+    read_chan_state(holders[i], state);
+    if (int'(state[15:8]) != pages[i])
+      error($sformatf("channel %0d holds %0d ahead pages after the race, expected %0d",
+                      holders[i], state[15:8], pages[i]));
+  end
+
+  // B's copy fills the hole, then channels 6 and 7 expire
+  release_held(copy.port, copy.index);
+  while (!copy.finished) wait_cycles(10);
+  foreach (holders[i]) begin
+    first_stored = line_frame(holders[i], 0, LOST_END);
+    wait_event(EVENT_DECLARED, holders[i], 5, 2 * longint'(window), declared_at[i]);
+    if (declared_at[i] < 0) begin
+      error($sformatf("channel %0d never declared [5, %0d)", holders[i], LOST_END));
+    end else begin
+      note($sformatf("channel %0d declared [5, %0d) at %0d, %0d cycles after its hole opened",
+                     holders[i], LOST_END, declared_at[i],
+                     declared_at[i] - first_stored.beat_cycle[first_stored.last_beat()]));
+      if (declared_at[i] < first_stored.beat_cycle[first_stored.last_beat()] + window)
+        error($sformatf("channel %0d declared its hole before its window of %0d", holders[i],
+                        window));
+      if (declared_at[i] < copy.beat_cycle[copy.last_beat()])
+        error($sformatf("channel %0d declared its hole before channel 5's hole was filled",
+                        holders[i]));
+    end
+  end
+
+  wait_traffic_done(200_000);
+  wait_passes_done();
+  wait_pass_bound();
+  wait_quiet(3000);
+  check_model(era_start, core_cycle + 1);
+  expect_sequence(FILLED, '{EVENT_SESSION});
+  expect_applied_once(FILLED, ahead.session, 1, ahead.seq + longint'(ahead.count));
+  read_chan_next(FILLED, next);
+  if (next != ahead.seq + longint'(ahead.count))
+    error($sformatf("channel %0d CHAN_NEXT %0d at the end, expected %0d", FILLED, next,
+                    ahead.seq + longint'(ahead.count)));
+  expect_counter(FILLED, STAT_CHAN_PACKETS, 3, "STAT_CHAN_PACKETS");
+  foreach (holders[i]) begin
+    expect_sequence(holders[i], '{EVENT_SESSION, EVENT_DECLARED, EVENT_ABANDONED});
+    expect_counter(holders[i], STAT_CHAN_CAP, 0, "STAT_CHAN_CAP");
+  end
+
+  // No other drop count
+  for (int channel = 0; channel < int'(HFH_CFG.channels); channel++)
+  expect_counter(channel, STAT_CHAN_BUFFER_FULL, channel == FILLED, "STAT_CHAN_BUFFER_FULL");
+  for (int port = 0; port < PORTS; port++)
+  for (int index = STAT_PORT_FCS; index <= STAT_PORT_DISABLED; index++)
+  expect_port_counter(port, index, 0, $sformatf("port counter %0d", index));
+  figure = $sformatf("%0d pages free at the race, %0d gaps declared, %0d records", free_pages,
+                     model.event_count(EVENT_DECLARED), record_sink.beats.size());
+endtask
+
 // UNKNOWN TABLE OPERATIONS
 // Every unknown code finishes with HOST_ERROR and sets IRQ_TABLE_DONE, and the case then runs as
 // if nothing had been written.
@@ -627,7 +799,8 @@ endtask
 // TEST SELECTION
 
 function automatic bit rules_test_exists(string name);
-  return name inside {"top_replay_merge_owner", "top_provisional_filled", "top_table_unknown_op",
+  return name inside {"top_replay_merge_owner", "top_provisional_filled",
+                      "top_reserve_fill_count", "top_table_unknown_op",
                       "top_heartbeat_fcs", "top_reset_cut_header", "top_reduced_book_read",
                       "top_reduced_match_insert", "top_restart_below_first",
                       "top_lagging_session", "top_malformed_first", "top_replaced_start"};
@@ -637,6 +810,7 @@ task automatic run_rules_test(string name);
   case (name)
     "top_replay_merge_owner": test_replay_merge_owner();
     "top_provisional_filled": test_provisional_filled();
+    "top_reserve_fill_count": test_reserve_fill_count();
     "top_table_unknown_op": test_table_unknown_op();
     "top_heartbeat_fcs": test_heartbeat_fcs();
     "top_reset_cut_header": test_reset_cut_header();

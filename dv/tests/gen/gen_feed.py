@@ -2130,6 +2130,37 @@ def case_provisional_filled(out, seed):
     case.write()
 
 
+def case_reserve_fill_count(out, seed):
+    # Channels 6 and 7 lose [5, 9) on both lines, then store 40-message packets on A, four pages
+    # each, until they hold 48 and 8 pages and only the reserve is free. Channel 5 then sends
+    # [9, 49) on A above its missing [5, 9), and B's [5, 9) starts 12 receive cycles later. B's
+    # [9, 49) is held by the test until A's copy has ended.
+    case = Case("reserve_fill_count", out)
+    race_ns = 16000
+    for number, stored in ((6, 12), (7, 2)):
+        channel = case.channel(number, keys=range(8), window=60000, cap=56, seed=seed)
+        channel.add_random(8, "quotes")
+        ranges = [(1, 5), (5, 9)]
+        for _ in range(stored):
+            lo = ranges[-1][1]
+            ranges.append((lo, channel.add_random(40, "quotes")))
+        send_lines(case, channel, ranges, 1000 + 100 * (number - 6), 400, lost={1},
+                   a_only=range(2, len(ranges)), marks={len(ranges) - 1: [("stored", number)]})
+
+    channel = case.channel(5, keys=range(8), window=60000, cap=56, seed=seed)
+    channel.add_random(8, "quotes")
+    end = channel.add_random(40, "quotes")
+    a_port, b_port = line_ports(5)
+    send_lines(case, channel, [(1, 5)], 1000, 400)
+    case.mark(a_port, "race", 0)
+    case.send(a_port, channel, 0, 9, end, race_ns)
+    case.mark(b_port, "race", 1)
+    case.send(b_port, channel, 1, 5, 9, race_ns + 12 * BEAT_NS)
+    case.mark(b_port, "fill", 5)
+    case.send(b_port, channel, 1, 9, end, race_ns + 200, hold=1)
+    case.write()
+
+
 def case_header_cut(out, seed):
     # Channel 0 sends a heartbeat five sequences beyond next on A, which the test cuts with an
     # FCS error. Channels 1 and 2 each send a four-message packet on A that the test cuts with a
@@ -2290,6 +2321,7 @@ CASES = {
     "hole_burst": case_hole_burst,
     "replay_merge_owner": case_replay_merge_owner,
     "provisional_filled": case_provisional_filled,
+    "reserve_fill_count": case_reserve_fill_count,
     "header_cut": case_header_cut,
     "reduced_tables": case_reduced_tables,
     "restart_below_first": case_restart_below_first,

@@ -70,6 +70,7 @@ Template 5 puts template 0's messages behind a 12-byte header, so that they star
 | `hole_burst` | 56 every-change channels, each losing one packet on both lines before a one-message packet that is stored ahead; the first copies leave ports 0 and 2 every 64 ns, and each window is shortened by its copy's lateness so that all holes expire within two cycles |
 | `replay_merge_owner` | channels 7 and 15 on venue 1 (locates 0 to 2 as instruments 300 to 302), 15 losing one packet and a second during its pass, 7 losing its quote of instrument 300 for the test to replay after 15 quotes it live |
 | `provisional_filled` | channel 3 in packets of two messages, A's [9, 11) sent while B's [3, 5) fills the hole 5 ns behind it |
+| `reserve_fill_count` | channels 6 and 7 losing [5, 9) on both lines, then storing 40-message packets on A until they hold 48 and 8 pages, and channel 5's [9, 49) on A with B's [5, 9) 12 receive cycles behind it and B's [9, 49) held by the test |
 | `header_cut` | a heartbeat five beyond next on A of channel 0, and on channels 1 and 2 a four-message packet on A, B 300 ns and 5 ns behind, for an FCS error and receive resets placed by the tests |
 | `reduced_tables` | four channels inside the reduced build, and a frame to the A group of channel 20 |
 | `restart_below_first` | template 5, B's [1, 2) for the test to cut, B's [2, 7) 35 ns behind it and A's copies of both 13 ns behind that |
