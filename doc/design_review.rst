@@ -33,8 +33,8 @@ First review
      - book test ``book_reissue_after_flip``, top test ``top_gap_sink_held``.
    * - A lagging line toggled the session. A moved to session S2 while B, 20 µs behind, still sent S1, and each packet reset the channel to its own session.
      - high
-     - Each channel keeps its current and previous session. A packet of a previous session that took hold is a duplicate and only a third session resets.
-     - arb tests ``arb_session_skew`` and ``arb_lagging_old_session`` (a start replaced by the lagging line), top test ``top_session_skew``.
+     - Each channel keeps its current and previous session. A packet of the previous session is a duplicate unless it comes on the line that started the current session, at or below the previous session's reported end. Such a packet shows that the previous session is the newer one and resumes it, at the packet's clean last beat when that session had taken hold. The lagging line's old packets are duplicates, and only a third session resets.
+     - arb tests ``arb_session_skew``, ``arb_lagging_old_session`` (a start replaced by the lagging line) and ``arb_held_resume`` (a start replaced after it took hold), top test ``top_session_skew``.
    * - FCS error after messages were published. A 1,000-byte frame carries [100,140), a bit error hits message 101, and its record leaves about 150 cycles before the last beat brings the error.
      - high, resolved by definition
      - Cut-through stays, because the latency target needs it. Delivered messages stand, a token makes the channel's sides stale at once, and the rest becomes a hole. The specification states that published records cannot be recalled.

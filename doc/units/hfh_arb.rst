@@ -139,7 +139,7 @@ Header, for ``[s, e)`` of session ``S`` with ``count`` messages on line ``L``:
 1. ``short_packet``: dropped, ``STAT_CHAN_MALFORMED``.
 2. Line disabled (channel disabled, or A-only with ``L = B``, or B-only with ``L = A``): dropped, ``STAT_PORT_DISABLED`` and ``STAT_CHAN_DISABLED``.
 3. No session: with ``count > 0`` a first start, forwarded whole with ``END_CONFIRM``. ``session = S``, ``base = s``, ``next = high = e``, unconfirmed and unannounced. A heartbeat is dropped with ``END_PROVISIONAL``.
-4. ``S`` is the previous session with ``prev_unheld``, ``L = start_line``, ``count > 0`` and ``s <= prev_end``: the previous session resumes. ``TOKEN_SESSION``, ``HOLE_SESSION`` (token sent) for the old ``[next, high)`` with ``new_first = prev_end``, the run spliced back, ``prev_session = session``, ``prev_end = high``, ``prev_unheld = !announced``, ``epoch`` toggled, confirmed and announced, ``STAT_CHAN_SESSIONS``. With ``e > prev_end`` the packet is forwarded as ``[prev_end, e)`` under the ticket after the token (``STAT_CHAN_TRIMMED`` when ``s < prev_end``) and ``next = high = e``. Otherwise it is dropped as a duplicate and ``next = high = prev_end``.
+4. ``S`` is the previous session, ``L = start_line``, ``count > 0`` and ``s <= prev_end``: the previous session resumes. ``TOKEN_SESSION``, ``HOLE_SESSION`` (token sent) for the old ``[next, high)`` with ``new_first = prev_end``, the run spliced back, ``prev_session = session``, ``prev_end = high``, ``prev_unheld = !announced``, ``epoch`` toggled, confirmed and announced, ``STAT_CHAN_SESSIONS``. With ``e > prev_end`` the packet's ``[prev_end, e)`` goes to decode under the ticket after the token (``STAT_CHAN_TRIMMED`` when ``s < prev_end``) and ``next = high = e``. Otherwise it is dropped as a duplicate and ``next = high = prev_end``. With ``prev_unheld`` the resume happens at the header and the packet is forwarded. Otherwise the packet is stored like a session change (``END_PROVISIONAL``, dropped with ``END_PROVISIONAL`` when no first page is free), and the resume is decided at its end.
 5. ``S`` is the previous session otherwise: duplicate. ``END_PREV_TAIL`` when ``e > prev_end``.
 6. ``S`` is another session: while unconfirmed and ``count > 0``, a first start that replaces the current one, with a ``TOKEN_SESSION`` ahead of it and ``HOLE_SESSION`` (token sent) for the old ``[next, high)``. ``prev_unheld = !announced``, and an unannounced old session is never announced. Otherwise provisional (stored, ``END_PROVISIONAL``; a heartbeat is dropped with ``END_PROVISIONAL``).
 7. ``S`` current, unconfirmed, ``base - e >= 2^31``: a first start again, as in 6 with the same session, ``HOLE_SESSION`` with an empty old range. ``epoch`` is kept, because the session has not changed.
@@ -153,7 +153,8 @@ End:
 
 * ``END_CONFIRM``: a clean end confirms the session. If it is unannounced, ``HOLE_SESSION`` without a token and with ``lo = hi = base`` announces it and ``STAT_CHAN_SESSIONS`` counts it, unless ``lone_start`` is set and no hole is open. The start then stays unannounced, so that a malformed report of its first packet can still undo it. An aborted end changes nothing, and the split report follows.
 * ``END_PREV_TAIL``: a clean end in the same previous session with ``e > prev_end`` sends ``HOLE_SESSION`` without a token for ``[prev_end, e)`` of the old session, and ``prev_end = e``.
-* ``END_PROVISIONAL`` clean of a packet whose session has become the previous one since its header (stored, dropped for lack of pages, or a heartbeat): its pages are spliced back, and with ``e > prev_end`` the range is reported as for ``END_PREV_TAIL``.
+* ``END_PROVISIONAL`` clean of a packet that meets the conditions of header rule 4 in that cycle, whether or not the previous session took hold: the previous session resumes as in rule 4. With ``e > prev_end`` the stored packet is released after the token with ``skip = prev_end - s`` and ``count = e - prev_end``. A packet with ``e > prev_end`` that has no pages (``no_page``, or dropped at its header) resumes nothing. It counts ``STAT_CHAN_BUFFER_FULL`` and is handled as in the next rule. A stored packet with ``e <= prev_end`` is a duplicate, and when the old session holds a run, the run's last page is linked to the packet and both go back in one splice.
+* ``END_PROVISIONAL`` clean of any other packet whose session is the previous one (stored, dropped for lack of pages, or a heartbeat): its pages are spliced back, and with ``e > prev_end`` the range is reported as for ``END_PREV_TAIL``.
 * ``END_PROVISIONAL`` aborted: the packet's pages are spliced back, nothing else changes.
 * ``END_PROVISIONAL`` with ``no_page``, or dropped for lack of pages: pages spliced back, ``high = max(high, e)``, and ``HOLE_OPEN`` for ``[next, high)`` if no hole was open. ``STAT_CHAN_BUFFER_FULL`` counts it when the writer was refused a page, or when the packet is still ahead of ``next`` and would be kept (no hole, a hole with no run, or an extension of the run).
 * ``END_PROVISIONAL`` clean is decided again. No session: the session starts, confirmed and announced (``HOLE_SESSION`` without a token), ``next = e``, and the packet is released. Another session: a session change, ``TOKEN_SESSION``, ``HOLE_SESSION`` (token sent, old ``[next, high)``), the run spliced back, ``prev_session = session``, ``prev_end = high``, ``prev_unheld = !announced``, the packet released after the token, ``next = high = e``, ``epoch`` toggled, ``STAT_CHAN_SESSIONS``. Current session with ``e <= next``: a duplicate, pages spliced back. Current session with ``s <= next < e``: a fill whether or not a hole is open, released in sequence under the next ticket as ``[next, k)`` with ``k`` chosen as in header rule 9 (kept range ``skip = next - s``, ``count = k - next``, ``STAT_CHAN_TRIMMED`` when trimmed). A run reached closes the hole (``HOLE_FILLED``), ``next = run_hi``, the run is released after the packet, and ``[next, high)`` opens as a new hole if ``high`` is still above ``next``. Without a run, ``next = e`` and the hole closes when ``e >= high``. If a hole is open and its age has reached the wait window, the hole is declared first as by a declaration. The end cannot be retried, so the packet's pages are then spliced back, ``high = max(high, e)``, and ``[next, high)`` opens as a new hole if ``high`` is above the new ``next``. ``s - next >= 2^31``: ``[next, s)`` is declared at once (``HOLE_DECLARED``, ``TOKEN_GAP``) and the packet is released. No hole: ``HOLE_OPEN`` for ``[next, s)``, the packet becomes the run, ``high = e``. A hole with no run: the packet becomes the run, ``high = max(high, e)``. A packet that extends the run is appended with ``skip = run_hi - s`` and ``count = e - run_hi``. Anything else is spliced back and raises ``high``. A run that reaches ``ahead_cap`` pages (above 56 acts as 56) declares the hole at once (``HOLE_DECLARED`` with ``at_cap``, ``STAT_CHAN_CAP``). A heartbeat with ``s > next`` raises ``high`` to ``s``, and first announces a confirmed start that is still unannounced, because the hole it opens rules out the undo.

@@ -94,8 +94,9 @@ module hfh_arb_rules #(
   logic h_first;  // first start of a channel with no session
   logic h_quiet;  // heartbeat of a channel with no session
   logic h_previous;  // dropped, a resume that keeps nothing included
-  logic h_resume;  // the replaced previous session on the line that started the current one
+  logic h_resume;  // an unheld previous session on the line that started the current one
   logic h_resume_drop;  // and it ends at or below the previous session's end
+  logic h_resume_held;  // a previous session that took hold, stored and decided at the end
   logic h_replace;  // another session while the start is unconfirmed
   logic h_restart;  // the same session 2^31 or more below the start
   logic h_change;  // provisional session change
@@ -122,11 +123,13 @@ module hfh_arb_rules #(
     h_valid = is_head && !op.short_packet && line_ok;
     h_first = h_valid && !state.started && !heartbeat;
     h_quiet = h_valid && !state.started && heartbeat;
-    resumable = state.started && flags.previous && state.prev_unheld &&
-        (op.line == state.start_line) && !heartbeat && !flags.s_gt_prev_end;
-    h_previous = h_valid && state.started && flags.previous && !(resumable && flags.e_gt_prev_end);
-    h_resume = h_valid && resumable;
+    resumable = state.started && flags.previous && (op.line == state.start_line) && !heartbeat &&
+        !flags.s_gt_prev_end;
+    h_previous = h_valid && state.started && flags.previous &&
+        !(resumable && (flags.e_gt_prev_end || !state.prev_unheld));
+    h_resume = h_valid && resumable && state.prev_unheld;
     h_resume_drop = h_resume && !flags.e_gt_prev_end;
+    h_resume_held = h_valid && resumable && !state.prev_unheld;
     h_replace = h_valid && other && !state.confirmed && !heartbeat;
     h_change = h_valid && other && !(!state.confirmed && !heartbeat);
     h_restart = h_valid && current && !state.confirmed && !heartbeat && flags.e_far_below;
@@ -156,6 +159,9 @@ module hfh_arb_rules #(
   logic e_start;
   logic e_previous;
   logic e_change;
+  logic e_resume;  // the previous session comes back at the packet's end
+  logic e_resume_drop;  // and the packet ends at or below the previous session's end
+  logic e_resume_full;  // no pages for what a resume would keep
   logic e_fill;  // next has moved into the packet
   logic e_fill_close;
   logic e_late;  // a fill after the window ran out
@@ -172,6 +178,7 @@ module hfh_arb_rules #(
     logic stored;
     logic current;
     logic other;
+    logic resume_fit;
     provisional = is_end && (op.end_kind == END_PROVISIONAL);
     clean = provisional && !op.aborted;
     stored = clean && !heartbeat && !(op.no_page || op.pages == '0);
@@ -180,7 +187,6 @@ module hfh_arb_rules #(
     e_confirm = is_end && (op.end_kind == END_CONFIRM) && !op.aborted && current;
     e_tail          = is_end && (op.end_kind == END_PREV_TAIL) && !op.aborted && state.started &&
         flags.previous && flags.e_gt_prev_end;
-    e_old_tail = clean && state.started && flags.previous && flags.e_gt_prev_end;
     e_aborted = provisional && op.aborted;
     e_quiet_start = clean && heartbeat && !state.started;
     e_quiet_change = clean && heartbeat && other;
@@ -188,8 +194,14 @@ module hfh_arb_rules #(
     e_pageless = clean && !heartbeat && (op.no_page || op.pages == '0);
     e_no_page = e_pageless && current;
     e_no_page_other = e_pageless && !current && !(state.started && flags.previous);
+    resume_fit = clean && !heartbeat && state.started && flags.previous &&
+        (op.line == state.start_line) && !flags.s_gt_prev_end;
+    e_resume = resume_fit && !(e_pageless && flags.e_gt_prev_end);
+    e_resume_drop = e_resume && !flags.e_gt_prev_end;
+    e_resume_full = resume_fit && e_pageless && flags.e_gt_prev_end;
+    e_old_tail = clean && state.started && flags.previous && flags.e_gt_prev_end && !e_resume;
     e_start = stored && !state.started;
-    e_previous = stored && state.started && flags.previous;
+    e_previous = stored && state.started && flags.previous && !e_resume;
     e_change = stored && other;
     e_fill = stored && current && s_le_next && !e_le_next && !(hole && flags.late);
     e_fill_close = e_fill && !reached && hole && !flags.e_lt_high;
@@ -248,9 +260,15 @@ module hfh_arb_rules #(
   logic move_run;  // next = run_hi
   logic move_high;  // next = high
   logic run_gone;
+  logic resume;  // the previous session comes back, at a header or an end
+  logic resume_drop;  // with nothing of the packet kept
+  logic resume_keep;  // with the packet's [prev_end, e) kept
 
   always_comb begin
-    session_token = h_replace || h_restart || h_resume || e_change || e_quiet_change;
+    resume = h_resume || e_resume;
+    resume_drop = h_resume_drop || e_resume_drop;
+    resume_keep = resume && !resume_drop;
+    session_token = h_replace || h_restart || resume || e_change || e_quiet_change;
     new_session = h_first || session_token || e_start || e_quiet_start;
     // A first packet that ends clean alone is not reported yet, because hfh_split may still find
     // it malformed, and the start must then be undone without a trace.
@@ -262,7 +280,7 @@ module hfh_arb_rules #(
     declare = h_late || e_late || d_declare || e_cap;
     run_release     = (h_admit || e_fill) && reached ||
         (h_late || e_late || d_declare) && state.run_valid || e_cap;
-    packet_release = e_start || e_change || e_far || e_fill;
+    packet_release = e_start || e_change || e_far || e_fill || e_resume && !e_resume_drop;
     ticketed = h_first || h_admit || h_replace || h_restart || h_resume && !h_resume_drop;
     raise_high     = h_admit || h_full || e_no_page || e_overtaken || e_far || e_new_run ||
         e_append || e_inside || e_fill || e_late;
@@ -295,7 +313,7 @@ module hfh_arb_rules #(
   assign decision_ticket = ticket_first;
   // Every ahead packet is stored whatever the header-time state, because a fill or declaration
   // before its last beat can change its class. One that is dropped at its end is spliced back.
-  assign page_take = h_behind || (h_change && !heartbeat && page_any) ||
+  assign page_take = h_behind || ((h_change && !heartbeat || h_resume_held) && page_any) ||
       (h_ahead && !heartbeat && page_ahead);
 
   always_comb begin
@@ -312,7 +330,7 @@ module hfh_arb_rules #(
       end_kind = END_CONFIRM;
     end else if (h_previous && flags.e_gt_prev_end) begin
       end_kind = END_PREV_TAIL;
-    end else if (h_quiet || h_change || h_ahead) begin
+    end else if (h_quiet || h_change || h_ahead || h_resume_held) begin
       end_kind = END_PROVISIONAL;
     end else begin
       end_kind = END_NONE;
@@ -333,7 +351,7 @@ module hfh_arb_rules #(
       kept_first = state.run_hi;
       kept_skip  = flags.run_hi_minus_s;
       kept_count = flags.e_minus_run_hi;
-    end else if (h_resume && !h_resume_drop) begin
+    end else if (resume_keep) begin
       kept_first = state.prev_end;
       kept_skip  = flags.prev_end_minus_s;
       kept_count = flags.e_minus_prev_end;
@@ -342,7 +360,7 @@ module hfh_arb_rules #(
 
   assign trimmed = (h_admit || e_fill) && (flags.s_lt_next || reached && !flags.e_eq_run_lo) ||
       e_append && (flags.run_hi_minus_s != '0) ||
-      h_resume && !h_resume_drop && flags.s_lt_prev_end;
+      resume_keep && flags.s_lt_prev_end;
 
   // TOKEN
   assign token_push = session_token || declare || e_far || r_token;
@@ -377,18 +395,29 @@ module hfh_arb_rules #(
   assign keep_write = h_behind || e_new_run || e_append || packet_release;
   assign keep_taken = h_behind;
   assign keep_page  = op.first_page;
-  assign link_valid = e_append;
   assign link       = '{from_page: state.run_last, to_page: op.first_page};
 
+  // A resume that drops its stored packet while the old session holds a run gives both back in
+  // one splice, with the packet linked behind the run, because there is one splice a cycle.
+  logic splice_run;
+  logic splice_packet;
+
+  assign splice_run = session_token && state.run_valid;
+  assign splice_packet = (op.pages != '0) &&
+      (e_aborted || e_pageless || e_previous || e_overtaken || e_late || e_inside || e_resume_drop);
+  assign splice_valid = splice_run || splice_packet;
+  assign link_valid = e_append || splice_run && splice_packet;
+
   always_comb begin
-    logic splice_run;
-    splice_run = session_token && state.run_valid;
-    splice_valid = splice_run || (op.pages != '0) &&
-        (e_aborted || e_pageless || e_previous || e_overtaken || e_late || e_inside);
-    splice = splice_run ?
-    '{first_page: state.run_first, last_page: state.run_last, pages: state.run_pages}
-    :
-    '{first_page: op.first_page, last_page: op.last_page, pages: op.pages};
+    splice.first_page = splice_run ? state.run_first : op.first_page;
+    splice.last_page  = splice_packet ? op.last_page : state.run_last;
+    if (!splice_run) begin
+      splice.pages = op.pages;
+    end else if (splice_packet) begin
+      splice.pages = flags.run_pages_sum;
+    end else begin
+      splice.pages = state.run_pages;
+    end
   end
 
   // STATISTICS
@@ -402,8 +431,9 @@ module hfh_arb_rules #(
     logic session_moved;
     packets = ticketed || e_new_run || e_append || packet_release;
     duplicate   = (h_previous || h_duplicate) && !heartbeat || h_copy || e_previous ||
-        e_overtaken && e_le_next || e_inside && copy;
-    buffer_full = h_full || e_no_page && (op.no_page || !s_le_next && keepable) || e_no_page_other;
+        e_overtaken && e_le_next || e_inside && copy || e_resume_drop;
+    buffer_full = h_full || e_no_page && (op.no_page || !s_le_next && keepable) ||
+        e_no_page_other || e_resume_full;
     aborts = (r_old || r_abort || r_ahead) && op.delivered_any;
     session_moved = trimmed && (announce || session_token);
 
@@ -494,7 +524,7 @@ module hfh_arb_rules #(
     second_event.hole_id = now;
     second_event.session = r_old ? state.prev_session : state.session;
     second_event.new_session = op.session;
-    second_event.new_first = h_resume ? state.prev_end : op.first;
+    second_event.new_first = resume ? state.prev_end : op.first;
     second_event.delivered_any = op.delivered_any;
     second_event.lo = state.next;
     second_event.hi = op.last;
@@ -576,7 +606,7 @@ module hfh_arb_rules #(
       st.prev_end = op.last;
     end
 
-    if (h_resume_drop) begin
+    if (resume_drop) begin
       st.next = state.prev_end;
     end else if (move_e) begin
       st.next = op.last;
@@ -588,7 +618,7 @@ module hfh_arb_rules #(
       st.next = op.first;
     end
 
-    if (h_resume_drop) begin
+    if (resume_drop) begin
       st.high = state.prev_end;
     end else if (new_session || raise_high && !flags.e_lt_high) begin
       st.high = op.last;

@@ -28,6 +28,8 @@ module arb_gap_model (
     bit         declared_now;
     bit         delivered_any;
     bit         at_cap;
+    int         new_session;    // HOLE_SESSION: the session that takes over
+    longint     new_first;
     longint     seen;
   } record_t;
 
@@ -107,6 +109,8 @@ module arb_gap_model (
         declared_now: e.declared_now,
         delivered_any: e.delivered_any,
         at_cap: e.at_cap,
+        new_session: session_number(template_kind[c], e.new_session),
+        new_first: longint'(e.new_first),
         seen: now
     };
     if (keep_history) begin

@@ -723,6 +723,197 @@ task automatic arb_replaced_start();
   finish_test("arb_replaced_start", channels, errors);
 endtask
 
+// SESSIONS THAT TOOK HOLD
+// Line A starts session 1 with [1,4) and [4,7), and the start takes hold at the second header.
+// Line B, still on the old session 0, then sends [7000,7002), which takes effect at its clean end
+// and replaces session 1 after it took hold. B's later packets of session 1 are on the line that
+// started session 0, so session 1 is the newer one and resumes at the end of such a packet.
+
+typedef struct {
+  bit     token_sent;
+  int     session;
+  longint lo;           // and hi
+  int     new_session;  // with a token
+  longint new_first;
+} session_note_t;
+
+// The session events of a channel, in the order the gap model took them
+function automatic int check_session_events(input string name, input int channel,
+                                            input session_note_t expected[$]);
+  int errors;
+  int n;
+  errors = 0;
+  n = 0;
+  foreach (u_gap.history[i]) begin
+    if (u_gap.history[i].channel != channel || u_gap.history[i].kind != HOLE_SESSION) continue;
+    if (n >= expected.size() || u_gap.history[i].token_sent != expected[n].token_sent ||
+        u_gap.history[i].session != expected[n].session || u_gap.history[i].lo != expected[n].lo ||
+        u_gap.history[i].hi != expected[n].lo || expected[n].token_sent &&
+        (u_gap.history[i].new_session != expected[n].new_session ||
+         u_gap.history[i].new_first != expected[n].new_first)) begin
+      $display(
+          "%s: session event %0d has token %0d, session %0d [%0d, %0d), new session %0d from %0d",
+          name, n, u_gap.history[i].token_sent, u_gap.history[i].session, u_gap.history[i].lo,
+          u_gap.history[i].hi, u_gap.history[i].new_session, u_gap.history[i].new_first);
+      errors++;
+    end
+    n++;
+  end
+  if (n != expected.size()) begin
+    $display("%s: %0d session events, expected %0d", name, n, expected.size());
+    errors++;
+  end
+  return errors;
+endfunction
+
+// Session 1 taken hold on A, then replaced by B's [7000,7002) of session 0
+task automatic held_start_replaced(input int channel);
+  reset_dut();
+  configure(channel, 0, ARB_FIRST, 60000, 56);
+  ledger.note_sent(channel, 0, 7000, 7002);
+  send(0, channel, 1'b0, 1, 1, 3);
+  send(0, channel, 1'b0, 1, 4, 3);
+  drain();
+  send(1, channel, 1'b1, 0, 7000, 2);
+  drain();
+endtask
+
+// Sessions counted and session tokens sent on a channel
+function automatic int check_session_counts(input string name, input int channel,
+                                            input int sessions, input int tokens);
+  if (chan_stat(
+          channel, STAT_CHAN_SESSIONS
+      ) != sessions || u_split.tokens[channel][TOKEN_SESSION] != tokens) begin
+    $display("%s: %0d sessions and %0d session tokens, expected %0d and %0d", name, chan_stat(
+             channel, STAT_CHAN_SESSIONS), u_split.tokens[channel][TOKEN_SESSION], sessions,
+             tokens);
+    return 1;
+  end
+  return 0;
+endfunction
+
+function automatic int check_live_delivered(input string name, input int channel, input longint lo,
+                                            input longint hi);
+  int errors;
+  errors = 0;
+  for (longint s = lo; s < hi; s++) begin
+    if (!ledger.delivered[channel].exists(Ledger::key(1, s))) begin
+      $display("%s: live sequence %0d of session 1 was not delivered", name, s);
+      errors++;
+    end
+  end
+  return errors;
+endfunction
+
+// B sends session 1's [1,4) and [4,7), then both lines carry [7,25) in packets of three. A waits
+// until B's [1,4) has ended, because a packet of session 1 on A before the resume would only be
+// reported. [1,4) is stored whole and resumes session 1 from 7 at its end, with nothing kept.
+task automatic arb_held_resume();
+  int            channels[$] = '{31};
+  int            errors;
+  int            stored;
+  session_note_t expected[$];
+  errors = 0;
+  held_start_replaced(31);
+  ledger.note_sent(31, 1, 1, 25);
+  send(1, 31, 1'b1, 1, 1, 3);
+  send(1, 31, 1'b1, 1, 4, 3);
+  for (longint s = 7; s < 25; s += 3) begin
+    send(0, 31, 1'b0, 1, s, 3, (s == 7) ? 60 : 2);
+    send(1, 31, 1'b1, 1, s, 3, 2);
+  end
+  drain();
+  errors += check_live_delivered("arb_held_resume", 31, 7, 25);
+  errors += check_session_counts("arb_held_resume", 31, 3, 2);
+  stored = 0;
+  foreach (decision_log[i]) begin
+    if (decision_log[i].port == 1 && decision_log[i].decision.first_seq == 1 &&
+        decision_log[i].decision.action == hfh_arb_pkg::DECIDE_STORE &&
+        decision_log[i].decision.end_kind == hfh_arb_pkg::END_PROVISIONAL) begin
+      stored++;
+    end
+  end
+  if (stored != 1) begin
+    $display("arb_held_resume: B's [1,4) of session 1 stored provisionally %0d times", stored);
+    errors++;
+  end
+  expected = '{
+      '{token_sent: 0, session: 1, lo: 1, new_session: 0, new_first: 0},
+      '{token_sent: 1, session: 1, lo: 7, new_session: 0, new_first: 7000},
+      '{token_sent: 1, session: 0, lo: 7002, new_session: 1, new_first: 7}
+  };
+  errors += check_session_events("arb_held_resume", 31, expected);
+  finish_test("arb_held_resume", channels, errors);
+endtask
+
+// B's first packet of session 1 is [4,10), past the end 7 reported for it. At its end the resume
+// releases [7,10) from the buffer after the session token, trimmed by three messages.
+task automatic arb_held_resume_trim();
+  int            channels[$] = '{31};
+  int            errors;
+  int            first;
+  session_note_t expected[$];
+  errors = 0;
+  held_start_replaced(31);
+  ledger.note_sent(31, 1, 1, 22);
+  send(1, 31, 1'b1, 1, 4, 6);
+  drain();
+  for (longint s = 10; s < 22; s += 3) begin
+    send(0, 31, 1'b0, 1, s, 3, 2);
+    send(1, 31, 1'b1, 1, s, 3, 2);
+  end
+  drain();
+  errors += check_live_delivered("arb_held_resume_trim", 31, 7, 22);
+  errors += check_session_counts("arb_held_resume_trim", 31, 3, 2);
+  first = merged_at(31, ORIGIN_B, 7);
+  if (first < 0 || merged[first].source != 4 || merged[first].skip != 3 ||
+      merged[first].count != 3 || chan_stat(
+          31, STAT_CHAN_TRIMMED
+      ) != 1) begin
+    $display(
+        "arb_held_resume_trim: [7,10) not released from the buffer as skip 3 count 3, %0d trims",
+        chan_stat(31, STAT_CHAN_TRIMMED));
+    errors++;
+  end
+  expected = '{
+      '{token_sent: 0, session: 1, lo: 1, new_session: 0, new_first: 0},
+      '{token_sent: 1, session: 1, lo: 7, new_session: 0, new_first: 7000},
+      '{token_sent: 1, session: 0, lo: 7002, new_session: 1, new_first: 7}
+  };
+  errors += check_session_events("arb_held_resume_trim", 31, expected);
+  finish_test("arb_held_resume_trim", channels, errors);
+endtask
+
+// B's [1,4) of session 1 ends with an abort mark, so it changes nothing. Its clean [4,7) then
+// resumes session 1 at its end, and the live packets from 7 on are applied.
+task automatic arb_held_resume_abort();
+  int            channels[$] = '{31};
+  int            errors;
+  session_note_t expected[$];
+  errors = 0;
+  held_start_replaced(31);
+  ledger.note_sent(31, 1, 1, 19);
+  send(1, 31, 1'b1, 1, 1, 3, 0, 1'b1);
+  drain();
+  errors += check_session_counts("arb_held_resume_abort", 31, 2, 1);
+  send(1, 31, 1'b1, 1, 4, 3);
+  drain();
+  for (longint s = 7; s < 19; s += 3) begin
+    send(0, 31, 1'b0, 1, s, 3, 2);
+    send(1, 31, 1'b1, 1, s, 3, 2);
+  end
+  drain();
+  errors += check_live_delivered("arb_held_resume_abort", 31, 7, 19);
+  errors += check_session_counts("arb_held_resume_abort", 31, 3, 2);
+  expected = '{
+      '{token_sent: 0, session: 1, lo: 1, new_session: 0, new_first: 0},
+      '{token_sent: 1, session: 1, lo: 7, new_session: 0, new_first: 7000},
+      '{token_sent: 1, session: 0, lo: 7002, new_session: 1, new_first: 7}
+  };
+  errors += check_session_events("arb_held_resume_abort", 31, expected);
+  finish_test("arb_held_resume_abort", channels, errors);
+endtask
+
 task automatic run_rule_tests(input string only);
   if (only == "" || only == "arb_second_break") arb_second_break();
   if (only == "" || only == "arb_declare_reopens") arb_declare_reopens();
@@ -739,4 +930,7 @@ task automatic run_rule_tests(input string only);
   if (only == "" || only == "arb_lagging_old_session") arb_lagging_old_session();
   if (only == "" || only == "arb_malformed_first") arb_malformed_first();
   if (only == "" || only == "arb_replaced_start") arb_replaced_start();
+  if (only == "" || only == "arb_held_resume") arb_held_resume();
+  if (only == "" || only == "arb_held_resume_trim") arb_held_resume_trim();
+  if (only == "" || only == "arb_held_resume_abort") arb_held_resume_abort();
 endtask

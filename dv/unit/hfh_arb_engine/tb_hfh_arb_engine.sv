@@ -448,13 +448,16 @@ module tb_hfh_arb_engine;
     cover_rule(same ? "head_restart_below_base" : "head_replace_unconfirmed");
   endfunction
 
-  // A packet of the replaced previous session on the line that started the current one, at or
-  // below the previous end: the previous session comes back from that end
+  // A packet of the previous session on the line that started the current one, at or below the
+  // previous end: the previous session comes back from that end, at the header when it never
+  // took hold and at the packet's clean end when it did
   function automatic void model_resume(input int ch, inout mstate_t st, input head_t h,
+                                       input bit at_end, input end_req_t r, input int port,
                                        inout decision_t d);
     hole_evt_t e;
     u64        e_seq;
     u64        resume_at;
+    bit        stored_drop;
     e_seq         = h.first + u64'(h.count);
     resume_at     = st.prev_end;
     e             = event_of(ch, HOLE_SESSION, st.next, st.high, st.session);
@@ -464,19 +467,36 @@ module tb_hfh_arb_engine;
     e.token_sent  = 1'b1;
     exp_evt.push_back(e);
     expect_token(ch, st, TOKEN_SESSION, st.next);
-    if (e_seq > resume_at) begin
+    if (e_seq > resume_at && at_end) begin
+      expect_keep(ch, r.first_page, 0, h.line, h.template_id, resume_at, int'(resume_at - h.first),
+                  int'(e_seq - resume_at));
+      packet_pages[r.first_page] = r.pages;
+      expect_release(ch, st, r.first_page, 1, port);
+    end else if (e_seq > resume_at) begin
       d.action    = DECIDE_FORWARD;
       d.ticket    = st.ticket;
       d.first_seq = resume_at;
       d.skip      = count_t'(resume_at - h.first);
       d.count     = count_t'(e_seq - resume_at);
       st.ticket++;
+    end
+    if (e_seq > resume_at) begin
       expect_stat(ch, STAT_CHAN_PACKETS);
       if (h.first < resume_at) expect_stat(ch, STAT_CHAN_TRIMMED);
     end else begin
       expect_stat(ch, STAT_CHAN_DUPLICATE);
     end
-    if (st.run_valid) expect_splice(st.run_first, st.run_last, st.run_pages);
+    // A dropped packet goes back with the old run in one splice, linked behind it
+    stored_drop = at_end && e_seq <= resume_at && r.pages != 0;
+    if (st.run_valid && stored_drop) begin
+      exp_link.push_back('{from_page: page_t'(st.run_last), to_page: page_t'(r.first_page)});
+      expect_splice(st.run_first, r.last_page, st.run_pages + r.pages);
+      cover_rule("end_resume_drop_with_run");
+    end else if (st.run_valid) begin
+      expect_splice(st.run_first, st.run_last, st.run_pages);
+    end else if (stored_drop) begin
+      expect_splice(r.first_page, r.last_page, r.pages);
+    end
     st.prev_session = st.session;
     st.prev_end     = st.high;
     st.prev_unheld  = !st.announced;
@@ -491,7 +511,7 @@ module tb_hfh_arb_engine;
     st.epoch        = !st.epoch;
     st.run_valid    = 0;
     expect_stat(ch, STAT_CHAN_SESSIONS);
-    cover_rule(e_seq > resume_at ? "head_resume" : "head_resume_drop");
+    cover_rule({at_end ? "end" : "head", e_seq > resume_at ? "_resume" : "_resume_drop"});
   endfunction
 
   // HEADER
@@ -574,7 +594,16 @@ module tb_hfh_arb_engine;
       end
     end else if (previous && st.prev_unheld && h.line == st.start_line && !heartbeat &&
                  s <= st.prev_end) begin
-      model_resume(ch, st, h, d);
+      model_resume(ch, st, h, 0, '0, port, d);
+    end else if (previous && h.line == st.start_line && !heartbeat && s <= st.prev_end) begin
+      d.end_kind = END_PROVISIONAL;
+      if (page_any()) begin
+        d.action = DECIDE_STORE;
+        exp_takes++;
+        cover_rule("head_resume_held_stored");
+      end else begin
+        cover_rule("head_resume_held_no_page");
+      end
     end else if (previous) begin
       d.end_kind = (e_seq > st.prev_end) ? END_PREV_TAIL : END_NONE;
       if (!heartbeat) expect_stat(ch, STAT_CHAN_DUPLICATE);
@@ -713,9 +742,11 @@ module tb_hfh_arb_engine;
     bit        heartbeat;
     bit        current;
     bit        previous;
+    bit        resumes;
     bit        hole;
     hole_id_t  now3;
     hole_evt_t ev;
+    decision_t unused;
 
     h         = r.head;
     ch        = int'(h.channel);
@@ -725,8 +756,10 @@ module tb_hfh_arb_engine;
     heartbeat = (h.count == 0);
     current   = st.started && h.session == st.session;
     previous  = st.prev_valid && h.session == st.prev_session;
+    resumes   = st.started && previous && h.line == st.start_line && s <= st.prev_end;
     hole      = st.high > st.next;
     now3      = hole_id_t'(issue + S3_AFTER_ISSUE);
+    unused    = '0;
     open_marks();
 
     if (r.kind == END_CONFIRM) begin
@@ -780,6 +813,9 @@ module tb_hfh_arb_engine;
         end
         cover_rule("end_heartbeat_reveals_hole");
       end
+    end else if ((r.no_page || r.pages == 0) && resumes && e_seq <= st.prev_end) begin
+      model_resume(ch, st, h, 1, r, port, unused);
+      cover_rule("end_resume_no_page");
     end else if (r.no_page || r.pages == 0) begin
       if (r.pages != 0) expect_splice(r.first_page, r.last_page, r.pages);
       if (current) begin
@@ -797,11 +833,18 @@ module tb_hfh_arb_engine;
         expect_stat(ch, STAT_CHAN_BUFFER_FULL);
         cover_rule("end_no_page_other_session");
       end else begin
+        // A resume that would keep part of the packet has nothing to release
+        if (resumes) begin
+          expect_stat(ch, STAT_CHAN_BUFFER_FULL);
+          cover_rule("end_resume_buffer_full");
+        end
         model_old_tail(ch, st, e_seq);
       end
     end else if (!st.started) begin
       model_start(ch, st, h, r, 1, port);
       cover_rule("end_starts_session");
+    end else if (resumes) begin
+      model_resume(ch, st, h, 1, r, port, unused);
     end else if (previous) begin
       expect_splice(r.first_page, r.last_page, r.pages);
       expect_stat(ch, STAT_CHAN_DUPLICATE);
@@ -2157,6 +2200,66 @@ module tb_hfh_arb_engine;
     settle();
   endtask
 
+  // A starts S1 and it takes hold, then B's last packet of S2 replaces it. B's packets of S1 then
+  // resume it at their clean ends: with nothing kept (41), trimmed at the previous end (42), after
+  // an aborted one (43), with a run of S2 to give back (44, and 46 cut by the writer), without
+  // pages (45), and after A's copy has moved the previous end past the packet (47).
+  task automatic test_held_resume();
+    pkt_t p;
+    for (int c = 41; c <= 47; c++) begin
+      configure(c, cfg_of(1, ARB_FIRST, 4000, 20));
+      send(0, packet(c, 0, 1, 3, S1));
+      settle();
+      send(0, packet(c, 0, 4, 3, S1));
+      settle();
+      send(1, packet(c, 1, 7000, 2, S2));
+      settle();
+      if (c == 44 || c == 46) begin
+        send(1, packet(c, 1, 7005, 3, S2));
+        settle();
+      end
+      case (c)
+        41, 44: send(1, packet(c, 1, 1, 3, S1));
+        42: send(1, packet(c, 1, 4, 6, S1));
+        43: begin
+          p = packet(c, 1, 1, 3, S1);
+          p.aborted = 1;
+          send(1, p);
+          settle();
+          send(1, packet(c, 1, 4, 3, S1));
+        end
+        45: begin
+          hoard_pages(3);
+          send(1, packet(c, 1, 4, 6, S1));
+          settle();
+          send(1, packet(c, 1, 1, 3, S1));
+          settle();
+          return_hoard();
+        end
+        46: begin
+          p = packet(c, 1, 1, 3, S1);
+          p.no_page = 1;
+          p.pages = 2;
+          send(1, p);
+        end
+        default: begin
+          p = packet(c, 1, 4, 6, S1);
+          p.body = 40;
+          send(1, p);
+          p = packet(c, 0, 7, 5, S1);
+          p.at = now + 4;
+          send(0, p);
+        end
+      endcase
+      settle();
+      send(0, packet(c, 0, 7, 8, S1));
+      send(1, packet(c, 1, 7, 8, S1));
+      settle();
+      read_check(c);
+    end
+    drain_items();
+  endtask
+
   // Cases the proofs found: each is set up so that its operations meet in the stated order
   task automatic test_proof_cases();
     pkt_t p;
@@ -2355,7 +2458,8 @@ module tb_hfh_arb_engine;
       else if (roll < 30) p.s = next_seq[i] + u64'($urandom % 30);
       else if (roll < 33) p.count = 0;
       else if (roll < 35) p.session = sessions[i] + 64'h100;
-      if (roll >= 35) next_seq[i] = p.s + u64'(p.count);
+      else if (roll < 37) p.session = sessions[i] - 64'h100;
+      if (roll >= 37) next_seq[i] = p.s + u64'(p.count);
       if ($urandom % 20 == 0) p.aborted = 1;
       if ($urandom % 15 == 0) begin
         p.report = 1;
@@ -2535,6 +2639,13 @@ module tb_hfh_arb_engine;
                      "head_session_change_no_page",
                      "head_resume",
                      "head_resume_drop",
+                     "head_resume_held_stored",
+                     "head_resume_held_no_page",
+                     "end_resume",
+                     "end_resume_drop",
+                     "end_resume_drop_with_run",
+                     "end_resume_no_page",
+                     "end_resume_buffer_full",
                      "head_start_takes_hold",
                      "end_confirm",
                      "end_confirm_holds",
@@ -2636,6 +2747,7 @@ module tb_hfh_arb_engine;
         test_behind();
         test_provisional();
         test_sessions();
+        test_held_resume();
         test_proof_cases();
         test_back_to_back();
         test_event_stall();
