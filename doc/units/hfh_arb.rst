@@ -180,7 +180,7 @@ Ahead buffer
 
 The buffer is a single-port RAM of 512 rows of 256 bits (``hfh_ram_sp``) in 64 pages of 8 rows. A stored packet owns whole pages, starting on a fresh page, two merge beats a row. Pages are chained by a link per page, and a channel's run is one chain from ``run_first`` to ``run_last`` with its packets back to back, so a run or a packet goes back to the free list in one step (``splice``).
 
-The free list is a linked list of pages with a head, a tail and a count. The engine takes a stored packet's first page from its head in S4, and a store writer takes each further page when it starts the page. An ahead store (``behind == 0`` and not a session change) takes a further page only while more than ``RESERVE_PAGES`` are free, and any store only while one is free. A writer that is refused stops writing, drops the rest of the packet and reports ``no_page`` in its end request. A stored-behind packet that is refused ends with its last stored beat marked aborted, so ``hfh_split`` reports it.
+The free list is a linked list of pages with a head, a tail and a count. The engine takes a stored packet's first page from its head in S4, and a store writer takes each further page when it starts the page. A store that is not behind (``behind == 0``, a session change or a resume included) takes a further page only while more than ``RESERVE_PAGES`` are free, and a store behind only while one is free. The first page of a session change or a resume needs only a free page. A writer that is refused stops writing, drops the rest of the packet and reports ``no_page`` in its end request. A stored-behind packet that is refused ends with its last stored beat marked aborted, so ``hfh_split`` reports it.
 
 Two tables of 64 entries are indexed by a packet's first page: the kept range (``keep_t``, written by the engine when the range is fixed) and the packet end (stamp, lead, beats, last beat's bytes, abort mark, written by the writer with the packet's last row).
 
