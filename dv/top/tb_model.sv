@@ -46,6 +46,19 @@ package tb_model_pkg;
     longint accept_cycle;
   } event_note_t;
 
+  // A channel's session event and the packets that may have caused it
+  typedef struct {
+    int              session_index;
+    longint unsigned first;
+    int              old_index;     // session it ended, -1 for none
+    longint unsigned old_end;
+    bit              old_held;      // the old session had a session event of its own
+    bit              resume;
+    int              line;          // line whose packet started the session, -1 when either
+    longint          earliest;      // first cycle its packet can have been decided
+    longint          accept_cycle;
+  } session_step_t;
+
   // Replay packets as presented, copied from the replay source
   typedef struct {
     int           channel;
@@ -1816,6 +1829,179 @@ package tb_model_pkg;
       end
     endfunction
 
+    // SESSION RULES
+    // A packet of the previous session with a count, on the line that started the current
+    // session and with s at or below the previous session's reported end, resumes it: at its
+    // header when the previous session never took hold, and at its clean last beat when it did.
+    // A live packet is decided some cycles after its header word, and can first wait for one
+    // frame of the other line, so a packet within DECISION_SLACK of a session change is not
+    // judged against either side of it.
+    localparam longint DECISION_SLACK = 400;
+    localparam longint EVENT_SLACK = 10000;  // a decision to its session event on the stream
+
+    function bit frame_clean(tb_frame frame);
+      return frame.finished && !frame.reset_cut && frame.cut_beat < 0 &&
+          frame.beat_cycle[frame.beats()-1] < era_last;
+    endfunction
+
+    // Cycle from which a packet of the previous session can resume it
+    function longint resume_cycle(tb_frame frame, bit held);
+      return held ? frame.beat_cycle[frame.beats()-1] : header_word_cycle(frame);
+    endfunction
+
+    // Packets with a count that the channel decided in the era
+    function void decided_frames(int channel, output tb_frame frames[$]);
+      frames.delete();
+      for (int port = 0; port < 4; port++) begin
+        foreach (port_frames[port][index]) begin
+          tb_frame frame = port_frames[port][index];
+          if (frame.channel != channel || !frame.started || frame.beats_sent == 0) continue;
+          if (frame.count == 0 || header_word_cycle(frame) < 0) continue;
+          if (frame.beat_cycle[0] < era_first || frame.beat_cycle[0] >= era_last) continue;
+          if (!line_admitted_at(channel, frame.line, frame.beat_cycle[0])) continue;
+          frames.push_back(frame);
+        end
+      end
+    endfunction
+
+    function void session_steps(int channel, output session_step_t steps[$]);
+      steps.delete();
+      foreach (events[i]) begin
+        event_t beat = event_t'(events[i].data);
+        session_step_t step;
+        if (int'(beat.channel) != channel || beat.kind != EVENT_SESSION) continue;
+        step.session_index = session_index(channel, beat.session);
+        step.first = beat.lo;
+        step.old_index = -1;
+        step.old_end = 0;
+        step.old_held = 0;
+        step.resume = 0;
+        step.line = -1;
+        step.earliest = era_first;
+        step.accept_cycle = events[i].accept_cycle;
+        if (i + 1 < events.size()) begin
+          event_t end_beat = event_t'(events[i+1].data);
+          if (end_beat.kind == EVENT_SESSION_END && int'(end_beat.channel) == channel) begin
+            step.old_index = session_index(channel, end_beat.session);
+            step.old_end = end_beat.lo;
+          end
+        end
+
+        // A restart in the same session keeps the previous session as it was
+        if (step.old_index == step.session_index) step.old_index = -1;
+        if (steps.size() > 0 && step.old_index >= 0) begin
+          step.old_held = steps[steps.size()-1].session_index == step.old_index;
+          step.resume = step.old_held && steps[steps.size()-1].old_index == step.session_index;
+        end
+        steps.push_back(step);
+      end
+    endfunction
+
+    // First live record of a session's sequences in [lo, hi), or the end of time
+    function longint first_record_of(int channel, int index_of_session, longint unsigned lo,
+                                     longint unsigned hi);
+      longint first = 64'h7FFF_FFFF_FFFF_FFFF;
+      for (longint unsigned seq = lo; seq < hi; seq++) begin
+        string name = message_name(channel, sessions[channel][index_of_session], seq);
+        if (!messages.exists(name) || messages[name].live_record < 0) continue;
+        if (records[messages[name].live_record].valid_cycle < first)
+          first = records[messages[name].live_record].valid_cycle;
+      end
+      return first;
+    endfunction
+
+    // Packets that may have caused session event k, and the line and cycle of the earliest
+    function void step_causes(int channel, const ref tb_frame frames[$],
+                              ref session_step_t steps[$], input int k);
+      session_step_t previous;
+      tb_frame causes[$];
+      longint decided[$];
+      bit held = 0;
+      int first = -1;
+      if (k > 0) previous = steps[k-1];
+      if (steps[k].resume) held = previous.old_held;
+      foreach (frames[f]) begin
+        tb_frame frame = frames[f];
+        longint at;
+        if (session_index(channel, frame.session) != steps[k].session_index) continue;
+        if (steps[k].resume) begin
+          if (frame.seq > steps[k].first || (previous.line >= 0 && frame.line != previous.line))
+            continue;
+          if (held && !frame_clean(frame)) continue;
+          at = resume_cycle(frame, held);
+
+          // Messages kept from a held resume reach decode only after its last beat
+          if (held && at >= first_record_of(channel, steps[k].session_index, steps[k].first,
+                                            frame.seq + longint'(frame.count)))
+            continue;
+        end else begin
+          if (frame.seq != steps[k].first) continue;
+          at = header_word_cycle(frame);
+        end
+        if (at >= steps[k].accept_cycle) continue;
+        if (k > 0 && at + DECISION_SLACK <= previous.earliest) continue;
+        causes.push_back(frame);
+        decided.push_back(at);
+      end
+      if (causes.size() == 0) begin
+        if (steps[k].resume)
+          fail($sformatf(
+               "channel %0d resumed session %0h at %0d with no packet that may resume it",
+               channel,
+               sessions[channel][steps[k].session_index],
+               steps[k].first
+               ));
+        if (k > 0) steps[k].earliest = previous.earliest;
+        return;
+      end
+      foreach (causes[c]) if (first < 0 || decided[c] < decided[first]) first = c;
+      steps[k].earliest = decided[first];
+      steps[k].line = causes[first].line;
+
+      // Either line may have started it when the other line's copy was close behind
+      foreach (causes[c]) begin
+        if (causes[c].line == causes[first].line) continue;
+        if (decided[c] < decided[first] + DECISION_SLACK || !frame_clean(causes[first]))
+          steps[k].line = -1;
+      end
+    endfunction
+
+    // Every packet that the rule makes resume the previous session must be followed by its resume
+    function void check_session_rules();
+      for (int channel = 0; channel < MAX_CASE_CHANNELS; channel++) begin
+        session_step_t steps[$];
+        tb_frame frames[$];
+        if (!channels[channel].used) continue;
+        session_steps(channel, steps);
+        if (steps.size() == 0) continue;
+        decided_frames(channel, frames);
+        foreach (steps[k]) step_causes(channel, frames, steps, k);
+        foreach (steps[k]) begin
+          longint next_change = k + 1 < steps.size() ? steps[k+1].earliest : era_last - EVENT_SLACK;
+          bit held = steps[k].old_held;
+          if (steps[k].old_index < 0 || steps[k].line < 0) continue;
+          foreach (frames[f]) begin
+            tb_frame frame = frames[f];
+            longint at;
+            if (session_index(channel, frame.session) != steps[k].old_index) continue;
+            if (frame.line != steps[k].line || frame.seq > steps[k].old_end) continue;
+            if (held && (!frame_clean(frame) || frame.malformed)) continue;
+            at = resume_cycle(frame, held);
+            if (at <= steps[k].accept_cycle || at + DECISION_SLACK >= next_change) continue;
+            fail($sformatf(
+                 "channel %0d [%0d, %0d) of session %0h on line %0d did not resume it from %0d",
+                 channel,
+                 frame.seq,
+                 frame.seq + longint'(frame.count),
+                 frame.session,
+                 frame.line,
+                 steps[k].old_end
+                 ));
+          end
+        end
+      end
+    endfunction
+
     // LIVE AND REPLAY OPERATIONS
 
     function void build_operations();
@@ -2073,6 +2259,7 @@ package tb_model_pkg;
       end
 
       process_events();
+      check_session_rules();
 
       // Live records of one channel and instrument leave in sequence order
       begin
