@@ -244,9 +244,12 @@ Test                           Stimulus and checks
 ``top_reduced_match_insert``   reduced build, ``HOST_MATCH_INSERT`` of a new key naming channel 20 answers ``HOST_ERROR``, a frame to the key counts as a match miss, and a delete of the key finds nothing
 ``top_restart_below_first``    B's [1, 2) cut and undone, B's [2, 7) starting the session, and A's [1, 2) and [2, 7) while that start is unconfirmed; one ``EVENT_SESSION`` [2], sequences 2 to 12 applied once, sequence 1 not applied
 ``top_lagging_session``        A starts 0x51 with [1, 51), B's [7000, 7002) of 0x50 replaces the start, and B's copy of [1, 51) resumes 0x51 from 51; session events 0x50 [7000] and 0x51 [51] with their ends, every live message applied once, two sessions counted
+``top_held_session_resume``    A's [1, 4) and [4, 7) start 0x51, which takes hold (``CHAN_STATE`` 0x10, one session counted), B's [7000, 7002) of 0x50 then changes the session, and B's [1, 4) of 0x51 resumes 0x51 from 7 at its last beat, each step decided before the next; session events 0x51 [1], 0x50 [7000] and 0x51 [7] with end beats 0x51 [7] and 0x50 [7002], no old-session range, sequences 1 to 24 applied once, three sessions counted, ``CHAN_NEXT`` 25
 ``top_malformed_first``        the first packet's first message has length zero and its FCS is good; no session, hole or event after its window, ``STAT_CHAN_MALFORMED`` 1, then a clean start at 5003
 ``top_replaced_start``         B's [10, 12) of 0x52 replaces A's unconfirmed start of 0x51 [900, 950) 46 cycles after its first beat; one ``EVENT_SESSION`` (0x52 [10]) whose end beat names 0x51 [950], one session counted
 =============================  ==================================================================================================================================================
+
+The reference model checks the resume rule of the interface specification on every channel. Each session event that returns to the previous session must follow a packet that may resume it, and a packet of the previous session that meets the rule must be followed by its resume. A packet decided within 400 core cycles of a session change is not judged, because a live packet can wait for one frame of the other line before its decision.
 
 Cover points
 ============

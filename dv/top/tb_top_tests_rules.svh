@@ -624,13 +624,99 @@ task automatic test_replaced_start();
                      record_sink.beats.size());
 endtask
 
+// HELD START REPLACED BY A LAGGING LINE'S OLDER SESSION
+// A's [1, 4) and [4, 7) start 0x51 and it takes hold. B's [7000, 7002) of 0x50 then changes the
+// session, and B's [1, 4) of 0x51 on the line that started 0x50 resumes 0x51 from 7 at its last
+// beat. Both lines go on in 0x51 to 25.
+
+task automatic test_held_session_resume();
+  localparam int CHANNEL = 31;
+  localparam longint SETTLE = 400;  // a decision at a last beat has taken effect
+  tb_frame first_packet;
+  tb_frame second;
+  tb_frame old;
+  tb_frame resume;
+  tb_frame copy;
+  tb_frame live;
+  tb_frame steps[$];
+  logic [31:0] state;
+  longint unsigned sessions;
+  longint unsigned next;
+  int abandoned[$];
+  watchdog_limit = 400_000;
+  bring_up(case_directory, "held_session_resume");
+  first_packet = marked("first", CHANNEL);
+  second = marked("second", CHANNEL);
+  old = marked("old", CHANNEL);
+  resume = marked("resume", CHANNEL);
+  copy = marked("copy", CHANNEL);
+  live = marked("live", CHANNEL);
+  record_sink.set_ready(100);
+  event_sink.set_ready(100);
+  start_macs();
+
+  // Start taken hold before B's packet of 0x50
+  while (!second.finished) wait_cycles(10);
+  wait_cycles(SETTLE);
+  read_chan_state(CHANNEL, state);
+  channel_counter(CHANNEL, STAT_CHAN_SESSIONS, sessions);
+  if (old.started) error("B's packet of 0x50 started before the start of 0x51 was checked");
+  if (state[7:0] != 8'h10)
+    error($sformatf("channel %0d CHAN_STATE %02h after A's [4, 7), expected 10", CHANNEL,
+                    state[7:0]));
+  if (sessions != 1)
+    error($sformatf("channel %0d STAT_CHAN_SESSIONS is %0d after A's [4, 7), expected 1",
+                    CHANNEL, sessions));
+
+  wait_traffic_done(200_000);
+  wait_passes_done();
+  wait_pass_bound();
+  wait_quiet(3000);
+  check_model(era_start, core_cycle + 1);
+
+  // Each step decided before the next one starts
+  steps = '{second, old, resume, copy, live};
+  for (int k = 1; k < steps.size(); k++)
+  if (steps[k].beat_cycle[0] <= steps[k-1].beat_cycle[steps[k-1].last_beat()] + SETTLE)
+    error($sformatf("frame [%0d, %0d) of %0h started %0d cycles after the end of the one before",
+                    steps[k].seq, steps[k].seq + steps[k].count, steps[k].session,
+                    steps[k].beat_cycle[0] - steps[k-1].beat_cycle[steps[k-1].last_beat()]));
+
+  expect_sessions(CHANNEL, '{64'h51, 64'h50, 64'h51}, '{64'd1, 64'd7000, 64'd7},
+                  '{64'h51, 64'h50}, '{64'd7, 64'd7002});
+  expect_sequence(CHANNEL, '{EVENT_SESSION, EVENT_SESSION, EVENT_SESSION});
+  channel_events(CHANNEL, EVENT_ABANDONED, 0, abandoned);
+  foreach (abandoned[k])
+  if (cause_of(event_at(abandoned[k])) == CAUSE_OLD_SESSION)
+    error($sformatf("channel %0d abandoned [%0d, %0d) of %0h as an old session", CHANNEL,
+                    event_at(abandoned[k]).lo, event_at(abandoned[k]).hi,
+                    event_at(abandoned[k]).session));
+  expect_applied_once(CHANNEL, 64'h51, 1, 25);
+  expect_applied_once(CHANNEL, 64'h50, 7000, 7002);
+
+  // A's copies of 1 to 6 applied before B's packet of 0x50
+  for (int k = 0; k < 6; k++) begin
+    tb_message message = frame_message(k < 3 ? first_packet : second, k % 3);
+    if (message == null || message.live_record < 0) continue;
+    if (model.records[message.live_record].valid_cycle >= old.beat_cycle[0])
+      error($sformatf("sequence %0d of 0x51 was applied after B's packet of 0x50 began",
+                      message.seq));
+  end
+  expect_channel_counter(CHANNEL, STAT_CHAN_SESSIONS, 3, "STAT_CHAN_SESSIONS");
+  read_chan_next(CHANNEL, next);
+  if (next != 25) error($sformatf("channel %0d CHAN_NEXT %0d, expected 25", CHANNEL, next));
+  figure = $sformatf("%0d session events, %0d records", model.event_count(EVENT_SESSION),
+                     record_sink.beats.size());
+endtask
+
 // TEST SELECTION
 
 function automatic bit rules_test_exists(string name);
   return name inside {"top_replay_merge_owner", "top_provisional_filled", "top_table_unknown_op",
                       "top_heartbeat_fcs", "top_reset_cut_header", "top_reduced_book_read",
                       "top_reduced_match_insert", "top_restart_below_first",
-                      "top_lagging_session", "top_malformed_first", "top_replaced_start"};
+                      "top_lagging_session", "top_malformed_first", "top_replaced_start",
+                      "top_held_session_resume"};
 endfunction
 
 task automatic run_rules_test(string name);
@@ -646,6 +732,7 @@ task automatic run_rules_test(string name);
     "top_lagging_session": test_lagging_session();
     "top_malformed_first": test_malformed_first();
     "top_replaced_start": test_replaced_start();
+    "top_held_session_resume": test_held_session_resume();
     default: begin
       $display("FAIL %s: unknown test", name);
       $fatal(1, "unknown test");

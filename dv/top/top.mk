@@ -34,7 +34,7 @@ TOP_TESTS += top_review_25 top_review_26 top_review_27 top_review_29
 TOP_TESTS += top_hole_burst
 TOP_TESTS += top_replay_merge_owner top_provisional_filled top_table_unknown_op top_heartbeat_fcs \
   top_reset_cut_header top_restart_below_first top_lagging_session top_malformed_first \
-  top_replaced_start
+  top_replaced_start top_held_session_resume
 
 # Tests of the reduced build run from a build of their own in $(TOP_BUILD)/reduced
 TOP_REDUCED_TESTS := top_reduced_book_read top_reduced_match_insert

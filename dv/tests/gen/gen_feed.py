@@ -2263,6 +2263,36 @@ def case_replaced_start(out, seed):
     case.write()
 
 
+def case_held_session_resume(out, seed):
+    # A starts session 0x51 with [1, 4) and [4, 7), so the start takes hold. B then sends the last
+    # packet of its old session 0x50, and afterwards 0x51's [1, 4) and [4, 7), before both lines
+    # go on in 0x51. Each step starts microseconds after the one before it has been decided.
+    case = Case("held_session_resume", out)
+    channel = case.channel(31, template=OFFSET, keys=range(8), window=60000, seed=seed)
+    use_session(channel, 0x50, 7000)
+    channel.add_random(2, "quotes")
+    use_session(channel, 0x51, 1)
+    end = channel.add_random(24, "quotes")
+    a_port, b_port = 0, 1
+    case.mark(a_port, "first", 31)
+    case.send(a_port, channel, 0, 1, 4, 1000, session=0x51)
+    case.mark(a_port, "second", 31)
+    case.send(a_port, channel, 0, 4, 7, 2000, session=0x51)
+    case.mark(b_port, "old", 31)
+    case.send(b_port, channel, 1, 7000, 7002, 6000, session=0x50)
+    case.mark(b_port, "resume", 31)
+    case.send(b_port, channel, 1, 1, 4, 9000, session=0x51)
+    case.mark(b_port, "copy", 31)
+    case.send(b_port, channel, 1, 4, 7, 12000, session=0x51)
+    case.mark(a_port, "live", 31)
+    at = Decimal(15000)
+    for lo in range(7, end, 3):
+        case.send(a_port, channel, 0, lo, lo + 3, at, session=0x51)
+        case.send(b_port, channel, 1, lo, lo + 3, at + 200, session=0x51)
+        at += 600
+    case.write()
+
+
 CASES = {
     "one_port": case_one_port,
     "four_ports_ab": case_four_ports_ab,
@@ -2296,6 +2326,7 @@ CASES = {
     "lagging_session": case_lagging_session,
     "malformed_first": case_malformed_first,
     "replaced_start": case_replaced_start,
+    "held_session_resume": case_held_session_resume,
 }
 CASES.update(RECOVERY_CASES)
 

@@ -76,3 +76,4 @@ Template 5 puts template 0's messages behind a 12-byte header, so that they star
 | `lagging_session` | template 5, A's first packet [1, 51) of session 0x51, B's [7000, 7002) of 0x50 30 receive cycles later, then both lines in 0x51 |
 | `malformed_first` | template 5, a first packet of session 0x9999 [5000, 5003) whose first message has length zero, then both lines from 5003 |
 | `replaced_start` | template 5, A's first packet [900, 950) of session 0x51, B's [10, 12) of 0x52 46 core cycles later, then both lines in 0x52 |
+| `held_session_resume` | template 5 on channel 31 with a 60,000-cycle window, A's [1, 4) and [4, 7) of session 0x51, B's [7000, 7002) of 0x50 4 µs later, then B's [1, 4) and [4, 7) of 0x51 3 µs apart, and from 15 µs both lines in 0x51 up to 25 |
