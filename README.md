@@ -21,7 +21,7 @@ Every unit is built in RTL with its own unit testbench, and `hfh_top` connects t
 - `hfh_book`, `hfh_sweep` and `hfh_out`: the venue banks and shared bank of the book with the hazard table, epochs, merge and reuse, sweep passes, conflation and the record stream.
 - `hfh_csr`: registers, table commands, the book read window, statistics in SRAM and the interrupt.
 
-The `hfh_arb` engine, buffer and port have testbenches of their own beside the unit's, and the `hfh_chan` and `hfh_csr` testbenches also run on the reduced build. The top-level suite runs 68 tests on the full build and 2 on the reduced build against a behavioral reference model on seed 1, and the tests listed in `dv/known_failures.txt` fail there.
+The `hfh_arb` engine, buffer and port have testbenches of their own beside the unit's, and the `hfh_chan` and `hfh_csr` testbenches also run on the reduced build. The top-level suite runs 69 tests on the full build and 2 on the reduced build against a behavioral reference model on seed 1, and the tests listed in `dv/known_failures.txt` fail there.
 
 ## Build and test
 
