@@ -250,7 +250,7 @@ Test                           Stimulus and checks
 ``top_replaced_start``         B's [10, 12) of 0x52 replaces A's unconfirmed start of 0x51 [900, 950) 46 cycles after its first beat; one ``EVENT_SESSION`` (0x52 [10]) whose end beat names 0x51 [950], one session counted
 =============================  ==================================================================================================================================================
 
-The reference model checks the resume rule of the interface specification on every channel. Each session event that returns to the previous session must follow a packet that may resume it, and a packet of the previous session that meets the rule must be followed by its resume. A packet decided within 400 core cycles of a session change is not judged, because a live packet can wait for one frame of the other line before its decision.
+The reference model checks the resume rule of the interface specification on every channel. Each session event that returns to the previous session must follow a packet that may resume it, and a packet of the previous session that meets the rule must be followed by its resume. A packet decided within 400 core cycles of a session change is not judged, because a live packet can wait for one frame of the other line before its decision. The model does not know when a resuming packet is refused its pages, which resumes nothing, so a test that starves such a packet would fail the check falsely. No test in the suite does.
 
 Cover points
 ============
