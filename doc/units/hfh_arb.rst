@@ -225,9 +225,9 @@ Results
    * - Command
      - Result
    * - ``make timing-hfh_arb``
-     - 73,587 cells outside the macros (42 macros), worst slack +165.8 ps at 600 MHz, against a line of 24,000 cells
+     - 75,737 cells outside the macros (42 macros), worst slack +155.5 ps at 600 MHz, against a line of 24,000 cells
    * - ``make synth`` (whole block)
-     - ``u_arb`` 86,167 cells; worst core path -183.5 ps, from one port's packet state through the header choice of the engine into another port's next-packet template registers
+     - ``u_arb`` 87,515 cells; worst core path -277.7 ps, from one port's word state through the header choice of the engine into another port's next-packet plan registers
    * - ``make unit-hfh_arb_engine``, ``unit-hfh_arb_buffer``, ``unit-hfh_arb_port``
      - the engine, buffer and port alone, each against a model of its own
    * - ``make unit-hfh_arb``

@@ -55,24 +55,24 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: `top_latency` maximum 84 cycles over 7,226 messages on seed 1 (median 29), first messages of a packet maximum 82; `top_latency_release` maximum 143; `top_latency_replay` maximum 40 (met); `top_review_29` (four headers within two cycles) first messages maximum 35, all messages maximum 36; the first packets of `top_session_start_all` median 29, maximum 35 | `make test` |
 | Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met on seed 1: 641 cycles from the gap event to the last of 76 sweep records | `make test` (`top_recovery`) |
 | Area per venue entry | at most 136 bits | met: 133.6 bits stored per venue entry in the book's macros | `make synth` |
-| Standard cells | under 120,000 outside the macros at full size | not met: 254,322 | `make synth` |
-| Core clock | 600 MHz at the slow corner | not met: worst setup slack -277.7 ps at a period of 1,666.667 ps, on a path from the word state of one `hfh_arb` port through the engine's header choice into the next-packet plan registers of another. `hfh_arb` alone meets it (+74.8 ps) | `make synth`, `make timing-hfh_arb` |
+| Standard cells | under 120,000 outside the macros at full size | not met: 254,547 | `make synth` |
+| Core clock | 600 MHz at the slow corner | not met: worst setup slack -277.7 ps at a period of 1,666.667 ps, on a path from the word state of one `hfh_arb` port through the engine's header choice into the next-packet plan registers of another. `hfh_arb` alone meets it (+155.5 ps) | `make synth`, `make timing-hfh_arb` |
 | Receive clocks | 390.625 MHz at the slow corner | met: +1,368.3 ps on each receive clock | `make synth` |
 | Coverage | 90% of RTL lines and branches | 99.2% of lines (5,313 of 5,358) and 98.5% of branches (2,142 of 2,174) in total, 135 of 139 cover points, on seeds 1 to 3, measured on the tree before the `hfh_arb`, `hfh_book`, `hfh_csr`, `hfh_chan`, `hfh_rx` and `hfh_out` mends were merged. Every unit is above 90%, the shared library has 89.3% of its lines and `hfh_top` 87.5% of its branches, and four cover points were never hit (known issues). The target fails on those points and on 19 failed runs, 18 of them listed failures | `make coverage` |
 | Mutants | 30 drawn, at most 2 survivors waived | 30 rows. In the `.ci/run` of this tree 28 rows were killed and two survived, both waived with their reasons in the table: row 40 (`hfh_csr`, equivalent by inspection, not proved with eqy) and row 31, which makes `abort_rpt_ready` of `hfh_arb` ignore the engine and loses a report that arrives while the engine holds one, a case that no test outside the listed failures drives (`arb_report_burst` sends reports in bursts and does not reach it) | `make mutants` |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: the flow's synthesis of the reduced build gives 265,359 cells, and its layout was stopped in floorplan, because a block of that size cannot be placed and routed on this machine (about 30,000 cells route in an hour, and 60,000 take 18 GB) | `make pnr` |
 | Gate-level test | one top-level test on the synthesized netlist from X in Icarus, every control output known after reset | met for the synthesized netlist: `syn/gate_tb.v` (initialization, configuration, two frames of one session through to their records and the session event, each compared with values computed from the frames) passes on the synthesized reduced netlist in Icarus in 235 s, with every control output known in every cycle after reset, and on the RTL. The routed netlist was not tested, because the layout was not run to its end | `make gate`, `make gate-rtl` |
 
-`make synth` maps the full build module by module (`SYNTH_HIERARCHICAL`). It ran to its end on this tree in 14 minutes on two cores with 24 GiB, beside other builds, and the figures in this section come from that run. Its report gives the total, cells by unit against the area plan, macros by unit and shape, stored bits per venue entry and the worst slack of each clock, and it fails when a section is missing or a target is missed, as it did here for the cell total and the core clock.
+`make synth` maps the full build module by module (`SYNTH_HIERARCHICAL`). It ran to its end on this tree in 9 minutes pinned to two cores of a machine with 23 GiB, beside other builds, and the figures in this section come from that run. Its report gives the total, cells by unit against the area plan, macros by unit and shape, stored bits per venue entry and the worst slack of each clock, and it fails when a section is missing or a target is missed, as it did here for the cell total and the core clock.
 
-Cells and worst setup slack of each unit synthesized alone at full size (`make timing-<unit>`, ASAP7 cells outside the macros, slow corner), and each unit's share of the whole-block `make synth`, against the lines of the area plan in `doc/architecture.rst`. The `make timing-<unit>` figures of `hfh_arb`, `hfh_book`, `hfh_chan`, `hfh_csr`, `hfh_rx` and `hfh_out` were taken on this tree, and the others on the previous tree at a core period of 1,667 ps, before which their RTL changed only in coverage comments:
+Cells and worst setup slack of each unit synthesized alone at full size (`make timing-<unit>`, ASAP7 cells outside the macros, slow corner), and each unit's share of the whole-block `make synth`, against the lines of the area plan in `doc/architecture.rst`. The `make timing-<unit>` figure of `hfh_arb` was taken on this tree. Those of `hfh_book`, `hfh_chan`, `hfh_csr`, `hfh_rx` and `hfh_out` were taken on the previous tree, and the others on the tree before it at a core period of 1,667 ps. The RTL of those units has not changed since, except in coverage comments:
 
 | Unit | Line | `make synth`, whole block | `make timing-<unit>` | Worst slack alone (ps) |
 |---|---|---|---|---|
 | `hfh_rx`, each of 4 | 1,500 | 5,696 for four | 1,357 | +849 |
 | `hfh_hdr`, each of 4 | 3,000 | 12,317 for four | 3,078 | +554 |
 | `hfh_chan` | 4,000 | 3,607 | 3,484 | +441 |
-| `hfh_arb` | 24,000 | 87,294 | 74,962 | +75 |
+| `hfh_arb` | 24,000 | 87,515 | 75,737 | +156 |
 | `hfh_gap` | 9,000 | 15,024 | 14,048 | +355 |
 | `hfh_split` | 12,000 | 31,130 | 29,612 | +92 |
 | `hfh_fld` | 10,000 | 23,037 | 23,626 | +29 |
@@ -82,7 +82,7 @@ Cells and worst setup slack of each unit synthesized alone at full size (`make t
 | `hfh_out` | 3,500 | 3,775 | 3,881 | +823 |
 | `hfh_csr` | 6,000 | 24,031 | 23,753 | +613 |
 | top | 1,000 | 226 | | |
-| total | 116,000 | 254,322 | | |
+| total | 116,000 | 254,547 | | |
 
 Macros by unit and shape in the same `make synth` run:
 
@@ -103,7 +103,7 @@ Macros by unit and shape in the same `make synth` run:
 
 ## Known issues
 
-- The block is about twice its cell budget (254,322 against 120,000 in `make synth`). `hfh_arb` is rebuilt to the plan of `doc/architecture.rst` (no message walkers, one hole and one run per channel, tickets checked at the merge, pages owned per packet) and is 74,962 cells alone against its line of 24,000 (`make timing-hfh_arb` on this tree, worst slack +74.8 ps): the engine is about 20,800 cells, the buffer and the merge about 11,300 each and each port about 7,000 (`doc/units/hfh_arb.rst`). This is the second attempt at that line, and the miss stays.
+- The block is about twice its cell budget (254,547 against 120,000 in `make synth`). `hfh_arb` is rebuilt to the plan of `doc/architecture.rst` (no message walkers, one hole and one run per channel, tickets checked at the merge, pages owned per packet) and is 75,737 cells alone against its line of 24,000 (`make timing-hfh_arb` on this tree, worst slack +155.5 ps): the engine is about 20,800 cells, the buffer and the merge about 11,300 each and each port about 7,000 (`doc/units/hfh_arb.rst`). This is the second attempt at that line, and the miss stays.
 - `hfh_gap` (14,048 against 9,000), `hfh_split` (29,612 against 12,000), `hfh_fld` (23,626 against 10,000), `hfh_sym` (14,733 against 7,000), `hfh_book` (26,787 against 20,000), `hfh_csr` (23,753 against 6,000), `hfh_hdr` (3,078 against 3,000) and `hfh_out` (3,881 against 3,500) are over their lines.
 - The core clock misses 600 MHz (a period of 1,666.667 ps) in `make synth` by 277.7 ps, on a path from one `hfh_arb` port's word state through the engine's header choice into another port's next-packet plan registers (50 cells deep), by 156.0 ps inside `hfh_fld` from the registered message of `hfh_split`, and by 78.4 ps inside `hfh_split`. The hole events from `hfh_arb` into the wait timers of `hfh_gap`, 74.6 ps short in the earlier run, now leave from an output register. This is the second attempt at the clock, and the miss stays. `hfh_book` still has combinational readies from its slot grant, and `hfh_gap`, `hfh_out` and `hfh_sym` keep a few shallow ones (`doc/units` of each unit).
 - With the A and B lines packetized differently, the later packet's overlapping head crosses the merge, and the two lines of one channel are served one packet at a time at one word a cycle. The specification states 19.2 Gb/s of UDP payload per port as the sustained rate for that case. `top_packetized_rate`, which runs every packet crossing twice at 19.25 Gb/s, drops frames (149 over 8,000 messages on seed 1), so the stated rate is not reached. `top_throughput_offsets`, which passed with the previous `hfh_arb`, drops two frames over 10,000 messages in its second half, where B is packetized differently at line rate. The `hfh_arb` tests `arb_trim_line_rate`, `arb_session_start_line_rate` and `arb_abort_line_rate`, which also passed before, overflow their receive FIFOs for the same reason.
