@@ -43,7 +43,7 @@ A single unit testbench runs with `make unit-<unit>`, for example `make unit-hfh
 
 CI (`.ci/run`, which calls `make ci`) runs lint, elab, every unit testbench on seed 1 (`hfh_chan` and `hfh_csr` on both builds), the whole top-level suite on seed 1 (a second top build for the reduced-build tests) and the mutants. `make test` runs the unit testbenches on seeds 1 to 3. The top-level suite generates its load feeds per seed at reduced message counts: 10,000 messages for `top_throughput` and `top_throughput_offsets`, 16,000 for `top_recovery`, 4,000 for `top_session_start_all` and 8,000 for the other load tests. `make -f dv/top/top.mk measure` runs `top_throughput`, `top_throughput_offsets`, `top_latency` and `top_recovery` on seeds 1 to 3 with 100,000 messages, and is not part of CI. Verilator models are compiled through ccache when it is installed, which `.ci/run` does, so each mutant copy recompiles only what its changed line touches.
 
-`.ci/run` on a clean clone with an empty HOME passed on this tree in 34 minutes (2,056 s), unpinned on eight cores beside other builds. It was not timed pinned to two cores on this tree. The `hfh_arb` testbench takes about 8 minutes to build on six cores, most of it in Verilator's own passes, and five mutant rows rebuild it.
+`.ci/run` on a clean clone with an empty HOME passed on this tree in 57 minutes (3,427 s), pinned to two cores beside other builds on the other cores. The `hfh_arb` testbench takes about 8 minutes to build on six cores, most of it in Verilator's own passes, and five mutant rows rebuild it.
 
 The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus Verilog, Verible, SymbiYosys, rumur, Python 3 with scapy, and tshark. scapy comes from PyPI, and rumur and tshark are Debian packages.
 
@@ -126,5 +126,5 @@ Macros by unit and shape in the same `make synth` run:
 - `top_throughput` drops 8 frames over 10,000 messages on seed 2 (seed 1 and seed 3 have none). CI runs seed 1.
 - The cover points `book_replay_epoch_drop`, `book_replay_merge_stale_drop`, `chan_lookup_stash_hit` and `csr_read_meets_write` are never hit in `make coverage`.
 - Mutant row 31 (`abort_rpt_ready` of `hfh_arb` ignoring the engine) survives and is waived although it is not equivalent: no `hfh_arb` test outside the listed failures makes the engine hold a report while the next one arrives.
-- `.ci/run` took 70 minutes pinned to two cores on an earlier tree, over the half hour that CI aims at, most of it in the mutants that rebuild the `hfh_arb` testbench. On this tree it was timed only on eight cores (34 minutes).
+- `.ci/run` takes 57 minutes pinned to two cores, over the half hour that CI aims at. The installs, lint, elab, the unit testbenches and the top-level suite take 22 minutes of it, and the mutants, five of which rebuild the `hfh_arb` testbench, the other 35.
 - `make coverage`, `make pnr`, `make gate` and `make formal` are not part of CI. Coverage was measured on the tree before the last mends were merged, and the layout of the reduced build was not run to its end.
