@@ -58,7 +58,7 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Standard cells | under 120,000 outside the macros at full size | not met: 254,547 | `make synth` |
 | Core clock | 600 MHz at the slow corner | not met: worst setup slack -277.7 ps at a period of 1,666.667 ps, on a path from the word state of one `hfh_arb` port through the engine's header choice into the next-packet plan registers of another. `hfh_arb` alone meets it (+155.5 ps) | `make synth`, `make timing-hfh_arb` |
 | Receive clocks | 390.625 MHz at the slow corner | met: +1,368.3 ps on each receive clock | `make synth` |
-| Coverage | 90% of RTL lines and branches | 99.2% of lines (5,313 of 5,358) and 98.5% of branches (2,142 of 2,174) in total, 135 of 139 cover points, on seeds 1 to 3, measured on the tree before the `hfh_arb`, `hfh_book`, `hfh_csr`, `hfh_chan`, `hfh_rx` and `hfh_out` mends were merged. Every unit is above 90%, the shared library has 89.3% of its lines and `hfh_top` 87.5% of its branches, and four cover points were never hit (known issues). The target fails on those points and on 19 failed runs, 18 of them listed failures | `make coverage` |
+| Coverage | 90% of RTL lines and branches | 99.1% of lines (5,428 of 5,476) and 98.5% of branches (2,169 of 2,203) in total, 136 of 140 cover points, on seeds 1 to 3 on this tree. Every unit is above 90%, the shared library has 89.3% of its lines and `hfh_top` 87.5% of its branches, and four cover points were never hit (known issues). The target fails on those points and on 20 failed runs, all of them listed: 18 runs of the tests in `dv/known_failures.txt`, `top_throughput` on seed 2 and `top_latency_replay` on seed 2 | `make coverage` |
 | Mutants | 30 drawn, at most 2 survivors waived | 30 rows. In the `.ci/run` of this tree 28 rows were killed and two survived, both waived with their reasons in the table: row 40 (`hfh_csr`, equivalent by inspection, not proved with eqy) and row 31, which makes `abort_rpt_ready` of `hfh_arb` ignore the engine and loses a report that arrives while the engine holds one, a case that no test outside the listed failures drives (`arb_report_burst` sends reports in bursts and does not reach it) | `make mutants` |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: the flow's synthesis of the reduced build gives 265,359 cells, and its layout was stopped in floorplan, because a block of that size cannot be placed and routed on this machine (about 30,000 cells route in an hour, and 60,000 take 18 GB) | `make pnr` |
 | Gate-level test | one top-level test on the synthesized netlist from X in Icarus, every control output known after reset | met for the synthesized netlist: `syn/gate_tb.v` (initialization, configuration, two frames of one session through to their records and the session event, each compared with values computed from the frames) passes on the synthesized reduced netlist in Icarus in 235 s, with every control output known in every cycle after reset, and on the RTL. The routed netlist was not tested, because the layout was not run to its end | `make gate`, `make gate-rtl` |
@@ -124,7 +124,8 @@ Macros by unit and shape in the same `make synth` run:
 - The path in the `hfh_arb` store writer that takes a packet stored behind while a provisional end waits is reached only by `arb_random` on seed 3. No directed test drives it.
 - The late-abort lag boundary of the specification (the leading frame's duration less 8 core cycles) was measured by a lag sweep with the `top_review_27` testbench outside the suite. `top_review_27` itself checks only lags more than 8 cycles below and 40 cycles above it.
 - `top_throughput` drops 8 frames over 10,000 messages on seed 2 (seed 1 and seed 3 have none). CI runs seed 1.
+- `top_latency_replay` fails on seed 2 with a maximum of 41 cycles over 7,115 messages, against the 40-cycle target. It failed the same way on the previous tree. CI runs seed 1, where the maximum is 40.
 - The cover points `book_replay_epoch_drop`, `book_replay_merge_stale_drop`, `chan_lookup_stash_hit` and `csr_read_meets_write` are never hit in `make coverage`.
 - Mutant row 31 (`abort_rpt_ready` of `hfh_arb` ignoring the engine) survives and is waived although it is not equivalent: no `hfh_arb` test outside the listed failures makes the engine hold a report while the next one arrives.
 - `.ci/run` takes 57 minutes pinned to two cores, over the half hour that CI aims at. The installs, lint, elab, the unit testbenches and the top-level suite take 22 minutes of it, and the mutants, five of which rebuild the `hfh_arb` testbench, the other 35.
-- `make coverage`, `make pnr`, `make gate` and `make formal` are not part of CI. Coverage was measured on the tree before the last mends were merged, and the layout of the reduced build was not run to its end.
+- `make coverage`, `make pnr`, `make gate` and `make formal` are not part of CI. The layout of the reduced build was not run to its end, and `make gate` and `make formal` were not run on this tree.
