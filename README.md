@@ -52,7 +52,7 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | not met: `top_throughput` had no drop over 10,000 messages on seeds 1 and 3 and dropped 8 frames on seed 2, and `top_throughput_offsets` dropped two frames over 10,000 messages on seed 1 (both feeds packetize B differently in their second half, beyond the requirement, and there the overlapping heads cross the merge). The 100,000-message runs were not made on this tree | `make test` (10,000 messages, seed 1), `make -f dv/top/top.mk measure` for 100,000 |
-| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: `top_latency` maximum 84 cycles over 7,226 messages on seed 1 (median 29), first messages of a packet maximum 82; `top_latency_release` maximum 143; `top_latency_replay` maximum 40 (met); `top_review_29` (four headers within two cycles) first messages maximum 35, all messages maximum 36; the first packets of `top_session_start_all` median 29, maximum 35 | `make test` |
+| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: `top_latency` maximum 84 cycles over 7,226 messages on seed 1 (median 29), first messages of a packet maximum 82; `top_latency_release` maximum 143; `top_latency_replay` maximum 40 on seed 1 (met) and 41 on seed 2; `top_review_29` (four headers within two cycles) first messages maximum 35, all messages maximum 36; the first packets of `top_session_start_all` median 29, maximum 35 | `make test` |
 | Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met on seed 1: 641 cycles from the gap event to the last of 76 sweep records | `make test` (`top_recovery`) |
 | Area per venue entry | at most 136 bits | met: 133.6 bits stored per venue entry in the book's macros | `make synth` |
 | Standard cells | under 120,000 outside the macros at full size | not met: 254,547 | `make synth` |
