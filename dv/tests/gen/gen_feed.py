@@ -1120,9 +1120,9 @@ def line_ports(number):
 
 
 def send_lines(case, channel, ranges, start_ns, step_ns, skew_ns=200, lost=(), a_only=(),
-               marks=None, session=None):
+               marks=None, session=None, ports=None):
     # A and B carry the same packets except the lost ones (neither line) and a_only (A alone)
-    a_port, b_port = line_ports(channel.number)
+    a_port, b_port = ports or line_ports(channel.number)
     at = Decimal(start_ns)
     for index, (lo, hi) in enumerate(ranges):
         if index in lost:
@@ -2315,12 +2315,8 @@ def case_held_session_resume(out, seed):
     case.send(b_port, channel, 1, 1, 4, 9000, session=0x51)
     case.mark(b_port, "copy", 31)
     case.send(b_port, channel, 1, 4, 7, 12000, session=0x51)
-    case.mark(a_port, "live", 31)
-    at = Decimal(15000)
-    for lo in range(7, end, 3):
-        case.send(a_port, channel, 0, lo, lo + 3, at, session=0x51)
-        case.send(b_port, channel, 1, lo, lo + 3, at + 200, session=0x51)
-        at += 600
+    send_lines(case, channel, [(lo, lo + 3) for lo in range(7, end, 3)], 15000, 600,
+               marks={0: [("live", 31)]}, session=0x51, ports=(a_port, b_port))
     case.write()
 
 
