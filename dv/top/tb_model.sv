@@ -1282,8 +1282,7 @@ package tb_model_pkg;
           if (frame.beat_cycle[0] < era_start || frame.beat_cycle[0] >= era_end) continue;
           if (frame.channel < 0) continue;
           if (!line_admitted_at(frame.channel, frame.line, frame.beat_cycle[0])) continue;
-          complete = frame.finished && !frame.reset_cut && frame.cut_beat < 0 && !frame.malformed &&
-              frame.beat_cycle[frame.beats()-1] < era_end;
+          complete = frame_clean(frame, era_end) && !frame.malformed;
           cut = frame.beats();
           if (frame.reset_cut) cut = frame.beats_sent - 1;
           if (frame.cut_beat >= 0) cut = frame.cut_beat;
@@ -1372,6 +1371,12 @@ package tb_model_pkg;
       if (frame.cut_beat >= 0) cut = frame.cut_beat;
       return (frame.message_offset[0] + frame.message_bytes[0] - 1) / 8 < cut &&
           (frame.message_offset[0] + frame.message_bytes[0] - 1) / 8 < frame.beats_sent;
+    endfunction
+
+    // A frame sent whole without an abort mark before the era ends
+    function bit frame_clean(tb_frame frame, longint era_end);
+      return frame.finished && !frame.reset_cut && frame.cut_beat < 0 &&
+          frame.beat_cycle[frame.beats()-1] < era_end;
     endfunction
 
     function longint header_word_cycle(tb_frame frame);
@@ -1839,11 +1844,6 @@ package tb_model_pkg;
     localparam longint DECISION_SLACK = 400;
     localparam longint EVENT_SLACK = 10000;  // a decision to its session event on the stream
 
-    function bit frame_clean(tb_frame frame);
-      return frame.finished && !frame.reset_cut && frame.cut_beat < 0 &&
-          frame.beat_cycle[frame.beats()-1] < era_last;
-    endfunction
-
     // Cycle from which a packet of the previous session can resume it
     function longint resume_cycle(tb_frame frame, bit held);
       return held ? frame.beat_cycle[frame.beats()-1] : header_word_cycle(frame);
@@ -1927,7 +1927,7 @@ package tb_model_pkg;
         if (steps[k].resume) begin
           if (frame.seq > steps[k].first || (previous.line >= 0 && frame.line != previous.line))
             continue;
-          if (held && !frame_clean(frame)) continue;
+          if (held && !frame_clean(frame, era_last)) continue;
           at = resume_cycle(frame, held);
 
           // Messages kept from a held resume reach decode only after its last beat
@@ -1961,7 +1961,7 @@ package tb_model_pkg;
       // Either line may have started it when the other line's copy was close behind
       foreach (causes[c]) begin
         if (causes[c].line == causes[first].line) continue;
-        if (decided[c] < decided[first] + DECISION_SLACK || !frame_clean(causes[first]))
+        if (decided[c] < decided[first] + DECISION_SLACK || !frame_clean(causes[first], era_last))
           steps[k].line = -1;
       end
     endfunction
@@ -1985,7 +1985,7 @@ package tb_model_pkg;
             longint at;
             if (session_index(channel, frame.session) != steps[k].old_index) continue;
             if (frame.line != steps[k].line || frame.seq > steps[k].old_end) continue;
-            if (held && (!frame_clean(frame) || frame.malformed)) continue;
+            if (held && (!frame_clean(frame, era_last) || frame.malformed)) continue;
             at = resume_cycle(frame, held);
             if (at <= steps[k].accept_cycle || at + DECISION_SLACK >= next_change) continue;
             fail($sformatf(
