@@ -477,7 +477,7 @@ Ahead buffer
 
 The ahead buffer is 16 KiB in 64 pages of 256 bytes. A stored packet starts on a page of its own and owns whole pages, so a provisional packet that aborts, or that is dropped when it takes effect, gives its pages back at once. It takes its bytes from the first 16-byte beat that holds a message byte, rounded up to whole 32-byte rows.
 
-Pages are ahead pages while they hold a run above an open hole, and in-sequence pages otherwise. Eight pages are reserved for in-sequence data, so an ahead store takes a page only while more than eight are free. A provisional packet that cannot get its pages, or a packet decided behind a deferred item that finds no free page at its header, is dropped and its range becomes a hole (``STAT_CHAN_BUFFER_FULL``). A packet stored behind a deferred item that runs out of pages ends at its last stored beat with an abort mark, and the late-abort rules handle the rest.
+Pages are ahead pages while they hold a run above an open hole, and in-sequence pages otherwise. Eight pages are reserved for in-sequence data, so an ahead store takes a page only while more than eight are free. A provisional packet that cannot get its pages, or a packet decided behind a deferred item that finds no free page at its header, is dropped and its range becomes a hole (``STAT_CHAN_BUFFER_FULL``); a provisional one of the current session whose ``e`` ``next`` has reached by its last beat is a duplicate instead (``STAT_CHAN_DUPLICATE``). A packet stored behind a deferred item that runs out of pages ends at its last stored beat with an abort mark, and the late-abort rules handle the rest.
 
 Each channel has a cap on its run's pages (``CHAN_WINDOW.AHEAD_CAP``). The cap is checked each time the run grows, so a cap of 0 declares the hole at the first ahead store. A cap above 56 acts as 56, the pages left by the reserve.
 
