@@ -127,5 +127,5 @@ Macros by unit and shape in the same `make synth` run:
 - `top_latency_replay` fails on seed 2 with a maximum of 41 cycles over 7,115 messages, against the 40-cycle target. It failed the same way on the previous tree. CI runs seed 1, where the maximum is 40.
 - The cover points `book_replay_epoch_drop`, `book_replay_merge_stale_drop`, `chan_lookup_stash_hit` and `csr_read_meets_write` are never hit in `make coverage`.
 - Mutant row 31 (`abort_rpt_ready` of `hfh_arb` ignoring the engine) survives and is waived although it is not equivalent: no `hfh_arb` test outside the listed failures makes the engine hold a report while the next one arrives.
-- `.ci/run` takes 57 minutes pinned to two cores, over the half hour that CI aims at. The installs, lint, elab, the unit testbenches and the top-level suite take 22 minutes of it, and the mutants, five of which rebuild the `hfh_arb` testbench, the other 35.
+- `.ci/run` took 67 minutes on this tree pinned to two cores, over the half hour that CI aims at. The installs, lint, elab, the unit testbenches and the top-level suite took 24 minutes of it, and the mutants, five of which rebuild the `hfh_arb` testbench, the other 43.
 - `make coverage`, `make pnr`, `make gate` and `make formal` are not part of CI. The layout of the reduced build was not run to its end, and `make formal` was not run on this tree.
