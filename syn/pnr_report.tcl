@@ -3,6 +3,22 @@ load_design 6_final.odb 6_final.sdc
 set results $::env(RESULTS_DIR)
 set failures {}
 
+# CELLS
+# Standard cells exclude the macros and the physical-only tap, fill and decap cells.
+set std_cells 0
+set macros 0
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if {[$master isBlock]} {
+    incr macros
+  } elseif {![regexp {^(TAPCELL|FILLER|DECAP)} [$master getName]]} {
+    incr std_cells
+  }
+}
+set die [[ord::get_db_block] getDieArea]
+set die_width [expr {[ord::dbu_to_microns [$die dx]]}]
+set die_height [expr {[ord::dbu_to_microns [$die dy]]}]
+
 # ROUTED NETS
 # A signal net with two or more pins must have routed wire.
 set nets 0
@@ -58,7 +74,8 @@ foreach corner $::env(CORNERS) {
 
 set report [open $::env(HFH_REPORT) w]
 puts $report "Design $::env(DESIGN_NAME), $::env(HFH_BUILD) build, routed"
-puts $report ""
+puts $report [format "Standard cells: %d, macros: %d, die: %.1f um by %.1f um" $std_cells $macros \
+  $die_width $die_height]
 puts $report "Routed nets: [expr {$nets - $unrouted}] of $nets signal nets"
 puts $report "Router DRC violations: $violations"
 puts $report ""

@@ -3,13 +3,25 @@
 FLOW_CORES ?= 4
 UNIT_TIMING := $(BUILD)/syn/unit
 
+PNR_JOBS ?= 2
+
+# The reduced build is past 40,000 cells, so make pnr lays it out unit by unit. hfh_arb alone is
+# also past that, so its ports, replay input, engine, buffer and merge are laid out one by one.
+# One port of hfh_rx, hfh_hdr and hfh_arb stands for all four. The block gate is the gate-level
+# test on the synthesized reduced top.
+PNR_BLOCKS := hfh_rx hfh_arb_engine hfh_split hfh_book hfh_csr hfh_fld hfh_sym hfh_gap hfh_arb_buffer \
+  hfh_arb_merge hfh_arb_port hfh_out hfh_chan hfh_hdr hfh_arb_replay hfh_sweep gate
+
 .PHONY: synth pnr gate gate-rtl unit-timing
 
 synth:
 	@FLOW_CORES=$(FLOW_CORES) scripts/synth.sh
 
 pnr:
-	@FLOW_CORES=$(FLOW_CORES) scripts/pnr.sh
+	@FLOW_CORES=$(FLOW_CORES) PNR_JOBS=$(PNR_JOBS) scripts/pnr.sh $(PNR_BLOCKS)
+
+pnr-%:
+	@FLOW_CORES=$(FLOW_CORES) PNR_JOBS=1 scripts/pnr.sh $*
 
 gate:
 	@FLOW_CORES=$(FLOW_CORES) scripts/pnr.sh gate

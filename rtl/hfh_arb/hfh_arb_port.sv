@@ -1,6 +1,6 @@
 // Payload port: header capture, decision wait, and payload-aligned beats to the merge or the buffer.
 module hfh_arb_port #(
-    parameter int unsigned CHANNELS = 64,
+    parameter int unsigned CHANNELS = hfh_pkg::HFH_CFG.channels,
     parameter int unsigned PORT = 0,
     parameter type beat_t = hfh_pkg::pay_beat_t,
     parameter type info_t = hfh_pkg::pkt_info_t
