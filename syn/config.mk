@@ -47,3 +47,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+
+# TIMING REPAIR
+export PRE_CTS_TCL = $(HFH_ROOT)/syn/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(HFH_ROOT)/syn/repair.tcl
