@@ -405,7 +405,7 @@ csr_access_after_reset              hfh_csr    an access is offered at the first
 Gate-level test
 ===============
 
-``syn/gate_tb.v`` is a plain Verilog testbench that Icarus compiles against a netlist of the reduced build, with the ASAP7 cell models and the macro models of ``rtl/macros/sim``. ``scripts/pnr.sh`` runs it on the synthesized and on the routed netlist, and a run passes only when it prints its ``PASS gate_tb`` line and no ``FAIL`` line. ``make gate-rtl`` runs the same testbench on the RTL in Verilator through ``syn/gate_rtl_top.sv``, which flattens the receive port arrays as synthesis does.
+``syn/gate_tb.v`` is a plain Verilog testbench that Icarus compiles against a netlist of the reduced build, with the ASAP7 cell models and the macro models of ``rtl/macros/sim``. ``make gate`` and ``make pnr`` run it on the synthesized netlist of the reduced top, and a run passes only when it prints its ``PASS gate_tb`` line and no ``FAIL`` line. ``make gate-rtl`` runs the same testbench on the RTL in Verilator through ``syn/gate_rtl_top.sv``, which flattens the receive port arrays as synthesis does.
 
 Every flop and macro starts at X. After both resets are released, the testbench does the following:
 

@@ -44,10 +44,17 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION = 35
+# The blocks of hfh_arb, hfh_sym, hfh_csr and hfh_split have two to three thousand ports for
+# their few cells, so their dies are sized for the pins and the routing at the edges.
+HFH_UTILIZATION := hfh_arb_replay:12 hfh_arb_port:18 hfh_arb_merge:20 hfh_sym:20 hfh_csr:20 \
+  hfh_split:22
+export CORE_UTILIZATION = $(or $(patsubst $(HFH_TOP):%,%,$(filter $(HFH_TOP):%,$(HFH_UTILIZATION))),25)
 export PLACE_DENSITY = 0.55
 export MACRO_PLACE_HALO = 2 2
+export PDN_TCL = $(HFH_ROOT)/syn/pdn.tcl
 
 # TIMING REPAIR
+# Hold is repaired to a margin, because the router's detours can still take a few picoseconds.
+export HOLD_SLACK_MARGIN = 20
 export PRE_CTS_TCL = $(HFH_ROOT)/syn/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(HFH_ROOT)/syn/repair.tcl
