@@ -30,7 +30,7 @@ Port front
 
 A port takes one 64-bit word a cycle from ``hfh_hdr``. Its ready is a register, and two words of skid sit behind it, so no combinational path runs from the engine or the merge back into ``hfh_hdr``. A waiting port simply stops taking words, and the receive FIFO of ``hfh_rx`` holds the frame.
 
-On a packet's first word the port reads the channel's template number from its own 64 × 3-bit map, written from the configuration broadcast, and takes the template's ``header_bytes``, ``seq``, ``count``, ``session`` and ``little_endian`` from the ``templates`` input. Each field byte is captured from the word that carries it. In the cycle after the word that carries the last byte of the three fields, the port raises ``head`` with ``s``, ``e = s + count``, the count and the session. A packet whose last word comes first raises ``head`` with ``short_packet`` at that word. When that word carries the abort mark, the port raises no ``head`` and drops the frame itself, because nothing of its header is known and only the receive counter of its abort may count it.
+On a packet's first word the port reads the channel's template number from its own 64 × 3-bit map, written from the configuration broadcast, and takes the template's ``header_bytes``, ``seq``, ``count``, ``session`` and ``little_endian`` from the ``templates`` input. Each field byte is captured from the word that carries it. In the cycle after the word that carries the last byte of the three fields, the port raises ``head`` with ``s``, the count and the session. The engine forms ``e = s + count`` itself. A packet whose last word comes first raises ``head`` with ``short_packet`` at that word. When that word carries the abort mark, the port raises no ``head`` and drops the frame itself, because nothing of its header is known and only the receive counter of its abort may count it.
 
 The port then waits for the decision. Words that arrive meanwhile stay in the skid or in the receive FIFO.
 
@@ -63,7 +63,9 @@ The engine takes one operation a cycle.
    * - read
      - host read of a channel's state from ``hfh_csr``
 
-Reports, declarations and host reads come from other units. One that is not issued in the cycle it arrives waits in a one-entry register, and its ready is a flop that is set while the register is empty, so no ready path runs from the engine's choice back into ``hfh_split``, ``hfh_gap`` or ``hfh_csr``. An input issued in the cycle it arrives loses no cycle, and the ready is low only while the register is full. The ready of a header or end is combinational, because it stays inside ``hfh_arb`` and the port's own ready toward ``hfh_hdr`` is a register.
+Reports, declarations and host reads come from other units. One that is not issued in the cycle it arrives waits in a one-entry register, and its ready is a flop that is set while the register is empty, so no ready path runs from the engine's choice back into ``hfh_split``, ``hfh_gap`` or ``hfh_csr``. An input issued in the cycle it arrives loses no cycle, and the ready is low only while the register is full. The readies of headers and ends are flops too, raised in the cycle after the operation is issued, so no path runs from one port's word state through the choice into another port or into the buffer. The source keeps its request up in that cycle, and it is not issued again because its channel clashes with the operation then in S1. The decision still comes four cycles after the issue. A port end or a store end holds its source for that extra cycle, so store ends reach the engine at most every other cycle.
+
+A port's header and end share one term of the gather, because the end carries the head that the port raised. The buffer shows one store end at a time, with its own valid per port and one set of fields.
 
 Other operations take the cycles that no header wants. An operation is issued only when the hole event FIFO, the token queue and the deferred queue each have room for two entries for every operation in flight, and when it does not name the channel of the operation issued in the previous cycle. Two operations on one channel are therefore at least two cycles apart, and A and B copies of one channel are decided in consecutive free cycles.
 
@@ -206,7 +208,7 @@ Merge
 
 The merge takes one beat a cycle into its output register. Live ports come first, round robin among them, then the token queue, then the deferred reader and the replay source, which share the deferred credits. The first beat of a ticketed item is taken only when the channel's serve count equals its ticket, and the count advances after the item's last beat. A beat in progress of one item may be interleaved with beats of other sources. Replay packets carry no ticket. Each token or deferred item whose last beat leaves is reported to the engine (``item_done``).
 
-Each live port has its own serve check, so a live packet loses no cycle at the merge. Tokens and deferred items share one registered check, which costs each of them one cycle. The token queue keeps only the token fields, in a register file.
+Each live port has a turn flop. It is set from one read of the serve counts in the cycle the port's decision lands (``live_ticket_load``), against the count after that cycle's advance, and afterwards it follows the advances of the port's channel. A live packet therefore loses no cycle at the merge, and the live readies depend only on the turn flops, the valids and the round robin. Tokens and deferred items share one registered check, which costs each of them one cycle. The token queue keeps only the token fields, in a register file.
 
 Deferred beats need a credit. The merge holds ``DEFERRED_CREDITS`` after reset, gets one back on ``deferred_credit`` for each deferred beat ``hfh_split`` has taken, and keeps at most ``DEFERRED_LIVE_CREDITS`` outstanding while any port holds a forwarded packet.
 

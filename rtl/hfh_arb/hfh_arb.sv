@@ -130,6 +130,8 @@ module hfh_arb #(
   logic        [       PORTS-1:0] live_ready;
   src_beat_t                      live              [PORTS];
   logic        [       PORTS-1:0] live_due;
+  logic        [       PORTS-1:0] live_ticket_load;
+  ticket_t                        live_ticket       [PORTS];
   logic        [       PORTS-1:0] store_valid;
   logic        [       PORTS-1:0] store_ready;
   store_beat_t                    store             [PORTS];
@@ -142,7 +144,7 @@ module hfh_arb #(
   // ENGINE AND BUFFER
   logic        [       PORTS-1:0] store_end_valid;
   logic        [       PORTS-1:0] store_end_ready;
-  end_req_t                       store_end         [PORTS];
+  end_req_t                       store_end;
   logic                           free_valid;
   page_t                          free_page;
   pages_t                         free_count;
@@ -198,6 +200,8 @@ module hfh_arb #(
         .live_ready    (live_ready[port]),
         .live          (live[port]),
         .live_due      (live_due[port]),
+        .live_ticket_load(live_ticket_load[port]),
+        .live_ticket   (live_ticket[port]),
         .store_valid   (store_valid[port]),
         .store_ready   (store_ready[port]),
         .store         (store[port])
@@ -323,6 +327,8 @@ module hfh_arb #(
       .live_ready     (live_ready),
       .live           (live),
       .live_due       (live_due),
+      .live_ticket_load(live_ticket_load),
+      .live_ticket    (live_ticket),
       .token_push     (token_push),
       .token          (token),
       .token_free     (token_free),
@@ -352,6 +358,10 @@ module hfh_arb #(
     assert property (@(posedge clk) disable iff (!rst_n)
                      pay_beat_valid[port] && !pay_beat_ready[port] |=> pay_beat_valid[port])
     else $error("hfh_arb: port %0d dropped a beat it offered", port);
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     end_valid[port] |-> end_req[port].head == head[port] &&
+                     end_req[port].pages == '0 && !end_req[port].no_page)
+    else $error("hfh_arb: port %0d end does not carry its head", port);
   end
 `endif
 

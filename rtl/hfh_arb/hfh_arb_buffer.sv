@@ -13,7 +13,7 @@ module hfh_arb_buffer #(
     input  hfh_arb_pkg::store_beat_t             store          [PORTS],
     output logic                     [PORTS-1:0] store_end_valid,
     input  logic                     [PORTS-1:0] store_end_ready,
-    output hfh_arb_pkg::end_req_t                store_end      [PORTS],
+    output hfh_arb_pkg::end_req_t                store_end,  // of the port with store_end_valid
 
     // Free list head to the engine
     output logic                free_valid,
@@ -204,9 +204,9 @@ module hfh_arb_buffer #(
   always_comb begin
     for (int port = 0; port < int'(PORTS); port++) begin
       store_end_valid[port] = end_shown && end_port == port_index_t'(port);
-      store_end[port]       = writer_end[port];
-      store_end[port].head  = head_t'(head_data);
     end
+    store_end      = writer_end[end_port];
+    store_end.head = head_t'(head_data);
   end
 
   // PAGE GRANTS

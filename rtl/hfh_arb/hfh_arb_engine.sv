@@ -19,10 +19,7 @@ module hfh_arb_engine #(
     // Headers and packet ends
     input  logic                   [PORTS-1:0] head_valid,
     output logic                   [PORTS-1:0] head_ready,
-    // The engine forms e from s and count itself
-    /* verilator lint_off UNUSEDSIGNAL */
     input  hfh_arb_pkg::head_t                 head           [PORTS],
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                   [PORTS-1:0] decision_valid,
     output hfh_arb_pkg::decision_t             decision,
     input  logic                   [PORTS-1:0] end_valid,
@@ -33,7 +30,7 @@ module hfh_arb_engine #(
     input  logic                   [PORTS-1:0] store_end_valid,
     output logic                   [PORTS-1:0] store_end_ready,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hfh_arb_pkg::end_req_t              store_end      [PORTS],
+    input  hfh_arb_pkg::end_req_t              store_end,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // hfh_split and hfh_gap

@@ -18,12 +18,12 @@ module hfh_arb_engine_issue #(
 
     input  logic                  [PORTS-1:0] head_valid,
     output logic                  [PORTS-1:0] head_ready,
-    // The engine forms e from s and count itself
-    /* verilator lint_off UNUSEDSIGNAL */
     input  hfh_arb_pkg::head_t                head           [PORTS],
+    // A port's end carries the head it raised, which is read from head, and no pages
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hfh_arb_pkg::end_req_t             end_req        [PORTS],
-    input  hfh_arb_pkg::end_req_t             store_end      [PORTS],
     /* verilator lint_on UNUSEDSIGNAL */
+    input  hfh_arb_pkg::end_req_t             store_end,  // one store end is shown at a time
     input  logic                  [PORTS-1:0] end_valid,
     output logic                  [PORTS-1:0] end_ready,
     input  logic                  [PORTS-1:0] store_end_valid,
@@ -135,12 +135,15 @@ module hfh_arb_engine_issue #(
   logic                  any_end;
   logic                  take_head;
   logic                  take_end;
+  logic [     PORTS-1:0] head_taken;
+  logic [     PORTS-1:0] end_taken;
+  logic [     PORTS-1:0] store_end_taken;
 
   always_comb begin
     for (int p = 0; p < int'(PORTS); p++) begin
       head_ok[p]      = head_valid[p] && !clash(head[p].channel);
-      end_ok[p]       = end_valid[p] && !clash(end_req[p].head.channel);
-      end_ok[PORTS+p] = store_end_valid[p] && !clash(store_end[p].head.channel);
+      end_ok[p]       = end_valid[p] && !clash(head[p].channel);
+      end_ok[PORTS+p] = store_end_valid[p] && !clash(store_end.head.channel);
     end
     report_ok  = report_valid && !clash(report.channel);
     declare_ok = declare_valid && !clash(declare.channel);
@@ -171,16 +174,22 @@ module hfh_arb_engine_issue #(
     issue = take_head || take_end || report_take || declare_take || read_take;
 
     for (int p = 0; p < int'(PORTS); p++) begin
-      head_ready[p]      = take_head && (head_pick == PORT_IDX_W'(p));
-      end_ready[p]       = take_end && (end_pick == END_IDX_W'(p));
-      store_end_ready[p] = take_end && (end_pick == END_IDX_W'(PORTS + p));
+      head_taken[p]      = take_head && (head_pick == PORT_IDX_W'(p));
+      end_taken[p]       = take_end && (end_pick == END_IDX_W'(p));
+      store_end_taken[p] = take_end && (end_pick == END_IDX_W'(PORTS + p));
     end
   end
 
+  // Readies of headers and ends leave from flops a cycle after the take, so no path runs from
+  // one port through the choice into another. The source still offers its request in that cycle,
+  // and the clash with the operation now in S1 keeps it from being taken twice.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_rr <= '0;
-      end_rr  <= '0;
+      head_rr         <= '0;
+      end_rr          <= '0;
+      head_ready      <= '0;
+      end_ready       <= '0;
+      store_end_ready <= '0;
     end else begin
       if (take_head) begin
         head_rr <= head_pick + 1'b1;
@@ -188,14 +197,16 @@ module hfh_arb_engine_issue #(
       if (take_end) begin
         end_rr <= end_pick + 1'b1;
       end
+      head_ready      <= head_taken;
+      end_ready       <= end_taken;
+      store_end_ready <= store_end_taken;
     end
   end
 
   // FIELDS
   // The operation is gathered from the one source taken by a one-hot AND-OR, which maps to
-  // fewer cells than a priority chain of twelve wide sources.
-  // The header's e is formed again in S1
-  /* verilator lint_off UNUSEDSIGNAL */
+  // fewer cells than a priority chain of twelve wide sources. A port's header and end share
+  // one term, because both carry the head the port raised.
   function automatic engine_op_t head_op(input head_t source, input port_t port);
     engine_op_t result;
     result              = '0;
@@ -210,7 +221,6 @@ module hfh_arb_engine_issue #(
     result.session      = source.session;
     return result;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic engine_op_t end_op(input end_req_t source, input port_t port);
     engine_op_t result;
@@ -236,6 +246,7 @@ module hfh_arb_engine_issue #(
     engine_op_t report_op;
     engine_op_t declare_op;
     engine_op_t read_op;
+    port_t      store_port;
     report_op = '0;
     report_op.kind = OP_REPORT;
     report_op.channel = report.channel;
@@ -253,21 +264,42 @@ module hfh_arb_engine_issue #(
     read_op.kind = OP_READ;
     read_op.channel = read_channel;
 
-    op = (report_op & {OP_W{report_take}}) | (declare_op & {OP_W{declare_take}}) |
-        (read_op & {OP_W{read_take}});
+    store_port = '0;
     for (int p = 0; p < int'(PORTS); p++) begin
-      op = op | (head_op(head[p], port_t'(p)) & {OP_W{head_ready[p]}}) |
-          (end_op(end_req[p], port_t'(p)) & {OP_W{end_ready[p]}}) |
-          (end_op(store_end[p], port_t'(p)) & {OP_W{store_end_ready[p]}});
+      store_port |= store_end_taken[p] ? port_t'(p) : '0;
+    end
+    op = (report_op & {OP_W{report_take}}) | (declare_op & {OP_W{declare_take}}) |
+        (read_op & {OP_W{read_take}}) |
+        (end_op(store_end, store_port) & {OP_W{store_end_taken != '0}});
+    for (int p = 0; p < int'(PORTS); p++) begin
+      engine_op_t port_op;
+      port_op = head_op(head[p], port_t'(p));
+      if (!head_taken[p]) begin
+        port_op.kind         = OP_END;
+        port_op.short_packet = 1'b0;
+        port_op.end_kind     = end_req[p].kind;
+        port_op.aborted      = end_req[p].aborted;
+      end
+      op = op | (port_op & {OP_W{head_taken[p] || end_taken[p]}});
     end
   end
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {head_ready, end_ready, store_end_ready, report_take, declare_take, read_take}
+      {head_taken, end_taken, store_end_taken, report_take, declare_take, read_take}
   ))
   else $error("hfh_arb_engine_issue: two operations issued in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(store_end_valid))
+  else $error("hfh_arb_engine_issue: two store ends shown at once");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ((head_ready & ~head_valid) | (end_ready & ~end_valid) |
+                    (store_end_ready & ~store_end_valid)) == '0)
+  else $error("hfh_arb_engine_issue: a request withdrawn before its ready");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   ((head_ready & head_taken) | (end_ready & end_taken) |
+                    (store_end_ready & store_end_taken)) == '0)
+  else $error("hfh_arb_engine_issue: a request taken twice");
   assert property (@(posedge clk) disable iff (!rst_n)
                    !(report_held && abort_rpt_ready) && !(declare_held && declare_cmd_ready) &&
                    !(read_held && chan_read_ready))

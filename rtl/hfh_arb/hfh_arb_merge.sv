@@ -13,6 +13,8 @@ module hfh_arb_merge #(
     output logic                   [PORTS-1:0] live_ready,
     input  hfh_arb_pkg::src_beat_t             live      [PORTS],
     input  logic                   [PORTS-1:0] live_due,
+    input  logic                   [PORTS-1:0] live_ticket_load,  // one decision a cycle
+    input  hfh_arb_pkg::ticket_t               live_ticket[PORTS],
 
     // Token queue pushes from the engine, never refused
     input  logic                                        token_push,
@@ -86,16 +88,19 @@ module hfh_arb_merge #(
 
   // LIVE PORTS
   // A packet's first beat waits until its ticket is served. Later beats pass, because nothing
-  // else of the channel can advance the count meanwhile.
+  // else of the channel can advance the count meanwhile. Each port's turn is a flop. It is
+  // looked up once, in the cycle the port's decision lands, against the count after that
+  // cycle's advance, and then follows the advances of its channel. The first beat loses no
+  // cycle, and the ready does not wait on a read of the counts.
   logic [     PORTS-1:0] live_go;
+  logic [     PORTS-1:0] live_turn;
   logic                  live_any;
   logic [PORT_IDX_W-1:0] live_pick;
   logic [PORT_IDX_W-1:0] live_next;  // round-robin start
 
   always_comb begin
     for (int port = 0; port < int'(PORTS); port++) begin
-      live_go[port] = live_valid[port] &&
-          (!live[port].beat.first || serve_of(serve, live[port].channel) == live[port].ticket);
+      live_go[port] = live_valid[port] && (!live[port].beat.first || live_turn[port]);
     end
     live_any  = 1'b0;
     live_pick = live_next;
@@ -269,7 +274,7 @@ module hfh_arb_merge #(
     endcase
 
     live_ready = '0;
-    live_ready[live_pick] = take && (pick == PICK_LIVE);
+    live_ready[live_pick] = load && live_any;
   end
 
   assign token_pop      = take && (pick == PICK_TOKEN);
@@ -335,6 +340,35 @@ module hfh_arb_merge #(
     end
   end
 
+  chan_t   load_channel;
+  ticket_t load_ticket;
+  ticket_t load_serve;
+
+  always_comb begin
+    load_channel = '0;
+    load_ticket  = '0;
+    for (int port = 0; port < int'(PORTS); port++) begin
+      load_channel |= live[port].channel & {$bits(chan_t){live_ticket_load[port]}};
+      load_ticket  |= live_ticket[port] & {TICKET_W{live_ticket_load[port]}};
+    end
+    load_serve = (advance && chosen.channel == load_channel) ? advance_to :
+        serve_of(serve, load_channel);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_turn <= '0;
+    end else begin
+      for (int port = 0; port < int'(PORTS); port++) begin
+        if (live_ticket_load[port]) begin
+          live_turn[port] <= (load_serve == load_ticket);
+        end else if (advance && chosen.channel == live[port].channel) begin
+          live_turn[port] <= (advance_to == live[port].ticket);
+        end
+      end
+    end
+  end
+
   // ITEM COMPLETIONS
   // Tokens and deferred items, whose counts the engine keeps per channel
   always_ff @(posedge clk or negedge rst_n) begin
@@ -381,6 +415,8 @@ module hfh_arb_merge #(
   else $error("hfh_arb_merge: more deferred credits than issued");
   assert property (@(posedge clk) disable iff (!rst_n) token_push |-> token_free != '0)
   else $error("hfh_arb_merge: token pushed into a full queue");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(live_ticket_load))
+  else $error("hfh_arb_merge: two live tickets loaded in one cycle");
   assert property (@(posedge clk) disable iff (!rst_n) token_free <= TOKEN_FREE_W'(TOKEN_DEPTH))
   else $error("hfh_arb_merge: token queue count past its depth");
   assert property (@(posedge clk) disable iff (!rst_n)

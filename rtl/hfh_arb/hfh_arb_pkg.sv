@@ -59,8 +59,7 @@ package hfh_arb_pkg;
     logic     line;         // 0 = A, 1 = B
     tmpl_t    template_id;  // the template the port captured with
     logic     short_packet;  // ended before its header fields
-    seq_t     first;        // s
-    seq_t     last;         // e = s + count
+    seq_t     first;        // s, and the engine forms e = s + count itself
     count_t   count;
     session_t session;
   } head_t;

@@ -39,6 +39,8 @@ module hfh_arb_port #(
     input  logic                   live_ready,
     output hfh_arb_pkg::src_beat_t live,
     output logic                   live_due,
+    output logic                   live_ticket_load,  // a decision brings a new ticket
+    output hfh_arb_pkg::ticket_t   live_ticket,
 
     output logic                     store_valid,
     input  logic                     store_ready,
@@ -194,11 +196,9 @@ module hfh_arb_port #(
   seq_t                       seq_q;
   count_t                     count_q;
   session_t                   session_q;
-  seq_t                       sum_q;
   seq_t                       seq_next;
   count_t                     count_next;
   session_t                   session_next;
-  seq_t                       sum_next;
 
   // BEATS
   logic                       decided;
@@ -206,6 +206,9 @@ module hfh_arb_port #(
   logic                       odd;
   beat_idx_t                  beat_idx;
   logic                       emits;
+  logic                       closes_q;  // the word at word_idx_q closes a beat past the header
+  word_idx_t                  word_idx_next;
+  logic      [           3:0] kept_beat_next;
   logic                       discard;
   logic                       sends;
   logic                       taken;
@@ -359,11 +362,10 @@ module hfh_arb_port #(
   assign word_idx = start ? '0 : word_idx_q;
   assign odd      = word_idx[0];
   assign beat_idx = word_idx[WORD_IDX_W-1:1];
-  assign emits    = word_q.last || (odd && beat_idx >= beat_idx_t'(plan_q.kept_beat));
+  assign emits    = word_q.last || (open && closes_q);
 
   // HEADER CAPTURE
-  // Each field is taken from the word in value byte order, rotated to its lane. The sum is
-  // split at bit 16 so that the count add and the upper increment run side by side.
+  // Each field is taken from the word in value byte order, rotated to its lane.
   always_comb begin
     logic [RX_DATA_W-1:0] ordered;
     logic [RX_DATA_W-1:0] seq_lanes;
@@ -372,8 +374,6 @@ module hfh_arb_port #(
     logic [          7:0] seq_hits;
     logic [          7:0] count_hits;
     logic [          7:0] session_hits;
-    logic [         16:0] low_sum;
-    logic [   SEQ_W-17:0] high_up;
 
     ordered       = plan_q.little ? word_q.data : reverse_bytes(word_q.data);
     seq_lanes     = rotate_bytes(ordered, plan_q.seq.lane);
@@ -399,10 +399,6 @@ module hfh_arb_port #(
         count_next[8*j+:8] = count_lanes[8*j+:8];
       end
     end
-
-    low_sum  = {1'b0, seq_next[15:0]} + {1'b0, count_next};
-    high_up  = seq_next[SEQ_W-1:16] + 1'b1;
-    sum_next = {low_sum[16] ? high_up : seq_next[SEQ_W-1:16], low_sum[15:0]};
   end
 
   assign capturing = word_valid && active && !fields_done;
@@ -416,7 +412,6 @@ module hfh_arb_port #(
       seq_q     <= seq_next;
       count_q   <= count_next;
       session_q <= session_next;
-      sum_q     <= sum_next;
       short_q   <= truncated;
     end
   end
@@ -466,7 +461,6 @@ module hfh_arb_port #(
   assign head.template_id = template_q;
   assign head.short_packet = short_q;
   assign head.first = seq_q;
-  assign head.last = sum_q;
   assign head.count = count_q;
   assign head.session = session_q;
 
@@ -478,30 +472,46 @@ module hfh_arb_port #(
   assign sends    = decided && (decision_q.action == DECIDE_FORWARD ||
                                 decision_q.action == DECIDE_STORE);
   assign taken = (decision_q.action == DECIDE_FORWARD) ? live_ready : store_ready;
-  assign offer = word_valid && open && emits && sends;
+  assign offer = word_valid && open && (word_q.last || closes_q) && sends;
   assign pop      = word_valid && active && (!emits || discard ||
       (decided && (decision_q.action == DECIDE_DROP || taken)));
   assign last_pop = pop && word_q.last;
 
+  // Past the header the index steps between the last two values, which keeps the parity
+  always_comb begin
+    if (pop) begin
+      word_idx_next = (word_idx == '1) ? word_idx - 1'b1 : word_idx + 1'b1;
+    end else begin
+      word_idx_next = word_idx;
+    end
+    if (!advance) begin
+      kept_beat_next = plan_q.kept_beat;
+    end else if (next_planned) begin
+      kept_beat_next = next_plan_q.kept_beat;
+    end else begin
+      kept_beat_next = plan_new.kept_beat;
+    end
+  end
+
+  // The beat close of the next word is kept in a flop, so the offer to the merge and the buffer
+  // leaves from flops with a few gates between.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       open       <= 1'b0;
       sent       <= 1'b0;
       word_idx_q <= '0;
+      closes_q   <= 1'b0;
     end else begin
-      open <= (open || start) && !last_pop;
-      sent <= (sent || (offer && taken)) && !last_pop;
-      // Past the header the index steps between the last two values, which keeps the parity
-      if (pop) begin
-        word_idx_q <= (word_idx == '1) ? word_idx - 1'b1 : word_idx + 1'b1;
-      end else begin
-        word_idx_q <= word_idx;
-      end
+      open       <= (open || start) && !last_pop;
+      sent       <= (sent || (offer && taken)) && !last_pop;
+      word_idx_q <= word_idx_next;
+      closes_q   <= word_idx_next[0] && (word_idx_next[WORD_IDX_W-1:1] >= beat_idx_t'(kept_beat_next));
     end
   end
 
+  // An even word is copied while it waits, which keeps the copy off the ready path
   always_ff @(posedge clk) begin
-    if (pop && !odd) begin
+    if (word_valid && !odd) begin
       low_q <= word_q.data;
     end
   end
@@ -564,6 +574,9 @@ module hfh_arb_port #(
   // LIVE DUE
   assign live_due = (decision_valid && decision.action == DECIDE_FORWARD) ||
       (decided && decision_q.action == DECIDE_FORWARD && open);
+
+  assign live_ticket_load = decision_valid && decision.action != DECIDE_RETRY;
+  assign live_ticket = decision.ticket;
 
   // END REQUEST
   // A stored packet's provisional end comes from its store writer once the packet is in the RAM
@@ -639,6 +652,12 @@ module hfh_arb_port #(
   else $error("hfh_arb_port: frame cut before its fields while a head is out");
   assert property (@(posedge clk) disable iff (!rst_n) last_pop |-> decided)
   else $error("hfh_arb_port: packet ended before its decision");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   closes_q == (word_idx_q[0] && word_idx_q[WORD_IDX_W-1:1] >=
+                                beat_idx_t'(plan_q.kept_beat)))
+  else $error("hfh_arb_port: beat close flop out of step with the word index");
+  assert property (@(posedge clk) disable iff (!rst_n) live_valid |-> $stable(channel_q))
+  else $error("hfh_arb_port: live packet changed channel after its ticket was shown");
 `endif
 
 endmodule

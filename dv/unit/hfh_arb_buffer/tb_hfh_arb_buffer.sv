@@ -49,7 +49,7 @@ module tb_hfh_arb_buffer;
   store_beat_t                    store           [PORTS];
   logic        [       PORTS-1:0] store_end_valid;
   logic        [       PORTS-1:0] store_end_ready;
-  end_req_t                       store_end       [PORTS];
+  end_req_t                       store_end;
   logic                           free_valid;
   page_t                          free_page;
   pages_t                         free_count;
@@ -211,7 +211,6 @@ module tb_hfh_arb_buffer;
     packet.head.line         = 1'($urandom);
     packet.head.template_id  = tmpl_t'($urandom);
     packet.head.first        = {$urandom, $urandom};
-    packet.head.last         = {$urandom, $urandom};
     packet.head.count        = count_t'($urandom);
     packet.head.session      = {$urandom, $urandom};
     packet.first_page        = '0;
@@ -379,7 +378,7 @@ module tb_hfh_arb_buffer;
         if (store_end_valid[port] && !store_end_ready[port] && store_end_ready == '0) begin
           store_end_ready[port] = 1'b1;
           end_port              = port;
-          request               = store_end[port];
+          request               = store_end;
           if (end_wait[port].size() == 0) begin
             fail($sformatf("port %0d: store end without an ahead store", port));
           end else begin

@@ -42,7 +42,7 @@ module tb_hfh_arb_engine;
   end_req_t                          end_req           [      NPORTS];
   logic           [      NPORTS-1:0] store_end_valid;
   logic           [      NPORTS-1:0] store_end_ready;
-  end_req_t                          store_end         [      NPORTS];
+  end_req_t                          store_end;
   logic                              abort_rpt_valid;
   logic                              abort_rpt_ready;
   abort_rpt_t                        abort_rpt;
@@ -1288,6 +1288,12 @@ module tb_hfh_arb_engine;
   int since_reset;  // cycles since reset ended
   int last_issue[CHANNELS];
   bit trace;
+  // Headers and ends are issued a cycle before their ready, which leaves a flop
+  logic [NPORTS-1:0] head_issued;
+  logic [NPORTS-1:0] end_issued;
+  logic [NPORTS-1:0] store_end_issued;
+  bit taken_before[NPORTS];
+  int store_shown;  // the writer whose end is shown, -1 for none
   bit report_issued;  // the engine issues a report, declaration or read this cycle
   bit declare_issued;
   bit read_issued;
@@ -1300,7 +1306,6 @@ module tb_hfh_arb_engine;
     h.template_id  = tmpl_t'(p.ch % 8);
     h.short_packet = p.short_packet;
     h.first        = p.s;
-    h.last         = p.s + u64'(p.count);
     h.count        = count_t'(p.count);
     h.session      = p.session;
     return h;
@@ -1424,6 +1429,8 @@ module tb_hfh_arb_engine;
   always @(negedge clk) begin
     if (!rst_n) begin
       since_reset       = 0;
+      taken_before      = '{default: 0};
+      store_shown       = -1;
       head_valid        = '0;
       end_valid         = '0;
       store_end_valid   = '0;
@@ -1442,8 +1449,17 @@ module tb_hfh_arb_engine;
         head_valid[p] = (port_state[p] == PORT_HEAD);
         if (port_state[p] == PORT_HEAD) head[p] = head_of(port_pkt[p]);
         end_valid[p] = (port_state[p] == PORT_END);
-        store_end_valid[p] = (writer_q[p].size() != 0) && (writer_q[p][0].due <= now);
-        if (writer_q[p].size() != 0) store_end[p] = writer_q[p][0].r;
+      end
+      // The buffer shows one store end at a time, like the buffer in the unit
+      if (store_shown < 0) begin
+        for (int p = NPORTS - 1; p >= 0; p--) begin
+          if (writer_q[p].size() != 0 && writer_q[p][0].due <= now) store_shown = p;
+        end
+      end
+      store_end_valid = '0;
+      if (store_shown >= 0) begin
+        store_end_valid[store_shown] = 1'b1;
+        store_end = writer_q[store_shown][0].r;
       end
       abort_rpt_valid = (report_q.size() != 0) && (report_q[0].due <= now);
       if (report_q.size() != 0) abort_rpt = report_q[0].r;
@@ -1472,6 +1488,9 @@ module tb_hfh_arb_engine;
       if (abort_rpt_valid && abort_rpt_ready) report_in.push_back(report_q.pop_front().r);
       if (declare_cmd_valid && declare_cmd_ready) declare_in.push_back(declare_q.pop_front());
       if (chan_read_valid && chan_read_ready) read_in.push_back(read_q.pop_front());
+      head_issued      = u_dut.u_issue.head_taken;
+      end_issued       = u_dut.u_issue.end_taken;
+      store_end_issued = u_dut.u_issue.store_end_taken;
       report_issued  = u_dut.u_issue.report_take;
       declare_issued = u_dut.u_issue.declare_take;
       read_issued    = u_dut.u_issue.read_take;
@@ -1482,7 +1501,7 @@ module tb_hfh_arb_engine;
       if (read_issued && read_in.size() == 0) fail("read issued that was never taken");
 
       // Nothing is taken in the first cycle after a reset
-      if (since_reset == 0 && (head_ready != '0 || end_ready != '0 || store_end_ready != '0 ||
+      if (since_reset == 0 && (head_issued != '0 || end_issued != '0 || store_end_issued != '0 ||
                                abort_rpt_ready || declare_cmd_ready || chan_read_ready ||
                                report_issued || declare_issued || read_issued)) begin
         fail("an operation taken in the first cycle after reset");
@@ -1607,9 +1626,9 @@ module tb_hfh_arb_engine;
         int taken_channel;
         taken_channel = -1;
         for (int p = 0; p < NPORTS; p++) begin
-          if (head_ready[p]) taken_channel = int'(head[p].channel);
-          if (end_ready[p]) taken_channel = int'(end_req[p].head.channel);
-          if (store_end_ready[p]) taken_channel = int'(store_end[p].head.channel);
+          if (head_issued[p]) taken_channel = int'(head[p].channel);
+          if (end_issued[p]) taken_channel = int'(end_req[p].head.channel);
+          if (store_end_issued[p]) taken_channel = int'(store_end.head.channel);
         end
         if (report_issued) taken_channel = int'(report_in[0].channel);
         if (declare_issued) taken_channel = int'(declare_in[0].channel);
@@ -1625,7 +1644,7 @@ module tb_hfh_arb_engine;
       end
       if (trace) begin
         for (int p = 0; p < NPORTS; p++) begin
-          if (head_ready[p])
+          if (head_issued[p])
             $display(
                 "%0d head p%0d ch%0d [%0d,+%0d) s%0h %s",
                 now,
@@ -1638,7 +1657,7 @@ module tb_hfh_arb_engine;
                     int'(head[p].channel)
                 )
             );
-          if (end_ready[p])
+          if (end_issued[p])
             $display(
                 "%0d end p%0d %s ch%0d [%0d,+%0d) ab%0d %s",
                 now,
@@ -1652,20 +1671,20 @@ module tb_hfh_arb_engine;
                     int'(end_req[p].head.channel)
                 )
             );
-          if (store_end_ready[p])
+          if (store_end_issued[p])
             $display(
                 "%0d store end p%0d ch%0d [%0d,+%0d) s%0h ab%0d np%0d pg%0d %s",
                 now,
                 p,
-                store_end[p].head.channel,
-                store_end[p].head.first,
-                store_end[p].head.count,
-                store_end[p].head.session,
-                store_end[p].aborted,
-                store_end[p].no_page,
-                store_end[p].pages,
+                store_end.head.channel,
+                store_end.head.first,
+                store_end.head.count,
+                store_end.head.session,
+                store_end.aborted,
+                store_end.no_page,
+                store_end.pages,
                 state_text(
-                    int'(store_end[p].head.channel)
+                    int'(store_end.head.channel)
                 )
             );
         end
@@ -1695,18 +1714,24 @@ module tb_hfh_arb_engine;
           );
       end
       for (int p = 0; p < NPORTS; p++) begin
+        if (head_issued[p]) begin
+          if (!head_valid[p]) fail("head issued without valid");
+          model_head(p, head[p], now);
+        end
+        if (end_issued[p]) model_end(p, end_req[p], now);
+        if (store_end_issued[p]) model_end(p, store_end, now);
+        if ((head_ready[p] || end_ready[p] || store_end_ready[p]) && !taken_before[p]) begin
+          fail($sformatf("ready on port %0d without an issue in the cycle before", p));
+        end
+        taken_before[p] = head_issued[p] || end_issued[p] || store_end_issued[p];
         if (head_ready[p]) begin
           if (!head_valid[p]) fail("head ready without valid");
-          model_head(p, head[p], now);
           port_state[p] = PORT_WAIT;
         end
-        if (end_ready[p]) begin
-          model_end(p, end_req[p], now);
-          port_state[p] = PORT_IDLE;
-        end
+        if (end_ready[p]) port_state[p] = PORT_IDLE;
         if (store_end_ready[p]) begin
-          model_end(p, store_end[p], now);
           void'(writer_q[p].pop_front());
+          store_shown = -1;
         end
       end
       if (report_issued) model_report(report_in.pop_front(), now);
@@ -2720,10 +2745,11 @@ module tb_hfh_arb_engine;
       port_state[p] = PORT_IDLE;
       head[p] = '0;
       end_req[p] = '0;
-      store_end[p] = '0;
       decisions_seen[p] = 0;
       last_action[p] = DECIDE_DROP;
     end
+    store_end = '0;
+    store_shown = -1;
     abort_rpt = '0;
     declare_cmd = '0;
     chan_read_channel = '0;

@@ -40,6 +40,9 @@ module tb_hfh_arb_port;
   logic        live_ready;
   src_beat_t   live;
   logic        live_due;
+  logic        live_ticket_load;
+  ticket_t     live_ticket;
+  ticket_t     shown_ticket;  // the last ticket loaded
   logic        store_valid;
   logic        store_ready;
   store_beat_t store;
@@ -70,6 +73,8 @@ module tb_hfh_arb_port;
       .live_ready    (live_ready),
       .live          (live),
       .live_due      (live_due),
+      .live_ticket_load(live_ticket_load),
+      .live_ticket   (live_ticket),
       .store_valid   (store_valid),
       .store_ready   (store_ready),
       .store         (store)
@@ -220,7 +225,6 @@ module tb_hfh_arb_port;
       expected.first   = field_value(frame, tmpl.seq, 8, tmpl.little_endian);
       expected.count   = count_t'(field_value(frame, tmpl.count, 2, tmpl.little_endian));
       expected.session = field_value(frame, tmpl.session, 8, tmpl.little_endian);
-      expected.last    = expected.first + seq_t'(expected.count);
     end
     return expected;
   endfunction
@@ -237,19 +241,18 @@ module tb_hfh_arb_port;
       return 1'b0;
     end
     return expected.short_packet || (actual.first == expected.first &&
-        actual.last == expected.last && actual.count == expected.count &&
+        actual.count == expected.count &&
         actual.session == expected.session);
   endfunction
 
   function automatic string show_head(input head_t value);
     return $sformatf(
-        "ch %0d line %0d tmpl %0d short %0b s %h e %h count %h session %h",
+        "ch %0d line %0d tmpl %0d short %0b s %h count %h session %h",
         value.channel,
         value.line,
         value.template_id,
         value.short_packet,
         value.first,
-        value.last,
         value.count,
         value.session
     );
@@ -605,6 +608,15 @@ module tb_hfh_arb_port;
       if (decision_valid && decision.action == DECIDE_FORWARD) begin
         forward_open = 1'b1;
       end
+
+      // The merge looks a packet's ticket up when its decision lands
+      if (live_valid && live.ticket != shown_ticket) begin
+        fail($sformatf("live ticket %0d, loaded %0d", live.ticket, shown_ticket));
+      end
+      if (live_ticket_load != (decision_valid && decision.action != DECIDE_RETRY)) begin
+        fail("live ticket load without a decision");
+      end
+      if (live_ticket_load) shown_ticket = live_ticket;
 
       // HEAD
       while (decide_wait < 0 && decide_index < sent_frames && cut_frame(
