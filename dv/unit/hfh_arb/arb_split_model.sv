@@ -208,6 +208,22 @@ module arb_split_model (
       session = session_of[channel];
     end
 
+    // A message as short as its length and sequence fields carries no session bytes. After a
+    // session token it is taken as the other session that sent the sequence, when the current
+    // session has already delivered it.
+    if (contexts[source].origin != ORIGIN_REPLAY && session_token[channel] &&
+        session == session_of[channel] &&
+        ledger.has_delivered(channel, session, contexts[source].seq)) begin
+      for (int other = -1; other < 8; other++) begin
+        if (other != session && ledger.was_sent(channel, other, contexts[source].seq) &&
+            !ledger.has_delivered(channel, other, contexts[source].seq) &&
+            message_bytes(kind, channel, other, contexts[source].seq, msg.size()) == msg) begin
+          session = other;
+          break;
+        end
+      end
+    end
+
     if (contexts[source].origin == ORIGIN_REPLAY) begin
       replayed++;
       if (replay_seen[channel].exists(contexts[source].seq)) begin

@@ -295,6 +295,20 @@ package arb_tb_pkg;
       sent[channel].push_back('{session: session, lo: lo, hi: hi});
     endfunction
 
+    function bit has_delivered(input int channel, input int session, input longint seq);
+      return delivered[channel].exists(key(session, seq));
+    endfunction
+
+    function bit was_sent(input int channel, input int session, input longint seq);
+      foreach (sent[channel][i]) begin
+        if (sent[channel][i].session == session && sent[channel][i].lo <= seq &&
+            seq < sent[channel][i].hi) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
     // A session token lets the next session start at any sequence
     function void restart(input int channel);
       last_key[channel] = -1;
