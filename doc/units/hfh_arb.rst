@@ -227,12 +227,53 @@ Results
    * - Command
      - Result
    * - ``make timing-hfh_arb``
-     - 75,737 cells outside the macros (42 macros), worst slack +155.5 ps at 600 MHz, against a line of 24,000 cells
-   * - ``make synth`` (whole block)
-     - ``u_arb`` 87,515 cells; worst core path -277.7 ps, from one port's word state through the header choice of the engine into another port's next-packet plan registers
+     - 70,619 cells outside the macros (41 macros), worst slack +103.5 ps at 600 MHz, from the ``templates`` input into a port's plan registers, against a line of 24,000 cells
    * - ``make unit-hfh_arb_engine``, ``unit-hfh_arb_buffer``, ``unit-hfh_arb_port``
      - the engine, buffer and port alone, each against a model of its own
    * - ``make unit-hfh_arb``
      - the whole unit against the rules of this document (``dv/unit/hfh_arb/known_failures`` lists the tests that fail)
 
-The engine is about 20,800 cells alone (the issue gather, the 64-bit compares and three copies of the 578-bit state word), the buffer about 11,300 (links in flops and the table write muxes), the merge about 11,300 (the serve counts and their checks) and each port about 7,000 (the template map, the header capture and the skid). A port at the line of the plan would need one template map and one capture plan shared by the four ports.
+The flow's hierarchical synthesis, as ``make synth`` and ``make pnr`` map the unit, was also run on each block alone with ``syn/unit.sdc``. The slack is the worst setup slack before placement at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells, full
+     - Slack, full
+     - Cells, reduced
+     - Slack, reduced
+   * - ``hfh_arb_engine``
+     - 25,505
+     - +394.2 ps
+     - 22,679
+     - +394.2 ps
+   * - ``hfh_arb_buffer``
+     - 13,494
+     - +279.7 ps
+     - 13,494
+     - +279.7 ps
+   * - ``hfh_arb_merge``
+     - 8,356
+     - +496.4 ps
+     - 5,705
+     - +532.5 ps
+   * - ``hfh_arb_port`` (one of four)
+     - 7,733
+     - +219.3 ps
+     - 6,874
+     - +147.4 ps
+   * - ``hfh_arb_replay``
+     - 1,930
+     - +910.3 ps
+     - 1,930
+     - +910.3 ps
+   * - ``hfh_arb`` with its blocks kept
+     - 78,680
+     - +136.6 ps
+     -
+     -
+
+In ``hfh_arb`` as a whole the worst path is the ``templates`` input into a port's plan registers. Every path between blocks has +279 ps or more, the worst of them from one port through the merge's live ready into another port's beat close flop.
+
+The engine holds most of its cells in the 64-bit compares, the rules and three copies of the 578-bit state word. The buffer holds its links in flops and muxes the writers' rows and first beats into the RAM and the tables. Each port holds its own template map, the header capture and the skid. A port at the line of the plan would need one template map and one capture plan shared by the four ports.
