@@ -802,15 +802,11 @@ module hfh_gap_engine #(
   end
 
   // REPLAY ANSWER
-  // The descriptor is only read with admit set, so it is driven whatever the answer.
-  always_comb begin
-    rsp                = '0;
-    rsp.admit          = (state == STATE_MATCH_DECIDE) && admit;
-    rsp.desc.channel   = req.channel;
-    rsp.desc.epoch     = rec.epoch;
-    rsp.desc.first_seq = rec.frontier;
-    rsp.desc.count     = count_t'(upper[COUNT_W-1:0] - rec.frontier[COUNT_W-1:0]);
-  end
+  // The fields are only read with admit set, so they are driven whatever the answer.
+  assign rsp.admit     = (state == STATE_MATCH_DECIDE) && admit;
+  assign rsp.epoch     = rec.epoch;
+  assign rsp.first_seq = rec.frontier;
+  assign rsp.count     = count_t'(upper[COUNT_W-1:0] - rec.frontier[COUNT_W-1:0]);
 
   // EVENT FIELDS
   always_comb begin

@@ -112,8 +112,10 @@ package hfh_gap_pkg;
   } replay_req_t;
 
   typedef struct packed {
-    logic         admit;
-    replay_desc_t desc;
+    logic   admit;
+    logic   epoch;      // of the admitting record
+    seq_t   first_seq;  // its frontier
+    count_t count;      // admitted messages
   } replay_rsp_t;
 
   // Event as held in the FIFO, without the reserved bits

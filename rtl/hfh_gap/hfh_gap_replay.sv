@@ -101,12 +101,9 @@ module hfh_gap_replay #(
   logic take_out;
   chan_t channel;
   header_layout_t headers[CFG.templates];
+  tmpl_t layout_id;
   header_layout_t layout;
   logic [BYTE_POS_W-1:0] need_end;  // end of the packet's header fields
-  // Only the field positions of the checked channel's layout are read
-  /* verilator lint_off UNUSEDSIGNAL */
-  header_layout_t next_layout;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [BYTE_POS_W-1:0] next_end;
   logic [BYTE_POS_W-1:0] held_bytes;
   logic [2:0] step;
@@ -117,7 +114,10 @@ module hfh_gap_replay #(
   seq_t stop;
   count_t count_value;
   session_t session;
-  replay_desc_t desc;
+  seq_t desc_first;
+  count_t desc_skip;
+  count_t desc_count;
+  logic desc_epoch;
   time_t first_stamp;  // ptp_time when the first beat was taken
   logic drop_no_channel;
   tmpl_t chan_template;  // configuration of the packet's channel
@@ -404,17 +404,18 @@ module hfh_gap_replay #(
     end
   end
 
-  assign layout = headers[chan_template[TMPL_IDX_W-1:0]];
+  // One template select serves the header end in PORT_CHECK and the field reads after it. The
+  // header end is registered with the template, so the port's ready needs no template select.
+  assign layout_id = (state == PORT_CHECK) ? cfg_data.template_id : chan_template;
+  assign layout = headers[layout_id[TMPL_IDX_W-1:0]];
 
-  // The header end is registered with the template, so the port's ready needs no template select
-  assign next_layout = headers[cfg_data.template_id[TMPL_IDX_W-1:0]];
   always_comb begin
-    next_end = field_end(next_layout.seq);
-    if (field_end(next_layout.count) > next_end) begin
-      next_end = field_end(next_layout.count);
+    next_end = field_end(layout.seq);
+    if (field_end(layout.count) > next_end) begin
+      next_end = field_end(layout.count);
     end
-    if (field_end(next_layout.session) > next_end) begin
-      next_end = field_end(next_layout.session);
+    if (field_end(layout.session) > next_end) begin
+      next_end = field_end(layout.session);
     end
   end
 
@@ -432,13 +433,10 @@ module hfh_gap_replay #(
       stop <= first_seq + seq_t'(count_value);
     end
     if (rsp_valid && rsp.admit) begin
-      desc              <= rsp.desc;
-      desc.stamp        <= first_stamp;
-      desc.skip         <= rsp.desc.first_seq[COUNT_W-1:0] - first_seq[COUNT_W-1:0];
-      desc.template_id  <= chan_template;
-      desc.venue        <= chan_venue;
-      desc.key_kind     <= chan_key_kind;
-      desc.every_change <= chan_every_change;
+      desc_first <= rsp.first_seq;
+      desc_skip  <= rsp.first_seq[COUNT_W-1:0] - first_seq[COUNT_W-1:0];
+      desc_count <= rsp.count;
+      desc_epoch <= rsp.epoch;
     end
     if (state == PORT_CHECK) begin
       need_end          <= next_end;
@@ -467,7 +465,22 @@ module hfh_gap_replay #(
   assign replay_beat.last    = hold_out.last;
   assign replay_beat.first   = !sent_first;
   assign replay_beat.aborted = 1'b0;
-  assign replay_desc         = desc;
+
+  // The descriptor is read with the first beat only. Its fields stay in the registers they were
+  // formed in, which hold until the next packet reaches the same step.
+  always_comb begin
+    replay_desc              = '0;
+    replay_desc.channel      = channel;
+    replay_desc.epoch        = desc_epoch;
+    replay_desc.template_id  = chan_template;
+    replay_desc.venue        = chan_venue;
+    replay_desc.key_kind     = chan_key_kind;
+    replay_desc.every_change = chan_every_change;
+    replay_desc.first_seq    = desc_first;
+    replay_desc.skip         = desc_skip;
+    replay_desc.count        = desc_count;
+    replay_desc.stamp        = first_stamp;
+  end
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
