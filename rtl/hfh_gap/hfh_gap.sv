@@ -70,6 +70,9 @@ module hfh_gap #(
   logic                                    hole_take;
   logic                                    hole_arms;
   logic                                    hole_stops;
+  logic                                    hole_nonempty;
+  logic                                    token_room;
+  logic                                    token_wait;
   logic                                    declare_room;
   logic                                    engine_outcome_ready;
   logic                                    req_valid;
@@ -91,6 +94,7 @@ module hfh_gap #(
   logic        [CHAN_IDX_W-1:0]            replay_channel;
   logic                                    replay_grant;
   gap_cfg_t                                cfg_data;
+  logic        [OPENED_W-1:0]              cycle;
 
   // No port takes a transfer in reset or in the first cycle after it
   always_ff @(posedge clk or negedge rst_n) begin
@@ -106,10 +110,15 @@ module hfh_gap #(
   assign hole_take = hole_evt_valid && hole_evt_ready;
   assign outcome_ready = alive && engine_outcome_ready;
 
-  // A late abort that is not declared at once reopens its range as a hole in a fresh window
-  assign hole_arms = hole_take && ((hole_evt.kind == HOLE_OPEN) ||
-      (hole_evt.kind == HOLE_ABORT && !hole_evt.declared_now && hole_evt.lo != hole_evt.hi));
-  assign hole_stops = hole_take && ((hole_evt.kind == HOLE_FILLED) ||
+  // A late abort that is not declared at once reopens its range as a hole in a fresh window.
+  // The kinds that arm or stop a timer are taken at once unless they wait for a token slot, and
+  // that is decoded here rather than through the engine's ready, which is deeper.
+  assign hole_nonempty = (hole_evt.lo != hole_evt.hi);
+  assign token_wait = hole_evt.token_sent && !token_room && (hole_evt.kind == HOLE_DECLARED ||
+      hole_evt.kind == HOLE_ABORT || hole_evt.kind == HOLE_SESSION);
+  assign hole_arms = hole_valid && !token_wait && ((hole_evt.kind == HOLE_OPEN) ||
+      (hole_evt.kind == HOLE_ABORT && !hole_evt.declared_now && hole_nonempty));
+  assign hole_stops = hole_valid && !token_wait && ((hole_evt.kind == HOLE_FILLED) ||
       (hole_evt.kind == HOLE_DECLARED) || (hole_evt.kind == HOLE_SESSION && hole_evt.token_sent));
 
   // CONFIGURATION
@@ -155,7 +164,8 @@ module hfh_gap #(
       .declare_room     (declare_room),
       .declare_cmd_valid(declare_cmd_valid),
       .declare_cmd_ready(declare_cmd_ready),
-      .declare_cmd      (declare_cmd)
+      .declare_cmd      (declare_cmd),
+      .cycle            (cycle)
   );
 
   // RECORDS, OUTCOMES AND EVENTS
@@ -168,6 +178,7 @@ module hfh_gap #(
       .rst_n        (rst_n),
       .chan_epoch   (chan_epoch),
       .now_time     (ptp_time),
+      .now_cycle    (cycle),
       .timeout_on   (timeout_on),
       .cfg_read     (engine_read),
       .cfg_channel  (engine_channel),
@@ -176,6 +187,8 @@ module hfh_gap #(
       .hole_valid   (hole_valid),
       .hole_ready   (engine_hole_ready),
       .hole         (hole_evt),
+      .hole_nonempty(hole_nonempty),
+      .token_room   (token_room),
       .declare_room (declare_room),
       .outcome_valid(outcome_valid && alive),
       .outcome_ready(engine_outcome_ready),
@@ -233,6 +246,12 @@ module hfh_gap #(
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n) hole_arms || hole_stops |-> hole_take)
+  else $error("hfh_gap: timer moved by a hole event that was not taken");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hole_take && (hole_evt.kind == HOLE_OPEN || hole_evt.kind == HOLE_FILLED) |->
+      hole_arms || hole_stops)
+  else $error("hfh_gap: hole event taken without its timer change");
   assert property (@(posedge clk) disable iff (!rst_n)
       hole_evt_valid && !hole_evt_ready |=> hole_evt_valid && $stable(
       hole_evt

@@ -9,6 +9,7 @@ module hfh_gap_engine #(
 
     input logic           [hfh_pkg::MAX_CHANNELS-1:0] chan_epoch,
     input hfh_pkg::time_t                             now_time,
+    input logic           [hfh_gap_pkg::OPENED_W-1:0] now_cycle,
 
     // Configuration copy
     input  logic                  [                     CFG.channels-1:0] timeout_on,
@@ -26,6 +27,8 @@ module hfh_gap_engine #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  hfh_pkg::hole_evt_t hole,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic               hole_nonempty,  // lo != hi
+    output logic               token_room,
     output logic               declare_room,
 
     input  logic     outcome_valid,
@@ -119,7 +122,6 @@ module hfh_gap_engine #(
   logic [EVENT_COUNT_W-1:0] op_left;  // event slots still reserved
   index_t clear_channel;
   index_t scan_channel;
-  logic [OPENED_W-1:0] now_cycle;
   logic [OPENED_W-1:0] elapsed;
   logic match_ge_first;
   logic match_lt_stop;
@@ -187,8 +189,8 @@ module hfh_gap_engine #(
   // its record has been rewound.
   assign hole_token = hole.token_sent &&
       (hole.kind == HOLE_DECLARED || hole.kind == HOLE_ABORT || hole.kind == HOLE_SESSION);
-  assign hole_first = !hole.token_sent && (hole.kind == HOLE_SESSION) && (hole.lo == hole.hi);
-  assign hole_note = hole_first || (!hole.token_sent && (hole.lo != hole.hi) &&
+  assign hole_first = !hole.token_sent && (hole.kind == HOLE_SESSION) && !hole_nonempty;
+  assign hole_note = hole_first || (!hole.token_sent && hole_nonempty &&
       (hole.kind == HOLE_SESSION || (hole.kind == HOLE_ABORT && hole.declared_now)));
   assign hole_rewind = (hole.kind == HOLE_REPLAY);
 
@@ -200,6 +202,7 @@ module hfh_gap_engine #(
   assign hole_ready = hole_token ? token_free :
       (hole_note ? note_push : (hole_rewind ? (op == OP_REWIND && op_end) : 1'b1));
   assign alloc = hole_valid && hole_token && token_free;
+  assign token_room = token_free;
   assign declare_room = token_free && (32'(room) >= OUTCOME_EVENTS);
 
   // TOKENS AND OUTCOMES
@@ -212,6 +215,7 @@ module hfh_gap_engine #(
         (hole.kind == HOLE_ABORT && hole.declared_now);
     token_in.late = (hole.kind == HOLE_ABORT);
     token_in.at_cap = hole.at_cap;
+    token_in.nonempty = hole_nonempty;
     token_in.lo = hole.lo;
     token_in.hi = hole.hi;
     token_in.session = hole.session;
@@ -426,7 +430,7 @@ module hfh_gap_engine #(
         unique case (op_step)
           2'd0: begin
             // Range of the old session
-            if (op_token.kind == TOKEN_SESSION && op_token.lo != op_token.hi) begin
+            if (op_token.kind == TOKEN_SESSION && op_token.nonempty) begin
               push        = 1'b1;
               event_cause = CAUSE_OLD_SESSION;
             end
@@ -466,7 +470,7 @@ module hfh_gap_engine #(
           end
           default: begin
             // NEW RANGE
-            if (op_token.ranged && op_token.lo != op_token.hi) begin
+            if (op_token.ranged && op_token.nonempty) begin
               push = 1'b1;
               if (op_outcome == OUTCOME_MERGE) begin
                 event_cause = CAUSE_MERGED;
@@ -579,9 +583,7 @@ module hfh_gap_engine #(
       op_left       <= '0;
       clear_channel <= '0;
       scan_channel  <= '0;
-      now_cycle     <= '0;
     end else begin
-      now_cycle <= now_cycle + 1'b1;
       flags     <= flags_next;
       if (push && push_reserved) begin
         op_left <= op_left - 1'b1;

@@ -95,6 +95,7 @@ package hfh_gap_pkg;
     logic     ranged;       // carries a declared range
     logic     late;         // declared at once after a late abort
     logic     at_cap;
+    logic     nonempty;     // lo != hi
     seq_t     lo;
     seq_t     hi;
     session_t session;

@@ -17,7 +17,9 @@ module hfh_gap_timer #(
     input  logic         declare_room,
     output logic         declare_cmd_valid,
     input  logic         declare_cmd_ready,
-    output declare_cmd_t declare_cmd
+    output declare_cmd_t declare_cmd,
+
+    output logic [31:0] cycle  // core cycles since reset, also used by the record engine
 );
 
   import hfh_pkg::*;
@@ -30,7 +32,6 @@ module hfh_gap_timer #(
   typedef logic [CHAN_IDX_W-1:0] index_t;
 
   tick_t                   tick;  // current cycle
-  tick_t                   tick_ahead;  // current cycle plus two
   logic     [CHANNELS-1:0] armed;  // waiting for a direct offer or for the scan
   index_t                  hole_channel;
   logic                    hole_event;  // the hole event of this cycle touches hole_channel
@@ -39,7 +40,6 @@ module hfh_gap_timer #(
   logic                    late_direct;  // that arm goes by the short-window path
   logic                    late_loaded;  // and was offered in its arm cycle
   index_t                  late_channel;
-  tick_t                   late_base;  // cycle of that arm
   logic                    late_kept;  // no hole event of the channel in this cycle
   logic                    late_soon;  // window of 3 or less
   logic                    deadline_write;
@@ -54,10 +54,8 @@ module hfh_gap_timer #(
   logic                    scan_fresh;  // not written in the cycle of its read
   logic                    scan_kill;  // the returned deadline belongs to an abandoned pass
   tick_t                   scan_deadline;
-  // Only the sign of the difference is used
-  /* verilator lint_off UNUSEDSIGNAL */
   tick_t                   scan_left;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    scan_due;  // at most three cycles short of the deadline
   logic                    found_set;
   logic                    found_valid;  // the scan found an expired channel
   index_t                  found_channel;
@@ -105,7 +103,6 @@ module hfh_gap_timer #(
   always_ff @(posedge clk) begin
     if (hole_arms) begin
       late_channel <= hole_channel;
-      late_base    <= tick;
     end
   end
 
@@ -114,6 +111,9 @@ module hfh_gap_timer #(
   // in cycle t0 is found no earlier than cycle t0 + W - 1, so its command is offered from t0 + W.
   // A read in the cycle its channel is written returns either word, so its result is dropped and
   // the channel waits for the next visit.
+  // The deadline is stored as the write cycle plus W, one cycle past the arm, and the value read
+  // back is compared a cycle after its read. The channel is therefore due once the count is no
+  // more than three cycles short of it, which saves a second count and the cycle of each arm.
   hfh_ram_rf #(
       .DEPTH(CHANNELS),
       .WIDTH($bits(tick_t))
@@ -121,15 +121,17 @@ module hfh_gap_timer #(
       .write_clk (clk),
       .write     (deadline_write),
       .write_addr(late_channel),
-      .wdata     (late_base + tick_t'(window_late)),
+      .wdata     (tick + tick_t'(window_late)),
       .read_clk  (clk),
       .read      (1'b1),
       .read_addr (scan_channel),
       .rdata     (scan_deadline)
   );
 
-  assign scan_left = tick_ahead - scan_deadline;
-  assign found_set = !scan_kill && scan_fresh && armed[scan_seen] && !scan_left[$bits(tick_t)-1];
+  assign scan_left = tick - scan_deadline;
+  assign scan_due = !scan_left[$bits(tick_t)-1] ||
+      ((&scan_left[$bits(tick_t)-1:2]) && scan_left[1:0] != 2'b00);
+  assign found_set = !scan_kill && scan_fresh && armed[scan_seen] && scan_due;
   assign found = found_valid && armed[found_channel] &&
       !(hole_event && hole_channel == found_channel);
 
@@ -202,11 +204,9 @@ module hfh_gap_timer #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tick       <= '0;
-      tick_ahead <= tick_t'(2);
       armed      <= '0;
     end else begin
       tick       <= tick + 1'b1;
-      tick_ahead <= tick_ahead + 1'b1;
       if (late_kept && !late_loaded && !two_ok) begin
         armed[late_channel] <= 1'b1;
       end
@@ -261,6 +261,8 @@ module hfh_gap_timer #(
       declare_cmd_valid <= 1'b0;
     end
   end
+
+  assign cycle = tick;
 
   assign declare_cmd.channel = chan_t'(offer_channel);
   assign declare_cmd.hole_id = offer_fresh ? fresh_hole : stored_hole;
