@@ -137,8 +137,12 @@ module hfh_gap_engine #(
   logic ram_enable;
   logic ram_write;
   slot_t ram_slot;
-  gap_record_t ram_wdata;
-  gap_record_t rec;  // read data, kept until the next read
+  logic start_write;  // a new record also writes its fixed fields
+  record_start_t start_wdata;
+  record_start_t start_rdata;
+  record_end_t end_wdata;
+  record_end_t end_rdata;
+  gap_record_t rec;  // read data of both RAMs, kept until the next read
   write_kind_e write_kind;
 
   // EVENTS
@@ -769,39 +773,59 @@ module hfh_gap_engine #(
     end
   end
 
-  // RECORD RAM
+  // RECORD RAMS
+  // Only a new record writes the fixed fields. Extension, admission and rewind write the end RAM
+  // alone and leave the other one unselected, so its read data stays in place.
+  assign start_write = (write_kind == WRITE_NEW);
+  assign start_wdata = '{
+          lo: op_token.lo,
+          session: op_token.session,
+          epoch: op_epoch,
+          opened: now_cycle
+      };
+
   hfh_ram_sp #(
       .DEPTH(RECORDS),
-      .WIDTH($bits(gap_record_t))
-  ) u_records (
+      .WIDTH($bits(record_start_t))
+  ) u_starts (
+      .clk   (clk),
+      .enable(ram_enable && (start_write || !ram_write)),
+      .write (start_write),
+      .addr  (RECORD_IDX_W'({op_channel, ram_slot})),
+      .wdata (start_wdata),
+      .rdata (start_rdata)
+  );
+
+  always_comb begin
+    end_wdata.hi = (write_kind == WRITE_NEW || write_kind == WRITE_EXTEND) ? op_token.hi : rec.hi;
+    unique case (write_kind)
+      WRITE_NEW: end_wdata.frontier = op_token.lo;
+      WRITE_ADMIT: end_wdata.frontier = upper;
+      WRITE_REWIND: end_wdata.frontier = hole.lo;
+      default: end_wdata.frontier = rec.frontier;
+    endcase
+  end
+
+  hfh_ram_sp #(
+      .DEPTH(RECORDS),
+      .WIDTH($bits(record_end_t))
+  ) u_ends (
       .clk   (clk),
       .enable(ram_enable),
       .write (ram_write),
       .addr  (RECORD_IDX_W'({op_channel, ram_slot})),
-      .wdata (ram_wdata),
-      .rdata (rec)
+      .wdata (end_wdata),
+      .rdata (end_rdata)
   );
 
-  always_comb begin
-    ram_wdata = rec;
-    unique case (write_kind)
-      WRITE_NEW: begin
-        ram_wdata = '{
-            lo: op_token.lo,
-            hi: op_token.hi,
-            frontier: op_token.lo,
-            session: op_token.session,
-            epoch: op_epoch,
-            opened: now_cycle
-        };
-      end
-      WRITE_EXTEND: ram_wdata.hi = op_token.hi;
-      WRITE_ADMIT:  ram_wdata.frontier = upper;
-      WRITE_REWIND: ram_wdata.frontier = hole.lo;
-      default: begin
-      end
-    endcase
-  end
+  assign rec = '{
+          lo: start_rdata.lo,
+          hi: end_rdata.hi,
+          frontier: end_rdata.frontier,
+          session: start_rdata.session,
+          epoch: start_rdata.epoch,
+          opened: start_rdata.opened
+      };
 
   // REPLAY ANSWER
   // The fields are only read with admit set, so they are driven whatever the answer.

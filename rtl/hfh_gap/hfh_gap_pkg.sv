@@ -88,6 +88,19 @@ package hfh_gap_pkg;
     logic [OPENED_W-1:0] opened;    // core cycle of opening
   } gap_record_t;
 
+  // The fields fixed when a record opens, and those that move after, sit in two RAMs
+  typedef struct packed {
+    seq_t                lo;
+    session_t            session;
+    logic                epoch;
+    logic [OPENED_W-1:0] opened;
+  } record_start_t;
+
+  typedef struct packed {
+    seq_t hi;
+    seq_t frontier;
+  } record_end_t;
+
   // Token placed by hfh_arb and waiting for its outcome
   typedef struct packed {
     chan_t    channel;
