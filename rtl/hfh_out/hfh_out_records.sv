@@ -1,4 +1,4 @@
-// Record queue on a register file, with one head register and the read port as its second entry.
+// Record queue on a register file, whose read data or input register presents the head.
 module hfh_out_records #(
     parameter type item_t = logic [7:0],
     parameter int unsigned DEPTH = 5,
@@ -19,13 +19,12 @@ module hfh_out_records #(
 
   logic                push;
   logic                pop;
-  logic                head_valid;
+  logic                head_valid;  // the item taken last cycle is the head, in the input register
   item_t               head;
-  logic                spare_valid;  // the register file output holds the next item
+  logic                spare_valid;  // the register file output holds the head
   item_t               spare;
-  logic  [COUNT_W-1:0] stored;  // items in the register file not yet read
+  logic  [COUNT_W-1:0] stored;  // items in the register file not yet read, other than the head
   logic                head_free;
-  logic                take_spare;
   logic                bypass;
   logic                store;
   logic                fetch;
@@ -38,27 +37,27 @@ module hfh_out_records #(
 
   assign in_ready   = (count != COUNT_W'(DEPTH));
   assign push       = in_valid && in_ready;
-  assign pop        = head_valid && out_ready;
-  assign out_valid  = head_valid;
-  assign out_item   = head;
+  assign out_valid  = head_valid || spare_valid;
+  assign pop        = out_valid && out_ready;
+  assign out_item   = spare_valid ? spare : head;
 
   // ROUTING
-  // The head is refilled from the read port, or straight from the input while nothing waits
-  // behind it. Everything else is written to the register file and read back in order. An
-  // item written behind a full head therefore reaches the head two cycles later at the
-  // earliest, which costs a cycle only while the sink stalls.
-  assign head_free  = !head_valid || pop;
-  assign take_spare = head_free && spare_valid;
-  assign bypass     = push && head_free && !spare_valid && (stored == '0);
+  // Every item is written to the register file. One that arrives with nothing queued ahead of
+  // it is also the head in the next cycle, from the input register, which is loaded every cycle
+  // and so needs no hold select. If the sink does not take it then, its own word is read back
+  // and the read data is the head from the cycle after, with the same value. The read data is
+  // held until the next read, and the next item is read in the cycle the head is taken.
+  assign head_free  = !out_valid || pop;
+  assign bypass     = push && head_free && (stored == '0);
   assign store      = push && !bypass;
-  assign fetch      = (stored != '0) && (!spare_valid || take_spare);
+  assign fetch      = (head_valid && !pop) || ((stored != '0) && head_free);
 
   hfh_ram_rf #(
       .DEPTH(DEPTH),
       .WIDTH($bits(item_t))
   ) u_ram (
       .write_clk (clk),
-      .write     (store),
+      .write     (push),
       .write_addr(write_ptr),
       .wdata     (in_item),
       .read_clk  (clk),
@@ -68,14 +67,11 @@ module hfh_out_records #(
   );
 
   always_ff @(posedge clk) begin
-    if (take_spare) begin
-      head <= spare;
-    end else if (bypass) begin
-      head <= in_item;
-    end
+    head <= in_item;
   end
 
   // POINTERS
+  // The word of a head taken from the input register is passed over without a read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_ptr   <= '0;
@@ -85,15 +81,15 @@ module hfh_out_records #(
       spare_valid <= 1'b0;
       count       <= '0;
     end else begin
-      if (store) begin
+      if (push) begin
         write_ptr <= advance(write_ptr);
       end
-      if (fetch) begin
+      if (fetch || head_valid) begin
         read_ptr <= advance(read_ptr);
       end
-      stored      <= stored + COUNT_W'(store) - COUNT_W'(fetch);
-      head_valid  <= take_spare || bypass || (head_valid && !pop);
-      spare_valid <= fetch || (spare_valid && !take_spare);
+      stored      <= stored + COUNT_W'(store) - COUNT_W'(fetch && !head_valid);
+      head_valid  <= bypass;
+      spare_valid <= fetch || (spare_valid && !pop);
       count       <= count + COUNT_W'(push) - COUNT_W'(pop);
     end
   end
@@ -103,6 +99,10 @@ module hfh_out_records #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    count == stored + COUNT_W'(head_valid) + COUNT_W'(spare_valid))
   else $error("hfh_out_records: count disagrees with the stored items");
+  assert property (@(posedge clk) disable iff (!rst_n) !(head_valid && spare_valid))
+  else $error("hfh_out_records: two heads");
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> stored == '0)
+  else $error("hfh_out_records: item queued ahead of the input register");
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid
                    && $stable(
       out_item
