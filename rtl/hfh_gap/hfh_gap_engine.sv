@@ -172,6 +172,7 @@ module hfh_gap_engine #(
   logic hole_note;
   logic hole_rewind;
   logic quiet;
+  logic epoch_now;  // E[c] of the hole event's channel in idle, else of the operation's
   logic note_push;
   logic start_rewind;
   logic start_outcome;
@@ -199,6 +200,7 @@ module hfh_gap_engine #(
   assign hole_rewind = (hole.kind == HOLE_REPLAY);
 
   assign idle = (state == STATE_IDLE);
+  assign epoch_now = chan_epoch[idle ? hole.channel : chan_t'(op_channel)];
   assign room = EVENT_COUNT_W'(EVENT_DEPTH) - event_count - op_left;
   assign quiet = !(hole_valid && (hole_note || hole_rewind));
   assign note_push = idle && hole_valid && hole_note && (room != '0);
@@ -353,7 +355,7 @@ module hfh_gap_engine #(
           push          = 1'b1;
           push_reserved = 1'b0;
           from_hole     = 1'b1;
-          event_epoch   = chan_epoch[hole.channel];
+          event_epoch   = epoch_now;
           // A first session moves no epoch, so it is announced with the REUSE outcome
           if (hole_first) begin
             event_kind   = EVENT_SESSION;
@@ -749,7 +751,7 @@ module hfh_gap_engine #(
       match_ge_first      <= !(rec.frontier < req.first);
       match_lt_stop       <= rec.frontier < req.stop;
       match_stop_below_hi <= req.stop < rec.hi;
-      match_session       <= (rec.session == req.session) && (rec.epoch == chan_epoch[req.channel]);
+      match_session       <= (rec.session == req.session) && (rec.epoch == epoch_now);
     end
   end
 
