@@ -57,7 +57,8 @@ module hfh_gap_timer #(
   tick_t                   scan_left;
   logic                    scan_due;  // at most three cycles short of the deadline
   logic                    found_set;
-  logic                    found_valid;  // the scan found an expired channel
+  logic                    found_valid;  // the scan found an expired channel, still armed
+  logic                    seen_cleared;  // the channel returned by the scan is disarmed now
   index_t                  found_channel;
   logic                    found;  // that channel is still waiting
 
@@ -132,8 +133,12 @@ module hfh_gap_timer #(
   assign scan_due = !scan_left[$bits(tick_t)-1] ||
       ((&scan_left[$bits(tick_t)-1:2]) && scan_left[1:0] != 2'b00);
   assign found_set = !scan_kill && scan_fresh && armed[scan_seen] && scan_due;
-  assign found = found_valid && armed[found_channel] &&
-      !(hole_event && hole_channel == found_channel);
+  assign found = found_valid && !(hole_event && hole_channel == found_channel);
+
+  // A found channel is registered only if no clear of this cycle disarms it, so the found
+  // register needs no second read of the armed flags
+  assign seen_cleared = (soon_ok && soon_channel == scan_seen) ||
+      (found_ok && found_channel == scan_seen) || (hole_event && hole_channel == scan_seen);
 
   // A found channel that cannot be offered is read again at once, so the scan waits on it
   // rather than leaving it for a whole pass.
@@ -154,7 +159,7 @@ module hfh_gap_timer #(
       scan_seen     <= scan_channel;
       scan_fresh    <= !(deadline_write && late_channel == scan_channel);
       scan_kill     <= found && !found_ok;
-      found_valid   <= found_set;
+      found_valid   <= found_set && !seen_cleared;
       found_channel <= scan_seen;
     end
   end
@@ -276,6 +281,8 @@ module hfh_gap_timer #(
   else $error("hfh_gap_timer: offered channel changed");
   assert property (@(posedge clk) disable iff (!rst_n) declare_cmd_valid |-> !armed[offer_channel])
   else $error("hfh_gap_timer: offered channel still armed");
+  assert property (@(posedge clk) disable iff (!rst_n) found_valid |-> armed[found_channel])
+  else $error("hfh_gap_timer: found channel no longer armed");
 `endif
 
 endmodule

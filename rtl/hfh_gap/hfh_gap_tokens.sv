@@ -45,9 +45,10 @@ module hfh_gap_tokens #(
   logic token_read;
   logic head_valid;
   held_outcome_t head;
+  logic [TOKEN_SLOTS-1:0] match;  // tokens of the head outcome's channel
   logic pair_valid;
   logic [TOKEN_SLOT_W-1:0] pair_slot;
-  logic channel_kept;  // another token of the released channel waits
+  logic channel_kept;  // another token of the taken outcome's channel waits
   /* verilator lint_off UNUSEDSIGNAL */
   logic [2:0] outcome_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -89,14 +90,17 @@ module hfh_gap_tokens #(
     end
   end
 
-  // Waiting channels are kept as flags, set by a token and cleared by its channel's last release
-  always_comb begin
-    channel_kept = 1'b0;
-    for (int slot = 0; slot < TOKEN_SLOTS; slot++) begin
-      if (token_valid[slot] && TOKEN_SLOT_W'(slot) != release_index &&
-          token_channel[slot] == token_channel[release_index]) begin
-        channel_kept = 1'b1;
-      end
+  // Waiting channels are kept as flags, set by a token and cleared by its channel's last
+  // release. Whether another token of the channel waits is noted as its outcome is taken, from
+  // the search that paired it, and a token of the channel taken during the outcome adds to it.
+  // The staged slot is not searched again until the release, so it names the released token.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      channel_kept <= 1'b0;
+    end else if (staged_take) begin
+      channel_kept <= ($countones(match) > 1) || (alloc && token_in.channel == staged_channel);
+    end else if (alloc && token_in.channel == staged_channel) begin
+      channel_kept <= 1'b1;
     end
   end
 
@@ -105,7 +109,7 @@ module hfh_gap_tokens #(
       token_pending <= '0;
     end else begin
       if (release_slot && !channel_kept) begin
-        token_pending[token_channel[release_index]] <= 1'b0;
+        token_pending[staged_channel] <= 1'b0;
       end
       if (alloc) begin
         token_pending[token_in.channel] <= 1'b1;
@@ -152,7 +156,6 @@ module hfh_gap_tokens #(
   );
 
   always_comb begin
-    logic [TOKEN_SLOTS-1:0] match;
     for (int slot = 0; slot < TOKEN_SLOTS; slot++) begin
       match[slot] = token_valid[slot] && token_channel[slot] == head.outcome.channel;
     end
@@ -205,6 +208,19 @@ module hfh_gap_tokens #(
   else $error("hfh_gap_tokens: token taken with the table full");
   assert property (@(posedge clk) disable iff (!rst_n) release_slot |-> token_valid[release_index])
   else $error("hfh_gap_tokens: release of an empty slot");
+  logic kept_check;
+  always_comb begin
+    kept_check = 1'b0;
+    for (int slot = 0; slot < TOKEN_SLOTS; slot++) begin
+      if (token_valid[slot] && TOKEN_SLOT_W'(slot) != release_index &&
+          token_channel[slot] == token_channel[release_index]) begin
+        kept_check = 1'b1;
+      end
+    end
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_slot |-> release_index == staged_slot && channel_kept == kept_check)
+  else $error("hfh_gap_tokens: released channel misjudged");
 `endif
 
 endmodule
