@@ -7,7 +7,7 @@ The gap unit runs one wait timer per channel, turns token outcomes into events, 
 * a copy of the channel configuration it reads, in a register file written from the ``hfh_csr`` broadcast (``hfh_gap_cfg``),
 * the timers, with each channel's deadline in a register file that is scanned one channel a cycle, and the name of each channel's hole in a second register file,
 * a token table and an outcome queue, which pair each outcome with the hole event that announced its token (``hfh_gap_tokens``),
-* a record engine, one operation at a time over the record RAM and a register file of per-channel record flags, which also pushes every event (``hfh_gap_engine``),
+* a record engine, one operation at a time over two record RAMs and a register file of per-channel record flags, which also pushes every event (``hfh_gap_engine``),
 * the event FIFO, a register file whose read data drives the stream (``hfh_gap_events``),
 * the replay port, which holds a packet's header, asks the engine for a decision and forwards or drops the packet.
 
@@ -23,9 +23,9 @@ A write applies to the next read of its channel. The replay port reads the confi
 Wait timers
 ===========
 
-A hole's window starts in the cycle ``t0`` in which ``hfh_gap`` accepts the ``HOLE_OPEN`` event, or a ``HOLE_ABORT`` that is not declared at once and has a non-empty range. ``W`` arrives from the register file in cycle ``t0 + 1``, and the deadline ``t0 + W`` is written then into a 64-word register file, 17 bits a word. The extra bit makes the compare a subtraction whose sign tells whether the deadline has passed, which is exact because no window exceeds 65,535 cycles.
+A hole's window starts in the cycle ``t0`` in which ``hfh_gap`` accepts the ``HOLE_OPEN`` event, or a ``HOLE_ABORT`` that is not declared at once and has a non-empty range. ``W`` arrives from the register file in cycle ``t0 + 1``, and the deadline is written then into a 64-word register file as the 32-bit cycle count of that cycle plus ``W``. The same count stamps and ages the gap records.
 
-The scan reads one channel's deadline a cycle, in channel order, and compares it in the next cycle with a 32-bit count that runs two cycles ahead. A channel that is armed in both cycles and has passed its deadline is registered as found, and is offered in the cycle after. So a channel is found no earlier than the end of cycle ``t0 + W - 1`` and is offered no earlier than ``t0 + W``. It is offered no later than ``t0 + W + N``, where ``N`` is the number of channels (64, or 16 in the reduced build), when no other offer or event backpressure is ahead of it. A read in the cycle its channel's deadline is written is discarded, and the channel waits for its next visit. When a found channel cannot be offered, because the command is busy or the event FIFO has no room, the scan goes back and reads that channel again, so it waits on the channel instead of leaving it for a whole pass. The 32-bit count keeps a deadline from wrapping while the scan waits.
+The scan reads one channel's deadline a cycle, in channel order, and compares it in the next cycle with the count. The deadline was written a cycle after ``t0`` and the offer follows the compare by two cycles, so a channel is due once the count is at most three cycles short of its deadline. A channel that is armed in both cycles and is due is registered as found, unless a hole event or an offer of the same cycle disarms it, and is offered in the cycle after. So a channel is found no earlier than the end of cycle ``t0 + W - 1`` and is offered no earlier than ``t0 + W``. It is offered no later than ``t0 + W + N``, where ``N`` is the number of channels (64, or 16 in the reduced build), when no other offer or event backpressure is ahead of it. A read in the cycle its channel's deadline is written is discarded, and the channel waits for its next visit. When a found channel cannot be offered, because the command is busy or the event FIFO has no room, the scan goes back and reads that channel again, so it waits on the channel instead of leaving it for a whole pass. The 32-bit count keeps a deadline from wrapping while the scan waits.
 
 Windows of 0, 1 and 2 are known from their flags in cycle ``t0`` and are offered directly, a window of 0 or 1 in cycle ``t0`` (so the command is up in ``t0 + 1``) and a window of 2 in ``t0 + 1``. A window of 3 read in cycle ``t0 + 1`` is offered directly in ``t0 + 2``. These short windows keep their exact offer cycle when the command is free. A window of 2 or less that is read in cycle ``t0 + 1`` can only follow a flag that the broadcast had not yet written, and it is offered directly in ``t0 + 2``. Every deadline is written in cycle ``t0 + 1``, so a direct offer that finds the command busy leaves its channel armed, and the scan finds it. A hole event of the same channel in cycle ``t0 + 1`` replaces the pending deadline write.
 
@@ -47,6 +47,8 @@ Outcomes from ``hfh_out`` enter a 4-entry queue and are taken while it has room.
 
 The token words are kept in a register file, and only the channel, the valid bit and an 8 × 8 age matrix are flops. The search for the head outcome's token runs in an idle engine cycle and reads the token's word, and both are registered. The engine starts the outcome from the registered pair in a later cycle and works from the register file's read data until the outcome ends, because no new pair is read while it is busy. A registered pair is dropped when a token is taken, freed or added, and searched again.
 
+When an outcome ends, its token is freed, and its channel's bit of ``chan_token_wait`` is cleared unless another token of the channel waits. Whether one does is noted from the pairing search as the outcome is taken, and set by a token of the channel that arrives while the outcome runs. An assertion compares it with a search of the whole table at every release.
+
 An outcome starts only when the event FIFO has a free slot for the most events one outcome can send (seven: four closures, two announcements and the new range), and returns the slots it did not use when it ends. It first reads the channel's record flags, then sends, in this order:
 
 1. ``EVENT_ABANDONED`` for each open record of the channel, in record-slot order, when the outcome is FLIP (cause ``NEW_EPOCH``) or MERGE (cause ``MERGED``), or the token is a session token (cause ``SESSION_RESET``),
@@ -67,9 +69,9 @@ A ``DECLARED`` or ``LATE_ABORT`` event enters the event FIFO 6 cycles after its 
 Gap records
 ===========
 
-Each channel has four record slots. A record holds ``lo``, ``hi``, the replay frontier, the session, the epoch ``E[c]`` it was opened in and the core cycle of its opening in one 289-bit word of the record RAM, 256 words deep (64 in the reduced build). The open and finished bits of a channel's four records, with the slot of its replay packet in flight and whether that record is still open, form one 11-bit word of a 64-word register file. Every engine operation works on one channel. It reads the channel's flag word in its first cycle, keeps it in a register while it runs and writes it back in its last cycle. The register file is not reset, so the engine clears its 64 words one a cycle after each reset before it takes its first operation. One flop per channel copies whether any record is open, for ``chan_record_open`` and the timeout walk.
+Each channel has four record slots. A record holds ``lo``, ``hi``, the replay frontier, the session, the epoch ``E[c]`` it was opened in and the core cycle of its opening. The fields fixed at opening (``lo``, the session, the epoch and the cycle, 161 bits) sit in one RAM, and ``hi`` with the frontier (128 bits) in a second, both 256 words deep (64 in the reduced build) and addressed together. A new record writes both RAMs. An extension, an admission or a rewind writes only the second, and the first is not selected in that cycle, so it keeps its read data. The open and finished bits of a channel's four records, with the slot of its replay packet in flight and whether that record is still open, form one 11-bit word of a 64-word register file. Every engine operation works on one channel. It reads the channel's flag word in its first cycle, keeps it in a register while it runs and writes it back in its last cycle. The register file is not reset, so the engine clears its 64 words one a cycle after each reset before it takes its first operation. One flop per channel copies whether any record is open, for ``chan_record_open`` and the timeout walk.
 
-The RAM keeps its read data until its next read, and the engine uses it in place of a copy. A record that a REUSE range extends is read again in the announcement step before its write, because the closure loop may have read other records since.
+The RAMs keep their read data until their next read, and the engine uses it in place of a copy. A record that a REUSE range extends is read again in the announcement step before its write, because the closure loop may have read other records since.
 
 A record closes in one of these ways:
 
@@ -97,7 +99,7 @@ Events wait in a 16-entry FIFO that stores 274 bits of each ``event_t`` and leav
 Reset
 =====
 
-``hole_evt_ready``, ``outcome_ready`` and ``replay_tready`` are low during reset and in the first cycle after it, and ``replay_tready`` stays low until ``init_done``. ``evt_tvalid``, ``declare_cmd_valid`` and ``replay_beat_valid`` are low in those cycles. Timers, tokens, outcomes, the replay port and the event FIFO are reset. The engine clears the record flag words after reset, one channel a cycle. In those cycles hole events without a token and outcomes are still taken, but no engine operation starts. The record RAM is not reset, because a record is only read while its open flag is set.
+``hole_evt_ready``, ``outcome_ready`` and ``replay_tready`` are low during reset and in the first cycle after it, and ``replay_tready`` stays low until ``init_done``. ``evt_tvalid``, ``declare_cmd_valid`` and ``replay_beat_valid`` are low in those cycles. Timers, tokens, outcomes, the replay port and the event FIFO are reset. The engine clears the record flag words after reset, one channel a cycle. In those cycles hole events without a token and outcomes are still taken, but no engine operation starts. The record RAMs are not reset, because a record is only read while its open flag is set.
 
 Storage
 =======
@@ -110,7 +112,7 @@ Storage
    * - Configuration copy
      - 64 × 58 bits in a register file, 64 × 3 flag bits
    * - Timer deadlines
-     - 64 × 17 bits in a register file
+     - 64 × 32 bits in a register file
    * - Timer flags (armed, due)
      - 64 × 2 bits
    * - Hole names
@@ -120,13 +122,13 @@ Storage
    * - Completion queue
      - 64 × 6 bits in a register file, 2 × 6 bits of head registers
    * - Token table
-     - 8 × 332 bits in a register file, 8 × 7 bits of search fields, 8 × 8 bits of age matrix
+     - 8 × 333 bits in a register file, 8 × 7 bits of search fields, 8 × 8 bits of age matrix
    * - Outcome queue
      - 4 × 11 bits
    * - Record flags (open, finished, packet in flight and its record)
      - 64 × 11 bits in a register file
-   * - Record RAM
-     - 256 × 289 bits in two macros
+   * - Record RAMs
+     - 256 × 161 and 256 × 128 bits in three macros
    * - Event FIFO
      - 16 × 274 bits in a register file
    * - Replay hold buffer
@@ -231,10 +233,6 @@ A random phase then runs four stories on every channel at once (declared gaps wi
      - PASS, 629 to 662 events, 308 to 382 forwarded and 144 to 202 dropped replay packets a seed
    * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
      - PASS, 268 to 285 events a seed
-   * - ``make formal-sva`` (seeds 1, 2, 3), which uses ``hfh_gap_timer``
-     - PASS
-   * - the ``seq_once_engine`` proof of ``make formal``, which uses ``hfh_gap_timer``
-     - not run on the rebuilt timer
    * - ``make -f dv/top/top.mk top-tests`` (seed 1)
      - 47 of 51 pass, and the four that fail are the ones listed as known failures, with the same figures
 
