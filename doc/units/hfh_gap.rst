@@ -233,8 +233,8 @@ A random phase then runs four stories on every channel at once (declared gaps wi
      - PASS, 629 to 662 events, 308 to 382 forwarded and 144 to 202 dropped replay packets a seed
    * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
      - PASS, 268 to 285 events a seed
-   * - ``make -f dv/top/top.mk top-tests`` (seed 1)
-     - 47 of 51 pass, and the four that fail are the ones listed as known failures, with the same figures
+   * - ``make -f dv/top/top.mk top-run`` (seed 1) with ``top_gap_replay_off``, ``top_fill_before_expiry``, ``top_replay_on``, ``top_replay_timeout``, ``top_replay_epoch``, ``top_gap_merge``, ``top_abort_replay``, ``top_recovery``, ``top_sink_held``, ``top_gap_sink_held``, ``top_output_modes`` and ``top_latency_replay``
+     - PASS, ``top_latency_replay`` at a maximum of 40 cycles. The rest of the suite was not run on this tree, and the feed check by tshark was skipped because tshark was not installed
 
 The cut-replay cases use channels 16 and 17, which the reduced build folds onto channels 0 and 1. Seeds 4 to 8 were not run again after the configuration moved into the register file.
 
@@ -242,7 +242,7 @@ Seven one-line faults were tried by hand on copies of the RTL before this rebuil
 
 Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the unit with no latch, loop or multiple driver.
 
-Synthesized alone at full size (``make timing-hfh_gap``), the unit has 14,048 cells outside 23 macros and a worst setup slack of +354.9 ps at 600 MHz. The worst path runs from the template inputs into the replay port's header end.
+Synthesized alone at full size (``make timing-hfh_gap``), the unit has 12,636 cells outside 24 macros and a worst setup slack of +240.6 ps at 600 MHz. The flow's hierarchical synthesis of the unit alone gives 14,154 cells and +268.5 ps before placement at full size, and 11,727 cells and +241.4 ps at the reduced size. The worst path runs from the configuration register file through the template select into the replay port's field registers.
 
 Two readies of the unit depend on the transfer they answer. ``hole_evt_ready`` depends on the kind of the hole event, because a token event is taken only with a free token slot and a rewind is held on the port until the record has been rewound. ``replay_tready`` depends on ``replay_tdest``, because a packet of a channel with a token outstanding waits at the port. A skid register would take the event or the first beat before the engine has decided, so both stay as they are.
 
@@ -254,23 +254,24 @@ A generic synthesis with the hierarchy kept (before mapping) puts the cells as f
    * - Part
      - Generic cells
    * - ``hfh_gap_engine`` (operation registers, event field and record write selects, compares, channel flags)
-     - 6,777
+     - 6,133
    * - ``hfh_gap_replay`` (field extraction, packet state)
-     - 3,354
-   * - ``hfh_gap_timer`` (scan, armed flags, direct offers, 32-bit counts)
-     - 2,206
+     - 3,022
+   * - ``hfh_gap_timer`` (scan, armed flags, direct offers, cycle count)
+     - 2,133
    * - ``hfh_gap_tokens`` with the outcome queue (search fields, age matrix, waiting channels)
-     - 1,512
+     - 1,396
    * - ``hfh_gap_cfg``, the completion queue, the event FIFO and the top level
-     - 1,186
+     - 1,216
    * - Total
-     - 15,058
+     - 13,900
 
 Open points
 ===========
 
 * Replay is admitted one packet at a time per channel, which costs replay throughput on a channel by the time a packet takes from the port to ``hfh_split``.
-* The unit is still above its 9,000-cell line. What is left is mostly the 64-bit selects of the event fields and the record write, the 64-bit compares of the record engine, the 64 armed flags of the timer with their writers, and the replay field extraction.
+* The unit is still above its 9,000-cell line. What is left is mostly the 64-bit selects of the event fields, the frontier write and the 64-bit compares of the record engine, the per-channel flags of the timer, the tokens and the configuration copy with their writers, and the replay field extraction, which alone costs about 970 mapped cells.
+* The reduced layout fails in clock tree synthesis on hold. Input ports drive the data pins of register files directly (``replay_tdata`` into the hold buffer, ``hole_evt`` into the token words), and with the clock latency at the macros the repair runs out of buffers.
 
 For the specification
 =====================
