@@ -9,6 +9,7 @@ module hfh_gap_engine #(
 
     input logic           [hfh_pkg::MAX_CHANNELS-1:0] chan_epoch,
     input hfh_pkg::time_t                             now_time,
+    input logic           [hfh_gap_pkg::OPENED_W-1:0] now_cycle,
 
     // Configuration copy
     input  logic                  [                     CFG.channels-1:0] timeout_on,
@@ -26,6 +27,8 @@ module hfh_gap_engine #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  hfh_pkg::hole_evt_t hole,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic               hole_nonempty,  // lo != hi
+    output logic               token_room,
     output logic               declare_room,
 
     input  logic     outcome_valid,
@@ -119,7 +122,6 @@ module hfh_gap_engine #(
   logic [EVENT_COUNT_W-1:0] op_left;  // event slots still reserved
   index_t clear_channel;
   index_t scan_channel;
-  logic [OPENED_W-1:0] now_cycle;
   logic [OPENED_W-1:0] elapsed;
   logic match_ge_first;
   logic match_lt_stop;
@@ -135,8 +137,12 @@ module hfh_gap_engine #(
   logic ram_enable;
   logic ram_write;
   slot_t ram_slot;
-  gap_record_t ram_wdata;
-  gap_record_t rec;  // read data, kept until the next read
+  logic start_write;  // a new record also writes its fixed fields
+  record_start_t start_wdata;
+  record_start_t start_rdata;
+  record_end_t end_wdata;
+  record_end_t end_rdata;
+  gap_record_t rec;  // read data of both RAMs, kept until the next read
   write_kind_e write_kind;
 
   // EVENTS
@@ -166,6 +172,7 @@ module hfh_gap_engine #(
   logic hole_note;
   logic hole_rewind;
   logic quiet;
+  logic epoch_now;  // E[c] of the hole event's channel in idle, else of the operation's
   logic note_push;
   logic start_rewind;
   logic start_outcome;
@@ -187,12 +194,13 @@ module hfh_gap_engine #(
   // its record has been rewound.
   assign hole_token = hole.token_sent &&
       (hole.kind == HOLE_DECLARED || hole.kind == HOLE_ABORT || hole.kind == HOLE_SESSION);
-  assign hole_first = !hole.token_sent && (hole.kind == HOLE_SESSION) && (hole.lo == hole.hi);
-  assign hole_note = hole_first || (!hole.token_sent && (hole.lo != hole.hi) &&
+  assign hole_first = !hole.token_sent && (hole.kind == HOLE_SESSION) && !hole_nonempty;
+  assign hole_note = hole_first || (!hole.token_sent && hole_nonempty &&
       (hole.kind == HOLE_SESSION || (hole.kind == HOLE_ABORT && hole.declared_now)));
   assign hole_rewind = (hole.kind == HOLE_REPLAY);
 
   assign idle = (state == STATE_IDLE);
+  assign epoch_now = chan_epoch[idle ? hole.channel : chan_t'(op_channel)];
   assign room = EVENT_COUNT_W'(EVENT_DEPTH) - event_count - op_left;
   assign quiet = !(hole_valid && (hole_note || hole_rewind));
   assign note_push = idle && hole_valid && hole_note && (room != '0);
@@ -200,6 +208,7 @@ module hfh_gap_engine #(
   assign hole_ready = hole_token ? token_free :
       (hole_note ? note_push : (hole_rewind ? (op == OP_REWIND && op_end) : 1'b1));
   assign alloc = hole_valid && hole_token && token_free;
+  assign token_room = token_free;
   assign declare_room = token_free && (32'(room) >= OUTCOME_EVENTS);
 
   // TOKENS AND OUTCOMES
@@ -212,6 +221,7 @@ module hfh_gap_engine #(
         (hole.kind == HOLE_ABORT && hole.declared_now);
     token_in.late = (hole.kind == HOLE_ABORT);
     token_in.at_cap = hole.at_cap;
+    token_in.nonempty = hole_nonempty;
     token_in.lo = hole.lo;
     token_in.hi = hole.hi;
     token_in.session = hole.session;
@@ -345,7 +355,7 @@ module hfh_gap_engine #(
           push          = 1'b1;
           push_reserved = 1'b0;
           from_hole     = 1'b1;
-          event_epoch   = chan_epoch[hole.channel];
+          event_epoch   = epoch_now;
           // A first session moves no epoch, so it is announced with the REUSE outcome
           if (hole_first) begin
             event_kind   = EVENT_SESSION;
@@ -426,7 +436,7 @@ module hfh_gap_engine #(
         unique case (op_step)
           2'd0: begin
             // Range of the old session
-            if (op_token.kind == TOKEN_SESSION && op_token.lo != op_token.hi) begin
+            if (op_token.kind == TOKEN_SESSION && op_token.nonempty) begin
               push        = 1'b1;
               event_cause = CAUSE_OLD_SESSION;
             end
@@ -466,7 +476,7 @@ module hfh_gap_engine #(
           end
           default: begin
             // NEW RANGE
-            if (op_token.ranged && op_token.lo != op_token.hi) begin
+            if (op_token.ranged && op_token.nonempty) begin
               push = 1'b1;
               if (op_outcome == OUTCOME_MERGE) begin
                 event_cause = CAUSE_MERGED;
@@ -579,9 +589,7 @@ module hfh_gap_engine #(
       op_left       <= '0;
       clear_channel <= '0;
       scan_channel  <= '0;
-      now_cycle     <= '0;
     end else begin
-      now_cycle <= now_cycle + 1'b1;
       flags     <= flags_next;
       if (push && push_reserved) begin
         op_left <= op_left - 1'b1;
@@ -743,7 +751,7 @@ module hfh_gap_engine #(
       match_ge_first      <= !(rec.frontier < req.first);
       match_lt_stop       <= rec.frontier < req.stop;
       match_stop_below_hi <= req.stop < rec.hi;
-      match_session       <= (rec.session == req.session) && (rec.epoch == chan_epoch[req.channel]);
+      match_session       <= (rec.session == req.session) && (rec.epoch == epoch_now);
     end
   end
 
@@ -767,50 +775,66 @@ module hfh_gap_engine #(
     end
   end
 
-  // RECORD RAM
+  // RECORD RAMS
+  // Only a new record writes the fixed fields. Extension, admission and rewind write the end RAM
+  // alone and leave the other one unselected, so its read data stays in place.
+  assign start_write = (write_kind == WRITE_NEW);
+  assign start_wdata = '{
+          lo: op_token.lo,
+          session: op_token.session,
+          epoch: op_epoch,
+          opened: now_cycle
+      };
+
   hfh_ram_sp #(
       .DEPTH(RECORDS),
-      .WIDTH($bits(gap_record_t))
-  ) u_records (
+      .WIDTH($bits(record_start_t))
+  ) u_starts (
+      .clk   (clk),
+      .enable(ram_enable && (start_write || !ram_write)),
+      .write (start_write),
+      .addr  (RECORD_IDX_W'({op_channel, ram_slot})),
+      .wdata (start_wdata),
+      .rdata (start_rdata)
+  );
+
+  always_comb begin
+    end_wdata.hi = (write_kind == WRITE_NEW || write_kind == WRITE_EXTEND) ? op_token.hi : rec.hi;
+    unique case (write_kind)
+      WRITE_NEW: end_wdata.frontier = op_token.lo;
+      WRITE_ADMIT: end_wdata.frontier = upper;
+      WRITE_REWIND: end_wdata.frontier = hole.lo;
+      default: end_wdata.frontier = rec.frontier;
+    endcase
+  end
+
+  hfh_ram_sp #(
+      .DEPTH(RECORDS),
+      .WIDTH($bits(record_end_t))
+  ) u_ends (
       .clk   (clk),
       .enable(ram_enable),
       .write (ram_write),
       .addr  (RECORD_IDX_W'({op_channel, ram_slot})),
-      .wdata (ram_wdata),
-      .rdata (rec)
+      .wdata (end_wdata),
+      .rdata (end_rdata)
   );
 
-  always_comb begin
-    ram_wdata = rec;
-    unique case (write_kind)
-      WRITE_NEW: begin
-        ram_wdata = '{
-            lo: op_token.lo,
-            hi: op_token.hi,
-            frontier: op_token.lo,
-            session: op_token.session,
-            epoch: op_epoch,
-            opened: now_cycle
-        };
-      end
-      WRITE_EXTEND: ram_wdata.hi = op_token.hi;
-      WRITE_ADMIT:  ram_wdata.frontier = upper;
-      WRITE_REWIND: ram_wdata.frontier = hole.lo;
-      default: begin
-      end
-    endcase
-  end
+  assign rec = '{
+          lo: start_rdata.lo,
+          hi: end_rdata.hi,
+          frontier: end_rdata.frontier,
+          session: start_rdata.session,
+          epoch: start_rdata.epoch,
+          opened: start_rdata.opened
+      };
 
   // REPLAY ANSWER
-  // The descriptor is only read with admit set, so it is driven whatever the answer.
-  always_comb begin
-    rsp                = '0;
-    rsp.admit          = (state == STATE_MATCH_DECIDE) && admit;
-    rsp.desc.channel   = req.channel;
-    rsp.desc.epoch     = rec.epoch;
-    rsp.desc.first_seq = rec.frontier;
-    rsp.desc.count     = count_t'(upper[COUNT_W-1:0] - rec.frontier[COUNT_W-1:0]);
-  end
+  // The fields are only read with admit set, so they are driven whatever the answer.
+  assign rsp.admit     = (state == STATE_MATCH_DECIDE) && admit;
+  assign rsp.epoch     = rec.epoch;
+  assign rsp.first_seq = rec.frontier;
+  assign rsp.count     = count_t'(upper[COUNT_W-1:0] - rec.frontier[COUNT_W-1:0]);
 
   // EVENT FIELDS
   always_comb begin

@@ -88,6 +88,19 @@ package hfh_gap_pkg;
     logic [OPENED_W-1:0] opened;    // core cycle of opening
   } gap_record_t;
 
+  // The fields fixed when a record opens, and those that move after, sit in two RAMs
+  typedef struct packed {
+    seq_t                lo;
+    session_t            session;
+    logic                epoch;
+    logic [OPENED_W-1:0] opened;
+  } record_start_t;
+
+  typedef struct packed {
+    seq_t hi;
+    seq_t frontier;
+  } record_end_t;
+
   // Token placed by hfh_arb and waiting for its outcome
   typedef struct packed {
     chan_t    channel;
@@ -95,6 +108,7 @@ package hfh_gap_pkg;
     logic     ranged;       // carries a declared range
     logic     late;         // declared at once after a late abort
     logic     at_cap;
+    logic     nonempty;     // lo != hi
     seq_t     lo;
     seq_t     hi;
     session_t session;
@@ -112,8 +126,10 @@ package hfh_gap_pkg;
   } replay_req_t;
 
   typedef struct packed {
-    logic         admit;
-    replay_desc_t desc;
+    logic   admit;
+    logic   epoch;      // of the admitting record
+    seq_t   first_seq;  // its frontier
+    count_t count;      // admitted messages
   } replay_rsp_t;
 
   // Event as held in the FIFO, without the reserved bits
