@@ -35,9 +35,11 @@ module hfh_sym #(
 
   localparam int unsigned VENUE_IDX_W = clog2_min1(CFG.venues);
   localparam int unsigned LOCATE_W = clog2_min1(CFG.instruments);
-  localparam int unsigned ENTRIES_PER_ROW = 16;
-  localparam int unsigned ENTRY_SLOT_W = $clog2(ENTRIES_PER_ROW);
   localparam int unsigned MAP_INDEX_W = VENUE_IDX_W + LOCATE_W;
+  localparam int unsigned MACRO_DEPTH = 2048;  // deepest macro, so the map is one row of them
+  localparam int unsigned ENTRIES_PER_ROW = ((1 << MAP_INDEX_W) / MACRO_DEPTH > 16) ?
+      (1 << MAP_INDEX_W) / MACRO_DEPTH : 16;
+  localparam int unsigned ENTRY_SLOT_W = $clog2(ENTRIES_PER_ROW);
   localparam int unsigned MAP_ROW_W = MAP_INDEX_W - ENTRY_SLOT_W;
   localparam int unsigned MAP_ROWS = 1 << MAP_ROW_W;
   localparam int unsigned HOST_WAIT_LIMIT = 8;
@@ -123,12 +125,13 @@ module hfh_sym #(
   logic                      map_read;
   logic                      ticker_read;
   logic                      map_force;
-  logic                      ticker_force;
   logic                      joined;
   logic                      map_init_busy_next;
   logic                      ticker_init_busy_next;
   logic                      map_force_next;
-  logic                      ticker_force_next;
+  logic                      map_write_next;
+  logic                      ticker_hold;
+  logic                      ticker_hold_next;
 
   assign lookup_take = lookup_valid && lookup_ready;
   assign map_read = lookup_take && (in_kind == LOOKUP_MAP);
@@ -138,8 +141,7 @@ module hfh_sym #(
   typedef enum logic [2:0] {
     HOST_IDLE,
     HOST_MAP_READ_ROW,
-    HOST_MAP_CAPTURE,
-    HOST_MAP_WRITE_ROW,
+    HOST_MAP_MODIFY,
     HOST_TICKER_WAIT,
     HOST_DONE
   } host_state_e;
@@ -148,42 +150,56 @@ module hfh_sym #(
   host_op_e                        host_op;
   logic          [MAP_INDEX_W-1:0] host_map_index;
   map_entry_t                      host_entry;
-  map_row_t                        host_row;
+  map_entry_t                      write_entry;
   logic          [HOST_WAIT_W-1:0] host_wait;
   logic                            host_want;
   logic                            host_access;
+  logic                            host_map_write;
   logic                            map_enable;
   logic                            map_write;
   map_row_addr_t                   map_addr;
   map_row_t                        map_wdata;
   map_row_t                        map_rdata;
+  map_entry_t                      selected_entry;
 
-  // A waiting host access takes the port after HOST_WAIT_LIMIT cycles, holding off one lookup
-  assign host_want = (host_state == HOST_MAP_READ_ROW) || (host_state == HOST_MAP_WRITE_ROW);
+  // A waiting host read takes the port after HOST_WAIT_LIMIT cycles, holding off one lookup
+  assign host_want = (host_state == HOST_MAP_READ_ROW);
   assign map_force = host_want && (host_wait == HOST_WAIT_W'(HOST_WAIT_LIMIT));
   assign host_access = host_want && !map_read;
+  assign host_map_write = (host_state == HOST_MAP_MODIFY) && (host_op == HOST_MAP_WRITE);
 
   // lookup_ready is a register loaded with the next value of its terms. A host map access forces
-  // its way only after waiting in HOST_MAP_READ_ROW or HOST_MAP_WRITE_ROW, and a wait starts from
-  // zero, so the force follows one refused cycle at HOST_WAIT_LIMIT - 1.
+  // its way only after waiting in HOST_MAP_READ_ROW, and a wait starts from zero, so the force
+  // follows one refused cycle at HOST_WAIT_LIMIT - 1. A map write follows its row read in the
+  // next cycle, while the row is on the macro outputs, so no lookup is taken in that cycle.
   assign in_flight = RESULT_COUNT_W'(lookup_take) + result_count + RESULT_COUNT_W'(s2_valid) -
       RESULT_COUNT_W'(joined);
   assign map_init_busy_next = map_init_busy && (map_init_row != map_row_addr_t'(MAP_ROWS - 1));
   assign map_force_next = host_want && !host_access &&
       (host_wait == HOST_WAIT_W'(HOST_WAIT_LIMIT - 1));
+  assign map_write_next = host_access && (host_op == HOST_MAP_WRITE);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookup_ready <= 1'b0;
     end else begin
       lookup_ready <= !map_init_busy_next && !ticker_init_busy_next && !map_force_next &&
-          !ticker_force_next && (in_flight < RESULT_COUNT_W'(RESULTS));
+          !map_write_next && !ticker_hold_next && (in_flight < RESULT_COUNT_W'(RESULTS));
     end
   end
 
-  assign map_enable = map_init_busy || map_read || host_access;
-  assign map_write  = map_init_busy || (host_access && (host_state == HOST_MAP_WRITE_ROW));
-  assign map_wdata  = map_init_busy ? '0 : host_row;
+  // Row write
+  // The initialization walk selects every entry of its row and writes zero into each.
+  assign map_enable  = map_init_busy || map_read || host_access || host_map_write;
+  assign map_write   = map_init_busy || host_map_write;
+  assign write_entry = map_init_busy ? '0 : host_entry;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES_PER_ROW; entry++) begin
+      map_wdata[entry] = (map_init_busy || (host_map_index[ENTRY_SLOT_W-1:0] == entry_slot_t'(entry))) ?
+          write_entry : map_rdata[entry];
+    end
+  end
 
   always_comb begin
     if (map_init_busy) begin
@@ -222,10 +238,12 @@ module hfh_sym #(
       .rst_n            (rst_n),
       .init_busy        (ticker_init_busy),
       .init_busy_next   (ticker_init_busy_next),
+      .lookup_valid     (lookup_valid),
+      .lookup_ready     (lookup_ready),
       .lookup_read      (ticker_read),
       .lookup_key       (lookup.key),
-      .engine_force     (ticker_force),
-      .engine_force_next(ticker_force_next),
+      .engine_hold      (ticker_hold),
+      .engine_hold_next (ticker_hold_next),
       .result_hit       (ticker_hit),
       .result_instrument(ticker_instrument),
       .op_valid         (ticker_op_valid),
@@ -288,16 +306,11 @@ module hfh_sym #(
         end
         HOST_MAP_READ_ROW: begin
           if (host_access) begin
-            host_state <= HOST_MAP_CAPTURE;
+            host_state <= HOST_MAP_MODIFY;
           end
         end
-        HOST_MAP_CAPTURE: begin
-          host_state <= (host_op == HOST_MAP_WRITE) ? HOST_MAP_WRITE_ROW : HOST_DONE;
-        end
-        HOST_MAP_WRITE_ROW: begin
-          if (host_access) begin
-            host_state <= HOST_DONE;
-          end
+        HOST_MAP_MODIFY: begin
+          host_state <= HOST_DONE;
         end
         HOST_TICKER_WAIT: begin
           if (ticker_done) begin
@@ -320,10 +333,8 @@ module hfh_sym #(
       host_rsp        <= '0;
       host_rsp.status <= host_legal ? HOST_OK : HOST_ERROR;
     end
-    if (host_state == HOST_MAP_CAPTURE) begin
-      host_row <= map_rdata;
-      host_row[host_map_index[ENTRY_SLOT_W-1:0]] <= host_entry;
-      host_rsp.data[ENTRY_W-1:0] <= map_rdata[host_map_index[ENTRY_SLOT_W-1:0]];
+    if (host_state == HOST_MAP_MODIFY) begin
+      host_rsp.data[ENTRY_W-1:0] <= selected_entry;
     end
     if (host_state == HOST_TICKER_WAIT && ticker_done) begin
       host_rsp.status <= ticker_status;
@@ -332,23 +343,24 @@ module hfh_sym #(
 
   // STAGE 2: RESULT
   // Table data is valid only in the cycle after the read, and the result goes to the queue then.
+  // A host read leaves no map lookup in stage 2, so the host shares the entry select.
   lookup_kind_e s2_kind;
   logic         s2_skip;
   entry_slot_t  s2_entry_slot;
   logic         s2_hit;
   inst_t        s2_instrument;
-  map_entry_t   s2_map_entry;
   result_t      s2_result;
 
-  assign s2_map_entry = map_rdata[s2_entry_slot];
+  assign selected_entry = map_rdata[(host_state == HOST_MAP_MODIFY) ?
+      host_map_index[ENTRY_SLOT_W-1:0] : s2_entry_slot];
 
   always_comb begin
     if (s2_kind == LOOKUP_TICKER) begin
       s2_hit        = ticker_hit;
       s2_instrument = ticker_instrument;
     end else begin
-      s2_hit        = s2_map_entry.valid;
-      s2_instrument = s2_map_entry.instrument;
+      s2_hit        = selected_entry.valid;
+      s2_instrument = selected_entry.instrument;
     end
     s2_result.miss       = s2_skip || ((s2_kind != LOOKUP_NONE) && !s2_hit);
     s2_result.instrument = (s2_kind == LOOKUP_NONE) ? '0 : s2_instrument;
@@ -461,7 +473,8 @@ module hfh_sym #(
   assert property (@(posedge clk) disable iff (!rst_n) dec_valid && !dec_ready |=> dec_valid)
   else $error("hfh_sym: message withdrawn before it was taken");
   assert property (@(posedge clk) disable iff (!rst_n) lookup_ready == (!init_busy && !map_force &&
-                   !ticker_force && (RESULT_COUNT_W'(s2_valid) + result_count < RESULT_COUNT_W'(RESULTS))))
+                   !host_map_write && !ticker_hold &&
+                   (RESULT_COUNT_W'(s2_valid) + result_count < RESULT_COUNT_W'(RESULTS))))
   else $error("hfh_sym: lookup ready register disagrees with its terms");
   assert property (@(posedge clk) disable iff (!rst_n) lookup_valid && !lookup_ready |=> lookup_valid)
   else $error("hfh_sym: key withdrawn before it was taken");
@@ -470,8 +483,11 @@ module hfh_sym #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    init_busy |-> !lookup_ready && !dec_ready && !host_req_ready)
   else $error("hfh_sym: transfer accepted during initialization");
-  assert property (@(posedge clk) disable iff (!rst_n) !(map_read && host_access))
+  assert property (@(posedge clk) disable iff (!rst_n) !(map_read && (host_access || host_map_write)))
   else $error("hfh_sym: map port granted twice");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (host_state == HOST_MAP_MODIFY) |-> s2_kind != LOOKUP_MAP || !s2_valid)
+  else $error("hfh_sym: host read and map lookup share the entry select");
   assert property (@(posedge clk) disable iff (!rst_n) host_rsp_valid |=> !host_rsp_valid)
   else $error("hfh_sym: host response longer than one cycle");
   assert property (@(posedge clk) disable iff (!rst_n) host_wait <= HOST_WAIT_W'(HOST_WAIT_LIMIT))

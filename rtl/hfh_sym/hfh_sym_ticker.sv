@@ -10,10 +10,12 @@ module hfh_sym_ticker #(
     output logic init_busy,
     output logic init_busy_next,
 
+    input  logic           lookup_valid,
+    input  logic           lookup_ready,
     input  logic           lookup_read,
     input  hfh_pkg::key_t  lookup_key,
-    output logic           engine_force,
-    output logic           engine_force_next,
+    output logic           engine_hold,       // the engine owns the tables, lookup_ready is low
+    output logic           engine_hold_next,
     output logic           result_hit,
     output hfh_pkg::inst_t result_instrument,
 
@@ -43,10 +45,10 @@ module hfh_sym_ticker #(
     key_t  key;
   } slot_t;
 
-  typedef slot_t [SLOTS-1:0] row_t;
   typedef logic [BUCKET_W-1:0] bucket_t;
+  typedef logic [SLOT_W-1:0] slot_index_t;
 
-  localparam int unsigned ROW_W = $bits(row_t);
+  localparam int unsigned ENTRY_W = $bits(slot_t);
 
   // RESET INITIALIZATION
   bucket_t init_bucket;
@@ -69,74 +71,59 @@ module hfh_sym_ticker #(
   typedef enum logic [2:0] {
     ENGINE_IDLE,
     ENGINE_PROBE,
-    ENGINE_PROBE_CAPTURE,
-    ENGINE_MOVE_READ,
-    ENGINE_MOVE_CAPTURE,
-    ENGINE_WRITE,
+    ENGINE_PROBE_WRITE,
+    ENGINE_MOVE,
+    ENGINE_MOVE_WRITE,
     ENGINE_DONE
   } engine_state_e;
 
-  typedef enum logic [1:0] {
-    WRITE_PLAIN,  // the operation ends with this write
-    WRITE_EVICT,  // the victim becomes the key in motion
-    WRITE_SETTLE  // the key in motion lands, nothing moves on
-  } write_kind_e;
-
   engine_state_e                     engine_state;
+  engine_state_e                     state_next;
   logic                              op_delete_held;
-  key_t                              op_key_held;
-  inst_t                             op_instrument_held;
   host_status_e                      done_status_next;
 
-  // Key in motion and the table it goes to next
+  // Key in motion and the table it goes to next. During a probe it holds the operation's key,
+  // with motion_valid low because that key is not in the map yet.
   logic                              motion_valid;
   key_t                              motion_key;
   inst_t                             motion_instrument;
   logic                              motion_table;
-  slot_t                             motion;
 
   // Stash
-  logic                              stash_valid        [STASH];
-  key_t                              stash_key          [STASH];
-  inst_t                             stash_instrument   [STASH];
+  logic                              stash_valid       [ STASH];
+  key_t                              stash_key         [ STASH];
+  inst_t                             stash_instrument  [ STASH];
 
   // Move sequence
   logic          [       KICK_W-1:0] kicks;
   logic          [             15:0] lfsr;
   logic          [ENGINE_WAIT_W-1:0] engine_wait;
-  row_t                              write_row;
-  logic                              write_table;
-  bucket_t                           write_bucket;
-  write_kind_e                       write_kind;
-  slot_t                             victim;
+  bucket_t                           engine_bucket     [TABLES];
 
   // Table access
-  logic                              engine_want;
+  // The engine reads only in a cycle with lookup_ready low, and writes in the next one, which
+  // engine_hold keeps free of lookups. The hash input then needs no select from the port.
+  logic                              engine_reading;
+  logic                              engine_writing;
   logic                              engine_grant;
-  key_t                              engine_key;
 
   assign op_ready = (engine_state == ENGINE_IDLE) && !init_busy;
-  assign engine_want  = (engine_state == ENGINE_PROBE) || (engine_state == ENGINE_MOVE_READ) ||
-      (engine_state == ENGINE_WRITE);
-  assign engine_force = engine_want && (engine_wait == ENGINE_WAIT_W'(ENGINE_WAIT_LIMIT));
+  assign engine_reading = (engine_state == ENGINE_PROBE) || (engine_state == ENGINE_MOVE);
+  assign engine_writing = (engine_state == ENGINE_PROBE_WRITE) ||
+      (engine_state == ENGINE_MOVE_WRITE);
+  assign engine_grant = engine_reading && !lookup_ready;
 
-  // The engine leaves a state that wants the table only when granted, and the grant clears the
-  // wait, so the force follows one refused cycle at ENGINE_WAIT_LIMIT - 1.
-  assign engine_force_next = engine_want && !engine_grant &&
-      (engine_wait == ENGINE_WAIT_W'(ENGINE_WAIT_LIMIT - 1));
-  assign engine_grant = engine_want && !lookup_read;
-  assign engine_key   = ((engine_state == ENGINE_PROBE) || (engine_state == ENGINE_PROBE_CAPTURE)) ?
-      op_key_held : motion_key;
+  // An access is asked for when the port is idle, or after ENGINE_WAIT_LIMIT - 1 refused cycles,
+  // so that lookups keep the tables while keys arrive back to back.
+  assign engine_hold_next = engine_grant ||
+      (((state_next == ENGINE_PROBE) || (state_next == ENGINE_MOVE)) &&
+       (!lookup_valid || engine_wait == ENGINE_WAIT_W'(ENGINE_WAIT_LIMIT - 1)));
 
   // BUCKET HASH
-  // One pair of hash units serves the lookups and the engine, which only reads in cycles without
-  // a lookup. The engine keeps the buckets of its last read for the write that follows, because a
-  // lookup may hold the hash units in the cycle the write is staged.
   key_t    hash_key;
-  bucket_t hash_bucket [TABLES];
-  bucket_t engine_read_bucket[TABLES];
+  bucket_t hash_bucket[TABLES];
 
-  assign hash_key = lookup_read ? lookup_key : engine_key;
+  assign hash_key = lookup_ready ? lookup_key : motion_key;
 
   for (genvar table_index = 0; table_index < TABLES; table_index++) begin : g_hash
     hfh_sym_hash #(
@@ -148,120 +135,105 @@ module hfh_sym_ticker #(
     );
 
     always_ff @(posedge clk) begin
-      if (engine_grant && (engine_state != ENGINE_WRITE)) begin
-        engine_read_bucket[table_index] <= hash_bucket[table_index];
+      if (engine_grant) begin
+        engine_bucket[table_index] <= hash_bucket[table_index];
       end
     end
   end
 
   // TABLE PORTS
-  logic    ram_enable[TABLES];
-  logic    ram_write [TABLES];
-  bucket_t ram_addr  [TABLES];
-  row_t    ram_wdata [TABLES];
-  row_t    ram_rdata [TABLES];
+  // Each slot has a RAM of its own, so a write replaces one slot and needs no read of its row.
+  // Initialization clears only the valid bits, because nothing reads the rest of an empty slot.
+  logic  [SLOTS-1:0] slot_write  [TABLES];
+  slot_t             ram_wdata;
+  slot_t             ram_rdata   [TABLES] [SLOTS];
+  logic              write_valid;
+
+  assign ram_wdata = '{
+          valid: write_valid && !init_busy,
+          instrument: motion_instrument,
+          key: motion_key
+      };
 
   for (genvar table_index = 0; table_index < TABLES; table_index++) begin : g_table
-    logic engine_uses;
-
-    always_comb begin
-      unique case (engine_state)
-        ENGINE_PROBE: engine_uses = 1'b1;
-        ENGINE_MOVE_READ: engine_uses = (motion_table == 1'(table_index));
-        ENGINE_WRITE: engine_uses = (write_table == 1'(table_index));
-        default: engine_uses = 1'b0;
-      endcase
-    end
-
-    assign ram_enable[table_index] = init_busy || lookup_read || (engine_grant && engine_uses);
-    assign ram_write[table_index] = init_busy ||
-        (!lookup_read && engine_uses && (engine_state == ENGINE_WRITE));
-    assign ram_wdata[table_index] = init_busy ? '0 : write_row;
+    bucket_t ram_addr;
 
     always_comb begin
       if (init_busy) begin
-        ram_addr[table_index] = init_bucket;
-      end else if (engine_state == ENGINE_WRITE && !lookup_read) begin
-        ram_addr[table_index] = write_bucket;
+        ram_addr = init_bucket;
+      end else if (engine_writing) begin
+        ram_addr = engine_bucket[table_index];
       end else begin
-        ram_addr[table_index] = hash_bucket[table_index];
+        ram_addr = hash_bucket[table_index];
       end
     end
 
-    hfh_ram_sp #(
-        .DEPTH(1 << BUCKET_W),  // one row of deep macros, so no read mux between rows
-        .WIDTH(ROW_W)
-    ) u_table (
-        .clk   (clk),
-        .enable(ram_enable[table_index]),
-        .write (ram_write[table_index]),
-        .addr  (ram_addr[table_index]),
-        .wdata (ram_wdata[table_index]),
-        .rdata (ram_rdata[table_index])
-    );
+    for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
+      hfh_ram_sp #(
+          .DEPTH(1 << BUCKET_W),  // one row of deep macros, so no read mux between rows
+          .WIDTH(ENTRY_W)
+      ) u_slot (
+          .clk   (clk),
+          .enable(init_busy || lookup_read || engine_grant || slot_write[table_index][slot]),
+          .write (init_busy || slot_write[table_index][slot]),
+          .addr  (ram_addr),
+          .wdata (ram_wdata),
+          .rdata (ram_rdata[table_index][slot])
+      );
+    end
   end
 
-  // LOOKUP
-  // The stash and the key in motion are compared in the read cycle, so all four places are seen
-  // at one instant and a key moved by the engine is never missed. A probe of the engine uses the
-  // same comparators with the operation's key, in a cycle without a lookup.
-  key_t                     compare_key;
-  logic  [       STASH-1:0] stash_hit;
-  logic                     motion_hit;
-  logic  [       STASH-1:0] stash_hit_held;
-  logic                     motion_hit_held;
-  inst_t                    early_instrument;
-  inst_t                    early_instrument_held;
-  key_t                     compare_key_held;
-  logic  [TABLES*SLOTS-1:0] table_match;
+  // COMPARE
+  // The tables, the stash and the key in motion are all compared in the cycle after the read.
+  // The engine changes them only at the end of a write cycle, which never takes a key, so a
+  // key sees every place as it was when its buckets were read.
+  key_t                    compare_key;
+  logic [       STASH-1:0] stash_hit;
+  logic                    motion_hit;
+  logic [TABLES*SLOTS-1:0] table_match;
 
-  assign compare_key = lookup_read ? lookup_key : op_key_held;
+  always_ff @(posedge clk) begin
+    compare_key <= hash_key;
+  end
 
   always_comb begin
-    motion_hit       = motion_valid && (motion_key == compare_key);
-    early_instrument = motion_hit ? motion_instrument : '0;
+    motion_hit        = motion_valid && (motion_key == compare_key);
+    result_instrument = motion_hit ? motion_instrument : '0;
     for (int unsigned entry = 0; entry < STASH; entry++) begin
       stash_hit[entry] = stash_valid[entry] && (stash_key[entry] == compare_key);
       if (stash_hit[entry]) begin
-        early_instrument = early_instrument | stash_instrument[entry];
+        result_instrument = result_instrument | stash_instrument[entry];
       end
     end
-  end
-
-  always_ff @(posedge clk) begin
-    stash_hit_held        <= stash_hit;
-    motion_hit_held       <= motion_hit;
-    early_instrument_held <= early_instrument;
-    compare_key_held      <= compare_key;
-  end
-
-  always_comb begin
-    result_instrument = early_instrument_held;
     for (int unsigned table_index = 0; table_index < TABLES; table_index++) begin
       for (int unsigned slot = 0; slot < SLOTS; slot++) begin
         table_match[table_index*SLOTS+slot] = ram_rdata[table_index][slot].valid &&
-            (ram_rdata[table_index][slot].key == compare_key_held);
+            (ram_rdata[table_index][slot].key == compare_key);
         if (table_match[table_index*SLOTS+slot]) begin
           result_instrument = result_instrument | ram_rdata[table_index][slot].instrument;
         end
       end
     end
-    result_hit = motion_hit_held || (stash_hit_held != '0) || (table_match != '0);
+    result_hit = motion_hit || (stash_hit != '0) || (table_match != '0);
   end
 
   // ENGINE DECISIONS
-  // A probe reads both buckets of the operation's key, a move reads the bucket the key in motion
-  // goes to. The decision is taken in the cycle the row arrives.
-  logic [  SLOTS-1:0] match             [TABLES];
-  logic [  SLOTS-1:0] free              [TABLES];
-  logic [ SLOT_W-1:0] match_slot        [TABLES];
-  logic [ SLOT_W-1:0] free_slot         [TABLES];
-  logic [STASH_W-1:0] stash_match_index;
-  logic [STASH_W-1:0] stash_free_index;
-  logic               stash_full;
-  logic [ SLOT_W-1:0] victim_slot;
+  // A probe reads both buckets of the operation's key, a move the bucket the key in motion goes
+  // to. The decision is taken when the rows arrive, and the write follows in the same cycle.
+  logic        [  SLOTS-1:0] match             [TABLES];
+  logic        [  SLOTS-1:0] free              [TABLES];
+  slot_index_t               match_slot        [TABLES];
+  slot_index_t               free_slot         [TABLES];
+  logic        [STASH_W-1:0] stash_match_index;
+  logic        [STASH_W-1:0] stash_free_index;
+  logic                      stash_full;
+  slot_index_t               victim_slot;
+  logic                      victim_table;
+  slot_t                     victim;
 
-  assign victim_slot = lfsr[SLOT_W-1:0];
+  assign victim_slot  = lfsr[SLOT_W-1:0];
+  assign victim_table = (engine_state == ENGINE_MOVE_WRITE) && motion_table;
+  assign victim       = ram_rdata[victim_table][victim_slot];
 
   always_comb begin
     for (int unsigned table_index = 0; table_index < TABLES; table_index++) begin
@@ -278,7 +250,7 @@ module hfh_sym_ticker #(
     stash_free_index  = '0;
     stash_full        = 1'b1;
     for (int entry = STASH - 1; entry >= 0; entry--) begin
-      if (stash_hit_held[entry]) stash_match_index = STASH_W'(entry);
+      if (stash_hit[entry]) stash_match_index = STASH_W'(entry);
       if (!stash_valid[entry]) begin
         stash_free_index = STASH_W'(entry);
         stash_full       = 1'b0;
@@ -287,44 +259,28 @@ module hfh_sym_ticker #(
   end
 
   // ENGINE SEQUENCE
-  // Every row write replaces one slot of a row just read: the operation's key after a probe, the
-  // key in motion after a move read.
-  engine_state_e               state_next;
-  logic                        motion_valid_next;
-  logic          [  STASH-1:0] stash_valid_next;
-  logic                        stash_write;
-  logic          [STASH_W-1:0] stash_write_index;
-  key_t                        stash_write_key;
-  inst_t                       stash_write_instrument;
-  logic                        motion_load;
-  logic                        stage_write;
-  logic                        stage_table;
-  logic          [ SLOT_W-1:0] stage_slot;
-  write_kind_e                 stage_kind;
-  slot_t                       stage_content;
-  row_t                        stage_source;
-  row_t                        stage_row;
-  slot_t                       stage_victim;
-
-  assign motion = '{valid: motion_valid, instrument: motion_instrument, key: motion_key};
+  // Every write puts the key in motion into one slot: the operation's key after a probe, the
+  // evicted key after a move. An eviction loads the victim into the key in motion on the same
+  // clock edge, so a present key is always in exactly one place.
+  logic                      write_go;
+  logic                      write_table;
+  slot_index_t               write_slot;
+  logic                      evict;
+  logic                      stash_write;
+  logic                      stash_write_valid;
+  logic        [STASH_W-1:0] stash_write_index;
 
   always_comb begin
     state_next        = engine_state;
-    motion_valid_next = motion_valid;
-    for (int unsigned entry = 0; entry < STASH; entry++) begin
-      stash_valid_next[entry] = stash_valid[entry];
-    end
-    stash_write = 1'b0;
+    done_status_next  = done_status;
+    write_go          = 1'b0;
+    write_table       = 1'b0;
+    write_slot        = victim_slot;
+    write_valid       = 1'b1;
+    evict             = 1'b0;
+    stash_write       = 1'b0;
+    stash_write_valid = 1'b1;
     stash_write_index = stash_match_index;
-    stash_write_key = op_key_held;
-    stash_write_instrument = op_instrument_held;
-    motion_load = 1'b0;
-    stage_write = 1'b0;
-    stage_table = 1'b0;
-    stage_slot = victim_slot;
-    stage_kind = WRITE_PLAIN;
-    stage_content = '{valid: !op_delete_held, instrument: op_instrument_held, key: op_key_held};
-    done_status_next = done_status;
 
     unique case (engine_state)
       ENGINE_IDLE: begin
@@ -332,97 +288,71 @@ module hfh_sym_ticker #(
       end
 
       ENGINE_PROBE: begin
-        if (engine_grant) state_next = ENGINE_PROBE_CAPTURE;
+        if (engine_grant) state_next = ENGINE_PROBE_WRITE;
       end
 
-      ENGINE_PROBE_CAPTURE: begin
+      ENGINE_PROBE_WRITE: begin
         done_status_next = HOST_OK;
-        state_next       = ENGINE_WRITE;
-        stage_write      = 1'b1;
+        state_next       = ENGINE_DONE;
+        write_valid      = !op_delete_held;
         if (match[0] != '0) begin
-          stage_slot = match_slot[0];
+          write_go   = 1'b1;
+          write_slot = match_slot[0];
         end else if (match[1] != '0) begin
-          stage_table = 1'b1;
-          stage_slot  = match_slot[1];
-        end else if (stash_hit_held != '0) begin
-          state_next                          = ENGINE_DONE;
-          stage_write                         = 1'b0;
-          stash_write                         = 1'b1;
-          stash_valid_next[stash_match_index] = !op_delete_held;
+          write_go    = 1'b1;
+          write_table = 1'b1;
+          write_slot  = match_slot[1];
+        end else if (stash_hit != '0) begin
+          stash_write       = 1'b1;
+          stash_write_valid = !op_delete_held;
         end else if (op_delete_held) begin
-          state_next       = ENGINE_DONE;
-          stage_write      = 1'b0;
           done_status_next = HOST_NOT_FOUND;
         end else if (free[0] != '0) begin
-          stage_slot = free_slot[0];
+          write_go   = 1'b1;
+          write_slot = free_slot[0];
         end else if (free[1] != '0) begin
-          stage_table = 1'b1;
-          stage_slot  = free_slot[1];
+          write_go    = 1'b1;
+          write_table = 1'b1;
+          write_slot  = free_slot[1];
         end else if (stash_full) begin
-          state_next       = ENGINE_DONE;
-          stage_write      = 1'b0;
           done_status_next = HOST_FULL;
         end else begin
-          stage_kind = WRITE_EVICT;
+          write_go   = 1'b1;
+          evict      = 1'b1;
+          state_next = ENGINE_MOVE;
         end
       end
 
-      ENGINE_MOVE_READ: begin
-        if (engine_grant) state_next = ENGINE_MOVE_CAPTURE;
+      ENGINE_MOVE: begin
+        if (engine_grant) state_next = ENGINE_MOVE_WRITE;
       end
 
       // Past MAX_KICKS the key in motion parks in the stash, which had a free entry at the start
-      ENGINE_MOVE_CAPTURE: begin
-        stage_table   = motion_table;
-        stage_content = motion;
+      ENGINE_MOVE_WRITE: begin
+        state_next  = ENGINE_DONE;
+        write_table = motion_table;
         if (free[motion_table] != '0) begin
-          state_next  = ENGINE_WRITE;
-          stage_write = 1'b1;
-          stage_kind  = WRITE_SETTLE;
-          stage_slot  = free_slot[motion_table];
+          write_go   = 1'b1;
+          write_slot = free_slot[motion_table];
         end else if (kicks == KICK_W'(MAX_KICKS)) begin
-          state_next                         = ENGINE_DONE;
-          motion_valid_next                  = 1'b0;
-          stash_write                        = 1'b1;
-          stash_write_index                  = stash_free_index;
-          stash_write_key                    = motion_key;
-          stash_write_instrument             = motion_instrument;
-          stash_valid_next[stash_free_index] = 1'b1;
+          stash_write       = 1'b1;
+          stash_write_index = stash_free_index;
         end else begin
-          state_next  = ENGINE_WRITE;
-          stage_write = 1'b1;
-          stage_kind  = WRITE_EVICT;
-        end
-      end
-
-      // The row write and the change of the key in motion share one clock edge
-      ENGINE_WRITE: begin
-        if (engine_grant) begin
-          unique case (write_kind)
-            WRITE_EVICT: begin
-              state_next        = ENGINE_MOVE_READ;
-              motion_valid_next = victim.valid;
-              motion_load       = 1'b1;
-            end
-            WRITE_SETTLE: begin
-              state_next        = ENGINE_DONE;
-              motion_valid_next = 1'b0;
-            end
-            default: state_next = ENGINE_DONE;
-          endcase
+          write_go   = 1'b1;
+          evict      = 1'b1;
+          state_next = ENGINE_MOVE;
         end
       end
 
       default: state_next = ENGINE_IDLE;
     endcase
-  end
 
-  // Slot replacement
-  always_comb begin
-    stage_source = ram_rdata[stage_table];
-    stage_victim = stage_source[stage_slot];
-    stage_row    = stage_source;
-    stage_row[stage_slot] = stage_content;
+    for (int unsigned table_index = 0; table_index < TABLES; table_index++) begin
+      for (int unsigned slot = 0; slot < SLOTS; slot++) begin
+        slot_write[table_index][slot] = write_go && (write_table == 1'(table_index)) &&
+            (write_slot == SLOT_W'(slot));
+      end
+    end
   end
 
   // Control state
@@ -430,6 +360,7 @@ module hfh_sym_ticker #(
     if (!rst_n) begin
       engine_state <= ENGINE_IDLE;
       engine_wait  <= '0;
+      engine_hold  <= 1'b0;
       motion_valid <= 1'b0;
       lfsr         <= 16'hACE1;
       done_valid   <= 1'b0;
@@ -438,14 +369,19 @@ module hfh_sym_ticker #(
       end
     end else begin
       engine_state <= state_next;
-      motion_valid <= motion_valid_next;
+      engine_hold  <= engine_hold_next;
       done_valid   <= (engine_state == ENGINE_DONE);
       lfsr         <= {lfsr[14:0], lfsr[15] ^ lfsr[13] ^ lfsr[12] ^ lfsr[10]};
-      if (engine_want) begin
+      if (engine_reading) begin
         engine_wait <= engine_grant ? '0 : engine_wait + 1'b1;
       end
-      for (int unsigned entry = 0; entry < STASH; entry++) begin
-        stash_valid[entry] <= stash_valid_next[entry];
+      if (evict) begin
+        motion_valid <= 1'b1;
+      end else if (engine_state == ENGINE_MOVE_WRITE) begin
+        motion_valid <= 1'b0;
+      end
+      if (stash_write) begin
+        stash_valid[stash_write_index] <= stash_write_valid;
       end
     end
   end
@@ -454,30 +390,24 @@ module hfh_sym_ticker #(
   always_ff @(posedge clk) begin
     done_status <= done_status_next;
     if (op_valid && op_ready) begin
-      op_delete_held     <= op_delete;
-      op_key_held        <= op_key;
-      op_instrument_held <= op_instrument;
-    end
-    if (stage_write) begin
-      write_table  <= stage_table;
-      write_bucket <= engine_read_bucket[stage_table];
-      write_row    <= stage_row;
-      write_kind   <= stage_kind;
-      victim       <= stage_victim;
-    end
-    if (engine_state == ENGINE_PROBE_CAPTURE) begin
-      kicks <= '0;
-    end else if (engine_state == ENGINE_MOVE_CAPTURE && stage_write) begin
-      kicks <= kicks + 1'b1;
-    end
-    if (motion_load) begin
+      op_delete_held    <= op_delete;
+      motion_key        <= op_key;
+      motion_instrument <= op_instrument;
+    end else if (evict) begin
       motion_key        <= victim.key;
       motion_instrument <= victim.instrument;
-      motion_table      <= !write_table;
+    end
+    if (evict) begin
+      motion_table <= !write_table;
+    end
+    if (engine_state == ENGINE_PROBE_WRITE) begin
+      kicks <= '0;
+    end else if (engine_state == ENGINE_MOVE_WRITE && write_go) begin
+      kicks <= kicks + 1'b1;
     end
     if (stash_write) begin
-      stash_key[stash_write_index]        <= stash_write_key;
-      stash_instrument[stash_write_index] <= stash_write_instrument;
+      stash_key[stash_write_index]        <= motion_key;
+      stash_instrument[stash_write_index] <= motion_instrument;
     end
   end
 
@@ -493,12 +423,14 @@ module hfh_sym_ticker #(
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !(engine_force && lookup_read))
-  else $error("hfh_sym_ticker: lookup issued while the engine holds the tables");
+  assert property (@(posedge clk) disable iff (!rst_n) !(engine_grant && lookup_read))
+  else $error("hfh_sym_ticker: lookup issued while the engine reads the tables");
+  assert property (@(posedge clk) disable iff (!rst_n) engine_writing |-> engine_hold && !lookup_read)
+  else $error("hfh_sym_ticker: engine write not held free of lookups");
   assert property (@(posedge clk) disable iff (!rst_n) !(init_busy && lookup_read))
   else $error("hfh_sym_ticker: lookup during initialization");
   assert property (@(posedge clk) disable iff (!rst_n) lookup_read_held |-> $onehot0(
-      {motion_hit_held, stash_hit_held, table_match}
+      {motion_hit, stash_hit, table_match}
   ))
   else $error("hfh_sym_ticker: ticker key present in two places");
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -507,6 +439,8 @@ module hfh_sym_ticker #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    (engine_state == ENGINE_IDLE) |-> !motion_valid)
   else $error("hfh_sym_ticker: key left in motion after an operation");
+  assert property (@(posedge clk) disable iff (!rst_n) evict |-> victim.valid)
+  else $error("hfh_sym_ticker: empty slot taken as a victim");
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |=> !done_valid)
   else $error("hfh_sym_ticker: done longer than one cycle");
 `endif

@@ -8,7 +8,8 @@ module tb_hfh_sym;
   localparam hfh_cfg_t CFG = HFH_CFG;
   localparam int unsigned VENUES = CFG.venues;
   localparam int unsigned INSTRUMENTS = CFG.instruments;
-  localparam int unsigned INIT_CYCLES = VENUES * INSTRUMENTS / 16;
+  localparam int unsigned MAP_ENTRIES = VENUES * INSTRUMENTS;
+  localparam int unsigned INIT_CYCLES = (MAP_ENTRIES / 16 < 2048) ? MAP_ENTRIES / 16 : 2048;  // map rows
   localparam int unsigned LATENCY = 3;  // key taken to update, prices already waiting
   localparam int unsigned JOIN_LATENCY = 1;  // prices taken to update
   localparam int unsigned MAP_TIMEOUT = 64;
