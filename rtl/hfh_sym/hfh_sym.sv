@@ -213,7 +213,8 @@ module hfh_sym #(
 
   hfh_ram_sp #(
       .DEPTH(MAP_ROWS),
-      .WIDTH(ENTRIES_PER_ROW * ENTRY_W)
+      .WIDTH(ENTRIES_PER_ROW * ENTRY_W),
+      .MUX_BITS(256)  // keeps the full build on one row of 2048-deep macros
   ) u_map (
       .clk   (clk),
       .enable(map_enable),
