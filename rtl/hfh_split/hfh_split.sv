@@ -281,6 +281,8 @@ module hfh_split #(
       .scan_valid   (scan_valid),
       .scan         (scan),
       .scan_done    (scan_done),
+      .next_valid   (scan_in_valid),
+      .next_beat    (scan_in_beat),
       .layouts      (layouts),
       .emit_room    (emit_room),
       .report_room  (report_room),

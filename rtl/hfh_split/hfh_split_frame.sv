@@ -9,6 +9,12 @@ module hfh_split_frame #(
     input  hfh_split_pkg::scanned_t scan,
     output logic                    scan_done,
 
+    // Beat that enters the scan register when it loads, of which only the descriptor is read
+    input logic                      next_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hfh_split_pkg::scan_beat_t next_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     input hfh_split_pkg::length_layout_t layouts[CFG.templates],
 
     input logic emit_room,
@@ -54,13 +60,16 @@ module hfh_split_frame #(
     slot_t       slot;          // beat of the message the next step stores
   } context_t;
 
-  context_t contexts[SOURCES];
+  context_t contexts[PACKET_SOURCES];
+  context_t current;  // context of the beat in the scan register
+  context_t loaded;
+  context_t waiting;  // stored context of the next beat's source
+  logic load;
   lane_t lane;
   lane_t start_lane;
   logic held;  // the beat in the scan register already took a step
 
   // STEP DECISION
-  context_t current;
   context_t updated;
   length_layout_t layout;
   logic is_first;
@@ -83,9 +92,14 @@ module hfh_split_frame #(
     return (slot == slot_t'(SLOTS)) ? slot : slot + 1'b1;
   endfunction
 
-  // Lane after the last byte of a message that ends in the beat, from rest = end - 16
-  function automatic beat_pos_t end_lane(input logic [BEAT_POS_W-1:0] rest);
-    return {!rest[LANE_W], rest[LANE_W-1:0]};
+  // Bytes after this beat of a message that starts at a lane
+  function automatic total_t rest_after(input length_t total, input lane_t start);
+    return total_t'(total) + total_t'(start) - total_t'(LANES);
+  endfunction
+
+  function automatic window_pos_t window_of(input length_t total);
+    return (total >= length_t'(WINDOW_BYTES)) ? window_pos_t'(WINDOW_BYTES) :
+        total[WINDOW_POS_W-1:0];
   endfunction
 
   function automatic got_t got_add(input got_t got, input beat_pos_t bytes);
@@ -120,22 +134,13 @@ module hfh_split_frame #(
     field_pos_t        field_last;
     field_pos_t        value_pos;
 
-    source     = scan.beat.source;
-    is_first   = scan.beat.first && !held;
-    is_token   = is_first && scan.beat.token;
-    is_last    = scan.beat.last;
-    is_abort   = scan.beat.last && scan.beat.aborted;
-    beat_bytes = scan.beat.bytes;
+    source                     = scan.beat.source;
+    is_first                   = scan.beat.first && !held;
+    is_token                   = is_first && scan.beat.token;
+    is_last                    = scan.beat.last;
+    is_abort                   = scan.beat.last && scan.beat.aborted;
+    beat_bytes                 = scan.beat.bytes;
 
-    // A first beat opens the context in place
-    current    = contexts[source];
-    if (is_first && !is_token) begin
-      current             = '0;
-      current.phase       = PHASE_START;
-      current.template_id = scan.beat.template_id;
-      current.skip        = scan.beat.skip;
-      current.left        = scan.beat.count;
-    end
 
     // Only a first beat has a lead, and the lane register is zero until a beat is held
     start_lane                 = held ? lane : scan.beat.lead;
@@ -204,7 +209,7 @@ module hfh_split_frame #(
             end
           end else if (at_lane.ends) begin
             ends = 1'b1;
-            end_pos = end_lane(at_lane.rest[BEAT_POS_W-1:0]);
+            end_pos = at_lane.end_pos;
           end else if (is_last) begin
             fault = 1'b1;
           end else begin
@@ -212,9 +217,9 @@ module hfh_split_frame #(
             updated.start         = start_lane;
             updated.slot          = slot_t'(1);
             updated.phase         = PHASE_BODY;
-            updated.rest          = at_lane.rest;
+            updated.rest          = rest_after(at_lane.total, start_lane);
             updated.got           = got_t'(LANES - 32'(start_lane));
-            updated.window_bytes  = at_lane.window_bytes;
+            updated.window_bytes  = window_of(at_lane.total);
             done                  = 1'b1;
           end
         end
@@ -270,8 +275,7 @@ module hfh_split_frame #(
           end else begin
             updated.phase = PHASE_BODY;
             updated.rest = total_t'(length) - total_t'(current.got);
-            updated.window_bytes = (length >= length_t'(WINDOW_BYTES)) ?
-                window_pos_t'(WINDOW_BYTES) : length[WINDOW_POS_W-1:0];
+            updated.window_bytes = window_of(length);
           end
         end
 
@@ -306,11 +310,11 @@ module hfh_split_frame #(
           updated.phase = PHASE_DRAIN;
         end else begin
           // The next message takes the rest of the beat in this step when it cannot end here
-          next_bad          = scan.lanes[end_pos[LANE_W-1:0]].bad;
-          next_field_in     = scan.lanes[end_pos[LANE_W-1:0]].field_in;
-          next_ends         = scan.lanes[end_pos[LANE_W-1:0]].ends;
-          next_rest         = scan.lanes[end_pos[LANE_W-1:0]].rest;
-          next_window_bytes = scan.lanes[end_pos[LANE_W-1:0]].window_bytes;
+          next_bad = scan.lanes[end_pos[LANE_W-1:0]].bad;
+          next_field_in = scan.lanes[end_pos[LANE_W-1:0]].field_in;
+          next_ends = scan.lanes[end_pos[LANE_W-1:0]].ends;
+          next_rest = rest_after(scan.lanes[end_pos[LANE_W-1:0]].total, end_pos[LANE_W-1:0]);
+          next_window_bytes = window_of(scan.lanes[end_pos[LANE_W-1:0]].total);
           if (!is_last && !next_bad && !(next_field_in && next_ends)) begin
             step_next.place.store      = 1'b1;
             step_next.place.store_slot = '0;
@@ -348,7 +352,7 @@ module hfh_split_frame #(
     if (current.phase == PHASE_START) begin
       step_next.place.start       = start_lane;
       step_next.place.end_slot    = '0;
-      step_next.meta.window_bytes = at_lane.window_bytes;
+      step_next.meta.window_bytes = window_of(at_lane.total);
     end else begin
       step_next.place.start       = current.start;
       step_next.place.end_slot    = current.slot;
@@ -371,24 +375,56 @@ module hfh_split_frame #(
   end
 
   assign scan_done     = take && done;
+  assign load          = !scan_valid || scan_done;
   assign step_take     = take;
   assign step          = step_next;
   assign deferred_take = take && step_next.emit && step_next.deferred;
   assign deferred_done = scan_done && step_next.deferred;
   assign whole_end     = scan_done && is_last && !is_token && !need_report;
 
+  // CONTEXT OF THE NEXT BEAT
+  // The context is read as its beat enters the scan register, so the step starts from flops. The
+  // source stepped in this cycle is bypassed, and a first beat opens the context in place.
+  always_comb begin
+    waiting = '0;
+    if (32'(next_beat.source) < PACKET_SOURCES) begin
+      waiting = contexts[next_beat.source];
+    end
+    if (take && !is_token && next_beat.source == source) begin
+      waiting = updated;
+    end
+    loaded = waiting;
+    if (next_beat.first) begin
+      loaded             = '0;
+      loaded.phase       = PHASE_START;
+      loaded.template_id = next_beat.template_id;
+      loaded.skip        = next_beat.skip;
+      loaded.left        = next_beat.count;
+    end
+  end
+
   // CONTEXTS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int index = 0; index < SOURCES; index++) begin
+      for (int index = 0; index < PACKET_SOURCES; index++) begin
         contexts[index] <= '0;
       end
-      lane <= '0;
-      held <= 1'b0;
-    end else if (take) begin
-      contexts[source] <= updated;
-      lane             <= done ? '0 : next_lane;
-      held             <= !done;
+      current <= '0;
+      lane    <= '0;
+      held    <= 1'b0;
+    end else begin
+      if (take && !is_token) begin
+        contexts[source] <= updated;
+      end
+      if (load) begin
+        current <= loaded;
+      end else if (take) begin
+        current <= updated;
+      end
+      if (take) begin
+        lane <= done ? '0 : next_lane;
+        held <= !done;
+      end
     end
   end
 
@@ -412,15 +448,18 @@ module hfh_split_frame #(
   assert property (@(posedge clk) disable iff (!rst_n) scan_valid |-> source < SOURCE_W'(SOURCES))
   else $error("hfh_split_frame: source out of range");
   assert property (@(posedge clk) disable iff (!rst_n)
-      scan_valid && is_first && !is_token |-> contexts[source].phase == PHASE_IDLE)
+      scan_valid && !is_token |-> 32'(source) < PACKET_SOURCES)
+  else $error("hfh_split_frame: packet beat from the token queue");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load && next_valid && next_beat.first && !next_beat.token |-> waiting.phase == PHASE_IDLE)
   else
     $error(
         "hfh_split_frame: first beat while the source has a packet open (source %0d phase %0d)",
-        source,
-        contexts[source].phase
+        next_beat.source,
+        waiting.phase
     );
   assert property (@(posedge clk) disable iff (!rst_n)
-      scan_valid && !scan.beat.first |-> contexts[source].phase != PHASE_IDLE)
+      load && next_valid && !next_beat.first |-> waiting.phase != PHASE_IDLE)
   else $error("hfh_split_frame: beat outside a packet");
   assert property (@(posedge clk) disable iff (!rst_n)
       scan_valid && !done |-> !is_abort && !is_token)

@@ -9,6 +9,7 @@ package hfh_split_pkg;
   localparam int unsigned SOURCES = 6;  // four live ports, the deferred source and the token queue
   localparam int unsigned SOURCE_W = 3;
   localparam int unsigned DEFERRED_SOURCE = 4;
+  localparam int unsigned PACKET_SOURCES = 5;  // all but the token queue
   localparam int unsigned LANES = MRG_BYTES;
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned BEAT_POS_W = LANE_W + 1;
@@ -34,11 +35,11 @@ package hfh_split_pkg;
 
   // Framing of a message that starts at one lane of the beat
   typedef struct packed {
-    logic        field_in;      // length field wholly inside this beat
-    logic        bad;           // length zero or shorter than its own length field
-    logic        ends;          // last byte inside this beat
-    total_t      rest;          // lane + length - 16, bytes after this beat
-    window_pos_t window_bytes;
+    logic      field_in;  // length field wholly inside this beat
+    logic      bad;       // length zero or shorter than its own length field
+    logic      ends;      // last byte inside this beat
+    beat_pos_t end_pos;   // lane after the last byte, when it ends here
+    length_t   total;
   } lane_scan_t;
 
   // A merged beat with the descriptor fields the framer reads

@@ -1,4 +1,4 @@
-// Length field, end and remainder of a message starting at each lane of one beat.
+// Length field and end of a message starting at each lane of one beat.
 module hfh_split_scan (
     input  logic                          [ hfh_pkg::MRG_DATA_W-1:0] data,
     input  hfh_split_pkg::beat_pos_t                                 bytes,
@@ -14,6 +14,7 @@ module hfh_split_scan (
   import hfh_split_pkg::*;
 
   localparam int unsigned SPARE_W = 11;
+  localparam int unsigned END_W = LANE_W + 2;
 
   logic        [MRG_DATA_W-1:0] shifted;
   logic        [           8:0] least;
@@ -33,8 +34,7 @@ module hfh_split_scan (
       logic [7:0] second_byte;
       length_t value;
       length_t total;
-      total_t rest;
-      logic near;
+      logic [END_W-1:0] end_pos;
 
       // FIELD VALUE
       first_byte  = shifted[8*lane+:8];
@@ -49,19 +49,16 @@ module hfh_split_scan (
         value = {first_byte, second_byte};
       end
       total = value + length_t'(layout.adjust);
-      rest = TOTAL_W'(total) - TOTAL_W'(LANES - lane);
 
       // END OF MESSAGE
+      end_pos = END_W'(total[LANE_W:0]) + END_W'(lane);
       lanes[lane].field_in = (layout.width == '0) || (spare >= SPARE_W'(lane));
       lanes[lane].bad = lanes[lane].field_in && (total[MSG_LEN_W-1:9] == '0) &&
           (total[8:0] < least);
-      // The end lies in this beat only when rest is -16 to 15, and it is then rest + 16 as 5 bits.
-      near = (rest[TOTAL_W-1:LANE_W] == '0) || (rest[TOTAL_W-1:LANE_W] == '1);
-      lanes[lane].ends = (BEAT_POS_W'(lane) < bytes) && near &&
-          ({!rest[LANE_W], rest[LANE_W-1:0]} <= bytes);
-      lanes[lane].rest = rest;
-      lanes[lane].window_bytes = (total >= length_t'(WINDOW_BYTES)) ?
-          WINDOW_POS_W'(WINDOW_BYTES) : total[WINDOW_POS_W-1:0];
+      lanes[lane].ends = (BEAT_POS_W'(lane) < bytes) && (total[MSG_LEN_W-1:LANE_W+1] == '0) &&
+          (end_pos <= END_W'(bytes));
+      lanes[lane].end_pos = end_pos[BEAT_POS_W-1:0];
+      lanes[lane].total = total;
     end
   end
 
