@@ -41,66 +41,65 @@ module hfh_split #(
   localparam int unsigned OWED_W = 4;
 
   // INPUT QUEUE
-  logic                               input_ready;
-  logic           [INPUT_COUNT_W-1:0] input_count;
-  logic                               input_push;
-  logic                               input_pop;
-  logic                               scan_load;
-  logic                               scan_in_valid;
-  arrival_t                           arrival;
-  arrival_t                           scan_in;
-  scan_beat_t                         scan_in_beat;
-  tmpl_t                              arrival_template   [      SOURCES];
+  logic                           input_ready;
+  logic       [INPUT_COUNT_W-1:0] input_count;
+  logic                           input_push;
+  logic                           input_pop;
+  logic                           scan_load;
+  logic                           scan_in_valid;
+  arrival_t                       arrival;
+  arrival_t                       scan_in;
+  scan_beat_t                     scan_in_beat;
+  tmpl_t                          arrival_template   [SOURCES];
+  logic       [   TMPL_IDX_W-1:0] arrival_index;
 
   // PACKET FIELDS
-  logic           [PACKET_SLOT_W-1:0] source_slot        [      SOURCES];
-  logic           [PACKET_SLOT_W-1:0] arrival_slot;
-  logic                               packet_open;
-  packet_t                            packet_opened;
+  logic       [PACKET_SLOT_W-1:0] source_slot        [SOURCES];
+  logic       [PACKET_SLOT_W-1:0] arrival_slot;
+  logic                           packet_open;
+  packet_t                        packet_opened;
 
   // SCAN STAGE
-  length_layout_t                     layouts            [CFG.templates];
-  length_layout_t                     scan_layout;
-  lane_scan_t     [        LANES-1:0] scan_lanes;
-  logic                               scan_valid;
-  scanned_t                           scan_next;
-  scanned_t                           scan;
-  logic                               scan_done;
+  lane_scan_t [        LANES-1:0] scan_lanes;
+  logic                           scan_valid;
+  scanned_t                       scan_next;
+  scanned_t                       scan;
+  logic                           scan_done;
 
   // FRAMER AND WINDOWS
-  logic                               step_take;
-  step_t                              step;
-  logic                               report_valid;
-  report_t                            report;
-  logic                               deferred_take;
-  logic                               deferred_done;
-  logic                               whole_end;
-  packet_t                            packet;
-  logic                               emit_room;
-  logic           [     SOURCE_W-1:0] read_source;
-  logic           [PACKET_SLOT_W-1:0] read_slot;
-  logic                               read_valid;
-  logic                               report_room;
-  logic           [     WINDOW_W-1:0] window;
+  logic                           step_take;
+  step_t                          step;
+  logic                           report_valid;
+  report_t                        report;
+  logic                           deferred_take;
+  logic                           deferred_done;
+  logic                           whole_end;
+  packet_t                        packet;
+  logic                           emit_room;
+  logic       [     SOURCE_W-1:0] read_source;
+  logic       [PACKET_SLOT_W-1:0] read_slot;
+  logic                           read_valid;
+  logic                           report_room;
+  logic       [     WINDOW_W-1:0] window;
 
   // OUTPUT AND REPORTS
-  msg_t                               out_in;
-  logic                               out_pop;
-  seq_t                               report_first_seq;
-  count_t                             report_count_field;
-  chan_t                              report_channel;
-  logic                               report_replay;
-  logic                               report_epoch;
-  logic                               out_deferred;
-  abort_rpt_t                         report_in;
-  logic                               report_pop;
-  logic                               report_spare_valid;
-  abort_rpt_t                         report_spare;
+  msg_t                           out_in;
+  logic                           out_pop;
+  seq_t                           report_first_seq;
+  count_t                         report_count_field;
+  chan_t                          report_channel;
+  logic                           report_replay;
+  logic                           report_epoch;
+  logic                           out_deferred;
+  abort_rpt_t                     report_in;
+  logic                           report_pop;
+  logic                           report_spare_valid;
+  abort_rpt_t                     report_spare;
 
   // DEFERRED CREDIT
-  logic           [       HELD_W-1:0] deferred_held;
-  logic           [       OWED_W-1:0] deferred_owed;
-  logic                               credit_give;
+  logic       [       HELD_W-1:0] deferred_held;
+  logic       [       OWED_W-1:0] deferred_owed;
+  logic                           credit_give;
 
   // Beats are registered before the length scan, because the scan is about a full cycle of logic
   // and the merged stream arrives late in the cycle. The ready is a flop loaded with the room the
@@ -118,8 +117,23 @@ module hfh_split #(
     end
   end
 
-  // The template and the lane of the length field are looked up as a beat arrives, so that the
-  // length scan starts its byte shift straight from the input queue.
+  // The length layout of the template and the lane of the length field are looked up as a beat
+  // arrives, so that the length scan starts its byte shift straight from the input queue. A
+  // template is changed only while no enabled channel uses it, so no beat in flight sees a write.
+  function automatic length_layout_t layout_of(input logic little_endian, input field_t msg_len,
+                                               input logic [7:0] adjust);
+    length_layout_t layout;
+    logic [3:0] width;
+    width = (msg_len.bytes > 4'd8) ? 4'd8 : msg_len.bytes;
+    layout.little_endian = little_endian;
+    layout.offset = msg_len.offset;
+    layout.width = width;
+    layout.value_skip = (width >= 4'd2 && !little_endian) ? 3'(width - 4'd2) : 3'd0;
+    layout.shortest = (width == 4'd0) ? 9'd0 : 9'(msg_len.offset) + 9'(width);
+    layout.adjust = adjust;
+    return layout;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int index = 0; index < SOURCES; index++) begin
@@ -142,11 +156,16 @@ module hfh_split #(
     arrival.beat.token_kind = mrg_beat.desc.token_kind;
     arrival.beat.template_id = mrg_beat.first ? mrg_beat.desc.template_id :
         arrival_template[mrg_beat.source];
+    arrival_index = arrival.beat.template_id[TMPL_IDX_W-1:0];
     arrival.beat.skip = mrg_beat.desc.skip;
     arrival.beat.count = mrg_beat.desc.count;
     arrival.beat.slot = arrival_slot;
-    arrival.value_lane = layouts[arrival.beat.template_id[TMPL_IDX_W-1:0]].offset[LANE_W-1:0] +
-        lane_t'(layouts[arrival.beat.template_id[TMPL_IDX_W-1:0]].value_skip);
+    arrival.layout = layout_of(
+      templates[arrival_index].little_endian,
+      templates[arrival_index].msg_len,
+      templates[arrival_index].msg_len_adjust
+    );
+    arrival.value_lane = arrival.layout.offset[LANE_W-1:0] + lane_t'(arrival.layout.value_skip);
   end
 
   // PACKET FIELDS
@@ -213,43 +232,19 @@ module hfh_split #(
   assign scan_in_beat = scan_in.beat;
 
   // LENGTH SCAN
-  assign scan_layout  = layouts[scan_in_beat.template_id[TMPL_IDX_W-1:0]];
-
-  // Layouts are registered copies of the template registers, so that a template write takes
-  // effect one cycle later and the template decode stays off the length scan path.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int index = 0; index < CFG.templates; index++) begin
-        layouts[index] <= '0;
-      end
-    end else begin
-      for (int index = 0; index < CFG.templates; index++) begin
-        logic [3:0] width;
-        width = (templates[index].msg_len.bytes > 4'd8) ? 4'd8 : templates[index].msg_len.bytes;
-        layouts[index].little_endian <= templates[index].little_endian;
-        layouts[index].offset <= templates[index].msg_len.offset;
-        layouts[index].width <= width;
-        layouts[index].value_skip <= (width >= 4'd2 && !templates[index].little_endian) ?
-            3'(width - 4'd2) : 3'd0;
-        layouts[index].shortest <= (width == 4'd0) ? 9'd0 :
-            9'(templates[index].msg_len.offset) + 9'(width);
-        layouts[index].adjust <= templates[index].msg_len_adjust;
-      end
-    end
-  end
-
   hfh_split_scan u_scan (
       .data      (scan_in_beat.data),
       .bytes     (scan_in_beat.bytes),
-      .layout    (scan_layout),
+      .layout    (scan_in.layout),
       .value_lane(scan_in.value_lane),
       .lanes     (scan_lanes)
   );
 
   // SCAN REGISTER
   always_comb begin
-    scan_next.beat  = scan_in_beat;
-    scan_next.lanes = scan_lanes;
+    scan_next.beat   = scan_in_beat;
+    scan_next.layout = scan_in.layout;
+    scan_next.lanes  = scan_lanes;
   end
 
   assign scan_load = !scan_valid || scan_done;
@@ -273,9 +268,7 @@ module hfh_split #(
   assign emit_room   = !msg_valid || msg_ready;
   assign report_room = !report_spare_valid && !(abort_rpt_valid && report_valid);
 
-  hfh_split_frame #(
-      .CFG(CFG)
-  ) u_frame (
+  hfh_split_frame u_frame (
       .clk          (clk),
       .rst_n        (rst_n),
       .scan_valid   (scan_valid),
@@ -283,7 +276,6 @@ module hfh_split #(
       .scan_done    (scan_done),
       .next_valid   (scan_in_valid),
       .next_beat    (scan_in_beat),
-      .layouts      (layouts),
       .emit_room    (emit_room),
       .report_room  (report_room),
       .step_take    (step_take),

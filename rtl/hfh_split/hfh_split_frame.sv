@@ -1,7 +1,5 @@
 // Per-source framing contexts, one message boundary per cycle.
-module hfh_split_frame #(
-    parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG
-) (
+module hfh_split_frame (
     input logic clk,
     input logic rst_n,
 
@@ -14,8 +12,6 @@ module hfh_split_frame #(
     /* verilator lint_off UNUSEDSIGNAL */
     input hfh_split_pkg::scan_beat_t next_beat,
     /* verilator lint_on UNUSEDSIGNAL */
-
-    input hfh_split_pkg::length_layout_t layouts[CFG.templates],
 
     input logic emit_room,
     input logic report_room,
@@ -31,8 +27,6 @@ module hfh_split_frame #(
 
   import hfh_pkg::*;
   import hfh_split_pkg::*;
-
-  localparam int unsigned TMPL_IDX_W = clog2_min1(CFG.templates);
 
   typedef enum logic [2:0] {
     PHASE_IDLE  = 3'd0,
@@ -144,7 +138,7 @@ module hfh_split_frame #(
 
     // Only a first beat has a lead, and the lane register is zero until a beat is held
     start_lane                 = held ? lane : scan.beat.lead;
-    layout                     = layouts[current.template_id[TMPL_IDX_W-1:0]];
+    layout                     = scan.layout;
 
     updated                    = current;
     next_lane                  = start_lane;

@@ -33,6 +33,16 @@ package hfh_split_pkg;
   typedef logic signed [FIELD_POS_W-1:0] field_pos_t;
   typedef logic [SLOT_W-1:0] slot_t;  // beat of a message, SLOTS once past the window
 
+  // Length field of a layout template, widths above 8 taken as 8
+  typedef struct packed {
+    logic       little_endian;
+    logic [7:0] offset;
+    logic [3:0] width;
+    logic [2:0] value_skip;     // field bytes before the two least significant ones
+    logic [8:0] shortest;       // offset plus width, the least length that covers the field
+    logic [7:0] adjust;
+  } length_layout_t;
+
   // Framing of a message that starts at one lane of the beat
   typedef struct packed {
     logic      field_in;  // length field wholly inside this beat
@@ -59,14 +69,16 @@ package hfh_split_pkg;
     logic [PACKET_SLOT_W-1:0] slot;         // packet field slot of the source
   } scan_beat_t;
 
-  // The same with the template and length field lane, resolved on arrival
+  // The same with the length layout of its template, resolved on arrival
   typedef struct packed {
-    scan_beat_t beat;
-    lane_t      value_lane;  // lane of the field's low-order bytes from the message start
+    scan_beat_t     beat;
+    length_layout_t layout;
+    lane_t          value_lane;  // lane of the field's low-order bytes from the message start
   } arrival_t;
 
   typedef struct packed {
     scan_beat_t             beat;
+    length_layout_t         layout;
     lane_scan_t [LANES-1:0] lanes;
   } scanned_t;
 
@@ -91,16 +103,6 @@ package hfh_split_pkg;
     count_t      index;         // messages of the packet delivered before this one
     window_pos_t window_bytes;
   } meta_t;
-
-  // Length field of a layout template, widths above 8 taken as 8
-  typedef struct packed {
-    logic       little_endian;
-    logic [7:0] offset;
-    logic [3:0] width;
-    logic [2:0] value_skip;     // field bytes before the two least significant ones
-    logic [8:0] shortest;       // offset plus width, the least length that covers the field
-    logic [7:0] adjust;
-  } length_layout_t;
 
   // Storage of one beat and extraction of the message ending in it
   typedef struct packed {
