@@ -38,26 +38,42 @@ module hfh_split_frame (
     PHASE_DRAIN = 3'd6   // every counted message framed, the rest is ignored
   } phase_e;
 
+  // Context fields that decide the step or steer the extraction, kept in flops
   typedef struct packed {
     phase_e      phase;
-    tmpl_t       template_id;
-    count_t      delivered;
-    count_t      skip;          // messages still to frame and drop
+    logic        skipping;      // skip is not zero
     count_t      left;
     total_t      rest;
-    got_t        got;
     window_pos_t window_bytes;
-    field_pos_t  field_pos;
-    logic [63:0] carry;         // upper half of the previous beat
-    length_t     field_value;
     lane_t       start;         // first lane of the message
     slot_t       slot;          // beat of the message the next step stores
+  } steer_t;
+
+  // The other context fields, kept in a register file
+  typedef struct packed {
+    count_t      delivered;
+    count_t      skip;         // messages still to frame and drop
+    got_t        got;
+    field_pos_t  field_pos;
+    logic [63:0] carry;        // upper half of the previous beat
+    length_t     field_value;
+  } detail_t;
+
+  typedef struct packed {
+    steer_t  steer;
+    detail_t detail;
   } context_t;
 
-  context_t contexts[PACKET_SOURCES];
-  context_t current;  // context of the beat in the scan register
-  context_t loaded;
-  context_t waiting;  // stored context of the next beat's source
+  steer_t steers[PACKET_SOURCES];
+  steer_t current_steer;  // of the beat in the scan register
+  detail_t detail_read;
+  detail_t detail_kept;
+  logic detail_stored;  // the beat's details come from the register file
+  context_t current;
+  steer_t loaded_steer;
+  detail_t loaded_detail;
+  steer_t waiting;  // stored context of the next beat's source
+  logic bypass;
   logic load;
   lane_t lane;
   lane_t start_lane;
@@ -146,7 +162,7 @@ module hfh_split_frame (
     fault                      = 1'b0;
     done                       = 1'b0;
     ends                       = 1'b0;
-    skipping                   = (current.skip != '0);
+    skipping                   = current.steer.skipping;
     at_lane                    = scan.lanes[start_lane];
     next_bad                   = 1'b0;
     next_field_in              = 1'b0;
@@ -164,27 +180,26 @@ module hfh_split_frame (
     step_next.place.source     = source;
     step_next.place.data       = scan.beat.data;
     step_next.deferred         = (source == SOURCE_W'(DEFERRED_SOURCE));
-    step_next.meta.template_id = current.template_id;
-    step_next.meta.index       = current.delivered;
+    step_next.meta.template_id = scan.beat.template_id;
+    step_next.meta.index       = current.detail.delivered;
 
     if (is_token) begin
       // TOKEN
-      done                       = 1'b1;
-      step_next.emit             = 1'b1;
-      step_next.meta.token       = 1'b1;
-      step_next.meta.token_kind  = scan.beat.token_kind;
-      step_next.meta.template_id = scan.beat.template_id;
-      step_next.meta.index       = '0;
+      done                      = 1'b1;
+      step_next.emit            = 1'b1;
+      step_next.meta.token      = 1'b1;
+      step_next.meta.token_kind = scan.beat.token_kind;
+      step_next.meta.index      = '0;
     end else if (is_abort) begin
       // ABORT MARK
       // The marked beat is never framed, so a message ending in it is not delivered.
       done = 1'b1;
     end else begin
-      unique case (current.phase)
+      unique case (current.steer.phase)
         PHASE_START: begin
-          if (current.left == '0) begin
-            updated.phase = PHASE_DRAIN;
-            done          = 1'b1;
+          if (current.steer.left == '0) begin
+            updated.steer.phase = PHASE_DRAIN;
+            done                = 1'b1;
           end else if (at_lane.bad) begin
             fault = 1'b1;
           end else if (!at_lane.field_in) begin
@@ -192,13 +207,13 @@ module hfh_split_frame (
               fault = 1'b1;
             end else begin
               step_next.place.store = 1'b1;
-              updated.start = start_lane;
-              updated.slot = slot_t'(1);
-              updated.phase = PHASE_FIELD;
-              updated.got = got_t'(LANES - 32'(start_lane));
-              updated.field_pos    = field_pos_t'(start_lane) + field_pos_t'(layout.offset) -
+              updated.steer.start = start_lane;
+              updated.steer.slot = slot_t'(1);
+              updated.steer.phase = PHASE_FIELD;
+              updated.detail.got = got_t'(LANES - 32'(start_lane));
+              updated.detail.field_pos    = field_pos_t'(start_lane) + field_pos_t'(layout.offset) -
                   field_pos_t'(LANES);
-              updated.carry = scan.beat.data[MRG_DATA_W-1-:64];
+              updated.detail.carry = scan.beat.data[MRG_DATA_W-1-:64];
               done = 1'b1;
             end
           end else if (at_lane.ends) begin
@@ -207,69 +222,69 @@ module hfh_split_frame (
           end else if (is_last) begin
             fault = 1'b1;
           end else begin
-            step_next.place.store = 1'b1;
-            updated.start         = start_lane;
-            updated.slot          = slot_t'(1);
-            updated.phase         = PHASE_BODY;
-            updated.rest          = rest_after(at_lane.total, start_lane);
-            updated.got           = got_t'(LANES - 32'(start_lane));
-            updated.window_bytes  = window_of(at_lane.total);
-            done                  = 1'b1;
+            step_next.place.store      = 1'b1;
+            updated.steer.start        = start_lane;
+            updated.steer.slot         = slot_t'(1);
+            updated.steer.phase        = PHASE_BODY;
+            updated.steer.rest         = rest_after(at_lane.total, start_lane);
+            updated.detail.got         = got_t'(LANES - 32'(start_lane));
+            updated.steer.window_bytes = window_of(at_lane.total);
+            done                       = 1'b1;
           end
         end
 
         PHASE_BODY: begin
-          if (current.rest <= total_t'(beat_bytes)) begin
+          if (current.steer.rest <= total_t'(beat_bytes)) begin
             ends    = 1'b1;
-            end_pos = current.rest[BEAT_POS_W-1:0];
+            end_pos = current.steer.rest[BEAT_POS_W-1:0];
           end else if (is_last) begin
             fault = 1'b1;
           end else begin
             step_next.place.store      = 1'b1;
-            step_next.place.store_slot = current.slot;
-            updated.slot               = next_slot(current.slot);
-            updated.rest               = current.rest - total_t'(LANES);
-            updated.got                = got_add(current.got, beat_pos_t'(LANES));
+            step_next.place.store_slot = current.steer.slot;
+            updated.steer.slot         = next_slot(current.steer.slot);
+            updated.steer.rest         = current.steer.rest - total_t'(LANES);
+            updated.detail.got         = got_add(current.detail.got, beat_pos_t'(LANES));
             done                       = 1'b1;
           end
         end
 
         PHASE_FIELD: begin
-          field_last = current.field_pos + field_pos_t'(layout.width);
+          field_last = current.detail.field_pos + field_pos_t'(layout.width);
           if (field_last <= field_pos_t'(beat_bytes)) begin
             // Capture now, so the next cycle only adds
-            value_pos   = current.field_pos + field_pos_t'(layout.value_skip);
-            first_byte  = field_byte(scan.beat.data, current.carry, value_pos);
-            second_byte = field_byte(scan.beat.data, current.carry, value_pos + 1'b1);
+            value_pos   = current.detail.field_pos + field_pos_t'(layout.value_skip);
+            first_byte  = field_byte(scan.beat.data, current.detail.carry, value_pos);
+            second_byte = field_byte(scan.beat.data, current.detail.carry, value_pos + 1'b1);
             if (layout.width == 4'd1) begin
-              updated.field_value = {8'h00, first_byte};
+              updated.detail.field_value = {8'h00, first_byte};
             end else if (layout.little_endian) begin
-              updated.field_value = {second_byte, first_byte};
+              updated.detail.field_value = {second_byte, first_byte};
             end else begin
-              updated.field_value = {first_byte, second_byte};
+              updated.detail.field_value = {first_byte, second_byte};
             end
-            updated.phase = PHASE_CALC;
+            updated.steer.phase = PHASE_CALC;
           end else if (is_last) begin
             fault = 1'b1;
           end else begin
             step_next.place.store      = 1'b1;
-            step_next.place.store_slot = current.slot;
-            updated.slot               = next_slot(current.slot);
-            updated.got                = got_add(current.got, beat_pos_t'(LANES));
-            updated.field_pos          = current.field_pos - field_pos_t'(LANES);
-            updated.carry              = scan.beat.data[MRG_DATA_W-1-:64];
+            step_next.place.store_slot = current.steer.slot;
+            updated.steer.slot         = next_slot(current.steer.slot);
+            updated.detail.got         = got_add(current.detail.got, beat_pos_t'(LANES));
+            updated.detail.field_pos   = current.detail.field_pos - field_pos_t'(LANES);
+            updated.detail.carry       = scan.beat.data[MRG_DATA_W-1-:64];
             done                       = 1'b1;
           end
         end
 
         PHASE_CALC: begin
-          length = current.field_value + length_t'(layout.adjust);
+          length = current.detail.field_value + length_t'(layout.adjust);
           if (length == '0 || TOTAL_W'(length) < TOTAL_W'(layout.shortest)) begin
             fault = 1'b1;
           end else begin
-            updated.phase = PHASE_BODY;
-            updated.rest = total_t'(length) - total_t'(current.got);
-            updated.window_bytes = window_of(length);
+            updated.steer.phase = PHASE_BODY;
+            updated.steer.rest = total_t'(length) - total_t'(current.detail.got);
+            updated.steer.window_bytes = window_of(length);
           end
         end
 
@@ -285,23 +300,23 @@ module hfh_split_frame (
       // MESSAGE END
       // Skipped messages are framed like the others, so a malformed one still ends the packet.
       if (ends && skipping) begin
-        updated.skip = current.skip - 1'b1;
+        updated.detail.skip = current.detail.skip - 1'b1;
       end else if (ends) begin
-        step_next.emit    = 1'b1;
-        updated.delivered = current.delivered + 1'b1;
-        updated.left      = current.left - 1'b1;
+        step_next.emit           = 1'b1;
+        updated.detail.delivered = current.detail.delivered + 1'b1;
+        updated.steer.left       = current.steer.left - 1'b1;
       end
       if (ends) begin
         if (end_pos == beat_bytes) begin
-          done          = 1'b1;
-          updated.phase = (updated.left == '0) ? PHASE_DRAIN : PHASE_START;
-          next_lane     = '0;
-          if (is_last && updated.left != '0) begin
+          done                = 1'b1;
+          updated.steer.phase = (updated.steer.left == '0) ? PHASE_DRAIN : PHASE_START;
+          next_lane           = '0;
+          if (is_last && updated.steer.left != '0) begin
             fault = 1'b1;
           end
-        end else if (updated.left == '0) begin
-          done          = 1'b1;
-          updated.phase = PHASE_DRAIN;
+        end else if (updated.steer.left == '0) begin
+          done                = 1'b1;
+          updated.steer.phase = PHASE_DRAIN;
         end else begin
           // The next message takes the rest of the beat in this step when it cannot end here
           next_bad = scan.lanes[end_pos[LANE_W-1:0]].bad;
@@ -312,45 +327,45 @@ module hfh_split_frame (
           if (!is_last && !next_bad && !(next_field_in && next_ends)) begin
             step_next.place.store      = 1'b1;
             step_next.place.store_slot = '0;
-            updated.start              = end_pos[LANE_W-1:0];
-            updated.slot               = slot_t'(1);
-            updated.got                = got_t'(LANES) - got_t'(end_pos);
+            updated.steer.start        = end_pos[LANE_W-1:0];
+            updated.steer.slot         = slot_t'(1);
+            updated.detail.got         = got_t'(LANES) - got_t'(end_pos);
             if (next_field_in) begin
-              updated.phase        = PHASE_BODY;
-              updated.rest         = next_rest;
-              updated.window_bytes = next_window_bytes;
+              updated.steer.phase        = PHASE_BODY;
+              updated.steer.rest         = next_rest;
+              updated.steer.window_bytes = next_window_bytes;
             end else begin
-              updated.phase = PHASE_FIELD;
-              updated.field_pos = field_pos_t'(end_pos) + field_pos_t'(layout.offset) -
+              updated.steer.phase = PHASE_FIELD;
+              updated.detail.field_pos = field_pos_t'(end_pos) + field_pos_t'(layout.offset) -
                   field_pos_t'(LANES);
-              updated.carry = scan.beat.data[MRG_DATA_W-1-:64];
+              updated.detail.carry = scan.beat.data[MRG_DATA_W-1-:64];
             end
             done = 1'b1;
           end else begin
-            updated.phase = PHASE_START;
-            next_lane     = end_pos[LANE_W-1:0];
+            updated.steer.phase = PHASE_START;
+            next_lane           = end_pos[LANE_W-1:0];
           end
         end
       end
 
       // MALFORMED PACKET
       if (fault) begin
-        done          = 1'b1;
-        updated.phase = PHASE_SKIP;
+        done                = 1'b1;
+        updated.steer.phase = PHASE_SKIP;
       end
     end
 
     // EXTRACTION
     // A message ends only in a start or body step, so the extraction is steered from the context
     // and the lane pick alone and does not wait for the step decision.
-    if (current.phase == PHASE_START) begin
+    if (current.steer.phase == PHASE_START) begin
       step_next.place.start       = start_lane;
       step_next.place.end_slot    = '0;
       step_next.meta.window_bytes = window_of(at_lane.total);
     end else begin
-      step_next.place.start       = current.start;
-      step_next.place.end_slot    = current.slot;
-      step_next.meta.window_bytes = current.window_bytes;
+      step_next.place.start       = current.steer.start;
+      step_next.place.end_slot    = current.steer.slot;
+      step_next.meta.window_bytes = current.steer.window_bytes;
     end
     if (is_token) begin
       step_next.meta.window_bytes = '0;
@@ -358,12 +373,13 @@ module hfh_split_frame (
 
     // PACKET END
     if (done && is_last && !is_token) begin
-      next_lane     = '0;
-      need_report   = is_abort || fault || (current.phase == PHASE_SKIP);
-      updated.phase = PHASE_IDLE;
+      next_lane           = '0;
+      need_report         = is_abort || fault || (current.steer.phase == PHASE_SKIP);
+      updated.steer.phase = PHASE_IDLE;
     end
-    report_next.delivered = updated.delivered;
-    report_next.malformed = !is_abort || (current.phase == PHASE_SKIP);
+    updated.steer.skipping = (updated.detail.skip != '0);
+    report_next.delivered = updated.detail.delivered;
+    report_next.malformed = !is_abort || (current.steer.phase == PHASE_SKIP);
 
     take = scan_valid && (!step_next.emit || emit_room) && (!need_report || report_room);
   end
@@ -377,48 +393,88 @@ module hfh_split_frame (
   assign whole_end     = scan_done && is_last && !is_token && !need_report;
 
   // CONTEXT OF THE NEXT BEAT
-  // The context is read as its beat enters the scan register, so the step starts from flops. The
-  // source stepped in this cycle is bypassed, and a first beat opens the context in place.
+  // The context is read as its beat enters the scan register, so the step starts from flops and
+  // the register file output. The source stepped in this cycle is bypassed, because its register
+  // file write lands on the same edge as the read. A first beat opens the context in place.
+  assign bypass        = take && !is_token && next_beat.source == source;
+
   always_comb begin
     waiting = '0;
     if (32'(next_beat.source) < PACKET_SOURCES) begin
-      waiting = contexts[next_beat.source];
+      waiting = steers[next_beat.source];
     end
-    if (take && !is_token && next_beat.source == source) begin
-      waiting = updated;
+    if (bypass) begin
+      waiting = updated.steer;
     end
-    loaded = waiting;
+    loaded_steer  = waiting;
+    loaded_detail = updated.detail;
     if (next_beat.first) begin
-      loaded             = '0;
-      loaded.phase       = PHASE_START;
-      loaded.template_id = next_beat.template_id;
-      loaded.skip        = next_beat.skip;
-      loaded.left        = next_beat.count;
+      loaded_steer          = '0;
+      loaded_steer.phase    = PHASE_START;
+      loaded_steer.skipping = (next_beat.skip != '0);
+      loaded_steer.left     = next_beat.count;
+      loaded_detail         = '0;
+      loaded_detail.skip    = next_beat.skip;
     end
+  end
+
+  hfh_ram_rf #(
+      .DEPTH(PACKET_SOURCES),
+      .WIDTH($bits(detail_t))
+  ) u_details (
+      .write_clk (clk),
+      .write     (take && !is_token),
+      .write_addr(source),
+      .wdata     (updated.detail),
+      .read_clk  (clk),
+      .read      (next_valid),
+      .read_addr (next_beat.source),
+      .rdata     (detail_read)
+  );
+
+  always_comb begin
+    current.steer  = current_steer;
+    current.detail = detail_stored ? detail_read : detail_kept;
   end
 
   // CONTEXTS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int index = 0; index < PACKET_SOURCES; index++) begin
-        contexts[index] <= '0;
+        steers[index] <= '0;
       end
-      current <= '0;
-      lane    <= '0;
-      held    <= 1'b0;
+      current_steer <= '0;
+      detail_stored <= 1'b0;
+      lane          <= '0;
+      held          <= 1'b0;
     end else begin
       if (take && !is_token) begin
-        contexts[source] <= updated;
+        steers[source] <= updated.steer;
       end
       if (load) begin
-        current <= loaded;
-      end else if (take) begin
-        current <= updated;
+        current_steer <= loaded_steer;
+        detail_stored <= next_valid && !next_beat.first && !bypass;
+      end else begin
+        if (take) begin
+          current_steer <= updated.steer;
+        end
+        detail_stored <= 1'b0;
       end
       if (take) begin
         lane <= done ? '0 : next_lane;
         held <= !done;
       end
+    end
+  end
+
+  // A beat that waits keeps the details it read
+  always_ff @(posedge clk) begin
+    if (load) begin
+      detail_kept <= loaded_detail;
+    end else if (take) begin
+      detail_kept <= updated.detail;
+    end else begin
+      detail_kept <= current.detail;
     end
   end
 
