@@ -131,18 +131,22 @@ module hfh_split_frame (
   endfunction
 
   always_comb begin
-    lane_scan_t        at_lane;
-    logic              next_bad;
-    logic              next_field_in;
-    logic              next_ends;
-    total_t            next_rest;
-    window_pos_t       next_window_bytes;
-    beat_pos_t         end_pos;
-    length_t           length;
-    logic        [7:0] first_byte;
-    logic        [7:0] second_byte;
-    field_pos_t        field_last;
-    field_pos_t        value_pos;
+    lane_scan_t       at_lane;
+    // The end lane of the message after the one that ends is not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    lane_scan_t       next_scan;
+    /* verilator lint_on UNUSEDSIGNAL */
+    length_t          open_total;
+    logic             open_field_in;
+    lane_t            open_lane;
+    logic             opens;
+    logic             continues;
+    beat_pos_t        end_pos;
+    length_t          length;
+    logic       [7:0] first_byte;
+    logic       [7:0] second_byte;
+    field_pos_t       field_last;
+    field_pos_t       value_pos;
 
     source                     = scan.beat.source;
     is_first                   = scan.beat.first && !held;
@@ -150,7 +154,6 @@ module hfh_split_frame (
     is_last                    = scan.beat.last;
     is_abort                   = scan.beat.last && scan.beat.aborted;
     beat_bytes                 = scan.beat.bytes;
-
 
     // Only a first beat has a lead, and the lane register is zero until a beat is held
     start_lane                 = held ? lane : scan.beat.lead;
@@ -162,14 +165,15 @@ module hfh_split_frame (
     fault                      = 1'b0;
     done                       = 1'b0;
     ends                       = 1'b0;
+    opens                      = 1'b0;
+    continues                  = 1'b0;
     skipping                   = current.steer.skipping;
     at_lane                    = scan.lanes[start_lane];
-    next_bad                   = 1'b0;
-    next_field_in              = 1'b0;
-    next_ends                  = 1'b0;
-    next_rest                  = '0;
-    next_window_bytes          = '0;
     end_pos                    = '0;
+    next_scan                  = '0;
+    open_lane                  = '0;
+    open_total                 = '0;
+    open_field_in              = 1'b0;
     length                     = '0;
     first_byte                 = '0;
     second_byte                = '0;
@@ -202,34 +206,13 @@ module hfh_split_frame (
             done                = 1'b1;
           end else if (at_lane.bad) begin
             fault = 1'b1;
-          end else if (!at_lane.field_in) begin
-            if (is_last) begin
-              fault = 1'b1;
-            end else begin
-              step_next.place.store = 1'b1;
-              updated.steer.start = start_lane;
-              updated.steer.slot = slot_t'(1);
-              updated.steer.phase = PHASE_FIELD;
-              updated.detail.got = got_t'(LANES - 32'(start_lane));
-              updated.detail.field_pos    = field_pos_t'(start_lane) + field_pos_t'(layout.offset) -
-                  field_pos_t'(LANES);
-              updated.detail.carry = scan.beat.data[MRG_DATA_W-1-:64];
-              done = 1'b1;
-            end
-          end else if (at_lane.ends) begin
-            ends = 1'b1;
+          end else if (at_lane.field_in && at_lane.ends) begin
+            ends    = 1'b1;
             end_pos = at_lane.end_pos;
           end else if (is_last) begin
             fault = 1'b1;
           end else begin
-            step_next.place.store      = 1'b1;
-            updated.steer.start        = start_lane;
-            updated.steer.slot         = slot_t'(1);
-            updated.steer.phase        = PHASE_BODY;
-            updated.steer.rest         = rest_after(at_lane.total, start_lane);
-            updated.detail.got         = got_t'(LANES - 32'(start_lane));
-            updated.steer.window_bytes = window_of(at_lane.total);
-            done                       = 1'b1;
+            opens = 1'b1;
           end
         end
 
@@ -240,12 +223,8 @@ module hfh_split_frame (
           end else if (is_last) begin
             fault = 1'b1;
           end else begin
-            step_next.place.store      = 1'b1;
-            step_next.place.store_slot = current.steer.slot;
-            updated.steer.slot         = next_slot(current.steer.slot);
-            updated.steer.rest         = current.steer.rest - total_t'(LANES);
-            updated.detail.got         = got_add(current.detail.got, beat_pos_t'(LANES));
-            done                       = 1'b1;
+            continues          = 1'b1;
+            updated.steer.rest = current.steer.rest - total_t'(LANES);
           end
         end
 
@@ -267,13 +246,7 @@ module hfh_split_frame (
           end else if (is_last) begin
             fault = 1'b1;
           end else begin
-            step_next.place.store      = 1'b1;
-            step_next.place.store_slot = current.steer.slot;
-            updated.steer.slot         = next_slot(current.steer.slot);
-            updated.detail.got         = got_add(current.detail.got, beat_pos_t'(LANES));
-            updated.detail.field_pos   = current.detail.field_pos - field_pos_t'(LANES);
-            updated.detail.carry       = scan.beat.data[MRG_DATA_W-1-:64];
-            done                       = 1'b1;
+            continues = 1'b1;
           end
         end
 
@@ -299,6 +272,10 @@ module hfh_split_frame (
 
       // MESSAGE END
       // Skipped messages are framed like the others, so a malformed one still ends the packet.
+      next_scan     = scan.lanes[end_pos[LANE_W-1:0]];
+      open_lane     = ends ? end_pos[LANE_W-1:0] : start_lane;
+      open_total    = ends ? next_scan.total : at_lane.total;
+      open_field_in = ends ? next_scan.field_in : at_lane.field_in;
       if (ends && skipping) begin
         updated.detail.skip = current.detail.skip - 1'b1;
       end else if (ends) begin
@@ -317,34 +294,38 @@ module hfh_split_frame (
         end else if (updated.steer.left == '0) begin
           done                = 1'b1;
           updated.steer.phase = PHASE_DRAIN;
-        end else begin
+        end else if (!is_last && !next_scan.bad && !(next_scan.field_in && next_scan.ends)) begin
           // The next message takes the rest of the beat in this step when it cannot end here
-          next_bad = scan.lanes[end_pos[LANE_W-1:0]].bad;
-          next_field_in = scan.lanes[end_pos[LANE_W-1:0]].field_in;
-          next_ends = scan.lanes[end_pos[LANE_W-1:0]].ends;
-          next_rest = rest_after(scan.lanes[end_pos[LANE_W-1:0]].total, end_pos[LANE_W-1:0]);
-          next_window_bytes = window_of(scan.lanes[end_pos[LANE_W-1:0]].total);
-          if (!is_last && !next_bad && !(next_field_in && next_ends)) begin
-            step_next.place.store      = 1'b1;
-            step_next.place.store_slot = '0;
-            updated.steer.start        = end_pos[LANE_W-1:0];
-            updated.steer.slot         = slot_t'(1);
-            updated.detail.got         = got_t'(LANES) - got_t'(end_pos);
-            if (next_field_in) begin
-              updated.steer.phase        = PHASE_BODY;
-              updated.steer.rest         = next_rest;
-              updated.steer.window_bytes = next_window_bytes;
-            end else begin
-              updated.steer.phase = PHASE_FIELD;
-              updated.detail.field_pos = field_pos_t'(end_pos) + field_pos_t'(layout.offset) -
-                  field_pos_t'(LANES);
-              updated.detail.carry = scan.beat.data[MRG_DATA_W-1-:64];
-            end
-            done = 1'b1;
+          opens = 1'b1;
+        end else begin
+          updated.steer.phase = PHASE_START;
+          next_lane           = end_pos[LANE_W-1:0];
+        end
+      end
+
+      // MESSAGE OPENED OR CONTINUED
+      // Every stored beat refreshes the carry, so a length field crossing the edge finds it.
+      if (opens || continues) begin
+        done                       = 1'b1;
+        step_next.place.store      = 1'b1;
+        step_next.place.store_slot = opens ? '0 : current.steer.slot;
+        updated.steer.slot         = opens ? slot_t'(1) : next_slot(current.steer.slot);
+        updated.detail.carry       = scan.beat.data[MRG_DATA_W-1-:64];
+        if (opens) begin
+          updated.steer.start = open_lane;
+          updated.detail.got = got_t'(LANES) - got_t'(open_lane);
+          updated.detail.field_pos = field_pos_t'(open_lane) + field_pos_t'(layout.offset) -
+              field_pos_t'(LANES);
+          if (open_field_in) begin
+            updated.steer.phase        = PHASE_BODY;
+            updated.steer.rest         = rest_after(open_total, open_lane);
+            updated.steer.window_bytes = window_of(open_total);
           end else begin
-            updated.steer.phase = PHASE_START;
-            next_lane           = end_pos[LANE_W-1:0];
+            updated.steer.phase = PHASE_FIELD;
           end
+        end else begin
+          updated.detail.got       = got_add(current.detail.got, beat_pos_t'(LANES));
+          updated.detail.field_pos = current.detail.field_pos - field_pos_t'(LANES);
         end
       end
 
