@@ -75,14 +75,13 @@ module hfh_split_frame (
   steer_t waiting;  // stored context of the next beat's source
   logic bypass;
   logic load;
-  lane_t lane;
-  lane_t start_lane;
-  logic held;  // the beat in the scan register already took a step
+  lane_t start_lane;  // where the next step of the beat starts
+  lane_t extract_start;  // start lane and slot of a message that ends in the next step
+  slot_t extract_slot;
 
   // STEP DECISION
   context_t updated;
   length_layout_t layout;
-  logic is_first;
   logic is_token;
   logic is_last;
   logic is_abort;
@@ -149,14 +148,11 @@ module hfh_split_frame (
     field_pos_t       value_pos;
 
     source                     = scan.beat.source;
-    is_first                   = scan.beat.first && !held;
-    is_token                   = is_first && scan.beat.token;
+    is_token                   = scan.beat.first && scan.beat.token;
     is_last                    = scan.beat.last;
     is_abort                   = scan.beat.last && scan.beat.aborted;
     beat_bytes                 = scan.beat.bytes;
 
-    // Only a first beat has a lead, and the lane register is zero until a beat is held
-    start_lane                 = held ? lane : scan.beat.lead;
     layout                     = scan.layout;
 
     updated                    = current;
@@ -337,15 +333,13 @@ module hfh_split_frame (
     end
 
     // EXTRACTION
-    // A message ends only in a start or body step, so the extraction is steered from the context
-    // and the lane pick alone and does not wait for the step decision.
+    // A message ends only in a start or body step, so the extraction is steered from registers
+    // loaded with the context and does not wait for the step decision.
+    step_next.place.start    = extract_start;
+    step_next.place.end_slot = extract_slot;
     if (current.steer.phase == PHASE_START) begin
-      step_next.place.start       = start_lane;
-      step_next.place.end_slot    = '0;
       step_next.meta.window_bytes = window_of(at_lane.total);
     end else begin
-      step_next.place.start       = current.steer.start;
-      step_next.place.end_slot    = current.steer.slot;
       step_next.meta.window_bytes = current.steer.window_bytes;
     end
     if (is_token) begin
@@ -426,8 +420,9 @@ module hfh_split_frame (
       end
       current_steer <= '0;
       detail_stored <= 1'b0;
-      lane          <= '0;
-      held          <= 1'b0;
+      start_lane    <= '0;
+      extract_start <= '0;
+      extract_slot  <= '0;
     end else begin
       if (take && !is_token) begin
         steers[source] <= updated.steer;
@@ -441,9 +436,15 @@ module hfh_split_frame (
         end
         detail_stored <= 1'b0;
       end
-      if (take) begin
-        lane <= done ? '0 : next_lane;
-        held <= !done;
+      // Only a first beat has a lead
+      if (load) begin
+        start_lane    <= next_beat.lead;
+        extract_start <= (loaded_steer.phase == PHASE_START) ? next_beat.lead : loaded_steer.start;
+        extract_slot  <= (loaded_steer.phase == PHASE_START) ? '0 : loaded_steer.slot;
+      end else if (take) begin
+        start_lane    <= next_lane;
+        extract_start <= (updated.steer.phase == PHASE_START) ? next_lane : updated.steer.start;
+        extract_slot  <= (updated.steer.phase == PHASE_START) ? '0 : updated.steer.slot;
       end
     end
   end
