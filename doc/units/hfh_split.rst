@@ -16,19 +16,26 @@ Pipeline
    * - Cycle
      - Work
    * - 0
-     - beat accepted into a two-beat input queue, its template and length field lane looked up, and the packet fields of a first beat written to their register file
+     - beat accepted into a two-beat input queue with the length layout of its template and the lane of its length field, and the packet fields of a first beat written to their register file
    * - 1
-     - length scan: for each of the 16 lanes, the message that would start there gets its length, whether its length field lies in the beat, whether it ends in the beat, where, and how many bytes follow the beat. The source's stored beats and packet fields are read on the edge that loads the scan register.
+     - length scan: for each of the 16 lanes, the message that would start there gets its length, whether its length field lies in the beat, whether it ends in the beat and where. The source's context, stored beats and packet fields are read on the edge that loads the scan register.
    * - 2
      - framer: one step of the source's context, which ends at most one message and may open the next one in the same beat. Beside it, the ending message is extracted from its beats into the message register, its sequence is added up, and the beat is stored if a message continues past it.
    * - 3
      - ``msg_valid``
 
-The length scan looks only at the beat and the template, so it sits ahead of the framer and is registered. It reads a registered copy of the template length layouts, so a template write takes effect one cycle later. The scan takes most of a cycle at the slow corner, so it starts from the input queue rather than from the merged stream. The template of each beat and the lane of its length field are looked up as the beat enters the input queue, so the byte shift of the scan starts straight from a queue register. The framer then needs a 16:1 pick of the scan result at the current lane, a short compare and a decrement of the bytes still to come, which is the only loop that must close in one cycle.
+The length scan looks only at the beat and the template, so it sits ahead of the framer and is registered. The scan takes most of a cycle at the slow corner, so it starts from the input queue rather than from the merged stream. The length layout of each beat's template (the ``msg_len`` field, ``msg_len_adjust`` and the byte order) and the lane of its length field are decoded from the template port as the beat enters the input queue, and travel with the beat, so the byte shift of the scan starts straight from a queue register. A template is changed only while no enabled channel uses it, so no beat in flight sees a template write. The framer then needs a 16:1 pick of the scan result at the current lane, a short compare and a decrement of the bytes still to come, which is the only loop that must close in one cycle. It computes the remainder and the window length only for the lanes it picks, not for all 16.
 
 The scan result waits in one register, loaded whenever the framer finishes with the beat it holds. That load enable is a late signal, but it meets the clock because the framer reads the register with no queue select in front of it. The same signal picks the source whose stored beats and packet fields are read, the input queue head when the scan register loads and the held beat otherwise, so a beat that takes several steps reads them again each cycle.
 
-A message ends only in a step that starts at the current lane or continues the message in progress, so the extraction is steered by the context and the lane pick alone (start lane, ending slot and ``window_bytes``). The step decision only sets ``msg_valid``, and the framer closes its loop with the extraction running beside it.
+A message ends only in a step that starts at the current lane or continues the message in progress, so the extraction is steered by registers loaded beside the context (start lane and ending slot) and by the lane pick (``window_bytes``). The step decision only sets ``msg_valid``, and the framer closes its loop with the extraction running beside it.
+
+Contexts
+========
+
+The context of a source is split in two. The fields that decide a step or steer the extraction (phase, messages left, bytes still to come, window length, start lane and slot, and whether messages are still to be skipped) are kept in flops. The others (messages delivered and still to skip, bytes seen, position of a pending length field, the upper half of the last stored beat and the captured field value) are kept in a register file with one word per source. The token queue has no context, because a token never opens one.
+
+Both halves are read as the beat enters the scan register, with the input queue head as the address, so the step starts from a context register and the register file output instead of a select among five contexts. The source stepped in the same cycle is bypassed, because its register file write lands on the same edge as the read, and a first beat opens its context in place. A beat that waits for the message register keeps the word it read. The lane where the beat's next step starts, and the start lane and slot of a message that can end in that step, are registers of their own.
 
 Message beats
 =============
@@ -62,9 +69,12 @@ Storage
    * - Storage
      - Size
      - Kind
-   * - Contexts (phase, template, delivered, skipped and left counts, bytes to come, pending length field, upper half of the last beat, start lane and beat slot)
-     - 5 × 184 bits
+   * - Context steering fields (phase, skip flag, left count, bytes to come, window length, start lane and beat slot), and the copy for the beat in the scan register
+     - 6 × 51 bits
      - flops
+   * - Other context fields (delivered and skip counts, bytes seen, pending length field, upper half of the last stored beat, field value)
+     - 5 × 131 bits
+     - register file
    * - Message beats
      - 5 slots × 5 × 128 bits
      - register files, one per slot
@@ -74,11 +84,11 @@ Storage
    * - Packet fields
      - 4 slots × 5 × 158 bits
      - register file
-   * - Scan register (beat, framing fields of the descriptor, slot and 16 lane results)
-     - 615 bits
+   * - Scan register (beat, framing fields of the descriptor, slot, length layout and 16 lane results)
+     - 568 bits
      - flops
-   * - Input queue (beat, framing fields, template, slot and length field lane)
-     - 2 × 187 bits
+   * - Input queue (beat, framing fields, template, slot, length layout and length field lane)
+     - 2 × 220 bits
      - flops
    * - Message register (``msg_t`` and a deferred bit)
      - 668 bits
@@ -155,7 +165,7 @@ Deferred credit
 Reset
 =====
 
-``mrg_beat_ready`` is low during reset and in the first cycle after it. Contexts, queues and credits are reset. The register files and data registers are not, because a packet writes its fields before any step reads them and a window is cut to the message length.
+``mrg_beat_ready`` is low during reset and in the first cycle after it. The steering fields of the contexts, queues and credits are reset. The register files and data registers are not, because a packet writes its fields and its context word before any step reads them and a window is cut to the message length.
 
 Ports
 =====
