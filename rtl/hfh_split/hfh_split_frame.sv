@@ -1,7 +1,5 @@
 // Per-source framing contexts, one message boundary per cycle.
-module hfh_split_frame #(
-    parameter hfh_pkg::hfh_cfg_t CFG = hfh_pkg::HFH_CFG
-) (
+module hfh_split_frame (
     input logic clk,
     input logic rst_n,
 
@@ -9,7 +7,11 @@ module hfh_split_frame #(
     input  hfh_split_pkg::scanned_t scan,
     output logic                    scan_done,
 
-    input hfh_split_pkg::length_layout_t layouts[CFG.templates],
+    // Beat that enters the scan register when it loads, of which only the descriptor is read
+    input logic                      next_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hfh_split_pkg::scan_beat_t next_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input logic emit_room,
     input logic report_room,
@@ -26,8 +28,6 @@ module hfh_split_frame #(
   import hfh_pkg::*;
   import hfh_split_pkg::*;
 
-  localparam int unsigned TMPL_IDX_W = clog2_min1(CFG.templates);
-
   typedef enum logic [2:0] {
     PHASE_IDLE  = 3'd0,
     PHASE_START = 3'd1,  // next message starts at the current lane
@@ -38,32 +38,50 @@ module hfh_split_frame #(
     PHASE_DRAIN = 3'd6   // every counted message framed, the rest is ignored
   } phase_e;
 
+  // Context fields that decide the step or steer the extraction, kept in flops
   typedef struct packed {
     phase_e      phase;
-    tmpl_t       template_id;
-    count_t      delivered;
-    count_t      skip;          // messages still to frame and drop
+    logic        skipping;      // skip is not zero
     count_t      left;
     total_t      rest;
-    got_t        got;
     window_pos_t window_bytes;
-    field_pos_t  field_pos;
-    logic [63:0] carry;         // upper half of the previous beat
-    length_t     field_value;
     lane_t       start;         // first lane of the message
     slot_t       slot;          // beat of the message the next step stores
+  } steer_t;
+
+  // The other context fields, kept in a register file
+  typedef struct packed {
+    count_t      delivered;
+    count_t      skip;         // messages still to frame and drop
+    got_t        got;
+    field_pos_t  field_pos;
+    logic [63:0] carry;        // upper half of the previous beat
+    length_t     field_value;
+  } detail_t;
+
+  typedef struct packed {
+    steer_t  steer;
+    detail_t detail;
   } context_t;
 
-  context_t contexts[SOURCES];
-  lane_t lane;
-  lane_t start_lane;
-  logic held;  // the beat in the scan register already took a step
+  steer_t steers[PACKET_SOURCES];
+  steer_t current_steer;  // of the beat in the scan register
+  detail_t detail_read;
+  detail_t detail_kept;
+  logic detail_stored;  // the beat's details come from the register file
+  context_t current;
+  steer_t loaded_steer;
+  detail_t loaded_detail;
+  steer_t waiting;  // stored context of the next beat's source
+  logic bypass;
+  logic load;
+  lane_t start_lane;  // where the next step of the beat starts
+  lane_t extract_start;  // start lane and slot of a message that ends in the next step
+  slot_t extract_slot;
 
   // STEP DECISION
-  context_t current;
   context_t updated;
   length_layout_t layout;
-  logic is_first;
   logic is_token;
   logic is_last;
   logic is_abort;
@@ -83,9 +101,14 @@ module hfh_split_frame #(
     return (slot == slot_t'(SLOTS)) ? slot : slot + 1'b1;
   endfunction
 
-  // Lane after the last byte of a message that ends in the beat, from rest = end - 16
-  function automatic beat_pos_t end_lane(input logic [BEAT_POS_W-1:0] rest);
-    return {!rest[LANE_W], rest[LANE_W-1:0]};
+  // Bytes after this beat of a message that starts at a lane
+  function automatic total_t rest_after(input length_t total, input lane_t start);
+    return total_t'(total) + total_t'(start) - total_t'(LANES);
+  endfunction
+
+  function automatic window_pos_t window_of(input length_t total);
+    return (total >= length_t'(WINDOW_BYTES)) ? window_pos_t'(WINDOW_BYTES) :
+        total[WINDOW_POS_W-1:0];
   endfunction
 
   function automatic got_t got_add(input got_t got, input beat_pos_t bytes);
@@ -107,39 +130,30 @@ module hfh_split_frame #(
   endfunction
 
   always_comb begin
-    lane_scan_t        at_lane;
-    logic              next_bad;
-    logic              next_field_in;
-    logic              next_ends;
-    total_t            next_rest;
-    window_pos_t       next_window_bytes;
-    beat_pos_t         end_pos;
-    length_t           length;
-    logic        [7:0] first_byte;
-    logic        [7:0] second_byte;
-    field_pos_t        field_last;
-    field_pos_t        value_pos;
+    lane_scan_t       at_lane;
+    // The end lane of the message after the one that ends is not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    lane_scan_t       next_scan;
+    /* verilator lint_on UNUSEDSIGNAL */
+    length_t          open_total;
+    logic             open_field_in;
+    lane_t            open_lane;
+    logic             opens;
+    logic             continues;
+    beat_pos_t        end_pos;
+    length_t          length;
+    logic       [7:0] first_byte;
+    logic       [7:0] second_byte;
+    field_pos_t       field_last;
+    field_pos_t       value_pos;
 
-    source     = scan.beat.source;
-    is_first   = scan.beat.first && !held;
-    is_token   = is_first && scan.beat.token;
-    is_last    = scan.beat.last;
-    is_abort   = scan.beat.last && scan.beat.aborted;
-    beat_bytes = scan.beat.bytes;
+    source                     = scan.beat.source;
+    is_token                   = scan.beat.first && scan.beat.token;
+    is_last                    = scan.beat.last;
+    is_abort                   = scan.beat.last && scan.beat.aborted;
+    beat_bytes                 = scan.beat.bytes;
 
-    // A first beat opens the context in place
-    current    = contexts[source];
-    if (is_first && !is_token) begin
-      current             = '0;
-      current.phase       = PHASE_START;
-      current.template_id = scan.beat.template_id;
-      current.skip        = scan.beat.skip;
-      current.left        = scan.beat.count;
-    end
-
-    // Only a first beat has a lead, and the lane register is zero until a beat is held
-    start_lane                 = held ? lane : scan.beat.lead;
-    layout                     = layouts[current.template_id[TMPL_IDX_W-1:0]];
+    layout                     = scan.layout;
 
     updated                    = current;
     next_lane                  = start_lane;
@@ -147,14 +161,15 @@ module hfh_split_frame #(
     fault                      = 1'b0;
     done                       = 1'b0;
     ends                       = 1'b0;
-    skipping                   = (current.skip != '0);
+    opens                      = 1'b0;
+    continues                  = 1'b0;
+    skipping                   = current.steer.skipping;
     at_lane                    = scan.lanes[start_lane];
-    next_bad                   = 1'b0;
-    next_field_in              = 1'b0;
-    next_ends                  = 1'b0;
-    next_rest                  = '0;
-    next_window_bytes          = '0;
     end_pos                    = '0;
+    next_scan                  = '0;
+    open_lane                  = '0;
+    open_total                 = '0;
+    open_field_in              = 1'b0;
     length                     = '0;
     first_byte                 = '0;
     second_byte                = '0;
@@ -165,113 +180,80 @@ module hfh_split_frame #(
     step_next.place.source     = source;
     step_next.place.data       = scan.beat.data;
     step_next.deferred         = (source == SOURCE_W'(DEFERRED_SOURCE));
-    step_next.meta.template_id = current.template_id;
-    step_next.meta.index       = current.delivered;
+    step_next.meta.template_id = scan.beat.template_id;
+    step_next.meta.index       = current.detail.delivered;
 
     if (is_token) begin
       // TOKEN
-      done                       = 1'b1;
-      step_next.emit             = 1'b1;
-      step_next.meta.token       = 1'b1;
-      step_next.meta.token_kind  = scan.beat.token_kind;
-      step_next.meta.template_id = scan.beat.template_id;
-      step_next.meta.index       = '0;
+      done                      = 1'b1;
+      step_next.emit            = 1'b1;
+      step_next.meta.token      = 1'b1;
+      step_next.meta.token_kind = scan.beat.token_kind;
+      step_next.meta.index      = '0;
     end else if (is_abort) begin
       // ABORT MARK
       // The marked beat is never framed, so a message ending in it is not delivered.
       done = 1'b1;
     end else begin
-      unique case (current.phase)
+      unique case (current.steer.phase)
         PHASE_START: begin
-          if (current.left == '0) begin
-            updated.phase = PHASE_DRAIN;
-            done          = 1'b1;
+          if (current.steer.left == '0) begin
+            updated.steer.phase = PHASE_DRAIN;
+            done                = 1'b1;
           end else if (at_lane.bad) begin
             fault = 1'b1;
-          end else if (!at_lane.field_in) begin
-            if (is_last) begin
-              fault = 1'b1;
-            end else begin
-              step_next.place.store = 1'b1;
-              updated.start = start_lane;
-              updated.slot = slot_t'(1);
-              updated.phase = PHASE_FIELD;
-              updated.got = got_t'(LANES - 32'(start_lane));
-              updated.field_pos    = field_pos_t'(start_lane) + field_pos_t'(layout.offset) -
-                  field_pos_t'(LANES);
-              updated.carry = scan.beat.data[MRG_DATA_W-1-:64];
-              done = 1'b1;
-            end
-          end else if (at_lane.ends) begin
-            ends = 1'b1;
-            end_pos = end_lane(at_lane.rest[BEAT_POS_W-1:0]);
+          end else if (at_lane.field_in && at_lane.ends) begin
+            ends    = 1'b1;
+            end_pos = at_lane.end_pos;
           end else if (is_last) begin
             fault = 1'b1;
           end else begin
-            step_next.place.store = 1'b1;
-            updated.start         = start_lane;
-            updated.slot          = slot_t'(1);
-            updated.phase         = PHASE_BODY;
-            updated.rest          = at_lane.rest;
-            updated.got           = got_t'(LANES - 32'(start_lane));
-            updated.window_bytes  = at_lane.window_bytes;
-            done                  = 1'b1;
+            opens = 1'b1;
           end
         end
 
         PHASE_BODY: begin
-          if (current.rest <= total_t'(beat_bytes)) begin
+          if (current.steer.rest <= total_t'(beat_bytes)) begin
             ends    = 1'b1;
-            end_pos = current.rest[BEAT_POS_W-1:0];
+            end_pos = current.steer.rest[BEAT_POS_W-1:0];
           end else if (is_last) begin
             fault = 1'b1;
           end else begin
-            step_next.place.store      = 1'b1;
-            step_next.place.store_slot = current.slot;
-            updated.slot               = next_slot(current.slot);
-            updated.rest               = current.rest - total_t'(LANES);
-            updated.got                = got_add(current.got, beat_pos_t'(LANES));
-            done                       = 1'b1;
+            continues          = 1'b1;
+            updated.steer.rest = current.steer.rest - total_t'(LANES);
           end
         end
 
         PHASE_FIELD: begin
-          field_last = current.field_pos + field_pos_t'(layout.width);
+          field_last = current.detail.field_pos + field_pos_t'(layout.width);
           if (field_last <= field_pos_t'(beat_bytes)) begin
             // Capture now, so the next cycle only adds
-            value_pos   = current.field_pos + field_pos_t'(layout.value_skip);
-            first_byte  = field_byte(scan.beat.data, current.carry, value_pos);
-            second_byte = field_byte(scan.beat.data, current.carry, value_pos + 1'b1);
+            value_pos   = current.detail.field_pos + field_pos_t'(layout.value_skip);
+            first_byte  = field_byte(scan.beat.data, current.detail.carry, value_pos);
+            second_byte = field_byte(scan.beat.data, current.detail.carry, value_pos + 1'b1);
             if (layout.width == 4'd1) begin
-              updated.field_value = {8'h00, first_byte};
+              updated.detail.field_value = {8'h00, first_byte};
             end else if (layout.little_endian) begin
-              updated.field_value = {second_byte, first_byte};
+              updated.detail.field_value = {second_byte, first_byte};
             end else begin
-              updated.field_value = {first_byte, second_byte};
+              updated.detail.field_value = {first_byte, second_byte};
             end
-            updated.phase = PHASE_CALC;
+            updated.steer.phase = PHASE_CALC;
           end else if (is_last) begin
             fault = 1'b1;
           end else begin
-            step_next.place.store      = 1'b1;
-            step_next.place.store_slot = current.slot;
-            updated.slot               = next_slot(current.slot);
-            updated.got                = got_add(current.got, beat_pos_t'(LANES));
-            updated.field_pos          = current.field_pos - field_pos_t'(LANES);
-            updated.carry              = scan.beat.data[MRG_DATA_W-1-:64];
-            done                       = 1'b1;
+            continues = 1'b1;
           end
         end
 
         PHASE_CALC: begin
-          length = current.field_value + length_t'(layout.adjust);
+          length = current.detail.field_value + length_t'(layout.adjust);
           if (length == '0 || TOTAL_W'(length) < TOTAL_W'(layout.shortest)) begin
             fault = 1'b1;
           end else begin
-            updated.phase = PHASE_BODY;
-            updated.rest = total_t'(length) - total_t'(current.got);
-            updated.window_bytes = (length >= length_t'(WINDOW_BYTES)) ?
-                window_pos_t'(WINDOW_BYTES) : length[WINDOW_POS_W-1:0];
+            updated.steer.phase = PHASE_BODY;
+            updated.steer.rest = total_t'(length) - total_t'(current.detail.got);
+            updated.steer.window_bytes = window_of(length);
           end
         end
 
@@ -286,73 +268,79 @@ module hfh_split_frame #(
 
       // MESSAGE END
       // Skipped messages are framed like the others, so a malformed one still ends the packet.
+      next_scan     = scan.lanes[end_pos[LANE_W-1:0]];
+      open_lane     = ends ? end_pos[LANE_W-1:0] : start_lane;
+      open_total    = ends ? next_scan.total : at_lane.total;
+      open_field_in = ends ? next_scan.field_in : at_lane.field_in;
       if (ends && skipping) begin
-        updated.skip = current.skip - 1'b1;
+        updated.detail.skip = current.detail.skip - 1'b1;
       end else if (ends) begin
-        step_next.emit    = 1'b1;
-        updated.delivered = current.delivered + 1'b1;
-        updated.left      = current.left - 1'b1;
+        step_next.emit           = 1'b1;
+        updated.detail.delivered = current.detail.delivered + 1'b1;
+        updated.steer.left       = current.steer.left - 1'b1;
       end
       if (ends) begin
         if (end_pos == beat_bytes) begin
-          done          = 1'b1;
-          updated.phase = (updated.left == '0) ? PHASE_DRAIN : PHASE_START;
-          next_lane     = '0;
-          if (is_last && updated.left != '0) begin
+          done                = 1'b1;
+          updated.steer.phase = (updated.steer.left == '0) ? PHASE_DRAIN : PHASE_START;
+          next_lane           = '0;
+          if (is_last && updated.steer.left != '0) begin
             fault = 1'b1;
           end
-        end else if (updated.left == '0) begin
-          done          = 1'b1;
-          updated.phase = PHASE_DRAIN;
-        end else begin
+        end else if (updated.steer.left == '0) begin
+          done                = 1'b1;
+          updated.steer.phase = PHASE_DRAIN;
+        end else if (!is_last && !next_scan.bad && !(next_scan.field_in && next_scan.ends)) begin
           // The next message takes the rest of the beat in this step when it cannot end here
-          next_bad          = scan.lanes[end_pos[LANE_W-1:0]].bad;
-          next_field_in     = scan.lanes[end_pos[LANE_W-1:0]].field_in;
-          next_ends         = scan.lanes[end_pos[LANE_W-1:0]].ends;
-          next_rest         = scan.lanes[end_pos[LANE_W-1:0]].rest;
-          next_window_bytes = scan.lanes[end_pos[LANE_W-1:0]].window_bytes;
-          if (!is_last && !next_bad && !(next_field_in && next_ends)) begin
-            step_next.place.store      = 1'b1;
-            step_next.place.store_slot = '0;
-            updated.start              = end_pos[LANE_W-1:0];
-            updated.slot               = slot_t'(1);
-            updated.got                = got_t'(LANES) - got_t'(end_pos);
-            if (next_field_in) begin
-              updated.phase        = PHASE_BODY;
-              updated.rest         = next_rest;
-              updated.window_bytes = next_window_bytes;
-            end else begin
-              updated.phase = PHASE_FIELD;
-              updated.field_pos = field_pos_t'(end_pos) + field_pos_t'(layout.offset) -
-                  field_pos_t'(LANES);
-              updated.carry = scan.beat.data[MRG_DATA_W-1-:64];
-            end
-            done = 1'b1;
+          opens = 1'b1;
+        end else begin
+          updated.steer.phase = PHASE_START;
+          next_lane           = end_pos[LANE_W-1:0];
+        end
+      end
+
+      // MESSAGE OPENED OR CONTINUED
+      // Every stored beat refreshes the carry, so a length field crossing the edge finds it.
+      if (opens || continues) begin
+        done                       = 1'b1;
+        step_next.place.store      = 1'b1;
+        step_next.place.store_slot = opens ? '0 : current.steer.slot;
+        updated.steer.slot         = opens ? slot_t'(1) : next_slot(current.steer.slot);
+        updated.detail.carry       = scan.beat.data[MRG_DATA_W-1-:64];
+        if (opens) begin
+          updated.steer.start = open_lane;
+          updated.detail.got = got_t'(LANES) - got_t'(open_lane);
+          updated.detail.field_pos = field_pos_t'(open_lane) + field_pos_t'(layout.offset) -
+              field_pos_t'(LANES);
+          if (open_field_in) begin
+            updated.steer.phase        = PHASE_BODY;
+            updated.steer.rest         = rest_after(open_total, open_lane);
+            updated.steer.window_bytes = window_of(open_total);
           end else begin
-            updated.phase = PHASE_START;
-            next_lane     = end_pos[LANE_W-1:0];
+            updated.steer.phase = PHASE_FIELD;
           end
+        end else begin
+          updated.detail.got       = got_add(current.detail.got, beat_pos_t'(LANES));
+          updated.detail.field_pos = current.detail.field_pos - field_pos_t'(LANES);
         end
       end
 
       // MALFORMED PACKET
       if (fault) begin
-        done          = 1'b1;
-        updated.phase = PHASE_SKIP;
+        done                = 1'b1;
+        updated.steer.phase = PHASE_SKIP;
       end
     end
 
     // EXTRACTION
-    // A message ends only in a start or body step, so the extraction is steered from the context
-    // and the lane pick alone and does not wait for the step decision.
-    if (current.phase == PHASE_START) begin
-      step_next.place.start       = start_lane;
-      step_next.place.end_slot    = '0;
-      step_next.meta.window_bytes = at_lane.window_bytes;
+    // A message ends only in a start or body step, so the extraction is steered from registers
+    // loaded with the context and does not wait for the step decision.
+    step_next.place.start    = extract_start;
+    step_next.place.end_slot = extract_slot;
+    if (current.steer.phase == PHASE_START) begin
+      step_next.meta.window_bytes = window_of(at_lane.total);
     end else begin
-      step_next.place.start       = current.start;
-      step_next.place.end_slot    = current.slot;
-      step_next.meta.window_bytes = current.window_bytes;
+      step_next.meta.window_bytes = current.steer.window_bytes;
     end
     if (is_token) begin
       step_next.meta.window_bytes = '0;
@@ -360,35 +348,115 @@ module hfh_split_frame #(
 
     // PACKET END
     if (done && is_last && !is_token) begin
-      next_lane     = '0;
-      need_report   = is_abort || fault || (current.phase == PHASE_SKIP);
-      updated.phase = PHASE_IDLE;
+      next_lane           = '0;
+      need_report         = is_abort || fault || (current.steer.phase == PHASE_SKIP);
+      updated.steer.phase = PHASE_IDLE;
     end
-    report_next.delivered = updated.delivered;
-    report_next.malformed = !is_abort || (current.phase == PHASE_SKIP);
+    updated.steer.skipping = (updated.detail.skip != '0);
+    report_next.delivered = updated.detail.delivered;
+    report_next.malformed = !is_abort || (current.steer.phase == PHASE_SKIP);
 
     take = scan_valid && (!step_next.emit || emit_room) && (!need_report || report_room);
   end
 
   assign scan_done     = take && done;
+  assign load          = !scan_valid || scan_done;
   assign step_take     = take;
   assign step          = step_next;
   assign deferred_take = take && step_next.emit && step_next.deferred;
   assign deferred_done = scan_done && step_next.deferred;
   assign whole_end     = scan_done && is_last && !is_token && !need_report;
 
+  // CONTEXT OF THE NEXT BEAT
+  // The context is read as its beat enters the scan register, so the step starts from flops and
+  // the register file output. The source stepped in this cycle is bypassed, because its register
+  // file write lands on the same edge as the read. A first beat opens the context in place.
+  assign bypass        = take && !is_token && next_beat.source == source;
+
+  always_comb begin
+    waiting = '0;
+    if (32'(next_beat.source) < PACKET_SOURCES) begin
+      waiting = steers[next_beat.source];
+    end
+    if (bypass) begin
+      waiting = updated.steer;
+    end
+    loaded_steer  = waiting;
+    loaded_detail = updated.detail;
+    if (next_beat.first) begin
+      loaded_steer          = '0;
+      loaded_steer.phase    = PHASE_START;
+      loaded_steer.skipping = (next_beat.skip != '0);
+      loaded_steer.left     = next_beat.count;
+      loaded_detail         = '0;
+      loaded_detail.skip    = next_beat.skip;
+    end
+  end
+
+  hfh_ram_rf #(
+      .DEPTH(PACKET_SOURCES),
+      .WIDTH($bits(detail_t))
+  ) u_details (
+      .write_clk (clk),
+      .write     (take && !is_token),
+      .write_addr(source),
+      .wdata     (updated.detail),
+      .read_clk  (clk),
+      .read      (next_valid),
+      .read_addr (next_beat.source),
+      .rdata     (detail_read)
+  );
+
+  always_comb begin
+    current.steer  = current_steer;
+    current.detail = detail_stored ? detail_read : detail_kept;
+  end
+
   // CONTEXTS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int index = 0; index < SOURCES; index++) begin
-        contexts[index] <= '0;
+      for (int index = 0; index < PACKET_SOURCES; index++) begin
+        steers[index] <= '0;
       end
-      lane <= '0;
-      held <= 1'b0;
+      current_steer <= '0;
+      detail_stored <= 1'b0;
+      start_lane    <= '0;
+      extract_start <= '0;
+      extract_slot  <= '0;
+    end else begin
+      if (take && !is_token) begin
+        steers[source] <= updated.steer;
+      end
+      if (load) begin
+        current_steer <= loaded_steer;
+        detail_stored <= next_valid && !next_beat.first && !bypass;
+      end else begin
+        if (take) begin
+          current_steer <= updated.steer;
+        end
+        detail_stored <= 1'b0;
+      end
+      // Only a first beat has a lead
+      if (load) begin
+        start_lane    <= next_beat.lead;
+        extract_start <= (loaded_steer.phase == PHASE_START) ? next_beat.lead : loaded_steer.start;
+        extract_slot  <= (loaded_steer.phase == PHASE_START) ? '0 : loaded_steer.slot;
+      end else if (take) begin
+        start_lane    <= next_lane;
+        extract_start <= (updated.steer.phase == PHASE_START) ? next_lane : updated.steer.start;
+        extract_slot  <= (updated.steer.phase == PHASE_START) ? '0 : updated.steer.slot;
+      end
+    end
+  end
+
+  // A beat that waits keeps the details it read
+  always_ff @(posedge clk) begin
+    if (load) begin
+      detail_kept <= loaded_detail;
     end else if (take) begin
-      contexts[source] <= updated;
-      lane             <= done ? '0 : next_lane;
-      held             <= !done;
+      detail_kept <= updated.detail;
+    end else begin
+      detail_kept <= current.detail;
     end
   end
 
@@ -412,15 +480,18 @@ module hfh_split_frame #(
   assert property (@(posedge clk) disable iff (!rst_n) scan_valid |-> source < SOURCE_W'(SOURCES))
   else $error("hfh_split_frame: source out of range");
   assert property (@(posedge clk) disable iff (!rst_n)
-      scan_valid && is_first && !is_token |-> contexts[source].phase == PHASE_IDLE)
+      scan_valid && !is_token |-> 32'(source) < PACKET_SOURCES)
+  else $error("hfh_split_frame: packet beat from the token queue");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load && next_valid && next_beat.first && !next_beat.token |-> waiting.phase == PHASE_IDLE)
   else
     $error(
         "hfh_split_frame: first beat while the source has a packet open (source %0d phase %0d)",
-        source,
-        contexts[source].phase
+        next_beat.source,
+        waiting.phase
     );
   assert property (@(posedge clk) disable iff (!rst_n)
-      scan_valid && !scan.beat.first |-> contexts[source].phase != PHASE_IDLE)
+      load && next_valid && !next_beat.first |-> waiting.phase != PHASE_IDLE)
   else $error("hfh_split_frame: beat outside a packet");
   assert property (@(posedge clk) disable iff (!rst_n)
       scan_valid && !done |-> !is_abort && !is_token)
