@@ -100,6 +100,7 @@ module hfh_book #(
   op_t                         early_op;
   logic                        early_has_instrument;
   venue_row_t                  bank_entries;
+  logic                        venue_forward;
   venue_row_t                  merge_entries;  // for checking only
   venue_row_t                  entries_next;  // for checking only
   venue_state_t [  VENUES-1:0] states;
@@ -338,8 +339,10 @@ module hfh_book #(
       .side_changed  (side_changed)
   );
 
-  // The merged row as a whole exists only for the checks. The hazard table builds the same row
-  // field by field.
+  // The rows the merge sees and makes exist as a whole only for the checks. The hazard table
+  // builds the same rows field by field.
+  assign merge_entries = venue_forward ? venue_write_entries : bank_entries;
+
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_next
     assign entries_next[venue] = entry_of(
         write_bid[venue] ? bid_new :
@@ -396,7 +399,7 @@ module hfh_book #(
       .states                (states),
       .bid_nonzero           (bid_nonzero),
       .ask_nonzero           (ask_nonzero),
-      .entries               (merge_entries),
+      .venue_forward         (venue_forward),
       .venue_write_mask      (venue_write_mask),
       .venue_write_instrument(venue_write_instrument),
       .venue_write_entries   (venue_write_entries),
@@ -414,24 +417,14 @@ module hfh_book #(
   );
 
   // TREE AND CONSOLIDATED READ SLOT
-  hfh_book_tree #(
-      .ASK(1'b0)
-  ) u_bid_tree (
-      .clk         (clk),
-      .level2_cycle(write_cycle),
-      .quoted      (bid_quoted),
-      .entries     (venue_write_entries),
-      .best        (bid_best)
-  );
-
-  hfh_book_tree #(
-      .ASK(1'b1)
-  ) u_ask_tree (
-      .clk         (clk),
-      .level2_cycle(write_cycle),
-      .quoted      (ask_quoted),
-      .entries     (venue_write_entries),
-      .best        (ask_best)
+  hfh_book_tree u_tree (
+      .clk        (clk),
+      .write_cycle(write_cycle),
+      .bid_quoted (bid_quoted),
+      .ask_quoted (ask_quoted),
+      .entries    (venue_write_entries),
+      .bid_best   (bid_best),
+      .ask_best   (ask_best)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

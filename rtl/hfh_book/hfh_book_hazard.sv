@@ -22,7 +22,7 @@ module hfh_book_hazard #(
     output hfh_book_pkg::venue_state_t [VENUES-1:0] states,
     output logic                       [VENUES-1:0] bid_nonzero,
     output logic                       [VENUES-1:0] ask_nonzero,
-    output hfh_book_pkg::venue_row_t                entries,                 // for checking only
+    output logic                                    venue_forward,
     output logic                       [VENUES-1:0] venue_write_mask,
     output hfh_pkg::inst_t                          venue_write_instrument,
     output hfh_book_pkg::venue_row_t                venue_write_entries,
@@ -43,7 +43,6 @@ module hfh_book_hazard #(
 
   logic              venue_held;
   logic [VENUES-1:0] venue_pending_mask;  // banks to write in the next write cycle but one
-  logic              venue_forward;
   logic              cons_held;
   logic              cons_pending;
   logic              cons_forward;
@@ -120,9 +119,6 @@ module hfh_book_hazard #(
     assign states[venue] = venue_forward ? state_q : hfh_book_pkg::state_of(bank);
     assign bid_nonzero[venue] = venue_forward ? (bid_q.size != '0) : (bank.bid.size != '0);
     assign ask_nonzero[venue] = venue_forward ? (ask_q.size != '0) : (bank.ask.size != '0);
-
-    // The whole row the operation sees, for the checks
-    assign entries[venue] = venue_forward ? held : bank;
   end
 
   // CONSOLIDATED ENTRY

@@ -1,85 +1,118 @@
-// Three-level compare tree over the venue sides of one book side, one level per cycle.
+// Compare tree shared by the two book sides, bid in the read cycle and ask in the write cycle.
 module hfh_book_tree #(
-    parameter bit ASK = 1'b0,  // 0: highest bid wins, 1: lowest ask wins
     localparam int unsigned VENUES = hfh_book_pkg::VENUES
 ) (
     input  logic                                  clk,
-    input  logic                                  level2_cycle,
-    input  logic                     [VENUES-1:0] quoted,        // in the merge cycle
-    input  hfh_book_pkg::venue_row_t              entries,       // merged row, one cycle later
-    output hfh_book_pkg::node_t                   best
+    input  logic                                  write_cycle,
+    input  logic                     [VENUES-1:0] bid_quoted,   // in the merge cycle
+    input  logic                     [VENUES-1:0] ask_quoted,
+    input  hfh_book_pkg::venue_row_t              entries,      // merged row, two cycles after
+    output hfh_book_pkg::node_t                   bid_best,
+    output hfh_book_pkg::node_t                   ask_best
 );
 
-  import hfh_book_pkg::node_t;
+  import hfh_book_pkg::*;
 
-  // Equal prices merge; otherwise the better price passes with its own size and mask. A side
-  // that does not pass adds nothing, so the sum and the mask need no select of their own.
-  function automatic node_t combine(input node_t left, input node_t right);
-    logic left_better;
+  typedef struct packed {
+    logic              valid;
+    hfh_pkg::price_t   price;
+    logic [VENUES-1:0] venues;
+  } rank_t;
+
+  // Equal prices merge, otherwise the better price passes with its own mask
+  function automatic rank_t combine(input rank_t left, input rank_t right, input logic ask);
+    logic greater;
     logic same;
+    logic left_better;
     logic take_left;
     logic take_right;
-    left_better = ASK ? (left.price < right.price) : (left.price > right.price);
-    same = (left.price == right.price);
+    greater = left.price > right.price;
+    same = left.price == right.price;
+    left_better = ask ? !(greater || same) : greater;
     take_left = left.valid && (!right.valid || left_better || same);
     take_right = right.valid && (!left.valid || !left_better);
     return
     '{
         valid: left.valid || right.valid,
         price: take_left ? left.price : right.price,
-        size: (take_left ? left.size : '0) + (take_right ? right.size : '0),
         venues: (take_left ? left.venues : '0) | (take_right ? right.venues : '0)
     }
     ;
   endfunction
 
-  logic  [VENUES-1:0] quoted_q;
-  node_t [VENUES-1:0] leaves;
-  node_t [       3:0] level1_q;
-  node_t              level3_q;
-  node_t [       1:0] left_in;
-  node_t [       1:0] right_in;
+  logic           [    VENUES-1:0] bid_quoted_q;
+  logic           [    VENUES-1:0] ask_quoted_q;
+  logic           [    VENUES-1:0] ask_quoted_held;
+  rank_t          [    VENUES-1:0] leaves;
+  rank_t          [           3:0] level1;
+  rank_t          [           1:0] level2;
+  rank_t          [           1:0] level2_q;
+  rank_t                           level3;
+  hfh_pkg::size_t [    VENUES-1:0] sizes;
+  hfh_pkg::size_t [    VENUES-1:0] ask_sizes_q;
+  logic           [NODE_SUM_W-1:0] terms           [VENUES];
+  logic           [NODE_SUM_W-1:0] sum;
+  node_t                           best;
 
   // LEAVES
-  // Prices and sizes come from the merged row the hazard table already holds for the bank
-  // write, so only the quoted bits need a register of their own.
-  for (genvar venue = 0; venue < VENUES; venue++) begin : g_leaf
-    hfh_pkg::price_t price;
-    hfh_pkg::size_t  size;
+  // The row register holds an operation in the read and write cycles after its merge. The bid
+  // leaves are ranked in the read cycle and the ask leaves in the write cycle.
+  always_ff @(posedge clk) begin
+    bid_quoted_q    <= bid_quoted;
+    ask_quoted_q    <= ask_quoted;
+    ask_quoted_held <= ask_quoted_q;
+  end
 
-    assign price = ASK ? entries[venue].ask.price : entries[venue].bid.price;
-    assign size = ASK ? entries[venue].ask.size : entries[venue].bid.size;
+  for (genvar venue = 0; venue < VENUES; venue++) begin : g_leaf
     assign leaves[venue] = '{
-            valid: quoted_q[venue],
-            price: price,
-            size: hfh_book_pkg::NODE_SUM_W'(size),
+            valid: write_cycle ? ask_quoted_held[venue] : bid_quoted_q[venue],
+            price: write_cycle ? entries[venue].ask.price : entries[venue].bid.price,
             venues: VENUES'(1) << venue
         };
   end
 
-  // LEVELS
-  // An operation reaches the tree every other cycle. The first level runs in the cycle after
-  // the merge, the second in the cycle after that on two of the first-level combiners, whose
-  // registers then hold it, and the third in the next cycle. The registers change every cycle,
-  // and the result is taken in the cycle that follows.
+  // FIRST TWO LEVELS
   always_comb begin
+    for (int node = 0; node < 4; node++) begin
+      level1[node] = combine(leaves[2*node], leaves[2*node+1], write_cycle);
+    end
     for (int node = 0; node < 2; node++) begin
-      left_in[node]  = level2_cycle ? level1_q[2*node] : leaves[2*node];
-      right_in[node] = level2_cycle ? level1_q[2*node+1] : leaves[2*node+1];
+      level2[node] = combine(level1[2*node], level1[2*node+1], write_cycle);
     end
   end
 
   always_ff @(posedge clk) begin
-    quoted_q <= quoted;
-    for (int node = 0; node < 2; node++) begin
-      level1_q[node] <= combine(left_in[node], right_in[node]);
-    end
-    for (int node = 2; node < 4; node++) begin
-      level1_q[node] <= combine(leaves[2*node], leaves[2*node+1]);
-    end
-    level3_q <= combine(level1_q[0], level1_q[1]);
+    level2_q <= level2;
   end
 
-  assign best = level3_q;
+  // LAST LEVEL AND SUM
+  // One cycle behind the first levels, so the bid finishes in the write cycle and the ask in
+  // the next read cycle. The row register has moved on by then, so the ask sizes are kept.
+  assign level3 = combine(level2_q[0], level2_q[1], !write_cycle);
+
+  always_ff @(posedge clk) begin
+    for (int venue = 0; venue < VENUES; venue++) begin
+      ask_sizes_q[venue] <= entries[venue].ask.size;
+    end
+  end
+
+  for (genvar venue = 0; venue < VENUES; venue++) begin : g_term
+    assign sizes[venue] = write_cycle ? entries[venue].bid.size : ask_sizes_q[venue];
+    assign terms[venue] = {NODE_SUM_W{level3.venues[venue]}} & NODE_SUM_W'(sizes[venue]);
+  end
+
+  // One sum of eight terms, so that synthesis builds a carry-save tree with one carry chain
+  assign sum = terms[0] + terms[1] + terms[2] + terms[3] + terms[4] + terms[5] + terms[6] +
+      terms[7];
+
+  assign best = '{valid: level3.valid, price: level3.price, size: sum, venues: level3.venues};
+
+  // Both results are read in the write cycle after the ask finishes
+  always_ff @(posedge clk) begin
+    if (write_cycle) begin
+      bid_best <= best;
+    end
+    ask_best <= best;
+  end
 
 endmodule
