@@ -419,6 +419,7 @@ module hfh_book #(
   // TREE AND CONSOLIDATED READ SLOT
   hfh_book_tree u_tree (
       .clk        (clk),
+      .rst_n      (rst_n),
       .write_cycle(write_cycle),
       .bid_quoted (bid_quoted),
       .ask_quoted (ask_quoted),

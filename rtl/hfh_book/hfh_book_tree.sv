@@ -3,6 +3,7 @@ module hfh_book_tree #(
     localparam int unsigned VENUES = hfh_book_pkg::VENUES
 ) (
     input  logic                                  clk,
+    input  logic                                  rst_n,
     input  logic                                  write_cycle,
     input  logic                     [VENUES-1:0] bid_quoted,   // in the merge cycle
     input  logic                     [VENUES-1:0] ask_quoted,
@@ -18,6 +19,8 @@ module hfh_book_tree #(
     hfh_pkg::price_t   price;
     logic [VENUES-1:0] venues;
   } rank_t;
+
+  typedef logic [NODE_SUM_W-1:0] term_t;
 
   // Equal prices merge, otherwise the better price passes with its own mask
   function automatic rank_t combine(input rank_t left, input rank_t right, input logic ask);
@@ -40,23 +43,33 @@ module hfh_book_tree #(
     ;
   endfunction
 
-  logic           [    VENUES-1:0] bid_quoted_q;
-  logic           [    VENUES-1:0] ask_quoted_q;
-  logic           [    VENUES-1:0] ask_quoted_held;
-  rank_t          [    VENUES-1:0] leaves;
-  rank_t          [           3:0] level1;
-  rank_t          [           1:0] level2;
-  rank_t          [           1:0] level2_q;
-  rank_t                           level3;
-  hfh_pkg::size_t [    VENUES-1:0] sizes;
-  hfh_pkg::size_t [    VENUES-1:0] ask_sizes_q;
-  logic           [NODE_SUM_W-1:0] terms           [VENUES];
-  logic           [NODE_SUM_W-1:0] sum;
-  node_t                           best;
+  logic           [  VENUES:0] ask_phase;
+  logic           [VENUES-1:0] bid_quoted_q;
+  logic           [VENUES-1:0] ask_quoted_q;
+  logic           [VENUES-1:0] ask_quoted_held;
+  rank_t          [VENUES-1:0] leaves;
+  rank_t          [       3:0] level1;
+  rank_t          [       1:0] level2;
+  rank_t          [       1:0] level2_q;
+  rank_t                       level3;
+  hfh_pkg::size_t [VENUES-1:0] sizes_q;
+  term_t          [VENUES-1:0] terms;
+  term_t                       sum;
+  node_t                       best;
 
   // LEAVES
   // The row register holds an operation in the read and write cycles after its merge. The bid
-  // leaves are ranked in the read cycle and the ask leaves in the write cycle.
+  // leaves are ranked in the read cycle and the ask leaves in the write cycle. Each venue has a
+  // phase register of its own, because a single one reached the leaf selects only at the end of
+  // a long buffer chain.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ask_phase <= '1;
+    end else begin
+      ask_phase <= ~ask_phase;
+    end
+  end
+
   always_ff @(posedge clk) begin
     bid_quoted_q    <= bid_quoted;
     ask_quoted_q    <= ask_quoted;
@@ -65,8 +78,8 @@ module hfh_book_tree #(
 
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_leaf
     assign leaves[venue] = '{
-            valid: write_cycle ? ask_quoted_held[venue] : bid_quoted_q[venue],
-            price: write_cycle ? entries[venue].ask.price : entries[venue].bid.price,
+            valid: ask_phase[venue] ? ask_quoted_held[venue] : bid_quoted_q[venue],
+            price: ask_phase[venue] ? entries[venue].ask.price : entries[venue].bid.price,
             venues: VENUES'(1) << venue
         };
   end
@@ -74,10 +87,10 @@ module hfh_book_tree #(
   // FIRST TWO LEVELS
   always_comb begin
     for (int node = 0; node < 4; node++) begin
-      level1[node] = combine(leaves[2*node], leaves[2*node+1], write_cycle);
+      level1[node] = combine(leaves[2*node], leaves[2*node+1], ask_phase[VENUES]);
     end
     for (int node = 0; node < 2; node++) begin
-      level2[node] = combine(level1[2*node], level1[2*node+1], write_cycle);
+      level2[node] = combine(level1[2*node], level1[2*node+1], ask_phase[VENUES]);
     end
   end
 
@@ -87,18 +100,18 @@ module hfh_book_tree #(
 
   // LAST LEVEL AND SUM
   // One cycle behind the first levels, so the bid finishes in the write cycle and the ask in
-  // the next read cycle. The row register has moved on by then, so the ask sizes are kept.
+  // the next read cycle. The row register has moved on by then, so the sizes of each side are
+  // taken into a register of their own in the cycle before.
   assign level3 = combine(level2_q[0], level2_q[1], !write_cycle);
 
   always_ff @(posedge clk) begin
     for (int venue = 0; venue < VENUES; venue++) begin
-      ask_sizes_q[venue] <= entries[venue].ask.size;
+      sizes_q[venue] <= write_cycle ? entries[venue].ask.size : entries[venue].bid.size;
     end
   end
 
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_term
-    assign sizes[venue] = write_cycle ? entries[venue].bid.size : ask_sizes_q[venue];
-    assign terms[venue] = {NODE_SUM_W{level3.venues[venue]}} & NODE_SUM_W'(sizes[venue]);
+    assign terms[venue] = {NODE_SUM_W{level3.venues[venue]}} & term_t'(sizes_q[venue]);
   end
 
   // One sum of eight terms, so that synthesis builds a carry-save tree with one carry chain
