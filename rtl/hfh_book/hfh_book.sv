@@ -171,7 +171,8 @@ module hfh_book #(
   cons_word_t                  cons_write_entry;
 
   // Host read
-  venue_entry_t                read_entry;
+  logic         [  VENUES-1:0] read_select;
+  venue_state_t                read_state;
   logic                        read_live_bid;
   logic                        read_live_ask;
 
@@ -417,12 +418,17 @@ module hfh_book #(
   );
 
   // TREE AND CONSOLIDATED READ SLOT
+  // A host read ranks only its own venue, so that the tree passes that venue's quotes to the
+  // record register, where the response takes them. This replaces a select of one entry out of
+  // the row.
+  assign read_select = (early_op.kind == OP_READ) ? VENUES'(1) << early_op.read_venue : '0;
+
   hfh_book_tree u_tree (
       .clk        (clk),
       .rst_n      (rst_n),
       .write_cycle(write_cycle),
-      .bid_quoted (bid_quoted),
-      .ask_quoted (ask_quoted),
+      .bid_quoted ((early_op.kind == OP_READ) ? read_select : bid_quoted),
+      .ask_quoted ((early_op.kind == OP_READ) ? read_select : ask_quoted),
       .entries    (venue_write_entries),
       .bid_best   (bid_best),
       .ask_best   (ask_best)
@@ -623,10 +629,16 @@ module hfh_book #(
   end
 
   // The response is read in the cycle of book_read_done. A read writes nothing, so the entry
-  // its result left for the consolidated write is the stored one, and the record register holds
-  // its trigger.
+  // its result left for the consolidated write is the stored one. The record register holds
+  // the trigger and, in its view, the quotes of the venue read.
   assign book_read_rsp = '{
-          entry: read_entry,
+          entry:
+          entry_of
+          (
+              '{price: rec.view.bid_price, size: size_t'(rec.view.bid_size)},
+              '{price: rec.view.ask_price, size: size_t'(rec.view.ask_size)},
+              read_state
+          ),
           live_bid: read_live_bid,
           live_ask: read_live_ask,
           cons: '{
@@ -637,15 +649,12 @@ module hfh_book #(
       };
 
   // HOST READ
-  // Liveness is taken at the merge and the entry from the row register in the cycle after. A
-  // read changes no venue, so the register holds the row the read saw.
+  // Liveness and the state fields are taken at the merge, which changes no venue for a read
   always_ff @(posedge clk) begin
     if (write_cycle && early_valid && early_op.kind == OP_READ) begin
       read_live_bid <= live_bid[early_op.read_venue];
       read_live_ask <= live_ask[early_op.read_venue];
-    end
-    if (read_cycle && middle_valid && middle_op.kind == OP_READ) begin
-      read_entry <= venue_write_entries[middle_op.read_venue];
+      read_state    <= states[early_op.read_venue];
     end
   end
 
