@@ -367,10 +367,9 @@ module hfh_book #(
       .clk             (clk),
       .rst_n           (rst_n),
       .token_valid     (token_valid),
-      .token_channel   (early_op.update.channel),
-      .outcome         (outcome),
       .message_valid   (message_valid),
-      .message_channel (early_op.update.channel),
+      .op_channel      (early_op.update.channel),
+      .outcome         (outcome),
       .pass_end_valid  (pass_end_taken),
       .pass_end_channel(pass_end),
       .epoch           (epoch),
@@ -522,20 +521,21 @@ module hfh_book #(
   // CONSOLIDATED RESULT
   assign result_valid = write_cycle && late_valid && late_op.has_instrument;
 
+  // A side with no quote has an empty mask and a zero sum, so only its price needs clearing
   always_comb begin
     view              = '0;
     view.bid_valid    = bid_best.valid;
     view.ask_valid    = ask_best.valid;
     view.stale_venues = late_op.stale_venues;
+    view.bid_size     = sum_t'(bid_best.size);
+    view.ask_size     = sum_t'(ask_best.size);
+    view.bid_venues   = bid_best.venues;
+    view.ask_venues   = ask_best.venues;
     if (bid_best.valid) begin
-      view.bid_price  = bid_best.price;
-      view.bid_size   = sum_t'(bid_best.size);
-      view.bid_venues = bid_best.venues;
+      view.bid_price = bid_best.price;
     end
     if (ask_best.valid) begin
-      view.ask_price  = ask_best.price;
-      view.ask_size   = sum_t'(ask_best.size);
-      view.ask_venues = ask_best.venues;
+      view.ask_price = ask_best.price;
     end
     view.locked  = bid_best.valid && ask_best.valid && (bid_best.price == ask_best.price);
     view.crossed = bid_best.valid && ask_best.valid && (bid_best.price > ask_best.price);

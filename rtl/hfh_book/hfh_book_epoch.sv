@@ -7,14 +7,11 @@ module hfh_book_epoch #(
     input logic clk,
     input logic rst_n,
 
-    // Token in its merge cycle
+    // Token or message taken in its merge cycle
     input  logic              token_valid,
-    input  hfh_pkg::chan_t    token_channel,
+    input  logic              message_valid,
+    input  hfh_pkg::chan_t    op_channel,
     output hfh_pkg::outcome_e outcome,
-
-    // Message taken in its merge cycle
-    input logic           message_valid,
-    input hfh_pkg::chan_t message_channel,
 
     // Pass end accepted from hfh_sweep
     input logic           pass_end_valid,
@@ -31,42 +28,49 @@ module hfh_book_epoch #(
 
   // Channels past CFG.channels keep no flags
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [CHANNELS-1:0] epoch_next;
-  logic [CHANNELS-1:0] merge_stale_next;
-  logic [CHANNELS-1:0] pass_running_next;
-  logic [CHANNELS-1:0] fresh_next;
+  logic           [CHANNELS-1:0] epoch_next;
+  logic           [CHANNELS-1:0] merge_stale_next;
+  logic           [CHANNELS-1:0] pass_running_next;
+  logic           [CHANNELS-1:0] fresh_next;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [CHANNELS-1:0] token_hit;
-  logic [CHANNELS-1:0] message_hit;
-  logic [CHANNELS-1:0] end_hit;
-  logic [CHANNELS-1:0] flip_hit;
-  logic [CHANNELS-1:0] merge_hit;
-  logic [CHANNELS-1:0] follow_hit;
-  logic                flip;
-  logic                follow_up_flip;
+  hfh_pkg::chan_t                event_channel;
+  logic           [CHANNELS-1:0] hit;
+  logic           [CHANNELS-1:0] token_hit;
+  logic           [CHANNELS-1:0] message_hit;
+  logic           [CHANNELS-1:0] end_hit;
+  logic           [CHANNELS-1:0] flip_hit;
+  logic           [CHANNELS-1:0] merge_hit;
+  logic           [CHANNELS-1:0] follow_hit;
+  logic                          flip;
+  logic                          follow_up_flip;
+
+  // CHANNEL DECODE
+  // A pass end is taken only in a read cycle and every merge comes in a write cycle, so one
+  // decoded channel serves all three events and the flag lookups.
+  assign event_channel = pass_end_valid ? pass_end_channel : op_channel;
+
+  always_comb begin
+    for (int index = 0; index < CHANNELS; index++) begin
+      hit[index] = (event_channel == hfh_pkg::chan_t'(index));
+    end
+  end
 
   // TOKEN OUTCOME
   always_comb begin
-    if (fresh[token_channel]) begin
+    if ((hit & fresh) != '0) begin
       outcome = hfh_pkg::OUTCOME_REUSE;
-    end else if (pass_running[token_channel]) begin
+    end else if ((hit & pass_running) != '0) begin
       outcome = hfh_pkg::OUTCOME_MERGE;
     end else begin
       outcome = hfh_pkg::OUTCOME_FLIP;
     end
   end
 
-  assign flip = token_valid && (outcome == hfh_pkg::OUTCOME_FLIP);
-  assign follow_up_flip = pass_end_valid && merge_stale[pass_end_channel];
-
-  // CHANNEL DECODE
-  always_comb begin
-    for (int channel = 0; channel < CHANNELS; channel++) begin
-      token_hit[channel]   = token_valid && (token_channel == hfh_pkg::chan_t'(channel));
-      message_hit[channel] = message_valid && (message_channel == hfh_pkg::chan_t'(channel));
-      end_hit[channel]     = pass_end_valid && (pass_end_channel == hfh_pkg::chan_t'(channel));
-    end
-  end
+  assign flip              = token_valid && (outcome == hfh_pkg::OUTCOME_FLIP);
+  assign follow_up_flip    = pass_end_valid && (hit & merge_stale) != '0;
+  assign token_hit         = token_valid ? hit : '0;
+  assign message_hit       = message_valid ? hit : '0;
+  assign end_hit           = pass_end_valid ? hit : '0;
 
   assign flip_hit          = (outcome == hfh_pkg::OUTCOME_FLIP) ? token_hit : '0;
   assign merge_hit         = (outcome == hfh_pkg::OUTCOME_MERGE) ? token_hit : '0;
@@ -110,7 +114,7 @@ module hfh_book_epoch #(
       pass_start       <= '0;
     end else begin
       pass_start_valid   <= flip || follow_up_flip;
-      pass_start.channel <= flip ? token_channel : pass_end_channel;
+      pass_start.channel <= event_channel;
     end
   end
 
@@ -122,7 +126,7 @@ module hfh_book_epoch #(
       pass_end_valid |-> pass_running[pass_end_channel])
   else $error("hfh_book_epoch: pass end for a channel with no pass");
   assert property (@(posedge clk) disable iff (!rst_n)
-      token_valid |-> 32'(token_channel) < CFG.channels)
+      token_valid |-> 32'(op_channel) < CFG.channels)
   else $error("hfh_book_epoch: token channel out of range");
   assert property (@(posedge clk) disable iff (!rst_n) (merge_stale & ~pass_running) == '0)
   else $error("hfh_book_epoch: merge-stale channel with no pass");
