@@ -423,14 +423,13 @@ module hfh_book #(
   assign read_select = (early_op.kind == OP_READ) ? VENUES'(1) << early_op.read_venue : '0;
 
   hfh_book_tree u_tree (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .write_cycle(write_cycle),
-      .bid_quoted ((early_op.kind == OP_READ) ? read_select : bid_quoted),
-      .ask_quoted ((early_op.kind == OP_READ) ? read_select : ask_quoted),
-      .entries    (venue_write_entries),
-      .bid_best   (bid_best),
-      .ask_best   (ask_best)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .bid_quoted((early_op.kind == OP_READ) ? read_select : bid_quoted),
+      .ask_quoted((early_op.kind == OP_READ) ? read_select : ask_quoted),
+      .entries   (venue_write_entries),
+      .bid_best  (bid_best),
+      .ask_best  (ask_best)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -4,10 +4,9 @@ module hfh_book_tree #(
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,
-    input  logic                                  write_cycle,
-    input  logic                     [VENUES-1:0] bid_quoted,   // in the merge cycle
+    input  logic                     [VENUES-1:0] bid_quoted,  // in the merge cycle
     input  logic                     [VENUES-1:0] ask_quoted,
-    input  hfh_book_pkg::venue_row_t              entries,      // merged row, two cycles after
+    input  hfh_book_pkg::venue_row_t              entries,     // merged row, two cycles after
     output hfh_book_pkg::node_t                   bid_best,
     output hfh_book_pkg::node_t                   ask_best
 );
@@ -43,7 +42,11 @@ module hfh_book_tree #(
     ;
   endfunction
 
-  logic           [  VENUES:0] ask_phase;
+  logic           [VENUES-1:0] leaf_phase;
+  logic           [VENUES-1:0] size_phase;
+  logic                        rank_phase;
+  logic                        last_phase;
+  logic                        hold_phase;
   logic           [VENUES-1:0] bid_quoted_q;
   logic           [VENUES-1:0] ask_quoted_q;
   logic           [VENUES-1:0] ask_quoted_held;
@@ -59,14 +62,22 @@ module hfh_book_tree #(
 
   // LEAVES
   // The row register holds an operation in the read and write cycles after its merge. The bid
-  // leaves are ranked in the read cycle and the ask leaves in the write cycle. Each venue has a
-  // phase register of its own, because a single one reached the leaf selects only at the end of
-  // a long buffer chain.
+  // leaves are ranked in the read cycle and the ask leaves in the write cycle. The tree keeps
+  // copies of the slot phase, set in write cycles, because one register reached the leaf
+  // selects only at the end of a long buffer chain.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ask_phase <= '1;
+      leaf_phase <= '1;
+      size_phase <= '1;
+      rank_phase <= 1'b1;
+      last_phase <= 1'b1;
+      hold_phase <= 1'b1;
     end else begin
-      ask_phase <= ~ask_phase;
+      leaf_phase <= ~leaf_phase;
+      size_phase <= ~size_phase;
+      rank_phase <= !rank_phase;
+      last_phase <= !last_phase;
+      hold_phase <= !hold_phase;
     end
   end
 
@@ -78,8 +89,8 @@ module hfh_book_tree #(
 
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_leaf
     assign leaves[venue] = '{
-            valid: ask_phase[venue] ? ask_quoted_held[venue] : bid_quoted_q[venue],
-            price: ask_phase[venue] ? entries[venue].ask.price : entries[venue].bid.price,
+            valid: leaf_phase[venue] ? ask_quoted_held[venue] : bid_quoted_q[venue],
+            price: leaf_phase[venue] ? entries[venue].ask.price : entries[venue].bid.price,
             venues: VENUES'(1) << venue
         };
   end
@@ -87,10 +98,10 @@ module hfh_book_tree #(
   // FIRST TWO LEVELS
   always_comb begin
     for (int node = 0; node < 4; node++) begin
-      level1[node] = combine(leaves[2*node], leaves[2*node+1], ask_phase[VENUES]);
+      level1[node] = combine(leaves[2*node], leaves[2*node+1], rank_phase);
     end
     for (int node = 0; node < 2; node++) begin
-      level2[node] = combine(level1[2*node], level1[2*node+1], ask_phase[VENUES]);
+      level2[node] = combine(level1[2*node], level1[2*node+1], rank_phase);
     end
   end
 
@@ -102,11 +113,11 @@ module hfh_book_tree #(
   // One cycle behind the first levels, so the bid finishes in the write cycle and the ask in
   // the next read cycle. The row register has moved on by then, so the sizes of each side are
   // taken into a register of their own in the cycle before.
-  assign level3 = combine(level2_q[0], level2_q[1], !write_cycle);
+  assign level3 = combine(level2_q[0], level2_q[1], !last_phase);
 
   always_ff @(posedge clk) begin
     for (int venue = 0; venue < VENUES; venue++) begin
-      sizes_q[venue] <= write_cycle ? entries[venue].ask.size : entries[venue].bid.size;
+      sizes_q[venue] <= size_phase[venue] ? entries[venue].ask.size : entries[venue].bid.size;
     end
   end
 
@@ -122,10 +133,17 @@ module hfh_book_tree #(
 
   // Both results are read in the write cycle after the ask finishes
   always_ff @(posedge clk) begin
-    if (write_cycle) begin
+    if (hold_phase) begin
       bid_best <= best;
     end
     ask_best <= best;
   end
+
+  // ASSERTIONS
+`ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n)
+      {leaf_phase, size_phase, last_phase, hold_phase} == {(2 * VENUES + 2){rank_phase}})
+  else $error("hfh_book_tree: phase copies disagree");
+`endif
 
 endmodule
