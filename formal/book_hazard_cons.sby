@@ -6,7 +6,7 @@ depth 16
 smtbmc yices
 
 [script]
-read_slang -D BOOK_HAZARD_CONS_ONLY hfh_ram_pkg.sv hfh_pkg.sv hfh_ram_macro.sv hfh_ram_grid.sv hfh_ram_sp.sv hfh_book_pkg.sv hfh_book_epoch.sv hfh_book_merge.sv hfh_book_tree.sv hfh_book_hazard.sv hfh_book.sv book_hazard_check.sv --top book_hazard_check
+read_slang -D BOOK_HAZARD_CONS_ONLY hfh_ram_pkg.sv hfh_pkg.sv hfh_ram_macro.sv hfh_ram_grid.sv hfh_ram_sp.sv hfh_book_pkg.sv hfh_book_epoch.sv hfh_book_owner.sv hfh_book_merge.sv hfh_book_tree.sv hfh_book_hazard.sv hfh_book.sv book_hazard_check.sv --top book_hazard_check
 prep -top book_hazard_check
 cutpoint w:u_book.cons_next w:u_book.result_write
 memory_map
@@ -20,6 +20,7 @@ rtl/lib/hfh_ram_grid.sv
 rtl/lib/hfh_ram_sp.sv
 rtl/hfh_book/hfh_book_pkg.sv
 rtl/hfh_book/hfh_book_epoch.sv
+rtl/hfh_book/hfh_book_owner.sv
 rtl/hfh_book/hfh_book_merge.sv
 rtl/hfh_book/hfh_book_tree.sv
 rtl/hfh_book/hfh_book_hazard.sv

@@ -89,36 +89,34 @@ module hfh_book_merge #(
 
   // PER VENUE
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_venue
-    hfh_book_pkg::venue_state_t                entry;
-    hfh_book_pkg::venue_state_t                next;
-    logic                       [CHANNELS-1:0] owner;
-    logic                                      owner_epoch;
-    logic                                      owner_merge;
-    logic                                      owner_sweep;
-    logic                                      keep_bid;
-    logic                                      keep_ask;
-    logic                                      target;
-    logic                                      refused;
-    logic                                      written;
-    logic                                      mark_bid;
-    logic                                      mark_ask;
-    logic                                      next_epoch;
-    logic                                      next_merge;
-    logic                                      bid_sized;
-    logic                                      ask_sized;
+    hfh_book_pkg::venue_state_t entry;
+    hfh_book_pkg::venue_state_t next;
+    logic                       owner_epoch;
+    logic                       owner_merge;
+    logic                       owner_sweep;
+    logic                       keep_bid;
+    logic                       keep_ask;
+    logic                       target;
+    logic                       refused;
+    logic                       written;
+    logic                       mark_bid;
+    logic                       mark_ask;
+    logic                       next_epoch;
+    logic                       next_merge;
+    logic                       bid_sized;
+    logic                       ask_sized;
 
     assign entry = states[venue];
 
-    // Owner flags through one decoded channel shared by the three selects
-    always_comb begin
-      for (int channel = 0; channel < CHANNELS; channel++) begin
-        owner[channel] = (entry.channel == chan_t'(channel));
-      end
-    end
-
-    assign owner_epoch = |(owner & epoch);
-    assign owner_merge = |(owner & merge_stale);
-    assign owner_sweep = |(owner & sweep_channels);
+    hfh_book_owner u_owner (
+        .channel       (entry.channel),
+        .epoch         (epoch),
+        .merge_stale   (merge_stale),
+        .sweep_channels(sweep_channels),
+        .owner_epoch   (owner_epoch),
+        .owner_merge   (owner_merge),
+        .owner_sweep   (owner_sweep)
+    );
 
     // A replay leaves a side alone if it was written live in the epoch of the entry's channel.
     // Merge-stale is left out on purpose, because the sides such a channel writes are still
