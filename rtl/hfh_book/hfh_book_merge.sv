@@ -34,17 +34,21 @@ module hfh_book_merge #(
 
   import hfh_pkg::*;
 
-  logic        message;
-  logic        replay;
-  logic        writer_epoch;
-  logic        writer_merge;
-  logic        want_bid;
-  logic        want_ask;
-  logic        halt;
-  side_state_t written_state;
-  logic        init;
-  logic        sweep_step;
-  action_e     action;
+  logic                     message;
+  logic                     replay;
+  logic                     writer_epoch;
+  logic                     writer_merge;
+  logic                     want_bid;
+  logic                     want_ask;
+  logic                     halt;
+  side_state_t              written_state;
+  logic                     init;
+  logic                     sweep_step;
+  action_e                  action;
+  chan_t       [VENUES-1:0] owner_channels;
+  logic        [VENUES-1:0] owner_epochs;
+  logic        [VENUES-1:0] owner_merges;
+  logic        [VENUES-1:0] owner_sweeps;
 
   // MESSAGE DECODE
   assign message = (kind == hfh_book_pkg::OP_UPDATE);
@@ -87,6 +91,21 @@ module hfh_book_merge #(
     endcase
   end
 
+  // OWNER FLAGS
+  for (genvar venue = 0; venue < VENUES; venue++) begin : g_channel
+    assign owner_channels[venue] = states[venue].channel;
+  end
+
+  hfh_book_owner u_owner (
+      .channels      (owner_channels),
+      .epoch         (epoch),
+      .merge_stale   (merge_stale),
+      .sweep_channels(sweep_channels),
+      .owner_epoch   (owner_epochs),
+      .owner_merge   (owner_merges),
+      .owner_sweep   (owner_sweeps)
+  );
+
   // PER VENUE
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_venue
     hfh_book_pkg::venue_state_t entry;
@@ -108,15 +127,9 @@ module hfh_book_merge #(
 
     assign entry = states[venue];
 
-    hfh_book_owner u_owner (
-        .channel       (entry.channel),
-        .epoch         (epoch),
-        .merge_stale   (merge_stale),
-        .sweep_channels(sweep_channels),
-        .owner_epoch   (owner_epoch),
-        .owner_merge   (owner_merge),
-        .owner_sweep   (owner_sweep)
-    );
+    assign owner_epoch = owner_epochs[venue];
+    assign owner_merge = owner_merges[venue];
+    assign owner_sweep = owner_sweeps[venue];
 
     // A replay leaves a side alone if it was written live in the epoch of the entry's channel.
     // Merge-stale is left out on purpose, because the sides such a channel writes are still

@@ -1,23 +1,23 @@
-// Channel flags of one venue entry's owner, looked up by the channel it holds.
+// Channel flags of the owner of each venue entry, looked up by the channel the entry holds.
 module hfh_book_owner #(
+    localparam int unsigned VENUES   = hfh_book_pkg::VENUES,
     localparam int unsigned CHANNELS = hfh_pkg::MAX_CHANNELS,
     localparam int unsigned GROUP_W  = hfh_pkg::CHAN_W / 2,
     localparam int unsigned GROUPS   = 2 ** GROUP_W
 ) (
-    input  hfh_pkg::chan_t                channel,
+    input  hfh_pkg::chan_t [  VENUES-1:0] channels,
     input  logic           [CHANNELS-1:0] epoch,
     input  logic           [CHANNELS-1:0] merge_stale,
     input  logic           [CHANNELS-1:0] sweep_channels,
-    output logic                          owner_epoch,
-    output logic                          owner_merge,
-    output logic                          owner_sweep
+    output logic           [  VENUES-1:0] owner_epoch,
+    output logic           [  VENUES-1:0] owner_merge,
+    output logic           [  VENUES-1:0] owner_sweep
 );
 
-  logic [GROUPS-1:0] low_hot;
-  logic [GROUPS-1:0] high_hot;
-
-  // The channel is decoded in two halves, and each flag is selected within its group and then
-  // across the groups. One decode of all channels per venue came out about twice as large.
+  // Each channel is decoded in two halves, and each flag is selected within its group and then
+  // across the groups. A full decode per venue came out about twice as large. The lookups of
+  // all venues sit in one module, so that synthesis keeps them apart from the merge logic,
+  // which it otherwise folds them into.
   function automatic logic select(input logic [CHANNELS-1:0] flags, input logic [GROUPS-1:0] low,
                                   input logic [GROUPS-1:0] high);
     logic [GROUPS-1:0] group;
@@ -27,15 +27,20 @@ module hfh_book_owner #(
     return |(high & group);
   endfunction
 
-  always_comb begin
-    for (int index = 0; index < GROUPS; index++) begin
-      low_hot[index]  = (channel[GROUP_W-1:0] == GROUP_W'(index));
-      high_hot[index] = (channel[2*GROUP_W-1:GROUP_W] == GROUP_W'(index));
-    end
-  end
+  for (genvar venue = 0; venue < VENUES; venue++) begin : g_venue
+    logic [GROUPS-1:0] low_hot;
+    logic [GROUPS-1:0] high_hot;
 
-  assign owner_epoch = select(epoch, low_hot, high_hot);
-  assign owner_merge = select(merge_stale, low_hot, high_hot);
-  assign owner_sweep = select(sweep_channels, low_hot, high_hot);
+    always_comb begin
+      for (int index = 0; index < GROUPS; index++) begin
+        low_hot[index]  = (channels[venue][GROUP_W-1:0] == GROUP_W'(index));
+        high_hot[index] = (channels[venue][2*GROUP_W-1:GROUP_W] == GROUP_W'(index));
+      end
+    end
+
+    assign owner_epoch[venue] = select(epoch, low_hot, high_hot);
+    assign owner_merge[venue] = select(merge_stale, low_hot, high_hot);
+    assign owner_sweep[venue] = select(sweep_channels, low_hot, high_hot);
+  end
 
 endmodule
