@@ -84,21 +84,33 @@ module hfh_book_epoch #(
   assign pass_running_next = ((pass_running | flip_hit) & ~end_hit) | follow_hit;
 
   // CHANNEL FLAGS
+  // The flags are kept inverted. The library's flops with an asynchronous reset have only an
+  // inverted output, and a flag kept true would need an inverter for each of its port bits.
   for (genvar channel = 0; channel < CHANNELS; channel++) begin : g_channel
     if (channel < CFG.channels) begin : g_used
+      logic epoch_n;
+      logic merge_stale_n;
+      logic pass_running_n;
+      logic fresh_n;
+
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          epoch[channel]        <= 1'b0;
-          merge_stale[channel]  <= 1'b0;
-          pass_running[channel] <= 1'b0;
-          fresh[channel]        <= 1'b0;
+          epoch_n        <= 1'b1;
+          merge_stale_n  <= 1'b1;
+          pass_running_n <= 1'b1;
+          fresh_n        <= 1'b1;
         end else begin
-          epoch[channel]        <= epoch_next[channel];
-          merge_stale[channel]  <= merge_stale_next[channel];
-          pass_running[channel] <= pass_running_next[channel];
-          fresh[channel]        <= fresh_next[channel];
+          epoch_n        <= !epoch_next[channel];
+          merge_stale_n  <= !merge_stale_next[channel];
+          pass_running_n <= !pass_running_next[channel];
+          fresh_n        <= !fresh_next[channel];
         end
       end
+
+      assign epoch[channel]        = !epoch_n;
+      assign merge_stale[channel]  = !merge_stale_n;
+      assign pass_running[channel] = !pass_running_n;
+      assign fresh[channel]        = !fresh_n;
     end else begin : g_unused
       assign epoch[channel]        = 1'b0;
       assign merge_stale[channel]  = 1'b0;
