@@ -55,7 +55,7 @@ module hfh_book_tree #(
   rank_t          [       1:0] level2;
   rank_t          [       1:0] level2_q;
   rank_t                       level3;
-  hfh_pkg::size_t [VENUES-1:0] ask_sizes_q;
+  hfh_pkg::size_t [VENUES-1:0] sizes_q;
   term_t          [VENUES-1:0] terms;
   term_t                       sum;
   node_t                       best;
@@ -111,24 +111,18 @@ module hfh_book_tree #(
 
   // LAST LEVEL AND SUM
   // One cycle behind the first levels, so the bid finishes in the write cycle and the ask in
-  // the next read cycle. The row register has moved on by then, so the ask sizes are kept in
-  // a register of their own.
+  // the next read cycle. The row register has moved on by then, so the sizes of each side are
+  // taken into a register of their own in the cycle before.
   assign level3 = combine(level2_q[0], level2_q[1], !last_phase);
 
   always_ff @(posedge clk) begin
     for (int venue = 0; venue < VENUES; venue++) begin
-      ask_sizes_q[venue] <= entries[venue].ask.size;
+      sizes_q[venue] <= size_phase[venue] ? entries[venue].ask.size : entries[venue].bid.size;
     end
   end
 
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_term
-    logic take_bid;
-    logic take_ask;
-
-    assign take_bid = level3.venues[venue] && size_phase[venue];
-    assign take_ask = level3.venues[venue] && !size_phase[venue];
-    assign terms[venue] = ({NODE_SUM_W{take_bid}} & term_t'(entries[venue].bid.size)) |
-        ({NODE_SUM_W{take_ask}} & term_t'(ask_sizes_q[venue]));
+    assign terms[venue] = {NODE_SUM_W{level3.venues[venue]}} & term_t'(sizes_q[venue]);
   end
 
   // One sum of eight terms, so that synthesis builds a carry-save tree with one carry chain
