@@ -93,6 +93,7 @@ module hfh_book #(
   logic                        reissue_wants;
   logic                        granted_valid;
   logic                        granted_has_instrument;
+  inst_t                       read_instrument;  // granted instrument whenever the banks are read
   op_t                         granted;
 
   // Read and merge slot
@@ -241,6 +242,21 @@ module hfh_book #(
       granted.kind, granted.update.action
   );
 
+  // The banks are read only for an operation with an instrument, and a message is always taken
+  // once the book is initialized. So the read address can skip tokens and the marker credit,
+  // which decide only whether a token is taken. This keeps the port-to-macro path short.
+  always_comb begin
+    if (init_done && upd_valid && !upd.token) begin
+      read_instrument = upd.instrument;
+    end else if (read_wants) begin
+      read_instrument = book_read_req.instrument;
+    end else if (reissue_wants) begin
+      read_instrument = reissue_instrument;
+    end else begin
+      read_instrument = sweep.instrument;
+    end
+  end
+
   // VENUE BANKS
   // Each venue bank holds the whole macro columns of its entries. The bits left over of every
   // venue sit side by side in one shared bank, which is read with the venue banks and written
@@ -256,7 +272,7 @@ module hfh_book #(
   assign shared_write = write_cycle && (venue_write_mask != '0);
 
   assign venue_addr = write_cycle ? venue_write_instrument[ADDR_W-1:0] :
-      granted.instrument[ADDR_W-1:0];
+      read_instrument[ADDR_W-1:0];
 
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_bank
     if (venue < CFG.venues) begin : g_used
@@ -386,7 +402,7 @@ module hfh_book #(
       .rst_n                 (rst_n),
       .read_cycle            (read_cycle),
       .read_valid            (read_cycle && granted_has_instrument),
-      .read_instrument       (granted.instrument),
+      .read_instrument       (read_instrument),
       .merge_valid           (merge_valid),
       .merge_instrument      (early_op.instrument),
       .merge_write_mask      (write_mask),
@@ -686,6 +702,9 @@ module hfh_book #(
       {take_update, take_read, take_reissue, take_sweep}
   ))
   else $error("hfh_book: two grants in one slot");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      granted_has_instrument |-> read_instrument == granted.instrument)
+  else $error("hfh_book: read address differs from the granted instrument");
   assert property (@(posedge clk) disable iff (!rst_n)
       granted_has_instrument |-> 32'(granted.instrument) < CFG.instruments)
   else $error("hfh_book: instrument out of range");
