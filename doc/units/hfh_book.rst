@@ -26,13 +26,13 @@ Cycle numbers count from the grant, which is always in an even cycle.
      - state fields from the bank outputs or the row register, liveness from ``E[c]`` and ``merge_stale[c]``, the operation applied to its venue entry, sweep marking, quoted bit of each tree leaf, token outcome and epoch update, row register loaded
    * - 2
      - tree 1
-     - four comparators per side, host read entry taken from the row register
+     - first two tree levels on the bid leaves, bid sizes taken
    * - 3
      - write, tree 2
-     - venue banks written where the row changed, the shared bank written if any venue changed, trigger bank written if a message was taken, two of the four comparators per side
+     - venue banks written where the row changed, the shared bank written if any venue changed, trigger bank written if a message was taken, first two tree levels on the ask leaves, last level and sum of the bid, ask sizes taken
    * - 4
      - tree 3
-     - one comparator per side, consolidated and trigger banks read, hazard lookup against the result of the cycle before
+     - last level and sum of the ask, consolidated and trigger banks read, hazard lookup against the result of the cycle before
    * - 5
      - result
      - consolidated bank output or the forwarded entry, trigger bank output, locked and crossed, change check against the stored view, record and dirty decision, ``rec_credit`` sampled
@@ -45,9 +45,13 @@ Cycle numbers count from the grant, which is always in an even cycle.
 
 Reset leaves the book in a write cycle, so no port is ready during reset and the first read cycle is the second cycle after it. The venue and trigger banks are written in cycle 3 and the consolidated bank in cycle 7, all odd. The merge and the result take their data straight from the bank outputs in the cycle after the read, before the write at the end of that cycle. So no bank output has to survive a write or an idle cycle. The consolidated bank is read in cycle 4 instead of cycle 0, so that its read and its write are only three cycles apart, as for the venue banks.
 
-Each stage carries only what the stages after it use. The venue row lives in one register, the row register, from the merge to the bank write. The tree reads its leaves from it in cycle 2, and a host read takes its venue entry from it in the same cycle. After the tree, only the two best nodes go on. The trigger of a message (channel, sequence and stamp) goes through two plain registers to the trigger bank write in cycle 3. From there the record takes it from the trigger bank output in cycle 5, so it rides through no stage register. The stage registers between merge and result carry only the kind, the instrument, the token channel and outcome, the stale-venue mask and a few flags. A record leaves six cycles after its grant. With one cycle of slot wait and the handshake from ``hfh_sym``, the book takes eight cycles of the latency budget.
+Each stage carries only what the stages after it use. The venue row lives in one register, the row register, from the merge to the bank write. The tree reads its leaves from it in cycles 2 and 3. After the tree, only the two best nodes go on. The trigger of a message (channel, sequence and stamp) goes through two plain registers to the trigger bank write in cycle 3. From there the record takes it from the trigger bank output in cycle 5, so it rides through no stage register. The stage registers between merge and result carry only the kind, the instrument, the token channel and outcome, the stale-venue mask and a few flags. A record leaves six cycles after its grant. With one cycle of slot wait and the handshake from ``hfh_sym``, the book takes eight cycles of the latency budget.
 
-Each comparator node carries a valid bit, a 36-bit price, a 27-bit summed size and an eight-bit venue mask. Equal prices merge by adding sizes and or-ing masks. A child that does not pass adds a zero size and an empty mask. The sum and the mask then need no select, and a tree level is one 36-bit compare followed by a select and an add. The leaves take their price and size from the row register, and only the quoted bit of each leaf has a register of its own. Because operations come every other cycle, two of the four first-level comparators of each side compute the second level in the read cycle between and keep it in their own registers. Each side has five comparators in all.
+One compare tree serves both sides. It ranks by price only, and each node carries a valid bit, a 36-bit price and an eight-bit venue mask. Equal prices merge by or-ing masks, and a child that does not pass adds an empty mask. The leaves take their prices from the row register, which holds an operation for the two cycles after its merge, so the first two levels rank the bid leaves in cycle 2 and the ask leaves in cycle 3. Only the quoted bits of the leaves have registers of their own. The last level runs one cycle behind on the registered second-level nodes, and its mask selects the sizes that one eight-term sum adds up to 27 bits. Synthesis builds that sum as a carry-save tree with one carry chain. The row register has moved on when the ask finishes in cycle 4, so the sizes of the side being summed are taken into a register of their own in the cycle before. The bid result is held over cycle 4. The tree has seven rankers and one adder in all, where the architecture notes planned a tree of seven comparators with an adder in each for every side.
+
+The tree keeps its own copies of the slot phase for its leaf and size selects, its rank order and its held result. A single phase register reached the leaf selects at the end of a long buffer chain before placement, and the first two levels missed the period by 80 ps.
+
+A host read ranks only its own venue. Its leaves are marked quoted whatever their liveness, so the tree passes that venue's prices and sizes on, and the view in the record register holds them when the response is read in cycle 6. The state fields and the read-time liveness of the venue are taken at the merge.
 
 Hazard forwarding
 =================
@@ -61,7 +65,7 @@ The merge decides only on the state fields of a venue entry (the three state bit
 
 The trigger bank needs no entry. An operation writes it in cycle 3 and reads it in cycle 4, and the next operation of the instrument writes it only in its own cycle 3, after that read. The read therefore returns the trigger as the operation left it.
 
-The whole row as the operation saw it and as it left it (``merge_entries`` and ``entries_next``) is built only for the assertions and the proofs, and synthesis removes it. An assertion checks that the row register equals ``entries_next`` after every merge.
+The whole row as the operation saw it and as it left it (``merge_entries`` and ``entries_next``) is built in the top level only for the assertions and the proofs, and synthesis removes it. The hazard table gives only its forward flag for this, because a port carrying the whole row kept its selects in the flow's hierarchical synthesis. An assertion checks that the row register equals ``entries_next`` after every merge.
 
 The shared bank is written with every venue's leftover bits whenever any venue of the instrument changes. The venues that did not change write back what the merge read, which forwarding keeps current.
 
@@ -260,7 +264,7 @@ The consolidated entry of 299 bits is kept in two banks because its parts are wr
 Size and timing
 ===============
 
-``make timing-hfh_book`` synthesizes the unit alone at full size and times it before placement at the slow corner.
+``make timing-hfh_book`` synthesizes the unit alone at full size, flat, and times it before placement at the slow corner. The flow's own synthesis, which ``make synth`` and ``make pnr`` use, keeps the larger submodules apart. We ran it on the unit alone with ``syn/unit.sdc`` and timed the result before placement in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -268,11 +272,23 @@ Size and timing
    * - Figure
      - Measured
      - Plan
-   * - cells outside the macros
-     - 27,550
+   * - cells outside the macros, ``make timing-hfh_book``
+     - 21,188
      - 20,000
-   * - worst setup slack at 600 MHz
-     - 224.0 ps, ``write_cycle`` to the address of a venue bank macro
+   * - cells outside the macros, flow's synthesis, full build
+     - 21,523
+     - 20,000
+   * - cells outside the macros, flow's synthesis, reduced build
+     - 18,849
+     -
+   * - worst setup slack at 600 MHz, ``make timing-hfh_book``
+     - 231.8 ps, second tree level to the held bid result
+     - 0 or more
+   * - worst setup slack at 600 MHz, flow's synthesis, full build
+     - 213.1 ps, forward flag through the merge to the liveness of a host read
+     - 0 or more
+   * - worst setup slack at 600 MHz, flow's synthesis, reduced build
+     - 186.7 ps, second tree level to the held bid result
      - 0 or more
    * - macros
      - 140 ``fakeram7_2048x39`` and 32 ``fakeram_512x8``
@@ -280,42 +296,52 @@ Size and timing
 
 The port readies follow the requests of higher priority in the same read cycle, so each of ``book_read_ready``, ``reissue_ready`` and ``sweep_ready`` depends on the valid inputs above it and on ``marker_credit``. This is the priority of the grant and cannot leave a register without moving a grant to the write cycle before, which would make an update that arrives in a read cycle lose that slot to a sweep step. The readies are written against the requests above them rather than through each grant, which took the deepest path from ``marker_credit`` to a ready from 466 ps (eleven cells, to ``sweep_ready``) to 338 ps (six cells, to ``book_read_ready``).
 
-The unit is still 1.4 times its line. A synthesis with the hierarchy kept (``read_slang --best-effort-hierarchy``, ``synth -run :fine`` and ``fine:check``, then the same mapping to ASAP7 as ``make timing-hfh_book``) shows where the cells go. Its total is 31,609, above the flat figure, because nothing is optimized across module boundaries. The hazard table also keeps a port for the whole forwarded row, which only the checks read and which the flat synthesis removes (about 1,800 cells).
+The flow's synthesis of the unit alone divides its cells as follows. The venue bank grids are folded into the top level, because each is under the flow's keep size.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
-     - Mapped cells
-   * - compare trees, two sides
-     - 8,772
-   * - hazard table (row register, consolidated entry, forward selects)
-     - 7,290
-   * - top level (grant, stage registers, result, record, host read)
-     - 5,794
-   * - merge
-     - 4,228
-   * - RAM read muxes, 11 banks
-     - 3,777
+     - Cells
+   * - top level (grant, stage registers, result, record, the read muxes of the eight venue banks, about 2,000)
+     - 6,146
+   * - hazard table (row register with its three-way quote selects, consolidated entry, forward selects)
+     - 5,159
+   * - compare tree
+     - 4,470
    * - epoch flags
-     - 1,800
+     - 1,569
+   * - owner flag lookups
+     - 1,542
+   * - merge
+     - 1,326
+   * - shared bank read muxes
+     - 510
+   * - trigger and consolidated bank read muxes
+     - 801
 
-The trees are five comparators a side, each a 36-bit compare, a price select and a 27-bit add, and two level-two input selects. The merge is mostly the three owner-flag selects of each venue (epoch, merge-stale and the sweep mask), made from one decoded channel, and the state-field updates. The top level holds the granted operation (about 360 bits, loaded in every cycle), the record register and the host read entry with its eight-way select.
+We took these steps from 31,730 cells (flow's synthesis, +259.4 ps):
 
-We took these steps from 33,322 cells:
+* One compare tree serves both sides and ranks by price only, and one carry-save sum adds the sizes under the final mask. The hazard table gives its forward flag instead of the whole forwarded row. This came to 25,845 cells, but the first two tree levels missed the period by 80 ps at the end of the phase register's buffer chain. With phase copies of its own in the tree it came to 25,370 cells and +260.4 ps.
+* A host read takes its quotes through the tree and the record register instead of a select of one 133-bit entry out of the row and a register for it (22,898 cells).
+* The epoch flags take all three events from one decoded channel, and the view no longer clears the sum and mask of an empty side. The flow's figure did not move (23,127 cells).
+* The owner flags of all eight venues are looked up in one module, through the channel decoded in two halves. A lookup module per venue was folded back into the merge, because it is under the flow's keep size (22,050 cells).
+* The epoch flags are kept inverted, which saved the inverter on each flag's port bit (21,523 cells).
 
-* Prices and sizes no longer pass through the merge or a forward select. The row register takes each quote through one three-way select (29,790 cells).
-* The trigger has a bank of its own, written in cycle 3 and read in cycle 4, so no stage register, result select or forward select carries its 134 bits. The consolidated entry kept in the hazard table is its 155-bit stored form (27,762 cells).
+Tried and not kept:
 
-Earlier steps, from 39,259 cells:
+* A compare written as one tree of greater and equal terms over the price bits, in place of a magnitude compare and an equality, saved about 45 cells in the shared tree.
+* A ranker in a module of its own changed nothing.
+* Taking each term of the sum with an and-or between the row register and a register of ask sizes, instead of a select before one register of sizes, made the tree 624 cells larger.
 
-* The RAM grid keeps its row select one-hot, so a four-row read mux costs about two cells a bit instead of seven. A 117-bit bank of four rows synthesized alone went from 846 cells to 254, and most of the 6,000 cells saved came from here.
-* The epoch flags are updated through one decoded hit vector per event instead of indexed writes.
+Earlier steps, which took the unit down from 39,259 cells:
+
+* The RAM grid keeps its row select one-hot, so a four-row read mux costs about two cells a bit instead of seven.
+* Prices and sizes no longer pass through the merge or a forward select. The row register takes each quote through one three-way select.
+* The trigger has a bank of its own, written in cycle 3 and read in cycle 4, so no stage register, result select or forward select carries its 134 bits. The consolidated entry kept in the hazard table is its 155-bit stored form.
 * Tree sums carry 27 bits, enough for eight 24-bit sizes, and widen to 32 bits only in the view.
 * The early stage and the record registers load in every cycle, because they are read only in the merge cycle or with their valid.
 * The slot phase is kept in two registers. With one, the port readies came at the end of the buffer tree of the wide enables and the worst slack was -32 ps.
-
-A compare written as one tree of greater and equal terms over the price bits, in place of a magnitude compare and an equality, took the trees down by about 350 cells in the hierarchical synthesis but raised the flat figure from 27,762 to 28,474, so it was not kept.
 
 Verification
 ============
