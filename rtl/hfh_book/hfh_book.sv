@@ -93,6 +93,7 @@ module hfh_book #(
   logic                        reissue_wants;
   logic                        granted_valid;
   logic                        granted_has_instrument;
+  inst_t                       read_instrument;  // granted instrument whenever the banks are read
   op_t                         granted;
 
   // Read and merge slot
@@ -100,6 +101,7 @@ module hfh_book #(
   op_t                         early_op;
   logic                        early_has_instrument;
   venue_row_t                  bank_entries;
+  logic                        venue_forward;
   venue_row_t                  merge_entries;  // for checking only
   venue_row_t                  entries_next;  // for checking only
   venue_state_t [  VENUES-1:0] states;
@@ -170,7 +172,8 @@ module hfh_book #(
   cons_word_t                  cons_write_entry;
 
   // Host read
-  venue_entry_t                read_entry;
+  logic         [  VENUES-1:0] read_select;
+  venue_state_t                read_state;
   logic                        read_live_bid;
   logic                        read_live_ask;
 
@@ -239,6 +242,21 @@ module hfh_book #(
       granted.kind, granted.update.action
   );
 
+  // The banks are read only for an operation with an instrument, and a message is always taken
+  // once the book is initialized. So the read address can skip tokens and the marker credit,
+  // which decide only whether a token is taken. This keeps the port-to-macro path short.
+  always_comb begin
+    if (init_done && upd_valid && !upd.token) begin
+      read_instrument = upd.instrument;
+    end else if (read_wants) begin
+      read_instrument = book_read_req.instrument;
+    end else if (reissue_wants) begin
+      read_instrument = reissue_instrument;
+    end else begin
+      read_instrument = sweep.instrument;
+    end
+  end
+
   // VENUE BANKS
   // Each venue bank holds the whole macro columns of its entries. The bits left over of every
   // venue sit side by side in one shared bank, which is read with the venue banks and written
@@ -254,7 +272,7 @@ module hfh_book #(
   assign shared_write = write_cycle && (venue_write_mask != '0);
 
   assign venue_addr = write_cycle ? venue_write_instrument[ADDR_W-1:0] :
-      granted.instrument[ADDR_W-1:0];
+      read_instrument[ADDR_W-1:0];
 
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_bank
     if (venue < CFG.venues) begin : g_used
@@ -338,8 +356,10 @@ module hfh_book #(
       .side_changed  (side_changed)
   );
 
-  // The merged row as a whole exists only for the checks. The hazard table builds the same row
-  // field by field.
+  // The rows the merge sees and makes exist as a whole only for the checks. The hazard table
+  // builds the same rows field by field.
+  assign merge_entries = venue_forward ? venue_write_entries : bank_entries;
+
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_next
     assign entries_next[venue] = entry_of(
         write_bid[venue] ? bid_new :
@@ -363,10 +383,9 @@ module hfh_book #(
       .clk             (clk),
       .rst_n           (rst_n),
       .token_valid     (token_valid),
-      .token_channel   (early_op.update.channel),
-      .outcome         (outcome),
       .message_valid   (message_valid),
-      .message_channel (early_op.update.channel),
+      .op_channel      (early_op.update.channel),
+      .outcome         (outcome),
       .pass_end_valid  (pass_end_taken),
       .pass_end_channel(pass_end),
       .epoch           (epoch),
@@ -383,7 +402,7 @@ module hfh_book #(
       .rst_n                 (rst_n),
       .read_cycle            (read_cycle),
       .read_valid            (read_cycle && granted_has_instrument),
-      .read_instrument       (granted.instrument),
+      .read_instrument       (read_instrument),
       .merge_valid           (merge_valid),
       .merge_instrument      (early_op.instrument),
       .merge_write_mask      (write_mask),
@@ -396,7 +415,7 @@ module hfh_book #(
       .states                (states),
       .bid_nonzero           (bid_nonzero),
       .ask_nonzero           (ask_nonzero),
-      .entries               (merge_entries),
+      .venue_forward         (venue_forward),
       .venue_write_mask      (venue_write_mask),
       .venue_write_instrument(venue_write_instrument),
       .venue_write_entries   (venue_write_entries),
@@ -414,24 +433,19 @@ module hfh_book #(
   );
 
   // TREE AND CONSOLIDATED READ SLOT
-  hfh_book_tree #(
-      .ASK(1'b0)
-  ) u_bid_tree (
-      .clk         (clk),
-      .level2_cycle(write_cycle),
-      .quoted      (bid_quoted),
-      .entries     (venue_write_entries),
-      .best        (bid_best)
-  );
+  // A host read ranks only its own venue, so that the tree passes that venue's quotes to the
+  // record register, where the response takes them. This replaces a select of one entry out of
+  // the row.
+  assign read_select = (early_op.kind == OP_READ) ? VENUES'(1) << early_op.read_venue : '0;
 
-  hfh_book_tree #(
-      .ASK(1'b1)
-  ) u_ask_tree (
-      .clk         (clk),
-      .level2_cycle(write_cycle),
-      .quoted      (ask_quoted),
-      .entries     (venue_write_entries),
-      .best        (ask_best)
+  hfh_book_tree u_tree (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .bid_quoted((early_op.kind == OP_READ) ? read_select : bid_quoted),
+      .ask_quoted((early_op.kind == OP_READ) ? read_select : ask_quoted),
+      .entries   (venue_write_entries),
+      .bid_best  (bid_best),
+      .ask_best  (ask_best)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -522,20 +536,21 @@ module hfh_book #(
   // CONSOLIDATED RESULT
   assign result_valid = write_cycle && late_valid && late_op.has_instrument;
 
+  // A side with no quote has an empty mask and a zero sum, so only its price needs clearing
   always_comb begin
     view              = '0;
     view.bid_valid    = bid_best.valid;
     view.ask_valid    = ask_best.valid;
     view.stale_venues = late_op.stale_venues;
+    view.bid_size     = sum_t'(bid_best.size);
+    view.ask_size     = sum_t'(ask_best.size);
+    view.bid_venues   = bid_best.venues;
+    view.ask_venues   = ask_best.venues;
     if (bid_best.valid) begin
-      view.bid_price  = bid_best.price;
-      view.bid_size   = sum_t'(bid_best.size);
-      view.bid_venues = bid_best.venues;
+      view.bid_price = bid_best.price;
     end
     if (ask_best.valid) begin
-      view.ask_price  = ask_best.price;
-      view.ask_size   = sum_t'(ask_best.size);
-      view.ask_venues = ask_best.venues;
+      view.ask_price = ask_best.price;
     end
     view.locked  = bid_best.valid && ask_best.valid && (bid_best.price == ask_best.price);
     view.crossed = bid_best.valid && ask_best.valid && (bid_best.price > ask_best.price);
@@ -629,10 +644,16 @@ module hfh_book #(
   end
 
   // The response is read in the cycle of book_read_done. A read writes nothing, so the entry
-  // its result left for the consolidated write is the stored one, and the record register holds
-  // its trigger.
+  // its result left for the consolidated write is the stored one. The record register holds
+  // the trigger and, in its view, the quotes of the venue read.
   assign book_read_rsp = '{
-          entry: read_entry,
+          entry:
+          entry_of
+          (
+              '{price: rec.view.bid_price, size: size_t'(rec.view.bid_size)},
+              '{price: rec.view.ask_price, size: size_t'(rec.view.ask_size)},
+              read_state
+          ),
           live_bid: read_live_bid,
           live_ask: read_live_ask,
           cons: '{
@@ -643,15 +664,12 @@ module hfh_book #(
       };
 
   // HOST READ
-  // Liveness is taken at the merge and the entry from the row register in the cycle after. A
-  // read changes no venue, so the register holds the row the read saw.
+  // Liveness and the state fields are taken at the merge, which changes no venue for a read
   always_ff @(posedge clk) begin
     if (write_cycle && early_valid && early_op.kind == OP_READ) begin
       read_live_bid <= live_bid[early_op.read_venue];
       read_live_ask <= live_ask[early_op.read_venue];
-    end
-    if (read_cycle && middle_valid && middle_op.kind == OP_READ) begin
-      read_entry <= venue_write_entries[middle_op.read_venue];
+      read_state    <= states[early_op.read_venue];
     end
   end
 
@@ -684,6 +702,9 @@ module hfh_book #(
       {take_update, take_read, take_reissue, take_sweep}
   ))
   else $error("hfh_book: two grants in one slot");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      granted_has_instrument |-> read_instrument == granted.instrument)
+  else $error("hfh_book: read address differs from the granted instrument");
   assert property (@(posedge clk) disable iff (!rst_n)
       granted_has_instrument |-> 32'(granted.instrument) < CFG.instruments)
   else $error("hfh_book: instrument out of range");

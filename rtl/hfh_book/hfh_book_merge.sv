@@ -34,17 +34,21 @@ module hfh_book_merge #(
 
   import hfh_pkg::*;
 
-  logic        message;
-  logic        replay;
-  logic        writer_epoch;
-  logic        writer_merge;
-  logic        want_bid;
-  logic        want_ask;
-  logic        halt;
-  side_state_t written_state;
-  logic        init;
-  logic        sweep_step;
-  action_e     action;
+  logic                     message;
+  logic                     replay;
+  logic                     writer_epoch;
+  logic                     writer_merge;
+  logic                     want_bid;
+  logic                     want_ask;
+  logic                     halt;
+  side_state_t              written_state;
+  logic                     init;
+  logic                     sweep_step;
+  action_e                  action;
+  chan_t       [VENUES-1:0] owner_channels;
+  logic        [VENUES-1:0] owner_epochs;
+  logic        [VENUES-1:0] owner_merges;
+  logic        [VENUES-1:0] owner_sweeps;
 
   // MESSAGE DECODE
   assign message = (kind == hfh_book_pkg::OP_UPDATE);
@@ -87,38 +91,45 @@ module hfh_book_merge #(
     endcase
   end
 
+  // OWNER FLAGS
+  for (genvar venue = 0; venue < VENUES; venue++) begin : g_channel
+    assign owner_channels[venue] = states[venue].channel;
+  end
+
+  hfh_book_owner u_owner (
+      .channels      (owner_channels),
+      .epoch         (epoch),
+      .merge_stale   (merge_stale),
+      .sweep_channels(sweep_channels),
+      .owner_epoch   (owner_epochs),
+      .owner_merge   (owner_merges),
+      .owner_sweep   (owner_sweeps)
+  );
+
   // PER VENUE
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_venue
-    hfh_book_pkg::venue_state_t                entry;
-    hfh_book_pkg::venue_state_t                next;
-    logic                       [CHANNELS-1:0] owner;
-    logic                                      owner_epoch;
-    logic                                      owner_merge;
-    logic                                      owner_sweep;
-    logic                                      keep_bid;
-    logic                                      keep_ask;
-    logic                                      target;
-    logic                                      refused;
-    logic                                      written;
-    logic                                      mark_bid;
-    logic                                      mark_ask;
-    logic                                      next_epoch;
-    logic                                      next_merge;
-    logic                                      bid_sized;
-    logic                                      ask_sized;
+    hfh_book_pkg::venue_state_t entry;
+    hfh_book_pkg::venue_state_t next;
+    logic                       owner_epoch;
+    logic                       owner_merge;
+    logic                       owner_sweep;
+    logic                       keep_bid;
+    logic                       keep_ask;
+    logic                       target;
+    logic                       refused;
+    logic                       written;
+    logic                       mark_bid;
+    logic                       mark_ask;
+    logic                       next_epoch;
+    logic                       next_merge;
+    logic                       bid_sized;
+    logic                       ask_sized;
 
     assign entry = states[venue];
 
-    // Owner flags through one decoded channel shared by the three selects
-    always_comb begin
-      for (int channel = 0; channel < CHANNELS; channel++) begin
-        owner[channel] = (entry.channel == chan_t'(channel));
-      end
-    end
-
-    assign owner_epoch = |(owner & epoch);
-    assign owner_merge = |(owner & merge_stale);
-    assign owner_sweep = |(owner & sweep_channels);
+    assign owner_epoch = owner_epochs[venue];
+    assign owner_merge = owner_merges[venue];
+    assign owner_sweep = owner_sweeps[venue];
 
     // A replay leaves a side alone if it was written live in the epoch of the entry's channel.
     // Merge-stale is left out on purpose, because the sides such a channel writes are still
