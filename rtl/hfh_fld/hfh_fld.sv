@@ -46,6 +46,15 @@ module hfh_fld #(
   localparam int unsigned TYPE_ADDR_W = TMPL_W + TYPE_CODE_W;
   localparam int unsigned HOST_WAIT_LIMIT = 8;
   localparam int unsigned HOST_WAIT_W = $clog2(HOST_WAIT_LIMIT + 1);
+  localparam int unsigned WINDOW_POS_W = $clog2(WINDOW_BYTES);
+  localparam int unsigned FINE_W = 2;  // shift bits left for stage A
+  localparam int unsigned FINE_REACH = (1 << FINE_W) - 1;
+  localparam int unsigned KEY_BYTES = KEY_W / 8;
+  localparam int unsigned PRICE_BYTES = (PRICE_W + 7) / 8;
+  localparam int unsigned SIZE_BYTES = SIZE_W / 8;
+  localparam int unsigned KEY_RUN = KEY_BYTES + FINE_REACH;
+  localparam int unsigned PRICE_RUN = PRICE_BYTES + FINE_REACH;
+  localparam int unsigned SIZE_RUN = SIZE_BYTES + FINE_REACH;
 
   typedef logic [ROW_ADDR_W-1:0] row_addr_t;
   typedef logic [ROW_W-1:0] row_t;
@@ -76,26 +85,6 @@ module hfh_fld #(
     return clipped;
   endfunction
 
-  // Wire byte 0 is the most significant byte unless the layout is little-endian
-  function automatic logic [63:0] assemble(input logic [63:0] bytes, input count_t count,
-                                           input logic little_endian);
-    logic [63:0] reversed;
-    for (int unsigned byte_index = 0; byte_index < 8; byte_index++) begin
-      reversed[8*byte_index+:8] = bytes[8*(7-byte_index)+:8];
-    end
-    // Arms that leave the function by return are not counted by Verilator 5.052.
-    // verilator coverage_off
-    if (little_endian) begin
-      return bytes;
-    end
-    // verilator coverage_on
-    return reversed >> {4'(8) - count, 3'b000};
-  endfunction
-
-  function automatic size_t saturate(input logic [63:0] value);
-    return (value[63:SIZE_W] != '0) ? '1 : value[SIZE_W-1:0];
-  endfunction
-
   // RESET INITIALIZATION
   // The type table has no reset of its own, so every row is written to ACT_IGNORE before traffic.
   logic      init_busy;
@@ -119,18 +108,22 @@ module hfh_fld #(
   template_t  in_template;
   /* verilator lint_on UNUSEDSIGNAL */
   field_t     in_type_field;
+  type_code_t in_type_byte;
   type_code_t in_type_code;
 
   assign in_template   = templates[msg.template_id];
   assign in_type_field = clip(in_template.msg_type, msg.window_bytes);
 
   hfh_fld_gather #(
-      .BYTES(1)
+      .ELEMENT_W(8),
+      .COUNT    (1)
   ) u_gather_type (
-      .window(msg.window),
-      .field (in_type_field),
-      .bytes (in_type_code)
+      .source  (msg.window),
+      .shift   (in_type_field.offset[WINDOW_POS_W-1:0]),
+      .elements(in_type_byte)
   );
+
+  assign in_type_code = (in_type_field.bytes != '0) ? in_type_byte : '0;
 
   // TYPE TABLE PORT
   typedef enum logic [2:0] {
@@ -255,98 +248,195 @@ module hfh_fld #(
   end
 
   // FIELDS GATHERED FROM THE INPUT
-  // Every field is gathered in the cycle the message is taken, so no stage holds the window. The
-  // second slot's fields are gathered beside the first slot's, because the action that tells
-  // which of them is needed only comes from the table in the next cycle.
-  field_t        key_field;
-  logic          key_little_endian;
-  logic   [63:0] key_bytes;
-  logic   [63:0] bid_price_bytes;
-  logic   [63:0] bid_size_bytes;
-  logic   [63:0] ask_price_bytes;
-  logic   [63:0] ask_size_bytes;
-  logic   [63:0] halt_bytes;
-  logic   [ 7:0] side_byte;
-  logic   [63:0] key_value;
-  logic   [63:0] bid_price_value;
-  logic   [63:0] bid_size_value;
-  logic   [63:0] ask_price_value;
-  logic   [63:0] ask_size_value;
+  // Every field is gathered from the input in two steps. The first runs in the cycle the message
+  // is taken and keeps a few bytes more than the value needs, so that the template select and
+  // the long part of each gather share that cycle. The last few bytes of shift, the byte order and
+  // the mask follow in stage A. The second slot's fields are gathered beside the first slot's,
+  // because the action that tells which of them is needed only comes from the table in stage A.
+  // Prices keep 40 bits and sizes 24, and only the nonzero flags of the bytes above them are
+  // gathered.
+  typedef struct packed {
+    logic [8*KEY_RUN-1:0] run;
+    logic [FINE_W-1:0]    fine;
+    logic [KEY_BYTES-1:0] keep;
+    logic                 little_endian;
+  } key_part_t;
 
-  assign key_field = msg.token ? field_t'(0) : in_template.key;
+  typedef struct packed {
+    logic [8*PRICE_RUN-1:0] run;
+    logic [FINE_W-1:0]      fine;
+    logic [PRICE_BYTES-1:0] keep;
+    logic                   high;
+  } price_part_t;
 
-  hfh_fld_gather u_gather_key (
-      .window(msg.window),
-      .field (clip(key_field, msg.window_bytes)),
-      .bytes (key_bytes)
+  typedef struct packed {
+    logic [8*SIZE_RUN-1:0] run;
+    logic [FINE_W-1:0]     fine;
+    logic [SIZE_BYTES-1:0] keep;
+    logic                  high;
+  } size_part_t;
+
+  logic        [WINDOW_BYTES-1:0] window_nonzero;
+  key_part_t                      key_part;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                           key_high;  // an eight-byte field has no bytes above it
+  logic                           bid_price_little_endian;  // the template's order, as in_held
+  logic                           bid_size_little_endian;
+  logic                           ask_price_little_endian;
+  logic                           ask_size_little_endian;
+  /* verilator lint_on UNUSEDSIGNAL */
+  price_part_t                    bid_price_part;
+  price_part_t                    ask_price_part;
+  size_part_t                     bid_size_part;
+  size_part_t                     ask_size_part;
+  field_t                         side_field;
+  logic        [             7:0] side_byte;
+  field_t                         halt_field;
+  logic        [             7:0] halt_flags;
+  logic        [             7:0] halt_inside;
+
+  always_comb begin
+    for (int unsigned index = 0; index < WINDOW_BYTES; index++) begin
+      window_nonzero[index] = |msg.window[8*index+:8];
+    end
+  end
+
+
+  hfh_fld_locate #(
+      .FIELD (hfh_fld_pkg::FIELD_KEY),
+      .BYTES (KEY_BYTES),
+      .FINE_W(FINE_W)
+  ) u_key (
+      .templates    (templates),
+      .template_id  (msg.template_id),
+      .absent       (msg.token),
+      .order_free   (msg.key_kind == KEY_LOCATE),
+      .window       (msg.window),
+      .nonzero      (window_nonzero),
+      .window_bytes (msg.window_bytes),
+      .run          (key_part.run),
+      .fine         (key_part.fine),
+      .keep         (key_part.keep),
+      .little_endian(key_part.little_endian),
+      .high         (key_high)
   );
 
-  hfh_fld_gather u_gather_bid_price (
-      .window(msg.window),
-      .field (clip(in_template.bid_price, msg.window_bytes)),
-      .bytes (bid_price_bytes)
+  hfh_fld_locate #(
+      .FIELD (hfh_fld_pkg::FIELD_BID_PRICE),
+      .BYTES (PRICE_BYTES),
+      .FINE_W(FINE_W)
+  ) u_bid_price (
+      .templates    (templates),
+      .template_id  (msg.template_id),
+      .absent       (1'b0),
+      .order_free   (1'b1),
+      .window       (msg.window),
+      .nonzero      (window_nonzero),
+      .window_bytes (msg.window_bytes),
+      .run          (bid_price_part.run),
+      .fine         (bid_price_part.fine),
+      .keep         (bid_price_part.keep),
+      .little_endian(bid_price_little_endian),
+      .high         (bid_price_part.high)
   );
 
-  hfh_fld_gather u_gather_bid_size (
-      .window(msg.window),
-      .field (clip(in_template.bid_size, msg.window_bytes)),
-      .bytes (bid_size_bytes)
+  hfh_fld_locate #(
+      .FIELD (hfh_fld_pkg::FIELD_BID_SIZE),
+      .BYTES (SIZE_BYTES),
+      .FINE_W(FINE_W)
+  ) u_bid_size (
+      .templates    (templates),
+      .template_id  (msg.template_id),
+      .absent       (1'b0),
+      .order_free   (1'b1),
+      .window       (msg.window),
+      .nonzero      (window_nonzero),
+      .window_bytes (msg.window_bytes),
+      .run          (bid_size_part.run),
+      .fine         (bid_size_part.fine),
+      .keep         (bid_size_part.keep),
+      .little_endian(bid_size_little_endian),
+      .high         (bid_size_part.high)
   );
 
-  hfh_fld_gather u_gather_ask_price (
-      .window(msg.window),
-      .field (clip(in_template.ask_price, msg.window_bytes)),
-      .bytes (ask_price_bytes)
+  hfh_fld_locate #(
+      .FIELD (hfh_fld_pkg::FIELD_ASK_PRICE),
+      .BYTES (PRICE_BYTES),
+      .FINE_W(FINE_W)
+  ) u_ask_price (
+      .templates    (templates),
+      .template_id  (msg.template_id),
+      .absent       (1'b0),
+      .order_free   (1'b1),
+      .window       (msg.window),
+      .nonzero      (window_nonzero),
+      .window_bytes (msg.window_bytes),
+      .run          (ask_price_part.run),
+      .fine         (ask_price_part.fine),
+      .keep         (ask_price_part.keep),
+      .little_endian(ask_price_little_endian),
+      .high         (ask_price_part.high)
   );
 
-  hfh_fld_gather u_gather_ask_size (
-      .window(msg.window),
-      .field (clip(in_template.ask_size, msg.window_bytes)),
-      .bytes (ask_size_bytes)
+  hfh_fld_locate #(
+      .FIELD (hfh_fld_pkg::FIELD_ASK_SIZE),
+      .BYTES (SIZE_BYTES),
+      .FINE_W(FINE_W)
+  ) u_ask_size (
+      .templates    (templates),
+      .template_id  (msg.template_id),
+      .absent       (1'b0),
+      .order_free   (1'b1),
+      .window       (msg.window),
+      .nonzero      (window_nonzero),
+      .window_bytes (msg.window_bytes),
+      .run          (ask_size_part.run),
+      .fine         (ask_size_part.fine),
+      .keep         (ask_size_part.keep),
+      .little_endian(ask_size_little_endian),
+      .high         (ask_size_part.high)
   );
 
-  hfh_fld_gather u_gather_halt (
-      .window(msg.window),
-      .field (clip(in_template.halt, msg.window_bytes)),
-      .bytes (halt_bytes)
+  // Side byte, and the halt field as nonzero flags only
+  assign side_field = clip(in_template.side, msg.window_bytes);
+  assign halt_field = clip(in_template.halt, msg.window_bytes);
+
+  hfh_fld_gather #(
+      .ELEMENT_W(8),
+      .COUNT    (1)
+  ) u_side (
+      .source  (msg.window),
+      .shift   (side_field.offset[WINDOW_POS_W-1:0]),
+      .elements(side_byte)
   );
 
   hfh_fld_gather #(
-      .BYTES(1)
-  ) u_gather_side (
-      .window(msg.window),
-      .field (clip(in_template.side, msg.window_bytes)),
-      .bytes (side_byte)
+      .ELEMENT_W(1),
+      .COUNT    (8)
+  ) u_halt (
+      .source  (window_nonzero),
+      .shift   (halt_field.offset[WINDOW_POS_W-1:0]),
+      .elements(halt_flags)
   );
 
-  assign key_little_endian = in_template.little_endian && (msg.key_kind == KEY_LOCATE);
-  assign key_value = assemble(key_bytes, field_count(key_field.bytes), key_little_endian);
-  assign bid_price_value = assemble(
-      bid_price_bytes, field_count(in_template.bid_price.bytes), in_template.little_endian
-  );
-  assign bid_size_value = assemble(
-      bid_size_bytes, field_count(in_template.bid_size.bytes), in_template.little_endian
-  );
-  assign ask_price_value = assemble(
-      ask_price_bytes, field_count(in_template.ask_price.bytes), in_template.little_endian
-  );
-  assign ask_size_value = assemble(
-      ask_size_bytes, field_count(in_template.ask_size.bytes), in_template.little_endian
-  );
+  always_comb begin
+    for (int unsigned index = 0; index < 8; index++) begin
+      halt_inside[index] = 4'(index) < halt_field.bytes;
+    end
+  end
 
   // MESSAGE AS TAKEN
   typedef struct packed {
     meta_t             meta;
     key_kind_e         key_kind;
-    key_t              key;
+    key_part_t         key;
     logic [SLOT_W-1:0] slot;
     logic [2:0]        scale;
-    price_t            bid_price;
-    logic              bid_overflow;
-    size_t             bid_size;
-    price_t            ask_price;
-    logic              ask_overflow;
-    size_t             ask_size;
+    logic              little_endian;
+    price_part_t       bid_price;
+    size_part_t        bid_size;
+    price_part_t       ask_price;
+    size_part_t        ask_size;
     logic              side_bid;
     logic              halted;
   } held_t;
@@ -354,29 +444,28 @@ module hfh_fld #(
   held_t in_held;
 
   always_comb begin
-    in_held                   = '0;
-    in_held.meta.token        = msg.token;
-    in_held.meta.token_kind   = msg.token_kind;
-    in_held.meta.action       = ACT_IGNORE;
-    in_held.meta.venue        = msg.token ? venue_t'(0) : msg.venue;
-    in_held.meta.channel      = msg.channel;
-    in_held.meta.origin       = msg.origin;
-    in_held.meta.epoch        = msg.epoch;
+    in_held = '0;
+    in_held.meta.token = msg.token;
+    in_held.meta.token_kind = msg.token_kind;
+    in_held.meta.action = ACT_IGNORE;
+    in_held.meta.venue = msg.token ? venue_t'(0) : msg.venue;
+    in_held.meta.channel = msg.channel;
+    in_held.meta.origin = msg.origin;
+    in_held.meta.epoch = msg.epoch;
     in_held.meta.every_change = msg.every_change;
-    in_held.meta.seq          = msg.seq;
-    in_held.meta.stamp        = msg.stamp;
-    in_held.key_kind          = msg.token ? KEY_LOCATE : msg.key_kind;
-    in_held.key               = key_value;
-    in_held.slot              = in_type_code[SLOT_W-1:0];
-    in_held.scale             = in_template.price_scale;
-    in_held.bid_price         = bid_price_value[PRICE_W-1:0];
-    in_held.bid_overflow      = (bid_price_value[63:PRICE_W] != '0);
-    in_held.bid_size          = saturate(bid_size_value);
-    in_held.ask_price         = ask_price_value[PRICE_W-1:0];
-    in_held.ask_overflow      = (ask_price_value[63:PRICE_W] != '0);
-    in_held.ask_size          = saturate(ask_size_value);
-    in_held.side_bid          = (side_byte == in_template.side_bid_code);
-    in_held.halted            = (halt_bytes != '0);
+    in_held.meta.seq = msg.seq;
+    in_held.meta.stamp = msg.stamp;
+    in_held.key_kind = msg.token ? KEY_LOCATE : msg.key_kind;
+    in_held.key = key_part;
+    in_held.slot = in_type_code[SLOT_W-1:0];
+    in_held.scale = in_template.price_scale;
+    in_held.little_endian = in_template.little_endian;
+    in_held.bid_price = bid_price_part;
+    in_held.bid_size = bid_size_part;
+    in_held.ask_price = ask_price_part;
+    in_held.ask_size = ask_size_part;
+    in_held.side_bid = (side_field.bytes != '0 ? side_byte : 8'h00) == in_template.side_bid_code;
+    in_held.halted = (halt_flags & halt_inside) != '0;
   end
 
   // SKID REGISTER
@@ -497,6 +586,48 @@ module hfh_fld #(
   end
 
   // SLOT OF THIS CYCLE
+  price_part_t                     a_price_part;
+  size_part_t                      a_size_part;
+  logic        [8*PRICE_BYTES-1:0] a_price_value;
+  logic        [ 8*SIZE_BYTES-1:0] a_size_value;
+  logic        [        KEY_W-1:0] a_key_value;
+
+  assign a_price_part = a_phase ? a_held.ask_price : a_held.bid_price;
+  assign a_size_part  = a_phase ? a_held.ask_size : a_held.bid_size;
+
+  hfh_fld_assemble #(
+      .BYTES (PRICE_BYTES),
+      .FINE_W(FINE_W)
+  ) u_price (
+      .run          (a_price_part.run),
+      .fine         (a_price_part.fine),
+      .keep         (a_price_part.keep),
+      .little_endian(a_held.little_endian),
+      .value        (a_price_value)
+  );
+
+  hfh_fld_assemble #(
+      .BYTES (SIZE_BYTES),
+      .FINE_W(FINE_W)
+  ) u_size (
+      .run          (a_size_part.run),
+      .fine         (a_size_part.fine),
+      .keep         (a_size_part.keep),
+      .little_endian(a_held.little_endian),
+      .value        (a_size_value)
+  );
+
+  hfh_fld_assemble #(
+      .BYTES (KEY_BYTES),
+      .FINE_W(FINE_W)
+  ) u_key_value (
+      .run          (a_held.key.run),
+      .fine         (a_held.key.fine),
+      .keep         (a_held.key.keep),
+      .little_endian(a_held.key.little_endian),
+      .value        (a_key_value)
+  );
+
   always_comb begin
     a_item             = '0;
     a_item.first       = !a_phase && a_book;
@@ -504,9 +635,9 @@ module hfh_fld #(
     a_item.meta        = a_held.meta;
     a_item.meta.action = a_action;
     a_item.scale       = a_held.scale;
-    a_item.price       = a_phase ? a_held.ask_price : a_held.bid_price;
-    a_item.overflow    = a_phase ? a_held.ask_overflow : a_held.bid_overflow;
-    a_item.size        = a_phase ? a_held.ask_size : a_held.bid_size;
+    a_item.price       = a_price_value[PRICE_W-1:0];
+    a_item.overflow    = a_price_part.high || (a_price_value[8*PRICE_BYTES-1:PRICE_W] != '0);
+    a_item.size        = a_size_part.high ? '1 : a_size_value;
     a_item.flag        = (a_action_held == ACT_HALT) ? a_held.halted : a_held.side_bid;
   end
 
@@ -525,7 +656,7 @@ module hfh_fld #(
     if (a_emit && !a_phase) begin
       lookup.lookup   <= a_book;
       lookup.key_kind <= a_held.key_kind;
-      lookup.key      <= a_held.key;
+      lookup.key      <= a_key_value;
       lookup.venue    <= a_held.meta.venue;
     end
   end

@@ -1,36 +1,32 @@
-// Up to eight bytes of a message window starting at a field's offset.
+// A run of elements from a wider vector, taken from a start position and wrapping past the last.
 module hfh_fld_gather #(
-    parameter int unsigned BYTES = 8
+    parameter int unsigned ELEMENT_W = 8,
+    parameter int unsigned ELEMENTS = hfh_pkg::WINDOW_BYTES,
+    parameter int unsigned COUNT = 8,
+    parameter int unsigned STEP = 1,  // elements per unit of shift
+    parameter int unsigned SHIFT_W = $clog2(ELEMENTS)
 ) (
-    input  logic            [hfh_pkg::WINDOW_W-1:0] window,
-    input  hfh_pkg::field_t                         field,
-    output logic            [          8*BYTES-1:0] bytes
+    input  logic [ELEMENTS*ELEMENT_W-1:0] source,
+    input  logic [           SHIFT_W-1:0] shift,
+    output logic [   COUNT*ELEMENT_W-1:0] elements
 );
 
-  import hfh_pkg::*;
+  localparam int unsigned WIDTH = ELEMENTS * ELEMENT_W;
 
-  localparam int unsigned LEVELS = $clog2(WINDOW_BYTES);
+  logic [WIDTH-1:0] rotated;
 
-  logic [WINDOW_W-1:0] shifted;
-
-  // BYTE SHIFT
-  // The largest step goes first, so each later step only carries the bytes still needed and
-  // synthesis keeps about a sixth of a full 512-bit shifter. Offset bits above the window are not
-  // looked at, because the caller clips the byte count of such a field to zero.
+  // ROTATION
+  // The largest step goes first, so each later step only carries the elements still needed and
+  // synthesis keeps a small part of a full rotator.
   always_comb begin
-    shifted = window;
-    for (int level = LEVELS - 1; level >= 0; level--) begin
-      if (field.offset[level]) begin
-        shifted = shifted >> (8 << level);
+    rotated = source;
+    for (int level = SHIFT_W - 1; level >= 0; level--) begin
+      if (shift[level]) begin
+        rotated = WIDTH'({rotated, rotated} >> (ELEMENT_W * STEP << level));
       end
     end
   end
 
-  // Bytes past the field's count read as zero
-  always_comb begin
-    for (int unsigned byte_index = 0; byte_index < BYTES; byte_index++) begin
-      bytes[8*byte_index+:8] = (4'(byte_index) < field.bytes) ? shifted[8*byte_index+:8] : 8'h00;
-    end
-  end
+  assign elements = rotated[COUNT*ELEMENT_W-1:0];
 
 endmodule

@@ -35,17 +35,13 @@ module hfh_fld_norm #(
 
   localparam limits_t LIMITS = make_limits();  // largest wire price that fits after scaling
 
-  // CARRY-SAVE SCALING: TIMES 10,000, 100 AND 10
-  // The three steps run in the cycle the slot arrives, and the one carry-propagate add is left
-  // for the next cycle. Times 10,000 goes first, while the price is still a single row, because
-  // it has the most terms. An overflow is found on the wire value, so no step is wider than the
-  // price.
+  // CARRY-SAVE SCALING: TIMES 10,000
+  // Only this step runs in the cycle the slot arrives, and times 100 and 10 run in stage C ahead
+  // of the one carry-propagate add, which leaves room for the last part of the field gather here.
+  // Times 10,000 goes first, while the price is still a single row, because it has the most terms.
+  // An overflow is found on the wire value, so no step is wider than the price.
   price_t sum_10000;
   price_t carry_10000;
-  price_t sum_100;
-  price_t carry_100;
-  price_t sum_10;
-  price_t carry_10;
   logic   in_overflow;
 
   hfh_fld_scale #(
@@ -58,26 +54,6 @@ module hfh_fld_norm #(
       .carry_out(carry_10000)
   );
 
-  hfh_fld_scale #(
-      .FACTOR(100)
-  ) u_scale_100 (
-      .enable   (item.scale[1]),
-      .sum_in   (sum_10000),
-      .carry_in (carry_10000),
-      .sum_out  (sum_100),
-      .carry_out(carry_100)
-  );
-
-  hfh_fld_scale #(
-      .FACTOR(10)
-  ) u_scale_10 (
-      .enable   (item.scale[0]),
-      .sum_in   (sum_100),
-      .carry_in (carry_100),
-      .sum_out  (sum_10),
-      .carry_out(carry_10)
-  );
-
   assign in_overflow = item.overflow || (item.price > LIMITS[item.scale]);
 
   // STAGE C: SUM AND CARRY HELD
@@ -87,6 +63,8 @@ module hfh_fld_norm #(
     meta_t  meta;
     price_t sum;
     price_t carry;
+    logic   times_hundred;
+    logic   times_ten;
     logic   overflow;
     size_t  size;
     logic   flag;
@@ -97,12 +75,36 @@ module hfh_fld_norm #(
   logic   c_advance;
   logic   c_to_hold;
   logic   out_free;
+  price_t c_sum_100;
+  price_t c_carry_100;
+  price_t c_sum;
+  price_t c_carry;
   price_t c_price;
 
   assign c_to_hold = c_item.first && !c_item.last;
   assign c_advance = c_valid && (c_to_hold || out_free);
   assign item_free = !c_valid || c_advance;
-  assign c_price   = c_item.sum + c_item.carry;
+  assign c_price   = c_sum + c_carry;
+
+  hfh_fld_scale #(
+      .FACTOR(100)
+  ) u_scale_100 (
+      .enable   (c_item.times_hundred),
+      .sum_in   (c_item.sum),
+      .carry_in (c_item.carry),
+      .sum_out  (c_sum_100),
+      .carry_out(c_carry_100)
+  );
+
+  hfh_fld_scale #(
+      .FACTOR(10)
+  ) u_scale_10 (
+      .enable   (c_item.times_ten),
+      .sum_in   (c_sum_100),
+      .carry_in (c_carry_100),
+      .sum_out  (c_sum),
+      .carry_out(c_carry)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,8 +121,10 @@ module hfh_fld_norm #(
       c_item.first    <= item.first;
       c_item.last     <= item.last;
       c_item.meta     <= item.meta;
-      c_item.sum      <= sum_10;
-      c_item.carry    <= carry_10;
+      c_item.sum           <= sum_10000;
+      c_item.carry         <= carry_10000;
+      c_item.times_hundred <= item.scale[1];
+      c_item.times_ten     <= item.scale[0];
       c_item.overflow <= in_overflow;
       c_item.size     <= item.size;
       c_item.flag     <= item.flag;
