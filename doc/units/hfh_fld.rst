@@ -9,7 +9,7 @@ Type filtering runs at one message a cycle. A message bound for the book (any ac
 Pipeline
 ========
 
-The unit is a stalling pipeline. Every field is gathered from the input window in the cycle the message is taken, so no stage holds the window. Stage A holds the gathered fields while the action arrives from the type table. A message taken while stage A is busy waits in a skid register in front of it, and its type-table row is caught there when it arrives. ``msg_ready`` is therefore driven from flops, and the message behind a book-bound one is taken in the cycle it is offered. While the skid register is full, ``msg_ready`` is low. Stage C carries one slot a cycle, where a book-bound message fills two slots (bid, then ask with the side or halt flag) and any other message one.
+The unit is a stalling pipeline. Every field is gathered from the input window in two steps. The first runs in the cycle the message is taken and leaves a run of the window a few bytes wider than the field's value, so no stage holds the window. Stage A holds these runs while the action arrives from the type table, and finishes the gather for the slot it sends on. A message taken while stage A is busy waits in a skid register in front of it, and its type-table row is caught there when it arrives. ``msg_ready`` is therefore driven from flops, and the message behind a book-bound one is taken in the cycle it is offered. While the skid register is full, ``msg_ready`` is low. Stage C carries one slot a cycle, where a book-bound message fills two slots (bid, then ask with the side or halt flag) and any other message one.
 
 .. list-table::
    :header-rows: 1
@@ -18,21 +18,29 @@ The unit is a stalling pipeline. Every field is gathered from the input window i
    * - Cycle
      - Work
    * - 0
-     - template selected, type byte and every field gathered from the input window and assembled, type-table row read, fields registered in A
+     - template fields selected, type byte gathered and the type-table row read, every other field gathered to its run, runs registered in A
    * - 1
-     - A: action taken from the row, key into the lookup register, first slot (bid price and bid size) scaled in carry-save form into C
+     - A: action taken from the row, key finished into the lookup register, first slot (bid price and bid size) finished and multiplied by 10,000 in carry-save form into C
    * - 2
-     - A, book-bound only: second slot (ask price and ask size, with the side or halt flag) scaled into C. C: the first slot's add, into the holding register
+     - A, book-bound only: second slot (ask price and ask size, with the side or halt flag) into C in the same way. C: the first slot's times 100 and times 10, its add, into the holding register
    * - 2 or 3
-     - C: the last slot's add, the output assembled with the held slot and registered
+     - C: the last slot's times 100, times 10 and add, the output assembled with the held slot and registered
    * - 3 or 4
      - ``dec_valid``, 3 cycles after the message was taken for a token or an ignored message and 4 for a book-bound one
 
-The key reaches ``lookup_valid`` 2 cycles after the message was taken. ``hfh_sym`` reads its tables in the cycle it takes the key, so its result is ready in cycle 4 with the prices of a book-bound message, and ``upd_valid`` follows 5 cycles after this unit took the message, for every kind of message. Before this layout the path took 7 cycles for a book-bound message.
+The key reaches ``lookup_valid`` 2 cycles after the message was taken. ``hfh_sym`` reads its tables in the cycle it takes the key, so its result is ready in cycle 4 with the prices of a book-bound message, and ``upd_valid`` follows 5 cycles after this unit took the message, for every kind of message.
 
-The scaling multiplies by 10,000, 100 and 10 as ``price_scale[2]``, ``[1]`` and ``[0]`` select, in that order, on a price kept as a sum and a carry vector. Each step adds shifted copies of both vectors (five terms for 10,000, taken from the single price, then six for 100 and four for 10) through a tree of 3:2 carry-save adders, so cycle 1 or 2 holds no carry-propagate add. Stage C then makes the one 36-bit add. Only the low 36 bits are summed. Overflow is found by comparing the wire price with the largest value that still fits after the whole scaling, for example 6,871 at scale 7, so nothing is wider than the price.
+The scaling multiplies by 10,000, 100 and 10 as ``price_scale[2]``, ``[1]`` and ``[0]`` select, in that order, on a price kept as a sum and a carry vector. Each step adds shifted copies of both vectors (five terms for 10,000, taken from the single price, then six for 100 and four for 10) through a tree of 3:2 carry-save adders. Times 10,000 runs in stage A, and times 100 and 10 run in stage C ahead of the one 36-bit add. Only the low 36 bits are summed. Overflow is found by comparing the wire price with the largest value that still fits after the whole scaling, for example 6,871 at scale 7, so nothing is wider than the price.
 
-The byte gathers shift the window by 32, 16, 8, 4, 2 and 1 bytes in that order, so each step carries only the bytes the later steps still need. There are eight of them on the input: the type byte and the side byte, and the key, the two prices, the two sizes and the halt field. The second slot's fields are gathered with the first slot's, because the action that tells which of them a message needs only arrives from the table in cycle 1.
+Field gathers
+=============
+
+Each numeric field (the key, the two prices and the two sizes) has its own gather, ``hfh_fld_locate``, which selects its field of the message's template by itself. Its start is formed for all eight templates ahead of that select, so that the adder of a big-endian start is not on the path from ``template_id``. A little-endian field starts at its offset. A big-endian field is read back from its last byte, so it starts at ``offset + bytes - n`` for a value of ``n`` bytes.
+
+* In cycle 0 the window is rotated by the start in steps of 32, 16, 8 and 4 bytes, the largest first, and the run keeps ``n + 3`` bytes. The low two bits of the start and a mask of the value bytes that lie in the field and in the window are registered beside it.
+* In stage A, ``hfh_fld_assemble`` shifts the run by the low two bits, puts the bytes in order and applies the mask. Stage A has one such step for the key and one each for the price and size of the slot it sends, shared by bid and ask.
+
+A price keeps 5 bytes and a size 3. Only the nonzero flag of each window byte is gathered for the bytes above them, 8 flags from the field's offset, so a price overflow or a saturated size needs no gather of those bytes. The type and side bytes are gathered whole in cycle 0, and the halt field only as nonzero flags.
 
 Field rules
 ===========
@@ -136,14 +144,29 @@ Area and timing
    * - every field gathered on the input, one carry-save cycle and one add
      - 23,002
      - +114.6 ps
-   * - the same, measured again before the next change
-     - 23,277
-     - -23.2 ps
-   * - now, ``msg_ready`` loaded into a register
+   * - the same, ``msg_ready`` loaded into a register
      - 23,626
      - +28.9 ps
 
-The budget in the architecture's area plan is 10,000 cells, which this unit still misses. The present layout trades about 1,650 cells for two cycles of latency. Gathering every field on the input takes eight byte gathers instead of four, which are now the largest logic, but the window is no longer held in stage A and in the skid register, and a message's sequence, stamp and channel ride in four registers instead of six. The skid register is kept because without it a message behind a book-bound one waited a cycle in ``hfh_split``, which slowed the credit loop of the deferred source. The worst path runs from the input message through the template select, a byte gather and the byte-order shift into stage A. Its slack moves by more than 100 ps between syntheses of nearly the same logic, and the register for ``msg_ready`` is not on it.
+The flow's own synthesis of this unit alone with ``syn/unit.sdc``, before placement at the slow corner, gives these figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Build
+     - Cells outside the macro
+     - Worst setup slack at 600 MHz
+   * - every field gathered whole on the input
+     - full
+     - 23,196
+     - -453.9 ps
+   * - gathers in two steps, template select per gather
+     - full
+     - 25,684
+     - +356.2 ps
+
+The budget in the architecture's area plan is 10,000 cells, which this unit still misses, by more than before. The old worst path ran from ``template_id`` through the template select, the start of a field, a whole byte gather and the byte-order shift into stage A. Both the select and the gather drive hundreds of loads, and before placement each of them cost about 500 ps of buffering, so together they did not fit in the cycle with 20% of it given to the input. Splitting the gather across the input register costs the wider runs in stage A and in the skid register, and the starts formed for every template add five sets of eight small adders. The worst path now runs in stage C, from the held sum through times 100, times 10 and the add into the output register.
 
 Verification
 ============
