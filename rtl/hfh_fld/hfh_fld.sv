@@ -248,10 +248,10 @@ module hfh_fld #(
   end
 
   // FIELDS GATHERED FROM THE INPUT
-  // Every field is gathered from the input in two steps. The first runs in the cycle the message
-  // is taken and keeps a few bytes more than the value needs, so that the template select and
-  // the long part of each gather share that cycle. The last few bytes of shift, the byte order and
-  // the mask follow in stage A. The second slot's fields are gathered beside the first slot's,
+  // Every field is gathered from the input in two steps, because the template select and a whole
+  // gather do not both fit in the cycle the message is taken. The first step keeps a few bytes
+  // more than the value needs, and the last bytes of shift, the byte order and the mask follow in
+  // stage A. The second slot's fields are gathered beside the first slot's,
   // because the action that tells which of them is needed only comes from the table in stage A.
   // Prices keep 40 bits and sizes 24, and only the nonzero flags of the bytes above them are
   // gathered.
