@@ -318,6 +318,9 @@ module hfh_csr #(
   logic       [CFG_ADDR_W-1:0] cfg_walk_channel;
   logic                        cfg_read_issue;
   logic       [CFG_ADDR_W-1:0] cfg_read_channel;
+  logic       [           2:0] cfg_read_word;
+  logic                        cfg_read_answer;  // a host read of a channel word answers
+  logic       [           2:0] cfg_pick;
   logic                        cfg_ram_enable;
   logic                        cfg_ram_write;
   logic       [CFG_ADDR_W-1:0] cfg_ram_addr;
@@ -325,7 +328,8 @@ module hfh_csr #(
   chan_cfg_t                   cfg_ram_rdata;
 
   assign cfg_write_busy = cfg_write_state != CFG_WRITE_IDLE;
-  assign chan_word_old = chan_word(cfg_ram_rdata, cfg_write_word);
+  assign cfg_pick = cfg_read_answer ? cfg_read_word : cfg_write_word;
+  assign chan_word_old = chan_word(cfg_ram_rdata, cfg_pick);
   assign chan_word_new = merge_bytes(chan_word_old, cfg_write_data, cfg_write_strobe);
   assign cfg_merged = chan_update(cfg_ram_rdata, cfg_write_word, chan_word_new);
   assign walking = cfg_walking || tmpl_walking;
@@ -734,7 +738,6 @@ module hfh_csr #(
 
   logic chan_read_live;  // the read is of CHAN_NEXT_LO or CHAN_STATE
   logic chan_read_cfg;  // the read is of CHAN_CFG, CHAN_WINDOW or CHAN_RECOVERY
-  logic [2:0] cfg_read_word;
   logic chan_read_state;  // CHAN_STATE rather than CHAN_NEXT_LO
   logic [31:0] chan_next_latch;
   logic [31:0] chan_state_word;
@@ -803,6 +806,7 @@ module hfh_csr #(
   assign cfg_read_issue  = (read_state == READ_CFG) && !walking &&
       (cfg_write_state == CFG_WRITE_IDLE);
   assign tmpl_read_answer = read_state == READ_TMPL_RESPOND;
+  assign cfg_read_answer = read_state == READ_CFG_RESPOND;
   assign tmpl_read_issue = (read_state == READ_TMPL) && !walking && !tmpl_wr_valid &&
       (cfg_write_state == CFG_WRITE_IDLE);
 
@@ -905,7 +909,7 @@ module hfh_csr #(
         READ_CFG_RESPOND: begin
           read_state    <= READ_IDLE;
           s_axil_rvalid <= 1'b1;
-          s_axil_rdata  <= chan_word(cfg_ram_rdata, cfg_read_word);
+          s_axil_rdata  <= chan_word_old;
           s_axil_rresp  <= RESP_OKAY;
         end
         READ_CHAN_RESPOND: begin

@@ -141,6 +141,21 @@ module hfh_csr_stats #(
   endfunction
   // verilator coverage_on
 
+  // Fixed counters, banks and queue of a lane, counted during elaboration only
+  // verilator coverage_off
+  function automatic int unsigned destinations(input int unsigned source);
+    int unsigned count;
+    count = (depth_of(6'(source)) != 0) ? 1 : 0;
+    for (int unsigned slot = 0; slot < FIXED; slot++) begin
+      count += FIXED_MAP[slot].lanes[source] ? 1 : 0;
+    end
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      count += BANK_MAP[bank].lanes[source] ? 1 : 0;
+    end
+    return count;
+  endfunction
+  // verilator coverage_on
+
   logic [     SOURCES-1:0] banked;
   logic [     SOURCES-1:0] fixed;
   logic [     SOURCES-1:0] queued;
@@ -174,8 +189,11 @@ module hfh_csr_stats #(
       assign bank_take[bank][source] = to_bank[bank];
     end
 
+    // A lane whose every pulse has one place to go takes no id compare
     for (genvar slot = 0; slot < FIXED; slot++) begin : g_fixed_lane
-      if (FIXED_MAP[slot].lanes[source]) begin : g_taken
+      if (FIXED_MAP[slot].lanes[source] && destinations(source) == 1) begin : g_only
+        assign to_fixed[slot] = increments[source].valid;
+      end else if (FIXED_MAP[slot].lanes[source]) begin : g_taken
         assign to_fixed[slot] = increments[source].valid &&
             increments[source].id == FIXED_MAP[slot].id;
       end else begin : g_other
@@ -718,7 +736,6 @@ module hfh_csr_stats #(
       bank_part       <= '0;
       finishing       <= 1'b0;
       read_done       <= 1'b0;
-      read_data       <= '0;
     end else begin
       host_read_cycle <= host_turn;
       finishing       <= finish;
@@ -733,10 +750,12 @@ module hfh_csr_stats #(
         bank_part <= part_value[0] + part_value[1];
       end
       if (finishing) begin
-        read_data <= stored + bank_part;
+        stored <= stored + bank_part;
       end
     end
   end
+
+  assign read_data = stored;
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
@@ -747,6 +766,15 @@ module hfh_csr_stats #(
     else $error("hfh_csr_stats: source %0d saturated a queued count", source);
     assert property (@(posedge clk) disable iff (!rst_n) take[source] |-> waiting[source])
     else $error("hfh_csr_stats: turn of source %0d with an empty queue", source);
+  end
+  for (genvar source = 0; source < SOURCES; source++) begin : g_only_assert
+    for (genvar slot = 0; slot < FIXED; slot++) begin : g_slot
+      if (FIXED_MAP[slot].lanes[source] && destinations(source) == 1) begin : g_only
+        assert property (@(posedge clk) disable iff (!rst_n) increments[source].valid |->
+            increments[source].id == FIXED_MAP[slot].id)
+        else $error("hfh_csr_stats: source %0d pulsed an id without a counter", source);
+      end
+    end
   end
   for (genvar slot = 0; slot < FIXED; slot++) begin : g_fixed_assert
     assert property (@(posedge clk) disable iff (!rst_n) !fixed_saturated[slot])
