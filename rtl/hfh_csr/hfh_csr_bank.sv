@@ -100,34 +100,51 @@ module hfh_csr_bank #(
   end
 
   // MODIFY AND WRITE
-  // The word written in the previous cycle is not yet visible to a read on the same edge, so it
-  // is forwarded. An increment carries out of a field's low bits into its carry bits, and a drain
-  // hands every field's carry bits on and writes them back as zero.
+  // The word written in the previous cycle is not yet visible to a read on the same edge. Rather
+  // than forward the whole word, the read is corrected by what that write changed: its amounts
+  // are added again, or after a drain the carry bits are taken as zero. An increment carries out
+  // of a field's low bits into its carry bits, and a drain hands every field's carry bits on and
+  // writes them back as zero.
   logic                m_increment;
   logic                m_sample;
   logic [   ROW_W-1:0] m_row;
   logic [ FIELD_W-1:0] m_field;
-  logic [AMOUNT_W-1:0] m_amount    [FIELDS];
+  logic [AMOUNT_W-1:0] m_amount     [FIELDS];
   logic                last_valid;
+  logic                last_drain;
   logic [   ROW_W-1:0] last_row;
-  logic [  WORD_W-1:0] last_word;
+  logic [AMOUNT_W-1:0] last_amount  [FIELDS];
+  logic                forward;
   logic [  WORD_W-1:0] rdata;
-  logic [  WORD_W-1:0] base;
+  logic [  WORD_W-1:0] current;
   logic [  WORD_W-1:0] next_word;
   logic [  FIELDS-1:0] carries;
+  logic [  FIELDS-1:0] overflow;
   logic                write;
   logic [   ROW_W-1:0] write_addr;
   logic [  WORD_W-1:0] wdata;
 
-  assign base = (last_valid && last_row == m_row) ? last_word : rdata;
+  assign forward = last_valid && last_row == m_row;
 
+  // Samples and drains carry no amount, so for them the current word is the stored count
   always_comb begin
     for (int field = 0; field < int'(FIELDS); field++) begin
-      logic [COUNT_W-1:0] value;
-      value = base[field*COUNT_W+:COUNT_W];
-      carries[field] = value[COUNT_W-1:LOW_W] != '0;
-      next_word[field*COUNT_W+:COUNT_W] = m_drain ? {CARRY_W'(0), value[LOW_W-1:0]} :
-          value + COUNT_W'(m_amount[field]);
+      logic [COUNT_W-1:0] stored;
+      logic [AMOUNT_W:0] added;
+      logic [COUNT_W:0] sum;
+      stored = rdata[field*COUNT_W+:COUNT_W];
+      added  = (AMOUNT_W + 1)'(m_amount[field]);
+      if (forward && last_drain) begin
+        stored[COUNT_W-1:LOW_W] = '0;
+      end else if (forward) begin
+        added = added + (AMOUNT_W + 1)'(last_amount[field]);
+      end
+      sum = (COUNT_W + 1)'(stored) + (COUNT_W + 1)'(added);
+      overflow[field] = sum[COUNT_W];
+      current[field*COUNT_W+:COUNT_W] = sum[COUNT_W-1:0];
+      carries[field] = sum[COUNT_W-1:LOW_W] != '0;
+      next_word[field*COUNT_W+:COUNT_W] = m_drain ? {CARRY_W'(0), sum[LOW_W-1:0]} :
+          sum[COUNT_W-1:0];
     end
   end
 
@@ -135,7 +152,7 @@ module hfh_csr_bank #(
   assign write_addr   = clearing ? clear_row : m_row;
   assign wdata        = clearing ? '0 : next_word;
   assign sample_done  = m_sample;
-  assign sample_value = base[m_field*COUNT_W+:COUNT_W];
+  assign sample_value = current[m_field*COUNT_W+:COUNT_W];
   assign carry_busy   = carry_valid || m_drain;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -146,10 +163,11 @@ module hfh_csr_bank #(
       m_row       <= '0;
       m_field     <= '0;
       last_valid  <= 1'b0;
+      last_drain  <= 1'b0;
       last_row    <= '0;
-      last_word   <= '0;
       for (int field = 0; field < int'(FIELDS); field++) begin
-        m_amount[field] <= '0;
+        m_amount[field]    <= '0;
+        last_amount[field] <= '0;
       end
     end else begin
       m_increment <= hit;
@@ -158,10 +176,11 @@ module hfh_csr_bank #(
       m_row       <= read_addr;
       m_field     <= want_field;
       last_valid  <= (m_increment || m_drain) && !clearing;
+      last_drain  <= m_drain;
       last_row    <= m_row;
-      last_word   <= next_word;
       for (int field = 0; field < int'(FIELDS); field++) begin
-        m_amount[field] <= hit ? hit_amount[field] : '0;
+        m_amount[field]    <= hit ? hit_amount[field] : '0;
+        last_amount[field] <= m_amount[field];
       end
     end
   end
@@ -200,7 +219,7 @@ module hfh_csr_bank #(
         held      <= carries;
         carry_row <= m_row;
         for (int field = 0; field < int'(FIELDS); field++) begin
-          held_count[field] <= base[field*COUNT_W+LOW_W+:CARRY_W];
+          held_count[field] <= current[field*COUNT_W+LOW_W+:CARRY_W];
         end
       end
     end
@@ -235,14 +254,6 @@ module hfh_csr_bank #(
     end
   end
 
-  logic [FIELDS-1:0] field_overflow;
-
-  always_comb begin
-    for (int field = 0; field < int'(FIELDS); field++) begin
-      field_overflow[field] = next_word[field*COUNT_W+:COUNT_W] < base[field*COUNT_W+:COUNT_W];
-    end
-  end
-
   assert property (@(posedge clk) disable iff (!rst_n) run < WAIT_W'(WAIT_LIMIT))
   else $error("hfh_csr_bank: increments in %0d cycles in a row", run);
   assert property (@(posedge clk) disable iff (!rst_n) clearing |-> !hit)
@@ -259,7 +270,7 @@ module hfh_csr_bank #(
   else $error("hfh_csr_bank: increment of zero");
   assert property (@(posedge clk) disable iff (!rst_n) sample_request |-> !pending && !m_sample)
   else $error("hfh_csr_bank: sample requested while one is open");
-  assert property (@(posedge clk) disable iff (!rst_n) m_increment |-> field_overflow == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) m_increment |-> overflow == '0)
   else $error("hfh_csr_bank: carry bits of row %0d overflowed", m_row);
   assert property (@(posedge clk) disable iff (!rst_n) carry_take |-> carry_valid)
   else $error("hfh_csr_bank: carry taken when none is held");

@@ -463,7 +463,8 @@ module hfh_csr_stats #(
           mark  <= 1'b0;
         end else begin
           count <= next_count[HELD_W-1:0];
-          mark  <= mark_now ? (next_count != '0) : mark && !fixed_turn[slot];
+          mark  <= mark_now ? (count != '0 && !fixed_turn[slot]) || arrivals != '0 :
+              mark && !fixed_turn[slot];
         end
       end
     end else begin : g_absent
