@@ -146,26 +146,48 @@ module hfh_csr #(
     SPACE_STAT
   } space_e;
 
+  // A range is matched as its aligned block of the next power of two and an offset inside it,
+  // because a compare of the whole address against both ends costs two subtractors.
+  function automatic logic in_range(input logic [AXIL_ADDR_W-1:0] address,
+                                    input logic [AXIL_ADDR_W-1:0] base, input int unsigned size);
+    int unsigned span;
+    span = $clog2(size);
+    return (address >> span) == (base >> span) &&
+        (address & AXIL_ADDR_W'((1 << span) - 1)) < AXIL_ADDR_W'(size);
+  endfunction
+
   function automatic space_e decode(input logic [AXIL_ADDR_W-1:0] address);
     // Arms that leave the function by return are not counted by Verilator 5.052.
     // verilator coverage_off
     if (address[1:0] != 2'b00) return SPACE_NONE;
-    if (address >= STAT_BASE && address < STAT_BASE + AXIL_ADDR_W'(8 * STAT_COUNTERS))
-      return SPACE_STAT;
-    if (address >= TMPL_BASE && address < TMPL_BASE + AXIL_ADDR_W'(TMPL_STRIDE * MAX_TEMPLATES)) begin
+    if (in_range(address, STAT_BASE, 8 * STAT_COUNTERS)) return SPACE_STAT;
+    if (in_range(address, TMPL_BASE, TMPL_STRIDE * MAX_TEMPLATES)) begin
       return (address[5:2] < 4'(TEMPLATE_WORDS)) ? SPACE_TMPL : SPACE_NONE;
     end
-    if (address >= CHAN_BASE && address < CHAN_BASE + AXIL_ADDR_W'(CHAN_STRIDE * CFG.channels)) begin
-      return SPACE_CHAN;
+    if (in_range(address, CHAN_BASE, CHAN_STRIDE * CFG.channels)) return SPACE_CHAN;
+    if (in_range(address, BOOK_WINDOW_BASE, 4 * BOOK_WINDOW_WORDS)) return SPACE_WINDOW;
+    if (in_range(address, REG_TABLE_ADDR, 32'(REG_TABLE_STATUS - REG_TABLE_ADDR) + 4)) begin
+      return SPACE_TABLE;
     end
-    if (address >= BOOK_WINDOW_BASE && address < BOOK_WINDOW_BASE + AXIL_ADDR_W'(4 * BOOK_WINDOW_WORDS)) begin
-      return SPACE_WINDOW;
-    end
-    if (address >= REG_TABLE_ADDR && address <= REG_TABLE_STATUS) return SPACE_TABLE;
-    if (address <= REG_TIME_HI) return SPACE_GLOBAL;
+    if (in_range(address, REG_ID, 32'(REG_TIME_HI - REG_ID) + 4)) return SPACE_GLOBAL;
     // verilator coverage_on
     return SPACE_NONE;
   endfunction
+
+  // Register offsets are taken from address bits 4:2 once the space is known, and channel,
+  // template and counter numbers from the bits above them
+  localparam int unsigned GLOBAL_SPAN = 32'(REG_TIME_HI - REG_ID) + 4;
+  localparam int unsigned TABLE_SPAN = 32'(REG_TABLE_STATUS - REG_TABLE_ADDR) + 4;
+
+  if (GLOBAL_SPAN > 32 || REG_ID % 32 != 0 || TABLE_SPAN > 32 || REG_TABLE_ADDR % 32 != 0)
+  begin : g_register_blocks
+    $error("hfh_csr: a register block does not fit bits 4:2");
+  end
+  if (32'(CHAN_BASE) % (CHAN_STRIDE * MAX_CHANNELS) != 0 ||
+      32'(TMPL_BASE) % (TMPL_STRIDE * MAX_TEMPLATES) != 0 || 32'(STAT_BASE) % (8 << STAT_ID_W) != 0)
+  begin : g_array_blocks
+    $error("hfh_csr: a register array is not aligned to its whole size");
+  end
 
   function automatic logic [31:0] merge_bytes(input logic [31:0] old, input logic [31:0] data,
                                               input logic [3:0] strobe);
@@ -212,10 +234,12 @@ module hfh_csr #(
   // ACCEPT
   // The enable crosses into every receive clock, so it leaves a register of this clock. The
   // register takes the next value of the control bit, so a write reaches it in the same cycle.
+  logic global_write;
   logic ctrl_accept_next;
 
-  assign ctrl_accept_next = (write_fire && write_space == SPACE_GLOBAL && write_addr == REG_CTRL &&
-      s_axil_wstrb[0]) ? s_axil_wdata[0] : ctrl_accept;
+  assign global_write = write_fire && write_space == SPACE_GLOBAL;
+  assign ctrl_accept_next = (global_write && write_word == REG_CTRL[4:2] && s_axil_wstrb[0]) ?
+      s_axil_wdata[0] : ctrl_accept;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,13 +249,13 @@ module hfh_csr #(
     end
   end
 
-  assign write_channel = CFG_ADDR_W'((write_addr - CHAN_BASE) >> 5);
-  assign write_template = TMPL_W'((write_addr - TMPL_BASE) >> 6);
+  assign write_channel = CFG_ADDR_W'(write_addr >> $clog2(CHAN_STRIDE));
+  assign write_template = TMPL_W'(write_addr >> $clog2(TMPL_STRIDE));
   assign write_word = write_addr[4:2];
   assign write_chan_word = write_addr[4:2];
   assign command_op = host_op_e'(s_axil_wdata[3:0]);
-  assign command_start  = write_fire && write_space == SPACE_TABLE && write_addr == REG_TABLE_CMD
-      && s_axil_wstrb[0] && !table_busy;
+  assign command_start = write_fire && write_space == SPACE_TABLE &&
+      write_word == REG_TABLE_CMD[4:2] && s_axil_wstrb[0] && !table_busy;
 
   function automatic logic [31:0] chan_word(input chan_cfg_t config_value, input logic [2:0] word);
     logic [31:0] value;
@@ -353,12 +377,14 @@ module hfh_csr #(
     end
   end
 
-  // The walk, then the write, then a read own the RAM port in that order
+  // The walk, then the write, then a read own the RAM port in that order. The write data is the
+  // merged word outside the walk, because the RAM ignores it in a read.
+  assign cfg_ram_wdata = cfg_walking ? '0 : cfg_merged;
+
   always_comb begin
     cfg_ram_enable = 1'b0;
     cfg_ram_write  = 1'b0;
     cfg_ram_addr   = '0;
-    cfg_ram_wdata  = '0;
     if (cfg_walking) begin
       cfg_ram_enable = 1'b1;
       cfg_ram_write  = 1'b1;
@@ -370,7 +396,6 @@ module hfh_csr #(
       cfg_ram_enable = 1'b1;
       cfg_ram_write  = 1'b1;
       cfg_ram_addr   = cfg_write_channel;
-      cfg_ram_wdata  = cfg_merged;
     end else if (cfg_read_issue) begin
       cfg_ram_enable = 1'b1;
       cfg_ram_addr   = cfg_read_channel;
@@ -436,10 +461,15 @@ module hfh_csr #(
           tmpl_walking <= 1'b0;
         end
       end
-      if (cfg_walking) begin
+      if (cfg_walking || (cfg_write_state == CFG_WRITE_MERGE && !cfg_write_tmpl)) begin
         chan_cfg_wr_valid <= 1'b1;
-        chan_cfg_wr       <= '{channel: chan_t'(cfg_walk_channel), cfg: '0};
-        cfg_walk_channel  <= cfg_walk_channel + 1'b1;
+        chan_cfg_wr <= '{
+            channel: cfg_walking ? chan_t'(cfg_walk_channel) : chan_t'(cfg_write_channel),
+            cfg: cfg_ram_wdata
+        };
+      end
+      if (cfg_walking) begin
+        cfg_walk_channel <= cfg_walk_channel + 1'b1;
         if (cfg_walk_channel == CFG_ADDR_W'(CHANNELS - 1)) begin
           cfg_walking <= 1'b0;
         end
@@ -467,13 +497,7 @@ module hfh_csr #(
             cfg_write_state <= CFG_WRITE_MERGE;
           end
         end
-        CFG_WRITE_MERGE: begin
-          cfg_write_state <= CFG_WRITE_IDLE;
-          if (!cfg_write_tmpl) begin
-            chan_cfg_wr_valid <= 1'b1;
-            chan_cfg_wr       <= '{channel: chan_t'(cfg_write_channel), cfg: cfg_merged};
-          end
-        end
+        CFG_WRITE_MERGE: cfg_write_state <= CFG_WRITE_IDLE;
         // Unreachable, because cfg_write_state is reset and takes named states only.
         // verilator coverage_off
         default: cfg_write_state <= CFG_WRITE_IDLE;
@@ -536,26 +560,26 @@ module hfh_csr #(
         s_axil_bresp <= RESP_OKAY;
         unique case (write_space)
           SPACE_GLOBAL: begin
-            if (write_addr == REG_CTRL) begin
+            if (write_word == REG_CTRL[4:2]) begin
               ctrl_accept <= s_axil_wstrb[0] ? s_axil_wdata[0] : ctrl_accept;
-            end else if (write_addr == REG_IRQ_ENABLE) begin
+            end else if (write_word == REG_IRQ_ENABLE[4:2]) begin
               irq_enable <= s_axil_wstrb[0] ? s_axil_wdata[IRQ_CAUSES-1:0] : irq_enable;
-            end else if (write_addr != REG_IRQ_STATUS) begin
+            end else if (write_word != REG_IRQ_STATUS[4:2]) begin
               s_axil_bresp <= RESP_SLVERR;
             end
           end
           SPACE_TABLE: begin
-            if (table_busy && write_addr != REG_TABLE_STATUS) begin
+            if (table_busy && write_word != REG_TABLE_STATUS[4:2]) begin
               s_axil_bresp <= RESP_SLVERR;
-            end else if (write_addr == REG_TABLE_ADDR) begin
+            end else if (write_word == REG_TABLE_ADDR[4:2]) begin
               table_addr <= HOST_ADDR_W'(merge_bytes(32'(table_addr), s_axil_wdata, s_axil_wstrb));
-            end else if (write_addr == REG_TABLE_DATA0) begin
+            end else if (write_word == REG_TABLE_DATA0[4:2]) begin
               table_data[31:0] <= merge_bytes(table_data[31:0], s_axil_wdata, s_axil_wstrb);
-            end else if (write_addr == REG_TABLE_DATA1) begin
+            end else if (write_word == REG_TABLE_DATA1[4:2]) begin
               table_data[63:32] <= merge_bytes(table_data[63:32], s_axil_wdata, s_axil_wstrb);
-            end else if (write_addr == REG_TABLE_DATA2) begin
+            end else if (write_word == REG_TABLE_DATA2[4:2]) begin
               table_data[95:64] <= merge_bytes(table_data[95:64], s_axil_wdata, s_axil_wstrb);
-            end else if (write_addr == REG_TABLE_CMD) begin
+            end else if (write_word == REG_TABLE_CMD[4:2]) begin
               if (!command_start) begin
                 s_axil_bresp <= RESP_SLVERR;
               end
@@ -626,26 +650,25 @@ module hfh_csr #(
 
   always_comb begin
     table_done_any = 1'b0;
-    table_result_data = '0;
     table_result_status = HOST_OK;
     // Match inserts and deletes answer with the slot they used
     table_result_is_read = (table_op == HOST_MATCH_READ) || (table_op == HOST_TYPE_READ)
         || (table_op == HOST_MAP_READ) || (table_op == HOST_MATCH_INSERT)
         || (table_op == HOST_MATCH_DELETE);
+    // Data is kept only from the three table units, so the last of them needs no target check
+    table_result_data = (target == TARGET_CHAN) ? chan_host_rsp.data :
+        (target == TARGET_FLD) ? fld_host_rsp.data : sym_host_rsp.data;
     unique case (target)
       TARGET_CHAN: begin
         table_done_any      = chan_host_done;
-        table_result_data   = chan_host_rsp.data;
         table_result_status = chan_host_rsp.status;
       end
       TARGET_FLD: begin
         table_done_any      = fld_host_done;
-        table_result_data   = fld_host_rsp.data;
         table_result_status = fld_host_rsp.status;
       end
       TARGET_SYM: begin
         table_done_any      = sym_host_done;
-        table_result_data   = sym_host_rsp.data;
         table_result_status = sym_host_rsp.status;
       end
       TARGET_BOOK: table_done_any = book_read_done;
@@ -757,8 +780,8 @@ module hfh_csr #(
   assign s_axil_arready = axil_open && (read_state == READ_IDLE) && !s_axil_rvalid;
   assign read_addr      = s_axil_araddr;
   assign read_space     = decode(read_addr);
-  assign read_channel   = CHAN_W'((read_addr - CHAN_BASE) >> 5);
-  assign read_template  = TMPL_W'((read_addr - TMPL_BASE) >> 6);
+  assign read_channel   = CHAN_W'(read_addr >> $clog2(CHAN_STRIDE));
+  assign read_template  = TMPL_W'(read_addr >> $clog2(TMPL_STRIDE));
   assign read_word      = read_addr[4:2];
 
   always_comb begin
@@ -766,27 +789,25 @@ module hfh_csr #(
     read_error = 1'b0;
     unique case (read_space)
       SPACE_GLOBAL: begin
-        unique case (read_addr)
-          REG_ID:         read_value = HFH_ID;
-          REG_VERSION:    read_value = HFH_VERSION;
-          REG_CTRL:       read_value = 32'(ctrl_accept);
-          REG_STATUS:     read_value = {29'd0, stat_clearing, table_busy, init_done};
-          REG_IRQ_STATUS: read_value = 32'(irq_status);
-          REG_IRQ_ENABLE: read_value = 32'(irq_enable);
-          REG_TIME_LO:    read_value = ptp_time[31:0];
-          REG_TIME_HI:    read_value = time_high_latch;
-          default:        read_error = 1'b1;
+        unique case (read_word)
+          REG_ID[4:2]:         read_value = HFH_ID;
+          REG_VERSION[4:2]:    read_value = HFH_VERSION;
+          REG_CTRL[4:2]:       read_value = 32'(ctrl_accept);
+          REG_STATUS[4:2]:     read_value = {29'd0, stat_clearing, table_busy, init_done};
+          REG_IRQ_STATUS[4:2]: read_value = 32'(irq_status);
+          REG_IRQ_ENABLE[4:2]: read_value = 32'(irq_enable);
+          REG_TIME_LO[4:2]:    read_value = ptp_time[31:0];
+          default:             read_value = time_high_latch;  // REG_TIME_HI
         endcase
       end
       SPACE_TABLE: begin
-        unique case (read_addr)
-          REG_TABLE_ADDR:   read_value = 32'(table_addr);
-          REG_TABLE_DATA0:  read_value = table_data[31:0];
-          REG_TABLE_DATA1:  read_value = table_data[63:32];
-          REG_TABLE_DATA2:  read_value = table_data[95:64];
-          REG_TABLE_CMD:    read_value = 32'(table_op);
-          REG_TABLE_STATUS: read_value = {29'd0, table_status, table_busy};
-          default:          read_error = 1'b1;
+        unique case (read_word)
+          REG_TABLE_ADDR[4:2]:  read_value = 32'(table_addr);
+          REG_TABLE_DATA0[4:2]: read_value = table_data[31:0];
+          REG_TABLE_DATA1[4:2]: read_value = table_data[63:32];
+          REG_TABLE_DATA2[4:2]: read_value = table_data[95:64];
+          REG_TABLE_CMD[4:2]:   read_value = 32'(table_op);
+          default:              read_value = {29'd0, table_status, table_busy};  // REG_TABLE_STATUS
         endcase
       end
       SPACE_WINDOW: read_value = window_words[read_addr[5:2]];
@@ -856,7 +877,7 @@ module hfh_csr #(
                 s_axil_rresp  <= RESP_OKAY;
               end else begin
                 read_state   <= READ_STAT;
-                stat_read_id <= STAT_ID_W'((read_addr - STAT_BASE) >> 3);
+                stat_read_id <= STAT_ID_W'(read_addr >> 3);
               end
             end else if (chan_read_live) begin
               read_state        <= READ_CHAN;
@@ -874,7 +895,7 @@ module hfh_csr #(
               s_axil_rvalid <= 1'b1;
               s_axil_rdata  <= read_value;
               s_axil_rresp  <= read_error ? RESP_SLVERR : RESP_OKAY;
-              if (read_addr == REG_TIME_LO) begin
+              if (read_space == SPACE_GLOBAL && read_word == REG_TIME_LO[4:2]) begin
                 time_high_latch <= ptp_time[63:32];
               end
             end
@@ -956,7 +977,7 @@ module hfh_csr #(
   assign irq_set[IRQ_TABLE_DONE] = (table_busy && table_done_any) || table_refused;
   assign irq_set[IRQ_INIT_DONE] = init_done && !init_done_q;
   assign irq_set[IRQ_DROP] = drop_seen;
-  assign irq_clear = (write_fire && write_addr == REG_IRQ_STATUS && s_axil_wstrb[0]) ?
+  assign irq_clear = (global_write && write_word == REG_IRQ_STATUS[4:2] && s_axil_wstrb[0]) ?
       s_axil_wdata[IRQ_CAUSES-1:0] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
