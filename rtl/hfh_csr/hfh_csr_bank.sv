@@ -109,11 +109,11 @@ module hfh_csr_bank #(
   logic                m_sample;
   logic [   ROW_W-1:0] m_row;
   logic [ FIELD_W-1:0] m_field;
-  logic [AMOUNT_W-1:0] m_amount     [FIELDS];
+  logic [AMOUNT_W-1:0] m_amount    [FIELDS];
   logic                last_valid;
   logic                last_drain;
   logic [   ROW_W-1:0] last_row;
-  logic [AMOUNT_W-1:0] last_amount  [FIELDS];
+  logic [AMOUNT_W-1:0] last_amount [FIELDS];
   logic                forward;
   logic [  WORD_W-1:0] rdata;
   logic [  WORD_W-1:0] current;
@@ -130,8 +130,8 @@ module hfh_csr_bank #(
   always_comb begin
     for (int field = 0; field < int'(FIELDS); field++) begin
       logic [COUNT_W-1:0] stored;
-      logic [AMOUNT_W:0] added;
-      logic [COUNT_W:0] sum;
+      logic [ AMOUNT_W:0] added;
+      logic [  COUNT_W:0] sum;
       stored = rdata[field*COUNT_W+:COUNT_W];
       added  = (AMOUNT_W + 1)'(m_amount[field]);
       if (forward && last_drain) begin

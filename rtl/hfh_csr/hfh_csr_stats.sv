@@ -99,9 +99,11 @@ module hfh_csr_stats #(
     return id >= ID_W'(CHAN_STAT_BASE) && id < ID_W'(CHAN_STAT_BASE + 16 * CHANNELS);
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [ROW_W-1:0] channel_of(input logic [ID_W-1:0] id);
-    return ROW_W'((id - ID_W'(CHAN_STAT_BASE)) >> 4);
+    return ROW_W'(id[ID_W-1:4] - (ID_W - 4)'(CHAN_STAT_BASE / 16));
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Position of a bank among the built banks that share one of its indices. A read adds at most
   // two banks.
@@ -143,9 +145,9 @@ module hfh_csr_stats #(
 
   // Fixed counters, banks and queue of a lane, counted during elaboration only
   // verilator coverage_off
-  function automatic int unsigned destinations(input int unsigned source);
+  function automatic int unsigned destinations(input logic [5:0] source);
     int unsigned count;
-    count = (depth_of(6'(source)) != 0) ? 1 : 0;
+    count = (depth_of(source) != 0) ? 1 : 0;
     for (int unsigned slot = 0; slot < FIXED; slot++) begin
       count += FIXED_MAP[slot].lanes[source] ? 1 : 0;
     end
@@ -153,6 +155,20 @@ module hfh_csr_stats #(
       count += BANK_MAP[bank].lanes[source] ? 1 : 0;
     end
     return count;
+  endfunction
+
+  // A lane's pulse to a bank is told from its other counters by the index alone, unless the lane
+  // has a queue or a fixed counter whose id has an index of the bank
+  function automatic logic range_needed(input int unsigned bank, input logic [5:0] source);
+    logic needed;
+    needed = depth_of(source) != 0;
+    for (int unsigned slot = 0; slot < FIXED; slot++) begin
+      if (FIXED_MAP[slot].lanes[source] && BANK_MAP[bank].indices[FIXED_MAP[slot].id[INDEX_W-1:0]])
+      begin
+        needed = 1'b1;
+      end
+    end
+    return needed;
   endfunction
   // verilator coverage_on
 
@@ -179,7 +195,10 @@ module hfh_csr_stats #(
     logic [FIXED-1:0] to_fixed;
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_lane
-      if (BANK_MAP[bank].lanes[source]) begin : g_taken
+      if (BANK_MAP[bank].lanes[source] && !range_needed(bank, 6'(source))) begin : g_index
+        assign to_bank[bank] = increments[source].valid &&
+            BANK_MAP[bank].indices[increments[source].id[INDEX_W-1:0]];
+      end else if (BANK_MAP[bank].lanes[source]) begin : g_taken
         assign to_bank[bank] = increments[source].valid && banked_id(
             increments[source].id
         ) && BANK_MAP[bank].indices[increments[source].id[INDEX_W-1:0]];
@@ -191,7 +210,7 @@ module hfh_csr_stats #(
 
     // A lane whose every pulse has one place to go takes no id compare
     for (genvar slot = 0; slot < FIXED; slot++) begin : g_fixed_lane
-      if (FIXED_MAP[slot].lanes[source] && destinations(source) == 1) begin : g_only
+      if (FIXED_MAP[slot].lanes[source] && destinations(6'(source)) == 1) begin : g_only
         assign to_fixed[slot] = increments[source].valid;
       end else if (FIXED_MAP[slot].lanes[source]) begin : g_taken
         assign to_fixed[slot] = increments[source].valid &&
@@ -463,7 +482,7 @@ module hfh_csr_stats #(
           mark  <= 1'b0;
         end else begin
           count <= next_count[HELD_W-1:0];
-          mark  <= mark_now ? (count != '0 && !fixed_turn[slot]) || arrivals != '0 :
+          mark  <= mark_now ? (fixed_waiting[slot] && !fixed_turn[slot]) || fixed_take[slot] != '0 :
               mark && !fixed_turn[slot];
         end
       end
@@ -768,9 +787,16 @@ module hfh_csr_stats #(
     assert property (@(posedge clk) disable iff (!rst_n) take[source] |-> waiting[source])
     else $error("hfh_csr_stats: turn of source %0d with an empty queue", source);
   end
+  for (genvar source = 0; source < SOURCES; source++) begin : g_banked_assert
+    assert property (@(posedge clk) disable iff (!rst_n) banked[source] |-> banked_id(
+        increments[source].id
+    ))
+    else
+      $error("hfh_csr_stats: source %0d pulsed a bank index outside the channel counters", source);
+  end
   for (genvar source = 0; source < SOURCES; source++) begin : g_only_assert
     for (genvar slot = 0; slot < FIXED; slot++) begin : g_slot
-      if (FIXED_MAP[slot].lanes[source] && destinations(source) == 1) begin : g_only
+      if (FIXED_MAP[slot].lanes[source] && destinations(6'(source)) == 1) begin : g_only
         assert property (@(posedge clk) disable iff (!rst_n) increments[source].valid |->
             increments[source].id == FIXED_MAP[slot].id)
         else $error("hfh_csr_stats: source %0d pulsed an id without a counter", source);
