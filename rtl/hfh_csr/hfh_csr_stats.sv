@@ -99,9 +99,11 @@ module hfh_csr_stats #(
     return id >= ID_W'(CHAN_STAT_BASE) && id < ID_W'(CHAN_STAT_BASE + 16 * CHANNELS);
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [ROW_W-1:0] channel_of(input logic [ID_W-1:0] id);
-    return ROW_W'((id - ID_W'(CHAN_STAT_BASE)) >> 4);
+    return ROW_W'(id[ID_W-1:4] - (ID_W - 4)'(CHAN_STAT_BASE / 16));
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Position of a bank among the built banks that share one of its indices. A read adds at most
   // two banks.
@@ -141,6 +143,35 @@ module hfh_csr_stats #(
   endfunction
   // verilator coverage_on
 
+  // Fixed counters, banks and queue of a lane, counted during elaboration only
+  // verilator coverage_off
+  function automatic int unsigned destinations(input logic [5:0] source);
+    int unsigned count;
+    count = (depth_of(source) != 0) ? 1 : 0;
+    for (int unsigned slot = 0; slot < FIXED; slot++) begin
+      count += FIXED_MAP[slot].lanes[source] ? 1 : 0;
+    end
+    for (int unsigned bank = 0; bank < BANKS; bank++) begin
+      count += BANK_MAP[bank].lanes[source] ? 1 : 0;
+    end
+    return count;
+  endfunction
+
+  // A lane's pulse to a bank is told from its other counters by the index alone, unless the lane
+  // has a queue or a fixed counter whose id has an index of the bank
+  function automatic logic range_needed(input int unsigned bank, input logic [5:0] source);
+    logic needed;
+    needed = depth_of(source) != 0;
+    for (int unsigned slot = 0; slot < FIXED; slot++) begin
+      if (FIXED_MAP[slot].lanes[source] && BANK_MAP[bank].indices[FIXED_MAP[slot].id[INDEX_W-1:0]])
+      begin
+        needed = 1'b1;
+      end
+    end
+    return needed;
+  endfunction
+  // verilator coverage_on
+
   logic [     SOURCES-1:0] banked;
   logic [     SOURCES-1:0] fixed;
   logic [     SOURCES-1:0] queued;
@@ -164,7 +195,10 @@ module hfh_csr_stats #(
     logic [FIXED-1:0] to_fixed;
 
     for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank_lane
-      if (BANK_MAP[bank].lanes[source]) begin : g_taken
+      if (BANK_MAP[bank].lanes[source] && !range_needed(bank, 6'(source))) begin : g_index
+        assign to_bank[bank] = increments[source].valid &&
+            BANK_MAP[bank].indices[increments[source].id[INDEX_W-1:0]];
+      end else if (BANK_MAP[bank].lanes[source]) begin : g_taken
         assign to_bank[bank] = increments[source].valid && banked_id(
             increments[source].id
         ) && BANK_MAP[bank].indices[increments[source].id[INDEX_W-1:0]];
@@ -174,8 +208,11 @@ module hfh_csr_stats #(
       assign bank_take[bank][source] = to_bank[bank];
     end
 
+    // A lane whose every pulse has one place to go takes no id compare
     for (genvar slot = 0; slot < FIXED; slot++) begin : g_fixed_lane
-      if (FIXED_MAP[slot].lanes[source]) begin : g_taken
+      if (FIXED_MAP[slot].lanes[source] && destinations(6'(source)) == 1) begin : g_only
+        assign to_fixed[slot] = increments[source].valid;
+      end else if (FIXED_MAP[slot].lanes[source]) begin : g_taken
         assign to_fixed[slot] = increments[source].valid &&
             increments[source].id == FIXED_MAP[slot].id;
       end else begin : g_other
@@ -445,7 +482,8 @@ module hfh_csr_stats #(
           mark  <= 1'b0;
         end else begin
           count <= next_count[HELD_W-1:0];
-          mark  <= mark_now ? (next_count != '0) : mark && !fixed_turn[slot];
+          mark  <= mark_now ? (fixed_waiting[slot] && !fixed_turn[slot]) || fixed_take[slot] != '0 :
+              mark && !fixed_turn[slot];
         end
       end
     end else begin : g_absent
@@ -718,7 +756,6 @@ module hfh_csr_stats #(
       bank_part       <= '0;
       finishing       <= 1'b0;
       read_done       <= 1'b0;
-      read_data       <= '0;
     end else begin
       host_read_cycle <= host_turn;
       finishing       <= finish;
@@ -733,10 +770,12 @@ module hfh_csr_stats #(
         bank_part <= part_value[0] + part_value[1];
       end
       if (finishing) begin
-        read_data <= stored + bank_part;
+        stored <= stored + bank_part;
       end
     end
   end
+
+  assign read_data = stored;
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
@@ -747,6 +786,22 @@ module hfh_csr_stats #(
     else $error("hfh_csr_stats: source %0d saturated a queued count", source);
     assert property (@(posedge clk) disable iff (!rst_n) take[source] |-> waiting[source])
     else $error("hfh_csr_stats: turn of source %0d with an empty queue", source);
+  end
+  for (genvar source = 0; source < SOURCES; source++) begin : g_banked_assert
+    assert property (@(posedge clk) disable iff (!rst_n) banked[source] |-> banked_id(
+        increments[source].id
+    ))
+    else
+      $error("hfh_csr_stats: source %0d pulsed a bank index outside the channel counters", source);
+  end
+  for (genvar source = 0; source < SOURCES; source++) begin : g_only_assert
+    for (genvar slot = 0; slot < FIXED; slot++) begin : g_slot
+      if (FIXED_MAP[slot].lanes[source] && destinations(6'(source)) == 1) begin : g_only
+        assert property (@(posedge clk) disable iff (!rst_n) increments[source].valid |->
+            increments[source].id == FIXED_MAP[slot].id)
+        else $error("hfh_csr_stats: source %0d pulsed an id without a counter", source);
+      end
+    end
   end
   for (genvar slot = 0; slot < FIXED; slot++) begin : g_fixed_assert
     assert property (@(posedge clk) disable iff (!rst_n) !fixed_saturated[slot])
