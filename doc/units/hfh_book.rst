@@ -276,7 +276,7 @@ Size and timing
      - 21,188
      - 20,000
    * - cells outside the macros, flow's synthesis, full build
-     - 21,523
+     - 22,225
      - 20,000
    * - cells outside the macros, flow's synthesis, reduced build
      - 18,849
@@ -285,7 +285,7 @@ Size and timing
      - 231.8 ps, second tree level to the held bid result
      - 0 or more
    * - worst setup slack at 600 MHz, flow's synthesis, full build
-     - 213.1 ps, forward flag through the merge to the liveness of a host read
+     - 176.8 ps, forward flag through the merge to the liveness of a host read
      - 0 or more
    * - worst setup slack at 600 MHz, flow's synthesis, reduced build
      - 186.7 ps, second tree level to the held bid result
@@ -296,7 +296,7 @@ Size and timing
 
 The port readies follow the requests of higher priority in the same read cycle, so each of ``book_read_ready``, ``reissue_ready`` and ``sweep_ready`` depends on the valid inputs above it and on ``marker_credit``. This is the priority of the grant and cannot leave a register without moving a grant to the write cycle before, which would make an update that arrives in a read cycle lose that slot to a sweep step. The readies are written against the requests above them rather than through each grant, which took the deepest path from ``marker_credit`` to a ready from 466 ps (eleven cells, to ``sweep_ready``) to 338 ps (six cells, to ``book_read_ready``).
 
-The flow's synthesis of the unit alone divides its cells as follows. The venue bank grids are folded into the top level, because each is under the flow's keep size.
+The flow's synthesis of the unit alone divided its cells as follows at 21,523 cells. The venue bank grids are folded into the top level, because each is under the flow's keep size.
 
 .. list-table::
    :header-rows: 1
@@ -326,7 +326,8 @@ We took these steps from 31,730 cells (flow's synthesis, +259.4 ps):
 * A host read takes its quotes through the tree and the record register instead of a select of one 133-bit entry out of the row and a register for it (22,898 cells).
 * The epoch flags take all three events from one decoded channel, and the view no longer clears the sum and mask of an empty side. The flow's figure did not move (23,127 cells).
 * The owner flags of all eight venues are looked up in one module, through the channel decoded in two halves. A lookup module per venue was folded back into the merge, because it is under the flow's keep size (22,050 cells).
-* The epoch flags are kept inverted, which saved the inverter on each flag's port bit (21,523 cells).
+* The epoch flags are kept inverted, which saved the inverter on each flag's port bit (21,523 cells, +213.1 ps). ``make timing-hfh_book`` and the reduced build were measured here.
+* The bank read address is chosen without the token and marker-credit terms, because the layout of the reduced build had its worst path after placement from the update port through the grant to a venue bank address (+74.1 ps after repair). The flow's figure rose to 22,225 cells, although the change adds one 13-bit select. The epoch flags, which did not change, went from 1,569 to 1,992 cells in the same run, so the flow's figure varies by several hundred cells with edits elsewhere in the unit.
 
 Tried and not kept:
 
@@ -399,19 +400,19 @@ The proofs in ``formal/`` check the forwarding at four instruments, two venues a
    * - Run
      - Result
    * - ``formal/book_hazard_venue.sby``, BMC to depth 12 with yices
-     - pass, 44 minutes on the shared machine
+     - pass, 436 s
    * - ``formal/book_hazard_cons.sby``, BMC to depth 16 with yices
-     - pass, 31 minutes on the shared machine
+     - pass, 393 s
    * - ``formal/book_hazard_cover.sby``
      - both forwarding paths reached, at steps 6 and 10
    * - either forwarding path turned off
      - counterexample at step 6 (venue) and 10 (consolidated)
 
-All four runs are of the current pipeline. Reset ends at step 1 and the first grant comes at step 2, so both depths check the first five operations after reset, against a hazard window of one slot. The proofs are bounded. An unbounded run of both properties with ``abc pdr`` had not converged after 40 minutes (frames 9 and 13) on the pipeline before the row register took the quotes, and was stopped, so no unbounded proof exists yet.
+The first three runs are of the current pipeline. The runs with a forwarding path turned off were made on an earlier one and not repeated. Reset ends at step 1 and the first grant comes at step 2, so both depths check the first five operations after reset, against a hazard window of one slot. The proofs are bounded. An unbounded run of both properties with ``abc pdr`` had not converged after 40 minutes (frames 9 and 13) on the pipeline before the row register took the quotes, and was stopped, so no unbounded proof exists yet.
 
 Open issues
 ===========
 
-* The unit is 27,762 cells against its line of 20,000 (see Size and timing). The trees, the hazard table and the top level are the largest parts left.
+* The unit is 22,225 cells in the flow's synthesis of it alone against its line of 20,000 (see Size and timing). The top level with the venue bank read muxes, the hazard table and the compare tree are the largest parts left.
 * A marker's ``trigger`` field now carries whatever the trigger bank last read, not the token's sequence and stamp. ``hfh_out`` and ``hfh_gap`` read only the channel, kind, outcome and epoch of a marker.
 * The protocol models require the marker to carry ``E[c]`` as the token left it, so that ``hfh_gap`` can stamp a new gap record after a follow-up flip it cannot see. ``book_rec_t`` and ``outcome_t`` have no field for it, so the book drives it on ``rec_epoch`` beside the marker, and ``hfh_out`` does not yet pass it on.
