@@ -35,7 +35,7 @@ The `hfh_arb` engine, buffer and port have testbenches of their own beside the u
 | `make formal` | SymbiYosys proofs and the Verilator run of the same properties, outside CI (`doc/formal.rst`) |
 | `make coverage` | line, branch and cover-point coverage of the unit and top-level tests, outside CI |
 | `make synth` | synthesis at full size |
-| `make pnr` | OpenROAD flow on the reduced build (1,024 instruments, 4 venues, 16 channels), with the gate-level test on its synthesized and routed netlists |
+| `make pnr` | OpenROAD flow on the reduced build (1,024 instruments, 4 venues, 16 channels), unit by unit (Layout below), and the gate-level test on the synthesized reduced top |
 | `make gate` | synthesis of the reduced build and the gate-level test on its netlist in Icarus |
 | `make gate-rtl` | the same gate-level test on the RTL in Verilator |
 
@@ -55,57 +55,58 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: `top_latency` maximum 84 cycles over 7,226 messages on seed 1 (median 29), first messages of a packet maximum 82; `top_latency_release` maximum 143; `top_latency_replay` maximum 40 on seed 1 (met) and 41 on seed 2; `top_review_29` (four headers within two cycles) first messages maximum 35, all messages maximum 36; the first packets of `top_session_start_all` median 29, maximum 35 | `make test` |
 | Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met on seed 1: 641 cycles from the gap event to the last of 76 sweep records | `make test` (`top_recovery`) |
 | Area per venue entry | at most 136 bits | met: 133.6 bits stored per venue entry in the book's macros | `make synth` |
-| Standard cells | under 120,000 outside the macros at full size | not met: 254,547 | `make synth` |
-| Core clock | 600 MHz at the slow corner | not met: worst setup slack -277.7 ps at a period of 1,666.667 ps, on a path from the word state of one `hfh_arb` port through the engine's header choice into the next-packet plan registers of another. `hfh_arb` alone meets it (+155.5 ps) | `make synth`, `make timing-hfh_arb` |
+| Standard cells | under 120,000 outside the macros at full size | not met: 227,769 | `make synth` |
+| Core clock | 600 MHz at the slow corner | met before placement: worst setup slack +151.8 ps at a period of 1,666.667 ps, inside the compare tree of `hfh_book`. Every unit laid out so far meets it after routing at both corners (Layout) | `make synth`, `make pnr` |
 | Receive clocks | 390.625 MHz at the slow corner | met: +1,368.3 ps on each receive clock | `make synth` |
-| Coverage | 90% of RTL lines and branches | 99.1% of lines (5,428 of 5,476) and 98.5% of branches (2,169 of 2,203) in total, 136 of 140 cover points, on seeds 1 to 3 on this tree. Every unit is above 90%, the shared library has 89.3% of its lines and `hfh_top` 87.5% of its branches, and four cover points were never hit (known issues). The target fails on those points and on 20 failed runs, all of them listed: 18 runs of the tests in `dv/known_failures.txt`, `top_throughput` on seed 2 and `top_latency_replay` on seed 2 | `make coverage` |
+| Coverage | 90% of RTL lines and branches | 99.1% of lines (5,428 of 5,476) and 98.5% of branches (2,169 of 2,203) in total, 136 of 140 cover points, on seeds 1 to 3 on the tree before the unit rebuilds of this one (not run again since). Every unit is above 90%, the shared library has 89.3% of its lines and `hfh_top` 87.5% of its branches, and four cover points were never hit (known issues). The target fails on those points and on 20 failed runs, all of them listed: 18 runs of the tests in `dv/known_failures.txt`, `top_throughput` on seed 2 and `top_latency_replay` on seed 2 | `make coverage` |
 | Mutants | 30 drawn, at most 2 survivors waived | 30 rows. In the `.ci/run` of this tree 28 rows were killed and two survived, both waived with their reasons in the table: row 40 (`hfh_csr`, equivalent by inspection, not proved with eqy) and row 31, which makes `abort_rpt_ready` of `hfh_arb` ignore the engine and loses a report that arrives while the engine holds one, a case that no test outside the listed failures drives (`arb_report_burst` sends reports in bursts and does not reach it) | `make mutants` |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: the flow's synthesis of the reduced build gives 265,359 cells, and its layout was stopped in floorplan, because a block of that size cannot be placed and routed on this machine (about 30,000 cells route in an hour, and 60,000 take 18 GB) | `make pnr` |
-| Gate-level test | one top-level test on the synthesized netlist from X in Icarus, every control output known after reset | met for the synthesized netlist: `syn/gate_tb.v` (initialization, configuration, two frames of one session through to their records and the session event, each compared with values computed from the frames) passes on this tree's synthesized reduced netlist in Icarus in 226 s, with every control output known in every cycle after reset. It also passes on this tree's RTL (`make gate-rtl`). The routed netlist was not tested, because the layout was not run to its end | `make gate`, `make gate-rtl` |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: LAYOUT_SUMMARY | `make pnr` |
+| Gate-level test | one top-level test on the synthesized netlist from X in Icarus, every control output known after reset | met: `syn/gate_tb.v` (initialization, configuration, two frames of one session through to their records and the session event, each compared with values computed from the frames) passes on the synthesized reduced netlist in Icarus in 434 s, with every control output known in every cycle after reset, in the `make pnr` run of the tree before the last RTL merges (GATE_NOTE). It also passes on the RTL (`make gate-rtl`, not run on this tree) | `make pnr`, `make gate`, `make gate-rtl` |
 
-`make synth` maps the full build module by module (`SYNTH_HIERARCHICAL`). It ran to its end on this tree in 9 minutes pinned to two cores of a machine with 23 GiB, beside other builds, and the figures in this section come from that run. Its report gives the total, cells by unit against the area plan, macros by unit and shape, stored bits per venue entry and the worst slack of each clock, and it fails when a section is missing or a target is missed, as it did here for the cell total and the core clock.
+`make synth` maps the full build module by module (`SYNTH_HIERARCHICAL`). It ran to its end on this tree pinned to six cores beside other builds, and the figures in this section come from that run. Its report gives the total, cells by unit against the area plan, macros by unit and shape, stored bits per venue entry and the worst slack of each clock, and it fails when a section is missing or a target is missed, as it did here for the cell total.
 
-Cells and worst setup slack of each unit synthesized alone at full size (`make timing-<unit>`, ASAP7 cells outside the macros, slow corner), and each unit's share of the whole-block `make synth`, against the lines of the area plan in `doc/architecture.rst`. The `make timing-<unit>` figure of `hfh_arb` was taken on this tree. Those of `hfh_book`, `hfh_chan`, `hfh_csr`, `hfh_rx` and `hfh_out` were taken on the previous tree, and the others on the tree before it at a core period of 1,667 ps. The RTL of those units has not changed since, except in coverage comments:
+Cells of each unit in that run, against the lines of the area plan in `doc/architecture.rst`, and the flat synthesis of each unit alone (`make timing-<unit>`, ASAP7 cells outside the macros, worst setup slack at the slow corner). The `make timing-<unit>` figures of `hfh_arb`, `hfh_gap`, `hfh_out` and `hfh_sym` were taken on this tree's RTL of the unit, and that of `hfh_book` on its RTL before the last change of its bank read address. Those of `hfh_rx`, `hfh_hdr`, `hfh_chan` and `hfh_sweep` come from earlier trees, and the RTL of these units has not changed since. `make timing-<unit>` was not run on this tree for `hfh_split`, `hfh_fld` and `hfh_csr`:
 
 | Unit | Line | `make synth`, whole block | `make timing-<unit>` | Worst slack alone (ps) |
 |---|---|---|---|---|
 | `hfh_rx`, each of 4 | 1,500 | 5,696 for four | 1,357 | +849 |
-| `hfh_hdr`, each of 4 | 3,000 | 12,317 for four | 3,078 | +554 |
+| `hfh_hdr`, each of 4 | 3,000 | 12,046 for four | 3,078 | +554 |
 | `hfh_chan` | 4,000 | 3,607 | 3,484 | +441 |
-| `hfh_arb` | 24,000 | 87,515 | 75,737 | +156 |
-| `hfh_gap` | 9,000 | 15,024 | 14,048 | +355 |
-| `hfh_split` | 12,000 | 31,130 | 29,612 | +92 |
-| `hfh_fld` | 10,000 | 23,037 | 23,626 | +29 |
-| `hfh_sym` | 7,000 | 14,495 | 14,733 | +227 |
-| `hfh_book` | 20,000 | 32,197 | 26,787 | +282 |
+| `hfh_arb` | 24,000 | 79,413 | 70,619 | +103.5 |
+| `hfh_gap` | 9,000 | 13,667 | 12,636 | +240.6 |
+| `hfh_split` | 12,000 | 25,727 | not run | |
+| `hfh_fld` | 10,000 | 26,281 | not run | |
+| `hfh_sym` | 7,000 | 12,054 | 11,925 | +320.0 |
+| `hfh_book` | 20,000 | 21,966 | 21,188 | +231.8 |
 | `hfh_sweep` | 1,500 | 1,491 | 1,379 | +774 |
-| `hfh_out` | 3,500 | 3,775 | 3,881 | +823 |
-| `hfh_csr` | 6,000 | 24,031 | 23,753 | +613 |
-| top | 1,000 | 226 | | |
-| total | 116,000 | 254,547 | | |
+| `hfh_out` | 3,500 | 3,287 | 3,166 | +826.8 |
+| `hfh_csr` | 6,000 | 22,301 | not run | |
+| top | 1,000 | 233 | | |
+| total | 116,000 | 227,769 | | |
 
 Macros by unit and shape in the same `make synth` run:
 
 | Unit | Macros (`make synth`) |
 |---|---|
-| `hfh_arb` | 2 `fakeram7_256x256`, 20 `fakeregfile_32x46`, 20 `fakeregfile_64x64` |
+| `hfh_arb` | 2 `fakeram7_256x256`, 20 `fakeregfile_32x46`, 19 `fakeregfile_64x64` |
 | `hfh_book` | 140 `fakeram7_2048x39`, 32 `fakeram_512x8` |
 | `hfh_chan` | 8 `fakeram7_64x28` |
 | `hfh_csr` | 2 `fakeram7_64x28`, 5 `fakeram_256x64`, 1 `fakeram_64x20`, 4 `fakeregfile_32x46`, 9 `fakeregfile_64x64` |
 | `hfh_fld` | 1 `fakeram7_256x32` |
-| `hfh_gap` | 1 `fakeram7_256x256`, 1 `fakeram7_256x34`, 16 `fakeregfile_32x46`, 5 `fakeregfile_64x64` |
+| `hfh_gap` | 1 `fakeram7_256x34`, 2 `fakeram_256x128`, 16 `fakeregfile_32x46`, 5 `fakeregfile_64x64` |
 | `hfh_out` | 2 `fakeram7_2048x39`, 8 `fakeregfile_32x46` |
 | `hfh_rx` | 32 `fakeregfile_128x64`, 4 `fakeregfile_64x64` |
-| `hfh_split` | 19 `fakeregfile_32x46` |
+| `hfh_split` | 22 `fakeregfile_32x46` |
 | `hfh_sweep` | 2 `fakeregfile_64x64` |
 | `hfh_sym` | 28 `fakeram7_2048x39` |
-| all | 170 `fakeram7_2048x39`, 3 `fakeram7_256x256`, 1 `fakeram7_256x32`, 1 `fakeram7_256x34`, 10 `fakeram7_64x28`, 5 `fakeram_256x64`, 32 `fakeram_512x8`, 1 `fakeram_64x20`, 32 `fakeregfile_128x64`, 67 `fakeregfile_32x46`, 40 `fakeregfile_64x64` |
+| all | 170 `fakeram7_2048x39`, 2 `fakeram7_256x256`, 1 `fakeram7_256x32`, 1 `fakeram7_256x34`, 10 `fakeram7_64x28`, 2 `fakeram_256x128`, 5 `fakeram_256x64`, 32 `fakeram_512x8`, 1 `fakeram_64x20`, 32 `fakeregfile_128x64`, 70 `fakeregfile_32x46`, 39 `fakeregfile_64x64` |
 
+LAYOUT_SECTION
 ## Known issues
 
-- The block is about twice its cell budget (254,547 against 120,000 in `make synth`). `hfh_arb` is rebuilt to the plan of `doc/architecture.rst` (no message walkers, one hole and one run per channel, tickets checked at the merge, pages owned per packet) and is 75,737 cells alone against its line of 24,000 (`make timing-hfh_arb` on this tree, worst slack +155.5 ps): the engine is about 20,800 cells, the buffer and the merge about 11,300 each and each port about 7,000 (`doc/units/hfh_arb.rst`). This is the second attempt at that line, and the miss stays.
-- `hfh_gap` (14,048 against 9,000), `hfh_split` (29,612 against 12,000), `hfh_fld` (23,626 against 10,000), `hfh_sym` (14,733 against 7,000), `hfh_book` (26,787 against 20,000), `hfh_csr` (23,753 against 6,000), `hfh_hdr` (3,078 against 3,000) and `hfh_out` (3,881 against 3,500) are over their lines.
-- The core clock misses 600 MHz (a period of 1,666.667 ps) in `make synth` by 277.7 ps, on a path from one `hfh_arb` port's word state through the engine's header choice into another port's next-packet plan registers (50 cells deep), by 156.0 ps inside `hfh_fld` from the registered message of `hfh_split`, and by 78.4 ps inside `hfh_split`. The hole events from `hfh_arb` into the wait timers of `hfh_gap`, 74.6 ps short in the earlier run, now leave from an output register. This is the second attempt at the clock, and the miss stays. `hfh_book` still has combinational readies from its slot grant, and `hfh_gap`, `hfh_out` and `hfh_sym` keep a few shallow ones (`doc/units` of each unit).
+- The block is 227,769 cells against its budget of 120,000 in `make synth`, so `make synth` fails. `hfh_arb` is built to the plan of `doc/architecture.rst` (no message walkers, one hole and one run per channel, tickets checked at the merge, pages owned per packet) and is 70,619 cells alone against its line of 24,000 (`make timing-hfh_arb`, worst slack +103.5 ps). In the flow's synthesis of each block alone at full size, the engine is 25,505 cells, the buffer 13,494, the merge 8,356 and each port 7,733 (`doc/units/hfh_arb.rst`). This is the third attempt at that line, and the miss stays.
+- In `make synth`, `hfh_gap` (13,667 against 9,000), `hfh_split` (25,727 against 12,000), `hfh_fld` (26,281 against 10,000), `hfh_sym` (12,054 against 7,000), `hfh_book` (21,966 against 20,000), `hfh_csr` (22,301 against 6,000) and `hfh_hdr` (12,046 against 12,000 for four ports) are over their lines. `hfh_fld` grew by about 3,000 cells when its field gathers were split over two stages to meet the clock.
+- `hfh_book` still has combinational readies from its slot grant, because registering them would change the grant order, and `hfh_gap`, `hfh_out` and `hfh_sym` keep a few shallow ones (`doc/units` of each unit).
 - With the A and B lines packetized differently, the later packet's overlapping head crosses the merge, and the two lines of one channel are served one packet at a time at one word a cycle. The specification states 19.2 Gb/s of UDP payload per port as the sustained rate for that case. `top_packetized_rate`, which runs every packet crossing twice at 19.25 Gb/s, drops frames (149 over 8,000 messages on seed 1), so the stated rate is not reached. `top_throughput_offsets`, which passed with the previous `hfh_arb`, drops two frames over 10,000 messages in its second half, where B is packetized differently at line rate. The `hfh_arb` tests `arb_trim_line_rate`, `arb_session_start_line_rate` and `arb_abort_line_rate`, which also passed before, overflow their receive FIFOs for the same reason.
 - `top_review_25`: after the other line fills a hole of a channel at line rate, the channel's packets are not cut-through again within four packets on every fill (up to 1,169 cycles on seed 1), against the review's fix.
 - `top_random_recovery`, which passed with the previous `hfh_arb`, fails on seed 1: in case `mixed_2`, after three merge tokens on channel 6, a record shows a quote of that channel live where the reference model finds none possible. The cause is not found, so a wrong record after repeated gaps on one channel is possible.
@@ -128,4 +129,5 @@ Macros by unit and shape in the same `make synth` run:
 - The cover points `book_replay_epoch_drop`, `book_replay_merge_stale_drop`, `chan_lookup_stash_hit` and `csr_read_meets_write` are never hit in `make coverage`.
 - Mutant row 31 (`abort_rpt_ready` of `hfh_arb` ignoring the engine) survives and is waived although it is not equivalent: no `hfh_arb` test outside the listed failures makes the engine hold a report while the next one arrives.
 - `.ci/run` took 67 minutes on this tree pinned to two cores, over the half hour that CI aims at. The installs, lint, elab, the unit testbenches and the top-level suite took 24 minutes of it, and the mutants, five of which rebuild the `hfh_arb` testbench, the other 43.
-- `make coverage`, `make pnr`, `make gate` and `make formal` are not part of CI. The layout of the reduced build was not run to its end, and `make formal` was not run on this tree.
+LAYOUT_ISSUES
+- `make coverage`, `make pnr`, `make gate` and `make formal` are not part of CI. `make coverage` and `make formal` were not run on this tree, so the coverage figures and the proof results above are from earlier trees.
