@@ -120,13 +120,15 @@ module hfh_book_epoch #(
   end
 
   // PASS START
+  // The channel follows the pass end unless a token flips, so it never takes the unknown channel
+  // of an idle merge cycle and the gate-level netlist of hfh_sweep sees a known value.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pass_start_valid <= 1'b0;
       pass_start       <= '0;
     end else begin
       pass_start_valid   <= flip || follow_up_flip;
-      pass_start.channel <= event_channel;
+      pass_start.channel <= flip ? op_channel : pass_end_channel;
     end
   end
 

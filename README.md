@@ -51,9 +51,9 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | not met: `top_throughput` had no drop over 10,000 messages on seeds 1 and 3 and dropped 8 frames on seed 2, and `top_throughput_offsets` dropped two frames over 10,000 messages on seed 1 (both feeds packetize B differently in their second half, beyond the requirement, and there the overlapping heads cross the merge). The 100,000-message runs were not made on this tree | `make test` (10,000 messages, seed 1), `make -f dv/top/top.mk measure` for 100,000 |
-| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: `top_latency` maximum 84 cycles over 7,226 messages on seed 1 (median 29), first messages of a packet maximum 82; `top_latency_release` maximum 143; `top_latency_replay` maximum 40 on seed 1 (met) and 41 on seed 2; `top_review_29` (four headers within two cycles) first messages maximum 35, all messages maximum 36; the first packets of `top_session_start_all` median 29, maximum 35 | `make test` |
-| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met on seed 1: 641 cycles from the gap event to the last of 76 sweep records | `make test` (`top_recovery`) |
+| Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | not met: `top_throughput` had no drop over 10,000 messages on seed 1 on this tree (on the previous tree none on seeds 1 and 3 and 8 frames on seed 2, not run again on seeds 2 and 3), and `top_throughput_offsets` dropped one frame over 10,000 messages on seed 1 (both feeds packetize B differently in their second half, beyond the requirement, and there the overlapping heads cross the merge). The 100,000-message runs were not made on this tree | `make test` (10,000 messages, seed 1), `make -f dv/top/top.mk measure` for 100,000 |
+| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: `top_latency` maximum 83 cycles over 7,226 messages on seed 1, first messages of a packet maximum 79; `top_latency_release` maximum 140; `top_latency_replay` maximum 39 on seed 1 (met; 41 on seed 2 on the previous tree, not run again); `top_review_29` (four headers within two cycles) first messages maximum 35, all messages maximum 36; the first packets of `top_session_start_all` median 29, maximum 35 | `make test` |
+| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met on seed 1: 643 cycles from the gap event to the last of 76 sweep records | `make test` (`top_recovery`) |
 | Area per venue entry | at most 136 bits | met: 133.6 bits stored per venue entry in the book's macros | `make synth` |
 | Standard cells | under 120,000 outside the macros at full size | not met: 227,769 | `make synth` |
 | Core clock | 600 MHz at the slow corner | met before placement: worst setup slack +151.8 ps at a period of 1,666.667 ps, inside the compare tree of `hfh_book`. Every unit laid out so far meets it after routing at both corners (Layout) | `make synth`, `make pnr` |
@@ -107,12 +107,12 @@ LAYOUT_SECTION
 - The block is 227,769 cells against its budget of 120,000 in `make synth`, so `make synth` fails. `hfh_arb` is built to the plan of `doc/architecture.rst` (no message walkers, one hole and one run per channel, tickets checked at the merge, pages owned per packet) and is 70,619 cells alone against its line of 24,000 (`make timing-hfh_arb`, worst slack +103.5 ps). In the flow's synthesis of each block alone at full size, the engine is 25,505 cells, the buffer 13,494, the merge 8,356 and each port 7,733 (`doc/units/hfh_arb.rst`). This is the third attempt at that line, and the miss stays.
 - In `make synth`, `hfh_gap` (13,667 against 9,000), `hfh_split` (25,727 against 12,000), `hfh_fld` (26,281 against 10,000), `hfh_sym` (12,054 against 7,000), `hfh_book` (21,966 against 20,000), `hfh_csr` (22,301 against 6,000) and `hfh_hdr` (12,046 against 12,000 for four ports) are over their lines. `hfh_fld` grew by about 3,000 cells when its field gathers were split over two stages to meet the clock.
 - `hfh_book` still has combinational readies from its slot grant, because registering them would change the grant order, and `hfh_gap`, `hfh_out` and `hfh_sym` keep a few shallow ones (`doc/units` of each unit).
-- With the A and B lines packetized differently, the later packet's overlapping head crosses the merge, and the two lines of one channel are served one packet at a time at one word a cycle. The specification states 19.2 Gb/s of UDP payload per port as the sustained rate for that case. `top_packetized_rate`, which runs every packet crossing twice at 19.25 Gb/s, drops frames (149 over 8,000 messages on seed 1), so the stated rate is not reached. `top_throughput_offsets`, which passed with the previous `hfh_arb`, drops two frames over 10,000 messages in its second half, where B is packetized differently at line rate. The `hfh_arb` tests `arb_trim_line_rate`, `arb_session_start_line_rate` and `arb_abort_line_rate`, which also passed before, overflow their receive FIFOs for the same reason.
-- `top_review_25`: after the other line fills a hole of a channel at line rate, the channel's packets are not cut-through again within four packets on every fill (up to 1,169 cycles on seed 1), against the review's fix.
-- `top_random_recovery`, which passed with the previous `hfh_arb`, fails on seed 1: in case `mixed_2`, after three merge tokens on channel 6, a record shows a quote of that channel live where the reference model finds none possible. The cause is not found, so a wrong record after repeated gaps on one channel is possible.
+- With the A and B lines packetized differently, the later packet's overlapping head crosses the merge, and the two lines of one channel are served one packet at a time at one word a cycle. The specification states 19.2 Gb/s of UDP payload per port as the sustained rate for that case. `top_packetized_rate`, which runs every packet crossing twice at 19.25 Gb/s, drops frames (32 over 8,000 messages on seed 1 on this tree), so the stated rate is not reached. `top_throughput_offsets`, which passed with the previous `hfh_arb`, drops one frame over 10,000 messages in its second half, where B is packetized differently at line rate. The `hfh_arb` tests `arb_trim_line_rate`, `arb_session_start_line_rate` and `arb_abort_line_rate`, which also passed before, overflow their receive FIFOs for the same reason.
+- `top_review_25`: after the other line fills a hole of a channel at line rate, the channel's packets are not cut-through again within four packets on every fill (up to 1,204 cycles on seed 1), against the review's fix.
+- `top_random_recovery`, which passed with the previous `hfh_arb`, fails on seed 1 with 6 errors on this tree: records of instrument 9 on channels 6 and 3 show a quote live where the reference model finds none possible (first seen in case `mixed_2` after three merge tokens on channel 6). The cause is not found, so a wrong record after repeated gaps on one channel is possible.
 - The `hfh_arb` testbench lists `arb_trim_line_rate`, `arb_session_start_line_rate` and `arb_abort_line_rate` as failing (above). Its review tests `arb_review_25` to `arb_review_29` pass at unit level, where the other line's packets are paced differently from the top-level feed of `top_review_25`.
 - The exactly-once proofs of the `hfh_arb` engine pass at depth 18, but their cover run reaches no delivery of the tracked sequence, and the Verilator run of the same properties (`formal-sva`) stops on the engine's assertion that an item is done for a channel with nothing pending, so the harness does not check the current engine (`formal/known_failures`, `doc/formal.rst`).
-- The latency target is not met: `top_latency` maximum 84 cycles, `top_latency_release` 143. The slowest messages wait ahead of `hfh_split` while the book takes an update every other cycle.
+- The latency target is not met: `top_latency` maximum 83 cycles, `top_latency_release` 140 on seed 1. The slowest messages wait ahead of `hfh_split` while the book takes an update every other cycle.
 - `top_ce_reuse_extends_record` still fails: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole.
 - A message that ends in the first half of the 128-bit beat that carries an abort mark is lost with the rest of the frame, so a late abort's `k` can be one message lower than the last complete message received.
 - Replay packets are still admitted by `hfh_gap` at their header and streamed to `hfh_arb`, one packet at a time per channel, not stored whole and admitted at their last beat as the plan describes. `hfh_split` now reports the end of every replay packet, so nothing predicts a report.
