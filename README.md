@@ -56,12 +56,12 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met on seed 1: 643 cycles from the gap event to the last of 76 sweep records | `make test` (`top_recovery`) |
 | Area per venue entry | at most 136 bits | met: 133.6 bits stored per venue entry in the book's macros | `make synth` |
 | Standard cells | under 120,000 outside the macros at full size | not met: 227,769 | `make synth` |
-| Core clock | 600 MHz at the slow corner | met before placement: worst setup slack +151.8 ps at a period of 1,666.667 ps, inside the compare tree of `hfh_book`. Every unit laid out so far meets it after routing at both corners (Layout) | `make synth`, `make pnr` |
+| Core clock | 600 MHz at the slow corner | met before placement: worst setup slack +151.8 ps at a period of 1,666.667 ps, inside the compare tree of `hfh_book`. The seven blocks whose layout finished meet it after routing at both corners, and the layout of `hfh_book` showed -597 ps after placement (Layout) | `make synth`, `make pnr` |
 | Receive clocks | 390.625 MHz at the slow corner | met: +1,368.3 ps on each receive clock | `make synth` |
 | Coverage | 90% of RTL lines and branches | 99.1% of lines (5,428 of 5,476) and 98.5% of branches (2,169 of 2,203) in total, 136 of 140 cover points, on seeds 1 to 3 on the tree before the unit rebuilds of this one (not run again since). Every unit is above 90%, the shared library has 89.3% of its lines and `hfh_top` 87.5% of its branches, and four cover points were never hit (known issues). The target fails on those points and on 20 failed runs, all of them listed: 18 runs of the tests in `dv/known_failures.txt`, `top_throughput` on seed 2 and `top_latency_replay` on seed 2 | `make coverage` |
 | Mutants | 30 drawn, at most 2 survivors waived | 30 rows. In the `.ci/run` of this tree 28 rows were killed and two survived, both waived with their reasons in the table: row 40 (`hfh_csr`, equivalent by inspection, not proved with eqy) and row 31, which makes `abort_rpt_ready` of `hfh_arb` ignore the engine and loses a report that arrives while the engine holds one, a case that no test outside the listed failures drives (`arb_report_burst` sends reports in bursts and does not reach it) | `make mutants` |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: LAYOUT_SUMMARY | `make pnr` |
-| Gate-level test | one top-level test on the synthesized netlist from X in Icarus, every control output known after reset | met: `syn/gate_tb.v` (initialization, configuration, two frames of one session through to their records and the session event, each compared with values computed from the frames) passes on the synthesized reduced netlist in Icarus in 434 s, with every control output known in every cycle after reset, in the `make pnr` run of the tree before the last RTL merges (GATE_NOTE). It also passes on the RTL (`make gate-rtl`, not run on this tree) | `make pnr`, `make gate`, `make gate-rtl` |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: 7 of the 16 blocks of `make pnr` met it (`hfh_rx`, `hfh_hdr`, `hfh_arb_port`, `hfh_arb_replay`, `hfh_arb_merge`, `hfh_sweep`, `hfh_out`), and the others missed or were not finished (Layout below) | `make pnr` |
+| Gate-level test | one top-level test on the synthesized netlist from X in Icarus, every control output known after reset | not met on this tree: `syn/gate_tb.v` (initialization, configuration, two frames of one session through to their records and the session event, each compared with values computed from the frames) sees every control output known in every cycle after reset, but the low 16 bits of the sequence field of both records are unknown on the synthesized reduced netlist (`make gate`). The same test passed in the `make pnr` run of the tree before the unit rebuilds, in 434 s in Icarus. GATE_RTL | `make gate`, `make pnr`, `make gate-rtl` |
 
 `make synth` maps the full build module by module (`SYNTH_HIERARCHICAL`). It ran to its end on this tree pinned to six cores beside other builds, and the figures in this section come from that run. Its report gives the total, cells by unit against the area plan, macros by unit and shape, stored bits per venue entry and the worst slack of each clock, and it fails when a section is missing or a target is missed, as it did here for the cell total.
 
@@ -101,7 +101,32 @@ Macros by unit and shape in the same `make synth` run:
 | `hfh_sym` | 28 `fakeram7_2048x39` |
 | all | 170 `fakeram7_2048x39`, 2 `fakeram7_256x256`, 1 `fakeram7_256x32`, 1 `fakeram7_256x34`, 10 `fakeram7_64x28`, 2 `fakeram_256x128`, 5 `fakeram_256x64`, 32 `fakeram_512x8`, 1 `fakeram_64x20`, 32 `fakeregfile_128x64`, 70 `fakeregfile_32x46`, 39 `fakeregfile_64x64` |
 
-LAYOUT_SECTION
+## Layout
+
+The reduced build is past 40,000 cells (265,359 cells in the flow's synthesis of the whole reduced top on an earlier tree), so `make pnr` lays it out unit by unit. Every unit is synthesized and laid out alone by the stock OpenROAD flow from `syn/config.mk` and `syn/unit.sdc`, at the core clock (and the receive clock for `hfh_rx`), with the WC and BC corners. The unit SDC gives every port a minimum delay of 5% and a maximum delay of 20% of its clock's period, for a neighbouring unit's flop and the little logic in front of it. `hfh_arb` alone is past 40,000 cells too, so its five blocks are laid out one by one: `hfh_arb_port`, `hfh_arb_replay`, `hfh_arb_engine`, `hfh_arb_buffer` and `hfh_arb_merge`. Port 0 of `hfh_rx`, `hfh_hdr` and `hfh_arb_port` stands for all four ports. The top's own cells (the core reset synchronizer and the AND of the init flags) and the few registers of `hfh_arb` itself (its alive flag and configuration write register) are not laid out, and paths between units are timed only against the budgets of the unit SDC. The gate-level test runs on the synthesized netlist of the whole reduced top, and the routed netlists are not simulated.
+
+Hold at a unit's inputs is checked against the unit's own clock tree (about 330 to 420 ps of insertion delay at WC in `hfh_arb_engine`), so the flow inserts thousands of hold buffers on the inputs of the wide units. `syn/repair.tcl` lets the resizer insert up to one buffer per instance instead of its default 20%, hold is repaired to a margin of 20 ps, and the dies of the units with many pins or many hold buffers are sized at a lower utilization (`syn/config.mk`). Macros get power straps of their own at a finer pitch (`syn/pdn.tcl`), because the 4.18 um wide `fakeram_512x8` could fall between two straps of the core grid.
+
+`make pnr` runs at most `PNR_JOBS` blocks at a time (2 by default, 4 threads each), each on its own copy of the sources, and `make pnr-<block>` runs one. It passes only when every block is routed with no router DRC violation and no negative setup or hold slack at either corner, and the gate-level test passes. The table gives each block's last layout here, from runs of `scripts/pnr.sh` with two threads a block beside other builds. The RTL is that of this tree for every block marked so, except for the one-line change of the book's pass start register, which came after the runs.
+
+| Block | Tree and settings | Result | Cells | Setup WNS, WC / BC (ps) | Hold WNS, WC / BC (ps) | DRC |
+|---|---|---|---|---|---|---|
+| `hfh_rx` | RTL unchanged since, earlier settings | met | 3,522 | 685.6 / 918.7 | 52.6 / 15.1 | 0 |
+| `hfh_hdr` | RTL unchanged since, earlier settings | met | 3,678 | 244.3 / 991.3 | 7.8 / 40.5 | 0 |
+| `hfh_chan` | this tree, final settings | not met: detailed routing did not converge (5,810 violations after its first pass, 8.8 GB), ended after about 80 minutes | | | | |
+| `hfh_arb_port` | this tree, final settings | met | 8,199 | 134.2 / 834.3 | 39.5 / 47.7 | 0 |
+| `hfh_arb_replay` | this tree, final settings | met | 2,674 | 739.8 / 1036.9 | 24.6 / 43.2 | 0 |
+| `hfh_arb_engine` | this tree, final settings | not met: clock tree step passed with 17,408 hold buffers; ended in detailed routing when the run was stopped (an earlier run was stopped by the machine for lack of memory at 12 GB there) | | | | |
+| `hfh_arb_buffer` | this tree, final settings | not met: detailed placement failed in the clock tree step at 25% utilization; the run at 15% was stopped in that step | | | | |
+| `hfh_arb_merge` | this tree, final settings | met | 10,552 | 379.2 / 739.6 | 44.4 / 6.3 | 0 |
+| `hfh_gap` | this tree, earlier utilization | not met: detailed placement failed in the clock tree step after hold repair, at 25% utilization; the layout at 15% was not reached | | | | |
+| `hfh_split` | this tree, final settings | not met: ended in detailed routing with 3,270 violations at 30% of its first pass when the run was stopped (an earlier run at 35% had global routing congestion) | | | | |
+| `hfh_fld` | earlier RTL and settings | not met: ended in detailed routing when the run was stopped; the layout of this tree was not reached | | | | |
+| `hfh_sym` | this tree, final settings | not met: detailed routing was stopped by the machine for lack of memory at about 9 GB, beside other layouts | | | | |
+| `hfh_book` | this tree, final settings | not met: setup WNS -597 ps at WC after placement, on the hazard table's venue write entries; stopped in the clock tree step (an earlier run at 35% failed detailed placement there) | | | | |
+| `hfh_sweep` | this tree, final settings | met | 1,536 | 759.2 / 1113.6 | 30.3 / 11.9 | 0 |
+| `hfh_out` | this tree, final settings | met | 8,613 | 551.3 / 888.6 | 97.9 / 17.9 | 0 |
+| `hfh_csr` | earlier RTL and settings | not met: global routing ended with congestion; the layout of this tree was not reached | | | | |
 ## Known issues
 
 - The block is 227,769 cells against its budget of 120,000 in `make synth`, so `make synth` fails. `hfh_arb` is built to the plan of `doc/architecture.rst` (no message walkers, one hole and one run per channel, tickets checked at the merge, pages owned per packet) and is 70,619 cells alone against its line of 24,000 (`make timing-hfh_arb`, worst slack +103.5 ps). In the flow's synthesis of each block alone at full size, the engine is 25,505 cells, the buffer 13,494, the merge 8,356 and each port 7,733 (`doc/units/hfh_arb.rst`). This is the third attempt at that line, and the miss stays.
@@ -124,10 +149,13 @@ LAYOUT_SECTION
 - A frame that a receive reset or an FCS error cuts after its header fields reached `hfh_hdr`, but before the payload word holding the last field is complete, reaches `hfh_arb` without that field, because `hfh_hdr` passes only whole words of an aborted frame. It is dropped in its port and counted only by its port counter, not handled as a late abort. The other line still supplies the range.
 - The path in the `hfh_arb` store writer that takes a packet stored behind while a provisional end waits is reached only by `arb_random` on seed 3. No directed test drives it.
 - The late-abort lag boundary of the specification (the leading frame's duration less 8 core cycles) was measured by a lag sweep with the `top_review_27` testbench outside the suite. `top_review_27` itself checks only lags more than 8 cycles below and 40 cycles above it.
-- `top_throughput` drops 8 frames over 10,000 messages on seed 2 (seed 1 and seed 3 have none). CI runs seed 1.
-- `top_latency_replay` fails on seed 2 with a maximum of 41 cycles over 7,115 messages, against the 40-cycle target. It failed the same way on the previous tree. CI runs seed 1, where the maximum is 40.
+- `top_throughput` dropped 8 frames over 10,000 messages on seed 2 on the previous tree (seed 1 and seed 3 had none). Seeds 2 and 3 were not run on this tree, and CI runs seed 1, which has no drop.
+- `top_latency_replay` failed on seed 2 with a maximum of 41 cycles over 7,115 messages, against the 40-cycle target. That was measured on the previous tree and not run again on this one. CI runs seed 1, where the maximum is 39.
 - The cover points `book_replay_epoch_drop`, `book_replay_merge_stale_drop`, `chan_lookup_stash_hit` and `csr_read_meets_write` are never hit in `make coverage`.
 - Mutant row 31 (`abort_rpt_ready` of `hfh_arb` ignoring the engine) survives and is waived although it is not equivalent: no `hfh_arb` test outside the listed failures makes the engine hold a report while the next one arrives.
 - `.ci/run` took 67 minutes on this tree pinned to two cores, over the half hour that CI aims at. The installs, lint, elab, the unit testbenches and the top-level suite took 24 minutes of it, and the mutants, five of which rebuild the `hfh_arb` testbench, the other 43.
-LAYOUT_ISSUES
+- `make pnr` fails. Of its 16 blocks, `hfh_chan`, `hfh_arb_engine`, `hfh_arb_buffer`, `hfh_gap`, `hfh_split`, `hfh_fld`, `hfh_sym`, `hfh_book`, `hfh_csr` have no layout that meets sign-off (Layout). `hfh_chan` stalls in detailed routing, `hfh_sym` and an earlier `hfh_arb_engine` run ran out of memory in detailed routing beside other jobs, and `hfh_csr` and `hfh_split` had global routing congestion with the earlier settings. The layouts of `hfh_arb_engine`, `hfh_arb_buffer`, `hfh_book` and `hfh_split` on this tree had not finished when the table was taken, and `hfh_fld`, `hfh_csr` and `hfh_gap` were not laid out on this tree's RTL with the final settings. `hfh_rx` and `hfh_hdr` were laid out with the earlier settings (35% utilization, no hold margin and the platform's power grid) and not again.
+- The wide units need thousands of hold buffers at their inputs in a layout of their own (17,408 in `hfh_arb_engine`, 19% of its area, and 7,994 in `hfh_split`), because the unit SDC's 5% minimum input delay is taken from an ideal clock while the unit's own clock tree adds 300 to 400 ps at WC. Most of them would not be needed in a layout of the whole block, where the launching flops sit on the same tree, and they crowd the placement of `hfh_gap`, `hfh_book` and the `hfh_arb` buffer.
+- The top's own cells (the core reset synchronizer and the AND of the init flags) and the registers of `hfh_arb` itself are not laid out, and the routed netlists of the blocks are not simulated.
+- The gate-level test fails on this tree's synthesized reduced netlist: the low 16 bits of the sequence field of both records are unknown, although every control output is known. It passed on the tree before the unit rebuilds, so one of them brought it, and the cause is not found. The RTL tests do not see it (GATE_RTL2). A first run after the rebuilds also left `m_rec_tvalid` unknown: the book's pass start register took the unknown channel of idle merge cycles, and that is mended.
 - `make coverage`, `make pnr`, `make gate` and `make formal` are not part of CI. `make coverage` and `make formal` were not run on this tree, so the coverage figures and the proof results above are from earlier trees.
