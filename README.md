@@ -157,5 +157,5 @@ Hold at a unit's inputs is checked against the unit's own clock tree (about 330 
 - `make pnr` fails. Of its 16 blocks, `hfh_chan`, `hfh_arb_engine`, `hfh_arb_buffer`, `hfh_gap`, `hfh_split`, `hfh_fld`, `hfh_sym`, `hfh_book`, `hfh_csr` have no layout that meets sign-off (Layout). `hfh_chan` stalls in detailed routing, `hfh_sym` and an earlier `hfh_arb_engine` run ran out of memory in detailed routing beside other jobs, and `hfh_csr` and `hfh_split` had global routing congestion with the earlier settings. The layouts of `hfh_arb_engine`, `hfh_arb_buffer`, `hfh_book` and `hfh_split` on this tree had not finished when the table was taken, and `hfh_fld`, `hfh_csr` and `hfh_gap` were not laid out on this tree's RTL with the final settings. `hfh_rx` and `hfh_hdr` were laid out with the earlier settings (35% utilization, no hold margin and the platform's power grid) and not again.
 - The wide units need thousands of hold buffers at their inputs in a layout of their own (17,408 in `hfh_arb_engine`, 19% of its area, and 7,994 in `hfh_split`), because the unit SDC's 5% minimum input delay is taken from an ideal clock while the unit's own clock tree adds 300 to 400 ps at WC. Most of them would not be needed in a layout of the whole block, where the launching flops sit on the same tree, and they crowd the placement of `hfh_gap`, `hfh_book` and the `hfh_arb` buffer.
 - The top's own cells (the core reset synchronizer and the AND of the init flags) and the registers of `hfh_arb` itself are not laid out, and the routed netlists of the blocks are not simulated.
-- The gate-level test fails on this tree's synthesized reduced netlist: the low 16 bits of the sequence field of both records are unknown, although every control output is known. It passed on the tree before the unit rebuilds, so one of them brought it, and the cause is not found. The RTL tests do not see it, and `make gate-rtl` passes on this tree. A first run after the rebuilds also left `m_rec_tvalid` unknown: the book's pass start register took the unknown channel of idle merge cycles, and that is mended.
+- The gate-level test fails on this tree's synthesized reduced netlist: the low 16 bits of the sequence field of both records are unknown, although every control output is known. It passed on the tree before the unit rebuilds. A trace of the netlist shows the unknown bits first on the message output of `hfh_split` (three bits of its sequence field while `msg_valid` is high), so they come from its rebuilt framer or from that netlist's pessimism, and the cause is not found. The RTL tests do not see it, and `make gate-rtl` passes on this tree. A first run after the rebuilds also left `m_rec_tvalid` unknown: the book's pass start register took the unknown channel of idle merge cycles, and that is mended.
 - `make coverage`, `make pnr`, `make gate` and `make formal` are not part of CI. `make coverage` and `make formal` were not run on this tree, so the coverage figures and the proof results above are from earlier trees.
