@@ -385,7 +385,7 @@ Then come 60,000 random operations in every-change mode with a reset in each hal
      - Result
    * - ``make unit-hfh_book`` (seeds 1, 2, 3)
      - pass, about one second per seed
-   * - seeds 1 to 10
+   * - seeds 1 to 10, on the pipeline before the shared compare tree
      - pass
    * - eleven hand-made RTL faults (forwarding off on either bank, replayed bit, sweep stale check, follow-up flip, repeated push, other-side stale, replay refusal, pass end outside a read cycle, pass start pointer, marker epoch), on the pipeline before the row register took the quotes and the trigger bank was added
      - each fails ``tb_hfh_book`` or ``tb_hfh_sweep``
