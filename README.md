@@ -43,7 +43,7 @@ A single unit testbench runs with `make unit-<unit>`, for example `make unit-hfh
 
 CI (`.ci/run`, which calls `make ci`) runs lint, elab, every unit testbench on seed 1 (`hfh_chan` and `hfh_csr` on both builds), the whole top-level suite on seed 1 (a second top build for the reduced-build tests) and the mutants. `make test` runs the unit testbenches on seeds 1 to 3. The top-level suite generates its load feeds per seed at reduced message counts: 10,000 messages for `top_throughput` and `top_throughput_offsets`, 16,000 for `top_recovery`, 4,000 for `top_session_start_all` and 8,000 for the other load tests. `make -f dv/top/top.mk measure` runs `top_throughput`, `top_throughput_offsets`, `top_latency` and `top_recovery` on seeds 1 to 3 with 100,000 messages, and is not part of CI. Verilator models are compiled through ccache when it is installed, which `.ci/run` does, so each mutant copy recompiles only what its changed line touches.
 
-`.ci/run` on a clean clone with an empty HOME passed on this tree in 57 minutes (3,427 s), pinned to two cores beside other builds on the other cores. The `hfh_arb` testbench takes about 8 minutes to build on six cores, most of it in Verilator's own passes, and five mutant rows rebuild it.
+`.ci/run` on a clean clone with an empty HOME passed on this tree's RTL in 67 minutes (4,039 s) pinned to four cores, and on the tree before its last one-line RTL change in 100 minutes (5,975 s) pinned to two cores, while layouts, synthesis and the other run took the remaining cores. The `hfh_arb` testbench takes about 8 minutes to build on six cores, most of it in Verilator's own passes, and five mutant rows rebuild it.
 
 The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus Verilog, Verible, SymbiYosys, rumur, Python 3 with scapy, and tshark. scapy comes from PyPI, and rumur and tshark are Debian packages.
 
@@ -153,7 +153,7 @@ Hold at a unit's inputs is checked against the unit's own clock tree (about 330 
 - `top_latency_replay` failed on seed 2 with a maximum of 41 cycles over 7,115 messages, against the 40-cycle target. That was measured on the previous tree and not run again on this one. CI runs seed 1, where the maximum is 39.
 - The cover points `book_replay_epoch_drop`, `book_replay_merge_stale_drop`, `chan_lookup_stash_hit` and `csr_read_meets_write` are never hit in `make coverage`.
 - Mutant row 31 (`abort_rpt_ready` of `hfh_arb` ignoring the engine) survives and is waived although it is not equivalent: no `hfh_arb` test outside the listed failures makes the engine hold a report while the next one arrives.
-- `.ci/run` took 67 minutes on this tree pinned to two cores, over the half hour that CI aims at. The installs, lint, elab, the unit testbenches and the top-level suite took 24 minutes of it, and the mutants, five of which rebuild the `hfh_arb` testbench, the other 43.
+- `.ci/run` took 100 minutes pinned to two cores on the tree before the last one-line RTL change, beside heavy layout and synthesis jobs, and 67 minutes pinned to four cores on this tree, against the half hour that CI aims at and close to the 120-minute limit of a two-core machine. It was not timed on an idle two-core machine on this tree; the tree before this one took 67 minutes there, 24 for the installs, lint, elab, unit testbenches and top-level suite and 43 for the mutants, five of which rebuild the `hfh_arb` testbench.
 - `make pnr` fails. Of its 16 blocks, `hfh_chan`, `hfh_arb_engine`, `hfh_arb_buffer`, `hfh_gap`, `hfh_split`, `hfh_fld`, `hfh_sym`, `hfh_book`, `hfh_csr` have no layout that meets sign-off (Layout). `hfh_chan` stalls in detailed routing, `hfh_sym` and an earlier `hfh_arb_engine` run ran out of memory in detailed routing beside other jobs, and `hfh_csr` and `hfh_split` had global routing congestion with the earlier settings. The layouts of `hfh_arb_engine`, `hfh_arb_buffer`, `hfh_book` and `hfh_split` on this tree had not finished when the table was taken, and `hfh_fld`, `hfh_csr` and `hfh_gap` were not laid out on this tree's RTL with the final settings. `hfh_rx` and `hfh_hdr` were laid out with the earlier settings (35% utilization, no hold margin and the platform's power grid) and not again.
 - The wide units need thousands of hold buffers at their inputs in a layout of their own (17,408 in `hfh_arb_engine`, 19% of its area, and 7,994 in `hfh_split`), because the unit SDC's 5% minimum input delay is taken from an ideal clock while the unit's own clock tree adds 300 to 400 ps at WC. Most of them would not be needed in a layout of the whole block, where the launching flops sit on the same tree, and they crowd the placement of `hfh_gap`, `hfh_book` and the `hfh_arb` buffer.
 - The top's own cells (the core reset synchronizer and the AND of the init flags) and the registers of `hfh_arb` itself are not laid out, and the routed netlists of the blocks are not simulated.
