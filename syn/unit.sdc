@@ -31,20 +31,54 @@ if {[llength [get_ports -quiet rx_clk]]} {
 }
 
 # PORTS
-# A neighbouring unit launches from a flop and may add a little logic before the boundary, so
-# 20% of the period is kept for it on either side, and 5% is the earliest arrival.
+# A boundary between two units splits the period between them. An input may arrive 40% into the
+# period, and an output must arrive by 40%, so that the two layouts of a path across the boundary
+# add up to one period. A combinational path from an input to an output therefore has no budget.
+# For hold, an input may change 5% into the period, and an output must not change before that. A
+# unit port that is a port of the block takes the block's own delays from constraints.sdc.
+if {[info exists ::env(DESIGN_NAME)]} {
+  set unit $::env(DESIGN_NAME)
+} else {
+  set unit [current_design]
+}
+set block_port_names [dict create \
+  hfh_rx {time_now*} \
+  hfh_gap {ptp_time* replay_t* evt_tdata* evt_tready} \
+  hfh_out {m_rec_t*} \
+  hfh_csr {s_axil_* ptp_time* irq}]
+set block_ports {}
+if {[dict exists $block_port_names $unit]} {
+  set block_ports [get_ports -quiet [dict get $block_port_names $unit]]
+}
+
 set core_inputs [without [all_inputs] [concat $clock_ports $rx_side]]
 set core_outputs [without [all_outputs] $rx_side]
-set_input_delay -clock core_clk -max [expr {0.20 * $core_period}] $core_inputs
-set_input_delay -clock core_clk -min [expr {0.05 * $core_period}] $core_inputs
-set_output_delay -clock core_clk -max [expr {0.20 * $core_period}] $core_outputs
-set_output_delay -clock core_clk -min [expr {0.05 * $core_period}] $core_outputs
+set unit_inputs [without $core_inputs $block_ports]
+set unit_outputs [without $core_outputs $block_ports]
+set block_inputs [without $core_inputs $unit_inputs]
+set block_outputs [without $core_outputs $unit_outputs]
+foreach {ports max min} [list \
+  $unit_inputs 0.40 0.05 \
+  $block_inputs 0.30 0.05] {
+  if {[llength $ports]} {
+    set_input_delay -clock core_clk -max [expr {$max * $core_period}] $ports
+    set_input_delay -clock core_clk -min [expr {$min * $core_period}] $ports
+  }
+}
+foreach {ports max min} [list \
+  $unit_outputs 0.60 -0.05 \
+  $block_outputs 0.30 0.05] {
+  if {[llength $ports]} {
+    set_output_delay -clock core_clk -max [expr {$max * $core_period}] $ports
+    set_output_delay -clock core_clk -min [expr {$min * $core_period}] $ports
+  }
+}
 if {[llength $rx_side]} {
   set rx_inputs [without $rx_side [all_outputs]]
   set rx_outputs [without $rx_side [all_inputs]]
-  set_input_delay -clock rx_clk -max [expr {0.20 * $rx_period}] $rx_inputs
+  set_input_delay -clock rx_clk -max [expr {0.30 * $rx_period}] $rx_inputs
   set_input_delay -clock rx_clk -min [expr {0.05 * $rx_period}] $rx_inputs
-  set_output_delay -clock rx_clk -max [expr {0.20 * $rx_period}] $rx_outputs
+  set_output_delay -clock rx_clk -max [expr {0.30 * $rx_period}] $rx_outputs
   set_output_delay -clock rx_clk -min [expr {0.05 * $rx_period}] $rx_outputs
 }
 
