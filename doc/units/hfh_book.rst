@@ -9,7 +9,7 @@ Every operation with an instrument reads all venue entries of it, applies the re
 Pipeline
 ========
 
-Cycle numbers count from the grant, which is always in an even cycle.
+Cycle numbers count from the grant, which is always in an even cycle. The port that gets the slot is chosen in the odd cycle before it (Operations).
 
 .. list-table::
    :header-rows: 1
@@ -20,7 +20,7 @@ Cycle numbers count from the grant, which is always in an even cycle.
      - Work
    * - 0
      - read
-     - grant by priority, read of the eight venue banks and the shared bank, hazard lookup against the row merged in the cycle before
+     - handshake on the one ready port, read of the eight venue banks and the shared bank, hazard lookup against the row merged in the cycle before
    * - 1
      - merge
      - state fields from the bank outputs or the row register, liveness from ``E[c]`` and ``merge_stale[c]``, the operation applied to its venue entry, sweep marking, quoted bit of each tree leaf, token outcome and epoch update, row register loaded
@@ -43,9 +43,9 @@ Cycle numbers count from the grant, which is always in an even cycle.
      - write
      - consolidated bank written
 
-Reset leaves the book in a write cycle, so no port is ready during reset and the first read cycle is the second cycle after it. The venue and trigger banks are written in cycle 3 and the consolidated bank in cycle 7, all odd. The merge and the result take their data straight from the bank outputs in the cycle after the read, before the write at the end of that cycle. So no bank output has to survive a write or an idle cycle. The consolidated bank is read in cycle 4 instead of cycle 0, so that its read and its write are only three cycles apart, as for the venue banks.
+Reset clears every ready and leaves the book in a write cycle, so the first read cycle is the second cycle after it. The venue and trigger banks are written in cycle 3 and the consolidated bank in cycle 7, all odd. The merge and the result take their data straight from the bank outputs in the cycle after the read, before the write at the end of that cycle. So no bank output has to survive a write or an idle cycle. The consolidated bank is read in cycle 4 instead of cycle 0, so that its read and its write are only three cycles apart, as for the venue banks.
 
-Each stage carries only what the stages after it use. The venue row lives in one register, the row register, from the merge to the bank write. The tree reads its leaves from it in cycles 2 and 3. After the tree, only the two best nodes go on. The trigger of a message (channel, sequence and stamp) goes through two plain registers to the trigger bank write in cycle 3. From there the record takes it from the trigger bank output in cycle 5, so it rides through no stage register. The stage registers between merge and result carry only the kind, the instrument, the token channel and outcome, the stale-venue mask and a few flags. A record leaves six cycles after its grant. With one cycle of slot wait and the handshake from ``hfh_sym``, the book takes eight cycles of the latency budget.
+Each stage carries only what the stages after it use. The venue row lives in one register, the row register, from the merge to the bank write. The tree reads its leaves from it in cycles 2 and 3. After the tree, only the two best nodes go on. The trigger of a message (channel, sequence and stamp) goes through two plain registers to the trigger bank write in cycle 3. From there the record takes it from the trigger bank output in cycle 5, so it rides through no stage register. The stage registers between merge and result carry only the kind, the instrument, the token channel and outcome, the stale-venue mask and a few flags. A record leaves six cycles after its grant. With one cycle of slot wait and the handshake from ``hfh_sym``, the book takes eight cycles of the latency budget. A message that first reaches the port in a read cycle waits one more slot when that slot was given to another port, or was not offered to messages (Operations).
 
 One compare tree serves both sides. It ranks by price only, and each node carries a valid bit, a 36-bit price and an eight-bit venue mask. Equal prices merge by or-ing masks, and a child that does not pass adds an empty mask. The leaves take their prices from the row register, which holds an operation for the two cycles after its merge, so the first two levels rank the bid leaves in cycle 2 and the ask leaves in cycle 3. Only the quoted bits of the leaves have registers of their own. The last level runs one cycle behind on the registered second-level nodes, and its mask selects the sizes that one eight-term sum adds up to 27 bits. Synthesis builds that sum as a carry-save tree with one carry chain. The row register has moved on when the ask finishes in cycle 4, so the sizes of the side being summed are taken into a register of their own in the cycle before. The bid result is held over cycle 4. The tree has seven rankers and one adder in all, where the architecture notes planned a tree of seven comparators with an adder in each for every side.
 
@@ -76,12 +76,14 @@ The architecture notes planned a table of about four entries with forwarding at 
 Operations
 ==========
 
-A slot goes to the first of these that is waiting:
+The slot is given in the write cycle before it, to the first of these that is waiting in that cycle:
 
-1. a message or token from ``hfh_sym``,
-2. a host read from ``hfh_csr``,
+1. a message, or a token that may be granted (below), from ``hfh_sym``,
+2. a host read from ``hfh_csr``, while none is outstanding,
 3. a reissue from ``hfh_out``,
 4. a sweep step from ``hfh_sweep``.
+
+Only the port that gets the slot is ready in the read cycle, and the readies are registers, so no ready depends on an input of its own cycle. Every port keeps its valid and request while it waits, so the chosen operation is taken in that read cycle. When no port is waiting and a token may be granted, ``upd_ready`` is offered anyway, and a message or token that arrives in the read cycle is taken at once. Any other request that arrives in a read cycle is first seen waiting in the next write cycle. A message that arrives in a read cycle therefore waits one slot when a sweep step, reissue or host read was waiting before it, or when a token is in flight or ``marker_credit`` was low in the write cycle. Among waiting requests the order is the priority above, and the book still takes one operation every two cycles while any port waits.
 
 A host read has only one request outstanding, so it cannot starve reissues. Until ``init_done`` only sweep steps are taken, and ``hfh_sweep`` sends only initialization steps then.
 
@@ -146,7 +148,7 @@ A pass end is taken only in a read cycle, and every merge falls in a write cycle
 
 A flip of a pass end reaches ``hfh_sweep`` one cycle later, and the sweep adds the channel to the masks of steps it issues from then on. A step already granted keeps the mask it was granted with, so it does not count for the new pass, and the pass still takes exactly one step per instrument.
 
-The token outcome leaves as a marker (``book_rec_t.marker = 1``) in order with the records. ``hfh_out`` counts markers only as they arrive, so the book keeps at most one token between grant and output, and grants a token only while ``marker_credit`` is high. A token can wait up to eight cycles behind another, which delays the messages behind it as well. Tokens are rare, so we accepted this.
+The token outcome leaves as a marker (``book_rec_t.marker = 1``) in order with the records. ``hfh_out`` counts markers only as they arrive, so the book keeps at most one token between grant and output, and grants a token only when ``marker_credit`` was high in the write cycle before the slot. A credit sampled a cycle early is safe, because no other marker is on its way while no token is in flight, and ``hfh_out`` asks for two free entries. A token can wait up to eight cycles behind another, which delays the messages behind it as well. Tokens are rare, so we accepted this.
 
 Records and conflation
 ======================
@@ -177,7 +179,7 @@ Ports
    * - ``upd_valid``, ``upd_ready``, ``upd``
      - in
      - ``book_upd_t``
-     - messages and tokens from ``hfh_sym``, ready only in even cycles after ``init_done``
+     - messages and tokens from ``hfh_sym``, ready only in read cycles after ``init_done``
    * - ``reissue_valid``, ``reissue_ready``, ``reissue_instrument``
      - in
      - ``inst_t``
@@ -209,7 +211,7 @@ Ports
    * - ``marker_credit``
      - in
      - logic
-     - ``hfh_out`` has room for a marker
+     - ``hfh_out`` has room for a marker, sampled in the write cycle before a token's slot
    * - ``rec_valid``, ``rec``
      - out
      - ``book_rec_t``
@@ -264,7 +266,7 @@ The consolidated entry of 299 bits is kept in two banks because its parts are wr
 Size and timing
 ===============
 
-``make timing-hfh_book`` synthesizes the unit alone at full size, flat, and times it before placement at the slow corner. The flow's own synthesis, which ``make synth`` and ``make pnr`` use, keeps the larger submodules apart. We ran it on the unit alone with ``syn/unit.sdc`` and timed the result before placement in the same way.
+``make timing-hfh_book`` synthesizes the unit alone at full size, flat, and times it before placement at the slow corner. The flow's own synthesis, which ``make synth`` and ``make pnr`` use, keeps the larger submodules apart. We ran it on the unit alone and timed the result before placement in the same way, before the port readies became registers and with the earlier unit SDC, which gave every port 20% of the period.
 
 .. list-table::
    :header-rows: 1
@@ -273,7 +275,7 @@ Size and timing
      - Measured
      - Plan
    * - cells outside the macros, ``make timing-hfh_book``
-     - 21,188
+     - 21,814
      - 20,000
    * - cells outside the macros, flow's synthesis, full build
      - 22,225
@@ -282,7 +284,7 @@ Size and timing
      - 18,849
      -
    * - worst setup slack at 600 MHz, ``make timing-hfh_book``
-     - 231.8 ps, second tree level to the held bid result
+     - 40.3 ps, ``pass_end_valid`` to the ``fresh`` flag of channel 0
      - 0 or more
    * - worst setup slack at 600 MHz, flow's synthesis, full build
      - 176.8 ps, forward flag through the merge to the liveness of a host read
@@ -294,7 +296,7 @@ Size and timing
      - 140 ``fakeram7_2048x39`` and 32 ``fakeram_512x8``
      -
 
-The port readies follow the requests of higher priority in the same read cycle, so each of ``book_read_ready``, ``reissue_ready`` and ``sweep_ready`` depends on the valid inputs above it and on ``marker_credit``. This is the priority of the grant and cannot leave a register without moving a grant to the write cycle before, which would make an update that arrives in a read cycle lose that slot to a sweep step. The readies are written against the requests above them rather than through each grant, which took the deepest path from ``marker_credit`` to a ready from 466 ps (eleven cells, to ``sweep_ready``) to 338 ps (six cells, to ``book_read_ready``).
+Every output of the unit is driven by registers, and no path runs from an input to an output. The unit SDC lets an input arrive 40% into the period and asks an output to leave by 40%, so such a path has no budget. Each port ready is a register of its own, loaded in the write cycle with the grant of the next slot, and the one-hot readies select the granted operation and the bank read address without the valids.
 
 The flow's synthesis of the unit alone divided its cells as follows at 21,523 cells. The venue bank grids are folded into the top level, because each is under the flow's keep size.
 
@@ -385,7 +387,7 @@ Then come 60,000 random operations in every-change mode with a reset in each hal
      - Result
    * - ``make unit-hfh_book`` (seeds 1, 2, 3)
      - pass, about one second per seed
-   * - seeds 1 to 10, on the pipeline before the shared compare tree
+   * - seeds 1 to 10
      - pass
    * - eleven hand-made RTL faults (forwarding off on either bank, replayed bit, sweep stale check, follow-up flip, repeated push, other-side stale, replay refusal, pass end outside a read cycle, pass start pointer, marker epoch), on the pipeline before the row register took the quotes and the trigger bank was added
      - each fails ``tb_hfh_book`` or ``tb_hfh_sweep``
@@ -400,9 +402,9 @@ The proofs in ``formal/`` check the forwarding at four instruments, two venues a
    * - Run
      - Result
    * - ``formal/book_hazard_venue.sby``, BMC to depth 12 with yices
-     - pass, 436 s
+     - pass, 408 s
    * - ``formal/book_hazard_cons.sby``, BMC to depth 16 with yices
-     - pass, 393 s
+     - pass, 175 s
    * - ``formal/book_hazard_cover.sby``
      - both forwarding paths reached, at steps 6 and 10
    * - either forwarding path turned off

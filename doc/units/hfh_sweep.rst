@@ -2,7 +2,7 @@
 hfh_sweep
 =========
 
-The sweep owns one walk pointer over the instruments and offers one step at a time to the book, which grants it only in a slot that nothing else wants. After reset the pointer walks every instrument once with ``init`` set, and the book writes the reset entry to every bank. The walk takes one slot per instrument, so at least 16,384 cycles in the full build and 2,048 in the reduced build. The pointer then rests at instrument 0.
+The sweep owns one walk pointer over the instruments and offers one step at a time to the book, which grants it only in a slot that nothing else waits for. After reset the pointer walks every instrument once with ``init`` set, and the book writes the reset entry to every bank. The walk takes one slot per instrument, so at least 16,384 cycles in the full build and 2,048 in the reduced build. The pointer then rests at instrument 0.
 
 Stale passes
 ============

@@ -83,17 +83,23 @@ module hfh_book #(
 
   // Grant
   logic                        merge_token;
-  logic                        marker_busy;
-  logic                        token_blocked;
+  logic                        init_last;
+  logic                        init_next;
+  logic                        read_finish;
+  logic                        read_busy_next;
+  logic                        token_open;  // granted, marker not yet sent
+  logic                        token_ok;
+  logic                        read_waits;
+  logic                        reissue_waits;
+  logic                        lower_waits;
+  logic                        update_next;
   logic                        take_update;
   logic                        take_read;
   logic                        take_reissue;
   logic                        take_sweep;
-  logic                        read_wants;
-  logic                        reissue_wants;
   logic                        granted_valid;
   logic                        granted_has_instrument;
-  inst_t                       read_instrument;  // granted instrument whenever the banks are read
+  inst_t                       read_instrument;
   op_t                         granted;
 
   // Read and merge slot
@@ -178,9 +184,9 @@ module hfh_book #(
   logic                        read_live_ask;
 
   // SLOT PHASE
-  // Reset to a write cycle, so that no port is ready while the book is in reset. The phase is
-  // kept in two registers, because the port readies missed their output budget at the end of
-  // the buffer tree of the wide bank and pipeline enables.
+  // Reset to a write cycle, so that the first slot is granted from the requests waiting in the
+  // first cycle after reset. The phase is kept in two registers to split the load of the wide
+  // bank and pipeline enables.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_cycle  <= 1'b0;
@@ -192,44 +198,74 @@ module hfh_book #(
   end
 
   // GRANT
-  // One token at a time is in the pipeline, and only with marker credit, because hfh_out
-  // counts markers only once they arrive. A pass end is taken in a read cycle and every merge
-  // comes in a write cycle, so the epoch flags change for one cause at a time.
-  assign merge_token = early_valid && (early_op.kind == OP_TOKEN);
-  assign marker_busy = (middle_valid && middle_op.kind == OP_TOKEN) ||
-      (late_valid && late_op.kind == OP_TOKEN) || (rec_valid && rec.marker);
-  assign token_blocked = upd.token && (marker_busy || !marker_credit);
-  assign pass_end_ready = read_cycle;
-  assign pass_end_taken = pass_end_valid && pass_end_ready;
+  // Each slot is given in the write cycle before it to the first port waiting then, and only
+  // that port is ready in the read cycle, so every ready is a register. A waiting port keeps its
+  // request, so it is taken. With no port waiting, the slot goes to a message that arrives in
+  // the read cycle itself. A token is granted only when none is in flight and marker_credit was
+  // high in the write cycle, because hfh_out counts markers only once they arrive.
+  assign init_last = result_valid && late_op.kind == OP_INIT && late_op.instrument == LAST_INSTRUMENT;
+  assign init_next = init_done || init_last;
+  assign read_finish = write_cycle && late_valid && late_op.kind == OP_READ;
+  assign read_busy_next = read_busy && !read_finish;
 
-  // Each ready is written against the requests above it rather than against their grants, so
-  // that the readies are two gates past the update grant instead of a chain through every grant.
-  assign read_wants = init_done && !read_busy && book_read_valid;
-  assign reissue_wants = init_done && reissue_valid;
-  assign upd_ready = read_cycle && init_done && !token_blocked;
+  assign token_ok = marker_credit && !token_open;
+  assign read_waits = init_next && !read_busy_next && book_read_valid;
+  assign reissue_waits = init_next && reissue_valid;
+  assign lower_waits = read_waits || reissue_waits || sweep_valid;
+  assign update_next = init_next &&
+      (upd_valid ? (!upd.token || token_ok) : (token_ok && !lower_waits));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      upd_ready       <= 1'b0;
+      book_read_ready <= 1'b0;
+      reissue_ready   <= 1'b0;
+      sweep_ready     <= 1'b0;
+    end else begin
+      upd_ready <= write_cycle && update_next;
+      book_read_ready <= write_cycle && !update_next && read_waits;
+      reissue_ready <= write_cycle && !update_next && !read_waits && reissue_waits;
+      sweep_ready <= write_cycle && !update_next && !read_waits && !reissue_waits && sweep_valid;
+    end
+  end
+
   assign take_update = upd_valid && upd_ready;
-  assign book_read_ready = read_cycle && init_done && !read_busy && !take_update;
   assign take_read = book_read_valid && book_read_ready;
-  assign reissue_ready = read_cycle && init_done && !take_update && !read_wants;
   assign take_reissue = reissue_valid && reissue_ready;
-  assign sweep_ready = read_cycle && !take_update && !read_wants && !reissue_wants;
   assign take_sweep = sweep_valid && sweep_ready;
   assign granted_valid = take_update || take_read || take_reissue || take_sweep;
 
-  // Only the kind and the instrument are selected. The other fields are read only by the
+  // A pass end is taken in a read cycle and every merge comes in a write cycle, so the epoch
+  // flags change for one cause at a time
+  assign pass_end_ready = read_cycle;
+  assign pass_end_taken = pass_end_valid && pass_end_ready;
+
+  // The token is open from its grant to the cycle its marker leaves
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_open <= 1'b0;
+    end else if (take_update && upd.token) begin
+      token_open <= 1'b1;
+    end else if (rec_valid && rec.marker) begin
+      token_open <= 1'b0;
+    end
+  end
+
+  // The readies are one-hot, so they select the operation and the bank read address without the
+  // valids. Only the kind and the instrument are selected. The other fields are read only by the
   // operation kind they belong to.
   always_comb begin
     granted.update         = upd;
     granted.every_change   = upd.every_change;
     granted.read_venue     = book_read_req.venue;
     granted.sweep_channels = sweep.channels;
-    if (take_update) begin
+    if (upd_ready) begin
       granted.kind       = upd.token ? OP_TOKEN : OP_UPDATE;
       granted.instrument = upd.instrument;
-    end else if (take_read) begin
+    end else if (book_read_ready) begin
       granted.kind       = OP_READ;
       granted.instrument = book_read_req.instrument;
-    end else if (take_reissue) begin
+    end else if (reissue_ready) begin
       granted.kind       = OP_REISSUE;
       granted.instrument = reissue_instrument;
     end else begin
@@ -241,21 +277,7 @@ module hfh_book #(
   assign granted_has_instrument = granted_valid && has_instrument(
       granted.kind, granted.update.action
   );
-
-  // The banks are read only for an operation with an instrument, and a message is always taken
-  // once the book is initialized. So the read address can skip tokens and the marker credit,
-  // which decide only whether a token is taken. This keeps the port-to-macro path short.
-  always_comb begin
-    if (init_done && upd_valid && !upd.token) begin
-      read_instrument = upd.instrument;
-    end else if (read_wants) begin
-      read_instrument = book_read_req.instrument;
-    end else if (reissue_wants) begin
-      read_instrument = reissue_instrument;
-    end else begin
-      read_instrument = sweep.instrument;
-    end
-  end
+  assign read_instrument = granted.instrument;
 
   // VENUE BANKS
   // Each venue bank holds the whole macro columns of its entries. The bits left over of every
@@ -373,6 +395,7 @@ module hfh_book #(
   // EPOCHS
   assign chan_epoch       = epoch;
   assign chan_merge_stale = merge_stale;
+  assign merge_token      = early_valid && (early_op.kind == OP_TOKEN);
   assign token_valid      = write_cycle && merge_token;
   assign message_valid    = write_cycle && early_valid && taken;
 
@@ -678,7 +701,7 @@ module hfh_book #(
       read_busy <= 1'b0;
     end else if (take_read) begin
       read_busy <= 1'b1;
-    end else if (write_cycle && late_valid && late_op.kind == OP_READ) begin
+    end else if (read_finish) begin
       read_busy <= 1'b0;
     end
   end
@@ -687,7 +710,7 @@ module hfh_book #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_done <= 1'b0;
-    end else if (result_valid && late_op.kind == OP_INIT && late_op.instrument == LAST_INSTRUMENT) begin
+    end else if (init_last) begin
       init_done <= 1'b1;
     end
   end
@@ -702,9 +725,10 @@ module hfh_book #(
       {take_update, take_read, take_reissue, take_sweep}
   ))
   else $error("hfh_book: two grants in one slot");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      granted_has_instrument |-> read_instrument == granted.instrument)
-  else $error("hfh_book: read address differs from the granted instrument");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {upd_ready, book_read_ready, reissue_ready, sweep_ready}
+  ))
+  else $error("hfh_book: two ports ready for one slot");
   assert property (@(posedge clk) disable iff (!rst_n)
       granted_has_instrument |-> 32'(granted.instrument) < CFG.instruments)
   else $error("hfh_book: instrument out of range");
@@ -723,7 +747,9 @@ module hfh_book #(
       rec_credit
   ))
   else $error("hfh_book: record sent without credit");
-  assert property (@(posedge clk) disable iff (!rst_n) take_update && upd.token |-> marker_credit)
+  assert property (@(posedge clk) disable iff (!rst_n) take_update && upd.token |-> $past(
+      marker_credit
+  ))
   else $error("hfh_book: token taken without marker credit");
   assert property (@(posedge clk) disable iff (!rst_n) !(rec_valid && dirty_push_valid))
   else $error("hfh_book: record sent and instrument listed dirty");
@@ -746,8 +772,13 @@ module hfh_book #(
   else $error("hfh_book: consolidated entry changed without a write");
   assert property (@(posedge clk) disable iff (!rst_n) pass_end_taken |-> !token_valid)
   else $error("hfh_book: pass end taken beside a token");
+  logic marker_busy;
+  assign marker_busy = (middle_valid && middle_op.kind == OP_TOKEN) ||
+      (late_valid && late_op.kind == OP_TOKEN) || (rec_valid && rec.marker);
   assert property (@(posedge clk) disable iff (!rst_n) take_update && upd.token |-> !marker_busy)
   else $error("hfh_book: second token in the pipeline");
+  assert property (@(posedge clk) disable iff (!rst_n) read_cycle |-> token_open == marker_busy)
+  else $error("hfh_book: open token flag disagrees with the pipeline");
   assert property (@(posedge clk) disable iff (!rst_n)
       upd_valid && !upd_ready |=> upd_valid && $stable(
       upd
