@@ -1142,15 +1142,18 @@ module tb_hfh_book;
     wait_pass_idle(channel);
   endtask
 
-  // Two updates of one instrument a given number of slots apart
+  // Two updates of one instrument a given number of slots apart. The second is put on the port
+  // in the write cycle before its slot, so it is waiting when the slot is given.
   task automatic send_spaced(book_upd_t first, book_upd_t second, int slots, output int spacing);
     longint first_grant;
     update_queue.push_back(first);
+    if (slots == 1) update_queue.push_back(second);
     @(posedge clk iff (upd_valid && upd_ready));
     first_grant = cycle;
-    @(negedge clk);
-    repeat (2 * slots - 2) @(negedge clk);
-    update_queue.push_back(second);
+    if (slots > 1) begin
+      repeat (2 * slots - 2) @(negedge clk);
+      update_queue.push_back(second);
+    end
     @(posedge clk iff (upd_valid && upd_ready));
     spacing = int'(cycle - first_grant);
   endtask
@@ -1458,6 +1461,8 @@ module tb_hfh_book;
     random_traffic(30000, 1'b1);
     random_traffic(30000, 1'b1);
     start_test("random consolidated");
+    // Each update takes its mode as it goes on the port, so the mode changes with the port idle
+    while (update_queue.size() != 0 || upd_valid) @(posedge clk);
     every_change = '0;
     random_traffic(20000, 1'b0);
     drain();
