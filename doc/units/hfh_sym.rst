@@ -190,7 +190,7 @@ The flow's own hierarchical synthesis of the unit alone, with the boundary budge
      - 12,335, +192.9 ps
      - 10,228, +174.8 ps
 
-The line of this unit in the area plan is 7,000 cells, which it still misses. In a generic synthesis of the full build the ticker map is about 4,600 cells, of which the stash (8 × 78 bits in flops) and its eight 64-bit compares are the largest part, then the eight slot compares, the victim select and the two hash units (about 450 each). The rest of the unit holds the output register, the result queue and the map's entry select and row write. The worst path runs from the key on the lookup port through the hash and its scaling to the address of a ticker slot RAM.
+The line of this unit in the area plan is 7,000 cells, which it still misses. In a generic synthesis of the full build the ticker map is about 4,600 cells, of which the stash (8 × 78 bits in flops) and its eight 64-bit compares are the largest part, then the eight slot compares, the victim select and the two hash units (about 450 each). The rest of the unit holds the output register, the result queue and the map's entry select and row write. The worst path runs from the key on the lookup port through the hash and its scaling to the address of a ticker slot RAM. The scaling is written as one add of two shifted copies of ``h`` (``1,280 = 2^10 + 2^8`` and ``160 = 2^7 + 2^5``), because the constant multiply that synthesis builds was the slowest part of that path, and the hash enters the slot address through only the last select.
 
 Verification
 ============

@@ -11,6 +11,7 @@ module hfh_sym_hash #(
   import hfh_pkg::*;
 
   localparam int unsigned HASH_W = 16;
+  localparam int unsigned PRODUCT_W = HASH_W + BUCKET_W;
 
   typedef logic [HASH_W-1:0][KEY_W-1:0] masks_t;
 
@@ -44,7 +45,18 @@ module hfh_sym_hash #(
     end
   end
 
-  // Scales the hash onto [0, BUCKETS) without a modulo
-  assign bucket = BUCKET_W'((32'(hash) * BUCKETS) >> HASH_W);
+  // Scales the hash onto [0, BUCKETS) without a modulo. The product is written as one shifted
+  // copy of the hash per set bit of BUCKETS, because synthesis maps a constant multiply to a
+  // multiplier array that is far slower than the single add it needs for 1,280 or 160 buckets.
+  logic [PRODUCT_W-1:0] product;
+
+  always_comb begin
+    product = '0;
+    for (int unsigned bit_index = 0; bit_index <= BUCKET_W; bit_index++) begin
+      if (BUCKETS[bit_index]) product = product + (PRODUCT_W'(hash) << bit_index);
+    end
+  end
+
+  assign bucket = BUCKET_W'(product >> HASH_W);
 
 endmodule

@@ -156,17 +156,12 @@ module hfh_sym_ticker #(
       };
 
   for (genvar table_index = 0; table_index < TABLES; table_index++) begin : g_table
+    bucket_t held_addr;
     bucket_t ram_addr;
 
-    always_comb begin
-      if (init_busy) begin
-        ram_addr = init_bucket;
-      end else if (engine_writing) begin
-        ram_addr = engine_bucket[table_index];
-      end else begin
-        ram_addr = hash_bucket[table_index];
-      end
-    end
+    // The hash arrives late, so it passes only the last select and the others go ahead of it
+    assign held_addr = init_busy ? init_bucket : engine_bucket[table_index];
+    assign ram_addr  = (init_busy || engine_writing) ? held_addr : hash_bucket[table_index];
 
     for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
       hfh_ram_sp #(
