@@ -1442,7 +1442,7 @@ The sources of ``hfh_top`` keep these rules at the following rates.
      - one per replay packet, never in two cycles in a row
    * - ``hfh_fld``
      - ``STAT_CHAN_SKIPPED`` of any channel
-     - one per message passed to ``hfh_sym``, at most two cycles in a row
+     - one per message passed to ``hfh_sym``, at most three cycles in a row
    * - ``hfh_sym``
      - ``STAT_CHAN_SKIPPED`` of any channel
      - one in two cycles
@@ -1450,7 +1450,7 @@ The sources of ``hfh_top`` keep these rules at the following rates.
      - ``STAT_CHAN_REPLAY_STALE`` and ``STAT_CHAN_MESSAGES`` of any channel
      - one in two cycles a lane
 
-The runs of ``hfh_fld`` are bounded because ``hfh_sym`` holds one set of prices and passes one update to the book every other cycle. A bank's lanes must not pulse in more than 15 cycles in a row, which bounds the wait of a host sample. Assertions in ``hfh_csr_stats`` and ``hfh_csr_bank`` fire when a pulse finds no fixed counter, bank or free queue entry, a count saturates, one bank takes two channels in a cycle, a carry count overflows or a run of pulses is too long.
+The runs of ``hfh_fld`` are bounded because ``hfh_sym`` holds at most two sets of prices and passes one update to the book every other cycle. A bank's lanes must not pulse in more than 15 cycles in a row, which bounds the wait of a host sample. Assertions in ``hfh_csr_stats`` and ``hfh_csr_bank`` fire when a pulse finds no fixed counter, bank or free queue entry, a count saturates, one bank takes two channels in a cycle, a carry count overflows or a run of pulses is too long.
 
 A counter read marks every fixed counter and queue entry that holds a count when the request reaches the engine, and the banks of the counter's index start no drain until the read is answered. The host's turn comes once every marked count and every carry count of those banks has been folded. In that turn the SRAM word is read. Each bank of the index is then sampled in the first cycle from the turn on in which it reads no increment, and the answer is the sum of the word and the row fields. It holds every increment presented up to the cycle the request reaches the engine and none presented after the answer, so a read includes every increment pulsed before its address was accepted and none pulsed after its data was returned. Counters are therefore exact as soon as traffic stops. A read waits up to about two rounds of turns, some 180 cycles at full load.
 

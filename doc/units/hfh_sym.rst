@@ -20,11 +20,11 @@ Keys and prices take separate paths that meet at the output register.
    * - 1
      - map entry selected, or the key compared with the eight slots read, the stash and the key in motion, and the result written to the result queue
    * - 2 or later
-     - prices taken together with the oldest result, ``upd_valid`` in the next cycle
+     - prices taken together with the oldest result, ``upd_valid`` in the next cycle, or in the cycle after the update ahead of them leaves when that update is stalled
 
 The table address comes straight from the lookup register of ``hfh_fld`` through the hash, so no stage holds a key before its read. A key is taken only while the result queue has room for it and for the key in stage 1. The queue holds eight results, so keys can run ahead of the prices while the book holds off updates. A key without ``lookup`` set, a token's for example, passes the stages without a table read.
 
-``dec_ready`` is high when a result is waiting and the output register is free, so a set of prices is taken in the cycle it arrives if its lookup is done. It follows ``upd_ready`` through one gate. A skid register behind the output would stop ``upd_ready`` here, but it cost 2,096 cells in ``make timing-hfh_sym`` (15,163 to 17,259) for a path of four gates from the book's registers to those of ``hfh_fld``, so we left it out. ``lookup_ready`` is a register, loaded with the next value of the room test, the initialization walks, the host's forced read and map write, and the cycles the ticker engine takes. From ``hfh_fld`` taking a message to ``upd_valid`` there are 5 cycles for every message, against 7 for a book-bound message when each key spent a cycle in a stage register before its read. The key reaches this unit 2 cycles after ``hfh_fld`` takes the message, and its result is ready 2 cycles later, in the cycle the prices of a book-bound message arrive. The prices of a token or an ignored message arrive one cycle earlier and wait that cycle for their result.
+Every output of the unit comes from registers, so no path runs from an input of the unit to an output. The output register has a skid register behind it, and ``dec_ready`` is high when a result is waiting and the skid register is empty. A set of prices taken while the output register is empty or its update leaves goes straight into the output register. One taken while the update is stalled goes into the skid register and moves to the output register in the cycle the stalled update leaves, and ``dec_ready`` stays low until then. The unit therefore holds at most two sets of prices, and the skid register adds no cycle to a set of prices that finds the output register free. ``lookup_ready`` is a register, loaded with the next value of the room test, the initialization walks, the host's forced read and map write, and the cycles the ticker engine takes. From ``hfh_fld`` taking a message to ``upd_valid`` there are 5 cycles for every message, against 7 for a book-bound message when each key spent a cycle in a stage register before its read. The key reaches this unit 2 cycles after ``hfh_fld`` takes the message, and its result is ready 2 cycles later, in the cycle the prices of a book-bound message arrive. The prices of a token or an ignored message arrive one cycle earlier and wait that cycle for their result.
 
 A message needs an instrument when its prices are not a token and not ``ACT_IGNORE``. If it does not get one, it leaves as ``ACT_IGNORE`` with instrument 0, and ``stat_inc`` pulses ``STAT_CHAN_SKIPPED`` of its channel in the cycle after it leaves. This covers an entry whose valid bit is clear, a locate at or above the instrument count, a venue outside the build and a ticker that is not in the map. The other fields are passed on unchanged. The book counts such an update as applied, clears ``fresh[c]`` and sends no record for it. Tokens and ``ACT_IGNORE`` messages also leave with instrument 0 and are not counted here, even when their key was looked up (a price overflow found by ``hfh_fld`` after the key was sent).
 
@@ -52,7 +52,7 @@ An insert or delete runs as follows:
 #. With both buckets full and the stash full, the insert answers ``HOST_FULL`` and changes nothing.
 #. Otherwise the key replaces a victim slot in its table 0 bucket, chosen by a free-running LFSR, and the victim becomes the key in motion. The engine reads the victim's bucket in the other table and either settles it in a free slot or swaps it with a new victim, for at most 64 moves. A key still in motion after that goes to a free stash entry, which the check in step 4 guarantees.
 
-Stash entries stay where they are until deleted. The 64-move limit sets the capacity. With random keys the first ``HOST_FULL`` came at 9,735 to 9,780 keys of the full build's 10,240 slots on seeds 1 to 3, above the specification's 9,216.
+Stash entries stay where they are until deleted. The 64-move limit sets the capacity. With random keys the first ``HOST_FULL`` came at 9,752 to 9,808 keys of the full build's 10,240 slots on seeds 1 to 3, above the specification's 9,216.
 
 Host access
 ===========
@@ -170,10 +170,18 @@ RAMs
      - 14,733
      - 28
      - +226.9 ps
-   * - now, a RAM per slot, writes in the cycle after the read, one-row map
+   * - a RAM per slot, writes in the cycle after the read, one-row map
      - 11,925
      - 28
      - +320.0 ps
+   * - the same, with the unit constraints that split the period at each unit boundary
+     - 11,925
+     - 28
+     - -198.8 ps, ``upd_ready`` to ``dec_ready``
+   * - now, output skid register and the scaling as one add, with those constraints
+     - 13,376
+     - 28
+     - +32.1 ps
 
 The flow's own hierarchical synthesis of the unit alone, with the boundary budgets of the unit constraints, maps differently, and its figures are given below (cells outside the macros, worst setup slack at the slow corner before placement).
 
@@ -186,11 +194,13 @@ The flow's own hierarchical synthesis of the unit alone, with the boundary budge
    * - ``lookup_ready`` loaded into a register
      - 15,035, -68.9 ps
      - about 14,500 (layout run), not timed here
-   * - now, a RAM per slot, writes in the cycle after the read, one-row map
+   * - a RAM per slot, writes in the cycle after the read, one-row map, no skid register
      - 12,335, +192.9 ps
      - 10,228, +174.8 ps
 
-The line of this unit in the area plan is 7,000 cells, which it still misses. In a generic synthesis of the full build the ticker map is about 4,600 cells, of which the stash (8 × 78 bits in flops) and its eight 64-bit compares are the largest part, then the eight slot compares, the victim select and the two hash units (about 450 each). The rest of the unit holds the output register, the result queue and the map's entry select and row write. The worst path runs from the key on the lookup port through the hash and its scaling to the address of a ticker slot RAM. The scaling is written as one add of two shifted copies of ``h`` (``1,280 = 2^10 + 2^8`` and ``160 = 2^7 + 2^5``), because the constant multiply that synthesis builds was the slowest part of that path, and the hash enters the slot address through only the last select.
+The flow synthesis was not run again for the skid register.
+
+The line of this unit in the area plan is 7,000 cells, which it still misses. In a generic synthesis of the full build the ticker map is about 4,600 cells, of which the stash (8 × 78 bits in flops) and its eight 64-bit compares are the largest part, then the eight slot compares, the victim select and the two hash units (about 450 each). The rest of the unit holds the output and skid registers, the result queue and the map's entry select and row write. The skid register (282 bits) added about 1,550 cells, and the scaling as one add saved about 100. The worst path runs from the key on the lookup port through the hash and its scaling to the address of a ticker slot RAM. The scaling is written as one add of two shifted copies of ``h`` (``1,280 = 2^10 + 2^8`` and ``160 = 2^7 + 2^5``), because the constant multiply that synthesis builds was the slowest part of that path, and the hash enters the slot address through only the last select.
 
 Verification
 ============
@@ -205,12 +215,14 @@ The same run is then repeated with the prices paced as ``hfh_fld`` sends them, s
 
 It then fills the map on to the first ``HOST_FULL`` in the same way. After two resets in mid-traffic it fills the map from empty with 9,216 random keys, which must insert without ``HOST_FULL``. The shortest time from a key to its update is 3 cycles, and from prices to their update 1 cycle.
 
+Throughout the test, every input is changed for a moment in the middle of each cycle and then put back, and the test fails if any output moves meanwhile. It also fails if more than two sets of prices are held at once, or if no prices were ever taken behind a stalled update.
+
 .. list-table::
    :header-rows: 1
 
    * - Command
      - Result
    * - ``make unit-hfh_sym`` (seeds 1, 2, 3)
-     - PASS, 9,216 random keys inserted without ``HOST_FULL``. On seed 1, in the lookup run beside inserts and deletes, 16,775 lookups of present tickers, none missed, and 1,399 of a key in motion, beside 726 inserts and 548 deletes. In the paced run, 16,542 lookups of present tickers, none missed, beside 780 inserts and 515 deletes, and 18,010 book-bound updates, every one 3 cycles after its key with no wait for the lookup
+     - PASS, 9,216 random keys inserted without ``HOST_FULL``. On seed 1, in the lookup run beside inserts and deletes, 15,926 lookups of present tickers, none missed, and 1,523 of a key in motion, beside 767 inserts and 481 deletes. In the paced run, 16,489 lookups of present tickers, none missed, beside 746 inserts and 559 deletes, and 17,882 book-bound updates, every one 3 cycles after its key with no wait for the lookup. 75,343 sets of prices were taken behind a stalled update, and no output moved with an input
    * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
      - PASS, 1,152 random keys inserted without ``HOST_FULL``

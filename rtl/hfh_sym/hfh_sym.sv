@@ -412,45 +412,68 @@ module hfh_sym #(
   logic s3_free;
   logic needs_instrument;
   logic join_miss;
+  upd_t join_upd;
 
-  assign s3_advance       = upd_valid && upd_ready;
-  assign s3_free          = !upd_valid || upd_ready;
-  assign dec_ready        = result_valid && s3_free;
-  assign joined           = dec_valid && dec_ready;
   assign needs_instrument = !dec.token && (dec.action != ACT_IGNORE);
   assign join_miss        = needs_instrument && result.miss;
 
+  always_comb begin
+    join_upd              = '0;
+    join_upd.token        = dec.token;
+    join_upd.token_kind   = dec.token_kind;
+    join_upd.action       = join_miss ? ACT_IGNORE : dec.action;
+    join_upd.side         = dec.side;
+    join_upd.halted       = dec.halted;
+    join_upd.instrument   = (needs_instrument && !result.miss) ? result.instrument : '0;
+    join_upd.venue        = dec.venue;
+    join_upd.bid_price    = dec.bid_price;
+    join_upd.bid_size     = dec.bid_size;
+    join_upd.ask_price    = dec.ask_price;
+    join_upd.ask_size     = dec.ask_size;
+    join_upd.channel      = dec.channel;
+    join_upd.origin       = dec.origin;
+    join_upd.epoch        = dec.epoch;
+    join_upd.every_change = dec.every_change;
+    join_upd.seq          = dec.seq;
+    join_upd.stamp        = dec.stamp;
+  end
+
+  // OUTPUT AND SKID REGISTERS
+  // A join that meets a stalled output waits in the skid register, so that dec_ready comes from
+  // registers and upd_ready stops at this unit. An unstalled join goes straight to the output.
+  logic skid_valid;
+  upd_t skid_upd;
+  logic skid_skip;
+
+  assign s3_advance = upd_valid && upd_ready;
+  assign s3_free    = !upd_valid || upd_ready;
+  assign dec_ready  = result_valid && !skid_valid;
+  assign joined     = dec_valid && dec_ready;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      upd_valid <= 1'b0;
-    end else if (joined) begin
-      upd_valid <= 1'b1;
-    end else if (s3_advance) begin
-      upd_valid <= 1'b0;
+      upd_valid  <= 1'b0;
+      skid_valid <= 1'b0;
+    end else begin
+      upd_valid  <= skid_valid || joined || (upd_valid && !upd_ready);
+      skid_valid <= skid_valid ? !upd_ready : (joined && !s3_free);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (joined) begin
-      upd              <= '0;
-      upd.token        <= dec.token;
-      upd.token_kind   <= dec.token_kind;
-      upd.action       <= join_miss ? ACT_IGNORE : dec.action;
-      upd.side         <= dec.side;
-      upd.halted       <= dec.halted;
-      upd.instrument   <= (needs_instrument && !result.miss) ? result.instrument : '0;
-      upd.venue        <= dec.venue;
-      upd.bid_price    <= dec.bid_price;
-      upd.bid_size     <= dec.bid_size;
-      upd.ask_price    <= dec.ask_price;
-      upd.ask_size     <= dec.ask_size;
-      upd.channel      <= dec.channel;
-      upd.origin       <= dec.origin;
-      upd.epoch        <= dec.epoch;
-      upd.every_change <= dec.every_change;
-      upd.seq          <= dec.seq;
-      upd.stamp        <= dec.stamp;
-      s3_skip          <= join_miss;
+    if (skid_valid) begin
+      if (upd_ready) begin
+        upd     <= skid_upd;
+        s3_skip <= skid_skip;
+      end
+    end else if (joined) begin
+      if (s3_free) begin
+        upd     <= join_upd;
+        s3_skip <= join_miss;
+      end else begin
+        skid_upd  <= join_upd;
+        skid_skip <= join_miss;
+      end
     end
   end
 
@@ -471,6 +494,8 @@ module hfh_sym #(
       upd
   ))
   else $error("hfh_sym: output changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid |-> upd_valid)
+  else $error("hfh_sym: skid register full behind an empty output");
   assert property (@(posedge clk) disable iff (!rst_n) dec_valid && !dec_ready |=> dec_valid)
   else $error("hfh_sym: message withdrawn before it was taken");
   assert property (@(posedge clk) disable iff (!rst_n) lookup_ready == (!init_busy && !map_force &&

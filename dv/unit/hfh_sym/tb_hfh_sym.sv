@@ -426,6 +426,7 @@ module tb_hfh_sym;
   int unsigned     paced_waits;  // cycles book-bound prices waited for their lookup
   int unsigned     paced_updates;
   int unsigned     paced_latency_max;
+  int unsigned     stalled_joins;  // prices taken while the update ahead was stalled
   message_t key_msg;  // message whose key is on the port
 
   always @(posedge clk) begin
@@ -566,6 +567,7 @@ module tb_hfh_sym;
 
       // Prices accepted
       if (decoder_pace && dec_valid && !dec_ready && paced_book) paced_waits++;
+      if (dec_valid && dec_ready && upd_valid && !upd_ready) stalled_joins++;
       if (dec_valid && dec_ready) begin
         dec_valid <= 1'b0;
         prices_taken.push_back(cycle);
@@ -629,6 +631,9 @@ module tb_hfh_sym;
         end
       end
 
+      // Only the output and the skid register hold prices
+      if (prices_taken.size() > 2) fail($sformatf("%0d sets of prices held", prices_taken.size()));
+
       // Skipped counter, one cycle after the output handshake
       if (stat_inc.valid !== stat_expected) fail("skipped counter pulse mismatch");
       else if (stat_expected && stat_inc.id != skipped_id(stat_channel))
@@ -666,6 +671,77 @@ module tb_hfh_sym;
         host_req_valid <= 1'b1;
       end
     end
+  end
+
+  // REGISTERED OUTPUTS
+  // Every output must come from registers. In the middle of each cycle every input is changed
+  // for a moment and put back, and no output may move meanwhile. The window starts after the
+  // falling edge, where the resets change. The noise has its own generator, so the traffic of a
+  // seed does not depend on it.
+  typedef struct packed {
+    logic      lookup_ready;
+    logic      dec_ready;
+    logic      upd_valid;
+    book_upd_t upd;
+    logic      host_req_ready;
+    logic      host_rsp_valid;
+    host_rsp_t host_rsp;
+    stat_inc_t stat_inc;
+  } outputs_t;
+
+  typedef struct packed {
+    logic      lookup_valid;
+    lookup_t   lookup;
+    logic      dec_valid;
+    dec_t      dec;
+    logic      upd_ready;
+    logic      host_req_valid;
+    host_req_t host_req;
+  } inputs_t;
+
+  localparam int unsigned INPUTS_W = $bits(inputs_t);
+
+  logic [63:0] noise_state = 64'h9E37_79B9_7F4A_7C15;
+  int unsigned output_moves;
+
+  function automatic outputs_t sample_outputs();
+    outputs_t sampled;
+    sampled = '{
+        lookup_ready,
+        dec_ready,
+        upd_valid,
+        upd,
+        host_req_ready,
+        host_rsp_valid,
+        host_rsp,
+        stat_inc
+    };
+    return sampled;
+  endfunction
+
+  function automatic logic [INPUTS_W-1:0] next_noise();
+    logic [INPUTS_W-1:0] noise;
+    for (int unsigned word = 0; word < (INPUTS_W + 63) / 64; word++) begin
+      noise_state = noise_state ^ (noise_state << 13);
+      noise_state = noise_state ^ (noise_state >> 7);
+      noise_state = noise_state ^ (noise_state << 17);
+      noise = (noise << 64) | INPUTS_W'(noise_state);
+    end
+    return noise;
+  endfunction
+
+  always @(negedge clk) begin
+    inputs_t  held;
+    inputs_t  changed;
+    outputs_t settled;
+    #0.1;
+    held = '{lookup_valid, lookup, dec_valid, dec, upd_ready, host_req_valid, host_req};
+    settled = sample_outputs();
+    changed = held ^ inputs_t'(next_noise());
+    {lookup_valid, lookup, dec_valid, dec, upd_ready, host_req_valid, host_req} = changed;
+    #0.2;
+    if (sample_outputs() !== settled) output_moves++;
+    {lookup_valid, lookup, dec_valid, dec, upd_ready, host_req_valid, host_req} = held;
   end
 
   // Engine activity seen from outside, for coverage only
@@ -860,6 +936,8 @@ module tb_hfh_sym;
     tickers_only = 1'b0;
     random_keys = 1'b0;
     motion_reads = 0;
+    stalled_joins = 0;
+    output_moves = 0;
     evictions = 0;
     stash_peak = 0;
     host_req_valid = 1'b0;
@@ -968,10 +1046,13 @@ module tb_hfh_sym;
         map_writes, map_reads, ticker_inserted, ticker_deleted, ticker_not_found, host_refused);
     $display("latency min %0d max %0d cycles, longest map write %0d, longest ticker operation %0d",
              min_latency, max_latency, max_map_wait, max_ticker_wait);
+    $display("prices taken behind a stalled update %0d, outputs moved with an input %0d times",
+             stalled_joins, output_moves);
+    if (output_moves != 0) fail($sformatf("outputs moved with an input %0d times", output_moves));
     if (seen_map_hit == 0 || seen_map_miss == 0 || seen_range_miss == 0 || seen_ticker_hit == 0 ||
         seen_ticker_miss == 0 || seen_token == 0 || seen_ignore == 0 || seen_ambiguous == 0 ||
         ticker_deleted == 0 || ticker_not_found == 0 || host_refused == 0 || map_reads == 0 ||
-        motion_reads == 0) begin
+        motion_reads == 0 || stalled_joins == 0) begin
       fail("coverage hole");
     end
     if (min_latency != LATENCY)

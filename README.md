@@ -65,7 +65,7 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 
 `make synth` maps the full build module by module (`SYNTH_HIERARCHICAL`). It ran to its end on this tree pinned to six cores beside other builds, and the figures in this section come from that run. Its report gives the total, cells by unit against the area plan, macros by unit and shape, stored bits per venue entry and the worst slack of each clock, and it fails when a section is missing or a target is missed, as it did here for the cell total.
 
-Cells of each unit in that run, against the lines of the area plan in `doc/architecture.rst`, and the flat synthesis of each unit alone (`make timing-<unit>`, ASAP7 cells outside the macros, worst setup slack at the slow corner). The `make timing-<unit>` figures of `hfh_arb`, `hfh_gap`, `hfh_out` and `hfh_sym` were taken on this tree's RTL of the unit, and that of `hfh_book` on its RTL before the last change of its bank read address. Those of `hfh_rx`, `hfh_hdr`, `hfh_chan` and `hfh_sweep` come from earlier trees, and the RTL of these units has not changed since. `make timing-<unit>` was not run on this tree for `hfh_split`, `hfh_fld` and `hfh_csr`:
+Cells of each unit in that run, against the lines of the area plan in `doc/architecture.rst`, and the flat synthesis of each unit alone (`make timing-<unit>`, ASAP7 cells outside the macros, worst setup slack at the slow corner). The `make timing-<unit>` figures of `hfh_arb`, `hfh_gap` and `hfh_out` were taken on this tree's RTL of the unit, and that of `hfh_book` on its RTL before the last change of its bank read address, all with the earlier unit constraints. That of `hfh_sym` was taken on this tree's RTL with the present unit constraints, which give each side of a unit boundary 40% of the period, and its `make synth` figure comes from its RTL before the output skid register. Those of `hfh_rx`, `hfh_hdr`, `hfh_chan` and `hfh_sweep` come from earlier trees, and the RTL of these units has not changed since. `make timing-<unit>` was not run on this tree for `hfh_split`, `hfh_fld` and `hfh_csr`:
 
 | Unit | Line | `make synth`, whole block | `make timing-<unit>` | Worst slack alone (ps) |
 |---|---|---|---|---|
@@ -76,7 +76,7 @@ Cells of each unit in that run, against the lines of the area plan in `doc/archi
 | `hfh_gap` | 9,000 | 13,667 | 12,636 | +240.6 |
 | `hfh_split` | 12,000 | 25,727 | not run | |
 | `hfh_fld` | 10,000 | 26,281 | not run | |
-| `hfh_sym` | 7,000 | 12,054 | 11,925 | +320.0 |
+| `hfh_sym` | 7,000 | 12,054 | 13,376 | +32.1 |
 | `hfh_book` | 20,000 | 21,966 | 21,188 | +231.8 |
 | `hfh_sweep` | 1,500 | 1,491 | 1,379 | +774 |
 | `hfh_out` | 3,500 | 3,287 | 3,166 | +826.8 |
