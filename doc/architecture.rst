@@ -298,7 +298,7 @@ Records and markers are queued apart. A marker is due once every record the book
 
 The marker queue is sized from the tokens that can be outstanding, because a channel can have several:
 
-* 8 in the token table of ``hfh_gap``,
+* 8 in the token table and the intake register of ``hfh_gap``, which never hold more together,
 * 10 whose hole events ``hfh_arb`` still holds (8 in its event FIFO, one in its output register and one in the spare).
 
 These 18 and two entries for the credit margin make 20, so ``marker_credit`` never falls and the book never holds a token for ``hfh_out``.

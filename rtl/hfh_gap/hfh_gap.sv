@@ -65,14 +65,22 @@ module hfh_gap #(
   localparam int unsigned CHAN_IDX_W = clog2_min1(CFG.channels);
 
   logic                                    alive;
-  logic                                    hole_valid;
-  logic                                    engine_hole_ready;
+  logic                                    initialized;  // init_done a cycle late
   logic                                    hole_take;
   logic                                    hole_arms;
   logic                                    hole_stops;
+  logic                                    intake_valid;
+  hole_evt_t                               intake;
+  logic                                    intake_nonempty;
+  logic                                    intake_token;
+  logic                                    intake_plain;  // leaves in its first cycle
   logic                                    hole_nonempty;
+  logic                                    hole_waits;
+  logic        [hfh_pkg::MAX_CHANNELS-1:0] intake_channel;  // a token event in the intake
+  logic                                    engine_hole_ready;
   logic                                    token_room;
-  logic                                    token_wait;
+  logic                                    token_spare;
+  logic                                    token_ok;
   logic                                    declare_room;
   logic                                    engine_outcome_ready;
   logic                                    req_valid;
@@ -96,33 +104,69 @@ module hfh_gap #(
   gap_cfg_t                                cfg_data;
   logic        [OPENED_W-1:0]              cycle;
 
-  // No port takes a transfer in reset or in the first cycle after it
+  // No port takes a transfer in reset or in the first cycle after it, and init_done is
+  // registered so that replay_tready depends on registers only
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alive <= 1'b0;
+      alive       <= 1'b0;
+      initialized <= 1'b0;
     end else begin
-      alive <= 1'b1;
+      alive       <= 1'b1;
+      initialized <= init_done;
     end
   end
 
-  assign hole_valid = hole_evt_valid && alive;
-  assign hole_evt_ready = alive && engine_hole_ready;
-  assign hole_take = hole_evt_valid && hole_evt_ready;
   assign outcome_ready = alive && engine_outcome_ready;
 
-  // A late abort that is not declared at once reopens its range as a hole in a fresh window.
-  // The kinds that arm or stop a timer are taken at once unless they wait for a token slot, and
-  // that is decoded here rather than through the engine's ready, which is deeper.
+  // HOLE EVENT INTAKE
+  // Hole events are registered before the engine sees them, so the ready depends on registers
+  // only. Any event waits while the token table has no slot beyond the one the registered event
+  // may take, so each token held in the unit owns a slot, as the marker queue of hfh_out assumes.
+  // The next event is taken as the registered one leaves only if it was known to leave at once.
+  assign token_ok = (intake_valid && intake_token) ? token_spare : token_room;
+  assign hole_evt_ready = alive && token_ok && (!intake_valid || intake_plain);
+  assign hole_take = hole_evt_valid && hole_evt_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      intake_valid <= 1'b0;
+    end else if (hole_evt_ready) begin
+      intake_valid <= hole_evt_valid;
+    end else if (engine_hole_ready) begin
+      intake_valid <= 1'b0;
+    end
+  end
+
+  // An event with an immediate event of its own, or a rewind, waits in the intake for the engine
   assign hole_nonempty = (hole_evt.lo != hole_evt.hi);
-  assign token_wait = hole_evt.token_sent && !token_room && (hole_evt.kind == HOLE_DECLARED ||
-      hole_evt.kind == HOLE_ABORT || hole_evt.kind == HOLE_SESSION);
-  assign hole_arms = hole_valid && !token_wait && ((hole_evt.kind == HOLE_OPEN) ||
+  assign hole_waits = (hole_evt.kind == HOLE_REPLAY) || (!hole_evt.token_sent &&
+      (hole_evt.kind == HOLE_SESSION || (hole_evt.kind == HOLE_ABORT && hole_evt.declared_now &&
+      hole_nonempty)));
+
+  always_ff @(posedge clk) begin
+    if (hole_take) begin
+      intake          <= hole_evt;
+      intake_nonempty <= hole_nonempty;
+      intake_token    <= hole_evt.token_sent && (hole_evt.kind == HOLE_DECLARED ||
+          hole_evt.kind == HOLE_ABORT || hole_evt.kind == HOLE_SESSION);
+      intake_plain    <= !hole_waits;
+    end
+  end
+
+  // A token waiting in the intake holds its channel's replay as a token in the table does
+  always_comb begin
+    intake_channel = '0;
+    intake_channel[intake.channel] = intake_valid && intake_token;
+  end
+
+  // The timers act on the event as it is taken. A late abort that is not declared at once
+  // reopens its range as a hole in a fresh window.
+  assign hole_arms = hole_take && ((hole_evt.kind == HOLE_OPEN) ||
       (hole_evt.kind == HOLE_ABORT && !hole_evt.declared_now && hole_nonempty));
-  assign hole_stops = hole_valid && !token_wait && ((hole_evt.kind == HOLE_FILLED) ||
+  assign hole_stops = hole_take && ((hole_evt.kind == HOLE_FILLED) ||
       (hole_evt.kind == HOLE_DECLARED) || (hole_evt.kind == HOLE_SESSION && hole_evt.token_sent));
 
   // CONFIGURATION
-  // The timer reads only for an event it takes, because a token event can wait for the engine.
   assign timer_read = hole_arms;
 
   hfh_gap_cfg #(
@@ -184,11 +228,12 @@ module hfh_gap #(
       .cfg_channel  (engine_channel),
       .cfg_grant    (engine_grant),
       .cfg_data     (cfg_data),
-      .hole_valid   (hole_valid),
+      .hole_valid   (intake_valid),
       .hole_ready   (engine_hole_ready),
-      .hole         (hole_evt),
-      .hole_nonempty(hole_nonempty),
+      .hole         (intake),
+      .hole_nonempty(intake_nonempty),
       .token_room   (token_room),
+      .token_spare  (token_spare),
       .declare_room (declare_room),
       .outcome_valid(outcome_valid && alive),
       .outcome_ready(engine_outcome_ready),
@@ -209,7 +254,7 @@ module hfh_gap #(
   );
 
   assign evt_tdata = EVENT_W'(event_beat);
-  assign chan_token_wait = token_pending;
+  assign chan_token_wait = token_pending | intake_channel;
 
   // REPLAY PORT
   hfh_gap_replay #(
@@ -223,9 +268,9 @@ module hfh_gap #(
       .replay_grant     (replay_grant),
       .cfg_data         (cfg_data),
       .templates        (templates),
-      .accept           (alive && init_done),
+      .accept           (alive && initialized),
       .now_time         (ptp_time),
-      .channel_held     (token_pending | replay_busy),
+      .channel_held     (token_pending | intake_channel | replay_busy),
       .replay_tvalid    (replay_tvalid),
       .replay_tready    (replay_tready),
       .replay_tdata     (replay_tdata),
@@ -246,12 +291,12 @@ module hfh_gap #(
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
-  assert property (@(posedge clk) disable iff (!rst_n) hole_arms || hole_stops |-> hole_take)
-  else $error("hfh_gap: timer moved by a hole event that was not taken");
   assert property (@(posedge clk) disable iff (!rst_n)
-      hole_take && (hole_evt.kind == HOLE_OPEN || hole_evt.kind == HOLE_FILLED) |->
-      hole_arms || hole_stops)
-  else $error("hfh_gap: hole event taken without its timer change");
+      intake_valid && intake_token |-> engine_hole_ready)
+  else $error("hfh_gap: token event in the intake without a table slot");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake_valid && intake_plain |-> engine_hole_ready)
+  else $error("hfh_gap: plain hole event held in the intake");
   assert property (@(posedge clk) disable iff (!rst_n)
       hole_evt_valid && !hole_evt_ready |=> hole_evt_valid && $stable(
       hole_evt

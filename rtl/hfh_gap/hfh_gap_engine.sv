@@ -21,7 +21,7 @@ module hfh_gap_engine #(
     input  hfh_gap_pkg::gap_cfg_t                                         cfg_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Hole events that carry a token or an immediate range; the timer takes the hole's name
+    // Hole event in the intake register, held until it is taken here
     input  logic               hole_valid,
     output logic               hole_ready,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -29,6 +29,7 @@ module hfh_gap_engine #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic               hole_nonempty,  // lo != hi
     output logic               token_room,
+    output logic               token_spare,    // two table slots free
     output logic               declare_room,
 
     input  logic     outcome_valid,
@@ -188,7 +189,7 @@ module hfh_gap_engine #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic done_room;
 
-  // HOLE EVENT INTAKE
+  // HOLE EVENTS
   // A token takes a table slot. An old-session range and a first session started without a
   // token are sent at once, and each needs a free event slot. A cut replay packet is held until
   // its record has been rewound.
@@ -238,6 +239,7 @@ module hfh_gap_engine #(
       .alloc         (alloc),
       .token_in      (token_in),
       .token_free    (token_free),
+      .token_spare   (token_spare),
       .engine_idle   (idle),
       .outcome_valid (outcome_valid),
       .outcome_ready (outcome_ready),

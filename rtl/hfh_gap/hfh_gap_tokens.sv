@@ -8,6 +8,7 @@ module hfh_gap_tokens #(
     input  logic                alloc,       // a hole event with a token is taken
     input  hfh_gap_pkg::token_t token_in,
     output logic                token_free,
+    output logic                token_spare, // at least two slots free
     input  logic                engine_idle,
 
     input  logic     outcome_valid,
@@ -64,6 +65,8 @@ module hfh_gap_tokens #(
       end
     end
   end
+
+  assign token_spare = ($countones(~token_valid) >= 2);
 
   // Token slots keep their relative age in a matrix, older[i][j] set when slot i is older
   always_ff @(posedge clk or negedge rst_n) begin
