@@ -614,9 +614,9 @@ Replay
 
 A replay packet is checked against the open records of the channel in ``tdest``, using the channel's template. It is admitted when its session matches a record's session and ``s <= f < e`` for that record's frontier ``f``. Its admitted part is ``[f, min(e, hi))`` and the frontier moves to the end of it. Other messages of the packet are dropped. A packet that matches no record, starts beyond the frontier or arrives while ``REPLAY_ON`` is clear is dropped whole (``STAT_CHAN_REPLAY_DROP``). A packet for a disabled channel or a channel beyond the build is dropped (``STAT_REPLAY_NO_CHAN``). The beats of a replay packet up to the end of its ``seq``, ``count`` and ``session`` fields are taken first, and ``replay_tready`` stays low while its admission is decided. A dropped packet is then consumed at one beat a cycle.
 
-Each admitted replay packet carries its record's epoch to the book. ``hfh_gap`` stops admitting replay for a channel in the cycle it takes the hole event of the channel's token, and admits it again only after it has processed the token's outcome, which closes or keeps the channel's records. In between, a replay packet of that channel waits at the port with ``replay_tready`` low. A replay packet admitted earlier can reach the book after the token. It keeps the epoch of its record, and if the token flipped or merged the channel the book drops its messages by the epoch check below.
+Each admitted replay packet carries its record's epoch to the book. ``hfh_gap`` stops admitting replay for a channel in the cycle it takes the hole event of the channel's token, and admits it again only after it has processed the token's outcome, which closes or keeps the channel's records. In between, a replay packet of that channel waits at the port after its first beat, with ``replay_tready`` low. A replay packet admitted earlier can reach the book after the token. It keeps the epoch of its record, and if the token flipped or merged the channel the book drops its messages by the epoch check below.
 
-A channel has at most one admitted replay packet in flight. The next replay packet of the channel waits at the port until the previous one has reached ``hfh_split`` whole or has been reported cut short. A replay packet is cut short when it turns out malformed or ends before its admitted part does, which includes a packet that ends inside its first admitted message. Its messages before the first one not delivered (``k``) count as applied, and ``STAT_CHAN_MALFORMED`` counts the packet. The record's frontier moves back to ``k``, and an ``EVENT_REQUEST`` asks for ``[k, hi)``. The record then stays open under the usual rules, so the rest is admitted when the host sends it again, or the record is abandoned by its timeout or a later token. A record is recovered only when its last admitted packet has reached ``hfh_split`` whole, so a record whose last packet is cut short is never reported as recovered. ``hfh_split`` tells ``hfh_gap`` the outcome of every admitted replay packet, whole or cut short, so nothing in the block predicts it.
+A channel has at most one admitted replay packet in flight. The next replay packet of the channel waits at the port after its first beat until the previous one has reached ``hfh_split`` whole or has been reported cut short. A replay packet is cut short when it turns out malformed or ends before its admitted part does, which includes a packet that ends inside its first admitted message. Its messages before the first one not delivered (``k``) count as applied, and ``STAT_CHAN_MALFORMED`` counts the packet. The record's frontier moves back to ``k``, and an ``EVENT_REQUEST`` asks for ``[k, hi)``. The record then stays open under the usual rules, so the rest is admitted when the host sends it again, or the record is abandoned by its timeout or a later token. A record is recovered only when its last admitted packet has reached ``hfh_split`` whole, so a record whose last packet is cut short is never reported as recovered. ``hfh_split`` tells ``hfh_gap`` the outcome of every admitted replay packet, whole or cut short, so nothing in the block predicts it.
 
 The book drops a replayed message whose epoch stamp differs from ``E[c]`` or whose channel is merge-stale (``STAT_CHAN_REPLAY_STALE``). Otherwise the replay rule applies. A replayed message is applied only if every side it writes passes it, and it is refused whole otherwise. A side passes unless ``stale == 0 && tag == E[c] && replayed == 0``, where ``c`` is the entry's channel, merge-stale or not. A replayed write sets ``tag = E[c]``, ``replayed = 1`` and ``stale = 0``. A refused message still counts as applied.
 
@@ -1662,7 +1662,7 @@ Requests that meet
    * - Token and admitted replay of one channel
      - Replay admitted before ``hfh_gap`` takes the token's hole event reaches the book before or after the token. After a FLIP or MERGE the epoch check drops it. New replay waits until the outcome is processed.
    * - Two replay packets of one channel
-     - The second waits at the port until the first has reached ``hfh_split`` whole or has been reported cut short.
+     - The second waits at the port after its first beat until the first has reached ``hfh_split`` whole or has been reported cut short.
    * - Two channels' passes on one instrument
      - One sweep step serves both.
    * - Session change during a sweep pass

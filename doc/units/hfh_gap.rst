@@ -2,8 +2,9 @@
 hfh_gap
 =======
 
-The gap unit runs one wait timer per channel, turns token outcomes into events, keeps the gap records, admits replay at each record's frontier and owns the event stream. It has five parts:
+The gap unit runs one wait timer per channel, turns token outcomes into events, keeps the gap records, admits replay at each record's frontier and owns the event stream. It has these parts:
 
+* an intake register for hole events, which the timers read as an event is taken and the engine after it (``hfh_gap``),
 * a copy of the channel configuration it reads, in a register file written from the ``hfh_csr`` broadcast (``hfh_gap_cfg``),
 * the timers, with each channel's deadline in a register file that is scanned one channel a cycle, and the name of each channel's hole in a second register file,
 * a token table and an outcome queue, which pair each outcome with the hole event that announced its token (``hfh_gap_tokens``),
@@ -11,14 +12,23 @@ The gap unit runs one wait timer per channel, turns token outcomes into events, 
 * the event FIFO, a register file whose read data drives the stream (``hfh_gap_events``),
 * the replay port, which holds a packet's header, asks the engine for a decision and forwards or drops the packet.
 
+Every output of the unit is driven by a register or by register-file read data, and no path runs from an input to an output.
+
 Configuration
 =============
 
 Every ``chan_cfg_wr_valid`` pulse writes the channel's ``enable``, ``replay_on``, ``template_id``, ``venue``, ``key_kind``, ``every_change``, ``wait_window`` and ``recovery_timeout`` into one 58-bit word of a 64-word register file. Three flags per channel sit beside it in flops (a window of 0 or 1, a window of 2, and a nonzero timeout), because the timer and the timeout walk need them in the cycle they decide. The flags reset to clear, so a hole that arrives before the broadcast has reached its channel is declared late, never early. The register file is not reset.
 
-The register file has one read port. The timer reads the window of a hole it arms, in the cycle it takes the hole event. The engine reads ``replay_on`` before an outcome's announcements and ``recovery_timeout`` before a timeout check, and the replay port reads its packet's channel before it collects the header. The timer has the port first, then the engine, then the replay port, and a reader that is refused waits in its state.
+The register file has one read port. The timer reads the window of a hole it arms, in the cycle it takes the hole event. The engine reads ``replay_on`` before an outcome's announcements and ``recovery_timeout`` before a timeout check, and the replay port reads its packet's channel once the channel is no longer held and before it collects the header. The timer has the port first, then the engine, then the replay port, and a reader that is refused waits in its state.
 
-A write applies to the next read of its channel. The replay port reads the configuration once per packet, so a packet is judged and described by the configuration it found at its first beat.
+A write applies to the next read of its channel. The replay port reads the configuration once per packet, so a packet is judged and described by the configuration of that read.
+
+Hole events
+===========
+
+Hole events enter through a one-entry intake register. ``hole_evt_ready`` is high when the unit is out of reset, the intake is empty or holds an event that leaves in its first cycle, and the token table has a free slot, or two when the registered event carries a token. Every event waits under this rule, whatever its kind, because the ready cannot look at the event it answers. A token event in the intake therefore always finds its slot in the next cycle, and the tokens held in the unit (table and intake together) never exceed the table's eight.
+
+The timers act on an event in the cycle it is taken, from the port. The engine and the token table take it from the intake register in the next cycle. Token events and events that only move a timer leave the intake in that cycle, so they are taken one a cycle. An event that sends an event of its own (an old-session range or a first session without a token, `Tokens and outcomes`_) stays until the engine is idle and the event FIFO has a free slot, and ``HOLE_REPLAY`` stays until its record has been rewound. The next event is taken in the cycle after such an event has left.
 
 Wait timers
 ===========
@@ -32,7 +42,7 @@ Windows of 0, 1 and 2 are known from their flags in cycle ``t0`` and are offered
 * The declare command for the channel is offered from cycle ``t0 + W``, within the scan bound above. A window of 0 or 1 offers it in cycle ``t0 + 1`` when no other channel is offered then, and windows of 2 and 3 in cycle ``t0 + W``.
 * The timer keeps the name of the hole it runs for (``hole_id``, the cycle the hole opened in ``hfh_arb``) and sends it with the command. ``hfh_arb`` declares only the hole a command names, so a command taken after the hole filled declares nothing, even if a new hole opened behind the fill.
 * A ``HOLE_FILLED``, ``HOLE_DECLARED`` or token-carrying ``HOLE_SESSION`` of the channel accepted before the offer stops the timer, and no command is offered. Accepted once the offer is up, it withdraws the offer if ``hfh_arb`` has not taken it yet. A new ``HOLE_OPEN`` of the channel also withdraws a pending offer and restarts the window.
-* Hole events without a token (``HOLE_OPEN``, ``HOLE_FILLED``, ``HOLE_NONE``) are accepted in the cycle they are offered, so ``t0`` is the cycle in which ``hfh_arb`` presents the event whenever no token event is waiting ahead of it.
+* A hole event is accepted in the cycle it is offered when no event waits in the intake and the token table is not full (`Hole events`_), so ``t0`` is then the cycle in which ``hfh_arb`` presents the event.
 * One command is offered at a time. Direct offers of short windows come first, then the channel the scan found. When several channels expire together, they are offered in scan order, so a channel can be offered later than ``t0 + W`` but never earlier. A hole event of the offered channel in the cycle of the choice holds that choice back.
 * An offer also waits for a free token slot and seven free event slots, so with the event sink held off a declaration waits instead of owing events it has no room for.
 
@@ -41,9 +51,9 @@ Windows of 0, 1 and 2 are known from their flags in cycle ``t0`` and are offered
 Tokens and outcomes
 ===================
 
-A hole event with ``token_sent`` set (``HOLE_DECLARED``, ``HOLE_ABORT``, ``HOLE_SESSION``) takes a slot of the 8-entry token table and waits while none is free. From that cycle until the token's outcome has been processed, a replay packet of the channel waits at the port.
+A hole event with ``token_sent`` set (``HOLE_DECLARED``, ``HOLE_ABORT``, ``HOLE_SESSION``) takes a slot of the 8-entry token table in the cycle after it is accepted, from the intake register. From that cycle until the token's outcome has been processed, a replay packet of the channel waits at the port.
 
-Outcomes from ``hfh_out`` enter a 4-entry queue and are taken while it has room. The engine serves them in arrival order and pairs each with its channel's oldest token. An outcome whose token's hole event has not been taken yet waits at the head of the queue and holds up the outcomes behind it. This cannot deadlock as long as ``hfh_arb`` sends the hole events of tokens in the order it queues the tokens, because every token in the table then came before the head outcome's token in the stream, and its outcome was served first. Outcomes and tokens of one channel are paired in order.
+Outcomes from ``hfh_out`` enter a 4-entry queue and are taken while it has room. The engine serves them in arrival order and pairs each with its channel's oldest token. An outcome whose token's hole event has not been taken yet waits at the head of the queue and holds up the outcomes behind it. This cannot deadlock as long as ``hfh_arb`` sends the hole events of tokens in the order it queues the tokens, because every token in the table then came before the head outcome's token in the stream, and its outcome was served first. A full table also holds up hole events without a token. The table drains by outcomes alone, so this cannot deadlock either. Outcomes and tokens of one channel are paired in order.
 
 The token words are kept in a register file, and only the channel, the valid bit and an 8 × 8 age matrix are flops. The search for the head outcome's token runs in an idle engine cycle and reads the token's word, and both are registered. The engine starts the outcome from the registered pair in a later cycle and works from the register file's read data until the outcome ends, because no new pair is read while it is busy. A registered pair is dropped when a token is taken, freed or added, and searched again.
 
@@ -58,7 +68,7 @@ An outcome starts only when the event FIFO has a free slot for the most events o
 
 A REUSE range that starts at the ``hi`` of an open record of the same session and epoch extends that record to the new ``hi`` instead of taking a slot, and its ``EVENT_REQUEST`` names the added range. The first such record in slot order is extended.
 
-``HOLE_ABORT`` declared at once and ``HOLE_SESSION`` without a token carry a range of a session that is no longer current. Each is reported at once, in the cycle it is accepted, as ``EVENT_ABANDONED`` with cause ``OLD_SESSION``.
+``HOLE_ABORT`` declared at once and ``HOLE_SESSION`` without a token carry a range of a session that is no longer current. Each is reported as ``EVENT_ABANDONED`` with cause ``OLD_SESSION`` in the cycle the engine takes it from the intake register.
 
 A ``HOLE_SESSION`` without a token and with ``lo == hi`` announces a first session that ``hfh_arb`` started cut-through. It is reported at once as ``EVENT_SESSION`` with ``new_session``, ``lo == hi`` at the session's first sequence, the channel's current epoch and the REUSE outcome, because the epoch does not move. It has no second beat and touches no record or timer.
 
@@ -76,7 +86,7 @@ The RAMs keep their read data until their next read, and the engine uses it in p
 A record closes in one of these ways:
 
 * Recovered, after ``hfh_arb`` reports that the replay packet that moved its frontier to ``hi`` reached ``hfh_split`` whole. Each report puts its channel into a 64-entry completion queue, which never fills because a channel has at most one packet in flight. The engine takes the queue's head, reads the channel's flags and, if the packet's record is still open and finished, reads the record and sends ``EVENT_RECOVERED``. The channel's next replay packet waits at the port until then.
-* Rewound, not closed, when ``hfh_arb`` sends ``HOLE_REPLAY`` for a packet cut short at ``k``. The event is held until the engine has read the channel's flags and, if the packet's record is still open, has read the record, set its frontier to ``k``, cleared its finished bit and sent ``EVENT_REQUEST`` for ``[k, hi)``. A record that a token or the timeout closed while the packet was in flight is left alone. The packet took the frontier to its own end, so ``k`` always lies in ``[lo, frontier)``, which an assertion checks.
+* Rewound, not closed, when ``hfh_arb`` sends ``HOLE_REPLAY`` for a packet cut short at ``k``. The event is held in the intake register until the engine has read the channel's flags and, if the packet's record is still open, has read the record, set its frontier to ``k``, cleared its finished bit and sent ``EVENT_REQUEST`` for ``[k, hi)``. A record that a token or the timeout closed while the packet was in flight is left alone. The packet took the frontier to its own end, so ``k`` always lies in ``[lo, frontier)``, which an assertion checks.
 * Abandoned by timeout. A background walk visits one channel in each engine cycle with nothing else to do, and reads the open records of a channel that has one and a nonzero ``recovery_timeout``. A record is abandoned when ``recovery_timeout`` cycles or more have passed since its opening, at a visit. A channel costs one cycle of the walk, plus two and three per open record when it is read, so with no other work and room in the event FIFO a record is abandoned between ``recovery_timeout`` and ``recovery_timeout + 960`` cycles after its opening in the full build.
 * Abandoned by a token outcome, as listed above.
 
@@ -85,7 +95,7 @@ Every closure needs one free event slot, which it reserves before it reads the r
 Replay admission
 ================
 
-The port takes a packet's first beat only after initialization and only when the channel in ``tdest`` has no token waiting and no admitted packet in flight. A packet is in flight from its admission until ``hfh_arb`` reports it whole (``replay_done_valid``) or cut short (``HOLE_REPLAY``). A channel beyond the build drops the packet (``STAT_REPLAY_NO_CHAN``) at once. Otherwise the port reads the channel's configuration, which takes two cycles without a stall, and takes no beat meanwhile. A channel with ``enable`` clear drops the packet (``STAT_REPLAY_NO_CHAN``), and one with ``REPLAY_ON`` clear drops it (``STAT_CHAN_REPLAY_DROP``). Otherwise the first beats go into an 8-beat hold buffer, a register file, until the ``seq``, ``count`` and ``session`` fields of the channel's template are in. Each field is formed from two reads, the beat that holds its first byte and the next one, so the three fields take six cycles. Widths above 8 are taken as 8, a missing session is read as zero, and ``e = s + count`` follows.
+After initialization the port takes a packet's first beat whatever its channel, so that ``replay_tready`` does not depend on ``replay_tdest``. A channel beyond the build drops the packet (``STAT_REPLAY_NO_CHAN``) at once. Otherwise the packet waits with no further beat taken while the channel in ``tdest`` has a token waiting, in the token table or the intake register, or an admitted packet in flight. A packet is in flight from its admission until ``hfh_arb`` reports it whole (``replay_done_valid``) or cut short (``HOLE_REPLAY``). The port then reads the channel's configuration, which takes two cycles without a stall, and takes no beat meanwhile. A channel with ``enable`` clear drops the packet (``STAT_REPLAY_NO_CHAN``), and one with ``REPLAY_ON`` clear drops it (``STAT_CHAN_REPLAY_DROP``). Otherwise the header layout of the channel's template is registered, and the first beats go into an 8-beat hold buffer, a register file, until the ``seq``, ``count`` and ``session`` fields of that layout are in. Each field is formed from two reads, the beat that holds its first byte and the next one, so the three fields take six cycles. Widths above 8 are taken as 8, a missing session is read as zero, and ``e = s + count`` follows.
 
 The engine then reads each candidate record (open and not finished), one every four cycles, and admits the packet to the first one in slot order whose epoch is the book's current ``E[c]``, whose session matches and whose frontier ``f`` satisfies ``s <= f < e``. A record of an older epoch is open only between the book's flip and the outcome that closes it, and the channel's token holds its replay at the port in that time. The admitted part is ``[f, min(e, hi))``, and the frontier moves to its end. The packet is forwarded unchanged, each beat as a ``pay_beat_t``, with ``replay_desc`` valid with its first beat. The descriptor gives the channel, the record epoch, ``first_seq = f``, ``skip = f - s``, ``count = min(e, hi) - f``, the channel's ``template_id``, ``venue``, ``key_kind`` and ``every_change``, and the ``ptp_time`` of the cycle its first beat was taken. ``hfh_split`` drops the ``skip`` messages ahead of the admitted part and the messages after it by count. A packet that matches no record, or whose header does not fit in its payload or in the first 64 bytes, is dropped (``STAT_CHAN_REPLAY_DROP``). A dropped packet is consumed at one beat a cycle.
 
@@ -94,12 +104,12 @@ With one candidate record and no stall, the first beat leaves 16 cycles after th
 Events
 ======
 
-Events wait in a 16-entry FIFO that stores 274 bits of each ``event_t`` and leaves the reserved bits out. Its entries sit in a register file, and the read data of the register file is the stream's data register. The next event is read when the sink takes the presented one, so events leave back to back, and an event reaches the stream two cycles after it is pushed. ``stamp`` is ``ptp_time`` in the cycle the event enters the FIFO. Every state that sends events reserves its slots first: an outcome at its start, a closure before its read, and an old-session range in the cycle it is accepted. A held sink therefore stalls outcomes, closures, declare offers and finally token hole events, and no event is lost.
+Events wait in a 16-entry FIFO that stores 274 bits of each ``event_t`` and leaves the reserved bits out. Its entries sit in a register file, and the read data of the register file is the stream's data register. The next event is read when the sink takes the presented one, so events leave back to back, and an event reaches the stream two cycles after it is pushed. ``stamp`` is ``ptp_time`` in the cycle the event enters the FIFO. Every state that sends events reserves its slots first: an outcome at its start, a closure before its read, and an old-session range in the cycle the engine takes it from the intake register. A held sink therefore stalls outcomes, closures, declare offers and finally all hole events, and no event is lost.
 
 Reset
 =====
 
-``hole_evt_ready``, ``outcome_ready`` and ``replay_tready`` are low during reset and in the first cycle after it, and ``replay_tready`` stays low until ``init_done``. ``evt_tvalid``, ``declare_cmd_valid`` and ``replay_beat_valid`` are low in those cycles. Timers, tokens, outcomes, the replay port and the event FIFO are reset. The engine clears the record flag words after reset, one channel a cycle. In those cycles hole events without a token and outcomes are still taken, but no engine operation starts. The record RAMs are not reset, because a record is only read while its open flag is set.
+``hole_evt_ready``, ``outcome_ready`` and ``replay_tready`` are low during reset and in the first cycle after it, and ``replay_tready`` stays low until the cycle after ``init_done`` is first seen high, because ``init_done`` is registered. ``evt_tvalid``, ``declare_cmd_valid`` and ``replay_beat_valid`` are low in those cycles. The hole event intake, timers, tokens, outcomes, the replay port and the event FIFO are reset. The engine clears the record flag words after reset, one channel a cycle. In those cycles hole events and outcomes are still taken, but no engine operation starts, so an event that sends one of its own, or a rewind, waits in the intake. The record RAMs are not reset, because a record is only read while its open flag is set.
 
 Storage
 =======
@@ -109,6 +119,8 @@ Storage
 
    * - Storage
      - Size
+   * - Hole event intake
+     - 334 bits of ``hole_evt_t`` (all but ``hole_id``) and 3 flag bits
    * - Configuration copy
      - 64 × 58 bits in a register file, 64 × 3 flag bits
    * - Timer deadlines
@@ -132,7 +144,7 @@ Storage
    * - Event FIFO
      - 16 × 274 bits in a register file
    * - Replay hold buffer
-     - 8 × 73 bits in a register file
+     - 8 × 73 bits in a register file, 37 bits of header layout
 
 Ports
 =====
@@ -168,7 +180,7 @@ Ports
    * - ``init_done``
      - in
      - logic
-     - book initialized, replay port may accept
+     - book initialized, replay port may accept from the next cycle
    * - ``hole_evt_valid``, ``hole_evt_ready``, ``hole_evt``
      - in
      - ``hole_evt_t``
@@ -216,7 +228,7 @@ Directed cases:
 * a fill accepted in cycle ``t0 + W - 1`` stays silent, a window of 20 is offered between ``t0 + W`` and ``t0 + W + N``, a fill accepted while the offer is up withdraws it, windows of 0 and 1, and ten channels due together are each offered once,
 * FLIP, REUSE and MERGE outcomes, a REUSE that extends a record and its replay, replay off, a fifth record on a channel with four, late aborts reopened and declared at once, old-session ranges, and a session token closing a record under REUSE,
 * replay packets cut short inside a record, at its last packet and before any message, each moving the frontier back and asking for the rest, and a second packet of a channel held at the port while the first is in flight,
-* replay recovered in pieces with strays, copies, wrong sessions and overlaps dropped, a little-endian template without a session, a packet held at the port while its channel's token is out, and drops for a disabled channel, replay off and a header past 64 bytes,
+* replay recovered in pieces with strays, copies, wrong sessions and overlaps dropped, a little-endian template without a session, a packet held at the port after its first beat while its channel's token is out, and drops for a disabled channel, replay off and a header past 64 bytes,
 * windows of 2 and 3 offered in cycle ``t0 + W`` and windows of 4 and 5 within the scan bound, which covers the flag, the direct due path and the deadline scan,
 * two records abandoned by timeout, checked against their opening and the walk bound,
 * the event sink held off for 3,000 cycles across outcomes on 20 channels,
@@ -233,8 +245,8 @@ A random phase then runs four stories on every channel at once (declared gaps wi
      - PASS, 629 to 662 events, 308 to 382 forwarded and 144 to 202 dropped replay packets a seed
    * - the same testbench with ``HFH_REDUCED`` (seeds 1, 2, 3)
      - PASS, 268 to 285 events a seed
-   * - ``make -f dv/top/top.mk top-run`` (seed 1) with ``top_gap_replay_off``, ``top_fill_before_expiry``, ``top_replay_on``, ``top_replay_timeout``, ``top_replay_epoch``, ``top_gap_merge``, ``top_abort_replay``, ``top_recovery``, ``top_sink_held``, ``top_gap_sink_held``, ``top_output_modes`` and ``top_latency_replay``
-     - PASS, ``top_latency_replay`` at a maximum of 40 cycles. The rest of the suite was not run on this tree, and the feed check by tshark was skipped because tshark was not installed
+   * - ``make -f dv/top/top.mk top-run`` (seed 1) with ``top_fill_before_expiry``, ``top_gap_replay_off``, ``top_replay_on``, ``top_replay_timeout``, ``top_gap_merge``, ``top_hole_burst``, ``top_recovery``, ``top_fcs_mid``, ``top_session_sweep``, ``top_ab_overlap``, ``top_replay_epoch``, ``top_abort_replay``, ``top_sink_held``, ``top_gap_sink_held``, ``top_output_modes`` and ``top_latency_replay``
+     - PASS, ``top_latency_replay`` at a maximum of 39 cycles, and tshark finds every feed well formed. The rest of the suite was not run on this version
 
 The cut-replay cases use channels 16 and 17, which the reduced build folds onto channels 0 and 1. Seeds 4 to 8 were not run again after the configuration moved into the register file.
 
@@ -242,9 +254,7 @@ Seven one-line faults were tried by hand on copies of the RTL before this rebuil
 
 Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the unit with no latch, loop or multiple driver.
 
-Synthesized alone at full size (``make timing-hfh_gap``), the unit has 12,636 cells outside 24 macros and a worst setup slack of +240.6 ps at 600 MHz. The flow's hierarchical synthesis of the unit alone gives 14,154 cells and +268.5 ps before placement at full size, and 11,727 cells and +241.4 ps at the reduced size. The worst path runs from the configuration register file through the template select into the replay port's field registers.
-
-Two readies of the unit depend on the transfer they answer. ``hole_evt_ready`` depends on the kind of the hole event, because a token event is taken only with a free token slot and a rewind is held on the port until the record has been rewound. ``replay_tready`` depends on ``replay_tdest``, because a packet of a channel with a token outstanding waits at the port. A skid register would take the event or the first beat before the engine has decided, so both stay as they are.
+Synthesized alone at full size (``make timing-hfh_gap``), with unit inputs arriving and unit outputs due at 40% of the period, the unit has 14,101 cells outside 24 macros and a worst setup slack of +110.8 ps at 600 MHz. The worst path runs from ``hole_evt`` through the range compare of a reopening late abort into the timer's found register. The worst paths to outputs run from the token table's valid flags to ``hole_evt_ready`` (+150.7 ps) and from the replay port's field ends to ``replay_tready`` (+207.7 ps). A query of every path from an input to an output of that netlist finds none. The flow's hierarchical synthesis was not run on this version.
 
 A generic synthesis with the hierarchy kept (before mapping) puts the cells as follows.
 
@@ -255,28 +265,30 @@ A generic synthesis with the hierarchy kept (before mapping) puts the cells as f
      - Generic cells
    * - ``hfh_gap_engine`` (operation registers, event field and record write selects, compares, channel flags)
      - 6,133
-   * - ``hfh_gap_replay`` (field extraction, packet state)
-     - 3,022
+   * - ``hfh_gap_replay`` (field extraction, header layout, packet state)
+     - 3,088
    * - ``hfh_gap_timer`` (scan, armed flags, direct offers, cycle count)
      - 2,133
    * - ``hfh_gap_tokens`` with the outcome queue (search fields, age matrix, waiting channels)
-     - 1,396
-   * - ``hfh_gap_cfg``, the completion queue, the event FIFO and the top level
-     - 1,216
+     - 1,443
+   * - top level (hole event intake, token channels held from the intake)
+     - 953
+   * - ``hfh_gap_cfg``, the completion queue, the event FIFO and the RAM wrappers
+     - 859
    * - Total
-     - 13,900
+     - 14,609
 
 Open points
 ===========
 
 * Replay is admitted one packet at a time per channel, which costs replay throughput on a channel by the time a packet takes from the port to ``hfh_split``.
-* The unit is still above its 9,000-cell line. What is left is mostly the 64-bit selects of the event fields, the frontier write and the 64-bit compares of the record engine, the per-channel flags of the timer, the tokens and the configuration copy with their writers, and the replay field extraction, which alone costs about 970 mapped cells.
-* The reduced layout fails in clock tree synthesis on hold. Input ports drive the data pins of register files directly (``replay_tdata`` into the hold buffer, ``hole_evt`` into the token words), and with the clock latency at the macros the repair runs out of buffers.
+* The unit is still above its 9,000-cell line. The hole event intake and the replay header registers add about 1,450 mapped cells. What is left is mostly the 64-bit selects of the event fields, the frontier write and the 64-bit compares of the record engine, the per-channel flags of the timer, the tokens and the configuration copy with their writers, and the replay field extraction, which alone costs about 970 mapped cells.
+* The reduced layout fails in clock tree synthesis on hold. An input port drives the data pins of a register file directly (``replay_tdata`` into the hold buffer), and with the clock latency at the macros the repair runs out of buffers. ``hole_evt`` reaches the token words through the intake register. The layout was not run on this version.
 
 For the specification
 =====================
 
 * The wait-window rule in this unit's terms: ``t0`` is the cycle ``hfh_gap`` accepts the event, offers start in ``t0 + W`` (``t0 + 1`` for a window of 0) and, for windows of 4 or more, within ``N`` cycles of it, one offer at a time in rotating channel order, an offer is withdrawn by a later hole event of its channel, and offers wait for a token slot and seven event slots.
 * ``EVENT_RECOVERED`` is sent once the last admitted packet has been forwarded. This is correct only with the token rule of the protocol models (a token waits until none of its channel's admitted replay is ahead of the book).
-* At most 8 tokens may wait for their outcomes and 4 outcomes for their tokens. With more outstanding in an adverse order, hole events and outcomes stall each other.
+* At most 8 tokens, a token in the intake register included, may wait for their outcomes and 4 outcomes for their tokens. With more outstanding in an adverse order, hole events and outcomes stall each other.
 * Replay is admitted to the first matching record in slot order, and a REUSE range that continues a record extends it, with ``EVENT_REQUEST`` for the added range only.

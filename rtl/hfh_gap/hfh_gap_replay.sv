@@ -101,10 +101,13 @@ module hfh_gap_replay #(
   logic take_out;
   chan_t channel;
   header_layout_t headers[CFG.templates];
-  tmpl_t layout_id;
-  header_layout_t layout;
+  header_layout_t chosen;  // of the template in the configuration read data
+  header_layout_t layout;  // of the packet's template
+  logic [BYTE_POS_W-1:0] seq_end;
+  logic [BYTE_POS_W-1:0] count_end;
+  logic [BYTE_POS_W-1:0] session_end;
   logic [BYTE_POS_W-1:0] need_end;  // end of the packet's header fields
-  logic [BYTE_POS_W-1:0] next_end;
+  logic header_in;  // the held beats cover them
   logic [BYTE_POS_W-1:0] held_bytes;
   logic [2:0] step;
   logic [4:0] read_beat;  // first beat of the field whose beats are read
@@ -193,17 +196,17 @@ module hfh_gap_replay #(
   end
 
   // HOLD BUFFER
+  // A first beat is taken before its channel is known, so the ready depends on registers only.
+  // The packet then waits in PORT_CONFIG while its channel is held.
   always_comb begin
-    logic channel_known;
-    channel_known = (32'(replay_tdest) < CHANNELS);
     replay_tready = 1'b0;
     unique case (state)
       PORT_IDLE: begin
-        replay_tready = accept && !(channel_known && channel_held[replay_tdest]);
+        replay_tready = accept;
       end
       PORT_COLLECT, PORT_SEND: begin
         replay_tready = !last_in && (held != HOLD_COUNT_W'(HOLD_BEATS)) &&
-            !(state == PORT_COLLECT && held_bytes >= need_end);
+            !(state == PORT_COLLECT && header_in);
       end
       PORT_DROP: begin
         replay_tready = !last_in;
@@ -248,7 +251,7 @@ module hfh_gap_replay #(
 
   // PACKET STATE
   assign drop_no_channel = (32'(replay_tdest) >= CHANNELS);
-  assign replay_read = (state == PORT_CONFIG);
+  assign replay_read = (state == PORT_CONFIG) && !channel_held[channel];
   assign replay_channel = channel[CHAN_IDX_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -321,7 +324,7 @@ module hfh_gap_replay #(
         end
 
         PORT_COLLECT: begin
-          if (last_in || held_bytes >= need_end || held == HOLD_COUNT_W'(HOLD_BEATS)) begin
+          if (last_in || header_in || held == HOLD_COUNT_W'(HOLD_BEATS)) begin
             state <= PORT_EXTRACT;
           end
         end
@@ -404,18 +407,20 @@ module hfh_gap_replay #(
     end
   end
 
-  // One template select serves the header end in PORT_CHECK and the field reads after it. The
-  // header end is registered with the template, so the port's ready needs no template select.
-  assign layout_id = (state == PORT_CHECK) ? cfg_data.template_id : chan_template;
-  assign layout = headers[layout_id[TMPL_IDX_W-1:0]];
+  // The packet's header layout and field ends are registered from its template in PORT_CHECK,
+  // so no path runs from the templates input past the template select. The ready compares the
+  // held bytes with each field end rather than with their maximum, which keeps it short.
+  assign chosen = headers[cfg_data.template_id[TMPL_IDX_W-1:0]];
+  assign header_in = (held_bytes >= seq_end) && (held_bytes >= count_end) &&
+      (held_bytes >= session_end);
 
   always_comb begin
-    next_end = field_end(layout.seq);
-    if (field_end(layout.count) > next_end) begin
-      next_end = field_end(layout.count);
+    need_end = seq_end;
+    if (count_end > need_end) begin
+      need_end = count_end;
     end
-    if (field_end(layout.session) > next_end) begin
-      next_end = field_end(layout.session);
+    if (session_end > need_end) begin
+      need_end = session_end;
     end
   end
 
@@ -439,7 +444,10 @@ module hfh_gap_replay #(
       desc_epoch <= rsp.epoch;
     end
     if (state == PORT_CHECK) begin
-      need_end          <= next_end;
+      layout            <= chosen;
+      seq_end           <= field_end(chosen.seq);
+      count_end         <= field_end(chosen.count);
+      session_end       <= field_end(chosen.session);
       chan_template     <= cfg_data.template_id;
       chan_venue        <= cfg_data.venue;
       chan_key_kind     <= cfg_data.key_kind;

@@ -1211,7 +1211,7 @@ module tb_hfh_gap;
     wait_replay_drained();
     wait_quiet(9, "little-endian replay");
 
-    // A replay packet waits while its channel's token is out
+    // A replay packet waits after its first beat while its channel's token is out
     begin
       hole_evt_t hole;
       int        waiting_beats;
@@ -1223,8 +1223,8 @@ module tb_hfh_gap;
       send_replay(8, 6000, 4, session_t'(108), 20, 0);
       waiting_beats = replay_q.size();
       repeat (50) @(posedge clk);
-      if (replay_q.size() != waiting_beats || replay_tready) begin
-        $display("ERROR: replay taken while the channel's token was out");
+      if (replay_q.size() != waiting_beats - 1 || replay_tready) begin
+        $display("ERROR: replay taken past its first beat while the channel's token was out");
         errors++;
       end
       // The outcome closes the record, so the waiting packet is then dropped
