@@ -30,7 +30,7 @@ Port front
 
 A port takes one 64-bit word a cycle from ``hfh_hdr``. Its ready is a register, and two words of skid sit behind it, so no combinational path runs from the engine or the merge back into ``hfh_hdr``. A waiting port simply stops taking words, and the receive FIFO of ``hfh_rx`` holds the frame.
 
-On a packet's first word the port reads the channel's template number from its own 64 × 3-bit map, written from the configuration broadcast, and takes the template's ``header_bytes``, ``seq``, ``count``, ``session`` and ``little_endian`` from the ``templates`` input. Each field byte is captured from the word that carries it. In the cycle after the word that carries the last byte of the three fields, the port raises ``head`` with ``s``, the count and the session. The engine forms ``e = s + count`` itself. A packet whose last word comes first raises ``head`` with ``short_packet`` at that word. When that word carries the abort mark, the port raises no ``head`` and drops the frame itself, because nothing of its header is known and only the receive counter of its abort may count it.
+On a packet's first word the port reads the channel's template number from its own 64 × 3-bit map, written from the configuration broadcast, and takes the template's ``header_bytes``, ``seq``, ``count``, ``session`` and ``little_endian`` from its copy of those fields. The copy is a flop per bit, loaded from the ``templates`` input every cycle, so the field plan is worked out from a register and sees a template write one cycle after the input does. Each field byte is captured from the word that carries it. In the cycle after the word that carries the last byte of the three fields, the port raises ``head`` with ``s``, the count and the session. The engine forms ``e = s + count`` itself. A packet whose last word comes first raises ``head`` with ``short_packet`` at that word. When that word carries the abort mark, the port raises no ``head`` and drops the frame itself, because nothing of its header is known and only the receive counter of its abort may count it.
 
 The port then waits for the decision. Words that arrive meanwhile stay in the skid or in the receive FIFO.
 

@@ -74,6 +74,15 @@ module hfh_arb_port #(
     logic [3:0] bytes;
   } field_plan_t;
 
+  // The template fields the plan reads
+  typedef struct packed {
+    logic       little;
+    logic [7:0] header_bytes;
+    field_t     seq;
+    field_t     count;
+    field_t     session;
+  } head_fields_t;
+
   typedef struct packed {
     logic        little;
     field_plan_t seq;
@@ -167,6 +176,8 @@ module hfh_arb_port #(
   logic                       done;
 
   // PACKET REGISTERS
+  head_fields_t               head_fields_q [MAX_TEMPLATES];
+  head_fields_t               head_fields;
   chan_t                      channel_q;
   logic                       line_q;
   time_t                      stamp_q;
@@ -204,6 +215,7 @@ module hfh_arb_port #(
   logic                       decided;
   logic                       sent;
   logic                       odd;
+  logic                       beat_odd;
   beat_idx_t                  beat_idx;
   logic                       emits;
   logic                       closes_q;  // the word at word_idx_q closes a beat past the header
@@ -301,23 +313,38 @@ module hfh_arb_port #(
   );
 
   // TEMPLATE PLAN
+  // The header fields of every template are copied into flops, so the plan is worked out from
+  // a register and not from the templates input. A host write reaches the ports a cycle later.
+  always_ff @(posedge clk) begin
+    for (int id = 0; id < MAX_TEMPLATES; id++) begin
+      head_fields_q[id] <= '{
+          little: templates[id].little_endian,
+          header_bytes: templates[id].header_bytes,
+          seq: templates[id].seq,
+          count: templates[id].count,
+          session: templates[id].session
+      };
+    end
+  end
+
+  assign head_fields = head_fields_q[map_rdata];
+
   always_comb begin
     logic [8:0] seq_end;
     logic [8:0] count_end;
     logic [8:0] session_end;
     logic [8:0] fields_end;
     plan_new = '0;
-    plan_new.little = templates[map_rdata].little_endian;
-    plan_new.seq = place_field(templates[map_rdata].seq, 4'd8, plan_new.little, seq_end);
-    plan_new.count = place_field(templates[map_rdata].count, 4'd2, plan_new.little, count_end);
-    plan_new.session =
-        place_field(templates[map_rdata].session, 4'd8, plan_new.little, session_end);
+    plan_new.little = head_fields.little;
+    plan_new.seq = place_field(head_fields.seq, 4'd8, plan_new.little, seq_end);
+    plan_new.count = place_field(head_fields.count, 4'd2, plan_new.little, count_end);
+    plan_new.session = place_field(head_fields.session, 4'd8, plan_new.little, session_end);
     fields_end = (seq_end > count_end) ? seq_end : count_end;
     fields_end = (session_end > fields_end) ? session_end : fields_end;
     plan_new.fields_word = word_idx_t'(fields_end[8:3]);
     plan_new.fields_lane = fields_end[2:0];
-    plan_new.kept_beat = templates[map_rdata].header_bytes[7:4];
-    plan_new.lead = templates[map_rdata].header_bytes[3:0];
+    plan_new.kept_beat = head_fields.header_bytes[7:4];
+    plan_new.lead = head_fields.header_bytes[3:0];
   end
 
   // NEXT PACKET
@@ -361,7 +388,6 @@ module hfh_arb_port #(
   assign active   = open || start;
   assign word_idx = start ? '0 : word_idx_q;
   assign odd      = word_idx[0];
-  assign beat_idx = word_idx[WORD_IDX_W-1:1];
   assign emits    = word_q.last || (open && closes_q);
 
   // HEADER CAPTURE
@@ -519,8 +545,12 @@ module hfh_arb_port #(
   // BEAT
   // Payload byte j sits at byte j mod 16 of its beat. A packet that ends before its first kept
   // byte sends one beat with no byte past its lead, or with one byte that carries the abort mark.
-  assign beat_data    = {word_q.data, odd ? low_q : word_q.data};
-  assign end_pos      = odd ? 5'd8 + 5'(word_q.bytes) : 5'(word_q.bytes);
+  // A beat is offered only while the packet is open, when the word index is its flop, so the
+  // beat is built from the flop and not from the start of a packet.
+  assign beat_odd     = word_idx_q[0];
+  assign beat_idx     = word_idx_q[WORD_IDX_W-1:1];
+  assign beat_data    = {word_q.data, beat_odd ? low_q : word_q.data};
+  assign end_pos      = beat_odd ? 5'd8 + 5'(word_q.bytes) : 5'(word_q.bytes);
   assign lead_here    = (beat_idx == beat_idx_t'(plan_q.kept_beat)) ? plan_q.lead : 4'd0;
   assign kept         = (beat_idx >= beat_idx_t'(plan_q.kept_beat)) && (end_pos > 5'(lead_here));
   assign beat_lead    = sent ? 4'd0 : plan_q.lead;
