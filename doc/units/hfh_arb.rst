@@ -36,7 +36,7 @@ The port then waits for the decision. Words that arrive meanwhile stay in the sk
 
 * ``DECIDE_DROP``: the rest of the packet is consumed at one word a cycle.
 * ``DECIDE_FORWARD``: words are paired into 128-bit beats aligned to the UDP payload, so byte ``j`` of the payload sits at byte ``j mod 16`` of a beat. Beats that hold only packet-header bytes are dropped, and the first beat sent has ``lead = header_bytes mod 16``. The first beat carries the descriptor built from the decision, the port's template number, the line and the packet's stamp. Beats go to the merge under the decision's ticket. A packet that ends before its first kept byte still sends one beat, of one byte with its abort mark or with ``bytes == lead``, so that ``hfh_split`` sees and reports it.
-* ``DECIDE_STORE``: the same beats go to the port's store writer in the buffer, from the decision's first page on.
+* ``DECIDE_STORE``: the same beats go to the port's store writer in the buffer, from the decision's first page on. The first page is the free list head in the cycle of the decision, which the port takes from the buffer itself.
 * ``DECIDE_RETRY``: the port raises the same ``head`` again. The engine gives this when a fill meets a hole whose window has run out, after it has declared the hole.
 
 At the packet's last word the port raises an end request when the decision's ``end_kind`` is ``END_CONFIRM`` or ``END_PREV_TAIL``, or ``END_PROVISIONAL`` with ``DECIDE_DROP`` (a heartbeat or a packet with no pages). The store writer raises ``END_PROVISIONAL`` for a stored packet, once the packet's last row is in the RAM. A port takes the next packet's first word only when the engine has taken its end request.
@@ -208,7 +208,9 @@ Merge
 
 The merge takes one beat a cycle into its output register. Live ports come first, round robin among them, then the token queue, then the deferred reader and the replay source, which share the deferred credits. The first beat of a ticketed item is taken only when the channel's serve count equals its ticket, and the count advances after the item's last beat. A beat in progress of one item may be interleaved with beats of other sources. Replay packets carry no ticket. Each token or deferred item whose last beat leaves is reported to the engine (``item_done``).
 
-Each live port has a turn flop. It is set from one read of the serve counts in the cycle the port's decision lands (``live_ticket_load``), against the count after that cycle's advance, and afterwards it follows the advances of the port's channel. A live packet therefore loses no cycle at the merge, and the live readies depend only on the turn flops, the valids and the round robin. Tokens and deferred items share one registered check, which costs each of them one cycle. The token queue keeps only the token fields, in a register file.
+Each live port has a turn flop. The merge takes the engine's decisions itself, and the flop is set from one read of the serve counts in the cycle the port's decision lands, against the count after that cycle's advance. Afterwards it follows the advances of the port's channel. A live packet therefore loses no cycle at the merge. Tokens and deferred items share one registered check, which costs each of them one cycle. The token queue keeps only the token fields, in a register file.
+
+Every ready of the merge is a flop, so no path runs from a source or from ``mrg_beat_ready`` into a ready. Each live port has a one-entry skid, and its ready is set while the skid is empty. A beat taken while the ready is set is picked in the same cycle or held in the skid, and the held beat is offered in the port's place until it is picked. A held first beat keeps a turn flop of its own, because the port may already show its next packet, whose decision reloads the port's turn. The deferred reader and the replay source share one skid, and only one of them has its ready at a time. The ready stays with the source whose packet is in progress. Between packets it goes to the source that has a packet to start, to the one whose turn it is when both have, and stays where it is when neither has. The reader gets it only once its item's ticket is served, so an item that waits for its turn never holds the skid against replay. The skids add no cycle to a beat that is picked when it is offered, and a source that is picked every cycle keeps its ready.
 
 Deferred beats need a credit. The merge holds ``DEFERRED_CREDITS`` after reset, gets one back on ``deferred_credit`` for each deferred beat ``hfh_split`` has taken, and keeps at most ``DEFERRED_LIVE_CREDITS`` outstanding while any port holds a forwarded packet.
 

@@ -130,8 +130,6 @@ module hfh_arb #(
   logic        [       PORTS-1:0] live_ready;
   src_beat_t                      live              [PORTS];
   logic        [       PORTS-1:0] live_due;
-  logic        [       PORTS-1:0] live_ticket_load;
-  ticket_t                        live_ticket       [PORTS];
   logic        [       PORTS-1:0] store_valid;
   logic        [       PORTS-1:0] store_ready;
   store_beat_t                    store             [PORTS];
@@ -170,6 +168,15 @@ module hfh_arb #(
   logic                           item_done_valid;
   item_done_t                     item_done;
 
+  // A store's first page is the free list head in the cycle of its decision. The ports take it
+  // from the buffer, so no path runs through the engine on its way.
+  decision_t                      port_decision;
+
+  always_comb begin
+    port_decision      = decision;
+    port_decision.page = free_page;
+  end
+
   // LIVE PORTS
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     hfh_arb_port #(
@@ -192,7 +199,7 @@ module hfh_arb #(
         .head_ready    (head_ready[port]),
         .head          (head[port]),
         .decision_valid(decision_valid[port]),
-        .decision      (decision),
+        .decision      (port_decision),
         .end_valid     (end_valid[port]),
         .end_ready     (end_ready[port]),
         .end_req       (end_req[port]),
@@ -200,8 +207,6 @@ module hfh_arb #(
         .live_ready    (live_ready[port]),
         .live          (live[port]),
         .live_due      (live_due[port]),
-        .live_ticket_load(live_ticket_load[port]),
-        .live_ticket   (live_ticket[port]),
         .store_valid   (store_valid[port]),
         .store_ready   (store_ready[port]),
         .store         (store[port])
@@ -327,8 +332,8 @@ module hfh_arb #(
       .live_ready     (live_ready),
       .live           (live),
       .live_due       (live_due),
-      .live_ticket_load(live_ticket_load),
-      .live_ticket    (live_ticket),
+      .decision_valid (decision_valid),
+      .decision       (decision),
       .token_push     (token_push),
       .token          (token),
       .token_free     (token_free),

@@ -13,8 +13,13 @@ module hfh_arb_merge #(
     output logic                   [PORTS-1:0] live_ready,
     input  hfh_arb_pkg::src_beat_t             live      [PORTS],
     input  logic                   [PORTS-1:0] live_due,
-    input  logic                   [PORTS-1:0] live_ticket_load,  // one decision a cycle
-    input  hfh_arb_pkg::ticket_t               live_ticket[PORTS],
+
+    // Decisions from the engine, one a cycle, which bring the live tickets
+    input logic                   [PORTS-1:0] decision_valid,
+    // Only the action and the ticket are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input hfh_arb_pkg::decision_t             decision,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Token queue pushes from the engine, never refused
     input  logic                                        token_push,
@@ -91,16 +96,32 @@ module hfh_arb_merge #(
   // else of the channel can advance the count meanwhile. Each port's turn is a flop. It is
   // looked up once, in the cycle the port's decision lands, against the count after that
   // cycle's advance, and then follows the advances of its channel. The first beat loses no
-  // cycle, and the ready does not wait on a read of the counts.
-  logic [     PORTS-1:0] live_go;
-  logic [     PORTS-1:0] live_turn;
-  logic                  live_any;
-  logic [PORT_IDX_W-1:0] live_pick;
-  logic [PORT_IDX_W-1:0] live_next;  // round-robin start
+  // cycle.
+  //
+  // Every source's ready is a flop, set while its one-entry skid is empty. A beat offered while
+  // the ready is up is either picked at once or held in the skid, and the skid is offered in
+  // its place until it is picked. The held beat keeps a turn flop of its own, because the port
+  // may already show the next packet, whose decision reloads the port's turn.
+  logic      [     PORTS-1:0] live_held;
+  src_beat_t                  live_skid     [PORTS];
+  logic      [     PORTS-1:0] live_skid_turn;
+  logic      [     PORTS-1:0] live_offer;
+  src_beat_t                  live_beat     [PORTS];
+  logic      [     PORTS-1:0] live_go;
+  logic      [     PORTS-1:0] live_turn;
+  logic      [     PORTS-1:0] live_taken;
+  logic                       live_any;
+  logic      [PORT_IDX_W-1:0] live_pick;
+  logic      [PORT_IDX_W-1:0] live_next;  // round-robin start
+
+  assign live_ready = ~live_held;
 
   always_comb begin
     for (int port = 0; port < int'(PORTS); port++) begin
-      live_go[port] = live_valid[port] && (!live[port].beat.first || live_turn[port]);
+      live_offer[port] = live_held[port] || live_valid[port];
+      live_beat[port]  = live_held[port] ? live_skid[port] : live[port];
+      live_go[port]    = live_offer[port] && (!live_beat[port].beat.first ||
+          (live_held[port] ? live_skid_turn[port] : live_turn[port]));
     end
     live_any  = 1'b0;
     live_pick = live_next;
@@ -173,23 +194,66 @@ module hfh_arb_merge #(
     end
   end
 
+  // DEFERRED AND REPLAY SKIDS
+  // The deferred reader and the replay source share one skid, and their readies, both flops,
+  // are never up together.
+  logic      shared_held;
+  logic      shared_held_replay;  // the held beat is a replay beat
+  src_beat_t shared_skid;
+  logic      ready_replay;  // which source the shared ready goes to
+  logic      deferred_offer;
+  logic      replay_offer;
+  src_beat_t shared_in;  // the beat the shared source offers
+  chan_t     deferred_channel;  // of the deferred item, for its ticket check
+  ticket_t   deferred_ticket;
+  logic      deferred_taken;
+  logic      deferred_served;  // the deferred item's ticket is served
+  logic      deferred_served_next;
+
+  // A deferred item takes the ready only once its ticket is served, so an item that waits for
+  // its turn never holds the skid against replay.
+  assign deferred_ready = !shared_held && !ready_replay && deferred_served;
+  assign replay_ready   = !shared_held && ready_replay;
+
+  always_comb begin
+    deferred_offer = shared_held ? !shared_held_replay : (deferred_valid && deferred_ready);
+    replay_offer   = shared_held ? shared_held_replay : (replay_valid && replay_ready);
+    shared_in      = shared_held ? shared_skid : (ready_replay ? replay : deferred);
+    deferred_channel = (shared_held && !shared_held_replay) ? shared_skid.channel :
+        deferred.channel;
+    deferred_ticket = (shared_held && !shared_held_replay) ? shared_skid.ticket : deferred.ticket;
+  end
+
   // QUEUED TICKET CHECKS
   // The token head and the deferred item share one registered read of the serve counts, taken
   // in turns while both wait. A match holds until the item leaves, because only the item itself
-  // can advance its channel's count, so each item loses one cycle and not one per beat.
+  // can advance its channel's count, so each item loses one cycle and not one per beat. The
+  // deferred item is checked from the reader's output while the skid holds no deferred beat, so
+  // the check need not wait for the shared ready.
+  logic deferred_check_valid;
   logic token_served;
-  logic deferred_served;
   logic token_check;
   logic deferred_check;
   logic check_turn;
   logic check_match;
 
   always_comb begin
+    deferred_check_valid = (shared_held && !shared_held_replay) || deferred_valid;
     token_check = token_valid && !token_served && (check_turn || deferred_served ||
-        !deferred_valid);
-    deferred_check = deferred_valid && !deferred_served && !token_check;
+        !deferred_check_valid);
+    deferred_check = deferred_check_valid && !deferred_served && !token_check;
     check_match = token_check ? (serve_of(serve, token_head.channel) == token_head.ticket) :
-        (serve_of(serve, deferred.channel) == deferred.ticket);
+        (serve_of(serve, deferred_channel) == deferred_ticket);
+  end
+
+  always_comb begin
+    if (deferred_taken && shared_in.item_last) begin
+      deferred_served_next = 1'b0;
+    end else if (deferred_check && check_match) begin
+      deferred_served_next = 1'b1;
+    end else begin
+      deferred_served_next = deferred_served;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -204,11 +268,7 @@ module hfh_arb_merge #(
       end else if (token_check && check_match) begin
         token_served <= 1'b1;
       end
-      if (deferred_valid && deferred_ready && deferred.item_last) begin
-        deferred_served <= 1'b0;
-      end else if (deferred_check && check_match) begin
-        deferred_served <= 1'b1;
-      end
+      deferred_served <= deferred_served_next;
     end
   end
 
@@ -235,11 +295,64 @@ module hfh_arb_merge #(
   src_beat_t shared_beat;
 
   always_comb begin
-    deferred_go = deferred_valid && deferred_served && credit_ok && (shared_owner != SHARED_REPLAY);
-    replay_go = replay_valid && credit_ok && (shared_owner != SHARED_DEFERRED);
+    deferred_go = deferred_offer && deferred_served && credit_ok && (shared_owner != SHARED_REPLAY);
+    replay_go = replay_offer && credit_ok && (shared_owner != SHARED_DEFERRED);
     chosen_replay = replay_go && (!deferred_go || prefer_replay);
     shared_any = deferred_go || replay_go;
-    shared_beat = chosen_replay ? replay : deferred;
+    shared_beat = shared_in;
+  end
+
+  // SHARED SKID
+  // The shared ready stays with the source whose packet is in progress. Between packets it goes
+  // to the source that has something to send, to the replay source when both have and its turn
+  // has come, and stays where it is when neither has.
+  logic    shared_end;
+  shared_e owner_next;
+  logic    prefer_next;
+  logic    deferred_wants;
+  logic    replay_wants;
+
+  assign shared_end = take && (pick == PICK_SHARED) && shared_beat.beat.last;
+
+  always_comb begin
+    owner_next  = shared_owner;
+    prefer_next = prefer_replay;
+    if (take && (pick == PICK_SHARED)) begin
+      if (shared_beat.beat.last) begin
+        owner_next  = SHARED_NONE;
+        prefer_next = !chosen_replay;
+      end else begin
+        owner_next = chosen_replay ? SHARED_REPLAY : SHARED_DEFERRED;
+      end
+    end
+    deferred_wants = deferred_served_next;
+    replay_wants   = replay_valid && !(shared_end && chosen_replay);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shared_held        <= 1'b0;
+      shared_held_replay <= 1'b0;
+      ready_replay       <= 1'b0;
+    end else begin
+      shared_held <= (deferred_offer || replay_offer) && !(take && (pick == PICK_SHARED));
+      if (!shared_held) begin
+        shared_held_replay <= ready_replay;
+      end
+      if (owner_next == SHARED_DEFERRED) begin
+        ready_replay <= 1'b0;
+      end else if (owner_next == SHARED_REPLAY) begin
+        ready_replay <= 1'b1;
+      end else if (replay_wants && deferred_wants) begin
+        ready_replay <= prefer_next;
+      end else if (replay_wants || deferred_wants) begin
+        ready_replay <= replay_wants;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    shared_skid <= shared_in;
   end
 
   // PICK
@@ -260,7 +373,7 @@ module hfh_arb_merge #(
 
     unique case (pick)
       PICK_LIVE: begin
-        chosen        = live[live_pick];
+        chosen        = live_beat[live_pick];
         chosen_source = 3'(live_pick);
       end
       PICK_TOKEN: begin
@@ -273,13 +386,12 @@ module hfh_arb_merge #(
       end
     endcase
 
-    live_ready = '0;
-    live_ready[live_pick] = load && live_any;
+    live_taken = '0;
+    live_taken[live_pick] = take && (pick == PICK_LIVE);
   end
 
   assign token_pop      = take && (pick == PICK_TOKEN);
-  assign deferred_ready = take && (pick == PICK_SHARED) && !chosen_replay;
-  assign replay_ready   = take && (pick == PICK_SHARED) && chosen_replay;
+  assign deferred_taken = take && (pick == PICK_SHARED) && !chosen_replay;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -291,14 +403,8 @@ module hfh_arb_merge #(
       if (take && (pick == PICK_LIVE)) begin
         live_next <= live_pick + 1'b1;
       end
-      if (take && (pick == PICK_SHARED)) begin
-        if (shared_beat.beat.last) begin
-          shared_owner  <= SHARED_NONE;
-          prefer_replay <= !chosen_replay;
-        end else begin
-          shared_owner <= chosen_replay ? SHARED_REPLAY : SHARED_DEFERRED;
-        end
-      end
+      shared_owner  <= owner_next;
+      prefer_replay <= prefer_next;
       credits <= credits_now - CREDIT_W'(take && (pick == PICK_SHARED));
     end
   end
@@ -340,33 +446,61 @@ module hfh_arb_merge #(
     end
   end
 
-  chan_t   load_channel;
-  ticket_t load_ticket;
-  ticket_t load_serve;
+  logic    [PORTS-1:0] ticket_load;
+  logic    [PORTS-1:0] live_turn_next;
+  chan_t               load_channel;
+  ticket_t             load_serve;
 
   always_comb begin
     load_channel = '0;
-    load_ticket  = '0;
     for (int port = 0; port < int'(PORTS); port++) begin
-      load_channel |= live[port].channel & {$bits(chan_t){live_ticket_load[port]}};
-      load_ticket  |= live_ticket[port] & {TICKET_W{live_ticket_load[port]}};
+      ticket_load[port] = decision_valid[port] && decision.action != DECIDE_RETRY;
+      load_channel |= live[port].channel & {$bits(chan_t){ticket_load[port]}};
     end
     load_serve = (advance && chosen.channel == load_channel) ? advance_to :
         serve_of(serve, load_channel);
+    for (int port = 0; port < int'(PORTS); port++) begin
+      if (ticket_load[port]) begin
+        live_turn_next[port] = (load_serve == decision.ticket);
+      end else if (advance && chosen.channel == live[port].channel) begin
+        live_turn_next[port] = (advance_to == live[port].ticket);
+      end else begin
+        live_turn_next[port] = live_turn[port];
+      end
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live_turn <= '0;
     end else begin
+      live_turn <= live_turn_next;
+    end
+  end
+
+  // LIVE SKIDS
+  // A beat goes into the skid when it is offered and not picked, with the turn its packet has
+  // after this cycle.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_held      <= '0;
+      live_skid_turn <= '0;
+    end else begin
       for (int port = 0; port < int'(PORTS); port++) begin
-        if (live_ticket_load[port]) begin
-          live_turn[port] <= (load_serve == load_ticket);
-        end else if (advance && chosen.channel == live[port].channel) begin
-          live_turn[port] <= (advance_to == live[port].ticket);
+        live_held[port] <= live_offer[port] && !live_taken[port];
+        if (!live_held[port]) begin
+          live_skid_turn[port] <= live_turn_next[port];
+        end else if (advance && chosen.channel == live_skid[port].channel) begin
+          live_skid_turn[port] <= (advance_to == live_skid[port].ticket);
         end
       end
     end
+  end
+
+  // Loaded every cycle from the beat offered, which is the skid itself while it holds one, so
+  // the one mux serves both
+  always_ff @(posedge clk) begin
+    live_skid <= live_beat;
   end
 
   // ITEM COMPLETIONS
@@ -388,6 +522,14 @@ module hfh_arb_merge #(
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n) !(deferred_ready && replay_ready))
+  else $error("hfh_arb_merge: deferred and replay ready together");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   shared_held && !shared_held_replay |-> deferred_served)
+  else $error("hfh_arb_merge: deferred beat held before its ticket was served");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   shared_owner != SHARED_NONE |-> ready_replay == (shared_owner == SHARED_REPLAY))
+  else $error("hfh_arb_merge: shared ready away from the packet in progress");
   assert property (@(posedge clk) disable iff (!rst_n)
                    mrg_beat_valid && !mrg_beat_ready |=> mrg_beat_valid && $stable(
       mrg_beat
@@ -415,8 +557,10 @@ module hfh_arb_merge #(
   else $error("hfh_arb_merge: more deferred credits than issued");
   assert property (@(posedge clk) disable iff (!rst_n) token_push |-> token_free != '0)
   else $error("hfh_arb_merge: token pushed into a full queue");
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(live_ticket_load))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ticket_load))
   else $error("hfh_arb_merge: two live tickets loaded in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) (live_valid & ticket_load) == '0)
+  else $error("hfh_arb_merge: a ticket loaded for a port that offers a beat");
   assert property (@(posedge clk) disable iff (!rst_n) token_free <= TOKEN_FREE_W'(TOKEN_DEPTH))
   else $error("hfh_arb_merge: token queue count past its depth");
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -38,9 +38,7 @@ module hfh_arb_port #(
     output logic                   live_valid,
     input  logic                   live_ready,
     output hfh_arb_pkg::src_beat_t live,
-    output logic                   live_due,
-    output logic                   live_ticket_load,  // a decision brings a new ticket
-    output hfh_arb_pkg::ticket_t   live_ticket,
+    output logic                   live_due,  // a forwarded packet is past its decision
 
     output logic                     store_valid,
     input  logic                     store_ready,
@@ -602,11 +600,9 @@ module hfh_arb_port #(
   end
 
   // LIVE DUE
-  assign live_due = (decision_valid && decision.action == DECIDE_FORWARD) ||
-      (decided && decision_q.action == DECIDE_FORWARD && open);
-
-  assign live_ticket_load = decision_valid && decision.action != DECIDE_RETRY;
-  assign live_ticket = decision.ticket;
+  // The merge takes the decision itself in the cycle it lands, so only the registered part of
+  // a forwarded packet's span leaves here.
+  assign live_due = decided && decision_q.action == DECIDE_FORWARD && open;
 
   // END REQUEST
   // A stored packet's provisional end comes from its store writer once the packet is in the RAM

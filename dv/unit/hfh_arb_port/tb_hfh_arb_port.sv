@@ -40,8 +40,6 @@ module tb_hfh_arb_port;
   logic        live_ready;
   src_beat_t   live;
   logic        live_due;
-  logic        live_ticket_load;
-  ticket_t     live_ticket;
   ticket_t     shown_ticket;  // the last ticket loaded
   logic        store_valid;
   logic        store_ready;
@@ -73,8 +71,6 @@ module tb_hfh_arb_port;
       .live_ready    (live_ready),
       .live          (live),
       .live_due      (live_due),
-      .live_ticket_load(live_ticket_load),
-      .live_ticket   (live_ticket),
       .store_valid   (store_valid),
       .store_ready   (store_ready),
       .store         (store)
@@ -602,7 +598,8 @@ module tb_hfh_arb_port;
       #1;
 
       // LIVE DUE
-      if (live_due != ((decision_valid && decision.action == DECIDE_FORWARD) || forward_open)) begin
+      // The merge sees the decision itself, so the port shows only the packet after it
+      if (live_due != forward_open) begin
         fail($sformatf("live_due %0b, expected %0b", live_due, !live_due));
       end
       if (decision_valid && decision.action == DECIDE_FORWARD) begin
@@ -613,10 +610,7 @@ module tb_hfh_arb_port;
       if (live_valid && live.ticket != shown_ticket) begin
         fail($sformatf("live ticket %0d, loaded %0d", live.ticket, shown_ticket));
       end
-      if (live_ticket_load != (decision_valid && decision.action != DECIDE_RETRY)) begin
-        fail("live ticket load without a decision");
-      end
-      if (live_ticket_load) shown_ticket = live_ticket;
+      if (decision_valid && decision.action != DECIDE_RETRY) shown_ticket = decision.ticket;
 
       // HEAD
       while (decide_wait < 0 && decide_index < sent_frames && cut_frame(
