@@ -186,12 +186,12 @@ The free list is a linked list of pages with a head, a tail and a count. The eng
 
 Two tables of 64 entries are indexed by a packet's first page: the kept range (``keep_t``, written by the engine when the range is fixed) and the packet end (stamp, lead, beats, last beat's bytes, abort mark, written by the writer with the packet's last row).
 
-RAM cycles go to the reader and the four writers in turn. A writer holds one row and a port whose writer is full waits.
+RAM cycles go to the reader and the four writers in turn. A writer holds one row. Each port's beats reach its writer through a one-entry skid, and the port's ``store_ready`` is a flop that is set while the skid is empty. A beat taken while it is set goes to the writer in the same cycle or waits in the skid, which the writer then sees in its place. No path runs from one port's beat through the grants to another port's ready, and a port waits only while its skid holds a beat.
 
 The tables are register files, and a few details follow from that:
 
 * The kept range, the store head (the header fields of a provisional store), the packet start (stamp and lead, written with the first beat) and the packet end (beats, last bytes and abort mark, written with the last row) are four tables by first page.
-* First beats of several ports take the start table one port a cycle, so ``store_ready`` of a first beat can be low for a cycle when ports start together.
+* First beats of several ports take the start table one port a cycle, so a first beat can wait in its skid for a cycle when ports start together.
 * Store ends go to the engine one at a time, with the header fields read back from the store head table.
 * A writer keeps its pending end in registers of its own. A packet stored behind may start while the end waits, and a provisional packet may not. The deferred reader can be waiting for the packet stored behind while the engine waits for room in the deferred queue, so holding it back would stop both.
 * A writer takes no page in a cycle with ``link_valid``, because the engine and the writers share the link write port.

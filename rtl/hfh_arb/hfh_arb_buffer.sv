@@ -91,6 +91,41 @@ module hfh_arb_buffer #(
     return index;
   endfunction
 
+  // STORE SKIDS
+  // The ready to a port is a flop, set while its one-entry skid is empty. A beat taken while the
+  // ready is up goes to the writer at once or waits in the skid, which the writer then sees in
+  // its place, so no path runs from one port's beat through the grants into another's ready.
+  logic        [PORTS-1:0] store_open;
+  logic        [PORTS-1:0] store_held;
+  store_beat_t             store_skid [PORTS];
+  logic        [PORTS-1:0] beat_valid;
+  logic        [PORTS-1:0] beat_ready;
+  store_beat_t             beat       [PORTS];
+
+  assign store_ready = store_open;
+
+  always_comb begin
+    for (int port = 0; port < int'(PORTS); port++) begin
+      beat_valid[port] = store_held[port] || (store_valid[port] && store_open[port]);
+      beat[port]       = store_held[port] ? store_skid[port] : store[port];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_open <= '0;
+      store_held <= '0;
+    end else begin
+      store_held <= beat_valid & ~beat_ready;
+      store_open <= ~(beat_valid & ~beat_ready);
+    end
+  end
+
+  // Loaded every cycle from the writer's beat, which is the skid itself while it holds one
+  always_ff @(posedge clk) begin
+    store_skid <= beat;
+  end
+
   // WRITERS
   logic           [     PORTS-1:0] start_request;
   logic           [     PORTS-1:0] start_grant;
@@ -114,9 +149,9 @@ module hfh_arb_buffer #(
     hfh_arb_writer u_writer (
         .clk            (clk),
         .rst_n          (rst_n),
-        .store_valid    (store_valid[port]),
-        .store_ready    (store_ready[port]),
-        .store          (store[port]),
+        .store_valid    (beat_valid[port]),
+        .store_ready    (beat_ready[port]),
+        .store          (beat[port]),
         .start_request  (start_request[port]),
         .start_grant    (start_grant[port]),
         .store_end_valid(writer_end_valid[port]),
@@ -175,8 +210,8 @@ module hfh_arb_buffer #(
   ) u_heads (
       .write_clk (clk),
       .write     (|start_grant),
-      .write_addr(store[start_index].page),
-      .wdata     (store[start_index].head),
+      .write_addr(beat[start_index].page),
+      .wdata     (beat[start_index].head),
       .read_clk  (clk),
       .read      (|end_pick),
       .read_addr (writer_end[index_of(end_pick)].first_page),
@@ -338,7 +373,7 @@ module hfh_arb_buffer #(
       .rdata     (keep_data)
   );
 
-  assign start_entry = '{stamp: store[start_index].stamp, lead: store[start_index].lead};
+  assign start_entry = '{stamp: beat[start_index].stamp, lead: beat[start_index].lead};
 
   hfh_ram_rf #(
       .DEPTH(PAGES),
@@ -346,7 +381,7 @@ module hfh_arb_buffer #(
   ) u_start (
       .write_clk (clk),
       .write     (|start_grant),
-      .write_addr(store[start_index].page),
+      .write_addr(beat[start_index].page),
       .wdata     (start_entry),
       .read_clk  (clk),
       .read      (table_read),
@@ -421,6 +456,8 @@ module hfh_arb_buffer #(
 
   // ASSERTIONS
 `ifdef HFH_ASSERT
+  assert property (@(posedge clk) disable iff (!rst_n) (store_held & store_open) == '0)
+  else $error("hfh_arb_buffer: store ready with a beat in the skid");
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({reader_grant, writer_grant}))
   else $error("hfh_arb_buffer: two RAM grants in one cycle");
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({page_take, page_grant}))
