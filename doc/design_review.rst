@@ -22,7 +22,7 @@ First review
    * - Trimmed bytes used merge and buffer bandwidth. With A packetized [100,160), [160,220) and B [130,190), [190,250) on all ports at line rate, whole packets were admitted and the merge carried about 96 Gb/s against 76.8.
      - medium
      - Per-port message walkers remove trimmed messages before the merge and the buffer. The order check is made when a packet's first delivered message reaches the merge, with a short wait in staging before any spill.
-     - arb test ``arb_trim_line_rate`` (fails, a known issue), top tests ``top_ab_overlap``, ``top_throughput`` and ``top_skew_packetized``.
+     - arb test ``arb_trim_line_rate``, top tests ``top_ab_overlap``, ``top_throughput`` and ``top_skew_packetized``.
    * - Replay admitted in one epoch and applied in the next. After a first gap and its pass, live 150 refreshed X.bid, replay 103 was queued, a second gap flipped the epoch back, and replay 103 overwrote the live refresh and showed the side live.
      - high
      - Each replay descriptor carries its record's epoch, the book drops replay of another epoch or of a merge-stale channel, and admission stops once the channel's token is placed.

@@ -229,7 +229,7 @@ Results
    * - Command
      - Result
    * - ``make timing-hfh_arb``
-     - 70,619 cells outside the macros (41 macros), worst slack +103.5 ps at 600 MHz, from the ``templates`` input into a port's plan registers, against a line of 24,000 cells
+     - 83,406 cells outside the macros (41 macros), worst slack +158.3 ps at 600 MHz, from ``deferred_credit`` into a turn flop of the merge's live skids, against a line of 24,000 cells
    * - ``make unit-hfh_arb_engine``, ``unit-hfh_arb_buffer``, ``unit-hfh_arb_port``
      - the engine, buffer and port alone, each against a model of its own
    * - ``make unit-hfh_arb``
@@ -276,6 +276,32 @@ The flow's hierarchical synthesis, as ``make synth`` and ``make pnr`` map the un
      -
      -
 
-In ``hfh_arb`` as a whole the worst path is the ``templates`` input into a port's plan registers. Every path between blocks has +279 ps or more, the worst of them from one port through the merge's live ready into another port's beat close flop.
+The table was taken before the merge and the buffer had registered readies and before the ports copied the templates. Each block was later synthesized alone at full size with the unit timing script and ``syn/unit.sdc``, which gives a path from a block input to a block output no time at all:
 
-The engine holds most of its cells in the 64-bit compares, the rules and three copies of the 578-bit state word. The buffer holds its links in flops and muxes the writers' rows and first beats into the RAM and the tables. Each port holds its own template map, the header capture and the skid. A port at the line of the plan would need one template map and one capture plan shared by the four ports.
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Worst slack
+     - Paths from an input to an output
+   * - ``hfh_arb_port`` (one of four)
+     - 7,360
+     - +121.6 ps
+     - none
+   * - ``hfh_arb_merge``
+     - 15,086
+     - +170.2 ps
+     - none
+   * - ``hfh_arb_buffer``
+     - 17,466
+     - +103.3 ps
+     - none
+   * - ``hfh_arb_engine``
+     - 23,168
+     - -55.7 ps
+     - ``free_page`` to ``keep_page``, ``defer_item`` and ``decision``
+
+The engine passes the free list head through to its kept-range and deferred-item page fields and to the decision's page. The ports take the page from the buffer directly, so the decision's page is unused.
+
+The engine holds most of its cells in the 64-bit compares, the rules and three copies of the 578-bit state word. The buffer holds its links in flops and muxes the writers' rows and first beats into the RAM and the tables. The skids in front of the merge and the writers cost about 6,600 cells in the merge and 6,300 in the buffer, because each holds a whole beat with its descriptor. Each port holds its own template map, the header capture and the skid. A port at the line of the plan would need one template map and one capture plan shared by the four ports.

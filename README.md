@@ -65,14 +65,14 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 
 `make synth` maps the full build module by module (`SYNTH_HIERARCHICAL`). It ran to its end on this tree pinned to six cores beside other builds, and the figures in this section come from that run. Its report gives the total, cells by unit against the area plan, macros by unit and shape, stored bits per venue entry and the worst slack of each clock, and it fails when a section is missing or a target is missed, as it did here for the cell total.
 
-Cells of each unit in that run, against the lines of the area plan in `doc/architecture.rst`, and the flat synthesis of each unit alone (`make timing-<unit>`, ASAP7 cells outside the macros, worst setup slack at the slow corner). The `make timing-<unit>` figures of `hfh_arb`, `hfh_gap`, `hfh_out` and `hfh_sym` were taken on this tree's RTL of the unit, and that of `hfh_book` on its RTL before the last change of its bank read address. Those of `hfh_rx`, `hfh_hdr`, `hfh_chan` and `hfh_sweep` come from earlier trees, and the RTL of these units has not changed since. `make timing-<unit>` was not run on this tree for `hfh_split`, `hfh_fld` and `hfh_csr`:
+Cells of each unit in that run, against the lines of the area plan in `doc/architecture.rst`, and the flat synthesis of each unit alone (`make timing-<unit>`, ASAP7 cells outside the macros, worst setup slack at the slow corner). The `make timing-<unit>` figures of `hfh_arb`, `hfh_gap`, `hfh_out` and `hfh_sym` were taken on this tree's RTL of the unit, and that of `hfh_book` on its RTL before the last change of its bank read address. Those of `hfh_rx`, `hfh_hdr`, `hfh_chan` and `hfh_sweep` come from earlier trees, and the RTL of these units has not changed since. `make timing-<unit>` was not run on this tree for `hfh_split`, `hfh_fld` and `hfh_csr`. The `make synth` figure of `hfh_arb` was taken before its merge and buffer readies were registered:
 
 | Unit | Line | `make synth`, whole block | `make timing-<unit>` | Worst slack alone (ps) |
 |---|---|---|---|---|
 | `hfh_rx`, each of 4 | 1,500 | 5,696 for four | 1,357 | +849 |
 | `hfh_hdr`, each of 4 | 3,000 | 12,046 for four | 3,078 | +554 |
 | `hfh_chan` | 4,000 | 3,607 | 3,484 | +441 |
-| `hfh_arb` | 24,000 | 79,413 | 70,619 | +103.5 |
+| `hfh_arb` | 24,000 | 79,413 | 83,406 | +158.3 |
 | `hfh_gap` | 9,000 | 13,667 | 12,636 | +240.6 |
 | `hfh_split` | 12,000 | 25,727 | not run | |
 | `hfh_fld` | 10,000 | 26,281 | not run | |
@@ -129,13 +129,13 @@ Hold at a unit's inputs is checked against the unit's own clock tree (about 330 
 | `hfh_csr` | earlier RTL and settings | not met: global routing ended with congestion; the layout of this tree was not reached | | | | |
 ## Known issues
 
-- The block is 227,769 cells against its budget of 120,000 in `make synth`, so `make synth` fails. `hfh_arb` is built to the plan of `doc/architecture.rst` (no message walkers, one hole and one run per channel, tickets checked at the merge, pages owned per packet) and is 70,619 cells alone against its line of 24,000 (`make timing-hfh_arb`, worst slack +103.5 ps). In the flow's synthesis of each block alone at full size, the engine is 25,505 cells, the buffer 13,494, the merge 8,356 and each port 7,733 (`doc/units/hfh_arb.rst`). This is the third attempt at that line, and the miss stays.
+- The block is 227,769 cells against its budget of 120,000 in `make synth`, so `make synth` fails. `hfh_arb` is built to the plan of `doc/architecture.rst` (no message walkers, one hole and one run per channel, tickets checked at the merge, pages owned per packet) and is 83,406 cells alone against its line of 24,000 (`make timing-hfh_arb`, worst slack +158.3 ps). The one-entry skids behind the registered readies of the merge and the store writers account for about 12,900 of them (`doc/units/hfh_arb.rst`). This is the third attempt at that line, and the miss stays.
 - In `make synth`, `hfh_gap` (13,667 against 9,000), `hfh_split` (25,727 against 12,000), `hfh_fld` (26,281 against 10,000), `hfh_sym` (12,054 against 7,000), `hfh_book` (21,966 against 20,000), `hfh_csr` (22,301 against 6,000) and `hfh_hdr` (12,046 against 12,000 for four ports) are over their lines. `hfh_fld` grew by about 3,000 cells when its field gathers were split over two stages to meet the clock.
 - `hfh_book` still has combinational readies from its slot grant, because registering them would change the grant order, and `hfh_gap`, `hfh_out` and `hfh_sym` keep a few shallow ones (`doc/units` of each unit).
-- With the A and B lines packetized differently, the later packet's overlapping head crosses the merge, and the two lines of one channel are served one packet at a time at one word a cycle. The specification states 19.2 Gb/s of UDP payload per port as the sustained rate for that case. `top_packetized_rate`, which runs every packet crossing twice at 19.25 Gb/s, drops frames (32 over 8,000 messages on seed 1 on this tree), so the stated rate is not reached. `top_throughput_offsets`, which passed with the previous `hfh_arb`, drops one frame over 10,000 messages in its second half, where B is packetized differently at line rate. The `hfh_arb` tests `arb_trim_line_rate`, `arb_session_start_line_rate` and `arb_abort_line_rate`, which also passed before, overflow their receive FIFOs for the same reason.
+- With the A and B lines packetized differently, the later packet's overlapping head crosses the merge, and the two lines of one channel are served one packet at a time at one word a cycle. `top_throughput_offsets`, which passed with the previous `hfh_arb`, drops one frame over 10,000 messages in its second half, where B is packetized differently at line rate.
 - `top_review_25`: after the other line fills a hole of a channel at line rate, the channel's packets are not cut-through again within four packets on every fill (up to 1,204 cycles on seed 1), against the review's fix.
 - `top_random_recovery`, which passed with the previous `hfh_arb`, fails on seed 1 with 6 errors on this tree: records of instrument 9 on channels 6 and 3 show a quote live where the reference model finds none possible (first seen in case `mixed_2` after three merge tokens on channel 6). The cause is not found, so a wrong record after repeated gaps on one channel is possible.
-- The `hfh_arb` testbench lists `arb_trim_line_rate`, `arb_session_start_line_rate` and `arb_abort_line_rate` as failing (above). Its review tests `arb_review_25` to `arb_review_29` pass at unit level, where the other line's packets are paced differently from the top-level feed of `top_review_25`.
+- The `hfh_arb` review tests `arb_review_25` to `arb_review_29` pass at unit level, where the other line's packets are paced differently from the top-level feed of `top_review_25`.
 - The exactly-once proofs of the `hfh_arb` engine pass at depth 18, but their cover run reaches no delivery of the tracked sequence, and the Verilator run of the same properties (`formal-sva`) stops on the engine's assertion that an item is done for a channel with nothing pending, so the harness does not check the current engine (`formal/known_failures`, `doc/formal.rst`).
 - The latency target is not met: `top_latency` maximum 83 cycles, `top_latency_release` 140 on seed 1. The slowest messages wait ahead of `hfh_split` while the book takes an update every other cycle.
 - `top_ce_reuse_extends_record` still fails: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole.
