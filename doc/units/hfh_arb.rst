@@ -30,13 +30,13 @@ Port front
 
 A port takes one 64-bit word a cycle from ``hfh_hdr``. Its ready is a register, and two words of skid sit behind it, so no combinational path runs from the engine or the merge back into ``hfh_hdr``. A waiting port simply stops taking words, and the receive FIFO of ``hfh_rx`` holds the frame.
 
-On a packet's first word the port reads the channel's template number from its own 64 × 3-bit map, written from the configuration broadcast, and takes the template's ``header_bytes``, ``seq``, ``count``, ``session`` and ``little_endian`` from the ``templates`` input. Each field byte is captured from the word that carries it. In the cycle after the word that carries the last byte of the three fields, the port raises ``head`` with ``s``, the count and the session. The engine forms ``e = s + count`` itself. A packet whose last word comes first raises ``head`` with ``short_packet`` at that word. When that word carries the abort mark, the port raises no ``head`` and drops the frame itself, because nothing of its header is known and only the receive counter of its abort may count it.
+On a packet's first word the port reads the channel's template number from its own 64 × 3-bit map, written from the configuration broadcast, and takes the template's ``header_bytes``, ``seq``, ``count``, ``session`` and ``little_endian`` from its copy of those fields. The copy is a flop per bit, loaded from the ``templates`` input every cycle, so the field plan is worked out from a register and sees a template write one cycle after the input does. Each field byte is captured from the word that carries it. In the cycle after the word that carries the last byte of the three fields, the port raises ``head`` with ``s``, the count and the session. The engine forms ``e = s + count`` itself. A packet whose last word comes first raises ``head`` with ``short_packet`` at that word. When that word carries the abort mark, the port raises no ``head`` and drops the frame itself, because nothing of its header is known and only the receive counter of its abort may count it.
 
 The port then waits for the decision. Words that arrive meanwhile stay in the skid or in the receive FIFO.
 
 * ``DECIDE_DROP``: the rest of the packet is consumed at one word a cycle.
 * ``DECIDE_FORWARD``: words are paired into 128-bit beats aligned to the UDP payload, so byte ``j`` of the payload sits at byte ``j mod 16`` of a beat. Beats that hold only packet-header bytes are dropped, and the first beat sent has ``lead = header_bytes mod 16``. The first beat carries the descriptor built from the decision, the port's template number, the line and the packet's stamp. Beats go to the merge under the decision's ticket. A packet that ends before its first kept byte still sends one beat, of one byte with its abort mark or with ``bytes == lead``, so that ``hfh_split`` sees and reports it.
-* ``DECIDE_STORE``: the same beats go to the port's store writer in the buffer, from the decision's first page on.
+* ``DECIDE_STORE``: the same beats go to the port's store writer in the buffer, from the decision's first page on. The first page is the free list head in the cycle of the decision, which the port takes from the buffer itself.
 * ``DECIDE_RETRY``: the port raises the same ``head`` again. The engine gives this when a fill meets a hole whose window has run out, after it has declared the hole.
 
 At the packet's last word the port raises an end request when the decision's ``end_kind`` is ``END_CONFIRM`` or ``END_PREV_TAIL``, or ``END_PROVISIONAL`` with ``DECIDE_DROP`` (a heartbeat or a packet with no pages). The store writer raises ``END_PROVISIONAL`` for a stored packet, once the packet's last row is in the RAM. A port takes the next packet's first word only when the engine has taken its end request.
@@ -186,12 +186,12 @@ The free list is a linked list of pages with a head, a tail and a count. The eng
 
 Two tables of 64 entries are indexed by a packet's first page: the kept range (``keep_t``, written by the engine when the range is fixed) and the packet end (stamp, lead, beats, last beat's bytes, abort mark, written by the writer with the packet's last row).
 
-RAM cycles go to the reader and the four writers in turn. A writer holds one row and a port whose writer is full waits.
+RAM cycles go to the reader and the four writers in turn. A writer holds one row. Each port's beats reach its writer through a one-entry skid, and the port's ``store_ready`` is a flop that is set while the skid is empty. A beat taken while it is set goes to the writer in the same cycle or waits in the skid, which the writer then sees in its place. No path runs from one port's beat through the grants to another port's ready, and a port waits only while its skid holds a beat.
 
 The tables are register files, and a few details follow from that:
 
 * The kept range, the store head (the header fields of a provisional store), the packet start (stamp and lead, written with the first beat) and the packet end (beats, last bytes and abort mark, written with the last row) are four tables by first page.
-* First beats of several ports take the start table one port a cycle, so ``store_ready`` of a first beat can be low for a cycle when ports start together.
+* First beats of several ports take the start table one port a cycle, so a first beat can wait in its skid for a cycle when ports start together.
 * Store ends go to the engine one at a time, with the header fields read back from the store head table.
 * A writer keeps its pending end in registers of its own. A packet stored behind may start while the end waits, and a provisional packet may not. The deferred reader can be waiting for the packet stored behind while the engine waits for room in the deferred queue, so holding it back would stop both.
 * A writer takes no page in a cycle with ``link_valid``, because the engine and the writers share the link write port.
@@ -208,7 +208,9 @@ Merge
 
 The merge takes one beat a cycle into its output register. Live ports come first, round robin among them, then the token queue, then the deferred reader and the replay source, which share the deferred credits. The first beat of a ticketed item is taken only when the channel's serve count equals its ticket, and the count advances after the item's last beat. A beat in progress of one item may be interleaved with beats of other sources. Replay packets carry no ticket. Each token or deferred item whose last beat leaves is reported to the engine (``item_done``).
 
-Each live port has a turn flop. It is set from one read of the serve counts in the cycle the port's decision lands (``live_ticket_load``), against the count after that cycle's advance, and afterwards it follows the advances of the port's channel. A live packet therefore loses no cycle at the merge, and the live readies depend only on the turn flops, the valids and the round robin. Tokens and deferred items share one registered check, which costs each of them one cycle. The token queue keeps only the token fields, in a register file.
+Each live port has a turn flop. The merge takes the engine's decisions itself, and the flop is set from one read of the serve counts in the cycle the port's decision lands, against the count after that cycle's advance. Afterwards it follows the advances of the port's channel. A live packet therefore loses no cycle at the merge. Tokens and deferred items share one registered check, which costs each of them one cycle. The token queue keeps only the token fields, in a register file.
+
+Every ready of the merge is a flop, so no path runs from a source or from ``mrg_beat_ready`` into a ready. Each live port has a one-entry skid, and its ready is set while the skid is empty. A beat taken while the ready is set is picked in the same cycle or held in the skid, and the held beat is offered in the port's place until it is picked. A held first beat keeps a turn flop of its own, because the port may already show its next packet, whose decision reloads the port's turn. The deferred reader and the replay source share one skid, and only one of them has its ready at a time. The ready stays with the source whose packet is in progress. Between packets it goes to the source that has a packet to start, to the one whose turn it is when both have, and stays where it is when neither has. The reader gets it only once its item's ticket is served, so an item that waits for its turn never holds the skid against replay. The skids add no cycle to a beat that is picked when it is offered, and a source that is picked every cycle keeps its ready.
 
 Deferred beats need a credit. The merge holds ``DEFERRED_CREDITS`` after reset, gets one back on ``deferred_credit`` for each deferred beat ``hfh_split`` has taken, and keeps at most ``DEFERRED_LIVE_CREDITS`` outstanding while any port holds a forwarded packet.
 
@@ -227,7 +229,7 @@ Results
    * - Command
      - Result
    * - ``make timing-hfh_arb``
-     - 70,619 cells outside the macros (41 macros), worst slack +103.5 ps at 600 MHz, from the ``templates`` input into a port's plan registers, against a line of 24,000 cells
+     - 83,406 cells outside the macros (41 macros), worst slack +158.3 ps at 600 MHz, from ``deferred_credit`` into a turn flop of the merge's live skids, against a line of 24,000 cells
    * - ``make unit-hfh_arb_engine``, ``unit-hfh_arb_buffer``, ``unit-hfh_arb_port``
      - the engine, buffer and port alone, each against a model of its own
    * - ``make unit-hfh_arb``
@@ -274,6 +276,32 @@ The flow's hierarchical synthesis, as ``make synth`` and ``make pnr`` map the un
      -
      -
 
-In ``hfh_arb`` as a whole the worst path is the ``templates`` input into a port's plan registers. Every path between blocks has +279 ps or more, the worst of them from one port through the merge's live ready into another port's beat close flop.
+The table was taken before the merge and the buffer had registered readies and before the ports copied the templates. Each block was later synthesized alone at full size with the unit timing script and ``syn/unit.sdc``, which gives a path from a block input to a block output no time at all:
 
-The engine holds most of its cells in the 64-bit compares, the rules and three copies of the 578-bit state word. The buffer holds its links in flops and muxes the writers' rows and first beats into the RAM and the tables. Each port holds its own template map, the header capture and the skid. A port at the line of the plan would need one template map and one capture plan shared by the four ports.
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Worst slack
+     - Paths from an input to an output
+   * - ``hfh_arb_port`` (one of four)
+     - 7,360
+     - +121.6 ps
+     - none
+   * - ``hfh_arb_merge``
+     - 15,086
+     - +170.2 ps
+     - none
+   * - ``hfh_arb_buffer``
+     - 17,466
+     - +103.3 ps
+     - none
+   * - ``hfh_arb_engine``
+     - 23,168
+     - -55.7 ps
+     - ``free_page`` to ``keep_page``, ``defer_item`` and ``decision``
+
+The engine passes the free list head through to its kept-range and deferred-item page fields and to the decision's page. The ports take the page from the buffer directly, so the decision's page is unused.
+
+The engine holds most of its cells in the 64-bit compares, the rules and three copies of the 578-bit state word. The buffer holds its links in flops and muxes the writers' rows and first beats into the RAM and the tables. The skids in front of the merge and the writers cost about 6,600 cells in the merge and 6,300 in the buffer, because each holds a whole beat with its descriptor. Each port holds its own template map, the header capture and the skid. A port at the line of the plan would need one template map and one capture plan shared by the four ports.
