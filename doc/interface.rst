@@ -1279,7 +1279,7 @@ Channel ``c`` has its registers at ``CHAN_BASE + 32 × c`` (``CHAN_BASE`` is 0x0
      - ``BUFFER_PAGES``
      - pages held ahead or waiting for release, without those of a packet still being stored
 
-A read of ``CHAN_NEXT_LO`` or ``CHAN_STATE`` is carried out as an operation of the decision engine in ``hfh_arb``, in decision order with the channel's own operations. ``CHAN_NEXT_LO`` returns ``next`` as it stands after every packet decision, packet end, abort and declaration of the channel that the engine took before the read, and before any that it took after. It latches the upper half for ``CHAN_NEXT_HI``. A read that meets traffic of the channel therefore returns ``next`` from before or after each of its packets, never a value from inside one. ``STARTED``, ``HOLE``, ``AHEAD_PAGES`` and ``BUFFER_PAGES`` come from the same operation. ``EPOCH``, ``MERGE_STALE``, ``SWEEPING`` and ``FRESH`` are the book's flags, and ``RECORD_OPEN`` and ``TOKEN_WAIT`` those of ``hfh_gap``, in the cycle the engine answers, so the bits of one read are not all sampled in one cycle. Headers go ahead of a waiting read until it has waited 15 cycles.
+A read of ``CHAN_NEXT_LO`` or ``CHAN_STATE`` is carried out as an operation of the decision engine in ``hfh_arb``, in decision order with the channel's own operations. ``CHAN_NEXT_LO`` returns ``next`` as it stands after every packet decision, packet end, abort and declaration of the channel that the engine took before the read, and before any that it took after. It latches the upper half for ``CHAN_NEXT_HI``. A read that meets traffic of the channel therefore returns ``next`` from before or after each of its packets, never a value from inside one. ``STARTED``, ``HOLE``, ``AHEAD_PAGES`` and ``BUFFER_PAGES`` come from the same operation. ``EPOCH``, ``MERGE_STALE``, ``SWEEPING`` and ``FRESH`` are the book's flags, and ``RECORD_OPEN`` and ``TOKEN_WAIT`` those of ``hfh_gap``, in the cycle the engine answers, so the bits of one read are not all sampled in one cycle. A read needs no room in the engine's queues, and the other operations go ahead of it only until it has waited 15 cycles.
 
 ``ENABLE`` gates the admission of new packets only. A disabled channel keeps its sequence state, its holes keep their windows, and its buffered packets and records go on as before.
 

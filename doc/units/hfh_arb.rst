@@ -67,7 +67,39 @@ Reports, declarations and host reads come from other units. One that is not issu
 
 A port's header and end share one term of the gather, because the end carries the head that the port raised. The buffer shows one store end at a time, with its own valid per port and one set of fields.
 
-Other operations take the cycles that no header wants. An operation is issued only when the hole event FIFO, the token queue and the deferred queue each have room for two entries for every operation in flight, and when it does not name the channel of the operation issued in the previous cycle. Two operations on one channel are therefore at least two cycles apart, and A and B copies of one channel are decided in consecutive free cycles.
+Other operations take the cycles that no header wants. An operation is never issued when it names the channel of the operation issued in the previous cycle. Two operations on one channel are therefore at least two cycles apart, and A and B copies of one channel are decided in consecutive free cycles.
+
+An operation is also issued only when the hole event FIFO (``EVENT_DEPTH`` pairs), the token queue (``TOKEN_DEPTH``) and the deferred queue (``DEFER_DEPTH``) have room for what its kind can produce, on top of what the operations already in flight may push. An operation counts what its kind can produce until its pushes show in the queue's own count, which for the event FIFO is from S4 on and for the token and deferred queues the cycle after S4. A kind that lacks room lets the next kind in priority go.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Event pairs
+     - Tokens
+     - Deferred items
+   * - header, store end
+     - 1
+     - 1
+     - 2
+   * - port end
+     - 1
+     - 1
+     - 0
+   * - declaration
+     - 1
+     - 1
+     - 1
+   * - report
+     - 1
+     - 1
+     - 0
+   * - host read
+     - 0
+     - 0
+     - 0
+
+Every kind except a report also leaves ``REPORT_RESERVE`` (2) token slots and event pairs free. Tokens and deferred items drain only through ``hfh_split``, and so do token events, which ``hfh_gap`` takes only while the outcomes of earlier tokens free its table. ``hfh_split`` stops framing while its report head and spare are full, so a report that waited for those queues would stop the block. A report therefore needs no deferred slot, and the reserve keeps the other kinds from taking the last token slots and event pairs while ``hfh_split`` waits for it. A port's end carries no pages, so it releases nothing. A host read that has waited 15 cycles goes ahead of every other operation.
 
 .. list-table::
    :header-rows: 1

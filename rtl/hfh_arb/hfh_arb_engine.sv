@@ -208,29 +208,55 @@ module hfh_arb_engine #(
   end
 
   // ROOM FOR RESULTS
-  // Every operation in S1 to S3 may still push two hole events, one token and two deferred items.
-  // Pushes of S4 are known exactly, and the event FIFO already counts what S3 wrote before. No
+  // An operation counts what its kind can produce until its pushes show in the queue counts,
+  // which for hole events is from S4 on and for tokens and deferred items the cycle after S4.
+  // The counts in flight are kept in registers, so that the room compares start from flops. No
   // operation is taken in reset or in the first cycle after it.
   logic [EVENT_COUNT_W-1:0] event_used;
-  logic room;
   logic alive;
+  logic room;
+  logic room_defer;
+  logic room_defers;
+  logic report_room;
+  engine_need_t need_in;
+  engine_need_t s1_need;
+  engine_need_t s2_need;
+  engine_need_t s3_need;
+  engine_need_t s4_need;
+  logic [2:0] flight_events;  // S1 to S3
+  logic [2:0] flight_tokens;  // S1 to S4
+  logic [3:0] flight_defers;  // S1 to S4
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alive <= 1'b0;
+      alive         <= 1'b0;
+      s1_need       <= '0;
+      s2_need       <= '0;
+      s3_need       <= '0;
+      s4_need       <= '0;
+      flight_events <= '0;
+      flight_tokens <= '0;
+      flight_defers <= '0;
     end else begin
-      alive <= 1'b1;
+      alive         <= 1'b1;
+      s1_need       <= need_in;
+      s2_need       <= s1_need;
+      s3_need       <= s2_need;
+      s4_need       <= s3_need;
+      flight_events <= flight_events + 3'(need_in.event_pair) - 3'(s3_need.event_pair);
+      flight_tokens <= flight_tokens + 3'(need_in.token) - 3'(s4_need.token);
+      flight_defers <= flight_defers + 4'(need_in.defers) - 4'(s4_need.defers);
     end
   end
 
   always_comb begin
-    logic [5:0] ahead;
-    logic [5:0] s4_defers;
-    ahead = 6'(s1_valid) + 6'(s2_valid) + 6'(s3_valid);
-    s4_defers = s4_valid ? 6'(s4_defer_push[0]) + 6'(s4_defer_push[1]) : 6'd0;
-    room = alive && (6'(event_used) + ahead < 6'(EVENT_DEPTH)) &&
-        (6'(token_free) > ahead + 6'(s4_valid && s4_token_push)) &&
-        (6'(defer_free) >= 6'(2) * ahead + s4_defers + 6'd2);
+    logic [4:0] events;
+    events = 5'(event_used) + 5'(flight_events);
+    room = alive && (events + 5'(REPORT_RESERVE) < 5'(EVENT_DEPTH)) &&
+        (5'(token_free) > 5'(flight_tokens) + 5'(REPORT_RESERVE));
+    room_defer = (5'(defer_free) > 5'(flight_defers));
+    room_defers = (5'(defer_free) > 5'(flight_defers) + 5'd1);
+    report_room = alive && (events < 5'(EVENT_DEPTH)) && (5'(token_free) > 5'(flight_tokens));
   end
 
   // S0: ISSUE
@@ -244,7 +270,11 @@ module hfh_arb_engine #(
   ) u_issue (
       .clk              (clk),
       .rst_n            (rst_n),
+      .alive            (alive),
       .room             (room),
+      .room_defer       (room_defer),
+      .room_defers      (room_defers),
+      .report_room      (report_room),
       .ahead_valid      (s1_valid),
       .ahead_channel    (s1_op.channel),
       .head_valid       (head_valid),
@@ -266,7 +296,8 @@ module hfh_arb_engine #(
       .chan_read_ready  (chan_read_ready),
       .chan_read_channel(chan_read_channel),
       .issue            (issue),
-      .op               (op_in)
+      .op               (op_in),
+      .need             (need_in)
   );
 
   // S1: REGISTER FILE READS
@@ -699,6 +730,19 @@ module hfh_arb_engine #(
   else $error("hfh_arb_engine: token pushed into a full queue");
   assert property (@(posedge clk) disable iff (!rst_n) 5'(defers) <= 5'(defer_free))
   else $error("hfh_arb_engine: deferred item pushed into a full queue");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s3_valid && (rule_event_valid != '0) |-> s3_need.event_pair)
+  else $error("hfh_arb_engine: hole events of an operation that reserved none");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s3_valid && rule_token_push |-> s3_need.token)
+  else $error("hfh_arb_engine: token of an operation that reserved none");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   s3_valid |-> 2'(rule_defer_push[0]) + 2'(rule_defer_push[1]) <= s3_need.defers)
+  else $error("hfh_arb_engine: more deferred items than the operation reserved");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   flight_defers == 4'(s1_need.defers) + 4'(s2_need.defers) + 4'(s3_need.defers) +
+                   4'(s4_need.defers))
+  else $error("hfh_arb_engine: deferred items in flight miscounted");
   assert property (@(posedge clk) disable iff (!rst_n) defer_push[1] |-> defer_push[0])
   else $error("hfh_arb_engine: deferred items out of order");
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -9,7 +9,11 @@ module hfh_arb_engine_issue #(
     input logic clk,
     input logic rst_n,
 
-    input logic           room,          // results of one more operation fit
+    input logic           alive,         // out of reset for a cycle
+    input logic           room,          // a hole event pair and a token fit outside the reserve
+    input logic           room_defer,    // and one deferred item
+    input logic           room_defers,   // and two
+    input logic           report_room,   // a pair and a token fit, the reserve included
     input logic           ahead_valid,   // an operation was issued in the cycle before
     // The reduced build indexes fewer channels than the field can name
     /* verilator lint_off UNUSEDSIGNAL */
@@ -39,8 +43,9 @@ module hfh_arb_engine_issue #(
     output logic           chan_read_ready,
     input  hfh_pkg::chan_t chan_read_channel,
 
-    output logic                    issue,
-    output hfh_arb_pkg::engine_op_t op
+    output logic                      issue,
+    output hfh_arb_pkg::engine_op_t   op,
+    output hfh_arb_pkg::engine_need_t need
 );
 
   import hfh_pkg::*;
@@ -119,9 +124,28 @@ module hfh_arb_engine_issue #(
     end
   end
 
+  // HOST READ AGE
+  // A read that has waited 15 cycles goes ahead of every other operation.
+  logic [3:0] read_wait;
+  logic       read_urgent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_wait <= '0;
+    end else if (!read_valid || read_take) begin
+      read_wait <= '0;
+    end else if (!read_urgent) begin
+      read_wait <= read_wait + 1'b1;
+    end
+  end
+
+  assign read_urgent = (read_wait == 4'd15);
+
   // CHOICE
   // Headers first, round robin among the ports, then port and writer ends, round robin, then
-  // reports, declarations and host reads.
+  // reports, declarations and host reads. A kind waits only for room for its own results and
+  // otherwise lets the next one go. Reports may also take the reserved token slots and event
+  // pairs, because hfh_split stops framing while a report waits and the queues drain through it.
   logic [     PORTS-1:0] head_ok;
   logic [      ENDS-1:0] end_ok;
   logic                  report_ok;
@@ -133,6 +157,7 @@ module hfh_arb_engine_issue #(
   logic [ END_IDX_W-1:0] end_pick;
   logic                  any_head;
   logic                  any_end;
+  logic                  read_first;
   logic                  take_head;
   logic                  take_end;
   logic [     PORTS-1:0] head_taken;
@@ -143,7 +168,7 @@ module hfh_arb_engine_issue #(
     for (int p = 0; p < int'(PORTS); p++) begin
       head_ok[p]      = head_valid[p] && !clash(head[p].channel);
       end_ok[p]       = end_valid[p] && !clash(head[p].channel);
-      end_ok[PORTS+p] = store_end_valid[p] && !clash(store_end.head.channel);
+      end_ok[PORTS+p] = store_end_valid[p] && !clash(store_end.head.channel) && room_defers;
     end
     report_ok  = report_valid && !clash(report.channel);
     declare_ok = declare_valid && !clash(declare.channel);
@@ -166,11 +191,14 @@ module hfh_arb_engine_issue #(
       end
     end
 
-    take_head = room && any_head;
-    take_end = room && !any_head && any_end;
-    report_take = room && !any_head && !any_end && report_ok;
-    declare_take = room && !any_head && !any_end && !report_ok && declare_ok;
-    read_take = room && !any_head && !any_end && !report_ok && !declare_ok && read_ok;
+    read_first = alive && read_urgent && read_ok;
+    take_head = !read_first && room && room_defers && any_head;
+    take_end = !read_first && !take_head && room && any_end;
+    report_take = !read_first && !take_head && !take_end && report_room && report_ok;
+    declare_take = !read_first && !take_head && !take_end && !report_take && room && room_defer &&
+        declare_ok;
+    read_take = read_first ||
+        (alive && !take_head && !take_end && !report_take && !declare_take && read_ok);
     issue = take_head || take_end || report_take || declare_take || read_take;
 
     for (int p = 0; p < int'(PORTS); p++) begin
@@ -201,6 +229,17 @@ module hfh_arb_engine_issue #(
       end_ready       <= end_taken;
       store_end_ready <= store_end_taken;
     end
+  end
+
+  // RESULTS THE OPERATION MAY PRODUCE
+  // A header or a store end can push two deferred items and a declaration one. A report or a
+  // port's end, which has no pages, pushes none, and a host read produces nothing.
+  always_comb begin
+    logic stores;
+    stores          = take_head || (store_end_taken != '0);
+    need.event_pair = take_head || take_end || report_take || declare_take;
+    need.token      = need.event_pair;
+    need.defers     = stores ? 2'd2 : {1'b0, declare_take};
   end
 
   // FIELDS

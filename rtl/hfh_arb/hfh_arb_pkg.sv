@@ -20,6 +20,7 @@ package hfh_arb_pkg;
   localparam int unsigned TOKEN_DEPTH = 8;
   localparam int unsigned PENDING_W = 5;  // deferred items and tokens outstanding per channel
   localparam int unsigned EVENT_DEPTH = 8;
+  localparam int unsigned REPORT_RESERVE = 2;  // token slots and event pairs kept for reports
   localparam int unsigned ENGINE_STATS = 4;
   localparam int unsigned DEFERRED_SOURCE = 4;  // mrg_beat.source of releases, stored packets, replay
   localparam int unsigned TOKEN_SOURCE = 5;
@@ -211,6 +212,13 @@ package hfh_arb_pkg;
     OP_DECLARE = 3'd3,
     OP_READ    = 3'd4
   } engine_op_e;
+
+  // Results an operation may still produce, held beside it in S1 to S3
+  typedef struct packed {
+    logic       event_pair;
+    logic       token;
+    logic [1:0] defers;
+  } engine_need_t;
 
   // One operation of the decision engine as it moves down the stages
   typedef struct packed {
