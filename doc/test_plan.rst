@@ -76,7 +76,7 @@ The table follows the interface specification from the ports inward. A unit test
      - ``top_session_skew``, ``top_first_abort_before``, ``top_first_abort_after``, ``top_session_start_all``
    * - Late aborts, both branches
      - Late aborts
-     - ``arb_late_abort_rehole``, ``arb_late_abort_expiry``, ``arb_late_abort_overtaken``, hfh_split ``test_directed``
+     - ``arb_late_abort_rehole``, ``arb_late_abort_expiry``, ``arb_late_abort_overtaken``, ``arb_report_defer_full``, hfh_split ``test_directed``
      - ``top_fcs_early``, ``top_fcs_mid``, ``top_fcs_last``, ``top_review_27``
    * - Message framing and malformed packets
      - Message framing

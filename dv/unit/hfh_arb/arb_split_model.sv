@@ -48,6 +48,7 @@ module arb_split_model (
   int ready_percent;
   int report_min;  // reports leave report_min to report_min + report_delay cycles
   int report_delay;  // after the packet's last beat
+  int report_hold;  // 1: no beat is taken while a report waits, as hfh_split stops framing
   int unsigned seed;
   longint cycle;
   longint last_due;
@@ -75,6 +76,7 @@ module arb_split_model (
     ready_percent  = 100;
     report_min     = 0;
     report_delay   = 8;
+    report_hold    = 0;
     seed           = 32'h5EED_0001;
     errors         = 0;
     messages       = 0;
@@ -421,6 +423,10 @@ module arb_split_model (
     end
   endfunction
 
+  function automatic bit holding();
+    return report_hold != 0 && reports.size() != 0;
+  endfunction
+
   // One clocked process with registered outputs
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -434,7 +440,7 @@ module arb_split_model (
       if (mrg_valid && mrg_ready) begin
         take_beat(mrg);
       end
-      mrg_ready <= ($urandom(seed) % 100) < ready_percent;
+      mrg_ready <= ($urandom(seed) % 100) < ready_percent && !holding();
       seed = seed + 7;
 
       if (abort_valid && abort_ready) begin

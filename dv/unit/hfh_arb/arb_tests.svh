@@ -561,6 +561,62 @@ task automatic arb_report_burst();
   finish_test("arb_report_burst", channels);
 endtask
 
+// A split report while the deferred queue has one free slot. B's fill of channel 10 releases the
+// run [5,7), so every later A packet is stored behind it, and with the merged stream held the
+// queue fills until headers wait for room. The two packets after the run are cut after one
+// message, and the later ones are long, so that the deferred reader frees no slot in the few
+// cycles the split model runs between the two reports. The model takes nothing while a report
+// waits, so while the engine holds the first report the second waits at the model, and the
+// queue drains only once the engine issues the first.
+task automatic arb_report_defer_full();
+  int     channels  [$] = '{10};
+  int     errors;
+  int     free_seen;
+  longint start;
+  errors = 0;
+  reset_dut();
+  configure(10, 0, ARB_FIRST, 3000, 56);
+  ledger.note_sent(10, 0, 1, 331);
+  send(0, 10, 1'b0, 0, 1, 2);
+  wait_taken();
+  send(0, 10, 1'b0, 0, 5, 2);
+  wait_taken();
+
+  // Fill, then two cut packets and the long ones behind the release
+  u_split.ready_percent = 0;
+  send(1, 10, 1'b1, 0, 3, 2);
+  send(0, 10, 1'b0, 0, 7, 2, 0, 1'b1, 50);
+  send(0, 10, 1'b0, 0, 9, 2, 0, 1'b1, 50);
+  for (longint s = 11; s < 331; s += 20) begin
+    send(0, 10, 1'b0, 0, s, 20);
+  end
+  start = cycle;
+  while (u_dut.u_engine.defer_free > 1 && cycle - start < 20_000) @(posedge clk);
+  if (u_dut.u_engine.defer_free > 1) begin
+    $display("arb_report_defer_full: %0d deferred slots free with the stream held",
+             u_dut.u_engine.defer_free);
+    errors++;
+  end
+
+  u_split.report_hold   = 1;
+  u_split.report_min    = 300;
+  u_split.report_delay  = 0;
+  u_split.ready_percent = 100;
+  wait (abort_rpt_valid);
+  free_seen = int'(u_dut.u_engine.defer_free);
+  if (free_seen > 1) begin
+    $display("arb_report_defer_full: the first report met %0d free deferred slots", free_seen);
+    errors++;
+  end
+  drain(400, 100_000);
+  if (u_split.live_reports != 2 || count_events(HOLE_ABORT, 10) != 2) begin
+    $display("arb_report_defer_full: %0d reports and %0d abort events, expected 2 and 2",
+             u_split.live_reports, count_events(HOLE_ABORT, 10));
+    errors++;
+  end
+  finish_test("arb_report_defer_full", channels, errors);
+endtask
+
 // Random A/B traffic on six channels: packetization, losses on one line and both, aborts,
 // heartbeats, a session change, backpressure from both sinks, and a reset in mid-traffic.
 task automatic arb_random();
@@ -914,4 +970,5 @@ task automatic run_tests(input string only);
   if (only == "" || only == "arb_abort_line_rate") arb_abort_line_rate();
   if (only == "" || only == "arb_random") arb_random();
   if (only == "" || only == "arb_report_burst") arb_report_burst();
+  if (only == "" || only == "arb_report_defer_full") arb_report_defer_full();
 endtask

@@ -511,6 +511,7 @@ module tb_hfh_arb;
     u_gap.extra_delay = 0;
     u_split.report_min = 0;
     u_split.report_delay = 8;
+    u_split.report_hold = 0;
     #0.5 rst_n = 1'b1;
     reset_cycle = cycle;
   endtask

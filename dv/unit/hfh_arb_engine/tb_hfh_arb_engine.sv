@@ -2532,6 +2532,31 @@ module tb_hfh_arb_engine;
     drain_items();
   endtask
 
+  // A host read while the hole event FIFO is full: it produces no event, so it is answered with
+  // hfh_gap still holding its ready low
+  task automatic test_read_stalled();
+    int waited;
+    configure(25, cfg_of(1, ARB_FIRST, 3000, 20));
+    start_channel(25, S1, 0);
+    event_stall = 1;
+    for (int round = 0; round < 8; round++) begin
+      send(0, packet(25, 0, u64'(20 + 20 * round), 10, S1));
+      repeat (12) @(negedge clk);
+      send(1, packet(25, 1, u64'(10 + 20 * round), 10, S1));
+      repeat (12) @(negedge clk);
+    end
+    read_q.push_back(25);
+    waited = 0;
+    while ((read_q.size() != 0 || read_in.size() != 0 || exp_read.size() != 0) && waited < 40) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 40) fail("read not answered while the event FIFO is full");
+    event_stall = 0;
+    settle();
+    drain_items();
+  endtask
+
   // Reset in mid-traffic: everything the engine held is gone, and the first cycle after the
   // reset takes nothing
   task automatic test_reset();
@@ -2782,6 +2807,7 @@ module tb_hfh_arb_engine;
         test_proof_cases();
         test_back_to_back();
         test_event_stall();
+        test_read_stalled();
         test_reset();
         test_random(3000);
       end
