@@ -222,30 +222,33 @@ module hfh_arb_engine #(
   engine_need_t s1_need;
   engine_need_t s2_need;
   engine_need_t s3_need;
-  engine_need_t s4_need;
+  logic s4_need_token;
+  logic [1:0] s4_need_defers;
   logic [2:0] flight_events;  // S1 to S3
   logic [2:0] flight_tokens;  // S1 to S4
   logic [3:0] flight_defers;  // S1 to S4
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      alive         <= 1'b0;
-      s1_need       <= '0;
-      s2_need       <= '0;
-      s3_need       <= '0;
-      s4_need       <= '0;
-      flight_events <= '0;
-      flight_tokens <= '0;
-      flight_defers <= '0;
+      alive          <= 1'b0;
+      s1_need        <= '0;
+      s2_need        <= '0;
+      s3_need        <= '0;
+      s4_need_token  <= 1'b0;
+      s4_need_defers <= '0;
+      flight_events  <= '0;
+      flight_tokens  <= '0;
+      flight_defers  <= '0;
     end else begin
-      alive         <= 1'b1;
-      s1_need       <= need_in;
-      s2_need       <= s1_need;
-      s3_need       <= s2_need;
-      s4_need       <= s3_need;
-      flight_events <= flight_events + 3'(need_in.event_pair) - 3'(s3_need.event_pair);
-      flight_tokens <= flight_tokens + 3'(need_in.token) - 3'(s4_need.token);
-      flight_defers <= flight_defers + 4'(need_in.defers) - 4'(s4_need.defers);
+      alive          <= 1'b1;
+      s1_need        <= need_in;
+      s2_need        <= s1_need;
+      s3_need        <= s2_need;
+      s4_need_token  <= s3_need.token;
+      s4_need_defers <= s3_need.defers;
+      flight_events  <= flight_events + 3'(need_in.event_pair) - 3'(s3_need.event_pair);
+      flight_tokens  <= flight_tokens + 3'(need_in.token) - 3'(s4_need_token);
+      flight_defers  <= flight_defers + 4'(need_in.defers) - 4'(s4_need_defers);
     end
   end
 
@@ -741,7 +744,7 @@ module hfh_arb_engine #(
   else $error("hfh_arb_engine: more deferred items than the operation reserved");
   assert property (@(posedge clk) disable iff (!rst_n)
                    flight_defers == 4'(s1_need.defers) + 4'(s2_need.defers) + 4'(s3_need.defers) +
-                   4'(s4_need.defers))
+                   4'(s4_need_defers))
   else $error("hfh_arb_engine: deferred items in flight miscounted");
   assert property (@(posedge clk) disable iff (!rst_n) defer_push[1] |-> defer_push[0])
   else $error("hfh_arb_engine: deferred items out of order");
