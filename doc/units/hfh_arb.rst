@@ -259,7 +259,7 @@ Results
    * - Command
      - Result
    * - ``make timing-hfh_arb``
-     - 70,619 cells outside the macros (41 macros), worst slack +103.5 ps at 600 MHz, from the ``templates`` input into a port's plan registers, against a line of 24,000 cells
+     - 70,408 cells outside the macros (41 macros), worst slack +162.2 ps at 600 MHz, from the ``templates`` input into a port's plan registers, against a line of 24,000 cells
    * - ``make unit-hfh_arb_engine``, ``unit-hfh_arb_buffer``, ``unit-hfh_arb_port``
      - the engine, buffer and port alone, each against a model of its own
    * - ``make unit-hfh_arb``

@@ -63,7 +63,7 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: 7 of the 16 blocks of `make pnr` met it (`hfh_rx`, `hfh_hdr`, `hfh_arb_port`, `hfh_arb_replay`, `hfh_arb_merge`, `hfh_sweep`, `hfh_out`), and the others missed or were not finished (Layout below) | `make pnr` |
 | Gate-level test | one top-level test on the synthesized netlist from X in Icarus, every control output known after reset | not met on this tree: `syn/gate_tb.v` (initialization, configuration, two frames of one session through to their records and the session event, each compared with values computed from the frames) sees every control output known in every cycle after reset, but the low 16 bits of the sequence field of both records are unknown on the synthesized reduced netlist (`make gate`). The same test passed in the `make pnr` run of the tree before the unit rebuilds, in 434 s in Icarus. The same testbench passes on this tree's RTL in Verilator from random initial values (`make gate-rtl`), so the unknown bits are likely the netlist's pessimism on some select of unknown data, but that is not shown | `make gate`, `make pnr`, `make gate-rtl` |
 
-`make synth` maps the full build module by module (`SYNTH_HIERARCHICAL`). It ran to its end on this tree pinned to six cores beside other builds, and the figures in this section come from that run. Its report gives the total, cells by unit against the area plan, macros by unit and shape, stored bits per venue entry and the worst slack of each clock, and it fails when a section is missing or a target is missed, as it did here for the cell total.
+`make synth` maps the full build module by module (`SYNTH_HIERARCHICAL`). It ran to its end on this tree, before the room check of the `hfh_arb` engine was sized by operation kind, pinned to six cores beside other builds, and the figures in this section come from that run. Its report gives the total, cells by unit against the area plan, macros by unit and shape, stored bits per venue entry and the worst slack of each clock, and it fails when a section is missing or a target is missed, as it did here for the cell total.
 
 Cells of each unit in that run, against the lines of the area plan in `doc/architecture.rst`, and the flat synthesis of each unit alone (`make timing-<unit>`, ASAP7 cells outside the macros, worst setup slack at the slow corner). The `make timing-<unit>` figures of `hfh_arb`, `hfh_gap`, `hfh_out` and `hfh_sym` were taken on this tree's RTL of the unit, and that of `hfh_book` on its RTL before the last change of its bank read address. Those of `hfh_rx`, `hfh_hdr`, `hfh_chan` and `hfh_sweep` come from earlier trees, and the RTL of these units has not changed since. `make timing-<unit>` was not run on this tree for `hfh_split`, `hfh_fld` and `hfh_csr`:
 
@@ -72,7 +72,7 @@ Cells of each unit in that run, against the lines of the area plan in `doc/archi
 | `hfh_rx`, each of 4 | 1,500 | 5,696 for four | 1,357 | +849 |
 | `hfh_hdr`, each of 4 | 3,000 | 12,046 for four | 3,078 | +554 |
 | `hfh_chan` | 4,000 | 3,607 | 3,484 | +441 |
-| `hfh_arb` | 24,000 | 79,413 | 70,619 | +103.5 |
+| `hfh_arb` | 24,000 | 79,413 | 70,408 | +162.2 |
 | `hfh_gap` | 9,000 | 13,667 | 12,636 | +240.6 |
 | `hfh_split` | 12,000 | 25,727 | not run | |
 | `hfh_fld` | 10,000 | 26,281 | not run | |
@@ -129,7 +129,7 @@ Hold at a unit's inputs is checked against the unit's own clock tree (about 330 
 | `hfh_csr` | earlier RTL and settings | not met: global routing ended with congestion; the layout of this tree was not reached | | | | |
 ## Known issues
 
-- The block is 227,769 cells against its budget of 120,000 in `make synth`, so `make synth` fails. `hfh_arb` is built to the plan of `doc/architecture.rst` (no message walkers, one hole and one run per channel, tickets checked at the merge, pages owned per packet) and is 70,619 cells alone against its line of 24,000 (`make timing-hfh_arb`, worst slack +103.5 ps). In the flow's synthesis of each block alone at full size, the engine is 25,505 cells, the buffer 13,494, the merge 8,356 and each port 7,733 (`doc/units/hfh_arb.rst`). This is the third attempt at that line, and the miss stays.
+- The block is 227,769 cells against its budget of 120,000 in `make synth`, so `make synth` fails. `hfh_arb` is built to the plan of `doc/architecture.rst` (no message walkers, one hole and one run per channel, tickets checked at the merge, pages owned per packet) and is 70,408 cells alone against its line of 24,000 (`make timing-hfh_arb`, worst slack +162.2 ps). In the flow's synthesis of each block alone at full size, the engine is 25,505 cells, the buffer 13,494, the merge 8,356 and each port 7,733 (`doc/units/hfh_arb.rst`). This is the third attempt at that line, and the miss stays.
 - In `make synth`, `hfh_gap` (13,667 against 9,000), `hfh_split` (25,727 against 12,000), `hfh_fld` (26,281 against 10,000), `hfh_sym` (12,054 against 7,000), `hfh_book` (21,966 against 20,000), `hfh_csr` (22,301 against 6,000) and `hfh_hdr` (12,046 against 12,000 for four ports) are over their lines. `hfh_fld` grew by about 3,000 cells when its field gathers were split over two stages to meet the clock.
 - `hfh_book` still has combinational readies from its slot grant, because registering them would change the grant order, and `hfh_gap`, `hfh_out` and `hfh_sym` keep a few shallow ones (`doc/units` of each unit).
 - With the A and B lines packetized differently, the later packet's overlapping head crosses the merge, and the two lines of one channel are served one packet at a time at one word a cycle. The specification states 19.2 Gb/s of UDP payload per port as the sustained rate for that case. `top_packetized_rate`, which runs every packet crossing twice at 19.25 Gb/s, drops frames (32 over 8,000 messages on seed 1 on this tree), so the stated rate is not reached. `top_throughput_offsets`, which passed with the previous `hfh_arb`, drops one frame over 10,000 messages in its second half, where B is packetized differently at line rate. The `hfh_arb` tests `arb_trim_line_rate`, `arb_session_start_line_rate` and `arb_abort_line_rate`, which also passed before, overflow their receive FIFOs for the same reason.
@@ -148,6 +148,7 @@ Hold at a unit's inputs is checked against the unit's own clock tree (about 330 
 - The receive crossing shows each write one receive cycle after it, so that a beat taken at the edge where a receive reset lands is never shown to the core side. This adds about 1.5 core cycles to every message's latency.
 - A frame that a receive reset or an FCS error cuts after its header fields reached `hfh_hdr`, but before the payload word holding the last field is complete, reaches `hfh_arb` without that field, because `hfh_hdr` passes only whole words of an aborted frame. It is dropped in its port and counted only by its port counter, not handled as a late abort. The other line still supplies the range.
 - The path in the `hfh_arb` store writer that takes a packet stored behind while a provisional end waits is reached only by `arb_random` on seed 3. No directed test drives it.
+- The `hfh_arb` engine keeps two token slots and two event pairs for `hfh_split`'s reports, and a report needs no deferred slot, so a report never waits for the deferred queue to drain through `hfh_split` (`arb_report_defer_full`). Reports can still fill the token queue. The token of a report waits behind the items of its channel decided before it, so a burst of cut packets stored behind deferred items of their own channels can still stop the block once the tokens fill all eight slots while three more reports wait in `hfh_arb` and `hfh_split`. That takes at least six such packets before any of their tokens has left, or twelve when no other token waits. No test drives it.
 - The late-abort lag boundary of the specification (the leading frame's duration less 8 core cycles) was measured by a lag sweep with the `top_review_27` testbench outside the suite. `top_review_27` itself checks only lags more than 8 cycles below and 40 cycles above it.
 - `top_throughput` dropped 8 frames over 10,000 messages on seed 2 on the previous tree (seed 1 and seed 3 had none). Seeds 2 and 3 were not run on this tree, and CI runs seed 1, which has no drop.
 - `top_latency_replay` failed on seed 2 with a maximum of 41 cycles over 7,115 messages, against the 40-cycle target. That was measured on the previous tree and not run again on this one. CI runs seed 1, where the maximum is 39.
