@@ -371,6 +371,8 @@ module hfh_split_frame (
   // The context is read as its beat enters the scan register, so the step starts from flops and
   // the register file output. The source stepped in this cycle is bypassed, because its register
   // file write lands on the same edge as the read. A first beat opens the context in place.
+  // Details are loaded only from a bypass or a first beat, and are zero otherwise, because the
+  // register file supplies them then and a step that was not taken has unknown details.
   assign bypass        = take && !is_token && next_beat.source == source;
 
   always_comb begin
@@ -382,7 +384,10 @@ module hfh_split_frame (
       waiting = updated.steer;
     end
     loaded_steer  = waiting;
-    loaded_detail = updated.detail;
+    loaded_detail = '0;
+    if (bypass) begin
+      loaded_detail = updated.detail;
+    end
     if (next_beat.first) begin
       loaded_steer          = '0;
       loaded_steer.phase    = PHASE_START;
@@ -450,9 +455,13 @@ module hfh_split_frame (
   end
 
   // A beat that waits keeps the details it read
-  always_ff @(posedge clk) begin
-    if (load) begin
-      detail_kept <= loaded_detail;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      detail_kept <= '0;
+    end else if (load) begin
+      if (next_valid) begin
+        detail_kept <= loaded_detail;
+      end
     end else if (take) begin
       detail_kept <= updated.detail;
     end else begin
