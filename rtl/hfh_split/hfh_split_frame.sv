@@ -418,6 +418,8 @@ module hfh_split_frame (
   end
 
   // CONTEXTS
+  // The context registers load only a beat that is present, so that they never take the unknown
+  // words of an empty input queue.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int index = 0; index < PACKET_SOURCES; index++) begin
@@ -433,7 +435,9 @@ module hfh_split_frame (
         steers[source] <= updated.steer;
       end
       if (load) begin
-        current_steer <= loaded_steer;
+        if (next_valid) begin
+          current_steer <= loaded_steer;
+        end
         detail_stored <= next_valid && !next_beat.first && !bypass;
       end else begin
         if (take) begin
@@ -443,9 +447,11 @@ module hfh_split_frame (
       end
       // Only a first beat has a lead
       if (load) begin
-        start_lane    <= next_beat.lead;
-        extract_start <= (loaded_steer.phase == PHASE_START) ? next_beat.lead : loaded_steer.start;
-        extract_slot  <= (loaded_steer.phase == PHASE_START) ? '0 : loaded_steer.slot;
+        if (next_valid) begin
+          start_lane <= next_beat.lead;
+          extract_start <= (loaded_steer.phase == PHASE_START) ? next_beat.lead : loaded_steer.start;
+          extract_slot <= (loaded_steer.phase == PHASE_START) ? '0 : loaded_steer.slot;
+        end
       end else if (take) begin
         start_lane    <= next_lane;
         extract_start <= (updated.steer.phase == PHASE_START) ? next_lane : updated.steer.start;
