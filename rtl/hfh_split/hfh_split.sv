@@ -257,8 +257,9 @@ module hfh_split #(
     end
   end
 
+  // Only a queued beat is loaded, so the register never takes the unknown words of an empty queue
   always_ff @(posedge clk) begin
-    if (scan_load) begin
+    if (scan_load && scan_in_valid) begin
       scan <= scan_next;
     end
   end
