@@ -57,9 +57,11 @@ module hfh_split_pack (
       written_source <= '0;
       written_slot   <= '0;
     end else begin
-      written_valid  <= write;
-      written_source <= step.source;
-      written_slot   <= step.store_slot;
+      written_valid <= write;
+      if (write) begin
+        written_source <= step.source;
+        written_slot   <= step.store_slot;
+      end
     end
   end
 
