@@ -170,10 +170,14 @@ RAMs
      - 14,733
      - 28
      - +226.9 ps
-   * - now, a RAM per slot, writes in the cycle after the read, one-row map
+   * - a RAM per slot, writes in the cycle after the read, one-row map
      - 11,925
      - 28
      - +320.0 ps
+   * - now, the engine's kick count, status, delete flag and table reset
+     - 11,922
+     - 28
+     - +345.5 ps
 
 The flow's own hierarchical synthesis of the unit alone, with the boundary budgets of the unit constraints, maps differently, and its figures are given below (cells outside the macros, worst setup slack at the slow corner before placement).
 

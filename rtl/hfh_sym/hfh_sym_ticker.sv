@@ -386,24 +386,37 @@ module hfh_sym_ticker #(
     end
   end
 
+  // Operation state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_status    <= HOST_OK;
+      op_delete_held <= 1'b0;
+      motion_table   <= 1'b0;
+      kicks          <= '0;
+    end else begin
+      done_status <= done_status_next;
+      if (op_valid && op_ready) begin
+        op_delete_held <= op_delete;
+      end
+      if (evict) begin
+        motion_table <= !write_table;
+      end
+      if (engine_state == ENGINE_PROBE_WRITE) begin
+        kicks <= '0;
+      end else if (engine_state == ENGINE_MOVE_WRITE && write_go) begin
+        kicks <= kicks + 1'b1;
+      end
+    end
+  end
+
   // Datapath state
   always_ff @(posedge clk) begin
-    done_status <= done_status_next;
     if (op_valid && op_ready) begin
-      op_delete_held    <= op_delete;
       motion_key        <= op_key;
       motion_instrument <= op_instrument;
     end else if (evict) begin
       motion_key        <= victim.key;
       motion_instrument <= victim.instrument;
-    end
-    if (evict) begin
-      motion_table <= !write_table;
-    end
-    if (engine_state == ENGINE_PROBE_WRITE) begin
-      kicks <= '0;
-    end else if (engine_state == ENGINE_MOVE_WRITE && write_go) begin
-      kicks <= kicks + 1'b1;
     end
     if (stash_write) begin
       stash_key[stash_write_index]        <= motion_key;
