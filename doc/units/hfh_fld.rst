@@ -147,6 +147,9 @@ Area and timing
    * - the same, ``msg_ready`` loaded into a register
      - 23,626
      - +28.9 ps
+   * - this tree, stage A and the skid register with their actions reset
+     - 24,565
+     - +265.7 ps
 
 The flow's own synthesis of this unit alone with ``syn/unit.sdc``, before placement at the slow corner, gives these figures.
 

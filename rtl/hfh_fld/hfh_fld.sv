@@ -508,8 +508,9 @@ module hfh_fld #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      skid_valid <= 1'b0;
-      skid_fresh <= 1'b0;
+      skid_valid       <= 1'b0;
+      skid_fresh       <= 1'b0;
+      skid_action_held <= ACT_IGNORE;
     end else begin
       if (take && !a_free) begin
         skid_valid <= 1'b1;
@@ -517,15 +518,17 @@ module hfh_fld #(
         skid_valid <= 1'b0;
       end
       skid_fresh <= type_read && !a_free;
+      if (take && !a_free) begin
+        skid_action_held <= ACT_IGNORE;
+      end else if (skid_fresh) begin
+        skid_action_held <= skid_action;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (take && !a_free) begin
-      skid             <= in_held;
-      skid_action_held <= ACT_IGNORE;
-    end else if (skid_fresh) begin
-      skid_action_held <= skid_action;
+      skid <= in_held;
     end
   end
 
@@ -558,10 +561,16 @@ module hfh_fld #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      a_valid <= 1'b0;
-      a_phase <= 1'b0;
-      a_fresh <= 1'b0;
+      a_valid       <= 1'b0;
+      a_phase       <= 1'b0;
+      a_fresh       <= 1'b0;
+      a_action_held <= ACT_IGNORE;
     end else begin
+      if (a_load) begin
+        a_action_held <= skid_valid ? skid_action : ACT_IGNORE;
+      end else if (a_fresh) begin
+        a_action_held <= a_action;
+      end
       if (a_load) begin
         a_valid <= 1'b1;
       end else if (a_emit && a_last) begin
@@ -578,10 +587,7 @@ module hfh_fld #(
 
   always_ff @(posedge clk) begin
     if (a_load) begin
-      a_held        <= skid_valid ? skid : in_held;
-      a_action_held <= skid_valid ? skid_action : ACT_IGNORE;
-    end else if (a_fresh) begin
-      a_action_held <= a_action;
+      a_held <= skid_valid ? skid : in_held;
     end
   end
 
