@@ -99,7 +99,7 @@ Events wait in a 16-entry FIFO that stores 274 bits of each ``event_t`` and leav
 Reset
 =====
 
-``hole_evt_ready``, ``outcome_ready`` and ``replay_tready`` are low during reset and in the first cycle after it, and ``replay_tready`` stays low until ``init_done``. ``evt_tvalid``, ``declare_cmd_valid`` and ``replay_beat_valid`` are low in those cycles. Timers, tokens, outcomes, the replay port and the event FIFO are reset. The engine clears the record flag words after reset, one channel a cycle. In those cycles hole events without a token and outcomes are still taken, but no engine operation starts. The record RAMs are not reset, because a record is only read while its open flag is set.
+``hole_evt_ready``, ``outcome_ready`` and ``replay_tready`` are low during reset and in the first cycle after it, and ``replay_tready`` stays low until ``init_done``. ``evt_tvalid``, ``declare_cmd_valid`` and ``replay_beat_valid`` are low in those cycles. Timers, tokens, outcomes, the replay port and the event FIFO are reset. The timer loads the channel and flags of an arm only with the arm, because the hole event's fields are unknown in other cycles. The engine clears the record flag words after reset, one channel a cycle. In those cycles hole events without a token and outcomes are still taken, but no engine operation starts. The record RAMs are not reset, because a record is only read while its open flag is set.
 
 Storage
 =======
@@ -242,7 +242,7 @@ Seven one-line faults were tried by hand on copies of the RTL before this rebuil
 
 Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the unit with no latch, loop or multiple driver.
 
-Synthesized alone at full size (``make timing-hfh_gap``), the unit has 12,636 cells outside 24 macros and a worst setup slack of +240.6 ps at 600 MHz. The flow's hierarchical synthesis of the unit alone gives 14,154 cells and +268.5 ps before placement at full size, and 11,727 cells and +241.4 ps at the reduced size. The worst path runs from the configuration register file through the template select into the replay port's field registers.
+Synthesized alone at full size (``make timing-hfh_gap``), the unit has 12,617 cells outside 24 macros and a worst setup slack of +251.0 ps at 600 MHz (12,636 cells and +240.6 ps before the timer's arm registers were loaded only with an arm). The flow's hierarchical synthesis of the unit alone gives 14,154 cells and +268.5 ps before placement at full size, and 11,727 cells and +241.4 ps at the reduced size. The worst path runs from the configuration register file through the template select into the replay port's field registers.
 
 Two readies of the unit depend on the transfer they answer. ``hole_evt_ready`` depends on the kind of the hole event, because a token event is taken only with a free token slot and a rewind is held on the port until the record has been rewound. ``replay_tready`` depends on ``replay_tdest``, because a packet of a channel with a token outstanding waits at the port. A skid register would take the event or the first beat before the engine has decided, so both stay as they are.
 

@@ -89,21 +89,21 @@ module hfh_gap_timer #(
   assign late_soon = (window_late <= 16'd3);
   assign deadline_write = late_kept;
 
+  // The arm's channel and flags load only with an arm, because the hole event carries unknown
+  // fields in other cycles.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      late        <= 1'b0;
-      late_direct <= 1'b0;
-      late_loaded <= 1'b0;
+      late         <= 1'b0;
+      late_direct  <= 1'b0;
+      late_loaded  <= 1'b0;
+      late_channel <= '0;
     end else begin
       late        <= hole_arms;
-      late_direct <= hole_short || hole_two;
       late_loaded <= short_ok;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (hole_arms) begin
-      late_channel <= hole_channel;
+      if (hole_arms) begin
+        late_direct  <= hole_short || hole_two;
+        late_channel <= hole_channel;
+      end
     end
   end
 
@@ -197,9 +197,11 @@ module hfh_gap_timer #(
       soon_channel <= '0;
     end else begin
       two_valid    <= hole_arms && hole_two;
-      two_channel  <= hole_channel;
       soon_valid   <= late_kept && !late_direct && late_soon;
       soon_channel <= late_channel;
+      if (hole_arms) begin
+        two_channel <= hole_channel;
+      end
     end
   end
 
@@ -243,10 +245,17 @@ module hfh_gap_timer #(
       .rdata     (stored_hole)
   );
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_fresh <= 1'b0;
+    end else if (load) begin
+      offer_fresh <= short_ok;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (load) begin
-      offer_fresh <= short_ok;
-      fresh_hole  <= hole_id;
+      fresh_hole <= hole_id;
     end
   end
 
