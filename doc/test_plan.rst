@@ -498,16 +498,18 @@ We ran the gate-level test on the RTL with ``make gate-rtl`` and on the synthesi
      - Result
      - Run time
    * - RTL, Verilator
-     - pass, 2,447 cycles
+     - pass, 2,445 cycles
      - 2 s
    * - Synthesized netlist, Icarus
-     - pass, 2,447 cycles, every control output known in every cycle after reset
-     - 235 s
+     - pass, 2,445 cycles, every control output known in every cycle after reset
+     - 280 s
    * - Routed netlist
      - not run
      -
 
 The initialization write of a venue entry selects its constant word after the rest of the merge logic. Otherwise the netlist carries the unknown word that a macro returns before its first write into the written tag through paths of both polarities, and the ask side of the record comes out unknown in a four-state simulation, although the logic is correct.
+
+The framer of ``hfh_split`` loads its kept details only from a first beat or a bypassed step, and its scan and context registers only with a beat present. Before that, those registers took the unknown words of an empty input queue, synthesis merged the zero that a first beat loads into the adders of the details, and the unknown old value reached the sequence field of every record. After the change the only reset flops that are unknown in some cycle of the test are the statistics identifiers of idle increments in ``hfh_fld``, ``hfh_sym`` and ``hfh_book``, whose valid bits are clear then, and the turn flags of the ports without traffic in the merge of ``hfh_arb``.
 
 We ran ``make coverage JOBS=3`` on seeds 1, 2 and 3. Every unit testbench passed on all three seeds, and 152 of the 171 top-level runs passed. The 19 that failed wrote no counts: every seed of ``top_latency``, ``top_latency_release``, ``top_ce_reuse_extends_record``, ``top_packetized_rate`` and ``top_review_25``, seeds 1 and 2 of ``top_throughput_offsets``, seed 1 of ``top_random_recovery``, all listed in ``dv/known_failures.txt``, and seed 2 of ``top_throughput`` with 15 ingress drops over 10,000 messages, which is not listed. The build predates the marking of the statistics map functions, so their three regions were applied at the line numbers of that build.
 

@@ -165,7 +165,9 @@ Deferred credit
 Reset
 =====
 
-``mrg_beat_ready`` is low during reset and in the first cycle after it. The steering fields of the contexts, queues and credits are reset. The register files and data registers are not, because a packet writes its fields and its context word before any step reads them and a window is cut to the message length.
+``mrg_beat_ready`` is low during reset and in the first cycle after it. The steering fields of the contexts, the details a waiting beat keeps, the queues and the credits are reset. The register files and data registers are not, because a packet writes its fields and its context word before any step reads them and a window is cut to the message length.
+
+The input queue holds unknown words until both of its entries have been written, and a step that is not taken leaves unknown details. So the scan register, the context registers of the next beat and the last-write copy of the extraction load only a beat that is present, and the kept details load only a first beat, which opens them as zero, or a bypassed step. The context word read from the register file is selected only for a beat that continues a packet, whose word its earlier beats wrote. In a four-state simulation of the netlist no unknown value then reaches the framer's flops, which matters because synthesis can merge the select of a first beat into the adders of the details, where it no longer blocks an unknown old value.
 
 Ports
 =====
@@ -279,6 +281,11 @@ Verilator ``-Wall`` and slang are clean on both builds, and Yosys elaborates the
      - 29,612
      - 19
      - +92.3 ps, scan register to the read address of the beat slots
+     - 3
+   * - Kept details reset, scan and context registers loaded only with a beat
+     - 26,658
+     - 22
+     - +271.7 ps, context of the framer to the read address of the beat slots
      - 3
 
 The macros are all ``fakeregfile_32x46``: three for each of the five beat slots and four for the packet fields. A two-entry output queue with the taken message counted as free was also built on the way, but it was not timed on its own.

@@ -61,11 +61,11 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Coverage | 90% of RTL lines and branches | 99.1% of lines (5,428 of 5,476) and 98.5% of branches (2,169 of 2,203) in total, 136 of 140 cover points, on seeds 1 to 3 on the tree before the unit rebuilds of this one (not run again since). Every unit is above 90%, the shared library has 89.3% of its lines and `hfh_top` 87.5% of its branches, and four cover points were never hit (known issues). The target fails on those points and on 20 failed runs, all of them listed: 18 runs of the tests in `dv/known_failures.txt`, `top_throughput` on seed 2 and `top_latency_replay` on seed 2 | `make coverage` |
 | Mutants | 30 drawn, at most 2 survivors waived | 30 rows. In the `.ci/run` of this tree 28 rows were killed and two survived, both waived with their reasons in the table: row 40 (`hfh_csr`, equivalent by inspection, not proved with eqy) and row 31, which makes `abort_rpt_ready` of `hfh_arb` ignore the engine and loses a report that arrives while the engine holds one, a case that no test outside the listed failures drives (`arb_report_burst` sends reports in bursts and does not reach it) | `make mutants` |
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: 7 of the 16 blocks of `make pnr` met it (`hfh_rx`, `hfh_hdr`, `hfh_arb_port`, `hfh_arb_replay`, `hfh_arb_merge`, `hfh_sweep`, `hfh_out`), and the others missed or were not finished (Layout below) | `make pnr` |
-| Gate-level test | one top-level test on the synthesized netlist from X in Icarus, every control output known after reset | not met on this tree: `syn/gate_tb.v` (initialization, configuration, two frames of one session through to their records and the session event, each compared with values computed from the frames) sees every control output known in every cycle after reset, but the low 16 bits of the sequence field of both records are unknown on the synthesized reduced netlist (`make gate`). The same test passed in the `make pnr` run of the tree before the unit rebuilds, in 434 s in Icarus. The same testbench passes on this tree's RTL in Verilator from random initial values (`make gate-rtl`), so the unknown bits are likely the netlist's pessimism on some select of unknown data, but that is not shown | `make gate`, `make pnr`, `make gate-rtl` |
+| Gate-level test | one top-level test on the synthesized netlist from X in Icarus, every control output known after reset | met for the synthesized netlist: `syn/gate_tb.v` (initialization, configuration, two frames of one session through to their records and the session event, each compared with values computed from the frames) passes on this tree's synthesized reduced netlist in Icarus in 280 s, with every control output known in every cycle after reset, and on the RTL in Verilator from random initial values (`make gate-rtl`). The routed netlist was not tested | `make gate`, `make pnr`, `make gate-rtl` |
 
 `make synth` maps the full build module by module (`SYNTH_HIERARCHICAL`). It ran to its end on this tree pinned to six cores beside other builds, and the figures in this section come from that run. Its report gives the total, cells by unit against the area plan, macros by unit and shape, stored bits per venue entry and the worst slack of each clock, and it fails when a section is missing or a target is missed, as it did here for the cell total.
 
-Cells of each unit in that run, against the lines of the area plan in `doc/architecture.rst`, and the flat synthesis of each unit alone (`make timing-<unit>`, ASAP7 cells outside the macros, worst setup slack at the slow corner). The `make timing-<unit>` figures of `hfh_arb`, `hfh_gap`, `hfh_out` and `hfh_sym` were taken on this tree's RTL of the unit, and that of `hfh_book` on its RTL before the last change of its bank read address. Those of `hfh_rx`, `hfh_hdr`, `hfh_chan` and `hfh_sweep` come from earlier trees, and the RTL of these units has not changed since. `make timing-<unit>` was not run on this tree for `hfh_split`, `hfh_fld` and `hfh_csr`:
+Cells of each unit in that run, against the lines of the area plan in `doc/architecture.rst`, and the flat synthesis of each unit alone (`make timing-<unit>`, ASAP7 cells outside the macros, worst setup slack at the slow corner). The `make timing-<unit>` figures of `hfh_arb`, `hfh_gap`, `hfh_split`, `hfh_fld`, `hfh_out` and `hfh_sym` were taken on this tree's RTL of the unit, and that of `hfh_book` on its RTL before the last change of its bank read address. Those of `hfh_rx`, `hfh_hdr`, `hfh_chan` and `hfh_sweep` come from earlier trees, and the RTL of these units has not changed since. `make timing-<unit>` was not run on this tree for `hfh_csr`. The `make synth` column predates the reset changes of `hfh_split`, `hfh_fld`, `hfh_sym` and `hfh_gap`:
 
 | Unit | Line | `make synth`, whole block | `make timing-<unit>` | Worst slack alone (ps) |
 |---|---|---|---|---|
@@ -73,10 +73,10 @@ Cells of each unit in that run, against the lines of the area plan in `doc/archi
 | `hfh_hdr`, each of 4 | 3,000 | 12,046 for four | 3,078 | +554 |
 | `hfh_chan` | 4,000 | 3,607 | 3,484 | +441 |
 | `hfh_arb` | 24,000 | 79,413 | 70,619 | +103.5 |
-| `hfh_gap` | 9,000 | 13,667 | 12,636 | +240.6 |
-| `hfh_split` | 12,000 | 25,727 | not run | |
-| `hfh_fld` | 10,000 | 26,281 | not run | |
-| `hfh_sym` | 7,000 | 12,054 | 11,925 | +320.0 |
+| `hfh_gap` | 9,000 | 13,667 | 12,617 | +251.0 |
+| `hfh_split` | 12,000 | 25,727 | 26,658 | +271.7 |
+| `hfh_fld` | 10,000 | 26,281 | 24,565 | +265.7 |
+| `hfh_sym` | 7,000 | 12,054 | 11,922 | +345.5 |
 | `hfh_book` | 20,000 | 21,966 | 21,188 | +231.8 |
 | `hfh_sweep` | 1,500 | 1,491 | 1,379 | +774 |
 | `hfh_out` | 3,500 | 3,287 | 3,166 | +826.8 |
@@ -157,5 +157,4 @@ Hold at a unit's inputs is checked against the unit's own clock tree (about 330 
 - `make pnr` fails. Of its 16 blocks, `hfh_chan`, `hfh_arb_engine`, `hfh_arb_buffer`, `hfh_gap`, `hfh_split`, `hfh_fld`, `hfh_sym`, `hfh_book`, `hfh_csr` have no layout that meets sign-off (Layout). `hfh_chan` stalls in detailed routing, `hfh_sym` and an earlier `hfh_arb_engine` run ran out of memory in detailed routing beside other jobs, and `hfh_csr` and `hfh_split` had global routing congestion with the earlier settings. The layouts of `hfh_arb_engine`, `hfh_arb_buffer`, `hfh_book` and `hfh_split` on this tree had not finished when the table was taken, and `hfh_fld`, `hfh_csr` and `hfh_gap` were not laid out on this tree's RTL with the final settings. `hfh_rx` and `hfh_hdr` were laid out with the earlier settings (35% utilization, no hold margin and the platform's power grid) and not again.
 - The wide units need thousands of hold buffers at their inputs in a layout of their own (17,408 in `hfh_arb_engine`, 19% of its area, and 7,994 in `hfh_split`), because the unit SDC's 5% minimum input delay is taken from an ideal clock while the unit's own clock tree adds 300 to 400 ps at WC. Most of them would not be needed in a layout of the whole block, where the launching flops sit on the same tree, and they crowd the placement of `hfh_gap`, `hfh_book` and the `hfh_arb` buffer.
 - The top's own cells (the core reset synchronizer and the AND of the init flags) and the registers of `hfh_arb` itself are not laid out, and the routed netlists of the blocks are not simulated.
-- The gate-level test fails on this tree's synthesized reduced netlist: the low 16 bits of the sequence field of both records are unknown, although every control output is known. It passed on the tree before the unit rebuilds. A trace of the netlist shows the unknown bits first on the message output of `hfh_split` (three bits of its sequence field while `msg_valid` is high), so they come from its rebuilt framer or from that netlist's pessimism, and the cause is not found. The RTL tests do not see it, and `make gate-rtl` passes on this tree. A first run after the rebuilds also left `m_rec_tvalid` unknown: the book's pass start register took the unknown channel of idle merge cycles, and that is mended.
 - `make coverage`, `make pnr`, `make gate` and `make formal` are not part of CI. `make coverage` and `make formal` were not run on this tree, so the coverage figures and the proof results above are from earlier trees.
