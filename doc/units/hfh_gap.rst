@@ -109,7 +109,7 @@ Events wait in a 16-entry FIFO that stores 274 bits of each ``event_t`` and leav
 Reset
 =====
 
-``hole_evt_ready``, ``outcome_ready`` and ``replay_tready`` are low during reset and in the first cycle after it, and ``replay_tready`` stays low until the cycle after ``init_done`` is first seen high, because ``init_done`` is registered. ``evt_tvalid``, ``declare_cmd_valid`` and ``replay_beat_valid`` are low in those cycles. The hole event intake, timers, tokens, outcomes, the replay port and the event FIFO are reset. The engine clears the record flag words after reset, one channel a cycle. In those cycles hole events and outcomes are still taken, but no engine operation starts, so an event that sends one of its own, or a rewind, waits in the intake. The record RAMs are not reset, because a record is only read while its open flag is set.
+``hole_evt_ready``, ``outcome_ready`` and ``replay_tready`` are low during reset and in the first cycle after it, and ``replay_tready`` stays low until the cycle after ``init_done`` is first seen high, because ``init_done`` is registered. ``evt_tvalid``, ``declare_cmd_valid`` and ``replay_beat_valid`` are low in those cycles. The hole event intake, timers, tokens, outcomes, the replay port and the event FIFO are reset. The timer loads the channel and flags of an arm only with the arm, because the hole event's fields are unknown in other cycles. The engine clears the record flag words after reset, one channel a cycle. In those cycles hole events and outcomes are still taken, but no engine operation starts, so an event that sends one of its own, or a rewind, waits in the intake. The record RAMs are not reset, because a record is only read while its open flag is set.
 
 Storage
 =======

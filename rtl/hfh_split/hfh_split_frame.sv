@@ -371,6 +371,8 @@ module hfh_split_frame (
   // The context is read as its beat enters the scan register, so the step starts from flops and
   // the register file output. The source stepped in this cycle is bypassed, because its register
   // file write lands on the same edge as the read. A first beat opens the context in place.
+  // Details are loaded only from a bypass or a first beat, and are zero otherwise, because the
+  // register file supplies them then and a step that was not taken has unknown details.
   assign bypass        = take && !is_token && next_beat.source == source;
 
   always_comb begin
@@ -382,7 +384,10 @@ module hfh_split_frame (
       waiting = updated.steer;
     end
     loaded_steer  = waiting;
-    loaded_detail = updated.detail;
+    loaded_detail = '0;
+    if (bypass) begin
+      loaded_detail = updated.detail;
+    end
     if (next_beat.first) begin
       loaded_steer          = '0;
       loaded_steer.phase    = PHASE_START;
@@ -413,6 +418,8 @@ module hfh_split_frame (
   end
 
   // CONTEXTS
+  // The context registers load only a beat that is present, so that they never take the unknown
+  // words of an empty input queue.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int index = 0; index < PACKET_SOURCES; index++) begin
@@ -428,7 +435,9 @@ module hfh_split_frame (
         steers[source] <= updated.steer;
       end
       if (load) begin
-        current_steer <= loaded_steer;
+        if (next_valid) begin
+          current_steer <= loaded_steer;
+        end
         detail_stored <= next_valid && !next_beat.first && !bypass;
       end else begin
         if (take) begin
@@ -438,9 +447,11 @@ module hfh_split_frame (
       end
       // Only a first beat has a lead
       if (load) begin
-        start_lane    <= next_beat.lead;
-        extract_start <= (loaded_steer.phase == PHASE_START) ? next_beat.lead : loaded_steer.start;
-        extract_slot  <= (loaded_steer.phase == PHASE_START) ? '0 : loaded_steer.slot;
+        if (next_valid) begin
+          start_lane <= next_beat.lead;
+          extract_start <= (loaded_steer.phase == PHASE_START) ? next_beat.lead : loaded_steer.start;
+          extract_slot <= (loaded_steer.phase == PHASE_START) ? '0 : loaded_steer.slot;
+        end
       end else if (take) begin
         start_lane    <= next_lane;
         extract_start <= (updated.steer.phase == PHASE_START) ? next_lane : updated.steer.start;
@@ -450,9 +461,13 @@ module hfh_split_frame (
   end
 
   // A beat that waits keeps the details it read
-  always_ff @(posedge clk) begin
-    if (load) begin
-      detail_kept <= loaded_detail;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      detail_kept <= '0;
+    end else if (load) begin
+      if (next_valid) begin
+        detail_kept <= loaded_detail;
+      end
     end else if (take) begin
       detail_kept <= updated.detail;
     end else begin
