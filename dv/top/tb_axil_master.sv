@@ -30,11 +30,14 @@ module tb_axil_master (
 
   int              timeout_cycles = 20000;
   int              errors;
+  int              dropped;
   request_t        requests               [$];
   int              posted;
   int              completed;
   logic     [31:0] result_data;
   logic     [ 1:0] result_response;
+  bit              busy;
+  bit              cut_by_reset;
 
   initial begin
     awvalid = 0;
@@ -72,12 +75,17 @@ module tb_axil_master (
 
   // DRIVER
 
+  // A core reset ends the request in flight, which then gets no response
+  always @(negedge rst_n) if (busy) cut_by_reset = 1;
+
   initial begin
     forever begin
       request_t request;
       automatic int waited = 0;
       while (requests.size() == 0) @(posedge clk);
       request = requests.pop_front();
+      busy = 1;
+      cut_by_reset = 0;
       if (request.write) begin
         automatic bit address_done = 0;
         automatic bit data_done = 0;
@@ -98,8 +106,8 @@ module tb_axil_master (
             wvalid <= 1'b0;
           end
           waited++;
-        end while (!(address_done && data_done) && waited < timeout_cycles);
-        while (!bvalid && waited < timeout_cycles) begin
+        end while (!(address_done && data_done) && waited < timeout_cycles && !cut_by_reset);
+        while (!bvalid && waited < timeout_cycles && !cut_by_reset) begin
           @(posedge clk);
           waited++;
         end
@@ -112,9 +120,9 @@ module tb_axil_master (
         do begin
           @(posedge clk);
           waited++;
-        end while (!(arvalid && arready) && waited < timeout_cycles);
+        end while (!(arvalid && arready) && waited < timeout_cycles && !cut_by_reset);
         arvalid <= 1'b0;
-        while (!rvalid && waited < timeout_cycles) begin
+        while (!rvalid && waited < timeout_cycles && !cut_by_reset) begin
           @(posedge clk);
           waited++;
         end
@@ -122,13 +130,23 @@ module tb_axil_master (
         result_response = rresp;
         rready <= 1'b0;
       end
-      if (waited >= timeout_cycles) begin
+      if (cut_by_reset) begin
+        dropped++;
+        result_data = '0;
+        result_response = 2'b10;
+        awvalid <= 1'b0;
+        wvalid  <= 1'b0;
+        arvalid <= 1'b0;
+        bready  <= 1'b0;
+        rready  <= 1'b0;
+      end else if (waited >= timeout_cycles) begin
         errors++;
         $error("axil: %s of %05h timed out", request.write ? "write" : "read", request.address);
         awvalid <= 1'b0;
         wvalid  <= 1'b0;
         arvalid <= 1'b0;
       end
+      busy = 0;
       completed++;
     end
   end
