@@ -626,10 +626,10 @@ module tb_top;
 
   // Model check of one era, then the counters that the ledger predicts
   task automatic control_check(longint from_cycle, longint to_cycle, bit final_views, bit counters,
-                               bit completeness);
+                               bit completeness, bit views);
     copy_replays();
     model.clear_results();
-    model.check_era(record_sink.beats, event_sink.beats, from_cycle, to_cycle, 1, completeness);
+    model.check_era(record_sink.beats, event_sink.beats, from_cycle, to_cycle, views, completeness);
     if (final_views) void'(model.check_final_views());
     model.summary(test_name);
     if (counters) check_channel_counters();
@@ -698,7 +698,7 @@ module tb_top;
 
   control_e control_request;
   string    control_text      [2];
-  longint   control_value     [5];
+  longint   control_value     [6];
   int       control_posted;
   int       control_completed;
 
@@ -716,7 +716,7 @@ module tb_top;
         CONTROL_PROGRAM: control_program(control_value[0] != 0);
         CONTROL_CHECK:
         control_check(control_value[0], control_value[1], control_value[2] != 0,
-                      control_value[3] != 0, control_value[4] != 0);
+                      control_value[3] != 0, control_value[4] != 0, control_value[5] != 0);
         default: control_passes(control_value[0]);
       endcase
       control_completed++;
@@ -735,8 +735,8 @@ module tb_top;
   endtask
 
   task automatic check_model(longint from_cycle, longint to_cycle, bit final_views = 1,
-                             bit counters = 1, bit completeness = 1);
-    control_value = '{from_cycle, to_cycle, final_views, counters, completeness};
+                             bit counters = 1, bit completeness = 1, bit views = 1);
+    control_value = '{from_cycle, to_cycle, final_views, counters, completeness, views};
     control(CONTROL_CHECK);
   endtask
 
