@@ -616,12 +616,173 @@ task automatic test_packetized_rate();
                      drops, messages, trimmed, rates, steady_text);
 endtask
 
+// DIFFERENTLY PACKETIZED LINES WITH RECEIVE OVERFLOW ON THE REDUCED BUILD
+// Every sub-run brings the block up again with quotes of its own seed. Frames that a full receive
+// FIFO cuts end with an abort mark, and the block must go on framing and recording.
+
+localparam int PACKETIZED_ABORT_RUNS = 8;
+localparam int PACKETIZED_ABORT_CHANNELS[2] = '{10, 11};
+
+// Core cycle modulo 1,280 at which each sub-run's traffic starts. The core and receive clocks
+// meet in the same way every 1,280 core cycles, and the outcome depends on that alignment far
+// more than on the quotes, so each sub-run fixes it whatever ran before.
+localparam int PACKETIZED_ABORT_PHASE[PACKETIZED_ABORT_RUNS] = '{
+    800, 0, 1120, 480, 1240, 140, 80, 1180
+};
+
+localparam longint RECORD_GAP_LIMIT = 6000;  // two wait windows
+
+// A CHAN_STATE read waits at most 15 cycles behind headers and a counter read about 180 cycles
+// at full load. The limits add the register path.
+localparam int CHAN_STATE_READ_LIMIT = 100;
+localparam int COUNTER_READ_LIMIT = 250;
+
+bit          bounded_read_done;
+logic [31:0] bounded_read_data;
+logic [ 1:0] bounded_read_response;
+
+// A read left unanswered stays with the AXI4-Lite master until the next core reset drops it, so
+// the caller must not read again before that reset
+task automatic bounded_read(logic [19:0] address, int limit, output logic [31:0] data,
+                            output int cycles);
+  longint start = core_cycle;
+  bounded_read_done = 0;
+  fork
+    begin
+      logic [31:0] value;
+      logic [ 1:0] response;
+      axil.read32(address, value, response);
+      bounded_read_data = value;
+      bounded_read_response = response;
+      bounded_read_done = 1;
+    end
+  join_none
+  while (!bounded_read_done && core_cycle - start < limit) @(posedge clk);
+  cycles = bounded_read_done ? int'(core_cycle - start) : -1;
+  data = bounded_read_data;
+  if (bounded_read_done && bounded_read_response != 2'b00)
+    error($sformatf("read of %05h answered %0d", address, bounded_read_response));
+endtask
+
+task automatic test_reduced_packetized_abort();
+  int hung_runs[$];
+  string hung_text = "";
+  longint unsigned total_overflow = 0;
+  watchdog_limit = 600_000;
+  if (!reduced_build()) begin
+    $display("FAIL %s: the test needs the reduced build (+define+HFH_REDUCED)", test_name);
+    $fatal(1, "build");
+  end
+  for (int run = 0; run < PACKETIZED_ABORT_RUNS; run++) begin
+    string name = $sformatf("load_packetized_abort_%0d", run);
+    int errors_before = test_errors;
+    longint traffic_start;
+    longint last_record;
+    longint widest_gap = 0;
+    longint unsigned overflow = 0;
+    int records = 0;
+    int slowest_read = 0;
+    bit answered = 1;
+    string unanswered;
+    stop_macs();
+    bring_up(load_directory, name);
+    g_mac[0].mac.next_frame = 0;
+    g_mac[1].mac.next_frame = 0;
+    g_mac[2].mac.next_frame = 0;
+    g_mac[3].mac.next_frame = 0;
+    while (core_cycle % 1280 != PACKETIZED_ABORT_PHASE[run]) @(posedge clk);
+    start_macs();
+    traffic_start = core_cycle;
+
+    // Records while frames arrive
+    while (!macs_done() && core_cycle - traffic_start < 100_000) begin
+      longint last;
+      wait_cycles(100);
+      last = record_sink.last_accept() > traffic_start ? record_sink.last_accept() : traffic_start;
+      if (core_cycle - last > widest_gap) widest_gap = core_cycle - last;
+    end
+    if (!macs_done()) error($sformatf("%s: traffic did not finish in time", name));
+    wait_quiet(3000, 100_000);
+    last_record = record_sink.last_accept();
+    foreach (record_sink.beats[i]) if (record_sink.beats[i].accept_cycle >= era_start) records++;
+    if (widest_gap > RECORD_GAP_LIMIT)
+      error($sformatf("%s: no record for %0d cycles while frames arrived, the last at cycle %0d",
+                      name, widest_gap, last_record));
+
+    // Register reads after the traffic
+    foreach (PACKETIZED_ABORT_CHANNELS[i]) begin
+      logic [31:0] state;
+      int cycles;
+      int channel = PACKETIZED_ABORT_CHANNELS[i];
+      bounded_read(channel_register(channel, CHAN_STATE), CHAN_STATE_READ_LIMIT, state, cycles);
+      if (cycles < 0) begin
+        error($sformatf("%s: CHAN_STATE of channel %0d not answered within %0d cycles", name,
+                        channel, CHAN_STATE_READ_LIMIT));
+        answered = 0;
+        unanswered = $sformatf("CHAN_STATE of channel %0d", channel);
+        break;
+      end
+      if (cycles > slowest_read) slowest_read = cycles;
+    end
+    if (answered) begin
+      logic [31:0] low, high;
+      int cycles;
+      bounded_read(STAT_BASE + 20'(8 * STAT_RECORDS), COUNTER_READ_LIMIT, low, cycles);
+      if (cycles < 0) begin
+        error($sformatf("%s: STAT_RECORDS not answered within %0d cycles", name,
+                        COUNTER_READ_LIMIT));
+        answered = 0;
+        unanswered = "STAT_RECORDS";
+      end else begin
+        if (cycles > slowest_read) slowest_read = cycles;
+        reg_read(STAT_BASE + 20'(8 * STAT_RECORDS + 4), high);
+        if ({high, low} != 64'(records))
+          error($sformatf("%s: STAT_RECORDS %0d, %0d records taken", name, {high, low},
+                          records));
+      end
+    end
+
+    // Ledger of both channels, without the record views, which take far longer to check. A
+    // block that does not answer is not read again before the next core reset.
+    if (answered) begin
+      wait_passes_done();
+      wait_quiet(3000);
+      check_model(era_start, core_cycle + 1, 0, 1, 1, 0);
+      for (int port = 0; port < PORTS; port++) begin
+        longint unsigned value;
+        port_counter(port, STAT_PORT_OVERFLOW, value);
+        overflow += value;
+      end
+      total_overflow += overflow;
+    end else begin
+      hung_runs.push_back(run);
+      check_model(era_start, core_cycle + 1, 0, 0, 1, 0);
+    end
+    if (answered)
+      note($sformatf(
+           "%s: running, %0d records, the last %0d cycles after the traffic began, longest wait %0d cycles while frames arrived, reads answered within %0d cycles, %0d overflows, %0d errors",
+           name, records, last_record - traffic_start, widest_gap, slowest_read, overflow,
+           test_errors - errors_before));
+    else
+      note($sformatf(
+           "%s: hung, %s not answered, %0d records, the last at cycle %0d, %0d cycles after the traffic began, longest wait %0d cycles while frames arrived, %0d errors",
+           name, unanswered, records, last_record, last_record - traffic_start, widest_gap,
+           test_errors - errors_before));
+  end
+  foreach (hung_runs[k])
+  hung_text = {hung_text, k == 0 ? " (" : ", ", $sformatf("%0d", hung_runs[k])};
+  if (hung_runs.size() > 0) hung_text = {hung_text, ")"};
+  figure = $sformatf("%0d of %0d sub-runs hung%s, %0d receive FIFO overflows in the others",
+                     hung_runs.size(), PACKETIZED_ABORT_RUNS, hung_text, total_overflow);
+endtask
+
 // TEST SELECTION
 
 function automatic bit load_test_exists(string name);
   return name inside {"top_session_start_all", "top_first_abort_before", "top_first_abort_after",
                       "top_skew_packetized", "top_throughput_offsets", "top_cfg_change",
-                      "top_latency_release", "top_latency_replay", "top_packetized_rate"};
+                      "top_latency_release", "top_latency_replay", "top_packetized_rate",
+                      "top_reduced_packetized_abort"};
 endfunction
 
 task automatic run_load_test(string name);
@@ -635,6 +796,7 @@ task automatic run_load_test(string name);
     "top_latency_release": test_latency_release();
     "top_latency_replay": test_latency_replay();
     "top_packetized_rate": test_packetized_rate();
+    "top_reduced_packetized_abort": test_reduced_packetized_abort();
     default: begin
       $display("FAIL %s: unknown test", name);
       $fatal(1, "unknown test");

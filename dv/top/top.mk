@@ -13,6 +13,7 @@ TSHARK ?= tshark
 THROUGHPUT_MESSAGES ?= 10000
 LOAD_MESSAGES ?= 8000
 START_MESSAGES ?= 4000
+PACKETIZED_ABORT_MESSAGES ?= 4000
 RECOVERY_MESSAGES ?= 16000
 MEASURE_MESSAGES ?= 100000
 MEASURE_SEEDS ?= 1 2 3
@@ -37,7 +38,7 @@ TOP_TESTS += top_replay_merge_owner top_provisional_filled top_table_unknown_op 
   top_replaced_start top_reserve_fill_count top_held_session_resume
 
 # Tests of the reduced build run from a build of their own in $(TOP_BUILD)/reduced
-TOP_REDUCED_TESTS := top_reduced_book_read top_reduced_match_insert
+TOP_REDUCED_TESTS := top_reduced_book_read top_reduced_match_insert top_reduced_packetized_abort
 
 CASES_DIR := dv/tests/cases
 LOAD_DIR = $(TOP_BUILD)/cases/seed$(1)
@@ -78,7 +79,8 @@ top-tests:
 
 top-reduced:
 	@$(MAKE) --no-print-directory -f dv/top/top.mk top-run TESTS="$(TOP_REDUCED_TESTS)" \
-	  TOP_BUILD=$(TOP_BUILD)/reduced TOP_DEFINES=+define+HFH_REDUCED TOP_PCAP_CHECK=
+	  TOP_BUILD=$(TOP_BUILD)/reduced TOP_DEFINES=+define+HFH_REDUCED \
+	  LOAD_FEEDS="$(REDUCED_LOAD_FEEDS)" PCAP_DIRECTED=
 
 measure:
 	@$(MAKE) --no-print-directory -f dv/top/top.mk top-run TESTS="$(MEASURE_TESTS)" \
@@ -96,18 +98,20 @@ $(TOP_BUILD)/sim: $(TOP_SOURCES)
 	  || { tail -40 $(TOP_BUILD)/build.log; exit 1; }
 
 # TEST INPUTS
-# Directed feeds are committed in dv/tests/cases; the load feeds are written per seed here.
+# Directed feeds are committed in dv/tests/cases; the load feeds are written per seed here, as
+# name:messages.
+
+LOAD_FEEDS ?= load_full:$(THROUGHPUT_MESSAGES) load_latency:$(LOAD_MESSAGES) \
+  load_held:$(LOAD_MESSAGES) load_gap_held:$(LOAD_MESSAGES) load_half:$(RECOVERY_MESSAGES) \
+  load_offsets:$(THROUGHPUT_MESSAGES) load_start_all:$(START_MESSAGES) \
+  load_release:$(LOAD_MESSAGES) load_replay:$(LOAD_MESSAGES) load_packetized:$(LOAD_MESSAGES) \
+  load_refill:$(LOAD_MESSAGES) load_abort_release:$(LOAD_MESSAGES) load_lockstep:$(LOAD_MESSAGES)
+REDUCED_LOAD_FEEDS := load_packetized_abort:$(PACKETIZED_ABORT_MESSAGES)
 
 top-cases:
 	@for seed in $(TOP_SEEDS); do \
 	  dir=$(TOP_BUILD)/cases/seed$$seed; mkdir -p $$dir; \
-	  for item in load_full:$(THROUGHPUT_MESSAGES) load_latency:$(LOAD_MESSAGES) \
-	      load_held:$(LOAD_MESSAGES) load_gap_held:$(LOAD_MESSAGES) \
-	      load_half:$(RECOVERY_MESSAGES) load_offsets:$(THROUGHPUT_MESSAGES) \
-	      load_start_all:$(START_MESSAGES) load_release:$(LOAD_MESSAGES) \
-	      load_replay:$(LOAD_MESSAGES) load_packetized:$(LOAD_MESSAGES) \
-	      load_refill:$(LOAD_MESSAGES) load_abort_release:$(LOAD_MESSAGES) \
-	      load_lockstep:$(LOAD_MESSAGES); do \
+	  for item in $(LOAD_FEEDS); do \
 	    name=$${item%%:*}; count=$${item##*:}; stamp=$$dir/$$name.$$count.stamp; \
 	    if [ ! -f $$stamp ] || [ dv/tests/gen/gen_feed.py -nt $$stamp ]; then \
 	      $(PYTHON) dv/tests/gen/gen_feed.py --out $$dir --seed $$seed --messages $$count $$name \
@@ -121,11 +125,13 @@ top-cases:
 # header_errors_p2: bad IPv4 checksum, version, IHL, lengths and a runt, for the header drop counts
 PCAP_MALFORMED := $(CASES_DIR)/header_errors_p2.pcap
 
-# tshark must find no malformed packet and no bad IPv4 checksum in any other feed
+# tshark must find no malformed packet and no bad IPv4 checksum in any other feed. The reduced
+# run checks only its own load feeds, because the full run has checked the directed ones.
+PCAP_DIRECTED ?= $(filter-out $(PCAP_MALFORMED),$(wildcard $(CASES_DIR)/*.pcap))
+
 top-pcap-check: top-cases
 	@command -v $(TSHARK) >/dev/null || { echo "top-pcap-check: tshark is not installed"; exit 1; }
-	@for file in $(filter-out $(PCAP_MALFORMED),$(wildcard $(CASES_DIR)/*.pcap)) \
-	    $(foreach s,$(TOP_SEEDS),$(call LOAD_DIR,$(s))/*.pcap); do \
+	@for file in $(PCAP_DIRECTED) $(foreach s,$(TOP_SEEDS),$(call LOAD_DIR,$(s))/*.pcap); do \
 	  report=$$($(TSHARK) -r $$file -o ip.check_checksum:TRUE \
 	    -Y '_ws.malformed || _ws.expert.severity == error' 2>&1) \
 	    || { echo "tshark could not read $$file"; exit 1; }; \
@@ -136,7 +142,6 @@ top-pcap-check: top-cases
 
 # RUNS
 
-# The reduced run uses the directed feeds only, which the full run has checked
 TOP_PCAP_CHECK ?= top-pcap-check
 
 top-run: top-build $(TOP_PCAP_CHECK)

@@ -211,6 +211,8 @@ class Channel:
         roll = rng.random()
         if mix == "quotes":
             roll = 0.0 if roll < 0.8 else roll
+        elif mix == "quote2":
+            roll = 0.0
         message = {"key": self.key_bytes(instrument)}
         if roll < 0.55:
             message.update(code=CODE_QUOTE2, bid_price=mid - 2 + tick, bid_size=rng.randint(1, 900),
@@ -1682,6 +1684,32 @@ def case_load_packetized(out, seed, name, messages):
     case.write()
 
 
+# Quote seeds of the sub-runs of load_packetized_abort on feed seed 1
+PACKETIZED_ABORT_SEEDS = (1, 2, 3, 4, 5, 6, 7, 8)
+
+
+def case_load_packetized_abort(out, seed, name, messages):
+    # Channel 10 on ports 0 (A) and 1 (B), channel 11 on ports 2 and 3, both lines of 20-message
+    # packets, B's first one of 19. Every packet is due when its first message is, at 10 ns a
+    # message from the same start, so each line sends a packet every 200 ns and B's packets lead
+    # A's by one message. One case per sub-run, each with quotes from a seed of its own.
+    size = 20
+    message_ns = Decimal(10)
+    for run, quote_seed in enumerate(PACKETIZED_ABORT_SEEDS):
+        case = Case(f"{name}_{run}", out)
+        for number, a_port in ((10, 0), (11, 2)):
+            first = 16 * (number - 10)
+            channel = case.channel(number, keys=range(first, first + 16), window=3000, cap=56,
+                                   seed=quote_seed + 1000 * (seed - 1))
+            end = channel.add_random(messages, "quote2")
+            a_ranges = [(lo, min(lo + size, end)) for lo in range(1, end, size)]
+            b_ranges = [(1, size)] + [(lo, min(lo + size, end)) for lo in range(size, end, size)]
+            for line, port, ranges in ((0, a_port, a_ranges), (1, a_port + 1, b_ranges)):
+                for lo, hi in ranges:
+                    case.send(port, channel, line, lo, hi, (lo - 1) * message_ns)
+        case.write()
+
+
 def case_load_refill(out, seed, name, messages):
     # One channel alone on each pair of ports, A and B back to back at line rate with B lagging
     # by about two packets on channel 0 and four on channel 1. A loses three packets, and each
@@ -2392,6 +2420,8 @@ def main():
             case_start_all(args.out, args.seed, name, args.messages)
         elif name == "load_packetized":
             case_load_packetized(args.out, args.seed, name, args.messages)
+        elif name == "load_packetized_abort":
+            case_load_packetized_abort(args.out, args.seed, name, args.messages)
         elif name == "load_refill":
             case_load_refill(args.out, args.seed, name, args.messages)
         elif name == "load_lockstep":
