@@ -150,19 +150,22 @@ Session starts, skew, settings and latency under load
 
 These tests load every port and measure what the targets leave open: session starts at line rate, lines skewed and packetized differently, message starts that are not 16-byte aligned, settings written while traffic runs, and latency while the deferred source is busy. The latency tests print the distribution of all messages and of first messages separately, and check the 40-cycle target on every message inside it. Replayed messages are outside it, and so are messages of packets decided while an earlier sequence of their channel was still owed, which the model takes to be a sequence that no decided packet covered yet (a hole) or one that arrived more than 40 cycles before the packet's header word and was not yet applied (a release, a packet stored behind a deferred item or a token). Those are printed as a distribution of their own. They also print, for the ten slowest messages, the cycle at which each unit boundary of hfh_top took them (payload into hfh_arb, merged stream into hfh_split, messages into hfh_fld, decodes into hfh_sym and updates into hfh_book), counted from the message's last word, with the merge stalls, the merged beats by source and the book update stalls during its wait.
 
-============================  ==============================================================================================================================================
-Test                          Stimulus and checks
-============================  ==============================================================================================================================================
-``top_session_start_all``     all 64 channels start their first session on both lines at once, A and B on all four ports at line rate; no ingress drop, latency of the first packets' messages printed
-``top_first_abort_before``    each channel's first packet (on A for two channels, on B for two) cut by an FCS error before its first message ends, then the other line's overlapping packet and a second session; the cut packet changes nothing, the session starts at the other line's packet
-``top_first_abort_after``     as above, cut in the packet's last beat after all but its last message; the outcome follows the first-start rule, and the test checks the session events, late aborts, records taken from the cut packet and the session counters
-``top_skew_packetized``       eight channels with A and B packetized differently, A leading in the first half and B in the second by 30 ns to 1.2 µs; order per channel and instrument and exactly-once in the model, the wait of later-decided packets printed
-``top_throughput_offsets``    as ``top_throughput`` with a 12-byte template header, so the 24-byte messages start at payload offsets 12 and 4 modulo 16, after a heartbeat warm-up; no ingress drop
-``top_cfg_change``            arbitration mode, template and key kind, wait window, replay and output mode of five channels written between phases of their traffic, with 2,000 quiet cycles around each write and eight channels loading every port; the gaps each new setting causes, replay requested only with replay on, one record per message in every-change phases and fewer in consolidated ones
-``top_latency_release``       load at about 70% of the book's rate (15% idle beats after each frame) after a warm-up, with holes on six channels filled by a B copy about 3 µs late, so their buffered runs are released while the other channels run
-``top_latency_replay``        the same load with a packet lost on both lines of four channels with replay on, each request answered within 800 cycles, so replay and buffer releases share the merge with live traffic
-``top_packetized_rate``       16 channels with A and B in packets of 9 messages, B's shifted by 4, so every packet crosses the merge whole, A on ports 0 and 2 and B on ports 1 and 3 at 19.25 Gb/s of UDP payload a port; no ingress drop, exactly-once in the model, trims seen, at least 19.2 Gb/s a port between 5% and 95% of the run
-============================  ==============================================================================================================================================
+==================================  ==============================================================================================================================================
+Test                                Stimulus and checks
+==================================  ==============================================================================================================================================
+``top_session_start_all``           all 64 channels start their first session on both lines at once, A and B on all four ports at line rate; no ingress drop, latency of the first packets' messages printed
+``top_first_abort_before``          each channel's first packet (on A for two channels, on B for two) cut by an FCS error before its first message ends, then the other line's overlapping packet and a second session; the cut packet changes nothing, the session starts at the other line's packet
+``top_first_abort_after``           as above, cut in the packet's last beat after all but its last message; the outcome follows the first-start rule, and the test checks the session events, late aborts, records taken from the cut packet and the session counters
+``top_skew_packetized``             eight channels with A and B packetized differently, A leading in the first half and B in the second by 30 ns to 1.2 µs; order per channel and instrument and exactly-once in the model, the wait of later-decided packets printed
+``top_throughput_offsets``          as ``top_throughput`` with a 12-byte template header, so the 24-byte messages start at payload offsets 12 and 4 modulo 16, after a heartbeat warm-up; no ingress drop
+``top_cfg_change``                  arbitration mode, template and key kind, wait window, replay and output mode of five channels written between phases of their traffic, with 2,000 quiet cycles around each write and eight channels loading every port; the gaps each new setting causes, replay requested only with replay on, one record per message in every-change phases and fewer in consolidated ones
+``top_latency_release``             load at about 70% of the book's rate (15% idle beats after each frame) after a warm-up, with holes on six channels filled by a B copy about 3 µs late, so their buffered runs are released while the other channels run
+``top_latency_replay``              the same load with a packet lost on both lines of four channels with replay on, each request answered within 800 cycles, so replay and buffer releases share the merge with live traffic
+``top_packetized_rate``             16 channels with A and B in packets of 9 messages, B's shifted by 4, so every packet crosses the merge whole, A on ports 0 and 2 and B on ports 1 and 3 at 19.25 Gb/s of UDP payload a port; no ingress drop, exactly-once in the model, trims seen, at least 19.2 Gb/s a port between 5% and 95% of the run
+``top_reduced_packetized_abort``    reduced build, eight sub-runs, each after a core reset with quotes of its own seed and its traffic started at a fixed phase of the clocks: channel 10 with A on port 0 and B on port 1, channel 11 on ports 2 and 3, each line 4,000 two-sided quotes in 20-message packets every 200 ns, B's first of 19 messages, so B's packets lead A's by one message and the receive FIFOs overflow now and then; no wait over 6,000 cycles between records while frames arrive, ``CHAN_STATE`` of both channels answered within 100 cycles and ``STAT_RECORDS`` within 250 after the traffic, ``STAT_RECORDS`` equal to the records taken, exactly-once and the gap ledger in the model, and the channel counters
+==================================  ==============================================================================================================================================
+
+``top_reduced_packetized_abort`` runs on the reduced build with the tests of the next section that need it. Its outcome depends on how the core and receive clocks meet when the traffic starts far more than on the quotes. The clocks meet in the same way every 1,280 core cycles, so each sub-run starts its traffic at a core cycle of its own modulo 1,280, whatever the sub-runs before it did. It checks progress and the ledger, not the record views, which would take minutes to check. Ingress drops are counted and printed, not checked, because ``top_packetized_rate`` checks the rate the specification states.
 
 The reference model starts a channel's first session cut-through from its first packet, as the interface specification states, so in ``top_first_abort_after`` a cut after delivery keeps the session with ``[k, e)`` reported by a late abort. The plusarg ``+first_start_provisional`` selects the earlier rule, in which the first packet was a provisional session change that a cut left without effect.
 

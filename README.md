@@ -21,7 +21,7 @@ Every unit is built in RTL with its own unit testbench, and `hfh_top` connects t
 - `hfh_book`, `hfh_sweep` and `hfh_out`: the venue banks and shared bank of the book with the hazard table, epochs, merge and reuse, sweep passes, conflation and the record stream.
 - `hfh_csr`: registers, table commands, the book read window, statistics in SRAM and the interrupt.
 
-The `hfh_arb` engine, buffer and port have testbenches of their own beside the unit's, and the `hfh_chan` and `hfh_csr` testbenches also run on the reduced build. The top-level suite runs 69 tests on the full build and 2 on the reduced build against a behavioral reference model on seed 1, and the tests listed in `dv/known_failures.txt` fail there.
+The `hfh_arb` engine, buffer and port have testbenches of their own beside the unit's, and the `hfh_chan` and `hfh_csr` testbenches also run on the reduced build. The top-level suite runs 69 tests on the full build and 3 on the reduced build against a behavioral reference model on seed 1, and the tests listed in `dv/known_failures.txt` fail there.
 
 ## Build and test
 
@@ -133,6 +133,7 @@ Hold at a unit's inputs is checked against the unit's own clock tree (about 330 
 - In `make synth`, `hfh_gap` (13,667 against 9,000), `hfh_split` (25,727 against 12,000), `hfh_fld` (26,281 against 10,000), `hfh_sym` (12,054 against 7,000), `hfh_book` (21,966 against 20,000), `hfh_csr` (22,301 against 6,000) and `hfh_hdr` (12,046 against 12,000 for four ports) are over their lines. `hfh_fld` grew by about 3,000 cells when its field gathers were split over two stages to meet the clock.
 - `hfh_book` still has combinational readies from its slot grant, because registering them would change the grant order, and `hfh_gap`, `hfh_out` and `hfh_sym` keep a few shallow ones (`doc/units` of each unit).
 - With the A and B lines packetized differently, the later packet's overlapping head crosses the merge, and the two lines of one channel are served one packet at a time at one word a cycle. The specification states 19.2 Gb/s of UDP payload per port as the sustained rate for that case. `top_packetized_rate`, which runs every packet crossing twice at 19.25 Gb/s, drops frames (32 over 8,000 messages on seed 1 on this tree), so the stated rate is not reached. `top_throughput_offsets`, which passed with the previous `hfh_arb`, drops one frame over 10,000 messages in its second half, where B is packetized differently at line rate. The `hfh_arb` tests `arb_trim_line_rate`, `arb_session_start_line_rate` and `arb_abort_line_rate`, which also passed before, overflow their receive FIFOs for the same reason.
+- `top_reduced_packetized_abort` fails: with A and B packetized differently at 200 ns a packet a port and the receive FIFOs overflowing now and then, three of its eight sub-runs hang on seed 1. The last record leaves 14,471 core cycles into the traffic in two of them and 18,471 in the third, and a read of channel 10's `CHAN_STATE` after the traffic gets no answer.
 - `top_review_25`: after the other line fills a hole of a channel at line rate, the channel's packets are not cut-through again within four packets on every fill (up to 1,204 cycles on seed 1), against the review's fix.
 - `top_random_recovery`, which passed with the previous `hfh_arb`, fails on seed 1 with 6 errors on this tree: records of instrument 9 on channels 6 and 3 show a quote live where the reference model finds none possible (first seen in case `mixed_2` after three merge tokens on channel 6). The cause is not found, so a wrong record after repeated gaps on one channel is possible.
 - The `hfh_arb` testbench lists `arb_trim_line_rate`, `arb_session_start_line_rate` and `arb_abort_line_rate` as failing (above). Its review tests `arb_review_25` to `arb_review_29` pass at unit level, where the other line's packets are paced differently from the top-level feed of `top_review_25`.
