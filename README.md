@@ -103,7 +103,7 @@ Macros by unit and shape in the same `make synth` run:
 
 ## Layout
 
-The reduced build is past 40,000 cells (265,359 cells in the flow's synthesis of the whole reduced top on an earlier tree), so `make pnr` lays it out unit by unit. Every unit is synthesized and laid out alone by the stock OpenROAD flow from `syn/config.mk` and `syn/unit.sdc`, at the core clock (and the receive clock for `hfh_rx`), with the WC and BC corners. The unit SDC gives every port a minimum delay of 5% and a maximum delay of 20% of its clock's period, for a neighbouring unit's flop and the little logic in front of it. `hfh_arb` alone is past 40,000 cells too, so its five blocks are laid out one by one: `hfh_arb_port`, `hfh_arb_replay`, `hfh_arb_engine`, `hfh_arb_buffer` and `hfh_arb_merge`. Port 0 of `hfh_rx`, `hfh_hdr` and `hfh_arb_port` stands for all four ports. The top's own cells (the core reset synchronizer and the AND of the init flags) and the few registers of `hfh_arb` itself (its alive flag and configuration write register) are not laid out, and paths between units are timed only against the budgets of the unit SDC. The gate-level test runs on the synthesized netlist of the whole reduced top, and the routed netlists are not simulated.
+The reduced build is past 40,000 cells (265,359 cells in the flow's synthesis of the whole reduced top on an earlier tree), so `make pnr` lays it out unit by unit. Every unit is synthesized and laid out alone by the stock OpenROAD flow from `syn/config.mk` and `syn/unit.sdc`, at the core clock (and the receive clock for `hfh_rx`), with the WC and BC corners. The unit SDC splits the period between the two sides of every boundary between units. An input may arrive 40% into the period and an output must arrive by 40% of it (a maximum output delay of 60%), so the two layouts of a path that crosses a boundary add up to one period, and a combinational path from a unit input to a unit output has no budget. For hold, an input may change 5% into the period and an output must not change before that. The ports of a unit that are ports of the block (the receive ports and `time_now` of `hfh_rx`, `ptp_time`, `replay_t*`, `evt_tdata` and `evt_tready` of `hfh_gap`, `m_rec_*` of `hfh_out`, and `s_axil_*`, `ptp_time` and `irq` of `hfh_csr`) take the block's own delays from `syn/constraints.sdc`, 30% maximum and 5% minimum. The budgets assume that the block's clock reaches the clock pin of every unit at the same time and that the wires between units add no delay. `hfh_arb` alone is past 40,000 cells too, so its five blocks are laid out one by one: `hfh_arb_port`, `hfh_arb_replay`, `hfh_arb_engine`, `hfh_arb_buffer` and `hfh_arb_merge`. Port 0 of `hfh_rx`, `hfh_hdr` and `hfh_arb_port` stands for all four ports. The top's own cells (the core reset synchronizer and the AND of the init flags) and the few registers of `hfh_arb` itself (its alive flag and configuration write register) are not laid out, and paths between units are timed only against the budgets of the unit SDC, not on the assembled block. The gate-level test runs on the synthesized netlist of the whole reduced top, and the routed netlists are not simulated.
 
 Hold at a unit's inputs is checked against the unit's own clock tree (about 330 to 420 ps of insertion delay at WC in `hfh_arb_engine`), so the flow inserts thousands of hold buffers on the inputs of the wide units. `syn/repair.tcl` lets the resizer insert up to one buffer per instance instead of its default 20%, hold is repaired to a margin of 20 ps, and the dies of the units with many pins or many hold buffers are sized at a lower utilization (`syn/config.mk`). Macros get power straps of their own at a finer pitch (`syn/pdn.tcl`), because the 4.18 um wide `fakeram_512x8` could fall between two straps of the core grid.
 
