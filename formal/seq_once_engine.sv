@@ -225,14 +225,18 @@ module seq_once_engine #(
   page_t free_page;
   pages_t free_count;
   logic keep_write;
-  page_t keep_page;
+  logic keep_taken;
+  page_t engine_keep_page;
+  page_t keep_page;  // as the buffer writes it
   keep_t keep;
   logic link_valid;
   link_t link;
   logic splice_valid;
   splice_t splice;
   logic [1:0] defer_push;
-  defer_item_t defer_item[2];
+  defer_item_t engine_defer_item[2];
+  logic [1:0] defer_taken;
+  defer_item_t defer_item[2];  // as the buffer queues them
   logic [DEFER_FREE_W-1:0] defer_free;
   logic token_push;
   token_item_t token;
@@ -281,18 +285,19 @@ module seq_once_engine #(
       .chan_read_done   (chan_read_done),
       .chan_read_rsp    (chan_read_rsp),
       .free_valid       (free_valid),
-      .free_page        (free_page),
       .free_count       (free_count),
       .page_take        (page_take),
       .keep_write       (keep_write),
-      .keep_page        (keep_page),
+      .keep_taken       (keep_taken),
+      .keep_page        (engine_keep_page),
       .keep             (keep),
       .link_valid       (link_valid),
       .link             (link),
       .splice_valid     (splice_valid),
       .splice           (splice),
       .defer_push       (defer_push),
-      .defer_item       (defer_item),
+      .defer_item       (engine_defer_item),
+      .defer_taken      (defer_taken),
       .defer_free       (defer_free),
       .token_push       (token_push),
       .token            (token),
@@ -301,6 +306,18 @@ module seq_once_engine #(
       .item_done        (item_done),
       .stat_inc         (stat_inc)
   );
+
+  // A page the engine flags as taken is the free list head, as the buffer reads it
+  assign keep_page = keep_taken ? free_page : engine_keep_page;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      defer_item[i] = engine_defer_item[i];
+      if (defer_taken[i]) begin
+        defer_item[i].first_page = free_page;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -681,7 +698,7 @@ module seq_once_engine #(
         pkt_aborted[port] <= aborted[port];
         pkt_no_page[port] <= no_page[port];
         pkt_pages[port] <= (pages[port] == 2'd0) ? 2'd1 : pages[port];
-        pkt_page[port] <= decision.page;
+        pkt_page[port] <= free_page;
         pkt_generation[port] <= generation_next;
         pkt_undone[port] <= 1'b0;
         pkt_copy[port] <= ahead_store && pkt_channel[port] == track_channel &&

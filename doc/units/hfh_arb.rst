@@ -214,7 +214,7 @@ Ahead buffer
 
 The buffer is a single-port RAM of 512 rows of 256 bits (``hfh_ram_sp``) in 64 pages of 8 rows. A stored packet owns whole pages, starting on a fresh page, two merge beats a row. Pages are chained by a link per page, and a channel's run is one chain from ``run_first`` to ``run_last`` with its packets back to back, so a run or a packet goes back to the free list in one step (``splice``).
 
-The free list is a linked list of pages with a head, a tail and a count. The engine takes a stored packet's first page from its head in S4, and a store writer takes each further page when it starts the page. A store that is not behind (``behind == 0``, a session change or a resume included) takes a further page only while more than ``RESERVE_PAGES`` are free, and a store behind only while one is free. The first page of a session change or a resume needs only a free page. A writer that is refused stops writing, drops the rest of the packet and reports ``no_page`` in its end request. A stored-behind packet that is refused ends with its last stored beat marked aborted, so ``hfh_split`` reports it.
+The free list is a linked list of pages with a head, a tail and a count. The engine takes a stored packet's first page from its head in S4, and a store writer takes each further page when it starts the page. The engine never sends the first page itself. Each port registers the head with its decision, and the buffer writes the kept range and queues the deferred item of a packet stored behind at the head when the engine flags them as taken (``keep_taken``, ``defer_taken``). The head is a register, so no path runs from the free list through the engine. A store that is not behind (``behind == 0``, a session change or a resume included) takes a further page only while more than ``RESERVE_PAGES`` are free, and a store behind only while one is free. The first page of a session change or a resume needs only a free page. A writer that is refused stops writing, drops the rest of the packet and reports ``no_page`` in its end request. A stored-behind packet that is refused ends with its last stored beat marked aborted, so ``hfh_split`` reports it.
 
 Two tables of 64 entries are indexed by a packet's first page: the kept range (``keep_t``, written by the engine when the range is fixed) and the packet end (stamp, lead, beats, last beat's bytes, abort mark, written by the writer with the packet's last row).
 
@@ -318,22 +318,26 @@ The table was taken before the merge and the buffer had registered readies and b
      - Worst slack
      - Paths from an input to an output
    * - ``hfh_arb_port`` (one of four)
-     - 7,360
-     - +121.6 ps
+     - 7,333
+     - +130.3 ps
+     - none
+   * - ``hfh_arb_replay``
+     - 1,862
+     - +257.8 ps
      - none
    * - ``hfh_arb_merge``
      - 15,086
      - +170.2 ps
      - none
    * - ``hfh_arb_buffer``
-     - 17,466
-     - +103.3 ps
+     - 17,062
+     - +133.8 ps
      - none
    * - ``hfh_arb_engine``
-     - 23,168
-     - -55.7 ps
-     - ``free_page`` to ``keep_page``, ``defer_item`` and ``decision``
+     - 23,894
+     - +128.8 ps
+     - none
 
-The engine passes the free list head through to its kept-range and deferred-item page fields and to the decision's page. The ports take the page from the buffer directly, so the decision's page is unused.
+The worst paths are a header field into the engine's S1 register, the deferred reader's beat index into ``deferred_valid`` in the buffer, the word index into the live beat in the port and in the replay source, and the shared skid's flag into ``replay_ready`` in the merge.
 
 The engine holds most of its cells in the 64-bit compares, the rules and three copies of the 578-bit state word. The buffer holds its links in flops and muxes the writers' rows and first beats into the RAM and the tables. The skids in front of the merge and the writers cost about 6,600 cells in the merge and 6,300 in the buffer, because each holds a whole beat with its descriptor. Each port holds its own template map, the header capture and the skid. A port at the line of the plan would need one template map and one capture plan shared by the four ports.

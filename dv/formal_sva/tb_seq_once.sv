@@ -186,7 +186,7 @@ module tb_seq_once;
         $display(
             "%0t   decision %s end %s behind %0d page %0d first %0d skip %0d count %0d epoch %0d",
             $time, u_check.decision.action.name(), u_check.decision.end_kind.name(),
-            u_check.decision.behind, u_check.decision.page, u_check.decision.first_seq,
+            u_check.decision.behind, u_check.free_page, u_check.decision.first_seq,
             u_check.decision.skip, u_check.decision.count, u_check.decision.epoch);
       end
       if (u_check.token_push) begin

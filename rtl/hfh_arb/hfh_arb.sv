@@ -148,6 +148,7 @@ module hfh_arb #(
   pages_t                         free_count;
   logic                           page_take;
   logic                           keep_write;
+  logic                           keep_taken;
   page_t                          keep_page;
   keep_t                          keep;
   logic                           link_valid;
@@ -156,6 +157,7 @@ module hfh_arb #(
   splice_t                        splice;
   logic        [             1:0] defer_push;
   defer_item_t                    defer_item        [    2];
+  logic        [             1:0] defer_taken;
   logic        [DEFER_FREE_W-1:0] defer_free;
 
   // MERGE
@@ -168,16 +170,8 @@ module hfh_arb #(
   logic                           item_done_valid;
   item_done_t                     item_done;
 
-  // A store's first page is the free list head in the cycle of its decision. The ports take it
-  // from the buffer, so no path runs through the engine on its way.
-  decision_t                      port_decision;
-
-  always_comb begin
-    port_decision      = decision;
-    port_decision.page = free_page;
-  end
-
   // LIVE PORTS
+  // A store starts on the free list head of its decision cycle
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     hfh_arb_port #(
         .CHANNELS(CHANNELS),
@@ -199,7 +193,8 @@ module hfh_arb #(
         .head_ready    (head_ready[port]),
         .head          (head[port]),
         .decision_valid(decision_valid[port]),
-        .decision      (port_decision),
+        .decision      (decision),
+        .decision_page (free_page),
         .end_valid     (end_valid[port]),
         .end_ready     (end_ready[port]),
         .end_req       (end_req[port]),
@@ -269,10 +264,10 @@ module hfh_arb #(
       .chan_read_done   (chan_read_done),
       .chan_read_rsp    (chan_read_rsp),
       .free_valid       (free_valid),
-      .free_page        (free_page),
       .free_count       (free_count),
       .page_take        (page_take),
       .keep_write       (keep_write),
+      .keep_taken       (keep_taken),
       .keep_page        (keep_page),
       .keep             (keep),
       .link_valid       (link_valid),
@@ -281,6 +276,7 @@ module hfh_arb #(
       .splice           (splice),
       .defer_push       (defer_push),
       .defer_item       (defer_item),
+      .defer_taken      (defer_taken),
       .defer_free       (defer_free),
       .token_push       (token_push),
       .token            (token),
@@ -307,6 +303,7 @@ module hfh_arb #(
       .free_count     (free_count),
       .page_take      (page_take),
       .keep_write     (keep_write),
+      .keep_taken     (keep_taken),
       .keep_page      (keep_page),
       .keep           (keep),
       .link_valid     (link_valid),
@@ -315,6 +312,7 @@ module hfh_arb #(
       .splice         (splice),
       .defer_push     (defer_push),
       .defer_item     (defer_item),
+      .defer_taken    (defer_taken),
       .defer_free     (defer_free),
       .deferred_valid (deferred_valid),
       .deferred_ready (deferred_ready),

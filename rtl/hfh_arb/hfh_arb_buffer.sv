@@ -23,6 +23,7 @@ module hfh_arb_buffer #(
 
     // Engine commands
     input logic                 keep_write,
+    input logic                 keep_taken,    // write at free_page instead of keep_page
     input hfh_arb_pkg::page_t   keep_page,
     input hfh_arb_pkg::keep_t   keep,
     input logic                 link_valid,
@@ -32,7 +33,8 @@ module hfh_arb_buffer #(
 
     // Deferred items
     input  logic                     [             1:0] defer_push,
-    input  hfh_arb_pkg::defer_item_t                    defer_item[2],
+    input  hfh_arb_pkg::defer_item_t                    defer_item [2],
+    input  logic                     [             1:0] defer_taken,     // first page is free_page
     output logic                     [DEFER_FREE_W-1:0] defer_free,
 
     // Deferred source of the merge
@@ -342,6 +344,23 @@ module hfh_arb_buffer #(
       .rdata (ram_rdata)
   );
 
+  // PAGES TAKEN BY THE ENGINE
+  // A store decided behind a deferred item starts on the free list head of its decision cycle.
+  // The engine flags it rather than passing the head back, so the page comes from the register here.
+  page_t       keep_addr;
+  defer_item_t defer_pushed[2];
+
+  assign keep_addr = keep_taken ? free_page : keep_page;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      defer_pushed[i] = defer_item[i];
+      if (defer_taken[i]) begin
+        defer_pushed[i].first_page = free_page;
+      end
+    end
+  end
+
   // PACKET TABLES
   // Packet ends are written with the writer's RAM grant, so one arrives a cycle at most. The end
   // of a packet whose first page was already read and is taken again, in this cycle or before,
@@ -365,7 +384,7 @@ module hfh_arb_buffer #(
   ) u_keep (
       .write_clk (clk),
       .write     (keep_write),
-      .write_addr(keep_page),
+      .write_addr(keep_addr),
       .wdata     (keep),
       .read_clk  (clk),
       .read      (table_read),
@@ -425,7 +444,7 @@ module hfh_arb_buffer #(
       .clk              (clk),
       .rst_n            (rst_n),
       .defer_push       (defer_push),
-      .defer_item       (defer_item),
+      .defer_item       (defer_pushed),
       .defer_free       (defer_free),
       .writer_status    (writer_status),
       .writer_last_bytes(writer_last_bytes),
@@ -474,7 +493,7 @@ module hfh_arb_buffer #(
   assert property (@(posedge clk) disable iff (!rst_n) page_granted |-> free_valid)
   else $error("hfh_arb_buffer: a writer took a page from an empty free list");
   assert property (@(posedge clk) disable iff (!rst_n) keep_write |-> !free_valid ||
-      keep_page != free_page || page_take)
+      keep_addr != free_page || page_take)
   else $error("hfh_arb_buffer: kept range written for a free page");
 `endif
 

@@ -53,10 +53,10 @@ module hfh_arb_engine #(
 
     // Buffer
     input  logic                 free_valid,
-    input  hfh_arb_pkg::page_t   free_page,
     input  hfh_arb_pkg::pages_t  free_count,
     output logic                 page_take,
     output logic                 keep_write,
+    output logic                 keep_taken,    // the page is the free list head, taken now
     output hfh_arb_pkg::page_t   keep_page,
     output hfh_arb_pkg::keep_t   keep,
     output logic                 link_valid,
@@ -65,7 +65,8 @@ module hfh_arb_engine #(
     output hfh_arb_pkg::splice_t splice,
 
     output logic                     [             1:0] defer_push,
-    output hfh_arb_pkg::defer_item_t                    defer_item[2],
+    output hfh_arb_pkg::defer_item_t                    defer_item [2],
+    output logic                     [             1:0] defer_taken,     // first page taken now
     input  logic                     [DEFER_FREE_W-1:0] defer_free,
 
     // Merge
@@ -569,7 +570,6 @@ module hfh_arb_engine #(
   end
 
   // DECISION
-  // The first page of a store is the head of the free list in the cycle it is taken.
   always_comb begin
     for (int p = 0; p < int'(PORTS); p++) begin
       decision_valid[p] = s4_valid && s4_decide && (s4_port == port_t'(p));
@@ -579,7 +579,6 @@ module hfh_arb_engine #(
         end_kind: s4_end_kind,
         behind: s4_behind,
         ticket: s4_decision_ticket,
-        page: free_page,
         first_seq: s4_kept_first,
         skip: s4_kept_skip,
         count: s4_kept_count,
@@ -591,9 +590,12 @@ module hfh_arb_engine #(
   end
 
   // BUFFER COMMANDS
+  // A page taken in S4 is the free list head, which the buffer and the ports read for themselves.
+  // Only the taken flags go out, so that no path runs from free_page through the engine.
   assign page_take = s4_valid && s4_page_take;
   assign keep_write = s4_valid && s4_keep_write;
-  assign keep_page = s4_keep_taken ? free_page : s4_keep_page;
+  assign keep_taken = s4_keep_taken;
+  assign keep_page = s4_keep_page;
   assign keep = '{
           channel: s4_channel,
           origin: s4_line ? ORIGIN_B : ORIGIN_A,
@@ -614,11 +616,12 @@ module hfh_arb_engine #(
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       defer_push[i] = s4_valid && s4_defer_push[i];
+      defer_taken[i] = s4_defer_taken[i];
       defer_item[i] = '{
           kind: s4_defer_kind[i],
           channel: s4_channel,
           ticket: s4_defer_ticket[i],
-          first_page: s4_defer_taken[i] ? free_page : s4_defer_page[i],
+          first_page: s4_defer_page[i],
           packets: s4_defer_packets[i],
           port: s4_port
       };

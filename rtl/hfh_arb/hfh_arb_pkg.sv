@@ -86,7 +86,6 @@ package hfh_arb_pkg;
     end_kind_e end_kind;
     logic      behind;      // DECIDE_STORE with the kept range fixed now (stored behind)
     ticket_t   ticket;      // DECIDE_FORWARD and behind stores
-    page_t     page;        // DECIDE_STORE: first page, which names the stored packet
     seq_t      first_seq;   // first kept sequence
     count_t    skip;        // messages framed and dropped ahead of first_seq
     count_t    count;       // kept messages

@@ -30,6 +30,7 @@ module hfh_arb_port #(
     output hfh_arb_pkg::head_t     head,
     input  logic                   decision_valid,
     input  hfh_arb_pkg::decision_t decision,
+    input  hfh_arb_pkg::page_t     decision_page,  // first page of a store, with the decision
 
     output logic                  end_valid,
     input  logic                  end_ready,
@@ -189,6 +190,7 @@ module hfh_arb_port #(
   tmpl_t                      next_template_q;
   plan_t                      next_plan_q;
   decision_t                  decision_q;
+  page_t                      page_q;
   logic                       aborted_q;
 
   // HEADER CAPTURE
@@ -476,6 +478,7 @@ module hfh_arb_port #(
       decision_q.end_kind <= END_NONE;
     end else if (decision_valid && decision.action != DECIDE_RETRY) begin
       decision_q <= decision;
+      page_q     <= decision_page;
     end
   end
 
@@ -587,7 +590,7 @@ module hfh_arb_port #(
   always_comb begin
     store          = '0;
     store.first    = !sent;
-    store.page     = decision_q.page;
+    store.page     = page_q;
     store.behind   = decision_q.behind;
     store.end_kind = decision_q.end_kind;
     store.head     = head;

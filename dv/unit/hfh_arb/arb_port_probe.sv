@@ -9,6 +9,7 @@ module arb_port_probe #(
     input hfh_arb_pkg::head_t     head,
     input logic                   decision_valid,
     input hfh_arb_pkg::decision_t decision,
+    input hfh_arb_pkg::page_t     decision_page,
     input logic                   end_valid,
     input logic                   end_ready,
     input hfh_arb_pkg::end_req_t  end_req
@@ -34,7 +35,8 @@ module arb_port_probe #(
         waited++;
       end
       if (decision_valid) begin
-        decision_log.push_back('{port: PORT, cycle: now_cycle, decision: decision});
+        decision_log.push_back('{port: PORT, cycle: now_cycle, decision: decision,
+                               page: decision_page});
       end
       if (end_valid && end_ready) begin
         end_log.push_back('{port: PORT, cycle: now_cycle, req: end_req});
@@ -54,6 +56,7 @@ bind hfh_arb_port arb_port_probe #(
     .head          (head),
     .decision_valid(decision_valid),
     .decision      (decision),
+    .decision_page (decision_page),
     .end_valid     (end_valid),
     .end_ready     (end_ready),
     .end_req       (end_req)

@@ -4,6 +4,7 @@ package arb_tb_pkg;
   import hfh_pkg::*;
   import hfh_arb_pkg::head_t;
   import hfh_arb_pkg::decision_t;
+  import hfh_arb_pkg::page_t;
   import hfh_arb_pkg::end_req_t;
 
   localparam int unsigned CHANNELS = 64;
@@ -190,6 +191,7 @@ package arb_tb_pkg;
     int        port;
     longint    cycle;
     decision_t decision;
+    page_t     page;      // first page of a store
   } decision_rec_t;
 
   typedef struct {

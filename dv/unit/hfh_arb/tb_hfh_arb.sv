@@ -213,8 +213,7 @@ module tb_hfh_arb;
       $display(
           "[%0d]   decision port %0d %s %s behind %0d ticket %0d page %0d keep %0d+%0d skip %0d",
           d.cycle, d.port, d.decision.action.name(), d.decision.end_kind.name(), d.decision.behind,
-          d.decision.ticket, d.decision.page, d.decision.first_seq, d.decision.count,
-          d.decision.skip);
+          d.decision.ticket, d.page, d.decision.first_seq, d.decision.count, d.decision.skip);
       decisions_traced++;
     end
     if (trace && rst_n && hole_evt_valid && hole_evt_ready) begin

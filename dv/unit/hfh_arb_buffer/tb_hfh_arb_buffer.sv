@@ -55,6 +55,7 @@ module tb_hfh_arb_buffer;
   pages_t                         free_count;
   logic                           page_take;
   logic                           keep_write;
+  logic                           keep_taken;
   page_t                          keep_page;
   keep_t                          keep;
   logic                           link_valid;
@@ -63,6 +64,7 @@ module tb_hfh_arb_buffer;
   splice_t                        splice;
   logic        [             1:0] defer_push;
   defer_item_t                    defer_item      [    2];
+  logic        [             1:0] defer_taken;
   logic        [DEFER_FREE_W-1:0] defer_free;
   logic                           deferred_valid;
   logic                           deferred_ready;
@@ -84,6 +86,7 @@ module tb_hfh_arb_buffer;
       .free_count     (free_count),
       .page_take      (page_take),
       .keep_write     (keep_write),
+      .keep_taken     (keep_taken),
       .keep_page      (keep_page),
       .keep           (keep),
       .link_valid     (link_valid),
@@ -92,6 +95,7 @@ module tb_hfh_arb_buffer;
       .splice         (splice),
       .defer_push     (defer_push),
       .defer_item     (defer_item),
+      .defer_taken    (defer_taken),
       .defer_free     (defer_free),
       .deferred_valid (deferred_valid),
       .deferred_ready (deferred_ready),
@@ -283,6 +287,7 @@ module tb_hfh_arb_buffer;
 
     page_take       = 1'b0;
     keep_write      = 1'b0;
+    keep_taken      = 1'b0;
     keep_page       = '0;
     keep            = '0;
     link_valid      = 1'b0;
@@ -290,6 +295,7 @@ module tb_hfh_arb_buffer;
     splice_valid    = 1'b0;
     splice          = '0;
     defer_push      = '0;
+    defer_taken     = '0;
     defer_item[0]   = '0;
     defer_item[1]   = '0;
     store_end_ready = '0;
@@ -337,17 +343,23 @@ module tb_hfh_arb_buffer;
           taken_ids[port].push_back(id);
           want[port] = -1;
           stat_packets++;
+          // The engine names the page it takes either by the taken flags, with any page in the
+          // fields, or by the page itself
           if (packet.behind) begin
+            bit by_flag;
+            by_flag = chance(50) != 0;
             keep_write = 1'b1;
             keep_busy = 1'b1;
-            keep_page = free_page;
+            keep_taken = by_flag;
+            keep_page = by_flag ? page_t'($urandom()) : free_page;
             keep = packet.keep;
             defer_push[0] = 1'b1;
+            defer_taken[0] = by_flag;
             defer_item[0] = '{
                 kind: DEFER_PACKET,
                 channel: packet.keep.channel,
                 ticket: next_ticket,
-                first_page: free_page,
+                first_page: by_flag ? page_t'($urandom()) : free_page,
                 packets: '0,
                 port: port_t'(port)
             };
@@ -666,9 +678,11 @@ module tb_hfh_arb_buffer;
     check_beat      = 0;
     page_take       = 1'b0;
     keep_write      = 1'b0;
+    keep_taken      = 1'b0;
     link_valid      = 1'b0;
     splice_valid    = 1'b0;
     defer_push      = '0;
+    defer_taken     = '0;
     store_end_ready = '0;
     deferred_ready  = 1'b0;
     repeat (3) @(negedge clk);
@@ -804,6 +818,7 @@ module tb_hfh_arb_buffer;
     store_end_ready = '0;
     page_take = 1'b0;
     keep_write = 1'b0;
+    keep_taken = 1'b0;
     keep_page = '0;
     keep = '0;
     link_valid = 1'b0;
@@ -811,6 +826,7 @@ module tb_hfh_arb_buffer;
     splice_valid = 1'b0;
     splice = '0;
     defer_push = '0;
+    defer_taken = '0;
     defer_item[0] = '0;
     defer_item[1] = '0;
     deferred_ready = 1'b0;

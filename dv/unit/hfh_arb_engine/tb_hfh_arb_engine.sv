@@ -62,6 +62,7 @@ module tb_hfh_arb_engine;
   pages_t                            free_count;
   logic                              page_take;
   logic                              keep_write;
+  logic                              keep_taken;
   page_t                             keep_page;
   keep_t                             keep;
   logic                              link_valid;
@@ -70,6 +71,7 @@ module tb_hfh_arb_engine;
   splice_t                           splice;
   logic           [             1:0] defer_push;
   defer_item_t                       defer_item        [           2];
+  logic           [             1:0] defer_taken;
   logic           [DEFER_FREE_W-1:0] defer_free;
   logic                              token_push;
   token_item_t                       token;
@@ -112,10 +114,10 @@ module tb_hfh_arb_engine;
       .chan_read_done   (chan_read_done),
       .chan_read_rsp    (chan_read_rsp),
       .free_valid       (free_valid),
-      .free_page        (free_page),
       .free_count       (free_count),
       .page_take        (page_take),
       .keep_write       (keep_write),
+      .keep_taken       (keep_taken),
       .keep_page        (keep_page),
       .keep             (keep),
       .link_valid       (link_valid),
@@ -124,6 +126,7 @@ module tb_hfh_arb_engine;
       .splice           (splice),
       .defer_push       (defer_push),
       .defer_item       (defer_item),
+      .defer_taken      (defer_taken),
       .defer_free       (defer_free),
       .token_push       (token_push),
       .token            (token),
@@ -1267,6 +1270,7 @@ module tb_hfh_arb_engine;
   port_state_e port_state[NPORTS];
   pkt_t port_pkt[NPORTS];
   decision_t port_dec[NPORTS];
+  page_t port_page[NPORTS];  // a store's first page, the free list head at its decision
   int port_left[NPORTS];
   timed_end_t writer_q[NPORTS][$];
   timed_report_t report_q[$];
@@ -1354,7 +1358,7 @@ module tb_hfh_arb_engine;
     end
     if (d.action == DECIDE_STORE && !d.behind) begin
       int last;
-      last = int'(d.page);
+      last = int'(port_page[port]);
       for (int i = 1; i < p.pages; i++) begin
         int extra;
         extra = free_list.pop_front();
@@ -1362,7 +1366,7 @@ module tb_hfh_arb_engine;
         last = extra;
       end
       r.kind       = END_PROVISIONAL;
-      r.first_page = d.page;
+      r.first_page = port_page[port];
       r.last_page  = page_t'(last);
       r.pages      = pages_t'(p.pages);
       r.no_page    = p.no_page;
@@ -1522,8 +1526,6 @@ module tb_hfh_arb_engine;
           decision_t seen;
           x = exp_dec.pop_front();
           seen = decision;
-          if (x.d.action != DECIDE_STORE) seen.page = '0;
-          else x.d.page = free_page;
           // Only a forwarded or stored-behind packet takes a ticket
           if (!(x.d.action == DECIDE_FORWARD || x.d.behind)) seen.ticket = x.d.ticket;
           if (x.port != p || seen != x.d) begin
@@ -1531,6 +1533,7 @@ module tb_hfh_arb_engine;
           end
           if (port_state[p] != PORT_WAIT) fail($sformatf("decision for idle port %0d", p));
           port_dec[p] = decision;
+          port_page[p] = free_page;
           last_action[p] = decision.action;
           decisions_seen[p]++;
           if (decision.action == DECIDE_RETRY) begin
@@ -1555,16 +1558,25 @@ module tb_hfh_arb_engine;
       end
       for (int i = 0; i < 2; i++) begin
         if (defer_push[i]) begin
+          defer_item_t seen;
+          seen = defer_item[i];
+          if (defer_taken[i]) seen.first_page = free_page;
           if (exp_def.size() == 0) fail("unexpected deferred item");
           else begin
             exp_defer_t x;
             x = exp_def.pop_front();
             if (x.taken) x.item.first_page = free_page;
-            if (defer_item[i] != x.item) begin
-              fail($sformatf("deferred item %p, expected %p", defer_item[i], x.item));
+            if (seen != x.item || defer_taken[i] != x.taken) begin
+              fail($sformatf(
+                   "deferred item %p taken %0b, expected %p taken %0b",
+                   defer_item[i],
+                   defer_taken[i],
+                   x.item,
+                   x.taken
+                   ));
             end
           end
-          merge_push(int'(defer_item[i].channel), 1, defer_item[i]);
+          merge_push(int'(seen.channel), 1, seen);
         end
       end
       if (keep_write) begin
@@ -1573,8 +1585,16 @@ module tb_hfh_arb_engine;
           exp_keep_t x;
           x = exp_keep.pop_front();
           if (x.taken) x.page = int'(free_page);
-          if (keep != x.keep || int'(keep_page) != x.page) begin
-            fail($sformatf("keep page %0d %p, expected page %0d %p", keep_page, keep, x.page, x.keep
+          if (keep != x.keep || keep_taken != x.taken ||
+              int'(keep_taken ? free_page : keep_page) != x.page) begin
+            fail($sformatf(
+                 "keep page %0d taken %0b %p, expected page %0d taken %0b %p",
+                 keep_page,
+                 keep_taken,
+                 keep,
+                 x.page,
+                 x.taken,
+                 x.keep
                  ));
           end
         end

@@ -33,6 +33,7 @@ module tb_hfh_arb_port;
   head_t       head;
   logic        decision_valid;
   decision_t   decision;
+  page_t       decision_page;
   logic        end_valid;
   logic        end_ready;
   end_req_t    end_req;
@@ -64,6 +65,7 @@ module tb_hfh_arb_port;
       .head          (head),
       .decision_valid(decision_valid),
       .decision      (decision),
+      .decision_page (decision_page),
       .end_valid     (end_valid),
       .end_ready     (end_ready),
       .end_req       (end_req),
@@ -87,6 +89,7 @@ module tb_hfh_arb_port;
     bit empty_tail;  // the abort mark comes on an extra word with no bytes
     decide_e script[$];  // retries, then the final action
     decision_t final_decision;
+    page_t final_page;  // first page of a store, shown with the decision
   endclass
 
   // Expected beat, with the range of bytes that carry payload
@@ -370,7 +373,7 @@ module tb_hfh_arb_port;
     frame.final_decision.end_kind     = simple ? END_NONE : end_kind_e'($urandom_range(3));
     frame.final_decision.behind       = 1'($urandom_range(1));
     frame.final_decision.ticket       = ticket_t'($urandom());
-    frame.final_decision.page         = page_t'($urandom());
+    frame.final_page                  = page_t'($urandom());
     frame.final_decision.first_seq    = {$urandom(), $urandom()};
     frame.final_decision.skip         = count_t'($urandom());
     frame.final_decision.count        = count_t'($urandom());
@@ -528,6 +531,7 @@ module tb_hfh_arb_port;
     head_ready     = 1'b0;
     decision_valid = 1'b0;
     decision       = '0;
+    decision_page  = '0;
     end_ready      = 1'b0;
     live_ready     = 1'b0;
     store_ready    = 1'b0;
@@ -563,6 +567,7 @@ module tb_hfh_arb_port;
       end_ready      = $urandom_range(99) < end_percent;
       decision_valid = 1'b0;
       decision       = decision_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+      decision_page  = page_t'($urandom());
       if (decide_wait == 0) begin
         frame = frames[decide_index];
         decision_valid = 1'b1;
@@ -571,6 +576,7 @@ module tb_hfh_arb_port;
           script_step++;
         end else begin
           decision = frame.final_decision;
+          decision_page = frame.final_page;
           script_step = 0;
           if (decision.action == DECIDE_FORWARD) begin
             expect_beats(decide_index, 1'b0);
@@ -690,7 +696,7 @@ module tb_hfh_arb_port;
           as_beat.aborted = store.aborted;
           as_beat.data = store.data;
           check_beat("store", expected, as_beat, store.bytes, store.lead);
-          if (expected.first && (store.page != decided.page || store.behind != decided.behind ||
+          if (expected.first && (store.page != frame.final_page || store.behind != decided.behind ||
               store.end_kind != decided.end_kind || store.stamp != frame.stamp ||
               !head_matches(
                   store.head, expected_head(frame)
