@@ -136,7 +136,7 @@ Hold at a unit's inputs is checked against the unit's own clock tree (about 330 
 - `top_review_25`: after the other line fills a hole of a channel at line rate, the channel's packets are not cut-through again within four packets on every fill (up to 1,204 cycles on seed 1), against the review's fix.
 - `top_random_recovery`, which passed with the previous `hfh_arb`, fails on seed 1 with 6 errors on this tree: records of instrument 9 on channels 6 and 3 show a quote live where the reference model finds none possible (first seen in case `mixed_2` after three merge tokens on channel 6). The cause is not found, so a wrong record after repeated gaps on one channel is possible.
 - The `hfh_arb` review tests `arb_review_25` to `arb_review_29` pass at unit level, where the other line's packets are paced differently from the top-level feed of `top_review_25`.
-- The exactly-once proofs of the `hfh_arb` engine pass at depth 18, but their cover run reaches no delivery of the tracked sequence, and the Verilator run of the same properties (`formal-sva`) stops on the engine's assertion that an item is done for a channel with nothing pending, so the harness does not check the current engine (`formal/known_failures`, `doc/formal.rst`).
+- The exactly-once harness of the `hfh_arb` engine (`formal/seq_once_engine.sv`) no longer matches the engine's ports: it connects the store ends as an array and sets a head field that the engine's request has lost, so `make formal-sva` stops in its build, on this tree and on the tree before it. The proofs were last run on an earlier engine, where they passed at depth 18 while their cover run reached no delivery of the tracked sequence (`formal/known_failures`, `doc/formal.rst`).
 - The latency target is not met: `top_latency` maximum 83 cycles, `top_latency_release` 140 on seed 1. The slowest messages wait ahead of `hfh_split` while the book takes an update every other cycle.
 - `top_ce_reuse_extends_record` still fails: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole.
 - A message that ends in the first half of the 128-bit beat that carries an abort mark is lost with the rest of the frame, so a late abort's `k` can be one message lower than the last complete message received.
