@@ -9,7 +9,7 @@ Type filtering runs at one message a cycle. A message bound for the book (any ac
 Pipeline
 ========
 
-The unit is a stalling pipeline. Every field is gathered from the input window in two steps. The first runs in the cycle the message is taken and leaves a run of the window a few bytes wider than the field's value, so no stage holds the window. Stage A holds these runs while the action arrives from the type table, and finishes the gather for the slot it sends on. A message taken while stage A is busy waits in a skid register in front of it, and its type-table row is caught there when it arrives. ``msg_ready`` is therefore driven from flops, and the message behind a book-bound one is taken in the cycle it is offered. While the skid register is full, ``msg_ready`` is low. Stage C carries one slot a cycle, where a book-bound message fills two slots (bid, then ask with the side or halt flag) and any other message one.
+The unit is a stalling pipeline. Every field is gathered from the input window in two steps. The first runs in the cycle the message is taken and leaves a run of the window a few bytes wider than the field's value, so no stage holds the window. Stage A holds these runs while the action arrives from the type table, and finishes the gather for the slot it sends on. A message taken while stage A is busy waits in a two-entry skid queue in front of it, and its type-table row is caught there when it arrives. ``msg_ready`` is therefore driven from flops, and the messages behind a book-bound one are taken in the cycles they are offered. While the queue is full, ``msg_ready`` is low. Under a backlog, stage A runs at the book's rate of one book-bound message every two cycles, so any cycle in which it is empty costs a book slot. The second entry lets ``hfh_split`` frame ahead through the stretches in which its interleaved sources complete no message. Stage C carries one slot a cycle, where a book-bound message fills two slots (bid, then ask with the side or halt flag) and any other message one.
 
 .. list-table::
    :header-rows: 1

@@ -468,27 +468,37 @@ module hfh_fld #(
     in_held.halted = (halt_flags & halt_inside) != '0;
   end
 
-  // SKID REGISTER
-  // A message taken while stage A is busy waits here, so msg_ready comes from a flop and a
-  // message behind a book-bound one is still taken in the next cycle. Its table row is caught here
-  // when it arrives.
-  logic    skid_valid;
-  logic    skid_fresh;
-  action_e skid_action_held;
-  action_e skid_action;
-  held_t   skid;
-  logic    take;
-  logic    take_to_a;
-  logic    skid_to_a;
+  // SKID QUEUE
+  // Messages taken while stage A is busy wait here, so msg_ready comes from a flop. Under a
+  // backlog stage A runs at the book's rate, so a cycle it spends empty costs a book slot, and the
+  // second entry lets hfh_split frame ahead where its interleaved sources complete no message.
+  // Each entry's table row is caught in the cycle after it is taken.
+  localparam int unsigned SKID_DEPTH = 2;
 
-  logic skid_valid_next;
-  logic init_busy_next;
-  logic host_force_next;
+  typedef logic [1:0] skid_count_t;
+
+  logic                         skid_valid;
+  skid_count_t                  skid_count;
+  logic                         skid_head;
+  logic                         skid_tail;
+  logic                         skid_fresh;
+  logic                         skid_fresh_index;
+  action_e     [SKID_DEPTH-1:0] skid_action_held;
+  action_e     [SKID_DEPTH-1:0] skid_action;
+  held_t       [SKID_DEPTH-1:0] skid;
+  logic                         take;
+  logic                         take_to_a;
+  logic                         skid_to_a;
+  logic                         skid_push;
+
+  skid_count_t                  skid_count_next;
+  logic                         init_busy_next;
+  logic                         host_force_next;
 
   // msg_ready is a register loaded with the next value of its terms. A host access forces its
   // way only after waiting in HOST_READ or HOST_WRITE, and a wait starts from zero, so the force
   // comes exactly one cycle after a refused access at HOST_WAIT_LIMIT - 1.
-  assign skid_valid_next = (take && !a_free) || (skid_valid && !skid_to_a);
+  assign skid_count_next = skid_count + skid_count_t'(skid_push) - skid_count_t'(skid_to_a);
   assign init_busy_next = init_busy && (init_row != row_addr_t'(ROWS - 1));
   assign host_force_next = host_want && !host_access &&
       (host_wait == HOST_WAIT_W'(HOST_WAIT_LIMIT - 1));
@@ -497,38 +507,54 @@ module hfh_fld #(
     if (!rst_n) begin
       msg_ready <= 1'b0;
     end else begin
-      msg_ready <= !skid_valid_next && !init_busy_next && !host_force_next;
+      msg_ready <= (skid_count_next < skid_count_t'(SKID_DEPTH)) && !init_busy_next &&
+          !host_force_next;
     end
   end
 
-  assign take        = msg_valid && msg_ready;
-  assign take_to_a   = take && a_free;
-  assign skid_to_a   = skid_valid && a_free;
-  assign skid_action = skid_fresh ? row_action(ram_rdata, skid.slot) : skid_action_held;
+  assign skid_valid = skid_count != '0;
+  assign take       = msg_valid && msg_ready;
+  assign take_to_a  = take && a_free && !skid_valid;
+  assign skid_to_a  = skid_valid && a_free;
+  assign skid_push  = take && !take_to_a;
+  assign skid_tail  = skid_head ^ skid_count[0];
+
+  always_comb begin
+    for (int unsigned index = 0; index < SKID_DEPTH; index++) begin
+      skid_action[index] = (skid_fresh && skid_fresh_index == 1'(index)) ?
+          row_action(ram_rdata, skid[index].slot) : skid_action_held[index];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      skid_valid       <= 1'b0;
+      skid_count       <= '0;
+      skid_head        <= 1'b0;
       skid_fresh       <= 1'b0;
-      skid_action_held <= ACT_IGNORE;
-    end else begin
-      if (take && !a_free) begin
-        skid_valid <= 1'b1;
-      end else if (skid_to_a) begin
-        skid_valid <= 1'b0;
+      skid_fresh_index <= 1'b0;
+      for (int unsigned index = 0; index < SKID_DEPTH; index++) begin
+        skid_action_held[index] <= ACT_IGNORE;
       end
-      skid_fresh <= type_read && !a_free;
-      if (take && !a_free) begin
-        skid_action_held <= ACT_IGNORE;
-      end else if (skid_fresh) begin
-        skid_action_held <= skid_action;
+    end else begin
+      skid_count <= skid_count_next;
+      if (skid_to_a) begin
+        skid_head <= !skid_head;
+      end
+      skid_fresh       <= type_read && skid_push;
+      skid_fresh_index <= skid_tail;
+      for (int unsigned index = 0; index < SKID_DEPTH; index++) begin
+        if (skid_push && skid_tail == 1'(index)) begin
+          skid_action_held[index] <= ACT_IGNORE;
+        end else begin
+          skid_action_held[index] <= skid_action[index];
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take && !a_free) begin
-      skid <= in_held;
+    if (skid_push) begin
+      skid[skid_tail] <= in_held;
     end
   end
 
@@ -567,7 +593,7 @@ module hfh_fld #(
       a_action_held <= ACT_IGNORE;
     end else begin
       if (a_load) begin
-        a_action_held <= skid_valid ? skid_action : ACT_IGNORE;
+        a_action_held <= skid_valid ? skid_action[skid_head] : ACT_IGNORE;
       end else if (a_fresh) begin
         a_action_held <= a_action;
       end
@@ -587,7 +613,7 @@ module hfh_fld #(
 
   always_ff @(posedge clk) begin
     if (a_load) begin
-      a_held <= skid_valid ? skid : in_held;
+      a_held <= skid_valid ? skid[skid_head] : in_held;
     end
   end
 
@@ -693,8 +719,11 @@ module hfh_fld #(
   assert property (@(posedge clk) disable iff (!rst_n) msg_valid && !msg_ready |=> msg_valid)
   else $error("hfh_fld: message withdrawn before it was taken");
   assert property (@(posedge clk) disable iff (!rst_n)
-                   msg_ready == (!skid_valid && !init_busy && !host_force))
+                   msg_ready == ((skid_count < skid_count_t'(SKID_DEPTH)) && !init_busy &&
+                   !host_force))
   else $error("hfh_fld: message ready register disagrees with its terms");
+  assert property (@(posedge clk) disable iff (!rst_n) skid_count <= skid_count_t'(SKID_DEPTH))
+  else $error("hfh_fld: skid queue overrun");
   assert property (@(posedge clk) disable iff (!rst_n) init_busy |-> !msg_ready && !host_req_ready)
   else $error("hfh_fld: transfer accepted during initialization");
   assert property (@(posedge clk) disable iff (!rst_n) !(type_read && host_access))
