@@ -489,7 +489,7 @@ Throughput and recovery meet their targets on every seed. Latency does not, sinc
    * - ``top_ticker_hitless``
      - 12 commands, 3,251 messages of changed tickers, 697 of them looked up while a command could take effect (14 took the new entry), every other message applied as the model predicts
    * - ``top_venue_burst``
-     - 3,176 pairs of updates of one instrument from two venues in adjacent book slots, 30 right after a clear of the best bid and 30 after a clear of the best ask, longest run 96 records two cycles apart
+     - 3,464 pairs of updates of one instrument from two venues in adjacent book slots, 40 right after a clear of the best bid and 40 after a clear of the best ask, longest run 48 records two cycles apart
 
 We ran the gate-level test on the RTL with ``make gate-rtl`` and on the synthesized netlist of the reduced build (``1_2_yosys.v`` of ``make gate``) in Icarus 13. The routed netlist was not tested, because no layout of this tree has been finished.
 

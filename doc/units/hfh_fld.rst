@@ -150,6 +150,12 @@ Area and timing
    * - this tree, stage A and the skid register with their actions reset
      - 24,565
      - +265.7 ps
+   * - the same with the present unit SDC
+     - 24,565
+     - -67.7 ps
+   * - two-entry skid queue, present unit SDC
+     - 26,192
+     - -112.7 ps
 
 The flow's own synthesis of this unit alone with ``syn/unit.sdc``, before placement at the slow corner, gives these figures.
 
@@ -169,7 +175,7 @@ The flow's own synthesis of this unit alone with ``syn/unit.sdc``, before placem
      - 25,684
      - +356.2 ps
 
-The budget in the architecture's area plan is 10,000 cells, which this unit still misses, by more than before. The old worst path ran from ``template_id`` through the template select, the start of a field, a whole byte gather and the byte-order shift into stage A. Both the select and the gather drive hundreds of loads, and before placement each of them cost about 500 ps of buffering, so together they did not fit in the cycle with 20% of it given to the input. Splitting the gather across the input register costs the wider runs in stage A and in the skid register, and the starts formed for every template add five sets of eight small adders. The worst path now runs in stage C, from the held sum through times 100, times 10 and the add into the output register.
+The budget in the architecture's area plan is 10,000 cells, which this unit still misses, by more than before. The old worst path ran from ``template_id`` through the template select, the start of a field, a whole byte gather and the byte-order shift into stage A. Both the select and the gather drive hundreds of loads, and before placement each of them cost about 500 ps of buffering, so together they did not fit in the cycle with 20% of it given to the input. Splitting the gather across the input register costs the wider runs in stage A and in the skid register, and the starts formed for every template add five sets of eight small adders. With the earlier unit SDC the worst path ran in stage C, from the held sum through times 100, times 10 and the add into the output register. The present unit SDC lets an input arrive 40% into the period, and the worst path then runs from the type byte of the input window to the address of the type table, which misses the clock. No path runs from an input to an output.
 
 Verification
 ============

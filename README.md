@@ -52,7 +52,7 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | not met: `top_throughput` had no drop over 10,000 messages on seed 1 on this tree (on the previous tree none on seeds 1 and 3 and 8 frames on seed 2, not run again on seeds 2 and 3), and `top_throughput_offsets` dropped one frame over 10,000 messages on seed 1 (both feeds packetize B differently in their second half, beyond the requirement, and there the overlapping heads cross the merge). The 100,000-message runs were not made on this tree | `make test` (10,000 messages, seed 1), `make -f dv/top/top.mk measure` for 100,000 |
-| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: `top_latency` maximum 83 cycles over 7,226 messages on seed 1, first messages of a packet maximum 79; `top_latency_release` maximum 140; `top_latency_replay` maximum 39 on seed 1 (met; 41 on seed 2 on the previous tree, not run again); `top_review_29` (four headers within two cycles) first messages maximum 35, all messages maximum 36; the first packets of `top_session_start_all` median 29, maximum 35 | `make test` |
+| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: `top_latency` maximum 82 cycles over 7,240 messages on seed 1, first messages of a packet maximum 79; `top_latency_release` maximum 140; `top_latency_replay` maximum 39 on seed 1 (met; 41 on seed 2 on the previous tree, not run again); `top_review_29` (four headers within two cycles) first messages maximum 35, all messages maximum 36; the first packets of `top_session_start_all` median 29, maximum 35 | `make test` |
 | Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met on seed 1: 643 cycles from the gap event to the last of 76 sweep records | `make test` (`top_recovery`) |
 | Area per venue entry | at most 136 bits | met: 133.6 bits stored per venue entry in the book's macros | `make synth` |
 | Standard cells | under 120,000 outside the macros at full size | not met: 227,769 | `make synth` |
@@ -137,7 +137,7 @@ Hold at a unit's inputs is checked against the unit's own clock tree (about 330 
 - `top_random_recovery`, which passed with the previous `hfh_arb`, fails on seed 1 with 6 errors on this tree: records of instrument 9 on channels 6 and 3 show a quote live where the reference model finds none possible (first seen in case `mixed_2` after three merge tokens on channel 6). The cause is not found, so a wrong record after repeated gaps on one channel is possible.
 - The `hfh_arb` review tests `arb_review_25` to `arb_review_29` pass at unit level, where the other line's packets are paced differently from the top-level feed of `top_review_25`.
 - The exactly-once proofs of the `hfh_arb` engine pass at depth 18, but their cover run reaches no delivery of the tracked sequence, and the Verilator run of the same properties (`formal-sva`) stops on the engine's assertion that an item is done for a channel with nothing pending, so the harness does not check the current engine (`formal/known_failures`, `doc/formal.rst`).
-- The latency target is not met: `top_latency` maximum 83 cycles, `top_latency_release` 140 on seed 1. The slowest messages wait ahead of `hfh_split` while the book takes an update every other cycle.
+- The latency target is not met: `top_latency` maximum 82 cycles, `top_latency_release` 140 on seed 1. The slowest messages wait ahead of `hfh_split` while the book takes an update every other cycle.
 - `top_ce_reuse_extends_record` still fails: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole.
 - A message that ends in the first half of the 128-bit beat that carries an abort mark is lost with the rest of the frame, so a late abort's `k` can be one message lower than the last complete message received.
 - Replay packets are still admitted by `hfh_gap` at their header and streamed to `hfh_arb`, one packet at a time per channel, not stored whole and admitted at their last beat as the plan describes. `hfh_split` now reports the end of every replay packet, so nothing predicts a report.
