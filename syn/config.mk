@@ -46,8 +46,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 # Some blocks of hfh_arb, and hfh_sym, hfh_csr and hfh_split, have two to three thousand ports for
 # their cells, so their dies are sized for the pins and the routing at the edges. hfh_gap, hfh_book
-# and the hfh_arb buffer get room for the hold buffers on their wide inputs.
-HFH_UTILIZATION := hfh_arb_replay:12 hfh_arb_port:18 hfh_arb_merge:20 hfh_arb_buffer:15 \
+# and the hfh_arb engine and buffer get room for the hold buffers on their wide inputs.
+HFH_UTILIZATION := hfh_arb_replay:12 hfh_arb_port:18 hfh_arb_merge:20 hfh_arb_buffer:15 hfh_arb_engine:15 \
   hfh_sym:20 hfh_csr:20 hfh_split:22 hfh_gap:15 hfh_book:18
 export CORE_UTILIZATION = $(or $(patsubst $(HFH_TOP):%,%,$(filter $(HFH_TOP):%,$(HFH_UTILIZATION))),25)
 export PLACE_DENSITY = 0.55
