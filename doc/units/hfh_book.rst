@@ -191,7 +191,7 @@ Ports
    * - ``book_read_done``, ``book_read_rsp``
      - out
      - ``book_read_rsp_t``
-     - venue entry of the requested venue with read-time liveness, and the consolidated entry, six cycles after the grant, valid in the cycle of ``book_read_done``
+     - venue entry of the requested venue with read-time liveness, and the consolidated entry, seven cycles after the grant, from a register, valid in the cycle of ``book_read_done``
    * - ``sweep_valid``, ``sweep_ready``, ``sweep``
      - in
      - ``sweep_req_t``

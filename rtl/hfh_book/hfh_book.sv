@@ -86,6 +86,8 @@ module hfh_book #(
   logic                        init_last;
   logic                        init_next;
   logic                        read_finish;
+  logic                        read_done;  // read result in the record register
+  read_rsp_t                   read_rsp;
   logic                        read_busy_next;
   logic                        token_open;  // granted, marker not yet sent
   logic                        token_ok;
@@ -627,14 +629,14 @@ module hfh_book #(
       rec_valid        <= 1'b0;
       dirty_push_valid <= 1'b0;
       conflate_valid   <= 1'b0;
-      book_read_done   <= 1'b0;
+      read_done        <= 1'b0;
       stat_inc         <= '0;
       stat_message     <= '0;
     end else begin
       rec_valid <= write_cycle && late_valid && (late_op.kind == OP_TOKEN || send);
       dirty_push_valid <= write_cycle && late_valid && push;
       conflate_valid <= write_cycle && late_valid && conflate;
-      book_read_done <= write_cycle && late_valid && (late_op.kind == OP_READ);
+      read_done <= write_cycle && late_valid && (late_op.kind == OP_READ);
       stat_inc.valid <= write_cycle && early_valid && dropped;
       stat_inc.id <= STAT_ID_W'(CHAN_STAT_BASE + 16 * early_op.update.channel +
                                 STAT_CHAN_REPLAY_STALE);
@@ -666,10 +668,10 @@ module hfh_book #(
     dirty_push_instrument <= late_op.instrument;
   end
 
-  // The response is read in the cycle of book_read_done. A read writes nothing, so the entry
-  // its result left for the consolidated write is the stored one. The record register holds
-  // the trigger and, in its view, the quotes of the venue read.
-  assign book_read_rsp = '{
+  // The response is taken in the cycle of read_done. A read writes nothing, so the entry its
+  // result left for the consolidated write is the stored one. The record register holds the
+  // trigger and, in its view, the quotes of the venue read.
+  assign read_rsp = '{
           entry:
           entry_of
           (
@@ -685,6 +687,22 @@ module hfh_book #(
               dirty: cons_write_entry.dirty
           }
       };
+
+  // The response leaves from a register a cycle later, because the consolidated entry comes
+  // through the hazard table's forwarding and missed the output budget
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      book_read_done <= 1'b0;
+    end else begin
+      book_read_done <= read_done;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_done) begin
+      book_read_rsp <= read_rsp;
+    end
+  end
 
   // HOST READ
   // Liveness and the state fields are taken at the merge, which changes no venue for a read
@@ -753,7 +771,7 @@ module hfh_book #(
   else $error("hfh_book: token taken without marker credit");
   assert property (@(posedge clk) disable iff (!rst_n) !(rec_valid && dirty_push_valid))
   else $error("hfh_book: record sent and instrument listed dirty");
-  assert property (@(posedge clk) disable iff (!rst_n) book_read_done |-> $past(read_busy))
+  assert property (@(posedge clk) disable iff (!rst_n) read_done |-> $past(read_busy))
   else $error("hfh_book: read response with no read");
   for (genvar venue = 0; venue < VENUES; venue++) begin : g_merge_check
     assert property (@(posedge clk) disable iff (!rst_n)

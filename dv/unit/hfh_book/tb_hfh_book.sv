@@ -488,7 +488,7 @@ module tb_hfh_book;
             trigger: m_trigger[instrument],
             dirty: m_dirty[instrument]
         };
-        expected_reads.push_back('{due: due, rsp: rsp});
+        expected_reads.push_back('{due: due + 1, rsp: rsp});
       end
       EV_SWEEP:    model_sweep(operation, credit, due);
       EV_INIT: begin
