@@ -55,7 +55,7 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: `top_latency` maximum 82 cycles over 7,240 messages on seed 1, first messages of a packet maximum 79; `top_latency_release` maximum 140; `top_latency_replay` maximum 39 on seed 1 (met; 41 on seed 2 on the previous tree, not run again); `top_review_29` (four headers within two cycles) first messages maximum 35, all messages maximum 36; the first packets of `top_session_start_all` median 29, maximum 35 | `make test` |
 | Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met on seed 1: 643 cycles from the gap event to the last of 76 sweep records | `make test` (`top_recovery`) |
 | Area per venue entry | at most 136 bits | met: 133.6 bits stored per venue entry in the book's macros | `make synth` |
-| Standard cells | under 120,000 outside the macros at full size | not met: 227,769 | `make synth` |
+| Standard cells | under 120,000 outside the macros at full size | not met: 242,352, before the skid queue of `hfh_fld` (about 1,600 cells) and the read response register of `hfh_book` | `make synth` |
 | Core clock | 600 MHz at the slow corner | met before placement: worst setup slack +151.8 ps at a period of 1,666.667 ps, inside the compare tree of `hfh_book`. The seven blocks whose layout finished meet it after routing at both corners, and the layout of `hfh_book` showed -597 ps after placement (Layout) | `make synth`, `make pnr` |
 | Receive clocks | 390.625 MHz at the slow corner | met: +1,368.3 ps on each receive clock | `make synth` |
 | Coverage | 90% of RTL lines and branches | 99.1% of lines (5,428 of 5,476) and 98.5% of branches (2,169 of 2,203) in total, 136 of 140 cover points, on seeds 1 to 3 on the tree before the unit rebuilds of this one (not run again since). Every unit is above 90%, the shared library has 89.3% of its lines and `hfh_top` 87.5% of its branches, and four cover points were never hit (known issues). The target fails on those points and on 20 failed runs, all of them listed: 18 runs of the tests in `dv/known_failures.txt`, `top_throughput` on seed 2 and `top_latency_replay` on seed 2 | `make coverage` |
@@ -63,26 +63,26 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: 7 of the 16 blocks of `make pnr` met it (`hfh_rx`, `hfh_hdr`, `hfh_arb_port`, `hfh_arb_replay`, `hfh_arb_merge`, `hfh_sweep`, `hfh_out`), and the others missed or were not finished (Layout below) | `make pnr` |
 | Gate-level test | one top-level test on the synthesized netlist from X in Icarus, every control output known after reset | met for the synthesized netlist: `syn/gate_tb.v` (initialization, configuration, two frames of one session through to their records and the session event, each compared with values computed from the frames) passes on this tree's synthesized reduced netlist in Icarus in 280 s, with every control output known in every cycle after reset, and on the RTL in Verilator from random initial values (`make gate-rtl`). The routed netlist was not tested | `make gate`, `make pnr`, `make gate-rtl` |
 
-`make synth` maps the full build module by module (`SYNTH_HIERARCHICAL`). It ran to its end on this tree, before the room check of the `hfh_arb` engine was sized by operation kind, pinned to six cores beside other builds, and the figures in this section come from that run. Its report gives the total, cells by unit against the area plan, macros by unit and shape, stored bits per venue entry and the worst slack of each clock, and it fails when a section is missing or a target is missed, as it did here for the cell total.
+`make synth` maps the full build module by module (`SYNTH_HIERARCHICAL`). It ran to its end on this tree before the two-entry skid queue of `hfh_fld` and the host read response register of `hfh_book`, pinned to six cores beside other builds, and the figures in this section come from that run. Its report gives the total, cells by unit against the area plan, macros by unit and shape, stored bits per venue entry and the worst slack of each clock, and it fails when a section is missing or a target is missed, as it did here for the cell total.
 
-Cells of each unit in that run, against the lines of the area plan in `doc/architecture.rst`, and the flat synthesis of each unit alone (`make timing-<unit>`, ASAP7 cells outside the macros, worst setup slack at the slow corner). The `make timing-<unit>` figures of `hfh_gap` and `hfh_out` were taken on this tree's RTL of the unit with the earlier unit SDC, which gave every port 20% of the period. Those of `hfh_arb`, `hfh_book` and `hfh_sym` were taken on this tree with the present unit SDC, which lets an input arrive 40% into the period, and their `make synth` figures come from their RTL before their registered readies and skid registers. Those of `hfh_rx`, `hfh_hdr`, `hfh_chan` and `hfh_sweep` come from earlier trees, and the RTL of these units has not changed since. `make timing-<unit>` was not run on this tree for `hfh_split`, `hfh_fld` and `hfh_csr`:
+Cells of each unit in that run, against the lines of the area plan in `doc/architecture.rst`, and the flat synthesis of each unit alone on this tree (`make timing-<unit>`, ASAP7 cells outside the macros, worst setup slack at the slow corner before placement, with the unit SDC). The unit SDC lets a unit input arrive 40% into the period (Layout), and before placement no clock tree delays the capturing flop, so a path from an input has less of the cycle here than in a layout:
 
 | Unit | Line | `make synth`, whole block | `make timing-<unit>` | Worst slack alone (ps) |
 |---|---|---|---|---|
-| `hfh_rx`, each of 4 | 1,500 | 5,696 for four | 1,357 | +849 |
-| `hfh_hdr`, each of 4 | 3,000 | 12,046 for four | 3,078 | +554 |
-| `hfh_chan` | 4,000 | 3,607 | 3,484 | +441 |
-| `hfh_arb` | 24,000 | 79,413 | 83,406 | +158.3 |
-| `hfh_gap` | 9,000 | 13,667 | 12,636 | +240.6 |
-| `hfh_split` | 12,000 | 25,727 | not run | |
-| `hfh_fld` | 10,000 | 26,281 | not run | |
-| `hfh_sym` | 7,000 | 12,054 | 13,376 | +32.1 |
-| `hfh_book` | 20,000 | 21,966 | 21,814 | +40.3 |
-| `hfh_sweep` | 1,500 | 1,491 | 1,379 | +774 |
-| `hfh_out` | 3,500 | 3,287 | 3,166 | +826.8 |
-| `hfh_csr` | 6,000 | 22,301 | not run | |
-| top | 1,000 | 233 | | |
-| total | 116,000 | 227,769 | | |
+| `hfh_rx`, each of 4 | 1,500 | 5,696 for four | 1,357 | +293.0 |
+| `hfh_hdr`, each of 4 | 3,000 | 12,046 for four | 3,078 | +541.5 |
+| `hfh_chan` | 4,000 | 3,607 | 3,484 | +107.4 |
+| `hfh_arb` | 24,000 | 90,593 | 82,839 | +103.1 |
+| `hfh_gap` | 9,000 | 15,184 | 13,908 | +119.0 |
+| `hfh_split` | 12,000 | 26,701 | 26,658 | +108.4 |
+| `hfh_fld` | 10,000 | 26,188 | 26,192 | -112.7 |
+| `hfh_sym` | 7,000 | 13,354 | 13,309 | +6.2 |
+| `hfh_book` | 20,000 | 21,755 | 22,842 | +85.0 |
+| `hfh_sweep` | 1,500 | 1,491 | 1,379 | +440.5 |
+| `hfh_out` | 3,500 | 3,287 | 3,166 | +288.4 |
+| `hfh_csr` | 6,000 | 22,226 | 21,927 | +256.9 |
+| top | 1,000 | 224 | | |
+| total | 116,000 | 242,352 | | |
 
 Macros by unit and shape in the same `make synth` run:
 
@@ -129,9 +129,10 @@ Hold at a unit's inputs is checked against the unit's own clock tree (about 330 
 | `hfh_csr` | earlier RTL and settings | not met: global routing ended with congestion; the layout of this tree was not reached | | | | |
 ## Known issues
 
-- The block is 227,769 cells against its budget of 120,000 in `make synth`, so `make synth` fails. `hfh_arb` is built to the plan of `doc/architecture.rst` (no message walkers, one hole and one run per channel, tickets checked at the merge, pages owned per packet) and is 83,406 cells alone against its line of 24,000 (`make timing-hfh_arb`, worst slack +158.3 ps). The one-entry skids behind the registered readies of the merge and the store writers account for about 12,900 of them (`doc/units/hfh_arb.rst`). This is the third attempt at that line, and the miss stays.
-- In `make synth`, `hfh_gap` (13,667 against 9,000), `hfh_split` (25,727 against 12,000), `hfh_fld` (26,281 against 10,000), `hfh_sym` (12,054 against 7,000), `hfh_book` (21,966 against 20,000), `hfh_csr` (22,301 against 6,000) and `hfh_hdr` (12,046 against 12,000 for four ports) are over their lines. `hfh_fld` grew by about 3,000 cells when its field gathers were split over two stages to meet the clock.
-- `hfh_gap`, `hfh_out` and `hfh_sym` keep a few shallow combinational readies (`doc/units` of each unit).
+- The block is 242,352 cells against its budget of 120,000 in `make synth`, so `make synth` fails. `hfh_arb` is built to the plan of `doc/architecture.rst` (no message walkers, one hole and one run per channel, tickets checked at the merge, pages owned per packet) and is 82,839 cells alone against its line of 24,000 (`make timing-hfh_arb`, worst slack +103.1 ps). The one-entry skids behind the registered readies of the merge and the store writers account for about 12,900 of them (`doc/units/hfh_arb.rst`). This is the third attempt at that line, and the miss stays.
+- In `make synth`, `hfh_gap` (15,184 against 9,000), `hfh_split` (26,701 against 12,000), `hfh_fld` (26,188 against 10,000), `hfh_sym` (13,354 against 7,000), `hfh_book` (21,755 against 20,000), `hfh_csr` (22,226 against 6,000) and `hfh_hdr` (12,046 against 12,000 for four ports) are over their lines. The registered readies and skids that removed every combinational path across a unit boundary added about 1,500 cells to `hfh_gap`, 1,400 to `hfh_sym` and 1,600 to `hfh_fld`.
+- No unit and no block of `hfh_arb` has a combinational path from an input to an output (a query of every such path on the netlists of `make timing-<unit>`, and of each `hfh_arb` block synthesized alone, finds none). Some outputs still pass through a few gates after their register, and in a layout the unit's clock tree delays that register, so they can miss the 40% output budget: `host_req_ready` of `hfh_sym` missed it by 132 ps after the clock tree step of a layout on an earlier tree, and `live` of `hfh_arb_port` and `chan_epoch` of `hfh_out` by 21 and 1 ps before routing repaired them.
+- `hfh_fld` alone misses the clock by 112.7 ps before placement (`make timing-hfh_fld`), on the path from the message input through the type code select to the type table address. A layout adds the capturing macro's clock tree delay to that path, and the layout of an earlier tree met it after the clock tree step, but `hfh_fld` was not laid out on this tree.
 - With the A and B lines packetized differently, the later packet's overlapping head crosses the merge, and the two lines of one channel are served one packet at a time at one word a cycle. `top_throughput_offsets`, which passed with the previous `hfh_arb`, drops one frame over 10,000 messages in its second half, where B is packetized differently at line rate.
 - `top_review_25`: after the other line fills a hole of a channel at line rate, the channel's packets are not cut-through again within four packets on every fill (up to 1,204 cycles on seed 1), against the review's fix.
 - `top_random_recovery`, which passed with the previous `hfh_arb`, fails on seed 1 with 6 errors on this tree: records of instrument 9 on channels 6 and 3 show a quote live where the reference model finds none possible (first seen in case `mixed_2` after three merge tokens on channel 6). The cause is not found, so a wrong record after repeated gaps on one channel is possible.
@@ -149,6 +150,11 @@ Hold at a unit's inputs is checked against the unit's own clock tree (about 330 
 - A frame that a receive reset or an FCS error cuts after its header fields reached `hfh_hdr`, but before the payload word holding the last field is complete, reaches `hfh_arb` without that field, because `hfh_hdr` passes only whole words of an aborted frame. It is dropped in its port and counted only by its port counter, not handled as a late abort. The other line still supplies the range.
 - The path in the `hfh_arb` store writer that takes a packet stored behind while a provisional end waits is reached only by `arb_random` on seed 3. No directed test drives it.
 - The `hfh_arb` engine keeps two token slots and two event pairs for `hfh_split`'s reports, and a report needs no deferred slot, so a report never waits for the deferred queue to drain through `hfh_split` (`arb_report_defer_full`). Reports can still fill the token queue. The token of a report waits behind the items of its channel decided before it, so a burst of cut packets stored behind deferred items of their own channels can still stop the block once the tokens fill all eight slots while three more reports wait in `hfh_arb` and `hfh_split`. That takes at least six such packets before any of their tokens has left, or twelve when no other token waits. No test drives it.
+- `top_reduced_packetized_abort` checks progress, register reads and the model's ledger, but not the contents of records, because the model's record check takes 20 to 90 s a sub-run, and not ingress drops, because its feed is 20.0 Gb/s of UDP payload a port (a 20-byte header beside the 480 bytes of messages), above the stated 19.2, and every sub-run overflows its receive FIFOs 33 to 118 times. Its eight start phases were chosen on the tree before the room change, where three of them hang.
+- On the tree before the room change, at one start phase of the traffic of `top_reduced_packetized_abort` that the test does not use, the block sent an `EVENT_DECLARED` with an empty late range (`[1381, 1381)`), which the model counts as an error. The specification does not say whether an empty range is declared, and this start phase was not run on this tree.
+- The reference model accepts a sequence that has no record of its own when a later sweep record of the same instrument exists, so under sweeps only the channel message counter catches a lost sequence. In one run of that traffic on the tree before the room change, `STAT_CHAN_MESSAGES` of channel 11 counted 3,127 messages against 3,667 in the ledger, and the model passed it.
+- In the same runs, the first sub-run after power-on and alternate later sub-runs, each after a core reset, gave different record counts for the same traffic (5,303 against 7,872), so some state may survive a core reset. This was not traced.
+- In the gate-level simulation the live turn flops of `hfh_arb_merge` go unknown after the first frame for the three ports without traffic, and the statistics ids of `hfh_book`, `hfh_fld` and `hfh_sym` take unknown channels in idle cycles. Both are masked by their valid bits today.
 - The late-abort lag boundary of the specification (the leading frame's duration less 8 core cycles) was measured by a lag sweep with the `top_review_27` testbench outside the suite. `top_review_27` itself checks only lags more than 8 cycles below and 40 cycles above it.
 - `top_throughput` dropped 8 frames over 10,000 messages on seed 2 on the previous tree (seed 1 and seed 3 had none). Seeds 2 and 3 were not run on this tree, and CI runs seed 1, which has no drop.
 - `top_latency_replay` failed on seed 2 with a maximum of 41 cycles over 7,115 messages, against the 40-cycle target. That was measured on the previous tree and not run again on this one. CI runs seed 1, where the maximum is 39.
