@@ -51,9 +51,9 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | not met: `top_throughput` had no drop over 10,000 messages on seed 1 on this tree (on the previous tree none on seeds 1 and 3 and 8 frames on seed 2, not run again on seeds 2 and 3), and `top_throughput_offsets` dropped one frame over 10,000 messages on seed 1 (both feeds packetize B differently in their second half, beyond the requirement, and there the overlapping heads cross the merge). The 100,000-message runs were not made on this tree | `make test` (10,000 messages, seed 1), `make -f dv/top/top.mk measure` for 100,000 |
-| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: `top_latency` maximum 82 cycles over 7,240 messages on seed 1, first messages of a packet maximum 79; `top_latency_release` maximum 140; `top_latency_replay` maximum 39 on seed 1 (met; 41 on seed 2 on the previous tree, not run again); `top_review_29` (four headers within two cycles) first messages maximum 35, all messages maximum 36; the first packets of `top_session_start_all` median 29, maximum 35 | `make test` |
-| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met on seed 1: 643 cycles from the gap event to the last of 76 sweep records | `make test` (`top_recovery`) |
+| Throughput | no ingress drop over 100,000 messages per seed, A and B on all four ports, 24-byte messages back to back at line rate | met on seed 1 over 10,000 messages on this tree: no drop in `top_throughput` or in `top_throughput_offsets`, whose second half packetizes B differently at line rate (beyond the requirement). On the previous tree `top_throughput` dropped 8 frames on seed 2, and seeds 2 and 3 were not run on this tree. The 100,000-message runs were not made on this tree, so the target as stated is not shown | `make test` (10,000 messages, seed 1), `make -f dv/top/top.mk measure` for 100,000 |
+| Latency | at most 40 core cycles from the receive-FIFO write of a message's last word to record `tvalid`, sink ready | not met: `top_latency` maximum 82 cycles over 7,240 messages on seed 1, first messages of a packet maximum 79; `top_latency_release` maximum 138; `top_latency_replay` maximum 39 on seed 1 (met; 41 on seed 2 on an earlier tree, not run again); `top_review_29` (four headers within two cycles) first messages maximum 35, all messages maximum 36; the first packets of `top_session_start_all` median 28, maximum 34 | `make test` |
+| Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met on seed 1: 647 cycles from the gap event to the last of 75 sweep records | `make test` (`top_recovery`) |
 | Area per venue entry | at most 136 bits | met: 133.6 bits stored per venue entry in the book's macros | `make synth` |
 | Standard cells | under 120,000 outside the macros at full size | not met: 242,352, before the skid queue of `hfh_fld` (about 1,600 cells) and the read response register of `hfh_book` | `make synth` |
 | Core clock | 600 MHz at the slow corner | met before placement: worst setup slack +151.8 ps at a period of 1,666.667 ps, inside the compare tree of `hfh_book`. The seven blocks whose layout finished meet it after routing at both corners, and the layout of `hfh_book` showed -597 ps after placement (Layout) | `make synth`, `make pnr` |
@@ -133,12 +133,12 @@ Hold at a unit's inputs is checked against the unit's own clock tree (about 330 
 - In `make synth`, `hfh_gap` (15,184 against 9,000), `hfh_split` (26,701 against 12,000), `hfh_fld` (26,188 against 10,000), `hfh_sym` (13,354 against 7,000), `hfh_book` (21,755 against 20,000), `hfh_csr` (22,226 against 6,000) and `hfh_hdr` (12,046 against 12,000 for four ports) are over their lines. The registered readies and skids that removed every combinational path across a unit boundary added about 1,500 cells to `hfh_gap`, 1,400 to `hfh_sym` and 1,600 to `hfh_fld`.
 - No unit and no block of `hfh_arb` has a combinational path from an input to an output (a query of every such path on the netlists of `make timing-<unit>`, and of each `hfh_arb` block synthesized alone, finds none). Some outputs still pass through a few gates after their register, and in a layout the unit's clock tree delays that register, so they can miss the 40% output budget: `host_req_ready` of `hfh_sym` missed it by 132 ps after the clock tree step of a layout on an earlier tree, and `live` of `hfh_arb_port` and `chan_epoch` of `hfh_out` by 21 and 1 ps before routing repaired them.
 - `hfh_fld` alone misses the clock by 112.7 ps before placement (`make timing-hfh_fld`), on the path from the message input through the type code select to the type table address. A layout adds the capturing macro's clock tree delay to that path, and the layout of an earlier tree met it after the clock tree step, but `hfh_fld` was not laid out on this tree.
-- With the A and B lines packetized differently, the later packet's overlapping head crosses the merge, and the two lines of one channel are served one packet at a time at one word a cycle. `top_throughput_offsets`, which passed with the previous `hfh_arb`, drops one frame over 10,000 messages in its second half, where B is packetized differently at line rate.
-- `top_review_25`: after the other line fills a hole of a channel at line rate, the channel's packets are not cut-through again within four packets on every fill (up to 1,204 cycles on seed 1), against the review's fix.
+- With the A and B lines packetized differently, the later packet's overlapping head crosses the merge, and the two lines of one channel are served one packet at a time at one word a cycle. `top_packetized_rate` and `top_throughput_offsets` pass on seed 1 on this tree, and `top_throughput_offsets` dropped one frame on the tree before the skid queue of `hfh_fld`, so the margin at the stated 19.2 Gb/s a port is small.
+- `top_review_25`: after the other line fills a hole of a channel at line rate, the channel's packets are not cut-through again within four packets on every fill (up to 850 cycles on seed 1), against the review's fix.
 - `top_random_recovery`, which passed with the previous `hfh_arb`, fails on seed 1 with 6 errors on this tree: records of instrument 9 on channels 6 and 3 show a quote live where the reference model finds none possible (first seen in case `mixed_2` after three merge tokens on channel 6). The cause is not found, so a wrong record after repeated gaps on one channel is possible.
 - The `hfh_arb` review tests `arb_review_25` to `arb_review_29` pass at unit level, where the other line's packets are paced differently from the top-level feed of `top_review_25`.
 - The exactly-once harness of the `hfh_arb` engine (`formal/seq_once_engine.sv`) no longer matches the engine's ports: it connects the store ends as an array and sets a head field that the engine's request has lost, so `make formal-sva` stops in its build, on this tree and on the tree before it. The proofs were last run on an earlier engine, where they passed at depth 18 while their cover run reached no delivery of the tracked sequence (`formal/known_failures`, `doc/formal.rst`).
-- The latency target is not met: `top_latency` maximum 82 cycles, `top_latency_release` 140 on seed 1. The slowest messages wait ahead of `hfh_split` while the book takes an update every other cycle.
+- The latency target is not met: `top_latency` maximum 82 cycles, `top_latency_release` 138 on seed 1. The slowest messages wait ahead of `hfh_split` while the book takes an update every other cycle.
 - `top_ce_reuse_extends_record` still fails: a packet cut by an FCS error before any message was delivered does not start its own wait window, so its range is declared only with the next hole.
 - A message that ends in the first half of the 128-bit beat that carries an abort mark is lost with the rest of the frame, so a late abort's `k` can be one message lower than the last complete message received.
 - Replay packets are still admitted by `hfh_gap` at their header and streamed to `hfh_arb`, one packet at a time per channel, not stored whole and admitted at their last beat as the plan describes. `hfh_split` now reports the end of every replay packet, so nothing predicts a report.
