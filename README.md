@@ -56,12 +56,12 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met on seed 1: 647 cycles from the gap event to the last of 75 sweep records | `make test` (`top_recovery`) |
 | Area per venue entry | at most 136 bits | met: 133.6 bits stored per venue entry in the book's macros | `make synth` |
 | Standard cells | under 120,000 outside the macros at full size | not met: 242,352, before the skid queue of `hfh_fld` (about 1,600 cells) and the read response register of `hfh_book` | `make synth` |
-| Core clock | 600 MHz at the slow corner | met before placement: worst setup slack +151.8 ps at a period of 1,666.667 ps, inside the compare tree of `hfh_book`. The seven blocks whose layout finished meet it after routing at both corners, and the layout of `hfh_book` showed -597 ps after placement (Layout) | `make synth`, `make pnr` |
+| Core clock | 600 MHz at the slow corner | met before placement: worst setup slack +151.8 ps at a period of 1,666.667 ps, inside the compare tree of `hfh_book` (`make synth`). The six blocks that were routed meet it at both corners. After the clock tree step, with the boundary budgets of the unit SDC, the layouts of `hfh_book`, `hfh_gap`, `hfh_csr` and (on an earlier tree) `hfh_sym` missed it by 132 to 480 ps (Layout) | `make synth`, `make pnr` |
 | Receive clocks | 390.625 MHz at the slow corner | met: +1,368.3 ps on each receive clock | `make synth` |
 | Coverage | 90% of RTL lines and branches | 99.1% of lines (5,428 of 5,476) and 98.5% of branches (2,169 of 2,203) in total, 136 of 140 cover points, on seeds 1 to 3 on the tree before the unit rebuilds of this one (not run again since). Every unit is above 90%, the shared library has 89.3% of its lines and `hfh_top` 87.5% of its branches, and four cover points were never hit (known issues). The target fails on those points and on 20 failed runs, all of them listed: 18 runs of the tests in `dv/known_failures.txt`, `top_throughput` on seed 2 and `top_latency_replay` on seed 2 | `make coverage` |
 | Mutants | 30 drawn, at most 2 survivors waived | 30 rows. In the `.ci/run` of this tree 28 rows were killed and two survived, both waived with their reasons in the table: row 40 (`hfh_csr`, equivalent by inspection, not proved with eqy) and row 31, which makes `abort_rpt_ready` of `hfh_arb` ignore the engine and loses a report that arrives while the engine holds one, a case that no test outside the listed failures drives (`arb_report_burst` sends reports in bursts and does not reach it) | `make mutants` |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: 7 of the 16 blocks of `make pnr` met it (`hfh_rx`, `hfh_hdr`, `hfh_arb_port`, `hfh_arb_replay`, `hfh_arb_merge`, `hfh_sweep`, `hfh_out`), and the others missed or were not finished (Layout below) | `make pnr` |
-| Gate-level test | one top-level test on the synthesized netlist from X in Icarus, every control output known after reset | met for the synthesized netlist: `syn/gate_tb.v` (initialization, configuration, two frames of one session through to their records and the session event, each compared with values computed from the frames) passes on this tree's synthesized reduced netlist in Icarus in 280 s, with every control output known in every cycle after reset, and on the RTL in Verilator from random initial values (`make gate-rtl`). The routed netlist was not tested | `make gate`, `make pnr`, `make gate-rtl` |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: 6 of the 16 blocks of `make pnr` met it (`hfh_rx`, `hfh_hdr`, `hfh_arb_port`, `hfh_arb_replay`, `hfh_sweep`, `hfh_out`), and the other ten missed or were stopped (Layout below) | `make pnr` |
+| Gate-level test | one top-level test on the synthesized netlist from X in Icarus, every control output known after reset | met for the synthesized netlist: `syn/gate_tb.v` (initialization, configuration, two frames of one session through to their records and the session event, each compared with values computed from the frames) passes on this tree's synthesized reduced netlist in Icarus in 302 s, with every control output known in every cycle after reset, and on the RTL in Verilator from random initial values (`make gate-rtl`). The routed netlists were not tested | `make gate`, `make pnr`, `make gate-rtl` |
 
 `make synth` maps the full build module by module (`SYNTH_HIERARCHICAL`). It ran to its end on this tree before the two-entry skid queue of `hfh_fld` and the host read response register of `hfh_book`, pinned to six cores beside other builds, and the figures in this section come from that run. Its report gives the total, cells by unit against the area plan, macros by unit and shape, stored bits per venue entry and the worst slack of each clock, and it fails when a section is missing or a target is missed, as it did here for the cell total.
 
@@ -107,26 +107,27 @@ The reduced build is past 40,000 cells (265,359 cells in the flow's synthesis of
 
 Hold at a unit's inputs is checked against the unit's own clock tree (about 330 to 420 ps of insertion delay at WC in `hfh_arb_engine`), so the flow inserts thousands of hold buffers on the inputs of the wide units. `syn/repair.tcl` lets the resizer insert up to one buffer per instance instead of its default 20%, hold is repaired to a margin of 20 ps, and the dies of the units with many pins or many hold buffers are sized at a lower utilization (`syn/config.mk`). Macros get power straps of their own at a finer pitch (`syn/pdn.tcl`), because the 4.18 um wide `fakeram_512x8` could fall between two straps of the core grid.
 
-`make pnr` runs at most `PNR_JOBS` blocks at a time (2 by default, 4 threads each), each on its own copy of the sources, and `make pnr-<block>` runs one. It passes only when every block is routed with no router DRC violation and no negative setup or hold slack at either corner, and the gate-level test passes. The table gives each block's last layout here, from runs of `scripts/pnr.sh` with two threads a block beside other builds. The RTL is that of this tree for every block marked so, except for the one-line change of the book's pass start register, which came after the runs.
+`make pnr` runs at most `PNR_JOBS` blocks at a time (2 by default, 4 threads each), each on its own copy of the sources, and `make pnr-<block>` runs one. It passes only when every block is routed with no router DRC violation and no negative setup or hold slack at either corner, and the gate-level test passes. The table gives each block's last layout, all with the present unit SDC, from runs of `scripts/pnr.sh` with two threads a block beside other builds. A block marked "this tree" was laid out from RTL that has not changed since. Two detailed routings at once used about 9 to 11 GB each, and a third was stopped by the machine for lack of memory, so no more than two ran together.
 
-| Block | Tree and settings | Result | Cells | Setup WNS, WC / BC (ps) | Hold WNS, WC / BC (ps) | DRC |
+| Block | Tree | Result | Cells | Setup WNS, WC / BC (ps) | Hold WNS, WC / BC (ps) | DRC |
 |---|---|---|---|---|---|---|
-| `hfh_rx` | RTL unchanged since, earlier settings | met | 3,522 | 685.6 / 918.7 | 52.6 / 15.1 | 0 |
-| `hfh_hdr` | RTL unchanged since, earlier settings | met | 3,678 | 244.3 / 991.3 | 7.8 / 40.5 | 0 |
-| `hfh_chan` | this tree, final settings | not met: detailed routing did not converge (5,810 violations after its first pass, 8.8 GB), ended after about 80 minutes | | | | |
-| `hfh_arb_port` | this tree, final settings | met | 8,199 | 134.2 / 834.3 | 39.5 / 47.7 | 0 |
-| `hfh_arb_replay` | this tree, final settings | met | 2,674 | 739.8 / 1036.9 | 24.6 / 43.2 | 0 |
-| `hfh_arb_engine` | this tree, final settings | not met: clock tree step passed with 17,408 hold buffers; ended in detailed routing when the run was stopped (an earlier run was stopped by the machine for lack of memory at 12 GB there) | | | | |
-| `hfh_arb_buffer` | this tree, final settings | not met: detailed placement failed in the clock tree step at 25% utilization; the run at 15% was stopped in that step | | | | |
-| `hfh_arb_merge` | this tree, final settings | met | 10,552 | 379.2 / 739.6 | 44.4 / 6.3 | 0 |
-| `hfh_gap` | this tree, earlier utilization | not met: detailed placement failed in the clock tree step after hold repair, at 25% utilization; the layout at 15% was not reached | | | | |
-| `hfh_split` | this tree, final settings | not met: ended in detailed routing with 3,270 violations at 30% of its first pass when the run was stopped (an earlier run at 35% had global routing congestion) | | | | |
-| `hfh_fld` | earlier RTL and settings | not met: ended in detailed routing when the run was stopped; the layout of this tree was not reached | | | | |
-| `hfh_sym` | this tree, final settings | not met: detailed routing was stopped by the machine for lack of memory at about 9 GB, beside other layouts | | | | |
-| `hfh_book` | this tree, final settings | not met: setup WNS -597 ps at WC after placement, on the hazard table's venue write entries; stopped in the clock tree step (an earlier run at 35% failed detailed placement there) | | | | |
-| `hfh_sweep` | this tree, final settings | met | 1,536 | 759.2 / 1113.6 | 30.3 / 11.9 | 0 |
-| `hfh_out` | this tree, final settings | met | 8,613 | 551.3 / 888.6 | 97.9 / 17.9 | 0 |
-| `hfh_csr` | earlier RTL and settings | not met: global routing ended with congestion; the layout of this tree was not reached | | | | |
+| `hfh_rx` | this tree | met | 4,209 | 48.0 / 222.4 | 57.6 / 16.5 | 0 |
+| `hfh_hdr` | this tree | met | 3,828 | 246.2 / 506.6 | 28.5 / 40.5 | 0 |
+| `hfh_chan` | this tree | not met: the timing repair of global routing was still working on -31 to -79 ps at the slot register file reads after 40 minutes and was stopped (the layout with the earlier SDC had not converged in detailed routing) | | | | |
+| `hfh_arb_port` | this tree | met | 11,181 | 36.4 / 356.2 | 38.3 / 45.2 | 0 |
+| `hfh_arb_replay` | this tree | met | 2,826 | 68.4 / 372.1 | 32.4 / 34.9 | 0 |
+| `hfh_arb_engine` | this tree | not met: detailed placement failed in the clock tree step after 14,711 hold buffers at 15% utilization (15,334 at 25%) | | | | |
+| `hfh_arb_buffer` | this tree | not met: the clock tree step stopped at the resizer's cap of one hold buffer per instance, with 27,689 hold buffers inserted and hold not yet repaired | | | | |
+| `hfh_arb_merge` | this tree | not met: the clock tree step stopped at the same cap, with 15,163 hold buffers inserted on the inputs of the live skids and hold WNS -38 ps at WC | | | | |
+| `hfh_gap` | this tree | not met: after the clock tree step setup WNS -206.8 ps at WC on the `hole_evt_ready` output, and detailed placement failed after 16,718 hold buffers, most of them at the hole event intake | | | | |
+| `hfh_split` | this tree | not met: setup and hold met after global routing (+0.9 and +20.0 ps at WC), and detailed routing had 12,546 violations at 30% of its first pass after 40 minutes at 11.6 GB, when it was stopped | | | | |
+| `hfh_fld` | before the skid queue and the resets | not met: worst slack +190 ps at WC after the clock tree step, then stopped by the machine for lack of memory in detailed routing at 8.9 GB beside two other layouts. Not laid out on this tree | | | | |
+| `hfh_sym` | this tree | not met: the power grid step failed (PDN-0179, channels between the macros not repaired). On the tree before the ticker resets the layout reached detailed routing with setup WNS -132 ps at WC after the clock tree step (`host_req_ready`), and was stopped with 7,100 violations in its second pass after 70 minutes at 11 GB | | | | |
+| `hfh_book` | before the host read response register | not met: after the clock tree step setup WNS -350 ps at WC on `book_read_rsp` (now registered) and -480 ps at `early_op` after hold repair; the detailed placement after global routing failed on two buffers beside a consolidated bank macro | | | | |
+| `hfh_sweep` | this tree | met | 1,538 | 235.3 / 473.3 | 31.3 / 13.4 | 0 |
+| `hfh_out` | this tree | met | 8,650 | 64.4 / 357.2 | 91.5 / 18.3 | 0 |
+| `hfh_csr` | this tree | not met: after the clock tree step setup WNS -174.9 ps at WC on the `tmpl_wr_valid` output and -120.1 ps inside the statistics banks after hold repair, and detailed placement failed in that step | | | | |
+
 ## Known issues
 
 - The block is 242,352 cells against its budget of 120,000 in `make synth`, so `make synth` fails. `hfh_arb` is built to the plan of `doc/architecture.rst` (no message walkers, one hole and one run per channel, tickets checked at the merge, pages owned per packet) and is 82,839 cells alone against its line of 24,000 (`make timing-hfh_arb`, worst slack +103.1 ps). The one-entry skids behind the registered readies of the merge and the store writers account for about 12,900 of them (`doc/units/hfh_arb.rst`). This is the third attempt at that line, and the miss stays.
@@ -161,7 +162,7 @@ Hold at a unit's inputs is checked against the unit's own clock tree (about 330 
 - The cover points `book_replay_epoch_drop`, `book_replay_merge_stale_drop`, `chan_lookup_stash_hit` and `csr_read_meets_write` are never hit in `make coverage`.
 - Mutant row 31 (`abort_rpt_ready` of `hfh_arb` ignoring the engine) survives and is waived although it is not equivalent: no `hfh_arb` test outside the listed failures makes the engine hold a report while the next one arrives.
 - `.ci/run` took 100 minutes pinned to two cores on the tree before the last one-line RTL change, beside heavy layout and synthesis jobs, and 67 minutes pinned to four cores on this tree, against the half hour that CI aims at and close to the 120-minute limit of a two-core machine. It was not timed on an idle two-core machine on this tree; the tree before this one took 67 minutes there, 24 for the installs, lint, elab, unit testbenches and top-level suite and 43 for the mutants, five of which rebuild the `hfh_arb` testbench.
-- `make pnr` fails. Of its 16 blocks, `hfh_chan`, `hfh_arb_engine`, `hfh_arb_buffer`, `hfh_gap`, `hfh_split`, `hfh_fld`, `hfh_sym`, `hfh_book`, `hfh_csr` have no layout that meets sign-off (Layout). `hfh_chan` stalls in detailed routing, `hfh_sym` and an earlier `hfh_arb_engine` run ran out of memory in detailed routing beside other jobs, and `hfh_csr` and `hfh_split` had global routing congestion with the earlier settings. The layouts of `hfh_arb_engine`, `hfh_arb_buffer`, `hfh_book` and `hfh_split` on this tree had not finished when the table was taken, and `hfh_fld`, `hfh_csr` and `hfh_gap` were not laid out on this tree's RTL with the final settings. `hfh_rx` and `hfh_hdr` were laid out with the earlier settings (35% utilization, no hold margin and the platform's power grid) and not again.
-- The wide units need thousands of hold buffers at their inputs in a layout of their own (17,408 in `hfh_arb_engine`, 19% of its area, and 7,994 in `hfh_split`), because the unit SDC's 5% minimum input delay is taken from an ideal clock while the unit's own clock tree adds 300 to 400 ps at WC. Most of them would not be needed in a layout of the whole block, where the launching flops sit on the same tree, and they crowd the placement of `hfh_gap`, `hfh_book` and the `hfh_arb` buffer.
+- `make pnr` fails. Of its 16 blocks, `hfh_chan`, `hfh_arb_engine`, `hfh_arb_buffer`, `hfh_arb_merge`, `hfh_gap`, `hfh_split`, `hfh_fld`, `hfh_sym`, `hfh_book` and `hfh_csr` have no layout that meets sign-off (Layout). Four of them (`hfh_arb_engine`, `hfh_arb_buffer`, `hfh_arb_merge`, `hfh_gap`) stop in the clock tree step on hold buffers, `hfh_split` and `hfh_sym` do not finish detailed routing in the time and memory of this machine, `hfh_book`, `hfh_gap` and `hfh_csr` miss setup after the clock tree step, and `hfh_fld` was not laid out on this tree. `hfh_arb_merge` met sign-off before its readies were registered. This is the second attempt at the layout, and the misses stay.
+- The wide units need thousands of hold buffers at their inputs in a layout of their own (27,689 in `hfh_arb_buffer`, 16,718 in `hfh_gap`, 15,163 in `hfh_arb_merge`, 14,711 in `hfh_arb_engine`), because the unit SDC lets an input change 5% into the period from an ideal clock while the unit's own clock tree delays the capturing flops by 150 to 470 ps at WC. The skids that register the readies of the `hfh_arb` merge and buffer and of the hole events of `hfh_gap` take their inputs straight into flops, so every input bit needs that delay in buffers, past the resizer's cap of one buffer per instance. In a layout of the whole block the launching flops would sit on the same clock tree. A larger hold split between the two sides of a boundary would move these buffers to the outputs of the units with shallow trees, and it was not tried.
 - The top's own cells (the core reset synchronizer and the AND of the init flags) and the registers of `hfh_arb` itself are not laid out, and the routed netlists of the blocks are not simulated.
 - `make coverage`, `make pnr`, `make gate` and `make formal` are not part of CI. `make coverage` and `make formal` were not run on this tree, so the coverage figures and the proof results above are from earlier trees.
