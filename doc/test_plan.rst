@@ -70,6 +70,10 @@ The table follows the interface specification from the ports inward. A unit test
      - Ahead buffer
      - ``arb_cap_starvation``
      - ``top_reserve_fill_count``
+   * - Provisional packet refused a page part-way
+     - Ahead buffer, Provisional packets
+     - ``arb_ahead_refused``
+     - \-
    * - Sessions, lagging line, provisional packets
      - Sessions, Provisional packets
      - ``arb_session_skew``, ``arb_corrupt_session``

@@ -617,6 +617,84 @@ task automatic arb_report_defer_full();
   finish_test("arb_report_defer_full", channels, errors);
 endtask
 
+// Channels 6 and 7 hold 48 and 6 ahead pages, so A's [20,60) of channel 5, stored ahead of the
+// missing [10,20), is refused a further page part-way once only the reserve is left. The
+// packet is dropped from that beat, and its one end, at its last beat, counts
+// STAT_CHAN_BUFFER_FULL once and opens [10,60), which B then fills.
+task automatic arb_ahead_refused();
+  int     channels[$] = '{5, 6, 7};
+  int     errors;
+  int     opened;
+  errors = 0;
+  reset_dut();
+  configure(5, 0, ARB_FIRST, 60000, 56);
+  configure(6, 0, ARB_FIRST, 60000, 56);
+  configure(7, 0, ARB_FIRST, 60000, 56);
+  ledger.note_sent(5, 0, 0, 60);
+  ledger.note_sent(6, 0, 0, 530);
+  ledger.note_sent(7, 0, 0, 110);
+
+  // Runs of 48 and 6 pages above lost [10,50)
+  for (int c = 5; c <= 7; c++) begin
+    send(0, c, 1'b0, 0, 0, 10);
+    send(2, c, 1'b1, 0, 0, 10);
+  end
+  wait_taken();
+  for (longint s = 50; s < 530; s += 40) begin
+    send(0, 6, 1'b0, 0, s, 40);
+  end
+  send(1, 7, 1'b0, 0, 50, 40);
+  send(1, 7, 1'b0, 0, 90, 20);
+  wait_taken();
+  if (u_dut.u_buffer.u_pages.free_count != 10) begin
+    $display("arb_ahead_refused: %0d pages free before channel 5's packet, expected 10",
+             u_dut.u_buffer.u_pages.free_count);
+    errors++;
+  end
+
+  // Refused part-way
+  send(1, 5, 1'b0, 0, 20, 40);
+  wait_taken();
+  if (count_events(HOLE_OPEN, 5) != 1 || chan_stat(5, STAT_CHAN_BUFFER_FULL) != 1) begin
+    $display("arb_ahead_refused: %0d holes opened and %0d shortages before the fill, expected 1 and 1",
+             count_events(HOLE_OPEN, 5), chan_stat(5, STAT_CHAN_BUFFER_FULL));
+    errors++;
+  end
+
+  // Refills from B
+  send(3, 5, 1'b1, 0, 10, 10);
+  send(3, 5, 1'b1, 0, 20, 40);
+  send(2, 6, 1'b1, 0, 10, 40);
+  send(2, 7, 1'b1, 0, 10, 40);
+  drain(400, 200_000);
+
+  opened = hole_event(HOLE_OPEN, 5, 10);
+  if (opened < 0 || u_gap.history[opened].hi != 60 || count_events(HOLE_OPEN, 5) != 1) begin
+    $display("arb_ahead_refused: opened %0d holes, [10, %0d) at A's end, expected [10, 60)",
+             count_events(HOLE_OPEN, 5), (opened < 0) ? -1 : u_gap.history[opened].hi);
+    errors++;
+  end
+  if (merged_at(5, ORIGIN_A, 20) >= 0 || merged_at(5, ORIGIN_B, 20) < 0) begin
+    $display("arb_ahead_refused: [20,60) was not dropped on A and released from B");
+    errors++;
+  end
+  for (int c = 5; c <= 7; c++) begin
+    int full;
+    full = (c == 5) ? 1 : 0;
+    if (chan_stat(c, STAT_CHAN_BUFFER_FULL) != full || chan_stat(c, STAT_CHAN_GAPS) != 0) begin
+      $display(
+          "arb_ahead_refused: channel %0d counted %0d shortages and %0d gaps, expected %0d and 0",
+          c, chan_stat(c, STAT_CHAN_BUFFER_FULL), chan_stat(c, STAT_CHAN_GAPS), full);
+      errors++;
+    end
+  end
+  if (u_dut.u_buffer.u_pages.free_count != hfh_arb_pkg::PAGES) begin
+    $display("arb_ahead_refused: %0d pages free after the fills", u_dut.u_buffer.u_pages.free_count);
+    errors++;
+  end
+  finish_test("arb_ahead_refused", channels, errors);
+endtask
+
 // Random A/B traffic on six channels: packetization, losses on one line and both, aborts,
 // heartbeats, a session change, backpressure from both sinks, and a reset in mid-traffic.
 task automatic arb_random();
@@ -971,4 +1049,5 @@ task automatic run_tests(input string only);
   if (only == "" || only == "arb_random") arb_random();
   if (only == "" || only == "arb_report_burst") arb_report_burst();
   if (only == "" || only == "arb_report_defer_full") arb_report_defer_full();
+  if (only == "" || only == "arb_ahead_refused") arb_ahead_refused();
 endtask
