@@ -121,7 +121,7 @@ Hold at a unit's inputs is checked against the unit's own clock tree (about 330 
 | `hfh_arb_merge` | this tree | not met: the clock tree step stopped at the same cap, with 15,163 hold buffers inserted on the inputs of the live skids and hold WNS -38 ps at WC | | | | |
 | `hfh_gap` | this tree | not met: after the clock tree step setup WNS -206.8 ps at WC on the `hole_evt_ready` output, and detailed placement failed after 16,718 hold buffers, most of them at the hole event intake | | | | |
 | `hfh_split` | this tree | not met: setup and hold met after global routing (+0.9 and +20.0 ps at WC), and detailed routing had 12,546 violations at 30% of its first pass after 40 minutes at 11.6 GB, when it was stopped | | | | |
-| `hfh_fld` | this tree | not met when the table was taken: detailed routing was in its third pass with 2,313 violations left after its second, at 10.4 GB. On the tree before the skid queue and the resets the layout had a worst slack of +190 ps at WC after the clock tree step | | | | |
+| `hfh_fld` | this tree | not met when the table was taken: detailed routing was still running, with 105 violations left after its fourth pass, at 10.4 GB. On the tree before the skid queue and the resets the layout had a worst slack of +190 ps at WC after the clock tree step | | | | |
 | `hfh_sym` | this tree | not met: the power grid step failed (PDN-0179, channels between the macros not repaired). On the tree before the ticker resets the layout reached detailed routing with setup WNS -132 ps at WC after the clock tree step (`host_req_ready`), and was stopped with 7,100 violations in its second pass after 70 minutes at 11 GB | | | | |
 | `hfh_book` | before the host read response register | not met: after the clock tree step setup WNS -350 ps at WC on `book_read_rsp` (now registered) and -480 ps at `early_op` after hold repair; the detailed placement after global routing failed on two buffers beside a consolidated bank macro | | | | |
 | `hfh_sweep` | this tree | met | 1,538 | 235.3 / 473.3 | 31.3 / 13.4 | 0 |
