@@ -56,11 +56,11 @@ The installed tools are Verilator 5.052, Yosys with the slang front end, Icarus 
 | Recovery | every affected record reissued within 40,000 core cycles after a gap at 50% offered load | met on seed 1: 647 cycles from the gap event to the last of 75 sweep records | `make test` (`top_recovery`) |
 | Area per venue entry | at most 136 bits | met: 133.6 bits stored per venue entry in the book's macros | `make synth` |
 | Standard cells | under 120,000 outside the macros at full size | not met: 242,352, before the skid queue of `hfh_fld` (about 1,600 cells) and the read response register of `hfh_book` | `make synth` |
-| Core clock | 600 MHz at the slow corner | met before placement: worst setup slack +151.8 ps at a period of 1,666.667 ps, inside the compare tree of `hfh_book` (`make synth`). The six blocks that were routed meet it at both corners. After the clock tree step, with the boundary budgets of the unit SDC, the layouts of `hfh_book`, `hfh_gap`, `hfh_csr` and (on an earlier tree) `hfh_sym` missed it by 132 to 480 ps (Layout) | `make synth`, `make pnr` |
+| Core clock | 600 MHz at the slow corner | met before placement: worst setup slack +151.8 ps at a period of 1,666.667 ps, inside the compare tree of `hfh_book` (`make synth`). The seven blocks that were routed meet it at both corners. After the clock tree step, with the boundary budgets of the unit SDC, the layouts of `hfh_book`, `hfh_gap`, `hfh_csr` and (on an earlier tree) `hfh_sym` missed it by 132 to 480 ps (Layout) | `make synth`, `make pnr` |
 | Receive clocks | 390.625 MHz at the slow corner | met: +1,368.3 ps on each receive clock | `make synth` |
 | Coverage | 90% of RTL lines and branches | 99.1% of lines (5,428 of 5,476) and 98.5% of branches (2,169 of 2,203) in total, 136 of 140 cover points, on seeds 1 to 3 on the tree before the unit rebuilds of this one (not run again since). Every unit is above 90%, the shared library has 89.3% of its lines and `hfh_top` 87.5% of its branches, and four cover points were never hit (known issues). The target fails on those points and on 20 failed runs, all of them listed: 18 runs of the tests in `dv/known_failures.txt`, `top_throughput` on seed 2 and `top_latency_replay` on seed 2 | `make coverage` |
-| Mutants | 30 drawn, at most 2 survivors waived | 30 rows. In the `.ci/run` of the tree before `arb_ahead_refused` was added, 27 rows were killed, row 47 (`hfh_arb` store writer) survived unwaived, and rows 31 and 40 survived, waived with their reasons in the table: row 40 (`hfh_csr`, equivalent by inspection, not proved with eqy) and row 31, which makes `abort_rpt_ready` of `hfh_arb` ignore the engine and loses a report that arrives while the engine holds one, a case that no test drives (`arb_report_defer_full` now has the engine take the first report at once). With `arb_ahead_refused`, row 47 is killed (`scripts/mutants.py run --ids 47`) | `make mutants` |
-| Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: 6 of the 16 blocks of `make pnr` met it (`hfh_rx`, `hfh_hdr`, `hfh_arb_port`, `hfh_arb_replay`, `hfh_sweep`, `hfh_out`), and the other ten missed or were stopped (Layout below) | `make pnr` |
+| Mutants | 30 drawn, at most 2 survivors waived | 30 rows. In the `.ci/run` of the tree before `arb_ahead_refused` was added, 27 rows were killed, row 47 (`hfh_arb` store writer) survived unwaived, and rows 31 and 40 survived, waived with their reasons in the table: row 40 (`hfh_csr`, equivalent by inspection, not proved with eqy) and row 31, which makes `abort_rpt_ready` of `hfh_arb` ignore the engine and loses a report that arrives while the engine holds one, a case that no test drives (`arb_report_defer_full` now has the engine take the first report at once). In the `.ci/run` of this tree, with `arb_ahead_refused`, 28 rows were killed, row 47 among them, and rows 31 and 40 survived, waived | `make mutants` |
+| Layout | every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners | not met: 7 of the 16 blocks of `make pnr` met it (`hfh_rx`, `hfh_hdr`, `hfh_arb_port`, `hfh_arb_replay`, `hfh_fld`, `hfh_sweep`, `hfh_out`), and the other nine missed or were stopped (Layout below) | `make pnr` |
 | Gate-level test | one top-level test on the synthesized netlist from X in Icarus, every control output known after reset | met for the synthesized netlist: `syn/gate_tb.v` (initialization, configuration, two frames of one session through to their records and the session event, each compared with values computed from the frames) passes on this tree's synthesized reduced netlist in Icarus in 302 s, with every control output known in every cycle after reset, and on the RTL in Verilator from random initial values (`make gate-rtl`). The routed netlists were not tested | `make gate`, `make pnr`, `make gate-rtl` |
 
 `make synth` maps the full build module by module (`SYNTH_HIERARCHICAL`). It ran to its end on this tree before the two-entry skid queue of `hfh_fld` and the host read response register of `hfh_book`, pinned to six cores beside other builds, and the figures in this section come from that run. Its report gives the total, cells by unit against the area plan, macros by unit and shape, stored bits per venue entry and the worst slack of each clock, and it fails when a section is missing or a target is missed, as it did here for the cell total.
@@ -121,7 +121,7 @@ Hold at a unit's inputs is checked against the unit's own clock tree (about 330 
 | `hfh_arb_merge` | this tree | not met: the clock tree step stopped at the same cap, with 15,163 hold buffers inserted on the inputs of the live skids and hold WNS -38 ps at WC | | | | |
 | `hfh_gap` | this tree | not met: after the clock tree step setup WNS -206.8 ps at WC on the `hole_evt_ready` output, and detailed placement failed after 16,718 hold buffers, most of them at the hole event intake | | | | |
 | `hfh_split` | this tree | not met: setup and hold met after global routing (+0.9 and +20.0 ps at WC), and detailed routing had 12,546 violations at 30% of its first pass after 40 minutes at 11.6 GB, when it was stopped | | | | |
-| `hfh_fld` | this tree | not met when the table was taken: detailed routing was still running, with 105 violations left after its fourth pass, at 10.4 GB. On the tree before the skid queue and the resets the layout had a worst slack of +190 ps at WC after the clock tree step | | | | |
+| `hfh_fld` | this tree | met | 32,438 | 68.5 / 422.1 | 74.0 / 23.3 | 0 |
 | `hfh_sym` | this tree | not met: the power grid step failed (PDN-0179, channels between the macros not repaired). On the tree before the ticker resets the layout reached detailed routing with setup WNS -132 ps at WC after the clock tree step (`host_req_ready`), and was stopped with 7,100 violations in its second pass after 70 minutes at 11 GB | | | | |
 | `hfh_book` | before the host read response register | not met: after the clock tree step setup WNS -350 ps at WC on `book_read_rsp` (now registered) and -480 ps at `early_op` after hold repair; the detailed placement after global routing failed on two buffers beside a consolidated bank macro | | | | |
 | `hfh_sweep` | this tree | met | 1,538 | 235.3 / 473.3 | 31.3 / 13.4 | 0 |
@@ -133,7 +133,7 @@ Hold at a unit's inputs is checked against the unit's own clock tree (about 330 
 - The block is 242,352 cells against its budget of 120,000 in `make synth`, so `make synth` fails. `hfh_arb` is built to the plan of `doc/architecture.rst` (no message walkers, one hole and one run per channel, tickets checked at the merge, pages owned per packet) and is 82,839 cells alone against its line of 24,000 (`make timing-hfh_arb`, worst slack +103.1 ps). The one-entry skids behind the registered readies of the merge and the store writers account for about 12,900 of them (`doc/units/hfh_arb.rst`). This is the third attempt at that line, and the miss stays.
 - In `make synth`, `hfh_gap` (15,184 against 9,000), `hfh_split` (26,701 against 12,000), `hfh_fld` (26,188 against 10,000), `hfh_sym` (13,354 against 7,000), `hfh_book` (21,755 against 20,000), `hfh_csr` (22,226 against 6,000) and `hfh_hdr` (12,046 against 12,000 for four ports) are over their lines. The registered readies and skids that removed every combinational path across a unit boundary added about 1,500 cells to `hfh_gap`, 1,400 to `hfh_sym` and 1,600 to `hfh_fld`.
 - No unit and no block of `hfh_arb` has a combinational path from an input to an output (a query of every such path on the netlists of `make timing-<unit>`, and of each `hfh_arb` block synthesized alone, finds none). Some outputs still pass through a few gates after their register, and in a layout the unit's clock tree delays that register, so they can miss the 40% output budget: `host_req_ready` of `hfh_sym` missed it by 132 ps after the clock tree step of a layout on an earlier tree, and `live` of `hfh_arb_port` and `chan_epoch` of `hfh_out` by 21 and 1 ps before routing repaired them.
-- `hfh_fld` alone misses the clock by 112.7 ps before placement (`make timing-hfh_fld`), on the path from the message input through the type code select to the type table address. A layout adds the capturing macro's clock tree delay to that path, and the layout of an earlier tree met it after the clock tree step, but `hfh_fld` was not laid out on this tree.
+- `hfh_fld` alone misses the clock by 112.7 ps before placement (`make timing-hfh_fld`), on the path from the message input through the type code select to the type table address. A layout adds the capturing macro's clock tree delay to that path, and the layout of this tree meets it after routing (+68.5 ps at WC).
 - With the A and B lines packetized differently, the later packet's overlapping head crosses the merge, and the two lines of one channel are served one packet at a time at one word a cycle. `top_packetized_rate` and `top_throughput_offsets` pass on seed 1 on this tree, and `top_throughput_offsets` dropped one frame on the tree before the skid queue of `hfh_fld`, so the margin at the stated 19.2 Gb/s a port is small.
 - `top_review_25`: after the other line fills a hole of a channel at line rate, the channel's packets are not cut-through again within four packets on every fill (up to 850 cycles on seed 1), against the review's fix.
 - `top_random_recovery`, which passed with the previous `hfh_arb`, fails on seed 1 with 6 errors on this tree: records of instrument 9 on channels 6 and 3 show a quote live where the reference model finds none possible (first seen in case `mixed_2` after three merge tokens on channel 6). The cause is not found, so a wrong record after repeated gaps on one channel is possible.
@@ -161,8 +161,8 @@ Hold at a unit's inputs is checked against the unit's own clock tree (about 330 
 - `top_latency_replay` failed on seed 2 with a maximum of 41 cycles over 7,115 messages, against the 40-cycle target. That was measured on the previous tree and not run again on this one. CI runs seed 1, where the maximum is 39.
 - The cover points `book_replay_epoch_drop`, `book_replay_merge_stale_drop`, `chan_lookup_stash_hit` and `csr_read_meets_write` are never hit in `make coverage`.
 - Mutant row 31 (`abort_rpt_ready` of `hfh_arb` ignoring the engine) survives and is waived although it is not equivalent: no `hfh_arb` test makes the engine hold a report while the next one arrives.
-- `.ci/run` took 77 minutes on a clean clone of the tree before `arb_ahead_refused` was added, pinned to two cores beside layouts and synthesis, against the half hour that CI aims at and close to the 120-minute limit of a two-core machine. It was not timed on an idle two-core machine. Five mutant rows rebuild the `hfh_arb` testbench.
-- `make pnr` fails. Of its 16 blocks, `hfh_chan`, `hfh_arb_engine`, `hfh_arb_buffer`, `hfh_arb_merge`, `hfh_gap`, `hfh_split`, `hfh_fld`, `hfh_sym`, `hfh_book` and `hfh_csr` have no layout that meets sign-off (Layout). Four of them (`hfh_arb_engine`, `hfh_arb_buffer`, `hfh_arb_merge`, `hfh_gap`) stop in the clock tree step on hold buffers, `hfh_split` and `hfh_sym` do not finish detailed routing in the time and memory of this machine, `hfh_book`, `hfh_gap` and `hfh_csr` miss setup after the clock tree step, and `hfh_fld` was not laid out on this tree. `hfh_arb_merge` met sign-off before its readies were registered. This is the second attempt at the layout, and the misses stay.
+- `.ci/run` took 77 minutes on a clean clone of the tree before `arb_ahead_refused` was added, and 86 minutes on this tree, pinned to two cores beside layouts and synthesis, against the half hour that CI aims at and close to the 120-minute limit of a two-core machine. It was not timed on an idle two-core machine. Five mutant rows rebuild the `hfh_arb` testbench.
+- `make pnr` fails. Of its 16 blocks, `hfh_chan`, `hfh_arb_engine`, `hfh_arb_buffer`, `hfh_arb_merge`, `hfh_gap`, `hfh_split`, `hfh_sym`, `hfh_book` and `hfh_csr` have no layout that meets sign-off (Layout). Four of them (`hfh_arb_engine`, `hfh_arb_buffer`, `hfh_arb_merge`, `hfh_gap`) stop in the clock tree step on hold buffers, `hfh_split` and `hfh_sym` do not finish detailed routing in the time and memory of this machine, and `hfh_book`, `hfh_gap` and `hfh_csr` miss setup after the clock tree step. `hfh_arb_merge` met sign-off before its readies were registered. This is the second attempt at the layout, and the misses stay.
 - The wide units need thousands of hold buffers at their inputs in a layout of their own (27,689 in `hfh_arb_buffer`, 16,718 in `hfh_gap`, 15,163 in `hfh_arb_merge`, 14,711 in `hfh_arb_engine`), because the unit SDC lets an input change 5% into the period from an ideal clock while the unit's own clock tree delays the capturing flops by 150 to 470 ps at WC. The skids that register the readies of the `hfh_arb` merge and buffer and of the hole events of `hfh_gap` take their inputs straight into flops, so every input bit needs that delay in buffers, past the resizer's cap of one buffer per instance. In a layout of the whole block the launching flops would sit on the same clock tree. A larger hold split between the two sides of a boundary would move these buffers to the outputs of the units with shallow trees, and it was not tried.
 - The top's own cells (the core reset synchronizer and the AND of the init flags) and the registers of `hfh_arb` itself are not laid out, and the routed netlists of the blocks are not simulated.
 - `make coverage`, `make pnr`, `make gate` and `make formal` are not part of CI. `make coverage` and `make formal` were not run on this tree, so the coverage figures and the proof results above are from earlier trees.
